@@ -1,0 +1,444 @@
+Interface
+=========
+
+The block has one clock and one reset. Every port below is sampled or driven
+on the rising edge of ``clk``. The block is built from ``NUM_LANES`` lanes of
+``TRACKS_PER_LANE`` tracks. The global index of a track is
+``lane * TRACKS_PER_LANE + slot``, and per-track and per-lane port groups are
+flattened vectors in which index 0 sits in the least significant bits.
+
+Parameters
+----------
+
+================== ======= ======= =====================================
+Parameter          Range   Default Meaning
+================== ======= ======= =====================================
+``NUM_LANES``      1 to 8  8       Lanes, each with its own detector
+``TRACKS_PER_LANE`` 2 to 4 4       Tracks that share one lane
+``FIR_TAPS``       8 to 14 10      Equalizer taps
+================== ======= ======= =====================================
+
+Ports
+-----
+
+In the table, NL is ``NUM_LANES`` and NT is ``NUM_LANES * TRACKS_PER_LANE``.
+
+===================== ====== ========= ==============================================
+Port                  Dir    Width     Description
+===================== ====== ========= ==============================================
+``clk``               in     1         333.33 MHz clock
+``rst_n``             in     1         Reset, asserted low asynchronously, released
+                                       synchronously inside the block
+``adc_sample``        in     8·NL      ADC code per lane, two's complement
+``adc_frame``         in     NL        High with the sample of slot 0
+``afe_valid``         out    NL        One AFE code update in this cycle
+``afe_track``         out    2·NL      Slot of the track that the update is for
+``afe_vga``           out    8·NL      VGA code, unsigned
+``afe_offset``        out    8·NL      Offset-DAC code, two's complement
+``wr_tdata``          in     8·NT      Write data byte per track
+``wr_tvalid``         in     NT        AXI4-Stream valid per track
+``wr_tready``         out    NT        AXI4-Stream ready per track
+``wr_tlast``          in     NT        Last byte of a sector's data
+``wb_strobe``         out    NL        Bit-cell strobe of the writer bus
+``wb_track``          out    2·NL      Slot of the track the bit cell belongs to
+``wb_nrz``            out    NL        NRZ write bit
+``wb_precomp``        out    3·NL      Precompensation code
+``wb_gate``           out    NT        Write gate per track
+``paddr``             in     18        APB3 address, byte address
+``psel``              in     1         APB3 select
+``penable``           in     1         APB3 enable
+``pwrite``            in     1         APB3 write
+``pwdata``            in     32        APB3 write data
+``prdata``            out    32        APB3 read data, valid with ``pready``
+``pready``            out    1         APB3 ready
+``pslverr``           out    1         APB3 error, valid with ``pready``
+``m_axis_tdata``      out    64        Soft-bit stream data
+``m_axis_tvalid``     out    1         Soft-bit stream valid
+``m_axis_tready``     in     1         Soft-bit stream ready
+``m_axis_tlast``      out    1         Last beat of a segment
+``m_axis_tuser``      out    32        Segment side information, see below
+``irq``               out    1         Level interrupt, high while any enabled
+                                       status bit is set
+===================== ====== ========= ==============================================
+
+ADC input
+~~~~~~~~~
+
+Each lane receives one ADC code per clock. The sample in the cycle in which
+``adc_frame`` is high belongs to slot 0, and the next three cycles carry slots
+1, 2 and 3. The frame is four cycles long whatever ``TRACKS_PER_LANE`` is, and
+the samples of slots at or above ``TRACKS_PER_LANE`` are ignored. Each track is
+therefore sampled at 83.33 MS/s. A code of −128 or +127 is a full-scale
+(saturated) sample.
+
+When ``adc_frame`` arrives in a cycle that the lane does not expect to be slot
+0, the lane takes the new position, flags the samples of the affected frame
+as erased, counts a frame error (``EVT_FRAME_ERR``) on every enabled track of
+the lane and sets its interrupt status. The lane's internal slot order does
+not jump, so tracks keep their own state across the realignment.
+
+AFE control bus
+~~~~~~~~~~~~~~~
+
+A lane sends at most one update per cycle. An update carries the track's slot
+and both of its current codes, and is sent in the track's own slot whenever
+either code has changed since the last update for that track. After reset, and
+when a track is enabled, one update with the track's register values is sent.
+
+Writer bus and write data
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write formatter is not built in this release. ``wr_tready`` is held low,
+so no write byte is accepted, and the writer bus outputs are held low.
+
+Register port
+~~~~~~~~~~~~~
+
+The register port is an APB3 completer. A transfer takes its setup phase and
+an access phase that lasts until ``pready`` is high. The number of wait states
+is not fixed, and a requester must wait for ``pready``. ``pslverr`` is high
+with ``pready`` when the transfer is refused, and a refused write changes no
+register. A transfer is refused when
+
+* ``paddr[1:0]`` is not zero,
+* the block field selects neither a built lane nor the global block,
+* the track field selects a slot at or above ``TRACKS_PER_LANE``,
+* the offset is not a register of the tables below, or
+* a write to ``TRK_BIT_PERIOD`` is outside its legal range.
+
+A write to a read-only register is ignored and not refused. Reads of reserved
+bits return zero.
+
+Soft-bit output stream
+~~~~~~~~~~~~~~~~~~~~~~
+
+The output is an AXI4-Stream requester. A segment is one codeword of one
+track and goes out as five beats. Beat 0 carries the 64 hard bits, with the
+first bit of the codeword in bit 0. Beats 1 to 4 carry the 4-bit
+reliabilities of bits 16·(beat−1) to 16·(beat−1)+15, with bit i of the beat's
+range in ``tdata[4i+3:4i]``. ``m_axis_tlast`` is high on beat 4. TUSER is the
+same on all five beats of a segment except for the beat index.
+
+========= ============ ==================================================
+Bits      Field        Meaning
+========= ============ ==================================================
+4:0       TRACK        Global track index
+16:5      ROW          Codeword index within the sector
+19:17     BEAT         Beat index, 0 to 4
+23:20     ERASE        Erasure mask, bit i covers codeword bits 16i to 16i+15
+24        SYNC         The track's position comes from a found sync or resync mark
+25        RESYNC       First row after the track realigned at a resync mark
+27:26     PARITY       0 passed, 1 failed, 2 corrected, 3 not checked
+28        OVERFLOW     One or more rows were discarded just before this row
+29        TIMEOUT      The segment was not available in time and is sent erased
+30        UNSYNC       The track's position is flywheeled, the segment is erased
+31        reserved     Zero
+========= ============ ==================================================
+
+A segment with TIMEOUT or UNSYNC set has ERASE = ``4'b1111`` and PARITY = 3.
+Rows are sent in order, and within a row the participating tracks are sent in
+global track order. The output never drops a beat under backpressure. When a
+track's segment ring would overflow, the oldest row that has not started is
+discarded on every track, the next row sent carries OVERFLOW, and the
+overflow counter and interrupt record it.
+
+Reset
+-----
+
+``rst_n`` resets the whole block. Its assertion takes effect at once, and its
+release is synchronized to ``clk`` inside the block, so the logic leaves reset
+two clock edges after ``rst_n`` rises. While the block is in reset:
+
+* ``pready`` and ``pslverr`` are low, so no APB transfer completes,
+* ``m_axis_tvalid`` is low, ``afe_valid`` is low and ``wr_tready`` is low,
+* ``irq`` is low,
+* ADC samples are ignored.
+
+After reset every register holds its reset value, every track is disabled,
+every counter and status bit is zero, and every memory is treated as empty.
+An APB transfer whose setup phase is in the first cycle after reset completes
+normally.
+
+Lane word and slot conventions
+------------------------------
+
+Inside a lane, every pipeline stage carries a word in every cycle. A word is a
+valid bit, the 2-bit slot of its track, the data and three flags. A word at
+stage n in cycle t belongs to slot (t − n) mod 4, and its track field carries
+that slot even when valid is low. A slot without a valid word (a skip, a
+disabled track, a slot at or above ``TRACKS_PER_LANE``) carries valid low.
+
+=========== ======= ========================================================
+Flag        Bit     Set by
+=========== ======= ========================================================
+ERASE       0       Saturation, thermal asperity, dropout, frame error
+FREEZE      1       Any ERASE source; adaptive updates that read the word hold
+SLIP        2       The interpolant at which a cycle slip was reported
+=========== ======= ========================================================
+
+Flags of input words that produce no output word are ORed into the next output
+word of the same track.
+
+Register map
+------------
+
+The address is split as follows.
+
+=========== =================================================================
+Bits        Meaning
+=========== =================================================================
+17:14       Block. 0 to ``NUM_LANES`` − 1 select a lane, 8 the global block
+13:12       Track slot within the lane (zero for the global block)
+11:0        Byte offset within the track's or the global block
+=========== =================================================================
+
+Per-track registers
+~~~~~~~~~~~~~~~~~~~
+
+============ ==================== ==== ============ ===========================
+Offset       Name                 Type Reset        Content
+============ ==================== ==== ============ ===========================
+0x000        TRK_CTRL             RW   0x0          Track control
+0x004        TRK_BIT_PERIOD       RW   0x400000     Bit period in samples
+0x008        TRK_START_PHASE      RW   0x0          Phase of the first strobe
+0x00C        TRK_PHASE_STEP       WO   —            One-time phase step
+0x010        TRK_STATUS           RO   0x0          Track state
+0x014        TRK_IRQ_STATUS       W1C  0x0          Event status, bit per event
+0x018        TRK_IRQ_ENABLE       RW   0x0          Event interrupt enables
+0x020        FE_DC                RW   0x6A00       DC loop
+0x024        FE_ASYM              RW   0x0          Asymmetry correction
+0x028        FE_TA                RW   0x4_2030     Thermal-asperity detector
+0x02C        FE_DROPOUT           RW   0x4_2008     Dropout detector
+0x030        AGC_CFG              RW   0x80_0100    Fine gain and VGA code
+0x034        AGC_LOOP             RW   0x0          Gain loop (reserved)
+0x038        ITR_LOOP             RW   0x0          Timing loop (reserved)
+0x03C        ITR_SLIP             RW   0x0          Slip detection (reserved)
+0x040        EQ_CFG               RW   0x0          Equalizer
+0x044        DET_CFG              RW   0x382        Detector
+0x048        DET_TARGET           RW   0x20         Target, scaled
+0x04C        STAT_CFG             RW   0x8          Statistics (reserved)
+0x050        SYNC_PATTERN         RW   0x0          Sync mark
+0x054        SYNC_CFG             RW   0x20         Sync search
+0x058        RESYNC_PATTERN       RW   0x0          Resync mark
+0x05C        RESYNC_CFG           RW   0x20         Resync search
+0x060        SECTOR_CFG           RW   0x0          Sector layout
+0x064        SECTOR_CFG2          RW   0x4          Sector layout, continued
+0x068        PRE_CFG              RW   0x0          Preamble (reserved)
+0x06C        WR_CFG               RW   0x0          Write formatter (reserved)
+0x070        WR_PERIOD            RW   0x400000     Write bit period (reserved)
+0x080–0x0BC  COUNT[0..15]         RC   0x0          Event counters
+0x100–0x134  FIR_COEF[0..13]      RW   see below    Equalizer taps
+0x200        DET_STAGE_P1         RW   0x0          Staged predictor tap 1
+0x204        DET_STAGE_P2         RW   0x0          Staged predictor tap 2
+0x208        DET_STAGE_ADD        RW   0x0          Staged additive term
+0x20C        DET_STAGE_WEIGHT     RW   0x0          Staged weight
+0x210        DET_STAGE_TB0        RW   0x0          Staged T of branch 2c
+0x214        DET_STAGE_TB1        RW   0x0          Staged T of branch 2c+1
+0x218        DET_COMMIT           WO   —            Commit the stage to a context
+0x300–0x3FC  DET_CTX[c].{P1,P2,   RO   0x0          Parameter store, context c at
+             ADD,WEIGHT}                            0x300 + 16c
+0x400–0x47C  DET_TB[b]            RO   0x0          Branch constant b
+============ ==================== ==== ============ ===========================
+
+Registers marked "reserved" belong to units that are not built in this
+release. They hold what is written and have no effect yet. The COUNT type RC
+means that any write clears the counter.
+
+FIR_COEF[i] exists for i below ``FIR_TAPS``. After reset the main tap,
+i = ``FIR_TAPS`` / 2 rounded down, is 0x100 and the others are zero.
+
+**TRK_CTRL**
+
+===== ============ ===================================================
+Bit   Field        Meaning
+===== ============ ===================================================
+0     ENABLE       Track runs. While low the track's words carry valid
+                   low, its segments are not produced and it does not
+                   participate in rows
+1     EUCLID       Euclidean branch metrics (predictors and bias off,
+                   one fixed weight)
+2     ADAPT_HOLD   Hold every adaptive loop of the track
+3     DC_LOOP_EN   Run the DC offset loop
+4     WRITE_EN     Write formatter runs (reserved)
+8     CTX_RESET    Write 1 to reset the track's detector contexts.
+                   Reads as 0
+9     PHASE_LOAD   Write 1 to restart the track's strobes at
+                   TRK_START_PHASE. Reads as 0
+10    SECTOR_ARM   Write 1 to restart the sync search. Reads as 0
+===== ============ ===================================================
+
+When ENABLE rises, the track starts as if PHASE_LOAD and SECTOR_ARM had been
+written, and the front end loads its offset code from FE_DC.
+
+**TRK_BIT_PERIOD** holds the bit period in units of the sample period, as an
+unsigned number with 21 fractional bits in bits 23:0. The legal range is
+0x2028F6 (1.005 samples, a baud-to-sample ratio of 0.995) to 0xA00000 (5.0
+samples, ratio 0.20). The timing recovery chapter gives how the register
+drives the strobes.
+
+**TRK_START_PHASE** bits 15:0 hold, as an unsigned fraction of a sample
+period, the phase at which the first strobe after a restart falls.
+
+**TRK_PHASE_STEP** bits 15:0 hold a two's complement step in samples with
+14 fractional bits. A write adds the step once to the track's strobe phase in
+the track's next slot. A positive step delays the strobes, a negative one
+advances them.
+
+**TRK_STATUS**
+
+====== ============== ===================================================
+Bit    Field          Meaning
+====== ============== ===================================================
+0      ENABLED        TRK_CTRL.ENABLE as applied
+1      POS_FOUND      The track's position comes from a found mark
+2      FLYWHEEL       The track's position is flywheeled
+3      LOSS_OF_SYNC   Loss of sync declared
+4      IN_SECTOR      The track is inside a sector (participates in rows)
+5      TA_ACTIVE      Thermal asperity in progress
+6      DROPOUT_ACTIVE Dropout in progress
+27:16  ROW            Row being framed
+====== ============== ===================================================
+
+**TRK_IRQ_STATUS**, **TRK_IRQ_ENABLE** and **COUNT[e]** use the event codes
+below. An event sets its status bit and increments its 16-bit counter, which
+saturates at 0xFFFF. A status bit that is written with 1 in the same cycle
+as its event stays set. A counter that is written in the same cycle as its
+event reads 1 afterwards.
+
+===== ================ ================================================
+Code  Event            Raised when
+===== ================ ================================================
+0     SAT              A saturated ADC sample is flagged
+1     TA               A thermal asperity starts
+2     DROPOUT          A dropout starts
+3     FRAME_ERR        A frame marker arrives in the wrong slot
+4     SLIP             A cycle slip is reported
+5     SYNC_FOUND       The sync mark is found
+6     SYNC_MISS        The sync window closes without a mark
+7     RESYNC_FOUND     A resync mark is found
+8     RESYNC_MISS      An expected resync mark is not found
+9     LOSS_OF_SYNC     Loss of sync is declared
+10    PARITY_FAIL      A codeword fails parity
+11    CORRECTED        A codeword is corrected (reserved)
+12    OVERFLOW         The track's ring forced a row discard
+13    LATE_DROP        A segment arrived after its row was sent
+14    UNDERRUN         The write stream ran dry (reserved)
+15    SINGULAR         A context solve was skipped (reserved)
+===== ================ ================================================
+
+**FE_DC**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+7:0    OFS_INIT       Offset-DAC code loaded when the track is enabled
+11:8   DC_SHIFT       Slow loop gain, 2^−DC_SHIFT (reset 10)
+15:12  DC_FAST_SHIFT  Loop gain during a thermal asperity (reset 6)
+====== ============== ===================================================
+
+**FE_ASYM** bits 9:0 hold ALPHA, two's complement. The front end chapter
+gives its scaling.
+
+**FE_TA**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+7:0    TA_THRESH      Baseline level in ADC codes that starts an asperity
+                      (reset 0x30)
+15:8   TA_RELEASE     Baseline level in ADC codes that ends it (reset 0x20)
+19:16  TA_SHIFT       Baseline filter gain, 2^−TA_SHIFT (reset 4)
+====== ============== ===================================================
+
+**FE_DROPOUT**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+7:0    DO_THRESH      Envelope level below which the track is weak
+                      (reset 0x08)
+15:8   DO_COUNT       Samples the envelope must stay low (reset 0x20)
+19:16  ENV_SHIFT      Envelope filter gain, 2^−ENV_SHIFT (reset 4)
+====== ============== ===================================================
+
+**AGC_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+9:0    FINE_GAIN      Unsigned gain with 8 fractional bits (reset 1.0)
+23:16  VGA_CODE       VGA code sent to the AFE (reset 0x80)
+====== ============== ===================================================
+
+**DET_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+3:0    DELTA_SHIFT    Right shift of Δ before saturation to 4 bits
+                      (reset 2)
+7:4    EUCLID_WMANT   Euclidean weight mantissa (reset 8)
+11:8   EUCLID_WSHIFT  Euclidean weight shift (reset 3)
+====== ============== ===================================================
+
+**DET_TARGET** holds the target scaled to equalizer units: bits 7:0 hold
+T0 = A, bits 15:8 hold T1 = A·g1 and bits 23:16 hold T2 = A·g2, each two's
+complement. The ideal sample of bits a_k, a_k−1, a_k−2 (each ±1) is
+a_k·T0 + a_k−1·T1 + a_k−2·T2.
+
+**SYNC_CFG** and **RESYNC_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+5:0    LEN            Mark length in bits, 1 to 32 (reset 32)
+13:8   TOL            Largest accepted Hamming distance
+19:16  M              RESYNC_CFG only: a resync mark precedes every M-th
+                      codeword, 0 for none
+31:20  WINDOW         SYNC_CFG: bits searched after arming, 0 for no limit.
+                      RESYNC_CFG: half-width of the search window in bits
+====== ============== ===================================================
+
+A mark of length LEN matches when the last LEN decisions, oldest first,
+differ from PATTERN[LEN−1] down to PATTERN[0] in at most TOL places.
+
+**SECTOR_CFG** bits 11:0 hold the number of codewords in a sector, and bits
+27:16 the length in bits of the training burst that follows the sync mark.
+
+**SECTOR_CFG2** bits 3:0 hold N, the number of consecutive missed resync marks
+that declares loss of sync (reset 4).
+
+**DET_STAGE_*** and **DET_COMMIT** load the detector's parameter store. The
+stage registers hold P1 and P2 (bits 7:0, two's complement, 6 fractional
+bits), ADD (bits 7:0, unsigned metric units), WEIGHT (bits 3:0 mantissa,
+bits 7:4 shift) and TB0 and TB1 (bits 9:0, two's complement, equalizer
+units). A write of context c to DET_COMMIT bits 3:0 copies all six values
+into context c and branches 2c and 2c+1 of the track's store in one cycle.
+The detector chapter gives the meaning of each value.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+============ ==================== ==== ============ ===========================
+Offset       Name                 Type Reset        Content
+============ ==================== ==== ============ ===========================
+0x000        GLB_ID               RO   0x52444301   Block identifier
+0x004        GLB_CONFIG           RO   build        Build parameters
+0x008        GLB_OUT_CFG          RW   0x40         Output options
+0x00C        GLB_IRQ_SUMMARY      RO   0x0          Interrupt summary
+0x010        GLB_IRQ_STATUS       W1C  0x0          Global event status
+0x014        GLB_IRQ_ENABLE       RW   0x0          Global interrupt enables
+0x018        GLB_OVERFLOW_COUNT   RC   0x0          Row discards
+0x020        GLB_PPP_CFG          RW   0x0          Post-processor (reserved)
+0x040–0x05C  GLB_PPP_EVENT[0..7]  RW   0x0          Error events (reserved)
+============ ==================== ==== ============ ===========================
+
+GLB_CONFIG holds ``NUM_LANES`` in bits 3:0, ``TRACKS_PER_LANE`` in bits 7:4
+and ``FIR_TAPS`` in bits 12:8. GLB_OUT_CFG bits 7:0 hold the skew limit in
+bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
+interrupt and bit 8 set while an enabled global status bit is set.
+GLB_IRQ_STATUS bit 0 is set by every row discard. GLB_PPP_CFG holds the
+correction threshold in bits 7:0 and the reliability given to corrected bits
+in bits 11:8. GLB_PPP_EVENT[i] holds a signed error event: the flip mask in
+bits 7:0, the sign of each flip (1 for a decided bit of 1) in bits 15:8 and
+an enable in bit 16.

@@ -1,0 +1,72 @@
+// Register offsets and fields, included inside module bodies
+
+// address split
+localparam integer ADDR_BLOCK_LSB = 14;
+localparam integer ADDR_BLOCK_W = 4;
+localparam integer ADDR_TRACK_LSB = 12;
+localparam integer BLOCK_GLOBAL = 8;
+
+// per-track registers
+localparam [11:0] R_TRK_CTRL = 12'h000;
+localparam [11:0] R_TRK_BIT_PERIOD = 12'h004;
+localparam [11:0] R_TRK_START_PHASE = 12'h008;
+localparam [11:0] R_TRK_PHASE_STEP = 12'h00C;
+localparam [11:0] R_TRK_STATUS = 12'h010;
+localparam [11:0] R_TRK_IRQ_STATUS = 12'h014;
+localparam [11:0] R_TRK_IRQ_ENABLE = 12'h018;
+localparam [11:0] R_FE_DC = 12'h020;
+localparam [11:0] R_FE_ASYM = 12'h024;
+localparam [11:0] R_FE_TA = 12'h028;
+localparam [11:0] R_FE_DROPOUT = 12'h02C;
+localparam [11:0] R_AGC_CFG = 12'h030;
+localparam [11:0] R_AGC_LOOP = 12'h034;
+localparam [11:0] R_ITR_LOOP = 12'h038;
+localparam [11:0] R_ITR_SLIP = 12'h03C;
+localparam [11:0] R_EQ_CFG = 12'h040;
+localparam [11:0] R_DET_CFG = 12'h044;
+localparam [11:0] R_DET_TARGET = 12'h048;
+localparam [11:0] R_STAT_CFG = 12'h04C;
+localparam [11:0] R_SYNC_PATTERN = 12'h050;
+localparam [11:0] R_SYNC_CFG = 12'h054;
+localparam [11:0] R_RESYNC_PATTERN = 12'h058;
+localparam [11:0] R_RESYNC_CFG = 12'h05C;
+localparam [11:0] R_SECTOR_CFG = 12'h060;
+localparam [11:0] R_SECTOR_CFG2 = 12'h064;
+localparam [11:0] R_PRE_CFG = 12'h068;
+localparam [11:0] R_WR_CFG = 12'h06C;
+localparam [11:0] R_WR_PERIOD = 12'h070;
+localparam [11:0] R_COUNT_BASE = 12'h080;
+localparam [11:0] R_FIR_COEF_BASE = 12'h100;
+localparam [11:0] R_DET_STAGE_P1 = 12'h200;
+localparam [11:0] R_DET_STAGE_P2 = 12'h204;
+localparam [11:0] R_DET_STAGE_ADD = 12'h208;
+localparam [11:0] R_DET_STAGE_WEIGHT = 12'h20C;
+localparam [11:0] R_DET_STAGE_TB0 = 12'h210;
+localparam [11:0] R_DET_STAGE_TB1 = 12'h214;
+localparam [11:0] R_DET_COMMIT = 12'h218;
+localparam [11:0] R_DET_CTX_BASE = 12'h300;
+localparam [11:0] R_DET_TB_BASE = 12'h400;
+
+// TRK_CTRL fields
+localparam integer F_CTRL_ENABLE = 0;
+localparam integer F_CTRL_EUCLID = 1;
+localparam integer F_CTRL_ADAPT_HOLD = 2;
+localparam integer F_CTRL_DC_LOOP_EN = 3;
+localparam integer F_CTRL_WRITE_EN = 4;
+localparam integer F_CTRL_CTX_RESET = 8;
+localparam integer F_CTRL_PHASE_LOAD = 9;
+localparam integer F_CTRL_SECTOR_ARM = 10;
+
+// global registers
+localparam [11:0] R_GLB_ID = 12'h000;
+localparam [11:0] R_GLB_CONFIG = 12'h004;
+localparam [11:0] R_GLB_OUT_CFG = 12'h008;
+localparam [11:0] R_GLB_IRQ_SUMMARY = 12'h00C;
+localparam [11:0] R_GLB_IRQ_STATUS = 12'h010;
+localparam [11:0] R_GLB_IRQ_ENABLE = 12'h014;
+localparam [11:0] R_GLB_OVERFLOW_COUNT = 12'h018;
+localparam [11:0] R_GLB_PPP_CFG = 12'h020;
+localparam [11:0] R_GLB_PPP_EVENT_BASE = 12'h040;
+
+localparam [31:0] RDC_ID_VALUE = 32'h5244_4301;
+localparam integer NUM_PPP_EVENTS = 8;

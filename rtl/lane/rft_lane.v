@@ -1,0 +1,395 @@
+// One detector lane shared by TRACKS_PER_LANE tracks in a four-cycle frame
+module rft_lane #(
+    parameter integer TRACKS_PER_LANE = 4,
+    parameter integer FIR_TAPS = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ADC samples
+    input wire [7:0] adc_sample,
+    input wire       adc_frame,
+
+    // AFE control bus
+    output wire       afe_valid,
+    output wire [1:0] afe_track,
+    output wire [7:0] afe_vga,
+    output wire [7:0] afe_offset,
+
+    // lane register bus
+    input  wire        lreg_req,
+    input  wire        lreg_write,
+    input  wire [ 1:0] lreg_track,
+    input  wire [11:0] lreg_addr,
+    input  wire [31:0] lreg_wdata,
+    output wire        lreg_ack,
+    output wire [31:0] lreg_rdata,
+    output wire        lreg_err,
+    output wire        lreg_irq,
+
+    // segment read side, served to the output scheduler
+    input  wire                          seg_rd_req,
+    input  wire [                   1:0] seg_rd_track,
+    input  wire [                   2:0] seg_rd_beat,
+    output wire [                  63:0] seg_rd_data,
+    input  wire                          seg_pop,
+    input  wire [                   1:0] seg_pop_track,
+    output wire [ TRACKS_PER_LANE*3-1:0] seg_count,
+    output wire [TRACKS_PER_LANE*12-1:0] seg_head_row,
+    output wire [ TRACKS_PER_LANE*9-1:0] seg_head_meta,
+    output wire [TRACKS_PER_LANE*18-1:0] frm_pos,
+    output wire [   TRACKS_PER_LANE-1:0] frm_pos_found,
+    output wire [   TRACKS_PER_LANE-1:0] frm_active,
+    output wire [   TRACKS_PER_LANE-1:0] lregs_enable,
+
+    // output scheduler events for the track counters
+    input wire [15:0] out_event,
+    input wire [ 1:0] out_event_track
+);
+
+  `include "rft_defs.vh"
+
+  localparam integer TPL = TRACKS_PER_LANE;
+  localparam integer REG_W = 32;
+
+  // per-track register images
+  wire [TPL*REG_W-1:0] lregs_trk_ctrl;
+  wire [TPL*REG_W-1:0] lregs_bit_period;
+  wire [TPL*REG_W-1:0] lregs_start_phase;
+  wire [TPL*REG_W-1:0] lregs_fe_dc;
+  wire [TPL*REG_W-1:0] lregs_fe_asym;
+  wire [TPL*REG_W-1:0] lregs_fe_ta;
+  wire [TPL*REG_W-1:0] lregs_fe_dropout;
+  wire [TPL*REG_W-1:0] lregs_agc_cfg;
+  wire [TPL*REG_W-1:0] lregs_agc_loop;
+  wire [TPL*REG_W-1:0] lregs_itr_loop;
+  wire [TPL*REG_W-1:0] lregs_itr_slip;
+  wire [TPL*REG_W-1:0] lregs_eq_cfg;
+  wire [TPL*REG_W-1:0] lregs_det_cfg;
+  wire [TPL*REG_W-1:0] lregs_det_target;
+  wire [TPL*REG_W-1:0] lregs_sync_pattern;
+  wire [TPL*REG_W-1:0] lregs_sync_cfg;
+  wire [TPL*REG_W-1:0] lregs_resync_pattern;
+  wire [TPL*REG_W-1:0] lregs_resync_cfg;
+  wire [TPL*REG_W-1:0] lregs_sector_cfg;
+  wire [TPL*REG_W-1:0] lregs_sector_cfg2;
+
+  // per-track command pulses
+  wire [      TPL-1:0] lregs_phase_load;
+  wire [      TPL-1:0] lregs_phase_step_valid;
+  wire [   TPL*16-1:0] lregs_phase_step;
+  wire [      TPL-1:0] lregs_sector_arm;
+  wire [      TPL-1:0] lregs_ctx_reset;
+
+  // unit register bus
+  wire                 lregs_ureg_req;
+  wire                 lregs_ureg_write;
+  wire [          1:0] lregs_ureg_track;
+  wire [         11:0] lregs_ureg_addr;
+  wire [         31:0] lregs_ureg_wdata;
+  wire                 eq_reg_ack;
+  wire [         31:0] eq_reg_rdata;
+  wire                 sova_reg_ack;
+  wire [         31:0] sova_reg_rdata;
+
+  // front end
+  wire                 fe_valid;
+  wire [   SLOT_W-1:0] fe_track;
+  wire [      X_W-1:0] fe_sample;
+  wire [   FLAG_W-1:0] fe_flags;
+  wire [    OFS_W-1:0] fe_ofs_code;
+  wire [    EVT_W-1:0] fe_event;
+  wire [   SLOT_W-1:0] fe_event_track;
+  wire [      TPL-1:0] fe_ta_active;
+  wire [      TPL-1:0] fe_dropout_active;
+
+  // gain
+  wire                 agc_valid;
+  wire [   SLOT_W-1:0] agc_track;
+  wire [      X_W-1:0] agc_sample;
+  wire [   FLAG_W-1:0] agc_flags;
+
+  // timing recovery
+  wire                 itr_valid;
+  wire [   SLOT_W-1:0] itr_track;
+  wire [      X_W-1:0] itr_sample;
+  wire [   FLAG_W-1:0] itr_flags;
+  wire [    EVT_W-1:0] itr_event;
+  wire [   SLOT_W-1:0] itr_event_track;
+
+  // equalizer
+  wire                 eq_valid;
+  wire [   SLOT_W-1:0] eq_track;
+  wire [      Y_W-1:0] eq_y;
+  wire [   FLAG_W-1:0] eq_flags;
+
+  // detector
+  wire                 sova_valid;
+  wire [   SLOT_W-1:0] sova_track;
+  wire                 sova_bit;
+  wire [    REL_W-1:0] sova_rel;
+  wire [      Y_W-1:0] sova_y;
+  wire [   FLAG_W-1:0] sova_flags;
+
+  // framing
+  wire                 frm_valid;
+  wire [   SLOT_W-1:0] frm_track;
+  wire                 frm_bit;
+  wire [    REL_W-1:0] frm_rel;
+  wire [   FLAG_W-1:0] frm_flags;
+  wire [ CW_BIT_W-1:0] frm_bitpos;
+  wire [    ROW_W-1:0] frm_row;
+  wire [          2:0] frm_seg_flags;
+  wire [    PAR_W-1:0] frm_parity;
+  wire [    EVT_W-1:0] frm_event;
+  wire [   SLOT_W-1:0] frm_event_track;
+  wire [TPL*REG_W-1:0] frm_status;
+
+  rft_lregs #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE),
+      .FIR_TAPS(FIR_TAPS)
+  ) u_lregs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lreg_req(lreg_req),
+      .lreg_write(lreg_write),
+      .lreg_track(lreg_track),
+      .lreg_addr(lreg_addr),
+      .lreg_wdata(lreg_wdata),
+      .lreg_ack(lreg_ack),
+      .lreg_rdata(lreg_rdata),
+      .lreg_err(lreg_err),
+      .lreg_irq(lreg_irq),
+      .lregs_ureg_req(lregs_ureg_req),
+      .lregs_ureg_write(lregs_ureg_write),
+      .lregs_ureg_track(lregs_ureg_track),
+      .lregs_ureg_addr(lregs_ureg_addr),
+      .lregs_ureg_wdata(lregs_ureg_wdata),
+      .eq_reg_ack(eq_reg_ack),
+      .eq_reg_rdata(eq_reg_rdata),
+      .sova_reg_ack(sova_reg_ack),
+      .sova_reg_rdata(sova_reg_rdata),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_bit_period(lregs_bit_period),
+      .lregs_start_phase(lregs_start_phase),
+      .lregs_fe_dc(lregs_fe_dc),
+      .lregs_fe_asym(lregs_fe_asym),
+      .lregs_fe_ta(lregs_fe_ta),
+      .lregs_fe_dropout(lregs_fe_dropout),
+      .lregs_agc_cfg(lregs_agc_cfg),
+      .lregs_agc_loop(lregs_agc_loop),
+      .lregs_itr_loop(lregs_itr_loop),
+      .lregs_itr_slip(lregs_itr_slip),
+      .lregs_eq_cfg(lregs_eq_cfg),
+      .lregs_det_cfg(lregs_det_cfg),
+      .lregs_det_target(lregs_det_target),
+      .lregs_sync_pattern(lregs_sync_pattern),
+      .lregs_sync_cfg(lregs_sync_cfg),
+      .lregs_resync_pattern(lregs_resync_pattern),
+      .lregs_resync_cfg(lregs_resync_cfg),
+      .lregs_sector_cfg(lregs_sector_cfg),
+      .lregs_sector_cfg2(lregs_sector_cfg2),
+      .lregs_enable(lregs_enable),
+      .lregs_phase_load(lregs_phase_load),
+      .lregs_phase_step_valid(lregs_phase_step_valid),
+      .lregs_phase_step(lregs_phase_step),
+      .lregs_sector_arm(lregs_sector_arm),
+      .lregs_ctx_reset(lregs_ctx_reset),
+      .fe_event(fe_event),
+      .fe_event_track(fe_event_track),
+      .fe_ta_active(fe_ta_active),
+      .fe_dropout_active(fe_dropout_active),
+      .itr_event(itr_event),
+      .itr_event_track(itr_event_track),
+      .frm_event(frm_event),
+      .frm_event_track(frm_event_track),
+      .frm_status(frm_status),
+      .out_event(out_event),
+      .out_event_track(out_event_track)
+  );
+
+  rft_fe #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_fe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_sample(adc_sample),
+      .adc_frame(adc_frame),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_fe_dc(lregs_fe_dc),
+      .lregs_fe_asym(lregs_fe_asym),
+      .lregs_fe_ta(lregs_fe_ta),
+      .lregs_fe_dropout(lregs_fe_dropout),
+      .fe_valid(fe_valid),
+      .fe_track(fe_track),
+      .fe_sample(fe_sample),
+      .fe_flags(fe_flags),
+      .fe_ofs_code(fe_ofs_code),
+      .fe_event(fe_event),
+      .fe_event_track(fe_event_track),
+      .fe_ta_active(fe_ta_active),
+      .fe_dropout_active(fe_dropout_active)
+  );
+
+  rft_agc #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_agc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_valid(fe_valid),
+      .fe_track(fe_track),
+      .fe_sample(fe_sample),
+      .fe_flags(fe_flags),
+      .fe_ofs_code(fe_ofs_code),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_agc_cfg(lregs_agc_cfg),
+      .lregs_agc_loop(lregs_agc_loop),
+      .agc_valid(agc_valid),
+      .agc_track(agc_track),
+      .agc_sample(agc_sample),
+      .agc_flags(agc_flags),
+      .afe_valid(afe_valid),
+      .afe_track(afe_track),
+      .afe_vga(afe_vga),
+      .afe_offset(afe_offset)
+  );
+
+  rft_itr #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_itr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agc_valid(agc_valid),
+      .agc_track(agc_track),
+      .agc_sample(agc_sample),
+      .agc_flags(agc_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_bit_period(lregs_bit_period),
+      .lregs_start_phase(lregs_start_phase),
+      .lregs_itr_loop(lregs_itr_loop),
+      .lregs_itr_slip(lregs_itr_slip),
+      .lregs_phase_load(lregs_phase_load),
+      .lregs_phase_step_valid(lregs_phase_step_valid),
+      .lregs_phase_step(lregs_phase_step),
+      .itr_valid(itr_valid),
+      .itr_track(itr_track),
+      .itr_sample(itr_sample),
+      .itr_flags(itr_flags),
+      .itr_event(itr_event),
+      .itr_event_track(itr_event_track)
+  );
+
+  rft_eq #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE),
+      .FIR_TAPS(FIR_TAPS)
+  ) u_eq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .itr_valid(itr_valid),
+      .itr_track(itr_track),
+      .itr_sample(itr_sample),
+      .itr_flags(itr_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_eq_cfg(lregs_eq_cfg),
+      .lregs_ureg_req(lregs_ureg_req),
+      .lregs_ureg_write(lregs_ureg_write),
+      .lregs_ureg_track(lregs_ureg_track),
+      .lregs_ureg_addr(lregs_ureg_addr),
+      .lregs_ureg_wdata(lregs_ureg_wdata),
+      .eq_reg_ack(eq_reg_ack),
+      .eq_reg_rdata(eq_reg_rdata),
+      .eq_valid(eq_valid),
+      .eq_track(eq_track),
+      .eq_y(eq_y),
+      .eq_flags(eq_flags)
+  );
+
+  rft_sova #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_sova (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_valid(eq_valid),
+      .eq_track(eq_track),
+      .eq_y(eq_y),
+      .eq_flags(eq_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_det_cfg(lregs_det_cfg),
+      .lregs_det_target(lregs_det_target),
+      .lregs_ureg_req(lregs_ureg_req),
+      .lregs_ureg_write(lregs_ureg_write),
+      .lregs_ureg_track(lregs_ureg_track),
+      .lregs_ureg_addr(lregs_ureg_addr),
+      .lregs_ureg_wdata(lregs_ureg_wdata),
+      .sova_reg_ack(sova_reg_ack),
+      .sova_reg_rdata(sova_reg_rdata),
+      .sova_valid(sova_valid),
+      .sova_track(sova_track),
+      .sova_bit(sova_bit),
+      .sova_rel(sova_rel),
+      .sova_y(sova_y),
+      .sova_flags(sova_flags)
+  );
+
+  rft_frm #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_frm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sova_valid(sova_valid),
+      .sova_track(sova_track),
+      .sova_bit(sova_bit),
+      .sova_rel(sova_rel),
+      .sova_y(sova_y),
+      .sova_flags(sova_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_sync_pattern(lregs_sync_pattern),
+      .lregs_sync_cfg(lregs_sync_cfg),
+      .lregs_resync_pattern(lregs_resync_pattern),
+      .lregs_resync_cfg(lregs_resync_cfg),
+      .lregs_sector_cfg(lregs_sector_cfg),
+      .lregs_sector_cfg2(lregs_sector_cfg2),
+      .lregs_sector_arm(lregs_sector_arm),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_rel(frm_rel),
+      .frm_flags(frm_flags),
+      .frm_bitpos(frm_bitpos),
+      .frm_row(frm_row),
+      .frm_seg_flags(frm_seg_flags),
+      .frm_parity(frm_parity),
+      .frm_pos(frm_pos),
+      .frm_pos_found(frm_pos_found),
+      .frm_active(frm_active),
+      .frm_event(frm_event),
+      .frm_event_track(frm_event_track),
+      .frm_status(frm_status)
+  );
+
+  rft_segbuf #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_segbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_rel(frm_rel),
+      .frm_flags(frm_flags),
+      .frm_bitpos(frm_bitpos),
+      .frm_row(frm_row),
+      .frm_seg_flags(frm_seg_flags),
+      .frm_parity(frm_parity),
+      .seg_rd_req(seg_rd_req),
+      .seg_rd_track(seg_rd_track),
+      .seg_rd_beat(seg_rd_beat),
+      .seg_rd_data(seg_rd_data),
+      .seg_pop(seg_pop),
+      .seg_pop_track(seg_pop_track),
+      .seg_count(seg_count),
+      .seg_head_row(seg_head_row),
+      .seg_head_meta(seg_head_meta)
+  );
+
+endmodule
