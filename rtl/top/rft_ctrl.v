@@ -1,0 +1,252 @@
+// APB3 completer, global registers and the interrupt output. A transfer is
+// captured in its setup phase and passed to one lane, or served here for the
+// global block. The response is registered, so pready rises two cycles after
+// the setup phase for the global block and a track register, and later for a
+// detector or equalizer memory that waits for its port.
+module rft_ctrl #(
+    parameter integer NUM_LANES = 8,
+    parameter integer TRACKS_PER_LANE = 4,
+    parameter integer FIR_TAPS = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB3
+    input  wire [17:0] paddr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [31:0] pwdata,
+    output reg  [31:0] prdata,
+    output reg         pready,
+    output reg         pslverr,
+
+    // lane register bus
+    output reg  [   NUM_LANES-1:0] ctrl_lreg_req,
+    output reg                     ctrl_lreg_write,
+    output reg  [             1:0] ctrl_lreg_track,
+    output reg  [            11:0] ctrl_lreg_addr,
+    output reg  [            31:0] ctrl_lreg_wdata,
+    input  wire [   NUM_LANES-1:0] lane_lreg_ack,
+    input  wire [NUM_LANES*32-1:0] lane_lreg_rdata,
+    input  wire [   NUM_LANES-1:0] lane_lreg_err,
+    input  wire [   NUM_LANES-1:0] lane_lreg_irq,
+
+    // output scheduler
+    output wire [31:0] ctrl_out_cfg,
+    input  wire        out_overflow,
+
+    output reg irq
+);
+
+  `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+
+  localparam integer NL = NUM_LANES;
+  localparam integer REG_W = 32;
+  localparam [7:0] SKEW_LIMIT_RESET = 8'd64;
+  localparam integer PPP_CFG_W = 12;
+  localparam integer PPP_EVENT_W = 17;
+  localparam integer SUMMARY_GLOBAL = 8;
+  localparam [ADDR_BLOCK_W-1:0] LANE_COUNT = NL[ADDR_BLOCK_W-1:0];
+  localparam [ADDR_BLOCK_W-1:0] GLOBAL_BLOCK = BLOCK_GLOBAL[ADDR_BLOCK_W-1:0];
+  localparam [SLOT_W:0] TPL_COUNT = TRACKS_PER_LANE[SLOT_W:0];
+
+  // transfer state
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_LANE = 2'd1;
+  localparam [1:0] ST_DONE = 2'd2;
+
+  reg     [                           1:0] ctrl_state;
+  reg     [                           2:0] ctrl_lane_s1;
+  reg     [                          11:0] ctrl_offset_s1;
+  reg                                      ctrl_write_s1;
+  reg     [               PPP_EVENT_W-1:0] ctrl_wdata_s1;
+  reg                                      ctrl_global_s1;
+
+  // global registers
+  reg     [              SKEW_LIMIT_W-1:0] ctrl_skew_limit;
+  reg                                      ctrl_irq_status;
+  reg                                      ctrl_irq_enable;
+  reg     [                     CNT_W-1:0] ctrl_overflow_count;
+  reg     [                 PPP_CFG_W-1:0] ctrl_ppp_cfg;
+  reg     [NUM_PPP_EVENTS*PPP_EVENT_W-1:0] ctrl_ppp_event;
+
+  wire                                     ctrl_setup;
+  wire    [                           3:0] ctrl_block;
+  wire    [                           1:0] ctrl_track;
+  wire                                     ctrl_lane_ok;
+  wire                                     ctrl_global_ok;
+  wire                                     ctrl_global_wr;
+  wire                                     ctrl_ppp_event_sel;
+  wire    [                           2:0] ctrl_ppp_event_index;
+  reg     [                          31:0] ctrl_global_rdata;
+  reg                                      ctrl_global_hit;
+  wire                                     ctrl_lane_ack;
+  wire    [                          31:0] ctrl_lane_rdata;
+  wire                                     ctrl_lane_err;
+  wire    [                           8:0] ctrl_summary;
+  reg     [                        NL-1:0] ctrl_lane_sel;
+  reg     [                           7:0] ctrl_lane_irq_all;
+  integer                                  lane;
+
+  // request decode in the setup phase
+  assign ctrl_setup = psel && !penable && (ctrl_state == ST_IDLE);
+  assign ctrl_block = paddr[ADDR_BLOCK_LSB+:ADDR_BLOCK_W];
+  assign ctrl_track = paddr[ADDR_TRACK_LSB+:SLOT_W];
+  assign ctrl_lane_ok = (ctrl_block < LANE_COUNT) && ({1'b0, ctrl_track} < TPL_COUNT) &&
+      (paddr[1:0] == 2'b00);
+  assign ctrl_global_ok = (ctrl_block == GLOBAL_BLOCK) && (ctrl_track == 2'd0) &&
+      (paddr[1:0] == 2'b00);
+
+  always @(*) begin
+    for (lane = 0; lane < NL; lane = lane + 1)
+    ctrl_lane_sel[lane] = (ctrl_block == lane[ADDR_BLOCK_W-1:0]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_state <= ST_IDLE;
+      ctrl_lane_s1 <= 3'd0;
+      ctrl_offset_s1 <= 12'd0;
+      ctrl_write_s1 <= 1'b0;
+      ctrl_wdata_s1 <= {PPP_EVENT_W{1'b0}};
+      ctrl_global_s1 <= 1'b0;
+      ctrl_lreg_req <= {NL{1'b0}};
+      ctrl_lreg_write <= 1'b0;
+      ctrl_lreg_track <= 2'd0;
+      ctrl_lreg_addr <= 12'd0;
+      ctrl_lreg_wdata <= 32'd0;
+      pready <= 1'b0;
+      pslverr <= 1'b0;
+      prdata <= 32'd0;
+    end else begin
+      ctrl_lreg_req <= {NL{1'b0}};
+      pready <= 1'b0;
+      pslverr <= 1'b0;
+      case (ctrl_state)
+        ST_IDLE: begin
+          if (ctrl_setup) begin
+            ctrl_lane_s1   <= ctrl_block[2:0];
+            ctrl_offset_s1 <= paddr[REG_OFS_W-1:0];
+            ctrl_write_s1  <= pwrite;
+            ctrl_wdata_s1  <= pwdata[PPP_EVENT_W-1:0];
+            ctrl_global_s1 <= ctrl_global_ok;
+            if (ctrl_lane_ok) begin
+              ctrl_lreg_req <= ctrl_lane_sel;
+              ctrl_lreg_write <= pwrite;
+              ctrl_lreg_track <= ctrl_track;
+              ctrl_lreg_addr <= paddr[REG_OFS_W-1:0];
+              ctrl_lreg_wdata <= pwdata;
+              ctrl_state <= ST_LANE;
+            end else begin
+              ctrl_state <= ST_DONE;
+            end
+          end
+        end
+        ST_LANE: begin
+          if (ctrl_lane_ack) begin
+            pready <= 1'b1;
+            pslverr <= ctrl_lane_err;
+            prdata <= ctrl_write_s1 ? 32'd0 : ctrl_lane_rdata;
+            ctrl_state <= ST_IDLE;
+          end
+        end
+        ST_DONE: begin
+          pready <= 1'b1;
+          pslverr <= !(ctrl_global_s1 && ctrl_global_hit);
+          prdata <= (ctrl_write_s1 || !ctrl_global_s1) ? 32'd0 : ctrl_global_rdata;
+          ctrl_state <= ST_IDLE;
+        end
+        default: ctrl_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // lane response, one lane answers at a time
+  assign ctrl_lane_ack = |lane_lreg_ack;
+  assign ctrl_lane_err = |(lane_lreg_err & lane_lreg_ack);
+  assign ctrl_lane_rdata = lane_lreg_rdata[ctrl_lane_s1*REG_W+:REG_W];
+
+  // global registers, written in the cycle after the setup phase
+  assign ctrl_global_wr = (ctrl_state == ST_DONE) && ctrl_global_s1 && ctrl_write_s1 &&
+      ctrl_global_hit;
+  assign ctrl_ppp_event_sel = (ctrl_offset_s1[11:5] == R_GLB_PPP_EVENT_BASE[11:5]);
+  assign ctrl_ppp_event_index = ctrl_offset_s1[4:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_skew_limit <= SKEW_LIMIT_RESET;
+      ctrl_irq_enable <= 1'b0;
+      ctrl_ppp_cfg <= {PPP_CFG_W{1'b0}};
+      ctrl_ppp_event <= {(NUM_PPP_EVENTS * PPP_EVENT_W) {1'b0}};
+    end else if (ctrl_global_wr) begin
+      if (ctrl_ppp_event_sel) begin
+        ctrl_ppp_event[ctrl_ppp_event_index*PPP_EVENT_W+:PPP_EVENT_W] <= ctrl_wdata_s1;
+      end
+      case (ctrl_offset_s1)
+        R_GLB_OUT_CFG: ctrl_skew_limit <= ctrl_wdata_s1[SKEW_LIMIT_W-1:0];
+        R_GLB_IRQ_ENABLE: ctrl_irq_enable <= ctrl_wdata_s1[0];
+        R_GLB_PPP_CFG: ctrl_ppp_cfg <= ctrl_wdata_s1[PPP_CFG_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Overflow status and counter: an overflow in the same cycle as the clear
+  // keeps the status bit and counts one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_irq_status <= 1'b0;
+      ctrl_overflow_count <= {CNT_W{1'b0}};
+    end else begin
+      ctrl_irq_status <= (ctrl_irq_status && !(ctrl_global_wr &&
+          (ctrl_offset_s1 == R_GLB_IRQ_STATUS) && ctrl_wdata_s1[0])) || out_overflow;
+      if (ctrl_global_wr && (ctrl_offset_s1 == R_GLB_OVERFLOW_COUNT)) begin
+        ctrl_overflow_count <= {{(CNT_W - 1) {1'b0}}, out_overflow};
+      end else if (out_overflow && (ctrl_overflow_count != {CNT_W{1'b1}})) begin
+        ctrl_overflow_count <= ctrl_overflow_count + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    ctrl_lane_irq_all = 8'd0;
+    ctrl_lane_irq_all[NL-1:0] = lane_lreg_irq;
+  end
+
+  assign ctrl_summary = {ctrl_irq_status && ctrl_irq_enable, ctrl_lane_irq_all};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) irq <= 1'b0;
+    else irq <= |ctrl_summary;
+  end
+
+  // global read decode
+  always @(*) begin
+    ctrl_global_rdata = 32'd0;
+    ctrl_global_hit   = 1'b1;
+    if (ctrl_ppp_event_sel) begin
+      ctrl_global_rdata[PPP_EVENT_W-1:0] = ctrl_ppp_event[ctrl_ppp_event_index*PPP_EVENT_W+:PPP_EVENT_W];
+    end else begin
+      case (ctrl_offset_s1)
+        R_GLB_ID: ctrl_global_rdata = RDC_ID_VALUE;
+        R_GLB_CONFIG: begin
+          ctrl_global_rdata[3:0]  = NUM_LANES[3:0];
+          ctrl_global_rdata[7:4]  = TRACKS_PER_LANE[3:0];
+          ctrl_global_rdata[12:8] = FIR_TAPS[4:0];
+        end
+        R_GLB_OUT_CFG: ctrl_global_rdata[SKEW_LIMIT_W-1:0] = ctrl_skew_limit;
+        R_GLB_IRQ_SUMMARY: ctrl_global_rdata[SUMMARY_GLOBAL:0] = ctrl_summary;
+        R_GLB_IRQ_STATUS: ctrl_global_rdata[0] = ctrl_irq_status;
+        R_GLB_IRQ_ENABLE: ctrl_global_rdata[0] = ctrl_irq_enable;
+        R_GLB_OVERFLOW_COUNT: ctrl_global_rdata[CNT_W-1:0] = ctrl_overflow_count;
+        R_GLB_PPP_CFG: ctrl_global_rdata[PPP_CFG_W-1:0] = ctrl_ppp_cfg;
+        default: ctrl_global_hit = 1'b0;
+      endcase
+    end
+  end
+
+  assign ctrl_out_cfg = {{(32 - SKEW_LIMIT_W) {1'b0}}, ctrl_skew_limit};
+
+endmodule

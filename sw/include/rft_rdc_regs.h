@@ -1,0 +1,172 @@
+/* Rifted-RDC read channel: register map as software sees it */
+#ifndef RFT_RDC_REGS_H
+#define RFT_RDC_REGS_H
+
+#include <stdint.h>
+
+/* address split */
+#define RFT_BLOCK_SHIFT 14u
+#define RFT_TRACK_SHIFT 12u
+#define RFT_BLOCK_GLOBAL 8u
+#define RFT_LANE_BASE(lane) ((uint32_t)(lane) << RFT_BLOCK_SHIFT)
+#define RFT_TRACK_BASE(lane, slot) \
+  (RFT_LANE_BASE(lane) | ((uint32_t)(slot) << RFT_TRACK_SHIFT))
+#define RFT_GLOBAL_BASE (RFT_BLOCK_GLOBAL << RFT_BLOCK_SHIFT)
+
+/* per-track registers, offsets from RFT_TRACK_BASE */
+#define RFT_TRK_CTRL 0x000u
+#define RFT_TRK_BIT_PERIOD 0x004u
+#define RFT_TRK_START_PHASE 0x008u
+#define RFT_TRK_PHASE_STEP 0x00Cu
+#define RFT_TRK_STATUS 0x010u
+#define RFT_TRK_IRQ_STATUS 0x014u
+#define RFT_TRK_IRQ_ENABLE 0x018u
+#define RFT_FE_DC 0x020u
+#define RFT_FE_ASYM 0x024u
+#define RFT_FE_TA 0x028u
+#define RFT_FE_DROPOUT 0x02Cu
+#define RFT_AGC_CFG 0x030u
+#define RFT_AGC_LOOP 0x034u
+#define RFT_ITR_LOOP 0x038u
+#define RFT_ITR_SLIP 0x03Cu
+#define RFT_EQ_CFG 0x040u
+#define RFT_DET_CFG 0x044u
+#define RFT_DET_TARGET 0x048u
+#define RFT_STAT_CFG 0x04Cu
+#define RFT_SYNC_PATTERN 0x050u
+#define RFT_SYNC_CFG 0x054u
+#define RFT_RESYNC_PATTERN 0x058u
+#define RFT_RESYNC_CFG 0x05Cu
+#define RFT_SECTOR_CFG 0x060u
+#define RFT_SECTOR_CFG2 0x064u
+#define RFT_PRE_CFG 0x068u
+#define RFT_WR_CFG 0x06Cu
+#define RFT_WR_PERIOD 0x070u
+#define RFT_COUNT_BASE 0x080u
+#define RFT_COUNT(event) (RFT_COUNT_BASE + 4u * (uint32_t)(event))
+#define RFT_FIR_COEF_BASE 0x100u
+#define RFT_FIR_COEF(tap) (RFT_FIR_COEF_BASE + 4u * (uint32_t)(tap))
+#define RFT_DET_STAGE_P1 0x200u
+#define RFT_DET_STAGE_P2 0x204u
+#define RFT_DET_STAGE_ADD 0x208u
+#define RFT_DET_STAGE_WEIGHT 0x20Cu
+#define RFT_DET_STAGE_TB0 0x210u
+#define RFT_DET_STAGE_TB1 0x214u
+#define RFT_DET_COMMIT 0x218u
+#define RFT_DET_CTX_BASE 0x300u
+#define RFT_DET_CTX(ctx) (RFT_DET_CTX_BASE + 16u * (uint32_t)(ctx))
+#define RFT_DET_TB_BASE 0x400u
+#define RFT_DET_TB(branch) (RFT_DET_TB_BASE + 4u * (uint32_t)(branch))
+
+/* TRK_CTRL */
+#define RFT_CTRL_ENABLE (1u << 0)
+#define RFT_CTRL_EUCLID (1u << 1)
+#define RFT_CTRL_ADAPT_HOLD (1u << 2)
+#define RFT_CTRL_DC_LOOP_EN (1u << 3)
+#define RFT_CTRL_WRITE_EN (1u << 4)
+#define RFT_CTRL_CTX_RESET (1u << 8)
+#define RFT_CTRL_PHASE_LOAD (1u << 9)
+#define RFT_CTRL_SECTOR_ARM (1u << 10)
+
+/* TRK_BIT_PERIOD: samples per bit, 21 fractional bits */
+#define RFT_PERIOD_FRAC 21u
+#define RFT_PERIOD_MIN 0x2028F6u
+#define RFT_PERIOD_MAX 0xA00000u
+
+/* TRK_STATUS */
+#define RFT_STATUS_ENABLED (1u << 0)
+#define RFT_STATUS_POS_FOUND (1u << 1)
+#define RFT_STATUS_FLYWHEEL (1u << 2)
+#define RFT_STATUS_LOSS_OF_SYNC (1u << 3)
+#define RFT_STATUS_IN_SECTOR (1u << 4)
+#define RFT_STATUS_TA_ACTIVE (1u << 5)
+#define RFT_STATUS_DROPOUT_ACTIVE (1u << 6)
+#define RFT_STATUS_ROW(value) (((value) >> 16) & 0xFFFu)
+
+/* event codes: TRK_IRQ_STATUS bit, TRK_IRQ_ENABLE bit and COUNT index */
+enum rft_event {
+  RFT_EVT_SAT = 0,
+  RFT_EVT_TA = 1,
+  RFT_EVT_DROPOUT = 2,
+  RFT_EVT_FRAME_ERR = 3,
+  RFT_EVT_SLIP = 4,
+  RFT_EVT_SYNC_FOUND = 5,
+  RFT_EVT_SYNC_MISS = 6,
+  RFT_EVT_RESYNC_FOUND = 7,
+  RFT_EVT_RESYNC_MISS = 8,
+  RFT_EVT_LOSS_OF_SYNC = 9,
+  RFT_EVT_PARITY_FAIL = 10,
+  RFT_EVT_CORRECTED = 11,
+  RFT_EVT_OVERFLOW = 12,
+  RFT_EVT_LATE_DROP = 13,
+  RFT_EVT_UNDERRUN = 14,
+  RFT_EVT_SINGULAR = 15
+};
+
+/* FE_DC */
+#define RFT_FE_DC_OFS_INIT(code) ((uint32_t)(code) & 0xFFu)
+#define RFT_FE_DC_SHIFT(shift) (((uint32_t)(shift) & 0xFu) << 8)
+#define RFT_FE_DC_FAST_SHIFT(shift) (((uint32_t)(shift) & 0xFu) << 12)
+
+/* FE_TA and FE_DROPOUT */
+#define RFT_FE_TA_THRESH(level) ((uint32_t)(level) & 0xFFu)
+#define RFT_FE_TA_RELEASE(level) (((uint32_t)(level) & 0xFFu) << 8)
+#define RFT_FE_TA_SHIFT(shift) (((uint32_t)(shift) & 0xFu) << 16)
+#define RFT_FE_DO_THRESH(level) ((uint32_t)(level) & 0xFFu)
+#define RFT_FE_DO_COUNT(count) (((uint32_t)(count) & 0xFFu) << 8)
+#define RFT_FE_ENV_SHIFT(shift) (((uint32_t)(shift) & 0xFu) << 16)
+
+/* AGC_CFG */
+#define RFT_AGC_FINE_GAIN(gain) ((uint32_t)(gain) & 0x3FFu)
+#define RFT_AGC_VGA_CODE(code) (((uint32_t)(code) & 0xFFu) << 16)
+
+/* DET_CFG and DET_TARGET */
+#define RFT_DET_DELTA_SHIFT(shift) ((uint32_t)(shift) & 0xFu)
+#define RFT_DET_EUCLID_WMANT(mant) (((uint32_t)(mant) & 0xFu) << 4)
+#define RFT_DET_EUCLID_WSHIFT(shift) (((uint32_t)(shift) & 0xFu) << 8)
+#define RFT_DET_TARGET_VALUE(t0, t1, t2)                                  \
+  (((uint32_t)(t0) & 0xFFu) | (((uint32_t)(t1) & 0xFFu) << 8) | \
+   (((uint32_t)(t2) & 0xFFu) << 16))
+
+/* SYNC_CFG and RESYNC_CFG */
+#define RFT_MARK_LEN(bits) ((uint32_t)(bits) & 0x3Fu)
+#define RFT_MARK_TOL(bits) (((uint32_t)(bits) & 0x3Fu) << 8)
+#define RFT_MARK_M(count) (((uint32_t)(count) & 0xFu) << 16)
+#define RFT_MARK_WINDOW(bits) (((uint32_t)(bits) & 0xFFFu) << 20)
+
+/* SECTOR_CFG and SECTOR_CFG2 */
+#define RFT_SECTOR_CODEWORDS(count) ((uint32_t)(count) & 0xFFFu)
+#define RFT_SECTOR_TRAIN_LEN(bits) (((uint32_t)(bits) & 0xFFFu) << 16)
+#define RFT_SECTOR_MISS_LIMIT(count) ((uint32_t)(count) & 0xFu)
+
+/* detector store weight */
+#define RFT_DET_WEIGHT(mant, shift) \
+  (((uint32_t)(mant) & 0xFu) | (((uint32_t)(shift) & 0xFu) << 4))
+
+/* global registers, offsets from RFT_GLOBAL_BASE */
+#define RFT_GLB_ID 0x000u
+#define RFT_GLB_CONFIG 0x004u
+#define RFT_GLB_OUT_CFG 0x008u
+#define RFT_GLB_IRQ_SUMMARY 0x00Cu
+#define RFT_GLB_IRQ_STATUS 0x010u
+#define RFT_GLB_IRQ_ENABLE 0x014u
+#define RFT_GLB_OVERFLOW_COUNT 0x018u
+#define RFT_GLB_PPP_CFG 0x020u
+#define RFT_GLB_PPP_EVENT_BASE 0x040u
+#define RFT_GLB_PPP_EVENT(index) (RFT_GLB_PPP_EVENT_BASE + 4u * (uint32_t)(index))
+#define RFT_GLB_ID_VALUE 0x52444301u
+#define RFT_GLB_NUM_PPP_EVENTS 8u
+
+/* TUSER of the soft-bit stream */
+#define RFT_TUSER_TRACK(tuser) ((tuser) & 0x1Fu)
+#define RFT_TUSER_ROW(tuser) (((tuser) >> 5) & 0xFFFu)
+#define RFT_TUSER_BEAT(tuser) (((tuser) >> 17) & 0x7u)
+#define RFT_TUSER_ERASE(tuser) (((tuser) >> 20) & 0xFu)
+#define RFT_TUSER_SYNC (1u << 24)
+#define RFT_TUSER_RESYNC (1u << 25)
+#define RFT_TUSER_PARITY(tuser) (((tuser) >> 26) & 0x3u)
+#define RFT_TUSER_OVERFLOW (1u << 28)
+#define RFT_TUSER_TIMEOUT (1u << 29)
+#define RFT_TUSER_UNSYNC (1u << 30)
+
+#endif
