@@ -1,0 +1,217 @@
+# Rifted-RDC read channel: lint, tests, elaboration check, synthesis and proofs
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-builtin-rules
+
+ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD ?= $(ROOT)/build
+override BUILD := $(abspath $(BUILD))
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+TOP := rft_rdc
+LANE := rft_lane
+RTL_LIST := rtl/rft_rdc.f
+SIM_LIST := rtl/sim.f
+SIM_MODELS := $(sort $(wildcard rtl/sim/*.v))
+MACROS := $(sort $(basename $(notdir $(wildcard rtl/sim/fake*.v))))
+
+# default build and the lint corners, as lanes/tracks per lane/FIR taps
+DEFAULT_PARAMS := NUM_LANES=8 TRACKS_PER_LANE=4 FIR_TAPS=10
+LINT_CORNERS := 8/4/10 1/2/8 2/3/10 8/4/14
+
+include $(ROOT)/tools/tools.mk
+
+SIM ?= $(TEAM_SIM)
+TEST_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
+TESTS ?=
+
+# Verilator runs the same test lists, for coverage. Its warnings are left to
+# make lint, but an elaboration $error still stops the build.
+SIM_verilator_BUILD := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR \
+  --x-assign unique --x-initial unique -j {jobs} --top-module {top} -F {filelist} \
+  {params} {defines} -Mdir {build}/obj -o sim
+SIM_verilator_RUN := {build}/obj/sim +verilator+seed+{seed} {plusargs}
+SIM_verilator_RANDINIT_BUILD :=
+SIM_verilator_RANDINIT_RUN := +verilator+rand+reset+2
+SIM_verilator_FAIL := ^(\[\d+\] )?%(Error|Fatal)
+
+ifeq ($(SIM),$(TEAM_SIM))
+TEST_OUT := $(BUILD)/tests
+else
+TEST_OUT := $(BUILD)/tests-$(SIM)
+endif
+
+# Every command that a target needs must be on PATH, or the target fails.
+require = $(foreach tool,$(1),$(if $(shell command -v $(tool)),,$(error $(tool) is not on PATH, so this target cannot run)))
+
+.PHONY: ci check-tools lint lint-format lint-rtl lint-tb filelist filelist-check test test-all elab synth synth-lane formal mutants clean versions
+
+# Each stage runs whatever the ones before it gave, and the test summary is
+# repeated as the last line.
+ci:
+	@mkdir -p $(BUILD)/ci
+	@status=0; times=""; \
+	for target in lint elab test; do \
+	  start=$$SECONDS; \
+	  if $(MAKE) --no-print-directory -k $$target 2>&1 | tee $(BUILD)/ci/$$target.log; then result=ok; else result=FAILED; status=1; fi; \
+	  times="$$times$$(printf '%-6s %5d s  %s' $$target $$((SECONDS - start)) $$result)\n"; \
+	done; \
+	printf "ci stage times:\n$$times"; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test.log | tail -1); \
+	echo "$${summary:-0 passed, 1 failed}"; \
+	exit $$status
+
+check-tools:
+	$(call require,$(TEAM_TOOLS) verilator slang sby verible-verilog-format shuf $(PYTHON))
+	@echo "check-tools: $(TEAM_TOOLS) verilator slang sby verible-verilog-format are on PATH"
+
+# ---------------------------------------------------------------- file lists
+
+filelist:
+	@{ echo '// Shipped RTL of $(TOP), written by make filelist'; \
+	  echo '+incdir+include'; \
+	  cd rtl && find . -name '*.v' -not -path './sim/*' | sed 's#^\./##' | LC_ALL=C sort; \
+	} > $(RTL_LIST)
+	@{ echo '// ASAP7 macro models, simulation only, written by make filelist'; \
+	  cd rtl && find sim -name '*.v' | LC_ALL=C sort; \
+	} > $(SIM_LIST)
+	@echo "wrote $(RTL_LIST) and $(SIM_LIST)"
+
+filelist-check:
+	@listed() { grep -v '^\s*\(//\|+\|-\|$$\)' "$$1" | sed 's#^#rtl/#' | LC_ALL=C sort; }; \
+	found_rtl=$$(find rtl -name '*.v' -not -path 'rtl/sim/*' | LC_ALL=C sort); \
+	found_sim=$$(find rtl/sim -name '*.v' | LC_ALL=C sort); \
+	if [ "$$(listed $(RTL_LIST))" != "$$found_rtl" ] || [ "$$(listed $(SIM_LIST))" != "$$found_sim" ]; then \
+	  echo "filelist-check: the file lists differ from the tree (run make filelist):"; \
+	  diff <(listed $(RTL_LIST); listed $(SIM_LIST)) <(echo "$$found_rtl"; echo "$$found_sim") || true; \
+	  exit 1; \
+	fi
+	@echo "filelist-check: $(RTL_LIST) and $(SIM_LIST) match the tree"
+
+# ---------------------------------------------------------------------- lint
+
+lint: filelist-check lint-format lint-rtl lint-tb
+
+# Every Verilog and SystemVerilog file must be as the formatter writes it.
+lint-format:
+	$(call require,verible-verilog-format)
+	@status=0; \
+	for file in $$(find rtl dv -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.svh' | LC_ALL=C sort); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint FAIL: $$file is not formatted"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] && echo "lint ok: every source is formatted"; \
+	exit $$status
+
+# Shared include files declare more than any one module uses, so each of
+# their names is waived for UNUSEDPARAM (see dv/lint/verilator.vlt).
+$(BUILD)/lint/include_params.vlt: $(wildcard rtl/include/*.vh)
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; \
+	  sed -nE "s/^\s*localparam\b[^=]*\b([A-Za-z_][A-Za-z0-9_]*)\s*=.*/lint_off -rule UNUSEDPARAM -file \"*\" -match \"*'\1'\"/p" $^; \
+	} > $@
+
+# The corners run side by side; each one writes its own logs and result.
+lint-rtl: $(BUILD)/lint/include_params.vlt
+	$(call require,verilator slang)
+	@for corner in $(LINT_CORNERS); do \
+	  IFS=/ read -r lanes tracks taps <<< "$$corner"; \
+	  log=$(BUILD)/lint/$${lanes}_$${tracks}_$${taps}; \
+	  rm -f $$log.*; \
+	  ( verilator --lint-only -Wall --top-module $(TOP) $(BUILD)/lint/include_params.vlt dv/lint/verilator.vlt \
+	      -F $(RTL_LIST) -F $(SIM_LIST) -GNUM_LANES=$$lanes -GTRACKS_PER_LANE=$$tracks -GFIR_TAPS=$$taps \
+	      > $$log.verilator.log 2>&1 && touch $$log.verilator.ok ) & \
+	  ( slang -f dv/lint/slang.args --top $(TOP) -F $(RTL_LIST) -F $(SIM_LIST) \
+	      -G NUM_LANES=$$lanes -G TRACKS_PER_LANE=$$tracks -G FIR_TAPS=$$taps \
+	      > $$log.slang.log 2>&1 && touch $$log.slang.ok ) & \
+	done; \
+	wait; \
+	status=0; \
+	for corner in $(LINT_CORNERS); do \
+	  IFS=/ read -r lanes tracks taps <<< "$$corner"; \
+	  log=$(BUILD)/lint/$${lanes}_$${tracks}_$${taps}; \
+	  for tool in verilator slang; do \
+	    if [ -e $$log.$$tool.ok ]; then \
+	      echo "lint ok: $$tool $(TOP) $$corner"; \
+	    else \
+	      echo "lint FAIL: $$tool $(TOP) $$corner"; grep -v '^ ' $$log.$$tool.log | head -40; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+lint-tb:
+	$(call require,slang)
+	$(PYTHON) dv/run_tests.py --lint --all
+
+# --------------------------------------------------------------------- tests
+
+test:
+	$(call require,$(SIM))
+	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+
+test-all:
+	$(call require,$(SIM))
+	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --all
+
+test test-all mutants: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
+test test-all mutants: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
+test test-all mutants: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
+test test-all mutants: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
+test test-all mutants: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
+
+# ------------------------------------------------------- synthesis and proofs
+
+elab:
+	$(call require,$(TEAM_TOOLS))
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP) from $(RTL_LIST)"
+	@$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@grep -v '^generated-by' $(BUILD)/elab/elab.log || true
+	@echo "elab ok: $(TOP) has no latch, loop, undriven or multiply driven net"
+
+synth:
+	$(call require,$(TEAM_TOOLS))
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(BUILD)/synth $(TOP) $(RTL_LIST) syn/constraints.sdc $(DEFAULT_PARAMS) > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -30 $(BUILD)/synth/synth.log; exit 1; }
+	$(SYNTH_REPORT) --dir $(BUILD)/synth --top $(TOP) --lanes 8 --tracks 32 --budget syn/budget.tsv
+
+synth-lane:
+	$(call require,$(TEAM_TOOLS))
+	@mkdir -p $(BUILD)/synth-lane
+	$(SYNTH_CMD) $(BUILD)/synth-lane $(LANE) $(RTL_LIST) syn/constraints.sdc TRACKS_PER_LANE=4 FIR_TAPS=10 \
+	  > $(BUILD)/synth-lane/synth.log 2>&1 || { tail -30 $(BUILD)/synth-lane/synth.log; exit 1; }
+	$(SYNTH_REPORT) --dir $(BUILD)/synth-lane --top $(LANE) --lanes 1 --tracks 4 --budget syn/budget.tsv
+
+formal:
+	$(call require,sby)
+	@jobs=$$(find dv/formal -name '*.sby' 2>/dev/null | LC_ALL=C sort); \
+	if [ -z "$$jobs" ]; then echo "formal FAIL: no proof job in dv/formal"; exit 1; fi; \
+	status=0; \
+	for job in $$jobs; do \
+	  name=$$(basename $$job .sby); \
+	  mkdir -p $(BUILD)/formal; \
+	  if timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	      && grep -q '^PASS' $(BUILD)/formal/$$name/status; then \
+	    echo "formal ok: $$name"; \
+	  else \
+	    echo "formal FAIL: $$name"; tail -20 $(BUILD)/formal/$$name.log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+mutants:
+	$(call require,$(SIM))
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --in-ci
+
+# --------------------------------------------------------------------- other
+
+versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version; sby --version
+
+clean:
+	rm -rf $(BUILD)

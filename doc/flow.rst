@@ -1,0 +1,272 @@
+Build and check flow
+====================
+
+The Makefile at the top of the repository runs every check of the block. Each
+target writes its logs and results under ``build/`` (``BUILD=dir`` moves it),
+and a target fails when a tool, a file or a report section it needs is
+missing. The commands of the team's simulator and synthesis tool stand in
+``tools/tools.mk``, which the Makefile includes, and ``tools/README.rst`` says
+which tool runs each step.
+
+``make ci`` is the test command of the repository. It runs ``lint``, ``elab``
+and ``test``, each whatever the others gave, prints the time of each, and ends
+with the test summary line.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make ci``
+     - ``lint``, ``elab`` and ``test``, as CI runs them
+   * - ``make lint``
+     - ``filelist-check``, ``lint-format``, ``lint-rtl`` and ``lint-tb``
+   * - ``make lint-format``
+     - fails when a Verilog or SystemVerilog file differs from what the Verible
+       formatter writes
+   * - ``make lint-rtl``
+     - Verilator ``--lint-only -Wall`` and slang on ``rft_rdc`` at four sizes
+   * - ``make lint-tb``
+     - slang on every testbench build named in ``dv/tests/*.txt``
+   * - ``make filelist``
+     - rewrites ``rtl/rft_rdc.f`` and ``rtl/sim.f`` from the tree
+   * - ``make filelist-check``
+     - fails when the two file lists differ from the tree
+   * - ``make test``
+     - every test of ``dv/tests/*.txt`` but those tagged ``@slow``
+   * - ``make test-all``
+     - every test, ``@slow`` ones included
+   * - ``make test TESTS="a b"``
+     - the tests named, slow or not
+   * - ``make test SIM=verilator``
+     - the same tests in Verilator
+   * - ``make elab``
+     - the synthesis tool reads ``rft_rdc`` and refuses latches, combinational
+       loops, undriven and multiply driven nets
+   * - ``make synth``
+     - synthesis of the default build (8 lanes, 4 tracks per lane, 10 FIR
+       taps)
+   * - ``make synth-lane``
+     - synthesis of one ``rft_lane``, for quick turns on a unit
+   * - ``make formal``
+     - every proof job ``dv/formal/*.sby``
+   * - ``make mutants``
+     - the fault table rows that are in CI
+   * - ``make versions``
+     - the version of every tool
+   * - ``make clean``
+     - removes ``build/``
+
+Coverage (``make coverage``) and place and route (``make pnr``) are not
+provided yet.
+
+File lists
+----------
+
+``rtl/rft_rdc.f`` lists every RTL file of the shipped build, which is every
+``rtl/**/*.v`` outside ``rtl/sim/``, with ``+incdir+include``. ``rtl/sim.f``
+lists the macro models of ``rtl/sim/``, which only simulation reads. Paths are
+relative to the list, so other lists include them with ``-F``. Both lists are
+written by ``make filelist`` and must be committed again whenever a file is
+added or removed. ``make lint`` checks that they match the tree.
+
+Lint
+----
+
+Verilator (``--lint-only -Wall``) and slang check ``rft_rdc`` at the sizes
+below. slang reads the RTL with the keywords of Verilog-2005 and turns its
+extra warnings into errors (``dv/lint/slang.args``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_LANES``
+     - ``TRACKS_PER_LANE``
+     - ``FIR_TAPS``
+   * - 8
+     - 4
+     - 10
+   * - 1
+     - 2
+     - 8
+   * - 2
+     - 3
+     - 10
+   * - 8
+     - 4
+     - 14
+
+Waivers live in ``dv/lint/verilator.vlt``, each with its reason. Every name
+declared in ``rtl/include/*.vh`` is also waived for the unused parameter
+warning, because each module includes all of them. ``make lint`` writes that
+waiver list from the include files, so it follows them. ``make lint-tb`` runs slang once per testbench
+build (file list, top, parameters and defines) of the test lists, with
+``dv/lint/slang_tb.args``.
+
+Tests
+-----
+
+``dv/run_tests.py`` reads every ``dv/tests/*.txt``. ``tests.txt`` holds the
+top-level tests and the other lists hold unit tests. A line is one test, ``#``
+starts a comment, and fields are separated by blanks::
+
+   NAME FILELIST TOP [-GNAME=VALUE ..] [+PLUSARG ..] [DEFINE=NAME[=VALUE] ..]
+        [PRE:path/script.py] [POST:path/script.py] [@randinit] [@known] [@slow]
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``NAME``
+     - unique name of the test, also its folder ``build/tests/NAME/``
+   * - ``FILELIST``
+     - ``.f`` file relative to the repository root, which includes
+       ``rtl/rft_rdc.f`` and ``rtl/sim.f`` with ``-F``
+   * - ``TOP``
+     - top module of the testbench
+   * - ``-GNAME=VALUE``
+     - parameter of the top
+   * - ``+PLUSARG``
+     - passed to the simulation; ``+seed=N`` sets the seed, which is 1 if not
+       given
+   * - ``DEFINE=NAME[=VALUE]``
+     - macro definition for the build
+   * - ``PRE:script``
+     - runs as ``python3 script --dir TESTDIR --seed N`` before the build
+   * - ``POST:script``
+     - runs as ``python3 script --dir TESTDIR`` after the simulation
+   * - ``@randinit``
+     - every flop of ``rft_rdc`` starts from a random value of the seed
+       (``@randinit:MODULE`` names another design top, for unit tests)
+   * - ``@known``
+     - a known issue: it runs and is reported, but does not fail the suite
+   * - ``@slow``
+     - runs only in ``make test-all`` or when named
+
+The simulation always gets ``+seed=N`` and ``+casedir=TESTDIR``, the absolute
+path of the test's folder, where PRE may write stimulus and expected values and
+where the simulation runs. A test passes when the simulator exits with 0, its
+output has a line that starts with ``TEST PASSED``, no line holds ``TEST
+FAILED``, the simulator reported no error, fatal error or failed assertion,
+and POST, if given, exits with 0. A test that does not build, runs past the
+time limit (``TEST_TIMEOUT``, 900 s by default and four times that for
+``@slow``) or whose PRE fails has failed too.
+
+The runner builds each distinct set of file list, top, parameters and defines
+once, runs the tests in parallel (``JOBS``, the number of cores by default)
+and prints one line per test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``PASS``
+     - the test passed
+   * - ``FAIL``
+     - the test failed, with the reason and the log to read
+   * - ``KNOWN-FAIL``
+     - a known issue that still fails, not counted as failed
+   * - ``KNOWN-PASS``
+     - a known issue that now passes, so its tag can go
+
+The run ends with ``known issues:`` and the names of the known failures, if
+any, and then with ``N passed, N failed``. It exits with an error when a test
+that is not a known issue failed, or when no test ran. Each test folder holds
+``test.log`` (every step with its command), ``sim.log`` and ``result.json``.
+
+``make test SIM=verilator`` runs the same lists in Verilator (``--binary
+--timing --assert``) with the same plusargs, into ``build/tests-verilator/``.
+Warnings do not stop that build, because ``make lint`` covers them, but an
+elaboration ``$error`` does. ``@randinit`` there starts every variable from a
+random value.
+
+Elaboration check
+-----------------
+
+``make elab`` has synthesis read the whole ``rft_rdc`` at its default size
+under its rules for hand-written RTL and refuse any latch, combinational loop,
+undriven or multiply driven net. The macro models are read as trusted black
+boxes.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the default build to the ASAP7 regular-Vt cells at
+the slow corner, with the macros as black boxes with their Liberty timing, and
+keeps every ``rft_*`` module apart so that cells can be counted per unit.
+``syn/constraints.sdc`` holds one clock of 3,000 ps, separate minimum and
+maximum delays on every port, and no timing on the reset input before
+placement, because the reset net is not buffered before then.
+
+The summary (``build/synth/summary.txt``, also printed) gives the cells, the
+standard cells per track (all standard cells over 32 tracks, against the
+target of 30,000), the cells of each unit of one lane (the mean over the
+lanes) against its line in ``syn/budget.tsv``, the cells of the shared control
+per lane, the cells of every module of the first lane and the macros with
+their counts. It gives the setup slack twice.
+The first figure is synthesis' own estimate of the laid-out netlist, with its
+wires, clock tree and port buffers. The second, with the ten worst paths, is a
+timing of the netlist with an ideal clock and wires estimated by fan-out, which
+is more pessimistic on nets that layout will buffer. The target fails when the
+cells per track exceed 30,000 or the first figure is negative. A unit over its
+budget line is shown, but does not fail the target. ``make synth-lane`` does
+the same for one lane alone, into ``build/synth-lane/``.
+
+Proofs
+------
+
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys from the
+repository root, so the ``[files]`` of a job name paths from there, into
+``build/formal/NAME/``. It fails when there is no job, and
+when a job ends in anything but a pass, an undecided proof included. A job
+that runs longer than ``FORMAL_TIMEOUT`` (1,800 s by default) is stopped and
+fails.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate one-line faults of the RTL, with
+the old and the new text of the line and the test that must catch each one.
+
+``dv/mutants/draw.py FILES..`` draws lines of the given unit files with
+``shuf`` from a byte stream fixed by ``--seed``, half of them control and half
+data, and picks each line's fault from a fixed list of operators: ``==`` and
+``!=`` swapped, ``<`` and ``>=`` (and ``>`` and ``<=``) swapped, ``&&`` and
+``||`` swapped, ``+`` and ``-`` swapped, ``&`` and ``|`` swapped, ``<<`` and
+``>>`` swapped, an ``if`` condition inverted, ``1'b0`` and ``1'b1`` swapped, a
+constant assignment (a reset value, for example) replaced by a hold of the
+register, and a constant off by one. A line is control when its code (after a
+case label) holds a condition (``if``, ``case``, ``?``), a comparison or a
+logical operator, or when the signal it assigns is named for control (valid,
+enable, state, count and similar words). Every other line is data. The script
+only appends rows, with ``test`` unset, ``in_ci`` 0 and the status ``new``,
+and skips lines that already have a row.
+
+``dv/mutants/run.py`` copies the tree to ``build/mutants/ID/tree``, applies a
+row and runs its test there through the test runner. The test must first pass
+on an unchanged copy. A row is killed when its test fails, and it survives
+when the test passes. A build error or a wall-clock time-out is no kill, so it
+fails the run, and so does a row whose line no longer holds the old text.
+Such rows are the only ones that may leave the table. Rows with a status of
+``waived: reason`` (two at most) or ``equivalent: proof`` are not run.
+
+A unit's rows join CI in the landing where the unit's own tests first pass:
+their ``test`` column is filled in and ``in_ci`` set to 1. ``make mutants`` runs
+the rows with ``in_ci`` 1 and fails if any of them is not killed. With an
+empty table it passes, and with rows of which none is in CI it fails.
+``python3 dv/mutants/run.py ID..`` runs given rows, and ``--update`` writes the
+results into the status column.
+
+CI
+--
+
+``.ci/run`` runs from a clean clone with an empty home folder and no input. It
+installs the Debian packages it needs if they are missing and the Python
+packages of ``dv/model/requirements.txt``, checks that every tool of the flow
+is installed (they come with the machine and no package registry serves
+them), prints their versions and runs ``make ci``.

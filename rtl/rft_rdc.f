@@ -1,0 +1,30 @@
+// Shipped RTL of rft_rdc, written by make filelist
++incdir+include
+lane/rft_agc.v
+lane/rft_eq.v
+lane/rft_fe.v
+lane/rft_frm.v
+lane/rft_itr.v
+lane/rft_itr_farrow.v
+lane/rft_itr_nco.v
+lane/rft_lane.v
+lane/rft_lregs.v
+lane/rft_lregs_track.v
+lane/rft_segbuf.v
+lane/rft_sova.v
+lane/rft_sova_acs.v
+lane/rft_sova_acs_unit.v
+lane/rft_sova_back.v
+lane/rft_sova_bmu.v
+lane/rft_sova_pstore.v
+lane/rft_sova_retime.v
+lane/rft_sova_surv.v
+lane/rft_sova_tbk.v
+lib/rft_reset_sync.v
+ram/rft_ram_1r1w.v
+ram/rft_ram_1rw.v
+top/rft_ctrl.v
+top/rft_out.v
+top/rft_out_status.v
+top/rft_out_stream.v
+top/rft_rdc.v

@@ -1,0 +1,26 @@
+# Timing constraints of the read channel (units of the ASAP7 libraries: ps)
+
+set clock_period 3000
+set clock_port clk
+set reset_port rst_n
+
+create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# Every data port is registered on both sides of the interface, so it gets a
+# fifth of the period outside the block for setup and none for hold.
+set io_max [expr {0.2 * $clock_period}]
+set io_min 0
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# The reset tree is buffered only at placement, so the reset input and the
+# asynchronous reset pins are not timed before it.
+set_false_path -from [get_ports $reset_port]
