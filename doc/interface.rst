@@ -109,6 +109,17 @@ register. A transfer is refused when
 A write to a read-only register is ignored and not refused. Reads of reserved
 bits return zero.
 
+Call the cycle of a transfer's setup phase S. A write to a track register or
+a global register is applied at the clock edge that ends cycle S + 1, so the
+units see the new value from cycle S + 2 on. The command bits of TRK_CTRL
+(CTX_RESET, PHASE_LOAD, SECTOR_ARM) and a TRK_PHASE_STEP write reach the
+units as one-cycle pulses in cycle S + 2. ``pready`` is high in cycle S + 3
+for a track register and in cycle S + 2 for a global register. FIR_COEF and the detector's registers are passed on to
+their unit in cycle S + 2, and their chapters give when the unit applies them.
+A read returns the value that the register held in cycle S + 1. Each unit
+chapter says in which of its pipeline stages it samples a register, and so in
+which slot a new value first acts.
+
 Soft-bit output stream
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -216,7 +227,7 @@ Offset       Name                 Type Reset        Content
 0x040        EQ_CFG               RW   0x0          Equalizer
 0x044        DET_CFG              RW   0x382        Detector
 0x048        DET_TARGET           RW   0x20         Target, scaled
-0x04C        STAT_CFG             RW   0x8          Statistics (reserved)
+0x04C        STAT_CFG             RW   0x0          Statistics (reserved)
 0x050        SYNC_PATTERN         RW   0x0          Sync mark
 0x054        SYNC_CFG             RW   0x20         Sync search
 0x058        RESYNC_PATTERN       RW   0x0          Resync mark
@@ -225,7 +236,7 @@ Offset       Name                 Type Reset        Content
 0x064        SECTOR_CFG2          RW   0x4          Sector layout, continued
 0x068        PRE_CFG              RW   0x0          Preamble (reserved)
 0x06C        WR_CFG               RW   0x0          Write formatter (reserved)
-0x070        WR_PERIOD            RW   0x400000     Write bit period (reserved)
+0x070        WR_PERIOD            RW   0x0          Write bit period (reserved)
 0x080–0x0BC  COUNT[0..15]         RC   0x0          Event counters
 0x100–0x134  FIR_COEF[0..13]      RW   see below    Equalizer taps
 0x200        DET_STAGE_P1         RW   0x0          Staged predictor tap 1
@@ -241,7 +252,8 @@ Offset       Name                 Type Reset        Content
 ============ ==================== ==== ============ ===========================
 
 Registers marked "reserved" belong to units that are not built in this
-release. They hold what is written and have no effect yet. The COUNT type RC
+release. They are accepted without error, read as zero and ignore writes, so
+that no flops are spent on them until their unit exists. The COUNT type RC
 means that any write clears the counter.
 
 FIR_COEF[i] exists for i below ``FIR_TAPS``. After reset the main tap,
@@ -437,8 +449,11 @@ GLB_CONFIG holds ``NUM_LANES`` in bits 3:0, ``TRACKS_PER_LANE`` in bits 7:4
 and ``FIR_TAPS`` in bits 12:8. GLB_OUT_CFG bits 7:0 hold the skew limit in
 bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
-GLB_IRQ_STATUS bit 0 is set by every row discard. GLB_PPP_CFG holds the
-correction threshold in bits 7:0 and the reliability given to corrected bits
-in bits 11:8. GLB_PPP_EVENT[i] holds a signed error event: the flip mask in
-bits 7:0, the sign of each flip (1 for a decided bit of 1) in bits 15:8 and
-an enable in bit 16.
+GLB_IRQ_STATUS bit 0 is set by every row discard.
+
+GLB_PPP_CFG and GLB_PPP_EVENT are reserved, like the per-track reserved
+registers. The post-processor will take its correction threshold from
+GLB_PPP_CFG bits 7:0 and the reliability of corrected bits from bits 11:8.
+GLB_PPP_EVENT[i] will hold a signed error event: the flip mask in bits 7:0,
+the sign of each flip (1 for a decided bit of 1) in bits 15:8 and an enable
+in bit 16.

@@ -98,20 +98,23 @@ module rft_lregs #(
   localparam [1:0] OWNER_EQ = 2'd2;
   localparam [1:0] OWNER_SOVA = 2'd3;
 
-  wire [      TPL-1:0] lregs_hit;
-  wire [TPL*REG_W-1:0] lregs_rdata_trk;
-  wire [      TPL-1:0] lregs_refused;
-  wire [      TPL-1:0] lregs_irq_trk;
-  wire [          1:0] lregs_owner_s0;
-  wire                 lregs_aligned_s0;
-  wire                 lregs_track_ok_s0;
-  wire                 lregs_eq_range_s0;
-  wire                 lregs_sova_range_s0;
-  wire                 lregs_local_hit_s0;
-  wire                 lregs_local_refused_s0;
-  wire [    REG_W-1:0] lregs_local_rdata_s0;
-  reg                  lregs_wait_eq;
-  reg                  lregs_wait_sova;
+  wire [            TPL-1:0] lregs_hit;
+  wire [      TPL*REG_W-1:0] lregs_rdata_trk;
+  wire [            TPL-1:0] lregs_refused;
+  wire [            TPL-1:0] lregs_irq_trk;
+  wire [                1:0] lregs_owner_s0;
+  wire                       lregs_aligned_s0;
+  wire                       lregs_track_ok_s0;
+  wire                       lregs_eq_range_s0;
+  wire                       lregs_sova_range_s0;
+  wire                       lregs_local_hit_s0;
+  wire                       lregs_local_refused_s0;
+  wire [          REG_W-1:0] lregs_local_rdata_s0;
+  reg  [      FRAME_LEN-1:0] lregs_hit_all;
+  reg  [      FRAME_LEN-1:0] lregs_refused_all;
+  reg  [FRAME_LEN*REG_W-1:0] lregs_rdata_all;
+  reg                        lregs_wait_eq;
+  reg                        lregs_wait_sova;
 
   // decode of the request in its first cycle
   assign lregs_aligned_s0 = (lreg_addr[1:0] == 2'b00);
@@ -120,9 +123,19 @@ module rft_lregs #(
   assign lregs_sova_range_s0 = ((lreg_addr >= R_DET_STAGE_P1) && (lreg_addr <= R_DET_COMMIT)) ||
       ((lreg_addr >= R_DET_CTX_BASE) && (lreg_addr <= DET_CTX_LAST)) ||
       ((lreg_addr >= R_DET_TB_BASE) && (lreg_addr <= DET_TB_LAST));
-  assign lregs_local_hit_s0 = lregs_hit[lreg_track];
-  assign lregs_local_refused_s0 = lregs_refused[lreg_track];
-  assign lregs_local_rdata_s0 = lregs_rdata_trk[lreg_track*REG_W+:REG_W];
+  assign lregs_local_hit_s0 = lregs_hit_all[lreg_track];
+  assign lregs_local_refused_s0 = lregs_refused_all[lreg_track];
+  assign lregs_local_rdata_s0 = lregs_rdata_all[lreg_track*REG_W+:REG_W];
+
+  // widen the per-track answers to all four slots
+  always @(*) begin
+    lregs_hit_all = {FRAME_LEN{1'b0}};
+    lregs_refused_all = {FRAME_LEN{1'b0}};
+    lregs_rdata_all = {(FRAME_LEN * REG_W) {1'b0}};
+    lregs_hit_all[TPL-1:0] = lregs_hit;
+    lregs_refused_all[TPL-1:0] = lregs_refused;
+    lregs_rdata_all[TPL*REG_W-1:0] = lregs_rdata_trk;
+  end
   assign lregs_owner_s0 = (!lregs_aligned_s0 || !lregs_track_ok_s0) ? OWNER_NONE :
       lregs_eq_range_s0 ? OWNER_EQ : lregs_sova_range_s0 ? OWNER_SOVA :
       lregs_local_hit_s0 ? OWNER_TRACK : OWNER_NONE;

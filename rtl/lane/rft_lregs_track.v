@@ -64,7 +64,6 @@ module rft_lregs_track (
   localparam [VGA_W-1:0] VGA_RESET = 8'h80;
   localparam [11:0] DET_CFG_RESET = 12'h382;
   localparam [TGT_W-1:0] TARGET_T0_RESET = 8'h20;
-  localparam [31:0] STAT_CFG_RESET = 32'h8;
   localparam [31:0] MARK_CFG_RESET = 32'h20;
   localparam [3:0] MISS_LIMIT_RESET = 4'h4;
 
@@ -77,13 +76,8 @@ module rft_lregs_track (
   reg  [           19:0] trk_fe_dropout_q;
   reg  [            9:0] trk_fine_gain_q;
   reg  [      VGA_W-1:0] trk_vga_q;
-  reg  [           31:0] trk_agc_loop_q;
-  reg  [           31:0] trk_itr_loop_q;
-  reg  [           31:0] trk_itr_slip_q;
-  reg  [           31:0] trk_eq_cfg_q;
   reg  [           11:0] trk_det_cfg_q;
   reg  [    3*TGT_W-1:0] trk_det_target_q;
-  reg  [           31:0] trk_stat_cfg_q;
   reg  [           31:0] trk_sync_pattern_q;
   reg  [           31:0] trk_sync_cfg_q;
   reg  [           31:0] trk_resync_pattern_q;
@@ -91,9 +85,6 @@ module rft_lregs_track (
   reg  [      ROW_W-1:0] trk_codewords_q;
   reg  [           11:0] trk_train_len_q;
   reg  [            3:0] trk_miss_limit_q;
-  reg  [           31:0] trk_pre_cfg_q;
-  reg  [           31:0] trk_wr_cfg_q;
-  reg  [   PERIOD_W-1:0] trk_wr_period_q;
   reg  [      EVT_W-1:0] trk_irq_status_q;
   reg  [      EVT_W-1:0] trk_irq_enable_q;
   wire [EVT_W*CNT_W-1:0] trk_count;
@@ -123,13 +114,8 @@ module rft_lregs_track (
       trk_fe_dropout_q <= FE_DROPOUT_RESET;
       trk_fine_gain_q <= FINE_GAIN_RESET;
       trk_vga_q <= VGA_RESET;
-      trk_agc_loop_q <= 32'd0;
-      trk_itr_loop_q <= 32'd0;
-      trk_itr_slip_q <= 32'd0;
-      trk_eq_cfg_q <= 32'd0;
       trk_det_cfg_q <= DET_CFG_RESET;
       trk_det_target_q <= {{(2 * TGT_W) {1'b0}}, TARGET_T0_RESET};
-      trk_stat_cfg_q <= STAT_CFG_RESET;
       trk_sync_pattern_q <= 32'd0;
       trk_sync_cfg_q <= MARK_CFG_RESET;
       trk_resync_pattern_q <= 32'd0;
@@ -137,9 +123,6 @@ module rft_lregs_track (
       trk_codewords_q <= {ROW_W{1'b0}};
       trk_train_len_q <= 12'd0;
       trk_miss_limit_q <= MISS_LIMIT_RESET;
-      trk_pre_cfg_q <= 32'd0;
-      trk_wr_cfg_q <= 32'd0;
-      trk_wr_period_q <= PERIOD_RESET;
       trk_irq_enable_q <= {EVT_W{1'b0}};
     end else if (trk_wr_en) begin
       case (trk_addr)
@@ -155,13 +138,8 @@ module rft_lregs_track (
           trk_fine_gain_q <= trk_wdata[9:0];
           trk_vga_q <= trk_wdata[23:16];
         end
-        R_AGC_LOOP: trk_agc_loop_q <= trk_wdata;
-        R_ITR_LOOP: trk_itr_loop_q <= trk_wdata;
-        R_ITR_SLIP: trk_itr_slip_q <= trk_wdata;
-        R_EQ_CFG: trk_eq_cfg_q <= trk_wdata;
         R_DET_CFG: trk_det_cfg_q <= trk_wdata[11:0];
         R_DET_TARGET: trk_det_target_q <= trk_wdata[3*TGT_W-1:0];
-        R_STAT_CFG: trk_stat_cfg_q <= trk_wdata;
         R_SYNC_PATTERN: trk_sync_pattern_q <= trk_wdata;
         R_SYNC_CFG: trk_sync_cfg_q <= trk_wdata;
         R_RESYNC_PATTERN: trk_resync_pattern_q <= trk_wdata;
@@ -171,9 +149,6 @@ module rft_lregs_track (
           trk_train_len_q <= trk_wdata[27:16];
         end
         R_SECTOR_CFG2: trk_miss_limit_q <= trk_wdata[3:0];
-        R_PRE_CFG: trk_pre_cfg_q <= trk_wdata;
-        R_WR_CFG: trk_wr_cfg_q <= trk_wdata;
-        R_WR_PERIOD: trk_wr_period_q <= trk_wdata[PERIOD_W-1:0];
         default: ;
       endcase
     end
@@ -249,22 +224,22 @@ module rft_lregs_track (
         R_FE_TA: trk_rdata[19:0] = trk_fe_ta_q;
         R_FE_DROPOUT: trk_rdata[19:0] = trk_fe_dropout_q;
         R_AGC_CFG: trk_rdata = trk_agc_cfg;
-        R_AGC_LOOP: trk_rdata = trk_agc_loop_q;
-        R_ITR_LOOP: trk_rdata = trk_itr_loop_q;
-        R_ITR_SLIP: trk_rdata = trk_itr_slip_q;
-        R_EQ_CFG: trk_rdata = trk_eq_cfg_q;
+        R_AGC_LOOP: trk_rdata = 32'd0;
+        R_ITR_LOOP: trk_rdata = 32'd0;
+        R_ITR_SLIP: trk_rdata = 32'd0;
+        R_EQ_CFG: trk_rdata = 32'd0;
         R_DET_CFG: trk_rdata[11:0] = trk_det_cfg_q;
         R_DET_TARGET: trk_rdata[3*TGT_W-1:0] = trk_det_target_q;
-        R_STAT_CFG: trk_rdata = trk_stat_cfg_q;
+        R_STAT_CFG: trk_rdata = 32'd0;
         R_SYNC_PATTERN: trk_rdata = trk_sync_pattern_q;
         R_SYNC_CFG: trk_rdata = trk_sync_cfg_q;
         R_RESYNC_PATTERN: trk_rdata = trk_resync_pattern_q;
         R_RESYNC_CFG: trk_rdata = trk_resync_cfg_q;
         R_SECTOR_CFG: trk_rdata = trk_sector_cfg;
         R_SECTOR_CFG2: trk_rdata[3:0] = trk_miss_limit_q;
-        R_PRE_CFG: trk_rdata = trk_pre_cfg_q;
-        R_WR_CFG: trk_rdata = trk_wr_cfg_q;
-        R_WR_PERIOD: trk_rdata[PERIOD_W-1:0] = trk_wr_period_q;
+        R_PRE_CFG: trk_rdata = 32'd0;
+        R_WR_CFG: trk_rdata = 32'd0;
+        R_WR_PERIOD: trk_rdata = 32'd0;
         default: trk_addr_hit = 1'b0;
       endcase
     end
@@ -279,10 +254,10 @@ module rft_lregs_track (
   assign trk_fe_ta = {12'd0, trk_fe_ta_q};
   assign trk_fe_dropout = {12'd0, trk_fe_dropout_q};
   assign trk_agc_cfg = {8'd0, trk_vga_q, 6'd0, trk_fine_gain_q};
-  assign trk_agc_loop = trk_agc_loop_q;
-  assign trk_itr_loop = trk_itr_loop_q;
-  assign trk_itr_slip = trk_itr_slip_q;
-  assign trk_eq_cfg = trk_eq_cfg_q;
+  assign trk_agc_loop = 32'd0;
+  assign trk_itr_loop = 32'd0;
+  assign trk_itr_slip = 32'd0;
+  assign trk_eq_cfg = 32'd0;
   assign trk_det_cfg = {20'd0, trk_det_cfg_q};
   assign trk_det_target = {{(32 - 3 * TGT_W) {1'b0}}, trk_det_target_q};
   assign trk_sync_pattern = trk_sync_pattern_q;

@@ -45,8 +45,6 @@ module rft_ctrl #(
   localparam integer NL = NUM_LANES;
   localparam integer REG_W = 32;
   localparam [7:0] SKEW_LIMIT_RESET = 8'd64;
-  localparam integer PPP_CFG_W = 12;
-  localparam integer PPP_EVENT_W = 17;
   localparam integer SUMMARY_GLOBAL = 8;
   localparam [ADDR_BLOCK_W-1:0] LANE_COUNT = NL[ADDR_BLOCK_W-1:0];
   localparam [ADDR_BLOCK_W-1:0] GLOBAL_BLOCK = BLOCK_GLOBAL[ADDR_BLOCK_W-1:0];
@@ -57,38 +55,35 @@ module rft_ctrl #(
   localparam [1:0] ST_LANE = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
 
-  reg     [                           1:0] ctrl_state;
-  reg     [                           2:0] ctrl_lane_s1;
-  reg     [                          11:0] ctrl_offset_s1;
-  reg                                      ctrl_write_s1;
-  reg     [               PPP_EVENT_W-1:0] ctrl_wdata_s1;
-  reg                                      ctrl_global_s1;
+  reg     [             1:0] ctrl_state;
+  reg     [             2:0] ctrl_lane_s1;
+  reg     [            11:0] ctrl_offset_s1;
+  reg                        ctrl_write_s1;
+  reg     [SKEW_LIMIT_W-1:0] ctrl_wdata_s1;
+  reg                        ctrl_global_s1;
 
   // global registers
-  reg     [              SKEW_LIMIT_W-1:0] ctrl_skew_limit;
-  reg                                      ctrl_irq_status;
-  reg                                      ctrl_irq_enable;
-  reg     [                     CNT_W-1:0] ctrl_overflow_count;
-  reg     [                 PPP_CFG_W-1:0] ctrl_ppp_cfg;
-  reg     [NUM_PPP_EVENTS*PPP_EVENT_W-1:0] ctrl_ppp_event;
+  reg     [SKEW_LIMIT_W-1:0] ctrl_skew_limit;
+  reg                        ctrl_irq_status;
+  reg                        ctrl_irq_enable;
+  reg     [       CNT_W-1:0] ctrl_overflow_count;
 
-  wire                                     ctrl_setup;
-  wire    [                           3:0] ctrl_block;
-  wire    [                           1:0] ctrl_track;
-  wire                                     ctrl_lane_ok;
-  wire                                     ctrl_global_ok;
-  wire                                     ctrl_global_wr;
-  wire                                     ctrl_ppp_event_sel;
-  wire    [                           2:0] ctrl_ppp_event_index;
-  reg     [                          31:0] ctrl_global_rdata;
-  reg                                      ctrl_global_hit;
-  wire                                     ctrl_lane_ack;
-  wire    [                          31:0] ctrl_lane_rdata;
-  wire                                     ctrl_lane_err;
-  wire    [                           8:0] ctrl_summary;
-  reg     [                        NL-1:0] ctrl_lane_sel;
-  reg     [                           7:0] ctrl_lane_irq_all;
-  integer                                  lane;
+  wire                       ctrl_setup;
+  wire    [             3:0] ctrl_block;
+  wire    [             1:0] ctrl_track;
+  wire                       ctrl_lane_ok;
+  wire                       ctrl_global_ok;
+  wire                       ctrl_global_wr;
+  wire                       ctrl_ppp_event_sel;
+  reg     [            31:0] ctrl_global_rdata;
+  reg                        ctrl_global_hit;
+  wire                       ctrl_lane_ack;
+  wire    [            31:0] ctrl_lane_rdata;
+  wire                       ctrl_lane_err;
+  wire    [             8:0] ctrl_summary;
+  reg     [          NL-1:0] ctrl_lane_sel;
+  reg     [             7:0] ctrl_lane_irq_all;
+  integer                    lane;
 
   // request decode in the setup phase
   assign ctrl_setup = psel && !penable && (ctrl_state == ST_IDLE);
@@ -110,7 +105,7 @@ module rft_ctrl #(
       ctrl_lane_s1 <= 3'd0;
       ctrl_offset_s1 <= 12'd0;
       ctrl_write_s1 <= 1'b0;
-      ctrl_wdata_s1 <= {PPP_EVENT_W{1'b0}};
+      ctrl_wdata_s1 <= {SKEW_LIMIT_W{1'b0}};
       ctrl_global_s1 <= 1'b0;
       ctrl_lreg_req <= {NL{1'b0}};
       ctrl_lreg_write <= 1'b0;
@@ -130,7 +125,7 @@ module rft_ctrl #(
             ctrl_lane_s1   <= ctrl_block[2:0];
             ctrl_offset_s1 <= paddr[REG_OFS_W-1:0];
             ctrl_write_s1  <= pwrite;
-            ctrl_wdata_s1  <= pwdata[PPP_EVENT_W-1:0];
+            ctrl_wdata_s1  <= pwdata[SKEW_LIMIT_W-1:0];
             ctrl_global_s1 <= ctrl_global_ok;
             if (ctrl_lane_ok) begin
               ctrl_lreg_req <= ctrl_lane_sel;
@@ -172,22 +167,15 @@ module rft_ctrl #(
   assign ctrl_global_wr = (ctrl_state == ST_DONE) && ctrl_global_s1 && ctrl_write_s1 &&
       ctrl_global_hit;
   assign ctrl_ppp_event_sel = (ctrl_offset_s1[11:5] == R_GLB_PPP_EVENT_BASE[11:5]);
-  assign ctrl_ppp_event_index = ctrl_offset_s1[4:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_skew_limit <= SKEW_LIMIT_RESET;
       ctrl_irq_enable <= 1'b0;
-      ctrl_ppp_cfg <= {PPP_CFG_W{1'b0}};
-      ctrl_ppp_event <= {(NUM_PPP_EVENTS * PPP_EVENT_W) {1'b0}};
     end else if (ctrl_global_wr) begin
-      if (ctrl_ppp_event_sel) begin
-        ctrl_ppp_event[ctrl_ppp_event_index*PPP_EVENT_W+:PPP_EVENT_W] <= ctrl_wdata_s1;
-      end
       case (ctrl_offset_s1)
-        R_GLB_OUT_CFG: ctrl_skew_limit <= ctrl_wdata_s1[SKEW_LIMIT_W-1:0];
+        R_GLB_OUT_CFG: ctrl_skew_limit <= ctrl_wdata_s1;
         R_GLB_IRQ_ENABLE: ctrl_irq_enable <= ctrl_wdata_s1[0];
-        R_GLB_PPP_CFG: ctrl_ppp_cfg <= ctrl_wdata_s1[PPP_CFG_W-1:0];
         default: ;
       endcase
     end
@@ -227,7 +215,7 @@ module rft_ctrl #(
     ctrl_global_rdata = 32'd0;
     ctrl_global_hit   = 1'b1;
     if (ctrl_ppp_event_sel) begin
-      ctrl_global_rdata[PPP_EVENT_W-1:0] = ctrl_ppp_event[ctrl_ppp_event_index*PPP_EVENT_W+:PPP_EVENT_W];
+      ctrl_global_rdata = 32'd0;
     end else begin
       case (ctrl_offset_s1)
         R_GLB_ID: ctrl_global_rdata = RDC_ID_VALUE;
@@ -241,7 +229,7 @@ module rft_ctrl #(
         R_GLB_IRQ_STATUS: ctrl_global_rdata[0] = ctrl_irq_status;
         R_GLB_IRQ_ENABLE: ctrl_global_rdata[0] = ctrl_irq_enable;
         R_GLB_OVERFLOW_COUNT: ctrl_global_rdata[CNT_W-1:0] = ctrl_overflow_count;
-        R_GLB_PPP_CFG: ctrl_global_rdata[PPP_CFG_W-1:0] = ctrl_ppp_cfg;
+        R_GLB_PPP_CFG: ctrl_global_rdata = 32'd0;
         default: ctrl_global_hit = 1'b0;
       endcase
     end
