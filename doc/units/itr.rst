@@ -1,0 +1,360 @@
+Timing recovery
+===============
+
+The timing recovery unit (``rft_itr``) turns each track's samples, taken at
+the fixed sample rate, into one interpolated sample per channel bit. Every
+track has its own numerically controlled oscillator (NCO) that keeps the time
+of the next strobe in sample periods, a history of its last five samples and
+a backlog of at most one interpolant. A shared cubic Farrow interpolator
+computes the interpolants. The unit is slot-locked like the rest of the lane,
+so it takes one word per cycle and sends at most one word per track and frame.
+
+In this release the strobes follow TRK_BIT_PERIOD, TRK_START_PHASE and the
+one-time steps written to TRK_PHASE_STEP. The Mueller-Muller detector, the
+loop filter and the window-based slip test are later work, so ITR_LOOP and
+ITR_SLIP have no effect yet.
+
+Ports
+-----
+
+========================== ====== ========== ==========================================
+Port                       Dir    Width      Description
+========================== ====== ========== ==========================================
+``agc_valid``              in     1          Gain word
+``agc_track``              in     2
+``agc_sample``             in     10         Sample, LSB = half an ADC code
+``agc_flags``              in     3
+``lregs_trk_ctrl``         in     32·TPL     TRK_CTRL per track (ENABLE)
+``lregs_bit_period``       in     32·TPL     TRK_BIT_PERIOD per track
+``lregs_start_phase``      in     32·TPL     TRK_START_PHASE per track
+``lregs_itr_loop``         in     32·TPL     ITR_LOOP per track, not used yet
+``lregs_itr_slip``         in     32·TPL     ITR_SLIP per track, not used yet
+``lregs_phase_load``       in     TPL        One-cycle PHASE_LOAD pulse per track
+``lregs_phase_step_valid`` in     TPL        One-cycle TRK_PHASE_STEP write per track
+``lregs_phase_step``       in     16·TPL     Step value of that write
+``itr_valid``              out    1          Interpolant word
+``itr_track``              out    2
+``itr_sample``             out    10         Interpolant, LSB = half an ADC code
+``itr_flags``              out    3
+``itr_event``              out    16         Event bits, only EVT_SLIP is used
+``itr_event_track``        out    2          Slot of the track the event is for
+========================== ====== ========== ==========================================
+
+Every output is a register and is zero while the unit is in reset. A word
+with ``itr_valid`` low carries sample and flags zero, and ``itr_event`` is
+zero in every cycle without an event.
+
+Number formats
+--------------
+
+============== ========================== ===========================================
+Quantity       Format                     Meaning
+============== ========================== ===========================================
+T              unsigned, 24 bits, 21 frac TRK_BIT_PERIOD bits 23:0, bit period in
+                                          samples, 1.005 to 5.0
+START          unsigned, 16 bits, 16 frac TRK_START_PHASE bits 15:0
+STEP           signed, 16 bits, 14 frac   TRK_PHASE_STEP bits 15:0, −2 to +2 samples
+acc            unsigned, 24 bits, 21 frac Time of the next strobe, per track
+m              unsigned, 12 bits          Interpolation phase μ = m / 4096
+x, y           signed, 10 bits            Samples and interpolants
+============== ========================== ===========================================
+
+Below, every time quantity is an integer in units of 2^−21 sample periods,
+so T is the register value itself, START enters as START·2^5 and STEP as
+STEP·2^7. The operator ``>>`` is an arithmetic shift (floor), and ``&`` a
+bitwise AND on the two's complement value.
+
+Strobe timing
+-------------
+
+The NCO counts time in samples, not in bits. After a restart, strobe k falls
+at sample time
+
+.. code-block:: text
+
+   t_k = 1 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
+
+where time 0 is the first sample of the run. The interpolant of a strobe at
+time t lies between samples ⌊t⌋ and ⌊t⌋ + 1, uses the four samples ⌊t⌋ − 1 to
+⌊t⌋ + 2 as its taps, and has μ = frac(t). The first strobe falls between
+samples 1 and 2, so it uses samples 0 to 3 of the run and never a sample from
+before the restart.
+
+We keep the accumulator in sample units and add T at every strobe, so μ is
+just the fraction of the accumulator. An oscillator that counted bit phase
+instead would give μ only after dividing its phase by its step, and its
+fraction equals μ only at a ratio of exactly 1. The sample-unit accumulator
+needs no divide.
+
+For example, at T = 0x300000 (1.5 samples, ratio 0.667) and START = 0x8000 the
+strobes fall at 1.5, 3.0, 4.5, 6.0 and so on. From the run's frame 3 on, the
+track's frames then repeat the pattern μ = 0.5, empty (a skip), μ = 0.
+
+Frame algorithm
+---------------
+
+Each track keeps the following state.
+
+============ ==================================================================
+State        Content
+============ ==================================================================
+h[0..4]      The last five samples, h[4] newest, and their flags hf[0..4]
+acc          Time of the next strobe relative to sample n − 2, where n is the
+             newest sample
+backlog      Empty, or the μ of one interpolant that is still to be sent
+carry        Flags that are still to be sent, three bits
+run          The track has started since it was last disabled
+============ ==================================================================
+
+A track's *frame* is its input word. When the newest sample is x[n] (n counts
+the valid words of the run), the *current interval* lies between x[n − 2] and
+x[n − 1] (taps h[1..4]) and the *previous interval* lies between x[n − 3] and
+x[n − 2] (taps h[0..3]). Each valid word of an enabled track runs the steps
+below. STEP is the pending step, or 0 if there is none, and the pending step
+is cleared. The conditions for a restart are given under Commands, enable
+and restart.
+
+.. code-block:: text
+
+   # restart
+   if restart:
+       h = [0, 0, 0, 0, 0];  hf = [0, 0, 0, 0, 0]
+       acc = 3 * 2^21 + START * 2^5
+       backlog = empty;  carry = 0
+   run = 1
+
+   # history
+   h = h[1..4] + [x];  hf = hf[1..4] + [f]
+   carry = carry | f
+
+   # strobes due in this frame
+   a = min(acc + STEP * 2^7, 8 * 2^21 - 1)
+   q[k] = a - 2^21 + k * T           for k = 0, 1, 2, 3
+   D = number of k in 0..2 with q[k] < 0
+   acc = q[D]
+
+   # each due strobe k < D, in order of k
+   class(q) = current   if (q >> 21) == -1
+              previous  if (q >> 21) == -2
+              lost      if (q >> 21) <= -3
+   mu(q)    = (q & 0x1FFFFF) >> 9
+
+   # one interpolant per frame
+   queue = [backlog, if not empty, as a previous-interval entry]
+           + [every due strobe that is not lost, in order of k]
+   out = queue[0], or none if the queue is empty
+   backlog = the current-interval entry of queue[1..], or empty
+   dropped = lost strobes + entries of queue[1..] that did not become
+             the backlog
+   if dropped > 0:  carry = carry | SLIP;  raise EVT_SLIP
+   if out:
+       taps = h[0..3] for a previous-interval entry, h[1..4] otherwise
+       send y = farrow(taps, mu) with flags OR(hf of taps) | carry
+       carry = 0
+
+Here q[k] + 2^21 is the position of due strobe k measured from x[n − 2], so a
+current strobe lies in the current interval, a previous strobe lies one
+interval back (it is late, because a negative step moved it into the past),
+and a lost strobe lies two or more intervals back, beyond the history. The
+limit on ``a`` only matters when large positive steps pile up, and it keeps
+acc below 7 samples. For T in the legal range, q[3] is never negative, at most
+one strobe of each class is due in a frame, and acc stays in 0 to 7 samples,
+so it fits 24 bits.
+
+The queue order is the order of sending. A backlog entry always comes from
+the previous frame's current interval, which is this frame's previous
+interval, so it uses taps h[0..3] and its own μ. This is why the history holds
+five samples: the backlog of frame n − 1 is sent in frame n from the older
+four.
+
+Skips, stuffs and slips
+-----------------------
+
+Because T is larger than one sample, a frame has at most one strobe due
+unless a negative step intervenes. A frame without a due strobe and without a backlog sends
+no word (valid low), which is a *skip*. At T = 1.005 a skip comes about every
+200 frames, and at T = 4.17 (ratio 0.24) about three frames in four are skips.
+
+Two strobes can be due in one frame only after a negative step, because the
+step moves the next strobe into the previous interval while the strobe after
+it still falls into the current one. The late strobe is sent at once from the
+older four taps, and the second one (a *stuff*) becomes the backlog and is sent
+in the next frame, again from the older four taps. The backlog drains at the
+next frame that has no strobe of its own, so at a ratio near 1 it can stay
+occupied for many frames.
+
+A stuff that finds the backlog full cannot be sent. In that frame the unit
+sends the backlog, keeps the current-interval strobe as the new backlog and
+drops the late strobe. Every frame that drops one or more strobes (late or
+lost) raises EVT_SLIP once, and FLAG_SLIP is set on the word sent in that
+frame, or on the track's next word when the frame sends none. For example,
+at T = 1.005 a step of −0.5 right after a strobe with μ = 0.3 gives the due
+positions −0.195 and 0.81 in one frame: the first is sent late, the second
+becomes the backlog. A step of −1.0 in the next frame makes another late
+strobe while the backlog is full, so that frame drops the late strobe and
+raises EVT_SLIP.
+
+Flags
+-----
+
+The flags of an interpolant are the OR of the flags of its four taps and of
+``carry``. The carry collects the flags of every input word of the track since
+the track's previous output word, including the word of the frame itself,
+and the SLIP bit of a dropping frame. A flagged sample that falls between two
+strobes at a low ratio is therefore never lost, and a sample's flags can also
+appear on the word sent in the frame in which it arrives when that word is a
+backlog that does not use it as a tap. A restart clears the carry together
+with the history, so the flags of samples that a restart discards are
+discarded with them.
+
+Farrow interpolator
+-------------------
+
+The interpolator evaluates the cubic Lagrange polynomial through the taps
+(x_−1, x_0, x_1, x_2) at μ in Horner form, as y = x_0 + μ·(c1 + μ·(c2 + μ·c3)).
+The coefficients scaled by 6 are integers, so we compute them exactly and
+fold the remaining 1/6 into the last multiplication by μ.
+
+.. code-block:: text
+
+   v3 = -x_-1 + 3*x_0 - 3*x_1 + x_2
+   v2 = 3*x_-1 - 6*x_0 + 3*x_1
+   v1 = -2*x_-1 - 3*x_0 + 6*x_1 - x_2
+   t2 = v2 + ((m * v3 + 2^11) >> 12)
+   t1 = v1 + ((m * t2 + 2^11) >> 12)
+   g  = round(8 * m / 3)                 # μ/6 in units of 2^-16
+   y  = sat(x_0 + ((g * t1 + 2^15) >> 16), 10)
+
+``sat(a, 10)`` clamps to −512 to 511. The value 8·m/3 is never a half, so
+g is the nearest integer, which equals (8·m + 1) // 3. The hardware forms it
+as ((8·m + 1)·43691) >> 17, which is exact for every m. At μ = 0 the
+interpolant is x_0 exactly. The intermediate values stay within the widths
+below for every 10-bit input, so only y is saturated (a full-scale input
+can overshoot to −640 and +639).
+
+====== ======== ==================
+Value  Width    Range
+====== ======== ==================
+v3     13 bits  −4092 to 4092
+v2, v1 14 bits  −6138 to 6138
+t2     14 bits  −6138 to 6138
+t1     14 bits  −6906 to 6906
+g      14 bits  0 to 10920
+y      11 bits  −640 to 639, then
+                saturated to 10 bits
+====== ======== ==================
+
+Truncating μ to 12 bits adds at most 2^−12 of a sample of timing error.
+
+Commands, enable and restart
+----------------------------
+
+The unit reads ENABLE, TRK_BIT_PERIOD and TRK_START_PHASE of a word's track in
+the cycle in which the word is at its input. The pulses ``lregs_phase_load``
+and ``lregs_phase_step_valid`` may come in any cycle. Each track latches them,
+and they are taken by the track's first input word in the same cycle as the
+pulse or later.
+
+* A word with ENABLE low is not processed and sends no word. It clears run,
+  so the track's next valid word restarts it, and it discards a pending step
+  or PHASE_LOAD.
+* An invalid word (``agc_valid`` low) of an enabled track changes nothing and
+  sends no word. Pending commands stay pending.
+* A valid word of an enabled track restarts the track when run is 0 (the
+  first valid word after ENABLE rose) or when a PHASE_LOAD is pending. It then
+  applies the pending step, if any, so a step taken together with a restart
+  adds to 3 + START.
+* A second TRK_PHASE_STEP write before the first is taken replaces it.
+* A slot at or above TPL behaves as a disabled track.
+* A reset clears every track's state and every pending command, and the
+  words in flight are lost.
+
+A restart therefore starts from an empty (zero) history, and its first
+interpolant comes in the run's frame 3 unless a step moves it.
+TRK_BIT_PERIOD may change at any time and is used from the first word that
+sees it. Values outside the legal range, which the register block refuses,
+give undefined interpolants but cannot disturb other tracks.
+
+Latency and output timing
+-------------------------
+
+A word that enters in cycle c produces its output word in cycle c + 8 (two
+frames), in the same slot, with ``itr_track`` equal to the input word's
+track. EVT_SLIP of a frame is raised in the same cycle c + 8, with
+``itr_event_track`` set to the track. A track's words leave in the order
+of the queue above, at most one per frame.
+
+The reference model ``rftmodel.itr.itr_track`` runs the frame algorithm on
+the words of one track from the first word after the track was enabled. An
+invalid word is ``None``, ``steps[f]`` is the step taken by the word of frame
+f, and ``loads`` lists the frames that take a PHASE_LOAD. The model numbers
+each output word by the input frame in whose cycle the word leaves the unit,
+which is f + 2 for a word produced by frame f.
+
+Implementation
+--------------
+
+The per-track state sits in rings of four registers that advance every cycle,
+so a track's state passes the update logic once per frame and no track can
+reach another track's state. The NCO update is spread over three of the four
+ring stages, and the Farrow interpolator is a four-stage pipeline whose last
+three stages hold one multiplication each.
+
+====== ==================================================================
+Cycle  Work
+====== ==================================================================
+c      Input word, register images selected by track
+c + 1  Pending commands taken, restart, history shift, a = acc + step
+c + 2  q[0..3] and the class and μ of each due strobe
+c + 3  Queue, backlog, carry and flags, tap select
+c + 4  Taps to v3, v2, v1, and g from m
+c + 5  t2
+c + 6  t1
+c + 7  y, saturated, into the output register (seen in cycle c + 8)
+====== ==================================================================
+
+The step enters the NCO as one phase adjustment added to acc, and T as the
+per-frame period. The timing loop will add its proportional term to the
+phase adjustment and its integral term to the period, so the NCO itself does
+not change.
+
+Verification
+------------
+
+The unit has its own testbench (``dv/units/itr``), which drives ``rft_itr``
+with four tracks of stimulus from a PRE script and compares the outputs of
+every cycle (valid, slot, sample, flags and EVT_SLIP) with the reference
+model. The expected words come from ``rftmodel.itr.itr_track`` run by run,
+and the PRE script checks that the model's cycle-level ``TimingRecovery``
+gives the same words before it takes the slip events from it. ``make test``
+runs the tests of ``dv/tests/itr.txt``, and ``make test SIM=verilator`` runs
+them in Verilator.
+
+================ ==========================================================
+Test             Stimulus
+================ ==========================================================
+itr_ratios       One track at each ratio 0.24, 0.5, 0.96 and 0.995, with
+                 flags on samples that fall between strobes
+itr_mixed        The ratios shuffled over the tracks, the two ends of the
+                 period range and period changes in a run
+itr_stuff        Negative steps that force stuffs, stuffs with a full
+                 backlog (slips), lost strobes, positive steps (skips),
+                 steps in every cycle of the frame and the position limit
+itr_restart      ENABLE toggling, PHASE_LOAD around the word's cycle,
+                 invalid words in a run, commands of a disabled track and
+                 a reset in mid-traffic with commands right after it
+itr_random_N     Random periods, steps, loads, enables, flags, invalid
+                 words and full-scale bursts from the seed, and one reset
+itr_tracks3      The random case with three tracks per lane
+itr_randinit     itr_ratios from a random initial state of the unit
+================ ==========================================================
+
+The checker ``rft_chk_itr`` is bound into every instance. It asserts that a
+word leaves only for a valid word of an enabled track two frames earlier and
+in its slot, that words with valid low carry zeros, that every strobe owed
+in a frame is sent, kept as the backlog or dropped, that EVT_SLIP is raised
+exactly in the frames that drop one and marks the frame's word with
+FLAG_SLIP, that a backlog holds only a current-interval strobe of a frame
+that sent a word, that the accumulator stays below 7 samples, and that with
+a legal period at most one current and one late strobe are due in a frame.
+
