@@ -1,0 +1,160 @@
+Reference model
+===============
+
+The reference model is a Python package, ``rftmodel`` in ``dv/model``, that
+predicts what a lane does from the ADC samples and register writes that a
+test applied. It is written from the specification alone. Every unit that the
+specification fixes bit for bit is modelled bit for bit and cycle for cycle,
+and the detector also has a floating-point form that sets the error-rate
+target. The package needs NumPy and SciPy, and its own tests run under
+pytest, all three pinned in ``dv/model/requirements.txt``.
+
+Units
+-----
+
+Each unit of the lane is a cycle model that takes the previous unit's words
+and returns its own, one word per cycle with the cycle in which the unit sends
+it. ``rftmodel.lane.run_lane`` chains them for one lane. The per-track
+functions in the second column run one track's words without any cycle
+bookkeeping, for unit testbenches.
+
+============ ============================== ========================================
+Module       Per-track function             Follows
+============ ============================== ========================================
+``fe``       ``fe_track``, ``condition``    :doc:`units/fe`
+``agc``      ``gain_track``                 :doc:`units/agc`
+``itr``      ``itr_track``, ``farrow``      :doc:`units/itr`
+``eq``       ``fir_track``                  :doc:`units/eq`
+``bmu``      ``branch_metrics``             :doc:`units/sova` (branch metrics, store)
+``sova``     ``acs_step``, ``sova_track``   :doc:`units/sova`, :doc:`units/sova_traceback`
+``frm``      ``FramingTrack``, ``segments`` :doc:`units/frm`, :doc:`units/segbuf`
+``out``      ``parse_stream``               :doc:`interface`, :doc:`units/out`
+============ ============================== ========================================
+
+Everything from the ADC port to the framing unit's codeword bits is exact,
+including flags, skips, stuffs, restarts, parameter-store commits and the
+release step of every decision. The output scheduler is modelled only as far
+as it is deterministic. The model predicts the content, ERASE, sync flags and
+parity of every segment, and it checks the beat layout, TUSER and the row
+order of the stream. When a segment is sent, whether it is timed out and
+which rows are discarded depend on backpressure and on the other tracks'
+timing, so the model does not predict them. It does flag a TIMEOUT of a
+segment that was complete when its row started.
+
+The model does not yet cover the AFE control bus timing, the event counters
+and interrupts, or the register read path. The gain, timing and LMS loops,
+the statistics engine, the post-processor and the write formatter are later
+work in the design and are not modelled.
+
+Floating-point detector
+-----------------------
+
+``rftmodel.floatdet`` holds the detector against which the error rate of the
+design is measured. It is the same 16-state trellis with the same contexts
+and branches, in floating point and without saturation or modulo arithmetic.
+
+The branch metric is the noise-predictive form of the correlation-sensitive
+metric of *Correlation-Sensitive Adaptive Sequence Detection* (Section II-B),
+ln σ_c² + e_b²/σ_c², with a two-tap predictor and a bias per context. The
+per-context mean and covariance of the residuals are learned from a known
+training sequence, as in *Channel modeling and detector design for dynamic
+mode high density probe storage* (Section III-D), and the predictor, bias and
+prediction-error variance follow from them. ``ForgettingTracker`` keeps the
+same statistics recursively with the forgetting factor 1 − 2^−k of the first
+paper (Section III), starting each context as a running mean. The Euclidean
+detector uses e_b² alone. ``bmu.store_from_statistics`` turns learned
+statistics into the register values of the parameter store with the rounding
+of the detector chapter, so a test can load the design with what the float
+detector learned.
+
+Long runs are cut into chunks of 4,096 steps with 96 steps of overlap on each
+side, which run side by side. A decision can differ from a full-length run
+only where two survivors have not merged within 96 steps.
+
+Dump files
+----------
+
+A testbench that wants its run compared writes the files below into its test
+folder. Values are decimal unless the table says otherwise, and every file
+has one record per line.
+
+======================= ==========================================================
+File                    Line
+======================= ==========================================================
+``regs.txt``            ``# NUM_LANES TRACKS_PER_LANE FIR_TAPS`` once, then every
+                        accepted APB write as ``cycle paddr pwdata`` (hex address
+                        and data)
+``adc_l<L>.txt``        ``cycle sample frame`` for every cycle from the end of
+                        reset
+``fe_l<L>.txt``,        ``cycle slot sample flags`` for every valid word
+``itr_l<L>.txt``,
+``eq_l<L>.txt``
+``bmu_l<L>.txt``        ``cycle slot m0 ... m31`` for every valid word
+``dec_l<L>.txt``        ``cycle slot bit rel y flags`` for every decision
+``out.txt``             ``cycle tdata tuser tlast`` for every accepted beat (hex
+                        data and TUSER)
+``written_t<G>.txt``    ``sector bits`` with the channel bits written on global
+                        track G, one sector a line
+``resets.txt``          ``assert release`` for every reset after the first, the
+                        release being the first cycle out of reset
+======================= ==========================================================
+
+Stream comparison
+-----------------
+
+``dv/model/check_streams.py --dir TESTDIR`` replays the register writes, runs
+every lane that has a stream dump from its ADC samples, and compares each
+stream per track in order, value, flags and cycle. When ``out.txt`` is there
+it also checks the output stream against the model's segments. It prints the
+number of words compared per stream and exits with 1 on any difference, on a
+missing or unreadable file, and when a dumped stream holds no word at all.
+``--expect fe,itr,eq,bmu,dec,out`` names the dumps that a test must have
+written. Each difference is printed as the stream, lane, track, word index,
+and the expected and seen values.
+
+The comparison makes the following assumptions where the specification does
+not yet fix a detail.
+
+* A register write is seen by a unit that samples the register in the logged
+  cycle or later, and command pulses and unit register bus requests happen in
+  the logged cycle. ``--image-latency``, ``--command-latency`` and
+  ``--unit-bus-latency`` shift these by a number of cycles.
+* The front end's slot counter is zero in cycle 0 of the dumps and in the
+  first cycle after every later reset (``--slot-phase`` shifts it).
+* The monitors stop one edge before the ADC log, so each lane is compared up
+  to the last cycle that any of its stream dumps reached.
+* The framing unit reads its layout registers in the cycle in which the
+  decision enters it.
+* A global register address with a non-zero track field is accepted, and the
+  range check of TRK_BIT_PERIOD looks at bits 23:0 only.
+
+Error rate
+----------
+
+``dv/model/ber.py --dir TESTDIR`` measures the design's bit error rate from
+``dec_l<L>.txt`` and ``written_t<G>.txt`` and runs the float detector on the
+same equalized samples y. Each written sector is found in the decision stream
+by correlation, and the first 64 bits of each sector are left out while the
+detector settles. The float detector learns its statistics from the first
+20,000 aligned bits, and both rates are counted over the remaining bits. The
+run passes when, on at least four tracks of at least 500,000 counted bits
+each, the float rate lies within a factor of two of 1e-3 and the design's
+rate is at most 1.3 times the float rate. The float Euclidean rate is
+printed alongside, and ``--euclid-dir`` adds the design's Euclidean-mode rate
+from a second run of the same plant. ``ber.find_setting`` bisects a plant
+setting until the float rate reaches 1e-3.
+
+Tests of the model
+------------------
+
+``python3 -m pytest dv/model`` checks the model against independent
+computations and against the worked examples of the chapters. The Farrow
+interpolator is compared with SciPy's Lagrange polynomial within 0.65 LSB,
+the strobe times with their closed form, and the FIR with
+``numpy.convolve``. The modulo ACS is compared with an unbounded-integer
+Viterbi, the traceback's decisions with the float Viterbi, and the float
+Viterbi with a brute-force search over all paths. The DC loop, dropout
+detection, frame-marker realignment, stuffs and slips are checked against
+their specified behaviour. ``check_streams.py`` and ``ber.py`` run on dumps
+that the model writes itself, unchanged and with planted faults, and must
+pass the first and fail the second.

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+"""Bit error rate of the detector against the floating-point model."""
+
+import argparse
+import glob
+import os
+import re
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from rftmodel import dumps, floatdet, regmap  # noqa: E402
+from rftmodel.fixed import sfield  # noqa: E402
+
+RATIO_LIMIT = 1.3
+TRACKS_NEEDED = 4
+BITS_NEEDED = 500000
+GOAL_BER = 1e-3
+
+
+def align(decided, sector, start):
+    """Offset in decided at which sector's bits match best, searched from start.
+
+    Returns (offset, agreement) with agreement the fraction of equal bits.
+    """
+    tail = 2.0 * decided[start:] - 1.0
+    probe = 2.0 * np.asarray(sector, dtype=float) - 1.0
+    if len(tail) < len(probe):
+        return None, 0.0
+    size = 1 << int(np.ceil(np.log2(len(tail) + len(probe))))
+    score = np.fft.irfft(np.fft.rfft(tail, size) * np.conj(np.fft.rfft(probe, size)), size)
+    score = score[:len(tail) - len(probe) + 1]
+    best = int(np.argmax(score))
+    return start + best, (score[best] / len(probe) + 1.0) / 2.0
+
+
+def track_target(replay, lane, slot):
+    value = replay.track(lane, slot).value(regmap.DET_TARGET, 1 << 62)
+    return tuple(float(sfield(value, 8 * index, 8)) for index in range(3))
+
+
+def sector_runs(decided, written, settle):
+    """Aligned (begin, end, bits) of every written sector in the decision stream."""
+    runs = []
+    start = 0
+    for sector in sorted(written):
+        bits = np.array(written[sector], dtype=int)
+        offset, agreement = align(decided, bits, start)
+        if offset is None or agreement < 0.9:
+            raise ValueError(f"sector {sector} not found in the decisions "
+                             f"(best agreement {agreement:.3f})")
+        runs.append((offset + settle, offset + len(bits), bits[settle:]))
+        start = offset + len(bits)
+    return runs
+
+
+def load_replay(testdir):
+    (lanes, tracks_per_lane, fir_taps), writes = dumps.read_regs(
+        os.path.join(testdir, "regs.txt"))
+    return regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
+
+
+def measure_track(testdir, replay, lane, slot, gtrack, train_bits, settle):
+    rows = [row for row in dumps.read_dec(os.path.join(testdir, f"dec_l{lane}.txt"))
+            if row[1] == slot]
+    written = dumps.read_written(os.path.join(testdir, f"written_t{gtrack}.txt"))
+    decided = np.array([row[2] for row in rows], dtype=int)
+    y = np.array([row[4] for row in rows], dtype=float)
+    runs = sector_runs(decided, written, settle)
+    target = track_target(replay, lane, slot)
+
+    truth = np.concatenate([bits for _, _, bits in runs])
+    index = np.concatenate([np.arange(begin, end) for begin, end, _ in runs])
+    if len(truth) <= train_bits:
+        raise ValueError(f"only {len(truth)} aligned bits, {train_bits} needed for training")
+    stats = floatdet.train_statistics(y[index[:train_bits]], truth[:train_bits], target)
+    model = floatdet.detect(y, target, stats)
+    euclid = floatdet.detect(y, target, euclid=True)
+    scored = slice(train_bits, None)
+    return {
+        "bits": len(truth) - train_bits,
+        "rtl": int(np.count_nonzero(decided[index][scored] != truth[scored])),
+        "model": int(np.count_nonzero(model[index][scored] != truth[scored])),
+        "euclid": int(np.count_nonzero(euclid[index][scored] != truth[scored])),
+    }
+
+
+def find_setting(error_rate, low, high, goal=GOAL_BER, steps=12):
+    """Plant setting at which error_rate(setting) reaches goal.
+
+    error_rate must rise with the setting (a noise level, say). We bisect on
+    the log of the rate and return (setting, rate) of the closest probe.
+    """
+    best = None
+    for _ in range(steps):
+        middle = 0.5 * (low + high)
+        rate = error_rate(middle)
+        if best is None or abs(np.log(max(rate, 1e-12) / goal)) < abs(np.log(max(best[1], 1e-12) / goal)):
+            best = (middle, rate)
+        if rate > goal:
+            high = middle
+        else:
+            low = middle
+    return best
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="test folder with the dumps")
+    parser.add_argument("--euclid-dir", help="same plant run with EUCLID set")
+    parser.add_argument("--min-bits", type=int, default=BITS_NEEDED)
+    parser.add_argument("--min-tracks", type=int, default=TRACKS_NEEDED)
+    parser.add_argument("--train-bits", type=int, default=20000)
+    parser.add_argument("--settle", type=int, default=64,
+                        help="bits at each sector start left out of the count")
+    parser.add_argument("--goal", type=float, default=GOAL_BER)
+    parser.add_argument("--goal-band", type=float, default=2.0,
+                        help="the model's rate must lie within goal/band and goal*band")
+    args = parser.parse_args()
+
+    failures = []
+    try:
+        replay = load_replay(args.dir)
+        euclid_replay = load_replay(args.euclid_dir) if args.euclid_dir else None
+    except dumps.DumpError as error:
+        print(f"BER FAILED: {error}")
+        return 1
+    tracks_per_lane = replay.tracks_per_lane
+    names = glob.glob(os.path.join(args.dir, "written_t*.txt"))
+    gtracks = sorted(int(re.search(r"written_t(\d+)\.txt$", name).group(1)) for name in names)
+    if len(gtracks) < args.min_tracks:
+        failures.append(f"{len(gtracks)} tracks written, {args.min_tracks} needed")
+
+    results = {}
+    print(f"{'track':>5} {'bits':>8} {'rtl':>10} {'model':>10} {'ratio':>6} {'euclid':>10}")
+    for gtrack in gtracks:
+        lane, slot = divmod(gtrack, tracks_per_lane)
+        try:
+            result = measure_track(args.dir, replay, lane, slot, gtrack,
+                                   args.train_bits, args.settle)
+        except (dumps.DumpError, ValueError) as error:
+            failures.append(f"track {gtrack}: {error}")
+            continue
+        results[gtrack] = result
+        bits = result["bits"]
+        rtl, model, euclid = (result[key] / bits for key in ("rtl", "model", "euclid"))
+        ratio = rtl / model if model else float("inf")
+        print(f"{gtrack:5d} {bits:8d} {rtl:10.3e} {model:10.3e} {ratio:6.2f} {euclid:10.3e}")
+        if bits < args.min_bits:
+            failures.append(f"track {gtrack}: {bits} bits counted, {args.min_bits} needed")
+        if not args.goal / args.goal_band <= model <= args.goal * args.goal_band:
+            failures.append(f"track {gtrack}: model rate {model:.3e} is not at the "
+                            f"{args.goal:.0e} setting")
+        if model == 0 or ratio > RATIO_LIMIT:
+            failures.append(f"track {gtrack}: rate ratio {ratio:.2f} above {RATIO_LIMIT}")
+
+    if args.euclid_dir:
+        for gtrack in gtracks:
+            lane, slot = divmod(gtrack, tracks_per_lane)
+            try:
+                result = measure_track(args.euclid_dir, euclid_replay, lane, slot, gtrack,
+                                       args.train_bits, args.settle)
+            except (dumps.DumpError, ValueError) as error:
+                failures.append(f"Euclidean run, track {gtrack}: {error}")
+                continue
+            print(f"{gtrack:5d} Euclidean mode: rtl {result['rtl'] / result['bits']:.3e} "
+                  f"over {result['bits']} bits")
+
+    for failure in failures:
+        print(f"BER FAILED: {failure}")
+    if not results:
+        print("BER FAILED: no track measured")
+        return 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

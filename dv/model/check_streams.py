@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Compare the lane streams that a test dumped with the reference model."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from rftmodel import dumps, frm, out, regmap  # noqa: E402
+from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
+
+STREAMS = ("fe", "itr", "eq", "bmu", "dec")
+SHOWN = 5
+
+
+def expected_rows(stretches, name, last_cycle):
+    """Model words of one stream as dump rows, up to the last dumped cycle."""
+    if isinstance(stretches, list):
+        rows = []
+        for streams in stretches:
+            rows.extend(expected_rows(streams, name, last_cycle))
+        return rows
+    streams = stretches
+    if name == "bmu":
+        rows = [(cycle, slot, list(metrics)) for cycle, slot, metrics in streams.bmu]
+    elif name == "dec":
+        rows = [(word.cycle, word.slot, *word.value, word.flags)
+                for word in streams.sova if word.valid]
+    else:
+        words = {"fe": streams.fe, "itr": streams.itr, "eq": streams.eq}[name]
+        rows = [(word.cycle, word.slot, word.value, word.flags) for word in words if word.valid]
+    return [row for row in rows if row[0] <= last_cycle]
+
+
+def read_stream(path, name):
+    if name == "bmu":
+        return dumps.read_bmu(path)
+    if name == "dec":
+        return dumps.read_dec(path)
+    return dumps.read_words(path)
+
+
+def compare(name, lane, expected, seen, tracks, check_cycles):
+    """Returns (words compared, list of mismatch texts)."""
+    problems = []
+    compared = 0
+    expected_split = dumps.per_track(expected, 4)
+    seen_split = dumps.per_track(seen, 4)
+    for track in range(4):
+        want = expected_split[track]
+        have = seen_split[track]
+        if track >= tracks and have:
+            problems.append(f"{name} lane {lane} track {track}: {len(have)} words in an "
+                            f"unused slot")
+            continue
+        shown = 0
+        for index, (model_row, dump_row) in enumerate(zip(want, have)):
+            compared += 1
+            same = model_row[1:] == tuple(dump_row[1:]) if name != "bmu" else \
+                list(model_row[2]) == list(dump_row[2])
+            if check_cycles and model_row[0] != dump_row[0]:
+                same = False
+            if not same:
+                if shown < SHOWN:
+                    problems.append(f"{name} lane {lane} track {track} word {index}: "
+                                    f"expected {_text(model_row)}, seen {_text(dump_row)}")
+                shown += 1
+        if shown > SHOWN:
+            problems.append(f"{name} lane {lane} track {track}: {shown - SHOWN} more mismatches")
+        if len(want) != len(have):
+            problems.append(f"{name} lane {lane} track {track}: expected {len(want)} words, "
+                            f"seen {len(have)}")
+    return compared, problems
+
+
+def _text(row):
+    if isinstance(row[2], list):
+        return f"cycle {row[0]} metrics {' '.join(str(value) for value in row[2])}"
+    return f"cycle {row[0]} " + " ".join(str(value) for value in row[2:])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="test folder with the dumps")
+    parser.add_argument("--expect", default="",
+                        help="comma-separated streams that must be present (fe,itr,eq,bmu,dec,out)")
+    parser.add_argument("--no-cycles", action="store_true",
+                        help="compare values and order only, not the cycle of each word")
+    parser.add_argument("--image-latency", type=int, default=0)
+    parser.add_argument("--command-latency", type=int, default=0)
+    parser.add_argument("--unit-bus-latency", type=int, default=0)
+    parser.add_argument("--slot-phase", type=int, default=0)
+    parser.add_argument("--settle", type=int, default=4000,
+                        help="cycles before the end of out.txt in which a finished "
+                             "segment may still be unsent")
+    args = parser.parse_args()
+
+    expect = [name for name in args.expect.split(",") if name]
+    for name in expect:
+        if name not in STREAMS + ("out",):
+            print(f"CHECK FAILED: unknown stream {name}")
+            return 1
+    try:
+        (lanes, tracks_per_lane, fir_taps), writes = dumps.read_regs(
+            os.path.join(args.dir, "regs.txt"))
+    except dumps.DumpError as error:
+        print(f"CHECK FAILED: {error}")
+        return 1
+    replay = regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
+    try:
+        resets = dumps.read_resets(os.path.join(args.dir, "resets.txt"))
+    except dumps.DumpError as error:
+        print(f"CHECK FAILED: {error}")
+        return 1
+    timing = RegisterTiming(args.image_latency, args.command_latency, args.unit_bus_latency)
+
+    problems = []
+    summary = []
+    model_segments = {}
+    out_path = os.path.join(args.dir, "out.txt")
+    check_out = os.path.exists(out_path) or "out" in expect
+    for lane in range(lanes):
+        present = [name for name in STREAMS
+                   if os.path.exists(os.path.join(args.dir, f"{name}_l{lane}.txt"))]
+        missing = [name for name in expect if name not in present and name != "out"]
+        for name in missing:
+            problems.append(f"{name}_l{lane}.txt: missing")
+        if not present and not check_out:
+            continue
+        try:
+            adc = dumps.read_adc(os.path.join(args.dir, f"adc_l{lane}.txt"))
+            seen = {name: read_stream(os.path.join(args.dir, f"{name}_l{lane}.txt"), name)
+                    for name in present}
+        except dumps.DumpError as error:
+            problems.append(str(error))
+            continue
+        if not adc:
+            problems.append(f"adc_l{lane}.txt: empty")
+            continue
+        streams = run_lane_epochs(adc, writes, (lanes, tracks_per_lane, fir_taps), lane,
+                                  resets, timing, args.slot_phase)
+        for slot in range(tracks_per_lane):
+            model_segments[lane * tracks_per_lane + slot] = [
+                item for stretch in streams for item in frm.segments(stretch.frm[slot])]
+        # The monitors stop one edge before the ADC log does, so the lane's
+        # streams are compared up to the last cycle that any of them reached.
+        last_cycle = min(adc[-1][0], max((rows[-1][0] for rows in seen.values() if rows),
+                                         default=adc[-1][0]))
+        for name in present:
+            expected = expected_rows(streams, name, last_cycle)
+            compared, found = compare(name, lane, expected, seen[name], tracks_per_lane,
+                                      not args.no_cycles)
+            summary.append(f"{name} lane {lane}: {compared} words compared, "
+                           f"{len(expected)} expected, {len(seen[name])} seen")
+            problems.extend(found)
+            if not expected and not seen[name]:
+                problems.append(f"{name} lane {lane}: no words at all, nothing was checked")
+
+    if check_out:
+        try:
+            beats = dumps.read_out(out_path)
+        except dumps.DumpError as error:
+            problems.append(str(error))
+            beats = None
+        if beats is not None:
+            sent, found = out.parse_stream(beats)
+            problems.extend(found)
+            problems.extend(out.check_order(sent))
+            settle = (beats[-1][0] if beats else 0) - args.settle
+            compared, found = out.compare_segments(sent, model_segments, settle)
+            problems.extend(found[:4 * SHOWN])
+            if len(found) > 4 * SHOWN:
+                problems.append(f"out: {len(found) - 4 * SHOWN} more segment problems")
+            timeouts = sum(1 for segment in sent if segment.timeout)
+            summary.append(f"out: {compared} segments compared, {len(sent)} sent "
+                           f"({timeouts} TIMEOUT), "
+                           f"{sum(len(items) for items in model_segments.values())} expected")
+            if not compared:
+                problems.append("out: no segment was compared with the model")
+
+    for line in summary:
+        print(line)
+    for refusal in replay.refused:
+        print(f"note: write refused at cycle {refusal[0]} (0x{refusal[1]:05x}): {refusal[3]}")
+    if not summary:
+        problems.append("no stream dump found")
+    for problem in problems:
+        print(f"MISMATCH: {problem}")
+    if problems:
+        print(f"CHECK FAILED: {len(problems)} problems")
+        return 1
+    print("CHECK PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

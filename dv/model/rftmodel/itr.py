@@ -1,0 +1,220 @@
+"""Timing recovery: NCO, skip and stuff handling and the cubic Farrow
+interpolator, bit-exact per the timing recovery chapter."""
+
+from dataclasses import dataclass, field as dataclass_field
+
+from . import regmap
+from .fe import FLAG_SLIP, Word
+from .fixed import field, sat, sfield
+
+ONE = 1 << 21
+ACC_LIMIT = 8 * ONE - 1
+FRAC_MASK = ONE - 1
+MU_SHIFT = 9
+LATENCY_FRAMES = 2
+LATENCY = 8
+SAMPLE_W = 10
+
+CURRENT = "current"
+PREVIOUS = "previous"
+LOST = "lost"
+
+
+def farrow(taps, mu):
+    """Cubic Lagrange interpolant of taps (x_-1, x_0, x_1, x_2) at m / 4096."""
+    xm1, x0, x1, x2 = taps
+    v3 = -xm1 + 3 * x0 - 3 * x1 + x2
+    v2 = 3 * xm1 - 6 * x0 + 3 * x1
+    v1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2
+    t2 = v2 + ((mu * v3 + (1 << 11)) >> 12)
+    t1 = v1 + ((mu * t2 + (1 << 11)) >> 12)
+    g = (8 * mu + 1) // 3
+    return sat(x0 + ((g * t1 + (1 << 15)) >> 16), SAMPLE_W)
+
+
+def classify(q):
+    whole = q >> 21
+    if whole == -1:
+        return CURRENT
+    if whole == -2:
+        return PREVIOUS
+    return LOST
+
+
+@dataclass
+class TrackTiming:
+    """Per-track state of the frame algorithm."""
+
+    history: list = dataclass_field(default_factory=lambda: [0] * 5)
+    history_flags: list = dataclass_field(default_factory=lambda: [0] * 5)
+    acc: int = 0
+    backlog: object = None
+    carry: int = 0
+    run: bool = False
+
+    def restart(self, start):
+        self.history = [0] * 5
+        self.history_flags = [0] * 5
+        self.acc = 3 * ONE + start * 32
+        self.backlog = None
+        self.carry = 0
+
+    def frame(self, sample, flags, period, start, step, load):
+        """One valid word of an enabled track.
+
+        Returns (output, slip): output is (y, flags) or None, and slip tells
+        whether the frame dropped a strobe (EVT_SLIP).
+        """
+        if not self.run or load:
+            self.restart(start)
+        self.run = True
+
+        self.history = self.history[1:] + [sample]
+        self.history_flags = self.history_flags[1:] + [flags]
+        self.carry |= flags
+
+        advanced = min(self.acc + step * 128, ACC_LIMIT)
+        positions = [advanced - ONE + k * period for k in range(4)]
+        due = sum(1 for k in range(3) if positions[k] < 0)
+        self.acc = positions[due]
+
+        queue = []
+        lost = 0
+        if self.backlog is not None:
+            queue.append((PREVIOUS, self.backlog))
+        for q in positions[:due]:
+            kind = classify(q)
+            if kind == LOST:
+                lost += 1
+            else:
+                queue.append((kind, (q & FRAC_MASK) >> MU_SHIFT))
+        out = queue[0] if queue else None
+        self.backlog = None
+        dropped = lost
+        for kind, mu in queue[1:]:
+            if kind == CURRENT and self.backlog is None:
+                self.backlog = mu
+            else:
+                dropped += 1
+        slip = dropped > 0
+        if slip:
+            self.carry |= FLAG_SLIP
+        if out is None:
+            return None, slip
+        kind, mu = out
+        lo = 0 if kind == PREVIOUS else 1
+        taps = self.history[lo:lo + 4]
+        word_flags = self.carry
+        for tap_flags in self.history_flags[lo:lo + 4]:
+            word_flags |= tap_flags
+        self.carry = 0
+        return (farrow(taps, mu), word_flags), slip
+
+    def disable(self):
+        self.__init__()
+
+
+def _per_frame(setting, frame, current):
+    if isinstance(setting, dict):
+        return setting.get(frame, current)
+    if isinstance(setting, (list, tuple)):
+        return setting[frame]
+    return setting
+
+
+def itr_track(x, flags, bit_period, start_phase, steps=None, loads=()):
+    """Run the frame algorithm on one run of one track.
+
+    x and flags hold one entry per frame, with None in x for an invalid
+    word. bit_period and start_phase are register values, each a constant,
+    a per-frame list, or a dict {frame: value} of changes. steps maps a
+    frame to the TRK_PHASE_STEP value taken in that frame (a step of an
+    invalid frame stays pending for the next valid one, and a later write
+    replaces it). loads lists the frames with a PHASE_LOAD pending. Returns
+    (frame, value, flags) for every output word, with the frame in whose
+    cycle the word leaves the unit.
+    """
+    steps = steps or {}
+    loads = set(loads)
+    state = TrackTiming()
+    out = []
+    period = _per_frame(bit_period, 0, None)
+    start = _per_frame(start_phase, 0, None)
+    pending_step = 0
+    pending_load = False
+    for frame, (sample, word_flags) in enumerate(zip(x, flags)):
+        period = _per_frame(bit_period, frame, period)
+        start = _per_frame(start_phase, frame, start)
+        if frame in steps:
+            pending_step = sfield(steps[frame], 0, 16)
+        pending_load = pending_load or frame in loads
+        if sample is None:
+            continue
+        result, _ = state.frame(sample, word_flags, period & 0xFFFFFF, start & 0xFFFF,
+                                pending_step, pending_load)
+        pending_step = 0
+        pending_load = False
+        if result is not None:
+            out.append((frame + LATENCY_FRAMES, result[0], result[1]))
+    return out
+
+
+class TimingRecovery:
+    """Cycle model of rft_itr for one lane.
+
+    command_cycles(slot) returns (phase_loads, phase_steps): the cycles of
+    the track's PHASE_LOAD pulses and (cycle, value) of its TRK_PHASE_STEP
+    pulses as the unit sees them.
+    """
+
+    def __init__(self, tracks_per_lane, track_regs, command_cycles):
+        self.tracks_per_lane = tracks_per_lane
+        self.track_regs = track_regs
+        self.command_cycles = command_cycles
+
+    def run(self, agc_words):
+        states = {slot: TrackTiming() for slot in range(4)}
+        commands = {}
+        for slot in range(self.tracks_per_lane):
+            loads, step_writes = self.command_cycles(slot)
+            commands[slot] = (sorted(loads), sorted(step_writes))
+        pending = {slot: [None, False] for slot in range(4)}
+        out = []
+        slips = []
+        for word in agc_words:
+            slot = word.slot
+            cycle = word.cycle + LATENCY
+            if slot >= self.tracks_per_lane:
+                out.append(Word(cycle, slot, False))
+                continue
+            loads, step_writes = commands[slot]
+            while loads and loads[0] <= word.cycle:
+                loads.pop(0)
+                pending[slot][1] = True
+            while step_writes and step_writes[0][0] <= word.cycle:
+                pending[slot][0] = sfield(step_writes.pop(0)[1], 0, 16)
+            regs = self.track_regs(slot)
+            ctrl = regs.value(regmap.TRK_CTRL, word.cycle)
+            if not (ctrl >> regmap.CTRL_ENABLE) & 1:
+                states[slot].disable()
+                pending[slot] = [None, False]
+                out.append(Word(cycle, slot, False))
+                continue
+            if not word.valid:
+                out.append(Word(cycle, slot, False))
+                continue
+            period = field(regs.value(regmap.TRK_BIT_PERIOD, word.cycle), 0, 24)
+            start = field(regs.value(regmap.TRK_START_PHASE, word.cycle), 0, 16)
+            step = pending[slot][0] or 0
+            result, slip = states[slot].frame(word.value, word.flags, period, start, step,
+                                              pending[slot][1])
+            pending[slot] = [None, False]
+            if slip:
+                slips.append((cycle, slot))
+            if result is None:
+                out.append(Word(cycle, slot, False))
+            else:
+                out.append(Word(cycle, slot, True, result[0], result[1]))
+        out.sort(key=lambda item: item.cycle)
+        self.slips = slips
+        return out

@@ -1,0 +1,188 @@
+"""Output stream: segment beats, TUSER fields and the row order, per the
+interface chapter and the output scheduler chapter."""
+
+from dataclasses import dataclass
+
+from .fixed import field
+from .frm import PAR_NONE, SEG_RESYNC, SEG_SYNC, SEG_UNSYNC
+
+BEATS = 5
+TU_TRACK = (0, 5)
+TU_ROW = (5, 12)
+TU_BEAT = (17, 3)
+TU_ERASE = (20, 4)
+TU_SYNC = 24
+TU_RESYNC = 25
+TU_PARITY = (26, 2)
+TU_OVERFLOW = 28
+TU_TIMEOUT = 29
+TU_UNSYNC = 30
+TU_RESERVED = 31
+
+# A segment is counted in its ring five cycles after its last framing word,
+# and we allow the scheduler a margin to decide its row before a TIMEOUT of
+# a segment that was already there is called wrong. Segments older than
+# STALE cycles belong to an earlier sector.
+COMMIT_DELAY = 5
+DECIDE_MARGIN = 16
+STALE = 20000
+
+
+@dataclass
+class SentSegment:
+    cycle: int
+    track: int
+    row: int
+    bits: list
+    rels: list
+    erase: int
+    sync: bool
+    resync: bool
+    unsync: bool
+    parity: int
+    overflow: bool
+    timeout: bool
+
+    @property
+    def seg_flags(self):
+        return (SEG_SYNC if self.sync else 0) | (SEG_RESYNC if self.resync else 0) | \
+            (SEG_UNSYNC if self.unsync else 0)
+
+
+def tuser_fields(tuser):
+    return {
+        "track": field(tuser, *TU_TRACK),
+        "row": field(tuser, *TU_ROW),
+        "beat": field(tuser, *TU_BEAT),
+        "erase": field(tuser, *TU_ERASE),
+        "sync": bool((tuser >> TU_SYNC) & 1),
+        "resync": bool((tuser >> TU_RESYNC) & 1),
+        "parity": field(tuser, *TU_PARITY),
+        "overflow": bool((tuser >> TU_OVERFLOW) & 1),
+        "timeout": bool((tuser >> TU_TIMEOUT) & 1),
+        "unsync": bool((tuser >> TU_UNSYNC) & 1),
+        "reserved": (tuser >> TU_RESERVED) & 1,
+    }
+
+
+def parse_stream(rows):
+    """Group accepted beats into segments. Returns (segments, problems)."""
+    segments = []
+    problems = []
+    index = 0
+    while index < len(rows):
+        group = rows[index:index + BEATS]
+        index += BEATS
+        first = tuser_fields(group[0][2])
+        where = f"segment at cycle {group[0][0]}"
+        if len(group) < BEATS:
+            problems.append(f"{where}: only {len(group)} beats at the end of the stream")
+            break
+        for beat, (_, _, tuser, last) in enumerate(group):
+            fields = tuser_fields(tuser)
+            if fields["beat"] != beat:
+                problems.append(f"{where}: beat {beat} carries BEAT {fields['beat']}")
+            if last != (beat == BEATS - 1):
+                problems.append(f"{where}: TLAST {last} on beat {beat}")
+            if fields["reserved"]:
+                problems.append(f"{where}: reserved TUSER bit set")
+            if (tuser & ~(0x7 << TU_BEAT[0])) != (group[0][2] & ~(0x7 << TU_BEAT[0])):
+                problems.append(f"{where}: TUSER changes on beat {beat}")
+        data = [row[1] for row in group]
+        segment = SentSegment(
+            group[0][0], first["track"], first["row"],
+            [(data[0] >> bit) & 1 for bit in range(64)],
+            [(data[1 + bit // 16] >> (4 * (bit % 16))) & 0xF for bit in range(64)],
+            first["erase"], first["sync"], first["resync"], first["unsync"],
+            first["parity"], first["overflow"], first["timeout"])
+        if segment.timeout or segment.unsync:
+            if segment.erase != 0xF or segment.parity != PAR_NONE:
+                problems.append(f"{where}: TIMEOUT/UNSYNC with ERASE {segment.erase:x} "
+                                f"PARITY {segment.parity}")
+        if segment.timeout and (any(data) or segment.sync or segment.resync or segment.unsync):
+            problems.append(f"{where}: TIMEOUT segment with data or sync flags")
+        segments.append(segment)
+    return segments, problems
+
+
+def check_order(segments):
+    """Rows in order, tracks in global order within a row."""
+    problems = []
+    for before, after in zip(segments, segments[1:]):
+        same_row = after.row == before.row and after.track > before.track
+        next_row = after.row > before.row or after.row == 0
+        if not (same_row or next_row):
+            problems.append(f"segment at cycle {after.cycle}: track {after.track} row "
+                            f"{after.row} after track {before.track} row {before.row}")
+    return problems
+
+
+def compare_segments(sent, expected, settle_cycle):
+    """Compare the sent segments of each global track with the model's.
+
+    expected maps a global track to its model segments as (cycle, Segment),
+    with the cycle of the segment's last framing word. A model segment that
+    is not sent counts as a problem unless a TIMEOUT of its track and row was
+    sent, a later row shows that rows were discarded, or it was finished
+    after settle_cycle. Returns (segments compared, problems).
+    """
+    problems = []
+    compared = 0
+    by_track = {}
+    row_start = {}
+    start = None
+    for index, segment in enumerate(sent):
+        by_track.setdefault(segment.track, []).append(segment)
+        if index == 0 or segment.row != sent[index - 1].row:
+            start = segment.cycle
+        row_start[id(segment)] = start
+    for track in sorted(set(by_track) | set(expected)):
+        model = list(expected.get(track, []))
+        timeouts = {segment.row for segment in by_track.get(track, []) if segment.timeout}
+        overflow_seen = any(segment.overflow for segment in sent)
+        position = 0
+        for segment in by_track.get(track, []):
+            if segment.timeout:
+                continue
+            while position < len(model) and model[position][1].row != segment.row:
+                _, skipped = model[position]
+                if skipped.row not in timeouts and not overflow_seen:
+                    problems.append(f"track {track} row {skipped.row}: model segment not sent")
+                position += 1
+            if position == len(model):
+                problems.append(f"track {track} row {segment.row} at cycle {segment.cycle}: "
+                                f"no model segment")
+                continue
+            _, want = model[position]
+            position += 1
+            compared += 1
+            differences = []
+            if segment.bits != want.bits:
+                differences.append("bits")
+            if segment.rels != want.rels:
+                differences.append("reliabilities")
+            if segment.erase != want.erase:
+                differences.append(f"ERASE {segment.erase:x} not {want.erase:x}")
+            if segment.seg_flags != want.seg_flags:
+                differences.append(f"SYNC/RESYNC/UNSYNC {segment.seg_flags} not {want.seg_flags}")
+            if segment.parity != want.parity:
+                differences.append(f"PARITY {segment.parity} not {want.parity}")
+            if differences:
+                problems.append(f"track {track} row {segment.row} at cycle {segment.cycle}: "
+                                + ", ".join(differences))
+        for segment in by_track.get(track, []):
+            if not segment.timeout:
+                continue
+            decided = row_start[id(segment)]
+            ready = [cycle for cycle, item in model
+                     if item.row == segment.row and cycle + COMMIT_DELAY + DECIDE_MARGIN
+                     < decided and decided - cycle < STALE]
+            if ready:
+                problems.append(f"track {track} row {segment.row}: TIMEOUT in the row sent "
+                                f"from cycle {decided}, although the model finished the "
+                                f"segment at cycle {ready[-1]}")
+        for cycle, skipped in model[position:]:
+            if cycle <= settle_cycle and skipped.row not in timeouts:
+                problems.append(f"track {track} row {skipped.row}: model segment finished at "
+                                f"cycle {cycle} was never sent")
+    return compared, problems

@@ -1,0 +1,79 @@
+"""ber.py on dumps written from the float model and a plant of its own."""
+
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+from rftmodel import dumps, floatdet, plant, regmap
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+TARGET = (32, 16, -12)
+
+
+def make_case(folder, corrupt=0.0, bits_per_sector=6000, sectors=4):
+    rng = np.random.default_rng(31)
+    writes = [(1, (slot << 12) | regmap.DET_TARGET,
+               (TARGET[0] & 0xFF) | ((TARGET[1] & 0xFF) << 8) | ((TARGET[2] & 0xFF) << 16))
+              for slot in range(4)]
+    dumps.write_regs(os.path.join(folder, "regs.txt"), (1, 4, 10), writes)
+    rows = []
+    for slot in range(4):
+        written = {}
+        stream = [rng.integers(0, 2, 300)]
+        for sector in range(sectors):
+            written[sector] = rng.integers(0, 2, bits_per_sector)
+            stream += [written[sector], rng.integers(0, 2, 200)]
+        bits = np.concatenate(stream)
+        unit = np.array(TARGET, float) / 32.0
+        samples = plant.read_back(bits, 2.0, 0.08, 0.12, rng)
+        coefs, delay = plant.design_equalizer(samples[:4000], bits[:4000], unit)
+        y = np.clip(np.round(32 * plant.equalize(samples, coefs, delay)), -128, 127)
+        stats = floatdet.train_statistics(y[:6000], bits[:6000], TARGET)
+        decided = floatdet.detect(y, TARGET, stats)
+        flip = rng.random(len(decided)) < corrupt
+        decided = np.where(flip, 1 - decided, decided)
+        rows += [(index, slot, int(bit), 15, int(value), 0)
+                 for index, (bit, value) in enumerate(zip(decided, y))]
+        with open(os.path.join(folder, f"written_t{slot}.txt"), "w", encoding="ascii") as handle:
+            for sector, values in written.items():
+                handle.write(f"{sector} {''.join(str(bit) for bit in values)}\n")
+    rows.sort()
+    dumps.write_rows(os.path.join(folder, "dec_l0.txt"), rows)
+
+
+def run_ber(folder, *extra):
+    return subprocess.run([sys.executable, os.path.join(HERE, "ber.py"), "--dir", str(folder),
+                           "--min-bits", "10000", "--train-bits", "6000",
+                           "--goal-band", "1000", *extra],
+                          capture_output=True, text=True, check=False)
+
+
+def test_model_decisions_pass(tmp_path):
+    make_case(tmp_path)
+    result = run_ber(tmp_path)
+    assert result.returncode == 0, result.stdout
+    assert len([line for line in result.stdout.splitlines() if line[:5].strip().isdigit()]) == 4
+
+
+def test_worse_decisions_fail(tmp_path):
+    make_case(tmp_path, corrupt=0.01)
+    result = run_ber(tmp_path)
+    assert result.returncode == 1
+    assert "rate ratio" in result.stdout
+
+
+def test_missing_track_and_short_run_fail(tmp_path):
+    make_case(tmp_path)
+    assert run_ber(tmp_path, "--min-bits", "500000").returncode == 1
+    os.remove(tmp_path / "written_t3.txt")
+    assert run_ber(tmp_path).returncode == 1
+
+
+def test_find_setting_brackets_goal():
+    import ber
+
+    setting, rate = ber.find_setting(lambda noise: 10 ** (-4 + 20 * (noise - 0.1)), 0.0, 0.5)
+    assert abs(np.log10(rate) + 3) < 0.05
+    assert abs(setting - 0.15) < 0.01
