@@ -1,0 +1,184 @@
+// Equalizer word, flag and coefficient access rules, bound to rft_eq
+module rft_chk_eq #(
+    parameter int TRACKS_PER_LANE = 4,
+    parameter int FIR_TAPS = 10
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          itr_valid,
+    input logic [                   1:0] itr_track,
+    input logic [                   2:0] itr_flags,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
+    input logic                          lregs_ureg_req,
+    input logic                          lregs_ureg_write,
+    input logic [                   1:0] lregs_ureg_track,
+    // The window decode and the coefficient field are all that is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                  11:0] lregs_ureg_addr,
+    input logic [                  31:0] lregs_ureg_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          eq_reg_ack,
+    input logic [                  31:0] eq_reg_rdata,
+    input logic                          eq_valid,
+    input logic [                   1:0] eq_track,
+    input logic [                   7:0] eq_y,
+    input logic [                   2:0] eq_flags
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int TPL = TRACKS_PER_LANE;
+  localparam int MAIN_TAP = FIR_TAPS / 2;
+  localparam int LATENCY = 4;
+  localparam int ACK_MIN = 2;
+  localparam int ACK_MAX = 5;
+  localparam int SETTLED_AGE = 32;
+
+  // coefficient access
+  logic chk_hit;
+  logic chk_pend;
+  logic chk_write;
+  logic [1:0] chk_track;
+  logic [3:0] chk_index;
+  logic [COEF_W-1:0] chk_wdata;
+  logic [COEF_W-1:0] chk_coef[FRAME_LEN][MAX_FIR_TAPS];
+
+  int chk_since_reset;
+
+  assign chk_hit = lregs_ureg_req && lregs_ureg_addr[11:6] == R_FIR_COEF_BASE[11:6];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_since_reset <= 0;
+      chk_pend <= 1'b0;
+      chk_write <= 1'b0;
+      chk_track <= '0;
+      chk_index <= '0;
+      chk_wdata <= '0;
+      for (int t = 0; t < FRAME_LEN; t++) begin
+        for (int i = 0; i < MAX_FIR_TAPS; i++) chk_coef[t][i] <= (i == MAIN_TAP) ? 10'h100 : '0;
+      end
+    end else begin
+      if (chk_since_reset < SETTLED_AGE) chk_since_reset <= chk_since_reset + 1;
+      if (chk_hit) begin
+        chk_pend  <= 1'b1;
+        chk_write <= lregs_ureg_write;
+        chk_track <= lregs_ureg_track;
+        chk_index <= lregs_ureg_addr[5:2];
+        chk_wdata <= lregs_ureg_wdata[COEF_W-1:0];
+      end else if (eq_reg_ack) begin
+        chk_pend <= 1'b0;
+      end
+      if (eq_reg_ack && chk_write && 32'(chk_index) < FIR_TAPS) begin
+        chk_coef[chk_track][chk_index] <= chk_wdata;
+      end
+    end
+  end
+
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_hit |-> !chk_pend || eq_reg_ack)
+  else $error("coefficient request while one is pending");
+  // After reset an access also waits until the input slots advance, which
+  // takes the upstream pipeline depth plus one frame.
+  a_ack_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_hit && chk_since_reset == SETTLED_AGE |-> ##[ACK_MIN:ACK_MAX] eq_reg_ack)
+  else $error("coefficient access not acknowledged in time");
+  a_ack_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_hit |-> ##[ACK_MIN:SETTLED_AGE+ACK_MAX] eq_reg_ack)
+  else $error("coefficient access after reset not acknowledged");
+  a_ack_once :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_reg_ack |-> chk_pend)
+  else $error("ack without a pending coefficient access");
+  a_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_reg_ack && !chk_write |->
+                   eq_reg_rdata == ((32'(chk_index) < FIR_TAPS) ?
+                                    32'(chk_coef[chk_track][chk_index]) : 32'd0))
+  else $error("coefficient read returned %h", eq_reg_rdata);
+
+  // Outputs are checked from the second clock edge in reset on, because
+  // the flops are unknown at power-up until the first one.
+  logic chk_reset_held;
+
+  always_ff @(posedge clk) chk_reset_held <= !rst_n;
+
+  // reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) chk_reset_held |-> !eq_valid && !eq_reg_ack && eq_flags == '0)
+  else $error("equalizer outputs active in reset");
+
+  // Reference of the flag rule: per-track flag history of the valid words,
+  // cleared while the track is disabled, and the expected flags delayed to
+  // the output.
+  logic [FLAG_W-1:0] chk_history[FRAME_LEN][MAX_FIR_TAPS];
+  logic [FLAG_W-1:0] chk_flags_in;
+  logic [FLAG_W-1:0] chk_flags_pipe[LATENCY];
+  logic [LATENCY-1:0] chk_valid_pipe;
+  logic [1:0] chk_track_pipe[LATENCY];
+  logic [3:0] chk_age;
+
+  logic chk_enabled;
+  assign chk_enabled = 32'(itr_track) < TPL && lregs_trk_ctrl[32*itr_track];
+
+  always_comb begin
+    logic [FLAG_W-1:0] line[MAX_FIR_TAPS];
+    chk_flags_in = '0;
+    for (int i = 0; i < MAX_FIR_TAPS; i++) line[i] = chk_history[itr_track][i];
+    if (itr_valid) begin
+      for (int i = MAX_FIR_TAPS - 1; i > 0; i--) line[i] = line[i-1];
+      line[0] = itr_flags;
+      chk_flags_in[FLAG_ERASE] = line[MAIN_TAP][FLAG_ERASE];
+      chk_flags_in[FLAG_SLIP] = line[MAIN_TAP][FLAG_SLIP];
+      for (int i = 0; i < FIR_TAPS; i++) chk_flags_in[FLAG_FREEZE] |= line[i][FLAG_FREEZE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_valid_pipe <= '0;
+      chk_age <= '0;
+      for (int s = 0; s < LATENCY; s++) begin
+        chk_flags_pipe[s] <= '0;
+        chk_track_pipe[s] <= '0;
+      end
+      for (int t = 0; t < FRAME_LEN; t++) begin
+        for (int i = 0; i < MAX_FIR_TAPS; i++) chk_history[t][i] <= '0;
+      end
+    end else begin
+      if (chk_age != 4'(LATENCY)) chk_age <= chk_age + 4'd1;
+      chk_valid_pipe <= {chk_valid_pipe[LATENCY-2:0], itr_valid};
+      chk_flags_pipe[0] <= chk_flags_in;
+      chk_track_pipe[0] <= itr_track;
+      for (int s = 1; s < LATENCY; s++) begin
+        chk_flags_pipe[s] <= chk_flags_pipe[s-1];
+        chk_track_pipe[s] <= chk_track_pipe[s-1];
+      end
+      if (itr_valid) begin
+        for (int i = MAX_FIR_TAPS - 1; i > 0; i--) begin
+          chk_history[itr_track][i] <= chk_history[itr_track][i-1];
+        end
+        chk_history[itr_track][0] <= itr_flags;
+      end else if (!chk_enabled) begin
+        for (int i = 0; i < MAX_FIR_TAPS; i++) chk_history[itr_track][i] <= '0;
+      end
+    end
+  end
+
+  a_word_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_age == 4'(LATENCY) |->
+                   eq_valid == chk_valid_pipe[LATENCY-1] &&
+                   eq_track == chk_track_pipe[LATENCY-1])
+  else $error("equalizer word does not follow its input");
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_age == 4'(LATENCY) && eq_valid |->
+                   eq_flags == chk_flags_pipe[LATENCY-1])
+  else $error("equalizer flags %b, expected %b", eq_flags, chk_flags_pipe[LATENCY-1]);
+  a_invalid_is_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_valid |-> eq_y == '0 && eq_flags == '0)
+  else $error("invalid equalizer word carries data or flags");
+
+endmodule
