@@ -82,11 +82,11 @@ class Equalizer:
                 out.append(Word(cycle, slot, False))
                 continue
             ctrl = self.track_regs(slot).value(regmap.TRK_CTRL, word.cycle)
-            if not (ctrl >> regmap.CTRL_ENABLE) & 1:
-                lines[slot] = [(0, 0)] * self.fir_taps
-                out.append(Word(cycle, slot, False))
-                continue
             if not word.valid:
+                # A disabled track's line is cleared by its invalid words only,
+                # so interpolants already in flight keep their outputs.
+                if not (ctrl >> regmap.CTRL_ENABLE) & 1:
+                    lines[slot] = [(0, 0)] * self.fir_taps
                 out.append(Word(cycle, slot, False))
                 continue
             lines[slot] = [(word.value, word.flags)] + lines[slot][:self.fir_taps - 1]
