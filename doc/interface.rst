@@ -151,7 +151,9 @@ Rows are sent in order, and within a row the participating tracks are sent in
 global track order. The output never drops a beat under backpressure. When a
 track's segment ring would overflow, the oldest row that has not started is
 discarded on every track, the next row sent carries OVERFLOW, and the
-overflow counter and interrupt record it.
+overflow counter and interrupt record it. A ring frees only its oldest
+segment, so when the ring that fills holds the row being sent, that row is
+cut after the segment in flight, and the next row carries OVERFLOW.
 
 Reset
 -----
@@ -189,6 +191,12 @@ SLIP        2       The interpolant at which a cycle slip was reported
 
 Flags of input words that produce no output word are ORed into the next output
 word of the same track.
+
+Cycle 0 is the first cycle after reset. The front end's output carries slot 0
+in cycle 0, and every stage n cycles further down resets its slot field to
+(−n) mod 4, so the slot advances by one in every cycle from cycle 0 on and no
+slot repeats after reset. The slot of a lane's ADC sample is decided by
+``adc_frame`` and the front end's own delay, not by this count.
 
 Register map
 ------------

@@ -1,0 +1,178 @@
+Output scheduler
+================
+
+The output scheduler (``rft_out``) sits at the top and turns the segment rings
+of all lanes into one 64-bit AXI4-Stream. It sends rows in order, and within a
+row the segment of every participating track in global track order. A row
+waits until every participating track has written it, so the stream is
+deskewed across the tracks. A track that falls too far behind the leading
+track is timed out, and when a ring would overflow under backpressure a whole
+row is discarded and the next row is flagged. The beat layout and the TUSER
+fields are given in :doc:`../interface`.
+
+Ports
+-----
+
+In the table, NL is ``NUM_LANES`` and NT is ``NUM_LANES * TRACKS_PER_LANE``.
+Per-lane and per-track groups are indexed like the top-level ports.
+
+======================= ==== ========= ===============================================
+Port                    Dir  Width     Description
+======================= ==== ========= ===============================================
+``ctrl_out_cfg``        in   32        GLB_OUT_CFG, skew limit in bits 7:0
+``seg_rd_req``          out  NL        Beat read per lane
+``seg_rd_track``        out  2·NL      Slot to read
+``seg_rd_beat``         out  3·NL      Beat to read
+``seg_rd_data``         in   64·NL     Beat data, two cycles after the read
+``seg_pop``             out  NL        Free the oldest segment of a slot
+``seg_pop_track``       out  2·NL      Slot to pop
+``seg_count``           in   3·NT      Complete segments per track
+``seg_head_row``        in   12·NT     Row of the oldest segment
+``seg_head_meta``       in   9·NT      Side information of the oldest segment
+``frm_pos``             in   18·NT     Framing position per track, {row, bit}
+``frm_pos_found``       in   NT        Position comes from a found mark
+``frm_active``          in   NT        Track is in a sector
+``lregs_enable``        in   NT        TRK_CTRL.ENABLE per track
+``out_event``           out  16·NL     Events per lane, for one cycle
+``out_event_track``     out  2·NL      Slot the events belong to
+``out_overflow``        out  1         One cycle per discarded row
+``m_axis_tdata``        out  64        Stream data
+``m_axis_tvalid``       out  1         Stream valid
+``m_axis_tready``       in   1         Stream ready
+``m_axis_tlast``        out  1         Beat 4 of a segment
+``m_axis_tuser``        out  32        Segment side information
+======================= ==== ========= ===============================================
+
+Every output is a register and every output is zero while the unit is in
+reset. In particular ``m_axis_tvalid`` is low, so no transfer completes.
+
+Rows
+----
+
+The scheduler keeps a row counter R, the next row to send. It is 0 after
+reset. For every track it looks at the oldest segment in the ring and at the
+framing state, and it decides what the track gives to row R.
+
+Participation
+~~~~~~~~~~~~~
+
+A track takes part in rows while it is enabled and either active in the
+framing unit (a found or flywheeled position, until its sector ends) or holding
+segments. A track that has not found its preamble, or has ended its sector and
+sent its last segment, takes no part and holds no row back.
+
+A track is a member of row R when it was enabled and active at any time since
+the row before R was started. Membership only matters for a track that is
+disabled before its segment of row R arrives. Such a track still gets a
+segment in row R, sent as an erased TIMEOUT segment, and drops out from the
+next row on. A track whose sector ends normally is not owed anything, because
+its framing stays active until its last segment is counted.
+
+Decisions for row R
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler applies the following rules to every track, in this order of
+precedence.
+
+===================================================== =============================
+Track state                                           Action
+===================================================== =============================
+Disabled, ring not empty                              Drop the oldest segment
+Enabled, oldest segment has a row below R             Drop it (late or discarded)
+Enabled, oldest segment has row R                     Send it in row R
+Enabled, oldest segment has a row above R             Send TIMEOUT in row R
+Disabled, ring empty, member of row R                 Send TIMEOUT in row R
+Enabled, active, ring empty, lagging                  Send TIMEOUT in row R
+Enabled, active, ring empty, not lagging              Wait
+Anything else                                         Not in row R
+===================================================== =============================
+
+Drops are made first, one per lane and cycle, and the decisions are taken
+again afterwards. Row R starts when no track waits and at least one track is
+sent or timed out. The scheduler then fixes the list of the row's segments and
+sends them in global track order. A row is never changed once it has started.
+When no track takes part at all, R returns to 0, so every sector starts again
+at row 0, like the framing unit's rows. A track that starts its sector while
+the other tracks are in the middle of theirs therefore has its rows dropped as
+late until all tracks end their sectors.
+
+A TIMEOUT segment carries zero data on its five beats, ERASE = ``4'b1111``,
+PARITY = 3 and TIMEOUT set, and SYNC, RESYNC and UNSYNC clear. A sent segment
+carries its stored side information with TIMEOUT clear. Every segment of the
+first row sent after a discard carries OVERFLOW.
+
+Skew limit and timeout
+~~~~~~~~~~~~~~~~~~~~~~
+
+The leader is the enabled, active track with a found position (``frm_pos``
+as a bit count 64·row + bit) furthest ahead. A track is lagging when the
+leader is more than the skew limit (GLB_OUT_CFG bits 7:0) bits ahead of it.
+Only found tracks can lead, so a track whose position is flywheeled never
+times out another track, however far ahead its flywheel runs. A flywheeled
+track can itself lag and be timed out. With no found track there is no
+leader, and rows wait for every active track.
+
+The segment of a timed-out track arrives after its row has left. It is then
+dropped and raises LATE_DROP for that track. A track that keeps lagging is
+timed out in every row and loses every segment.
+
+The positions reach the scheduler a few cycles late and move by one bit per
+frame at most, so a lag within two bits of the limit may or may not time out.
+A lag of at most the limit minus 2 never times out, and a lag of at least the
+limit plus 2 that lasts while the row waits always does.
+
+Overflow
+~~~~~~~~
+
+A ring would overflow when its track is enabled and active and the ring holds
+six segments. The scheduler then discards the oldest row that has not gone
+out.
+
+* If row R is waiting, R is discarded at once. R moves on by one, and the
+  segments of the discarded row are dropped from every ring without LATE_DROP,
+  also those that arrive later.
+* If row R is being sent, the part of row R that has not been read yet is
+  discarded. The segment being read is finished first, and the rest of the
+  row is treated like a discarded row. The stream then shows row R with fewer
+  tracks, followed by the next row with OVERFLOW.
+
+Each discarded or cut row pulses ``out_overflow`` once, which rft_ctrl counts
+in GLB_OVERFLOW_COUNT. The full track raises OVERFLOW in its lane's
+``out_event`` (the lowest full slot of each lane, once per discard). The next
+row sent carries OVERFLOW. A row that was started during a stall and cut
+before any of its segments was read counts as discarded and never appears.
+
+A row has to be cut because a ring only frees its oldest segment. While the
+stream stalls in the middle of a row, the segments of that row hold the head
+of every ring that has not been served yet, so no later row could be freed
+from those rings. Of the six segments of a ring, one belongs to the row being
+sent and about one more fills while a row of 32 tracks drains, which leaves
+four codewords of backlog. At 80 Mb/s on all tracks a codeword takes 267
+cycles, so a full stall of about 1,000 cycles is absorbed without a discard.
+
+Sending
+-------
+
+The scheduler reads a segment's five beats from its lane back to back, one
+read per cycle, and pops the segment together with the read of beat 4. A
+TIMEOUT segment takes the same path without a read. Read data comes back two
+cycles after the read and passes through a nine-entry FIFO and a final
+register that drives the stream. A segment is only started when the FIFO has
+room for its five beats on top of every beat still in flight, so a started
+segment always finishes and nothing is ever dropped under backpressure.
+
+The stream follows the AXI4-Stream rules. Once ``m_axis_tvalid`` is high it
+stays high, with TDATA, TUSER and TLAST unchanged, until ``m_axis_tready`` is
+high. While segments are ready and ``m_axis_tready`` is high, one beat leaves
+in every cycle within a row, and the stream pauses for five cycles between
+rows while the next row is decided. At 80 Mb/s on all 32 tracks a row
+of 160 beats is due every 267 cycles, so the stream needs 60% of the cycles,
+and 75% of those with ``m_axis_tready`` low 20% of the time.
+
+Events
+------
+
+``out_event`` of a lane carries LATE_DROP when a late segment of one of its
+tracks is dropped and OVERFLOW when one of its tracks forced a discard, with
+``out_event_track`` set to the track's slot. Drops of a disabled track's
+segments and of discarded rows raise no event.

@@ -1,0 +1,220 @@
+// Framing invariants, bound to rft_frm
+module rft_chk_frm #(
+    parameter int TRACKS_PER_LANE = 4
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          sova_valid,
+    input logic [                   1:0] sova_track,
+    input logic [                   2:0] sova_flags,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_sync_cfg,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_resync_cfg,
+    input logic                          frm_valid,
+    input logic [                   1:0] frm_track,
+    input logic                          frm_bit,
+    input logic [                   3:0] frm_rel,
+    input logic [                   2:0] frm_flags,
+    input logic [                   5:0] frm_bitpos,
+    input logic [                  11:0] frm_row,
+    input logic [                   2:0] frm_seg_flags,
+    input logic [                   1:0] frm_parity,
+    input logic [   TRACKS_PER_LANE-1:0] frm_pos_found,
+    input logic [                  15:0] frm_event,
+    input logic [                   1:0] frm_event_track
+);
+
+  `include "rft_defs.vh"
+
+  localparam int TPL = TRACKS_PER_LANE;
+  localparam int LATENCY = 3;
+  localparam int SEGF_SYNC = 0;
+  localparam int SEGF_UNSYNC = 2;
+  localparam logic [EVT_W-1:0] FRM_EVENTS = EVT_W'((1 << EVT_SYNC_FOUND) | (1 << EVT_SYNC_MISS) |
+      (1 << EVT_RESYNC_FOUND) | (1 << EVT_RESYNC_MISS) | (1 << EVT_LOSS_OF_SYNC) |
+      (1 << EVT_PARITY_FAIL));
+
+  // per-track history seen at the ports
+  logic [5:0] chk_last_bitpos[TPL];
+  logic [11:0] chk_last_row[TPL];
+  logic [TPL-1:0] chk_seen;
+  logic [TPL-1:0] chk_parity;
+  int chk_since_slip[TPL];
+  int chk_age;
+  logic [TPL-1:0] chk_found_before;
+
+  function automatic int mark_len(logic [5:0] field);
+    return (field == 0 || field > 32) ? 32 : int'(field);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_seen <= '0;
+      chk_parity <= '0;
+      chk_age <= 0;
+      chk_found_before <= '0;
+      for (int t = 0; t < TPL; t++) begin
+        chk_last_bitpos[t] <= '0;
+        chk_last_row[t] <= '0;
+        chk_since_slip[t] <= 0;
+      end
+    end else begin
+      if (chk_age < LATENCY + 1) chk_age <= chk_age + 1;
+      chk_found_before <= frm_pos_found;
+      if (sova_valid && sova_track < TPL) begin
+        if (sova_flags[FLAG_SLIP]) chk_since_slip[sova_track] <= 0;
+        else if (chk_since_slip[sova_track] < 64)
+          chk_since_slip[sova_track] <= chk_since_slip[sova_track] + 1;
+      end
+      if (frm_valid && frm_track < TPL) begin
+        chk_seen[frm_track] <= 1'b1;
+        chk_last_bitpos[frm_track] <= frm_bitpos;
+        chk_last_row[frm_track] <= frm_row;
+        chk_parity[frm_track] <= (frm_bitpos == 0 ? 1'b0 : chk_parity[frm_track]) ^ frm_bit;
+      end
+    end
+  end
+
+  logic chk_parity_now;
+  logic chk_next_bit;
+  logic chk_row_ok;
+
+  assign chk_parity_now = (frm_bitpos == 0 ? 1'b0 : chk_parity[frm_track]) ^ frm_bit;
+  assign chk_next_bit = frm_bitpos == 0 || (chk_seen[frm_track] &&
+      frm_bitpos == chk_last_bitpos[frm_track] + 6'd1);
+  assign chk_row_ok = frm_bitpos != 0 ? frm_row == chk_last_row[frm_track] :
+      (!chk_seen[frm_track] || frm_row == 0 || frm_row == chk_last_row[frm_track] ||
+       frm_row == chk_last_row[frm_track] + 12'd1);
+
+  // reset and empty words
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !frm_valid && frm_event == '0)
+  else $error("framing output active in reset");
+  a_invalid_is_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frm_valid |-> !frm_bit && frm_rel == '0 && frm_flags == '0 && frm_bitpos == '0 &&
+      frm_row == '0 && frm_seg_flags == '0)
+  else $error("invalid framing word carries data");
+  a_slot_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_age > LATENCY |-> frm_track == $past(
+      sova_track, LATENCY
+  ))
+  else $error("framing word left in the wrong slot");
+  a_track_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_valid |-> frm_track < TPL)
+  else $error("codeword bit for a slot without a track");
+
+  // codeword order
+  a_bit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_valid |-> chk_next_bit)
+  else
+    $error(
+        "track %0d bit position %0d does not follow %0d",
+        frm_track,
+        frm_bitpos,
+        chk_last_bitpos[frm_track]
+    );
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_valid |-> chk_row_ok)
+  else $error("track %0d row %0d does not follow %0d", frm_track, frm_row, chk_last_row[frm_track]);
+
+  // segment flags and parity
+  a_sync_xor_unsync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_valid |-> frm_seg_flags[SEGF_SYNC] != frm_seg_flags[SEGF_UNSYNC])
+  else $error("SYNC and UNSYNC agree");
+  a_parity_only_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_valid && frm_bitpos != 6'd63 |-> frm_parity == PAR_NONE)
+  else $error("parity status before bit 63");
+  a_parity_unsync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_valid && frm_bitpos == 6'd63 && frm_seg_flags[SEGF_UNSYNC] |-> frm_parity == PAR_NONE)
+  else $error("parity checked on an unsynchronized codeword");
+  a_parity_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_valid && frm_bitpos == 6'd63 && frm_seg_flags[SEGF_SYNC] |->
+      frm_parity == (chk_parity_now ? PAR_FAIL : PAR_OK))
+  else $error("track %0d parity status wrong", frm_track);
+  a_parity_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_event[EVT_PARITY_FAIL] == (frm_valid && frm_parity == PAR_FAIL))
+  else $error("PARITY_FAIL event and parity status disagree");
+
+  // A slip-flagged decision unsynchronizes its track at once, and only a
+  // found mark whose every bit follows the slip synchronizes it again.
+  a_slip_unsyncs :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_age > LATENCY && frm_valid && $past(
+      sova_flags[FLAG_SLIP], LATENCY
+  ) |-> frm_seg_flags[SEGF_UNSYNC])
+  else $error("track %0d codeword bit with a slip is not unsynchronized", frm_track);
+  a_found_rises_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frm_pos_found & ~chk_found_before) != '0 |->
+      (frm_event[EVT_SYNC_FOUND] || frm_event[EVT_RESYNC_FOUND]) &&
+      (frm_pos_found & ~chk_found_before) == TPL'(1 << frm_event_track))
+  else $error("found flag rose without a found mark");
+  a_resync_after_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_event[EVT_RESYNC_FOUND] |->
+      chk_since_slip[frm_event_track] >= mark_len(
+      lregs_resync_cfg[frm_event_track*32+:6]
+  ))
+  else $error("track %0d resync mark overlaps a slip", frm_event_track);
+  a_sync_after_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_event[EVT_SYNC_FOUND] |->
+      chk_since_slip[frm_event_track] >= mark_len(
+      lregs_sync_cfg[frm_event_track*32+:6]
+  ))
+  else $error("track %0d sync mark overlaps a slip", frm_event_track);
+
+  // events
+  a_event_codes :
+  assert property (@(posedge clk) disable iff (!rst_n) (frm_event & ~FRM_EVENTS) == '0)
+  else $error("framing raised a foreign event code");
+  a_event_found_or_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(frm_event[EVT_SYNC_FOUND] && frm_event[EVT_SYNC_MISS]) &&
+      !(frm_event[EVT_RESYNC_FOUND] && frm_event[EVT_RESYNC_MISS]))
+  else $error("mark both found and missed");
+  a_loss_with_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_event[EVT_LOSS_OF_SYNC] |-> frm_event[EVT_RESYNC_MISS])
+  else $error("loss of sync without a missed mark");
+
+  c_sync_found :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_SYNC_FOUND]);
+  c_sync_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_SYNC_MISS]);
+  c_resync_realign :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_seg_flags[1]);
+  c_loss_of_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_LOSS_OF_SYNC]);
+  c_slip_in_codeword :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_flags[FLAG_SLIP]);
+
+endmodule
+
+bind rft_frm rft_chk_frm #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_frm (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sova_valid(sova_valid),
+    .sova_track(sova_track),
+    .sova_flags(sova_flags),
+    .lregs_sync_cfg(lregs_sync_cfg),
+    .lregs_resync_cfg(lregs_resync_cfg),
+    .frm_valid(frm_valid),
+    .frm_track(frm_track),
+    .frm_bit(frm_bit),
+    .frm_rel(frm_rel),
+    .frm_flags(frm_flags),
+    .frm_bitpos(frm_bitpos),
+    .frm_row(frm_row),
+    .frm_seg_flags(frm_seg_flags),
+    .frm_parity(frm_parity),
+    .frm_pos_found(frm_pos_found),
+    .frm_event(frm_event),
+    .frm_event_track(frm_event_track)
+);

@@ -1,0 +1,256 @@
+// Output stream and scheduler invariants, bound to rft_out
+module rft_chk_out #(
+    parameter int NUM_LANES = 8,
+    parameter int TRACKS_PER_LANE = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [                         63:0] m_axis_tdata,
+    input logic                                 m_axis_tvalid,
+    input logic                                 m_axis_tready,
+    input logic                                 m_axis_tlast,
+    input logic [                         31:0] m_axis_tuser,
+    input logic                                 out_overflow,
+    input logic [                NUM_LANES-1:0] seg_rd_req,
+    input logic [              NUM_LANES*3-1:0] seg_rd_beat,
+    input logic [                NUM_LANES-1:0] seg_pop,
+    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
+    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
+    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
+    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] st_lag,
+    input logic                                 row_latch,
+    input logic                                 seg_start,
+    input logic [                          3:0] fifo_fill
+);
+
+  `include "rft_defs.vh"
+
+  localparam int NL = NUM_LANES;
+  localparam int NT = NUM_LANES * TRACKS_PER_LANE;
+  localparam int FIFO_DEPTH = 9;
+  localparam int LAG_LATENCY = 5;
+  localparam int SEGS_IN_FLIGHT = 2;
+
+  logic chk_handshake;
+  logic [4:0] chk_track;
+  logic [11:0] chk_row;
+  logic [2:0] chk_beat;
+  logic [3:0] chk_erase;
+  logic [1:0] chk_parity;
+  logic chk_timeout;
+  logic chk_unsync;
+  logic chk_overflow;
+
+  assign chk_handshake = m_axis_tvalid && m_axis_tready;
+  assign chk_track = m_axis_tuser[TU_TRACK_LSB+:GTRK_W];
+  assign chk_row = m_axis_tuser[TU_ROW_LSB+:ROW_W];
+  assign chk_beat = m_axis_tuser[TU_BEAT_LSB+:BEAT_W];
+  assign chk_erase = m_axis_tuser[TU_ERASE_LSB+:4];
+  assign chk_parity = m_axis_tuser[TU_PARITY_LSB+:PAR_W];
+  assign chk_timeout = m_axis_tuser[TU_TIMEOUT];
+  assign chk_unsync = m_axis_tuser[TU_UNSYNC];
+  assign chk_overflow = m_axis_tuser[TU_OVERFLOW];
+
+  // last beat and segment seen on the stream
+  logic chk_any;
+  logic [2:0] chk_last_beat;
+  logic [31:0] chk_last_user;
+  logic [4:0] chk_seg_track;
+  logic [11:0] chk_seg_row;
+  logic chk_ovf_pending;
+  logic chk_row_flags[$];
+  logic chk_row_flag;
+  logic chk_latched;
+  int chk_read_segs;
+  int chk_sent_segs;
+  int chk_lane_beat[NL];
+
+  logic chk_new_seg;
+  logic chk_new_row;
+  logic [31:0] chk_same_fields;
+
+  assign chk_new_seg = chk_handshake && chk_beat == 3'd0;
+  assign chk_new_row = chk_new_seg && (!chk_any || chk_row != chk_seg_row ||
+      chk_track <= chk_seg_track);
+  assign chk_same_fields = ~(32'(((1 << BEAT_W) - 1) << TU_BEAT_LSB));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_any <= 1'b0;
+      chk_last_beat <= 3'd4;
+      chk_last_user <= '0;
+      chk_seg_track <= '0;
+      chk_seg_row <= '0;
+      chk_ovf_pending <= 1'b0;
+      chk_latched <= 1'b0;
+      chk_read_segs <= 0;
+      chk_sent_segs <= 0;
+      for (int l = 0; l < NL; l++) chk_lane_beat[l] <= 0;
+    end else begin
+      if (chk_handshake) begin
+        chk_last_beat <= chk_beat;
+        chk_last_user <= m_axis_tuser;
+      end
+      if (chk_new_seg) begin
+        chk_any <= 1'b1;
+        chk_seg_track <= chk_track;
+        chk_seg_row <= chk_row;
+        if (!chk_timeout) chk_sent_segs <= chk_sent_segs + 1;
+      end
+      // A row is sent once its first segment is read, and it must carry
+      // OVERFLOW when a row was discarded since the last row sent.
+      if (row_latch) chk_latched <= 1'b1;
+      else if (seg_start) chk_latched <= 1'b0;
+      if (out_overflow) chk_ovf_pending <= 1'b1;
+      else if (seg_start && chk_latched) chk_ovf_pending <= 1'b0;
+      if (seg_start && chk_latched) chk_row_flags.push_back(chk_ovf_pending);
+      if (chk_new_row && chk_row_flags.size() != 0) void'(chk_row_flags.pop_front());
+      for (int l = 0; l < NL; l++) begin
+        if (seg_rd_req[l]) begin
+          chk_lane_beat[l] <= seg_rd_beat[l*3+:3] == 3'd4 ? 0 : int'(seg_rd_beat[l*3+:3]) + 1;
+        end
+      end
+      chk_read_segs <= chk_read_segs + $countones(seg_rd_req & seg_pop);
+    end
+  end
+
+  // AXI4-Stream rules
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  else $error("TVALID high in reset");
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else $error("stream beat changed or dropped before TREADY");
+
+  // segment framing on the stream
+  a_last_on_beat_4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tlast == (chk_beat == 3'd4))
+  else $error("TLAST not on beat 4");
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_handshake |-> chk_beat == (chk_last_beat == 3'd4 ? 3'd0 : chk_last_beat + 3'd1))
+  else $error("beat %0d follows beat %0d", chk_beat, chk_last_beat);
+  a_user_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_handshake && chk_beat != 3'd0 |->
+      (m_axis_tuser & chk_same_fields) == (chk_last_user & chk_same_fields))
+  else $error("TUSER changed within a segment");
+  a_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !m_axis_tuser[31])
+  else $error("reserved TUSER bit set");
+  a_erased_segments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && (chk_timeout || chk_unsync) |-> chk_erase == 4'hF && chk_parity == PAR_NONE)
+  else $error("TIMEOUT or UNSYNC segment not fully erased");
+  a_timeout_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && chk_timeout |-> m_axis_tdata == '0 && !chk_unsync &&
+      !m_axis_tuser[TU_SYNC] && !m_axis_tuser[TU_RESYNC])
+  else $error("TIMEOUT segment carries data or sync flags");
+  a_track_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> chk_track < NT)
+  else $error("segment of a track that does not exist");
+
+  // rows in order, tracks in order within a row
+  a_track_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_new_seg && chk_any && chk_row == chk_seg_row |-> chk_track > chk_seg_track)
+  else $error("row %0d track %0d after track %0d", chk_row, chk_track, chk_seg_track);
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_new_row && chk_any |-> chk_row > chk_seg_row || chk_row == '0)
+  else $error("row %0d after row %0d", chk_row, chk_seg_row);
+
+  // a row discard always flags the next row sent, and only then
+  logic chk_row_flag_any;
+
+  always_comb begin
+    chk_row_flag_any = chk_row_flags.size() != 0;
+    chk_row_flag = chk_row_flag_any ? chk_row_flags[0] : 1'b0;
+  end
+
+  a_row_started :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_new_row |-> chk_row_flag_any)
+  else $error("row %0d sent but never started", chk_row);
+  a_overflow_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_new_row && chk_row_flag_any |-> chk_overflow == chk_row_flag)
+  else
+    $error(
+        "OVERFLOW flag %0d on row %0d, discard before it %0d", chk_overflow, chk_row, chk_row_flag
+    );
+
+  // nothing lost or duplicated between the rings and the stream
+  a_reads_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_rd_req != '0 |-> $onehot(seg_rd_req))
+  else $error("reads from two lanes in one cycle");
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane++) begin : g_lane
+      a_lane_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          seg_rd_req[lane] |-> int'(seg_rd_beat[lane*3+:3]) == chk_lane_beat[lane])
+      else $error("lane %0d read beats out of order", lane);
+      a_pop_after_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          seg_rd_req[lane] && seg_rd_beat[lane*3+:3] == 3'd4 |-> seg_pop[lane])
+      else $error("lane %0d segment read but not popped", lane);
+    end
+  endgenerate
+  a_segments_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_read_segs - chk_sent_segs >= 0 && chk_read_segs - chk_sent_segs <= SEGS_IN_FLIGHT)
+  else $error("%0d segments read, %0d sent", chk_read_segs, chk_sent_segs);
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_fill <= FIFO_DEPTH)
+  else $error("return FIFO overflow");
+
+  // only a track with a found position leads, so flywheeled tracks time out nobody
+  a_lag_needs_found_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) st_lag != '0 |-> $past(
+      |(frm_pos_found & frm_active & lregs_enable), LAG_LATENCY
+  ))
+  else $error("lag declared without a found leader");
+
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_handshake && chk_timeout);
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_new_row && chk_overflow);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_handshake ##1 chk_handshake);
+
+endmodule
+
+bind rft_out rft_chk_out #(
+    .NUM_LANES(NUM_LANES),
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_out (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tuser(m_axis_tuser),
+    .out_overflow(out_overflow),
+    .seg_rd_req(seg_rd_req),
+    .seg_rd_beat(seg_rd_beat),
+    .seg_pop(seg_pop),
+    .frm_pos_found(frm_pos_found),
+    .frm_active(frm_active),
+    .lregs_enable(lregs_enable),
+    .st_lag(out_st_lag),
+    .row_latch(out_do_latch),
+    .seg_start(out_start),
+    .fifo_fill(u_stream.out_fill)
+);

@@ -1,0 +1,492 @@
+// Output scheduler: sends the lanes' segments as rows, in row order and within
+// a row in global track order, on one AXI4-Stream. Between rows it decides
+// what every track gives to the next row (its segment, a TIMEOUT segment, a
+// drop of a late segment, or nothing) and discards a row when a ring fills.
+// Within a row it reads one beat per cycle, and it starts a segment only when
+// the return FIFO has room for all five beats, so a started segment always
+// finishes and a stalled row can be cut short between segments.
+module rft_out #(
+    parameter integer NUM_LANES = 8,
+    parameter integer TRACKS_PER_LANE = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // GLB_OUT_CFG, only the skew limit is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [31:0] ctrl_out_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // segment interface of every lane
+    output reg  [                   NUM_LANES-1:0] seg_rd_req,
+    output reg  [                 NUM_LANES*2-1:0] seg_rd_track,
+    output reg  [                 NUM_LANES*3-1:0] seg_rd_beat,
+    input  wire [                NUM_LANES*64-1:0] seg_rd_data,
+    output reg  [                   NUM_LANES-1:0] seg_pop,
+    output reg  [                 NUM_LANES*2-1:0] seg_pop_track,
+    input  wire [ NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
+    input  wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] seg_head_row,
+    input  wire [ NUM_LANES*TRACKS_PER_LANE*9-1:0] seg_head_meta,
+    input  wire [NUM_LANES*TRACKS_PER_LANE*18-1:0] frm_pos,
+    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
+    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
+    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
+
+    // events for the lane counters and the global overflow counter
+    output reg [NUM_LANES*16-1:0] out_event,
+    output reg [ NUM_LANES*2-1:0] out_event_track,
+    output reg                    out_overflow,
+
+    // soft-bit stream
+    output wire [63:0] m_axis_tdata,
+    output wire        m_axis_tvalid,
+    input  wire        m_axis_tready,
+    output wire        m_axis_tlast,
+    output wire [31:0] m_axis_tuser
+);
+
+  // The shared include holds every constant of the block.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rft_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NL = NUM_LANES;
+  localparam integer TPL = TRACKS_PER_LANE;
+  localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
+  localparam integer IDX_W = GTRK_W;
+  localparam integer NT_PAD = 1 << IDX_W;
+  localparam integer LANE_W = 3;
+  localparam integer META_W = 9;
+  localparam integer QUARTERS = 4;
+  localparam integer FIFO_DEPTH = 9;
+  localparam integer CREDIT_W = 4;
+  localparam [CREDIT_W-1:0] CREDITS_FULL = 4'd9;
+  localparam [CREDIT_W-1:0] CREDITS_SEG = 4'd5;
+
+  // status of a popped ring reaches the decisions two cycles after the pop
+  localparam [1:0] SETTLE_CYCLES = 2'd2;
+
+  localparam [BEAT_W-1:0] BEAT_LAST = 3'd4;
+  localparam [BEAT_W-1:0] BEAT_FIRST = 3'd0;
+
+  // scheduler modes
+  localparam integer MODE_W = 2;
+  localparam [MODE_W-1:0] MODE_EVAL = 2'd0;
+  localparam [MODE_W-1:0] MODE_PRIME = 2'd1;
+  localparam [MODE_W-1:0] MODE_SEND = 2'd2;
+
+  // segment side information, {UNSYNC, RESYNC, SYNC, PARITY, ERASE}
+  localparam integer META_ERASE_LSB = 0;
+  localparam integer META_PARITY_LSB = 4;
+  localparam integer META_SYNC = 6;
+  localparam integer META_RESYNC = 7;
+  localparam integer META_UNSYNC = 8;
+
+  integer t;
+  integer lane;
+  integer slot;
+  genvar idx;
+
+  // lane and slot of each global track
+  wire [LANE_W-1:0] out_idx_lane[0:(1<<IDX_W)-1];
+  wire [SLOT_W-1:0] out_idx_slot[0:(1<<IDX_W)-1];
+
+  generate
+    for (idx = 0; idx < (1 << IDX_W); idx = idx + 1) begin : g_idx
+      if (idx < NT) begin : g_track
+        localparam integer LANE_OF = idx / TPL;
+        localparam integer SLOT_OF = idx - LANE_OF * TPL;
+        assign out_idx_lane[idx] = LANE_OF[LANE_W-1:0];
+        assign out_idx_slot[idx] = SLOT_OF[SLOT_W-1:0];
+      end else begin : g_none
+        assign out_idx_lane[idx] = {LANE_W{1'b0}};
+        assign out_idx_slot[idx] = {SLOT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // track vectors padded to every index of the TUSER field
+  function [NT_PAD-1:0] pad_tracks;
+    input [NT-1:0] vector;
+    integer bit_index;
+    begin
+      pad_tracks = {NT_PAD{1'b0}};
+      for (bit_index = 0; bit_index < NT; bit_index = bit_index + 1) begin
+        pad_tracks[bit_index] = vector[bit_index];
+      end
+    end
+  endfunction
+
+  // lowest set bit of a track vector
+  function [IDX_W:0] first_set;
+    input [NT_PAD-1:0] vector;
+    integer bit_index;
+    begin
+      first_set = {(IDX_W + 1) {1'b0}};
+      for (bit_index = NT - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (vector[bit_index]) begin
+          first_set = {1'b1, bit_index[IDX_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // scheduler state
+  reg  [  MODE_W-1:0] out_mode;
+  reg  [   ROW_W-1:0] out_row;
+  reg  [         1:0] out_settle;
+  reg  [      NT-1:0] out_member;
+  reg  [  NT_PAD-1:0] out_send_mask;
+  reg  [  NT_PAD-1:0] out_remain;
+  reg                 out_row_ovf;
+  reg                 out_ovf_pend;
+  reg                 out_abort_req;
+  reg                 out_disc_valid;
+  reg  [   ROW_W-1:0] out_disc_lo;
+  reg  [   ROW_W-1:0] out_disc_hi;
+
+  // issue state
+  reg  [   IDX_W-1:0] out_next_idx;
+  reg                 out_next_any;
+  reg  [   IDX_W-1:0] out_cur_idx;
+  reg  [  BEAT_W-1:0] out_cur_beat;
+  reg                 out_cur_busy;
+  reg                 out_cur_fill;
+  reg  [  META_W-1:0] out_cur_meta;
+  reg  [CREDIT_W-1:0] out_credits;
+  wire                out_credit_back;
+
+  // read pipeline, p1 leaves with the read request and p3 meets the data
+  reg                 out_valid_p1;
+  reg                 out_valid_p2;
+  reg                 out_valid_p3;
+  reg  [  LANE_W-1:0] out_lane_p1;
+  reg  [  LANE_W-1:0] out_lane_p2;
+  reg  [  LANE_W-1:0] out_lane_p3;
+  reg                 out_fill_p1;
+  reg                 out_fill_p2;
+  reg                 out_fill_p3;
+  reg  [ TUSER_W-1:0] out_user_p1;
+  reg  [ TUSER_W-1:0] out_user_p2;
+  reg  [ TUSER_W-1:0] out_user_p3;
+
+  // registered track status
+  wire [      NT-1:0] out_st_enable;
+  wire [      NT-1:0] out_st_active;
+  wire [      NT-1:0] out_st_has;
+  wire [      NT-1:0] out_st_full;
+  wire [      NT-1:0] out_st_equal;
+  wire [      NT-1:0] out_st_below;
+  wire [      NT-1:0] out_st_lag;
+
+  rft_out_status #(
+      .NUM_LANES(NUM_LANES),
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_row(out_row),
+      .out_skew_limit(ctrl_out_cfg[SKEW_LIMIT_W-1:0]),
+      .seg_count(seg_count),
+      .seg_head_row(seg_head_row),
+      .frm_pos(frm_pos),
+      .frm_pos_found(frm_pos_found),
+      .frm_active(frm_active),
+      .lregs_enable(lregs_enable),
+      .out_st_enable(out_st_enable),
+      .out_st_active(out_st_active),
+      .out_st_has(out_st_has),
+      .out_st_full(out_st_full),
+      .out_st_equal(out_st_equal),
+      .out_st_below(out_st_below),
+      .out_st_lag(out_st_lag)
+  );
+
+  // what each track gives to the row
+  wire [NT-1:0] out_live = out_st_enable & out_st_active;
+  wire [NT-1:0] out_drop = out_st_has & (~out_st_enable | out_st_below);
+  wire [NT-1:0] out_send = out_st_enable & out_st_has & out_st_equal;
+  wire [NT-1:0] out_fill = (out_st_enable & out_st_has & ~out_st_equal & ~out_st_below) |
+      (~out_st_enable & ~out_st_has & out_member) | (out_live & ~out_st_has & out_st_lag);
+  wire [NT-1:0] out_wait = out_live & ~out_st_has & ~out_st_lag;
+  wire [NT-1:0] out_full = out_live & out_st_full;
+
+  wire out_settled = out_settle == 2'd0;
+  wire out_eval_ok = out_mode == MODE_EVAL && out_settled;
+  wire out_any_drop = |out_drop;
+  wire out_any_full = |out_full;
+  wire out_any_wait = |out_wait;
+  wire out_any_go = |(out_send | out_fill);
+
+  wire out_do_drop = out_eval_ok && out_any_drop;
+  wire out_do_discard = out_eval_ok && !out_any_drop && out_any_full;
+  wire out_do_latch = out_eval_ok && !out_any_drop && !out_any_full && !out_any_wait && out_any_go;
+  wire out_do_idle = out_eval_ok && !out_any_drop && !out_any_full && !out_any_wait &&
+      !out_any_go && (out_row != {ROW_W{1'b0}} || out_disc_valid);
+  wire out_send_detect = out_mode != MODE_EVAL && out_settled && out_any_full && !out_abort_req;
+
+  // lowest dropping and lowest full slot of each lane
+  reg [NL-1:0] out_lane_drop;
+  reg [NL*SLOT_W-1:0] out_lane_drop_slot;
+  reg [NL-1:0] out_lane_late;
+  reg [NL-1:0] out_lane_full;
+  reg [NL*SLOT_W-1:0] out_lane_full_slot;
+  reg [ROW_W-1:0] out_drop_row;
+
+  always @(*) begin
+    for (lane = 0; lane < NL; lane = lane + 1) begin
+      out_lane_drop[lane] = 1'b0;
+      out_lane_drop_slot[lane*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      out_lane_full[lane] = 1'b0;
+      out_lane_full_slot[lane*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      out_drop_row = {ROW_W{1'b0}};
+      out_lane_late[lane] = 1'b0;
+      for (slot = TPL - 1; slot >= 0; slot = slot - 1) begin
+        if (out_drop[lane*TPL+slot]) begin
+          out_lane_drop[lane] = 1'b1;
+          out_lane_drop_slot[lane*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
+          out_drop_row = seg_head_row[(lane*TPL+slot)*ROW_W+:ROW_W];
+          out_lane_late[lane] = out_st_enable[lane*TPL+slot];
+        end
+        if (out_full[lane*TPL+slot]) begin
+          out_lane_full[lane] = 1'b1;
+          out_lane_full_slot[lane*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
+        end
+      end
+
+      // segments of discarded rows are dropped without an event
+      if (out_disc_valid && out_drop_row >= out_disc_lo && out_drop_row < out_disc_hi) begin
+        out_lane_late[lane] = 1'b0;
+      end
+    end
+  end
+
+  // issue of one beat per cycle, a segment only with room for all its beats
+  wire out_credit_ok = out_credits >= CREDITS_SEG;
+  wire out_sending = out_mode == MODE_SEND;
+  wire out_start = out_sending && !out_cur_busy && out_next_any && out_credit_ok && !out_abort_req;
+  wire out_cont = out_sending && out_cur_busy;
+  wire out_issue = out_start || out_cont;
+  wire out_abort = out_sending && !out_cur_busy && out_abort_req && out_next_any;
+  wire out_row_end = out_sending && !out_cur_busy && (!out_next_any || out_abort_req);
+  wire [IDX_W-1:0] out_issue_idx = out_start ? out_next_idx : out_cur_idx;
+  wire [BEAT_W-1:0] out_issue_beat = out_start ? BEAT_FIRST : out_cur_beat;
+  wire out_issue_fill = out_start ? !out_send_mask[out_next_idx] : out_cur_fill;
+  wire [META_W-1:0] out_issue_meta = out_start ? seg_head_meta[out_next_idx*META_W+:META_W] :
+      out_cur_meta;
+  wire [LANE_W-1:0] out_issue_lane = out_idx_lane[out_issue_idx];
+  wire [SLOT_W-1:0] out_issue_slot = out_idx_slot[out_issue_idx];
+  wire out_issue_last = out_issue_beat == BEAT_LAST;
+  wire out_issue_pop = out_issue && out_issue_last && !out_issue_fill;
+  wire [IDX_W:0] out_first = first_set(out_remain);
+
+  // side information of the beat
+  reg [TUSER_W-1:0] out_issue_user;
+
+  always @(*) begin
+    out_issue_user = {TUSER_W{1'b0}};
+    out_issue_user[TU_TRACK_LSB+:GTRK_W] = out_issue_idx;
+    out_issue_user[TU_ROW_LSB+:ROW_W] = out_row;
+    out_issue_user[TU_BEAT_LSB+:BEAT_W] = out_issue_beat;
+    out_issue_user[TU_OVERFLOW] = out_row_ovf;
+    if (out_issue_fill) begin
+      out_issue_user[TU_ERASE_LSB+:QUARTERS] = {QUARTERS{1'b1}};
+      out_issue_user[TU_PARITY_LSB+:PAR_W] = PAR_NONE;
+      out_issue_user[TU_TIMEOUT] = 1'b1;
+    end else begin
+      out_issue_user[TU_ERASE_LSB+:QUARTERS] = out_issue_meta[META_ERASE_LSB+:QUARTERS];
+      out_issue_user[TU_PARITY_LSB+:PAR_W] = out_issue_meta[META_PARITY_LSB+:PAR_W];
+      out_issue_user[TU_SYNC] = out_issue_meta[META_SYNC];
+      out_issue_user[TU_RESYNC] = out_issue_meta[META_RESYNC];
+      out_issue_user[TU_UNSYNC] = out_issue_meta[META_UNSYNC];
+    end
+  end
+
+  // row scheduling
+  wire [ROW_W-1:0] out_row_next = out_row + 1'b1;
+  wire             out_disc_now = out_do_discard || out_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_mode <= MODE_EVAL;
+      out_row <= {ROW_W{1'b0}};
+      out_settle <= 2'd0;
+      out_member <= {NT{1'b0}};
+      out_send_mask <= {NT_PAD{1'b0}};
+      out_remain <= {NT_PAD{1'b0}};
+      out_row_ovf <= 1'b0;
+      out_ovf_pend <= 1'b0;
+      out_abort_req <= 1'b0;
+      out_disc_valid <= 1'b0;
+      out_disc_lo <= {ROW_W{1'b0}};
+      out_disc_hi <= {ROW_W{1'b0}};
+      out_next_idx <= {IDX_W{1'b0}};
+      out_next_any <= 1'b0;
+    end else begin
+      // status settles after every pop and row change
+      if (out_do_drop || out_disc_now || out_do_idle || out_row_end || out_issue_pop) begin
+        out_settle <= SETTLE_CYCLES;
+      end else if (!out_settled) begin
+        out_settle <= out_settle - 1'b1;
+      end
+
+      out_member <= out_do_latch ? out_live : (out_member | out_live);
+      {out_next_any, out_next_idx} <= out_first;
+
+      if (out_do_latch) begin
+        out_send_mask <= pad_tracks(out_send);
+        out_remain <= pad_tracks(out_send | out_fill);
+        out_row_ovf <= out_ovf_pend;
+        out_ovf_pend <= 1'b0;
+        out_mode <= MODE_PRIME;
+      end else if (out_mode == MODE_PRIME) begin
+        out_mode <= MODE_SEND;
+      end else if (out_row_end) begin
+        out_remain <= {NT_PAD{1'b0}};
+      end else if (out_start) begin
+        out_remain[out_next_idx] <= 1'b0;
+      end
+
+      // a ring filled while the row was stuck, so its unread rest is discarded
+      if (out_send_detect) begin
+        out_abort_req <= 1'b1;
+      end else if (out_row_end) begin
+        out_abort_req <= 1'b0;
+      end
+
+      if (out_do_discard) begin
+        out_row <= out_row_next;
+      end else if (out_row_end) begin
+        out_mode <= MODE_EVAL;
+        out_row  <= out_row_next;
+      end else if (out_do_idle) begin
+        out_row <= {ROW_W{1'b0}};
+      end
+
+      // discarded rows and the flag of the next row sent
+      if (out_disc_now) begin
+        out_ovf_pend <= 1'b1;
+        if (out_disc_valid && out_row == out_disc_hi) begin
+          out_disc_hi <= out_row_next;
+        end else begin
+          out_disc_lo <= out_row;
+          out_disc_hi <= out_row_next;
+          out_disc_valid <= 1'b1;
+        end
+      end else if (out_do_idle) begin
+        out_disc_valid <= 1'b0;
+      end
+    end
+  end
+
+  // current segment and credits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cur_idx  <= {IDX_W{1'b0}};
+      out_cur_beat <= BEAT_FIRST;
+      out_cur_busy <= 1'b0;
+      out_cur_fill <= 1'b0;
+      out_cur_meta <= {META_W{1'b0}};
+      out_credits  <= CREDITS_FULL;
+    end else begin
+      if (out_start) begin
+        out_cur_idx  <= out_next_idx;
+        out_cur_fill <= out_issue_fill;
+        out_cur_meta <= out_issue_meta;
+        out_cur_beat <= out_issue_beat + 1'b1;
+        out_cur_busy <= 1'b1;
+      end else if (out_cont) begin
+        out_cur_beat <= out_cur_beat + 1'b1;
+        out_cur_busy <= !out_issue_last;
+      end
+      out_credits <= out_credits - {{(CREDIT_W - 1) {1'b0}}, out_issue} +
+          {{(CREDIT_W - 1) {1'b0}}, out_credit_back};
+    end
+  end
+
+  // lane requests, pops and events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_rd_req <= {NL{1'b0}};
+      seg_rd_track <= {(NL * SLOT_W) {1'b0}};
+      seg_rd_beat <= {(NL * BEAT_W) {1'b0}};
+      seg_pop <= {NL{1'b0}};
+      seg_pop_track <= {(NL * SLOT_W) {1'b0}};
+      out_event <= {(NL * EVT_W) {1'b0}};
+      out_event_track <= {(NL * SLOT_W) {1'b0}};
+      out_overflow <= 1'b0;
+    end else begin
+      out_overflow <= out_disc_now;
+      for (t = 0; t < NL; t = t + 1) begin
+        seg_rd_req[t] <= out_issue && !out_issue_fill && out_issue_lane == t[LANE_W-1:0];
+        seg_rd_track[t*SLOT_W+:SLOT_W] <= out_issue_slot;
+        seg_rd_beat[t*BEAT_W+:BEAT_W] <= out_issue_beat;
+        if (out_issue_pop && out_issue_lane == t[LANE_W-1:0]) begin
+          seg_pop[t] <= 1'b1;
+          seg_pop_track[t*SLOT_W+:SLOT_W] <= out_issue_slot;
+        end else begin
+          seg_pop[t] <= out_do_drop && out_lane_drop[t];
+          seg_pop_track[t*SLOT_W+:SLOT_W] <= out_lane_drop_slot[t*SLOT_W+:SLOT_W];
+        end
+
+        out_event[t*EVT_W+:EVT_W] <= {EVT_W{1'b0}};
+        out_event[t*EVT_W+EVT_LATE_DROP] <= out_do_drop && out_lane_drop[t] && out_lane_late[t];
+        out_event[t*EVT_W+EVT_OVERFLOW] <= (out_do_discard || out_send_detect) && out_lane_full[t];
+        out_event_track[t*SLOT_W+:SLOT_W] <= out_do_drop ? out_lane_drop_slot[t*SLOT_W+:SLOT_W] :
+            out_lane_full_slot[t*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
+  // read pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_p1 <= 1'b0;
+      out_valid_p2 <= 1'b0;
+      out_valid_p3 <= 1'b0;
+      out_lane_p1  <= {LANE_W{1'b0}};
+      out_lane_p2  <= {LANE_W{1'b0}};
+      out_lane_p3  <= {LANE_W{1'b0}};
+      out_fill_p1  <= 1'b0;
+      out_fill_p2  <= 1'b0;
+      out_fill_p3  <= 1'b0;
+      out_user_p1  <= {TUSER_W{1'b0}};
+      out_user_p2  <= {TUSER_W{1'b0}};
+      out_user_p3  <= {TUSER_W{1'b0}};
+    end else begin
+      out_valid_p1 <= out_issue;
+      out_valid_p2 <= out_valid_p1;
+      out_valid_p3 <= out_valid_p2;
+      out_lane_p1  <= out_issue_lane;
+      out_lane_p2  <= out_lane_p1;
+      out_lane_p3  <= out_lane_p2;
+      out_fill_p1  <= out_issue_fill;
+      out_fill_p2  <= out_fill_p1;
+      out_fill_p3  <= out_fill_p2;
+      out_user_p1  <= out_issue_user;
+      out_user_p2  <= out_user_p1;
+      out_user_p3  <= out_user_p2;
+    end
+  end
+
+  wire [AXIS_W-1:0] out_data_p3 = out_fill_p3 ? {AXIS_W{1'b0}} :
+      seg_rd_data[out_lane_p3*AXIS_W+:AXIS_W];
+
+  rft_out_stream #(
+      .DEPTH(FIFO_DEPTH)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_wr_valid(out_valid_p3),
+      .out_wr_data(out_data_p3),
+      .out_wr_user(out_user_p3),
+      .out_wr_last(out_user_p3[TU_BEAT_LSB+:BEAT_W] == BEAT_LAST),
+      .out_credit(out_credit_back),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser)
+  );
+
+endmodule

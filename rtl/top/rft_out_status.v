@@ -1,0 +1,164 @@
+// Per-track ring state against the scheduler's row, and the lag of every
+// track behind the leading found track, registered for the row decisions
+module rft_out_status #(
+    parameter integer NUM_LANES = 8,
+    parameter integer TRACKS_PER_LANE = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // scheduler row and skew limit
+    input wire [11:0] out_row,
+    input wire [ 7:0] out_skew_limit,
+
+    // lane state
+    input wire [NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
+    input wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] seg_head_row,
+    input wire [NUM_LANES*TRACKS_PER_LANE*18-1:0] frm_pos,
+    input wire [NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
+    input wire [NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
+    input wire [NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
+
+    // registered status per track
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_enable,
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_active,
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_has,
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_full,
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_equal,
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_below,
+    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_lag
+);
+
+  // The shared include holds every constant of the block.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rft_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NL = NUM_LANES;
+  localparam integer TPL = TRACKS_PER_LANE;
+  localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
+  localparam integer CNT_W3 = 3;
+  localparam integer LEAD_W = POS_W + 1;
+  localparam integer LANE_PAD = 4;
+  localparam integer TOP_PAD = 8;
+  localparam [CNT_W3-1:0] COUNT_FULL = RING_SEGS[CNT_W3-1:0];
+
+  integer t;
+  genvar lane;
+  genvar slot;
+  genvar node;
+
+  // leader candidates, {found, position} so that a found track always wins
+  wire [LEAD_W-1:0] out_cand_s0[0:NL*LANE_PAD-1];
+
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      for (slot = 0; slot < LANE_PAD; slot = slot + 1) begin : g_slot
+        if (slot < TPL) begin : g_track
+          localparam integer IDX = lane * TPL + slot;
+          wire lead_ok = frm_pos_found[IDX] & frm_active[IDX] & lregs_enable[IDX];
+
+          assign out_cand_s0[lane*LANE_PAD+slot] = lead_ok ? {1'b1, frm_pos[IDX*POS_W+:POS_W]} :
+              {LEAD_W{1'b0}};
+        end else begin : g_none
+          assign out_cand_s0[lane*LANE_PAD+slot] = {LEAD_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // pair maxima, registered so that the lane ports see one compare
+  reg [LEAD_W-1:0] out_pair_s1[0:NL*2-1];
+  reg [LEAD_W-1:0] out_lane_lead_s2[0:TOP_PAD-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < NL * 2; t = t + 1) begin
+        out_pair_s1[t] <= {LEAD_W{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < NL * 2; t = t + 1) begin
+        out_pair_s1[t] <= out_cand_s0[2*t] > out_cand_s0[2*t+1] ? out_cand_s0[2*t] :
+            out_cand_s0[2*t+1];
+      end
+    end
+  end
+
+  // lane maxima
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < TOP_PAD; t = t + 1) begin
+        out_lane_lead_s2[t] <= {LEAD_W{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < TOP_PAD; t = t + 1) begin
+        if (t < NL) begin
+          out_lane_lead_s2[t] <= out_pair_s1[2*t] > out_pair_s1[2*t+1] ? out_pair_s1[2*t] :
+              out_pair_s1[2*t+1];
+        end else begin
+          out_lane_lead_s2[t] <= {LEAD_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // leader over the lanes, three levels
+  wire [LEAD_W-1:0] out_quad_s2[0:3];
+  wire [LEAD_W-1:0] out_half_s2[0:1];
+  wire [LEAD_W-1:0] out_lead_s2 = out_half_s2[0] > out_half_s2[1] ? out_half_s2[0] : out_half_s2[1];
+
+  generate
+    for (node = 0; node < 4; node = node + 1) begin : g_quad
+      assign out_quad_s2[node] = out_lane_lead_s2[2*node] > out_lane_lead_s2[2*node+1] ?
+          out_lane_lead_s2[2*node] : out_lane_lead_s2[2*node+1];
+    end
+    for (node = 0; node < 2; node = node + 1) begin : g_half
+      assign out_half_s2[node] = out_quad_s2[2*node] > out_quad_s2[2*node+1] ?
+          out_quad_s2[2*node] : out_quad_s2[2*node+1];
+    end
+  endgenerate
+
+  // A track lags when its position is at most the leader's minus the limit
+  // minus one. A negative threshold lets no track lag.
+  reg [LEAD_W-1:0] out_lead_s3;
+  reg [POS_W-1:0] out_thresh_s4;
+  reg out_lead_ok_s4;
+  wire [ POS_W:0]   out_thresh_s3 = {1'b0, out_lead_s3[POS_W-1:0]} -
+      {{(POS_W + 1 - SKEW_LIMIT_W) {1'b0}}, out_skew_limit} - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_lead_s3 <= {LEAD_W{1'b0}};
+      out_thresh_s4 <= {POS_W{1'b0}};
+      out_lead_ok_s4 <= 1'b0;
+    end else begin
+      out_lead_s3 <= out_lead_s2;
+      out_thresh_s4 <= out_thresh_s3[POS_W-1:0];
+      out_lead_ok_s4 <= out_lead_s3[POS_W] && !out_thresh_s3[POS_W];
+    end
+  end
+
+  // ring state against the row, and the lag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_st_enable <= {NT{1'b0}};
+      out_st_active <= {NT{1'b0}};
+      out_st_has <= {NT{1'b0}};
+      out_st_full <= {NT{1'b0}};
+      out_st_equal <= {NT{1'b0}};
+      out_st_below <= {NT{1'b0}};
+      out_st_lag <= {NT{1'b0}};
+    end else begin
+      out_st_enable <= lregs_enable;
+      out_st_active <= frm_active;
+      for (t = 0; t < NT; t = t + 1) begin
+        out_st_has[t]   <= seg_count[t*CNT_W3+:CNT_W3] != {CNT_W3{1'b0}};
+        out_st_full[t]  <= seg_count[t*CNT_W3+:CNT_W3] == COUNT_FULL;
+        out_st_equal[t] <= seg_head_row[t*ROW_W+:ROW_W] == out_row;
+        out_st_below[t] <= seg_head_row[t*ROW_W+:ROW_W] < out_row;
+        out_st_lag[t]   <= out_lead_ok_s4 && frm_pos[t*POS_W+:POS_W] <= out_thresh_s4[POS_W-1:0];
+      end
+    end
+  end
+
+endmodule
