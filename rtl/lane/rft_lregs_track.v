@@ -67,6 +67,10 @@ module rft_lregs_track (
   localparam [31:0] MARK_CFG_RESET = 32'h20;
   localparam [3:0] MISS_LIMIT_RESET = 4'h4;
 
+  // implemented bits of the mark search registers: LEN, TOL, M and WINDOW
+  localparam [31:0] SYNC_CFG_BITS = 32'hFFF0_3F3F;
+  localparam [31:0] RESYNC_CFG_BITS = 32'hFFFF_3F3F;
+
   reg  [  CTRL_BITS-1:0] trk_ctrl_q;
   reg  [   PERIOD_W-1:0] trk_bit_period_q;
   reg  [    PHASE_W-1:0] trk_start_phase_q;
@@ -141,9 +145,9 @@ module rft_lregs_track (
         R_DET_CFG: trk_det_cfg_q <= trk_wdata[11:0];
         R_DET_TARGET: trk_det_target_q <= trk_wdata[3*TGT_W-1:0];
         R_SYNC_PATTERN: trk_sync_pattern_q <= trk_wdata;
-        R_SYNC_CFG: trk_sync_cfg_q <= trk_wdata;
+        R_SYNC_CFG: trk_sync_cfg_q <= trk_wdata & SYNC_CFG_BITS;
         R_RESYNC_PATTERN: trk_resync_pattern_q <= trk_wdata;
-        R_RESYNC_CFG: trk_resync_cfg_q <= trk_wdata;
+        R_RESYNC_CFG: trk_resync_cfg_q <= trk_wdata & RESYNC_CFG_BITS;
         R_SECTOR_CFG: begin
           trk_codewords_q <= trk_wdata[ROW_W-1:0];
           trk_train_len_q <= trk_wdata[27:16];
