@@ -71,17 +71,22 @@ module rft_chk_agc #(
       if (chk_send) chk_sent[fe_track] <= {chk_vga, fe_ofs_code};
     end
   end
+  // Outputs are checked from the second clock edge in reset on, because the
+  // flops are unknown at power-up until the first one. The start flag is set
+  // procedurally, so it holds even when the flops start from random values.
+  bit chk_started;
 
-  // Outputs are checked from the second clock edge in reset on, because
-  // the flops are unknown at power-up until the first one.
-  logic chk_reset_held;
-
-  always_ff @(posedge clk) chk_reset_held <= !rst_n;
+  initial begin
+    chk_started = 1'b0;
+    @(posedge clk);
+    chk_started = 1'b1;
+  end
 
   // reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) chk_reset_held |-> !afe_valid && afe_vga == '0 && afe_offset == '0 &&
-                   !agc_valid)
+  assert property (@(posedge clk) chk_started && !rst_n && $past(
+      !rst_n
+  ) |-> !afe_valid && afe_vga == '0 && afe_offset == '0 && !agc_valid)
   else $error("gain outputs active in reset");
 
   // AFE bus

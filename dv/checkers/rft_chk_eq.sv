@@ -99,16 +99,22 @@ module rft_chk_eq #(
                    eq_reg_rdata == ((32'(chk_index) < FIR_TAPS) ?
                                     32'(chk_coef[chk_track][chk_index]) : 32'd0))
   else $error("coefficient read returned %h", eq_reg_rdata);
+  // Outputs are checked from the second clock edge in reset on, because the
+  // flops are unknown at power-up until the first one. The start flag is set
+  // procedurally, so it holds even when the flops start from random values.
+  bit chk_started;
 
-  // Outputs are checked from the second clock edge in reset on, because
-  // the flops are unknown at power-up until the first one.
-  logic chk_reset_held;
-
-  always_ff @(posedge clk) chk_reset_held <= !rst_n;
+  initial begin
+    chk_started = 1'b0;
+    @(posedge clk);
+    chk_started = 1'b1;
+  end
 
   // reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) chk_reset_held |-> !eq_valid && !eq_reg_ack && eq_flags == '0)
+  assert property (@(posedge clk) chk_started && !rst_n && $past(
+      !rst_n
+  ) |-> !eq_valid && !eq_reg_ack && eq_flags == '0)
   else $error("equalizer outputs active in reset");
 
   // Reference of the flag rule: per-track flag history of the valid words,

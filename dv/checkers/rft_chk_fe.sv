@@ -36,15 +36,22 @@ module rft_chk_fe #(
   assign fe_erase_cause = fe_ta_active[fe_track] | fe_dropout_active[fe_track] |
       fe_event[EVT_SAT] | fe_event[EVT_FRAME_ERR];
 
-  // Outputs are checked from the second clock edge in reset on, because
-  // the flops are unknown at power-up until the first one.
-  logic chk_reset_held;
+  // Outputs are checked from the second clock edge in reset on, because the
+  // flops are unknown at power-up until the first one. The start flag is set
+  // procedurally, so it holds even when the flops start from random values.
+  bit chk_started;
 
-  always_ff @(posedge clk) chk_reset_held <= !rst_n;
+  initial begin
+    chk_started = 1'b0;
+    @(posedge clk);
+    chk_started = 1'b1;
+  end
 
   // reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) chk_reset_held |-> !fe_valid && fe_event == '0 && fe_flags == '0)
+  assert property (@(posedge clk) chk_started && !rst_n && $past(
+      !rst_n
+  ) |-> !fe_valid && fe_event == '0 && fe_flags == '0)
   else $error("front end output active in reset");
 
   // flags
