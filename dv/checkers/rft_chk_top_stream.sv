@@ -1,0 +1,135 @@
+// Output stream rules: AXI4-Stream handshake, segment shape, row order and
+// flagged overflow
+module rft_chk_top_stream (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        out_overflow,
+    input logic [63:0] m_axis_tdata,
+    input logic        m_axis_tvalid,
+    input logic        m_axis_tready,
+    input logic        m_axis_tlast,
+    input logic [31:0] m_axis_tuser
+);
+  localparam int TuRowLsb = 5;
+  localparam int TuBeatLsb = 17;
+  localparam int TuEraseLsb = 20;
+  localparam int TuParityLsb = 26;
+  localparam int TuOverflow = 28;
+  localparam int TuTimeout = 29;
+  localparam int TuUnsync = 30;
+
+  logic accept;
+  logic [2:0] beat;
+  logic [31:0] segment_user;
+  int last_row;
+  int last_track;
+  logic overflow_pending;
+  logic overflow_row;
+
+  wire [4:0] track = m_axis_tuser[4:0];
+  wire [11:0] row = m_axis_tuser[TuRowLsb+:12];
+  wire new_row = (int'(row) != last_row);
+  wire         order_ok = last_row < 0 || (int'(row) > last_row)
+      || (int'(row) == last_row && int'(track) > last_track) || (row == 12'd0 && last_row > 0);
+
+  assign accept = m_axis_tvalid && m_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat <= 3'd0;
+      segment_user <= '0;
+      last_row <= -1;
+      last_track <= -1;
+      overflow_pending <= 1'b0;
+      overflow_row <= 1'b0;
+    end else begin
+      if (accept) begin
+        beat <= m_axis_tlast ? 3'd0 : beat + 3'd1;
+        if (beat == 3'd0) begin
+          segment_user <= m_axis_tuser;
+          last_row <= int'(row);
+          last_track <= int'(track);
+          if (new_row) overflow_row <= overflow_pending;
+        end
+      end
+      if (out_overflow) overflow_pending <= 1'b1;
+      else if (accept && beat == 3'd0 && new_row) overflow_pending <= 1'b0;
+    end
+  end
+
+  // handshake
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ));
+
+  // segment shape
+  a_beat_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tuser[TuBeatLsb+:3] == beat);
+  a_last_on_beat4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tlast == (beat == 3'd4));
+  a_user_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && beat != 3'd0 |->
+      (m_axis_tuser & ~32'h000E_0000) == (segment_user & ~32'h000E_0000));
+  a_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !m_axis_tuser[31]);
+  a_erased_flywheel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && (m_axis_tuser[TuTimeout] || m_axis_tuser[TuUnsync]) |->
+      m_axis_tuser[TuEraseLsb+:4] == 4'hF && m_axis_tuser[TuParityLsb+:2] == 2'd3);
+
+  // rows in order, tracks in order within a row, nothing twice
+  a_segment_order :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && beat == 3'd0 |-> order_ok)
+  else
+    $error(
+        "segment of track %0d row %0d after track %0d row %0d",
+        $sampled(
+            track
+        ),
+        $sampled(
+            row
+        ),
+        $sampled(
+            last_track
+        ),
+        $sampled(
+            last_row
+        )
+    );
+
+  // a discarded row is always flagged on the next row sent, and only then
+  a_overflow_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && beat == 3'd0 && new_row |-> m_axis_tuser[TuOverflow] == overflow_pending)
+  else
+    $error(
+        "row %0d: OVERFLOW %0d after %s discard",
+        $sampled(
+            row
+        ),
+        $sampled(
+            m_axis_tuser[TuOverflow]
+        ),
+        $sampled(
+            overflow_pending
+        ) ? "a" : "no"
+    );
+  a_overflow_whole_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && !(beat == 3'd0 && new_row) |-> m_axis_tuser[TuOverflow] == overflow_row);
+
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && m_axis_tuser[TuOverflow]);
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
+endmodule

@@ -1,0 +1,116 @@
+// Checkers bound into the design
+
+// slot and track rule on every slot-locked word
+bind rft_fe rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_fe (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(fe_valid),
+    .track(fe_track)
+);
+
+bind rft_agc rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_agc (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(agc_valid),
+    .track(agc_track)
+);
+
+bind rft_itr rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_itr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(itr_valid),
+    .track(itr_track)
+);
+
+bind rft_eq rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_eq (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(eq_valid),
+    .track(eq_track)
+);
+
+bind rft_sova_bmu rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_bmu (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(bmu_valid),
+    .track(bmu_track)
+);
+
+bind rft_sova rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_sova (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(sova_valid),
+    .track(sova_track)
+);
+
+bind rft_frm rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_frm (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(frm_valid),
+    .track(frm_track)
+);
+
+// unit checkers, connected by name inside their unit
+bind rft_ctrl rft_chk_ctrl #(.NUM_LANES(NUM_LANES)) u_chk_ctrl (.*);
+bind rft_lregs rft_chk_lregs u_chk_lregs (.*);
+bind rft_fe rft_chk_fe #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_fe (.*);
+bind rft_agc rft_chk_agc #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_agc (.*);
+bind rft_eq rft_chk_eq #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE),
+    .FIR_TAPS(FIR_TAPS)
+) u_chk_eq (.*);
+
+// top-level checkers
+bind rft_lane rft_chk_top_dec #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_top_dec (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (lregs_enable),
+    .itr_valid (u_itr.itr_valid),
+    .itr_track (u_itr.itr_track),
+    .eq_valid  (u_eq.eq_valid),
+    .eq_track  (u_eq.eq_track),
+    .eq_y      (u_eq.eq_y),
+    .eq_flags  (u_eq.eq_flags),
+    .sova_valid(u_sova.sova_valid),
+    .sova_track(u_sova.sova_track),
+    .sova_y    (u_sova.sova_y),
+    .sova_flags(u_sova.sova_flags)
+);
+
+bind rft_out rft_chk_top_stream u_chk_top_stream (.*);
+
+// memory addresses stay inside each array
+bind rft_ram_1r1w rft_chk_ram_1r1w #(
+    .DEPTH(DEPTH)
+) u_chk_ram (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr)
+);
+
+bind rft_ram_1rw rft_chk_ram_1rw #(
+    .DEPTH(DEPTH)
+) u_chk_ram (
+    .clk (clk),
+    .en  (en),
+    .we  (we),
+    .addr(addr)
+);

@@ -1,0 +1,159 @@
+// Pin-level tasks of the testbench, included in rft_tb_top. Every task is
+// called right after a rising clock edge and returns right after one.
+
+// addresses
+function automatic logic [17:0] track_addr(int gtrack, logic [11:0] offset);
+  int lane = gtrack / TRACKS_PER_LANE;
+  int slot = gtrack % TRACKS_PER_LANE;
+  return {lane[3:0], slot[1:0], offset};
+endfunction
+
+function automatic logic [17:0] global_addr(logic [11:0] offset);
+  return {4'd8, 2'd0, offset};
+endfunction
+
+// dump files
+task automatic open_dumps();
+  if (!dump_on) return;
+  fd_regs = $fopen({case_dir, "/regs.txt"}, "w");
+  fd_out  = $fopen({case_dir, "/out.txt"}, "w");
+  if (fd_regs == 0 || fd_out == 0) begin
+    fail($sformatf("cannot write the dumps in %s", case_dir));
+    return;
+  end
+  $fdisplay(fd_regs, "# %0d %0d %0d", NUM_LANES, TRACKS_PER_LANE, FIR_TAPS);
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    fd_adc[lane] = $fopen($sformatf("%s/adc_l%0d.txt", case_dir, lane), "w");
+endtask
+
+task automatic close_dumps();
+  if (!dump_on) return;
+  if (fd_regs != 0) $fclose(fd_regs);
+  if (fd_out != 0) $fclose(fd_out);
+  for (int lane = 0; lane < NUM_LANES; lane++) if (fd_adc[lane] != 0) $fclose(fd_adc[lane]);
+endtask
+
+task automatic write_written(int gtrack, int sector_index, rft_tb_sector format);
+  int    fd;
+  string bits;
+  if (!dump_on) return;
+  fd   = $fopen($sformatf("%s/written_t%0d.txt", case_dir, gtrack), "a");
+  bits = "";
+  foreach (format.bits[i]) bits = {bits, format.bits[i] ? "1" : "0"};
+  $fdisplay(fd, "%0d %s", sector_index, bits);
+  $fclose(fd);
+endtask
+
+// Reset: asserted between edges, released after an edge. The block leaves
+// reset two edges after the release, so the task returns right after the
+// second one and the caller's next drive falls in the first cycle out of
+// reset. Cycle 0 of the dumps is the first edge after the first reset, and
+// the frame marker keeps its place across later resets.
+task automatic apply_reset(int hold_cycles);
+  #(ClockPeriod * 0.3);
+  rst_n = 1'b0;
+  in_reset = 1'b1;
+  psel = 1'b0;
+  penable = 1'b0;
+  repeat (hold_cycles) @(posedge clk);
+  #(ClockPeriod * 0.2);
+  rst_n = 1'b1;
+  @(posedge clk);
+  if (origin > edges + 1000000) origin = edges + 2;
+  @(posedge clk);
+  in_reset <= 1'b0;
+endtask
+
+// APB3 requester. Inputs change a tenth of a cycle after the edge, so that
+// no drive races the design's sampling of the same edge.
+localparam real DriveDelay = ClockPeriod * 0.1;
+
+task automatic apb_access(input logic [17:0] addr, input bit write, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit error);
+  int wait_cycles = 0;
+  #(DriveDelay);
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = write;
+  paddr = addr;
+  pwdata = write ? wdata : 32'hDEAD_BEEF;
+  @(posedge clk);
+  #(DriveDelay);
+  penable = 1'b1;
+  do begin
+    @(posedge clk);
+    wait_cycles++;
+  end while (!pready && wait_cycles < apb_max_wait);
+  rdata = prdata;
+  error = pslverr;
+  check(pready, $sformatf(
+        "APB %s of %05h not answered in %0d cycles", write ? "write" : "read", addr, apb_max_wait));
+  // The register block takes a write one cycle before it raises pready, and
+  // the dump gives that cycle
+  if (write && pready && !pslverr && dump_on && fd_regs != 0)
+    $fdisplay(fd_regs, "%0d %05h %08h", cycle - 1, addr, wdata);
+  #(DriveDelay);
+  psel = 1'b0;
+  penable = 1'b0;
+  @(posedge clk);
+endtask
+
+task automatic apb_write(input logic [17:0] addr, input logic [31:0] data);
+  logic [31:0] rdata;
+  bit          error;
+  apb_access(addr, 1'b1, data, rdata, error);
+  check(!error, $sformatf("APB write of %08h to %05h refused", data, addr));
+endtask
+
+task automatic apb_write_refused(input logic [17:0] addr, input logic [31:0] data);
+  logic [31:0] rdata;
+  bit          error;
+  apb_access(addr, 1'b1, data, rdata, error);
+  check(error, $sformatf("APB write of %08h to %05h not refused", data, addr));
+endtask
+
+task automatic apb_read(input logic [17:0] addr, output logic [31:0] data);
+  bit error;
+  apb_access(addr, 1'b0, 32'h0, data, error);
+  check(!error, $sformatf("APB read of %05h refused", addr));
+endtask
+
+task automatic apb_read_check(input logic [17:0] addr, input logic [31:0] expected,
+                              input logic [31:0] mask = 32'hFFFF_FFFF);
+  logic [31:0] data;
+  bit          error;
+  apb_access(addr, 1'b0, 32'h0, data, error);
+  check(!error && ((data ^ expected) & mask) == 0, $sformatf(
+        "APB read of %05h: %08h%s, expected %08h under mask %08h",
+        addr,
+        data,
+        error ? " with PSLVERR" : "",
+        expected,
+        mask
+        ));
+endtask
+
+task automatic apb_read_refused(input logic [17:0] addr);
+  logic [31:0] data;
+  bit          error;
+  apb_access(addr, 1'b0, 32'h0, data, error);
+  check(error, $sformatf("APB read of %05h not refused", addr));
+endtask
+
+task automatic idle(int cycles);
+  repeat (cycles) @(posedge clk);
+endtask
+
+// end of test
+task automatic finish_test();
+  longint total_checks;
+  int     total_errors;
+  close_dumps();
+  total_checks = checks + sb.checks;
+  total_errors = errors + sb.errors;
+  $display("checks %0d, errors %0d, scoreboard: %0d segments, %0d bit errors, %0d erased groups",
+           total_checks, total_errors, sb.segments, sb.bit_errors, sb.erased_groups);
+  if (total_errors == 0 && total_checks > 0) $display("TEST PASSED");
+  else $display("TEST FAILED");
+  $finish;
+endtask

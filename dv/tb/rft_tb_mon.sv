@@ -1,0 +1,106 @@
+// Stream monitors that dump a lane's internal words for the reference model
+
+module rft_tb_word_mon #(
+    parameter string  NAME  = "fe",
+    parameter integer LANE  = 0,
+    parameter integer WIDTH = 10
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input longint             cycle,
+    input logic               valid,
+    input logic   [      1:0] track,
+    input logic   [WIDTH-1:0] value,
+    input logic   [      2:0] flags
+);
+  int    fd;
+  string case_dir;
+  string dump_text;
+
+  initial begin
+    fd = 0;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("dump=%s", dump_text)) dump_text = "1";
+    if (dump_text != "0") fd = $fopen($sformatf("%s/%s_l%0d.txt", case_dir, NAME, LANE), "w");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && valid && fd != 0)
+      $fdisplay(fd, "%0d %0d %0d %0d", cycle, track, $signed(value), flags);
+  end
+
+  final if (fd != 0) $fclose(fd);
+endmodule
+
+module rft_tb_bmu_mon #(
+    parameter integer LANE = 0,
+    parameter integer BM_W = 8
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input longint               cycle,
+    input logic                 valid,
+    input logic   [        1:0] track,
+    input logic   [32*BM_W-1:0] metric
+);
+  int    fd;
+  string case_dir;
+  string dump_text;
+
+  initial begin
+    fd = 0;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("dump=%s", dump_text)) dump_text = "1";
+    if (dump_text != "0") fd = $fopen($sformatf("%s/bmu_l%0d.txt", case_dir, LANE), "w");
+  end
+
+  always @(posedge clk) begin
+    string line;
+    if (rst_n && valid && fd != 0) begin
+      line = $sformatf("%0d %0d", cycle, track);
+      for (int b = 0; b < 32; b++) line = {line, $sformatf(" %0d", metric[b*BM_W+:BM_W])};
+      $fdisplay(fd, "%s", line);
+    end
+  end
+
+  final if (fd != 0) $fclose(fd);
+endmodule
+
+// Detector output: dumped, and kept per track for comparisons across runs
+module rft_tb_dec_mon #(
+    parameter integer LANE = 0,
+    parameter integer TRACKS_PER_LANE = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input longint       cycle,
+    input logic         valid,
+    input logic   [1:0] track,
+    input logic         hard,
+    input logic   [3:0] rel,
+    input logic   [7:0] y,
+    input logic   [2:0] flags
+);
+  import rft_tb_pkg::*;
+
+  int    fd;
+  string case_dir;
+  string dump_text;
+
+  initial begin
+    fd = 0;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("dump=%s", dump_text)) dump_text = "1";
+    if (dump_text != "0") fd = $fopen($sformatf("%s/dec_l%0d.txt", case_dir, LANE), "w");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && valid) begin
+      if (fd != 0)
+        $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", cycle, track, hard, rel, $signed(y), flags);
+      decision_log[LANE*TRACKS_PER_LANE+int'(track)].push_back({16'h0, hard, rel, y, flags});
+    end
+  end
+
+  final if (fd != 0) $fclose(fd);
+endmodule

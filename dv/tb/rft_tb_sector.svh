@@ -1,0 +1,87 @@
+// Sector formatter: the channel bits of one sector and its codewords
+
+class rft_tb_sector;
+  // layout
+  int        preamble_len;
+  bit [ 3:0] preamble_word;
+  bit [31:0] sync_pattern;
+  int        sync_len;
+  int        train_len;
+  int        codewords;
+  int        resync_every;
+  bit [31:0] resync_pattern;
+  int        resync_len;
+  int        postamble_len;
+
+  // content
+  bit        bits           [$];
+  bit [63:0] words          [$];
+  int        word_start     [$];
+  int        sync_start;
+  int        train_start;
+  int        resync_start   [$];
+  int        resync_row     [$];
+
+  function new();
+    preamble_len = 64;
+    preamble_word = 4'b1100;
+    sync_pattern = 32'hB4D2_8E5A;
+    sync_len = 32;
+    train_len = 0;
+    codewords = 4;
+    resync_every = 0;
+    resync_pattern = 32'h0;
+    resync_len = 32;
+    postamble_len = 160;
+  endfunction
+
+  // training burst, a maximal-length x^7 + x^6 + 1 sequence from all ones
+  function bit train_bit(int index);
+    bit [6:0] lfsr = 7'h7F;
+    bit       out;
+    for (int i = 0; i <= index; i++) begin
+      out  = lfsr[6];
+      lfsr = {lfsr[5:0], lfsr[6] ^ lfsr[5]};
+    end
+    return out;
+  endfunction
+
+  function void push_mark(bit [31:0] pattern, int length);
+    for (int i = length - 1; i >= 0; i--) bits.push_back(pattern[i]);
+  endfunction
+
+  function void build(rft_tb_rng rng);
+    bit [63:0] word;
+    bits.delete();
+    words.delete();
+    word_start.delete();
+    resync_start.delete();
+    resync_row.delete();
+
+    for (int i = 0; i < preamble_len; i++) bits.push_back(preamble_word[3-i%4]);
+    sync_start = bits.size();
+    push_mark(sync_pattern, sync_len);
+    train_start = bits.size();
+    for (int i = 0; i < train_len; i++) bits.push_back(train_bit(i));
+
+    for (int row = 0; row < codewords; row++) begin
+      if (resync_every > 0 && row > 0 && row % resync_every == 0) begin
+        resync_start.push_back(bits.size());
+        resync_row.push_back(row);
+        push_mark(resync_pattern, resync_len);
+      end
+      word = {rng.next64()};
+      word[63] = ^word[62:0];
+      words.push_back(word);
+      word_start.push_back(bits.size());
+      for (int i = 0; i < 64; i++) bits.push_back(word[i]);
+    end
+
+    for (int i = 0; i < postamble_len; i++) bits.push_back(preamble_word[3-i%4]);
+  endfunction
+
+  // bit position of codeword bit within the sector
+  function int position(int row, int bit_index);
+    return word_start[row] + bit_index;
+  endfunction
+endclass

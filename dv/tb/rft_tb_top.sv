@@ -1,0 +1,334 @@
+// Top-level testbench of the read channel
+`timescale 1ns / 1ps
+
+module rft_tb_top #(
+    parameter integer NUM_LANES = 8,
+    parameter integer TRACKS_PER_LANE = 4,
+    parameter integer FIR_TAPS = 10
+);
+  import rft_tb_pkg::*;
+
+  `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+
+  localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
+  localparam real ClockPeriod = 3.0;
+  localparam integer BM_W = 12;
+
+  // DUT ports
+  logic                   clk;
+  logic                   rst_n;
+  logic [NUM_LANES*8-1:0] adc_sample;
+  logic [  NUM_LANES-1:0] adc_frame;
+  logic [  NUM_LANES-1:0] afe_valid;
+  logic [NUM_LANES*2-1:0] afe_track;
+  logic [NUM_LANES*8-1:0] afe_vga;
+  logic [NUM_LANES*8-1:0] afe_offset;
+  logic [       NT*8-1:0] wr_tdata;
+  logic [         NT-1:0] wr_tvalid;
+  logic [         NT-1:0] wr_tready;
+  logic [         NT-1:0] wr_tlast;
+  logic [  NUM_LANES-1:0] wb_strobe;
+  logic [NUM_LANES*2-1:0] wb_track;
+  logic [  NUM_LANES-1:0] wb_nrz;
+  logic [NUM_LANES*3-1:0] wb_precomp;
+  logic [         NT-1:0] wb_gate;
+  logic [           17:0] paddr;
+  logic                   psel;
+  logic                   penable;
+  logic                   pwrite;
+  logic [           31:0] pwdata;
+  logic [           31:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  logic [           63:0] m_axis_tdata;
+  logic                   m_axis_tvalid;
+  logic                   m_axis_tready;
+  logic                   m_axis_tlast;
+  logic [           31:0] m_axis_tuser;
+  logic                   irq;
+
+  rft_rdc #(
+      .NUM_LANES(NUM_LANES),
+      .TRACKS_PER_LANE(TRACKS_PER_LANE),
+      .FIR_TAPS(FIR_TAPS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_sample(adc_sample),
+      .adc_frame(adc_frame),
+      .afe_valid(afe_valid),
+      .afe_track(afe_track),
+      .afe_vga(afe_vga),
+      .afe_offset(afe_offset),
+      .wr_tdata(wr_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tlast(wr_tlast),
+      .wb_strobe(wb_strobe),
+      .wb_track(wb_track),
+      .wb_nrz(wb_nrz),
+      .wb_precomp(wb_precomp),
+      .wb_gate(wb_gate),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .irq(irq)
+  );
+
+  // run settings
+  string            test_name;
+  string            case_dir;
+  int unsigned      seed;
+  bit               dump_on;
+  longint           max_cycles;
+
+  // test state
+  rft_tb_track      chan               [       NT];
+  rft_tb_scoreboard sb;
+  rft_tb_rng        ready_rng;
+  longint           edges;
+  longint           origin;
+  longint           cycle;
+  longint           checks;
+  int               errors;
+  bit               in_reset;
+  int               reset_edges;
+  int               ready_mode;
+  int               ready_low_permille;
+  int               ready_period;
+  int               ready_low_cycles;
+  int               apb_max_wait;
+  int               fd_regs;
+  int               fd_out;
+  int               fd_adc             [NUM_LANES];
+  int               afe_updates        [       NT];
+  int               afe_last_vga       [       NT];
+  int               afe_last_ofs       [       NT];
+  int               out_beats;
+
+  localparam int ReadyAlways = 0;
+  localparam int ReadyRandom = 1;
+  localparam int ReadyPeriodic = 2;
+
+  // clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2.0) clk = ~clk;
+  end
+
+  // errors outside the scoreboard
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 40) $error("%s", text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) fail(text);
+  endfunction
+
+  // ADC drive and dump. The values driven after edge c are sampled at edge
+  // c + 1, which is the cycle number they are dumped with.
+  always @(posedge clk) edges <= edges + 1;
+  assign cycle = edges - origin;
+
+  always @(posedge clk) begin
+    longint next_cycle;
+    int     position;
+    int     frame;
+    next_cycle = cycle + 1;
+    position   = position_of(next_cycle);
+    frame      = frame_of(next_cycle);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int code;
+      if (position < TRACKS_PER_LANE) code = chan[lane*TRACKS_PER_LANE+position].adc(frame);
+      else code = int'(ready_rng.below(256)) - 128;
+      adc_sample[lane*8+:8] <= code[7:0];
+      adc_frame[lane] <= (position == 0);
+      if (dump_on && next_cycle >= 0 && fd_adc[lane] != 0)
+        $fdisplay(fd_adc[lane], "%0d %0d %0d", next_cycle, code, position == 0);
+    end
+  end
+
+  // AFE control bus into the AFE models
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (afe_valid[lane]) begin
+          automatic int slot = int'(afe_track[lane*2+:2]);
+          automatic int g = lane * TRACKS_PER_LANE + slot;
+          automatic int frame = frame_of(cycle);
+          check(slot < TRACKS_PER_LANE, $sformatf("AFE update for slot %0d of lane %0d", slot, lane
+                ));
+          if (slot < TRACKS_PER_LANE) begin
+            chan[g].afe_update(frame, int'(afe_vga[lane*8+:8]), int'($signed(afe_offset[lane*8+:8]
+                               )));
+            afe_updates[g]++;
+            afe_last_vga[g] = int'(afe_vga[lane*8+:8]);
+            afe_last_ofs[g] = int'($signed(afe_offset[lane*8+:8]));
+          end
+        end
+      end
+    end
+  end
+
+  // output sink
+  always @(posedge clk) begin
+    if (m_axis_tvalid && m_axis_tready && in_reset) begin
+      check(reset_edges < 2, "stream transfer while the block is in reset");
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      sb.beat(m_axis_tdata, m_axis_tuser, m_axis_tlast);
+      out_beats++;
+      if (dump_on && fd_out != 0)
+        $fdisplay(fd_out, "%0d %016h %08h %0d", cycle, m_axis_tdata, m_axis_tuser, m_axis_tlast);
+    end
+    case (ready_mode)
+      ReadyRandom: m_axis_tready <= ready_rng.below(1000) >= ready_low_permille;
+      ReadyPeriodic: m_axis_tready <= (cycle % ready_period) >= ready_low_cycles;
+      default: m_axis_tready <= 1'b1;
+    endcase
+  end
+
+  // Outputs held quiet in reset, and write path not built. A flop that
+  // starts from a random state takes the asynchronous reset at its first
+  // clock edge, so the checks start two edges into the reset.
+  always @(posedge clk) begin
+    reset_edges <= in_reset ? reset_edges + 1 : 0;
+    if (in_reset && reset_edges >= 2) begin
+      check(!pready && !pslverr, "APB response while the block is in reset");
+      check(!m_axis_tvalid, "TVALID while the block is in reset");
+      check(afe_valid == '0, "AFE update while the block is in reset");
+      check(!irq, "irq while the block is in reset");
+    end
+    check(wr_tready == '0, "write data accepted, but the write formatter is not built");
+    check(wb_strobe == '0 && wb_gate == '0 && wb_nrz == '0, "writer bus active");
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $error("watchdog: test %s still running after %0d cycles", test_name, cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  `include "rft_tb_harness.svh"
+  `include "rft_tb_tests.svh"
+
+  // run start of each track, taken from the first valid front-end word after
+  // it was enabled: that word's sample is sample 0 of the interpolator's run
+  generate
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_run
+      always @(posedge clk) begin
+        if (rst_n && u_dut.g_lane[lane].u_lane.u_fe.fe_valid) begin
+          automatic int slot = int'(u_dut.g_lane[lane].u_lane.u_fe.fe_track);
+          automatic int g = lane * TRACKS_PER_LANE + slot;
+          if (slot < TRACKS_PER_LANE && run_watch[g] && !run_seen[g]) begin
+            for (int d = 0; d < FRAME_LEN; d++) begin
+              automatic longint port_cycle = cycle - 5 - d;
+              if (position_of(port_cycle) == slot) run_frame[g] = frame_of(port_cycle);
+            end
+            run_seen[g] = 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // stream monitors of every lane
+  generate
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_mon
+      rft_tb_word_mon #(
+          .NAME ("fe"),
+          .LANE (lane),
+          .WIDTH(X_W)
+      ) u_fe_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .valid(u_dut.g_lane[lane].u_lane.u_fe.fe_valid),
+          .track(u_dut.g_lane[lane].u_lane.u_fe.fe_track),
+          .value(u_dut.g_lane[lane].u_lane.u_fe.fe_sample),
+          .flags(u_dut.g_lane[lane].u_lane.u_fe.fe_flags)
+      );
+
+      rft_tb_word_mon #(
+          .NAME ("itr"),
+          .LANE (lane),
+          .WIDTH(X_W)
+      ) u_itr_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .valid(u_dut.g_lane[lane].u_lane.u_itr.itr_valid),
+          .track(u_dut.g_lane[lane].u_lane.u_itr.itr_track),
+          .value(u_dut.g_lane[lane].u_lane.u_itr.itr_sample),
+          .flags(u_dut.g_lane[lane].u_lane.u_itr.itr_flags)
+      );
+
+      rft_tb_word_mon #(
+          .NAME ("eq"),
+          .LANE (lane),
+          .WIDTH(Y_W)
+      ) u_eq_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .valid(u_dut.g_lane[lane].u_lane.u_eq.eq_valid),
+          .track(u_dut.g_lane[lane].u_lane.u_eq.eq_track),
+          .value(u_dut.g_lane[lane].u_lane.u_eq.eq_y),
+          .flags(u_dut.g_lane[lane].u_lane.u_eq.eq_flags)
+      );
+
+      rft_tb_bmu_mon #(
+          .LANE(lane),
+          .BM_W(BM_W)
+      ) u_bmu_mon (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .cycle (cycle),
+          .valid (u_dut.g_lane[lane].u_lane.u_sova.u_bmu.bmu_valid),
+          .track (u_dut.g_lane[lane].u_lane.u_sova.u_bmu.bmu_track),
+          .metric(u_dut.g_lane[lane].u_lane.u_sova.u_bmu.bmu_metric)
+      );
+
+      rft_tb_dec_mon #(
+          .LANE(lane),
+          .TRACKS_PER_LANE(TRACKS_PER_LANE)
+      ) u_dec_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .valid(u_dut.g_lane[lane].u_lane.u_sova.sova_valid),
+          .track(u_dut.g_lane[lane].u_lane.u_sova.sova_track),
+          .hard (u_dut.g_lane[lane].u_lane.u_sova.sova_bit),
+          .rel  (u_dut.g_lane[lane].u_lane.u_sova.sova_rel),
+          .y    (u_dut.g_lane[lane].u_lane.u_sova.sova_y),
+          .flags(u_dut.g_lane[lane].u_lane.u_sova.sova_flags)
+      );
+    end
+  endgenerate
+
+  initial begin
+    string dump_text;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    dump_on = 1;
+    if ($value$plusargs("dump=%s", dump_text)) dump_on = (dump_text != "0");
+    run_test();
+  end
+endmodule
