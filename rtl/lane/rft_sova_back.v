@@ -15,7 +15,7 @@ module rft_sova_back #(
     acs_y,
     acs_flags,
     acs_best,
-    lregs_trk_ctrl,
+    acs_restart,
     sova_valid,
     sova_track,
     sova_bit,
@@ -26,12 +26,10 @@ module rft_sova_back #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
-  `include "rft_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer REG_W = 32;
   localparam integer NUM_STATES = 16;
   localparam integer STATE_W = 4;
   localparam integer DELTA_W = 4;
@@ -53,9 +51,6 @@ module rft_sova_back #(
   localparam [COUNT_W-1:0] RELEASE_FIRST = RELEASE_LAG[COUNT_W-1:0];
   localparam [RTM_INDEX_W-1:0] RELEASE_OFFSET = RELEASE_LAG[RTM_INDEX_W-1:0];
 
-  // cycles from the detector input to the acs_* word
-  localparam integer ACS_LATENCY = 8;
-
   // memory geometry
   localparam integer SURV_ROW_W = TRACK_W + GROUP_W;
   localparam integer RTM_ROW_W = TRACK_W + RTM_INDEX_W - GROUP_LOG;
@@ -74,7 +69,7 @@ module rft_sova_back #(
   input wire [Y_W-1:0] acs_y;
   input wire [FLAG_W-1:0] acs_flags;
   input wire [STATE_W-1:0] acs_best;
-  input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
+  input wire acs_restart;
   output wire sova_valid;
   output wire [SLOT_W-1:0] sova_track;
   output wire sova_bit;
@@ -84,40 +79,8 @@ module rft_sova_back #(
 
   integer slot;
 
-  // ENABLE per slot, low for slots without a track
-  reg [FRAME_LEN-1:0] sova_enable;
-
-  always @(*) begin
-    sova_enable = {FRAME_LEN{1'b0}};
-    for (slot = 0; slot < TPL; slot = slot + 1) begin
-      sova_enable[slot] = lregs_trk_ctrl[slot*REG_W+F_CTRL_ENABLE];
-    end
-  end
-
-  // Restart decision. The front half restarts a slot when ENABLE was low in
-  // any of the four cycles ending with the slot at the detector input. We
-  // take the same decision here and delay it to the acs_* word of that slot,
-  // which carries the same slot number because the latency is whole frames.
-  reg  [  FRAME_LEN-1:0] sova_low_seen_q;
-  reg  [ACS_LATENCY-1:0] sova_restart_line_q;
-  wire                   sova_restart_in = sova_low_seen_q[acs_track] | ~sova_enable[acs_track];
-  wire                   sova_restart_s0 = sova_restart_line_q[ACS_LATENCY-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sova_low_seen_q <= {FRAME_LEN{1'b0}};
-      sova_restart_line_q <= {ACS_LATENCY{1'b0}};
-    end else begin
-      for (slot = 0; slot < FRAME_LEN; slot = slot + 1) begin
-        if (acs_track == slot[SLOT_W-1:0]) begin
-          sova_low_seen_q[slot] <= 1'b0;
-        end else if (!sova_enable[slot]) begin
-          sova_low_seen_q[slot] <= 1'b1;
-        end
-      end
-      sova_restart_line_q <= {sova_restart_line_q[ACS_LATENCY-2:0], sova_restart_in};
-    end
-  end
+  // The front half sets acs_restart on the word of a restarting slot.
+  wire sova_restart_s0 = acs_restart;
 
   // Words of slots without a track are ignored, so that the narrower track
   // index of the memories never aliases them onto a real track.

@@ -49,6 +49,19 @@ class Store:
         self.tb[2 * context] = sfield(tb0, 0, 10)
         self.tb[2 * context + 1] = sfield(tb1, 0, 10)
 
+    def load_euclidean(self, det_cfg, det_target):
+        """Euclidean-equivalent values in every context, as a context reset loads them.
+
+        P1 = P2 = ADD = 0, WEIGHT = EUCLID_WSHIFT:EUCLID_WMANT of DET_CFG, and
+        T_b = the ideal sample of branch b from DET_TARGET.
+        """
+        taps = target_fields(det_target)
+        self.p1 = [0] * NUM_CTX
+        self.p2 = [0] * NUM_CTX
+        self.add = [0] * NUM_CTX
+        self.weight = [field(det_cfg, 4, 8)] * NUM_CTX
+        self.tb = [ideal(branch, 4, taps) for branch in range(NUM_BRANCH)]
+
     def copy(self):
         return Store(list(self.p1), list(self.p2), list(self.add), list(self.weight),
                      list(self.tb))

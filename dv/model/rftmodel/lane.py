@@ -5,7 +5,7 @@ passes one word per cycle to the next, so every word carries the cycle in
 which the unit sends it and the slot it belongs to.
 """
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from . import regmap
 from .agc import Gain
@@ -70,6 +70,12 @@ def detector_commits(registers, timing):
     return commits
 
 
+def context_resets(registers, timing):
+    """Cycles of the CTX_RESET pulses as the detector sees them."""
+    return [cycle + timing.command
+            for cycle, _ in registers.command_writes(regmap.CTRL_CTX_RESET)]
+
+
 @dataclass
 class LaneStreams:
     fe: list
@@ -82,6 +88,7 @@ class LaneStreams:
     sova: list
     frm: dict
     frm_events: dict
+    itr_slips: list = field(default_factory=list)
 
 
 def run_lane(adc, replay, lane, timing=None, slot_phase=0):
@@ -94,22 +101,24 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0):
 
     fe_words = FrontEnd(tracks_per_lane, image, slot_phase).run(adc)
     agc_words, afe = Gain(tracks_per_lane, image).run(fe_words)
-    itr_words = TimingRecovery(
+    timing_recovery = TimingRecovery(
         tracks_per_lane, image,
-        lambda slot: phase_commands(replay.track(lane, slot), timing)).run(agc_words)
+        lambda slot: phase_commands(replay.track(lane, slot), timing))
+    itr_words = timing_recovery.run(agc_words)
     eq_words = Equalizer(
         tracks_per_lane, replay.fir_taps, image,
         lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps,
                                         timing)).run(itr_words)
     bmu, acs, sova = Detector(
         tracks_per_lane, image,
-        lambda slot: detector_commits(replay.track(lane, slot), timing)).run(eq_words)
+        lambda slot: detector_commits(replay.track(lane, slot), timing),
+        lambda slot: context_resets(replay.track(lane, slot), timing)).run(eq_words)
     framing, framing_events = Framing(
         tracks_per_lane, image,
         lambda slot: [cycle + timing.command for cycle, _ in
                       replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)]).run(sova)
     return LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
-                       framing, framing_events)
+                       framing, framing_events, timing_recovery.slips)
 
 
 def run_lane_epochs(adc, writes, params, lane, resets=(), timing=None, slot_phase=0):
@@ -160,4 +169,5 @@ def _cut(streams, end):
         keep(streams.eq, word_cycle), keep(streams.bmu, tuple_cycle),
         keep(streams.acs, tuple_cycle), keep(streams.sova, word_cycle),
         {slot: keep(words, tuple_cycle) for slot, words in streams.frm.items()},
-        {slot: keep(events, tuple_cycle) for slot, events in streams.frm_events.items()})
+        {slot: keep(events, tuple_cycle) for slot, events in streams.frm_events.items()},
+        keep(streams.itr_slips, tuple_cycle))

@@ -143,18 +143,27 @@ class Detector:
     """Cycle model of rft_sova for one lane.
 
     commits(slot) lists (cycle, context, p1, p2, add, weight, tb0, tb1) of
-    DET_COMMIT requests on the unit register bus.
+    DET_COMMIT requests on the unit register bus, and ctx_resets(slot) the
+    cycles of the track's CTX_RESET pulses. A commit or reset in cycle t acts
+    from the track's first word after t on, and a reset that meets a commit
+    there is applied after it. After run(), restarts lists (cycle, slot) of
+    every ACS word that carries the restart bit, valid or not.
     """
 
-    def __init__(self, tracks_per_lane, track_regs, commits):
+    def __init__(self, tracks_per_lane, track_regs, commits, ctx_resets=None):
         self.tracks_per_lane = tracks_per_lane
         self.track_regs = track_regs
         self.commits = commits
+        self.ctx_resets = ctx_resets or (lambda slot: [])
+        self.restarts = []
 
     def run(self, eq_words):
         stores = {slot: Store() for slot in range(4)}
         pending = {slot: sorted(self.commits(slot)) if slot < self.tracks_per_lane else []
                    for slot in range(4)}
+        resets = {slot: sorted(self.ctx_resets(slot)) if slot < self.tracks_per_lane else []
+                  for slot in range(4)}
+        self.restarts = []
         tracks = {slot: TrackDetector() for slot in range(4)}
         bmu_words = []
         acs_words = []
@@ -164,15 +173,22 @@ class Detector:
             cycle = word.cycle
             out_cycle = cycle + ACS_LATENCY + OUT_LATENCY
             if slot >= self.tracks_per_lane:
+                self.restarts.append((cycle + ACS_LATENCY, slot))
                 sova_words.append(Word(out_cycle, slot, False))
                 continue
             regs = self.track_regs(slot)
             while pending[slot] and pending[slot][0][0] < cycle:
                 stores[slot].commit(*pending[slot].pop(0)[1:])
+            if resets[slot] and resets[slot][0] < cycle:
+                while resets[slot] and resets[slot][0] < cycle:
+                    resets[slot].pop(0)
+                stores[slot].load_euclidean(regs.value(regmap.DET_CFG, cycle),
+                                            regs.value(regmap.DET_TARGET, cycle))
             ctrl = regs.value(regmap.TRK_CTRL, cycle)
             if any(not (regs.value(regmap.TRK_CTRL, cycle - back) >> regmap.CTRL_ENABLE) & 1
                    for back in range(4)):
                 tracks[slot].restart()
+                self.restarts.append((cycle + ACS_LATENCY, slot))
             if not word.valid or not (ctrl >> regmap.CTRL_ENABLE) & 1:
                 sova_words.append(Word(out_cycle, slot, False))
                 continue

@@ -1,0 +1,6 @@
+#!/usr/bin/env python3
+"""Writes the mixed scenario of tb_sova into the test folder."""
+
+from sova_stimulus import run
+
+run("mixed")
