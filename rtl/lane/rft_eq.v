@@ -31,6 +31,13 @@ module rft_eq #(
   // The shared includes hold every constant of the lane.
   /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
+
+  // Slots of the stages in cycle 0: stage s1 is ten cycles behind the front
+  // end's output, which carries slot 0 in cycle 0.
+  localparam [SLOT_W-1:0] EQ_SLOT_RESET_S1 = 2'd2;
+  localparam [SLOT_W-1:0] EQ_SLOT_RESET_S2 = 2'd1;
+  localparam [SLOT_W-1:0] EQ_SLOT_RESET_S3 = 2'd0;
+  localparam [SLOT_W-1:0] EQ_SLOT_RESET = 2'd3;
   `include "rft_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -243,7 +250,7 @@ module rft_eq #(
       eq_line_s2  <= {LINE_W{1'b0}};
       eq_line_s3  <= {LINE_W{1'b0}};
       eq_valid_s1 <= 1'b0;
-      eq_track_s1 <= {SLOT_W{1'b0}};
+      eq_track_s1 <= EQ_SLOT_RESET_S1;
     end else begin
       eq_line_s1  <= eq_line_next_s0;
       eq_line_s2  <= eq_line_s1;
@@ -295,7 +302,7 @@ module rft_eq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_valid_s2 <= 1'b0;
-      eq_track_s2 <= {SLOT_W{1'b0}};
+      eq_track_s2 <= EQ_SLOT_RESET_S2;
       eq_flags_s2 <= {FLAG_W{1'b0}};
       eq_pair_s2  <= {(PAIRS * PAIR_W) {1'b0}};
     end else begin
@@ -340,7 +347,7 @@ module rft_eq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_valid_s3 <= 1'b0;
-      eq_track_s3 <= {SLOT_W{1'b0}};
+      eq_track_s3 <= EQ_SLOT_RESET_S3;
       eq_flags_s3 <= {FLAG_W{1'b0}};
       eq_group_s3 <= {(GROUPS * GROUP_W) {1'b0}};
     end else begin
@@ -377,7 +384,7 @@ module rft_eq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_valid <= 1'b0;
-      eq_track <= {SLOT_W{1'b0}};
+      eq_track <= EQ_SLOT_RESET;
       eq_y <= {Y_W{1'b0}};
       eq_flags <= {FLAG_W{1'b0}};
     end else begin

@@ -41,6 +41,10 @@ module rft_itr #(
 );
 
   `include "rft_defs.vh"
+
+  // Slot of the output word in cycle 0: the output is nine cycles behind the
+  // front end's output, which carries slot 0 in cycle 0.
+  localparam [SLOT_W-1:0] ITR_SLOT_RESET = 2'd3;
   `include "rft_regmap.vh"
 
   localparam integer TPL = TRACKS_PER_LANE;
@@ -233,11 +237,11 @@ module rft_itr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itr_valid <= 1'b0;
-      itr_track <= {SLOT_W{1'b0}};
+      itr_track <= ITR_SLOT_RESET;
       itr_sample <= {X_W{1'b0}};
       itr_flags <= {FLAG_W{1'b0}};
       itr_event <= {EVT_W{1'b0}};
-      itr_event_track <= {SLOT_W{1'b0}};
+      itr_event_track <= ITR_SLOT_RESET;
     end else begin
       itr_valid <= itr_req_s7;
       itr_track <= agc_track + 1'b1;

@@ -316,6 +316,7 @@ module rft_lane #(
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_det_cfg(lregs_det_cfg),
       .lregs_det_target(lregs_det_target),
+      .lregs_ctx_reset(lregs_ctx_reset),
       .lregs_ureg_req(lregs_ureg_req),
       .lregs_ureg_write(lregs_ureg_write),
       .lregs_ureg_track(lregs_ureg_track),
