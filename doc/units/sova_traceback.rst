@@ -34,7 +34,7 @@ Port                 Dir    Width      Description
 ``acs_y``            in     8          The step's sample
 ``acs_flags``        in     3          The step's flags
 ``acs_best``         in     4          Best state after the step
-``lregs_trk_ctrl``   in     32·TPL     TRK_CTRL per track (ENABLE)
+``acs_restart``      in     1          The track restarts before this word's step
 ``sova_valid``       out    1          The word carries a decision
 ``sova_track``       out    2          Slot of the word, also when ``sova_valid`` is
                                        low
@@ -258,12 +258,12 @@ Restart, start and end
 
 A track restarts under the rule of :doc:`sova`: its slot restarts when
 TRK_CTRL.ENABLE was low in any of the four cycles ending with the slot at the
-detector input. The back half sees the same slot eight cycles later on the
-``acs_*`` word, and applies the restart there, before the word's step is
-taken. A restart sets the track's step count to zero, drops its waiting job
+detector input. The front half carries that decision as ``acs_restart`` on the
+``acs_*`` word eight cycles later, and the back half applies it there, before
+the word's step is taken. A restart sets the track's step count to zero, drops its waiting job
 and stops any job of the track in the engine, so nothing of the old run is
-written into the retiming buffer from the restart cycle on. The memories are not cleared. A
-job never reads a step from before the restart, because job n reads steps 32n
+written into the retiming buffer from the restart cycle on. The memories are
+not cleared. A job never reads a step from before the restart, because job n reads steps 32n
 to 32n + 79, and those were all written after it. Decisions of the old run
 that had not left are dropped. The other tracks are not affected.
 
