@@ -48,7 +48,7 @@ endif
 # Every command that a target needs must be on PATH, or the target fails.
 require = $(foreach tool,$(1),$(if $(shell command -v $(tool)),,$(error $(tool) is not on PATH, so this target cannot run)))
 
-.PHONY: ci check-tools lint lint-format lint-rtl lint-tb filelist filelist-check test test-all elab synth synth-lane formal mutants clean versions
+.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all elab synth synth-lane formal mutants clean versions
 
 # Each stage runs whatever the ones before it gave, and the test summary is
 # repeated as the last line.
@@ -94,7 +94,7 @@ filelist-check:
 
 # ---------------------------------------------------------------------- lint
 
-lint: filelist-check lint-format lint-rtl lint-tb
+lint: filelist-check lint-format lint-rtl lint-tb lint-sw
 
 # Every Verilog and SystemVerilog file must be as the formatter writes it.
 lint-format:
@@ -146,6 +146,12 @@ lint-rtl: $(BUILD)/lint/include_params.vlt
 lint-tb:
 	$(call require,slang)
 	$(PYTHON) dv/run_tests.py --lint --all
+
+# The C register header must compile on its own and agree with the RTL map.
+lint-sw:
+	$(call require,gcc $(PYTHON))
+	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/include/rft_rdc_regs.h
+	$(PYTHON) sw/check_header.py
 
 # --------------------------------------------------------------------- tests
 

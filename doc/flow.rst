@@ -23,7 +23,8 @@ Targets
    * - ``make ci``
      - ``lint``, ``elab`` and ``test``, as CI runs them
    * - ``make lint``
-     - ``filelist-check``, ``lint-format``, ``lint-rtl`` and ``lint-tb``
+     - ``filelist-check``, ``lint-format``, ``lint-rtl``, ``lint-tb`` and
+       ``lint-sw``
    * - ``make lint-format``
      - fails when a Verilog or SystemVerilog file differs from what the Verible
        formatter writes
@@ -31,6 +32,9 @@ Targets
      - Verilator ``--lint-only -Wall`` and slang on ``rft_rdc`` at four sizes
    * - ``make lint-tb``
      - slang on every testbench build named in ``dv/tests/*.txt``
+   * - ``make lint-sw``
+     - compiles the C register header on its own and compares its offsets and
+       TRK_CTRL fields with ``rtl/include/rft_regmap.vh``
    * - ``make filelist``
      - rewrites ``rtl/rft_rdc.f`` and ``rtl/sim.f`` from the tree
    * - ``make filelist-check``
