@@ -237,6 +237,13 @@ counter is at least the mark's LEN, and the slip-flagged decision sets the
 counter to zero. A mark that began before the slip, even one that ends after
 it, therefore never cancels the slip. In SEARCH a slip only resets the counter.
 
+Clearing found widens the window to 31, also the window of a mark whose
+search has already ended. Such a window stays closed until the decisions
+leave the widest window (e ± 31), so every mark raises RESYNC_FOUND or
+RESYNC_MISS at most once. For example, a found track with WINDOW = 4 that
+slips at bit 20 of the row after a found mark raises no RESYNC_MISS at bit 31
+of that row.
+
 Codeword output
 ---------------
 

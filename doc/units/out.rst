@@ -6,8 +6,8 @@ of all lanes into one 64-bit AXI4-Stream. It sends rows in order, and within a
 row the segment of every participating track in global track order. A row
 waits until every participating track has written it, so the stream is
 deskewed across the tracks. A track that falls too far behind the leading
-track is timed out, and when a ring would overflow under backpressure a whole
-row is discarded and the next row is flagged. The beat layout and the TUSER
+track is timed out, and when a ring would overflow under backpressure a row
+is discarded and the next row is flagged. The beat layout and the TUSER
 fields are given in :doc:`../interface`.
 
 Ports
@@ -61,12 +61,17 @@ framing unit (a found or flywheeled position, until its sector ends) or holding
 segments. A track that has not found its preamble, or has ended its sector and
 sent its last segment, takes no part and holds no row back.
 
-A track is a member of row R when it was enabled and active at any time since
-the row before R was started. Membership only matters for a track that is
-disabled before its segment of row R arrives. Such a track still gets a
-segment in row R, sent as an erased TIMEOUT segment, and drops out from the
-next row on. A track whose sector ends normally is not owed anything, because
-its framing stays active until its last segment is counted.
+A track becomes a member when it is enabled and active. It stays a member
+while it is disabled, until the next row starts, and it stops being a member
+as soon as it is seen enabled but inactive. Membership only matters for a
+track that is disabled before its segment of row R arrives. Such a track
+still gets a segment in row R, sent as an erased TIMEOUT segment, and drops out
+from the next row on. A track whose sector ends normally is owed nothing,
+because its framing stays active until its last segment is counted and then
+goes inactive while the track is still enabled. For example, when four tracks
+finish a sector and are disabled later, no TIMEOUT segment follows their last
+row. A track that is disabled and enabled again before the next row starts is
+not owed a segment either.
 
 Decisions for row R
 ~~~~~~~~~~~~~~~~~~~
@@ -81,7 +86,7 @@ Disabled, ring not empty                              Drop the oldest segment
 Enabled, oldest segment has a row below R             Drop it (late or discarded)
 Enabled, oldest segment has row R                     Send it in row R
 Enabled, oldest segment has a row above R             Send TIMEOUT in row R
-Disabled, ring empty, member of row R                 Send TIMEOUT in row R
+Disabled, ring empty, member                          Send TIMEOUT in row R
 Enabled, active, ring empty, lagging                  Send TIMEOUT in row R
 Enabled, active, ring empty, not lagging              Wait
 Anything else                                         Not in row R
@@ -90,11 +95,20 @@ Anything else                                         Not in row R
 Drops are made first, one per lane and cycle, and the decisions are taken
 again afterwards. Row R starts when no track waits and at least one track is
 sent or timed out. The scheduler then fixes the list of the row's segments and
-sends them in global track order. A row is never changed once it has started.
-When no track takes part at all, R returns to 0, so every sector starts again
-at row 0, like the framing unit's rows. A track that starts its sector while
-the other tracks are in the middle of theirs therefore has its rows dropped as
-late until all tracks end their sectors.
+sends them in global track order. A row is never changed once it has started,
+except that an overflow can cut it short (see below). When no track takes
+part at all, R returns to 0, so every sector starts again at row 0, like the
+framing unit's rows. A track that starts its sector while the other tracks are
+in the middle of theirs therefore has its rows dropped as late until all
+tracks end their sectors.
+
+The scheduler also keeps a next row, which is R while R is being decided and
+R + 1 once R has started, or further on when later rows were discarded. The
+ring state is compared with the next row, so drops go on while R is being
+sent. The segments of row R that are still to be read stay in their rings,
+and any other segment below the next row, such as a late segment of a
+timed-out track, is dropped at once. A lane pops one segment per cycle, so a
+drop waits while the lane pops a segment that has just been read.
 
 A TIMEOUT segment carries zero data on its five beats, ERASE = ``4'b1111``,
 PARITY = 3 and TIMEOUT set, and SYNC, RESYNC and UNSYNC clear. A sent segment
@@ -125,30 +139,44 @@ Overflow
 ~~~~~~~~
 
 A ring would overflow when its track is enabled and active and the ring holds
-six segments. The scheduler then discards the oldest row that has not gone
-out.
+six segments. Late segments are dropped first, and if a full ring remains,
+the scheduler discards the oldest row that has not started. That is row R
+while it waits, and the next row while R is being sent. The next row moves on
+by one, and the segments of the discarded row are dropped from every ring
+without LATE_DROP, also those that arrive later. A full ring whose oldest
+segment belongs to the discarded row is freed at once.
 
-* If row R is waiting, R is discarded at once. R moves on by one, and the
-  segments of the discarded row are dropped from every ring without LATE_DROP,
-  also those that arrive later.
-* If row R is being sent, the part of row R that has not been read yet is
-  discarded. The segment being read is finished first, and the rest of the
-  row is treated like a discarded row. The stream then shows row R with fewer
-  tracks, followed by the next row with OVERFLOW.
+A ring frees only its oldest segment, so a discard cannot free a ring whose
+oldest segment is the unread segment of row R, the row being sent. Only
+when such a ring is full is row R cut. The segment being read is finished
+first, and the part of row R that has not been read yet is treated like a
+discarded row. The stream then shows row R with fewer tracks, followed by the
+next row with OVERFLOW. A row that was started during a stall and cut before
+any of its segments was read counts as discarded and never appears.
+
+For example, when the stream stalls on the first beat of row 0 with tracks 0
+and 1 already read into the FIFO, tracks 2 and 3 still hold row 0 and fill
+one codeword earlier than tracks 0 and 1. Their rings decide the outcome:
+
+* If track 0 fills first, because tracks 0 and 1 run more than a codeword
+  ahead (which needs a skew limit above 64), row 1 is discarded. When the
+  stream resumes before the rings of tracks 2 and 3 fill, row 0 goes out
+  whole and row 2 carries OVERFLOW.
+* If track 2 fills first, which is the case at equal positions, row 0 is cut
+  after tracks 0 and 1 and row 1 carries OVERFLOW.
 
 Each discarded or cut row pulses ``out_overflow`` once, which rft_ctrl counts
 in GLB_OVERFLOW_COUNT. The full track raises OVERFLOW in its lane's
-``out_event`` (the lowest full slot of each lane, once per discard). The next
-row sent carries OVERFLOW. A row that was started during a stall and cut
-before any of its segments was read counts as discarded and never appears.
+``out_event`` (the lowest full slot of each lane, once per discard or cut).
+The next row sent carries OVERFLOW.
 
-A row has to be cut because a ring only frees its oldest segment. While the
-stream stalls in the middle of a row, the segments of that row hold the head
-of every ring that has not been served yet, so no later row could be freed
-from those rings. Of the six segments of a ring, one belongs to the row being
-sent and about one more fills while a row of 32 tracks drains, which leaves
-four codewords of backlog. At 80 Mb/s on all tracks a codeword takes 267
-cycles, so a full stall of about 1,000 cycles is absorbed without a discard.
+Of the six segments of a ring, one belongs to the row being sent and about
+one more fills while a row of 32 tracks drains, which leaves four codewords of
+backlog. At 80 Mb/s on all tracks a codeword takes 267 cycles, so a full stall
+of about 1,000 cycles is absorbed without a discard. A ring reaches six
+segments 15 bits before the next codeword needs room for its first beat (15
+frames or more), and a discard or cut frees the ring well within that time,
+so the segment buffer never has to refuse a segment.
 
 Sending
 -------
@@ -173,6 +201,6 @@ Events
 ------
 
 ``out_event`` of a lane carries LATE_DROP when a late segment of one of its
-tracks is dropped and OVERFLOW when one of its tracks forced a discard, with
-``out_event_track`` set to the track's slot. Drops of a disabled track's
-segments and of discarded rows raise no event.
+tracks is dropped and OVERFLOW when one of its tracks forced a discard or a
+cut, with ``out_event_track`` set to the track's slot. Drops of a disabled
+track's segments and of discarded rows raise no event.

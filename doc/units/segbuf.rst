@@ -101,7 +101,9 @@ safety net, a segment that still finds its track's ring full when its first
 beat is written is refused as a whole. None of its beats are written, the
 write slot and the count do not move, and no unread segment is ever
 overwritten. The refused row is then missing from the track's ring, and the
-scheduler sends it as a TIMEOUT segment.
+scheduler sends it as a TIMEOUT segment. The bound checker asserts that no segment is
+ever refused in the block, because the scheduler frees a full ring before the
+next codeword needs room.
 
 Reading segments
 ----------------

@@ -18,7 +18,9 @@ module rft_chk_frm #(
     input logic [                  11:0] frm_row,
     input logic [                   2:0] frm_seg_flags,
     input logic [                   1:0] frm_parity,
+    input logic [TRACKS_PER_LANE*18-1:0] frm_pos,
     input logic [   TRACKS_PER_LANE-1:0] frm_pos_found,
+    input logic [   TRACKS_PER_LANE-1:0] frm_active,
     input logic [                  15:0] frm_event,
     input logic [                   1:0] frm_event_track
 );
@@ -85,9 +87,10 @@ module rft_chk_frm #(
       (!chk_seen[frm_track] || frm_row == 0 || frm_row == chk_last_row[frm_track] ||
        frm_row == chk_last_row[frm_track] + 12'd1);
 
-  // reset and empty words
+  // reset and empty words, the reset check from the second edge in reset
+  // (a reset low from time zero reaches the flops at the first clock edge)
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !frm_valid && frm_event == '0)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !frm_valid && frm_event == '0)
   else $error("framing output active in reset");
   a_invalid_is_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,6 +196,45 @@ module rft_chk_frm #(
   c_slip_in_codeword :
   cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_flags[FLAG_SLIP]);
 
+  // One resync event per mark. Marks lie at least a codeword apart, so two
+  // RESYNC_FOUND or RESYNC_MISS events of one sector never share a row.
+  logic [TPL-1:0] chk_mark_any;
+  logic [11:0] chk_mark_row[TPL];
+  logic chk_resync_event;
+  logic [11:0] chk_event_row;
+
+  assign chk_resync_event = frm_event_track < TPL &&
+      (frm_event[EVT_RESYNC_FOUND] || frm_event[EVT_RESYNC_MISS]);
+  assign chk_event_row = frm_pos[int'(frm_event_track)*POS_W+CW_BIT_W+:ROW_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_mark_any <= '0;
+      for (int t = 0; t < TPL; t++) chk_mark_row[t] <= '0;
+    end else begin
+      chk_mark_any <= chk_mark_any & frm_active;
+      if (chk_resync_event) begin
+        chk_mark_any[frm_event_track] <= 1'b1;
+        chk_mark_row[frm_event_track] <= chk_event_row;
+      end
+    end
+  end
+
+  a_one_event_per_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_resync_event && chk_mark_any[frm_event_track] |->
+      chk_event_row != chk_mark_row[frm_event_track])
+  else
+    $error(
+        "track %0d raised a second resync event in row %0d",
+        $sampled(
+            frm_event_track
+        ),
+        $sampled(
+            chk_event_row
+        )
+    );
+
 endmodule
 
 bind rft_frm rft_chk_frm #(
@@ -214,7 +256,9 @@ bind rft_frm rft_chk_frm #(
     .frm_row(frm_row),
     .frm_seg_flags(frm_seg_flags),
     .frm_parity(frm_parity),
+    .frm_pos(frm_pos),
     .frm_pos_found(frm_pos_found),
+    .frm_active(frm_active),
     .frm_event(frm_event),
     .frm_event_track(frm_event_track)
 );

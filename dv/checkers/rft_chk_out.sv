@@ -3,29 +3,40 @@ module rft_chk_out #(
     parameter int NUM_LANES = 8,
     parameter int TRACKS_PER_LANE = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [                         63:0] m_axis_tdata,
-    input logic                                 m_axis_tvalid,
-    input logic                                 m_axis_tready,
-    input logic                                 m_axis_tlast,
-    input logic [                         31:0] m_axis_tuser,
-    input logic                                 out_overflow,
-    input logic [                NUM_LANES-1:0] seg_rd_req,
-    input logic [              NUM_LANES*3-1:0] seg_rd_beat,
-    input logic [                NUM_LANES-1:0] seg_pop,
-    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
-    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
-    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
-    input logic [NUM_LANES*TRACKS_PER_LANE-1:0] st_lag,
-    input logic                                 row_latch,
-    input logic                                 seg_start,
-    input logic [                          3:0] fifo_fill
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                           63:0] m_axis_tdata,
+    input logic                                   m_axis_tvalid,
+    input logic                                   m_axis_tready,
+    input logic                                   m_axis_tlast,
+    input logic [                           31:0] m_axis_tuser,
+    input logic                                   out_overflow,
+    input logic [                  NUM_LANES-1:0] seg_rd_req,
+    input logic [                NUM_LANES*2-1:0] seg_rd_track,
+    input logic [                NUM_LANES*3-1:0] seg_rd_beat,
+    input logic [                  NUM_LANES-1:0] seg_pop,
+    input logic [NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
+    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
+    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
+    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
+    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] st_lag,
+    input logic                                   row_latch,
+    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] row_send,
+    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] row_fill,
+    input logic                                   row_idle,
+    input logic [                           11:0] row,
+    input logic [                           11:0] next_row,
+    input logic                                   row_discard,
+    input logic                                   cut_detect,
+    input logic                                   cut,
+    input logic                                   seg_start,
+    input logic [                            3:0] fifo_fill
 );
 
   `include "rft_defs.vh"
 
   localparam int NL = NUM_LANES;
+  localparam int TPL = TRACKS_PER_LANE;
   localparam int NT = NUM_LANES * TRACKS_PER_LANE;
   localparam int FIFO_DEPTH = 9;
   localparam int LAG_LATENCY = 5;
@@ -72,7 +83,7 @@ module rft_chk_out #(
   assign chk_new_seg = chk_handshake && chk_beat == 3'd0;
   assign chk_new_row = chk_new_seg && (!chk_any || chk_row != chk_seg_row ||
       chk_track <= chk_seg_track);
-  assign chk_same_fields = ~(32'(((1 << BEAT_W) - 1) << TU_BEAT_LSB));
+  assign chk_same_fields = ~(((1 << BEAT_W) - 1) << TU_BEAT_LSB);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,9 +125,11 @@ module rft_chk_out #(
     end
   end
 
-  // AXI4-Stream rules
+  // AXI4-Stream rules. The reset check starts at the second edge in reset,
+  // because a reset that is low from time zero has no falling edge and the
+  // flops only take it at the first clock edge in simulation.
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axis_tvalid)
   else $error("TVALID high in reset");
   a_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +226,117 @@ module rft_chk_out #(
   assert property (@(posedge clk) disable iff (!rst_n) fifo_fill <= FIFO_DEPTH)
   else $error("return FIFO overflow");
 
+  // Passes of rows and sectors. A pass is the run of rows from one return to
+  // row 0 to the next. A track joins a new pass only once it has begun a new
+  // sector since the last pass it was in, so no row of one sector is sent twice.
+  logic [NT-1:0] chk_live;
+  logic [NT-1:0] chk_live_q;
+  logic [NT-1:0] chk_fresh;
+  logic [NT-1:0] chk_in_pass;
+  logic [NT-1:0] chk_row_tracks;
+
+  logic [NT-1:0] chk_joined;
+
+  assign chk_live = lregs_enable & frm_active;
+  assign chk_row_tracks = row_send | row_fill;
+  assign chk_joined = row_latch ? chk_row_tracks & ~chk_in_pass : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_live_q  <= '0;
+      chk_fresh   <= '0;
+      chk_in_pass <= '0;
+    end else begin
+      chk_live_q <= chk_live;
+      chk_fresh  <= (chk_fresh & ~chk_joined) | (chk_live & ~chk_live_q);
+      if (row_idle) chk_in_pass <= '0;
+      else if (row_latch) chk_in_pass <= chk_in_pass | chk_row_tracks;
+    end
+  end
+
+  a_new_pass_new_sector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_latch |-> (chk_row_tracks & ~chk_in_pass & ~chk_fresh) == '0)
+  else
+    $error(
+        "row %0d gives tracks %b a segment, but they began no sector since their last pass",
+        $sampled(
+            row
+        ),
+        $sampled(
+            chk_row_tracks & ~chk_in_pass & ~chk_fresh
+        )
+    );
+
+  // Discards and cuts. A discarded row never started, and no later row of the
+  // pass goes back to it. A started row is cut only while a full ring holds
+  // one of its segments that has not been read, and the cut is counted.
+  logic [NT-1:0] chk_unread;
+  logic [NT-1:0] chk_full;
+  logic [NT-1:0] chk_read_done;
+  logic chk_pass_any;
+  logic [11:0] chk_last_row;
+  logic chk_floor_any;
+  logic [11:0] chk_floor;
+
+  always_comb begin
+    chk_read_done = '0;
+    for (int l = 0; l < NL; l++) begin
+      if (seg_rd_req[l] && seg_rd_beat[l*3+:3] == 3'd4) begin
+        chk_read_done[l*TPL+int'(seg_rd_track[l*2+:2])] = 1'b1;
+      end
+    end
+    for (int t = 0; t < NT; t++) begin
+      chk_full[t] = chk_live[t] && seg_count[t*3+:3] == 3'(RING_SEGS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_unread <= '0;
+      chk_pass_any <= 1'b0;
+      chk_last_row <= '0;
+      chk_floor_any <= 1'b0;
+      chk_floor <= '0;
+    end else begin
+      if (row_latch) chk_unread <= row_send;
+      else chk_unread <= chk_unread & ~chk_read_done;
+      if (row_idle) begin
+        chk_pass_any  <= 1'b0;
+        chk_floor_any <= 1'b0;
+      end else begin
+        if (row_latch) begin
+          chk_pass_any <= 1'b1;
+          chk_last_row <= row;
+        end
+        if (row_discard) begin
+          chk_floor_any <= 1'b1;
+          chk_floor <= next_row + 12'd1;
+        end else if (cut) begin
+          chk_floor_any <= 1'b1;
+          if (!chk_floor_any || row >= chk_floor) chk_floor <= row + 12'd1;
+        end
+      end
+    end
+  end
+
+  a_discard_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_discard |-> !chk_pass_any || next_row > chk_last_row)
+  else $error("row %0d discarded after it started", $sampled(next_row));
+  a_discarded_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_latch |-> !chk_floor_any || row >= chk_floor)
+  else $error("row %0d started after it was discarded", $sampled(row));
+  a_cut_needs_full_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_detect |-> ($past(
+      chk_full
+  ) & chk_unread) != '0)
+  else $error("row %0d cut, but no full ring holds one of its unread segments", $sampled(row));
+  a_cut_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |=> out_overflow)
+  else $error("row %0d cut without an overflow count", $past(row));
+
   // only a track with a found position leads, so flywheeled tracks time out nobody
   a_lag_needs_found_leader :
   assert property (@(posedge clk) disable iff (!rst_n) st_lag != '0 |-> $past(
@@ -226,6 +350,10 @@ module rft_chk_out #(
   cover property (@(posedge clk) disable iff (!rst_n) chk_handshake && chk_timeout);
   c_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) chk_new_row && chk_overflow);
+  c_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) cut);
+  c_discard_while_sending :
+  cover property (@(posedge clk) disable iff (!rst_n) row_discard && next_row != row);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) chk_handshake ##1 chk_handshake);
 
@@ -244,13 +372,23 @@ bind rft_out rft_chk_out #(
     .m_axis_tuser(m_axis_tuser),
     .out_overflow(out_overflow),
     .seg_rd_req(seg_rd_req),
+    .seg_rd_track(seg_rd_track),
     .seg_rd_beat(seg_rd_beat),
     .seg_pop(seg_pop),
+    .seg_count(seg_count),
     .frm_pos_found(frm_pos_found),
     .frm_active(frm_active),
     .lregs_enable(lregs_enable),
     .st_lag(out_st_lag),
     .row_latch(out_do_latch),
+    .row_send(out_send),
+    .row_fill(out_fill),
+    .row_idle(out_do_idle),
+    .row(out_row),
+    .next_row(out_next_row),
+    .row_discard(out_do_discard),
+    .cut_detect(out_cut_detect),
+    .cut(out_abort),
     .seg_start(out_start),
     .fifo_fill(u_stream.out_fill)
 );

@@ -17,6 +17,7 @@ module rft_chk_segbuf #(
     input logic                         commit,
     input logic                         beat_wr,
     input logic                         seal,
+    input logic                         first_beat,
     input logic [                  2:0] wr_slot_cur,
     input logic [                  2:0] wr_slot      [4],
     input logic [                  2:0] rd_slot      [4]
@@ -54,9 +55,10 @@ module rft_chk_segbuf #(
     end
   end
 
-  // reset
+  // reset, from the second edge in reset (a reset low from time zero reaches
+  // the flops at the first clock edge)
   a_empty_in_reset :
-  assert property (@(posedge clk) !rst_n |-> seg_count == '0)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> seg_count == '0)
   else $error("segment ring not empty in reset");
 
   // one write port, and never over an unread segment
@@ -96,6 +98,13 @@ module rft_chk_segbuf #(
       else $error("track %0d write slot and read slot disagree with the count", track);
     end
   endgenerate
+
+  // The scheduler frees a full ring before the next codeword's first beat, so
+  // the refusal of a whole segment never happens in the block.
+  a_no_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_beat && frm_track < TPL |-> count_of[frm_track] < RING_SEGS)
+  else $error("track %0d segment refused by a full ring", $sampled(frm_track));
 
   // the scheduler only reads and pops segments that are there
   a_read_full_ring :
@@ -139,6 +148,7 @@ bind rft_segbuf rft_chk_segbuf #(
     .commit(segbuf_commit),
     .beat_wr(segbuf_beat_wr),
     .seal(segbuf_seal),
+    .first_beat(segbuf_first_beat),
     .wr_slot_cur(segbuf_wr_slot_cur),
     .wr_slot(segbuf_wr_slot),
     .rd_slot(segbuf_rd_slot)

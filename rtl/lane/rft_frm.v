@@ -213,6 +213,7 @@ module rft_frm #(
 
   // position tests prepared in stage 2
   reg frm_in_win_s3;
+  reg frm_in_widest_s3;
   reg frm_win_last_s3;
   reg frm_early_s3;
   reg frm_on_time_s3;
@@ -305,6 +306,12 @@ module rft_frm #(
   wire                  frm_late_in_s2 = frm_data_s2 && frm_after_mark_s2 &&
       frm_late_dist_s2 <= {2'b00, frm_half_s2};
   wire frm_mark_end_s2 = frm_mark_dist_s2 == {LEN_W{1'b0}};
+
+  // A slip widens the window of a mark whose search has already ended, so the
+  // search stays closed until the decision leaves the widest window.
+  wire frm_in_widest_s2 = (frm_data_s2 && frm_mark_due_s2 &&
+      frm_early_dist_s2 <= {3'b000, HALF_MAX}) || frm_marking_s2 ||
+      (frm_data_s2 && frm_after_mark_s2 && frm_late_dist_s2 <= {2'b00, HALF_MAX});
   wire                  frm_win_last_s2 = (frm_late_in_s2 && frm_late_dist_s2 == {2'b00, frm_half_s2}) ||
       (frm_mark_in_s2 && frm_mark_end_s2 && frm_half_s2 == {HALF_W{1'b0}});
   wire [WIN_W-1:0] frm_swin_s2 = sync_window[frm_track_s2];
@@ -442,7 +449,7 @@ module rft_frm #(
 
         default: begin
           // resync window, at most one decision per mark
-          if (!frm_in_win_s3) begin
+          if (!frm_in_widest_s3) begin
             closed = 1'b0;
           end
           find = frm_in_win_s3 && !closed && frm_match_s3;
@@ -579,6 +586,7 @@ module rft_frm #(
       frm_len_s3 <= {LEN_W{1'b0}};
       frm_tol_s3 <= {TOL_W{1'b0}};
       frm_in_win_s3 <= 1'b0;
+      frm_in_widest_s3 <= 1'b0;
       frm_win_last_s3 <= 1'b0;
       frm_early_s3 <= 1'b0;
       frm_on_time_s3 <= 1'b0;
@@ -613,6 +621,7 @@ module rft_frm #(
       frm_len_s3 <= frm_search_s2 ? sync_len[frm_track_s2] : frm_rlen_s2;
       frm_tol_s3 <= frm_search_s2 ? sync_tol[frm_track_s2] : resync_tol[frm_track_s2];
       frm_in_win_s3 <= frm_early_in_s2 || frm_mark_in_s2 || frm_late_in_s2;
+      frm_in_widest_s3 <= frm_in_widest_s2;
       frm_win_last_s3 <= frm_win_last_s2;
       frm_early_s3 <= frm_early_in_s2;
       frm_on_time_s3 <= frm_marking_s2 && frm_mark_end_s2;

@@ -1,10 +1,11 @@
 // Output scheduler: sends the lanes' segments as rows, in row order and within
 // a row in global track order, on one AXI4-Stream. Between rows it decides
-// what every track gives to the next row (its segment, a TIMEOUT segment, a
-// drop of a late segment, or nothing) and discards a row when a ring fills.
-// Within a row it reads one beat per cycle, and it starts a segment only when
-// the return FIFO has room for all five beats, so a started segment always
-// finishes and a stalled row can be cut short between segments.
+// what every track gives to the next row (its segment, a TIMEOUT segment or
+// nothing). Late segments are dropped at any time, and a full ring makes it
+// discard the oldest row that has not started, or cut the row being sent when
+// that ring still holds its unread segment. Within a row it reads one beat per
+// cycle and starts a segment only when the return FIFO has room for all five
+// beats, so a started segment always finishes.
 module rft_out #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4
@@ -84,6 +85,8 @@ module rft_out #(
 
   integer t;
   integer lane;
+  integer pop_lane;
+  integer track;
   integer slot;
   genvar idx;
 
@@ -134,10 +137,12 @@ module rft_out #(
   // scheduler state
   reg  [  MODE_W-1:0] out_mode;
   reg  [   ROW_W-1:0] out_row;
+  reg  [   ROW_W-1:0] out_next_row;
   reg  [         1:0] out_settle;
   reg  [      NT-1:0] out_member;
   reg  [  NT_PAD-1:0] out_send_mask;
   reg  [  NT_PAD-1:0] out_remain;
+  reg  [      NT-1:0] out_hold;
   reg                 out_row_ovf;
   reg                 out_ovf_pend;
   reg                 out_abort_req;
@@ -185,7 +190,7 @@ module rft_out #(
   ) u_status (
       .clk(clk),
       .rst_n(rst_n),
-      .out_row(out_row),
+      .out_next_row(out_next_row),
       .out_skew_limit(ctrl_out_cfg[SKEW_LIMIT_W-1:0]),
       .seg_count(seg_count),
       .seg_head_row(seg_head_row),
@@ -202,28 +207,44 @@ module rft_out #(
       .out_st_lag(out_st_lag)
   );
 
+  // Segments of the row being sent stay in their rings until read, and every
+  // other segment below the next row is dropped.
+  wire [NT-1:0] out_unread = out_hold & out_remain[NT-1:0];
+
   // what each track gives to the row
   wire [NT-1:0] out_live = out_st_enable & out_st_active;
-  wire [NT-1:0] out_drop = out_st_has & (~out_st_enable | out_st_below);
+  wire [NT-1:0] out_drop = out_st_has & (~out_st_enable | out_st_below) & ~out_hold;
   wire [NT-1:0] out_send = out_st_enable & out_st_has & out_st_equal;
   wire [NT-1:0] out_fill = (out_st_enable & out_st_has & ~out_st_equal & ~out_st_below) |
       (~out_st_enable & ~out_st_has & out_member) | (out_live & ~out_st_has & out_st_lag);
   wire [NT-1:0] out_wait = out_live & ~out_st_has & ~out_st_lag;
   wire [NT-1:0] out_full = out_live & out_st_full;
 
+  // A full ring that still holds its unread segment of the row being sent can
+  // only be freed by cutting that row. Any other full ring is freed by
+  // discarding the next row, whose segments are then dropped.
+  wire [NT-1:0] out_full_unread = out_full & out_unread;
+  wire [NT-1:0] out_full_free = out_full & ~out_hold;
+
   wire out_settled = out_settle == 2'd0;
   wire out_eval_ok = out_mode == MODE_EVAL && out_settled;
   wire out_any_drop = |out_drop;
   wire out_any_full = |out_full;
+  wire out_any_cut = |out_full_unread;
+  wire out_any_free = |out_full_free;
   wire out_any_wait = |out_wait;
   wire out_any_go = |(out_send | out_fill);
+  wire out_ovf_ok = out_settled && !out_any_drop && !out_abort_req;
 
-  wire out_do_drop = out_eval_ok && out_any_drop;
-  wire out_do_discard = out_eval_ok && !out_any_drop && out_any_full;
+  wire out_do_drop = out_settled && out_any_drop;
+  wire out_cut_detect = out_mode != MODE_EVAL && out_ovf_ok && out_any_cut;
+  wire out_do_discard = out_ovf_ok && !out_any_cut && out_any_free;
   wire out_do_latch = out_eval_ok && !out_any_drop && !out_any_full && !out_any_wait && out_any_go;
   wire out_do_idle = out_eval_ok && !out_any_drop && !out_any_full && !out_any_wait &&
       !out_any_go && (out_row != {ROW_W{1'b0}} || out_disc_valid);
-  wire out_send_detect = out_mode != MODE_EVAL && out_settled && out_any_full && !out_abort_req;
+
+  // full rings that caused this cycle's cut or discard
+  wire [NT-1:0] out_ovf_cause = out_cut_detect ? out_full_unread : out_full_free;
 
   // lowest dropping and lowest full slot of each lane
   reg [NL-1:0] out_lane_drop;
@@ -248,7 +269,7 @@ module rft_out #(
           out_drop_row = seg_head_row[(lane*TPL+slot)*ROW_W+:ROW_W];
           out_lane_late[lane] = out_st_enable[lane*TPL+slot];
         end
-        if (out_full[lane*TPL+slot]) begin
+        if (out_ovf_cause[lane*TPL+slot]) begin
           out_lane_full[lane] = 1'b1;
           out_lane_full_slot[lane*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
         end
@@ -264,7 +285,8 @@ module rft_out #(
   // issue of one beat per cycle, a segment only with room for all its beats
   wire out_credit_ok = out_credits >= CREDITS_SEG;
   wire out_sending = out_mode == MODE_SEND;
-  wire out_start = out_sending && !out_cur_busy && out_next_any && out_credit_ok && !out_abort_req;
+  wire out_start = out_sending && !out_cur_busy && out_next_any && out_credit_ok &&
+      !out_abort_req && !out_cut_detect;
   wire out_cont = out_sending && out_cur_busy;
   wire out_issue = out_start || out_cont;
   wire out_abort = out_sending && !out_cur_busy && out_abort_req && out_next_any;
@@ -302,18 +324,24 @@ module rft_out #(
     end
   end
 
-  // row scheduling
+  // row scheduling, a cut takes the row being sent and a discard the next one
   wire [ROW_W-1:0] out_row_next = out_row + 1'b1;
+  wire [ROW_W-1:0] out_next_row_inc = out_next_row + 1'b1;
+  wire [ROW_W-1:0] out_next_row_new = out_do_discard ? out_next_row_inc : out_next_row;
   wire             out_disc_now = out_do_discard || out_abort;
+  wire [ROW_W-1:0] out_disc_row = out_abort ? out_row : out_next_row;
+  wire [ROW_W-1:0] out_disc_row_next = out_disc_row + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_mode <= MODE_EVAL;
       out_row <= {ROW_W{1'b0}};
+      out_next_row <= {ROW_W{1'b0}};
       out_settle <= 2'd0;
       out_member <= {NT{1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
       out_remain <= {NT_PAD{1'b0}};
+      out_hold <= {NT{1'b0}};
       out_row_ovf <= 1'b0;
       out_ovf_pend <= 1'b0;
       out_abort_req <= 1'b0;
@@ -324,13 +352,17 @@ module rft_out #(
       out_next_any <= 1'b0;
     end else begin
       // status settles after every pop and row change
-      if (out_do_drop || out_disc_now || out_do_idle || out_row_end || out_issue_pop) begin
+      if (out_do_drop || out_disc_now || out_do_idle || out_do_latch || out_row_end ||
+          out_issue_pop) begin
         out_settle <= SETTLE_CYCLES;
       end else if (!out_settled) begin
         out_settle <= out_settle - 1'b1;
       end
 
-      out_member <= out_do_latch ? out_live : (out_member | out_live);
+      // A disabled track stays a member until the next row starts. A track
+      // that is enabled but inactive has ended its sector and is owed nothing.
+      out_member <= out_do_latch ? out_live :
+          (out_member & ~(out_st_enable & ~out_st_active)) | out_live;
       {out_next_any, out_next_idx} <= out_first;
 
       if (out_do_latch) begin
@@ -347,30 +379,48 @@ module rft_out #(
         out_remain[out_next_idx] <= 1'b0;
       end
 
-      // a ring filled while the row was stuck, so its unread rest is discarded
-      if (out_send_detect) begin
+      for (track = 0; track < NT; track = track + 1) begin
+        if (out_do_latch) begin
+          out_hold[track] <= out_send[track];
+        end else if (out_row_end || (out_issue_pop && out_issue_idx == track[IDX_W-1:0])) begin
+          out_hold[track] <= 1'b0;
+        end
+      end
+
+      // a full ring holds the unread rest of the stuck row, so the rest is cut
+      if (out_cut_detect) begin
         out_abort_req <= 1'b1;
       end else if (out_row_end) begin
         out_abort_req <= 1'b0;
       end
 
-      if (out_do_discard) begin
-        out_row <= out_row_next;
-      end else if (out_row_end) begin
+      if (out_do_latch) begin
+        out_next_row <= out_row_next;
+      end else if (out_do_idle) begin
+        out_next_row <= {ROW_W{1'b0}};
+      end else if (out_do_discard) begin
+        out_next_row <= out_next_row_inc;
+      end
+
+      if (out_row_end) begin
         out_mode <= MODE_EVAL;
-        out_row  <= out_row_next;
+        out_row  <= out_next_row_new;
       end else if (out_do_idle) begin
         out_row <= {ROW_W{1'b0}};
+      end else if (out_do_discard && out_mode == MODE_EVAL) begin
+        out_row <= out_next_row_inc;
       end
 
       // discarded rows and the flag of the next row sent
       if (out_disc_now) begin
         out_ovf_pend <= 1'b1;
-        if (out_disc_valid && out_row == out_disc_hi) begin
-          out_disc_hi <= out_row_next;
+        if (out_disc_valid && out_disc_row == out_disc_hi) begin
+          out_disc_hi <= out_disc_row_next;
+        end else if (out_disc_valid && out_disc_row_next == out_disc_lo) begin
+          out_disc_lo <= out_disc_row;
         end else begin
-          out_disc_lo <= out_row;
-          out_disc_hi <= out_row_next;
+          out_disc_lo <= out_disc_row;
+          out_disc_hi <= out_disc_row_next;
           out_disc_valid <= 1'b1;
         end
       end else if (out_do_idle) begin
@@ -404,6 +454,19 @@ module rft_out #(
     end
   end
 
+  // A lane pops one segment per cycle, so a drop waits while the lane pops the
+  // segment that has just been read.
+  reg [NL-1:0] out_lane_issue_pop;
+  reg [NL-1:0] out_lane_drop_go;
+
+  always @(*) begin
+    for (pop_lane = 0; pop_lane < NL; pop_lane = pop_lane + 1) begin
+      out_lane_issue_pop[pop_lane] = out_issue_pop && out_issue_lane == pop_lane[LANE_W-1:0];
+      out_lane_drop_go[pop_lane] = out_do_drop && out_lane_drop[pop_lane] &&
+          !out_lane_issue_pop[pop_lane];
+    end
+  end
+
   // lane requests, pops and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,17 +484,17 @@ module rft_out #(
         seg_rd_req[t] <= out_issue && !out_issue_fill && out_issue_lane == t[LANE_W-1:0];
         seg_rd_track[t*SLOT_W+:SLOT_W] <= out_issue_slot;
         seg_rd_beat[t*BEAT_W+:BEAT_W] <= out_issue_beat;
-        if (out_issue_pop && out_issue_lane == t[LANE_W-1:0]) begin
+        if (out_lane_issue_pop[t]) begin
           seg_pop[t] <= 1'b1;
           seg_pop_track[t*SLOT_W+:SLOT_W] <= out_issue_slot;
         end else begin
-          seg_pop[t] <= out_do_drop && out_lane_drop[t];
+          seg_pop[t] <= out_lane_drop_go[t];
           seg_pop_track[t*SLOT_W+:SLOT_W] <= out_lane_drop_slot[t*SLOT_W+:SLOT_W];
         end
 
         out_event[t*EVT_W+:EVT_W] <= {EVT_W{1'b0}};
-        out_event[t*EVT_W+EVT_LATE_DROP] <= out_do_drop && out_lane_drop[t] && out_lane_late[t];
-        out_event[t*EVT_W+EVT_OVERFLOW] <= (out_do_discard || out_send_detect) && out_lane_full[t];
+        out_event[t*EVT_W+EVT_LATE_DROP] <= out_lane_drop_go[t] && out_lane_late[t];
+        out_event[t*EVT_W+EVT_OVERFLOW] <= (out_do_discard || out_cut_detect) && out_lane_full[t];
         out_event_track[t*SLOT_W+:SLOT_W] <= out_do_drop ? out_lane_drop_slot[t*SLOT_W+:SLOT_W] :
             out_lane_full_slot[t*SLOT_W+:SLOT_W];
       end

@@ -1,4 +1,4 @@
-// Per-track ring state against the scheduler's row, and the lag of every
+// Per-track ring state against the scheduler's next row, and the lag of every
 // track behind the leading found track, registered for the row decisions
 module rft_out_status #(
     parameter integer NUM_LANES = 8,
@@ -7,8 +7,8 @@ module rft_out_status #(
     input wire clk,
     input wire rst_n,
 
-    // scheduler row and skew limit
-    input wire [11:0] out_row,
+    // next row to decide and skew limit
+    input wire [11:0] out_next_row,
     input wire [ 7:0] out_skew_limit,
 
     // lane state
@@ -154,8 +154,8 @@ module rft_out_status #(
       for (t = 0; t < NT; t = t + 1) begin
         out_st_has[t]   <= seg_count[t*CNT_W3+:CNT_W3] != {CNT_W3{1'b0}};
         out_st_full[t]  <= seg_count[t*CNT_W3+:CNT_W3] == COUNT_FULL;
-        out_st_equal[t] <= seg_head_row[t*ROW_W+:ROW_W] == out_row;
-        out_st_below[t] <= seg_head_row[t*ROW_W+:ROW_W] < out_row;
+        out_st_equal[t] <= seg_head_row[t*ROW_W+:ROW_W] == out_next_row;
+        out_st_below[t] <= seg_head_row[t*ROW_W+:ROW_W] < out_next_row;
         out_st_lag[t]   <= out_lead_ok_s4 && frm_pos[t*POS_W+:POS_W] <= out_thresh_s4[POS_W-1:0];
       end
     end
