@@ -83,7 +83,8 @@ File                    Line
 ======================= ==========================================================
 ``regs.txt``            ``# NUM_LANES TRACKS_PER_LANE FIR_TAPS`` once, then every
                         accepted APB write as ``cycle paddr pwdata`` (hex address
-                        and data)
+                        and data), where cycle is the first cycle in which the
+                        units see the write
 ``adc_l<L>.txt``        ``cycle sample frame`` for every cycle from the end of
                         reset
 ``fe_l<L>.txt``,        ``cycle slot sample flags`` for every valid word
@@ -91,13 +92,36 @@ File                    Line
 ``eq_l<L>.txt``
 ``bmu_l<L>.txt``        ``cycle slot m0 ... m31`` for every valid word
 ``dec_l<L>.txt``        ``cycle slot bit rel y flags`` for every decision
+``events_l<L>.txt``     ``cycle unit slot code`` for every event bit that the
+                        front end (unit ``fe``), the timing recovery (``itr``) or
+                        the framing unit (``frm``) raises
 ``out.txt``             ``cycle tdata tuser tlast`` for every accepted beat (hex
                         data and TUSER)
 ``written_t<G>.txt``    ``sector bits`` with the channel bits written on global
                         track G, one sector a line
-``resets.txt``          ``assert release`` for every reset after the first, the
-                        release being the first cycle out of reset
+``resets.txt``          ``assert release`` for every reset after the first: the
+                        cycle in which ``rst_n`` falls and the first cycle out of
+                        reset
 ======================= ==========================================================
+
+The cycle of a write in ``regs.txt`` follows the write timing of
+:doc:`interface`. For a transfer whose setup phase is in cycle S the
+testbench logs S + 2, which is the first cycle in which a unit that samples
+the register sees the new value, the cycle of the command pulses of TRK_CTRL
+and TRK_PHASE_STEP, and the cycle in which FIR_COEF and the detector's
+registers reach their unit. The comparison therefore needs no latency of its
+own. The testbench takes S from its own drive of ``psel``, so the log does
+not depend on when the design raises ``pready``.
+
+The events of each lane are compared with the model's as a set of
+(cycle, unit, slot, code), so every event that a counter or an interrupt
+status bit records is checked in its cycle, except those of the output
+scheduler, which the model does not predict.
+
+A reset cuts the output stream. The beats of each stretch between resets are
+grouped into segments on their own, a segment whose last beats were lost to
+the reset is dropped, and a model segment that was finished less than
+``--settle`` cycles before the reset may be missing.
 
 Stream comparison
 -----------------

@@ -7,26 +7,35 @@ track turns the bits of a formatted sector into ADC codes, the register port
 configures and starts the tracks, and a sink takes the soft-bit stream under
 programmable backpressure. A scoreboard compares every output segment with the
 codewords that the formatter wrote, so no expected value comes from the
-design. Monitors dump the internal word streams of every lane, and the
-reference model compares them bit for bit where a test names it as its POST
-step. Checkers bound into the design hold the invariants in every test. The
-testbench runs in the team simulator and in Verilator.
+design. Monitors dump the internal word streams and events of every lane, and
+the reference model (:doc:`model`) compares them bit for bit and cycle for
+cycle where a test names it as its POST step. Checkers bound into the design
+hold the invariants in every test. The testbench runs in the team simulator
+and in Verilator.
 
 Testbench
 ---------
 
-========================= ==========================================================
-File                      Content
-========================= ==========================================================
-``dv/tb/rft_tb_top.sv``   Clock, reset, DUT, ADC drive, AFE bus, sink, watchdog
-``dv/tb/rft_tb_harness.svh`` Register port requester, reset sequence, dump files
-``dv/tb/rft_tb_tests.svh`` Track set-up and the test scenarios
-``dv/tb/rft_tb_pkg.sv``   Random source, channel, formatter, equalizer design,
-                          scoreboard
-``dv/tb/rft_tb_mon.sv``   Monitors of the lane's word streams
-``dv/tb/rft_tb_bind.sv``  Checker binds
-``dv/tb/tb.f``            File list
-========================= ==========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - ``dv/tb/rft_tb_top.sv``
+     - Clock, reset, DUT, ADC drive, AFE bus, sink, watchdog, run-start check
+   * - ``dv/tb/rft_tb_harness.svh``
+     - Register port requester, reset sequence, dump files
+   * - ``dv/tb/rft_tb_tests.svh``
+     - Track set-up, run start, forced slips and the test scenarios
+   * - ``dv/tb/rft_tb_pkg.sv``
+     - Random source, channel, formatter, equalizer design, scoreboard
+   * - ``dv/tb/rft_tb_mon.sv``
+     - Monitors of the lane's word streams and events
+   * - ``dv/tb/rft_tb_bind.sv``
+     - Checker binds
+   * - ``dv/tb/tb.f``
+     - File list
 
 Every test uses a fixed seed, and every random value comes from the
 testbench's own splitmix64 generator, so both simulators see the same
@@ -52,18 +61,55 @@ code around 0x80 and subtracts the offset-DAC code, one code per ADC code,
 after a latency of 2 frames from the AFE control bus. The 8-bit ADC rounds
 and clips, and a test can force one sample to a given code. The lane's ADC
 port carries the four tracks round-robin with ``adc_frame`` on slot 0, and the
-slots at or above ``TRACKS_PER_LANE`` carry random codes.
+slots at or above ``TRACKS_PER_LANE`` carry random codes. A test can make the
+AFE slip its stream by a cycle. The port then repeats one code without a
+marker, and from there on every sample and the marker arrive one cycle later.
 
-The timing loop is not built, so each track's bits are written at exactly
-the bit period of its TRK_BIT_PERIOD value and aligned to the strobes that the
-timing recovery chapter defines. We take sample 0 of a track's run from the
-first valid front-end word after the track was enabled, because the cycle in
-which a register write reaches the lane is not specified. Strobe k then falls
-at sample 1 + START + k·T of the run, and the testbench places bit cell k so
-that strobe k samples it at a chosen phase. The first 8 frames of a run carry
-neither signal nor noise, and the noise of a sample depends only on its
-distance from the run's start, so a run does not depend on when the test
-placed its sector.
+Every data track gets 1 code rms of additive noise, 0.02 bits rms of
+transition jitter (0.03 after a transition one bit earlier) and 2% rms width
+noise.
+
+The payload has no run-length limit, so at a ratio of 0.24 a run of equal bits
+is a long quiet stretch that the default dropout detector would flag. The
+tests set DO_COUNT to 255, except where a test wants a dropout.
+
+Run start and strobes
+~~~~~~~~~~~~~~~~~~~~~
+
+The timing loop is not built, so each track's bits are written at exactly the
+bit period of its TRK_BIT_PERIOD value and aligned to the strobes that the
+timing recovery chapter defines. The testbench works out sample 0 of a
+track's run from the specification alone.
+
+#. The write of ENABLE whose setup phase is in cycle S is seen by the units
+   from cycle S + 2 on (:doc:`interface`).
+#. The front end applies ENABLE to the word in its stage 1, and a sample at
+   the port in cycle p is in stage 1 in cycle p + 1 + d. The frame marker
+   sets d so that the marked sample lands in slot 0, and the slot counter
+   restarts at zero in the first cycle out of every reset (:doc:`units/fe`).
+#. Sample 0 is therefore the first sample of the track's slot that is in
+   stage 1 in cycle S + 2 or later, and it leaves the front end in cycle
+   p + 5 + d.
+
+For example, after the first reset the marker comes with every port cycle
+that is a multiple of four, so d = 3, and a track of slot 1 enabled with
+S = 100 starts with the sample of port cycle 101, in stage 1 in cycle 105.
+A check asserts that the first valid front-end word of every run leaves in
+the cycle of the third step, so a front end that disagrees fails the test
+instead of moving the stimulus. Strobe k of the run falls at sample
+1 + START + k·T, and the testbench places bit cell k so that strobe k samples
+it at a chosen phase. The first 8 frames of a run carry neither signal nor
+noise, and the noise of a sample depends only on its distance from the run's
+start, so a run does not depend on when the test placed its sector.
+
+A test forces a cycle slip with two phase steps of minus one bit period in
+consecutive frames of a track. The period register is a multiple of 128, so
+a step is exactly one bit. The first step must be taken by a frame that has
+a strobe of its own, so that it leaves a stuff in the backlog and the second
+step's late strobe is dropped. The testbench picks that frame from the strobe
+times above and from the cycle in which the track's word reaches the timing
+recovery (p + 6 + d), and checks that the two steps land in consecutive
+frames.
 
 The equalizer's LMS loop is not built either. The testbench designs the FIR
 coefficients and the 3-tap target (T0 fixed at 40) by least squares from the
@@ -73,14 +119,6 @@ metric saturates. One track of four runs with EUCLID low and the parameter
 store loaded with Euclidean-equivalent contexts (no predictor, ADD = 0,
 WEIGHT = 0x58, T_b from the target), which gives the same decisions.
 
-Every data track gets 1 code rms of additive noise, 0.02 bits rms of
-transition jitter (0.03 after a transition one bit earlier) and 2% rms width
-noise.
-
-The payload has no run-length limit, so at a ratio of 0.24 a run of equal bits
-is a long quiet stretch that the default dropout detector would flag. The
-tests set DO_COUNT to 255.
-
 Sector formatter
 ~~~~~~~~~~~~~~~~
 
@@ -88,8 +126,10 @@ The formatter writes a 64-bit preamble of the 1100 tone, the 32-bit sync mark
 0xB4D28E5A, an optional training burst (the x^7 + x^6 + 1 sequence), the
 codewords (63 random payload bits and an even parity bit, first bit first), a
 16-bit resync mark 0xE8B3 before every M-th codeword, and a 160-bit postamble
-of the preamble tone. The sync search uses TOL = 2 and the resync search
-TOL = 1 with a half-width of 8 bits.
+of the preamble tone. A test can ask for one codeword of odd parity. The sync
+search uses TOL = 2 and the resync search TOL = 1 with a half-width of 8 bits.
+Tests that flywheel set the sync window to end on the mark's last decision,
+or a given number of bits earlier.
 
 Scoreboard
 ~~~~~~~~~~
@@ -101,13 +141,16 @@ The scoreboard assembles five beats into a segment and checks:
 * rows in order and tracks in order within a row, no segment twice, no row
   gap without OVERFLOW,
 * ERASE = 1111 and PARITY = 3 on TIMEOUT and UNSYNC segments, PARITY = 0 or 1
-  equal to the parity of the hard bits, no PARITY = 2 (not built),
+  equal to the parity of the hard bits, no PARITY = 2 (not built), and on a
+  segment without erasure the parity of the written codeword,
 * for a track with a written sector: every row sent, SYNC set, no TIMEOUT or
   UNSYNC, and the hard bits of every group that ERASE does not cover equal to
   the written codeword,
 * erasures only where a test expects them, and at least one erased group
   where a test requires one,
 * UNSYNC and RESYNC on the rows that a test names.
+
+It also counts TIMEOUT segments for the tests that forbid them.
 
 Register port and stream sink
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -129,24 +172,41 @@ Dumps
 Every test writes its dumps into the folder of ``+casedir``, unless
 ``+dump=0`` is given. The lines are plain text, decimal unless noted. Cycle 0
 is the first edge after the first reset ends, and a line's cycle is the edge
-at which the design samples the value.
+at which the design samples the value. :doc:`model` gives the format that the
+comparison reads.
 
-================= ====================================================================
-File              Line
-================= ====================================================================
-``regs.txt``      ``# NUM_LANES TRACKS_PER_LANE FIR_TAPS``, then every accepted write:
-                  ``<cycle> <paddr hex> <pwdata hex>``. The cycle is the one in
-                  which the register block takes the write, one before ``pready``
-``adc_l<L>.txt``  ``<cycle> <adc_sample> <adc_frame>`` for every cycle
-``fe_l<L>.txt``   ``<cycle> <track> <sample> <flags>`` for every valid ``rft_fe`` word
-``itr_l<L>.txt``  The same for ``rft_itr``
-``eq_l<L>.txt``   ``<cycle> <track> <y> <flags>`` for every valid ``rft_eq`` word
-``bmu_l<L>.txt``  ``<cycle> <track> <m0> ... <m31>`` for every valid ``rft_sova_bmu``
-                  word
-``dec_l<L>.txt``  ``<cycle> <track> <bit> <rel> <y> <flags>`` for every decision
-``out.txt``       ``<cycle> <tdata hex> <tuser hex> <tlast>`` for every accepted beat
-``written_t<G>``  ``<sector> <bits>`` for every sector written on global track G
-================= ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Line
+   * - ``regs.txt``
+     - ``# NUM_LANES TRACKS_PER_LANE FIR_TAPS``, then ``<cycle> <paddr hex>
+       <pwdata hex>`` for every accepted write. The cycle is S + 2 for a setup
+       phase in cycle S, the first cycle in which the units see the write
+   * - ``resets.txt``
+     - ``<assert> <release>`` for every reset after the first: the cycle in
+       which ``rst_n`` falls and the first cycle out of reset
+   * - ``adc_l<L>.txt``
+     - ``<cycle> <adc_sample> <adc_frame>`` for every cycle
+   * - ``fe_l<L>.txt``
+     - ``<cycle> <track> <sample> <flags>`` for every valid ``rft_fe`` word
+   * - ``itr_l<L>.txt``
+     - The same for ``rft_itr``
+   * - ``eq_l<L>.txt``
+     - ``<cycle> <track> <y> <flags>`` for every valid ``rft_eq`` word
+   * - ``bmu_l<L>.txt``
+     - ``<cycle> <track> <m0> ... <m31>`` for every valid ``rft_sova_bmu`` word
+   * - ``dec_l<L>.txt``
+     - ``<cycle> <track> <bit> <rel> <y> <flags>`` for every decision
+   * - ``events_l<L>.txt``
+     - ``<cycle> <unit> <track> <code>`` for every event bit that ``rft_fe``,
+       ``rft_itr`` or ``rft_frm`` raises (unit ``fe``, ``itr`` or ``frm``)
+   * - ``out.txt``
+     - ``<cycle> <tdata hex> <tuser hex> <tlast>`` for every accepted beat
+   * - ``written_t<G>.txt``
+     - ``<sector> <bits>`` for every sector written on global track G
 
 Checkers
 --------
@@ -154,113 +214,207 @@ Checkers
 ``rft_tb_bind.sv`` binds ``rft_chk_slot`` to the words of ``rft_fe``,
 ``rft_agc``, ``rft_itr``, ``rft_eq``, ``rft_sova_bmu``, ``rft_sova`` and
 ``rft_frm``, and the unit checkers of ``rft_ctrl``, ``rft_lregs``, ``rft_fe``,
-``rft_agc`` and ``rft_eq``. The checkers of ``rft_sova_acs`` and
-``rft_sova_back`` bind themselves. ``rft_chk_itr`` is not bound, because its
-ports mix signals of ``rft_itr`` and of ``rft_itr_nco``. The file list has no
-checker of ``rft_frm``, ``rft_segbuf``, ``rft_out`` and ``rft_sova_pstore``,
-because none exists yet.
+``rft_agc`` and ``rft_eq``. The checkers of ``rft_itr``, ``rft_sova_acs``,
+``rft_sova_pstore``, ``rft_sova_back``, ``rft_frm``, ``rft_segbuf`` and
+``rft_out`` bind themselves, and the file list takes them all.
 
 Two checkers belong to the top level.
 
-================= ===================================================================
-Checker           Assertions
-================= ===================================================================
-``rft_chk_top_dec`` (bound into ``rft_lane``) one equalizer word per interpolant,
-                  four cycles later. Per track, every decision carries the y and
-                  flags of the oldest step not yet decided, so nothing is lost,
-                  duplicated or reordered, and decision j leaves exactly ten cycles
-                  after the detector input of step j + 104 and at no other time
-``rft_chk_top_stream`` (bound into ``rft_out``) AXI4-Stream hold rule, beat index,
-                  TLAST on beat 4, TUSER constant in a segment, reserved bit zero,
-                  erased flywheel segments, rows in order and tracks in order within
-                  a row, and OVERFLOW on exactly the first row sent after every
-                  ``out_overflow`` pulse
-================= ===================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Assertions
+   * - ``rft_chk_top_dec``
+     - Bound into ``rft_lane``. One equalizer word per interpolant, four
+       cycles later. Per track, every decision carries the y and flags of the
+       oldest step not yet decided, so nothing is lost, duplicated or
+       reordered, and decision j leaves exactly ten cycles after the detector
+       input of step j + 104 and at no other time
+   * - ``rft_chk_top_stream``
+     - Bound into ``rft_out``. AXI4-Stream hold rule, beat index, TLAST on
+       beat 4, TUSER constant in a segment, reserved bit zero, erased
+       flywheel segments, rows in order and tracks in order within a row,
+       OVERFLOW only after an ``out_overflow`` pulse, on every segment of its
+       row, and on one of the two rows sent after the pulse. A cut row goes
+       out without the flag and the stream does not show when a row started,
+       so the checker allows one row in between, and overflow_l1 checks the
+       exact row from the track sets
 
 Tests
 -----
 
-The tests are lines of ``dv/tests/tests.txt``. CI runs all but the
-``@slow`` one. The status is that of the last run of each test in the team
-simulator, listed at the end.
+The tests are lines of ``dv/tests/tests.txt``, and ``make test`` runs them
+all, with the unit tests, in about a minute and a half on eight cores. Every
+test but the two register tests has ``dv/model/check_streams.py`` as its
+POST step, which compares the fe, itr, eq, bmu and dec streams, the events
+and the output segments of every lane with the model. The register tests
+leave the detector without a single decision, which the comparison refuses
+as a check of nothing.
 
-==================== ======================= ================================================
-Test                 Build                   Content
-==================== ======================= ================================================
-regs_l1              1 lane                  Reset value and implemented bits of every
-                                             register, refusals, commands, parameter store
-                                             stage and commit, AFE updates after reset and
-                                             after a register change, SAT event, status,
-                                             W1C, RC counter, ``irq``
-regs_default         default                 The same at 8 lanes (lane 7, blocks 9 to 15)
-basic_l1             1 lane                  Four tracks at 20, then 50, then 80 Mb/s,
-                                             zero bit errors, register reads under traffic,
-                                             sync and parity counters. POST compares the
-                                             fe, itr, eq, bmu, dec and output streams
-                                             with the model
-traffic_default      default                 32 tracks at 65 Mb/s with up to 20 bits of
-                                             skew, DC loop on a third of the tracks
-sweep_l2_t3_f8       2 lanes, 3 tracks, 8    Six tracks at 35 Mb/s
-sweep_l1_t2_f14      1 lane, 2 tracks, 14    Two tracks at 80 Mb/s
-reset_l1             1 lane                  Reset in mid-traffic with an APB read in its
-                                             access phase and a segment on the stream,
-                                             write data offered, then an APB read in the
-                                             first cycle out of reset, reset values, and a
-                                             clean run
-randinit_l1          1 lane, random start    A run at 50 Mb/s from a random initial state
-isolation_l1         1 lane                  Track 1 three times, lane-mates carrying data,
-                                             noise and nothing, with a reset between runs.
-                                             Its decisions (bit, rel, y, flags) and its
-                                             segments must match exactly
-skew60_l2            2 lanes                 Eight tracks at 20 Mb/s, skew 0 to 60 bits,
-                                             no erased segment
-clip_l1              1 lane                  One sample clipped to +127 in row 1 of track 0,
-                                             at ratio 0.24 and 0.96: the bit's group erased,
-                                             no other bit wrong, one SAT each
-asperity_l1          1 lane                  A 70-code asperity with 120-sample decay in
-                                             row 2 of track 1, DC loop on: erasure in row 2,
-                                             rows 4 and 5 clean, one TA event
-dead_track_l1        1 lane                  Track 2 disabled in row 1: its later rows are
-                                             at most TIMEOUT, lane-mates intact, status
-                                             cleared
-sync_miss_l1         1 lane                  Sync mark of track 1 corrupted in 8 bits, with
-                                             a training burst of 48 bits and a resync mark
-                                             every 2 rows: rows 0 and 1 UNSYNC, row 2 with
-                                             RESYNC, rows 2 to 5 intact, SYNC_MISS 1
-slip_l1              1 lane                  Two phase steps of minus one bit in track 0 at
-                                             78 Mb/s: SLIP 1, row 1 UNSYNC, row 2 RESYNC
-                                             and intact
-overflow_l1          1 lane                  Stream stalled until every ring holds six
-                                             segments: whole rows discarded, the next row
-                                             flagged, GLB_OVERFLOW_COUNT equal to the rows
-                                             missing, no LATE_DROP
-throughput           default, ``@slow``      32 tracks at 80 Mb/s, 24-row sectors, TREADY
-                                             low 20% of the time at random: no loss, no
-                                             OVERFLOW. Wrong bits are counted, not failed
-==================== ======================= ================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Test
+     - Build
+     - Content
+   * - regs_l1
+     - 1 lane
+     - Reset value and implemented bits of every register, refusals,
+       commands, parameter store stage and commit, AFE updates after reset
+       and after a register change, SAT event, status, W1C, RC counter,
+       ``irq``
+   * - regs_default
+     - default
+     - The same at 8 lanes (lane 7, blocks 9 to 15)
+   * - basic_l1
+     - 1 lane
+     - Four tracks at 20, then 50, then 80 Mb/s, zero bit errors, register
+       reads under traffic, sync and parity counters
+   * - traffic_default
+     - default
+     - 32 tracks at 65 Mb/s with up to 20 bits of skew, DC loop on a third of
+       the tracks
+   * - sweep_l2_t3_f8
+     - 2 lanes, 3 tracks, 8 taps
+     - Six tracks at 35 Mb/s
+   * - sweep_l1_t2_f14
+     - 1 lane, 2 tracks, 14 taps
+     - Two tracks at 80 Mb/s
+   * - reset_l1
+     - 1 lane
+     - Reset in mid-traffic with an APB read in its access phase and a
+       segment on the stream, write data offered, then an APB read in the
+       first cycle out of reset, reset values, and a clean run
+   * - randinit_l1
+     - 1 lane, random start
+     - A run at 50 Mb/s from a random initial state
+   * - isolation_l1
+     - 1 lane
+     - Track 1 three times, lane-mates carrying data, noise and nothing, with
+       a reset between runs. Its decisions (bit, rel, y, flags) and its
+       segments must match exactly
+   * - skew60_l2
+     - 2 lanes
+     - Eight tracks at 20 Mb/s, skew 0 to 60 bits, no erased segment
+   * - clip_l1
+     - 1 lane
+     - One sample clipped to +127 in row 1 of track 0, at ratio 0.24 and
+       0.96: the bit's group erased, no other bit wrong, one SAT each
+   * - asperity_l1
+     - 1 lane
+     - A 70-code asperity with 120-sample decay in row 2 of track 1, DC loop
+       on: erasure in row 2, rows 4 and 5 clean, one TA event
+   * - dead_track_l1
+     - 1 lane
+     - Track 2 disabled in row 1: its later rows are at most TIMEOUT,
+       lane-mates intact, status cleared
+   * - sync_miss_l1
+     - 1 lane
+     - Sync mark of track 1 corrupted in 8 bits, with a training burst of 48
+       bits and a resync mark every 2 rows: rows 0 and 1 UNSYNC, row 2 with
+       RESYNC, rows 2 to 5 intact, SYNC_MISS 1
+   * - slip_l1
+     - 1 lane
+     - A forced slip in row 1 of track 0 at 78 Mb/s: SLIP 1, row 1 UNSYNC,
+       row 2 RESYNC and intact
+   * - slip_old_resync_l1
+     - 1 lane
+     - Track 0 at 78 Mb/s with a resync mark every 2 rows. A slip 20 bits
+       after the mark in front of row 2, while the mark's decisions are still
+       in the detector, and a slip in the middle of the mark in front of row
+       6. Rows 2, 3, 6 and 7 UNSYNC, rows 4 and 8 RESYNC and intact, SLIP 2,
+       RESYNC_FOUND 3, RESYNC_MISS 1
+   * - flywheel_leader_l1
+     - 1 lane
+     - Track 1's sync window closes 96 bits before its mark, so it flywheels
+       96 bits ahead of its lane-mates, beyond the skew limit of 64. Its rows
+       are UNSYNC, its status shows FLYWHEEL and the others POS_FOUND, no
+       segment times out, no LATE_DROP
+   * - frame_marker_l1
+     - 1 lane, track 3 off
+     - The AFE stream slips by one cycle in row 2, so the marker arrives one
+       slot late from then on. One group of each running track erased near
+       the slip, all rows intact otherwise, FRAME_ERR 1 and its status bit on
+       each enabled track, 0 on the disabled one
+   * - dropout_l1
+     - 1 lane
+     - A dip of 220 samples to 3% amplitude from row 2 of track 1 with
+       DO_COUNT = 64: DROPOUT_ACTIVE during it, erasure inside it, bit errors
+       allowed in rows 2 to 4 only, rows 5 and 6 clean, DROPOUT 1
+   * - irq_l1
+     - 1 lane
+     - A codeword of odd parity on track 0, a clipped preamble sample on
+       track 1, a corrupted sync mark on track 2, a sync window 40 bits early
+       with N = 1 on track 3. Every counter and TRK_IRQ_STATUS exact, ``irq``
+       low with every enable low, then ``irq`` and GLB_IRQ_SUMMARY following
+       TRK_IRQ_ENABLE, W1C of single bits, two tracks requesting, a global
+       enable without status, and counters cleared by a write
+   * - overflow_l1
+     - 1 lane
+     - Stream stalled on the first beat of row 0 until every ring holds six
+       segments. Every row is whole, cut after its first tracks or missing,
+       and the next row after a cut or missing one carries OVERFLOW. Row 0
+       is cut after tracks 0 and 1, as in the example of :doc:`units/out`.
+       GLB_OVERFLOW_COUNT and the OVERFLOW events equal the rows cut or
+       missing, no LATE_DROP, then ``irq`` and GLB_IRQ_SUMMARY bit 8 with
+       GLB_IRQ_ENABLE, W1C and the RC counter
+   * - throughput
+     - default
+     - 32 tracks at 80 Mb/s, 24-row sectors, TREADY low 20% of the time at
+       random: no loss, no OVERFLOW. Wrong bits are counted, not failed,
+       and the comparison with the model covers them
+
+The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
-===== ========================================= ==========================================
-Row   Case                                      Covered by
-===== ========================================= ==========================================
-1     Flags at skips and over filter windows    clip_l1 (erasure at 0.24 and 0.96). The
-                                                check that gain, timing, FIR, target and
-                                                statistics are unchanged waits for the
-                                                loops
-3     Log-variance term and metric bound        basic_l1 (bit-exact bmu and decisions)
-5     Missed sync with a training burst         sync_miss_l1 (framing). The statistics
-                                                check waits for the statistics engine
-6     Cycle slip misframing                     slip_l1. The long dropout at a frequency
-                                                offset waits for the timing loop
-8     Release at step j + L                     skew60_l2, and ``rft_chk_top_dec`` in every
-                                                test
-9     Parameters committed together             basic_l1 (store loaded and read back)
-===== ========================================= ==========================================
+The rows are those of :doc:`design_review`.
 
-Rows 2, 7 and 10 need the statistics engine and the post-processor, and rows
-4 and 11 to 14 are covered by the error-rate and synthesis targets.
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Case
+     - Covered by
+   * - 1
+     - Flags at skips and over filter windows
+     - clip_l1 (erasure at 0.24 and 0.96, flags of every stream against the
+       model). The check that gain, timing, FIR, target and statistics are
+       unchanged waits for the loops
+   * - 3
+     - Log-variance term and metric bound
+     - basic_l1 and every POST step (bit-exact bmu and decisions)
+   * - 5
+     - Missed sync with a training burst
+     - sync_miss_l1 (framing). The statistics check waits for the statistics
+       engine
+   * - 6
+     - Cycle slip misframing
+     - slip_l1, slip_old_resync_l1. The long dropout at a frequency offset
+       waits for the timing loop
+   * - 8
+     - Release at step j + L
+     - skew60_l2, and ``rft_chk_top_dec`` and the dec comparison in every
+       test
+   * - 9
+     - Parameters committed together
+     - basic_l1 (store loaded and read back), the parameter-store checker in
+       every test
+   * - 15
+     - Resync mark written before a slip
+     - slip_old_resync_l1
+   * - 16
+     - Flywheeled track ahead of the others
+     - flywheel_leader_l1
+
+Rows 2, 7, 10, 17, 18 and 19 need the statistics engine, the post-processor,
+the timing loop or the gain loop. Rows 4 and 11 to 14 are covered by the
+error-rate and synthesis targets.
 
 Cover points
 ~~~~~~~~~~~~
@@ -269,41 +423,56 @@ The top-level checkers cover a released decision (``c_release``), a beat held
 by backpressure (``c_backpressure``) and an accepted OVERFLOW beat
 (``c_overflow``). The tests together reach the bit rates 20, 35, 50, 65, 78 and
 80 Mb/s, each TUSER flag (SYNC, RESYNC, UNSYNC, TIMEOUT, OVERFLOW, ERASE in
-part), both metric modes, and each build parameter value. Line and branch
-coverage comes from the Verilator run, which is not yet a make target.
+part), both metric modes, each build parameter value, and the events SAT, TA,
+DROPOUT, FRAME_ERR, SLIP, SYNC_FOUND, SYNC_MISS, RESYNC_FOUND, RESYNC_MISS,
+LOSS_OF_SYNC, PARITY_FAIL and OVERFLOW. Line and branch coverage comes from
+the Verilator run, which is not yet a make target.
 
-Corner cases that need later units
-----------------------------------
+Not covered
+~~~~~~~~~~~
 
-A full-range speed ramp during a read needs the timing loop, and a context
-reset under traffic needs the statistics engine. The channel model already
-produces speed ramps, and the tests are to be added with those units.
+* A full-range speed ramp during a read needs the timing loop, and a context
+  reset under traffic needs the statistics engine. The channel model already
+  produces speed ramps, and the tests are to be added with those units.
+* A counter that saturates at 0xFFFF, and a status bit or counter written in
+  the same cycle as its event. The interface fixes the outcome, but not the
+  cycle in which an event reaches the register block, so the testbench cannot
+  aim a write at it from the ports.
+* LATE_DROP is only checked to stay zero. No test makes a segment arrive
+  after its row was sent.
+* The latency of ``irq`` after a register write is not specified. The tests
+  look at ``irq`` four cycles after the write has completed.
 
 Status and known issues
 -----------------------
 
-In the last run in the team simulator, every test except those below passed
-its own checks: traffic_default, both sweeps, reset_l1, randinit_l1,
-isolation_l1, skew60_l2, asperity_l1, dead_track_l1, sync_miss_l1, slip_l1
-and throughput (768 segments, no loss, no OVERFLOW, and 10 wrong bits in
-49,152, which that test counts without failing). The simulator still
-reports an error in every test, because ``rft_chk_acs`` (``a_bmu_slot``)
-fails in the first cycles after each reset, and in randinit_l1 also
-``rft_chk_fe`` at the first edge of the reset. The following tests fail on
-the design.
+In the last run of ``make test`` in the team simulator all 49 tests passed,
+the 23 top-level tests among them, and every POST comparison found the
+streams, events and segments equal to the model's. No test is tagged
+``@known``.
 
-================ ===========================================================================
-Test             Failure
-================ ===========================================================================
-regs_l1,         SYNC_CFG reads back its reserved bits 7:6, 15:14 and 19:16, and RESYNC_CFG
-regs_default     bits 7:6 and 15:14. EQ_CFG, listed as RW, reads zero after a write
-basic_l1,        After a sector has ended and every row has left, clearing ENABLE of the
-clip_l1          lane's tracks sends a TIMEOUT segment of row 0 for track 3
-basic_l1 POST    ``rft_eq`` sends a valid word for an interpolant that enters in the cycle
-                 in which its track's ENABLE is already low, which the model drops
-overflow_l1      Row 0 leaves with tracks 0 and 1 only, and row 1 carries OVERFLOW
-================ ===========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
-Verilator builds the testbench and runs it with the same results as the team
-simulator. It stops at the first failed assertion unless the run gets
+   * - Test
+     - Result
+   * - every top-level test
+     - Own checks pass, POST passes, no assertion fails
+   * - slip_old_resync_l1
+     - Passes. An earlier framing unit failed it with RESYNC_MISS 2: after
+       the mark in front of row 2 had matched, the slip cleared the found
+       flag inside the mark's window, and the unit raised RESYNC_MISS at
+       p = e + 31 of that mark. The event comparison shows such a case as an
+       unexpected ``frm`` event 8
+   * - overflow_l1
+     - Passes with the cut rule of :doc:`units/out`: row 0 leaves with
+       tracks 0 and 1, row 1 carries OVERFLOW, GLB_OVERFLOW_COUNT is 1
+
+``make test SIM=verilator`` was run on the sixteen one-lane top-level
+tests, which share one build, and all of them passed with their POST
+comparisons. The build took about 19 minutes on a loaded machine, longer than
+the default ``TEST_TIMEOUT`` of 900 s, so that run used ``TEST_TIMEOUT=5400``.
+The builds of the default, two-lane and sweep tests were not run in
+Verilator. Verilator stops at the first failed assertion unless the run gets
 ``+verilator+error+limit+N``.

@@ -24,6 +24,7 @@ module rft_chk_top_stream (
   int last_row;
   int last_track;
   logic overflow_pending;
+  logic overflow_grace;
   logic overflow_row;
 
   wire [4:0] track = m_axis_tuser[4:0];
@@ -41,6 +42,7 @@ module rft_chk_top_stream (
       last_row <= -1;
       last_track <= -1;
       overflow_pending <= 1'b0;
+      overflow_grace <= 1'b0;
       overflow_row <= 1'b0;
     end else begin
       if (accept) begin
@@ -49,11 +51,25 @@ module rft_chk_top_stream (
           segment_user <= m_axis_tuser;
           last_row <= int'(row);
           last_track <= int'(track);
-          if (new_row) overflow_row <= overflow_pending;
         end
       end
-      if (out_overflow) overflow_pending <= 1'b1;
-      else if (accept && beat == 3'd0 && new_row) overflow_pending <= 1'b0;
+
+      // A row that is cut by an overflow goes out without the flag, and the
+      // next row carries it. The stream does not show when a row started, so
+      // one row without the flag is allowed after a discard or cut.
+      if (accept && beat == 3'd0 && new_row) begin
+        overflow_row <= m_axis_tuser[TuOverflow];
+        if (m_axis_tuser[TuOverflow]) begin
+          overflow_pending <= out_overflow;
+          overflow_grace   <= 1'b0;
+        end else if (overflow_pending) begin
+          overflow_grace <= 1'b1;
+        end else begin
+          overflow_pending <= out_overflow;
+        end
+      end else if (out_overflow) begin
+        overflow_pending <= 1'b1;
+      end
     end
   end
 
@@ -106,23 +122,17 @@ module rft_chk_top_stream (
         )
     );
 
-  // a discarded row is always flagged on the next row sent, and only then
+  // a discarded or cut row is flagged on one of the next two rows sent, and
+  // a row carries the flag only after a discard or cut
+  a_overflow_caused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && beat == 3'd0 && new_row && m_axis_tuser[TuOverflow] |-> overflow_pending)
+  else $error("row %0d: OVERFLOW without a discard or cut", $sampled(row));
   a_overflow_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && beat == 3'd0 && new_row |-> m_axis_tuser[TuOverflow] == overflow_pending)
-  else
-    $error(
-        "row %0d: OVERFLOW %0d after %s discard",
-        $sampled(
-            row
-        ),
-        $sampled(
-            m_axis_tuser[TuOverflow]
-        ),
-        $sampled(
-            overflow_pending
-        ) ? "a" : "no"
-    );
+      accept && beat == 3'd0 && new_row && !m_axis_tuser[TuOverflow] |->
+      !(overflow_pending && overflow_grace))
+  else $error("row %0d: the second row after a discard or cut without OVERFLOW", $sampled(row));
   a_overflow_whole_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && !(beat == 3'd0 && new_row) |-> m_axis_tuser[TuOverflow] == overflow_row);

@@ -4,6 +4,7 @@
 import argparse
 import os
 import sys
+from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -31,6 +32,41 @@ def expected_rows(stretches, name, last_cycle):
         words = {"fe": streams.fe, "itr": streams.itr, "eq": streams.eq}[name]
         rows = [(word.cycle, word.slot, word.value, word.flags) for word in words if word.valid]
     return [row for row in rows if row[0] <= last_cycle]
+
+
+EVT_SLIP = 4
+
+
+def expected_events(stretches, last_cycle):
+    """Events of the front end, timing recovery and framing as dump rows."""
+    rows = []
+    for streams in stretches:
+        for word in streams.fe:
+            if word.valid:
+                rows.extend((word.cycle, "fe", word.slot, code) for code in word.events)
+        rows.extend((cycle, "itr", slot, EVT_SLIP) for cycle, slot in streams.itr_slips)
+        for slot, events in streams.frm_events.items():
+            rows.extend((cycle, "frm", slot, code) for cycle, code in events)
+    return sorted(row for row in rows if row[0] <= last_cycle)
+
+
+def compare_events(lane, expected, seen):
+    """Returns (events compared, list of mismatch texts)."""
+    want = Counter(expected)
+    have = Counter(seen)
+    problems = []
+    missing = sorted((want - have).elements())
+    extra = sorted((have - want).elements())
+    for row in missing[:SHOWN]:
+        problems.append(f"events lane {lane}: expected {row[1]} event {row[3]} of track "
+                        f"{row[2]} in cycle {row[0]}, not seen")
+    for row in extra[:SHOWN]:
+        problems.append(f"events lane {lane}: {row[1]} event {row[3]} of track {row[2]} "
+                        f"in cycle {row[0]} not expected")
+    if len(missing) + len(extra) > 2 * SHOWN:
+        problems.append(f"events lane {lane}: {len(missing)} missing and {len(extra)} "
+                        f"unexpected events in all")
+    return sum(want.values()), problems
 
 
 def read_stream(path, name):
@@ -80,17 +116,77 @@ def _text(row):
     return f"cycle {row[0]} " + " ".join(str(value) for value in row[2:])
 
 
+def reset_epochs(resets):
+    """(first cycle, cycle after the last) of each stretch between resets."""
+    epochs = []
+    start = None
+    for asserted, released in sorted(resets):
+        epochs.append((start, asserted))
+        start = released
+    epochs.append((start, None))
+    return epochs
+
+
+def compare_output(beats, model_segments, resets, settle):
+    """Check the output stream of each stretch between resets on its own.
+
+    A reset cuts the stream, so the beats of a segment that were sent before
+    it are not an error, and segments that the model finished within settle
+    cycles before a reset may be missing. Returns (segments compared, sent
+    segments, cut segments, problems).
+    """
+    compared = 0
+    sent_all = []
+    cut = 0
+    problems = []
+    for begin, end in reset_epochs(resets):
+        def inside(cycle, begin=begin, end=end):
+            return (begin is None or cycle >= begin) and (end is None or cycle < end)
+
+        rows = [row for row in beats if inside(row[0])]
+        if end is not None:
+            last = max((index for index, row in enumerate(rows) if row[3]), default=-1)
+            if last + 1 < len(rows):
+                cut += 1
+                rows = rows[:last + 1]
+        expected = {track: [item for item in items if inside(item[0])]
+                    for track, items in model_segments.items()}
+        sent, found = out.parse_stream(rows)
+        problems.extend(found)
+        problems.extend(out.check_order(sent))
+        if end is None:
+            limit = (beats[-1][0] if beats else 0) - settle
+        else:
+            limit = end - settle
+        count, found = out.compare_segments(sent, expected, limit)
+        problems.extend(found)
+        compared += count
+        sent_all.extend(sent)
+    for row in beats:
+        if not any((begin is None or row[0] >= begin) and (end is None or row[0] < end)
+                   for begin, end in reset_epochs(resets)):
+            problems.append(f"out: beat at cycle {row[0]} while the block is in reset")
+    return compared, sent_all, cut, problems
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
     parser.add_argument("--expect", default="",
-                        help="comma-separated streams that must be present (fe,itr,eq,bmu,dec,out)")
+                        help="comma-separated streams that must be present "
+                             "(fe,itr,eq,bmu,dec,out,events)")
     parser.add_argument("--no-cycles", action="store_true",
                         help="compare values and order only, not the cycle of each word")
-    parser.add_argument("--image-latency", type=int, default=0)
-    parser.add_argument("--command-latency", type=int, default=0)
-    parser.add_argument("--unit-bus-latency", type=int, default=0)
-    parser.add_argument("--slot-phase", type=int, default=0)
+    # regs.txt gives the cycle in which the units see a write, so the
+    # specified timing needs no shift
+    parser.add_argument("--image-latency", type=int, default=0,
+                        help="cycles by which register images lag the logged cycle")
+    parser.add_argument("--command-latency", type=int, default=0,
+                        help="cycles by which command pulses lag the logged cycle")
+    parser.add_argument("--unit-bus-latency", type=int, default=0,
+                        help="cycles by which unit register bus requests lag the logged cycle")
+    parser.add_argument("--slot-phase", type=int, default=0,
+                        help="slot of the front end's output in cycle 0")
     parser.add_argument("--settle", type=int, default=4000,
                         help="cycles before the end of out.txt in which a finished "
                              "segment may still be unsent")
@@ -98,7 +194,7 @@ def main():
 
     expect = [name for name in args.expect.split(",") if name]
     for name in expect:
-        if name not in STREAMS + ("out",):
+        if name not in STREAMS + ("out", "events"):
             print(f"CHECK FAILED: unknown stream {name}")
             return 1
     try:
@@ -123,7 +219,7 @@ def main():
     for lane in range(lanes):
         present = [name for name in STREAMS
                    if os.path.exists(os.path.join(args.dir, f"{name}_l{lane}.txt"))]
-        missing = [name for name in expect if name not in present and name != "out"]
+        missing = [name for name in expect if name not in present and name in STREAMS]
         for name in missing:
             problems.append(f"{name}_l{lane}.txt: missing")
         if not present and not check_out:
@@ -147,6 +243,19 @@ def main():
         # streams are compared up to the last cycle that any of them reached.
         last_cycle = min(adc[-1][0], max((rows[-1][0] for rows in seen.values() if rows),
                                          default=adc[-1][0]))
+        events_path = os.path.join(args.dir, f"events_l{lane}.txt")
+        if os.path.exists(events_path) or "events" in expect:
+            try:
+                seen_events = dumps.read_events(events_path)
+            except dumps.DumpError as error:
+                problems.append(str(error))
+            else:
+                compared, found = compare_events(
+                    lane, expected_events(streams, last_cycle),
+                    [row for row in seen_events if row[0] <= last_cycle])
+                summary.append(f"events lane {lane}: {compared} expected, "
+                               f"{len(seen_events)} seen")
+                problems.extend(found)
         for name in present:
             expected = expected_rows(streams, name, last_cycle)
             compared, found = compare(name, lane, expected, seen[name], tracks_per_lane,
@@ -164,17 +273,14 @@ def main():
             problems.append(str(error))
             beats = None
         if beats is not None:
-            sent, found = out.parse_stream(beats)
-            problems.extend(found)
-            problems.extend(out.check_order(sent))
-            settle = (beats[-1][0] if beats else 0) - args.settle
-            compared, found = out.compare_segments(sent, model_segments, settle)
+            compared, sent, cut, found = compare_output(beats, model_segments, resets,
+                                                        args.settle)
             problems.extend(found[:4 * SHOWN])
             if len(found) > 4 * SHOWN:
                 problems.append(f"out: {len(found) - 4 * SHOWN} more segment problems")
             timeouts = sum(1 for segment in sent if segment.timeout)
             summary.append(f"out: {compared} segments compared, {len(sent)} sent "
-                           f"({timeouts} TIMEOUT), "
+                           f"({timeouts} TIMEOUT, {cut} cut by a reset), "
                            f"{sum(len(items) for items in model_segments.values())} expected")
             if not compared:
                 problems.append("out: no segment was compared with the model")

@@ -15,9 +15,10 @@ endfunction
 // dump files
 task automatic open_dumps();
   if (!dump_on) return;
-  fd_regs = $fopen({case_dir, "/regs.txt"}, "w");
-  fd_out  = $fopen({case_dir, "/out.txt"}, "w");
-  if (fd_regs == 0 || fd_out == 0) begin
+  fd_regs   = $fopen({case_dir, "/regs.txt"}, "w");
+  fd_out    = $fopen({case_dir, "/out.txt"}, "w");
+  fd_resets = $fopen({case_dir, "/resets.txt"}, "w");
+  if (fd_regs == 0 || fd_out == 0 || fd_resets == 0) begin
     fail($sformatf("cannot write the dumps in %s", case_dir));
     return;
   end
@@ -30,6 +31,7 @@ task automatic close_dumps();
   if (!dump_on) return;
   if (fd_regs != 0) $fclose(fd_regs);
   if (fd_out != 0) $fclose(fd_out);
+  if (fd_resets != 0) $fclose(fd_resets);
   for (int lane = 0; lane < NUM_LANES; lane++) if (fd_adc[lane] != 0) $fclose(fd_adc[lane]);
 endtask
 
@@ -51,17 +53,33 @@ endtask
 // the frame marker keeps its place across later resets.
 task automatic apply_reset(int hold_cycles);
   #(ClockPeriod * 0.3);
-  rst_n = 1'b0;
-  in_reset = 1'b1;
+  assert_reset();
   psel = 1'b0;
   penable = 1'b0;
   repeat (hold_cycles) @(posedge clk);
   #(ClockPeriod * 0.2);
+  release_reset();
+endtask
+
+// Every reset after the first goes into resets.txt as the cycle in which
+// rst_n falls and the first cycle out of reset
+task automatic assert_reset();
+  rst_n = 1'b0;
+  in_reset = 1'b1;
+  reset_asserted = cycle;
+endtask
+
+// Called between edges. The block leaves reset at the second edge after
+// rst_n rises, and the first reset sets cycle 0 to the cycle after it.
+task automatic release_reset();
+  bit first = origin > edges + 1000000;
   rst_n = 1'b1;
-  @(posedge clk);
-  if (origin > edges + 1000000) origin = edges + 2;
-  @(posedge clk);
+  if (first) origin = edges + 2;
+  reset_release = edges - origin + 2;
+  repeat (2) @(posedge clk);
   in_reset <= 1'b0;
+  if (!first && dump_on && fd_resets != 0)
+    $fdisplay(fd_resets, "%0d %0d", reset_asserted, reset_release);
 endtask
 
 // APB3 requester. Inputs change a tenth of a cycle after the edge, so that
@@ -72,6 +90,7 @@ task automatic apb_access(input logic [17:0] addr, input bit write, input logic 
                           output logic [31:0] rdata, output bit error);
   int wait_cycles = 0;
   #(DriveDelay);
+  apb_setup_cycle = cycle;
   psel = 1'b1;
   penable = 1'b0;
   pwrite = write;
@@ -88,15 +107,21 @@ task automatic apb_access(input logic [17:0] addr, input bit write, input logic 
   error = pslverr;
   check(pready, $sformatf(
         "APB %s of %05h not answered in %0d cycles", write ? "write" : "read", addr, apb_max_wait));
-  // The register block takes a write one cycle before it raises pready, and
-  // the dump gives that cycle
+  // The units see an accepted write from the second cycle after its setup
+  // phase on, and the dump gives that cycle
   if (write && pready && !pslverr && dump_on && fd_regs != 0)
-    $fdisplay(fd_regs, "%0d %05h %08h", cycle - 1, addr, wdata);
+    $fdisplay(fd_regs, "%0d %05h %08h", write_effect_cycle(), addr, wdata);
   #(DriveDelay);
   psel = 1'b0;
   penable = 1'b0;
   @(posedge clk);
 endtask
+
+// cycle from which the last write is seen by the units, and in which its
+// command pulses and unit register bus request happen
+function automatic longint write_effect_cycle();
+  return apb_setup_cycle + 2;
+endfunction
 
 task automatic apb_write(input logic [17:0] addr, input logic [31:0] data);
   logic [31:0] rdata;

@@ -104,3 +104,41 @@ module rft_tb_dec_mon #(
 
   final if (fd != 0) $fclose(fd);
 endmodule
+
+// Events of the front end, timing recovery and framing, one line per event
+module rft_tb_event_mon #(
+    parameter integer LANE = 0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input longint        cycle,
+    input logic   [15:0] fe_event,
+    input logic   [ 1:0] fe_track,
+    input logic   [15:0] itr_event,
+    input logic   [ 1:0] itr_track,
+    input logic   [15:0] frm_event,
+    input logic   [ 1:0] frm_track
+);
+  int    fd;
+  string case_dir;
+  string dump_text;
+
+  initial begin
+    fd = 0;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("dump=%s", dump_text)) dump_text = "1";
+    if (dump_text != "0") fd = $fopen($sformatf("%s/events_l%0d.txt", case_dir, LANE), "w");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fd != 0) begin
+      for (int code = 0; code < 16; code++) begin
+        if (fe_event[code]) $fdisplay(fd, "%0d fe %0d %0d", cycle, fe_track, code);
+        if (itr_event[code]) $fdisplay(fd, "%0d itr %0d %0d", cycle, itr_track, code);
+        if (frm_event[code]) $fdisplay(fd, "%0d frm %0d %0d", cycle, frm_track, code);
+      end
+    end
+  end
+
+  final if (fd != 0) $fclose(fd);
+endmodule

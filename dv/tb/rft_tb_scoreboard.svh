@@ -55,6 +55,7 @@ class rft_tb_scoreboard;
   int            bit_errors;
   int            erased_groups;
   int            segments;
+  int            timeouts;
   int            overflow_rows;
   int            max_messages;
 
@@ -65,6 +66,7 @@ class rft_tb_scoreboard;
     bit_errors = 0;
     erased_groups = 0;
     segments = 0;
+    timeouts = 0;
     overflow_rows = 0;
     max_messages = 20;
     count_bit_errors = 0;
@@ -201,6 +203,7 @@ class rft_tb_scoreboard;
     bit [63:0] hard = beat_data[0];
     bit [63:0] want;
     segments++;
+    if (user[TuTimeout]) timeouts++;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
@@ -280,8 +283,11 @@ class rft_tb_scoreboard;
       fail($sformatf(
            "track %0d row %0d: bits %016h, written %016h, erased %h", track, row, hard, want, erase
            ));
+    // the formatter can write a codeword of odd parity on purpose
     if (erase == 4'h0)
-      check(parity == ParOk, $sformatf("track %0d row %0d: PARITY %0d", track, row, parity));
+      check(parity == ((^want) ? ParFail : ParOk), $sformatf(
+            "track %0d row %0d: PARITY %0d for a codeword of parity %0d", track, row, parity, ^want
+            ));
   endfunction
 
   static function bit [63:0] expand(bit [3:0] groups);

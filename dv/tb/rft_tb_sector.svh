@@ -12,6 +12,7 @@ class rft_tb_sector;
   bit [31:0] resync_pattern;
   int        resync_len;
   int        postamble_len;
+  int        odd_parity_row;
 
   // content
   bit        bits           [$];
@@ -33,6 +34,7 @@ class rft_tb_sector;
     resync_pattern = 32'h0;
     resync_len = 32;
     postamble_len = 160;
+    odd_parity_row = -1;
   endfunction
 
   // training burst, a maximal-length x^7 + x^6 + 1 sequence from all ones
@@ -71,7 +73,7 @@ class rft_tb_sector;
         push_mark(resync_pattern, resync_len);
       end
       word = {rng.next64()};
-      word[63] = ^word[62:0];
+      word[63] = ^word[62:0] ^ (row == odd_parity_row);
       words.push_back(word);
       word_start.push_back(bits.size());
       for (int i = 0; i < 64; i++) bits.push_back(word[i]);

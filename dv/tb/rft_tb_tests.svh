@@ -26,10 +26,15 @@ int sync_window[NT];
 int resync_every[NT];
 bit enabled_now[NT];
 bit window_auto[NT];
+int window_early[NT];
+int dropout_count[NT];
+int loss_count[NT];
+int odd_parity_row[NT];
 bit corrupt_sync[NT];
 bit run_watch[NT];
 bit run_seen[NT];
 int run_frame[NT];
+longint run_fe_cycle[NT];
 int first_cell[NT];
 int sectors_done[NT];
 rft_tb_sector sector[NT];
@@ -38,6 +43,11 @@ longint deadline;
 localparam logic [31:0] SyncPattern = 32'hB4D2_8E5A;
 localparam logic [31:0] ResyncPattern = 32'h0000_E8B3;
 localparam int ResyncLen = 16;
+
+// cycle of the AFE's sample stream that the ADC port carries in a cycle
+function automatic longint stream_cycle(longint port_cycle);
+  return (port_cycle >= shift_from) ? port_cycle - shift_cycles : port_cycle;
+endfunction
 
 function automatic int position_of(longint at_cycle);
   int position = int'(at_cycle % FRAME_LEN);
@@ -75,6 +85,9 @@ task automatic init_test();
   end
   origin = 64'h7FFF_FFFF_FFFF;
   edges = 0;
+  reset_release = 0;
+  shift_from = 64'h7FFF_FFFF_FFFF;
+  shift_cycles = 0;
   ready_mode = ReadyAlways;
   ready_low_permille = 0;
   ready_period = 10;
@@ -104,6 +117,10 @@ function automatic void clear_plan();
     run_watch[g] = 1'b0;
     run_seen[g] = 1'b0;
     window_auto[g] = 1'b0;
+    window_early[g] = 0;
+    dropout_count[g] = 255;
+    loss_count[g] = 4;
+    odd_parity_row[g] = -1;
     corrupt_sync[g] = 1'b0;
   end
   for (int g = 0; g < 32; g++) decision_log[g].delete();
@@ -135,7 +152,7 @@ task automatic configure_track(int g);
   if (window_auto[g]) begin
     rft_tb_sector layout = new();
     sync_window[g] = FirstCell + skew_bits[g] + layout.preamble_len + layout.sync_len
-        + det_delay[g];
+        + det_delay[g] - window_early[g];
   end
 
   apb_write(track_addr(g, R_TRK_BIT_PERIOD), period_reg[g]);
@@ -152,9 +169,11 @@ task automatic configure_track(int g);
   apb_write(track_addr(g, R_RESYNC_CFG), {
             12'd8, 4'(resync_every[g]), 2'b0, 6'd1, 2'b0, 6'(ResyncLen)});
   apb_write(track_addr(g, R_SECTOR_CFG), {4'h0, 12'(train_len[g]), 4'h0, 12'(codewords[g])});
+  apb_write(track_addr(g, R_SECTOR_CFG2), loss_count[g]);
   // The payload has no run-length limit, so a run of equal bits at a low
-  // ratio is a long quiet stretch. The dropout needs 255 weak samples here.
-  apb_write(track_addr(g, R_FE_DROPOUT), 32'h0004_FF08);
+  // ratio is a long quiet stretch. The dropout needs 255 weak samples here
+  // unless a test asks for fewer.
+  apb_write(track_addr(g, R_FE_DROPOUT), {12'h0, 4'h4, 8'(dropout_count[g]), 8'h08});
   if (!euclid[g]) load_euclidean_store(g);
   ctrl = 0;
   ctrl[F_CTRL_EUCLID] = euclid[g];
@@ -201,12 +220,48 @@ task automatic enable_track(int g);
   ctrl[F_CTRL_ENABLE] = 1'b1;
   ctrl[F_CTRL_EUCLID] = euclid[g] || role[g] == RoleNoise;
   ctrl[F_CTRL_DC_LOOP_EN] = dc_loop[g];
+  run_watch[g] = 1'b0;
   run_seen[g] = 1'b0;
-  run_watch[g] = 1'b1;
   enabled_now[g] = 1'b1;
   chan[g].quiet();
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  find_run_start(g, write_effect_cycle());
+  run_watch[g] = 1'b1;
 endtask
+
+// The front end's delay from the ADC port to its stage 1, which the frame
+// marker sets so that the marked sample lands in slot 0. The slot counter
+// restarts at zero in the first cycle out of every reset.
+function automatic int front_end_delay(longint at_cycle);
+  int shift = (at_cycle >= shift_from) ? shift_cycles : 0;
+  int delay = int'((3 - shift + reset_release) % FRAME_LEN);
+  return (delay < 0) ? delay + FRAME_LEN : delay;
+endfunction
+
+// Sample 0 of a track's run is the first sample of its slot that reaches
+// stage 1 of the front end in or after the cycle in which ENABLE takes
+// effect. A sample at the port in cycle p is in stage 1 in cycle p + 1 + d
+// and leaves the front end in cycle p + 5 + d.
+function automatic void find_run_start(int g, longint effect);
+  int delay = front_end_delay(effect);
+  for (longint port = effect - 1 - delay; port < effect + 3 - delay; port++) begin
+    if (position_of(stream_cycle(port)) == g % TRACKS_PER_LANE) begin
+      run_frame[g] = frame_of(stream_cycle(port));
+      run_fe_cycle[g] = port + 5 + delay;
+    end
+  end
+endfunction
+
+// cycle in which the word of a track's next frame from a cycle on is at the
+// timing recovery input, which takes a command pulse of that cycle or earlier
+function automatic longint itr_input_cycle(int g, longint from_cycle);
+  int delay = front_end_delay(from_cycle);
+  longint result = from_cycle;
+  for (longint port = from_cycle - 6 - delay; port < from_cycle - 2 - delay; port++) begin
+    if (position_of(stream_cycle(port)) == g % TRACKS_PER_LANE) result = port + 6 + delay;
+  end
+  return result;
+endfunction
 
 // Places a sector on the track's bit grid. Strobe k of the run falls at
 // sample 1 + START + k * T of the run, and the cell it samples starts phase
@@ -222,6 +277,7 @@ task automatic place_sector(int g, int grid_cell);
   sector[g].resync_every = resync_every[g];
   sector[g].resync_pattern = ResyncPattern;
   sector[g].resync_len = ResyncLen;
+  sector[g].odd_parity_row = odd_parity_row[g];
   sector[g].build(payload);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
@@ -234,11 +290,15 @@ task automatic place_sector(int g, int grid_cell);
   sectors_done[g]++;
 endtask
 
-// sample time of a codeword bit, and the cycle by which the track has
-// written its decision
-function automatic real bit_time(int g, int row, int position);
+// sample time of a bit of the sector, of a codeword bit, and the cycle by
+// which the track has written its decision
+function automatic real cell_time(int g, int sector_bit);
   return real'(run_frame[g]) + 1.0 + real'(start_reg[g]) / 65536.0
-      + real'(first_cell[g] + sector[g].position(row, position)) * chan[g].bit_period;
+      + real'(first_cell[g] + sector_bit) * chan[g].bit_period;
+endfunction
+
+function automatic real bit_time(int g, int row, int position);
+  return cell_time(g, sector[g].position(row, position));
 endfunction
 
 function automatic longint cycle_at_frame(real frame);
@@ -283,18 +343,18 @@ task automatic start_phase();
     if (role[g] == RoleData) configure_track(g);
     else if (role[g] == RoleNoise) configure_noise(g);
   end
-  for (int g = 0; g < NT; g++) if (role[g] != RoleOff) enable_track(g);
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] == RoleOff) continue;
+    enable_track(g);
+    if (role[g] == RoleNoise) chan[g].start_grid(run_frame[g], 0.0, 64'(seed) + 64'(g));
+    if (role[g] == RoleData) place_sector(g, FirstCell + skew_bits[g]);
+  end
 
   limit = cycle + 400;
   for (int g = 0; g < NT; g++) begin
     if (role[g] == RoleOff) continue;
     while (!run_seen[g] && cycle < limit) @(posedge clk);
     check(run_seen[g], $sformatf("track %0d sends no front-end word after it was enabled", g));
-    if (!run_seen[g]) return;
-  end
-  for (int g = 0; g < NT; g++) begin
-    if (role[g] == RoleNoise) chan[g].start_grid(run_frame[g], 0.0, 64'(seed) + 64'(g));
-    if (role[g] == RoleData) place_sector(g, FirstCell + skew_bits[g]);
   end
 
   deadline = cycle;
@@ -470,13 +530,49 @@ task automatic test_sync_miss();
     if (t != g) apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_SYNC_FOUND)), 32'h1);
 endtask
 
-// Two steps of minus one bit in consecutive frames of track 0 at a ratio
-// near 1: the second finds the backlog full and slips. The period is a
-// multiple of 128, so that the step is exactly one bit.
+// Frame n of a track's run has a strobe of its own when one of the strobe
+// times 1 + START + k * T of the run lies in its current interval, samples
+// n - 2 to n - 1. Phase steps of whole bit periods keep this set of frames.
+function automatic bit frame_has_strobe(int g, int n);
+  real period = real'(period_reg[g]) / 2097152.0;
+  real first = 1.0 + real'(start_reg[g]) / 65536.0;
+  int  k = int'($ceil((real'(n - 2) - first) / period));
+  if (k < 0) k = 0;
+  return first + real'(k) * period < real'(n - 1);
+endfunction
+
+// index in the track's run of the word at the timing recovery input in a cycle
+function automatic int run_index(int g, longint itr_cycle);
+  longint port = itr_cycle - 6 - front_end_delay(itr_cycle);
+  return frame_of(stream_cycle(port)) - run_frame[g];
+endfunction
+
+task automatic wait_until(longint until_cycle);
+  while (cycle < until_cycle) @(posedge clk);
+endtask
+
+// Two steps of minus one bit period in consecutive frames of a track. The
+// first one takes a frame with a strobe of its own, so it leaves a stuff in
+// the backlog, and the late strobe of the second one finds the backlog full
+// and is dropped, which is a slip. The period is a multiple of 128, so a step
+// is exactly one bit.
+task automatic force_slip(int g);
+  int     step = -(period_reg[g] / 128);
+  longint first;
+  // a transfer started now has its setup phase in the next cycle
+  while (!frame_has_strobe(g, run_index(g, itr_input_cycle(g, cycle + 3)))) @(posedge clk);
+  first = itr_input_cycle(g, cycle + 3);
+  apb_write(track_addr(g, R_TRK_PHASE_STEP), step & 32'hFFFF);
+  check(itr_input_cycle(g, write_effect_cycle()) == first, $sformatf(
+        "phase step of track %0d not taken in the planned frame", g));
+  apb_write(track_addr(g, R_TRK_PHASE_STEP), step & 32'hFFFF);
+  check(itr_input_cycle(g, write_effect_cycle()) == first + FRAME_LEN, $sformatf(
+        "phase steps of track %0d not in consecutive frames", g));
+endtask
+
+// one slip in row 1 of track 0 at a ratio near 1
 task automatic test_slip();
-  int     g = 0;
-  int     step;
-  longint when;
+  int g = 0;
   clear_plan();
   for (int t = 0; t < NT; t++) begin
     role[t] = RoleData;
@@ -485,15 +581,261 @@ task automatic test_slip();
     resync_every[t] = 2;
   end
   start_phase();
-  step = -(period_reg[g] / 128);
-  when = cycle_at_frame(bit_time(g, 1, 20));
-  while (cycle < when) @(posedge clk);
-  apb_write(track_addr(g, R_TRK_PHASE_STEP), step & 32'hFFFF);
-  apb_write(track_addr(g, R_TRK_PHASE_STEP), step & 32'hFFFF);
   sb.expect_unsync(g, 1, 1);
   sb.expect_resync(g, 2);
+  wait_until(cycle_at_frame(bit_time(g, 1, 20)));
+  force_slip(g);
   finish_phase();
   apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SLIP)), 32'h1);
+endtask
+
+// A slip 20 bits after the resync mark in front of row 2, while the mark's
+// decisions are still in the detector, and a slip in the middle of the mark
+// in front of row 6. Neither mark may realign the track, so rows 2, 3, 6 and
+// 7 are unsynchronized, and the marks in front of rows 4 and 8 realign it.
+task automatic test_slip_old_resync();
+  int g = 0;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 78.0;
+    codewords[t] = 10;
+    resync_every[t] = 2;
+  end
+  start_phase();
+  sb.expect_unsync(g, 2, 3);
+  sb.expect_resync(g, 4);
+  sb.expect_unsync(g, 6, 7);
+  sb.expect_resync(g, 8);
+  wait_until(cycle_at_frame(bit_time(g, 2, 20)));
+  force_slip(g);
+  wait_until(cycle_at_frame(cell_time(g, sector[g].resync_start[2] + ResyncLen / 2)));
+  force_slip(g);
+  finish_phase();
+  apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SLIP)), 32'h2);
+  apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_RESYNC_FOUND)), 32'h3);
+  apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_RESYNC_MISS)), 32'h1);
+  apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_PARITY_FAIL)), 32'h0);
+endtask
+
+// Track 1's sync window closes 96 bits before its mark, so it flywheels 96
+// bits ahead of its lane-mates, more than the skew limit. A flywheeled track
+// never leads, so no segment of the other tracks may time out.
+task automatic test_flywheel_leader();
+  int g = 1;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 5;
+    train_len[t] = 48;
+    window_auto[t] = 1'b1;
+    start_reg[t] = (t * 5555) % 65536;
+  end
+  window_early[g] = 96;
+  start_phase();
+  sb.expect_unsync(g, 0, codewords[g] - 1);
+
+  // in row 1 the track flywheels and its lane-mates have found positions
+  wait_until(decision_cycle(g, first_cell[g] + sector[g].position(1, 32)));
+  for (int t = 0; t < NT; t++)
+    apb_read_check(track_addr(t, R_TRK_STATUS), (t == g) ? 32'h15 : 32'h13, 32'h1F);
+  finish_phase();
+  check(sb.timeouts == 0, $sformatf("%0d segments timed out", sb.timeouts));
+  for (int t = 0; t < NT; t++) begin
+    apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_SYNC_FOUND)), (t == g) ? 0 : 1);
+    apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_SYNC_MISS)), (t == g) ? 1 : 0);
+    apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_LATE_DROP)), 32'h0);
+  end
+endtask
+
+// The AFE's sample stream slips by one cycle in row 2, so from then on the
+// frame marker arrives one slot late. The lane takes the new position, flags
+// one word of every track, counts one frame error on every enabled track,
+// and each track keeps its own stream. Track 3 is disabled.
+task automatic test_frame_marker();
+  int shift_frame;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = (t % TRACKS_PER_LANE == 3) ? RoleOff : RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 5;
+    start_reg[t] = (t * 3333) % 65536;
+  end
+  start_phase();
+  wait_until(cycle_at_frame(bit_time(0, 2, 32)));
+  shift_from   = cycle + 10;
+  shift_cycles = 1;
+  shift_frame  = frame_of(stream_cycle(shift_from));
+  for (int t = 0; t < NT; t++) begin
+    int row, position;
+    if (role[t] != RoleData) continue;
+    bit_at_frame(t, shift_frame, row, position);
+    position += FIR_TAPS / 2 - det_delay[t];
+    check(row >= 0, $sformatf("frame marker slip outside the codewords of track %0d", t));
+    sb.expect_erasure(t, row, position, 4);
+  end
+  finish_phase();
+  for (int t = 0; t < NT; t++) begin
+    bit enabled = role[t] == RoleData;
+    apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_FRAME_ERR)), enabled ? 1 : 0);
+    apb_read_check(track_addr(t, R_TRK_IRQ_STATUS), enabled ? (1 << EVT_FRAME_ERR) : 0,
+                   1 << EVT_FRAME_ERR);
+  end
+endtask
+
+// An amplitude dip of 220 samples from row 2 of track 1 with DO_COUNT at 64.
+// The bits of the dropout are erased, one DROPOUT is counted, the weak bits
+// before the flag may be wrong, and rows 5 and 6 are clean again.
+task automatic test_dropout();
+  int g = 1;
+  int dip;
+  int first_row, last_row, row, position;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 7;
+    start_reg[t] = (t * 2345) % 65536;
+  end
+  dropout_count[g] = 64;
+  start_phase();
+  dip = frame_at_bit(g, 2, 8);
+  chan[g].add_dropout(real'(dip), 220.0, 0.97);
+  bit_at_frame(g, dip, first_row, position);
+  bit_at_frame(g, dip + 280, last_row, position);
+  sb.allow_errors(g, first_row, last_row);
+  bit_at_frame(g, dip + 160, row, position);
+  sb.expect_erasure(g, row, position + FIR_TAPS / 2 - det_delay[g], 8);
+  check(first_row == 2 && last_row < codewords[g] - 2, $sformatf(
+        "dropout of track %0d covers rows %0d to %0d", g, first_row, last_row));
+
+  wait_until(cycle_at_frame(real'(dip + 160)));
+  apb_read_check(track_addr(g, R_TRK_STATUS), 32'h40, 32'h40);
+  finish_phase();
+  apb_read_check(track_addr(g, R_TRK_STATUS), 32'h0, 32'h40);
+  apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_DROPOUT)), 32'h1);
+  apb_read_check(track_addr(g, R_TRK_IRQ_STATUS), 1 << EVT_DROPOUT, 1 << EVT_DROPOUT);
+endtask
+
+// Events on every track with all interrupt enables low: status bits and
+// counters show exactly the events, and irq stays low. Track 0 has a row of
+// odd parity, track 1 a clipped preamble sample, track 2 a corrupted sync
+// mark and track 3 a sync window that closes 40 bits early, with loss of
+// sync after one missed resync mark. Then interrupt enables, W1C and counter
+// clears, one step at a time.
+task automatic test_irq();
+  int expected[NT][EVT_W];
+  int resync_mark = 2;
+  int parity_track = 0;
+  int clip_track = 1;
+  int miss_track = 2;
+  int early_track = 3;
+  check(NT >= 4, "the interrupt test needs four tracks");
+  if (NT < 4) return;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 4;
+    resync_every[t] = resync_mark;
+    window_auto[t] = 1'b1;
+    start_reg[t] = (t * 4444) % 65536;
+    for (int e = 0; e < EVT_W; e++) expected[t][e] = 0;
+  end
+  odd_parity_row[parity_track] = 1;
+  corrupt_sync[miss_track] = 1'b1;
+  window_early[early_track] = 40;
+  loss_count[early_track] = 1;
+  start_phase();
+  chan[clip_track].add_clip(int'(cell_time(clip_track, sector[clip_track].sync_start / 2)), 127);
+
+  expected[parity_track][EVT_SYNC_FOUND] = 1;
+  expected[parity_track][EVT_RESYNC_FOUND] = 1;
+  expected[parity_track][EVT_PARITY_FAIL] = 1;
+  expected[clip_track][EVT_SAT] = 1;
+  expected[clip_track][EVT_SYNC_FOUND] = 1;
+  expected[clip_track][EVT_RESYNC_FOUND] = 1;
+  expected[miss_track][EVT_SYNC_MISS] = 1;
+  expected[miss_track][EVT_RESYNC_FOUND] = 1;
+  expected[early_track][EVT_SYNC_MISS] = 1;
+  expected[early_track][EVT_RESYNC_MISS] = 1;
+  expected[early_track][EVT_LOSS_OF_SYNC] = 1;
+  sb.expect_unsync(miss_track, 0, resync_mark - 1);
+  sb.expect_resync(miss_track, resync_mark);
+  sb.expect_unsync(early_track, 0, codewords[early_track] - 1);
+  finish_phase();
+
+  // status and counters, every enable low
+  for (int t = 0; t < NT; t++) begin
+    logic [31:0] status = 0;
+    for (int e = 0; e < EVT_W; e++) begin
+      apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * e)), expected[t][e]);
+      status[e] = expected[t][e] > 0;
+    end
+    apb_read_check(track_addr(t, R_TRK_IRQ_STATUS), status);
+    apb_read_check(track_addr(t, R_TRK_IRQ_STATUS), status);
+  end
+  check(!irq, "irq high with every interrupt enable low");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
+
+  // an enable of a bit that is not set
+  apb_write(track_addr(miss_track, R_TRK_IRQ_ENABLE), 1 << EVT_SAT);
+  idle(4);
+  check(!irq, "irq high for an enabled status bit that is clear");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
+
+  // irq follows the enable of a set bit
+  apb_write(track_addr(miss_track, R_TRK_IRQ_ENABLE), (1 << EVT_SAT) | (1 << EVT_SYNC_MISS));
+  idle(4);
+  check(irq, "irq low with an enabled status bit set");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h1);
+  apb_write(track_addr(miss_track, R_TRK_IRQ_ENABLE), 32'h0);
+  idle(4);
+  check(!irq, "irq high after the enable was cleared");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
+  apb_write(track_addr(miss_track, R_TRK_IRQ_ENABLE), 1 << EVT_SYNC_MISS);
+  idle(4);
+  check(irq, "irq low after the enable was set again");
+
+  // W1C clears only the bits written with 1
+  apb_write(track_addr(miss_track, R_TRK_IRQ_STATUS), 1 << EVT_RESYNC_FOUND);
+  apb_read_check(track_addr(miss_track, R_TRK_IRQ_STATUS), 1 << EVT_SYNC_MISS);
+  idle(4);
+  check(irq, "irq low although the enabled status bit was not cleared");
+  apb_write(track_addr(miss_track, R_TRK_IRQ_STATUS), 1 << EVT_SYNC_MISS);
+  apb_read_check(track_addr(miss_track, R_TRK_IRQ_STATUS), 32'h0);
+  idle(4);
+  check(!irq, "irq high after the status bit was cleared");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
+
+  // two tracks request, and irq drops when the last one is cleared
+  apb_write(track_addr(parity_track, R_TRK_IRQ_ENABLE), 1 << EVT_PARITY_FAIL);
+  apb_write(track_addr(clip_track, R_TRK_IRQ_ENABLE), 1 << EVT_SAT);
+  idle(4);
+  check(irq, "irq low with two tracks requesting");
+  apb_write(track_addr(parity_track, R_TRK_IRQ_STATUS), 32'hFFFF);
+  idle(4);
+  check(irq, "irq low while track 1 still requests");
+  apb_read_check(track_addr(parity_track, R_TRK_IRQ_STATUS), 32'h0);
+  apb_write(track_addr(clip_track, R_TRK_IRQ_STATUS), 1 << EVT_SAT);
+  idle(4);
+  check(!irq, "irq high after both tracks were cleared");
+  apb_read_check(track_addr(clip_track, R_TRK_IRQ_STATUS),
+                 (1 << EVT_SYNC_FOUND) | (1 << EVT_RESYNC_FOUND));
+
+  // a global enable without a global status bit
+  apb_write(global_addr(R_GLB_IRQ_ENABLE), 32'h1);
+  idle(4);
+  check(!irq, "irq high for a global enable without a status bit");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
+
+  // a write clears a counter, whatever the data, and no other counter
+  apb_write(track_addr(miss_track, R_COUNT_BASE + 12'(4 * EVT_SYNC_MISS)), 32'h1234);
+  apb_read_check(track_addr(miss_track, R_COUNT_BASE + 12'(4 * EVT_SYNC_MISS)), 32'h0);
+  apb_read_check(track_addr(miss_track, R_COUNT_BASE + 12'(4 * EVT_RESYNC_FOUND)), 32'h1);
+  apb_read_check(track_addr(early_track, R_COUNT_BASE + 12'(4 * EVT_SYNC_MISS)), 32'h1);
+  apb_read_check(track_addr(parity_track, R_COUNT_BASE + 12'(4 * EVT_PARITY_FAIL)), 32'h1);
 endtask
 
 function automatic int first_difference(int unsigned a[$], int unsigned b[$]);
@@ -582,8 +924,7 @@ task automatic test_reset();
   penable   = 1'b1;
   wr_tvalid = '1;
   #(ClockPeriod * 0.2);
-  rst_n = 1'b0;
-  in_reset = 1'b1;
+  assert_reset();
   sb.new_phase();
   sb.restart_stream();
   repeat (5) @(posedge clk);
@@ -591,9 +932,7 @@ task automatic test_reset();
   psel = 1'b0;
   penable = 1'b0;
   #(ClockPeriod * 0.1);
-  rst_n = 1'b1;
-  repeat (2) @(posedge clk);
-  in_reset <= 1'b0;
+  release_reset();
 
   // first cycle out of reset: APB setup phase, stream ready, write data offered
   apb_read_check(global_addr(R_GLB_ID), RDC_ID_VALUE);
@@ -642,9 +981,13 @@ endtask
 
 // The stream stalls on the first beat until every ring holds six segments,
 // and is released half a codeword before a seventh arrives. Rows are then
-// discarded, and every gap must be flagged and counted.
+// discarded or cut, and the next row sent after each must carry OVERFLOW.
 task automatic test_overflow();
-  int     missing = 0;
+  int     discarded = 0;
+  int     cut = 0;
+  int     events = 0;
+  int     row_zero = 0;
+  bit     flag_due = 1'b0;
   longint stall;
   clear_plan();
   for (int g = 0; g < NT; g++) begin
@@ -664,25 +1007,83 @@ task automatic test_overflow();
     longint seventh = decision_cycle(g, first_cell[g] + sector[g].position(6, 63));
     if ((sixth + seventh) / 2 < stall) stall = (sixth + seventh) / 2;
   end
-  while (cycle < stall) @(posedge clk);
+  wait_until(stall);
   check(m_axis_tvalid, "no row waits on the stalled stream");
   ready_mode = ReadyAlways;
-  finish_phase();
-  // a discard takes a whole row
+
+  // a discarded or cut row never completes, so wait for the last rows
+  while (!last_rows_sent() && cycle < deadline) @(posedge clk);
+  check(last_rows_sent(), $sformatf("last rows not sent by cycle %0d", cycle));
+  idle(600);
+  sb.finish_phase();
+
+  // A row is sent whole, cut after a prefix of its tracks, or not at all, and
+  // the next row sent after a cut or discard carries OVERFLOW
   for (int r = 0; r < codewords[0]; r++) begin
     int present = 0;
-    for (int g = 0; g < NT; g++) if (sb.seen.exists(rft_tb_scoreboard::key(g, r))) present++;
-    check(present == 0 || present == NT, $sformatf(
-          "row %0d sent with %0d of %0d tracks", r, present, NT));
-    if (present == 0) missing++;
+    bit prefix = 1'b1;
+    bit flagged = 1'b0;
+    for (int g = 0; g < NT; g++) begin
+      int k = rft_tb_scoreboard::key(g, r);
+      if (!sb.seen.exists(k)) continue;
+      present++;
+      if (present != g + 1) prefix = 1'b0;
+      flagged |= sb.seen_user[k*8][rft_tb_scoreboard::TuOverflow];
+    end
+    if (r == 0) row_zero = present;
+    if (present == 0) begin
+      discarded++;
+      flag_due = 1'b1;
+      continue;
+    end
+    check(prefix, $sformatf("row %0d sent with %0d tracks that are not the first ones", r, present
+          ));
+    check(flagged == flag_due, $sformatf("row %0d: OVERFLOW %0d, expected %0d", r, flagged, flag_due
+          ));
+    flag_due = present < NT;
+    if (present < NT) cut++;
   end
-  check(missing > 0, "the stalled stream discarded no row");
-  check(sb.overflow_rows > 0, "no segment carries OVERFLOW");
-  for (int g = 0; g < NT; g++)
+  check(discarded + cut > 0, "the stalled stream discarded or cut no row");
+
+  // At equal positions the stall holds row 0 with the segments of tracks 0
+  // and 1 read into the FIFO, so the later tracks' rings fill first and row 0
+  // is cut after tracks 0 and 1
+  if (NT > 2)
+    check(row_zero == 2, $sformatf("row 0 sent with %0d tracks, not cut after 2", row_zero));
+
+  // counters, status and the global interrupt
+  for (int g = 0; g < NT; g++) begin
+    logic [31:0] count;
     apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_LATE_DROP)), 32'h0);
-  apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), missing);
-  apb_read_check(global_addr(R_GLB_IRQ_STATUS), 32'h1, 32'h1);
+    apb_read(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_OVERFLOW)), count);
+    events += int'(count);
+  end
+  // every lane with a full ring raises one event per discard or cut
+  check(NUM_LANES == 1 ? events == discarded + cut : events >= discarded + cut, $sformatf(
+        "%0d OVERFLOW events for %0d discarded and %0d cut rows", events, discarded, cut));
+  apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), discarded + cut);
+  apb_read_check(global_addr(R_GLB_IRQ_STATUS), 32'h1);
+  check(!irq, "irq high with every interrupt enable low");
+  apb_write(global_addr(R_GLB_IRQ_ENABLE), 32'h1);
+  idle(4);
+  check(irq, "irq low with the global overflow status enabled");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h100);
+  apb_write(global_addr(R_GLB_IRQ_STATUS), 32'h1);
+  apb_read_check(global_addr(R_GLB_IRQ_STATUS), 32'h0);
+  idle(4);
+  check(!irq, "irq high after the global status was cleared");
+  apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
+  apb_write(global_addr(R_GLB_OVERFLOW_COUNT), 32'h0);
+  apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), 32'h0);
 endtask
+
+function automatic bit last_rows_sent();
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] == RoleData && !sb.seen.exists(rft_tb_scoreboard::key(g, codewords[g] - 1)))
+      return 1'b0;
+  end
+  return 1'b1;
+endfunction
 
 task automatic run_test();
   real plus_rate;
@@ -700,6 +1101,11 @@ task automatic run_test();
     "dead_track": test_dead_track();
     "sync_miss": test_sync_miss();
     "slip": test_slip();
+    "slip_old_resync": test_slip_old_resync();
+    "flywheel_leader": test_flywheel_leader();
+    "frame_marker": test_frame_marker();
+    "dropout": test_dropout();
+    "irq": test_irq();
     "isolation": test_isolation();
     "reset": test_reset();
     "throughput": test_throughput();

@@ -111,7 +111,14 @@ module rft_tb_top #(
   int               apb_max_wait;
   int               fd_regs;
   int               fd_out;
+  int               fd_resets;
   int               fd_adc             [NUM_LANES];
+  int               last_adc_code      [NUM_LANES];
+  longint           apb_setup_cycle;
+  longint           reset_asserted;
+  longint           reset_release;
+  longint           shift_from;
+  int               shift_cycles;
   int               afe_updates        [       NT];
   int               afe_last_vga       [       NT];
   int               afe_last_ofs       [       NT];
@@ -138,26 +145,34 @@ module rft_tb_top #(
     if (!ok) fail(text);
   endfunction
 
-  // ADC drive and dump. The values driven after edge c are sampled at edge
-  // c + 1, which is the cycle number they are dumped with.
   always @(posedge clk) edges <= edges + 1;
   assign cycle = edges - origin;
 
+  // ADC drive and dump. The values driven after edge c are sampled at edge
+  // c + 1, which is the cycle number they are dumped with. From cycle
+  // shift_from on the AFE delivers its stream shift_cycles later, and the
+  // cycles in between repeat the last code without a frame marker.
   always @(posedge clk) begin
     longint next_cycle;
+    longint stream;
+    bit     repeated;
     int     position;
     int     frame;
     next_cycle = cycle + 1;
-    position   = position_of(next_cycle);
-    frame      = frame_of(next_cycle);
+    stream     = stream_cycle(next_cycle);
+    repeated   = next_cycle >= shift_from && next_cycle < shift_from + shift_cycles;
+    position   = position_of(stream);
+    frame      = frame_of(stream);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       int code;
-      if (position < TRACKS_PER_LANE) code = chan[lane*TRACKS_PER_LANE+position].adc(frame);
+      if (repeated) code = last_adc_code[lane];
+      else if (position < TRACKS_PER_LANE) code = chan[lane*TRACKS_PER_LANE+position].adc(frame);
       else code = int'(ready_rng.below(256)) - 128;
+      last_adc_code[lane] = code;
       adc_sample[lane*8+:8] <= code[7:0];
-      adc_frame[lane] <= (position == 0);
+      adc_frame[lane] <= (position == 0) && !repeated;
       if (dump_on && next_cycle >= 0 && fd_adc[lane] != 0)
-        $fdisplay(fd_adc[lane], "%0d %0d %0d", next_cycle, code, position == 0);
+        $fdisplay(fd_adc[lane], "%0d %0d %0d", next_cycle, code, (position == 0) && !repeated);
     end
   end
 
@@ -227,8 +242,8 @@ module rft_tb_top #(
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
 
-  // run start of each track, taken from the first valid front-end word after
-  // it was enabled: that word's sample is sample 0 of the interpolator's run
+  // The first valid front-end word of a started track must be the sample
+  // that the specification makes sample 0 of its run, in the cycle it gives
   generate
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_run
       always @(posedge clk) begin
@@ -236,10 +251,12 @@ module rft_tb_top #(
           automatic int slot = int'(u_dut.g_lane[lane].u_lane.u_fe.fe_track);
           automatic int g = lane * TRACKS_PER_LANE + slot;
           if (slot < TRACKS_PER_LANE && run_watch[g] && !run_seen[g]) begin
-            for (int d = 0; d < FRAME_LEN; d++) begin
-              automatic longint port_cycle = cycle - 5 - d;
-              if (position_of(port_cycle) == slot) run_frame[g] = frame_of(port_cycle);
-            end
+            check(cycle == run_fe_cycle[g], $sformatf(
+                  "track %0d: first front-end word of the run in cycle %0d, expected %0d",
+                  g,
+                  cycle,
+                  run_fe_cycle[g]
+                  ));
             run_seen[g] = 1'b1;
           end
         end
@@ -302,6 +319,20 @@ module rft_tb_top #(
           .valid (u_dut.g_lane[lane].u_lane.u_sova.u_bmu.bmu_valid),
           .track (u_dut.g_lane[lane].u_lane.u_sova.u_bmu.bmu_track),
           .metric(u_dut.g_lane[lane].u_lane.u_sova.u_bmu.bmu_metric)
+      );
+
+      rft_tb_event_mon #(
+          .LANE(lane)
+      ) u_event_mon (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .cycle    (cycle),
+          .fe_event (u_dut.g_lane[lane].u_lane.u_fe.fe_event),
+          .fe_track (u_dut.g_lane[lane].u_lane.u_fe.fe_event_track),
+          .itr_event(u_dut.g_lane[lane].u_lane.u_itr.itr_event),
+          .itr_track(u_dut.g_lane[lane].u_lane.u_itr.itr_event_track),
+          .frm_event(u_dut.g_lane[lane].u_lane.u_frm.frm_event),
+          .frm_track(u_dut.g_lane[lane].u_lane.u_frm.frm_event_track)
       );
 
       rft_tb_dec_mon #(

@@ -95,6 +95,24 @@ def read_out(path):
     return rows
 
 
+EVENT_UNITS = ("fe", "itr", "frm")
+
+
+def read_events(path):
+    """events_l<L>.txt: list of (cycle, unit, slot, code)."""
+    rows = []
+    for number, text in _lines(path):
+        parts = text.split()
+        if len(parts) != 4 or parts[1] not in EVENT_UNITS:
+            raise DumpError(f"{os.path.basename(path)}:{number}: expected "
+                            f"'<cycle> <unit> <slot> <code>'")
+        try:
+            rows.append((int(parts[0]), parts[1], int(parts[2]), int(parts[3])))
+        except ValueError as error:
+            raise DumpError(f"{os.path.basename(path)}:{number}: {error}") from None
+    return rows
+
+
 def read_written(path):
     """written_t<G>.txt: dict sector -> list of bits."""
     sectors = {}
