@@ -346,10 +346,26 @@ The proof works with a stronger bound that holds from one step to the next.
 If two states agree in their n lowest bits, their path metrics differ by at
 most (4 − n)·BM_MAX. States that agree in n low bits have predecessors that
 agree in n + 1 low bits, which gives the step. Zero metrics after a restart
-meet the bound, and a step without a valid word keeps it. The formal target
-``make formal`` proves this bound on ``rft_sova_acs`` by induction for
-arbitrary branch metrics, restarts and valid patterns, and the same property
-runs as a bound assertion in every simulation.
+meet the bound, and a step without a valid word keeps it. The bound is
+stated on modulo differences, so it carries over from one step to the next
+only if the 16 metrics also fit one window of the modulo range. That holds
+when three times the spread stays below the range, 12·BM_MAX < 2^W, which
+W = 16 meets (49140 < 65536). At a narrower width the solver finds metrics
+that meet every pairwise bound and still wrap around the circle.
+
+The formal job ``acs_spread`` proves the bound on ``rft_sova_acs`` for
+arbitrary branch metrics in 0 to BM_MAX, valid words, restarts and resets,
+at W = 16 and BM_W = 12, by induction of depth 2. The solver takes one pair of
+states at a time, so the job has one task per pair (``pair_U_V``, 120 tasks),
+each of which assumes the bound on ring register a0 and proves it, and the
+spread, for its pair on a1. The ``copy`` task proves that a2, a3 and a0 are
+delayed copies of a1, which closes the induction, because the bound that a
+pair task assumes on a0 is the one that all pair tasks proved on a1 three
+cycles before. With the bound assumed on a1 to a3, the ``quad_Q`` tasks prove
+the four group minima and the ``best_S`` tasks prove that no state undercuts
+the best state, or ties with it from below. The simulation checks the same
+bound, the spread and the best state on all four ring registers in every
+cycle.
 
 Ring and output word
 ~~~~~~~~~~~~~~~~~~~~

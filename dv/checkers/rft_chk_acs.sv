@@ -51,58 +51,81 @@ module rft_chk_acs #(
   endfunction
 
   // every pair within 4 * BM_MAX, which is below half the modulo range
-  function automatic logic pm_spread_ok(input logic [NUM_STATES*PM_W-1:0] pm);
+  function automatic logic spread_pair_ok(input logic [NUM_STATES*PM_W-1:0] pm, input int u,
+                                          input int v);
     logic signed [PM_W-1:0] diff;
-    pm_spread_ok = (SPREAD_MAX < (1 << (PM_W - 1)));
-    for (int u = 0; u < NUM_STATES; u++) begin
-      for (int v = u + 1; v < NUM_STATES; v++) begin
-        diff = pm[v*PM_W+:PM_W] - pm[u*PM_W+:PM_W];
-        if (int'(diff) > SPREAD_MAX || int'(diff) < -SPREAD_MAX) pm_spread_ok = 1'b0;
-      end
-    end
+    diff = pm[v*PM_W+:PM_W] - pm[u*PM_W+:PM_W];
+    return (SPREAD_MAX < (1 << (PM_W - 1))) && int'(diff) <= SPREAD_MAX &&
+        int'(diff) >= -SPREAD_MAX;
   endfunction
 
-  // lowest state whose metric no other state undercuts
-  function automatic logic best_ok(input logic [NUM_STATES*PM_W-1:0] pm, input logic [3:0] best);
-    logic signed [PM_W-1:0] diff;
-    best_ok = 1'b1;
-    for (int s = 0; s < NUM_STATES; s++) begin
-      diff = pm[s*PM_W+:PM_W] - pm[best*PM_W+:PM_W];
-      if (diff < 0 || (diff == 0 && s < int'(best))) best_ok = 1'b0;
+  function automatic logic pm_spread_ok(input logic [NUM_STATES*PM_W-1:0] pm);
+    pm_spread_ok = 1'b1;
+    for (int u = 0; u < NUM_STATES; u++) begin
+      for (int v = u + 1; v < NUM_STATES; v++) begin
+        if (!spread_pair_ok(pm, u, v)) pm_spread_ok = 1'b0;
+      end
     end
   endfunction
 
   // Each group of four holds the lowest state of least metric among states
   // 4q to 4q+3 of the ring register that it was formed from, which now sits
   // in a2. This makes the best-state check inductive.
+  function automatic logic quad_ok(input logic [NUM_STATES*PM_W-1:0] pm,
+                                   input logic [NUM_STATES/4*PM_W-1:0] quad_pm,
+                                   input logic [NUM_STATES/4*2-1:0] quad_idx, input int q);
+    logic signed [PM_W-1:0] diff;
+    int best;
+    best = 0;
+    for (int i = 1; i < 4; i++) begin
+      diff = pm[(4*q+i)*PM_W+:PM_W] - pm[(4*q+best)*PM_W+:PM_W];
+      if (diff < 0) best = i;
+    end
+    return quad_idx[q*2+:2] == best[1:0] && quad_pm[q*PM_W+:PM_W] == pm[(4*q+best)*PM_W+:PM_W];
+  endfunction
+
   function automatic logic quads_ok(input logic [NUM_STATES*PM_W-1:0] pm,
                                     input logic [NUM_STATES/4*PM_W-1:0] quad_pm,
                                     input logic [NUM_STATES/4*2-1:0] quad_idx);
-    logic signed [PM_W-1:0] diff;
-    int best;
     quads_ok = 1'b1;
     for (int q = 0; q < NUM_STATES / 4; q++) begin
-      best = 0;
-      for (int i = 1; i < 4; i++) begin
-        diff = pm[(4*q+i)*PM_W+:PM_W] - pm[(4*q+best)*PM_W+:PM_W];
-        if (diff < 0) best = i;
-      end
-      if (quad_idx[q*2+:2] != best[1:0]) quads_ok = 1'b0;
-      if (quad_pm[q*PM_W+:PM_W] != pm[(4*q+best)*PM_W+:PM_W]) quads_ok = 1'b0;
+      if (!quad_ok(pm, quad_pm, quad_idx, q)) quads_ok = 1'b0;
+    end
+  endfunction
+
+  // no state undercuts the best one, and no lower state ties with it
+  function automatic logic best_against(input logic [NUM_STATES*PM_W-1:0] pm,
+                                        input logic [3:0] best, input int s);
+    logic signed [PM_W-1:0] diff;
+    diff = pm[s*PM_W+:PM_W] - pm[best*PM_W+:PM_W];
+    return !(diff < 0 || (diff == 0 && s < int'(best)));
+  endfunction
+
+  function automatic logic best_ok(input logic [NUM_STATES*PM_W-1:0] pm, input logic [3:0] best);
+    best_ok = 1'b1;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      if (!best_against(pm, best, s)) best_ok = 1'b0;
     end
   endfunction
 
 `ifdef FORMAL
   // The solver takes one pair of states per proof task. A pair task assumes
-  // the bound on a0 and proves one pair on a1. The ring task assumes the
-  // bound on a1 and proves that a2, a3 and a0 are its delayed copies, which
-  // closes the induction, and the spread and best state from it.
+  // the bound on a0 and proves the bound and the spread of one pair on a1,
+  // the copy task proves that a2, a3 and a0 are delayed copies of a1, and
+  // together they close the induction. With the bound assumed, a quad task
+  // proves one group of four, and a best task, which also assumes the
+  // groups, proves that one state does not undercut the best state.
 `ifdef ACS_PROOF_U
+  localparam int PROOF_U = `ACS_PROOF_U;
+  localparam int PROOF_V = `ACS_PROOF_V;
+
   p_bounded_a0 :
   assume property (@(posedge clk) !rst_n || pm_bounded(acs_pm_a0));
   a_pair_a1 :
-  assert property (@(posedge clk) !rst_n || pair_ok(acs_pm_a1, `ACS_PROOF_U, `ACS_PROOF_V));
-`else
+  assert property (@(posedge clk) !rst_n || pair_ok(acs_pm_a1, PROOF_U, PROOF_V));
+  a_spread_a1 :
+  assert property (@(posedge clk) !rst_n || spread_pair_ok(acs_pm_a1, PROOF_U, PROOF_V));
+`elsif ACS_PROOF_COPY
   logic [NUM_STATES*PM_W-1:0] shadow_a1;
   logic [NUM_STATES*PM_W-1:0] shadow_a2;
   logic [NUM_STATES*PM_W-1:0] shadow_a3;
@@ -113,20 +136,34 @@ module rft_chk_acs #(
     shadow_a3 <= acs_pm_a3;
   end
 
-  p_bounded_a1 :
-  assume property (@(posedge clk) !rst_n || pm_bounded(acs_pm_a1));
   a_copy_a2 :
   assert property (@(posedge clk) !rst_n || acs_pm_a2 == shadow_a1);
   a_copy_a3 :
   assert property (@(posedge clk) !rst_n || acs_pm_a3 == shadow_a2);
   a_copy_a0 :
   assert property (@(posedge clk) !rst_n || acs_pm_a0 == shadow_a3);
-  a_spread_a1 :
-  assert property (@(posedge clk) !rst_n || pm_spread_ok(acs_pm_a1));
-  a_quads :
-  assert property (@(posedge clk) !rst_n || quads_ok(acs_pm_a2, acs_quad_pm_a2, acs_quad_idx_a2));
+`elsif ACS_PROOF_QUAD
+  localparam int PROOF_QUAD = `ACS_PROOF_QUAD;
+
+  p_bounded_a1 :
+  assume property (@(posedge clk) !rst_n || pm_bounded(acs_pm_a1));
+  p_bounded_a2 :
+  assume property (@(posedge clk) !rst_n || pm_bounded(acs_pm_a2));
+  a_quad :
+  assert property (@(posedge clk) !rst_n || quad_ok(
+      acs_pm_a2, acs_quad_pm_a2, acs_quad_idx_a2, PROOF_QUAD
+  ));
+`else
+  localparam int PROOF_BEST = `ACS_PROOF_BEST;
+
+  p_bounded_a2 :
+  assume property (@(posedge clk) !rst_n || pm_bounded(acs_pm_a2));
+  p_bounded_a3 :
+  assume property (@(posedge clk) !rst_n || pm_bounded(acs_pm_a3));
+  p_quads :
+  assume property (@(posedge clk) !rst_n || quads_ok(acs_pm_a2, acs_quad_pm_a2, acs_quad_idx_a2));
   a_best :
-  assert property (@(posedge clk) !rst_n || best_ok(acs_pm_a3, acs_best));
+  assert property (@(posedge clk) !rst_n || best_against(acs_pm_a3, acs_best, PROOF_BEST));
 `endif
 `else
   a_bounded_a0 :
