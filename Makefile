@@ -193,22 +193,32 @@ synth-lane:
 	  > $(BUILD)/synth-lane/synth.log 2>&1 || { tail -30 $(BUILD)/synth-lane/synth.log; exit 1; }
 	$(SYNTH_REPORT) --dir $(BUILD)/synth-lane --top $(LANE) --lanes 1 --tracks 4 --budget syn/budget.tsv
 
+# A job with tasks runs each task on its own, because one sby call with
+# several tasks runs out of file descriptors on the large jobs. Every task
+# must end in PASS.
 formal:
 	$(call require,sby)
 	@jobs=$$(find dv/formal -name '*.sby' 2>/dev/null | LC_ALL=C sort); \
 	if [ -z "$$jobs" ]; then echo "formal FAIL: no proof job in dv/formal"; exit 1; fi; \
-	status=0; \
+	mkdir -p $(BUILD)/formal; \
+	: > $(BUILD)/formal/runs.txt; \
 	for job in $$jobs; do \
 	  name=$$(basename $$job .sby); \
-	  mkdir -p $(BUILD)/formal; \
-	  if timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
-	      && grep -q '^PASS' $(BUILD)/formal/$$name/status; then \
-	    echo "formal ok: $$name"; \
-	  else \
-	    echo "formal FAIL: $$name"; tail -20 $(BUILD)/formal/$$name.log; status=1; \
-	  fi; \
+	  tasks=$$(sby --dumptasks $$job); \
+	  if [ -z "$$tasks" ]; then echo "$$job $$name -" >> $(BUILD)/formal/runs.txt; \
+	  else for task in $$tasks; do echo "$$job $${name}_$$task $$task" >> $(BUILD)/formal/runs.txt; done; fi; \
 	done; \
-	exit $$status
+	run() { job=$$1; dir=$(BUILD)/formal/$$2; task=$$3; [ "$$task" = - ] && task=; \
+	  rm -rf $$dir; \
+	  if timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$job $$task > $$dir.log 2>&1 && grep -q '^PASS' $$dir/status; then \
+	    echo "formal ok: $$2"; else echo "formal FAIL: $$2"; tail -20 $$dir.log; fi; }; \
+	while read -r job dir task; do run $$job $$dir $$task & \
+	  while [ $$(jobs -r | wc -l) -ge $(JOBS) ]; do wait -n; done; \
+	done < $(BUILD)/formal/runs.txt > $(BUILD)/formal/summary.txt; wait; \
+	cat $(BUILD)/formal/summary.txt | grep -v '^formal ok' || true; \
+	total=$$(wc -l < $(BUILD)/formal/runs.txt); passed=$$(grep -c '^formal ok' $(BUILD)/formal/summary.txt || true); \
+	echo "formal: $$passed of $$total proof tasks passed"; \
+	[ "$$passed" -eq "$$total" ]
 
 mutants:
 	$(call require,$(SIM))

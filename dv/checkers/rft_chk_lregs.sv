@@ -21,6 +21,8 @@ module rft_chk_lregs #(
 
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) lreg_req |-> !lregs_busy);
+  a_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) lreg_ack |-> lregs_busy);
   a_ack_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) lreg_req |-> ##[1:ACK_BOUND] lreg_ack);
   a_unit_ack_onehot :
