@@ -476,3 +476,41 @@ the default ``TEST_TIMEOUT`` of 900 s, so that run used ``TEST_TIMEOUT=5400``.
 The builds of the default, two-lane and sweep tests were not run in
 Verilator. Verilator stops at the first failed assertion unless the run gets
 ``+verilator+error+limit+N``.
+
+Planned tests for units not yet built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases come from the review of the plan. Each becomes a named test in the
+landing of the unit it depends on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Review row
+     - Case and expected outcome
+   * - ``slip_hold_speed``
+     - 17
+     - The frequency register is at nominal and the tape runs 0.1% fast. A
+       dropout freezes the timing loop for 600 bits. The slip test must count
+       the hold length times the programmed frequency-error bound, reach half
+       a bit, report a possible slip and keep the track unsynchronized until a
+       resync mark.
+   * - ``slip_hold_offset``
+     - 17
+     - The frequency register holds a 1% offset correctly and the loop freezes
+       for 60 bits. No slip may be reported, because the NCO already applies
+       the known drift.
+   * - ``ppp_single_tribit``
+     - 18, 7
+     - With A = 1 and target (1, 0, −1), a noise-free single error gains 8
+       and is corrected. A tribit error with −Σâv = 4 and energy 16 and a
+       correct bit with −âv = 1 and energy 8 elsewhere: the correct bit must
+       not be flipped.
+   * - ``vga_range_high``, ``vga_range_low``
+     - 19
+     - The VGA code starts 6 dB too high (every preamble peak clips) or far
+       too low (below the dropout threshold). The range search must step the
+       code until the tone is neither clipped nor weak, the track must then
+       acquire, and no adaptive loop may update on a flagged sample.
