@@ -8,9 +8,9 @@ missing. The commands of the team's simulator and synthesis tool stand in
 ``tools/tools.mk``, which the Makefile includes, and ``tools/README.rst`` says
 which tool runs each step.
 
-``make ci`` is the test command of the repository. It runs ``lint``, ``elab``
-and ``test``, each whatever the others gave, prints the time of each, and ends
-with the test summary line.
+``make ci`` is the test command of the repository. It runs ``lint``, ``elab``,
+``test`` and ``mutants``, each whatever the others gave, prints the time of
+each, and ends with the test summary line.
 
 Targets
 -------
@@ -21,7 +21,7 @@ Targets
    * - Target
      - What it does
    * - ``make ci``
-     - ``lint``, ``elab`` and ``test``, as CI runs them
+     - ``lint``, ``elab``, ``test`` and ``mutants``, as CI runs them
    * - ``make lint``
      - ``filelist-check``, ``lint-format``, ``lint-rtl``, ``lint-tb`` and
        ``lint-sw``

@@ -58,6 +58,34 @@ Failing tests
 None at the time of writing beyond those tagged ``@known`` in
 ``dv/tests/tests.txt``, which are listed here.
 
+Fault table
+-----------
+
+``dv/mutants/mutants.tsv`` holds 30 drawn faults (32 drawn, two did not
+build and left the table). The 14 rows whose named test kills them run in
+``make mutants`` and so in CI. The other 16 fall short of the rule of at most
+two waived survivors. The rows below survive every test they were
+run against (their own unit's tests and 16 top-level tests) and are kept out
+of CI until each gets a new test or an equivalence proof. None is waived.
+
+=============== =============================================================
+Rows            What the faulted line is
+=============== =============================================================
+M002, M006,     Reset value of a data or slot register that is overwritten
+M011, M012,     before it is used
+M013
+M004            Default read data of an address that no register decodes,
+                whose read is refused and returns zero
+M007            Start value of a Hamming-distance count
+M009            A loop that never ends, so the simulation stops only at the
+                wall-clock limit, which is no kill
+M014            Loop bound of the survivor holding ring
+M016            Encoding of one register-port state
+M018, M032      An unused upper bit of a register image
+M019, M020,     A local width or count constant
+M025, M030
+=============== =============================================================
+
 Weaknesses
 ----------
 

@@ -64,46 +64,7 @@ module rft_ram_1r1w #(
     end
   endfunction
 
-  function integer shape_rows;
-    input integer shape;
-    begin
-      shape_rows = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-    end
-  endfunction
-
-  function integer shape_cols;
-    input integer shape;
-    begin
-      shape_cols = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-    end
-  endfunction
-
-  function integer best_shape;
-    input integer count;
-    integer shape;
-    integer area;
-    integer best_area;
-    begin
-      best_shape = 0;
-      best_area  = shape_rows(0) * shape_cols(0) * shape_area(0);
-      for (shape = 1; shape < count; shape = shape + 1) begin
-        area = shape_rows(shape) * shape_cols(shape) * shape_area(shape);
-        if (area < best_area) begin
-          best_shape = shape;
-          best_area  = area;
-        end
-      end
-    end
-  endfunction
-
-  localparam integer USE_MACRO = (FORCE_MACRO != 0 || DEPTH * WIDTH > MACRO_MIN_BITS) ? 1 : 0;
-  localparam integer SHAPE = best_shape(NUM_SHAPES);
-  localparam integer TILE_DEPTH = shape_depth(SHAPE);
-  localparam integer TILE_WIDTH = shape_width(SHAPE);
-  localparam integer TILE_ADDR_W = $clog2(TILE_DEPTH);
-  localparam integer ROWS = shape_rows(SHAPE);
-  localparam integer COLS = shape_cols(SHAPE);
-  localparam integer ROW_BITS = COLS * TILE_WIDTH;
+  `include "rft_ram_tiling.vh"
 
   genvar row;
   genvar col;
