@@ -1,8 +1,8 @@
 // APB3 completer, global registers and the interrupt output. A transfer is
 // captured in its setup phase and passed to one lane, or served here for the
 // global block. The response is registered, so pready rises two cycles after
-// the setup phase for the global block and a track register, and later for a
-// detector or equalizer memory that waits for its port.
+// the setup phase for the global block, three for a track register, and later
+// for a detector or equalizer memory that waits for its port.
 module rft_ctrl #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4,
@@ -214,25 +214,22 @@ module rft_ctrl #(
   always @(*) begin
     ctrl_global_rdata = 32'd0;
     ctrl_global_hit   = 1'b1;
-    if (ctrl_ppp_event_sel) begin
-      ctrl_global_rdata = 32'd0;
-    end else begin
-      case (ctrl_offset_s1)
-        R_GLB_ID: ctrl_global_rdata = RDC_ID_VALUE;
-        R_GLB_CONFIG: begin
-          ctrl_global_rdata[3:0]  = NUM_LANES[3:0];
-          ctrl_global_rdata[7:4]  = TRACKS_PER_LANE[3:0];
-          ctrl_global_rdata[12:8] = FIR_TAPS[4:0];
-        end
-        R_GLB_OUT_CFG: ctrl_global_rdata[SKEW_LIMIT_W-1:0] = ctrl_skew_limit;
-        R_GLB_IRQ_SUMMARY: ctrl_global_rdata[SUMMARY_GLOBAL:0] = ctrl_summary;
-        R_GLB_IRQ_STATUS: ctrl_global_rdata[0] = ctrl_irq_status;
-        R_GLB_IRQ_ENABLE: ctrl_global_rdata[0] = ctrl_irq_enable;
-        R_GLB_OVERFLOW_COUNT: ctrl_global_rdata[CNT_W-1:0] = ctrl_overflow_count;
-        R_GLB_PPP_CFG: ctrl_global_rdata = 32'd0;
-        default: ctrl_global_hit = 1'b0;
-      endcase
-    end
+    case (ctrl_offset_s1)
+      R_GLB_ID: ctrl_global_rdata = RDC_ID_VALUE;
+      R_GLB_CONFIG: begin
+        ctrl_global_rdata[3:0]  = NUM_LANES[3:0];
+        ctrl_global_rdata[7:4]  = TRACKS_PER_LANE[3:0];
+        ctrl_global_rdata[12:8] = FIR_TAPS[4:0];
+      end
+      R_GLB_OUT_CFG: ctrl_global_rdata[SKEW_LIMIT_W-1:0] = ctrl_skew_limit;
+      R_GLB_IRQ_SUMMARY: ctrl_global_rdata[SUMMARY_GLOBAL:0] = ctrl_summary;
+      R_GLB_IRQ_STATUS: ctrl_global_rdata[0] = ctrl_irq_status;
+      R_GLB_IRQ_ENABLE: ctrl_global_rdata[0] = ctrl_irq_enable;
+      R_GLB_OVERFLOW_COUNT: ctrl_global_rdata[CNT_W-1:0] = ctrl_overflow_count;
+      // reserved, read as zero
+      R_GLB_PPP_CFG: ;
+      default: ctrl_global_hit = ctrl_ppp_event_sel;
+    endcase
   end
 
   assign ctrl_out_cfg = {{(32 - SKEW_LIMIT_W) {1'b0}}, ctrl_skew_limit};
