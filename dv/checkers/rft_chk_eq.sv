@@ -7,7 +7,7 @@ module rft_chk_eq #(
     input logic                          rst_n,
     input logic                          itr_valid,
     input logic [                   1:0] itr_track,
-    input logic [                   2:0] itr_flags,
+    input logic [                   3:0] itr_flags,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
     input logic                          lregs_ureg_req,
     input logic                          lregs_ureg_write,
@@ -22,7 +22,7 @@ module rft_chk_eq #(
     input logic                          eq_valid,
     input logic [                   1:0] eq_track,
     input logic [                   7:0] eq_y,
-    input logic [                   2:0] eq_flags
+    input logic [                   3:0] eq_flags
 );
 
   /* verilator lint_off UNUSEDPARAM */

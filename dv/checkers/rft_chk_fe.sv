@@ -7,7 +7,7 @@ module rft_chk_fe #(
     input logic                       fe_valid,
     input logic [                1:0] fe_track,
     input logic [                9:0] fe_sample,
-    input logic [                2:0] fe_flags,
+    input logic [                3:0] fe_flags,
     input logic [               15:0] fe_event,
     input logic [                1:0] fe_event_track,
     input logic [TRACKS_PER_LANE-1:0] fe_ta_active,

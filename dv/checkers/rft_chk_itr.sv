@@ -10,7 +10,7 @@ module rft_chk_itr #(
     input logic        itr_valid,
     input logic [ 1:0] itr_track,
     input logic [ 9:0] itr_sample,
-    input logic [ 2:0] itr_flags,
+    input logic [ 3:0] itr_flags,
     input logic [15:0] itr_event,
     input logic [ 1:0] itr_event_track,
 

@@ -13,24 +13,24 @@ module rft_chk_top_dec #(
     input logic                       eq_valid,
     input logic [                1:0] eq_track,
     input logic [                7:0] eq_y,
-    input logic [                2:0] eq_flags,
+    input logic [                3:0] eq_flags,
     input logic                       sova_valid,
     input logic [                1:0] sova_track,
     input logic [                7:0] sova_y,
-    input logic [                2:0] sova_flags
+    input logic [                3:0] sova_flags
 );
 
   localparam int Depth = 256;
 
   // pending steps per track, {y, flags}, oldest at the read pointer
-  logic [               10:0] pending  [TRACKS_PER_LANE] [Depth];
+  logic [               11:0] pending  [TRACKS_PER_LANE] [Depth];
   logic [                7:0] rd_ptr   [TRACKS_PER_LANE];
   logic [                7:0] wr_ptr   [TRACKS_PER_LANE];
   int                         steps    [TRACKS_PER_LANE];
   logic                       due      [ RELEASE_CYCLES];
   logic [                1:0] due_track[ RELEASE_CYCLES];
   int                         settled;
-  logic [               10:0] head;
+  logic [               11:0] head;
   logic                       head_ok;
   logic                       take;
   logic [TRACKS_PER_LANE-1:0] enable_q;

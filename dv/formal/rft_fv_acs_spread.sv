@@ -9,7 +9,7 @@ module rft_fv_acs_spread #(
     input logic [        1:0] bmu_track,
     input logic [32*BM_W-1:0] bmu_metric,
     input logic [        7:0] bmu_y,
-    input logic [        2:0] bmu_flags,
+    input logic [        3:0] bmu_flags,
     input logic               bmu_restart,
     input logic [        3:0] bmu_delta_shift
 );
@@ -21,7 +21,7 @@ module rft_fv_acs_spread #(
   logic [15:0] acs_dec;
   logic [63:0] acs_delta;
   logic [ 7:0] acs_y;
-  logic [ 2:0] acs_flags;
+  logic [ 3:0] acs_flags;
   logic [ 3:0] acs_best;
 
   // reset in the first cycle, then whenever the solver likes

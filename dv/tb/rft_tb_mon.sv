@@ -11,7 +11,7 @@ module rft_tb_word_mon #(
     input logic               valid,
     input logic   [      1:0] track,
     input logic   [WIDTH-1:0] value,
-    input logic   [      2:0] flags
+    input logic   [      3:0] flags
 );
   int    fd;
   string case_dir;
@@ -79,7 +79,7 @@ module rft_tb_dec_mon #(
     input logic         hard,
     input logic   [3:0] rel,
     input logic   [7:0] y,
-    input logic   [2:0] flags
+    input logic   [3:0] flags
 );
   import rft_tb_pkg::*;
 
@@ -98,7 +98,7 @@ module rft_tb_dec_mon #(
     if (rst_n && valid) begin
       if (fd != 0)
         $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", cycle, track, hard, rel, $signed(y), flags);
-      decision_log[LANE*TRACKS_PER_LANE+int'(track)].push_back({16'h0, hard, rel, y, flags});
+      decision_log[LANE*TRACKS_PER_LANE+int'(track)].push_back({15'h0, hard, rel, y, flags});
     end
   end
 

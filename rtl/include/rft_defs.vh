@@ -11,10 +11,11 @@ localparam integer Y_W = 8;
 localparam integer REL_W = 4;
 
 // flags carried with every word
-localparam integer FLAG_W = 3;
+localparam integer FLAG_W = 4;
 localparam integer FLAG_ERASE = 0;
 localparam integer FLAG_FREEZE = 1;
 localparam integer FLAG_SLIP = 2;
+localparam integer FLAG_PRE = 3;
 
 // AFE control bus
 localparam integer VGA_W = 8;
@@ -22,6 +23,23 @@ localparam integer OFS_W = 8;
 
 // writer bus
 localparam integer PRECOMP_W = 3;
+
+// fine gain, unsigned with 8 fractional bits
+localparam integer FGAIN_W = 10;
+
+// tentative detector word: y and ideal value of step k - TDET_DELAY, leaving
+// TDET_LATENCY cycles after the equalizer word of step k
+localparam integer TDET_DELAY = 8;
+localparam integer TDET_LATENCY = 4;
+localparam integer TDET_S_W = 10;
+
+// training burst: x^7 + x^6 + 1 from all ones, shared by writer and reader
+localparam integer TRAIN_LFSR_W = 7;
+localparam [TRAIN_LFSR_W-1:0] TRAIN_LFSR_SEED = 7'h7F;
+
+// preamble tone, oldest bit first
+localparam integer PRE_PERIOD = 4;
+localparam [PRE_PERIOD-1:0] PRE_WORD = 4'b1100;
 
 // timing
 localparam integer PERIOD_W = 24;

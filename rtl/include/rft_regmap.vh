@@ -70,3 +70,23 @@ localparam [11:0] R_GLB_PPP_EVENT_BASE = 12'h040;
 
 localparam [31:0] RDC_ID_VALUE = 32'h5244_4301;
 localparam integer NUM_PPP_EVENTS = 8;
+
+// Implemented bits and reset values of the loop, statistics, preamble and
+// write registers. The register block stores (write data & MASK) and resets
+// to RESET, so bits outside the mask cost no flops and read as zero.
+localparam [31:0] MASK_AGC_LOOP = 32'h0000_0000;
+localparam [31:0] RESET_AGC_LOOP = 32'h0000_0000;
+localparam [31:0] MASK_ITR_LOOP = 32'h0000_0000;
+localparam [31:0] RESET_ITR_LOOP = 32'h0000_0000;
+localparam [31:0] MASK_ITR_SLIP = 32'h0000_0000;
+localparam [31:0] RESET_ITR_SLIP = 32'h0000_0000;
+localparam [31:0] MASK_EQ_CFG = 32'h0000_0000;
+localparam [31:0] RESET_EQ_CFG = 32'h0000_0000;
+localparam [31:0] MASK_STAT_CFG = 32'h0000_0000;
+localparam [31:0] RESET_STAT_CFG = 32'h0000_0000;
+localparam [31:0] MASK_PRE_CFG = 32'h0000_0000;
+localparam [31:0] RESET_PRE_CFG = 32'h0000_0000;
+localparam [31:0] MASK_WR_CFG = 32'h0000_0000;
+localparam [31:0] RESET_WR_CFG = 32'h0000_0000;
+localparam [31:0] MASK_WR_PERIOD = 32'h0000_0000;
+localparam [31:0] RESET_WR_PERIOD = 32'h0000_0000;

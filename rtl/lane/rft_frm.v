@@ -18,7 +18,7 @@ module rft_frm #(
     // fields of each register image are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [7:0] sova_y,
-    input wire [2:0] sova_flags,
+    input wire [3:0] sova_flags,
 
     // per-track configuration
     input wire [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
@@ -36,7 +36,7 @@ module rft_frm #(
     output reg [ 1:0] frm_track,
     output reg        frm_bit,
     output reg [ 3:0] frm_rel,
-    output reg [ 2:0] frm_flags,
+    output reg [ 3:0] frm_flags,
     output reg [ 5:0] frm_bitpos,
     output reg [11:0] frm_row,
     output reg [ 2:0] frm_seg_flags,

@@ -13,7 +13,7 @@ module rft_itr #(
     input wire       agc_valid,
     input wire [1:0] agc_track,
     input wire [9:0] agc_sample,
-    input wire [2:0] agc_flags,
+    input wire [3:0] agc_flags,
 
     // Only ENABLE, TRK_BIT_PERIOD bits 23:0 and TRK_START_PHASE bits 15:0 are
     // read. ITR_LOOP and ITR_SLIP belong to the timing loop, which is not
@@ -35,7 +35,7 @@ module rft_itr #(
     output reg        itr_valid,
     output reg [ 1:0] itr_track,
     output reg [ 9:0] itr_sample,
-    output reg [ 2:0] itr_flags,
+    output reg [ 3:0] itr_flags,
     output reg [15:0] itr_event,
     output reg [ 1:0] itr_event_track
 );

@@ -13,7 +13,7 @@ module rft_itr_nco (
     input wire        itr_enable_s1,
     input wire        itr_load_s1,
     input wire [ 9:0] itr_sample_s1,
-    input wire [ 2:0] itr_flags_s1,
+    input wire [ 3:0] itr_flags_s1,
     input wire [23:0] itr_period_s1,
     input wire [15:0] itr_start_s1,
     input wire [22:0] itr_adjust_s1,
@@ -22,7 +22,7 @@ module rft_itr_nco (
     output reg         itr_req_s4,
     output reg         itr_older_s4,
     output reg  [11:0] itr_mu_s4,
-    output reg  [ 2:0] itr_flags_s4,
+    output reg  [ 3:0] itr_flags_s4,
     output reg         itr_slip_s4,
     output wire [49:0] itr_hist_s4
 );

@@ -81,6 +81,9 @@ module rft_lane #(
   wire [      TPL-1:0] lregs_sector_arm;
   wire [      TPL-1:0] lregs_ctx_reset;
 
+  // per-track target {T2, T1, T0}
+  wire [TPL*REG_W-1:0] stat_target;
+
   // unit register bus
   wire                 lregs_ureg_req;
   wire                 lregs_ureg_write;
@@ -208,6 +211,8 @@ module rft_lane #(
       .out_event_track(out_event_track)
   );
 
+  assign stat_target = lregs_det_target;
+
   rft_fe #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
   ) u_fe (
@@ -315,7 +320,7 @@ module rft_lane #(
       .eq_flags(eq_flags),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_det_cfg(lregs_det_cfg),
-      .lregs_det_target(lregs_det_target),
+      .lregs_det_target(stat_target),
       .lregs_ctx_reset(lregs_ctx_reset),
       .lregs_ureg_req(lregs_ureg_req),
       .lregs_ureg_write(lregs_ureg_write),

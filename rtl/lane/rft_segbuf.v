@@ -14,7 +14,7 @@ module rft_segbuf #(
     input wire [ 1:0] frm_track,
     input wire        frm_bit,
     input wire [ 3:0] frm_rel,
-    input wire [ 2:0] frm_flags,
+    input wire [ 3:0] frm_flags,
     input wire [ 5:0] frm_bitpos,
     input wire [11:0] frm_row,
     input wire [ 2:0] frm_seg_flags,

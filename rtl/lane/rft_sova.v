@@ -10,7 +10,7 @@ module rft_sova #(
     input wire       eq_valid,
     input wire [1:0] eq_track,
     input wire [7:0] eq_y,
-    input wire [2:0] eq_flags,
+    input wire [3:0] eq_flags,
 
     // per-track registers
     input wire [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
@@ -33,7 +33,7 @@ module rft_sova #(
     output wire       sova_bit,
     output wire [3:0] sova_rel,
     output wire [7:0] sova_y,
-    output wire [2:0] sova_flags
+    output wire [3:0] sova_flags
 );
 
   `include "rft_defs.vh"

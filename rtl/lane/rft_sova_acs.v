@@ -17,7 +17,7 @@ module rft_sova_acs #(
     input wire [        1:0] bmu_track,
     input wire [32*BM_W-1:0] bmu_metric,
     input wire [        7:0] bmu_y,
-    input wire [        2:0] bmu_flags,
+    input wire [        3:0] bmu_flags,
     input wire               bmu_restart,
     input wire [        3:0] bmu_delta_shift,
 
@@ -27,7 +27,7 @@ module rft_sova_acs #(
     output wire [15:0] acs_dec,
     output wire [63:0] acs_delta,
     output wire [ 7:0] acs_y,
-    output wire [ 2:0] acs_flags,
+    output wire [ 3:0] acs_flags,
     output wire [ 3:0] acs_best,
     output wire        acs_restart
 );

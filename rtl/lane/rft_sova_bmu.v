@@ -15,7 +15,7 @@ module rft_sova_bmu #(
     input wire       eq_valid,
     input wire [1:0] eq_track,
     input wire [7:0] eq_y,
-    input wire [2:0] eq_flags,
+    input wire [3:0] eq_flags,
 
     // per-track registers, only their low fields are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -35,7 +35,7 @@ module rft_sova_bmu #(
     output wire [      1:0] bmu_track,
     output wire [32*12-1:0] bmu_metric,
     output wire [      7:0] bmu_y,
-    output wire [      2:0] bmu_flags,
+    output wire [      3:0] bmu_flags,
     output wire             bmu_restart,
     output wire [      3:0] bmu_delta_shift
 );

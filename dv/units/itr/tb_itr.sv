@@ -23,7 +23,7 @@ module tb_itr #(
   logic                  agc_valid;
   logic [           1:0] agc_track;
   logic [           9:0] agc_sample;
-  logic [           2:0] agc_flags;
+  logic [           3:0] agc_flags;
   logic [ TPL*REG_W-1:0] lregs_trk_ctrl;
   logic [ TPL*REG_W-1:0] lregs_bit_period;
   logic [ TPL*REG_W-1:0] lregs_start_phase;
@@ -35,7 +35,7 @@ module tb_itr #(
   logic                  itr_valid;
   logic [           1:0] itr_track;
   logic [           9:0] itr_sample;
-  logic [           2:0] itr_flags;
+  logic [           3:0] itr_flags;
   logic [          15:0] itr_event;
   logic [           1:0] itr_event_track;
 

@@ -28,7 +28,7 @@ module tb_sova #(
     logic       valid;
     logic [1:0] track;
     logic [7:0] y;
-    logic [2:0] flags;
+    logic [3:0] flags;
   } eq_word_t;
 
   typedef struct packed {
@@ -37,7 +37,7 @@ module tb_sova #(
     logic [15:0] dec;
     logic [63:0] delta;
     logic [7:0]  y;
-    logic [2:0]  flags;
+    logic [3:0]  flags;
     logic [3:0]  best;
     logic        restart;
   } acs_word_t;
@@ -49,7 +49,7 @@ module tb_sova #(
     logic       bit_value;
     logic [3:0] rel;
     logic [7:0] y;
-    logic [2:0] flags;
+    logic [3:0] flags;
   } out_word_t;
 
   typedef struct {
@@ -76,7 +76,7 @@ module tb_sova #(
   logic eq_valid;
   logic [1:0] eq_track;
   logic [7:0] eq_y;
-  logic [2:0] eq_flags;
+  logic [3:0] eq_flags;
 
   // ACS word for the back-half test
   logic acs_valid;
@@ -84,7 +84,7 @@ module tb_sova #(
   logic [15:0] acs_dec;
   logic [63:0] acs_delta;
   logic [7:0] acs_y;
-  logic [2:0] acs_flags;
+  logic [3:0] acs_flags;
   logic [3:0] acs_best;
   logic acs_restart;
 
@@ -107,7 +107,7 @@ module tb_sova #(
   logic sova_bit;
   logic [3:0] sova_rel;
   logic [7:0] sova_y;
-  logic [2:0] sova_flags;
+  logic [3:0] sova_flags;
 
   generate
     if (DUT_BACK != 0) begin : g_back
