@@ -113,8 +113,17 @@ frames.
 
 The equalizer's LMS loop is not built either. The testbench designs the FIR
 coefficients and the 3-tap target (T0 fixed at 40) by least squares from the
-channel's sampled pulse, over every alignment, and writes them to FIR_COEF and
-DET_TARGET. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
+channel's pulse, over every alignment, and writes them to FIR_COEF and
+DET_TARGET. The pulse is taken as the cubic interpolator gives it, at eight
+phases μ spread over a sample, and the normal equations and the residual are
+averaged over these phases. This is the design that an LMS loop converges to.
+A design from exactly sampled pulses does not see the interpolator's error,
+which at a ratio of 0.96 is about 4.5 codes rms on an 80-code signal, and its
+high-frequency boost made that error about 11 codes rms of residual at the
+equalizer output (T0 = 40). That design gave the throughput test 10 wrong bits
+in 49,152, all of them also made by the floating-point detector on the same
+equalizer output. The averaged design leaves about 8.5 codes rms and no wrong
+bit in that test. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
 metric saturates. One track of four runs with EUCLID low and the parameter
 store loaded with Euclidean-equivalent contexts (no predictor, ADD = 0,
 WEIGHT = 0x58, T_b from the target), which gives the same decisions.

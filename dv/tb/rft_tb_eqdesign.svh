@@ -6,6 +6,7 @@ class rft_tb_eqdesign;
   localparam int Span = 12;
   localparam int MaxTaps = 14;
   localparam int Unknowns = MaxTaps + 2;
+  localparam int Phases = 8;
 
   // results
   int  coef   [MaxTaps];
@@ -13,41 +14,65 @@ class rft_tb_eqdesign;
   int  delay;
   real residual;
 
-  // pulse[j + Span] is the sample of strobe k for a lone +1 bit at cell k - j
-  function void solve_for(real pulse[], int taps, int main_amplitude, real regularization);
+  // pulses[m][j + Span] is the sample of strobe k for a lone +1 bit at cell
+  // k - j, as the interpolator gives it at the m-th phase. The normal
+  // equations and the residual are averaged over the phases, so the design
+  // is the least-squares one for the interpolated samples, as an LMS loop
+  // would find it, and not the one for exact samples.
+  function void solve_for(real pulses[][], int taps, int main_amplitude, real regularization);
     int  rows = 2 * Span + taps;
+    int  phases = pulses.size();
     real best = 1.0e30;
     real g                      []         [];
+    real mean_g                 []         [];
+    real tap_normal             [MaxTaps ] [MaxTaps   ];
     real normal                 [Unknowns] [Unknowns+1];
     real solution               [Unknowns];
     int  n = taps + 2;
     g = new[rows];
-    foreach (g[r]) g[r] = new[n];
+    mean_g = new[rows];
+    foreach (g[r]) begin
+      g[r] = new[taps];
+      mean_g[r] = new[taps];
+    end
+
+    // tap rows, and their normal equations, averaged over the phases
+    for (int a = 0; a < taps; a++) for (int b = 0; b < taps; b++) tap_normal[a][b] = 0.0;
+    foreach (mean_g[r]) for (int i = 0; i < taps; i++) mean_g[r][i] = 0.0;
+    for (int m = 0; m < phases; m++) begin
+      for (int r = 0; r < rows; r++) begin
+        for (int i = 0; i < taps; i++) begin
+          g[r][i] = (r - i >= 0 && r - i <= 2 * Span) ? pulses[m][r-i] : 0.0;
+          mean_g[r][i] += g[r][i] / real'(phases);
+        end
+      end
+      for (int a = 0; a < taps; a++) begin
+        for (int b = 0; b < taps; b++) begin
+          real sum = 0.0;
+          for (int r = 0; r < rows; r++) sum += g[r][a] * g[r][b];
+          tap_normal[a][b] += sum / real'(phases);
+        end
+      end
+    end
 
     for (int d = 0; d <= rows - 3; d++) begin
       int trial_coef[MaxTaps];
       int trial_target[3];
       real err;
 
-      // rows: combined response at offset r, minus the target
-      for (int r = 0; r < rows; r++) begin
-        for (int u = 0; u < n; u++) g[r][u] = 0.0;
-        for (int i = 0; i < taps; i++) begin
-          if (r - i >= 0 && r - i <= 2 * Span) g[r][i] = pulse[r-i];
-        end
+      // target columns: -1 in rows d + 1 and d + 2, and a ridge on the taps
+      for (int a = 0; a < n; a++) for (int b = 0; b <= n; b++) normal[a][b] = 0.0;
+      for (int a = 0; a < taps; a++) begin
+        for (int b = 0; b < taps; b++)
+        normal[a][b] = tap_normal[a][b] + ((a == b) ? regularization : 0.0);
+        normal[a][taps] = (d + 1 < rows) ? -mean_g[d+1][a] : 0.0;
+        normal[a][taps+1] = (d + 2 < rows) ? -mean_g[d+2][a] : 0.0;
+        normal[taps][a] = normal[a][taps];
+        normal[taps+1][a] = normal[a][taps+1];
+        normal[a][n] = mean_g[d][a] * real'(main_amplitude);
       end
-      if (d + 1 < rows) g[d+1][taps] = -1.0;
-      if (d + 2 < rows) g[d+2][taps+1] = -1.0;
-
-      // normal equations with a small ridge on the taps
-      for (int a = 0; a < n; a++) begin
-        for (int b = 0; b < n; b++) begin
-          real sum = 0.0;
-          for (int r = 0; r < rows; r++) sum += g[r][a] * g[r][b];
-          normal[a][b] = sum + ((a == b && a < taps) ? regularization : 0.0);
-        end
-        normal[a][n] = g[d][a] * real'(main_amplitude);
-      end
+      normal[taps][taps] = (d + 1 < rows) ? 1.0 : 0.0;
+      normal[taps+1][taps+1] = (d + 2 < rows) ? 1.0 : 0.0;
       if (!gauss_jordan(normal, n, solution)) continue;
 
       for (int i = 0; i < taps; i++) trial_coef[i] = clamp(round(solution[i] * 256.0), -512, 511);
@@ -55,15 +80,18 @@ class rft_tb_eqdesign;
       trial_target[1] = clamp(round(solution[taps]), -128, 127);
       trial_target[2] = clamp(round(solution[taps+1]), -128, 127);
 
-      // residual of the quantized design
+      // mean residual of the quantized design
       err = 0.0;
-      for (int r = 0; r < rows; r++) begin
-        real sum = 0.0;
-        for (int i = 0; i < taps; i++) begin
-          if (r - i >= 0 && r - i <= 2 * Span) sum += pulse[r-i] * real'(trial_coef[i]) / 256.0;
+      for (int m = 0; m < phases; m++) begin
+        for (int r = 0; r < rows; r++) begin
+          real sum = 0.0;
+          for (int i = 0; i < taps; i++) begin
+            if (r - i >= 0 && r - i <= 2 * Span)
+              sum += pulses[m][r-i] * real'(trial_coef[i]) / 256.0;
+          end
+          if (r >= d && r <= d + 2) sum -= real'(trial_target[r-d]);
+          err += magnitude(sum) / real'(phases);
         end
-        if (r >= d && r <= d + 2) sum -= real'(trial_target[r-d]);
-        err += (sum < 0.0) ? -sum : sum;
       end
       if (err < best) begin
         best = err;

@@ -129,7 +129,7 @@ endfunction
 // media of a data track, and its equalizer and target
 task automatic configure_track(int g);
   rft_tb_eqdesign        eq_design = new();
-  real                   pulse             [];
+  real                   pulse             [][];
   logic           [31:0] ctrl;
   // a multiple of 128, so that a phase step of one bit is exact
   period_reg[g] = 128 * rft_tb_eqdesign::round(SampleRate / rate[g] * 16384.0);
@@ -142,8 +142,13 @@ task automatic configure_track(int g);
   chan[g].jitter_close = 0.01;
   chan[g].width_noise = 0.02;
 
-  pulse = new[2 * rft_tb_eqdesign::Span + 1];
-  foreach (pulse[j]) pulse[j] = chan[g].pulse(real'(j - rft_tb_eqdesign::Span) + phase[g]);
+  pulse = new[rft_tb_eqdesign::Phases];
+  foreach (pulse[m]) begin
+    real mu = (real'(m) + 0.5) / real'(rft_tb_eqdesign::Phases);
+    pulse[m] = new[2 * rft_tb_eqdesign::Span + 1];
+    foreach (pulse[m][j])
+    pulse[m][j] = chan[g].pulse_interpolated(real'(j - rft_tb_eqdesign::Span) + phase[g], mu);
+  end
   eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp);
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;

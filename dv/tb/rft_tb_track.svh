@@ -191,6 +191,19 @@ class rft_tb_track;
     return amp * (1.0 / (1.0 + x0 * x0) - 1.0 / (1.0 + x1 * x1)) / 2.0;
   endfunction
 
+  // The same pulse as the cubic interpolator gives it for a strobe that
+  // falls mu samples after an ADC sample, from the four samples around it
+  function real pulse_interpolated(real cells, real mu);
+    real weight[4];
+    real sum = 0.0;
+    weight[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+    weight[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+    weight[2] = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+    weight[3] = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+    for (int k = 0; k < 4; k++) sum += weight[k] * pulse(cells + (real'(k - 1) - mu) / bit_period);
+    return sum;
+  endfunction
+
   // readback at time t, in ADC codes at unity VGA gain
   function real readback(real t);
     real sum, x, w;
