@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from rftmodel import dumps, frm, out, regmap  # noqa: E402
 from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
 
-STREAMS = ("fe", "itr", "eq", "bmu", "dec")
+STREAMS = ("fe", "itr", "eq", "tdet", "bmu", "dec")
 SHOWN = 5
 
 
@@ -28,6 +28,9 @@ def expected_rows(stretches, name, last_cycle):
     elif name == "dec":
         rows = [(word.cycle, word.slot, *word.value, word.flags)
                 for word in streams.sova if word.valid]
+    elif name == "tdet":
+        rows = [(word.cycle, word.slot, word.bit, word.y, word.s, word.flags)
+                for word in streams.tdet if word.valid]
     else:
         words = {"fe": streams.fe, "itr": streams.itr, "eq": streams.eq}[name]
         rows = [(word.cycle, word.slot, word.value, word.flags) for word in words if word.valid]
@@ -74,6 +77,8 @@ def read_stream(path, name):
         return dumps.read_bmu(path)
     if name == "dec":
         return dumps.read_dec(path)
+    if name == "tdet":
+        return dumps.read_tdet(path)
     return dumps.read_words(path)
 
 
@@ -174,7 +179,7 @@ def main():
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
     parser.add_argument("--expect", default="",
                         help="comma-separated streams that must be present "
-                             "(fe,itr,eq,bmu,dec,out,events)")
+                             "(fe,itr,eq,tdet,bmu,dec,out,events)")
     parser.add_argument("--no-cycles", action="store_true",
                         help="compare values and order only, not the cycle of each word")
     # regs.txt gives the cycle in which the units see a write, so the

@@ -81,6 +81,11 @@ def read_dec(path):
     return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
 
 
+def read_tdet(path):
+    """tdet dump: list of (cycle, track, bit, y, s, flags)."""
+    return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
+
+
 def read_out(path):
     """out dump: list of (cycle, tdata, tuser, tlast)."""
     rows = []

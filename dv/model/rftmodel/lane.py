@@ -14,6 +14,7 @@ from .fe import FrontEnd
 from .frm import Framing
 from .itr import TimingRecovery
 from .sova import Detector
+from .tdet import TentativeDetector
 
 
 @dataclass
@@ -89,6 +90,7 @@ class LaneStreams:
     frm: dict
     frm_events: dict
     itr_slips: list = field(default_factory=list)
+    tdet: list = field(default_factory=list)
 
 
 def run_lane(adc, replay, lane, timing=None, slot_phase=0):
@@ -105,10 +107,16 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0):
         tracks_per_lane, image,
         lambda slot: phase_commands(replay.track(lane, slot), timing))
     itr_words = timing_recovery.run(agc_words)
-    eq_words = Equalizer(
+    # loops: the tentative detector runs inside the equalizer's LMS loop
+    tentative = TentativeDetector(
+        tracks_per_lane,
+        lambda slot, cycle: image(slot).value(regmap.DET_TARGET, cycle),
+        lambda slot, cycle: (image(slot).value(regmap.TRK_CTRL, cycle) >> regmap.CTRL_ENABLE) & 1)
+    equalizer = Equalizer(
         tracks_per_lane, replay.fir_taps, image,
-        lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps,
-                                        timing)).run(itr_words)
+        lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps, timing),
+        tentative)
+    eq_words = equalizer.run(itr_words)
     bmu, acs, sova = Detector(
         tracks_per_lane, image,
         lambda slot: detector_commits(replay.track(lane, slot), timing),
@@ -118,7 +126,8 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0):
         lambda slot: [cycle + timing.command for cycle, _ in
                       replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)]).run(sova)
     return LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
-                       framing, framing_events, timing_recovery.slips)
+                       framing, framing_events, timing_recovery.slips,
+                       equalizer.tentative_words)
 
 
 def run_lane_epochs(adc, writes, params, lane, resets=(), timing=None, slot_phase=0):
@@ -170,4 +179,4 @@ def _cut(streams, end):
         keep(streams.acs, tuple_cycle), keep(streams.sova, word_cycle),
         {slot: keep(words, tuple_cycle) for slot, words in streams.frm.items()},
         {slot: keep(events, tuple_cycle) for slot, events in streams.frm_events.items()},
-        keep(streams.itr_slips, tuple_cycle))
+        keep(streams.itr_slips, tuple_cycle), keep(streams.tdet, word_cycle))
