@@ -16,21 +16,30 @@ class rft_tb_track;
   real       jitter;
   real       jitter_close;
   real       width_noise;
+  real       width_close;
   real       noise;
   real       asym;
   real       dc;
   real       wander_amp;
   real       wander_period;
 
-  // speed ramp in bits of the track's own stream
+  // Tape speed relative to the bit period that the track was set up for.
+  // The speed is (1 + speed_offset) until ramp_start, then changes linearly
+  // by ramp_delta over ramp_len bits and stays there.
+  real       speed_offset;
   real       ramp_start;
   real       ramp_len;
   real       ramp_delta;
+
+  // head amplitude error in dB, which no equalizer design knows of
+  real       gain_error_db;
 
   // AFE: latency in frames, and the anti-alias filter, whose Lorentzian
   // response of afe_width samples adds to every transition's width
   int        afe_latency;
   real       afe_width;
+  real       vga_db_per_code;
+  int        vga_unity;
   int        ofs_sign;
   int        vga_code;
   int        ofs_code;
@@ -52,6 +61,7 @@ class rft_tb_track;
   real       tr_time             [$];
   real       tr_sign             [$];
   real       tr_width            [$];
+  real       cell_start          [$];
   int        level;
   real       grid_pos;
   longint    bits_pushed;
@@ -76,12 +86,17 @@ class rft_tb_track;
     jitter = 0.0;
     jitter_close = 0.0;
     width_noise = 0.0;
+    width_close = 0.0;
     noise = 0.0;
     asym = 0.0;
     dc = 0.0;
     wander_amp = 0.0;
     wander_period = 1000.0;
     afe_width = 2.0;
+    speed_offset = 0.0;
+    gain_error_db = 0.0;
+    vga_db_per_code = 0.1;
+    vga_unity = 128;
     ramp_start = 0.0;
     ramp_len = 0.0;
     ramp_delta = 0.0;
@@ -108,30 +123,37 @@ class rft_tb_track;
     tr_time.delete();
     tr_sign.delete();
     tr_width.delete();
+    cell_start.delete();
     level = -1;
     bits_pushed = 0;
     prev_was_transition = 0;
   endfunction
 
   function real speed_factor(longint index);
-    real x;
-    if (ramp_len <= 0.0 || real'(index) < ramp_start) return 1.0;
-    x = (real'(index) - ramp_start) / ramp_len;
-    if (x > 1.0) x = 1.0;
-    return 1.0 + ramp_delta * x;
+    real x = 0.0;
+    if (ramp_len > 0.0 && real'(index) >= ramp_start) begin
+      x = (real'(index) - ramp_start) / ramp_len;
+      if (x > 1.0) x = 1.0;
+    end
+    return (1.0 + speed_offset) * (1.0 + ramp_delta * x);
   endfunction
 
+  // Transitions after a transition one bit earlier get extra jitter and
+  // extra width noise, as written transitions that crowd each other do
   function void push_bit(bit value);
     int  symbol;
     real period;
     real sigma;
+    real width_sigma;
     symbol = value ? 1 : -1;
-    period = bit_period * speed_factor(bits_pushed);
+    period = bit_period / speed_factor(bits_pushed);
+    cell_start.push_back(grid_pos);
     if (symbol != level) begin
       sigma = prev_was_transition ? jitter + jitter_close : jitter;
+      width_sigma = prev_was_transition ? width_noise + width_close : width_noise;
       tr_time.push_back(grid_pos + sigma * period * rng.gauss());
       tr_sign.push_back(real'(symbol));
-      tr_width.push_back(pw50 * period * (1.0 + width_noise * rng.gauss()) + afe_width);
+      tr_width.push_back(pw50 * period * (1.0 + width_sigma * rng.gauss()) + afe_width);
       prev_was_transition = 1;
     end else begin
       prev_was_transition = 0;
@@ -152,7 +174,8 @@ class rft_tb_track;
   // skip cells without writing, as an erased gap on tape
   function void push_gap(int cells);
     for (int i = 0; i < cells; i++) begin
-      grid_pos += bit_period * speed_factor(bits_pushed);
+      cell_start.push_back(grid_pos);
+      grid_pos += bit_period / speed_factor(bits_pushed);
       bits_pushed++;
     end
     prev_was_transition = 0;
@@ -243,7 +266,8 @@ class rft_tb_track;
   // ADC code of the sample taken in the track's slot of frame n
   function int adc(int frame);
     real t, v, gain, x;
-    int code;
+    real amplitude_error = 10.0 ** (gain_error_db / 20.0);
+    int  code;
     while (pend_frame.size() > 0 && pend_frame[0] <= frame) begin
       vga_code = pend_vga.pop_front();
       ofs_code = pend_ofs.pop_front();
@@ -252,13 +276,13 @@ class rft_tb_track;
     t = real'(frame);
     v = 0.0;
     if (anchored && frame >= anchor + QuietFrames) begin
-      v = readback(t) * dropout_gain(t);
+      v = readback(t) * dropout_gain(t) * amplitude_error;
       v = v + asym * v * v / amp;
       if (noise != 0.0) v = v + noise * noise_rng.gauss_at(longint'(frame - anchor));
     end
     v = v + dc + asperity(t);
     if (wander_amp != 0.0) v = v + wander_amp * $sin(TwoPi * t / wander_period);
-    gain = 10.0 ** (0.005 * real'(vga_code - 128));
+    gain = 10.0 ** (vga_db_per_code * real'(vga_code - vga_unity) / 20.0);
     x = gain * v + real'(ofs_sign * ofs_code);
     code = (x >= 0.0) ? int'($floor(x + 0.5)) : -int'($floor(-x + 0.5));
     if (code > 127) code = 127;
