@@ -2,6 +2,8 @@
 
 from . import regmap
 from .fe import FLAG_ERASE, FLAG_FREEZE, FLAG_SLIP, Word
+
+FLAG_PRE = 8
 from .fixed import field, sat, sfield
 from .tdet import DELAY as TDET_DELAY
 
@@ -27,7 +29,7 @@ def filter_output(line, coefs):
     acc = sum(coefs[index] * line[index][0] for index in range(taps))
     y = sat((acc + (1 << 8)) >> 9, Y_W)
     main = line[main_tap(taps)][1]
-    flags = main & (FLAG_ERASE | FLAG_SLIP)
+    flags = main & (FLAG_ERASE | FLAG_SLIP | FLAG_PRE)
     if any(entry[1] & FLAG_FREEZE for entry in line[:taps]):
         flags |= FLAG_FREEZE
     return y, flags
@@ -78,61 +80,72 @@ class Equalizer:
         self.updates = []
         self.coefficients = {}
 
-    def run(self, itr_words):
+    def start(self):
         taps = self.fir_taps
         reset = [0] * taps
         reset[main_tap(taps)] = regmap.MAIN_TAP_RESET << FRACTION_W
-        accumulators = {slot: list(reset) for slot in range(4)}
-        lines = {slot: [(0, 0)] * taps for slot in range(4)}
-        regressors = {slot: [] for slot in range(4)}
-        arriving = {}
-        pending = {slot: sorted(self.coef_writes(slot)) if slot < self.tracks_per_lane else []
-                   for slot in range(4)}
-        out = []
-        for word in itr_words:
-            slot = word.slot
-            served = False
-            while pending[slot] and pending[slot][0][0] < word.cycle:
-                _, index, value = pending[slot].pop(0)
-                if index < taps:
-                    write_coefficient(accumulators[slot], index, sfield(value, 0, COEF_W))
-                    served = True
-            coefs = [value >> FRACTION_W for value in accumulators[slot]]
-            cycle = word.cycle + LATENCY
-            if slot >= self.tracks_per_lane:
-                out.append(Word(cycle, slot, False))
-                continue
-            regs = self.track_regs(slot)
-            ctrl = regs.value(regmap.TRK_CTRL, word.cycle)
-            if not word.valid:
-                # A disabled track's line is cleared by its invalid words only,
-                # so interpolants already in flight keep their outputs.
-                if not (ctrl >> regmap.CTRL_ENABLE) & 1:
-                    lines[slot] = [(0, 0)] * taps
-                out.append(Word(cycle, slot, False))
-            else:
-                lines[slot] = [(word.value, word.flags)] + lines[slot][:taps - 1]
-                y, flags = filter_output(lines[slot], coefs)
-                out.append(Word(cycle, slot, True, y, flags))
-                regressors[slot] = (regressors[slot] + [list(lines[slot])])[-(TDET_DELAY + 1):]
+        self.accumulators = {slot: list(reset) for slot in range(4)}
+        self.lines = {slot: [(0, 0)] * taps for slot in range(4)}
+        self.regressors = {slot: [] for slot in range(4)}
+        self.arriving = {}
+        self.pending = {slot: sorted(self.coef_writes(slot)) if slot < self.tracks_per_lane
+                        else [] for slot in range(4)}
 
-            if self.tentative is not None:
-                tentative = self.tentative.word(out[-1])
-                self.tentative_words.append(tentative)
-                arriving[tentative.cycle] = (tentative, regressors[slot][0]
-                                             if len(regressors[slot]) == TDET_DELAY + 1 else None)
-                error, regressor = arriving.pop(word.cycle, (None, None))
-                if error is not None and error.valid and regressor is not None:
-                    cfg = regs.value(regmap.EQ_CFG, word.cycle)
-                    hold = (ctrl >> regmap.CTRL_ADAPT_HOLD) & 1
-                    frozen = (error.flags & FLAG_FREEZE
-                              or any(entry[1] & FLAG_FREEZE for entry in regressor))
-                    if cfg & LMS_EN and not hold and not frozen and not served:
-                        step = field(cfg, STEP_LSB, STEP_W)
-                        lms_update(accumulators[slot], regressor, error.s - error.y, step)
-                        self.updates.append((word.cycle, slot))
-            self.coefficients[slot] = [value >> FRACTION_W for value in accumulators[slot]]
+    def step(self, word):
+        """The equalizer word of one input word, and the LMS step of the error
+        word that arrives in the same cycle. With a tentative detector, the
+        tentative word of the output is appended to tentative_words."""
+        taps = self.fir_taps
+        slot = word.slot
+        accumulators = self.accumulators[slot]
+        served = False
+        pending = self.pending[slot]
+        while pending and pending[0][0] < word.cycle:
+            _, index, value = pending.pop(0)
+            if index < taps:
+                write_coefficient(accumulators, index, sfield(value, 0, COEF_W))
+                served = True
+        coefs = [value >> FRACTION_W for value in accumulators]
+        cycle = word.cycle + LATENCY
+        if slot >= self.tracks_per_lane:
+            return Word(cycle, slot, False)
+        regs = self.track_regs(slot)
+        ctrl = regs.value(regmap.TRK_CTRL, word.cycle)
+        if not word.valid:
+            # A disabled track's line is cleared by its invalid words only,
+            # so interpolants already in flight keep their outputs.
+            if not (ctrl >> regmap.CTRL_ENABLE) & 1:
+                self.lines[slot] = [(0, 0)] * taps
+            out = Word(cycle, slot, False)
+        else:
+            self.lines[slot] = [(word.value, word.flags)] + self.lines[slot][:taps - 1]
+            y, flags = filter_output(self.lines[slot], coefs)
+            out = Word(cycle, slot, True, y, flags)
+            self.regressors[slot] = (self.regressors[slot]
+                                     + [list(self.lines[slot])])[-(TDET_DELAY + 1):]
+
+        if self.tentative is not None:
+            regressors = self.regressors[slot]
+            tentative = self.tentative.word(out)
+            self.tentative_words.append(tentative)
+            self.arriving[tentative.cycle] = (
+                tentative, regressors[0] if len(regressors) == TDET_DELAY + 1 else None)
+            error, regressor = self.arriving.pop(word.cycle, (None, None))
+            if error is not None and error.valid and regressor is not None:
+                cfg = regs.value(regmap.EQ_CFG, word.cycle)
+                hold = (ctrl >> regmap.CTRL_ADAPT_HOLD) & 1
+                frozen = (error.flags & FLAG_FREEZE
+                          or any(entry[1] & FLAG_FREEZE for entry in regressor))
+                if cfg & LMS_EN and not hold and not frozen and not served:
+                    lms_update(accumulators, regressor, error.s - error.y,
+                               field(cfg, STEP_LSB, STEP_W))
+                    self.updates.append((word.cycle, slot))
+        self.coefficients[slot] = [value >> FRACTION_W for value in accumulators]
         return out
+
+    def run(self, itr_words):
+        self.start()
+        return [self.step(word) for word in itr_words]
 
 
 def write_coefficient(accumulators, index, value):

@@ -51,6 +51,8 @@ class TrackTiming:
     backlog: object = None
     carry: int = 0
     run: bool = False
+    samples: int = 0
+    strobe: int = None
 
     def restart(self, start):
         self.history = [0] * 5
@@ -58,12 +60,16 @@ class TrackTiming:
         self.acc = 3 * ONE + start * 32
         self.backlog = None
         self.carry = 0
+        self.samples = 0
 
-    def frame(self, sample, flags, period, start, step, load):
+    def frame(self, sample, flags, period, start, step, load, adjust=None, loop_slip=False):
         """One valid word of an enabled track.
 
-        Returns (output, slip): output is (y, flags) or None, and slip tells
-        whether the frame dropped a strobe (EVT_SLIP).
+        adjust, when given, replaces step * 128 as the phase adjustment in
+        2^-21 samples (the timing loop's ADJ + p), and loop_slip reports a
+        slip of the timing loop in this frame. Returns (output, slip):
+        output is (y, flags) or None, and slip tells whether the frame
+        raises EVT_SLIP.
         """
         if not self.run or load:
             self.restart(start)
@@ -72,8 +78,11 @@ class TrackTiming:
         self.history = self.history[1:] + [sample]
         self.history_flags = self.history_flags[1:] + [flags]
         self.carry |= flags
+        self.samples += 1
 
-        advanced = min(self.acc + step * 128, ACC_LIMIT)
+        if adjust is None:
+            adjust = step * 128
+        advanced = min(self.acc + adjust, ACC_LIMIT)
         positions = [advanced - ONE + k * period for k in range(4)]
         due = sum(1 for k in range(3) if positions[k] < 0)
         self.acc = positions[due]
@@ -96,13 +105,15 @@ class TrackTiming:
                 self.backlog = mu
             else:
                 dropped += 1
-        slip = dropped > 0
+        slip = dropped > 0 or loop_slip
         if slip:
             self.carry |= FLAG_SLIP
         if out is None:
             return None, slip
         kind, mu = out
         lo = 0 if kind == PREVIOUS else 1
+        # strobe time in units of 2^-12 samples from the run's sample 0
+        self.strobe = (self.samples - 4 + lo) * 4096 + mu
         taps = self.history[lo:lo + 4]
         word_flags = self.carry
         for tap_flags in self.history_flags[lo:lo + 4]:
@@ -218,3 +229,71 @@ class TimingRecovery:
         out.sort(key=lambda item: item.cycle)
         self.slips = slips
         return out
+
+
+# timing loop
+
+PERIOD_MIN = 0x2028F6 << 8
+PERIOD_MAX = 0xA00000 << 8
+LOOP_EN = 0
+KP_ACQ, KI_ACQ, KP_TRK, KI_TRK = 8, 13, 20, 25
+GAIN_W = 5
+SLIP_WIN_LSB, SLIP_WIN_W = 0, 4
+SLIP_BOUND_LSB, SLIP_BOUND_W = 16, 12
+HOLD_LIMIT = (1 << 16) - 1
+HOLD_SLIP = 1 << 15
+
+
+def _clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+@dataclass
+class LoopState:
+    """Per-track state of the timing loop next to the NCO."""
+
+    frequency: int = 0
+    window_sum: int = 0
+    window_count: int = 0
+    hold: int = 0
+
+    def frame(self, loop_cfg, slip_cfg, bit_period, restart, error, hold_adapt):
+        """Loop arithmetic of one valid frame.
+
+        error is the pending error taken by the frame, (z, frozen, acq), or
+        None. Returns (T_f, p, slip).
+        """
+        if not loop_cfg >> LOOP_EN & 1 or restart:
+            self.frequency = bit_period << 8
+            self.window_sum = 0
+            self.window_count = 0
+            self.hold = 0
+            return bit_period, 0, False
+        period = self.frequency >> 8
+        if error is None or hold_adapt:
+            return period, 0, False
+        z, frozen, acq = error
+        kp = field(loop_cfg, KP_ACQ if acq else KP_TRK, GAIN_W)
+        ki = field(loop_cfg, KI_ACQ if acq else KI_TRK, GAIN_W)
+        window = field(slip_cfg, SLIP_WIN_LSB, SLIP_WIN_W)
+        bound = field(slip_cfg, SLIP_BOUND_LSB, SLIP_BOUND_W)
+        hold_slip = False
+        window_slip = False
+        p = 0
+        if frozen:
+            self.hold = min(self.hold + bound, HOLD_LIMIT)
+            hold_slip = self.hold >= HOLD_SLIP
+            if hold_slip:
+                self.hold = 0
+        else:
+            self.hold = 0
+            p = _clamp((z << 16) >> kp, -(1 << 20), (1 << 20) - 1)
+            self.frequency = _clamp(self.frequency + ((z << 16) >> ki), PERIOD_MIN, PERIOD_MAX)
+        if window:
+            self.window_sum = _clamp(self.window_sum + p, -(1 << 23), (1 << 23) - 1)
+            self.window_count += 1
+            window_slip = self.window_sum >= (period >> 1) or self.window_sum <= -(period >> 1)
+            if window_slip or self.window_count == 1 << window:
+                self.window_sum = 0
+                self.window_count = 0
+        return period, p, hold_slip or window_slip

@@ -9,12 +9,10 @@ from dataclasses import dataclass, field
 
 from . import regmap
 from .agc import Gain
-from .eq import Equalizer
 from .fe import FrontEnd
 from .frm import Framing
-from .itr import TimingRecovery
+from .loops import LoopLane
 from .sova import Detector
-from .tdet import TentativeDetector
 
 
 @dataclass
@@ -71,6 +69,12 @@ def detector_commits(registers, timing):
     return commits
 
 
+def sector_arms(registers, timing):
+    """Cycles of the SECTOR_ARM pulses as the units see them."""
+    return [cycle + timing.command
+            for cycle, _ in registers.command_writes(regmap.CTRL_SECTOR_ARM)]
+
+
 def context_resets(registers, timing):
     """Cycles of the CTX_RESET pulses as the detector sees them."""
     return [cycle + timing.command
@@ -91,6 +95,7 @@ class LaneStreams:
     frm_events: dict
     itr_slips: list = field(default_factory=list)
     tdet: list = field(default_factory=list)
+    loops: object = None
 
 
 def run_lane(adc, replay, lane, timing=None, slot_phase=0):
@@ -103,31 +108,24 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0):
 
     fe_words = FrontEnd(tracks_per_lane, image, slot_phase).run(adc)
     agc_words, afe = Gain(tracks_per_lane, image).run(fe_words)
-    timing_recovery = TimingRecovery(
-        tracks_per_lane, image,
-        lambda slot: phase_commands(replay.track(lane, slot), timing))
-    itr_words = timing_recovery.run(agc_words)
-    # loops: the tentative detector runs inside the equalizer's LMS loop
-    tentative = TentativeDetector(
-        tracks_per_lane,
-        lambda slot, cycle: image(slot).value(regmap.DET_TARGET, cycle),
-        lambda slot, cycle: (image(slot).value(regmap.TRK_CTRL, cycle) >> regmap.CTRL_ENABLE) & 1)
-    equalizer = Equalizer(
+    # loops: timing recovery, qualifier, equalizer and tentative detector
+    # close through each other, so they run together cycle by cycle
+    loops = LoopLane(
         tracks_per_lane, replay.fir_taps, image,
+        lambda slot: phase_commands(replay.track(lane, slot), timing),
         lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps, timing),
-        tentative)
-    eq_words = equalizer.run(itr_words)
+        lambda slot: sector_arms(replay.track(lane, slot), timing),
+        lambda slot, cycle: image(slot).value(regmap.AGC_CFG, cycle) & 0x3FF)
+    itr_words, eq_words, tdet_words = loops.run(agc_words)
     bmu, acs, sova = Detector(
         tracks_per_lane, image,
         lambda slot: detector_commits(replay.track(lane, slot), timing),
         lambda slot: context_resets(replay.track(lane, slot), timing)).run(eq_words)
     framing, framing_events = Framing(
         tracks_per_lane, image,
-        lambda slot: [cycle + timing.command for cycle, _ in
-                      replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)]).run(sova)
+        lambda slot: sector_arms(replay.track(lane, slot), timing)).run(sova)
     return LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
-                       framing, framing_events, timing_recovery.slips,
-                       equalizer.tentative_words)
+                       framing, framing_events, loops.slips, tdet_words, loops)
 
 
 def run_lane_epochs(adc, writes, params, lane, resets=(), timing=None, slot_phase=0):
@@ -179,4 +177,4 @@ def _cut(streams, end):
         keep(streams.acs, tuple_cycle), keep(streams.sova, word_cycle),
         {slot: keep(words, tuple_cycle) for slot, words in streams.frm.items()},
         {slot: keep(events, tuple_cycle) for slot, events in streams.frm_events.items()},
-        keep(streams.itr_slips, tuple_cycle), keep(streams.tdet, word_cycle))
+        keep(streams.itr_slips, tuple_cycle), keep(streams.tdet, word_cycle), streams.loops)

@@ -1,0 +1,250 @@
+"""Timing recovery, preamble qualifier, equalizer and tentative detector of
+one lane, run cycle by cycle because the loops close through each other."""
+
+from bisect import bisect_right
+from dataclasses import dataclass, field as dataclass_field
+
+from . import regmap
+from .eq import Equalizer
+from .fe import FLAG_FREEZE, Word
+from .fixed import field, sfield
+from .itr import LATENCY as ITR_LATENCY, LoopState, TrackTiming
+from .pqual import ACQ, LOCK, OFF, SEARCH, PreambleConfig, QualifierTrack
+from .tdet import TentativeDetector
+
+FLAG_PRE = 8
+ERROR_TAKE_DELAY = 2
+STATE_DELAY = 1
+FREQ_STATE_DELAY = 2
+
+
+@dataclass
+class Timeline:
+    """A per-track value that changes at given cycles."""
+
+    initial: object
+    cycles: list = dataclass_field(default_factory=list)
+    values: list = dataclass_field(default_factory=list)
+
+    def set(self, cycle, value):
+        if self.values and self.values[-1] == value:
+            return
+        if self.cycles and self.cycles[-1] == cycle:
+            self.values[-1] = value
+            return
+        self.cycles.append(cycle)
+        self.values.append(value)
+
+    def at(self, cycle):
+        index = bisect_right(self.cycles, cycle)
+        return self.values[index - 1] if index else self.initial
+
+
+@dataclass
+class LoopTrace:
+    """Per-track record of the loops for lock measurements and tests.
+
+    strobes holds (output cycle, strobe time, T_f, interpolant) of every
+    interpolant, the strobe time in 2^-12 samples from the run's sample 0.
+    """
+
+    strobes: list = dataclass_field(default_factory=list)
+    errors: list = dataclass_field(default_factory=list)
+    steps: list = dataclass_field(default_factory=list)
+    gain_loads: list = dataclass_field(default_factory=list)
+
+
+class LoopLane:
+    """Cycle model of rft_itr, rft_pqual, rft_eq and rft_tdet of one lane.
+
+    image(slot) is the track's register view, itr_commands(slot) gives the
+    PHASE_LOAD and TRK_PHASE_STEP pulses, coef_writes(slot) the FIR_COEF
+    accesses and arm_cycles(slot) the SECTOR_ARM pulses. fine_gain(slot,
+    cycle) is the track's fine gain as the gain unit holds it.
+    """
+
+    def __init__(self, tracks_per_lane, fir_taps, image, itr_commands, coef_writes,
+                 arm_cycles, fine_gain):
+        self.tracks_per_lane = tracks_per_lane
+        self.image = image
+        self.itr_commands = itr_commands
+        self.arm_cycles = arm_cycles
+        self.fine_gain = fine_gain
+        self.tentative = TentativeDetector(
+            tracks_per_lane,
+            lambda slot, cycle: image(slot).value(regmap.DET_TARGET, cycle),
+            lambda slot, cycle: self._enabled(slot, cycle))
+        self.equalizer = Equalizer(tracks_per_lane, fir_taps, image, coef_writes,
+                                   self.tentative)
+        slots = range(4)
+        self.timing = {slot: TrackTiming() for slot in slots}
+        self.loop = {slot: LoopState() for slot in slots}
+        self.qualifier = {slot: QualifierTrack() for slot in slots}
+        self.qual_state = {slot: Timeline(OFF) for slot in slots}
+        self.freq_state = {slot: Timeline(0) for slot in slots}
+        self.enabled_before = {slot: False for slot in slots}
+        self.traces = {slot: LoopTrace() for slot in slots}
+        self.pqual_events = []
+        self.itr_words = []
+        self.eq_words = []
+        self.slips = []
+
+    def _enabled(self, slot, cycle):
+        return (self.image(slot).value(regmap.TRK_CTRL, cycle) >> regmap.CTRL_ENABLE) & 1
+
+    def run(self, agc_words):
+        self.equalizer.start()
+        commands = {}
+        for slot in range(self.tracks_per_lane):
+            loads, steps = self.itr_commands(slot)
+            commands[slot] = [sorted(loads), sorted(steps)]
+        arms = {slot: sorted(self.arm_cycles(slot)) for slot in range(self.tracks_per_lane)}
+        self.pending_step = {slot: None for slot in range(4)}
+        self.pending_load = {slot: False for slot in range(4)}
+        self.qual_steps = {slot: [] for slot in range(4)}
+        self.arrivals = {slot: [] for slot in range(4)}
+        self.pending_error = {slot: None for slot in range(4)}
+        self.previous_tentative = {slot: None for slot in range(4)}
+        self.marks = {slot: [] for slot in range(4)}
+
+        for word in agc_words:
+            slot = word.slot
+            if slot >= self.tracks_per_lane:
+                out = Word(word.cycle + ITR_LATENCY, slot, False)
+            else:
+                out = self._timing_word(word, commands[slot])
+            self.itr_words.append(out)
+            if slot < self.tracks_per_lane:
+                self._qualifier_word(out, arms[slot])
+            eq_word = self.equalizer.step(out)
+            self.eq_words.append(eq_word)
+            if slot < self.tracks_per_lane:
+                tentative = self.equalizer.tentative_words[-1]
+                if tentative.valid or not self._enabled(slot, eq_word.cycle):
+                    self.arrivals[slot].append(("tdet", tentative.cycle, tentative))
+        self.itr_words.sort(key=lambda item: item.cycle)
+        self.slips.sort()
+        return self.itr_words, self.eq_words, self.equalizer.tentative_words
+
+    # timing recovery
+
+    def _take_arrivals(self, slot, cycle):
+        """Resolve the error words that arrived up to cycle - 2 into the
+        pending error, in the order of arrival."""
+        arrivals = sorted((item for item in self.arrivals[slot]
+                           if item[1] <= cycle - ERROR_TAKE_DELAY),
+                          key=lambda item: (item[1], item[0] != "pqual"))
+        self.arrivals[slot] = [item for item in self.arrivals[slot]
+                               if item[1] > cycle - ERROR_TAKE_DELAY]
+        for source, when, payload in arrivals:
+            state = self.qual_state[slot].at(when)
+            if source == "pqual":
+                if state == ACQ:
+                    self.pending_error[slot] = (payload[0], payload[1], True)
+                continue
+            if not self._enabled(slot, when):
+                self.previous_tentative[slot] = None
+                continue
+            previous = self.previous_tentative[slot]
+            self.previous_tentative[slot] = payload
+            if previous is None or state in (SEARCH, ACQ):
+                continue
+            z = payload.y * previous.s - previous.y * payload.s
+            frozen = bool((payload.flags | previous.flags) & FLAG_FREEZE)
+            self.pending_error[slot] = (z, frozen, False)
+
+    def _timing_word(self, word, commands):
+        slot = word.slot
+        cycle = word.cycle
+        out_cycle = cycle + ITR_LATENCY
+        loads, step_writes = commands
+        regs = self.image(slot)
+        while loads and loads[0] <= cycle:
+            loads.pop(0)
+            self.pending_load[slot] = True
+        # a register step and a qualifier step share the pending step, the
+        # later one wins and the qualifier's wins a tie
+        steps = [(when, 0, sfield(value, 0, 16) * 128) for when, value in step_writes
+                 if when <= cycle]
+        del step_writes[:len(steps)]
+        steps += [(when, 1, value) for when, value in self.qual_steps[slot] if when <= cycle]
+        self.qual_steps[slot] = [item for item in self.qual_steps[slot] if item[0] > cycle]
+        for _, _, value in sorted(steps):
+            self.pending_step[slot] = value
+        self._take_arrivals(slot, cycle)
+
+        ctrl = regs.value(regmap.TRK_CTRL, cycle)
+        if not (ctrl >> regmap.CTRL_ENABLE) & 1:
+            self.timing[slot].disable()
+            self.pending_step[slot] = None
+            self.pending_load[slot] = False
+            self.pending_error[slot] = None
+            return Word(out_cycle, slot, False)
+        if not word.valid:
+            return Word(out_cycle, slot, False)
+
+        timing = self.timing[slot]
+        period_reg = field(regs.value(regmap.TRK_BIT_PERIOD, cycle), 0, 24)
+        start = field(regs.value(regmap.TRK_START_PHASE, cycle), 0, 16)
+        restart = not timing.run or self.pending_load[slot]
+        error = self.pending_error[slot]
+        self.pending_error[slot] = None
+        hold = (ctrl >> regmap.CTRL_ADAPT_HOLD) & 1
+        period, p, loop_slip = self.loop[slot].frame(
+            regs.value(regmap.ITR_LOOP, cycle), regs.value(regmap.ITR_SLIP, cycle),
+            period_reg, restart, None if restart else error, hold)
+        adjust = (self.pending_step[slot] or 0) + p
+        result, slip = timing.frame(word.value, word.flags, period, start, 0,
+                                    self.pending_load[slot], adjust, loop_slip)
+        self.pending_step[slot] = None
+        self.pending_load[slot] = False
+        self.freq_state[slot].set(cycle + FREQ_STATE_DELAY, period)
+        if slip:
+            self.slips.append((out_cycle, slot))
+        if result is None:
+            return Word(out_cycle, slot, False)
+        value, flags = result
+        self.traces[slot].strobes.append((out_cycle, timing.strobe, period, value))
+        marks = self.marks[slot]
+        if marks and marks[0] <= out_cycle - 1:
+            marks.pop(0)
+            flags |= FLAG_PRE
+        return Word(out_cycle, slot, True, value, flags)
+
+    # preamble qualifier
+
+    def _qualifier_word(self, itr_word, arms):
+        slot = itr_word.slot
+        cycle = itr_word.cycle
+        regs = self.image(slot)
+        config = PreambleConfig.from_register(regs.value(regmap.PRE_CFG, cycle))
+        enabled = bool(self._enabled(slot, cycle)) and config.enabled
+        qualifier = self.qualifier[slot]
+        armed = False
+        while arms and arms[0] <= cycle:
+            arms.pop(0)
+            armed = True
+        if not enabled:
+            qualifier.off()
+        elif armed or not self.enabled_before[slot]:
+            qualifier.arm()
+        self.enabled_before[slot] = enabled
+        if itr_word.valid and enabled:
+            gain = self.fine_gain(slot, cycle)
+            out = qualifier.interpolant(itr_word.value, itr_word.flags, config,
+                                        self.freq_state[slot].at(cycle), gain)
+            when = cycle + STATE_DELAY
+            if out.step is not None:
+                self.qual_steps[slot].append((when, out.step))
+                self.traces[slot].steps.append((when, out.step))
+            if out.gain is not None:
+                self.traces[slot].gain_loads.append((when, out.gain))
+                self.pqual_events.append((when, slot, "gain", out.gain))
+            if out.terr is not None:
+                self.arrivals[slot].append(("pqual", when, out.terr))
+                self.traces[slot].errors.append((when, out.terr))
+            if out.gerr is not None:
+                self.pqual_events.append((when, slot, "gerr", out.gerr))
+            if out.mark_after:
+                self.marks[slot].append(when)
+        self.qual_state[slot].set(cycle + STATE_DELAY, qualifier.state)

@@ -1,0 +1,161 @@
+"""Preamble qualifier per the preamble qualifier chapter."""
+
+from dataclasses import dataclass, field as dataclass_field
+
+from .fe import FLAG_FREEZE
+from .fixed import field
+
+OFF = "off"
+SEARCH = "search"
+ACQ = "acq"
+LOCK = "lock"
+
+BLOCK = 16
+SKIP_AFTER_STEP = 4
+RECIPROCAL = [(2 * 95846 + (32 + f)) // (2 * (32 + f)) for f in range(32)]
+GAIN_MAX = 1023
+
+QUAL_EN = 0
+LEN_LSB, LEN_W = 4, 10
+DET_BLOCKS_LSB, DET_BLOCKS_W = 14, 2
+ACQ_LEN_LSB, ACQ_LEN_W = 16, 8
+PRE_AMP_LSB, PRE_AMP_W = 24, 8
+
+
+@dataclass
+class PreambleConfig:
+    enabled: bool
+    length: int
+    blocks: int
+    acq_len: int
+    pre_amp: int
+
+    @classmethod
+    def from_register(cls, value):
+        return cls(bool(value >> QUAL_EN & 1), field(value, LEN_LSB, LEN_W),
+                   field(value, DET_BLOCKS_LSB, DET_BLOCKS_W) + 1,
+                   field(value, ACQ_LEN_LSB, ACQ_LEN_W), field(value, PRE_AMP_LSB, PRE_AMP_W))
+
+
+def tone_sector(i, q):
+    """Sector s of 22.5 degrees of atan2(I, Q) from the chapter's rule."""
+    ai, aq = abs(i), abs(q)
+    b = int(256 * ai > 51 * aq) + int(256 * ai > 171 * aq) + int(171 * ai >= 256 * aq) \
+        + int(51 * ai >= 256 * aq)
+    if i >= 0 and q >= 0:
+        return b
+    if i >= 0:
+        return 8 - b
+    if q < 0:
+        return 8 + b
+    return (16 - b) % 16
+
+
+def zero_phase(i, q, period):
+    """(step in 2^-21 samples, pattern position m) of a measured block."""
+    s = tone_sector(i, q)
+    k = ((4 - s) % 4) - 2
+    m = ((s + k - 2) >> 2) % 4
+    return (k * period) >> 2, m
+
+
+def zero_gain(magnitude, gain, pre_amp):
+    """Fine gain of the zero-gain start."""
+    e = magnitude.bit_length() - 1
+    f = ((magnitude << 5) >> e) - 32
+    return min(GAIN_MAX, (gain * pre_amp * RECIPROCAL[f]) >> (e + 8))
+
+
+def block_sums(block):
+    i = sum(x for j, x in enumerate(block) if j % 4 == 0) \
+        - sum(x for j, x in enumerate(block) if j % 4 == 2)
+    q = sum(x for j, x in enumerate(block) if j % 4 == 1) \
+        - sum(x for j, x in enumerate(block) if j % 4 == 3)
+    energy = sum(abs(x) for x in block)
+    big, small = max(abs(i), abs(q)), min(abs(i), abs(q))
+    return i, q, energy, big + ((3 * small) >> 3)
+
+
+def preamble_value(n, m):
+    return 1 if (n + m) % 4 in (0, 1) else -1
+
+
+@dataclass
+class QualifierOutput:
+    """What one interpolant makes the qualifier send in the next cycle."""
+
+    step: int = None
+    gain: int = None
+    terr: tuple = None
+    gerr: int = None
+    mark_after: bool = False
+
+
+@dataclass
+class QualifierTrack:
+    state: str = OFF
+    block: list = dataclass_field(default_factory=list)
+    block_flags: int = 0
+    row: int = 0
+    n: int = 0
+    m: int = 0
+    previous: tuple = None
+    detect_n: int = 0
+    mark_n: int = None
+    marked: bool = False
+
+    def arm(self):
+        self.__init__()
+        self.state = SEARCH
+
+    def off(self):
+        self.__init__()
+
+    def interpolant(self, x, flags, config, period, gain):
+        """One valid interpolant of the track. Returns a QualifierOutput."""
+        out = QualifierOutput()
+        if self.state == OFF:
+            return out
+        if self.state == SEARCH:
+            self.block.append(x)
+            self.block_flags |= flags
+            if len(self.block) < BLOCK:
+                return out
+            i, q, energy, magnitude = block_sums(self.block)
+            qualifies = (2 * magnitude >= energy and magnitude >= 2 * config.pre_amp
+                         and not self.block_flags & FLAG_FREEZE)
+            self.block = []
+            self.block_flags = 0
+            self.row = self.row + 1 if qualifies else 0
+            if self.row < config.blocks:
+                return out
+            out.step, self.m = zero_phase(i, q, period)
+            out.gain = zero_gain(magnitude, gain, config.pre_amp)
+            self.state = ACQ
+            self.n = BLOCK * config.blocks - 1
+            self.detect_n = self.n
+            self.mark_n = max(config.length - 32, BLOCK * config.blocks)
+            self.previous = (x, flags)
+            out.mark_after = self.n == self.mark_n - 1
+            return out
+
+        self.n += 1
+        n = self.n
+        if self.state == ACQ:
+            lock_n = self.detect_n + 1 + 4 * config.acq_len
+            if n >= lock_n:
+                self.state = LOCK
+            elif n >= self.detect_n + 1 + SKIP_AFTER_STEP:
+                d_now, d_before = preamble_value(n, self.m), preamble_value(n - 1, self.m)
+                x_before, flags_before = self.previous
+                terr = d_before * x - d_now * x_before
+                frozen = bool((flags | flags_before) & FLAG_FREEZE)
+                out.terr = (terr, frozen)
+                if not flags & FLAG_FREEZE:
+                    out.gerr = d_now * x - config.pre_amp
+        self.previous = (x, flags)
+        if self.mark_n is not None and not self.marked and n == self.mark_n - 1:
+            out.mark_after = True
+        if self.mark_n is not None and n >= self.mark_n:
+            self.marked = True
+        return out
