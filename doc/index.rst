@@ -14,6 +14,7 @@ register, and the unit chapters give each unit's arithmetic bit for bit.
    units/fe
    units/agc
    units/itr
+   units/tdet
    units/eq
    units/sova
    units/sova_traceback

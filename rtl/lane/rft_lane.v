@@ -126,6 +126,17 @@ module rft_lane #(
   wire [      Y_W-1:0] eq_y;
   wire [   FLAG_W-1:0] eq_flags;
 
+  // tentative detector
+  // Not every loop that reads this word is wired into this lane yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 tdet_valid;
+  wire [   SLOT_W-1:0] tdet_track;
+  wire                 tdet_bit;
+  wire [      Y_W-1:0] tdet_y;
+  wire [ TDET_S_W-1:0] tdet_s;
+  wire [   FLAG_W-1:0] tdet_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // detector
   wire                 sova_valid;
   wire [   SLOT_W-1:0] sova_track;
@@ -307,6 +318,25 @@ module rft_lane #(
       .eq_track(eq_track),
       .eq_y(eq_y),
       .eq_flags(eq_flags)
+  );
+
+  rft_tdet #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_tdet (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_valid(eq_valid),
+      .eq_track(eq_track),
+      .eq_y(eq_y),
+      .eq_flags(eq_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .stat_target(stat_target),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_bit(tdet_bit),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags)
   );
 
   rft_sova #(
