@@ -37,6 +37,15 @@ bind rft_eq rft_chk_slot #(
     .track(eq_track)
 );
 
+bind rft_tdet rft_chk_slot #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_slot_tdet (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(tdet_valid),
+    .track(tdet_track)
+);
+
 bind rft_sova_bmu rft_chk_slot #(
     .TRACKS_PER_LANE(TRACKS_PER_LANE)
 ) u_chk_slot_bmu (
@@ -69,6 +78,7 @@ bind rft_ctrl rft_chk_ctrl #(.NUM_LANES(NUM_LANES)) u_chk_ctrl (.*);
 bind rft_lregs rft_chk_lregs u_chk_lregs (.*);
 bind rft_fe rft_chk_fe #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_fe (.*);
 bind rft_agc rft_chk_agc #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_agc (.*);
+bind rft_tdet rft_chk_tdet #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_tdet (.*);
 bind rft_eq rft_chk_eq #(
     .TRACKS_PER_LANE(TRACKS_PER_LANE),
     .FIR_TAPS(FIR_TAPS)

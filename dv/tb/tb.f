@@ -7,6 +7,7 @@
 ../checkers/rft_chk_lregs.sv
 ../checkers/rft_chk_fe.sv
 ../checkers/rft_chk_agc.sv
+../checkers/rft_chk_tdet.sv
 ../checkers/rft_chk_eq.sv
 ../checkers/rft_chk_acs.sv
 ../checkers/rft_chk_pstore.sv
