@@ -142,3 +142,38 @@ module rft_tb_event_mon #(
 
   final if (fd != 0) $fclose(fd);
 endmodule
+
+// Tentative detector words: decision, y, ideal value and flags
+module rft_tb_tdet_mon #(
+    parameter integer LANE = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input longint       cycle,
+    input logic         valid,
+    input logic   [1:0] track,
+    input logic         decision,
+    input logic   [7:0] y,
+    input logic   [9:0] s,
+    input logic   [3:0] flags
+);
+  int    fd;
+  string case_dir;
+  string dump_text;
+
+  initial begin
+    fd = 0;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("dump=%s", dump_text)) dump_text = "1";
+    if (dump_text != "0") fd = $fopen($sformatf("%s/tdet_l%0d.txt", case_dir, LANE), "w");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && valid && fd != 0)
+      $fdisplay(
+          fd, "%0d %0d %0d %0d %0d %0d", cycle, track, decision, $signed(y), $signed(s), flags
+      );
+  end
+
+  final if (fd != 0) $fclose(fd);
+endmodule

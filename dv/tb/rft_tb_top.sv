@@ -309,6 +309,20 @@ module rft_tb_top #(
           .flags(u_dut.g_lane[lane].u_lane.u_eq.eq_flags)
       );
 
+      rft_tb_tdet_mon #(
+          .LANE(lane)
+      ) u_tdet_mon (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .cycle   (cycle),
+          .valid   (u_dut.g_lane[lane].u_lane.tdet_valid),
+          .track   (u_dut.g_lane[lane].u_lane.tdet_track),
+          .decision(u_dut.g_lane[lane].u_lane.tdet_bit),
+          .y       (u_dut.g_lane[lane].u_lane.tdet_y),
+          .s       (u_dut.g_lane[lane].u_lane.tdet_s),
+          .flags   (u_dut.g_lane[lane].u_lane.tdet_flags)
+      );
+
       rft_tb_bmu_mon #(
           .LANE(lane),
           .BM_W(BM_W)
