@@ -88,8 +88,33 @@ when a track is enabled, one update with the track's register values is sent.
 Writer bus and write data
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The write formatter is not built in this release. ``wr_tready`` is held low,
-so no write byte is accepted, and the writer bus outputs are held low.
+Each track has its own write data stream, an AXI4-Stream completer with a
+byte-wide TDATA. The lane's write formatter turns the stream into the bits of
+a sector and sends them, one bit cell per strobe, on the lane's writer bus.
+:doc:`units/wfmt` gives the sector layout, the bit timing and the
+precompensation table exactly. The points that the ports alone show are
+these.
+
+* ``wr_tready`` of slot s can be high only in cycles t with
+  (t + 1) mod 4 = s, and only while the track writes a sector, has not
+  reached its postamble and has room for a byte. A track therefore takes at
+  most one byte per frame.
+* ``wr_tready`` is low in reset and in every cycle in which TRK_CTRL.WRITE_EN
+  of the track is low, so no byte is taken by a writer that is idle or
+  disabled.
+* The payload is read least significant bit first. Stream bit i is bit
+  (i mod 8) of byte ⌊i/8⌋, and each codeword takes the next 63 stream bits as
+  its bits 0 to 62, bit 0 written first. Bit 63 makes the codeword's parity
+  even.
+* In cycle t the writer bus carries slot t mod 4 in ``wb_track``, counted
+  from the first cycle after reset. A track has at most one strobe per frame.
+  ``wb_nrz`` and ``wb_precomp`` are zero without a strobe.
+* ``wb_gate`` of a track rises with the strobe of the sector's first cell and
+  falls one bit period after its last cell, in the bus slot where the next
+  cell would have been strobed.
+* When the stream runs dry in the middle of a codeword, the rest of the
+  codeword's payload is written as zeros with correct parity, and the track
+  raises UNDERRUN. The write goes on, because tape cannot stop.
 
 Register port
 ~~~~~~~~~~~~~
@@ -114,8 +139,9 @@ a global register is applied at the clock edge that ends cycle S + 1, so the
 units see the new value from cycle S + 2 on. The command bits of TRK_CTRL
 (CTX_RESET, PHASE_LOAD, SECTOR_ARM) and a TRK_PHASE_STEP write reach the
 units as one-cycle pulses in cycle S + 2. ``pready`` is high in cycle S + 3
-for a track register and in cycle S + 2 for a global register. FIR_COEF and the detector's registers are passed on to
-their unit in cycle S + 2, and their chapters give when the unit applies them.
+for a track register and in cycle S + 2 for a global register. FIR_COEF and
+the detector's registers are passed on to their unit in cycle S + 2, and their
+chapters give when the unit applies them.
 A read returns the value that the register held in cycle S + 1. Each unit
 chapter says in which of its pipeline stages it samples a register, and so in
 which slot a new value first acts.
@@ -158,19 +184,72 @@ cut after the segment in flight, and the next row carries OVERFLOW.
 Reset
 -----
 
+The block has one clock domain and one reset input. Next to it, software has
+four ways to restart part of a track. The table says what each one does, and
+the paragraphs below give the port rules. A unit chapter gives the details of
+its own state.
+
+=================== ================================ ==========================================
+Reset               Applied                          Effect
+=================== ================================ ==========================================
+Block reset         ``rst_n`` low                    Every register, counter, status bit,
+                                                     buffer and memory pointer of the block
+TRK_CTRL.ENABLE low From cycle S + 2, in the         The track's read path: its words carry
+                    track's slot of each unit        valid low, its loops and framing are
+                                                     idle, it takes part in no row. A rising
+                                                     ENABLE restarts the strobes and arms the
+                                                     sync search
+TRK_CTRL.WRITE_EN   From cycle S + 2 for             The track's write formatter: the writer
+low                 ``wr_tready``, in the track's    goes idle, its gate falls and its two-byte
+                    next head cycle for the rest     buffer is emptied. A rising WRITE_EN
+                                                     starts a sector
+TRK_CTRL.CTX_RESET  Pulse in cycle S + 2             The track's 16 detector contexts and 32
+                                                     branch constants return to their
+                                                     Euclidean-equivalent values, and the
+                                                     statistics engine forgets their counts
+TRK_CTRL.SECTOR_ARM Pulse in cycle S + 2             The framing unit restarts the sync
+                                                     search. With WRITE_EN set, the writer
+                                                     abandons any sector in progress and starts
+                                                     a new one
+=================== ================================ ==========================================
+
+S is the cycle of the setup phase of the TRK_CTRL write. None of the track
+resets changes a register, a counter, a status bit or another track. A
+register access to the track is served normally while any of them is in
+effect.
+
+Block reset
+~~~~~~~~~~~
+
 ``rst_n`` resets the whole block. Its assertion takes effect at once, and its
 release is synchronized to ``clk`` inside the block, so the logic leaves reset
-two clock edges after ``rst_n`` rises. While the block is in reset:
+two clock edges after ``rst_n`` rises. No port accepts a transfer while the
+logic behind it is in reset. While the block is in reset:
 
 * ``pready`` and ``pslverr`` are low, so no APB transfer completes,
-* ``m_axis_tvalid`` is low, ``afe_valid`` is low and ``wr_tready`` is low,
+* ``wr_tready`` is low, so no write byte is taken,
+* ``m_axis_tvalid``, ``afe_valid``, ``wb_strobe`` and every ``wb_gate`` are
+  low,
 * ``irq`` is low,
 * ADC samples are ignored.
 
-After reset every register holds its reset value, every track is disabled,
-every counter and status bit is zero, and every memory is treated as empty.
-An APB transfer whose setup phase is in the first cycle after reset completes
-normally.
+After reset every register holds its reset value, every track is disabled
+and idle for writing, every counter and status bit is zero, and every memory
+and buffer is treated as empty. An APB transfer whose setup phase is in the
+first cycle after reset completes normally. ``wr_tready`` stays low after
+reset until software sets WRITE_EN, and ``m_axis_tvalid`` until a track has
+a segment.
+
+Track resets
+~~~~~~~~~~~~
+
+A disabled read path ignores the track's ADC samples, and a writer with
+WRITE_EN low takes no byte. A context reset stops no port: the detector goes
+on detecting with the Euclidean-equivalent parameters. A SECTOR_ARM drops the
+decision in the slot where it is applied and any codeword in progress, so the
+segment of that codeword never appears on the output stream. For the writer,
+the arm keeps whole bytes in the buffer for the new sector and drops a byte
+of which some bits were used (see :doc:`units/wfmt`).
 
 Lane word and slot conventions
 ------------------------------
@@ -229,22 +308,24 @@ Offset       Name                 Type Reset        Content
 0x028        FE_TA                RW   0x4_2030     Thermal-asperity detector
 0x02C        FE_DROPOUT           RW   0x4_2008     Dropout detector
 0x030        AGC_CFG              RW   0x80_0100    Fine gain and VGA code
-0x034        AGC_LOOP             RW   0x0          Gain loop (reserved)
-0x038        ITR_LOOP             RW   0x0          Timing loop (reserved)
-0x03C        ITR_SLIP             RW   0x0          Slip detection (reserved)
-0x040        EQ_CFG               RW   0x0          Equalizer
-0x044        DET_CFG              RW   0x382        Detector
+0x034        AGC_LOOP             RW   see field    Gain loop
+0x038        ITR_LOOP             RW   see field    Timing loop
+0x03C        ITR_SLIP             RW   see field    Slip detection
+0x040        EQ_CFG               RW   see field    Equalizer
+0x044        DET_CFG              RW   0x580        Detector
 0x048        DET_TARGET           RW   0x20         Target, scaled
-0x04C        STAT_CFG             RW   0x0          Statistics (reserved)
+0x04C        STAT_CFG             RW   see field    Statistics
 0x050        SYNC_PATTERN         RW   0x0          Sync mark
 0x054        SYNC_CFG             RW   0x20         Sync search
 0x058        RESYNC_PATTERN       RW   0x0          Resync mark
 0x05C        RESYNC_CFG           RW   0x20         Resync search
 0x060        SECTOR_CFG           RW   0x0          Sector layout
 0x064        SECTOR_CFG2          RW   0x4          Sector layout, continued
-0x068        PRE_CFG              RW   0x0          Preamble (reserved)
-0x06C        WR_CFG               RW   0x0          Write formatter (reserved)
-0x070        WR_PERIOD            RW   0x0          Write bit period (reserved)
+0x068        PRE_CFG              RW   see field    Preamble
+0x06C        WR_CFG               RW   0x2840_0000  Write formatter
+0x070        WR_PERIOD            RW   0x400000     Write bit period
+0x074        TRK_LOOP_FREQ        RO   —            Timing loop's bit period
+0x078        TRK_LOOP_GAIN        RO   —            Gain loop's codes
 0x080–0x0BC  COUNT[0..15]         RC   0x0          Event counters
 0x100–0x134  FIR_COEF[0..13]      RW   see below    Equalizer taps
 0x200        DET_STAGE_P1         RW   0x0          Staged predictor tap 1
@@ -259,10 +340,13 @@ Offset       Name                 Type Reset        Content
 0x400–0x47C  DET_TB[b]            RO   0x0          Branch constant b
 ============ ==================== ==== ============ ===========================
 
-Registers marked "reserved" belong to units that are not built in this
-release. They are accepted without error, read as zero and ignore writes, so
-that no flops are spent on them until their unit exists. The COUNT type RC
-means that any write clears the counter.
+The COUNT type RC means that any write clears the counter.
+
+AGC_LOOP, ITR_LOOP, ITR_SLIP, EQ_CFG, STAT_CFG, PRE_CFG, WR_CFG and WR_PERIOD
+are plain storage for their unit. Each of them keeps only the bits of its
+fields. A write stores the written value in those bits, the other bits read
+as zero, and the reset value is the one given with the fields. A register
+whose fields are not given yet keeps no bit and reads as zero.
 
 FIR_COEF[i] exists for i below ``FIR_TAPS``. After reset the main tap,
 i = ``FIR_TAPS`` / 2 rounded down, is 0x100 and the others are zero.
@@ -279,7 +363,8 @@ Bit   Field        Meaning
                    one fixed weight)
 2     ADAPT_HOLD   Hold every adaptive loop of the track
 3     DC_LOOP_EN   Run the DC offset loop
-4     WRITE_EN     Write formatter runs (reserved)
+4     WRITE_EN     Write formatter runs. A rising WRITE_EN starts a
+                   sector
 8     CTX_RESET    Write 1 to reset the track's detector contexts.
                    Reads as 0
 9     PHASE_LOAD   Write 1 to restart the track's strobes at
@@ -316,14 +401,25 @@ Bit    Field          Meaning
 4      IN_SECTOR      The track is inside a sector (participates in rows)
 5      TA_ACTIVE      Thermal asperity in progress
 6      DROPOUT_ACTIVE Dropout in progress
+7      ACQUIRING      The preamble qualifier is acquiring the track
+8      LOCKED         The preamble qualifier has locked the track
 27:16  ROW            Row being framed
 ====== ============== ===================================================
 
 **TRK_IRQ_STATUS**, **TRK_IRQ_ENABLE** and **COUNT[e]** use the event codes
-below. An event sets its status bit and increments its 16-bit counter, which
-saturates at 0xFFFF. A status bit that is written with 1 in the same cycle
-as its event stays set. A counter that is written in the same cycle as its
-event reads 1 afterwards.
+below. An event sets its status bit and increments its 8-bit counter, which
+saturates at 0xFF and keeps that value until it is cleared. A status bit
+that is written with 1 in the same cycle as its event stays set. A counter
+that is written in the same cycle as its event reads 1 afterwards. An event
+reaches the status bit and the counter one cycle after its unit raises it,
+and the track's interrupt request follows one cycle later, so ``irq`` rises
+at most four cycles after the unit's event.
+
+Software is expected to read and clear the counters once per sector or at
+an interrupt. We keep them at 8 bits because a larger count carries no more
+information for that use: a sector with 255 failed codewords is lost either
+way, and the status bit tells that an event happened while the counter was
+full.
 
 ===== ================ ================================================
 Code  Event            Raised when
@@ -339,11 +435,11 @@ Code  Event            Raised when
 8     RESYNC_MISS      An expected resync mark is not found
 9     LOSS_OF_SYNC     Loss of sync is declared
 10    PARITY_FAIL      A codeword fails parity
-11    CORRECTED        A codeword is corrected (reserved)
+11    CORRECTED        A codeword is corrected
 12    OVERFLOW         The track's ring forced a row discard
 13    LATE_DROP        A segment arrived after its row was sent
-14    UNDERRUN         The write stream ran dry (reserved)
-15    SINGULAR         A context solve was skipped (reserved)
+14    UNDERRUN         A codeword was padded because the write stream ran dry
+15    SINGULAR         A context solve was skipped
 ===== ================ ================================================
 
 **FE_DC**
@@ -396,10 +492,19 @@ Bits   Field          Meaning
 Bits   Field          Meaning
 ====== ============== ===================================================
 3:0    DELTA_SHIFT    Right shift of Δ before saturation to 4 bits
-                      (reset 2)
+                      (reset 0)
 7:4    EUCLID_WMANT   Euclidean weight mantissa (reset 8)
-11:8   EUCLID_WSHIFT  Euclidean weight shift (reset 3)
+11:8   EUCLID_WSHIFT  Euclidean weight shift (reset 5)
 ====== ============== ===================================================
+
+The reset weight is 8·2^−5 = 1/4. With a weight of 1 the squared error of
+|e| ≥ 64 already reaches BM_MAX (64² = 4096), so every branch with a large
+error got the same saturated metric and the detector lost the difference
+between them. At 1/4 the largest error gives ⌊127²/4⌋ = 4032, below BM_MAX,
+so no Euclidean metric saturates, and a target amplitude near 32 still
+leaves ⌊e²/4⌋ a resolution of one unit for |e| ≥ 2. The metrics are four
+times smaller than at a weight of 1, so the reset DELTA_SHIFT is 0 where it
+was 2, which keeps the scale of the reliabilities.
 
 **DET_TARGET** holds the target scaled to equalizer units: bits 7:0 hold
 T0 = A, bits 15:8 hold T1 = A·g1 and bits 23:16 hold T2 = A·g2, each two's
@@ -428,6 +533,33 @@ differ from PATTERN[LEN−1] down to PATTERN[0] in at most TOL places.
 **SECTOR_CFG2** bits 3:0 hold N, the number of consecutive missed resync marks
 that declares loss of sync (reset 4).
 
+**WR_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+2:0    PRECOMP0       Code of a transition with no transition next to it
+5:3    PRECOMP1       Code of a transition followed by one
+8:6    PRECOMP2       Code of a transition preceded by one
+11:9   PRECOMP3       Code of a transition with transitions on both sides
+23:16  PRE_LEN        Written preamble, in units of 4 bits (reset 64,
+                      256 bits)
+29:24  POST_LEN       Written postamble, in units of 4 bits (reset 40,
+                      160 bits)
+====== ============== ===================================================
+
+**WR_PERIOD** bits 23:0 hold the write bit period in frames, unsigned with
+21 fractional bits, as TRK_BIT_PERIOD (reset 0x400000, 41.67 Mb/s). A value
+below 0x200000 acts as 0x200000. The write formatter chapter gives the
+precompensation table, the sector layout and the bit timing.
+
+**TRK_LOOP_FREQ** bits 23:0 show the timing loop's current bit period, in the
+format of TRK_BIT_PERIOD. **TRK_LOOP_GAIN** shows the gain loop's current
+fine gain in bits 9:0 and VGA code in bits 23:16, in the format of AGC_CFG.
+Both are copies that the loops update in the track's slot, and a read
+returns the copy of cycle S + 1. The timing recovery and gain chapters give
+their values after reset and while the loops are held.
+
 **DET_STAGE_*** and **DET_COMMIT** load the detector's parameter store. The
 stage registers hold P1 and P2 (bits 7:0, two's complement, 6 fractional
 bits), ADD (bits 7:0, unsigned metric units), WEIGHT (bits 3:0 mantissa,
@@ -449,8 +581,8 @@ Offset       Name                 Type Reset        Content
 0x010        GLB_IRQ_STATUS       W1C  0x0          Global event status
 0x014        GLB_IRQ_ENABLE       RW   0x0          Global interrupt enables
 0x018        GLB_OVERFLOW_COUNT   RC   0x0          Row discards
-0x020        GLB_PPP_CFG          RW   0x0          Post-processor (reserved)
-0x040–0x05C  GLB_PPP_EVENT[0..7]  RW   0x0          Error events (reserved)
+0x020        GLB_PPP_CFG          RW   0x0          Post-processor
+0x040–0x05C  GLB_PPP_EVENT[0..7]  RW   0x0          Error events
 ============ ==================== ==== ============ ===========================
 
 GLB_CONFIG holds ``NUM_LANES`` in bits 3:0, ``TRACKS_PER_LANE`` in bits 7:4
@@ -459,9 +591,9 @@ bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
 GLB_IRQ_STATUS bit 0 is set by every row discard.
 
-GLB_PPP_CFG and GLB_PPP_EVENT are reserved, like the per-track reserved
-registers. The post-processor will take its correction threshold from
-GLB_PPP_CFG bits 7:0 and the reliability of corrected bits from bits 11:8.
-GLB_PPP_EVENT[i] will hold a signed error event: the flip mask in bits 7:0,
-the sign of each flip (1 for a decided bit of 1) in bits 15:8 and an enable
-in bit 16.
+GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0 and
+the reliability of corrected bits in bits 11:8. GLB_PPP_EVENT[i] holds a
+signed error event: the flip mask in bits 7:0, the sign of each flip (1 for
+a decided bit of 1) in bits 15:8 and an enable in bit 16. Only these bits
+are stored, and the others read as zero. Every lane sees the same values
+from cycle S + 2 of the write on.
