@@ -79,6 +79,7 @@ localparam integer EVT_LATE_DROP = 13;
 localparam integer EVT_UNDERRUN = 14;
 localparam integer EVT_SINGULAR = 15;
 localparam integer CNT_W = 16;
+localparam integer TRK_CNT_W = 8;
 
 // sector and segment layout
 localparam integer ROW_W = 12;

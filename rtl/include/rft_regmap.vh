@@ -35,6 +35,8 @@ localparam [11:0] R_SECTOR_CFG2 = 12'h064;
 localparam [11:0] R_PRE_CFG = 12'h068;
 localparam [11:0] R_WR_CFG = 12'h06C;
 localparam [11:0] R_WR_PERIOD = 12'h070;
+localparam [11:0] R_TRK_LOOP_FREQ = 12'h074;
+localparam [11:0] R_TRK_LOOP_GAIN = 12'h078;
 localparam [11:0] R_COUNT_BASE = 12'h080;
 localparam [11:0] R_FIR_COEF_BASE = 12'h100;
 localparam [11:0] R_DET_STAGE_P1 = 12'h200;
@@ -86,7 +88,56 @@ localparam [31:0] MASK_STAT_CFG = 32'h0000_0000;
 localparam [31:0] RESET_STAT_CFG = 32'h0000_0000;
 localparam [31:0] MASK_PRE_CFG = 32'h0000_0000;
 localparam [31:0] RESET_PRE_CFG = 32'h0000_0000;
-localparam [31:0] MASK_WR_CFG = 32'h0000_0000;
-localparam [31:0] RESET_WR_CFG = 32'h0000_0000;
-localparam [31:0] MASK_WR_PERIOD = 32'h0000_0000;
-localparam [31:0] RESET_WR_PERIOD = 32'h0000_0000;
+localparam [31:0] MASK_WR_CFG = 32'h3FFF_0FFF;
+localparam [31:0] RESET_WR_CFG = 32'h2840_0000;
+localparam [31:0] MASK_WR_PERIOD = 32'h00FF_FFFF;
+localparam [31:0] RESET_WR_PERIOD = 32'h0040_0000;
+
+// WR_CFG fields
+localparam integer F_WR_PRECOMP_LSB = 0;
+localparam integer F_WR_PRE_LEN_LSB = 16;
+localparam integer WR_PRE_LEN_W = 8;
+localparam integer F_WR_POST_LEN_LSB = 24;
+localparam integer WR_POST_LEN_W = 6;
+
+// TRK_STATUS bits of the preamble qualifier
+localparam integer F_STATUS_ACQUIRING = 7;
+localparam integer F_STATUS_LOCKED = 8;
+
+// stored bits of the post-processor's global registers
+localparam [31:0] MASK_GLB_PPP_CFG = 32'h0000_0FFF;
+localparam [31:0] MASK_GLB_PPP_EVENT = 32'h0001_FFFF;
+
+// One-hot register selects, decoded once per lane and shared by the tracks
+localparam integer SEL_CTRL = 0;
+localparam integer SEL_BIT_PERIOD = 1;
+localparam integer SEL_START_PHASE = 2;
+localparam integer SEL_PHASE_STEP = 3;
+localparam integer SEL_STATUS = 4;
+localparam integer SEL_IRQ_STATUS = 5;
+localparam integer SEL_IRQ_ENABLE = 6;
+localparam integer SEL_FE_DC = 7;
+localparam integer SEL_FE_ASYM = 8;
+localparam integer SEL_FE_TA = 9;
+localparam integer SEL_FE_DROPOUT = 10;
+localparam integer SEL_AGC_CFG = 11;
+localparam integer SEL_AGC_LOOP = 12;
+localparam integer SEL_ITR_LOOP = 13;
+localparam integer SEL_ITR_SLIP = 14;
+localparam integer SEL_EQ_CFG = 15;
+localparam integer SEL_DET_CFG = 16;
+localparam integer SEL_DET_TARGET = 17;
+localparam integer SEL_STAT_CFG = 18;
+localparam integer SEL_SYNC_PATTERN = 19;
+localparam integer SEL_SYNC_CFG = 20;
+localparam integer SEL_RESYNC_PATTERN = 21;
+localparam integer SEL_RESYNC_CFG = 22;
+localparam integer SEL_SECTOR_CFG = 23;
+localparam integer SEL_SECTOR_CFG2 = 24;
+localparam integer SEL_PRE_CFG = 25;
+localparam integer SEL_WR_CFG = 26;
+localparam integer SEL_WR_PERIOD = 27;
+localparam integer SEL_LOOP_FREQ = 28;
+localparam integer SEL_LOOP_GAIN = 29;
+localparam integer SEL_COUNT = 30;
+localparam integer NUM_SEL = 31;

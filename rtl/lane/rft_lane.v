@@ -16,6 +16,23 @@ module rft_lane #(
     output wire [7:0] afe_vga,
     output wire [7:0] afe_offset,
 
+    // write data per track
+    input  wire [TRACKS_PER_LANE*8-1:0] wr_tdata,
+    input  wire [  TRACKS_PER_LANE-1:0] wr_tvalid,
+    output wire [  TRACKS_PER_LANE-1:0] wr_tready,
+    input  wire [  TRACKS_PER_LANE-1:0] wr_tlast,
+
+    // writer bus
+    output wire                       wb_strobe,
+    output wire [                1:0] wb_track,
+    output wire                       wb_nrz,
+    output wire [                2:0] wb_precomp,
+    output wire [TRACKS_PER_LANE-1:0] wb_gate,
+
+    // global post-processor registers
+    input wire [    31:0] ppp_cfg,
+    input wire [8*32-1:0] ppp_event_list,
+
     // lane register bus
     input  wire        lreg_req,
     input  wire        lreg_write,
@@ -53,100 +70,116 @@ module rft_lane #(
   localparam integer REG_W = 32;
 
   // per-track register images
-  wire [TPL*REG_W-1:0] lregs_trk_ctrl;
-  wire [TPL*REG_W-1:0] lregs_bit_period;
-  wire [TPL*REG_W-1:0] lregs_start_phase;
-  wire [TPL*REG_W-1:0] lregs_fe_dc;
-  wire [TPL*REG_W-1:0] lregs_fe_asym;
-  wire [TPL*REG_W-1:0] lregs_fe_ta;
-  wire [TPL*REG_W-1:0] lregs_fe_dropout;
-  wire [TPL*REG_W-1:0] lregs_agc_cfg;
-  wire [TPL*REG_W-1:0] lregs_agc_loop;
-  wire [TPL*REG_W-1:0] lregs_itr_loop;
-  wire [TPL*REG_W-1:0] lregs_itr_slip;
-  wire [TPL*REG_W-1:0] lregs_eq_cfg;
-  wire [TPL*REG_W-1:0] lregs_det_cfg;
-  wire [TPL*REG_W-1:0] lregs_det_target;
-  wire [TPL*REG_W-1:0] lregs_sync_pattern;
-  wire [TPL*REG_W-1:0] lregs_sync_cfg;
-  wire [TPL*REG_W-1:0] lregs_resync_pattern;
-  wire [TPL*REG_W-1:0] lregs_resync_cfg;
-  wire [TPL*REG_W-1:0] lregs_sector_cfg;
-  wire [TPL*REG_W-1:0] lregs_sector_cfg2;
+  wire [   TPL*REG_W-1:0] lregs_trk_ctrl;
+  wire [   TPL*REG_W-1:0] lregs_bit_period;
+  wire [   TPL*REG_W-1:0] lregs_start_phase;
+  wire [   TPL*REG_W-1:0] lregs_fe_dc;
+  wire [   TPL*REG_W-1:0] lregs_fe_asym;
+  wire [   TPL*REG_W-1:0] lregs_fe_ta;
+  wire [   TPL*REG_W-1:0] lregs_fe_dropout;
+  wire [   TPL*REG_W-1:0] lregs_agc_cfg;
+  wire [   TPL*REG_W-1:0] lregs_agc_loop;
+  wire [   TPL*REG_W-1:0] lregs_itr_loop;
+  wire [   TPL*REG_W-1:0] lregs_itr_slip;
+  wire [   TPL*REG_W-1:0] lregs_eq_cfg;
+  wire [   TPL*REG_W-1:0] lregs_det_cfg;
+  wire [   TPL*REG_W-1:0] lregs_det_target;
+  wire [   TPL*REG_W-1:0] lregs_sync_pattern;
+  wire [   TPL*REG_W-1:0] lregs_sync_cfg;
+  wire [   TPL*REG_W-1:0] lregs_resync_pattern;
+  wire [   TPL*REG_W-1:0] lregs_resync_cfg;
+  wire [   TPL*REG_W-1:0] lregs_sector_cfg;
+  wire [   TPL*REG_W-1:0] lregs_sector_cfg2;
+  wire [   TPL*REG_W-1:0] lregs_stat_cfg;
+  wire [   TPL*REG_W-1:0] lregs_pre_cfg;
+  wire [   TPL*REG_W-1:0] lregs_wr_cfg;
+  wire [   TPL*REG_W-1:0] lregs_wr_period;
 
   // per-track command pulses
-  wire [      TPL-1:0] lregs_phase_load;
-  wire [      TPL-1:0] lregs_phase_step_valid;
-  wire [   TPL*16-1:0] lregs_phase_step;
-  wire [      TPL-1:0] lregs_sector_arm;
-  wire [      TPL-1:0] lregs_ctx_reset;
+  wire [         TPL-1:0] lregs_phase_load;
+  wire [         TPL-1:0] lregs_phase_step_valid;
+  wire [      TPL*16-1:0] lregs_phase_step;
+  wire [         TPL-1:0] lregs_sector_arm;
+  wire [         TPL-1:0] lregs_ctx_reset;
 
   // per-track target {T2, T1, T0}
-  wire [TPL*REG_W-1:0] stat_target;
+  wire [   TPL*REG_W-1:0] stat_target;
+
+  // events, status and loop state for the registers
+  wire [       EVT_W-1:0] ppp_event;
+  wire [      SLOT_W-1:0] ppp_event_track;
+  wire [       EVT_W-1:0] stat_event;
+  wire [      SLOT_W-1:0] stat_event_track;
+  wire [       EVT_W-1:0] wfmt_event;
+  wire [      SLOT_W-1:0] wfmt_event_track;
+  wire [         TPL-1:0] pqual_acq;
+  wire [         TPL-1:0] pqual_lock;
+  wire [TPL*PERIOD_W-1:0] itr_freq_state;
+  wire [   TPL*REG_W-1:0] agc_gain_state;
 
   // unit register bus
-  wire                 lregs_ureg_req;
-  wire                 lregs_ureg_write;
-  wire [          1:0] lregs_ureg_track;
-  wire [         11:0] lregs_ureg_addr;
-  wire [         31:0] lregs_ureg_wdata;
-  wire                 eq_reg_ack;
-  wire [         31:0] eq_reg_rdata;
-  wire                 sova_reg_ack;
-  wire [         31:0] sova_reg_rdata;
+  wire                    lregs_ureg_req;
+  wire                    lregs_ureg_write;
+  wire [             1:0] lregs_ureg_track;
+  wire [            11:0] lregs_ureg_addr;
+  wire [            31:0] lregs_ureg_wdata;
+  wire                    eq_reg_ack;
+  wire [            31:0] eq_reg_rdata;
+  wire                    sova_reg_ack;
+  wire [            31:0] sova_reg_rdata;
 
   // front end
-  wire                 fe_valid;
-  wire [   SLOT_W-1:0] fe_track;
-  wire [      X_W-1:0] fe_sample;
-  wire [   FLAG_W-1:0] fe_flags;
-  wire [    OFS_W-1:0] fe_ofs_code;
-  wire [    EVT_W-1:0] fe_event;
-  wire [   SLOT_W-1:0] fe_event_track;
-  wire [      TPL-1:0] fe_ta_active;
-  wire [      TPL-1:0] fe_dropout_active;
+  wire                    fe_valid;
+  wire [      SLOT_W-1:0] fe_track;
+  wire [         X_W-1:0] fe_sample;
+  wire [      FLAG_W-1:0] fe_flags;
+  wire [       OFS_W-1:0] fe_ofs_code;
+  wire [       EVT_W-1:0] fe_event;
+  wire [      SLOT_W-1:0] fe_event_track;
+  wire [         TPL-1:0] fe_ta_active;
+  wire [         TPL-1:0] fe_dropout_active;
 
   // gain
-  wire                 agc_valid;
-  wire [   SLOT_W-1:0] agc_track;
-  wire [      X_W-1:0] agc_sample;
-  wire [   FLAG_W-1:0] agc_flags;
+  wire                    agc_valid;
+  wire [      SLOT_W-1:0] agc_track;
+  wire [         X_W-1:0] agc_sample;
+  wire [      FLAG_W-1:0] agc_flags;
 
   // timing recovery
-  wire                 itr_valid;
-  wire [   SLOT_W-1:0] itr_track;
-  wire [      X_W-1:0] itr_sample;
-  wire [   FLAG_W-1:0] itr_flags;
-  wire [    EVT_W-1:0] itr_event;
-  wire [   SLOT_W-1:0] itr_event_track;
+  wire                    itr_valid;
+  wire [      SLOT_W-1:0] itr_track;
+  wire [         X_W-1:0] itr_sample;
+  wire [      FLAG_W-1:0] itr_flags;
+  wire [       EVT_W-1:0] itr_event;
+  wire [      SLOT_W-1:0] itr_event_track;
 
   // equalizer
-  wire                 eq_valid;
-  wire [   SLOT_W-1:0] eq_track;
-  wire [      Y_W-1:0] eq_y;
-  wire [   FLAG_W-1:0] eq_flags;
+  wire                    eq_valid;
+  wire [      SLOT_W-1:0] eq_track;
+  wire [         Y_W-1:0] eq_y;
+  wire [      FLAG_W-1:0] eq_flags;
 
   // detector
-  wire                 sova_valid;
-  wire [   SLOT_W-1:0] sova_track;
-  wire                 sova_bit;
-  wire [    REL_W-1:0] sova_rel;
-  wire [      Y_W-1:0] sova_y;
-  wire [   FLAG_W-1:0] sova_flags;
+  wire                    sova_valid;
+  wire [      SLOT_W-1:0] sova_track;
+  wire                    sova_bit;
+  wire [       REL_W-1:0] sova_rel;
+  wire [         Y_W-1:0] sova_y;
+  wire [      FLAG_W-1:0] sova_flags;
 
   // framing
-  wire                 frm_valid;
-  wire [   SLOT_W-1:0] frm_track;
-  wire                 frm_bit;
-  wire [    REL_W-1:0] frm_rel;
-  wire [   FLAG_W-1:0] frm_flags;
-  wire [ CW_BIT_W-1:0] frm_bitpos;
-  wire [    ROW_W-1:0] frm_row;
-  wire [          2:0] frm_seg_flags;
-  wire [    PAR_W-1:0] frm_parity;
-  wire [    EVT_W-1:0] frm_event;
-  wire [   SLOT_W-1:0] frm_event_track;
-  wire [TPL*REG_W-1:0] frm_status;
+  wire                    frm_valid;
+  wire [      SLOT_W-1:0] frm_track;
+  wire                    frm_bit;
+  wire [       REL_W-1:0] frm_rel;
+  wire [      FLAG_W-1:0] frm_flags;
+  wire [    CW_BIT_W-1:0] frm_bitpos;
+  wire [       ROW_W-1:0] frm_row;
+  wire [             2:0] frm_seg_flags;
+  wire [       PAR_W-1:0] frm_parity;
+  wire [       EVT_W-1:0] frm_event;
+  wire [      SLOT_W-1:0] frm_event_track;
+  wire [   TPL*REG_W-1:0] frm_status;
 
   rft_lregs #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE),
@@ -192,6 +225,10 @@ module rft_lane #(
       .lregs_resync_cfg(lregs_resync_cfg),
       .lregs_sector_cfg(lregs_sector_cfg),
       .lregs_sector_cfg2(lregs_sector_cfg2),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_wr_cfg(lregs_wr_cfg),
+      .lregs_wr_period(lregs_wr_period),
       .lregs_enable(lregs_enable),
       .lregs_phase_load(lregs_phase_load),
       .lregs_phase_step_valid(lregs_phase_step_valid),
@@ -208,10 +245,57 @@ module rft_lane #(
       .frm_event_track(frm_event_track),
       .frm_status(frm_status),
       .out_event(out_event),
-      .out_event_track(out_event_track)
+      .out_event_track(out_event_track),
+      .ppp_event(ppp_event),
+      .ppp_event_track(ppp_event_track),
+      .stat_event(stat_event),
+      .stat_event_track(stat_event_track),
+      .wfmt_event(wfmt_event),
+      .wfmt_event_track(wfmt_event_track),
+      .pqual_acq(pqual_acq),
+      .pqual_lock(pqual_lock),
+      .itr_freq_state(itr_freq_state),
+      .agc_gain_state(agc_gain_state)
   );
 
   assign stat_target = lregs_det_target;
+
+  // Producers not built in this lane yet drive their stated idle values.
+  assign ppp_event = {EVT_W{1'b0}};
+  assign ppp_event_track = {SLOT_W{1'b0}};
+  assign stat_event = {EVT_W{1'b0}};
+  assign stat_event_track = {SLOT_W{1'b0}};
+  assign pqual_acq = {TPL{1'b0}};
+  assign pqual_lock = {TPL{1'b0}};
+  assign itr_freq_state = {(TPL * PERIOD_W) {1'b0}};
+  assign agc_gain_state = {(TPL * REG_W) {1'b0}};
+
+  rft_wfmt #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_wfmt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_tdata(wr_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tlast(wr_tlast),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_sector_arm(lregs_sector_arm),
+      .lregs_sync_pattern(lregs_sync_pattern),
+      .lregs_sync_cfg(lregs_sync_cfg),
+      .lregs_resync_pattern(lregs_resync_pattern),
+      .lregs_resync_cfg(lregs_resync_cfg),
+      .lregs_sector_cfg(lregs_sector_cfg),
+      .lregs_wr_cfg(lregs_wr_cfg),
+      .lregs_wr_period(lregs_wr_period),
+      .wb_strobe(wb_strobe),
+      .wb_track(wb_track),
+      .wb_nrz(wb_nrz),
+      .wb_precomp(wb_precomp),
+      .wb_gate(wb_gate),
+      .wfmt_event(wfmt_event),
+      .wfmt_event_track(wfmt_event_track)
+  );
 
   rft_fe #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)

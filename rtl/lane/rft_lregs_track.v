@@ -1,110 +1,166 @@
-// Registers, event counters and interrupt status of one track. Writes and
-// read decode come from rft_lregs, which registers the read data.
+// Registers, event counters and interrupt status of one track. The register
+// selects are decoded once in rft_lregs and shared by every track, so a track
+// holds only its storage, its counters and an AND-OR read path that is zero
+// unless the track is read.
 module rft_lregs_track (
-    input wire clk,
-    input wire rst_n,
-
-    // access
-    input  wire        trk_wr_en,
-    input  wire [11:0] trk_addr,
-    input  wire [31:0] trk_wdata,
-    output reg  [31:0] trk_rdata,
-    output reg         trk_addr_hit,
-    output wire        trk_wr_refused,
-
-    // register images
-    output wire [31:0] trk_ctrl,
-    output wire [31:0] trk_bit_period,
-    output wire [31:0] trk_start_phase,
-    output wire [31:0] trk_fe_dc,
-    output wire [31:0] trk_fe_asym,
-    output wire [31:0] trk_fe_ta,
-    output wire [31:0] trk_fe_dropout,
-    output wire [31:0] trk_agc_cfg,
-    output wire [31:0] trk_agc_loop,
-    output wire [31:0] trk_itr_loop,
-    output wire [31:0] trk_itr_slip,
-    output wire [31:0] trk_eq_cfg,
-    output wire [31:0] trk_det_cfg,
-    output wire [31:0] trk_det_target,
-    output wire [31:0] trk_sync_pattern,
-    output wire [31:0] trk_sync_cfg,
-    output wire [31:0] trk_resync_pattern,
-    output wire [31:0] trk_resync_cfg,
-    output wire [31:0] trk_sector_cfg,
-    output wire [31:0] trk_sector_cfg2,
-
-    // command pulses
-    output reg        trk_phase_load,
-    output reg        trk_phase_step_valid,
-    output reg [15:0] trk_phase_step,
-    output reg        trk_sector_arm,
-    output reg        trk_ctx_reset,
-
-    // events and status
-    input  wire [15:0] trk_event,
-    input  wire [31:0] trk_status_in,
-    output reg         trk_irq
+    clk,
+    rst_n,
+    trk_wr_en,
+    trk_wr_sel,
+    trk_rd_sel,
+    trk_count_sel,
+    trk_wdata,
+    trk_rdata,
+    trk_ctrl,
+    trk_bit_period,
+    trk_start_phase,
+    trk_fe_dc,
+    trk_fe_asym,
+    trk_fe_ta,
+    trk_fe_dropout,
+    trk_agc_cfg,
+    trk_agc_loop,
+    trk_itr_loop,
+    trk_itr_slip,
+    trk_eq_cfg,
+    trk_det_cfg,
+    trk_det_target,
+    trk_stat_cfg,
+    trk_sync_pattern,
+    trk_sync_cfg,
+    trk_resync_pattern,
+    trk_resync_cfg,
+    trk_sector_cfg,
+    trk_sector_cfg2,
+    trk_pre_cfg,
+    trk_wr_cfg,
+    trk_wr_period,
+    trk_phase_load,
+    trk_phase_step_valid,
+    trk_sector_arm,
+    trk_ctx_reset,
+    trk_event,
+    trk_status_in,
+    trk_loop_freq,
+    trk_loop_gain,
+    trk_irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer REG_W = APB_DATA_W;
   localparam integer CTRL_BITS = 5;
-  localparam [PERIOD_W-1:0] PERIOD_MIN = 24'h2028F6;
-  localparam [PERIOD_W-1:0] PERIOD_MAX = 24'hA00000;
+  localparam integer FE_DC_W = 16;
+  localparam integer FE_ASYM_W = 10;
+  localparam integer FE_DET_W = 20;
+  localparam integer DET_CFG_W = 12;
+  localparam integer MISS_W = 4;
+  localparam integer TRAIN_W = 12;
+  localparam integer GAIN_VGA_LSB = 16;
+  localparam integer SECTOR_TRAIN_LSB = 16;
   localparam [PERIOD_W-1:0] PERIOD_RESET = 24'h400000;
-  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam [TRK_CNT_W-1:0] CNT_MAX = {TRK_CNT_W{1'b1}};
 
-  // resets of the unit registers
-  localparam [15:0] FE_DC_RESET = 16'h6A00;
-  localparam [19:0] FE_TA_RESET = 20'h4_2030;
-  localparam [19:0] FE_DROPOUT_RESET = 20'h4_2008;
-  localparam [9:0] FINE_GAIN_RESET = 10'h100;
+  // reset values of the unit registers
+  localparam [FE_DC_W-1:0] FE_DC_RESET = 16'h6A00;
+  localparam [FE_DET_W-1:0] FE_TA_RESET = 20'h4_2030;
+  localparam [FE_DET_W-1:0] FE_DROPOUT_RESET = 20'h4_2008;
+  localparam [FGAIN_W-1:0] FINE_GAIN_RESET = 10'h100;
   localparam [VGA_W-1:0] VGA_RESET = 8'h80;
-  localparam [11:0] DET_CFG_RESET = 12'h382;
+  localparam [DET_CFG_W-1:0] DET_CFG_RESET = 12'h580;
   localparam [TGT_W-1:0] TARGET_T0_RESET = 8'h20;
-  localparam [31:0] MARK_CFG_RESET = 32'h20;
-  localparam [3:0] MISS_LIMIT_RESET = 4'h4;
+  localparam [REG_W-1:0] MARK_CFG_RESET = 32'h20;
+  localparam [MISS_W-1:0] MISS_LIMIT_RESET = 4'h4;
 
   // implemented bits of the mark search registers: LEN, TOL, M and WINDOW
-  localparam [31:0] SYNC_CFG_BITS = 32'hFFF0_3F3F;
-  localparam [31:0] RESYNC_CFG_BITS = 32'hFFFF_3F3F;
+  localparam [REG_W-1:0] SYNC_CFG_BITS = 32'hFFF0_3F3F;
+  localparam [REG_W-1:0] RESYNC_CFG_BITS = 32'hFFFF_3F3F;
 
-  reg  [  CTRL_BITS-1:0] trk_ctrl_q;
-  reg  [   PERIOD_W-1:0] trk_bit_period_q;
-  reg  [    PHASE_W-1:0] trk_start_phase_q;
-  reg  [           15:0] trk_fe_dc_q;
-  reg  [            9:0] trk_fe_asym_q;
-  reg  [           19:0] trk_fe_ta_q;
-  reg  [           19:0] trk_fe_dropout_q;
-  reg  [            9:0] trk_fine_gain_q;
-  reg  [      VGA_W-1:0] trk_vga_q;
-  reg  [           11:0] trk_det_cfg_q;
-  reg  [    3*TGT_W-1:0] trk_det_target_q;
-  reg  [           31:0] trk_sync_pattern_q;
-  reg  [           31:0] trk_sync_cfg_q;
-  reg  [           31:0] trk_resync_pattern_q;
-  reg  [           31:0] trk_resync_cfg_q;
-  reg  [      ROW_W-1:0] trk_codewords_q;
-  reg  [           11:0] trk_train_len_q;
-  reg  [            3:0] trk_miss_limit_q;
-  reg  [      EVT_W-1:0] trk_irq_status_q;
-  reg  [      EVT_W-1:0] trk_irq_enable_q;
-  wire [EVT_W*CNT_W-1:0] trk_count;
+  input wire clk;
+  input wire rst_n;
+  input wire trk_wr_en;
+  input wire [NUM_SEL-1:0] trk_wr_sel;
+  input wire [NUM_SEL-1:0] trk_rd_sel;
+  input wire [EVT_W-1:0] trk_count_sel;
+  input wire [REG_W-1:0] trk_wdata;
+  output reg [REG_W-1:0] trk_rdata;
+  output wire [REG_W-1:0] trk_ctrl;
+  output wire [REG_W-1:0] trk_bit_period;
+  output wire [REG_W-1:0] trk_start_phase;
+  output wire [REG_W-1:0] trk_fe_dc;
+  output wire [REG_W-1:0] trk_fe_asym;
+  output wire [REG_W-1:0] trk_fe_ta;
+  output wire [REG_W-1:0] trk_fe_dropout;
+  output wire [REG_W-1:0] trk_agc_cfg;
+  output wire [REG_W-1:0] trk_agc_loop;
+  output wire [REG_W-1:0] trk_itr_loop;
+  output wire [REG_W-1:0] trk_itr_slip;
+  output wire [REG_W-1:0] trk_eq_cfg;
+  output wire [REG_W-1:0] trk_det_cfg;
+  output wire [REG_W-1:0] trk_det_target;
+  output wire [REG_W-1:0] trk_stat_cfg;
+  output wire [REG_W-1:0] trk_sync_pattern;
+  output wire [REG_W-1:0] trk_sync_cfg;
+  output wire [REG_W-1:0] trk_resync_pattern;
+  output wire [REG_W-1:0] trk_resync_cfg;
+  output wire [REG_W-1:0] trk_sector_cfg;
+  output wire [REG_W-1:0] trk_sector_cfg2;
+  output wire [REG_W-1:0] trk_pre_cfg;
+  output wire [REG_W-1:0] trk_wr_cfg;
+  output wire [REG_W-1:0] trk_wr_period;
+  output reg trk_phase_load;
+  output reg trk_phase_step_valid;
+  output reg trk_sector_arm;
+  output reg trk_ctx_reset;
+  input wire [EVT_W-1:0] trk_event;
+  input wire [REG_W-1:0] trk_status_in;
+  input wire [PERIOD_W-1:0] trk_loop_freq;
+  input wire [REG_W-1:0] trk_loop_gain;
+  output reg trk_irq;
 
-  wire                   trk_period_legal;
-  wire                   trk_count_sel;
-  wire [            3:0] trk_count_index;
-  wire [      EVT_W-1:0] trk_w1c;
+  reg     [      CTRL_BITS-1:0] trk_ctrl_q;
+  reg     [       PERIOD_W-1:0] trk_bit_period_q;
+  reg     [        PHASE_W-1:0] trk_start_phase_q;
+  reg     [        FE_DC_W-1:0] trk_fe_dc_q;
+  reg     [      FE_ASYM_W-1:0] trk_fe_asym_q;
+  reg     [       FE_DET_W-1:0] trk_fe_ta_q;
+  reg     [       FE_DET_W-1:0] trk_fe_dropout_q;
+  reg     [        FGAIN_W-1:0] trk_fine_gain_q;
+  reg     [          VGA_W-1:0] trk_vga_q;
+  reg     [      DET_CFG_W-1:0] trk_det_cfg_q;
+  reg     [        3*TGT_W-1:0] trk_det_target_q;
+  reg     [          REG_W-1:0] trk_sync_pattern_q;
+  reg     [          REG_W-1:0] trk_sync_cfg_q;
+  reg     [          REG_W-1:0] trk_resync_pattern_q;
+  reg     [          REG_W-1:0] trk_resync_cfg_q;
+  reg     [          ROW_W-1:0] trk_codewords_q;
+  reg     [        TRAIN_W-1:0] trk_train_len_q;
+  reg     [         MISS_W-1:0] trk_miss_limit_q;
+  reg     [          EVT_W-1:0] trk_irq_status_q;
+  reg     [          EVT_W-1:0] trk_irq_enable_q;
 
-  // write decode
-  assign trk_period_legal = (trk_wdata[PERIOD_W-1:0] >= PERIOD_MIN) &&
-      (trk_wdata[PERIOD_W-1:0] <= PERIOD_MAX) && (trk_wdata[31:PERIOD_W] == 0);
-  assign trk_wr_refused = trk_wr_en && (trk_addr == R_TRK_BIT_PERIOD) && !trk_period_legal;
-  assign trk_count_sel = (trk_addr[11:6] == R_COUNT_BASE[11:6]);
-  assign trk_count_index = trk_addr[5:2];
-  assign trk_w1c = (trk_wr_en && (trk_addr == R_TRK_IRQ_STATUS)) ? trk_wdata[EVT_W-1:0] : {EVT_W{1'b0}};
+  // masked storage, bits outside the mask are constant zero
+  reg     [          REG_W-1:0] trk_agc_loop_q;
+  reg     [          REG_W-1:0] trk_itr_loop_q;
+  reg     [          REG_W-1:0] trk_itr_slip_q;
+  reg     [          REG_W-1:0] trk_eq_cfg_q;
+  reg     [          REG_W-1:0] trk_stat_cfg_q;
+  reg     [          REG_W-1:0] trk_pre_cfg_q;
+  reg     [          REG_W-1:0] trk_wr_cfg_q;
+  reg     [          REG_W-1:0] trk_wr_period_q;
+
+  wire    [EVT_W*TRK_CNT_W-1:0] trk_count;
+  reg     [      TRK_CNT_W-1:0] trk_count_rdata;
+  integer                       cnt_index;
+  wire    [        NUM_SEL-1:0] trk_wr;
+  wire    [          EVT_W-1:0] trk_w1c;
+
+  // write strobes
+  assign trk_wr  = trk_wr_sel & {NUM_SEL{trk_wr_en}};
+  assign trk_w1c = trk_wr[SEL_IRQ_STATUS] ? trk_wdata[EVT_W-1:0] : {EVT_W{1'b0}};
 
   // configuration registers
   always @(posedge clk or negedge rst_n) begin
@@ -113,48 +169,68 @@ module rft_lregs_track (
       trk_bit_period_q <= PERIOD_RESET;
       trk_start_phase_q <= {PHASE_W{1'b0}};
       trk_fe_dc_q <= FE_DC_RESET;
-      trk_fe_asym_q <= 10'd0;
+      trk_fe_asym_q <= {FE_ASYM_W{1'b0}};
       trk_fe_ta_q <= FE_TA_RESET;
       trk_fe_dropout_q <= FE_DROPOUT_RESET;
       trk_fine_gain_q <= FINE_GAIN_RESET;
       trk_vga_q <= VGA_RESET;
       trk_det_cfg_q <= DET_CFG_RESET;
       trk_det_target_q <= {{(2 * TGT_W) {1'b0}}, TARGET_T0_RESET};
-      trk_sync_pattern_q <= 32'd0;
+      trk_sync_pattern_q <= {REG_W{1'b0}};
       trk_sync_cfg_q <= MARK_CFG_RESET;
-      trk_resync_pattern_q <= 32'd0;
+      trk_resync_pattern_q <= {REG_W{1'b0}};
       trk_resync_cfg_q <= MARK_CFG_RESET;
       trk_codewords_q <= {ROW_W{1'b0}};
-      trk_train_len_q <= 12'd0;
+      trk_train_len_q <= {TRAIN_W{1'b0}};
       trk_miss_limit_q <= MISS_LIMIT_RESET;
       trk_irq_enable_q <= {EVT_W{1'b0}};
-    end else if (trk_wr_en) begin
-      case (trk_addr)
-        R_TRK_CTRL: trk_ctrl_q <= trk_wdata[CTRL_BITS-1:0];
-        R_TRK_BIT_PERIOD: if (trk_period_legal) trk_bit_period_q <= trk_wdata[PERIOD_W-1:0];
-        R_TRK_START_PHASE: trk_start_phase_q <= trk_wdata[PHASE_W-1:0];
-        R_TRK_IRQ_ENABLE: trk_irq_enable_q <= trk_wdata[EVT_W-1:0];
-        R_FE_DC: trk_fe_dc_q <= trk_wdata[15:0];
-        R_FE_ASYM: trk_fe_asym_q <= trk_wdata[9:0];
-        R_FE_TA: trk_fe_ta_q <= trk_wdata[19:0];
-        R_FE_DROPOUT: trk_fe_dropout_q <= trk_wdata[19:0];
-        R_AGC_CFG: begin
-          trk_fine_gain_q <= trk_wdata[9:0];
-          trk_vga_q <= trk_wdata[23:16];
-        end
-        R_DET_CFG: trk_det_cfg_q <= trk_wdata[11:0];
-        R_DET_TARGET: trk_det_target_q <= trk_wdata[3*TGT_W-1:0];
-        R_SYNC_PATTERN: trk_sync_pattern_q <= trk_wdata;
-        R_SYNC_CFG: trk_sync_cfg_q <= trk_wdata & SYNC_CFG_BITS;
-        R_RESYNC_PATTERN: trk_resync_pattern_q <= trk_wdata;
-        R_RESYNC_CFG: trk_resync_cfg_q <= trk_wdata & RESYNC_CFG_BITS;
-        R_SECTOR_CFG: begin
-          trk_codewords_q <= trk_wdata[ROW_W-1:0];
-          trk_train_len_q <= trk_wdata[27:16];
-        end
-        R_SECTOR_CFG2: trk_miss_limit_q <= trk_wdata[3:0];
-        default: ;
-      endcase
+    end else begin
+      if (trk_wr[SEL_CTRL]) trk_ctrl_q <= trk_wdata[CTRL_BITS-1:0];
+      if (trk_wr[SEL_BIT_PERIOD]) trk_bit_period_q <= trk_wdata[PERIOD_W-1:0];
+      if (trk_wr[SEL_START_PHASE]) trk_start_phase_q <= trk_wdata[PHASE_W-1:0];
+      if (trk_wr[SEL_IRQ_ENABLE]) trk_irq_enable_q <= trk_wdata[EVT_W-1:0];
+      if (trk_wr[SEL_FE_DC]) trk_fe_dc_q <= trk_wdata[FE_DC_W-1:0];
+      if (trk_wr[SEL_FE_ASYM]) trk_fe_asym_q <= trk_wdata[FE_ASYM_W-1:0];
+      if (trk_wr[SEL_FE_TA]) trk_fe_ta_q <= trk_wdata[FE_DET_W-1:0];
+      if (trk_wr[SEL_FE_DROPOUT]) trk_fe_dropout_q <= trk_wdata[FE_DET_W-1:0];
+      if (trk_wr[SEL_AGC_CFG]) begin
+        trk_fine_gain_q <= trk_wdata[FGAIN_W-1:0];
+        trk_vga_q <= trk_wdata[GAIN_VGA_LSB+:VGA_W];
+      end
+      if (trk_wr[SEL_DET_CFG]) trk_det_cfg_q <= trk_wdata[DET_CFG_W-1:0];
+      if (trk_wr[SEL_DET_TARGET]) trk_det_target_q <= trk_wdata[3*TGT_W-1:0];
+      if (trk_wr[SEL_SYNC_PATTERN]) trk_sync_pattern_q <= trk_wdata;
+      if (trk_wr[SEL_SYNC_CFG]) trk_sync_cfg_q <= trk_wdata & SYNC_CFG_BITS;
+      if (trk_wr[SEL_RESYNC_PATTERN]) trk_resync_pattern_q <= trk_wdata;
+      if (trk_wr[SEL_RESYNC_CFG]) trk_resync_cfg_q <= trk_wdata & RESYNC_CFG_BITS;
+      if (trk_wr[SEL_SECTOR_CFG]) begin
+        trk_codewords_q <= trk_wdata[ROW_W-1:0];
+        trk_train_len_q <= trk_wdata[SECTOR_TRAIN_LSB+:TRAIN_W];
+      end
+      if (trk_wr[SEL_SECTOR_CFG2]) trk_miss_limit_q <= trk_wdata[MISS_W-1:0];
+    end
+  end
+
+  // loop, statistics, preamble and write registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_agc_loop_q  <= RESET_AGC_LOOP & MASK_AGC_LOOP;
+      trk_itr_loop_q  <= RESET_ITR_LOOP & MASK_ITR_LOOP;
+      trk_itr_slip_q  <= RESET_ITR_SLIP & MASK_ITR_SLIP;
+      trk_eq_cfg_q    <= RESET_EQ_CFG & MASK_EQ_CFG;
+      trk_stat_cfg_q  <= RESET_STAT_CFG & MASK_STAT_CFG;
+      trk_pre_cfg_q   <= RESET_PRE_CFG & MASK_PRE_CFG;
+      trk_wr_cfg_q    <= RESET_WR_CFG & MASK_WR_CFG;
+      trk_wr_period_q <= RESET_WR_PERIOD & MASK_WR_PERIOD;
+    end else begin
+      if (trk_wr[SEL_AGC_LOOP]) trk_agc_loop_q <= trk_wdata & MASK_AGC_LOOP;
+      if (trk_wr[SEL_ITR_LOOP]) trk_itr_loop_q <= trk_wdata & MASK_ITR_LOOP;
+      if (trk_wr[SEL_ITR_SLIP]) trk_itr_slip_q <= trk_wdata & MASK_ITR_SLIP;
+      if (trk_wr[SEL_EQ_CFG]) trk_eq_cfg_q <= trk_wdata & MASK_EQ_CFG;
+      if (trk_wr[SEL_STAT_CFG]) trk_stat_cfg_q <= trk_wdata & MASK_STAT_CFG;
+      if (trk_wr[SEL_PRE_CFG]) trk_pre_cfg_q <= trk_wdata & MASK_PRE_CFG;
+      if (trk_wr[SEL_WR_CFG]) trk_wr_cfg_q <= trk_wdata & MASK_WR_CFG;
+      if (trk_wr[SEL_WR_PERIOD]) trk_wr_period_q <= trk_wdata & MASK_WR_PERIOD;
     end
   end
 
@@ -165,13 +241,11 @@ module rft_lregs_track (
       trk_sector_arm <= 1'b0;
       trk_ctx_reset <= 1'b0;
       trk_phase_step_valid <= 1'b0;
-      trk_phase_step <= {PHASE_W{1'b0}};
     end else begin
-      trk_phase_load <= trk_wr_en && (trk_addr == R_TRK_CTRL) && trk_wdata[F_CTRL_PHASE_LOAD];
-      trk_sector_arm <= trk_wr_en && (trk_addr == R_TRK_CTRL) && trk_wdata[F_CTRL_SECTOR_ARM];
-      trk_ctx_reset <= trk_wr_en && (trk_addr == R_TRK_CTRL) && trk_wdata[F_CTRL_CTX_RESET];
-      trk_phase_step_valid <= trk_wr_en && (trk_addr == R_TRK_PHASE_STEP);
-      if (trk_wr_en && (trk_addr == R_TRK_PHASE_STEP)) trk_phase_step <= trk_wdata[PHASE_W-1:0];
+      trk_phase_load <= trk_wr[SEL_CTRL] && trk_wdata[F_CTRL_PHASE_LOAD];
+      trk_sector_arm <= trk_wr[SEL_CTRL] && trk_wdata[F_CTRL_SECTOR_ARM];
+      trk_ctx_reset <= trk_wr[SEL_CTRL] && trk_wdata[F_CTRL_CTX_RESET];
+      trk_phase_step_valid <= trk_wr[SEL_PHASE_STEP];
     end
   end
 
@@ -191,84 +265,101 @@ module rft_lregs_track (
   genvar evt;
   generate
     for (evt = 0; evt < EVT_W; evt = evt + 1) begin : g_count
-      wire             cnt_clear = trk_wr_en && trk_count_sel && (trk_count_index == evt);
-      reg  [CNT_W-1:0] cnt_q;
+      wire                 cnt_clear = trk_wr[SEL_COUNT] && trk_count_sel[evt];
+      reg  [TRK_CNT_W-1:0] cnt_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cnt_q <= {CNT_W{1'b0}};
+          cnt_q <= {TRK_CNT_W{1'b0}};
         end else if (cnt_clear) begin
-          cnt_q <= {{(CNT_W - 1) {1'b0}}, trk_event[evt]};
+          cnt_q <= {{(TRK_CNT_W - 1) {1'b0}}, trk_event[evt]};
         end else if (trk_event[evt] && (cnt_q != CNT_MAX)) begin
           cnt_q <= cnt_q + 1'b1;
         end
       end
 
-      assign trk_count[evt*CNT_W+:CNT_W] = cnt_q;
+      assign trk_count[evt*TRK_CNT_W+:TRK_CNT_W] = cnt_q & {TRK_CNT_W{trk_count_sel[evt]}};
     end
   endgenerate
 
-  // read decode
+  // counter read, one-hot
   always @(*) begin
-    trk_rdata = 32'd0;
-    trk_addr_hit = 1'b1;
-    if (trk_count_sel) begin
-      trk_rdata[CNT_W-1:0] = trk_count[trk_count_index*CNT_W+:CNT_W];
-    end else begin
-      case (trk_addr)
-        R_TRK_CTRL: trk_rdata[CTRL_BITS-1:0] = trk_ctrl_q;
-        R_TRK_BIT_PERIOD: trk_rdata[PERIOD_W-1:0] = trk_bit_period_q;
-        R_TRK_START_PHASE: trk_rdata[PHASE_W-1:0] = trk_start_phase_q;
-        R_TRK_PHASE_STEP: trk_rdata = 32'd0;
-        R_TRK_STATUS: trk_rdata = trk_status_in;
-        R_TRK_IRQ_STATUS: trk_rdata[EVT_W-1:0] = trk_irq_status_q;
-        R_TRK_IRQ_ENABLE: trk_rdata[EVT_W-1:0] = trk_irq_enable_q;
-        R_FE_DC: trk_rdata[15:0] = trk_fe_dc_q;
-        R_FE_ASYM: trk_rdata[9:0] = trk_fe_asym_q;
-        R_FE_TA: trk_rdata[19:0] = trk_fe_ta_q;
-        R_FE_DROPOUT: trk_rdata[19:0] = trk_fe_dropout_q;
-        R_AGC_CFG: trk_rdata = trk_agc_cfg;
-        R_AGC_LOOP: trk_rdata = 32'd0;
-        R_ITR_LOOP: trk_rdata = 32'd0;
-        R_ITR_SLIP: trk_rdata = 32'd0;
-        R_EQ_CFG: trk_rdata = 32'd0;
-        R_DET_CFG: trk_rdata[11:0] = trk_det_cfg_q;
-        R_DET_TARGET: trk_rdata[3*TGT_W-1:0] = trk_det_target_q;
-        R_STAT_CFG: trk_rdata = 32'd0;
-        R_SYNC_PATTERN: trk_rdata = trk_sync_pattern_q;
-        R_SYNC_CFG: trk_rdata = trk_sync_cfg_q;
-        R_RESYNC_PATTERN: trk_rdata = trk_resync_pattern_q;
-        R_RESYNC_CFG: trk_rdata = trk_resync_cfg_q;
-        R_SECTOR_CFG: trk_rdata = trk_sector_cfg;
-        R_SECTOR_CFG2: trk_rdata[3:0] = trk_miss_limit_q;
-        R_PRE_CFG: trk_rdata = 32'd0;
-        R_WR_CFG: trk_rdata = 32'd0;
-        R_WR_PERIOD: trk_rdata = 32'd0;
-        default: trk_addr_hit = 1'b0;
-      endcase
-    end
+    trk_count_rdata = {TRK_CNT_W{1'b0}};
+    for (cnt_index = 0; cnt_index < EVT_W; cnt_index = cnt_index + 1)
+    trk_count_rdata = trk_count_rdata | trk_count[cnt_index*TRK_CNT_W+:TRK_CNT_W];
+  end
+
+  // read path, zero unless this track is read
+  always @(*) begin
+    trk_rdata = {REG_W{1'b0}};
+    if (trk_rd_sel[SEL_CTRL]) trk_rdata = trk_rdata | trk_ctrl;
+    if (trk_rd_sel[SEL_BIT_PERIOD]) trk_rdata = trk_rdata | trk_bit_period;
+    if (trk_rd_sel[SEL_START_PHASE]) trk_rdata = trk_rdata | trk_start_phase;
+    if (trk_rd_sel[SEL_STATUS]) trk_rdata = trk_rdata | trk_status_in;
+    if (trk_rd_sel[SEL_IRQ_STATUS]) trk_rdata[EVT_W-1:0] = trk_rdata[EVT_W-1:0] | trk_irq_status_q;
+    if (trk_rd_sel[SEL_IRQ_ENABLE]) trk_rdata[EVT_W-1:0] = trk_rdata[EVT_W-1:0] | trk_irq_enable_q;
+    if (trk_rd_sel[SEL_FE_DC]) trk_rdata = trk_rdata | trk_fe_dc;
+    if (trk_rd_sel[SEL_FE_ASYM]) trk_rdata = trk_rdata | trk_fe_asym;
+    if (trk_rd_sel[SEL_FE_TA]) trk_rdata = trk_rdata | trk_fe_ta;
+    if (trk_rd_sel[SEL_FE_DROPOUT]) trk_rdata = trk_rdata | trk_fe_dropout;
+    if (trk_rd_sel[SEL_AGC_CFG]) trk_rdata = trk_rdata | trk_agc_cfg;
+    if (trk_rd_sel[SEL_AGC_LOOP]) trk_rdata = trk_rdata | trk_agc_loop;
+    if (trk_rd_sel[SEL_ITR_LOOP]) trk_rdata = trk_rdata | trk_itr_loop;
+    if (trk_rd_sel[SEL_ITR_SLIP]) trk_rdata = trk_rdata | trk_itr_slip;
+    if (trk_rd_sel[SEL_EQ_CFG]) trk_rdata = trk_rdata | trk_eq_cfg;
+    if (trk_rd_sel[SEL_DET_CFG]) trk_rdata = trk_rdata | trk_det_cfg;
+    if (trk_rd_sel[SEL_DET_TARGET]) trk_rdata = trk_rdata | trk_det_target;
+    if (trk_rd_sel[SEL_STAT_CFG]) trk_rdata = trk_rdata | trk_stat_cfg;
+    if (trk_rd_sel[SEL_SYNC_PATTERN]) trk_rdata = trk_rdata | trk_sync_pattern;
+    if (trk_rd_sel[SEL_SYNC_CFG]) trk_rdata = trk_rdata | trk_sync_cfg;
+    if (trk_rd_sel[SEL_RESYNC_PATTERN]) trk_rdata = trk_rdata | trk_resync_pattern;
+    if (trk_rd_sel[SEL_RESYNC_CFG]) trk_rdata = trk_rdata | trk_resync_cfg;
+    if (trk_rd_sel[SEL_SECTOR_CFG]) trk_rdata = trk_rdata | trk_sector_cfg;
+    if (trk_rd_sel[SEL_SECTOR_CFG2]) trk_rdata = trk_rdata | trk_sector_cfg2;
+    if (trk_rd_sel[SEL_PRE_CFG]) trk_rdata = trk_rdata | trk_pre_cfg;
+    if (trk_rd_sel[SEL_WR_CFG]) trk_rdata = trk_rdata | trk_wr_cfg;
+    if (trk_rd_sel[SEL_WR_PERIOD]) trk_rdata = trk_rdata | trk_wr_period;
+    if (trk_rd_sel[SEL_LOOP_FREQ])
+      trk_rdata[PERIOD_W-1:0] = trk_rdata[PERIOD_W-1:0] | trk_loop_freq;
+    if (trk_rd_sel[SEL_LOOP_GAIN]) trk_rdata = trk_rdata | trk_loop_gain;
+    if (trk_rd_sel[SEL_COUNT])
+      trk_rdata[TRK_CNT_W-1:0] = trk_rdata[TRK_CNT_W-1:0] | trk_count_rdata;
   end
 
   // register images
-  assign trk_ctrl = {{(32 - CTRL_BITS) {1'b0}}, trk_ctrl_q};
-  assign trk_bit_period = {{(32 - PERIOD_W) {1'b0}}, trk_bit_period_q};
-  assign trk_start_phase = {{(32 - PHASE_W) {1'b0}}, trk_start_phase_q};
-  assign trk_fe_dc = {16'd0, trk_fe_dc_q};
-  assign trk_fe_asym = {22'd0, trk_fe_asym_q};
-  assign trk_fe_ta = {12'd0, trk_fe_ta_q};
-  assign trk_fe_dropout = {12'd0, trk_fe_dropout_q};
-  assign trk_agc_cfg = {8'd0, trk_vga_q, 6'd0, trk_fine_gain_q};
-  assign trk_agc_loop = 32'd0;
-  assign trk_itr_loop = 32'd0;
-  assign trk_itr_slip = 32'd0;
-  assign trk_eq_cfg = 32'd0;
-  assign trk_det_cfg = {20'd0, trk_det_cfg_q};
-  assign trk_det_target = {{(32 - 3 * TGT_W) {1'b0}}, trk_det_target_q};
+  assign trk_ctrl = {{(REG_W - CTRL_BITS) {1'b0}}, trk_ctrl_q};
+  assign trk_bit_period = {{(REG_W - PERIOD_W) {1'b0}}, trk_bit_period_q};
+  assign trk_start_phase = {{(REG_W - PHASE_W) {1'b0}}, trk_start_phase_q};
+  assign trk_fe_dc = {{(REG_W - FE_DC_W) {1'b0}}, trk_fe_dc_q};
+  assign trk_fe_asym = {{(REG_W - FE_ASYM_W) {1'b0}}, trk_fe_asym_q};
+  assign trk_fe_ta = {{(REG_W - FE_DET_W) {1'b0}}, trk_fe_ta_q};
+  assign trk_fe_dropout = {{(REG_W - FE_DET_W) {1'b0}}, trk_fe_dropout_q};
+  assign trk_agc_cfg = {
+    {(REG_W - GAIN_VGA_LSB - VGA_W) {1'b0}},
+    trk_vga_q,
+    {(GAIN_VGA_LSB - FGAIN_W) {1'b0}},
+    trk_fine_gain_q
+  };
+  assign trk_agc_loop = trk_agc_loop_q;
+  assign trk_itr_loop = trk_itr_loop_q;
+  assign trk_itr_slip = trk_itr_slip_q;
+  assign trk_eq_cfg = trk_eq_cfg_q;
+  assign trk_det_cfg = {{(REG_W - DET_CFG_W) {1'b0}}, trk_det_cfg_q};
+  assign trk_det_target = {{(REG_W - 3 * TGT_W) {1'b0}}, trk_det_target_q};
+  assign trk_stat_cfg = trk_stat_cfg_q;
   assign trk_sync_pattern = trk_sync_pattern_q;
   assign trk_sync_cfg = trk_sync_cfg_q;
   assign trk_resync_pattern = trk_resync_pattern_q;
   assign trk_resync_cfg = trk_resync_cfg_q;
-  assign trk_sector_cfg = {4'd0, trk_train_len_q, 4'd0, trk_codewords_q};
-  assign trk_sector_cfg2 = {28'd0, trk_miss_limit_q};
+  assign trk_sector_cfg = {
+    {(REG_W - SECTOR_TRAIN_LSB - TRAIN_W) {1'b0}},
+    trk_train_len_q,
+    {(SECTOR_TRAIN_LSB - ROW_W) {1'b0}},
+    trk_codewords_q
+  };
+  assign trk_sector_cfg2 = {{(REG_W - MISS_W) {1'b0}}, trk_miss_limit_q};
+  assign trk_pre_cfg = trk_pre_cfg_q;
+  assign trk_wr_cfg = trk_wr_cfg_q;
+  assign trk_wr_period = trk_wr_period_q;
 
 endmodule

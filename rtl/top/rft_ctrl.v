@@ -8,44 +8,50 @@ module rft_ctrl #(
     parameter integer TRACKS_PER_LANE = 4,
     parameter integer FIR_TAPS = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // APB3
-    input  wire [17:0] paddr,
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [31:0] pwdata,
-    output reg  [31:0] prdata,
-    output reg         pready,
-    output reg         pslverr,
-
-    // lane register bus
-    output reg  [   NUM_LANES-1:0] ctrl_lreg_req,
-    output reg                     ctrl_lreg_write,
-    output reg  [             1:0] ctrl_lreg_track,
-    output reg  [            11:0] ctrl_lreg_addr,
-    output reg  [            31:0] ctrl_lreg_wdata,
-    input  wire [   NUM_LANES-1:0] lane_lreg_ack,
-    input  wire [NUM_LANES*32-1:0] lane_lreg_rdata,
-    input  wire [   NUM_LANES-1:0] lane_lreg_err,
-    input  wire [   NUM_LANES-1:0] lane_lreg_irq,
-
-    // output scheduler
-    output wire [31:0] ctrl_out_cfg,
-    input  wire        out_overflow,
-
-    output reg irq
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    ctrl_lreg_req,
+    ctrl_lreg_write,
+    ctrl_lreg_track,
+    ctrl_lreg_addr,
+    ctrl_lreg_wdata,
+    lane_lreg_ack,
+    lane_lreg_rdata,
+    lane_lreg_err,
+    lane_lreg_irq,
+    ctrl_out_cfg,
+    out_overflow,
+    ctrl_ppp_cfg,
+    ctrl_ppp_event_list,
+    irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NL = NUM_LANES;
-  localparam integer REG_W = 32;
+  localparam integer REG_W = APB_DATA_W;
+  localparam integer LANE_SEL_W = 3;
+  localparam integer MAX_LANES = 8;
+  localparam integer PPP_EVENT_W = 17;
+  localparam integer PPP_INDEX_LSB = 2;
+  localparam integer PPP_INDEX_W = 3;
+  localparam integer PPP_BLOCK_LSB = PPP_INDEX_LSB + PPP_INDEX_W;
   localparam [7:0] SKEW_LIMIT_RESET = 8'd64;
   localparam integer SUMMARY_GLOBAL = 8;
+  localparam integer CONFIG_TPL_LSB = 4;
+  localparam integer SUMMARY_W = SUMMARY_GLOBAL + 1;
+  localparam integer CONFIG_TAPS_LSB = 8;
   localparam [ADDR_BLOCK_W-1:0] LANE_COUNT = NL[ADDR_BLOCK_W-1:0];
   localparam [ADDR_BLOCK_W-1:0] GLOBAL_BLOCK = BLOCK_GLOBAL[ADDR_BLOCK_W-1:0];
   localparam [SLOT_W:0] TPL_COUNT = TRACKS_PER_LANE[SLOT_W:0];
@@ -55,11 +61,36 @@ module rft_ctrl #(
   localparam [1:0] ST_LANE = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
 
+  input wire clk;
+  input wire rst_n;
+  input wire [APB_ADDR_W-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [APB_DATA_W-1:0] pwdata;
+  output reg [APB_DATA_W-1:0] prdata;
+  output reg pready;
+  output reg pslverr;
+  output reg [NUM_LANES-1:0] ctrl_lreg_req;
+  output reg ctrl_lreg_write;
+  output reg [SLOT_W-1:0] ctrl_lreg_track;
+  output reg [REG_OFS_W-1:0] ctrl_lreg_addr;
+  output reg [REG_W-1:0] ctrl_lreg_wdata;
+  input wire [NUM_LANES-1:0] lane_lreg_ack;
+  input wire [NUM_LANES*REG_W-1:0] lane_lreg_rdata;
+  input wire [NUM_LANES-1:0] lane_lreg_err;
+  input wire [NUM_LANES-1:0] lane_lreg_irq;
+  output wire [REG_W-1:0] ctrl_out_cfg;
+  input wire out_overflow;
+  output wire [REG_W-1:0] ctrl_ppp_cfg;
+  output wire [NUM_PPP_EVENTS*REG_W-1:0] ctrl_ppp_event_list;
+  output reg irq;
+
   reg     [             1:0] ctrl_state;
-  reg     [             2:0] ctrl_lane_s1;
-  reg     [            11:0] ctrl_offset_s1;
+  reg     [  LANE_SEL_W-1:0] ctrl_lane_s1;
+  reg     [   REG_OFS_W-1:0] ctrl_offset_s1;
   reg                        ctrl_write_s1;
-  reg     [SKEW_LIMIT_W-1:0] ctrl_wdata_s1;
+  reg     [ PPP_EVENT_W-1:0] ctrl_wdata_s1;
   reg                        ctrl_global_s1;
 
   // global registers
@@ -67,23 +98,27 @@ module rft_ctrl #(
   reg                        ctrl_irq_status;
   reg                        ctrl_irq_enable;
   reg     [       CNT_W-1:0] ctrl_overflow_count;
+  reg     [       REG_W-1:0] ctrl_ppp_cfg_q;
+  reg     [       REG_W-1:0] ctrl_ppp_event_q    [0:NUM_PPP_EVENTS-1];
 
   wire                       ctrl_setup;
-  wire    [             3:0] ctrl_block;
-  wire    [             1:0] ctrl_track;
+  wire    [ADDR_BLOCK_W-1:0] ctrl_block;
+  wire    [      SLOT_W-1:0] ctrl_track;
   wire                       ctrl_lane_ok;
   wire                       ctrl_global_ok;
   wire                       ctrl_global_wr;
   wire                       ctrl_ppp_event_sel;
-  reg     [            31:0] ctrl_global_rdata;
+  reg     [       REG_W-1:0] ctrl_global_rdata;
   reg                        ctrl_global_hit;
   wire                       ctrl_lane_ack;
-  wire    [            31:0] ctrl_lane_rdata;
+  wire    [       REG_W-1:0] ctrl_lane_rdata;
   wire                       ctrl_lane_err;
-  wire    [             8:0] ctrl_summary;
+  wire    [   SUMMARY_W-1:0] ctrl_summary;
   reg     [          NL-1:0] ctrl_lane_sel;
-  reg     [             7:0] ctrl_lane_irq_all;
+  reg     [   MAX_LANES-1:0] ctrl_lane_irq_all;
+  wire    [ PPP_INDEX_W-1:0] ctrl_ppp_index;
   integer                    lane;
+  integer                    evt;
 
   // request decode in the setup phase
   assign ctrl_setup = psel && !penable && (ctrl_state == ST_IDLE);
@@ -102,19 +137,19 @@ module rft_ctrl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_state <= ST_IDLE;
-      ctrl_lane_s1 <= 3'd0;
-      ctrl_offset_s1 <= 12'd0;
+      ctrl_lane_s1 <= {LANE_SEL_W{1'b0}};
+      ctrl_offset_s1 <= {REG_OFS_W{1'b0}};
       ctrl_write_s1 <= 1'b0;
-      ctrl_wdata_s1 <= {SKEW_LIMIT_W{1'b0}};
+      ctrl_wdata_s1 <= {PPP_EVENT_W{1'b0}};
       ctrl_global_s1 <= 1'b0;
       ctrl_lreg_req <= {NL{1'b0}};
       ctrl_lreg_write <= 1'b0;
-      ctrl_lreg_track <= 2'd0;
-      ctrl_lreg_addr <= 12'd0;
-      ctrl_lreg_wdata <= 32'd0;
+      ctrl_lreg_track <= {SLOT_W{1'b0}};
+      ctrl_lreg_addr <= {REG_OFS_W{1'b0}};
+      ctrl_lreg_wdata <= {REG_W{1'b0}};
       pready <= 1'b0;
       pslverr <= 1'b0;
-      prdata <= 32'd0;
+      prdata <= {REG_W{1'b0}};
     end else begin
       ctrl_lreg_req <= {NL{1'b0}};
       pready <= 1'b0;
@@ -122,10 +157,10 @@ module rft_ctrl #(
       case (ctrl_state)
         ST_IDLE: begin
           if (ctrl_setup) begin
-            ctrl_lane_s1   <= ctrl_block[2:0];
+            ctrl_lane_s1   <= ctrl_block[LANE_SEL_W-1:0];
             ctrl_offset_s1 <= paddr[REG_OFS_W-1:0];
             ctrl_write_s1  <= pwrite;
-            ctrl_wdata_s1  <= pwdata[SKEW_LIMIT_W-1:0];
+            ctrl_wdata_s1  <= pwdata[PPP_EVENT_W-1:0];
             ctrl_global_s1 <= ctrl_global_ok;
             if (ctrl_lane_ok) begin
               ctrl_lreg_req <= ctrl_lane_sel;
@@ -143,14 +178,14 @@ module rft_ctrl #(
           if (ctrl_lane_ack) begin
             pready <= 1'b1;
             pslverr <= ctrl_lane_err;
-            prdata <= ctrl_write_s1 ? 32'd0 : ctrl_lane_rdata;
+            prdata <= ctrl_write_s1 ? {REG_W{1'b0}} : ctrl_lane_rdata;
             ctrl_state <= ST_IDLE;
           end
         end
         ST_DONE: begin
           pready <= 1'b1;
           pslverr <= !(ctrl_global_s1 && ctrl_global_hit);
-          prdata <= (ctrl_write_s1 || !ctrl_global_s1) ? 32'd0 : ctrl_global_rdata;
+          prdata <= (ctrl_write_s1 || !ctrl_global_s1) ? {REG_W{1'b0}} : ctrl_global_rdata;
           ctrl_state <= ST_IDLE;
         end
         default: ctrl_state <= ST_IDLE;
@@ -166,18 +201,37 @@ module rft_ctrl #(
   // global registers, written in the cycle after the setup phase
   assign ctrl_global_wr = (ctrl_state == ST_DONE) && ctrl_global_s1 && ctrl_write_s1 &&
       ctrl_global_hit;
-  assign ctrl_ppp_event_sel = (ctrl_offset_s1[11:5] == R_GLB_PPP_EVENT_BASE[11:5]);
+  assign ctrl_ppp_event_sel = (ctrl_offset_s1[REG_OFS_W-1:PPP_BLOCK_LSB] ==
+                               R_GLB_PPP_EVENT_BASE[REG_OFS_W-1:PPP_BLOCK_LSB]);
+  assign ctrl_ppp_index = ctrl_offset_s1[PPP_INDEX_LSB+:PPP_INDEX_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_skew_limit <= SKEW_LIMIT_RESET;
       ctrl_irq_enable <= 1'b0;
+      ctrl_ppp_cfg_q  <= {REG_W{1'b0}};
     end else if (ctrl_global_wr) begin
       case (ctrl_offset_s1)
-        R_GLB_OUT_CFG: ctrl_skew_limit <= ctrl_wdata_s1;
+        R_GLB_OUT_CFG: ctrl_skew_limit <= ctrl_wdata_s1[SKEW_LIMIT_W-1:0];
         R_GLB_IRQ_ENABLE: ctrl_irq_enable <= ctrl_wdata_s1[0];
+        R_GLB_PPP_CFG:
+        ctrl_ppp_cfg_q <= {{(REG_W - PPP_EVENT_W) {1'b0}}, ctrl_wdata_s1} & MASK_GLB_PPP_CFG;
         default: ;
       endcase
+    end
+  end
+
+  // post-processor event list
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (evt = 0; evt < NUM_PPP_EVENTS; evt = evt + 1) ctrl_ppp_event_q[evt] <= {REG_W{1'b0}};
+    end else begin
+      for (evt = 0; evt < NUM_PPP_EVENTS; evt = evt + 1) begin
+        if (ctrl_global_wr && ctrl_ppp_event_sel && (ctrl_ppp_index == evt[PPP_INDEX_W-1:0])) begin
+          ctrl_ppp_event_q[evt] <= {{(REG_W - PPP_EVENT_W) {1'b0}}, ctrl_wdata_s1} &
+              MASK_GLB_PPP_EVENT;
+        end
+      end
     end
   end
 
@@ -199,7 +253,7 @@ module rft_ctrl #(
   end
 
   always @(*) begin
-    ctrl_lane_irq_all = 8'd0;
+    ctrl_lane_irq_all = {MAX_LANES{1'b0}};
     ctrl_lane_irq_all[NL-1:0] = lane_lreg_irq;
   end
 
@@ -212,26 +266,37 @@ module rft_ctrl #(
 
   // global read decode
   always @(*) begin
-    ctrl_global_rdata = 32'd0;
+    ctrl_global_rdata = {REG_W{1'b0}};
     ctrl_global_hit   = 1'b1;
     case (ctrl_offset_s1)
       R_GLB_ID: ctrl_global_rdata = RDC_ID_VALUE;
       R_GLB_CONFIG: begin
-        ctrl_global_rdata[3:0]  = NUM_LANES[3:0];
-        ctrl_global_rdata[7:4]  = TRACKS_PER_LANE[3:0];
-        ctrl_global_rdata[12:8] = FIR_TAPS[4:0];
+        ctrl_global_rdata[CONFIG_TPL_LSB-1:0] = NUM_LANES[CONFIG_TPL_LSB-1:0];
+        ctrl_global_rdata[CONFIG_TAPS_LSB-1:CONFIG_TPL_LSB] =
+            TRACKS_PER_LANE[CONFIG_TAPS_LSB-CONFIG_TPL_LSB-1:0];
+        ctrl_global_rdata[CONFIG_TAPS_LSB+:5] = FIR_TAPS[4:0];
       end
       R_GLB_OUT_CFG: ctrl_global_rdata[SKEW_LIMIT_W-1:0] = ctrl_skew_limit;
       R_GLB_IRQ_SUMMARY: ctrl_global_rdata[SUMMARY_GLOBAL:0] = ctrl_summary;
       R_GLB_IRQ_STATUS: ctrl_global_rdata[0] = ctrl_irq_status;
       R_GLB_IRQ_ENABLE: ctrl_global_rdata[0] = ctrl_irq_enable;
       R_GLB_OVERFLOW_COUNT: ctrl_global_rdata[CNT_W-1:0] = ctrl_overflow_count;
-      // reserved, read as zero
-      R_GLB_PPP_CFG: ;
-      default: ctrl_global_hit = ctrl_ppp_event_sel;
+      R_GLB_PPP_CFG: ctrl_global_rdata = ctrl_ppp_cfg_q;
+      default: begin
+        ctrl_global_hit   = ctrl_ppp_event_sel;
+        ctrl_global_rdata = ctrl_ppp_event_sel ? ctrl_ppp_event_q[ctrl_ppp_index] : {REG_W{1'b0}};
+      end
     endcase
   end
 
-  assign ctrl_out_cfg = {{(32 - SKEW_LIMIT_W) {1'b0}}, ctrl_skew_limit};
+  assign ctrl_out_cfg = {{(REG_W - SKEW_LIMIT_W) {1'b0}}, ctrl_skew_limit};
+  assign ctrl_ppp_cfg = ctrl_ppp_cfg_q;
+
+  genvar list;
+  generate
+    for (list = 0; list < NUM_PPP_EVENTS; list = list + 1) begin : g_ppp_event
+      assign ctrl_ppp_event_list[list*REG_W+:REG_W] = ctrl_ppp_event_q[list];
+    end
+  endgenerate
 
 endmodule

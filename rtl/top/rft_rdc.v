@@ -4,89 +4,116 @@ module rft_rdc #(
     parameter integer TRACKS_PER_LANE = 4,
     parameter integer FIR_TAPS = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // ADC samples, one per lane and clock
-    input wire [NUM_LANES*8-1:0] adc_sample,
-    input wire [  NUM_LANES-1:0] adc_frame,
-
-    // AFE control bus per lane
-    output wire [  NUM_LANES-1:0] afe_valid,
-    output wire [NUM_LANES*2-1:0] afe_track,
-    output wire [NUM_LANES*8-1:0] afe_vga,
-    output wire [NUM_LANES*8-1:0] afe_offset,
-
-    // write data per track
-    input  wire [NUM_LANES*TRACKS_PER_LANE*8-1:0] wr_tdata,
-    input  wire [  NUM_LANES*TRACKS_PER_LANE-1:0] wr_tvalid,
-    output wire [  NUM_LANES*TRACKS_PER_LANE-1:0] wr_tready,
-    input  wire [  NUM_LANES*TRACKS_PER_LANE-1:0] wr_tlast,
-
-    // writer bus per lane
-    output wire [                NUM_LANES-1:0] wb_strobe,
-    output wire [              NUM_LANES*2-1:0] wb_track,
-    output wire [                NUM_LANES-1:0] wb_nrz,
-    output wire [              NUM_LANES*3-1:0] wb_precomp,
-    output wire [NUM_LANES*TRACKS_PER_LANE-1:0] wb_gate,
-
-    // APB3 register port
-    input  wire [17:0] paddr,
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [31:0] pwdata,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-
-    // soft-bit output stream
-    output wire [63:0] m_axis_tdata,
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire        m_axis_tlast,
-    output wire [31:0] m_axis_tuser,
-
-    output wire irq
+    clk,
+    rst_n,
+    adc_sample,
+    adc_frame,
+    afe_valid,
+    afe_track,
+    afe_vga,
+    afe_offset,
+    wr_tdata,
+    wr_tvalid,
+    wr_tready,
+    wr_tlast,
+    wb_strobe,
+    wb_track,
+    wb_nrz,
+    wb_precomp,
+    wb_gate,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast,
+    m_axis_tuser,
+    irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NL = NUM_LANES;
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
+  localparam integer REG_W = APB_DATA_W;
+  localparam integer BYTE_W = 8;
+  localparam integer PPP_LIST_W = NUM_PPP_EVENTS * REG_W;
 
-  wire             sys_rst_n;
+  input wire clk;
+  input wire rst_n;
+  input wire [NL*ADC_W-1:0] adc_sample;
+  input wire [NL-1:0] adc_frame;
+  output wire [NL-1:0] afe_valid;
+  output wire [NL*SLOT_W-1:0] afe_track;
+  output wire [NL*VGA_W-1:0] afe_vga;
+  output wire [NL*OFS_W-1:0] afe_offset;
+  input wire [NT*BYTE_W-1:0] wr_tdata;
+  input wire [NT-1:0] wr_tvalid;
+  output wire [NT-1:0] wr_tready;
+  input wire [NT-1:0] wr_tlast;
+  output wire [NL-1:0] wb_strobe;
+  output wire [NL*SLOT_W-1:0] wb_track;
+  output wire [NL-1:0] wb_nrz;
+  output wire [NL*PRECOMP_W-1:0] wb_precomp;
+  output wire [NT-1:0] wb_gate;
+  input wire [APB_ADDR_W-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [APB_DATA_W-1:0] pwdata;
+  output wire [APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire [AXIS_W-1:0] m_axis_tdata;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire m_axis_tlast;
+  output wire [TUSER_W-1:0] m_axis_tuser;
+  output wire irq;
+
+  wire                  sys_rst_n;
 
   // lane register bus
-  wire [   NL-1:0] ctrl_lreg_req;
-  wire             ctrl_lreg_write;
-  wire [      1:0] ctrl_lreg_track;
-  wire [     11:0] ctrl_lreg_addr;
-  wire [     31:0] ctrl_lreg_wdata;
-  wire [   NL-1:0] lane_lreg_ack;
-  wire [NL*32-1:0] lane_lreg_rdata;
-  wire [   NL-1:0] lane_lreg_err;
-  wire [   NL-1:0] lane_lreg_irq;
-  wire [     31:0] ctrl_out_cfg;
-  wire             out_overflow;
+  wire [        NL-1:0] ctrl_lreg_req;
+  wire                  ctrl_lreg_write;
+  wire [           1:0] ctrl_lreg_track;
+  wire [          11:0] ctrl_lreg_addr;
+  wire [          31:0] ctrl_lreg_wdata;
+  wire [        NL-1:0] lane_lreg_ack;
+  wire [     NL*32-1:0] lane_lreg_rdata;
+  wire [        NL-1:0] lane_lreg_err;
+  wire [        NL-1:0] lane_lreg_irq;
+  wire [          31:0] ctrl_out_cfg;
+  wire [          31:0] ctrl_ppp_cfg;
+  wire [PPP_LIST_W-1:0] ctrl_ppp_event_list;
+  wire                  out_overflow;
 
   // segment interface
-  wire [   NL-1:0] out_seg_rd_req;
-  wire [ NL*2-1:0] out_seg_rd_track;
-  wire [ NL*3-1:0] out_seg_rd_beat;
-  wire [NL*64-1:0] lane_seg_rd_data;
-  wire [   NL-1:0] out_seg_pop;
-  wire [ NL*2-1:0] out_seg_pop_track;
-  wire [ NT*3-1:0] lane_seg_count;
-  wire [NT*12-1:0] lane_seg_head_row;
-  wire [ NT*9-1:0] lane_seg_head_meta;
-  wire [NT*18-1:0] lane_frm_pos;
-  wire [   NT-1:0] lane_frm_pos_found;
-  wire [   NT-1:0] lane_frm_active;
-  wire [   NT-1:0] lane_enable;
-  wire [NL*16-1:0] out_event;
-  wire [ NL*2-1:0] out_event_track;
+  wire [        NL-1:0] out_seg_rd_req;
+  wire [      NL*2-1:0] out_seg_rd_track;
+  wire [      NL*3-1:0] out_seg_rd_beat;
+  wire [     NL*64-1:0] lane_seg_rd_data;
+  wire [        NL-1:0] out_seg_pop;
+  wire [      NL*2-1:0] out_seg_pop_track;
+  wire [      NT*3-1:0] lane_seg_count;
+  wire [     NT*12-1:0] lane_seg_head_row;
+  wire [      NT*9-1:0] lane_seg_head_meta;
+  wire [     NT*18-1:0] lane_frm_pos;
+  wire [        NT-1:0] lane_frm_pos_found;
+  wire [        NT-1:0] lane_frm_active;
+  wire [        NT-1:0] lane_enable;
+  wire [     NL*16-1:0] out_event;
+  wire [      NL*2-1:0] out_event_track;
 
   rft_reset_sync u_reset_sync (
       .clk(clk),
@@ -120,6 +147,8 @@ module rft_rdc #(
       .lane_lreg_irq(lane_lreg_irq),
       .ctrl_out_cfg(ctrl_out_cfg),
       .out_overflow(out_overflow),
+      .ctrl_ppp_cfg(ctrl_ppp_cfg),
+      .ctrl_ppp_event_list(ctrl_ppp_event_list),
       .irq(irq)
   );
 
@@ -138,6 +167,17 @@ module rft_rdc #(
           .afe_track(afe_track[lane*2+:2]),
           .afe_vga(afe_vga[lane*8+:8]),
           .afe_offset(afe_offset[lane*8+:8]),
+          .wr_tdata(wr_tdata[lane*TPL*BYTE_W+:TPL*BYTE_W]),
+          .wr_tvalid(wr_tvalid[lane*TPL+:TPL]),
+          .wr_tready(wr_tready[lane*TPL+:TPL]),
+          .wr_tlast(wr_tlast[lane*TPL+:TPL]),
+          .wb_strobe(wb_strobe[lane]),
+          .wb_track(wb_track[lane*SLOT_W+:SLOT_W]),
+          .wb_nrz(wb_nrz[lane]),
+          .wb_precomp(wb_precomp[lane*PRECOMP_W+:PRECOMP_W]),
+          .wb_gate(wb_gate[lane*TPL+:TPL]),
+          .ppp_cfg(ctrl_ppp_cfg),
+          .ppp_event_list(ctrl_ppp_event_list),
           .lreg_req(ctrl_lreg_req[lane]),
           .lreg_write(ctrl_lreg_write),
           .lreg_track(ctrl_lreg_track),
@@ -195,14 +235,5 @@ module rft_rdc #(
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser)
   );
-
-  // Write formatter not built yet: the write streams never accept and the
-  // writer bus stays idle.
-  assign wr_tready = {NT{1'b0}};
-  assign wb_strobe = {NL{1'b0}};
-  assign wb_track = {(NL * 2) {1'b0}};
-  assign wb_nrz = {NL{1'b0}};
-  assign wb_precomp = {(NL * 3) {1'b0}};
-  assign wb_gate = {NT{1'b0}};
 
 endmodule
