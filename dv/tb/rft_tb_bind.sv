@@ -67,6 +67,22 @@ bind rft_frm rft_chk_slot #(
 // unit checkers, connected by name inside their unit
 bind rft_ctrl rft_chk_ctrl #(.NUM_LANES(NUM_LANES)) u_chk_ctrl (.*);
 bind rft_lregs rft_chk_lregs u_chk_lregs (.*);
+bind rft_wfmt rft_chk_wfmt #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_wfmt (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_tvalid(wr_tvalid),
+    .wr_tready(wr_tready),
+    .lregs_trk_ctrl(lregs_trk_ctrl),
+    .wb_strobe(wb_strobe),
+    .wb_track(wb_track),
+    .wb_nrz(wb_nrz),
+    .wb_precomp(wb_precomp),
+    .wb_gate(wb_gate),
+    .wfmt_event(wfmt_event),
+    .wfmt_fill_h(wfmt_fill_h)
+);
 bind rft_fe rft_chk_fe #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_fe (.*);
 bind rft_agc rft_chk_agc #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_agc (.*);
 bind rft_eq rft_chk_eq #(
