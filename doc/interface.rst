@@ -265,7 +265,26 @@ that no flops are spent on them until their unit exists. The COUNT type RC
 means that any write clears the counter.
 
 FIR_COEF[i] exists for i below ``FIR_TAPS``. After reset the main tap,
-i = ``FIR_TAPS`` / 2 rounded down, is 0x100 and the others are zero.
+i = ``FIR_TAPS`` / 2 rounded down, is 0x100 and the others are zero. While
+the LMS loop runs, the taps other than the main tap change on their own. A
+FIR_COEF access is served in the track's next slot at the equalizer input,
+so ``pready`` follows the request by two to five cycles plus the register
+port's own latency, and no track's words wait. A write sets the tap exactly
+and cancels the track's LMS step of that slot, and a read returns the value
+before that step. An LMS update of another track in the same cycle is not
+affected. The equalizer chapter gives the cycle-level rules.
+
+**EQ_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      LMS_EN         Run the track's LMS update (reset 0)
+6:4    STEP           Step size μ = 2^−(17+STEP) per squared ADC code
+                      (reset 0)
+====== ============== ===================================================
+
+The other bits are reserved. TRK_CTRL.ADAPT_HOLD also holds the LMS update.
 
 **TRK_CTRL**
 

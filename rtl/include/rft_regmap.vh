@@ -57,6 +57,11 @@ localparam integer F_CTRL_CTX_RESET = 8;
 localparam integer F_CTRL_PHASE_LOAD = 9;
 localparam integer F_CTRL_SECTOR_ARM = 10;
 
+// EQ_CFG fields
+localparam integer F_EQ_LMS_EN = 0;
+localparam integer F_EQ_STEP_LSB = 4;
+localparam integer EQ_STEP_W = 3;
+
 // global registers
 localparam [11:0] R_GLB_ID = 12'h000;
 localparam [11:0] R_GLB_CONFIG = 12'h004;
@@ -80,7 +85,7 @@ localparam [31:0] MASK_ITR_LOOP = 32'h0000_0000;
 localparam [31:0] RESET_ITR_LOOP = 32'h0000_0000;
 localparam [31:0] MASK_ITR_SLIP = 32'h0000_0000;
 localparam [31:0] RESET_ITR_SLIP = 32'h0000_0000;
-localparam [31:0] MASK_EQ_CFG = 32'h0000_0000;
+localparam [31:0] MASK_EQ_CFG = 32'h0000_0071;
 localparam [31:0] RESET_EQ_CFG = 32'h0000_0000;
 localparam [31:0] MASK_STAT_CFG = 32'h0000_0000;
 localparam [31:0] RESET_STAT_CFG = 32'h0000_0000;
