@@ -2,6 +2,7 @@
 +incdir+include
 lane/rft_agc.v
 lane/rft_eq.v
+lane/rft_eq_lms.v
 lane/rft_fe.v
 lane/rft_frm.v
 lane/rft_itr.v

@@ -1,8 +1,9 @@
-// Baud-rate FIR equalizer of one lane with per-track coefficients. Each
-// track's delay line and coefficient set ride in four-entry rings that step
-// with the slot, so the FIR_TAPS multipliers always see the line and the
-// coefficients of the word they work on. Register accesses to the
-// coefficients wait for the track's own slot and never stall the words.
+// Baud-rate FIR equalizer of one lane with per-track coefficients and a
+// delayed LMS update. Each track's delay line and coefficient set ride in
+// four-entry rings that step with the slot, so the FIR_TAPS multipliers always
+// see the line and the coefficients of the word they work on. Register
+// accesses write the ring entry at the input, the LMS writes it two stages
+// later, and neither ever stalls the words.
 module rft_eq #(
     parameter integer TRACKS_PER_LANE = 4,
     parameter integer FIR_TAPS = 10
@@ -13,6 +14,11 @@ module rft_eq #(
     itr_track,
     itr_sample,
     itr_flags,
+    tdet_valid,
+    tdet_track,
+    tdet_y,
+    tdet_s,
+    tdet_flags,
     lregs_trk_ctrl,
     lregs_eq_cfg,
     lregs_ureg_req,
@@ -49,6 +55,10 @@ module rft_eq #(
   // coefficients and their register window
   localparam integer COEF_FRAC = 8;
   localparam integer COEF_SET_W = TAPS * COEF_W;
+  localparam integer LMS_FRAC_W = 10;
+  localparam integer FRAC_SET_W = TAPS * LMS_FRAC_W;
+  localparam integer PAIR_LOW = MAIN_TAP - 1;
+  localparam integer PAIR_HIGH = MAIN_TAP + 1;
   localparam integer WINDOW_LSB = 6;
   localparam integer INDEX_LSB = 2;
   localparam integer INDEX_W = WINDOW_LSB - INDEX_LSB;
@@ -58,13 +68,24 @@ module rft_eq #(
   localparam [COEF_SET_W-1:0] COEF_RESET = {{(COEF_SET_W - COEF_W) {1'b0}}, COEF_ONE} <<
       (MAIN_TAP * COEF_W);
 
-  // delay line entry: samples, FREEZE of every tap, ERASE and SLIP up to the main tap
+  // The line reaches back over the tentative detector's delay, plus one word
+  // for a track whose next interpolant entered before the error came back.
+  localparam integer HIST = TAPS + TDET_DELAY + 1;
+
+  // delay line entry: samples and FREEZE of the history, marks up to the main tap
   localparam integer MARK_TAPS = MAIN_TAP + 1;
   localparam integer LINE_SMP_LSB = 0;
-  localparam integer LINE_FRZ_LSB = TAPS * X_W;
-  localparam integer LINE_ERASE_LSB = LINE_FRZ_LSB + TAPS;
+  localparam integer LINE_FRZ_LSB = HIST * X_W;
+  localparam integer LINE_ERASE_LSB = LINE_FRZ_LSB + HIST;
   localparam integer LINE_SLIP_LSB = LINE_ERASE_LSB + MARK_TAPS;
-  localparam integer LINE_W = LINE_SLIP_LSB + MARK_TAPS;
+  localparam integer LINE_PRE_LSB = LINE_SLIP_LSB + MARK_TAPS;
+  localparam integer LINE_W = LINE_PRE_LSB + MARK_TAPS;
+
+  // LMS error
+  localparam integer ERR_W = 6;
+  localparam integer DIFF_W = TDET_S_W + 1;
+  localparam signed [DIFF_W-1:0] ERR_MAX = (1 <<< (ERR_W - 1)) - 1;
+  localparam signed [DIFF_W-1:0] ERR_MIN = -ERR_MAX;
 
   // adder tree
   localparam integer PROD_W = COEF_W + X_W;
@@ -87,8 +108,16 @@ module rft_eq #(
   input wire [SLOT_W-1:0] itr_track;
   input wire [X_W-1:0] itr_sample;
   input wire [FLAG_W-1:0] itr_flags;
+  input wire tdet_valid;
+  input wire [SLOT_W-1:0] tdet_track;
+  input wire [Y_W-1:0] tdet_y;
+  input wire [TDET_S_W-1:0] tdet_s;
+  // Only FREEZE of the error word is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [FLAG_W-1:0] tdet_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
-  // The LMS loop is not built yet, so EQ_CFG is not read.
+  // Only LMS_EN and STEP are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TPL*REG_W-1:0] lregs_eq_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -120,9 +149,10 @@ module rft_eq #(
     end
   endfunction
 
-  // Only ENABLE is read.
+  // Only ENABLE and ADAPT_HOLD are read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] eq_ctrl_s0 = track_reg(lregs_trk_ctrl, itr_track);
+  wire [REG_W-1:0] eq_cfg_s0 = track_reg(lregs_eq_cfg, itr_track);
   /* verilator lint_on UNUSEDSIGNAL */
   wire eq_en_s0 = eq_ctrl_s0[F_CTRL_ENABLE];
 
@@ -181,16 +211,34 @@ module rft_eq #(
   reg [COEF_SET_W-1:0] eq_coef_next_s0;
   reg [COEF_W-1:0] eq_coef_read_s0;
 
+  // LMS fractions ride in a ring of their own. The main tap has none, and the
+  // high pair tap shares the one stored at the low pair tap.
+  reg [FRAC_SET_W-1:0] eq_frac_s0;
+  reg [FRAC_SET_W-1:0] eq_frac_s1;
+  reg [FRAC_SET_W-1:0] eq_frac_s2;
+  reg [FRAC_SET_W-1:0] eq_frac_s3;
+  reg [FRAC_SET_W-1:0] eq_frac_next_s0;
+  wire [COEF_SET_W-1:0] eq_coef_next_s2;
+  wire [FRAC_SET_W-1:0] eq_frac_next_s2;
+  wire eq_ureg_store_s0 = eq_ureg_serve_s0 & eq_ureg_write;
+
   always @(*) begin : coef_port
     integer k;
     eq_coef_next_s0 = eq_coef_s0;
+    eq_frac_next_s0 = eq_frac_s0;
     eq_coef_read_s0 = {COEF_W{1'b0}};
     for (k = 0; k < TAPS; k = k + 1) begin
       if (eq_ureg_index == k[INDEX_W-1:0]) begin
         eq_coef_read_s0 = eq_coef_s0[k*COEF_W+:COEF_W];
-        if (eq_ureg_serve_s0 && eq_ureg_write) eq_coef_next_s0[k*COEF_W+:COEF_W] = eq_ureg_wdata;
+        if (eq_ureg_store_s0) begin
+          eq_coef_next_s0[k*COEF_W+:COEF_W] = eq_ureg_wdata;
+          if (k == PAIR_HIGH) eq_frac_next_s0[PAIR_LOW*LMS_FRAC_W+:LMS_FRAC_W] = {LMS_FRAC_W{1'b0}};
+          else eq_frac_next_s0[k*LMS_FRAC_W+:LMS_FRAC_W] = {LMS_FRAC_W{1'b0}};
+        end
       end
     end
+    eq_frac_next_s0[MAIN_TAP*LMS_FRAC_W+:LMS_FRAC_W]  = {LMS_FRAC_W{1'b0}};
+    eq_frac_next_s0[PAIR_HIGH*LMS_FRAC_W+:LMS_FRAC_W] = {LMS_FRAC_W{1'b0}};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,13 +247,21 @@ module rft_eq #(
       eq_coef_s1   <= COEF_RESET;
       eq_coef_s2   <= COEF_RESET;
       eq_coef_s3   <= COEF_RESET;
+      eq_frac_s0   <= {FRAC_SET_W{1'b0}};
+      eq_frac_s1   <= {FRAC_SET_W{1'b0}};
+      eq_frac_s2   <= {FRAC_SET_W{1'b0}};
+      eq_frac_s3   <= {FRAC_SET_W{1'b0}};
       eq_reg_ack   <= 1'b0;
       eq_reg_rdata <= {APB_DATA_W{1'b0}};
     end else begin
       eq_coef_s1   <= eq_coef_next_s0;
       eq_coef_s2   <= eq_coef_s1;
-      eq_coef_s3   <= eq_coef_s2;
+      eq_coef_s3   <= eq_coef_next_s2;
       eq_coef_s0   <= eq_coef_s3;
+      eq_frac_s1   <= eq_frac_next_s0;
+      eq_frac_s2   <= eq_frac_s1;
+      eq_frac_s3   <= eq_frac_next_s2;
+      eq_frac_s0   <= eq_frac_s3;
       eq_reg_ack   <= eq_ureg_serve_s0;
       eq_reg_rdata <= {APB_DATA_W{1'b0}};
       if (eq_ureg_serve_s0 && !eq_ureg_write) eq_reg_rdata[COEF_W-1:0] <= eq_coef_read_s0;
@@ -220,19 +276,22 @@ module rft_eq #(
 
   // The oldest sample and flags fall off the top of each field.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TAPS*X_W-1:0] eq_smp_s0 = eq_line_s0[LINE_SMP_LSB+:TAPS*X_W];
-  wire [TAPS-1:0] eq_frz_s0 = eq_line_s0[LINE_FRZ_LSB+:TAPS];
+  wire [HIST*X_W-1:0] eq_smp_s0 = eq_line_s0[LINE_SMP_LSB+:HIST*X_W];
+  wire [HIST-1:0] eq_frz_s0 = eq_line_s0[LINE_FRZ_LSB+:HIST];
   wire [MARK_TAPS-1:0] eq_erase_s0 = eq_line_s0[LINE_ERASE_LSB+:MARK_TAPS];
   wire [MARK_TAPS-1:0] eq_slip_s0 = eq_line_s0[LINE_SLIP_LSB+:MARK_TAPS];
+  wire [MARK_TAPS-1:0] eq_pre_s0 = eq_line_s0[LINE_PRE_LSB+:MARK_TAPS];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LINE_W-1:0] eq_line_shift_s0 = {
+    eq_pre_s0[MARK_TAPS-2:0],
+    itr_flags[FLAG_PRE],
     eq_slip_s0[MARK_TAPS-2:0],
     itr_flags[FLAG_SLIP],
     eq_erase_s0[MARK_TAPS-2:0],
     itr_flags[FLAG_ERASE],
-    eq_frz_s0[TAPS-2:0],
+    eq_frz_s0[HIST-2:0],
     itr_flags[FLAG_FREEZE],
-    eq_smp_s0[(TAPS-1)*X_W-1:0],
+    eq_smp_s0[(HIST-1)*X_W-1:0],
     itr_sample
   };
   // A valid word is always filtered, so a word still in flight when ENABLE
@@ -260,6 +319,64 @@ module rft_eq #(
       eq_track_s1 <= itr_track;
     end
   end
+
+  // LMS error word, matched to its regressor
+  //
+  // The error word of step j arrives two frames after z(j + TDET_DELAY)
+  // entered. The line has not yet taken this cycle's word, so its newest
+  // entry is the track's word of the previous frame if that one was valid,
+  // which the output register eq_valid still shows.
+  wire eq_newer_s0 = eq_valid;
+  reg [TAPS*X_W-1:0] eq_regressor_s0;
+  reg eq_regressor_frz_s0;
+
+  always @(*) begin : regressor
+    integer k;
+    eq_regressor_s0 = {(TAPS * X_W) {1'b0}};
+    eq_regressor_frz_s0 = 1'b0;
+    for (k = 0; k < TAPS; k = k + 1) begin
+      if (eq_newer_s0) begin
+        eq_regressor_s0[k*X_W+:X_W] = eq_smp_s0[(TDET_DELAY+1+k)*X_W+:X_W];
+        eq_regressor_frz_s0 = eq_regressor_frz_s0 | eq_frz_s0[TDET_DELAY+1+k];
+      end else begin
+        eq_regressor_s0[k*X_W+:X_W] = eq_smp_s0[(TDET_DELAY+k)*X_W+:X_W];
+        eq_regressor_frz_s0 = eq_regressor_frz_s0 | eq_frz_s0[TDET_DELAY+k];
+      end
+    end
+  end
+
+  wire signed [DIFF_W-1:0] eq_diff_s0 = $signed(
+      {tdet_s[TDET_S_W-1], tdet_s}
+  ) - $signed(
+      {{(DIFF_W - Y_W) {tdet_y[Y_W-1]}}, tdet_y}
+  );
+  // The clamped error fits its low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] eq_clamped_s0 = (eq_diff_s0 > ERR_MAX) ? ERR_MAX :
+      (eq_diff_s0 < ERR_MIN) ? ERR_MIN : eq_diff_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERR_W-1:0] eq_error_s0 = eq_clamped_s0[ERR_W-1:0];
+
+  wire eq_lms_go_s0 = tdet_valid & (tdet_track == itr_track) & eq_slot_settled &
+      eq_cfg_s0[F_EQ_LMS_EN] & ~eq_ctrl_s0[F_CTRL_ADAPT_HOLD] & ~tdet_flags[FLAG_FREEZE] &
+      ~eq_regressor_frz_s0 & ~eq_ureg_store_s0;
+
+  // The LMS writes the ring entry that sits at stage 2 two cycles later,
+  // which belongs to the same track.
+  rft_eq_lms #(
+      .FIR_TAPS(FIR_TAPS)
+  ) u_lms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lms_go_l0(eq_lms_go_s0),
+      .lms_error_l0(eq_error_s0),
+      .lms_step_l0(eq_cfg_s0[F_EQ_STEP_LSB+:EQ_STEP_W]),
+      .lms_regressor_l0(eq_regressor_s0),
+      .lms_coef_l2(eq_coef_s2),
+      .lms_frac_l2(eq_frac_s2),
+      .lms_coef_next_l2(eq_coef_next_s2),
+      .lms_frac_next_l2(eq_frac_next_s2)
+  );
 
   // Stage 1: products summed in pairs, output flags
   wire [ TAPS*PROD_W-1:0] eq_prod_s1;
@@ -292,6 +409,7 @@ module rft_eq #(
     eq_flags_s1[FLAG_ERASE] = eq_valid_s1 & eq_line_s1[LINE_ERASE_LSB+MAIN_TAP];
     eq_flags_s1[FLAG_FREEZE] = eq_valid_s1 & (|eq_frz_s1);
     eq_flags_s1[FLAG_SLIP] = eq_valid_s1 & eq_line_s1[LINE_SLIP_LSB+MAIN_TAP];
+    eq_flags_s1[FLAG_PRE] = eq_valid_s1 & eq_line_s1[LINE_PRE_LSB+MAIN_TAP];
   end
 
   reg eq_valid_s2;

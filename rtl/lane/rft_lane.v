@@ -120,6 +120,17 @@ module rft_lane #(
   wire [    EVT_W-1:0] itr_event;
   wire [   SLOT_W-1:0] itr_event_track;
 
+  // tentative detector, zero until the detector is built
+  wire                 tdet_valid = 1'b0;
+  wire [   SLOT_W-1:0] tdet_track = {SLOT_W{1'b0}};
+  // The decided bit is for the timing and gain loops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 tdet_bit = 1'b0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      Y_W-1:0] tdet_y = {Y_W{1'b0}};
+  wire [ TDET_S_W-1:0] tdet_s = {TDET_S_W{1'b0}};
+  wire [   FLAG_W-1:0] tdet_flags = {FLAG_W{1'b0}};
+
   // equalizer
   wire                 eq_valid;
   wire [   SLOT_W-1:0] eq_track;
@@ -294,6 +305,11 @@ module rft_lane #(
       .itr_track(itr_track),
       .itr_sample(itr_sample),
       .itr_flags(itr_flags),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_eq_cfg(lregs_eq_cfg),
       .lregs_ureg_req(lregs_ureg_req),
