@@ -1,4 +1,4 @@
-// Equalizer word, flag and coefficient access rules, bound to rft_eq
+// Equalizer word, flag, LMS and coefficient access rules, bound to rft_eq
 module rft_chk_eq #(
     parameter int TRACKS_PER_LANE = 4,
     parameter int FIR_TAPS = 10
@@ -8,7 +8,15 @@ module rft_chk_eq #(
     input logic                          itr_valid,
     input logic [                   1:0] itr_track,
     input logic [                   3:0] itr_flags,
+    input logic                          tdet_valid,
+    input logic [                   1:0] tdet_track,
+    input logic [                   3:0] tdet_flags,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_eq_cfg,
+    input logic [       FIR_TAPS*10-1:0] eq_coef_s2,
+    input logic [       FIR_TAPS*10-1:0] eq_coef_next_s2,
+    input logic [       FIR_TAPS*10-1:0] eq_frac_s2,
+    input logic [       FIR_TAPS*10-1:0] eq_frac_next_s2,
     input logic                          lregs_ureg_req,
     input logic                          lregs_ureg_write,
     input logic [                   1:0] lregs_ureg_track,
@@ -36,6 +44,9 @@ module rft_chk_eq #(
   localparam int ACK_MIN = 2;
   localparam int ACK_MAX = 5;
   localparam int SETTLED_AGE = 32;
+  localparam int HIST = MAX_FIR_TAPS + TDET_DELAY + 1;
+  localparam int PAIR_LOW = MAIN_TAP - 1;
+  localparam int PAIR_HIGH = MAIN_TAP + 1;
 
   // coefficient access
   logic chk_hit;
@@ -48,11 +59,16 @@ module rft_chk_eq #(
 
   int chk_since_reset;
 
+  // A track whose LMS may have run no longer matches the written values,
+  // except at the main tap.
+  logic [FRAME_LEN-1:0] chk_adapted;
+
   assign chk_hit = lregs_ureg_req && lregs_ureg_addr[11:6] == R_FIR_COEF_BASE[11:6];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chk_since_reset <= 0;
+      chk_adapted <= '0;
       chk_pend <= 1'b0;
       chk_write <= 1'b0;
       chk_track <= '0;
@@ -63,6 +79,9 @@ module rft_chk_eq #(
       end
     end else begin
       if (chk_since_reset < SETTLED_AGE) chk_since_reset <= chk_since_reset + 1;
+      if (tdet_valid && 32'(tdet_track) < TPL && lregs_eq_cfg[32*tdet_track+F_EQ_LMS_EN]) begin
+        chk_adapted[tdet_track] <= 1'b1;
+      end
       if (chk_hit) begin
         chk_pend  <= 1'b1;
         chk_write <= lregs_ureg_write;
@@ -95,9 +114,10 @@ module rft_chk_eq #(
   assert property (@(posedge clk) disable iff (!rst_n) eq_reg_ack |-> chk_pend)
   else $error("ack without a pending coefficient access");
   a_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) eq_reg_ack && !chk_write |->
-                   eq_reg_rdata == ((32'(chk_index) < FIR_TAPS) ?
-                                    32'(chk_coef[chk_track][chk_index]) : 32'd0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eq_reg_ack && !chk_write && (!chk_adapted[chk_track] || chk_index == MAIN_TAP)
+                   |-> eq_reg_rdata == ((32'(chk_index) < FIR_TAPS) ?
+                                        32'(chk_coef[chk_track][chk_index]) : 32'd0))
   else $error("coefficient read returned %h", eq_reg_rdata);
   // Outputs are checked from the second clock edge in reset on, because the
   // flops are unknown at power-up until the first one. The start flag is set
@@ -120,7 +140,7 @@ module rft_chk_eq #(
   // Reference of the flag rule: per-track flag history of the valid words,
   // cleared while the track is disabled, and the expected flags delayed to
   // the output.
-  logic [FLAG_W-1:0] chk_history[FRAME_LEN][MAX_FIR_TAPS];
+  logic [FLAG_W-1:0] chk_history[FRAME_LEN][HIST];
   logic [FLAG_W-1:0] chk_flags_in;
   logic [FLAG_W-1:0] chk_flags_pipe[LATENCY];
   logic [LATENCY-1:0] chk_valid_pipe;
@@ -139,6 +159,7 @@ module rft_chk_eq #(
       line[0] = itr_flags;
       chk_flags_in[FLAG_ERASE] = line[MAIN_TAP][FLAG_ERASE];
       chk_flags_in[FLAG_SLIP] = line[MAIN_TAP][FLAG_SLIP];
+      chk_flags_in[FLAG_PRE] = line[MAIN_TAP][FLAG_PRE];
       for (int i = 0; i < FIR_TAPS; i++) chk_flags_in[FLAG_FREEZE] |= line[i][FLAG_FREEZE];
     end
   end
@@ -152,7 +173,7 @@ module rft_chk_eq #(
         chk_track_pipe[s] <= '0;
       end
       for (int t = 0; t < FRAME_LEN; t++) begin
-        for (int i = 0; i < MAX_FIR_TAPS; i++) chk_history[t][i] <= '0;
+        for (int i = 0; i < HIST; i++) chk_history[t][i] <= '0;
       end
     end else begin
       if (chk_age != 4'(LATENCY)) chk_age <= chk_age + 4'd1;
@@ -164,12 +185,12 @@ module rft_chk_eq #(
         chk_track_pipe[s] <= chk_track_pipe[s-1];
       end
       if (itr_valid) begin
-        for (int i = MAX_FIR_TAPS - 1; i > 0; i--) begin
+        for (int i = HIST - 1; i > 0; i--) begin
           chk_history[itr_track][i] <= chk_history[itr_track][i-1];
         end
         chk_history[itr_track][0] <= itr_flags;
       end else if (!chk_enabled) begin
-        for (int i = 0; i < MAX_FIR_TAPS; i++) chk_history[itr_track][i] <= '0;
+        for (int i = 0; i < HIST; i++) chk_history[itr_track][i] <= '0;
       end
     end
   end
@@ -186,5 +207,58 @@ module rft_chk_eq #(
   a_invalid_is_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !eq_valid |-> eq_y == '0 && eq_flags == '0)
   else $error("invalid equalizer word carries data or flags");
+
+  // LMS: the error word of step j needs z(j + TDET_DELAY) two frames back,
+  // and its regressor starts behind the word of the previous frame if that
+  // one was valid.
+  logic chk_frozen;
+  logic chk_lms_enabled;
+  always_comb begin
+    int base;
+    base = TDET_DELAY + (chk_valid_pipe[LATENCY-1] ? 1 : 0);
+    chk_frozen = tdet_flags[FLAG_FREEZE];
+    for (int i = 0; i < FIR_TAPS; i++) chk_frozen |= chk_history[itr_track][base+i][FLAG_FREEZE];
+    chk_lms_enabled = 32'(itr_track) < TPL && lregs_eq_cfg[32*itr_track+F_EQ_LMS_EN] &&
+        !lregs_trk_ctrl[32*itr_track+F_CTRL_ADAPT_HOLD];
+  end
+
+  logic chk_still_l0;
+  assign chk_still_l0 = !tdet_valid || chk_frozen || !chk_lms_enabled;
+
+  a_error_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tdet_valid && chk_since_reset == SETTLED_AGE |-> tdet_track == itr_track)
+  else $error("error word for slot %0d arrives in slot %0d", tdet_track, itr_track);
+  a_error_has_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tdet_valid && chk_since_reset == SETTLED_AGE |-> $past(
+      itr_valid, 8
+  ))
+  else $error("error word without an interpolant two frames before");
+
+  a_main_tap_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eq_coef_next_s2[MAIN_TAP*COEF_W+:COEF_W] == eq_coef_s2[MAIN_TAP*COEF_W+:COEF_W])
+  else $error("LMS moved the main tap");
+  a_pair_difference :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      eq_coef_next_s2[PAIR_LOW*COEF_W+:COEF_W]
+  ) - $signed(
+      eq_coef_next_s2[PAIR_HIGH*COEF_W+:COEF_W]
+  ) == $signed(
+      eq_coef_s2[PAIR_LOW*COEF_W+:COEF_W]
+  ) - $signed(
+      eq_coef_s2[PAIR_HIGH*COEF_W+:COEF_W]
+  ))
+  else $error("LMS moved the difference of the taps beside the main tap");
+  a_frozen_still :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_still_l0 |->
+                   ##2 eq_coef_next_s2 == eq_coef_s2 && eq_frac_next_s2 == eq_frac_s2)
+  else $error("a frozen, disabled or missing error word moved a coefficient");
+  a_pair_fraction_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eq_frac_s2[PAIR_HIGH*COEF_W+:COEF_W] == '0 &&
+                   eq_frac_s2[MAIN_TAP*COEF_W+:COEF_W] == '0)
+  else $error("fraction stored at the main tap or the high pair tap");
 
 endmodule

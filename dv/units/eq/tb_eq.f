@@ -1,0 +1,6 @@
+// Unit testbench of the equalizer
+-F ../../../rtl/rft_rdc.f
+-F ../../../rtl/sim.f
+../../checkers/rft_chk_eq.sv
+rft_eq_bind.sv
+tb_eq.sv
