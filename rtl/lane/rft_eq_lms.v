@@ -1,8 +1,8 @@
 // LMS update of the equalizer, shared by the tracks of a lane. Stage L1 forms
-// the error-regressor products, halves the sum of the two pair taps beside
-// the main tap and applies the step shift; stage L2 adds the result to the
-// accumulators of the ring entry that belongs to the same track two cycles
-// later. The main tap is never touched, and both pair taps always get the
+// the error-regressor products and the sum of the two pair taps beside the
+// main tap. Stage L2 applies the rounding step shift, which halves the pair
+// sum, and adds the result to the accumulators of the ring entry that belongs
+// to the same track two cycles later. The main tap is never touched, and both pair taps always get the
 // same update on a shared fraction, so their difference cannot move.
 module rft_eq_lms #(
     parameter integer FIR_TAPS = 10
@@ -93,9 +93,28 @@ module rft_eq_lms #(
   wire signed [PROD_W:0] lms_pair_sum_l1 = {lms_pair_low_l1[PROD_W-1], lms_pair_low_l1} +
       {lms_pair_high_l1[PROD_W-1], lms_pair_high_l1};
 
-  // rounding shift; the bit below the shift is added as a carry in L2
-  reg [TAPS*DELTA_W-1:0] lms_delta_l1;
-  reg [TAPS-1:0] lms_round_l1;
+  reg lms_go_l2;
+  reg [EQ_STEP_W-1:0] lms_step_l2;
+  reg [TAPS*PROD_W-1:0] lms_prod_l2;
+  reg signed [PROD_W:0] lms_pair_sum_l2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lms_go_l2 <= 1'b0;
+      lms_step_l2 <= {EQ_STEP_W{1'b0}};
+      lms_prod_l2 <= {(TAPS * PROD_W) {1'b0}};
+      lms_pair_sum_l2 <= {(PROD_W + 1) {1'b0}};
+    end else begin
+      lms_go_l2 <= lms_go_l1;
+      lms_step_l2 <= lms_step_l1;
+      lms_prod_l2 <= lms_prod_l1;
+      lms_pair_sum_l2 <= lms_pair_sum_l1;
+    end
+  end
+
+  // rounding shift; the bit below the shift goes in as the carry of the add
+  reg [TAPS*DELTA_W-1:0] lms_delta_l2;
+  reg [TAPS-1:0] lms_round_l2;
 
   always @(*) begin : shift
     integer k;
@@ -107,13 +126,13 @@ module rft_eq_lms #(
     /* verilator lint_on UNUSEDSIGNAL */
     reg [EQ_STEP_W-1:0] amount;
     reg pair;
-    lms_delta_l1 = {(TAPS * DELTA_W) {1'b0}};
-    lms_round_l1 = {TAPS{1'b0}};
+    lms_delta_l2 = {(TAPS * DELTA_W) {1'b0}};
+    lms_round_l2 = {TAPS{1'b0}};
     for (k = 0; k < TAPS; k = k + 1) begin
       pair = (k == PAIR_LOW) || (k == PAIR_HIGH);
-      if (pair) value = lms_pair_sum_l1;
-      else value = {lms_prod_l1[k*PROD_W+PROD_W-1], lms_prod_l1[k*PROD_W+:PROD_W]};
-      amount = lms_step_l1;
+      if (pair) value = lms_pair_sum_l2;
+      else value = {lms_prod_l2[k*PROD_W+PROD_W-1], lms_prod_l2[k*PROD_W+:PROD_W]};
+      amount = lms_step_l2;
       if (!pair && amount == {EQ_STEP_W{1'b0}}) begin
         scaled = value;
         half   = {(PROD_W + 1) {1'b0}};
@@ -123,25 +142,9 @@ module rft_eq_lms #(
         scaled = half >>> 1;
       end
       if (k != MAIN_TAP) begin
-        lms_delta_l1[k*DELTA_W+:DELTA_W] = scaled[DELTA_W-1:0];
-        lms_round_l1[k] = half[0];
+        lms_delta_l2[k*DELTA_W+:DELTA_W] = scaled[DELTA_W-1:0];
+        lms_round_l2[k] = half[0];
       end
-    end
-  end
-
-  reg lms_go_l2;
-  reg [TAPS*DELTA_W-1:0] lms_delta_l2;
-  reg [TAPS-1:0] lms_round_l2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lms_go_l2 <= 1'b0;
-      lms_delta_l2 <= {(TAPS * DELTA_W) {1'b0}};
-      lms_round_l2 <= {TAPS{1'b0}};
-    end else begin
-      lms_go_l2 <= lms_go_l1;
-      lms_delta_l2 <= lms_delta_l1;
-      lms_round_l2 <= lms_round_l1;
     end
   end
 

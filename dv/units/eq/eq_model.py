@@ -129,6 +129,8 @@ class Equalizer:
     def __init__(self, taps, tracks_per_lane=SLOTS):
         self.taps = taps
         self.tracks_per_lane = tracks_per_lane
+        self.updates = 0
+        self.skipped = 0
         self.reset()
 
     def reset(self):
@@ -141,8 +143,6 @@ class Equalizer:
         self.input_step = [[None] * 2 for _ in range(SLOTS)]
         self.steps = [0] * SLOTS
         self.outputs = [dict() for _ in range(SLOTS)]
-        self.updates = 0
-        self.skipped = 0
 
     def y_of(self, slot, step):
         return self.outputs[slot].get(step)

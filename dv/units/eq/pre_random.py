@@ -6,11 +6,10 @@ import eq_model as model
 from eq_stim import SLOTS, Scenario, arguments, random_traffic, write_case
 
 
-def main():
-    args = arguments()
+def random_case(args, taps):
     rng = np.random.default_rng(args.seed)
     frames = 3000
-    scenario = Scenario(frames, args.taps, rng)
+    scenario = Scenario(frames, taps, rng)
     random_traffic(scenario, rng)
     for slot in range(SLOTS):
         scenario.set_ctrl(slot, 2, model.CTRL_ENABLE)
@@ -38,7 +37,7 @@ def main():
     cycle = 40
     while cycle < frames * SLOTS - 200:
         slot = int(rng.integers(0, SLOTS))
-        index = int(rng.integers(0, args.taps + 2)) % 16
+        index = int(rng.integers(0, taps + 2)) % 16
         write = int(rng.random() < 0.5)
         scenario.access(cycle, write, slot, index, int(rng.integers(0, 1 << 32)))
         cycle += int(rng.integers(4, 40))
@@ -46,4 +45,4 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    random_case(arguments(), 10)
