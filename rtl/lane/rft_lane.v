@@ -120,17 +120,6 @@ module rft_lane #(
   wire [    EVT_W-1:0] itr_event;
   wire [   SLOT_W-1:0] itr_event_track;
 
-  // tentative detector, zero until the detector is built
-  wire                 tdet_valid = 1'b0;
-  wire [   SLOT_W-1:0] tdet_track = {SLOT_W{1'b0}};
-  // The decided bit is for the timing and gain loops.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 tdet_bit = 1'b0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [      Y_W-1:0] tdet_y = {Y_W{1'b0}};
-  wire [ TDET_S_W-1:0] tdet_s = {TDET_S_W{1'b0}};
-  wire [   FLAG_W-1:0] tdet_flags = {FLAG_W{1'b0}};
-
   // equalizer
   wire                 eq_valid;
   wire [   SLOT_W-1:0] eq_track;
