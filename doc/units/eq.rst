@@ -172,7 +172,7 @@ Otherwise the step is skipped and no accumulator changes.
 Timing
 ~~~~~~
 
-An update is computed in the three cycles after its error word arrives and
+An update is computed in the two cycles after its error word arrives and
 written into the track's ring entry before the track's next slot. Every word
 of the track that enters from the track's next slot on uses the updated
 coefficients, and the word that enters in the same cycle as the error word
@@ -183,17 +183,34 @@ loop delay is D steps plus one frame.
 Stage           Work
 =============== ===================================================
 L0 (input)      Error clamp, regressor select, gating
-L1              N − 1 products, pair sum, rounding shift
-L2              Accumulator add and range check, written into the
-                track's ring entry
+L1              N − 1 products (6 × 10 bits), pair sum
+L2              Rounding shift, accumulator add and range check,
+                written into the track's ring entry
 =============== ===================================================
 
 Convergence
 ~~~~~~~~~~~
 
-The loop must pull a detuned equalizer to the error rate of the right one.
-The convergence test is ``make test TESTS=eq_converge``, which runs the unit
-testbench on a Lorentzian channel.
+We run the loop on a Lorentzian channel with a PW50 of 2.4 bits, 130 codes
+of amplitude and 9 codes of white noise, with the target (40, 0, −40) of a
+least-squares design for that channel. The start is a least-squares design
+for a PW50 of 1.4 bits, scaled to the main tap of the right design because
+the gain loop sets the amplitude. The tentative decisions are replaced by
+the written bits. At STEP = 2 (μ = 2^−19) every track reaches 1.05 times the
+mean squared error of the right design within 600 bits (350 to 600 bits on
+four tracks, measured in 200-bit windows). After the first 1,000 bits a
+4-state detector makes 47 errors in 59,400 bits on the adapted stream and
+59 on the stream of the right design. ``make test TESTS=eq_converge``
+measured these figures, and it fails if a track needs more than 1,000 bits
+or the error count exceeds 1.3 times that of the right design.
+
+The figure follows from the loop's time constants. The detuned start's
+excess error lies mostly in the modes of the regressor autocorrelation with
+the largest eigenvalues, and at μ = 2^−19 these have time constants 1/(μλ) of
+about 130 steps on this channel. Three to four time constants take 400 to
+500 bits. The slowest adapted mode has a time constant near 1,450 steps but
+holds little of the excess error, and the loop delay of D steps plus one
+frame is small against both. Each step of STEP doubles every time constant.
 
 Per-track state, reset and enable
 ---------------------------------
