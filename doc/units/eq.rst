@@ -167,7 +167,8 @@ cycle it arrives:
 * no FIR_COEF write of the same track is served in that cycle, and
 * the unit has left its post-reset wait (see below).
 
-Otherwise the step is skipped and no accumulator changes.
+Otherwise the step is skipped and no accumulator changes. STEP is taken in
+the same cycle as the gating fields.
 
 Timing
 ~~~~~~
