@@ -28,7 +28,11 @@ module rft_chk_wfmt #(
 
   // the bus slot advances by one every cycle
   a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 wb_track == 2'($past(wb_track) + 1));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> wb_track == 2'($past(
+      wb_track
+  ) + 1));
 
   // strobes only for built tracks, and nothing rides a cycle without a strobe
   a_strobe_track :

@@ -162,12 +162,12 @@ module rft_lane #(
   // tentative detector
   // Not every loop that reads this word is wired into this lane yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 tdet_valid;
-  wire [   SLOT_W-1:0] tdet_track;
-  wire                 tdet_bit;
-  wire [      Y_W-1:0] tdet_y;
-  wire [ TDET_S_W-1:0] tdet_s;
-  wire [   FLAG_W-1:0] tdet_flags;
+  wire                    tdet_valid;
+  wire [      SLOT_W-1:0] tdet_track;
+  wire                    tdet_bit;
+  wire [         Y_W-1:0] tdet_y;
+  wire [    TDET_S_W-1:0] tdet_s;
+  wire [      FLAG_W-1:0] tdet_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // detector
