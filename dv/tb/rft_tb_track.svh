@@ -95,7 +95,7 @@ class rft_tb_track;
     afe_width = 2.0;
     speed_offset = 0.0;
     gain_error_db = 0.0;
-    vga_db_per_code = 0.1;
+    vga_db_per_code = 20.0 * $log10(2.0) / 16.0;
     vga_unity = 128;
     ramp_start = 0.0;
     ramp_len = 0.0;

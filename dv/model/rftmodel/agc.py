@@ -63,3 +63,113 @@ def gain_track(samples, gains):
     if isinstance(gains, int):
         gains = [gains] * len(samples)
     return [fine_gain(sample, gain) for sample, gain in zip(samples, gains)]
+
+
+# gain loop
+
+# AGC_LOOP fields as (lsb, width)
+LOOP_EN = (0, 1)
+SEARCH_EN = (1, 1)
+ACQ_SHIFT = (4, 4)
+TRK_SHIFT = (8, 4)
+VGA_LATENCY = (12, 4)
+SEARCH_STEP = (16, 4)
+SEARCH_DWELL = (24, 8)
+
+SETTLE = 96
+G_MAX = (1 << 18) - 1
+VGA_STEP = 16
+EVT_SAT = 0
+
+
+def _clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+@dataclass
+class GainLoopConfig:
+    """AGC_LOOP fields."""
+
+    loop_en: bool
+    acq_shift: int
+    trk_shift: int
+    latency: int
+    search_step: int
+    search_dwell: int
+    search_en: bool
+
+    @classmethod
+    def from_register(cls, value):
+        return cls(bool(field(value, *LOOP_EN)), field(value, *ACQ_SHIFT),
+                   field(value, *TRK_SHIFT), field(value, *VGA_LATENCY),
+                   field(value, *SEARCH_STEP), field(value, *SEARCH_DWELL),
+                   bool(field(value, *SEARCH_EN)))
+
+
+@dataclass
+class GainTrack:
+    """Per-track state of the gain loop."""
+
+    gain: int = 0
+    vga: int = 0
+    hold: int = 0
+    direction: int = 0
+    dwell: int = 0
+    clip: bool = False
+
+    def load(self, agc_cfg):
+        self.gain = field(agc_cfg, 0, 10) << 8
+        self.vga = field(agc_cfg, 16, 8)
+        self.hold = 0
+        self.direction = 0
+        self.dwell = 0
+        self.clip = False
+
+    def slot(self, config, search, acq, hold_hw, saturated, dropout, gerr, derr, load):
+        """One slot of an enabled track with the loop on."""
+        busy = self.hold > 0
+        adapt = not busy and not hold_hw and not search
+        if load is not None:
+            self.gain = load << 8
+        elif adapt:
+            if acq and gerr is not None:
+                self.gain = _clamp(self.gain - ((gerr << 16) >> config.acq_shift), 0, G_MAX)
+            elif not acq and derr is not None:
+                self.gain = _clamp(self.gain - ((derr << 16) >> config.trk_shift), 0, G_MAX)
+
+        self.hold = self.hold - 1 if busy else 0
+        if self.direction and self.hold == SETTLE:
+            self.gain = self.gain >> 1 if self.direction > 0 else min(self.gain << 1, G_MAX)
+            self.direction = 0
+
+        if adapt:
+            settle = max(config.latency, 1) + SETTLE
+            if self.gain >= 1 << 17 and self.vga <= 255 - VGA_STEP:
+                self.vga += VGA_STEP
+                self.direction = 1
+                self.hold = settle
+            elif self.gain < 1 << 15 and self.vga >= VGA_STEP:
+                self.vga -= VGA_STEP
+                self.direction = -1
+                self.hold = settle
+
+        if search and config.search_en:
+            self.clip = self.clip or (saturated and self.dwell >= config.latency)
+            self.dwell = (self.dwell + 1) % 256
+            if self.dwell == config.search_dwell:
+                if self.clip:
+                    self.vga = max(self.vga - config.search_step, 0)
+                elif dropout:
+                    self.vga = min(self.vga + config.search_step, 255)
+                self.dwell = 0
+                self.clip = False
+        else:
+            self.dwell = 0
+            self.clip = False
+
+
+def tentative_gain_error(y, s, flags, freeze_flag):
+    """Pending value of a tentative word, or None when it is not kept."""
+    if s == 0 or flags & freeze_flag:
+        return None
+    return (y - s) if s > 0 else (s - y)

@@ -40,6 +40,7 @@ class Word:
     flags: int = 0
     ofs_code: int = 0
     events: list = dataclass_field(default_factory=list)
+    dropout: bool = False
 
 
 def offset_code(estimate):
@@ -167,10 +168,11 @@ class FrontEnd:
             dc_loop = (views[4](regmap.TRK_CTRL) >> regmap.CTRL_DC_LOOP_EN) & 1
             if not dc_loop:
                 state.estimate = ofs_init << 16
-            return Word(out_cycle, slot, False, ofs_code=offset_code(state.estimate))
+            return Word(out_cycle, slot, False, ofs_code=offset_code(state.estimate),
+                        dropout=state.dropout)
         xq, flags, events, states[slot] = condition(state, samples[port], views, window)
         return Word(out_cycle, slot, True, xq, flags,
-                    offset_code(states[slot].estimate), events)
+                    offset_code(states[slot].estimate), events, states[slot].dropout)
 
 
 def fe_track(samples, registers, window=()):

@@ -8,7 +8,6 @@ which the unit sends it and the slot it belongs to.
 from dataclasses import dataclass, field
 
 from . import regmap
-from .agc import Gain
 from .fe import FrontEnd
 from .frm import Framing
 from .loops import LoopLane
@@ -107,16 +106,15 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0):
         return ShiftedRegisters(replay.track(lane, slot), timing.image)
 
     fe_words = FrontEnd(tracks_per_lane, image, slot_phase).run(adc)
-    agc_words, afe = Gain(tracks_per_lane, image).run(fe_words)
-    # loops: timing recovery, qualifier, equalizer and tentative detector
-    # close through each other, so they run together cycle by cycle
+    # loops: gain, timing recovery, qualifier, equalizer and tentative
+    # detector close through each other, so they run together cycle by cycle
     loops = LoopLane(
         tracks_per_lane, replay.fir_taps, image,
         lambda slot: phase_commands(replay.track(lane, slot), timing),
         lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps, timing),
-        lambda slot: sector_arms(replay.track(lane, slot), timing),
-        lambda slot, cycle: image(slot).value(regmap.AGC_CFG, cycle) & 0x3FF)
-    itr_words, eq_words, tdet_words = loops.run(agc_words)
+        lambda slot: sector_arms(replay.track(lane, slot), timing))
+    agc_words, itr_words, eq_words, tdet_words = loops.run(fe_words)
+    afe = loops.afe
     bmu, acs, sova = Detector(
         tracks_per_lane, image,
         lambda slot: detector_commits(replay.track(lane, slot), timing),

@@ -5,11 +5,13 @@ from bisect import bisect_right
 from dataclasses import dataclass, field as dataclass_field
 
 from . import regmap
+from .agc import LATENCY as AGC_LATENCY, AfeUpdate, GainLoopConfig, GainTrack, fine_gain, \
+    tentative_gain_error
 from .eq import Equalizer
 from .fe import FLAG_FREEZE, Word
 from .fixed import field, sfield
 from .itr import LATENCY as ITR_LATENCY, LoopState, TrackTiming
-from .pqual import ACQ, LOCK, OFF, SEARCH, PreambleConfig, QualifierTrack
+from .pqual import ACQ, OFF, SEARCH, PreambleConfig, QualifierTrack
 from .tdet import TentativeDetector
 
 FLAG_PRE = 8
@@ -55,21 +57,20 @@ class LoopTrace:
 
 
 class LoopLane:
-    """Cycle model of rft_itr, rft_pqual, rft_eq and rft_tdet of one lane.
+    """Cycle model of rft_agc, rft_itr, rft_pqual, rft_eq and rft_tdet of one
+    lane.
 
     image(slot) is the track's register view, itr_commands(slot) gives the
     PHASE_LOAD and TRK_PHASE_STEP pulses, coef_writes(slot) the FIR_COEF
-    accesses and arm_cycles(slot) the SECTOR_ARM pulses. fine_gain(slot,
-    cycle) is the track's fine gain as the gain unit holds it.
+    accesses and arm_cycles(slot) the SECTOR_ARM pulses.
     """
 
     def __init__(self, tracks_per_lane, fir_taps, image, itr_commands, coef_writes,
-                 arm_cycles, fine_gain):
+                 arm_cycles):
         self.tracks_per_lane = tracks_per_lane
         self.image = image
         self.itr_commands = itr_commands
         self.arm_cycles = arm_cycles
-        self.fine_gain = fine_gain
         self.tentative = TentativeDetector(
             tracks_per_lane,
             lambda slot, cycle: image(slot).value(regmap.DET_TARGET, cycle),
@@ -84,7 +85,13 @@ class LoopLane:
         self.freq_state = {slot: Timeline(0) for slot in slots}
         self.enabled_before = {slot: False for slot in slots}
         self.traces = {slot: LoopTrace() for slot in slots}
-        self.pqual_events = []
+        self.gain = {slot: GainTrack() for slot in slots}
+        self.gain_pending = {slot: {"gerr": [], "derr": [], "load": []} for slot in slots}
+        self.gain_state = {slot: Timeline((0, 0)) for slot in slots}
+        self.afe_record = {}
+        self.afe_enabled_before = {}
+        self.afe = []
+        self.agc_words = []
         self.itr_words = []
         self.eq_words = []
         self.slips = []
@@ -92,7 +99,8 @@ class LoopLane:
     def _enabled(self, slot, cycle):
         return (self.image(slot).value(regmap.TRK_CTRL, cycle) >> regmap.CTRL_ENABLE) & 1
 
-    def run(self, agc_words):
+    def run(self, fe_words):
+        """Returns the agc, itr, eq and tentative words, one per cycle."""
         self.equalizer.start()
         commands = {}
         for slot in range(self.tracks_per_lane):
@@ -107,7 +115,9 @@ class LoopLane:
         self.previous_tentative = {slot: None for slot in range(4)}
         self.marks = {slot: [] for slot in range(4)}
 
-        for word in agc_words:
+        for fe_word in fe_words:
+            word = self._gain_word(fe_word)
+            self.agc_words.append(word)
             slot = word.slot
             if slot >= self.tracks_per_lane:
                 out = Word(word.cycle + ITR_LATENCY, slot, False)
@@ -122,9 +132,61 @@ class LoopLane:
                 tentative = self.equalizer.tentative_words[-1]
                 if tentative.valid or not self._enabled(slot, eq_word.cycle):
                     self.arrivals[slot].append(("tdet", tentative.cycle, tentative))
+                if tentative.valid:
+                    error = tentative_gain_error(tentative.y, tentative.s, tentative.flags,
+                                                 FLAG_FREEZE)
+                    if error is not None:
+                        self.gain_pending[slot]["derr"].append((tentative.cycle, error))
         self.itr_words.sort(key=lambda item: item.cycle)
         self.slips.sort()
-        return self.itr_words, self.eq_words, self.equalizer.tentative_words
+        return self.agc_words, self.itr_words, self.eq_words, self.equalizer.tentative_words
+
+    # gain
+
+    def _gain_word(self, word):
+        """The gain word of one front-end word, and the track's slot of the
+        gain loop."""
+        slot = word.slot
+        cycle = word.cycle
+        out_cycle = cycle + AGC_LATENCY
+        if slot >= self.tracks_per_lane:
+            return Word(out_cycle, slot, False)
+        regs = self.image(slot)
+        agc_cfg = regs.value(regmap.AGC_CFG, cycle)
+        config = GainLoopConfig.from_register(regs.value(regmap.AGC_LOOP, cycle))
+        ctrl = regs.value(regmap.TRK_CTRL, cycle)
+        enabled = (ctrl >> regmap.CTRL_ENABLE) & 1
+        track = self.gain[slot]
+
+        # codes and gain of the word come from the state before the slot
+        vga = track.vga if config.loop_en else field(agc_cfg, 16, 8)
+        gain = track.gain >> 8 if config.loop_en else field(agc_cfg, 0, 10)
+        codes = (vga, word.ofs_code)
+        first = slot not in self.afe_record
+        rising = enabled and not self.afe_enabled_before.get(slot, 1)
+        if first or rising or self.afe_record[slot] != codes:
+            self.afe.append(AfeUpdate(out_cycle, slot, vga, word.ofs_code))
+            self.afe_record[slot] = codes
+        self.afe_enabled_before[slot] = enabled
+        value = fine_gain(word.value, gain) if word.valid else 0
+        out = Word(out_cycle, slot, word.valid, value, word.flags if word.valid else 0)
+
+        pending = self.gain_pending[slot]
+        taken = {}
+        for source, items in pending.items():
+            ready = [item for item in items if item[0] < cycle]
+            taken[source] = ready[-1][1] if ready else None
+            pending[source] = [item for item in items if item[0] >= cycle]
+        if not enabled or not config.loop_en:
+            track.load(agc_cfg)
+        else:
+            state = self.qual_state[slot].at(cycle)
+            track.slot(config, state == SEARCH, state == ACQ,
+                       bool((ctrl >> regmap.CTRL_ADAPT_HOLD) & 1),
+                       word.valid and 0 in word.events, word.dropout,
+                       taken["gerr"], taken["derr"], taken["load"])
+        self.gain_state[slot].set(out_cycle, (track.gain >> 8, track.vga))
+        return out
 
     # timing recovery
 
@@ -230,7 +292,7 @@ class LoopLane:
             qualifier.arm()
         self.enabled_before[slot] = enabled
         if itr_word.valid and enabled:
-            gain = self.fine_gain(slot, cycle)
+            gain = self.gain_state[slot].at(cycle)[0]
             out = qualifier.interpolant(itr_word.value, itr_word.flags, config,
                                         self.freq_state[slot].at(cycle), gain)
             when = cycle + STATE_DELAY
@@ -239,12 +301,12 @@ class LoopLane:
                 self.traces[slot].steps.append((when, out.step))
             if out.gain is not None:
                 self.traces[slot].gain_loads.append((when, out.gain))
-                self.pqual_events.append((when, slot, "gain", out.gain))
+                self.gain_pending[slot]["load"].append((when, out.gain))
             if out.terr is not None:
                 self.arrivals[slot].append(("pqual", when, out.terr))
                 self.traces[slot].errors.append((when, out.terr))
             if out.gerr is not None:
-                self.pqual_events.append((when, slot, "gerr", out.gerr))
+                self.gain_pending[slot]["gerr"].append((when, out.gerr))
             if out.mark_after:
                 self.marks[slot].append(when)
         self.qual_state[slot].set(cycle + STATE_DELAY, qualifier.state)
