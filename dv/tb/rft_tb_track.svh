@@ -24,8 +24,9 @@ class rft_tb_track;
   real       wander_period;
 
   // Tape speed relative to the bit period that the track was set up for.
-  // The speed is (1 + speed_offset) until ramp_start, then changes linearly
-  // by ramp_delta over ramp_len bits and stays there.
+  // The speed is (1 + speed_offset) until ramp_start, then grows by the
+  // factor (1 + ramp_delta) over ramp_len bits at a constant relative slope
+  // and stays there.
   real       speed_offset;
   real       ramp_start;
   real       ramp_len;
@@ -135,7 +136,7 @@ class rft_tb_track;
       x = (real'(index) - ramp_start) / ramp_len;
       if (x > 1.0) x = 1.0;
     end
-    return (1.0 + speed_offset) * (1.0 + ramp_delta * x);
+    return (1.0 + speed_offset) * ((1.0 + ramp_delta) ** x);
   endfunction
 
   // Transitions after a transition one bit earlier get extra jitter and

@@ -70,11 +70,12 @@ def gain_track(samples, gains):
 # AGC_LOOP fields as (lsb, width)
 LOOP_EN = (0, 1)
 SEARCH_EN = (1, 1)
-ACQ_SHIFT = (4, 4)
-TRK_SHIFT = (8, 4)
-VGA_LATENCY = (12, 4)
-SEARCH_STEP = (16, 4)
+ACQ_SHIFT = (8, 4)
+TRK_SHIFT = (12, 4)
+VGA_LATENCY = (16, 4)
+SEARCH_STEP = (20, 4)
 SEARCH_DWELL = (24, 8)
+STATE_DELAY = 2
 
 SETTLE = 96
 G_MAX = (1 << 18) - 1

@@ -5,7 +5,7 @@ from bisect import bisect_right
 from dataclasses import dataclass, field as dataclass_field
 
 from . import regmap
-from .agc import LATENCY as AGC_LATENCY, AfeUpdate, GainLoopConfig, GainTrack, fine_gain, \
+from .agc import LATENCY as AGC_LATENCY, STATE_DELAY as GAIN_STATE_DELAY, AfeUpdate, GainLoopConfig, GainTrack, fine_gain, \
     tentative_gain_error
 from .eq import Equalizer
 from .fe import FLAG_FREEZE, Word
@@ -185,7 +185,7 @@ class LoopLane:
                        bool((ctrl >> regmap.CTRL_ADAPT_HOLD) & 1),
                        word.valid and 0 in word.events, word.dropout,
                        taken["gerr"], taken["derr"], taken["load"])
-        self.gain_state[slot].set(out_cycle, (track.gain >> 8, track.vga))
+        self.gain_state[slot].set(cycle + GAIN_STATE_DELAY, (track.gain >> 8, track.vga))
         return out
 
     # timing recovery
