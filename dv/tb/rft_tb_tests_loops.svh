@@ -200,6 +200,7 @@ task automatic test_lock(real bit_rate, real gain_db);
     chan[g].speed_offset  = (g % 2 == 0) ? 0.01 : -0.01;
     chan[g].gain_error_db = gain_db;
   end
+  loop_check("lock");
   start_phase();
   finish_phase();
   check_locked_and_synced();
@@ -214,6 +215,7 @@ task automatic test_vga_range(bit high);
     vga_search[g] = 1'b1;
     dropout_count[g] = 64;
   end
+  loop_check("acquire");
   start_phase();
   finish_phase();
   check_locked_and_synced();
@@ -297,7 +299,6 @@ task automatic test_ramp(real from_rate, real to_rate);
     apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_SLIP)), 32'h0);
     apb_read_check(track_addr(t, R_COUNT_BASE + 12'(4 * EVT_LOSS_OF_SYNC)), 32'h0);
   end
-  loop_check("no_slip");
 endtask
 
 // LMS from a detuned start: tracks of odd slot start from a least-squares
@@ -318,7 +319,7 @@ task automatic test_lms_converge();
   end
   finish_phase();
   for (int g = 0; g < NT; g++) check_constrained_taps(g);
-  loop_check("drift 0.1 0.05");
+  for (int g = 0; g < NT; g++) loop_check($sformatf("drift %0d", g));
 endtask
 
 // The main tap and the difference of the pair taps never move under LMS

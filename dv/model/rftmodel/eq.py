@@ -79,6 +79,8 @@ class Equalizer:
         self.tentative_words = []
         self.updates = []
         self.coefficients = {}
+        self.trace = {}
+        self.slot_residue = {}
 
     def start(self):
         taps = self.fir_taps
@@ -109,6 +111,10 @@ class Equalizer:
         cycle = word.cycle + LATENCY
         if slot >= self.tracks_per_lane:
             return Word(cycle, slot, False)
+        trace = self.trace.setdefault(slot, [])
+        if not trace or trace[-1][1] != coefs:
+            trace.append((word.cycle, coefs))
+        self.slot_residue[slot] = word.cycle % 4
         regs = self.track_regs(slot)
         ctrl = regs.value(regmap.TRK_CTRL, word.cycle)
         if not word.valid:

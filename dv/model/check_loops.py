@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Loop checks of a test, run on the model's loop trace after the test's
+streams matched the model bit for bit.
+
+A track is locked at bit k of its preamble when the 16 interpolants ending
+at bit k, and every later window up to the preamble end, have a mean timing
+error within 0.05 bit of the cell centre, a loop period within 0.1% of the
+true bit period, and a mean sample magnitude within 5% of PRE_AMP (the lock
+rule of the timing recovery chapter). The test lists further checks in
+loop_checks.txt: coefficient reads against the model, and the tentative
+detector's error rate of a detuned equalizer against the right one.
+"""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import ber  # noqa: E402
+from rftmodel import dumps, regmap  # noqa: E402
+from rftmodel.fixed import field  # noqa: E402
+from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
+
+WINDOW = 16
+PHASE_LIMIT = 0.05
+FREQUENCY_LIMIT = 0.001
+GAIN_LIMIT = 0.05
+LOCK_TARGET = 150
+RATE_LIMIT = 1.3
+DRIFT_WINDOW = 256
+PRE_AMP_LSB, PRE_AMP_W = 24, 8
+
+
+class TruthError(Exception):
+    pass
+
+
+def read_truth(path):
+    """truth_t<G>.txt: '# run_frame preamble_len', then '<bit> <cell start>'."""
+    if not os.path.exists(path):
+        raise TruthError(f"{os.path.basename(path)}: missing")
+    with open(path, encoding="ascii") as handle:
+        header = handle.readline().split()
+        if len(header) != 3 or header[0] != "#":
+            raise TruthError(f"{os.path.basename(path)}:1: expected '# run_frame preamble_len'")
+        run_frame, preamble = int(header[1]), int(header[2])
+        starts = []
+        for number, line in enumerate(handle, 2):
+            parts = line.split()
+            if len(parts) != 2 or int(parts[0]) != len(starts):
+                raise TruthError(f"{os.path.basename(path)}:{number}: expected '<bit> <start>' "
+                                 f"for bit {len(starts)}")
+            starts.append(float(parts[1]))
+    return run_frame, preamble, np.array(starts)
+
+
+def track_lock(strobes, run_frame, preamble, starts, pre_amp):
+    """Lock bit of one track, or None, and the per-window errors at the end.
+
+    strobes are (cycle, strobe time in 2^-12 samples, T_f, interpolant)."""
+    periods = np.diff(starts)
+    per_bit = {}
+    for _, strobe, period, value in strobes:
+        time = run_frame + strobe / 4096.0
+        centres = starts[:-1] + 0.5 * periods
+        k = int(np.argmin(np.abs(centres - time)))
+        if k >= preamble:
+            continue
+        per_bit[k] = ((time - centres[k]) / periods[k],
+                      period / 2.0 ** 21 / periods[k] - 1.0,
+                      abs(value) / pre_amp - 1.0)
+    bits = sorted(per_bit)
+    good = []
+    worst = None
+    for index in range(WINDOW - 1, len(bits)):
+        window = [per_bit[bit] for bit in bits[index - WINDOW + 1:index + 1]]
+        phase = float(np.mean([item[0] for item in window]))
+        frequency = abs(window[-1][1])
+        gain = float(np.mean([item[2] for item in window]))
+        good.append((bits[index], abs(phase) <= PHASE_LIMIT and frequency <= FREQUENCY_LIMIT
+                     and abs(gain) <= GAIN_LIMIT))
+        worst = (phase, frequency, gain)
+    lock = None
+    for bit, ok in good:
+        if not ok:
+            lock = None
+        elif lock is None:
+            lock = bit
+    if not bits or bits[-1] < preamble - 2:
+        return None, worst, len(bits)
+    return lock, worst, len(bits)
+
+
+def read_checks(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, encoding="ascii") as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def check_reads(testdir, streams_by_lane, tracks_per_lane, fir_taps):
+    """Every FIR_COEF read against the model's coefficient at its serving slot."""
+    problems = []
+    path = os.path.join(testdir, "reads.txt")
+    if not os.path.exists(path):
+        return 0, ["reads.txt: missing"]
+    count = 0
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            cycle, addr, data = line.split()
+            cycle, addr, data = int(cycle), int(addr, 16), int(data, 16)
+            lane = (addr >> regmap.BLOCK_LSB) & 0xF
+            slot = (addr >> regmap.TRACK_LSB) & 0x3
+            tap = ((addr & regmap.OFFSET_MASK) - regmap.FIR_COEF_BASE) // 4
+            equalizer = streams_by_lane[lane].loops.equalizer
+            residue = equalizer.slot_residue[slot]
+            serving = cycle + 1 + (residue - cycle - 1) % 4
+            used = [coefs for when, coefs in equalizer.trace[slot] if when <= serving]
+            expected = used[-1][tap] & 0x3FF
+            count += 1
+            if data != expected:
+                problems.append(f"read of tap {tap} of track {lane * tracks_per_lane + slot} "
+                                f"at cycle {cycle}: {data:03x}, model {expected:03x}")
+    if not count:
+        problems.append("reads.txt: no read was checked")
+    return count, problems
+
+
+def tentative_errors(streams, slot, written, start_bit):
+    """Wrong tentative decisions of a track from start_bit of its sector on."""
+    decided = np.array([word.bit for word in streams.tdet if word.valid and word.slot == slot])
+    bits = np.array(written, dtype=int)
+    offset, agreement = ber.align(decided, bits, 0)
+    if offset is None or agreement < 0.9:
+        return None, 0
+    compared = decided[offset + start_bit:offset + len(bits)]
+    truth = bits[start_bit:start_bit + len(compared)]
+    return int(np.count_nonzero(compared != truth)), len(truth)
+
+
+def track_drift(streams, slot, run_frame, preamble, starts):
+    """Change of the timing error and of the amplitude at the equalizer
+    output over the data of a sector, in windows of DRIFT_WINDOW bits,
+    against the first window after the preamble."""
+    periods = np.diff(starts)
+    centres = starts[:-1] + 0.5 * periods
+    timing = {}
+    for _, strobe, _, _ in streams.loops.traces[slot].strobes:
+        time = run_frame + strobe / 4096.0
+        k = int(np.searchsorted(centres, time))
+        k = min(max(k, 1), len(centres) - 1)
+        if abs(centres[k - 1] - time) < abs(centres[k] - time):
+            k -= 1
+        if k >= preamble:
+            timing.setdefault((k - preamble) // DRIFT_WINDOW, []).append(
+                (time - centres[k]) / periods[k])
+    words = [word for word in streams.tdet if word.valid and word.slot == slot]
+    phases = [float(np.mean(values)) for _, values in sorted(timing.items())
+              if len(values) >= DRIFT_WINDOW // 2]
+    amplitude = []
+    for index in range(0, len(words) - DRIFT_WINDOW, DRIFT_WINDOW):
+        chunk = words[index:index + DRIFT_WINDOW]
+        energy = sum(word.s * word.s for word in chunk)
+        if energy:
+            amplitude.append(sum(word.y * word.s for word in chunk) / energy)
+    return phases, amplitude
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="test folder with the dumps")
+    args = parser.parse_args()
+
+    # the loop trace stands for the design only where the streams match
+    check = subprocess.run([sys.executable, os.path.join(os.path.dirname(
+        os.path.abspath(__file__)), "check_streams.py"), "--dir", args.dir],
+        capture_output=True, text=True, check=False)
+    print(check.stdout.strip().splitlines()[-1] if check.stdout.strip() else "no output")
+    if check.returncode != 0:
+        print(check.stdout)
+        print("CHECK FAILED: the streams differ from the model, so no loop check is run")
+        return 1
+
+    checks = read_checks(os.path.join(args.dir, "loop_checks.txt"))
+    (lanes, tracks_per_lane, fir_taps), writes = dumps.read_regs(
+        os.path.join(args.dir, "regs.txt"))
+    resets = dumps.read_resets(os.path.join(args.dir, "resets.txt"))
+    problems = []
+    streams_by_lane = {}
+    for lane in range(lanes):
+        adc = dumps.read_adc(os.path.join(args.dir, f"adc_l{lane}.txt"))
+        streams_by_lane[lane] = run_lane_epochs(
+            adc, writes, (lanes, tracks_per_lane, fir_taps), lane, resets,
+            RegisterTiming())[-1]
+
+    # lock of every track that has a truth file
+    results = {}
+    for lane, streams in streams_by_lane.items():
+        last_cycle = streams.fe[-1].cycle if streams.fe else 0
+        for slot in range(tracks_per_lane):
+            gtrack = lane * tracks_per_lane + slot
+            path = os.path.join(args.dir, f"truth_t{gtrack}.txt")
+            if not os.path.exists(path):
+                continue
+            try:
+                run_frame, preamble, starts = read_truth(path)
+            except TruthError as error:
+                problems.append(str(error))
+                continue
+            pre_cfg = streams.loops.image(slot).value(regmap.PRE_CFG, last_cycle)
+            pre_amp = field(pre_cfg, PRE_AMP_LSB, PRE_AMP_W)
+            if pre_amp == 0:
+                continue
+            lock, worst, count = track_lock(streams.loops.traces[slot].strobes, run_frame,
+                                            preamble, starts, pre_amp)
+            results[gtrack] = lock
+            text = "never" if lock is None else f"bit {lock}"
+            print(f"track {gtrack}: lock at {text} of a {preamble}-bit preamble "
+                  f"({count} preamble interpolants); at the end phase {worst[0]:+.3f} bit, "
+                  f"period {worst[1] * 100:.3f}%, gain {worst[2] * 100:+.1f}%"
+                  if worst else f"track {gtrack}: no preamble interpolant")
+    if results:
+        with open(os.path.join(args.dir, "lock.json"), "w", encoding="ascii") as handle:
+            json.dump({str(track): lock for track, lock in results.items()}, handle)
+
+    names = [words[0] for words in checks]
+    if "lock" in names or "acquire" in names:
+        limit = LOCK_TARGET if "lock" in names else None
+        if not results:
+            problems.append("no truth file, no lock was measured")
+        for track, lock in sorted(results.items()):
+            if lock is None:
+                problems.append(f"track {track} never locks on its preamble")
+            elif limit is not None and lock > limit:
+                problems.append(f"track {track} locks at bit {lock}, after bit {limit}")
+        if results and all(lock is not None for lock in results.values()):
+            print(f"lock: worst at bit {max(results.values())} over {len(results)} tracks")
+
+    written_cache = {}
+    rates = {}
+    for words in checks:
+        if words[0] == "reads":
+            count, found = check_reads(args.dir, streams_by_lane, tracks_per_lane, fir_taps)
+            print(f"reads: {count} coefficient reads compared with the model")
+            problems.extend(found)
+        elif words[0] == "lms_rate":
+            gtrack, group, start_bit = (int(value) for value in words[1:4])
+            lane, slot = divmod(gtrack, tracks_per_lane)
+            if gtrack not in written_cache:
+                written_cache[gtrack] = dumps.read_written(
+                    os.path.join(args.dir, f"written_t{gtrack}.txt"))
+            sector = written_cache[gtrack][min(written_cache[gtrack])]
+            errors, compared = tentative_errors(streams_by_lane[lane], slot, sector, start_bit)
+            if errors is None:
+                problems.append(f"track {gtrack}: sector not found in the tentative decisions")
+                continue
+            total = rates.setdefault(group, [0, 0])
+            total[0] += errors
+            total[1] += compared
+            print(f"track {gtrack} (group {group}): {errors} wrong tentative decisions in "
+                  f"{compared} from bit {start_bit}")
+        elif words[0] == "drift":
+            gtrack = int(words[1])
+            lane, slot = divmod(gtrack, tracks_per_lane)
+            run_frame, preamble, starts = read_truth(
+                os.path.join(args.dir, f"truth_t{gtrack}.txt"))
+            phases, amplitude = track_drift(streams_by_lane[lane], slot, run_frame, preamble,
+                                            starts)
+            if len(phases) < 3 or len(amplitude) < 3:
+                problems.append(f"track {gtrack}: too few windows to measure drift")
+                continue
+            phase_drift = max(abs(value - phases[0]) for value in phases)
+            gain_drift = max(abs(value / amplitude[0] - 1.0) for value in amplitude)
+            print(f"track {gtrack}: over {len(phases)} windows the timing moved by "
+                  f"{phase_drift:.3f} bit and the amplitude by {gain_drift * 100:.1f}%")
+            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT:
+                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit and "
+                                f"{gain_drift * 100:.1f}% in amplitude")
+        elif words[0] not in ("lock", "acquire"):
+            problems.append(f"loop_checks.txt: unknown check {' '.join(words)}")
+    if rates:
+        right, detuned = rates.get(0, [0, 0]), rates.get(1, [0, 0])
+        if right[1] == 0 or detuned[1] == 0 or right[0] == 0:
+            problems.append(f"lms_rate: nothing to compare (right design {right[0]} in "
+                            f"{right[1]}, detuned start {detuned[0]} in {detuned[1]})")
+        elif detuned[0] / detuned[1] > RATE_LIMIT * right[0] / right[1]:
+            problems.append(f"lms_rate: detuned start {detuned[0]} in {detuned[1]} against "
+                            f"{right[0]} in {right[1]} of the right design")
+        else:
+            print(f"lms_rate: detuned start {detuned[0]} in {detuned[1]}, right design "
+                  f"{right[0]} in {right[1]}")
+
+    for problem in problems:
+        print(f"MISMATCH: {problem}")
+    if problems:
+        print(f"CHECK FAILED: {len(problems)} problems")
+        return 1
+    print("CHECK PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
