@@ -48,7 +48,7 @@ endif
 # Every command that a target needs must be on PATH, or the target fails.
 require = $(foreach tool,$(1),$(if $(shell command -v $(tool)),,$(error $(tool) is not on PATH, so this target cannot run)))
 
-.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all elab synth synth-lane formal mutants clean versions
+.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all lock elab synth synth-lane formal mutants clean versions
 
 # Each stage runs whatever the ones before it gave, and the test summary is
 # repeated as the last line.
@@ -163,11 +163,20 @@ test-all:
 	$(call require,$(SIM))
 	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --all
 
-test test-all mutants: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
-test test-all mutants: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
-test test-all mutants: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
-test test-all mutants: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
-test test-all mutants: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
+# Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
+# measured on every track of the lock tests, and the worst figure
+LOCK_TESTS := lock_20 lock_50 lock_80
+
+lock:
+	$(call require,$(SIM))
+	-$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(LOCK_TESTS)
+	$(PYTHON) dv/model/check_loops.py --summary $(TEST_OUT) $(LOCK_TESTS)
+
+test test-all lock mutants: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
+test test-all lock mutants: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
+test test-all lock mutants: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
+test test-all lock mutants: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
+test test-all lock mutants: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
 
 # ------------------------------------------------------- synthesis and proofs
 

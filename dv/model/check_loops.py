@@ -171,10 +171,54 @@ def track_drift(streams, slot, run_frame, preamble, starts):
     return phases, amplitude
 
 
+def summary(out, tests):
+    """Worst lock bit over the lock.json files of the named tests."""
+    worst = None
+    missing = []
+    for test in tests:
+        path = os.path.join(out, test, "lock.json")
+        log = os.path.join(out, test, "sim.log")
+        # a lock.json older than the simulation is left from an earlier run
+        if not os.path.exists(path) or not os.path.exists(log) \
+                or os.path.getmtime(path) < os.path.getmtime(log):
+            missing.append(test)
+            continue
+        with open(path, encoding="ascii") as handle:
+            locks = json.load(handle)
+        if not locks:
+            missing.append(test)
+            continue
+        never = [track for track, lock in locks.items() if lock is None]
+        late = max((lock for lock in locks.values() if lock is not None), default=None)
+        print(f"{test}: {len(locks)} tracks, " + (f"never locked: {never}" if never else
+                                                  f"worst lock at bit {late}"))
+        if never:
+            worst = float("inf")
+        elif worst is None or late > worst:
+            worst = late
+    for test in missing:
+        print(f"LOCK FAILED: {test} measured no lock (test failed or did not run)")
+    if missing or worst is None:
+        return 1
+    if worst == float("inf"):
+        print("LOCK FAILED: a track never locked")
+        return 1
+    verdict = "met" if worst <= LOCK_TARGET else "missed"
+    print(f"lock: worst track locks at bit {worst} of the preamble, target {LOCK_TARGET}, "
+          f"{verdict}")
+    return 0 if worst <= LOCK_TARGET else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dir", required=True, help="test folder with the dumps")
+    parser.add_argument("--dir", help="test folder with the dumps")
+    parser.add_argument("--summary", nargs="+", metavar=("OUT", "TEST"),
+                        help="report the worst lock of the named tests in folder OUT")
     args = parser.parse_args()
+    if args.summary:
+        return summary(args.summary[0], args.summary[1:])
+    if not args.dir:
+        parser.error("--dir or --summary is needed")
 
     # the loop trace stands for the design only where the streams match
     check = subprocess.run([sys.executable, os.path.join(os.path.dirname(

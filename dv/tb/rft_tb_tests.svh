@@ -292,8 +292,8 @@ task automatic place_sector(int g, int grid_cell);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
       sector[g].bits[sector[g].sync_start+4*i] = !sector[g].bits[sector[g].sync_start+4*i];
-  chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g]) * chan[g].bit_period,
-                     media_seed);
+  chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g] + placement_offset(g
+                     )) * chan[g].bit_period, media_seed);
   foreach (sector[g].bits[i]) chan[g].push_bit(sector[g].bits[i]);
   sb.expect_sector(g, sector[g].words);
   write_written(g, sectors_done[g], sector[g]);

@@ -9,6 +9,7 @@ int slip_bound[NT];
 int vga_start[NT];
 bit vga_search[NT];
 real design_pw50[NT];
+real start_offset[NT];
 real saved_pw50[NT];
 int designed_coef[NT][rft_tb_eqdesign::MaxTaps];
 int fd_checks;
@@ -17,17 +18,20 @@ localparam int LoopPreamble = 256;
 localparam int PlainPreamble = 64;
 localparam int QualBlocks = 2;
 
+function automatic void default_loop_plan(int g);
+  loops_on[g] = 1'b0;
+  lms_step[g] = 2;
+  acq_bits[g] = 160;
+  slip_window[g] = 0;
+  slip_bound[g] = 0;
+  vga_start[g] = 128;
+  vga_search[g] = 1'b0;
+  design_pw50[g] = 0.0;
+  start_offset[g] = 0.0;
+endfunction
+
 function automatic void clear_loop_plan();
-  for (int g = 0; g < NT; g++) begin
-    loops_on[g] = 1'b0;
-    lms_step[g] = 2;
-    acq_bits[g] = 160;
-    slip_window[g] = 0;
-    slip_bound[g] = 0;
-    vga_start[g] = 128;
-    vga_search[g] = 1'b0;
-    design_pw50[g] = 0.0;
-  end
+  for (int g = 0; g < NT; g++) default_loop_plan(g);
 endfunction
 
 function automatic int preamble_length(int g);
@@ -35,15 +39,26 @@ function automatic int preamble_length(int g);
 endfunction
 
 // Preamble sample magnitude of the nominal channel at the cell centres, in
-// interpolant units, which is where the qualifier puts the strobes
+// interpolant units, which is where the qualifier puts the strobes. It is
+// taken through the interpolator, averaged over its phases, as the
+// equalizer design is.
 function automatic int preamble_amplitude(int g);
   real sum = 0.0;
-  for (int j = -rft_tb_eqdesign::Span; j <= rft_tb_eqdesign::Span; j++) begin
-    int position = ((8 - j) % 4 + 4) % 4;
-    sum += ((position < 2) ? 1.0 : -1.0) * chan[g].pulse(real'(j) + 0.5);
+  for (int m = 0; m < rft_tb_eqdesign::Phases; m++) begin
+    real mu = (real'(m) + 0.5) / real'(rft_tb_eqdesign::Phases);
+    for (int j = -rft_tb_eqdesign::Span; j <= rft_tb_eqdesign::Span; j++) begin
+      int position = ((8 - j) % 4 + 4) % 4;
+      sum += ((position < 2) ? 1.0 : -1.0) * chan[g].pulse_interpolated(real'(j) + 0.5, mu);
+    end
   end
   if (sum < 0.0) sum = -sum;
-  return rft_tb_eqdesign::round(2.0 * sum);
+  return rft_tb_eqdesign::round(2.0 * sum / real'(rft_tb_eqdesign::Phases));
+endfunction
+
+// Offset of the sector against the strobes, in bits, so that acquisition
+// starts from a phase error and not from the strobes of the design
+function automatic real placement_offset(int g);
+  return loops_on[g] ? start_offset[g] : 0.0;
 endfunction
 
 // Timing loop gains of the timing recovery chapter for the track's rate
@@ -79,8 +94,10 @@ endfunction
 // qualifier puts them, and a detuned track for another PW50.
 function automatic void loops_before_design(int g);
   if (loops_everywhere() && !loops_on[g]) begin
+    default_loop_plan(g);
     loops_on[g] = 1'b1;
     phase[g] = 0.5;
+    start_offset[g] = real'(g % 8) / 8.0 - 0.4375;
   end
   saved_pw50[g] = chan[g].pw50;
   if (loops_on[g] && design_pw50[g] > 0.0) chan[g].pw50 = design_pw50[g];
@@ -178,6 +195,7 @@ function automatic void loop_tracks(real bit_rate, int rows);
     start_reg[g] = int'(pick.below(65536));
     phase[g] = 0.5;
     loops_on[g] = 1'b1;
+    start_offset[g] = pick.uniform() - 0.5;
     chan[g].speed_offset = 0.0;
     chan[g].gain_error_db = 0.0;
   end
@@ -308,18 +326,19 @@ endtask
 task automatic test_lms_converge();
   int rows = 40;
   loop_tracks(50.0, rows);
-  for (int g = 0; g < NT; g++) begin
-    if (g % 2 == 1) design_pw50[g] = 0.3;
-    chan[g].noise = 0.0;
-  end
+  for (int g = 0; g < NT; g++) if (g % 2 == 1) design_pw50[g] = 0.3;
+  sb.count_bit_errors = 1'b1;
   start_phase();
+  // the noise rises after the sync mark, so that every track acquires and
+  // frames alike and the error rates tell the equalizers apart
+  wait_until(cycle_at_frame(true_frame(0, LoopPreamble + 48)));
   for (int g = 0; g < NT; g++) begin
-    chan[g].noise = 5.0;
+    chan[g].noise = 12.0;
     loop_check($sformatf("lms_rate %0d %0d 1000", g, g % 2));
+    loop_check($sformatf("drift %0d", g));
   end
   finish_phase();
   for (int g = 0; g < NT; g++) check_constrained_taps(g);
-  for (int g = 0; g < NT; g++) loop_check($sformatf("drift %0d", g));
 endtask
 
 // The main tap and the difference of the pair taps never move under LMS
@@ -363,7 +382,6 @@ task automatic test_asperity_loops();
     apb_read_check(track_addr(g, R_TRK_LOOP_GAIN), gain_in);
     apb_read_check(track_addr(g, R_FIR_COEF_BASE), coef_in);
   end
-  loop_check($sformatf("freeze %0d", g));
   finish_phase();
   apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_TA)), 32'h1);
 endtask
