@@ -9,6 +9,7 @@ from .fixed import field, sat, sfield
 
 ONE = 1 << 21
 ACC_LIMIT = 8 * ONE - 1
+ACC_FLOOR = -2 * ONE
 FRAC_MASK = ONE - 1
 MU_SHIFT = 9
 LATENCY_FRAMES = 2
@@ -82,7 +83,7 @@ class TrackTiming:
 
         if adjust is None:
             adjust = step * 128
-        advanced = min(self.acc + adjust, ACC_LIMIT)
+        advanced = min(max(self.acc + adjust, ACC_FLOOR), ACC_LIMIT)
         positions = [advanced - ONE + k * period for k in range(4)]
         due = sum(1 for k in range(3) if positions[k] < 0)
         self.acc = positions[due]

@@ -11,13 +11,17 @@ from .eq import Equalizer
 from .fe import FLAG_FREEZE, Word
 from .fixed import field, sfield
 from .itr import LATENCY as ITR_LATENCY, LoopState, TrackTiming
-from .pqual import ACQ, OFF, SEARCH, PreambleConfig, QualifierTrack
+from .pqual import ACQ, OFF, SEARCH, PreambleConfig, QualifierTrack, zero_gain, zero_phase
 from .tdet import TentativeDetector
 
 FLAG_PRE = 8
 ERROR_TAKE_DELAY = 2
-STATE_DELAY = 1
 FREQ_STATE_DELAY = 2
+QUAL_WORD_DELAY = 1
+QUAL_STATE_DELAY = 4
+QUAL_STEP_DELAY = 4
+QUAL_GAIN_DELAY = 6
+QUAL_READ_DELAY = 3
 
 
 @dataclass
@@ -115,7 +119,9 @@ class LoopLane:
         self.previous_tentative = {slot: None for slot in range(4)}
         self.marks = {slot: [] for slot in range(4)}
 
+        self.detections = []
         for fe_word in fe_words:
+            self._resolve_detections(fe_word.cycle + 1)
             word = self._gain_word(fe_word)
             self.agc_words.append(word)
             slot = word.slot
@@ -275,6 +281,23 @@ class LoopLane:
 
     # preamble qualifier
 
+    def _resolve_detections(self, cycle):
+        """Step and gain of the detections whose T and g0 are read before
+        cycle, which the units' words up to cycle - 1 have set."""
+        waiting = []
+        for found, slot, (i, q, magnitude), pre_amp in self.detections:
+            read = found + QUAL_READ_DELAY
+            if read >= cycle:
+                waiting.append((found, slot, (i, q, magnitude), pre_amp))
+                continue
+            step, _ = zero_phase(i, q, self.freq_state[slot].at(read))
+            gain = zero_gain(magnitude, self.gain_state[slot].at(read)[0], pre_amp)
+            self.qual_steps[slot].append((found + QUAL_STEP_DELAY, step))
+            self.traces[slot].steps.append((found + QUAL_STEP_DELAY, step))
+            self.traces[slot].gain_loads.append((found + QUAL_GAIN_DELAY, gain))
+            self.gain_pending[slot]["load"].append((found + QUAL_GAIN_DELAY, gain))
+        self.detections = waiting
+
     def _qualifier_word(self, itr_word, arms):
         slot = itr_word.slot
         cycle = itr_word.cycle
@@ -283,7 +306,7 @@ class LoopLane:
         enabled = bool(self._enabled(slot, cycle)) and config.enabled
         qualifier = self.qualifier[slot]
         armed = False
-        while arms and arms[0] <= cycle:
+        while arms and arms[0] < cycle:
             arms.pop(0)
             armed = True
         if not enabled:
@@ -292,16 +315,10 @@ class LoopLane:
             qualifier.arm()
         self.enabled_before[slot] = enabled
         if itr_word.valid and enabled:
-            gain = self.gain_state[slot].at(cycle)[0]
-            out = qualifier.interpolant(itr_word.value, itr_word.flags, config,
-                                        self.freq_state[slot].at(cycle), gain)
-            when = cycle + STATE_DELAY
-            if out.step is not None:
-                self.qual_steps[slot].append((when, out.step))
-                self.traces[slot].steps.append((when, out.step))
-            if out.gain is not None:
-                self.traces[slot].gain_loads.append((when, out.gain))
-                self.gain_pending[slot]["load"].append((when, out.gain))
+            out = qualifier.interpolant(itr_word.value, itr_word.flags, config)
+            when = cycle + QUAL_WORD_DELAY
+            if out.detection is not None:
+                self.detections.append((cycle, slot, out.detection, config.pre_amp))
             if out.terr is not None:
                 self.arrivals[slot].append(("pqual", when, out.terr))
                 self.traces[slot].errors.append((when, out.terr))
@@ -309,4 +326,4 @@ class LoopLane:
                 self.gain_pending[slot]["gerr"].append((when, out.gerr))
             if out.mark_after:
                 self.marks[slot].append(when)
-        self.qual_state[slot].set(cycle + STATE_DELAY, qualifier.state)
+        self.qual_state[slot].set(cycle + QUAL_STATE_DELAY, qualifier.state)

@@ -52,9 +52,10 @@ def tone_sector(i, q):
 
 
 def zero_phase(i, q, period):
-    """(step in 2^-21 samples, pattern position m) of a measured block."""
+    """(step in 2^-21 samples, pattern position m) of a measured block. The
+    step only delays the strobes, by 0 to 3 quarters of a bit."""
     s = tone_sector(i, q)
-    k = ((4 - s) % 4) - 2
+    k = (18 - s) % 4
     m = ((s + k - 2) >> 2) % 4
     return (k * period) >> 2, m
 
@@ -84,8 +85,7 @@ def preamble_value(n, m):
 class QualifierOutput:
     """What one interpolant makes the qualifier send in the next cycle."""
 
-    step: int = None
-    gain: int = None
+    detection: tuple = None
     terr: tuple = None
     gerr: int = None
     mark_after: bool = False
@@ -97,6 +97,7 @@ class QualifierTrack:
     block: list = dataclass_field(default_factory=list)
     block_flags: int = 0
     row: int = 0
+    sector: int = 0
     n: int = 0
     m: int = 0
     previous: tuple = None
@@ -111,8 +112,10 @@ class QualifierTrack:
     def off(self):
         self.__init__()
 
-    def interpolant(self, x, flags, config, period, gain):
-        """One valid interpolant of the track. Returns a QualifierOutput."""
+    def interpolant(self, x, flags, config):
+        """One valid interpolant of the track. Returns a QualifierOutput,
+        whose detection (I, Q, M) the caller turns into the step and the
+        gain with T and g0 of the cycle in which they are read."""
         out = QualifierOutput()
         if self.state == OFF:
             return out
@@ -123,18 +126,27 @@ class QualifierTrack:
                 return out
             i, q, energy, magnitude = block_sums(self.block)
             qualifies = (2 * magnitude >= energy and magnitude >= 2 * config.pre_amp
-                         and not self.block_flags & FLAG_FREEZE)
+                         and magnitude > 0 and not self.block_flags & FLAG_FREEZE)
             self.block = []
             self.block_flags = 0
-            self.row = self.row + 1 if qualifies else 0
+            if not qualifies:
+                self.row = 0
+                return out
+            # a row keeps its phase: a jump of more than one sector starts a
+            # new row with this block
+            sector = tone_sector(i, q)
+            if self.row and (sector - self.sector) % 16 not in (15, 0, 1):
+                self.row = 0
+            self.sector = sector
+            self.row += 1
             if self.row < config.blocks:
                 return out
-            out.step, self.m = zero_phase(i, q, period)
-            out.gain = zero_gain(magnitude, gain, config.pre_amp)
+            _, self.m = zero_phase(i, q, 0)
+            out.detection = (i, q, magnitude)
             self.state = ACQ
             self.n = BLOCK * config.blocks - 1
             self.detect_n = self.n
-            self.mark_n = max(config.length - 32, BLOCK * config.blocks)
+            self.mark_n = max(config.length - 32, BLOCK * config.blocks + SKIP_AFTER_STEP)
             self.previous = (x, flags)
             out.mark_after = self.n == self.mark_n - 1
             return out
