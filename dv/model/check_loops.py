@@ -152,6 +152,8 @@ def track_drift(streams, slot, run_frame, preamble, starts):
     timing = {}
     for _, strobe, _, _ in streams.loops.traces[slot].strobes:
         time = run_frame + strobe / 4096.0
+        if time >= starts[-1]:
+            break
         k = int(np.searchsorted(centres, time))
         k = min(max(k, 1), len(centres) - 1)
         if abs(centres[k - 1] - time) < abs(centres[k] - time):
@@ -159,7 +161,9 @@ def track_drift(streams, slot, run_frame, preamble, starts):
         if k >= preamble:
             timing.setdefault((k - preamble) // DRIFT_WINDOW, []).append(
                 (time - centres[k]) / periods[k])
+    # the tentative words of the data, after the preamble and the sync mark
     words = [word for word in streams.tdet if word.valid and word.slot == slot]
+    words = words[preamble + 64:len(starts) - 1]
     phases = [float(np.mean(values)) for _, values in sorted(timing.items())
               if len(values) >= DRIFT_WINDOW // 2]
     amplitude = []

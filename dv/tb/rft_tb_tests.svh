@@ -1101,6 +1101,7 @@ task automatic run_test();
   if (!$value$plusargs("rate=%f", plus_rate)) plus_rate = 50.0;
   init_test();
   open_dumps();
+  open_loop_checks();
   apply_reset(8);
   case (test_name)
     "regs": test_regs();

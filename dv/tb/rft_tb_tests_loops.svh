@@ -168,11 +168,15 @@ task automatic write_truth(int g);
   $fclose(fd);
 endtask
 
-// A line for the loop checks of the POST step
-function automatic void loop_check(string text);
+// The loop checks of the POST step, one a line. Every test starts the file
+// afresh, so that no check of an earlier run in the same folder is left.
+function automatic void open_loop_checks();
   if (!dump_on) return;
-  if (fd_checks == 0) fd_checks = $fopen({case_dir, "/loop_checks.txt"}, "w");
-  $fdisplay(fd_checks, "%s", text);
+  fd_checks = $fopen({case_dir, "/loop_checks.txt"}, "w");
+endfunction
+
+function automatic void loop_check(string text);
+  if (fd_checks != 0) $fdisplay(fd_checks, "%s", text);
 endfunction
 
 // true frame of a bit of the sector, and of a codeword bit
@@ -430,5 +434,4 @@ task automatic run_loop_test(string name, real plus_rate, output bit found);
     "coef_access": test_coef_access();
     default: found = 1'b0;
   endcase
-  if (fd_checks != 0) $fclose(fd_checks);
 endtask
