@@ -175,6 +175,11 @@ function automatic void open_loop_checks();
   fd_checks = $fopen({case_dir, "/loop_checks.txt"}, "w");
 endfunction
 
+function automatic void close_loop_checks();
+  if (fd_checks != 0) $fclose(fd_checks);
+  fd_checks = 0;
+endfunction
+
 function automatic void loop_check(string text);
   if (fd_checks != 0) $fdisplay(fd_checks, "%s", text);
 endfunction
