@@ -29,7 +29,25 @@ Module       Per-track function             Follows
 ``sova``     ``acs_step``, ``sova_track``   :doc:`units/sova`, :doc:`units/sova_traceback`
 ``frm``      ``FramingTrack``, ``segments`` :doc:`units/frm`, :doc:`units/segbuf`
 ``out``      ``parse_stream``               :doc:`interface`, :doc:`units/out`
+``tdet``     ``tdet_track``                 :doc:`units/tdet`
+``pqual``    ``QualifierTrack``             :doc:`units/pqual`
+``loops``    ``LoopLane``                   The gain, timing, qualifier, equalizer
+                                            and tentative detector chapters
 ============ ============================== ========================================
+
+The gain loop (``agc.GainTrack``), the timing loop (``itr.LoopState``), the
+preamble qualifier and the equalizer's LMS (``eq.lms_update``) close through
+each other, so ``loops.LoopLane`` runs the gain unit, the timing recovery,
+the qualifier, the equalizer and the tentative detector of a lane together,
+one front-end word per cycle. Every word a unit sends to another carries the
+cycle in which it arrives, and each unit takes it at the point its chapter
+gives (a pending error of the timing loop two cycles after it arrives, a
+pending error of the gain loop at the track's next slot, an LMS step in the
+equalizer slot in which the tentative word arrives). With every loop off,
+the lane gives the same words as the units run one after the other.
+``LoopLane`` also keeps a trace per track of every interpolant's strobe time
+and period, the qualifier's steps and gain loads, and each track's
+coefficients, for the loop checks below.
 
 Everything from the ADC port to the framing unit's codeword bits is exact,
 including flags, skips, stuffs, restarts, parameter-store commits and the
@@ -42,9 +60,9 @@ timing, so the model does not predict them. It does flag a TIMEOUT of a
 segment that was complete when its row started.
 
 The model does not yet cover the AFE control bus timing, the event counters
-and interrupts, or the register read path. The gain, timing and LMS loops,
-the statistics engine, the post-processor and the write formatter are later
-work in the design and are not modelled.
+and interrupts, or the register read path, except the FIR_COEF reads that
+``check_loops.py`` checks. The statistics engine, the post-processor and the
+write formatter are not modelled.
 
 Floating-point detector
 -----------------------
@@ -102,6 +120,15 @@ File                    Line
 ``resets.txt``          ``assert release`` for every reset after the first: the
                         cycle in which ``rst_n`` falls and the first cycle out of
                         reset
+``tdet_l<L>.txt``       ``cycle slot bit y s flags`` for every valid tentative
+                        detector word
+``truth_t<G>.txt``      ``# run_frame preamble_len`` once, then ``bit start``
+                        with the true start of every bit cell of the sector in
+                        frames, for a track whose loops run
+``loop_checks.txt``     One loop check a line (``lock``, ``acquire``, ``reads``,
+                        ``lms_rate TRACK GROUP FROM_BIT``, ``drift TRACK``)
+``reads.txt``           ``cycle paddr prdata`` for the FIR_COEF reads of a test,
+                        with the cycle of the unit register bus request
 ======================= ==========================================================
 
 The cycle of a write in ``regs.txt`` follows the write timing of
@@ -152,6 +179,33 @@ not yet fix a detail.
 * A global register address with a non-zero track field is accepted, and the
   range check of TRK_BIT_PERIOD looks at bits 23:0 only.
 
+Loop checks
+-----------
+
+``dv/model/check_loops.py --dir TESTDIR`` is the POST step of the loop tests.
+It first runs ``check_streams.py`` and stops there if any stream differs,
+because the model's loop trace stands for the design only where the streams
+match. It then measures the lock of every track that has a truth file, with
+the lock rule of :doc:`units/itr`: a track is locked at bit k of its
+preamble when the 16 interpolants ending at bit k, and every later window up
+to the preamble end, have a mean timing error within 0.05 bit of the cell
+centre, a loop period within 0.1% of the true bit period, and a mean sample
+magnitude within 5% of PRE_AMP. Each interpolant is taken at the cell whose
+centre is nearest to its strobe. The lock bits go to ``lock.json``, and a
+``lock`` line fails the test for a lock after bit 150, an ``acquire`` line
+for a track that never locks. The other lines compare every FIR_COEF read
+with the coefficient that the model's equalizer used in the serving slot,
+count the tentative detector's wrong decisions of a detuned and a right
+equalizer from a given bit on (the detuned group may be at most 1.3 times
+worse, and the right one must make errors, or nothing was measured), and
+measure the drift of the timing error and of the amplitude at the equalizer
+output over windows of 256 data bits against the first window, within the
+0.05 bit and 5% of the lock rule.
+
+``check_loops.py --summary OUT TEST ..`` reads the ``lock.json`` of the named
+tests, ignores one older than the test's simulation log, and prints the worst
+lock bit. ``make lock`` runs it on lock_20, lock_50 and lock_80.
+
 Error rate
 ----------
 
@@ -179,6 +233,12 @@ the strobe times with their closed form, and the FIR with
 Viterbi, the traceback's decisions with the float Viterbi, and the float
 Viterbi with a brute-force search over all paths. The DC loop, dropout
 detection, frame-marker realignment, stuffs and slips are checked against
-their specified behaviour. ``check_streams.py`` and ``ber.py`` run on dumps
+their specified behaviour. The tentative detector is checked against the
+chapter's worked example, noise-free ideal values and its freeze span, and
+the LMS against its rounding, range and constraint rules, and it must bring a
+least-squares equalizer for a PW50 of 1.4 bits on a channel of 2.0 bits to
+within 1.1 times the mean squared error of the best design with the same
+main tap and pair difference (``test_loops.py``). ``check_streams.py`` and
+``ber.py`` run on dumps
 that the model writes itself, unchanged and with planted faults, and must
 pass the first and fail the second.

@@ -48,17 +48,22 @@ Channel model
 
 A track's readback is the sum of Lorentzian transition responses. Each
 transition of the NRZ bits gets its own width (PW50 in bits, plus relative
-width noise), a Gaussian position jitter, and more jitter when the previous
-transition is one bit earlier. On top of that come MR asymmetry
-(v + a·v²/A), additive Gaussian noise, a sinusoidal baseline wander, a speed
-ramp (the bit period grows linearly over a range of bits), track skew (the
-sector starts a number of bits later), dropouts (an amplitude dip) and thermal
-asperities (a baseline step with exponential decay).
+width noise), a Gaussian position jitter, and more jitter and more width
+noise when the previous transition is one bit earlier. On top of that come a
+head amplitude error in dB, MR asymmetry (v + a·v²/A), additive Gaussian
+noise, a sinusoidal baseline wander, track skew (the sector starts a number
+of bits later), dropouts (an amplitude dip) and thermal asperities (a
+baseline step with exponential decay). The tape speed can be off by a fixed
+fraction (a frequency offset against TRK_BIT_PERIOD), and a speed ramp
+changes the bit rate by a given factor over a range of bits at a constant
+relative slope. The model keeps the true start of every bit cell, which the
+lock measurement takes as its reference.
 
 The AFE model low-pass filters with a Lorentzian response of 2 samples, whose
-width adds to every transition's PW50. It applies the VGA code as 0.1 dB per
-code around 0x80 and subtracts the offset-DAC code, one code per ADC code,
-after a latency of 2 frames from the AFE control bus. The 8-bit ADC rounds
+width adds to every transition's PW50. It applies the VGA code as 6.02 dB per
+16 codes around 0x80, the law that :doc:`units/agc` assumes, and subtracts
+the offset-DAC code, one code per ADC code, after a latency of 2 frames from
+the AFE control bus. The 8-bit ADC rounds
 and clips, and a test can force one sample to a given code. The lane's ADC
 port carries the four tracks round-robin with ``adc_frame`` on slot 0, and the
 slots at or above ``TRACKS_PER_LANE`` carry random codes. A test can make the
@@ -216,6 +221,12 @@ comparison reads.
      - ``<cycle> <tdata hex> <tuser hex> <tlast>`` for every accepted beat
    * - ``written_t<G>.txt``
      - ``<sector> <bits>`` for every sector written on global track G
+   * - ``tdet_l<L>.txt``
+     - ``<cycle> <track> <bit> <y> <s> <flags>`` for every valid tentative
+       detector word
+   * - ``truth_t<G>.txt``, ``loop_checks.txt``, ``reads.txt``
+     - True cell starts, loop checks and FIR_COEF reads of the loop tests,
+       in the formats of :doc:`model`
 
 Checkers
 --------
@@ -377,6 +388,73 @@ as a check of nothing.
        and the comparison with the model covers them
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
+
+Loop tests
+~~~~~~~~~~
+
+The tests of ``dv/tests/loops.txt`` run the gain loop, the qualifier, the
+timing loop and the LMS together, with a 256-bit preamble, PRE_CFG at
+DET_BLOCKS = 1 and ACQ_LEN = 40, the loop gains that :doc:`units/itr`
+recommends for the track's rate, AGC_LOOP at ACQ_SHIFT = 10 and TRK_SHIFT =
+12, VGA_LATENCY from the AFE model's own latency, and EQ_CFG at STEP = 2.
+PRE_AMP is the preamble's sample magnitude at the cell centres, taken from
+the channel model through the interpolator. The equalizer is designed for
+strobes at the cell centres, where the qualifier puts them, and each sector
+is placed off the strobes by a random fraction of a bit, so that every track
+acquires from a phase error. The POST step of every loop test is
+``check_loops.py``, which compares all streams with the model and then runs
+the test's loop checks. ``+loops`` turns the loops on in the older tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Content
+   * - lock_20, lock_50, lock_80
+     - Four tracks at 20, 50 or 80 Mb/s, two at +1% and two at −1% tape
+       speed: lock by bit 150 of the preamble on every track, sync found,
+       LOCKED in TRK_STATUS, rows intact. ``make lock`` runs these three and
+       prints the worst lock bit
+   * - gain_p6, gain_m6
+     - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
+   * - vga_range_high, vga_range_low
+     - VGA code 16 codes (6 dB) too high, so that the peaks clip, or 80 codes
+       too low, so that the preamble reads as a dropout, with the range
+       search on. Every track must lock on its preamble and read its rows,
+       and the VGA code must have moved the right way
+   * - slip_hold_speed
+     - Tape 0.1% fast with TRK_BIT_PERIOD nominal, a dropout that freezes the
+       loop for 600 bits, BOUND = 66: at least one SLIP, rows after the hold
+       unsynchronized until a resync mark
+   * - slip_hold_offset
+     - TRK_BIT_PERIOD holds a 1% offset correctly, a 60-bit hold: no SLIP
+       and no LOSS_OF_SYNC
+   * - ramp_short, ramp_full
+     - One track per lane whose speed ramps from 72 to 80 Mb/s (CI) or from
+       20 to 80 Mb/s (``@slow``) at the relative slope 1.8·10^−5 per bit that
+       :doc:`units/itr` gives as the limit: every row intact, no SLIP, and
+       every decision bit-exact with the model
+   * - lms_converge
+     - Odd tracks start from a least-squares equalizer for a PW50 of 0.3 bit
+       instead of 0.5. After the sync mark the noise rises to 12 codes. From
+       bit 1,000 on, the tentative detector's error rate of the detuned
+       tracks must be within 1.3 times that of the right ones (the 1,000
+       bits of :doc:`units/eq`), the main tap and the pair difference must
+       read back as written, and timing and amplitude must not drift
+   * - asperity_loops
+     - A 70-code asperity in row 3 of track 1 with every loop on.
+       TRK_LOOP_FREQ, TRK_LOOP_GAIN and FIR_COEF[0] are read while
+       TA_ACTIVE is set and must not change, and the rows after it are intact
+   * - coef_access
+     - 32 FIR_COEF reads and writes at 80 Mb/s with LMS on every track, at
+       varying cycle offsets, so that they meet LMS updates of the same
+       track and of its lane-mates. Every read must equal the model's
+       coefficient of the serving slot, and the equalizer stream must stay
+       bit-exact
+   * - isolation_loops_l1, sweep_loops_*
+     - isolation and traffic with every loop on, at 1/4/10, 2/3/8, 1/2/14
+       and the default build
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
