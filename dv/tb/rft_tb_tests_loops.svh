@@ -21,7 +21,7 @@ localparam int QualBlocks = 2;
 function automatic void default_loop_plan(int g);
   loops_on[g] = 1'b0;
   lms_step[g] = 2;
-  acq_bits[g] = 160;
+  acq_bits[g] = 224;
   slip_window[g] = 0;
   slip_bound[g] = 0;
   vga_start[g] = 128;
