@@ -96,6 +96,25 @@ def track_lock(strobes, run_frame, preamble, starts, pre_amp):
     return lock, worst, len(bits)
 
 
+def read_state(path):
+    """freq_l<L>.txt or gain_l<L>.txt: (cycle, slot, value) per change."""
+    rows = []
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) == 3:
+                rows.append(tuple(int(part) for part in parts))
+    return rows
+
+
+def state_value(name, value):
+    """A model timeline value as the lane's state port shows it."""
+    if name == "freq":
+        return value
+    gain, vga = value
+    return gain | (vga << 16)
+
+
 def read_checks(path):
     if not os.path.exists(path):
         return []
@@ -245,6 +264,32 @@ def main():
         streams_by_lane[lane] = run_lane_epochs(
             adc, writes, (lanes, tracks_per_lane, fir_taps), lane, resets,
             RegisterTiming())[-1]
+
+    # loop state of every track against the model, where the test dumped it
+    for lane, streams in streams_by_lane.items():
+        for name in ("freq", "gain"):
+            path = os.path.join(args.dir, f"{name}_l{lane}.txt")
+            if not os.path.exists(path):
+                continue
+            seen = read_state(path)
+            last = seen[-1][0] if seen else 0
+            compared = 0
+            for slot in range(tracks_per_lane):
+                timeline = (streams.loops.freq_state if name == "freq"
+                            else streams.loops.gain_state)[slot]
+                expected = [(cycle, state_value(name, value))
+                            for cycle, value in zip(timeline.cycles, timeline.values)
+                            if cycle <= last]
+                have = [(cycle, value) for cycle, this_slot, value in seen if this_slot == slot]
+                compared += len(expected)
+                if expected != have:
+                    first = next((index for index, pair in enumerate(zip(expected, have))
+                                  if pair[0] != pair[1]), min(len(expected), len(have)))
+                    problems.append(
+                        f"{name} state of lane {lane} slot {slot}: change {first} expected "
+                        f"{expected[first] if first < len(expected) else 'none'}, seen "
+                        f"{have[first] if first < len(have) else 'none'}")
+            print(f"{name} state lane {lane}: {compared} changes compared with the model")
 
     # lock of every track that has a truth file
     results = {}

@@ -177,3 +177,44 @@ module rft_tb_tdet_mon #(
 
   final if (fd != 0) $fclose(fd);
 endmodule
+
+// Per-track loop state of a lane, one line whenever a track's value changes
+module rft_tb_state_mon #(
+    parameter string  NAME  = "freq",
+    parameter integer LANE  = 0,
+    parameter integer TPL   = 4,
+    parameter integer WIDTH = 24
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input longint                 cycle,
+    input logic   [TPL*WIDTH-1:0] state
+);
+  int                fd;
+  string             case_dir;
+  string             dump_text;
+  logic  [WIDTH-1:0] last      [TPL];
+
+  initial begin
+    fd = 0;
+    foreach (last[i]) last[i] = '0;
+    if (!$value$plusargs("casedir=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("dump=%s", dump_text)) dump_text = "1";
+    if (dump_text != "0") fd = $fopen($sformatf("%s/%s_l%0d.txt", case_dir, NAME, LANE), "w");
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (last[i]) last[i] <= '0;
+    end else begin
+      for (int slot = 0; slot < TPL; slot++) begin
+        if (state[slot*WIDTH+:WIDTH] !== last[slot]) begin
+          if (fd != 0) $fdisplay(fd, "%0d %0d %0d", cycle, slot, state[slot*WIDTH+:WIDTH]);
+          last[slot] <= state[slot*WIDTH+:WIDTH];
+        end
+      end
+    end
+  end
+
+  final if (fd != 0) $fclose(fd);
+endmodule
