@@ -278,11 +278,17 @@ task automatic test_slip_hold(bit speed_case);
   chan[g].add_dropout(dip, real'(hold_bits) * chan[g].bit_period, 0.97);
   bit_at_frame(g, int'(dip), first_row, position);
   bit_at_frame(g, int'(dip + real'(hold_bits + 100) * chan[g].bit_period), last_row, position);
+  sb.allow_errors(g, first_row, last_row);
   if (speed_case) begin
-    sb.allow_errors(g, first_row, last_row);
-    sb.allow_unsync(g, first_row, last_row + 2);
-  end else begin
-    sb.allow_errors(g, first_row, last_row);
+    // The hold reaches half a bit after 497 frozen error words, so the slip
+    // falls about 500 bits into the dropout. The rows after it stay
+    // unsynchronized until the next resync mark.
+    int slip_row, resync_row;
+    bit_at_frame(g, int'(dip + 520.0 * chan[g].bit_period), slip_row, position);
+    resync_row = (slip_row / resync_every[g] + 1) * resync_every[g];
+    sb.allow_unsync(g, first_row, slip_row);
+    if (resync_row > slip_row + 1) sb.expect_unsync(g, slip_row + 1, resync_row - 1);
+    sb.expect_resync(g, resync_row);
   end
   deadline += 20000;
   finish_phase();
