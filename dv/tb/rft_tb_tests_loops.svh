@@ -316,8 +316,11 @@ task automatic test_ramp(real from_rate, real to_rate);
   loop_tracks(from_rate, rows);
   for (int t = 0; t < NT; t++) begin
     if (t % TRACKS_PER_LANE != 0) role[t] = RoleOff;
+    // both slip tests on, so that a slip is reported and never silent
+    slip_window[t] = 8;
+    slip_bound[t] = 66;
     chan[t].ramp_start = 400.0;
-    chan[t].ramp_len   = real'(bits);
+    chan[t].ramp_len = real'(bits);
     chan[t].ramp_delta = to_rate / from_rate - 1.0;
   end
   // the ramp is a rate ramp; its bit period changes by the factor
