@@ -18,6 +18,7 @@ register, and the unit chapters give each unit's arithmetic bit for bit.
    units/sova
    units/sova_traceback
    units/frm
+   units/ppp
    units/segbuf
    units/out
    memories

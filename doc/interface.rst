@@ -449,8 +449,8 @@ Offset       Name                 Type Reset        Content
 0x010        GLB_IRQ_STATUS       W1C  0x0          Global event status
 0x014        GLB_IRQ_ENABLE       RW   0x0          Global interrupt enables
 0x018        GLB_OVERFLOW_COUNT   RC   0x0          Row discards
-0x020        GLB_PPP_CFG          RW   0x0          Post-processor (reserved)
-0x040–0x05C  GLB_PPP_EVENT[0..7]  RW   0x0          Error events (reserved)
+0x020        GLB_PPP_CFG          RW   0x0          Post-processor
+0x040–0x05C  GLB_PPP_EVENT[0..7]  RW   0x0          Error events
 ============ ==================== ==== ============ ===========================
 
 GLB_CONFIG holds ``NUM_LANES`` in bits 3:0, ``TRACKS_PER_LANE`` in bits 7:4
@@ -459,9 +459,8 @@ bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
 GLB_IRQ_STATUS bit 0 is set by every row discard.
 
-GLB_PPP_CFG and GLB_PPP_EVENT are reserved, like the per-track reserved
-registers. The post-processor will take its correction threshold from
-GLB_PPP_CFG bits 7:0 and the reliability of corrected bits from bits 11:8.
-GLB_PPP_EVENT[i] will hold a signed error event: the flip mask in bits 7:0,
-the sign of each flip (1 for a decided bit of 1) in bits 15:8 and an enable
-in bit 16.
+GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0
+(metric units), the reliability of corrected bits in bits 11:8 and its enable
+in bit 16. GLB_PPP_EVENT[i] holds a signed error event: the flip mask in bits
+7:0, the sign of each flip (1 for a decided bit of 1) in bits 15:8 and an
+enable in bit 16. :doc:`units/ppp` gives their use.

@@ -90,3 +90,15 @@ localparam [31:0] MASK_WR_CFG = 32'h0000_0000;
 localparam [31:0] RESET_WR_CFG = 32'h0000_0000;
 localparam [31:0] MASK_WR_PERIOD = 32'h0000_0000;
 localparam [31:0] RESET_WR_PERIOD = 32'h0000_0000;
+
+// post-processor registers
+localparam [31:0] MASK_GLB_PPP_CFG = 32'h0001_0FFF;
+localparam [31:0] RESET_GLB_PPP_CFG = 32'h0000_0000;
+localparam [31:0] MASK_GLB_PPP_EVENT = 32'h0001_FFFF;
+localparam [31:0] RESET_GLB_PPP_EVENT = 32'h0000_0000;
+localparam integer F_PPP_THRESH_LSB = 0;
+localparam integer F_PPP_REL_LSB = 8;
+localparam integer F_PPP_ENABLE = 16;
+localparam integer F_PPP_EVENT_MASK_LSB = 0;
+localparam integer F_PPP_EVENT_SIGN_LSB = 8;
+localparam integer F_PPP_EVENT_EN = 16;
