@@ -9,6 +9,11 @@ module rft_chk_frm #(
     input logic [                   3:0] sova_flags,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_sync_cfg,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_resync_cfg,
+    input logic                          frm_dec_valid,
+    input logic [                   7:0] frm_y,
+    input logic                          frm_train,
+    input logic                          frm_train_bit,
+    input logic                          frm_hold,
     input logic                          frm_valid,
     input logic [                   1:0] frm_track,
     input logic                          frm_bit,
@@ -94,9 +99,42 @@ module rft_chk_frm #(
   else $error("framing output active in reset");
   a_invalid_is_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !frm_valid |-> !frm_bit && frm_rel == '0 && frm_flags == '0 && frm_bitpos == '0 &&
-      frm_row == '0 && frm_seg_flags == '0)
+      !frm_valid |-> frm_rel == '0 && frm_bitpos == '0 && frm_row == '0 && frm_seg_flags == '0)
   else $error("invalid framing word carries data");
+  a_no_decision_is_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frm_dec_valid |-> !frm_valid && !frm_bit && frm_flags == '0 && frm_y == '0 && !frm_train &&
+      !frm_hold)
+  else $error("framing word without a decision carries data");
+
+  // training burst: never a codeword bit, found and flywheeled are exclusive,
+  // and the bits follow the shared LFSR from the burst's first decision
+  logic [TRAIN_LFSR_W-1:0] chk_lfsr[TPL];
+  logic [TPL-1:0] chk_in_burst;
+  logic [TRAIN_LFSR_W-1:0] chk_lfsr_now;
+
+  assign chk_lfsr_now = chk_in_burst[frm_track] ? chk_lfsr[frm_track] : TRAIN_LFSR_SEED;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_in_burst <= '0;
+      for (int t = 0; t < TPL; t++) chk_lfsr[t] <= TRAIN_LFSR_SEED;
+    end else if (frm_dec_valid && frm_track < TPL) begin
+      chk_in_burst[frm_track] <= frm_train || frm_hold;
+      chk_lfsr[frm_track] <= {chk_lfsr_now[TRAIN_LFSR_W-2:0],
+                              chk_lfsr_now[TRAIN_LFSR_W-1] ^ chk_lfsr_now[TRAIN_LFSR_W-2]};
+    end
+  end
+
+  a_train_not_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frm_train || frm_hold) |-> !frm_valid && !(frm_train && frm_hold))
+  else $error("training flags on a codeword bit or both set");
+  a_train_bit_lfsr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frm_dec_valid && (frm_train || frm_hold) |->
+      frm_train_bit == chk_lfsr_now[TRAIN_LFSR_W-1])
+  else $error("track %0d training bit off the LFSR sequence", frm_track);
   a_slot_latency :
   assert property (@(posedge clk) disable iff (!rst_n) chk_age > LATENCY |-> frm_track == $past(
       sova_track, LATENCY
@@ -193,6 +231,10 @@ module rft_chk_frm #(
   cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_seg_flags[1]);
   c_loss_of_sync :
   cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_LOSS_OF_SYNC]);
+  c_train_found :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_train);
+  c_train_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_hold);
   c_slip_in_codeword :
   cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_flags[FLAG_SLIP]);
 
@@ -247,6 +289,11 @@ bind rft_frm rft_chk_frm #(
     .sova_flags(sova_flags),
     .lregs_sync_cfg(lregs_sync_cfg),
     .lregs_resync_cfg(lregs_resync_cfg),
+    .frm_dec_valid(frm_dec_valid),
+    .frm_y(frm_y),
+    .frm_train(frm_train),
+    .frm_train_bit(frm_train_bit),
+    .frm_hold(frm_hold),
     .frm_valid(frm_valid),
     .frm_track(frm_track),
     .frm_bit(frm_bit),

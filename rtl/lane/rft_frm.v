@@ -6,49 +6,42 @@
 module rft_frm #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // detector decisions
-    input wire       sova_valid,
-    input wire [1:0] sova_track,
-    input wire       sova_bit,
-    input wire [3:0] sova_rel,
-    // The sample is kept on the port for the post-processor, and only some
-    // fields of each register image are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [7:0] sova_y,
-    input wire [3:0] sova_flags,
-
-    // per-track configuration
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_sync_pattern,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_sync_cfg,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_resync_pattern,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_resync_cfg,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_sector_cfg,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_sector_cfg2,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [   TRACKS_PER_LANE-1:0] lregs_sector_arm,
-
-    // codeword bits
-    output reg        frm_valid,
-    output reg [ 1:0] frm_track,
-    output reg        frm_bit,
-    output reg [ 3:0] frm_rel,
-    output reg [ 3:0] frm_flags,
-    output reg [ 5:0] frm_bitpos,
-    output reg [11:0] frm_row,
-    output reg [ 2:0] frm_seg_flags,
-    output reg [ 1:0] frm_parity,
-
-    // per-track position and status
-    output reg [TRACKS_PER_LANE*18-1:0] frm_pos,
-    output reg [   TRACKS_PER_LANE-1:0] frm_pos_found,
-    output reg [   TRACKS_PER_LANE-1:0] frm_active,
-    output reg [                  15:0] frm_event,
-    output reg [                   1:0] frm_event_track,
-    output reg [TRACKS_PER_LANE*32-1:0] frm_status
+    clk,
+    rst_n,
+    sova_valid,
+    sova_track,
+    sova_bit,
+    sova_rel,
+    sova_y,
+    sova_flags,
+    lregs_trk_ctrl,
+    lregs_sync_pattern,
+    lregs_sync_cfg,
+    lregs_resync_pattern,
+    lregs_resync_cfg,
+    lregs_sector_cfg,
+    lregs_sector_cfg2,
+    lregs_sector_arm,
+    frm_dec_valid,
+    frm_y,
+    frm_train,
+    frm_train_bit,
+    frm_hold,
+    frm_valid,
+    frm_track,
+    frm_bit,
+    frm_rel,
+    frm_flags,
+    frm_bitpos,
+    frm_row,
+    frm_seg_flags,
+    frm_parity,
+    frm_pos,
+    frm_pos_found,
+    frm_active,
+    frm_event,
+    frm_event_track,
+    frm_status
 );
 
   // The shared includes hold every constant of the lane.
@@ -59,6 +52,56 @@ module rft_frm #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
+
+  input wire clk;
+  input wire rst_n;
+
+  // detector decisions
+  input wire sova_valid;
+  input wire [SLOT_W-1:0] sova_track;
+  input wire sova_bit;
+  input wire [REL_W-1:0] sova_rel;
+  input wire [Y_W-1:0] sova_y;
+  input wire [FLAG_W-1:0] sova_flags;
+
+  // Only some fields of each register image are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // per-track configuration
+  input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
+  input wire [TPL*REG_W-1:0] lregs_sync_pattern;
+  input wire [TPL*REG_W-1:0] lregs_sync_cfg;
+  input wire [TPL*REG_W-1:0] lregs_resync_pattern;
+  input wire [TPL*REG_W-1:0] lregs_resync_cfg;
+  input wire [TPL*REG_W-1:0] lregs_sector_cfg;
+  input wire [TPL*REG_W-1:0] lregs_sector_cfg2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TPL-1:0] lregs_sector_arm;
+
+  // every decision, with training bits
+  output reg frm_dec_valid;
+  output reg [Y_W-1:0] frm_y;
+  output reg frm_train;
+  output reg frm_train_bit;
+  output reg frm_hold;
+
+  // codeword bits
+  output reg frm_valid;
+  output reg [SLOT_W-1:0] frm_track;
+  output reg frm_bit;
+  output reg [REL_W-1:0] frm_rel;
+  output reg [FLAG_W-1:0] frm_flags;
+  output reg [CW_BIT_W-1:0] frm_bitpos;
+  output reg [ROW_W-1:0] frm_row;
+  output reg [2:0] frm_seg_flags;
+  output reg [PAR_W-1:0] frm_parity;
+
+  // per-track position and status
+  output reg [TPL*POS_W-1:0] frm_pos;
+  output reg [TPL-1:0] frm_pos_found;
+  output reg [TPL-1:0] frm_active;
+  output reg [EVT_W-1:0] frm_event;
+  output reg [SLOT_W-1:0] frm_event_track;
+  output reg [TPL*REG_W-1:0] frm_status;
 
   // mark registers
   localparam integer MARK_MAX = 32;
@@ -111,7 +154,8 @@ module rft_frm #(
   localparam integer F_CNT = F_BITPOS + CW_BIT_W;
   localparam integer F_GRP = F_CNT + CNT_FIELD_W;
   localparam integer F_MISS = F_GRP + M_W;
-  localparam integer ST_W = F_MISS + MISS_W;
+  localparam integer F_LFSR = F_MISS + MISS_W;
+  localparam integer ST_W = F_LFSR + TRAIN_LFSR_W;
 
   // status bits of TRK_STATUS that this unit drives
   localparam integer STATUS_POS_FOUND = 1;
@@ -198,6 +242,8 @@ module rft_frm #(
   // word pipeline
   reg frm_valid_s2;
   reg [SLOT_W-1:0] frm_track_s2;
+  reg [Y_W-1:0] frm_y_s2;
+  reg [Y_W-1:0] frm_y_s3;
   reg frm_bit_s2;
   reg [REL_W-1:0] frm_rel_s2;
   reg [FLAG_W-1:0] frm_flags_s2;
@@ -321,7 +367,8 @@ module rft_frm #(
   wire [MODE_W-1:0] frm_mode_s3 = frm_state_s3[F_MODE+:MODE_W];
   wire [LEN_W-1:0] frm_fresh_s3 = frm_state_s3[F_FRESH+:LEN_W];
   wire frm_slip_s3 = frm_flags_s3[FLAG_SLIP];
-  wire [     LEN_W-1:0] frm_fresh_next_s3 = frm_slip_s3 ? {LEN_W{1'b0}} :
+  wire frm_pre_s3 = frm_flags_s3[FLAG_PRE] && frm_mode_s3 == MODE_SEARCH;
+  wire [     LEN_W-1:0] frm_fresh_next_s3 = (frm_slip_s3 || frm_pre_s3) ? {LEN_W{1'b0}} :
       (&frm_fresh_s3) ? frm_fresh_s3 : frm_fresh_s3 + 1'b1;
   wire frm_match_s3 = frm_valid_s3 && frm_dist_s3 <= frm_tol_s3 && frm_fresh_next_s3 >= frm_len_s3;
   wire frm_enable_s3 = slot_enable[frm_track_s3];
@@ -352,6 +399,8 @@ module rft_frm #(
   reg has_pos;
   reg find;
   reg parity_sum;
+  reg [TRAIN_LFSR_W-1:0] lfsr;
+  reg in_train;
 
   always @(*) begin
     mode = frm_mode_s3;
@@ -367,6 +416,8 @@ module rft_frm #(
     cnt = frm_state_s3[F_CNT+:CNT_FIELD_W];
     grp = frm_state_s3[F_GRP+:M_W];
     miss = frm_state_s3[F_MISS+:MISS_W];
+    lfsr = frm_state_s3[F_LFSR+:TRAIN_LFSR_W];
+    in_train = 1'b0;
     has_pos = mode == MODE_TRAIN || mode == MODE_DATA || mode == MODE_MARK;
     find = 1'b0;
     parity_sum = parity ^ frm_bit_s3;
@@ -414,7 +465,10 @@ module rft_frm #(
       case (mode)
         MODE_SEARCH: begin
           cnt = cnt + 1'b1;
-          if (frm_match_s3 || frm_sync_end_s3) begin
+          if (frm_pre_s3) begin
+            // the preamble end restarts the window
+            cnt = {CNT_FIELD_W{1'b0}};
+          end else if (frm_match_s3 || frm_sync_end_s3) begin
             frm_out_event_s3[EVT_SYNC_FOUND] = frm_match_s3;
             frm_out_event_s3[EVT_SYNC_MISS] = !frm_match_s3;
             found = frm_match_s3;
@@ -427,6 +481,7 @@ module rft_frm #(
             cnt = {CNT_FIELD_W{1'b0}};
             grp = {M_W{1'b0}};
             miss = {MISS_W{1'b0}};
+            lfsr = TRAIN_LFSR_SEED;
             if (!frm_train_none_s3) begin
               mode = MODE_TRAIN;
             end else if (frm_cw_none_s3) begin
@@ -438,6 +493,8 @@ module rft_frm #(
         end
 
         MODE_TRAIN: begin
+          in_train = 1'b1;
+          lfsr = {lfsr[TRAIN_LFSR_W-2:0], lfsr[TRAIN_LFSR_W-1] ^ lfsr[TRAIN_LFSR_W-2]};
           carry = carry | frm_flags_s3;
           if (frm_train_last_s3) begin
             cnt  = {CNT_FIELD_W{1'b0}};
@@ -544,7 +601,10 @@ module rft_frm #(
     frm_next_s3[F_CNT+:CNT_FIELD_W] = cnt;
     frm_next_s3[F_GRP+:M_W] = grp;
     frm_next_s3[F_MISS+:MISS_W] = miss;
+    frm_next_s3[F_LFSR+:TRAIN_LFSR_W] = lfsr;
   end
+
+  wire frm_train_bit_s3 = frm_state_s3[F_LFSR+TRAIN_LFSR_W-1];
 
   assign frm_state_next_s3 = frm_next_s3;
 
@@ -573,6 +633,8 @@ module rft_frm #(
       frm_state_s4 <= {ST_W{1'b0}};
       frm_valid_s2 <= 1'b0;
       frm_track_s2 <= {SLOT_W{1'b0}};
+      frm_y_s2 <= {Y_W{1'b0}};
+      frm_y_s3 <= {Y_W{1'b0}};
       frm_bit_s2 <= 1'b0;
       frm_rel_s2 <= {REL_W{1'b0}};
       frm_flags_s2 <= {FLAG_W{1'b0}};
@@ -607,6 +669,8 @@ module rft_frm #(
 
       frm_valid_s2 <= sova_valid;
       frm_track_s2 <= sova_track;
+      frm_y_s2 <= sova_valid ? sova_y : {Y_W{1'b0}};
+      frm_y_s3 <= frm_y_s2;
       frm_bit_s2 <= sova_bit & sova_valid;
       frm_rel_s2 <= sova_valid ? sova_rel : {REL_W{1'b0}};
       frm_flags_s2 <= sova_valid ? sova_flags : {FLAG_W{1'b0}};
@@ -657,6 +721,11 @@ module rft_frm #(
   // output word and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frm_dec_valid <= 1'b0;
+      frm_y <= {Y_W{1'b0}};
+      frm_train <= 1'b0;
+      frm_train_bit <= 1'b0;
+      frm_hold <= 1'b0;
       frm_valid <= 1'b0;
       frm_track <= {SLOT_W{1'b0}};
       frm_bit <= 1'b0;
@@ -669,11 +738,16 @@ module rft_frm #(
       frm_event <= {EVT_W{1'b0}};
       frm_event_track <= {SLOT_W{1'b0}};
     end else begin
+      frm_dec_valid <= frm_valid_s3;
+      frm_y <= frm_y_s3;
+      frm_train <= in_train & frm_found_next_s3;
+      frm_train_bit <= in_train && frm_train_bit_s3;
+      frm_hold <= in_train & !frm_found_next_s3;
       frm_valid <= frm_out_valid_s3;
       frm_track <= frm_track_s3;
-      frm_bit <= frm_out_valid_s3 & frm_bit_s3;
+      frm_bit <= frm_bit_s3;
       frm_rel <= frm_out_valid_s3 ? frm_rel_s3 : {REL_W{1'b0}};
-      frm_flags <= frm_out_flags_s3;
+      frm_flags <= frm_out_valid_s3 ? frm_out_flags_s3 : frm_flags_s3;
       frm_bitpos <= frm_out_bitpos_s3;
       frm_row <= frm_out_row_s3;
       frm_seg_flags <= frm_out_valid_s3 ?

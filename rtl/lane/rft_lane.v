@@ -148,6 +148,15 @@ module rft_lane #(
   wire [   SLOT_W-1:0] frm_event_track;
   wire [TPL*REG_W-1:0] frm_status;
 
+  // training burst for the statistics engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 frm_dec_valid;
+  wire [      Y_W-1:0] frm_y;
+  wire                 frm_train;
+  wire                 frm_train_bit;
+  wire                 frm_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rft_lregs #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE),
       .FIR_TAPS(FIR_TAPS)
@@ -356,6 +365,11 @@ module rft_lane #(
       .lregs_sector_cfg(lregs_sector_cfg),
       .lregs_sector_cfg2(lregs_sector_cfg2),
       .lregs_sector_arm(lregs_sector_arm),
+      .frm_dec_valid(frm_dec_valid),
+      .frm_y(frm_y),
+      .frm_train(frm_train),
+      .frm_train_bit(frm_train_bit),
+      .frm_hold(frm_hold),
       .frm_valid(frm_valid),
       .frm_track(frm_track),
       .frm_bit(frm_bit),
