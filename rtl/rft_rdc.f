@@ -10,6 +10,9 @@ lane/rft_itr_nco.v
 lane/rft_lane.v
 lane/rft_lregs.v
 lane/rft_lregs_track.v
+lane/rft_ppp.v
+lane/rft_ppp_corr.v
+lane/rft_ppp_energy.v
 lane/rft_segbuf.v
 lane/rft_sova.v
 lane/rft_sova_acs.v

@@ -9,8 +9,9 @@ framing it is slot-locked, and each track's correlator state sits in rings of
 four registers, so a track's corrections depend only on its own decisions.
 
 The unit comes out of reset disabled (GLB_PPP_CFG.ENABLE = 0). It then passes
-the framing word through unchanged, four cycles later, and only raises
-PARITY_FAIL. The rest of this chapter describes the enabled unit.
+the framing word through unchanged, four cycles later, raises no event and
+leaves PARITY_FAIL to framing, as before the unit existed. The rest of this
+chapter describes the enabled unit.
 
 Ports
 -----
@@ -45,8 +46,9 @@ The output word has the fields ``valid``, ``track``, ``bit``, ``rel``,
 meaning as the framing word. A framing word that enters in cycle t leaves in
 cycle t + 4, so the output is slot-locked and ``ppp_event_track`` equals
 ``frm_event_track`` in every cycle. The lane therefore ORs ``ppp_event`` into
-the framing events on their way to the lane registers. Every output is a
-register and is zero in reset.
+the framing events on their way to the lane registers, and while the unit is
+enabled it masks framing's PARITY_FAIL there. Every output is a register and
+is zero in reset.
 
 Registers
 ---------
@@ -232,8 +234,8 @@ PARITY_FAIL    Framing's parity was PAR_FAIL, corrected or not
 CORRECTED      The codeword leaves as PAR_CORRECTED
 ============== ========================================================
 
-Framing no longer raises PARITY_FAIL. The count of uncorrected codewords is
-the difference of the two counters.
+While the unit is enabled these two replace framing's PARITY_FAIL, and the
+count of uncorrected codewords is the difference of the two counters.
 
 Resources
 ---------

@@ -121,8 +121,9 @@ module rft_chk_frm #(
       for (int t = 0; t < TPL; t++) chk_lfsr[t] <= TRAIN_LFSR_SEED;
     end else if (frm_dec_valid && frm_track < TPL) begin
       chk_in_burst[frm_track] <= frm_train || frm_hold;
-      chk_lfsr[frm_track] <= {chk_lfsr_now[TRAIN_LFSR_W-2:0],
-                              chk_lfsr_now[TRAIN_LFSR_W-1] ^ chk_lfsr_now[TRAIN_LFSR_W-2]};
+      chk_lfsr[frm_track] <= {
+        chk_lfsr_now[TRAIN_LFSR_W-2:0], chk_lfsr_now[TRAIN_LFSR_W-1] ^ chk_lfsr_now[TRAIN_LFSR_W-2]
+      };
     end
   end
 

@@ -4,9 +4,9 @@ module rft_chk_segbuf #(
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         frm_valid,
-    input logic [                  1:0] frm_track,
-    input logic [                  5:0] frm_bitpos,
+    input logic                         ppp_valid,
+    input logic [                  1:0] ppp_track,
+    input logic [                  5:0] ppp_bitpos,
     input logic                         seg_rd_req,
     input logic [                  1:0] seg_rd_track,
     input logic [                  2:0] seg_rd_beat,
@@ -43,7 +43,7 @@ module rft_chk_segbuf #(
       for (int t = 0; t < TPL; t++) chk_count[t] <= 0;
     end else begin
       for (int t = 0; t < TPL; t++) begin
-        chk_count[t] <= chk_count[t] + ((commit && frm_track == t) ? 1 : 0) -
+        chk_count[t] <= chk_count[t] + ((commit && ppp_track == t) ? 1 : 0) -
             ((seg_pop && seg_pop_track == t && chk_count[t] > 0) ? 1 : 0);
       end
     end
@@ -63,20 +63,20 @@ module rft_chk_segbuf #(
 
   // one write port, and never over an unread segment
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit && beat_wr && frm_track < TPL))
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit && beat_wr && ppp_track < TPL))
   else $error("two RAM writes in one cycle");
   a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_wr_en |-> count_of[frm_track] < RING_SEGS)
-  else $error("track %0d write into a full ring", frm_track);
+      ram_wr_en |-> count_of[ppp_track] < RING_SEGS)
+  else $error("track %0d write into a full ring", ppp_track);
   a_write_at_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_wr_en |-> wr_slot_cur == chk_slot_sum[frm_track])
-  else $error("track %0d write slot is not behind the unread segments", frm_track);
+      ram_wr_en |-> wr_slot_cur == chk_slot_sum[ppp_track])
+  else $error("track %0d write slot is not behind the unread segments", ppp_track);
   a_commit_after_seal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seal |-> ##FRAME_LEN commit && frm_track == $past(
-      frm_track, FRAME_LEN
+      seal |-> ##FRAME_LEN commit && ppp_track == $past(
+      ppp_track, FRAME_LEN
   ))
   else $error("sealed segment not committed in the track's next slot");
   a_commit_has_seal :
@@ -103,8 +103,8 @@ module rft_chk_segbuf #(
   // the refusal of a whole segment never happens in the block.
   a_no_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_beat && frm_track < TPL |-> count_of[frm_track] < RING_SEGS)
-  else $error("track %0d segment refused by a full ring", $sampled(frm_track));
+      first_beat && ppp_track < TPL |-> count_of[ppp_track] < RING_SEGS)
+  else $error("track %0d segment refused by a full ring", $sampled(ppp_track));
 
   // the scheduler only reads and pops segments that are there
   a_read_full_ring :
@@ -120,12 +120,12 @@ module rft_chk_segbuf #(
   cover property (@(posedge clk) disable iff (!rst_n) count_of[0] == RING_SEGS);
   c_commit_and_pop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      commit && seg_pop && seg_pop_track == frm_track);
+      commit && seg_pop && seg_pop_track == ppp_track);
   c_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_bitpos == 0 && $past(
-      frm_valid, FRAME_LEN
+  cover property (@(posedge clk) disable iff (!rst_n) ppp_valid && ppp_bitpos == 0 && $past(
+      ppp_valid, FRAME_LEN
   ) && $past(
-      frm_bitpos, FRAME_LEN
+      ppp_bitpos, FRAME_LEN
   ) != 6'd63);
 
 endmodule
@@ -135,9 +135,9 @@ bind rft_segbuf rft_chk_segbuf #(
 ) u_chk_segbuf (
     .clk(clk),
     .rst_n(rst_n),
-    .frm_valid(frm_valid),
-    .frm_track(frm_track),
-    .frm_bitpos(frm_bitpos),
+    .ppp_valid(ppp_valid),
+    .ppp_track(ppp_track),
+    .ppp_bitpos(ppp_bitpos),
     .seg_rd_req(seg_rd_req),
     .seg_rd_track(seg_rd_track),
     .seg_rd_beat(seg_rd_beat),

@@ -13,6 +13,7 @@
 ../checkers/rft_chk_itr.sv
 ../units/itr/rft_itr_bind.sv
 ../checkers/rft_chk_frm.sv
+../checkers/rft_chk_ppp.sv
 ../checkers/rft_chk_segbuf.sv
 ../checkers/rft_chk_out.sv
 ../checkers/rft_chk_ram_1r1w.sv

@@ -117,3 +117,14 @@ localparam integer SKEW_LIMIT_W = 8;
 localparam integer APB_ADDR_W = 18;
 localparam integer APB_DATA_W = 32;
 localparam integer REG_OFS_W = 12;
+
+// post-processor: delay in decisions, word latency in cycles, metric widths
+localparam integer PPP_DELAY = 68;
+localparam integer PPP_LATENCY = 4;
+localparam integer PPP_W_W = 11;
+localparam integer PPP_V_W = 19;
+localparam integer PPP_Q_W = 12;
+localparam integer PPP_E_W = 17;
+localparam integer PPP_M_W = 18;
+localparam integer PPP_EVENT_W = 8;
+localparam integer PPP_THRESH_W = 8;

@@ -44,13 +44,21 @@ module rft_lane #(
 
     // output scheduler events for the track counters
     input wire [15:0] out_event,
-    input wire [ 1:0] out_event_track
+    input wire [ 1:0] out_event_track,
+
+    // post-processor registers from the shared control
+    input wire [ 31:0] ppp_cfg,
+    input wire [255:0] ppp_event_list
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
+  localparam [EVT_W-1:0] PPP_PARITY_MASK = 1 << EVT_PARITY_FAIL;
 
   // per-track register images
   wire [TPL*REG_W-1:0] lregs_trk_ctrl;
@@ -148,10 +156,28 @@ module rft_lane #(
   wire [   SLOT_W-1:0] frm_event_track;
   wire [TPL*REG_W-1:0] frm_status;
 
-  // training burst for the statistics engine
+  // post-processor
+  wire                 ppp_valid;
+  wire [   SLOT_W-1:0] ppp_track;
+  wire                 ppp_bit;
+  wire [    REL_W-1:0] ppp_rel;
+  wire [   FLAG_W-1:0] ppp_flags;
+  wire [ CW_BIT_W-1:0] ppp_bitpos;
+  wire [    ROW_W-1:0] ppp_row;
+  wire [          2:0] ppp_seg_flags;
+  wire [    PAR_W-1:0] ppp_parity;
+  wire [      TPL-1:0] ppp_active;
+  wire [    EVT_W-1:0] ppp_event;
+  wire [    EVT_W-1:0] lane_frm_event;
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [   SLOT_W-1:0] ppp_event_track;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // training burst for the statistics engine
   wire                 frm_dec_valid;
   wire [      Y_W-1:0] frm_y;
+  wire [      TPL-1:0] frm_in_sector;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                 frm_train;
   wire                 frm_train_bit;
   wire                 frm_hold;
@@ -213,7 +239,7 @@ module rft_lane #(
       .fe_dropout_active(fe_dropout_active),
       .itr_event(itr_event),
       .itr_event_track(itr_event_track),
-      .frm_event(frm_event),
+      .frm_event(lane_frm_event),
       .frm_event_track(frm_event_track),
       .frm_status(frm_status),
       .out_event(out_event),
@@ -381,10 +407,51 @@ module rft_lane #(
       .frm_parity(frm_parity),
       .frm_pos(frm_pos),
       .frm_pos_found(frm_pos_found),
-      .frm_active(frm_active),
+      .frm_active(frm_in_sector),
       .frm_event(frm_event),
       .frm_event_track(frm_event_track),
       .frm_status(frm_status)
+  );
+
+  // A held codeword keeps its track in the rows. The post-processor's events
+  // leave in the slot of the framing events, so the two share one port, and
+  // with the unit enabled its PARITY_FAIL replaces the one of framing.
+  assign frm_active = frm_in_sector | ppp_active;
+  assign lane_frm_event = ppp_cfg[F_PPP_ENABLE] ?
+      (frm_event & ~PPP_PARITY_MASK) | ppp_event : frm_event;
+
+  rft_ppp #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_ppp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_dec_valid(frm_dec_valid),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_y(frm_y),
+      .frm_rel(frm_rel),
+      .frm_flags(frm_flags),
+      .frm_bitpos(frm_bitpos),
+      .frm_row(frm_row),
+      .frm_seg_flags(frm_seg_flags),
+      .frm_parity(frm_parity),
+      .stat_target(stat_target),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .ppp_cfg(ppp_cfg),
+      .ppp_event_list(ppp_event_list),
+      .ppp_valid(ppp_valid),
+      .ppp_track(ppp_track),
+      .ppp_bit(ppp_bit),
+      .ppp_rel(ppp_rel),
+      .ppp_flags(ppp_flags),
+      .ppp_bitpos(ppp_bitpos),
+      .ppp_row(ppp_row),
+      .ppp_seg_flags(ppp_seg_flags),
+      .ppp_parity(ppp_parity),
+      .ppp_active(ppp_active),
+      .ppp_event(ppp_event),
+      .ppp_event_track(ppp_event_track)
   );
 
   rft_segbuf #(
@@ -392,15 +459,15 @@ module rft_lane #(
   ) u_segbuf (
       .clk(clk),
       .rst_n(rst_n),
-      .frm_valid(frm_valid),
-      .frm_track(frm_track),
-      .frm_bit(frm_bit),
-      .frm_rel(frm_rel),
-      .frm_flags(frm_flags),
-      .frm_bitpos(frm_bitpos),
-      .frm_row(frm_row),
-      .frm_seg_flags(frm_seg_flags),
-      .frm_parity(frm_parity),
+      .ppp_valid(ppp_valid),
+      .ppp_track(ppp_track),
+      .ppp_bit(ppp_bit),
+      .ppp_rel(ppp_rel),
+      .ppp_flags(ppp_flags),
+      .ppp_bitpos(ppp_bitpos),
+      .ppp_row(ppp_row),
+      .ppp_seg_flags(ppp_seg_flags),
+      .ppp_parity(ppp_parity),
       .seg_rd_req(seg_rd_req),
       .seg_rd_track(seg_rd_track),
       .seg_rd_beat(seg_rd_beat),

@@ -9,16 +9,16 @@ module rft_segbuf #(
     input wire clk,
     input wire rst_n,
 
-    // codeword bits from framing
-    input wire        frm_valid,
-    input wire [ 1:0] frm_track,
-    input wire        frm_bit,
-    input wire [ 3:0] frm_rel,
-    input wire [ 3:0] frm_flags,
-    input wire [ 5:0] frm_bitpos,
-    input wire [11:0] frm_row,
-    input wire [ 2:0] frm_seg_flags,
-    input wire [ 1:0] frm_parity,
+    // codeword bits from the post-processor
+    input wire        ppp_valid,
+    input wire [ 1:0] ppp_track,
+    input wire        ppp_bit,
+    input wire [ 3:0] ppp_rel,
+    input wire [ 3:0] ppp_flags,
+    input wire [ 5:0] ppp_bitpos,
+    input wire [11:0] ppp_row,
+    input wire [ 2:0] ppp_seg_flags,
+    input wire [ 1:0] ppp_parity,
 
     // read side, served to the output scheduler
     input  wire                          seg_rd_req,
@@ -97,16 +97,16 @@ module rft_segbuf #(
   reg [INFO_W-1:0] segbuf_info[0:TPL*RING_SEGS-1];
 
   // write side
-  wire segbuf_track_ok = {1'b0, frm_track} < TRACKS;
-  wire [SLOT_W-1:0] segbuf_trk = frm_track;
+  wire segbuf_track_ok = {1'b0, ppp_track} < TRACKS;
+  wire [SLOT_W-1:0] segbuf_trk = ppp_track;
   wire segbuf_pend = segbuf_pend_ring[0];
   wire segbuf_refused = segbuf_refused_ring[0];
   wire segbuf_full = segbuf_track_ok && segbuf_count[segbuf_trk] == COUNT_FULL;
-  wire segbuf_start = frm_valid && frm_bitpos == {CW_BIT_W{1'b0}};
-  wire segbuf_first_beat = frm_valid && frm_bitpos == BIT_FIRST_BEAT;
-  wire segbuf_quarter_end = frm_valid && frm_bitpos[3:0] == QUARTER_LAST;
-  wire segbuf_last = frm_valid && frm_bitpos == BIT_LAST;
-  wire [QUARTER_W-1:0] segbuf_quarter = frm_bitpos[CW_BIT_W-1:CW_BIT_W-QUARTER_W];
+  wire segbuf_start = ppp_valid && ppp_bitpos == {CW_BIT_W{1'b0}};
+  wire segbuf_first_beat = ppp_valid && ppp_bitpos == BIT_FIRST_BEAT;
+  wire segbuf_quarter_end = ppp_valid && ppp_bitpos[3:0] == QUARTER_LAST;
+  wire segbuf_last = ppp_valid && ppp_bitpos == BIT_LAST;
+  wire [QUARTER_W-1:0] segbuf_quarter = ppp_bitpos[CW_BIT_W-1:CW_BIT_W-QUARTER_W];
 
   wire segbuf_refused_next = segbuf_start ? 1'b0 : segbuf_first_beat ? segbuf_full : segbuf_refused;
   wire segbuf_beat_wr = segbuf_quarter_end && !segbuf_refused_next;
@@ -114,16 +114,16 @@ module rft_segbuf #(
   wire segbuf_seal = segbuf_last && !segbuf_refused_next && segbuf_track_ok;
 
   wire [QUARTERS-1:0] segbuf_erase_base = segbuf_start ? {QUARTERS{1'b0}} : segbuf_erase_s0;
-  wire [     QUARTERS-1:0] segbuf_erase_next = frm_valid ? (segbuf_erase_base |
-      ({{(QUARTERS - 1) {1'b0}}, frm_flags[FLAG_ERASE]} << segbuf_quarter)) : segbuf_erase_s0;
-  wire segbuf_unsync = frm_seg_flags[SEGF_UNSYNC];
+  wire [     QUARTERS-1:0] segbuf_erase_next = ppp_valid ? (segbuf_erase_base |
+      ({{(QUARTERS - 1) {1'b0}}, ppp_flags[FLAG_ERASE]} << segbuf_quarter)) : segbuf_erase_s0;
+  wire segbuf_unsync = ppp_seg_flags[SEGF_UNSYNC];
   wire [META_W-1:0] segbuf_meta;
 
   assign segbuf_meta[META_ERASE_LSB+:QUARTERS] = segbuf_unsync ? {QUARTERS{1'b1}} :
       segbuf_erase_next;
-  assign segbuf_meta[META_PARITY_LSB+:PAR_W] = frm_parity;
-  assign segbuf_meta[META_SYNC] = frm_seg_flags[SEGF_SYNC];
-  assign segbuf_meta[META_RESYNC] = frm_seg_flags[SEGF_RESYNC];
+  assign segbuf_meta[META_PARITY_LSB+:PAR_W] = ppp_parity;
+  assign segbuf_meta[META_SYNC] = ppp_seg_flags[SEGF_SYNC];
+  assign segbuf_meta[META_RESYNC] = ppp_seg_flags[SEGF_RESYNC];
   assign segbuf_meta[META_UNSYNC] = segbuf_unsync;
 
   // RAM addresses
@@ -151,7 +151,7 @@ module rft_segbuf #(
   wire [BEAT_W-1:0] segbuf_wr_beat = segbuf_commit ? BEAT_HARD : {1'b0, segbuf_quarter} + 1'b1;
   wire segbuf_ram_wr_en = segbuf_commit || (segbuf_beat_wr && segbuf_track_ok);
   wire [ADDR_W-1:0] segbuf_ram_wr_addr = ring_addr(segbuf_trk, segbuf_wr_slot_cur, segbuf_wr_beat);
-  wire [AXIS_W-1:0] segbuf_ram_wr_data = segbuf_commit ? segbuf_hard_s0 : {frm_rel, segbuf_rel_s0};
+  wire [AXIS_W-1:0] segbuf_ram_wr_data = segbuf_commit ? segbuf_hard_s0 : {ppp_rel, segbuf_rel_s0};
 
   // read side
   reg segbuf_rd_en_q;
@@ -177,11 +177,11 @@ module rft_segbuf #(
     segbuf_hard_s0 <= segbuf_hard_s1;
     segbuf_hard_s1 <= segbuf_hard_s2;
     segbuf_hard_s2 <= segbuf_hard_s3;
-    segbuf_hard_s3 <= frm_valid ? {frm_bit, segbuf_hard_s0[AXIS_W-1:1]} : segbuf_hard_s0;
+    segbuf_hard_s3 <= ppp_valid ? {ppp_bit, segbuf_hard_s0[AXIS_W-1:1]} : segbuf_hard_s0;
     segbuf_rel_s0  <= segbuf_rel_s1;
     segbuf_rel_s1  <= segbuf_rel_s2;
     segbuf_rel_s2  <= segbuf_rel_s3;
-    segbuf_rel_s3  <= frm_valid ? {frm_rel, segbuf_rel_s0[REL_SR_W-1:REL_W]} : segbuf_rel_s0;
+    segbuf_rel_s3  <= ppp_valid ? {ppp_rel, segbuf_rel_s0[REL_SR_W-1:REL_W]} : segbuf_rel_s0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -205,7 +205,7 @@ module rft_segbuf #(
   // side information of a sealed segment, visible once committed
   always @(posedge clk) begin
     if (segbuf_seal) begin
-      segbuf_info[info_index(segbuf_trk, segbuf_wr_slot_cur)] <= {segbuf_meta, frm_row};
+      segbuf_info[info_index(segbuf_trk, segbuf_wr_slot_cur)] <= {segbuf_meta, ppp_row};
     end
   end
 
