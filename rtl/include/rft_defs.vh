@@ -128,3 +128,13 @@ localparam integer PPP_E_W = 17;
 localparam integer PPP_M_W = 18;
 localparam integer PPP_EVENT_W = 8;
 localparam integer PPP_THRESH_W = 8;
+
+// detector trellis and back half; FLAG_PRE is not stored per step, it rides
+// in a per-track pending-step register of the back half
+localparam integer NUM_STATES = 16;
+localparam integer STATE_W = 4;
+localparam integer DELTA_W = 4;
+localparam integer STEP_W = 7;
+localparam integer GROUP_LOG = 2;
+localparam integer SOVA_FLAG_W = 3;
+localparam integer RELEASE_LAG = 104;

@@ -136,7 +136,7 @@ module rft_ppp #(
   endgenerate
 
   // energies and correlator
-  wire [FRAME_LEN*NEV*PPP_E_W-1:0] energy_table;
+  wire [FRAME_LEN*NEV*PPP_M_W-1:0] energy_table;
   wire corr_close;
   wire [SLOT_W-1:0] corr_close_track;
   wire corr_keep_valid;

@@ -64,7 +64,7 @@ module rft_ppp_corr #(
   input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
   input wire [NEV*REG_W-1:0] ppp_event_list;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [FRAME_LEN*NEV*PPP_E_W-1:0] energy_table;
+  input wire [FRAME_LEN*NEV*PPP_M_W-1:0] energy_table;
   output reg corr_close;
   output reg [SLOT_W-1:0] corr_close_track;
   output reg corr_keep_valid;
@@ -202,6 +202,12 @@ module rft_ppp_corr #(
   wire signed [PPP_Q_W-1:0] q_s2 = v_shift_s2 > Q_MAX ? Q_MAX[PPP_Q_W-1:0] :
       v_shift_s2 < Q_MIN ? Q_MIN[PPP_Q_W-1:0] : v_shift_s2[PPP_Q_W-1:0];
 
+  // An event counts only where each flipped bit equals its sign, so the term
+  // -sign * Q of the metric is -a * Q, the same for every event. We keep it
+  // as the complement of Q for a decided 1, and the energy table holds the
+  // missing ones.
+  wire signed [PPP_Q_W-1:0] r_s2 = q_s2 ^ {PPP_Q_W{win_bits_s2[0]}};
+
   // stage 3: masked sums of every event
   reg act_s3;
   reg [SLOT_W-1:0] track_s3;
@@ -232,12 +238,9 @@ module rft_ppp_corr #(
       q_win_s3[n] = {qhist_s3[(n-1)*PPP_Q_W+PPP_Q_W-1], qhist_s3[(n-1)*PPP_Q_W+:PPP_Q_W]};
     end
     for (e = 0; e < NEV; e = e + 1) begin
-      // the metric takes -sign * Q for every flip
       for (n = 0; n < WIN; n = n + 1) begin
         if (!ev_mask[e][n]) begin
           term_s3[e][n] = {SUM_W{1'b0}};
-        end else if (ev_sign[e][n]) begin
-          term_s3[e][n] = -{{(SUM_W - TERM_W) {q_win_s3[n][TERM_W-1]}}, q_win_s3[n]};
         end else begin
           term_s3[e][n] = {{(SUM_W - TERM_W) {q_win_s3[n][TERM_W-1]}}, q_win_s3[n]};
         end
@@ -262,7 +265,7 @@ module rft_ppp_corr #(
     for (e = 0; e < NEV; e = e + 1) begin
       metric_s4[e] = {{(PPP_M_W - SUM_W) {half_a_s4[e][SUM_W-1]}}, half_a_s4[e]} +
           {{(PPP_M_W - SUM_W) {half_b_s4[e][SUM_W-1]}}, half_b_s4[e]} -
-          {{(PPP_M_W - PPP_E_W) {1'b0}}, energy_table[(track_s4*NEV+e)*PPP_E_W+:PPP_E_W]};
+          energy_table[(track_s4*NEV+e)*PPP_M_W+:PPP_M_W];
     end
   end
 
@@ -415,7 +418,7 @@ module rft_ppp_corr #(
       track_s3 <= track_s2;
       win_bits_s3 <= win_bits_s2;
       info_j_s3 <= info_j_s2;
-      q_s3 <= q_s2;
+      q_s3 <= r_s2;
 
       act_s4 <= act_s3 && en_s3;
       track_s4 <= track_s3;

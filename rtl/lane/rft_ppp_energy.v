@@ -1,6 +1,8 @@
 // Post-processor energy table: one squarer visits every track, event and
 // output position in turn and writes E = floor(sum of squares / 64) for each
-// track and event, so the table follows the event list and the targets.
+// track and event, so the table follows the event list and the targets. Each
+// entry holds E less the number of flips with a sign bit of 1, which the
+// correlator adds back because it negates Q by complement.
 module rft_ppp_energy #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -27,6 +29,7 @@ module rft_ppp_energy #(
   localparam integer SQ_W = 20;
   localparam integer ACC_W = 23;
   localparam integer E_SHIFT = 6;
+  localparam integer NEG_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -35,7 +38,7 @@ module rft_ppp_energy #(
   input wire [TPL*REG_W-1:0] stat_target;
   input wire [NEV*REG_W-1:0] ppp_event_list;
   /* verilator lint_on UNUSEDSIGNAL */
-  output reg [FRAME_LEN*NEV*PPP_E_W-1:0] energy_table;
+  output reg [FRAME_LEN*NEV*PPP_M_W-1:0] energy_table;
 
   integer t;
 
@@ -66,6 +69,18 @@ module rft_ppp_energy #(
   // flips of the visited event, oldest first: e'_p from mask bit 7 - p
   wire [MASK_W-1:0] ppp_mask_s0 = ppp_event_list[ppp_ev_s0*REG_W+F_PPP_EVENT_MASK_LSB+:MASK_W];
   wire [MASK_W-1:0] ppp_sign_s0 = ppp_event_list[ppp_ev_s0*REG_W+F_PPP_EVENT_SIGN_LSB+:MASK_W];
+
+  // flips that expect a decided 1
+  reg [NEG_W-1:0] ppp_neg_s0;
+  integer bit_index;
+
+  always @(*) begin
+    ppp_neg_s0 = {NEG_W{1'b0}};
+    for (bit_index = 0; bit_index < MASK_W; bit_index = bit_index + 1) begin
+      ppp_neg_s0 = ppp_neg_s0 + {{(NEG_W - 1) {1'b0}},
+                                  ppp_mask_s0[bit_index] & ppp_sign_s0[bit_index]};
+    end
+  end
 
   // the tap of target i meets flip p = q - i
   function signed [DS_W-1:0] flip_term;
@@ -112,6 +127,8 @@ module rft_ppp_energy #(
   reg ppp_first_s2;
   reg ppp_last_s2;
   reg [EV_W-1:0] ppp_ev_s2;
+  reg [NEG_W-1:0] ppp_neg_s1;
+  reg [NEG_W-1:0] ppp_neg_s2;
   reg [SLOT_W-1:0] ppp_trk_s2;
   reg [ACC_W-1:0] ppp_acc;
 
@@ -132,6 +149,8 @@ module rft_ppp_energy #(
       ppp_first_s1 <= 1'b0;
       ppp_last_s1 <= 1'b0;
       ppp_ev_s1 <= {EV_W{1'b0}};
+      ppp_neg_s1 <= {NEG_W{1'b0}};
+      ppp_neg_s2 <= {NEG_W{1'b0}};
       ppp_trk_s1 <= {SLOT_W{1'b0}};
       ppp_sq_s2 <= {SQ_W{1'b0}};
       ppp_first_s2 <= 1'b0;
@@ -139,7 +158,7 @@ module rft_ppp_energy #(
       ppp_ev_s2 <= {EV_W{1'b0}};
       ppp_trk_s2 <= {SLOT_W{1'b0}};
       ppp_acc <= {ACC_W{1'b0}};
-      energy_table <= {(FRAME_LEN * NEV * PPP_E_W) {1'b0}};
+      energy_table <= {(FRAME_LEN * NEV * PPP_M_W) {1'b0}};
     end else begin
       if (ppp_pos_last_s0) begin
         ppp_pos_s0 <= {POS_CNT_W{1'b0}};
@@ -157,6 +176,8 @@ module rft_ppp_energy #(
       ppp_first_s1 <= ppp_pos_s0 == {POS_CNT_W{1'b0}};
       ppp_last_s1 <= ppp_pos_last_s0;
       ppp_ev_s1 <= ppp_ev_s0;
+      ppp_neg_s1 <= ppp_neg_s0;
+      ppp_neg_s2 <= ppp_neg_s1;
       ppp_trk_s1 <= ppp_trk_s0;
 
       ppp_sq_s2 <= ppp_sq_full_s1[SQ_W-1:0];
@@ -167,7 +188,8 @@ module rft_ppp_energy #(
 
       ppp_acc <= ppp_acc_next;
       if (ppp_last_s2) begin
-        energy_table[ppp_entry_s2*PPP_E_W+:PPP_E_W] <= ppp_acc_next[E_SHIFT+:PPP_E_W];
+        energy_table[ppp_entry_s2*PPP_M_W+:PPP_M_W] <=
+            {1'b0, ppp_acc_next[E_SHIFT+:PPP_E_W]} - {{(PPP_M_W - NEG_W) {1'b0}}, ppp_neg_s2};
       end
     end
   end

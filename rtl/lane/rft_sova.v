@@ -42,7 +42,6 @@ module rft_sova #(
   localparam integer PRED_PAIR_W = 2 * PRED_W;
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
   localparam integer DSHIFT_W = 4;
-  localparam integer STATE_W = 4;
 
   // The detector input is 13 cycles behind the front end's output (gain 1,
   // timing recovery 8, equalizer 4), and the branch metrics take 5 more.

@@ -34,9 +34,6 @@ module rft_sova_acs #(
 
   `include "rft_defs.vh"
 
-  localparam integer NUM_STATES = NUM_CTX;
-  localparam integer STATE_W = 4;
-  localparam integer DELTA_W = REL_W;
   localparam integer DSHIFT_W = 4;
   localparam integer PM_VEC_W = NUM_STATES * PM_W;
   localparam integer NUM_QUAD = NUM_STATES / 4;

@@ -30,14 +30,9 @@ module rft_sova_back #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer NUM_STATES = 16;
-  localparam integer STATE_W = 4;
-  localparam integer DELTA_W = 4;
 
   // step numbering
-  localparam integer STEP_W = 7;
   localparam integer COUNT_W = STEP_W + 1;
-  localparam integer GROUP_LOG = 2;
   localparam integer GROUP_W = STEP_W - GROUP_LOG;
   localparam integer BLOCK_LOG = 5;
   localparam integer RTM_INDEX_W = BLOCK_LOG + 1;
@@ -45,7 +40,7 @@ module rft_sova_back #(
   // A job covers merge depth 32, window 16 and block 32, so it starts 79
   // steps after its oldest decision.
   localparam integer JOB_SPAN = 79;
-  localparam integer RELEASE_LAG = 104;
+  localparam [STEP_W-1:0] RELEASE_STEP = RELEASE_LAG[STEP_W-1:0];
   localparam [COUNT_W-1:0] JOB_FIRST = JOB_SPAN[COUNT_W-1:0];
   localparam [BLOCK_LOG-1:0] JOB_PHASE = JOB_SPAN[BLOCK_LOG-1:0];
   localparam [COUNT_W-1:0] RELEASE_FIRST = RELEASE_LAG[COUNT_W-1:0];
@@ -55,9 +50,9 @@ module rft_sova_back #(
   localparam integer SURV_ROW_W = TRACK_W + GROUP_W;
   localparam integer RTM_ROW_W = TRACK_W + RTM_INDEX_W - GROUP_LOG;
   localparam integer GROUP_DELTA_W = (1 << GROUP_LOG) * NUM_STATES * DELTA_W;
-  localparam integer STEP_INFO_W = NUM_STATES + Y_W + FLAG_W;
+  localparam integer STEP_INFO_W = NUM_STATES + Y_W + SOVA_FLAG_W;
   localparam integer GROUP_INFO_W = (1 << GROUP_LOG) * STEP_INFO_W;
-  localparam integer DECISION_W = 1 + REL_W + Y_W + FLAG_W;
+  localparam integer DECISION_W = 1 + REL_W + Y_W + SOVA_FLAG_W;
   localparam integer GROUP_DECISION_W = (1 << GROUP_LOG) * DECISION_W;
 
   input wire clk;
@@ -117,6 +112,39 @@ module rft_sova_back #(
   wire rtm_release = sova_step_valid_s0 && (sova_count_s0 >= RELEASE_FIRST);
   wire [RTM_INDEX_W-1:0] rtm_release_index = sova_step_s0[RTM_INDEX_W-1:0] - RELEASE_OFFSET;
 
+  // Preamble end. The step that carries FLAG_PRE is kept per track until its
+  // decision is released, RELEASE_LAG steps later, which is less than the
+  // 128 steps of the count, so the compare is never ambiguous.
+  reg [STEP_W:0] sova_pre_ring_q[0:FRAME_LEN-1];
+  wire [STEP_W:0] sova_pre_s0 = sova_restart_s0 ? {(STEP_W + 1) {1'b0}} : sova_pre_ring_q[0];
+  wire sova_pre_pend_s0 = sova_pre_s0[STEP_W];
+  wire [STEP_W-1:0] sova_pre_step_s0 = sova_pre_s0[STEP_W-1:0];
+  wire [STEP_W-1:0] sova_release_step_s0 = sova_step_s0 - RELEASE_STEP;
+  wire sova_pre_hit_s0 = sova_pre_pend_s0 && sova_pre_step_s0 == sova_release_step_s0;
+  reg [STEP_W:0] sova_pre_next_s0;
+
+  always @(*) begin
+    sova_pre_next_s0 = sova_pre_s0;
+    if (sova_step_valid_s0 && acs_flags[FLAG_PRE]) begin
+      sova_pre_next_s0 = {1'b1, sova_step_s0};
+    end else if (rtm_release && sova_pre_hit_s0) begin
+      sova_pre_next_s0 = {(STEP_W + 1) {1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < FRAME_LEN; slot = slot + 1) begin
+        sova_pre_ring_q[slot] <= {(STEP_W + 1) {1'b0}};
+      end
+    end else begin
+      for (slot = 0; slot < FRAME_LEN - 1; slot = slot + 1) begin
+        sova_pre_ring_q[slot] <= sova_pre_ring_q[slot+1];
+      end
+      sova_pre_ring_q[FRAME_LEN-1] <= sova_pre_next_s0;
+    end
+  end
+
   // survivor memory
   wire surv_rd_en;
   wire [SURV_ROW_W-1:0] surv_rd_row;
@@ -133,7 +161,7 @@ module rft_sova_back #(
       .acs_dec(acs_dec),
       .acs_delta(acs_delta),
       .acs_y(acs_y),
-      .acs_flags(acs_flags),
+      .acs_flags(acs_flags[SOVA_FLAG_W-1:0]),
       .surv_rd_en(surv_rd_en),
       .surv_rd_row(surv_rd_row),
       .surv_rd_delta(surv_rd_delta),
@@ -177,6 +205,7 @@ module rft_sova_back #(
       .rtm_release(rtm_release),
       .rtm_slot(acs_track),
       .rtm_release_index(rtm_release_index),
+      .rtm_release_pre(sova_pre_hit_s0),
       .sova_valid(sova_valid),
       .sova_track(sova_track),
       .sova_bit(sova_bit),

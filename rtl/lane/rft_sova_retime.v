@@ -12,6 +12,7 @@ module rft_sova_retime #(
     rtm_release,
     rtm_slot,
     rtm_release_index,
+    rtm_release_pre,
     sova_valid,
     sova_track,
     sova_bit,
@@ -26,13 +27,12 @@ module rft_sova_retime #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer GROUP_LOG = 2;
   localparam integer GROUP_STEPS = 1 << GROUP_LOG;
   localparam integer RTM_INDEX_W = 6;
   localparam integer RTM_GROUP_W = RTM_INDEX_W - GROUP_LOG;
   localparam integer RTM_DEPTH = TPL * (1 << RTM_GROUP_W);
   localparam integer RTM_ROW_W = TRACK_W + RTM_GROUP_W;
-  localparam integer DECISION_W = 1 + REL_W + Y_W + FLAG_W;
+  localparam integer DECISION_W = 1 + REL_W + Y_W + SOVA_FLAG_W;
   localparam integer RTM_WIDTH = GROUP_STEPS * DECISION_W;
 
   // decision field positions
@@ -49,6 +49,7 @@ module rft_sova_retime #(
   input wire rtm_release;
   input wire [SLOT_W-1:0] rtm_slot;
   input wire [RTM_INDEX_W-1:0] rtm_release_index;
+  input wire rtm_release_pre;
   output reg sova_valid;
   output reg [SLOT_W-1:0] sova_track;
   output reg sova_bit;
@@ -83,16 +84,19 @@ module rft_sova_retime #(
   reg                 rtm_valid_s1;
   reg [   SLOT_W-1:0] rtm_track_s1;
   reg [GROUP_LOG-1:0] rtm_lane_s1;
+  reg                 rtm_pre_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtm_valid_s1 <= 1'b0;
       rtm_track_s1 <= {SLOT_W{1'b0}};
       rtm_lane_s1  <= {GROUP_LOG{1'b0}};
+      rtm_pre_s1   <= 1'b0;
     end else begin
       rtm_valid_s1 <= rtm_release;
       rtm_track_s1 <= rtm_slot;
       rtm_lane_s1  <= rtm_release_index[GROUP_LOG-1:0];
+      rtm_pre_s1   <= rtm_release && rtm_release_pre;
     end
   end
 
@@ -114,7 +118,7 @@ module rft_sova_retime #(
         sova_bit   <= rtm_decision_s1[FIELD_BIT];
         sova_rel   <= rtm_decision_s1[FIELD_REL+:REL_W];
         sova_y     <= rtm_decision_s1[FIELD_Y+:Y_W];
-        sova_flags <= rtm_decision_s1[FIELD_FLAGS+:FLAG_W];
+        sova_flags <= {rtm_pre_s1, rtm_decision_s1[FIELD_FLAGS+:SOVA_FLAG_W]};
       end else begin
         sova_bit   <= 1'b0;
         sova_rel   <= {REL_W{1'b0}};

@@ -25,16 +25,12 @@ module rft_sova_surv #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer NUM_STATES = 16;
-  localparam integer DELTA_W = 4;
-  localparam integer STEP_W = 7;
-  localparam integer GROUP_LOG = 2;
   localparam integer GROUP_STEPS = 1 << GROUP_LOG;
   localparam integer GROUP_W = STEP_W - GROUP_LOG;
   localparam integer SURV_DEPTH = TPL * (1 << GROUP_W);
   localparam integer SURV_ROW_W = TRACK_W + GROUP_W;
   localparam integer STEP_DELTA_W = NUM_STATES * DELTA_W;
-  localparam integer STEP_INFO_W = NUM_STATES + Y_W + FLAG_W;
+  localparam integer STEP_INFO_W = NUM_STATES + Y_W + SOVA_FLAG_W;
   localparam integer HOLD_W = (GROUP_STEPS - 1) * STEP_INFO_W;
   localparam integer GROUP_INFO_W = GROUP_STEPS * STEP_INFO_W;
   localparam [GROUP_LOG-1:0] LAST_IN_GROUP = {GROUP_LOG{1'b1}};
@@ -46,7 +42,7 @@ module rft_sova_surv #(
   input wire [NUM_STATES-1:0] acs_dec;
   input wire [STEP_DELTA_W-1:0] acs_delta;
   input wire [Y_W-1:0] acs_y;
-  input wire [FLAG_W-1:0] acs_flags;
+  input wire [SOVA_FLAG_W-1:0] acs_flags;
   input wire surv_rd_en;
   input wire [SURV_ROW_W-1:0] surv_rd_row;
   output wire [GROUP_STEPS*STEP_DELTA_W-1:0] surv_rd_delta;

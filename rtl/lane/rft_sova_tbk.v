@@ -30,18 +30,13 @@ module rft_sova_tbk #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer NUM_STATES = 16;
-  localparam integer STATE_W = 4;
-  localparam integer DELTA_W = 4;
   localparam [DELTA_W-1:0] DELTA_MAX = {DELTA_W{1'b1}};
 
   // groups of four steps
-  localparam integer STEP_W = 7;
-  localparam integer GROUP_LOG = 2;
   localparam integer GROUP_STEPS = 1 << GROUP_LOG;
   localparam integer GROUP_W = STEP_W - GROUP_LOG;
   localparam integer STEP_DELTA_W = NUM_STATES * DELTA_W;
-  localparam integer STEP_INFO_W = NUM_STATES + Y_W + FLAG_W;
+  localparam integer STEP_INFO_W = NUM_STATES + Y_W + SOVA_FLAG_W;
   localparam integer GROUP_DEC_W = GROUP_STEPS * NUM_STATES;
 
   // job shape: merge depth 32, window 16, block 32
@@ -62,7 +57,7 @@ module rft_sova_tbk #(
   localparam integer SURV_ROW_W = TRACK_W + GROUP_W;
   localparam integer RTM_GROUP_W = 4;
   localparam integer RTM_ROW_W = TRACK_W + RTM_GROUP_W;
-  localparam integer DECISION_W = 1 + REL_W + Y_W + FLAG_W;
+  localparam integer DECISION_W = 1 + REL_W + Y_W + SOVA_FLAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -267,13 +262,13 @@ module rft_sova_tbk #(
   reg [GROUP_DEC_W-1:0] tbk_decs_s1;
   reg [STEP_DELTA_W-1:0] tbk_deltas_s1[0:GROUP_STEPS-1];
   reg [Y_W-1:0] tbk_y_s1[0:GROUP_STEPS-1];
-  reg [FLAG_W-1:0] tbk_flags_s1[0:GROUP_STEPS-1];
+  reg [SOVA_FLAG_W-1:0] tbk_flags_s1[0:GROUP_STEPS-1];
 
   always @(*) begin
     for (step = 0; step < GROUP_STEPS; step = step + 1) begin
       tbk_decs_s1[step*NUM_STATES+:NUM_STATES] = surv_rd_info[step*STEP_INFO_W+:NUM_STATES];
       tbk_y_s1[step] = surv_rd_info[step*STEP_INFO_W+NUM_STATES+:Y_W];
-      tbk_flags_s1[step] = surv_rd_info[step*STEP_INFO_W+NUM_STATES+Y_W+:FLAG_W];
+      tbk_flags_s1[step] = surv_rd_info[step*STEP_INFO_W+NUM_STATES+Y_W+:SOVA_FLAG_W];
       tbk_deltas_s1[step] = surv_rd_delta[step*STEP_DELTA_W+:STEP_DELTA_W];
     end
   end
