@@ -6,6 +6,7 @@ module rft_chk_ppp #(
     input logic                       rst_n,
     input logic                       frm_dec_valid,
     input logic                       frm_valid,
+    input logic                       frm_bit,
     input logic [                1:0] frm_track,
     input logic [                5:0] frm_bitpos,
     input logic [                1:0] frm_parity,
@@ -60,10 +61,18 @@ module rft_chk_ppp #(
 
   // slot order: the lane shares one event port with framing on this rule
   a_slot_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_age > PPP_LATENCY |-> ppp_track == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_age > PPP_LATENCY && ppp_cfg[F_PPP_ENABLE] |->
+      ppp_track == $past(
       frm_track, PPP_LATENCY
   ) && ppp_event_track == ppp_track)
   else $error("post-processor word left in the wrong slot");
+  a_slot_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_age > 1 && !ppp_cfg[F_PPP_ENABLE] |-> ppp_track == $past(
+      frm_track
+  ))
+  else $error("pass-through word left in the wrong slot");
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ppp_valid && ppp_event == '0)
   else $error("post-processor output active in reset");
@@ -101,13 +110,15 @@ module rft_chk_ppp #(
   else $error("failed codeword without PARITY_FAIL");
   a_pass_through :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_age > PPP_LATENCY && !ppp_cfg[F_PPP_ENABLE] && $past(
-      !ppp_cfg[F_PPP_ENABLE], PPP_LATENCY
+      chk_age > 1 && !ppp_cfg[F_PPP_ENABLE] && !$past(
+      ppp_cfg[F_PPP_ENABLE]
   ) |-> ppp_valid == $past(
-      frm_valid, PPP_LATENCY
+      frm_valid
   ) && ppp_parity == $past(
-      frm_valid ? frm_parity : 2'd0, PPP_LATENCY
-  ))
+      frm_valid ? frm_parity : 2'd0
+  ) && ppp_bit == $past(
+      frm_valid && frm_bit
+  ) && ppp_event == '0)
   else $error("disabled post-processor changed the word");
 
   // An odd event flips an odd number of bits, so a corrected codeword leaves
@@ -139,6 +150,7 @@ bind rft_ppp rft_chk_ppp #(
     .rst_n(rst_n),
     .frm_dec_valid(frm_dec_valid),
     .frm_valid(frm_valid),
+    .frm_bit(frm_bit),
     .frm_track(frm_track),
     .frm_bitpos(frm_bitpos),
     .frm_parity(frm_parity),

@@ -138,3 +138,4 @@ localparam integer STEP_W = 7;
 localparam integer GROUP_LOG = 2;
 localparam integer SOVA_FLAG_W = 3;
 localparam integer RELEASE_LAG = 104;
+localparam integer PPP_EN_W = 16;

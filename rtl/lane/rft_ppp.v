@@ -46,6 +46,7 @@ module rft_ppp #(
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
   localparam integer NEV = NUM_PPP_EVENTS;
+  localparam integer EV_W = 3;
   localparam integer SEGF_W = 3;
 
   // delay RAM: 32 words of four 16-bit records per slot
@@ -136,7 +137,10 @@ module rft_ppp #(
   endgenerate
 
   // energies and correlator
-  wire [FRAME_LEN*NEV*PPP_M_W-1:0] energy_table;
+  wire energy_wr_valid;
+  wire [SLOT_W-1:0] energy_wr_track;
+  wire [EV_W-1:0] energy_wr_event;
+  wire [PPP_EN_W-1:0] energy_wr_value;
   wire corr_close;
   wire [SLOT_W-1:0] corr_close_track;
   wire corr_keep_valid;
@@ -151,7 +155,10 @@ module rft_ppp #(
       .rst_n(rst_n),
       .stat_target(stat_target),
       .ppp_event_list(ppp_event_list),
-      .energy_table(energy_table)
+      .energy_wr_valid(energy_wr_valid),
+      .energy_wr_track(energy_wr_track),
+      .energy_wr_event(energy_wr_event),
+      .energy_wr_value(energy_wr_value)
   );
 
   rft_ppp_corr #(
@@ -168,7 +175,10 @@ module rft_ppp #(
       .stat_target(stat_target),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .ppp_event_list(ppp_event_list),
-      .energy_table(energy_table),
+      .energy_wr_valid(energy_wr_valid),
+      .energy_wr_track(energy_wr_track),
+      .energy_wr_event(energy_wr_event),
+      .energy_wr_value(energy_wr_value),
       .corr_close(corr_close),
       .corr_close_track(corr_close_track),
       .corr_keep_valid(corr_keep_valid),
@@ -273,30 +283,15 @@ module rft_ppp #(
   reg [RAM_ADDR_W-1:0] rd_addr_s1;
   reg [LANE_W-1:0] lane_s1;
   reg [SLOT_W-1:0] track_s1;
-  reg valid_s1;
-  reg [REC_W-1:0] rec_s1;
-  reg [ROW_W-1:0] row_s1;
-  reg [SEGF_W-1:0] seg_flags_s1;
-  reg [PAR_W-1:0] parity_s1;
 
   reg due_s2;
   reg [RAM_ADDR_W-1:0] rd_addr_s2;
   reg [LANE_W-1:0] lane_s2;
   reg [SLOT_W-1:0] track_s2;
-  reg valid_s2;
-  reg [REC_W-1:0] rec_s2;
-  reg [ROW_W-1:0] row_s2;
-  reg [SEGF_W-1:0] seg_flags_s2;
-  reg [PAR_W-1:0] parity_s2;
 
   reg due_s3;
   reg [LANE_W-1:0] lane_s3;
   reg [SLOT_W-1:0] track_s3;
-  reg valid_s3;
-  reg [REC_W-1:0] rec_s3;
-  reg [ROW_W-1:0] row_s3;
-  reg [SEGF_W-1:0] seg_flags_s3;
-  reg [PAR_W-1:0] parity_s3;
 
   wire [RAM_W-1:0] ram_rd_data;
 
@@ -348,15 +343,16 @@ module rft_ppp #(
     out_parity_s3 = {PAR_W{1'b0}};
     out_event_s3 = {EVT_W{1'b0}};
     if (!cfg_enable) begin
-      if (valid_s3) begin
+      // pass-through, one cycle
+      if (frm_valid) begin
         out_valid_s3 = 1'b1;
-        out_bit_s3 = rec_s3[R_BIT];
-        out_rel_s3 = rec_s3[R_REL+:REL_W];
-        out_flags_s3 = rec_s3[R_FLAGS+:FLAG_W];
-        out_bitpos_s3 = rec_s3[R_BITPOS+:CW_BIT_W];
-        out_row_s3 = row_s3;
-        out_seg_flags_s3 = seg_flags_s3;
-        out_parity_s3 = parity_s3;
+        out_bit_s3 = frm_bit;
+        out_rel_s3 = frm_rel;
+        out_flags_s3 = frm_flags;
+        out_bitpos_s3 = frm_bitpos;
+        out_row_s3 = frm_row;
+        out_seg_flags_s3 = frm_seg_flags;
+        out_parity_s3 = frm_parity;
       end
     end else if (held_valid_s3) begin
       out_valid_s3 = 1'b1;
@@ -383,28 +379,13 @@ module rft_ppp #(
       rd_addr_s1 <= {RAM_ADDR_W{1'b0}};
       lane_s1 <= {LANE_W{1'b0}};
       track_s1 <= {SLOT_W{1'b0}};
-      valid_s1 <= 1'b0;
-      rec_s1 <= {REC_W{1'b0}};
-      row_s1 <= {ROW_W{1'b0}};
-      seg_flags_s1 <= {SEGF_W{1'b0}};
-      parity_s1 <= {PAR_W{1'b0}};
       due_s2 <= 1'b0;
       rd_addr_s2 <= {RAM_ADDR_W{1'b0}};
       lane_s2 <= {LANE_W{1'b0}};
       track_s2 <= {SLOT_W{1'b0}};
-      valid_s2 <= 1'b0;
-      rec_s2 <= {REC_W{1'b0}};
-      row_s2 <= {ROW_W{1'b0}};
-      seg_flags_s2 <= {SEGF_W{1'b0}};
-      parity_s2 <= {PAR_W{1'b0}};
       due_s3 <= 1'b0;
       lane_s3 <= {LANE_W{1'b0}};
       track_s3 <= {SLOT_W{1'b0}};
-      valid_s3 <= 1'b0;
-      rec_s3 <= {REC_W{1'b0}};
-      row_s3 <= {ROW_W{1'b0}};
-      seg_flags_s3 <= {SEGF_W{1'b0}};
-      parity_s3 <= {PAR_W{1'b0}};
     end else begin
       in_s0 <= in_r3;
       in_r3 <= in_r2;
@@ -415,30 +396,15 @@ module rft_ppp #(
       rd_addr_s1 <= {frm_track, word_s0 - DELAY_WORDS};
       lane_s1 <= lane_s0;
       track_s1 <= frm_track;
-      valid_s1 <= frm_valid;
-      rec_s1 <= rec_s0;
-      row_s1 <= frm_row;
-      seg_flags_s1 <= frm_seg_flags;
-      parity_s1 <= frm_parity;
 
       due_s2 <= due_s1;
       rd_addr_s2 <= rd_addr_s1;
       lane_s2 <= lane_s1;
       track_s2 <= track_s1;
-      valid_s2 <= valid_s1;
-      rec_s2 <= rec_s1;
-      row_s2 <= row_s1;
-      seg_flags_s2 <= seg_flags_s1;
-      parity_s2 <= parity_s1;
 
       due_s3 <= due_s2;
       lane_s3 <= lane_s2;
       track_s3 <= track_s2;
-      valid_s3 <= valid_s2;
-      rec_s3 <= rec_s2;
-      row_s3 <= row_s2;
-      seg_flags_s3 <= seg_flags_s2;
-      parity_s3 <= parity_s2;
     end
   end
 
@@ -506,7 +472,7 @@ module rft_ppp #(
       ppp_active <= {TPL{1'b0}};
     end else begin
       ppp_valid <= out_valid_s3;
-      ppp_track <= track_s3;
+      ppp_track <= cfg_enable ? track_s3 : frm_track;
       ppp_bit <= out_bit_s3;
       ppp_rel <= out_rel_s3;
       ppp_flags <= out_flags_s3;

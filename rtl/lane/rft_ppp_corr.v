@@ -18,7 +18,10 @@ module rft_ppp_corr #(
     stat_target,
     lregs_trk_ctrl,
     ppp_event_list,
-    energy_table,
+    energy_wr_valid,
+    energy_wr_track,
+    energy_wr_event,
+    energy_wr_value,
     corr_close,
     corr_close_track,
     corr_keep_valid,
@@ -41,8 +44,7 @@ module rft_ppp_corr #(
   localparam integer S_W = TDET_S_W + 1;
   localparam integer P_W = PPP_V_W;
   localparam integer Q_SHIFT = 4;
-  localparam integer TERM_W = PPP_Q_W + 1;
-  localparam integer SUM_W = TERM_W + 3;
+  localparam integer ETAB_W = NEV * PPP_EN_W;
   localparam integer INFO_W = 1 + CW_BIT_W;
   localparam integer QHIST_W = (WIN - 1) * PPP_Q_W;
   localparam integer KEEP_W = 1 + PPP_M_W + EV_W + CW_BIT_W;
@@ -64,7 +66,10 @@ module rft_ppp_corr #(
   input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
   input wire [NEV*REG_W-1:0] ppp_event_list;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [FRAME_LEN*NEV*PPP_M_W-1:0] energy_table;
+  input wire energy_wr_valid;
+  input wire [SLOT_W-1:0] energy_wr_track;
+  input wire [EV_W-1:0] energy_wr_event;
+  input wire [PPP_EN_W-1:0] energy_wr_value;
   output reg corr_close;
   output reg [SLOT_W-1:0] corr_close_track;
   output reg corr_keep_valid;
@@ -208,7 +213,9 @@ module rft_ppp_corr #(
   // missing ones.
   wire signed [PPP_Q_W-1:0] r_s2 = q_s2 ^ {PPP_Q_W{win_bits_s2[0]}};
 
-  // stage 3: masked sums of every event
+  // stage 3: metric of every event. The energy of each event sits in a ring
+  // that meets the track's word here, and a new value from the energy engine
+  // waits in a pending register for its track's slot.
   reg act_s3;
   reg [SLOT_W-1:0] track_s3;
   reg [WIN-1:0] win_bits_s3;
@@ -220,56 +227,58 @@ module rft_ppp_corr #(
   reg [QHIST_W-1:0] qhist_r2;
   reg [QHIST_W-1:0] qhist_r3;
 
+  reg [ETAB_W-1:0] energy_s3;
+  reg [ETAB_W-1:0] energy_r1;
+  reg [ETAB_W-1:0] energy_r2;
+  reg [ETAB_W-1:0] energy_r3;
+  reg energy_pend;
+  reg [SLOT_W-1:0] energy_pend_track;
+  reg [EV_W-1:0] energy_pend_event;
+  reg [PPP_EN_W-1:0] energy_pend_value;
+  wire energy_load_s3 = energy_pend && energy_pend_track == track_s3;
+  reg [ETAB_W-1:0] energy_next_s3;
+
+  always @(*) begin
+    energy_next_s3 = energy_s3;
+    if (energy_load_s3) begin
+      energy_next_s3[energy_pend_event*PPP_EN_W+:PPP_EN_W] = energy_pend_value;
+    end
+  end
+
   wire en_s3 = slot_enable[track_s3];
   wire [QHIST_W-1:0] qhist_next_s3 = !en_s3 ? {QHIST_W{1'b0}} :
       act_s3 ? {qhist_s3[QHIST_W-PPP_Q_W-1:0], q_s3} : qhist_s3;
   wire cw_j_s3 = info_j_s3[CW_BIT_W];
   wire [CW_BIT_W-1:0] bitpos_j_s3 = info_j_s3[CW_BIT_W-1:0];
 
-  reg signed [TERM_W-1:0] q_win_s3[0:WIN-1];
-  reg signed [SUM_W-1:0] term_s3[0:NEV-1][0:WIN-1];
-  reg signed [SUM_W-1:0] half_a_s3[0:NEV-1];
-  reg signed [SUM_W-1:0] half_b_s3[0:NEV-1];
+  reg signed [PPP_M_W-1:0] q_win_s3[0:WIN-1];
+  reg signed [PPP_M_W-1:0] term_s3[0:NEV-1][0:WIN-1];
+  reg signed [PPP_M_W-1:0] metric_s3[0:NEV-1];
   reg [NEV-1:0] ok_s3;
 
   always @(*) begin
-    q_win_s3[0] = {q_s3[PPP_Q_W-1], q_s3};
+    q_win_s3[0] = {{(PPP_M_W - PPP_Q_W) {q_s3[PPP_Q_W-1]}}, q_s3};
     for (n = 1; n < WIN; n = n + 1) begin
-      q_win_s3[n] = {qhist_s3[(n-1)*PPP_Q_W+PPP_Q_W-1], qhist_s3[(n-1)*PPP_Q_W+:PPP_Q_W]};
+      q_win_s3[n] = {
+        {(PPP_M_W - PPP_Q_W) {qhist_s3[(n-1)*PPP_Q_W+PPP_Q_W-1]}}, qhist_s3[(n-1)*PPP_Q_W+:PPP_Q_W]
+      };
     end
     for (e = 0; e < NEV; e = e + 1) begin
       for (n = 0; n < WIN; n = n + 1) begin
-        if (!ev_mask[e][n]) begin
-          term_s3[e][n] = {SUM_W{1'b0}};
-        end else begin
-          term_s3[e][n] = {{(SUM_W - TERM_W) {q_win_s3[n][TERM_W-1]}}, q_win_s3[n]};
-        end
+        term_s3[e][n] = ev_mask[e][n] ? q_win_s3[n] : {PPP_M_W{1'b0}};
       end
-      half_a_s3[e] = term_s3[e][0] + term_s3[e][1] + term_s3[e][2] + term_s3[e][3];
-      half_b_s3[e] = term_s3[e][4] + term_s3[e][5] + term_s3[e][6] + term_s3[e][7];
-      ok_s3[e] = act_s3 && ev_usable[e] && cw_j_s3 && bitpos_j_s3 >= ev_span[e] &&
+      // one multi-operand add, like the partial products of a multiplier
+      metric_s3[e] = term_s3[e][0] + term_s3[e][1] + term_s3[e][2] + term_s3[e][3] +
+          term_s3[e][4] + term_s3[e][5] + term_s3[e][6] + term_s3[e][7] - {
+        {(PPP_M_W - PPP_EN_W) {energy_s3[e*PPP_EN_W+PPP_EN_W-1]}},
+        energy_s3[e*PPP_EN_W+:PPP_EN_W]
+      };
+      ok_s3[e] = act_s3 && en_s3 && ev_usable[e] && cw_j_s3 && bitpos_j_s3 >= ev_span[e] &&
           ((win_bits_s3 ^ ev_sign[e]) & ev_mask[e]) == {WIN{1'b0}};
     end
   end
 
-  // stage 4: metric of every event
-  reg act_s4;
-  reg [SLOT_W-1:0] track_s4;
-  reg [INFO_W-1:0] info_j_s4;
-  reg signed [SUM_W-1:0] half_a_s4[0:NEV-1];
-  reg signed [SUM_W-1:0] half_b_s4[0:NEV-1];
-  reg [NEV-1:0] ok_s4;
-  reg signed [PPP_M_W-1:0] metric_s4[0:NEV-1];
-
-  always @(*) begin
-    for (e = 0; e < NEV; e = e + 1) begin
-      metric_s4[e] = {{(PPP_M_W - SUM_W) {half_a_s4[e][SUM_W-1]}}, half_a_s4[e]} +
-          {{(PPP_M_W - SUM_W) {half_b_s4[e][SUM_W-1]}}, half_b_s4[e]} -
-          energy_table[(track_s4*NEV+e)*PPP_M_W+:PPP_M_W];
-    end
-  end
-
-  // stages 5 and 6: best event, the lower index wins a tie
+  // stages 4 and 5: best event, the lower index wins a tie
   localparam integer CAND_W = 1 + PPP_M_W + EV_W;
 
   function [CAND_W-1:0] better;
@@ -288,40 +297,40 @@ module rft_ppp_corr #(
     end
   endfunction
 
+  reg act_s4;
+  reg [SLOT_W-1:0] track_s4;
+  reg [INFO_W-1:0] info_j_s4;
+  reg [CAND_W-1:0] cand_s4[0:NEV-1];
+  wire [CAND_W-1:0] pair0_s4 = better(cand_s4[0], cand_s4[1]);
+  wire [CAND_W-1:0] pair1_s4 = better(cand_s4[2], cand_s4[3]);
+  wire [CAND_W-1:0] pair2_s4 = better(cand_s4[4], cand_s4[5]);
+  wire [CAND_W-1:0] pair3_s4 = better(cand_s4[6], cand_s4[7]);
+
   reg act_s5;
   reg [SLOT_W-1:0] track_s5;
   reg [INFO_W-1:0] info_j_s5;
-  reg [CAND_W-1:0] cand_s5[0:NEV-1];
-  wire [CAND_W-1:0] pair0_s5 = better(cand_s5[0], cand_s5[1]);
-  wire [CAND_W-1:0] pair1_s5 = better(cand_s5[2], cand_s5[3]);
-  wire [CAND_W-1:0] pair2_s5 = better(cand_s5[4], cand_s5[5]);
-  wire [CAND_W-1:0] pair3_s5 = better(cand_s5[6], cand_s5[7]);
+  reg [CAND_W-1:0] quad0_s5;
+  reg [CAND_W-1:0] quad1_s5;
+  wire [CAND_W-1:0] best_s5 = better(quad0_s5, quad1_s5);
 
-  reg act_s6;
-  reg [SLOT_W-1:0] track_s6;
-  reg [INFO_W-1:0] info_j_s6;
-  reg [CAND_W-1:0] quad0_s6;
-  reg [CAND_W-1:0] quad1_s6;
-  wire [CAND_W-1:0] best_s6 = better(quad0_s6, quad1_s6);
-
-  reg [KEEP_W-1:0] keep_s6;
+  reg [KEEP_W-1:0] keep_s5;
   reg [KEEP_W-1:0] keep_r1;
   reg [KEEP_W-1:0] keep_r2;
   reg [KEEP_W-1:0] keep_r3;
 
-  wire en_s6 = slot_enable[track_s6];
-  wire cw_j_s6 = info_j_s6[CW_BIT_W];
-  wire [CW_BIT_W-1:0] bitpos_j_s6 = info_j_s6[CW_BIT_W-1:0];
-  wire first_s6 = cw_j_s6 && bitpos_j_s6 == {CW_BIT_W{1'b0}};
-  wire [KEEP_W-1:0] base_s6 = first_s6 ? {KEEP_W{1'b0}} : keep_s6;
-  wire take_s6 = best_s6[CAND_W-1] && (!base_s6[KEEP_W-1] || $signed(
-      best_s6[EV_W+:PPP_M_W]
+  wire en_s5 = slot_enable[track_s5];
+  wire cw_j_s5 = info_j_s5[CW_BIT_W];
+  wire [CW_BIT_W-1:0] bitpos_j_s5 = info_j_s5[CW_BIT_W-1:0];
+  wire first_s5 = cw_j_s5 && bitpos_j_s5 == {CW_BIT_W{1'b0}};
+  wire [KEEP_W-1:0] base_s5 = first_s5 ? {KEEP_W{1'b0}} : keep_s5;
+  wire take_s5 = best_s5[CAND_W-1] && (!base_s5[KEEP_W-1] || $signed(
+      best_s5[EV_W+:PPP_M_W]
   ) > $signed(
-      base_s6[EV_W+CW_BIT_W+:PPP_M_W]
+      base_s5[EV_W+CW_BIT_W+:PPP_M_W]
   ));
-  wire [KEEP_W-1:0] keep_next_s6 = !en_s6 ? {KEEP_W{1'b0}} : !act_s6 ? keep_s6 :
-      take_s6 ? {best_s6, bitpos_j_s6} : base_s6;
-  wire [EV_W-1:0] keep_index_s6 = keep_next_s6[CW_BIT_W+:EV_W];
+  wire [KEEP_W-1:0] keep_next_s5 = !en_s5 ? {KEEP_W{1'b0}} : !act_s5 ? keep_s5 :
+      take_s5 ? {best_s5, bitpos_j_s5} : base_s5;
+  wire [EV_W-1:0] keep_index_s5 = keep_next_s5[CW_BIT_W+:EV_W];
 
   // history rings and word pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -338,7 +347,15 @@ module rft_ppp_corr #(
       qhist_r1 <= {QHIST_W{1'b0}};
       qhist_r2 <= {QHIST_W{1'b0}};
       qhist_r3 <= {QHIST_W{1'b0}};
-      keep_s6 <= {KEEP_W{1'b0}};
+      energy_s3 <= {ETAB_W{1'b0}};
+      energy_r1 <= {ETAB_W{1'b0}};
+      energy_r2 <= {ETAB_W{1'b0}};
+      energy_r3 <= {ETAB_W{1'b0}};
+      energy_pend <= 1'b0;
+      energy_pend_track <= {SLOT_W{1'b0}};
+      energy_pend_event <= {EV_W{1'b0}};
+      energy_pend_value <= {PPP_EN_W{1'b0}};
+      keep_s5 <= {KEEP_W{1'b0}};
       keep_r1 <= {KEEP_W{1'b0}};
       keep_r2 <= {KEEP_W{1'b0}};
       keep_r3 <= {KEEP_W{1'b0}};
@@ -365,37 +382,43 @@ module rft_ppp_corr #(
       act_s4 <= 1'b0;
       track_s4 <= {SLOT_W{1'b0}};
       info_j_s4 <= {INFO_W{1'b0}};
-      ok_s4 <= {NEV{1'b0}};
       act_s5 <= 1'b0;
       track_s5 <= {SLOT_W{1'b0}};
       info_j_s5 <= {INFO_W{1'b0}};
-      act_s6 <= 1'b0;
-      track_s6 <= {SLOT_W{1'b0}};
-      info_j_s6 <= {INFO_W{1'b0}};
-      quad0_s6 <= {CAND_W{1'b0}};
-      quad1_s6 <= {CAND_W{1'b0}};
+      quad0_s5 <= {CAND_W{1'b0}};
+      quad1_s5 <= {CAND_W{1'b0}};
       for (e = 0; e < NEV; e = e + 1) begin
-        half_a_s4[e] <= {SUM_W{1'b0}};
-        half_b_s4[e] <= {SUM_W{1'b0}};
-        cand_s5[e]   <= {CAND_W{1'b0}};
+        cand_s4[e] <= {CAND_W{1'b0}};
       end
     end else begin
-      bits_s0 <= bits_r3;
-      bits_r3 <= bits_r2;
-      bits_r2 <= bits_r1;
-      bits_r1 <= bits_next_s0;
-      past_s1 <= past_r3;
-      past_r3 <= past_r2;
-      past_r2 <= past_r1;
-      past_r1 <= past_next_s1;
-      qhist_s3 <= qhist_r3;
-      qhist_r3 <= qhist_r2;
-      qhist_r2 <= qhist_r1;
-      qhist_r1 <= qhist_next_s3;
-      keep_s6 <= keep_r3;
-      keep_r3 <= keep_r2;
-      keep_r2 <= keep_r1;
-      keep_r1 <= keep_next_s6;
+      bits_s0   <= bits_r3;
+      bits_r3   <= bits_r2;
+      bits_r2   <= bits_r1;
+      bits_r1   <= bits_next_s0;
+      past_s1   <= past_r3;
+      past_r3   <= past_r2;
+      past_r2   <= past_r1;
+      past_r1   <= past_next_s1;
+      qhist_s3  <= qhist_r3;
+      qhist_r3  <= qhist_r2;
+      qhist_r2  <= qhist_r1;
+      qhist_r1  <= qhist_next_s3;
+      keep_s5   <= keep_r3;
+      keep_r3   <= keep_r2;
+      keep_r2   <= keep_r1;
+      keep_r1   <= keep_next_s5;
+      energy_s3 <= energy_r3;
+      energy_r3 <= energy_r2;
+      energy_r2 <= energy_r1;
+      energy_r1 <= energy_next_s3;
+      if (energy_wr_valid) begin
+        energy_pend <= 1'b1;
+        energy_pend_track <= energy_wr_track;
+        energy_pend_event <= energy_wr_event;
+        energy_pend_value <= energy_wr_value;
+      end else if (energy_load_s3) begin
+        energy_pend <= 1'b0;
+      end
 
       act_s1 <= dec_s0;
       track_s1 <= in_track;
@@ -423,24 +446,15 @@ module rft_ppp_corr #(
       act_s4 <= act_s3 && en_s3;
       track_s4 <= track_s3;
       info_j_s4 <= info_j_s3;
-      ok_s4 <= ok_s3 & {NEV{en_s3}};
       for (e = 0; e < NEV; e = e + 1) begin
-        half_a_s4[e] <= half_a_s3[e];
-        half_b_s4[e] <= half_b_s3[e];
+        cand_s4[e] <= {ok_s3[e], metric_s3[e], e[EV_W-1:0]};
       end
 
       act_s5 <= act_s4;
       track_s5 <= track_s4;
       info_j_s5 <= info_j_s4;
-      for (e = 0; e < NEV; e = e + 1) begin
-        cand_s5[e] <= {ok_s4[e], metric_s4[e], e[EV_W-1:0]};
-      end
-
-      act_s6 <= act_s5;
-      track_s6 <= track_s5;
-      info_j_s6 <= info_j_s5;
-      quad0_s6 <= better(pair0_s5, pair1_s5);
-      quad1_s6 <= better(pair2_s5, pair3_s5);
+      quad0_s5 <= better(pair0_s4, pair1_s4);
+      quad1_s5 <= better(pair2_s4, pair3_s4);
     end
   end
 
@@ -454,12 +468,12 @@ module rft_ppp_corr #(
       corr_keep_mask <= {PPP_EVENT_W{1'b0}};
       corr_keep_end <= {CW_BIT_W{1'b0}};
     end else begin
-      corr_close <= act_s6 && en_s6 && cw_j_s6 && bitpos_j_s6 == BIT_LAST;
-      corr_close_track <= track_s6;
-      corr_keep_valid <= keep_next_s6[KEEP_W-1];
-      corr_keep_metric <= keep_next_s6[EV_W+CW_BIT_W+:PPP_M_W];
-      corr_keep_mask <= ev_mask[keep_index_s6];
-      corr_keep_end <= keep_next_s6[CW_BIT_W-1:0];
+      corr_close <= act_s5 && en_s5 && cw_j_s5 && bitpos_j_s5 == BIT_LAST;
+      corr_close_track <= track_s5;
+      corr_keep_valid <= keep_next_s5[KEEP_W-1];
+      corr_keep_metric <= keep_next_s5[EV_W+CW_BIT_W+:PPP_M_W];
+      corr_keep_mask <= ev_mask[keep_index_s5];
+      corr_keep_end <= keep_next_s5[CW_BIT_W-1:0];
     end
   end
 

@@ -1,8 +1,8 @@
-// Post-processor energy table: one squarer visits every track, event and
-// output position in turn and writes E = floor(sum of squares / 64) for each
-// track and event, so the table follows the event list and the targets. Each
-// entry holds E less the number of flips with a sign bit of 1, which the
-// correlator adds back because it negates Q by complement.
+// Post-processor energies: one squarer visits every track, event and output
+// position in turn and sends E = floor(sum of squares / 64) of each track and
+// event to the correlator's table, so the table follows the event list and
+// the targets. A value is E less the number of flips with a sign bit of 1,
+// which the correlator adds back because it negates Q by complement.
 module rft_ppp_energy #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -10,7 +10,10 @@ module rft_ppp_energy #(
     rst_n,
     stat_target,
     ppp_event_list,
-    energy_table
+    energy_wr_valid,
+    energy_wr_track,
+    energy_wr_event,
+    energy_wr_value
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -30,6 +33,7 @@ module rft_ppp_energy #(
   localparam integer ACC_W = 23;
   localparam integer E_SHIFT = 6;
   localparam integer NEG_W = 4;
+  localparam [PPP_E_W-1:0] E_MAX = 17'd32767;
 
   input wire clk;
   input wire rst_n;
@@ -38,7 +42,10 @@ module rft_ppp_energy #(
   input wire [TPL*REG_W-1:0] stat_target;
   input wire [NEV*REG_W-1:0] ppp_event_list;
   /* verilator lint_on UNUSEDSIGNAL */
-  output reg [FRAME_LEN*NEV*PPP_M_W-1:0] energy_table;
+  output reg energy_wr_valid;
+  output reg [SLOT_W-1:0] energy_wr_track;
+  output reg [EV_W-1:0] energy_wr_event;
+  output reg [PPP_EN_W-1:0] energy_wr_value;
 
   integer t;
 
@@ -136,9 +143,15 @@ module rft_ppp_energy #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [2*DS_W-1:0] ppp_sq_full_s1 = ppp_ds_s1 * ppp_ds_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SLOT_W+EV_W-1:0] ppp_entry_s2 = {ppp_trk_s2, ppp_ev_s2};
+
   wire [ACC_W-1:0] ppp_acc_next = (ppp_first_s2 ? {ACC_W{1'b0}} : ppp_acc) +
       {{(ACC_W - SQ_W) {1'b0}}, ppp_sq_s2};
+
+  // An energy above E_MAX gives a metric below zero, which never corrects and
+  // never displaces an event that would, so it is saturated there.
+  wire [PPP_E_W-1:0] ppp_energy_full_s2 = ppp_acc_next[E_SHIFT+:PPP_E_W];
+  wire [PPP_EN_W-1:0] ppp_energy_s2 = ppp_energy_full_s2 > E_MAX ?
+      E_MAX[PPP_EN_W-1:0] : ppp_energy_full_s2[PPP_EN_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +171,10 @@ module rft_ppp_energy #(
       ppp_ev_s2 <= {EV_W{1'b0}};
       ppp_trk_s2 <= {SLOT_W{1'b0}};
       ppp_acc <= {ACC_W{1'b0}};
-      energy_table <= {(FRAME_LEN * NEV * PPP_M_W) {1'b0}};
+      energy_wr_valid <= 1'b0;
+      energy_wr_track <= {SLOT_W{1'b0}};
+      energy_wr_event <= {EV_W{1'b0}};
+      energy_wr_value <= {PPP_EN_W{1'b0}};
     end else begin
       if (ppp_pos_last_s0) begin
         ppp_pos_s0 <= {POS_CNT_W{1'b0}};
@@ -187,10 +203,10 @@ module rft_ppp_energy #(
       ppp_trk_s2 <= ppp_trk_s1;
 
       ppp_acc <= ppp_acc_next;
-      if (ppp_last_s2) begin
-        energy_table[ppp_entry_s2*PPP_M_W+:PPP_M_W] <=
-            {1'b0, ppp_acc_next[E_SHIFT+:PPP_E_W]} - {{(PPP_M_W - NEG_W) {1'b0}}, ppp_neg_s2};
-      end
+      energy_wr_valid <= ppp_last_s2;
+      energy_wr_track <= ppp_trk_s2;
+      energy_wr_event <= ppp_ev_s2;
+      energy_wr_value <= ppp_energy_s2 - {{(PPP_EN_W - NEG_W) {1'b0}}, ppp_neg_s2};
     end
   end
 
