@@ -9,7 +9,7 @@ framing it is slot-locked, and each track's correlator state sits in rings of
 four registers, so a track's corrections depend only on its own decisions.
 
 The unit comes out of reset disabled (GLB_PPP_CFG.ENABLE = 0). It then passes
-the framing word through unchanged, four cycles later, raises no event and
+the framing word through unchanged, one cycle later, raises no event and
 leaves PARITY_FAIL to framing, as before the unit existed. The rest of this
 chapter describes the enabled unit.
 
@@ -43,8 +43,9 @@ Port                      Dir  Width               Description
 
 The output word has the fields ``valid``, ``track``, ``bit``, ``rel``,
 ``flags``, ``bitpos``, ``row``, ``seg_flags`` and ``parity`` with the same
-meaning as the framing word. A framing word that enters in cycle t leaves in
-cycle t + 4, so the output is slot-locked and ``ppp_event_track`` equals
+meaning as the framing word. In the enabled unit a framing word that enters
+in cycle t leaves in cycle t + 4 (PPP_LATENCY), so the output is slot-locked
+and ``ppp_event_track`` equals
 ``frm_event_track`` in every cycle. The lane therefore ORs ``ppp_event`` into
 the framing events on their way to the lane registers, and while the unit is
 enabled it masks framing's PARITY_FAIL there. Every output is a register and
@@ -133,7 +134,10 @@ decision j scores
    Δs_q  = T0*e'_q + T1*e'_q-1 + T2*e'_q-2          q = 0 .. 9, e' = 0 outside
    E_e   = floor(Σ Δs_q*Δs_q / 64)
 
-The sum of M always fits in 18 bits, so nothing saturates after Q. The
+The sum of M always fits in 18 bits, so nothing saturates after Q. The unit
+keeps E saturated at 32,767. An event with a larger energy scores below zero,
+so it can never be corrected and never displaces an event that can, and the
+outcome is the same as with the exact E. The
 energy does not depend on j, because the event is only tested where the
 decided bits equal its signs (a_j-n = σ_n for every flip). It does depend on
 the signs, and each track has its own energies because each track has its
@@ -244,5 +248,7 @@ Per cycle the unit forms three 8 × 11 products for V, eight masked sums of
 eight Q values, eight subtractions and a seven-way comparison. The energies
 come from one serial engine with one squarer that visits every track, event
 and q in turn, so a change of the list or a target reaches the whole table
-within 4 × 8 × 10 = 320 cycles plus its pipeline. The cell budget is shared
-with framing (10,000 per lane).
+within 4 × 8 × 10 = 320 cycles plus its pipeline. A new energy waits in a
+pending register until its track's slot comes round, and then enters the
+correlator's ring of energies. The cell budget is shared with framing (10,000
+per lane).
