@@ -610,9 +610,10 @@ bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
 GLB_IRQ_STATUS bit 0 is set by every row discard.
 
-GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0 and
-the reliability of corrected bits in bits 11:8. GLB_PPP_EVENT[i] holds a
-signed error event: the flip mask in bits 7:0, the sign of each flip (1 for
-a decided bit of 1) in bits 15:8 and an enable in bit 16. Only these bits
-are stored, and the others read as zero. Every lane sees the same values
-from cycle S + 2 of the write on.
+GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0
+(metric units), the reliability of corrected bits in bits 11:8 and its enable
+in bit 16. GLB_PPP_EVENT[i] holds a signed error event: the flip mask in bits
+7:0, the sign of each flip (1 for a decided bit of 1) in bits 15:8 and an
+enable in bit 16. Only these bits are stored, and the others read as zero.
+Every lane sees the same values from cycle S + 2 of the write on.
+:doc:`units/ppp` gives their use.

@@ -109,10 +109,6 @@ localparam integer WR_POST_LEN_W = 6;
 localparam integer F_STATUS_ACQUIRING = 7;
 localparam integer F_STATUS_LOCKED = 8;
 
-// stored bits of the post-processor's global registers
-localparam [31:0] MASK_GLB_PPP_CFG = 32'h0000_0FFF;
-localparam [31:0] MASK_GLB_PPP_EVENT = 32'h0001_FFFF;
-
 // One-hot register selects, decoded once per lane and shared by the tracks
 localparam integer SEL_CTRL = 0;
 localparam integer SEL_BIT_PERIOD = 1;
@@ -146,3 +142,15 @@ localparam integer SEL_LOOP_FREQ = 28;
 localparam integer SEL_LOOP_GAIN = 29;
 localparam integer SEL_COUNT = 30;
 localparam integer NUM_SEL = 31;
+
+// post-processor registers
+localparam [31:0] MASK_GLB_PPP_CFG = 32'h0001_0FFF;
+localparam [31:0] RESET_GLB_PPP_CFG = 32'h0000_0000;
+localparam [31:0] MASK_GLB_PPP_EVENT = 32'h0001_FFFF;
+localparam [31:0] RESET_GLB_PPP_EVENT = 32'h0000_0000;
+localparam integer F_PPP_THRESH_LSB = 0;
+localparam integer F_PPP_REL_LSB = 8;
+localparam integer F_PPP_ENABLE = 16;
+localparam integer F_PPP_EVENT_MASK_LSB = 0;
+localparam integer F_PPP_EVENT_SIGN_LSB = 8;
+localparam integer F_PPP_EVENT_EN = 16;
