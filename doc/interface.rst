@@ -235,7 +235,7 @@ Offset       Name                 Type Reset        Content
 0x040        EQ_CFG               RW   0x0          Equalizer
 0x044        DET_CFG              RW   0x382        Detector
 0x048        DET_TARGET           RW   0x20         Target, scaled
-0x04C        STAT_CFG             RW   0x0          Statistics (reserved)
+0x04C        STAT_CFG             RW   0x0          Statistics engine
 0x050        SYNC_PATTERN         RW   0x0          Sync mark
 0x054        SYNC_CFG             RW   0x20         Sync search
 0x058        RESYNC_PATTERN       RW   0x0          Resync mark
@@ -405,6 +405,21 @@ Bits   Field          Meaning
 T0 = A, bits 15:8 hold T1 = A·g1 and bits 23:16 hold T2 = A·g2, each two's
 complement. The ideal sample of bits a_k, a_k−1, a_k−2 (each ±1) is
 a_k·T0 + a_k−1·T1 + a_k−2·T2.
+
+**STAT_CFG** controls the statistics engine (:doc:`units/stat`). It resets to
+zero, so the detector runs on register-loaded parameters until software
+enables the engine. K and TGT_MU below 4 are taken as 4, and K above 10 as 10.
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      CTX_EN         Context statistics and solver write the parameter
+                      store
+1      TGT_EN         Target adaptation drives T1 and T2
+7:4    K              Forgetting exponent, 4 to 10
+11:8   TGT_MU         Target LMS step 2^−TGT_MU, 4 to 15
+17:12  MIN_COUNT      Updates before a context is solved
+====== ============== ===================================================
 
 **SYNC_CFG** and **RESYNC_CFG**
 

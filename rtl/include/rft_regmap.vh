@@ -82,7 +82,7 @@ localparam [31:0] MASK_ITR_SLIP = 32'h0000_0000;
 localparam [31:0] RESET_ITR_SLIP = 32'h0000_0000;
 localparam [31:0] MASK_EQ_CFG = 32'h0000_0000;
 localparam [31:0] RESET_EQ_CFG = 32'h0000_0000;
-localparam [31:0] MASK_STAT_CFG = 32'h0000_0000;
+localparam [31:0] MASK_STAT_CFG = 32'h0003_FFF3;
 localparam [31:0] RESET_STAT_CFG = 32'h0000_0000;
 localparam [31:0] MASK_PRE_CFG = 32'h0000_0000;
 localparam [31:0] RESET_PRE_CFG = 32'h0000_0000;
@@ -90,3 +90,10 @@ localparam [31:0] MASK_WR_CFG = 32'h0000_0000;
 localparam [31:0] RESET_WR_CFG = 32'h0000_0000;
 localparam [31:0] MASK_WR_PERIOD = 32'h0000_0000;
 localparam [31:0] RESET_WR_PERIOD = 32'h0000_0000;
+
+// STAT_CFG fields
+localparam integer F_STAT_CTX_EN = 0;
+localparam integer F_STAT_TGT_EN = 1;
+localparam integer F_STAT_K = 4;
+localparam integer F_STAT_TGT_MU = 8;
+localparam integer F_STAT_MIN_COUNT = 12;

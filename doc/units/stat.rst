@@ -1,0 +1,439 @@
+Statistics engine
+=================
+
+The statistics engine ``rft_stat`` learns, for every track of its lane, the
+detector's target and the noise statistics of 16 bit contexts, and turns them
+into the parameters of the detector's branch metrics. It watches the framing
+unit's decisions together with their samples, updates a small set of running
+moments per context, and a shared solver writes the solved predictor, bias,
+variance terms and branch constants into the detector's parameter store
+(:doc:`sova`). The engine comes out of reset disabled, and while it is
+disabled the detector behaves exactly as with register-loaded parameters.
+
+The detector is the noise-predictive form of the correlation-sensitive
+detector of *Correlation-Sensitive Adaptive Sequence Detection*. We track the
+statistics with the recursive update of its Section III, with the
+time-dependent forgetting factor that section suggests for the start-up, and
+we keep them per bit context and learn them from a known training sequence as
+*Channel modeling and detector design for dynamic mode high density probe
+storage* does per state transition (Section III-D).
+
+Ports
+-----
+
+=========================== ====== ============================================
+Port                        Dir    Meaning
+=========================== ====== ============================================
+``frm_valid``, ``frm_track``  in   Decision word of a track
+``frm_bit``                   in   Detected bit, 1 stands for +1
+``frm_y``                     in   Sample y of the decision, equalizer units
+``frm_flags``                 in   Flags of y, only FREEZE is used
+``frm_train``                 in   The decision lies in a training burst found
+                                   from a sync mark
+``frm_train_bit``             in   Known training bit of the decision
+``frm_hold``                  in   Training window at a flywheeled position
+``eq_track``                  in   Slot at the detector input
+``lregs_trk_ctrl``            in   TRK_CTRL images (ENABLE, ADAPT_HOLD)
+``lregs_det_target``          in   DET_TARGET images
+``lregs_stat_cfg``            in   STAT_CFG images
+``lregs_ctx_reset``           in   Context reset pulse per track
+``pstore_stat_*``             in   Store read-back for refreshes
+``stat_target``               out  Target image per track
+``stat_ps_*``                 out  Store write port
+``stat_rd_ctx``               out  Context of the store read-back
+``stat_event``, ``*_track``   out  EVT_SINGULAR and its slot
+=========================== ====== ============================================
+
+The store write port carries ``stat_ps_we``, ``stat_ps_track``,
+``stat_ps_ctx`` and the six values of one context (``stat_ps_p1``,
+``stat_ps_p2``, ``stat_ps_add``, ``stat_ps_weight``, ``stat_ps_tb0``,
+``stat_ps_tb1``) in the formats of the DET_STAGE registers. The read-back
+port returns the same six values of context ``stat_rd_ctx`` of the track whose
+slot is at the detector input.
+
+Configuration
+-------------
+
+STAT_CFG has two enables and three parameters per track. It resets to zero,
+and a typical setting is K = 6, TGT_MU = 10 and MIN_COUNT = 8.
+
+====== ============ ===== ===================================================
+Bits   Field        Reset Meaning
+====== ============ ===== ===================================================
+0      CTX_EN       0     Context statistics run and the solver writes the
+                          store
+1      TGT_EN       0     Target adaptation runs
+7:4    K            0     Forgetting exponent, 4 to 10. Smaller values are
+                          taken as 4 and larger ones as 10
+11:8   TGT_MU       0     Step of the target LMS is 2^−TGT_MU. Values below
+                          4 are taken as 4
+17:12  MIN_COUNT    0     Updates a context needs before it is solved
+====== ============ ===== ===================================================
+
+With both enables low the engine writes nothing and ``stat_target`` equals
+DET_TARGET bit for bit. Register-loaded parameters (DET_STAGE and DET_COMMIT)
+work in every setting. While CTX_EN is high a register commit stays in the
+store until the engine next writes that context, which is its next solve or
+a target refresh. A refresh reads the store from 8 cycles before it writes, so a
+register commit to the same context in between is lost.
+
+Decision words
+--------------
+
+The engine takes the framing unit's decision words. A track makes at most
+one decision per frame. For each valid word of an enabled track the engine
+uses the bit
+
+.. code-block:: text
+
+   a_k = frm_train ? frm_train_bit : frm_bit
+
+so a training burst replaces the detected bits with the known ones. The
+framing unit raises ``frm_train`` only at positions counted from a found sync
+mark. It raises ``frm_hold`` for training positions of a flywheeled track, and
+such a decision adapts nothing, because a position that is one bit off would
+teach every context the wrong bits.
+
+Each track keeps a short history: the bits a_k−1 to a_k−3, the residuals
+r_k−1 and r_k−2, the FREEZE flags of y_k−1 and y_k−2 and a fill count of up to
+four decisions. The history is cleared while TRK_CTRL.ENABLE is low and
+advances on every valid word, adapted or not. Bits are taken as a = +1 for 1
+and −1 for 0.
+
+For a valid word the engine forms, with the track's committed target
+(T0, T1, T2),
+
+.. code-block:: text
+
+   s_k = a_k*T0 + a_k-1*T1 + a_k-2*T2
+   r_k = min(127, max(-127, y_k - s_k))
+   c   = 8*[a_k=+1] + 4*[a_k-1=+1] + 2*[a_k-2=+1] + [a_k-3=+1]
+
+The context c uses the detector's state numbering, so the statistics of
+context c set the parameters of the detector's context c.
+
+A word adapts (updates the target and its context) only when all of these
+hold:
+
+* the track's fill count is four, so every value above comes from decisions
+  of the current run,
+* none of y_k, y_k−1 and y_k−2 carries FREEZE,
+* TRK_CTRL.ADAPT_HOLD and ``frm_hold`` are low.
+
+Target adaptation
+-----------------
+
+The target is monic, g0 = 1, so T0 = A is always DET_TARGET.T0 and the engine
+adapts T1 = A·g1 and T2 = A·g2 by LMS on the residual. Each track has two
+accumulators A1 and A2, signed with 16 fractional bits, saturated to −128 to
+127.99998. While TGT_EN is low they hold DET_TARGET.T1·2^16 and T2·2^16, the
+committed target is DET_TARGET and the track's bit counter is zero. With
+TGT_EN high an adapting word does
+
+.. code-block:: text
+
+   A1 = sat(A1 + a_k-1 * r_k * 2^(16 - TGT_MU))
+   A2 = sat(A2 + a_k-2 * r_k * 2^(16 - TGT_MU))
+
+The bit counter counts every valid word of the track modulo 256. On the word
+that wraps it to zero, after that word's own update, the engine rounds
+C_i = floor((A_i + 2^15) / 2^16), clipped to −128 to 127, and if (C1, C2)
+differs from the committed pair it commits the new pair. The next word of the
+track already uses it. ``stat_target`` of the track is then {0, C2, C1, T0}
+in the DET_TARGET layout. A new target is therefore committed at most once
+every 256 bits of the track.
+
+A commit starts a refresh of the track's 16 contexts when CTX_EN is high,
+which is described under the solver.
+
+Context statistics
+------------------
+
+Each context keeps nine moments of the residual vector (r_k, r_k−1, r_k−2):
+three means and six second moments.
+
+======= ========================== ====== ======== ============================
+Field   Sample                     Bits   Fraction Range of the sample
+======= ========================== ====== ======== ============================
+M0      r_k                        16     8        −127 to 127
+M1      r_k−1                      16     8        −127 to 127
+M2      r_k−2                      16     8        −127 to 127
+S00     r_k·r_k                    19     4        0 to 16129
+S01     r_k·r_k−1                  19     4        −16129 to 16129
+S02     r_k·r_k−2                  19     4        −16129 to 16129
+S11     r_k−1·r_k−1                19     4        0 to 16129
+S12     r_k−1·r_k−2                19     4        −16129 to 16129
+S22     r_k−2·r_k−2                19     4        0 to 16129
+======= ========================== ====== ======== ============================
+
+The 162 bits of a context sit in one word of the moments memory, 64 words of
+one lane (``{track, c}``), behind ``rft_ram_1r1w``. Next to the memory each
+context has an update count n of 10 bits in flops, which saturates at 1023.
+A count of zero marks an empty context.
+
+An adapting word with CTX_EN high updates its context c. With n the count
+before the update, every field x with F fractional bits and its integer
+sample v becomes
+
+.. code-block:: text
+
+   j  = min(K, bitlen(n))                 (bitlen(0) = 0, bitlen(5) = 3)
+   h  = 2^(j-1) if j > 0, else 0
+   x' = x + floor((v*2^F - x + h) / 2^j)
+
+and n becomes min(n + 1, 1023). The first update has j = 0 and loads the
+sample exactly, whatever the word held before. The next ones weigh the sample
+by 1/2, 1/4, 1/4, 1/8 and so on, which is close to a running average, until
+2^−K takes over as the forgetting factor 1 − 2^−K. A new field value always
+lies between the old value and the sample, so no field overflows.
+
+As an example, take K = 10 and a context whose first four residual samples
+r_k are 4, −2, 6 and 3. M0 goes through 1024, 256 (1024 + floor((−512 − 1024
++ 1)/2)), 576 and 624 (576 + floor((768 − 576 + 2)/4)), that is 4.0, 1.0,
+2.25 and 2.44, where the exact running means are 4.0, 1.0, 2.67 and 2.75.
+
+Pipeline and memory timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a word at the engine input in cycle t the update runs in six stages.
+
+===== ===============================================================
+Cycle Work
+===== ===============================================================
+t     Bits, context, s_k. The track's bit and flag history advances
+t+1   r_k. The track's residual history advances. Target accumulators
+      are updated from t+2 and a target commit shows from t+4
+t+2   Six products and the rounding constants, count read, memory read
+t+3   Differences, shifted by j
+t+4   Sums x'
+t+5   Memory write, count write, pending register write
+===== ===============================================================
+
+The products are formed before the memory data arrives, so the
+read-modify-write of a context ends in cycle t+5. The same track's next word
+enters in cycle t+4 at the earliest and reads in cycle t+6, so it sees the
+updated moments and count even when it hits the same context. The memory
+and the count flops are used in a cycle fixed by the slot of the word, so a
+track's traffic cannot delay another track's update.
+
+Solver
+------
+
+The lane has one solver. It turns a context's moments into its predictor
+taps, bias, variance terms and branch constants.
+
+Turns and pending registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every update whose new count is at least MIN_COUNT copies the context index,
+its count and its new moments into the track's pending register, which
+therefore always holds the track's newest solvable context. The solver has a
+two-bit turn counter that starts at zero after reset and advances in every
+cycle in which ``eq_track`` is 3. In the cycle in which ``eq_track`` equals
+the turn counter, the solver takes a job for that track when its CTX_EN is
+high:
+
+#. a refresh of the next context, while a target refresh is running,
+#. otherwise a solve of the pending context, whose pending register is then
+   emptied (a pending write in the same cycle wins).
+
+Each track thus gets every fourth frame, in its own slot, whatever its
+lane-mates do, and a solve lags its statistics by at most four frames plus
+the pipeline. The job writes the store 24 cycles after it starts, in the
+track's slot, through ``stat_ps_*``, which the store applies for the step at
+the detector input in that cycle. All six values of a context are written
+together.
+
+Solve arithmetic
+~~~~~~~~~~~~~~~~
+
+All values are integers. ``rnd(z, s)`` is floor((z + 2^(s−1)) / 2^s), and
+``clip(z, lo, hi)`` limits z to lo to hi. From the moments (M in 1/256, S in
+1/16 units) a solve computes:
+
+.. code-block:: text
+
+   m_i  = clip(rnd(M_i, 2), -8191, 8191)           means in 1/64
+   C_ij = S_ij - rnd(m_i*m_j, 8)                   covariance in 1/16
+   C_ii = max(C_ii, 0)
+   sh   = max(0, bitlen(C00 | C11 | C22) - 13)
+   c_ij = clip(C_ij >> sh, -8191, 8191)            arithmetic shift
+   D    = c11*c22 - c12*c12
+   singular when D <= (c11*c22) >> 6
+   N1   = c22*c01 - c12*c02
+   N2   = c11*c02 - c12*c01
+   e    = bitlen(D)
+   d    = D >> (e - 8)           (D << (8 - e) when e < 8), 128 to 255
+   R    = RECIP[d]  = round(2^15 / (d + 0.5)), 128 to 255
+   N'_i = clip(N_i >> (e - 12), -8191, 8191)       (<< (12 - e) when e < 12)
+   P_i  = clip(rnd(N'_i*R, 13), -128, 127)         taps, p_i = P_i/64
+   v    = c00 - rnd(P1*c01 + P2*c02, 6)
+   V    = max(1, v << sh)                          variance in 1/16
+
+A system is singular when the correlation of r_k−1 and r_k−2 in the context
+reaches about 0.992 (D·64 ≤ c11·c22), which also covers an empty variance.
+A singular job writes nothing, so the context keeps its old parameters, and
+raises EVT_SINGULAR for the track in the cycle in which it would have
+written. The variance uses the rounded taps, so it is the prediction-error
+variance of the filter the detector really applies, up to second-order
+terms.
+
+The variance terms come from V = 2^E·f with 1 ≤ f < 2 and the five bits w of
+V below its leading one (zeros fill in below bit 0):
+
+.. code-block:: text
+
+   ADD    = min(255, floor((LNE[E] + LNF[w] + 4) / 8))
+   LNE[E] = round(128 * ln(2) * E)
+   LNF[w] = round(128 * ln(1 + (w + 0.5)/32))
+   M      = min(15, round(16 / (1 + (w + 0.5)/32)))
+   S      = E - 4, with M = 15 and S = 0 when E < 4
+
+ADD stands for 16·ln V = 16·ln σ² + 16·ln 16, which is 0 to 211 for V in 1 to
+2^19, so the offset keeps it non-negative without a per-track minimum. The
+weight M·2^−S stands for 16/σ² = 256/V, and M lies in 8 to 15. A context with
+σ² below one unit gets the largest weight, 15.
+
+The branch constants use the track's committed target, taken 18 cycles after
+the job starts, and u = a_k−2·T0 + a_k−3·T1 with the bits of c:
+
+.. code-block:: text
+
+   x1 = 64*s_k-1 + m1
+   x2 = 64*u + m2
+   x3 = 64*T2
+   B  = 64*(64*s_k + m0)
+   Z  = B - P1*x1 - P2*x2
+   TB0 = clip(rnd(Z + P2*x3, 12), -512, 511)       branch 2c, a_k-4 = -1
+   TB1 = clip(rnd(Z - P2*x3, 12), -512, 511)       branch 2c+1, a_k-4 = +1
+
+This is T_b = s_k − p1·s_k−1 − p2·s_k−2 + μ with μ = m0 − p1·m1 − p2·m2, the
+formula of :doc:`sova`, evaluated with the rounded taps.
+
+As an example, a context whose residuals are white with variance 25 and zero
+mean has C00 = C11 = C22 = 400, C01 = C02 = C12 = 0, so P1 = P2 = 0 and
+V = 400. Then E = 8, w = 18, ADD = floor((710 + 58 + 4)/8) = 96 (16·ln 400 =
+95.9), M = round(16/1.578) = 10 and S = 4, a weight of 0.625 for 16/25 = 0.64.
+
+Target refresh
+~~~~~~~~~~~~~~
+
+A target commit of a track with CTX_EN high sets the track's refresh count to
+16, and the next 16 turns of the track refresh contexts 0 to 15 in order,
+ahead of any pending solve. A refresh job reads the context's P1 and P2 from
+the store in its cycle 16 and TB0, TB1, ADD and WEIGHT in its cycle 20 (both
+in the track's slot), and with ΔT1 and ΔT2 the change of the commit it writes
+
+.. code-block:: text
+
+   x1 = 64*(a_k-2*ΔT1 + a_k-3*ΔT2)
+   x2 = 64*a_k-3*ΔT1
+   x3 = 64*ΔT2
+   B_i = 4096*(TB_i + a_k-1*ΔT1 + a_k-2*ΔT2)
+   TB0' = clip(rnd(B_0 - P1*x1 - P2*x2 + P2*x3, 12), -512, 511)
+   TB1' = clip(rnd(B_1 - P1*x1 - P2*x2 - P2*x3, 12), -512, 511)
+
+with P1, P2, ADD and WEIGHT written back unchanged. This moves each T_b by
+exactly the change of s_k − p1·s_k−1 − p2·s_k−2, so a context that was never
+solved ends with the Euclidean constants of the new target. The refresh
+rounds once per commit, and the next solve of the context recomputes T_b
+from its statistics. Target commits are at least 256 bits apart and a
+refresh takes 64 frames, so a refresh always ends before the next commit.
+
+The moments of a context are residuals against the target in force at each
+update. After a commit they still hold residuals against the old target for
+a while, so T_b of a solve carries part of the change until the context's
+means have followed it, over about 2^K updates of the context.
+
+Pipeline and multipliers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The solver is a pipeline of 24 stages. Job starts follow the turns, so they
+are 5, 5, 5 and 1 cycles apart and a job's stage s always falls in position
+(5t + s) mod 16 of the 16-cycle round of track t. Two stages of different
+jobs can meet in one cycle only when their difference is 1, 5, 6, 10, 11 or
+15 modulo 16, so a multiplier can serve one stage in each residue class
+modulo 4 (stages s, s+4, s+8, s+12). The solver has four 14 × 14 multipliers,
+one per residue class, which form the 14 products of the covariances, the
+normal equations and the taps in stages 2 to 16, and two 8 × 17 multipliers
+for the five products with the rounded taps, one on stages 17 and 19 and one
+on stages 18, 20 and 22. A checker asserts that no multiplier is claimed by
+two jobs in one cycle.
+
+Context reset
+-------------
+
+A CTX_RESET pulse of a track clears the update counts of its 16 contexts in
+the pulse's cycle, empties its pending register, stops a running refresh and
+drops the track's updates and solver jobs that are in flight. The other
+tracks run on. The store loads the Euclidean-equivalent parameters within one
+frame (:doc:`sova`), so the track's contexts keep them until each is solved
+again after MIN_COUNT new updates. The target is not reset.
+
+Freeze and hold
+---------------
+
+Any FREEZE flag in the three-sample vector stops the word's target and
+context update, as do ADAPT_HOLD and ``frm_hold``. The word still advances
+the track's history and its bit counter, so the window of a frozen sample
+ends by itself two words later.
+
+Isolation
+---------
+
+The engine's only resources shared between tracks are the moments memory and
+the solver. Each is used in cycles fixed by the slot and the turn counter,
+never by another track's traffic, so a track's statistics, its solve points
+and its store writes are the same whatever its lane-mates carry. The only
+way one track affects another is a context reset, which touches only its
+own track.
+
+Floating-point model
+--------------------
+
+A floating-point model of the same detector keeps, per track and context, the
+nine moments as real numbers with exactly the update rule above (the same j
+from the same count, the same K, the same adapting words), the same target
+LMS and commit points, and solves a context at the same points. For a solve
+it computes the covariances, p = C⁻¹b, σ² = C00 − p·b, μ and T_b in real
+arithmetic, ADD = 16·ln(16σ²) and weight 16/σ², and it treats a context as
+singular where the correlation of r_k−1 and r_k−2 reaches 0.992.
+
+Verification
+------------
+
+The testbench ``tb_stat`` drives ``rft_stat`` alone with decision words, the
+slot of the detector input and register images, and it records every memory
+write with its count, every solver start, every store write, every target
+commit and every event. ``stat_post.py`` compares them with
+``dv/units/stat/stat_model.py``, a separate Python implementation of this
+chapter: the moments and counts bit for bit, the target commits bit for bit,
+and each store write against a floating-point solve of the model's own
+moments of that context.
+
+========================= =====================================================
+Test                      Stimulus and check
+========================= =====================================================
+``stat_empty_start``      K = 10, four tracks from empty contexts through a
+                          training burst, the first updates of every context
+                          against the model's running mean and variance
+``stat_forget_k4``        K = 4, long decision-directed run, moments and solves
+``stat_forget_k10``       K = 10, long run, moments and solves
+``stat_singular``         Residuals of r_k−1 and r_k−2 that are equal in some
+                          contexts: no write and EVT_SINGULAR for those
+``stat_solve``            Correlated coloured noise, every solve against a
+                          floating-point solve within the stated tolerance
+``stat_target``           Target adaptation with commits and refreshes
+``stat_ctx_reset``        Context reset of one track under traffic, the other
+                          tracks compared with the model without the reset
+``stat_off``              Both enables low: no store write and ``stat_target``
+                          equal to DET_TARGET
+========================= =====================================================
+
+A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
+ADD within 2 of 16·ln(16σ²), M·2^−S within 1/8 of 16/σ² relative, and TB0 and
+TB1 within 2 of the float T_b. The checker ``rft_chk_stat`` asserts in every
+test that store writes fall in the written track's slot, that every
+multiplier serves at most one job per cycle, that a context reset clears the
+counts of its track in the next cycle, and that ``stat_target`` equals
+DET_TARGET while TGT_EN is low.
