@@ -20,6 +20,9 @@ lane/rft_sova_pstore.v
 lane/rft_sova_retime.v
 lane/rft_sova_surv.v
 lane/rft_sova_tbk.v
+lane/rft_stat.v
+lane/rft_stat_solve.v
+lane/rft_stat_tables.v
 lib/rft_reset_sync.v
 ram/rft_ram_1r1w.v
 ram/rft_ram_1rw.v

@@ -10,6 +10,7 @@
 ../checkers/rft_chk_eq.sv
 ../checkers/rft_chk_acs.sv
 ../checkers/rft_chk_pstore.sv
+../checkers/rft_chk_stat.sv
 ../checkers/rft_chk_itr.sv
 ../units/itr/rft_itr_bind.sv
 ../checkers/rft_chk_frm.sv

@@ -84,69 +84,110 @@ module rft_lane #(
   // per-track target {T2, T1, T0}
   wire [TPL*REG_W-1:0] stat_target;
 
+  // The register block does not hold STAT_CFG yet, so the statistics engine
+  // stays disabled in the lane.
+  wire [TPL*REG_W-1:0] lregs_stat_cfg;
+  assign lregs_stat_cfg = {(TPL * REG_W) {1'b0}};
+
+  // statistics engine writes and read-back of the parameter store
+  localparam integer STAT_CTX_W = 4;
+  localparam integer STAT_WEIGHT_W = WMANT_W + WSHIFT_W;
+  wire                     stat_ps_we;
+  wire [       SLOT_W-1:0] stat_ps_track;
+  wire [   STAT_CTX_W-1:0] stat_ps_ctx;
+  wire [       PRED_W-1:0] stat_ps_p1;
+  wire [       PRED_W-1:0] stat_ps_p2;
+  wire [        ADD_W-1:0] stat_ps_add;
+  wire [STAT_WEIGHT_W-1:0] stat_ps_weight;
+  wire [         TB_W-1:0] stat_ps_tb0;
+  wire [         TB_W-1:0] stat_ps_tb1;
+  wire [   STAT_CTX_W-1:0] stat_rd_ctx;
+  wire [       PRED_W-1:0] pstore_stat_p1;
+  wire [       PRED_W-1:0] pstore_stat_p2;
+  wire [        ADD_W-1:0] pstore_stat_add;
+  wire [STAT_WEIGHT_W-1:0] pstore_stat_weight;
+  wire [         TB_W-1:0] pstore_stat_tb0;
+  wire [         TB_W-1:0] pstore_stat_tb1;
+
+  // The lane registers do not count the engine's events yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        EVT_W-1:0] stat_event;
+  wire [       SLOT_W-1:0] stat_event_track;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // unit register bus
-  wire                 lregs_ureg_req;
-  wire                 lregs_ureg_write;
-  wire [          1:0] lregs_ureg_track;
-  wire [         11:0] lregs_ureg_addr;
-  wire [         31:0] lregs_ureg_wdata;
-  wire                 eq_reg_ack;
-  wire [         31:0] eq_reg_rdata;
-  wire                 sova_reg_ack;
-  wire [         31:0] sova_reg_rdata;
+  wire                     lregs_ureg_req;
+  wire                     lregs_ureg_write;
+  wire [              1:0] lregs_ureg_track;
+  wire [             11:0] lregs_ureg_addr;
+  wire [             31:0] lregs_ureg_wdata;
+  wire                     eq_reg_ack;
+  wire [             31:0] eq_reg_rdata;
+  wire                     sova_reg_ack;
+  wire [             31:0] sova_reg_rdata;
 
   // front end
-  wire                 fe_valid;
-  wire [   SLOT_W-1:0] fe_track;
-  wire [      X_W-1:0] fe_sample;
-  wire [   FLAG_W-1:0] fe_flags;
-  wire [    OFS_W-1:0] fe_ofs_code;
-  wire [    EVT_W-1:0] fe_event;
-  wire [   SLOT_W-1:0] fe_event_track;
-  wire [      TPL-1:0] fe_ta_active;
-  wire [      TPL-1:0] fe_dropout_active;
+  wire                     fe_valid;
+  wire [       SLOT_W-1:0] fe_track;
+  wire [          X_W-1:0] fe_sample;
+  wire [       FLAG_W-1:0] fe_flags;
+  wire [        OFS_W-1:0] fe_ofs_code;
+  wire [        EVT_W-1:0] fe_event;
+  wire [       SLOT_W-1:0] fe_event_track;
+  wire [          TPL-1:0] fe_ta_active;
+  wire [          TPL-1:0] fe_dropout_active;
 
   // gain
-  wire                 agc_valid;
-  wire [   SLOT_W-1:0] agc_track;
-  wire [      X_W-1:0] agc_sample;
-  wire [   FLAG_W-1:0] agc_flags;
+  wire                     agc_valid;
+  wire [       SLOT_W-1:0] agc_track;
+  wire [          X_W-1:0] agc_sample;
+  wire [       FLAG_W-1:0] agc_flags;
 
   // timing recovery
-  wire                 itr_valid;
-  wire [   SLOT_W-1:0] itr_track;
-  wire [      X_W-1:0] itr_sample;
-  wire [   FLAG_W-1:0] itr_flags;
-  wire [    EVT_W-1:0] itr_event;
-  wire [   SLOT_W-1:0] itr_event_track;
+  wire                     itr_valid;
+  wire [       SLOT_W-1:0] itr_track;
+  wire [          X_W-1:0] itr_sample;
+  wire [       FLAG_W-1:0] itr_flags;
+  wire [        EVT_W-1:0] itr_event;
+  wire [       SLOT_W-1:0] itr_event_track;
 
   // equalizer
-  wire                 eq_valid;
-  wire [   SLOT_W-1:0] eq_track;
-  wire [      Y_W-1:0] eq_y;
-  wire [   FLAG_W-1:0] eq_flags;
+  wire                     eq_valid;
+  wire [       SLOT_W-1:0] eq_track;
+  wire [          Y_W-1:0] eq_y;
+  wire [       FLAG_W-1:0] eq_flags;
 
   // detector
-  wire                 sova_valid;
-  wire [   SLOT_W-1:0] sova_track;
-  wire                 sova_bit;
-  wire [    REL_W-1:0] sova_rel;
-  wire [      Y_W-1:0] sova_y;
-  wire [   FLAG_W-1:0] sova_flags;
+  wire                     sova_valid;
+  wire [       SLOT_W-1:0] sova_track;
+  wire                     sova_bit;
+  wire [        REL_W-1:0] sova_rel;
+  wire [          Y_W-1:0] sova_y;
+  wire [       FLAG_W-1:0] sova_flags;
 
   // framing
-  wire                 frm_valid;
-  wire [   SLOT_W-1:0] frm_track;
-  wire                 frm_bit;
-  wire [    REL_W-1:0] frm_rel;
-  wire [   FLAG_W-1:0] frm_flags;
-  wire [ CW_BIT_W-1:0] frm_bitpos;
-  wire [    ROW_W-1:0] frm_row;
-  wire [          2:0] frm_seg_flags;
-  wire [    PAR_W-1:0] frm_parity;
-  wire [    EVT_W-1:0] frm_event;
-  wire [   SLOT_W-1:0] frm_event_track;
-  wire [TPL*REG_W-1:0] frm_status;
+  wire                     frm_valid;
+  wire [       SLOT_W-1:0] frm_track;
+  wire                     frm_bit;
+  wire [        REL_W-1:0] frm_rel;
+  wire [       FLAG_W-1:0] frm_flags;
+  wire [     CW_BIT_W-1:0] frm_bitpos;
+  wire [        ROW_W-1:0] frm_row;
+  wire [              2:0] frm_seg_flags;
+  wire [        PAR_W-1:0] frm_parity;
+  wire [        EVT_W-1:0] frm_event;
+  wire [       SLOT_W-1:0] frm_event_track;
+  wire [    TPL*REG_W-1:0] frm_status;
+
+  // framing word for the statistics engine, idle until framing drives it
+  wire [          Y_W-1:0] frm_y;
+  wire                     frm_train;
+  wire                     frm_train_bit;
+  wire                     frm_hold;
+  assign frm_y = {Y_W{1'b0}};
+  assign frm_train = 1'b0;
+  assign frm_train_bit = 1'b0;
+  assign frm_hold = 1'b0;
 
   rft_lregs #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE),
@@ -211,7 +252,44 @@ module rft_lane #(
       .out_event_track(out_event_track)
   );
 
-  assign stat_target = lregs_det_target;
+  rft_stat #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_y(frm_y),
+      .frm_flags(frm_flags),
+      .frm_train(frm_train),
+      .frm_train_bit(frm_train_bit),
+      .frm_hold(frm_hold),
+      .eq_track(eq_track),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_det_target(lregs_det_target),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_ctx_reset(lregs_ctx_reset),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .stat_target(stat_target),
+      .stat_ps_we(stat_ps_we),
+      .stat_ps_track(stat_ps_track),
+      .stat_ps_ctx(stat_ps_ctx),
+      .stat_ps_p1(stat_ps_p1),
+      .stat_ps_p2(stat_ps_p2),
+      .stat_ps_add(stat_ps_add),
+      .stat_ps_weight(stat_ps_weight),
+      .stat_ps_tb0(stat_ps_tb0),
+      .stat_ps_tb1(stat_ps_tb1),
+      .stat_event(stat_event),
+      .stat_event_track(stat_event_track)
+  );
 
   rft_fe #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
@@ -329,6 +407,22 @@ module rft_lane #(
       .lregs_ureg_wdata(lregs_ureg_wdata),
       .sova_reg_ack(sova_reg_ack),
       .sova_reg_rdata(sova_reg_rdata),
+      .stat_ps_we(stat_ps_we),
+      .stat_ps_track(stat_ps_track),
+      .stat_ps_ctx(stat_ps_ctx),
+      .stat_ps_p1(stat_ps_p1),
+      .stat_ps_p2(stat_ps_p2),
+      .stat_ps_add(stat_ps_add),
+      .stat_ps_weight(stat_ps_weight),
+      .stat_ps_tb0(stat_ps_tb0),
+      .stat_ps_tb1(stat_ps_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
       .sova_valid(sova_valid),
       .sova_track(sova_track),
       .sova_bit(sova_bit),

@@ -3,41 +3,54 @@
 module rft_sova #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // equalized samples
-    input wire       eq_valid,
-    input wire [1:0] eq_track,
-    input wire [7:0] eq_y,
-    input wire [3:0] eq_flags,
-
-    // per-track registers
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_det_cfg,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_det_target,
-    input wire [   TRACKS_PER_LANE-1:0] lregs_ctx_reset,
-
-    // unit register bus
-    input  wire        lregs_ureg_req,
-    input  wire        lregs_ureg_write,
-    input  wire [ 1:0] lregs_ureg_track,
-    input  wire [11:0] lregs_ureg_addr,
-    input  wire [31:0] lregs_ureg_wdata,
-    output wire        sova_reg_ack,
-    output wire [31:0] sova_reg_rdata,
-
-    // decisions
-    output wire       sova_valid,
-    output wire [1:0] sova_track,
-    output wire       sova_bit,
-    output wire [3:0] sova_rel,
-    output wire [7:0] sova_y,
-    output wire [3:0] sova_flags
+    clk,
+    rst_n,
+    eq_valid,
+    eq_track,
+    eq_y,
+    eq_flags,
+    lregs_trk_ctrl,
+    lregs_det_cfg,
+    lregs_det_target,
+    lregs_ctx_reset,
+    lregs_ureg_req,
+    lregs_ureg_write,
+    lregs_ureg_track,
+    lregs_ureg_addr,
+    lregs_ureg_wdata,
+    sova_reg_ack,
+    sova_reg_rdata,
+    stat_ps_we,
+    stat_ps_track,
+    stat_ps_ctx,
+    stat_ps_p1,
+    stat_ps_p2,
+    stat_ps_add,
+    stat_ps_weight,
+    stat_ps_tb0,
+    stat_ps_tb1,
+    stat_rd_ctx,
+    pstore_stat_p1,
+    pstore_stat_p2,
+    pstore_stat_add,
+    pstore_stat_weight,
+    pstore_stat_tb0,
+    pstore_stat_tb1,
+    sova_valid,
+    sova_track,
+    sova_bit,
+    sova_rel,
+    sova_y,
+    sova_flags
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer TPL = TRACKS_PER_LANE;
+  localparam integer REG_W = 32;
+  localparam integer CTX_IDX_W = 4;
   localparam integer BM_W = 12;
   localparam integer PRED_PAIR_W = 2 * PRED_W;
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
@@ -49,6 +62,46 @@ module rft_sova #(
   // These fix the slot that every stage holds in reset.
   localparam integer IN_STAGE = 13;
   localparam integer BMU_LATENCY = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eq_valid;
+  input wire [SLOT_W-1:0] eq_track;
+  input wire [Y_W-1:0] eq_y;
+  input wire [FLAG_W-1:0] eq_flags;
+  input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
+  input wire [TPL*REG_W-1:0] lregs_det_cfg;
+  input wire [TPL*REG_W-1:0] lregs_det_target;
+  input wire [TPL-1:0] lregs_ctx_reset;
+  input wire lregs_ureg_req;
+  input wire lregs_ureg_write;
+  input wire [SLOT_W-1:0] lregs_ureg_track;
+  input wire [REG_OFS_W-1:0] lregs_ureg_addr;
+  input wire [REG_W-1:0] lregs_ureg_wdata;
+  output wire sova_reg_ack;
+  output wire [REG_W-1:0] sova_reg_rdata;
+  input wire stat_ps_we;
+  input wire [SLOT_W-1:0] stat_ps_track;
+  input wire [CTX_IDX_W-1:0] stat_ps_ctx;
+  input wire [PRED_W-1:0] stat_ps_p1;
+  input wire [PRED_W-1:0] stat_ps_p2;
+  input wire [ADD_W-1:0] stat_ps_add;
+  input wire [WEIGHT_W-1:0] stat_ps_weight;
+  input wire [TB_W-1:0] stat_ps_tb0;
+  input wire [TB_W-1:0] stat_ps_tb1;
+  input wire [CTX_IDX_W-1:0] stat_rd_ctx;
+  output wire [PRED_W-1:0] pstore_stat_p1;
+  output wire [PRED_W-1:0] pstore_stat_p2;
+  output wire [ADD_W-1:0] pstore_stat_add;
+  output wire [WEIGHT_W-1:0] pstore_stat_weight;
+  output wire [TB_W-1:0] pstore_stat_tb0;
+  output wire [TB_W-1:0] pstore_stat_tb1;
+  output wire sova_valid;
+  output wire [SLOT_W-1:0] sova_track;
+  output wire sova_bit;
+  output wire [REL_W-1:0] sova_rel;
+  output wire [Y_W-1:0] sova_y;
+  output wire [FLAG_W-1:0] sova_flags;
 
   // store taps
   wire [NUM_CTX*PRED_PAIR_W-1:0] pstore_pred_s0;
@@ -101,7 +154,6 @@ module rft_sova #(
       .bmu_delta_shift(bmu_delta_shift)
   );
 
-  // The statistics engine is not built yet, so its write port is idle.
   rft_sova_pstore #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
   ) u_pstore (
@@ -118,15 +170,22 @@ module rft_sova #(
       .lregs_ureg_wdata(lregs_ureg_wdata),
       .pstore_reg_ack(sova_reg_ack),
       .pstore_reg_rdata(sova_reg_rdata),
-      .upd_valid(1'b0),
-      .upd_track({SLOT_W{1'b0}}),
-      .upd_ctx({STATE_W{1'b0}}),
-      .upd_p1({PRED_W{1'b0}}),
-      .upd_p2({PRED_W{1'b0}}),
-      .upd_add({ADD_W{1'b0}}),
-      .upd_weight({(WMANT_W + WSHIFT_W) {1'b0}}),
-      .upd_tb0({TB_W{1'b0}}),
-      .upd_tb1({TB_W{1'b0}}),
+      .upd_valid(stat_ps_we),
+      .upd_track(stat_ps_track),
+      .upd_ctx(stat_ps_ctx),
+      .upd_p1(stat_ps_p1),
+      .upd_p2(stat_ps_p2),
+      .upd_add(stat_ps_add),
+      .upd_weight(stat_ps_weight),
+      .upd_tb0(stat_ps_tb0),
+      .upd_tb1(stat_ps_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
       .pstore_pred_s0(pstore_pred_s0),
       .pstore_tb_s1(pstore_tb_s1),
       .pstore_weight_s2(pstore_weight_s2),

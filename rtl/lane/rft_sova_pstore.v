@@ -6,51 +6,45 @@
 module rft_sova_pstore #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // slot at the detector input
-    input wire [1:0] eq_track,
-
-    // per-track registers, only the Euclidean weight and the target are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_det_cfg,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_det_target,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [   TRACKS_PER_LANE-1:0] lregs_ctx_reset,
-
-    // unit register bus
-    input  wire        lregs_ureg_req,
-    input  wire        lregs_ureg_write,
-    input  wire [ 1:0] lregs_ureg_track,
-    input  wire [11:0] lregs_ureg_addr,
-    // only the low field of a register is stored
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0] lregs_ureg_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg         pstore_reg_ack,
-    output reg  [31:0] pstore_reg_rdata,
-
-    // statistics engine writes
-    input wire       upd_valid,
-    input wire [1:0] upd_track,
-    input wire [3:0] upd_ctx,
-    input wire [7:0] upd_p1,
-    input wire [7:0] upd_p2,
-    input wire [7:0] upd_add,
-    input wire [7:0] upd_weight,
-    input wire [9:0] upd_tb0,
-    input wire [9:0] upd_tb1,
-
-    // entries as the branch-metric stages see them
-    output wire [16*16-1:0] pstore_pred_s0,
-    output wire [32*10-1:0] pstore_tb_s1,
-    output wire [ 16*8-1:0] pstore_weight_s2,
-    output wire [ 16*8-1:0] pstore_add_s3
+    clk,
+    rst_n,
+    eq_track,
+    lregs_det_cfg,
+    lregs_det_target,
+    lregs_ctx_reset,
+    lregs_ureg_req,
+    lregs_ureg_write,
+    lregs_ureg_track,
+    lregs_ureg_addr,
+    lregs_ureg_wdata,
+    pstore_reg_ack,
+    pstore_reg_rdata,
+    upd_valid,
+    upd_track,
+    upd_ctx,
+    upd_p1,
+    upd_p2,
+    upd_add,
+    upd_weight,
+    upd_tb0,
+    upd_tb1,
+    stat_rd_ctx,
+    pstore_stat_p1,
+    pstore_stat_p2,
+    pstore_stat_add,
+    pstore_stat_weight,
+    pstore_stat_tb0,
+    pstore_stat_tb1,
+    pstore_pred_s0,
+    pstore_tb_s1,
+    pstore_weight_s2,
+    pstore_add_s3
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
@@ -76,6 +70,46 @@ module rft_sova_pstore #(
   localparam integer F_P2 = F_P1 + PRED_W;
   localparam integer F_ADD = F_P2 + PRED_W;
   localparam integer F_WEIGHT = F_ADD + ADD_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SLOT_W-1:0] eq_track;
+  // only the Euclidean weight and the target are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TPL*REG_W-1:0] lregs_det_cfg;
+  input wire [TPL*REG_W-1:0] lregs_det_target;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TPL-1:0] lregs_ctx_reset;
+  input wire lregs_ureg_req;
+  input wire lregs_ureg_write;
+  input wire [SLOT_W-1:0] lregs_ureg_track;
+  input wire [REG_OFS_W-1:0] lregs_ureg_addr;
+  // only the low field of a register is stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REG_W-1:0] lregs_ureg_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg pstore_reg_ack;
+  output reg [REG_W-1:0] pstore_reg_rdata;
+  input wire upd_valid;
+  input wire [SLOT_W-1:0] upd_track;
+  input wire [CTX_IDX_W-1:0] upd_ctx;
+  input wire [PRED_W-1:0] upd_p1;
+  input wire [PRED_W-1:0] upd_p2;
+  input wire [ADD_W-1:0] upd_add;
+  input wire [WEIGHT_W-1:0] upd_weight;
+  input wire [TB_W-1:0] upd_tb0;
+  input wire [TB_W-1:0] upd_tb1;
+  input wire [CTX_IDX_W-1:0] stat_rd_ctx;
+  output wire [PRED_W-1:0] pstore_stat_p1;
+  output wire [PRED_W-1:0] pstore_stat_p2;
+  output wire [ADD_W-1:0] pstore_stat_add;
+  output wire [WEIGHT_W-1:0] pstore_stat_weight;
+  output wire [TB_W-1:0] pstore_stat_tb0;
+  output wire [TB_W-1:0] pstore_stat_tb1;
+  output wire [NUM_CTX*PRED_PAIR_W-1:0] pstore_pred_s0;
+  output wire [NUM_BRANCH*TB_W-1:0] pstore_tb_s1;
+  output wire [NUM_CTX*WEIGHT_W-1:0] pstore_weight_s2;
+  output wire [NUM_CTX*ADD_W-1:0] pstore_add_s3;
 
   integer trk;
   genvar ctx;
@@ -282,6 +316,17 @@ module rft_sova_pstore #(
   end
 
   assign pstore_tb_s1 = pstore_tb_q1;
+
+  // engine read-back of the entry at the write point
+  wire [ CTX_W-1:0] pstore_stat_ctx = pstore_ctx_q3[stat_rd_ctx*CTX_W+:CTX_W];
+  wire [PAIR_W-1:0] pstore_stat_pair = pstore_tb_q3[stat_rd_ctx*PAIR_W+:PAIR_W];
+
+  assign pstore_stat_p1 = pstore_stat_ctx[F_P1+:PRED_W];
+  assign pstore_stat_p2 = pstore_stat_ctx[F_P2+:PRED_W];
+  assign pstore_stat_add = pstore_stat_ctx[F_ADD+:ADD_W];
+  assign pstore_stat_weight = pstore_stat_ctx[F_WEIGHT+:WEIGHT_W];
+  assign pstore_stat_tb0 = pstore_stat_pair[0+:TB_W];
+  assign pstore_stat_tb1 = pstore_stat_pair[TB_W+:TB_W];
 
   // read-back of the entry leaving the write point
   wire [CTX_IDX_W-1:0] pstore_rd_ctx = pstore_pend_sel[FIELD_IDX_W+:CTX_IDX_W];
