@@ -61,11 +61,7 @@ module rft_lane #(
 
     // output scheduler events for the track counters
     input wire [15:0] out_event,
-    input wire [ 1:0] out_event_track,
-
-    // post-processor registers from the shared control
-    input wire [ 31:0] ppp_cfg,
-    input wire [255:0] ppp_event_list
+    input wire [ 1:0] out_event_track
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -125,107 +121,121 @@ module rft_lane #(
   wire [TPL*PERIOD_W-1:0] itr_freq_state;
   wire [   TPL*REG_W-1:0] agc_gain_state;
 
+  // statistics engine writes and read-back of the parameter store
+  localparam integer STAT_CTX_W = 4;
+  localparam integer STAT_WEIGHT_W = WMANT_W + WSHIFT_W;
+  wire                     stat_ps_we;
+  wire [       SLOT_W-1:0] stat_ps_track;
+  wire [   STAT_CTX_W-1:0] stat_ps_ctx;
+  wire [       PRED_W-1:0] stat_ps_p1;
+  wire [       PRED_W-1:0] stat_ps_p2;
+  wire [        ADD_W-1:0] stat_ps_add;
+  wire [STAT_WEIGHT_W-1:0] stat_ps_weight;
+  wire [         TB_W-1:0] stat_ps_tb0;
+  wire [         TB_W-1:0] stat_ps_tb1;
+  wire [   STAT_CTX_W-1:0] stat_rd_ctx;
+  wire [       PRED_W-1:0] pstore_stat_p1;
+  wire [       PRED_W-1:0] pstore_stat_p2;
+  wire [        ADD_W-1:0] pstore_stat_add;
+  wire [STAT_WEIGHT_W-1:0] pstore_stat_weight;
+  wire [         TB_W-1:0] pstore_stat_tb0;
+  wire [         TB_W-1:0] pstore_stat_tb1;
+
   // unit register bus
-  wire                    lregs_ureg_req;
-  wire                    lregs_ureg_write;
-  wire [             1:0] lregs_ureg_track;
-  wire [            11:0] lregs_ureg_addr;
-  wire [            31:0] lregs_ureg_wdata;
-  wire                    eq_reg_ack;
-  wire [            31:0] eq_reg_rdata;
-  wire                    sova_reg_ack;
-  wire [            31:0] sova_reg_rdata;
+  wire                     lregs_ureg_req;
+  wire                     lregs_ureg_write;
+  wire [              1:0] lregs_ureg_track;
+  wire [             11:0] lregs_ureg_addr;
+  wire [             31:0] lregs_ureg_wdata;
+  wire                     eq_reg_ack;
+  wire [             31:0] eq_reg_rdata;
+  wire                     sova_reg_ack;
+  wire [             31:0] sova_reg_rdata;
 
   // front end
-  wire                    fe_valid;
-  wire [      SLOT_W-1:0] fe_track;
-  wire [         X_W-1:0] fe_sample;
-  wire [      FLAG_W-1:0] fe_flags;
-  wire [       OFS_W-1:0] fe_ofs_code;
-  wire [       EVT_W-1:0] fe_event;
-  wire [      SLOT_W-1:0] fe_event_track;
-  wire [         TPL-1:0] fe_ta_active;
-  wire [         TPL-1:0] fe_dropout_active;
+  wire                     fe_valid;
+  wire [       SLOT_W-1:0] fe_track;
+  wire [          X_W-1:0] fe_sample;
+  wire [       FLAG_W-1:0] fe_flags;
+  wire [        OFS_W-1:0] fe_ofs_code;
+  wire [        EVT_W-1:0] fe_event;
+  wire [       SLOT_W-1:0] fe_event_track;
+  wire [          TPL-1:0] fe_ta_active;
+  wire [          TPL-1:0] fe_dropout_active;
 
   // gain
-  wire                    agc_valid;
-  wire [      SLOT_W-1:0] agc_track;
-  wire [         X_W-1:0] agc_sample;
-  wire [      FLAG_W-1:0] agc_flags;
+  wire                     agc_valid;
+  wire [       SLOT_W-1:0] agc_track;
+  wire [          X_W-1:0] agc_sample;
+  wire [       FLAG_W-1:0] agc_flags;
 
   // timing recovery
-  wire                    itr_valid;
-  wire [      SLOT_W-1:0] itr_track;
-  wire [         X_W-1:0] itr_sample;
-  wire [      FLAG_W-1:0] itr_flags;
-  wire [       EVT_W-1:0] itr_event;
-  wire [      SLOT_W-1:0] itr_event_track;
+  wire                     itr_valid;
+  wire [       SLOT_W-1:0] itr_track;
+  wire [          X_W-1:0] itr_sample;
+  wire [       FLAG_W-1:0] itr_flags;
+  wire [        EVT_W-1:0] itr_event;
+  wire [       SLOT_W-1:0] itr_event_track;
 
   // equalizer
-  wire                    eq_valid;
-  wire [      SLOT_W-1:0] eq_track;
-  wire [         Y_W-1:0] eq_y;
-  wire [      FLAG_W-1:0] eq_flags;
+  wire                     eq_valid;
+  wire [       SLOT_W-1:0] eq_track;
+  wire [          Y_W-1:0] eq_y;
+  wire [       FLAG_W-1:0] eq_flags;
 
   // tentative detector
   // Not every loop that reads this word is wired into this lane yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                    tdet_valid;
-  wire [      SLOT_W-1:0] tdet_track;
-  wire                    tdet_bit;
-  wire [         Y_W-1:0] tdet_y;
-  wire [    TDET_S_W-1:0] tdet_s;
-  wire [      FLAG_W-1:0] tdet_flags;
+  wire                     tdet_valid;
+  wire [       SLOT_W-1:0] tdet_track;
+  wire                     tdet_bit;
+  wire [          Y_W-1:0] tdet_y;
+  wire [     TDET_S_W-1:0] tdet_s;
+  wire [       FLAG_W-1:0] tdet_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // detector
-  wire                    sova_valid;
-  wire [      SLOT_W-1:0] sova_track;
-  wire                    sova_bit;
-  wire [       REL_W-1:0] sova_rel;
-  wire [         Y_W-1:0] sova_y;
-  wire [      FLAG_W-1:0] sova_flags;
+  wire                     sova_valid;
+  wire [       SLOT_W-1:0] sova_track;
+  wire                     sova_bit;
+  wire [        REL_W-1:0] sova_rel;
+  wire [          Y_W-1:0] sova_y;
+  wire [       FLAG_W-1:0] sova_flags;
 
   // framing
-  wire                    frm_valid;
-  wire [      SLOT_W-1:0] frm_track;
-  wire                    frm_bit;
-  wire [       REL_W-1:0] frm_rel;
-  wire [      FLAG_W-1:0] frm_flags;
-  wire [    CW_BIT_W-1:0] frm_bitpos;
-  wire [       ROW_W-1:0] frm_row;
-  wire [             2:0] frm_seg_flags;
-  wire [       PAR_W-1:0] frm_parity;
-  wire [       EVT_W-1:0] frm_event;
-  wire [      SLOT_W-1:0] frm_event_track;
-  wire [   TPL*REG_W-1:0] frm_status;
+  wire                     frm_valid;
+  wire [       SLOT_W-1:0] frm_track;
+  wire                     frm_bit;
+  wire [        REL_W-1:0] frm_rel;
+  wire [       FLAG_W-1:0] frm_flags;
+  wire [     CW_BIT_W-1:0] frm_bitpos;
+  wire [        ROW_W-1:0] frm_row;
+  wire [              2:0] frm_seg_flags;
+  wire [        PAR_W-1:0] frm_parity;
+  wire [        EVT_W-1:0] frm_event;
+  wire [       SLOT_W-1:0] frm_event_track;
+  wire [        EVT_W-1:0] lregs_frm_event;
+  wire [    TPL*REG_W-1:0] frm_status;
 
   // post-processor
-  wire                 ppp_valid;
-  wire [   SLOT_W-1:0] ppp_track;
-  wire                 ppp_bit;
-  wire [    REL_W-1:0] ppp_rel;
-  wire [   FLAG_W-1:0] ppp_flags;
-  wire [ CW_BIT_W-1:0] ppp_bitpos;
-  wire [    ROW_W-1:0] ppp_row;
-  wire [          2:0] ppp_seg_flags;
-  wire [    PAR_W-1:0] ppp_parity;
-  wire [      TPL-1:0] ppp_active;
-  wire [    EVT_W-1:0] ppp_event;
-  wire [    EVT_W-1:0] lane_frm_event;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   SLOT_W-1:0] ppp_event_track;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     ppp_valid;
+  wire [       SLOT_W-1:0] ppp_track;
+  wire                     ppp_bit;
+  wire [        REL_W-1:0] ppp_rel;
+  wire [       FLAG_W-1:0] ppp_flags;
+  wire [     CW_BIT_W-1:0] ppp_bitpos;
+  wire [        ROW_W-1:0] ppp_row;
+  wire [              2:0] ppp_seg_flags;
+  wire [        PAR_W-1:0] ppp_parity;
+  wire [          TPL-1:0] ppp_active;
 
   // training burst for the statistics engine
-  wire                 frm_dec_valid;
-  wire [      Y_W-1:0] frm_y;
-  wire [      TPL-1:0] frm_in_sector;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 frm_train;
-  wire                 frm_train_bit;
-  wire                 frm_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     frm_dec_valid;
+  wire [          Y_W-1:0] frm_y;
+  wire [          TPL-1:0] frm_in_sector;
+  wire                     frm_train;
+  wire                     frm_train_bit;
+  wire                     frm_hold;
 
   rft_lregs #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE),
@@ -287,7 +297,7 @@ module rft_lane #(
       .fe_dropout_active(fe_dropout_active),
       .itr_event(itr_event),
       .itr_event_track(itr_event_track),
-      .frm_event(lane_frm_event),
+      .frm_event(lregs_frm_event),
       .frm_event_track(frm_event_track),
       .frm_status(frm_status),
       .out_event(out_event),
@@ -304,13 +314,46 @@ module rft_lane #(
       .agc_gain_state(agc_gain_state)
   );
 
-  assign stat_target = lregs_det_target;
+  rft_stat #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_y(frm_y),
+      .frm_flags(frm_flags),
+      .frm_train(frm_train),
+      .frm_train_bit(frm_train_bit),
+      .frm_hold(frm_hold),
+      .eq_track(eq_track),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_det_target(lregs_det_target),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_ctx_reset(lregs_ctx_reset),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .stat_target(stat_target),
+      .stat_ps_we(stat_ps_we),
+      .stat_ps_track(stat_ps_track),
+      .stat_ps_ctx(stat_ps_ctx),
+      .stat_ps_p1(stat_ps_p1),
+      .stat_ps_p2(stat_ps_p2),
+      .stat_ps_add(stat_ps_add),
+      .stat_ps_weight(stat_ps_weight),
+      .stat_ps_tb0(stat_ps_tb0),
+      .stat_ps_tb1(stat_ps_tb1),
+      .stat_event(stat_event),
+      .stat_event_track(stat_event_track)
+  );
 
   // Producers not built in this lane yet drive their stated idle values.
-  assign ppp_event = {EVT_W{1'b0}};
-  assign ppp_event_track = {SLOT_W{1'b0}};
-  assign stat_event = {EVT_W{1'b0}};
-  assign stat_event_track = {SLOT_W{1'b0}};
   assign pqual_acq = {TPL{1'b0}};
   assign pqual_lock = {TPL{1'b0}};
   assign itr_freq_state = {(TPL * PERIOD_W) {1'b0}};
@@ -483,6 +526,22 @@ module rft_lane #(
       .lregs_ureg_wdata(lregs_ureg_wdata),
       .sova_reg_ack(sova_reg_ack),
       .sova_reg_rdata(sova_reg_rdata),
+      .stat_ps_we(stat_ps_we),
+      .stat_ps_track(stat_ps_track),
+      .stat_ps_ctx(stat_ps_ctx),
+      .stat_ps_p1(stat_ps_p1),
+      .stat_ps_p2(stat_ps_p2),
+      .stat_ps_add(stat_ps_add),
+      .stat_ps_weight(stat_ps_weight),
+      .stat_ps_tb0(stat_ps_tb0),
+      .stat_ps_tb1(stat_ps_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
       .sova_valid(sova_valid),
       .sova_track(sova_track),
       .sova_bit(sova_bit),
@@ -536,8 +595,9 @@ module rft_lane #(
   // leave in the slot of the framing events, so the two share one port, and
   // with the unit enabled its PARITY_FAIL replaces the one of framing.
   assign frm_active = frm_in_sector | ppp_active;
-  assign lane_frm_event = ppp_cfg[F_PPP_ENABLE] ?
-      (frm_event & ~PPP_PARITY_MASK) | ppp_event : frm_event;
+
+  // With the post-processor on, it raises PARITY_FAIL after its own check.
+  assign lregs_frm_event = ppp_cfg[F_PPP_ENABLE] ? frm_event & ~PPP_PARITY_MASK : frm_event;
 
   rft_ppp #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
