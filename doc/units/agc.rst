@@ -1,40 +1,73 @@
 Gain
 ====
 
-The gain unit (``rft_agc``) applies each track's digital fine gain to the
-front end's samples and drives the AFE control bus, which carries the coarse
-VGA code and the offset-DAC code of every track to the AFE. In this release
-the fine gain and the VGA code come from AGC_CFG. The decision-directed gain
-loop that will drive both is later work, and AGC_LOOP has no effect yet.
+The gain unit (``rft_agc``) scales each track's front-end samples by a
+digital fine gain and drives the AFE control bus, which carries every
+track's coarse VGA code and offset-DAC code to the AFE. With AGC_LOOP.LOOP_EN
+high a gain loop moves both. During acquisition it integrates the preamble
+qualifier's data-aided gain error, and afterwards the decision-directed error
+of the tentative detector's word, taken at the equalizer output. When the
+fine gain leaves its window the loop steps the VGA code by a factor of two
+and halves or doubles the fine gain once the AFE has applied the new code.
+Before acquisition, a VGA range search moves the code in fixed steps while
+the preamble is clipped or too weak to see.
+
+With LOOP_EN low the fine gain and the VGA code come straight from AGC_CFG,
+as in a build without the loop, so a track behaves exactly as before the
+loop was added.
 
 Ports
 -----
 
-=================== ====== ========== ==============================================
-Port                Dir    Width      Description
-=================== ====== ========== ==============================================
-``fe_valid``        in     1          Front-end word
-``fe_track``        in     2
-``fe_sample``       in     10
-``fe_flags``        in     3
-``fe_ofs_code``     in     8          The track's current offset-DAC code
-``lregs_trk_ctrl``  in     32·TPL     TRK_CTRL per track (ENABLE)
-``lregs_agc_cfg``   in     32·TPL     AGC_CFG per track (FINE_GAIN, VGA_CODE)
-``lregs_agc_loop``  in     32·TPL     AGC_LOOP per track, not used yet
-``agc_valid``       out    1          Gain word
-``agc_track``       out    2
-``agc_sample``      out    10         Sample after fine gain, LSB = half an ADC code
-``agc_flags``       out    3          Flags of the front-end word, unchanged
-``afe_valid``       out    1          One AFE code update in this cycle
-``afe_track``       out    2          Slot of the track the update is for
-``afe_vga``         out    8          VGA code, unsigned
-``afe_offset``      out    8          Offset-DAC code, two's complement
-=================== ====== ========== ==============================================
+======================= ====== ============ ==========================================
+Port                    Dir    Width        Description
+======================= ====== ============ ==========================================
+``fe_valid``            in     1            Front-end word
+``fe_track``            in     2
+``fe_sample``           in     10
+``fe_flags``            in     4
+``fe_ofs_code``         in     8            The track's current offset-DAC code
+``fe_event``            in     16           Front-end events of the word (SAT read)
+``fe_dropout_active``   in     TPL          Dropout in progress, per track
+``lregs_trk_ctrl``      in     32·TPL       TRK_CTRL per track (ENABLE, ADAPT_HOLD)
+``lregs_agc_cfg``       in     32·TPL       AGC_CFG per track (FINE_GAIN, VGA_CODE)
+``lregs_agc_loop``      in     32·TPL       AGC_LOOP per track
+``tdet_valid``          in     1            Tentative detector word
+``tdet_track``          in     2
+``tdet_y``              in     8
+``tdet_s``              in     10
+``tdet_flags``          in     4
+``pqual_search``        in     TPL          Armed, no preamble found yet
+``pqual_acq``           in     TPL          Acquisition
+``pqual_gain_load``     in     TPL          One-cycle pulse, zero-gain start
+``pqual_gain``          in     10·TPL       Fine gain of the zero-gain start
+``pqual_gerr_valid``    in     1            Data-aided gain error word
+``pqual_gerr_track``    in     2
+``pqual_gerr``          in     11           Gain error, signed
+``agc_valid``           out    1            Gain word
+``agc_track``           out    2
+``agc_sample``          out    10           Sample after fine gain, LSB = half an ADC code
+``agc_flags``           out    4            Flags of the front-end word, unchanged
+``agc_gain_state``      out    32·TPL       Per track: bits 9:0 fine gain, 23:16 VGA code
+``afe_valid``           out    1            One AFE code update in this cycle
+``afe_track``           out    2            Slot of the track the update is for
+``afe_vga``             out    8            VGA code, unsigned
+``afe_offset``          out    8            Offset-DAC code, two's complement
+======================= ====== ============ ==========================================
 
 Every output is a register and is zero while the unit is in reset, except
-``agc_track``. It is 3 in reset, one slot behind the front end's slot counter,
-so the slots of the gain words advance by one from the first cycle after
-reset.
+``agc_track``, which is 3 in reset so that the slots of the gain words
+advance by one from the first cycle after reset.
+
+The track's slot
+----------------
+
+Everything the unit does for track k happens in the cycle c in which the
+front-end word of slot k (valid or not) is at its input, which we call the
+track's slot. The word of that cycle is scaled with the gain state as it was
+before the slot, and the loop updates the state at the end of the slot, so the
+word of the next frame sees the new state. ``agc_gain_state`` of track k is
+rewritten at the end of every slot of k and shows the state after it.
 
 Fine gain
 ---------
@@ -44,31 +77,152 @@ valid bit, slot and flags, and with
 
 .. code-block:: text
 
-   agc_sample = sat((fe_sample * FINE_GAIN + 2^7) >> 8, 10)
+   agc_sample = sat((fe_sample * F + 2^7) >> 8, 10)
 
-where FINE_GAIN is the unsigned AGC_CFG bits 9:0 of the word's track, read
-in cycle c, ``>>`` is an arithmetic shift (floor) and ``sat(a, 10)`` clamps
-to −512 to 511. The reset gain 0x100 passes samples unchanged, and the range
-runs from 0 to 1023/256 (just under 4). An invalid word carries sample zero,
-so it leaves as zero.
+where ``>>`` is an arithmetic shift (floor) and ``sat(a, 10)`` clamps to
+−512 to 511. F is the unsigned fine gain with 8 fractional bits, 0 to
+1023/256. With LOOP_EN low F is AGC_CFG.FINE_GAIN read in cycle c, and with
+LOOP_EN high it is G >> 8, G being the loop's gain state. An invalid word
+carries sample zero, so it leaves as zero.
+
+Loop state
+----------
+
+Each track keeps the following state, and all of it is loaded as shown in
+every slot in which TRK_CTRL.ENABLE or AGC_LOOP.LOOP_EN is low.
+
+========= ======= ===================================================== ========================
+State     Width   Meaning                                               Loaded with the loop off
+========= ======= ===================================================== ========================
+G         18 u    Fine gain with 16 fractional bits                     FINE_GAIN · 2^8
+V         8 u     VGA code                                              VGA_CODE
+hold      7 u     Frames left until the loop may adapt again            0
+dir       2       Fine gain correction still owed to a VGA step         none
+dwell     8 u     Frames of the current search window                   0
+clip      1       A saturated sample was seen in the search window      0
+========= ======= ===================================================== ========================
+
+Error words that arrive between two slots of a track wait in a pending
+register of the track. Each source has its own.
+
+============================ ===============================================================
+Source                       Pending value
+============================ ===============================================================
+tentative word of track k    ``d = sgn(s) * (y − s)``, 11 bits signed, kept only if s ≠ 0
+                             and FREEZE of ``tdet_flags`` is low
+qualifier word of track k    ``pqual_gerr``
+``pqual_gain_load[k]``       ``pqual_gain[k]``, sampled in the cycle of the pulse
+============================ ===============================================================
+
+A word that arrives in cycle a is used by the first slot of its track after
+cycle a, so a word that arrives during the track's own slot waits a frame.
+Every slot of the track empties all three pending registers, whether or not
+it used them. A newer word of the same source replaces an older one. Both
+error words are positive when the signal is too large.
+
+Slot algorithm
+--------------
+
+With ENABLE and LOOP_EN high, the slot of track k runs these steps in
+order. ``search`` is ``pqual_search[k]``, ``acq`` is ``pqual_acq[k]`` and
+``hold_hw`` is ADAPT_HOLD of TRK_CTRL, all read in cycle c. ACQ_SHIFT,
+TRK_SHIFT, LAT (VGA_LATENCY), STEP (SEARCH_STEP), DWELL (SEARCH_DWELL) and
+SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
+
+.. code-block:: text
+
+   # 1. zero-gain start, or one loop update
+   busy = hold > 0
+   if a gain load is pending:
+       G = load << 8
+   elif not busy and not hold_hw and not search:
+       if acq and a qualifier error e is pending:
+           G = clamp(G − ((e << 16) >> ACQ_SHIFT), 0, 2^18 − 1)
+       elif not acq and a tentative error d is pending:
+           G = clamp(G − ((d << 16) >> TRK_SHIFT), 0, 2^18 − 1)
+
+   # 2. fine gain correction of an earlier VGA step
+   hold = hold − 1 if busy else 0
+   if dir != none and hold == SETTLE:
+       G = G >> 1                        if dir == up
+       G = min(G << 1, 2^18 − 1)         if dir == down
+       dir = none
+
+   # 3. window, checked only when no step is in progress
+   if not busy and not hold_hw and not search:
+       if G >= 2^17 and V <= 239:
+           V = V + 16;  dir = up;    hold = max(LAT, 1) + SETTLE
+       elif G < 2^15 and V >= 16:
+           V = V − 16;  dir = down;  hold = max(LAT, 1) + SETTLE
+
+   # 4. VGA range search
+   if search and SEARCH_EN:
+       clip  = clip or (SAT of fe_event in cycle c and dwell >= LAT)
+       dwell = (dwell + 1) mod 256
+       if dwell == DWELL:
+           if clip:                     V = max(V − STEP, 0)
+           elif fe_dropout_active[k]:   V = min(V + STEP, 255)
+           dwell = 0;  clip = 0
+   else:
+       dwell = 0;  clip = 0
+
+SETTLE is 96 frames. After the fine gain correction, the tentative words in
+flight still come from samples scaled the old way (the timing recovery,
+equalizer and tentative detector hold about 16 steps, which is 67 frames at a
+ratio of 0.24), so the loop waits out SETTLE before it adapts again. All
+shifts are arithmetic, and ``<<`` on the error is exact. A DWELL of 0 gives a
+window of 256 frames.
+
+For example, a track with G = 0x1_FF80 (just under 2.0) whose tentative
+error is −3 at TRK_SHIFT = 10 gets G = 0x1_FF80 + 192 = 0x2_0040 in step 1.
+Step 3 then raises V by 16 and sets hold to LAT + 96. LAT frames later, in
+step 2, G becomes 0x1_0020, and from then on the samples are both twice as
+large at the ADC and half as strongly scaled.
+
+VGA law and code latency
+------------------------
+
+We assume that the AFE's VGA gain is exponential in the code, 6.02 dB per 16
+codes (0.376 dB per code), so a step of 16 codes doubles or halves the
+signal at the ADC and the fine gain correction by a factor of two is exact.
+The testbench's AFE model follows this law. An update sent on the AFE bus in
+cycle c + 1 after the slot that changed V reaches the samples of the track
+after the AFE's own latency. VGA_LATENCY must be set to the number of frames
+from the slot that steps V to the first slot whose front-end word was
+sampled with the new code, so that the correction in step 2 lands on that
+word. A value of 0 acts as 1.
+
+The search moves V by STEP codes without any correction of G, because it
+runs before acquisition and the zero-gain start sets G afterwards. A window
+ignores saturation during its first LAT frames, because those samples were
+taken with the code before the step.
+
+Freeze
+------
+
+No update of G uses an error that depends on a flagged sample. The tentative
+word carries FREEZE over every equalizer word that its decision and ideal
+value depend on, and the qualifier sends no gain error for a flagged
+interpolant. ADAPT_HOLD stops the updates and the window steps, but not a
+correction that a step still owes, nor the search. The search itself reads
+the saturation events and the dropout state, so it runs on flags by design.
 
 AFE control bus
 ---------------
 
 Each track k below TPL has a record of the codes last sent to the AFE. In
-the cycle c in which the word of slot k is at the unit's input, valid or not,
-the unit sends an update if
+the track's slot the unit sends an update if
 
 * this is the track's first slot since reset,
 * ENABLE of track k is high and was low in the track's previous slot, or
-* the VGA code (AGC_CFG bits 23:16) or ``fe_ofs_code`` differs from the
-  record.
+* the VGA code (VGA_CODE with LOOP_EN low, else V before the slot) or
+  ``fe_ofs_code`` differs from the record.
 
 The update appears in cycle c + 1 with ``afe_track`` = k, the VGA code and
 ``fe_ofs_code``, in the same cycle as the track's gain word, and the record
-takes both codes. In a cycle without an update the code outputs follow the
-slots and carry no meaning. The bus therefore carries at most one update per cycle, and
-only in the slot of the track it is for. Slots at or above TPL never send.
+takes both codes. A V that the loop changes in slot c is therefore sent in
+the track's next slot. In a cycle without an update the code outputs follow
+the slots and carry no meaning. Slots at or above TPL never send.
 
 Updates are sent whether the track is enabled or not, so the AFE always holds
 the register values of a disabled track (the front end keeps OFS_INIT as the
@@ -76,5 +230,16 @@ offset code of a disabled track). When a track is enabled, one update is sent
 in its next slot even if no code changed. After reset, each track sends one
 update with VGA_CODE and OFS_INIT in its first slot.
 
-A code that changes and changes back between two slots of the same track is
-never sent, because the unit only compares in the track's slot.
+Offset-DAC hysteresis
+---------------------
+
+The front end derives the offset code from its DC estimate. Without
+hysteresis an estimate that sits near an integer toggles the code, and the AFE
+bus, on every few samples. AGC_LOOP.OFS_HYST sets a hysteresis of
+OFS_HYST/16 of a code, which the front end chapter applies.
+
+Register AGC_LOOP
+-----------------
+
+The fields are given in the register chapter of :doc:`../interface`. Every
+field resets to 0, so the loop and the search are off after reset.
