@@ -11,6 +11,16 @@ module rft_chk_agc #(
     input logic [                   7:0] fe_ofs_code,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_agc_cfg,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_agc_loop,
+    input logic                          tdet_valid,
+    input logic [                   1:0] tdet_track,
+    input logic [                   9:0] tdet_s,
+    input logic [                   3:0] tdet_flags,
+    input logic [   TRACKS_PER_LANE-1:0] pqual_search,
+    input logic [   TRACKS_PER_LANE-1:0] pqual_gain_load,
+    input logic                          pqual_gerr_valid,
+    input logic [                   1:0] pqual_gerr_track,
+    input logic [TRACKS_PER_LANE*32-1:0] agc_gain_state,
     input logic                          agc_valid,
     input logic [                   1:0] agc_track,
     input logic [                   9:0] agc_sample,
@@ -23,6 +33,7 @@ module rft_chk_agc #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
+  `include "rft_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int TPL = TRACKS_PER_LANE;
@@ -36,6 +47,8 @@ module rft_chk_agc #(
   logic [VGA_W-1:0] chk_vga;
   logic [X_W-1:0] chk_sample;
   logic chk_enable_now;
+  logic chk_loop_on;
+  logic [9:0] chk_gain;
 
   function automatic logic [X_W-1:0] fine_gain(input logic signed [X_W-1:0] sample,
                                                input logic [9:0] gain);
@@ -51,12 +64,18 @@ module rft_chk_agc #(
     chk_vga = '0;
     chk_enable_now = 1'b0;
     chk_sample = '0;
+    chk_loop_on = 1'b0;
+    chk_gain = '0;
     if (32'(fe_track) < TPL) begin
-      chk_vga = lregs_agc_cfg[32*fe_track+16+:VGA_W];
+      // With the loop on, the codes in use are the state shown for the track.
       chk_enable_now = lregs_trk_ctrl[32*fe_track];
+      chk_loop_on = chk_enable_now && lregs_agc_loop[32*fe_track+F_AGC_LOOP_EN];
+      chk_vga = chk_loop_on ? agc_gain_state[32*fe_track+16+:VGA_W] :
+          lregs_agc_cfg[32*fe_track+16+:VGA_W];
+      chk_gain = chk_loop_on ? agc_gain_state[32*fe_track+:10] : lregs_agc_cfg[32*fe_track+:10];
       chk_send = chk_fresh[fe_track] || (chk_enable_now && !chk_enabled[fe_track]) ||
           chk_sent[fe_track] != {chk_vga, fe_ofs_code};
-      chk_sample = fine_gain(fe_sample, lregs_agc_cfg[32*fe_track+:10]);
+      chk_sample = fine_gain(fe_sample, chk_gain);
     end
   end
 
@@ -128,5 +147,86 @@ module rft_chk_agc #(
       chk_sample
   ))
   else $error("fine gain result wrong on slot %0d", agc_track);
+
+  // Loop state rules. Per track, the checker notes whether an error that the
+  // loop may use or a gain load arrived since the track's last slot.
+  logic [TPL-1:0] chk_usable;
+  logic [TPL-1:0] chk_loaded;
+  logic [TPL-1:0] chk_slot_before;
+  logic [TPL-1:0] chk_loop_before;
+  logic [TPL-1:0] chk_hold_before;
+  logic [TPL-1:0] chk_search_before;
+  logic [TPL-1:0] chk_usable_before;
+  logic [TPL-1:0] chk_loaded_before;
+  logic [3:0] chk_step_before[TPL];
+  logic [31:0] chk_state_before;
+
+  always_ff @(posedge clk) begin
+    chk_state_before <= 32'(fe_track) < TPL ? agc_gain_state[32*fe_track+:32] : '0;
+    for (int k = 0; k < TPL; k++) begin
+      logic here;
+      logic tdet_in;
+      logic gerr_in;
+      here = 32'(fe_track) == k;
+      tdet_in = tdet_valid && 32'(tdet_track) == k && !tdet_flags[FLAG_FREEZE] && tdet_s != '0;
+      gerr_in = pqual_gerr_valid && 32'(pqual_gerr_track) == k;
+      chk_slot_before[k]   <= here;
+      chk_loop_before[k]   <= lregs_trk_ctrl[32*k] && lregs_agc_loop[32*k+F_AGC_LOOP_EN];
+      chk_hold_before[k]   <= lregs_trk_ctrl[32*k+F_CTRL_ADAPT_HOLD];
+      chk_search_before[k] <= pqual_search[k] && lregs_agc_loop[32*k+F_AGC_SEARCH_EN];
+      chk_step_before[k]   <= lregs_agc_loop[32*k+F_AGC_SEARCH_STEP_LSB+:4];
+      chk_usable_before[k] <= chk_usable[k];
+      chk_loaded_before[k] <= chk_loaded[k];
+      if (!rst_n) begin
+        chk_usable[k] <= 1'b0;
+        chk_loaded[k] <= 1'b0;
+      end else begin
+        chk_usable[k] <= tdet_in || gerr_in || (chk_usable[k] && !here);
+        chk_loaded[k] <= pqual_gain_load[k] || (chk_loaded[k] && !here);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < TPL; k++) begin : g_loop
+    wire [17:0] gain_now = 18'(agc_gain_state[32*k+:10]);
+    wire [17:0] gain_before = 18'(chk_state_before[9:0]);
+    wire [7:0] vga_now = agc_gain_state[32*k+16+:8];
+    wire [7:0] vga_before = chk_state_before[23:16];
+    wire [8:0] vga_up = 9'(vga_before) + 9'(chk_step_before[k]);
+    wire [8:0] vga_down = 9'(vga_before) - 9'(chk_step_before[k]);
+    wire vga_search_ok = vga_now == (vga_up[8] ? 8'd255 : vga_up[7:0]) ||
+        vga_now == (vga_down[8] ? 8'd0 : vga_down[7:0]);
+    wire gain_fixed_ok = gain_now == gain_before || gain_now == gain_before >> 1 ||
+        gain_now == 18'(gain_before << 1) || gain_now == 18'(gain_before << 1) + 18'd1 ||
+        (gain_before >= 18'd512 && gain_now == 18'd1023);
+
+    a_state_in_own_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !chk_slot_before[k] |-> $stable(
+        agc_gain_state[32*k+:32]
+    ))
+    else $error("gain state of track %0d changed outside its slot", k);
+
+    // The shown gain has 8 fractional bits, so a halving or doubling of G
+    // shows as a halving or doubling within one LSB.
+    a_frozen_gain_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && chk_slot_before[k] && chk_loop_before[k] && $past(
+        chk_loop_before[k]
+    ) && !chk_loaded_before[k] && (!chk_usable_before[k] || chk_hold_before[k]) |-> gain_fixed_ok)
+    else $error("gain of track %0d moved without a usable error", k);
+
+    a_vga_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && chk_slot_before[k] && chk_loop_before[k] && $past(
+        chk_loop_before[k]
+    ) && vga_now != vga_before |->
+        (chk_search_before[k] ? vga_search_ok :
+         !chk_hold_before[k] && (vga_now == vga_before + 8'd16 || vga_now == vga_before - 8'd16)))
+    else $error("VGA code of track %0d moved outside the step and search rules", k);
+  end
 
 endmodule

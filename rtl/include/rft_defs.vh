@@ -46,6 +46,9 @@ localparam integer PERIOD_W = 24;
 localparam integer PERIOD_FRAC = 21;
 localparam integer PHASE_W = 16;
 
+// preamble qualifier error words
+localparam integer GERR_W = 11;
+
 // equalizer coefficients
 localparam integer COEF_W = 10;
 localparam integer MAX_FIR_TAPS = 14;

@@ -81,7 +81,7 @@ localparam integer NUM_PPP_EVENTS = 8;
 // Implemented bits and reset values of the loop, statistics, preamble and
 // write registers. The register block stores (write data & MASK) and resets
 // to RESET, so bits outside the mask cost no flops and read as zero.
-localparam [31:0] MASK_AGC_LOOP = 32'h0000_0000;
+localparam [31:0] MASK_AGC_LOOP = 32'hFFFF_FF33;
 localparam [31:0] RESET_AGC_LOOP = 32'h0000_0000;
 localparam [31:0] MASK_ITR_LOOP = 32'h0000_0000;
 localparam [31:0] RESET_ITR_LOOP = 32'h0000_0000;
@@ -146,3 +146,13 @@ localparam integer SEL_LOOP_FREQ = 28;
 localparam integer SEL_LOOP_GAIN = 29;
 localparam integer SEL_COUNT = 30;
 localparam integer NUM_SEL = 31;
+
+// AGC_LOOP fields
+localparam integer F_AGC_LOOP_EN = 0;
+localparam integer F_AGC_SEARCH_EN = 1;
+localparam integer F_AGC_OFS_HYST_LSB = 4;
+localparam integer F_AGC_ACQ_SHIFT_LSB = 8;
+localparam integer F_AGC_TRK_SHIFT_LSB = 12;
+localparam integer F_AGC_VGA_LATENCY_LSB = 16;
+localparam integer F_AGC_SEARCH_STEP_LSB = 20;
+localparam integer F_AGC_SEARCH_DWELL_LSB = 24;

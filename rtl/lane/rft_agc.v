@@ -1,7 +1,10 @@
-// Fine gain and AFE control bus of one lane. Each front-end word is scaled
-// by its track's fine gain in one stage. In the same slot the track's VGA and
-// offset codes are compared with the codes last sent for that track, which
-// ride in a four-entry ring, and a difference sends one update on the bus.
+// Fine gain, gain loop and AFE control bus of one lane. Each front-end word
+// is scaled by its track's fine gain in one stage. In the same slot the
+// track's loop state takes the error that waited since its last slot (the
+// qualifier's during acquisition, the tentative detector's afterwards), steps
+// the VGA code when the fine gain leaves its window and owes the fine gain a
+// factor of two until the AFE has applied the step. The codes last sent per
+// track ride in a four-entry ring, and a difference sends one bus update.
 module rft_agc #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -12,13 +15,28 @@ module rft_agc #(
     fe_sample,
     fe_flags,
     fe_ofs_code,
+    fe_event,
+    fe_dropout_active,
     lregs_trk_ctrl,
     lregs_agc_cfg,
     lregs_agc_loop,
+    tdet_valid,
+    tdet_track,
+    tdet_y,
+    tdet_s,
+    tdet_flags,
+    pqual_search,
+    pqual_acq,
+    pqual_gain_load,
+    pqual_gain,
+    pqual_gerr_valid,
+    pqual_gerr_track,
+    pqual_gerr,
     agc_valid,
     agc_track,
     agc_sample,
     agc_flags,
+    agc_gain_state,
     afe_valid,
     afe_track,
     afe_vga,
@@ -35,13 +53,36 @@ module rft_agc #(
   localparam integer REG_W = 32;
 
   // register fields
-  localparam integer GAIN_W = 10;
   localparam integer GAIN_FRAC = 8;
   localparam integer CFG_GAIN_LSB = 0;
   localparam integer CFG_VGA_LSB = 16;
+  localparam integer SHIFT_W = 4;
+  localparam integer LAT_W = 4;
+  localparam integer STEP_W = 4;
+  localparam integer DWELL_W = 8;
+
+  // loop state
+  localparam integer G_W = 18;
+  localparam integer G_FRAC = 16;
+  localparam integer ERR_W = 11;
+  localparam integer DELTA_W = ERR_W + G_FRAC;
+  localparam integer SUM_W = DELTA_W + 1;
+  localparam integer HOLD_W = 7;
+  localparam integer DIR_W = 2;
+  localparam [DIR_W-1:0] DIR_NONE = 2'd0;
+  localparam [DIR_W-1:0] DIR_UP = 2'd1;
+  localparam [DIR_W-1:0] DIR_DOWN = 2'd2;
+  localparam [G_W-1:0] G_MAX = {G_W{1'b1}};
+  localparam [VGA_W-1:0] VGA_STEP = 8'd16;
+  localparam [VGA_W-1:0] VGA_TOP = 8'd239;
+
+  // Tentative words in flight after a fine gain correction still hold
+  // samples scaled the old way, about 67 frames at a ratio of 0.24, so the
+  // loop waits 96 frames before it adapts again.
+  localparam [HOLD_W-1:0] SETTLE = 7'd96;
 
   // datapath widths
-  localparam integer PROD_W = X_W + GAIN_W + 1;
+  localparam integer PROD_W = X_W + FGAIN_W + 1;
   localparam integer SCALED_W = PROD_W - GAIN_FRAC;
   localparam integer SENT_W = VGA_W + OFS_W;
   localparam [SLOT_W:0] TRACK_SLOTS = TPL[SLOT_W:0];
@@ -61,16 +102,34 @@ module rft_agc #(
   input wire [X_W-1:0] fe_sample;
   input wire [FLAG_W-1:0] fe_flags;
   input wire [OFS_W-1:0] fe_ofs_code;
+  // Only the saturation event is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [EVT_W-1:0] fe_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TPL-1:0] fe_dropout_active;
   input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
   input wire [TPL*REG_W-1:0] lregs_agc_cfg;
-  // The gain loop is not built yet, so its register image is not read.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TPL*REG_W-1:0] lregs_agc_loop;
+  input wire tdet_valid;
+  input wire [SLOT_W-1:0] tdet_track;
+  input wire [Y_W-1:0] tdet_y;
+  input wire [TDET_S_W-1:0] tdet_s;
+  // Only FREEZE of the tentative word is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [FLAG_W-1:0] tdet_flags;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TPL-1:0] pqual_search;
+  input wire [TPL-1:0] pqual_acq;
+  input wire [TPL-1:0] pqual_gain_load;
+  input wire [TPL*FGAIN_W-1:0] pqual_gain;
+  input wire pqual_gerr_valid;
+  input wire [SLOT_W-1:0] pqual_gerr_track;
+  input wire [GERR_W-1:0] pqual_gerr;
   output reg agc_valid;
   output reg [SLOT_W-1:0] agc_track;
   output reg [X_W-1:0] agc_sample;
   output reg [FLAG_W-1:0] agc_flags;
+  output wire [TPL*REG_W-1:0] agc_gain_state;
   output reg afe_valid;
   output reg [SLOT_W-1:0] afe_track;
   output reg [VGA_W-1:0] afe_vga;
@@ -89,19 +148,299 @@ module rft_agc #(
     end
   endfunction
 
+  // One track's bit of a lane vector, zero for slots without a track
+  function track_bit;
+    input [TPL-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_bit = 1'b0;
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_bit = vector[k];
+      end
+    end
+  endfunction
+
+  // One track's field of a per-track state vector
+  function [G_W-1:0] track_field_g;
+    input [TPL*G_W-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_field_g = {G_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_field_g = vector[k*G_W+:G_W];
+      end
+    end
+  endfunction
+
+  function [VGA_W-1:0] track_byte;
+    input [TPL*VGA_W-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_byte = {VGA_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_byte = vector[k*VGA_W+:VGA_W];
+      end
+    end
+  endfunction
+
+  function [HOLD_W-1:0] track_field_hold;
+    input [TPL*HOLD_W-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_field_hold = {HOLD_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_field_hold = vector[k*HOLD_W+:HOLD_W];
+      end
+    end
+  endfunction
+
+  function [DIR_W-1:0] track_field_dir;
+    input [TPL*DIR_W-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_field_dir = DIR_NONE;
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_field_dir = vector[k*DIR_W+:DIR_W];
+      end
+    end
+  endfunction
+
+  function [ERR_W-1:0] track_field_err;
+    input [TPL*ERR_W-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_field_err = {ERR_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_field_err = vector[k*ERR_W+:ERR_W];
+      end
+    end
+  endfunction
+
+  function [FGAIN_W-1:0] track_field_gain;
+    input [TPL*FGAIN_W-1:0] vector;
+    input [SLOT_W-1:0] slot;
+    integer k;
+    begin
+      track_field_gain = {FGAIN_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        if (slot == k[SLOT_W-1:0]) track_field_gain = vector[k*FGAIN_W+:FGAIN_W];
+      end
+    end
+  endfunction
+
   // Only a few fields of each register image are read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] agc_ctrl_s1 = track_reg(lregs_trk_ctrl, fe_track);
   wire [REG_W-1:0] agc_cfg_s1 = track_reg(lregs_agc_cfg, fe_track);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [REG_W-1:0] agc_loop_cfg_s1 = track_reg(lregs_agc_loop, fe_track);
 
   wire agc_slot_used_s1 = {1'b0, fe_track} < TRACK_SLOTS;
   wire agc_en_s1 = agc_ctrl_s1[F_CTRL_ENABLE];
+  wire agc_hold_hw_s1 = agc_ctrl_s1[F_CTRL_ADAPT_HOLD];
 
-  // Gain and VGA code of the word's track come from the registers until the
-  // gain loop drives them.
-  wire [GAIN_W-1:0] agc_gain_s1 = agc_cfg_s1[CFG_GAIN_LSB+:GAIN_W];
-  wire [VGA_W-1:0] agc_vga_s1 = agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
+  // AGC_LOOP fields
+  wire agc_loop_en_s1 = agc_loop_cfg_s1[F_AGC_LOOP_EN];
+  wire agc_search_en_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_EN];
+  wire [SHIFT_W-1:0] agc_acq_shift_s1 = agc_loop_cfg_s1[F_AGC_ACQ_SHIFT_LSB+:SHIFT_W];
+  wire [SHIFT_W-1:0] agc_trk_shift_s1 = agc_loop_cfg_s1[F_AGC_TRK_SHIFT_LSB+:SHIFT_W];
+  wire [LAT_W-1:0] agc_latency_s1 = agc_loop_cfg_s1[F_AGC_VGA_LATENCY_LSB+:LAT_W];
+  wire [STEP_W-1:0] agc_search_step_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_STEP_LSB+:STEP_W];
+  wire [DWELL_W-1:0] agc_dwell_cfg_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_DWELL_LSB+:DWELL_W];
+  wire agc_loop_on_s1 = agc_en_s1 & agc_loop_en_s1;
+
+  // per-track lines of the lane vectors
+  wire agc_search_s1 = track_bit(pqual_search, fe_track);
+  wire agc_acq_s1 = track_bit(pqual_acq, fe_track);
+  wire agc_dropout_s1 = track_bit(fe_dropout_active, fe_track);
+
+  // ---------------------------------------------------------- loop state
+
+  // Per-track state, read and written only in the track's own slot
+  reg [TPL*G_W-1:0] agc_g_q;
+  reg [TPL*VGA_W-1:0] agc_v_q;
+  reg [TPL*HOLD_W-1:0] agc_hold_q;
+  reg [TPL*DIR_W-1:0] agc_dir_q;
+  reg [TPL*DWELL_W-1:0] agc_dwell_q;
+  reg [TPL-1:0] agc_clip_q;
+
+  // errors and loads waiting for their track's slot
+  reg [TPL-1:0] agc_dd_pend_q;
+  reg [TPL*ERR_W-1:0] agc_dd_err_q;
+  reg [TPL-1:0] agc_da_pend_q;
+  reg [TPL*ERR_W-1:0] agc_da_err_q;
+  reg [TPL-1:0] agc_load_pend_q;
+  reg [TPL*FGAIN_W-1:0] agc_load_q;
+
+  wire [G_W-1:0] agc_g_old_s1 = track_field_g(agc_g_q, fe_track);
+  wire [VGA_W-1:0] agc_v_old_s1 = track_byte(agc_v_q, fe_track);
+  wire [HOLD_W-1:0] agc_hold_old_s1 = track_field_hold(agc_hold_q, fe_track);
+  wire [DIR_W-1:0] agc_dir_old_s1 = track_field_dir(agc_dir_q, fe_track);
+  wire [DWELL_W-1:0] agc_dwell_old_s1 = track_byte(agc_dwell_q, fe_track);
+  wire agc_clip_old_s1 = track_bit(agc_clip_q, fe_track);
+  wire agc_dd_pend_s1 = track_bit(agc_dd_pend_q, fe_track);
+  wire [ERR_W-1:0] agc_dd_err_s1 = track_field_err(agc_dd_err_q, fe_track);
+  wire agc_da_pend_s1 = track_bit(agc_da_pend_q, fe_track);
+  wire [ERR_W-1:0] agc_da_err_s1 = track_field_err(agc_da_err_q, fe_track);
+  wire agc_load_pend_s1 = track_bit(agc_load_pend_q, fe_track);
+  wire [FGAIN_W-1:0] agc_load_s1 = track_field_gain(agc_load_q, fe_track);
+
+  // 1. zero-gain start or one loop update
+  wire agc_busy_s1 = agc_hold_old_s1 != {HOLD_W{1'b0}};
+  wire agc_adapt_s1 = ~agc_load_pend_s1 & ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
+  wire agc_use_da_s1 = agc_adapt_s1 & agc_acq_s1 & agc_da_pend_s1;
+  wire agc_use_dd_s1 = agc_adapt_s1 & ~agc_acq_s1 & agc_dd_pend_s1;
+  wire [ERR_W-1:0] agc_err_s1 = agc_use_da_s1 ? agc_da_err_s1 : agc_dd_err_s1;
+  wire [SHIFT_W-1:0] agc_shift_s1 = agc_use_da_s1 ? agc_acq_shift_s1 : agc_trk_shift_s1;
+  wire signed [DELTA_W-1:0] agc_delta_s1 = $signed({agc_err_s1, {G_FRAC{1'b0}}}) >>> agc_shift_s1;
+  wire signed [SUM_W-1:0] agc_sum_s1 = $signed(
+      {{(SUM_W - G_W) {1'b0}}, agc_g_old_s1}
+  ) - {agc_delta_s1[DELTA_W-1], agc_delta_s1};
+  wire [G_W-1:0] agc_clamped_s1 = agc_sum_s1[SUM_W-1] ? {G_W{1'b0}} :
+      (agc_sum_s1[SUM_W-2:G_W] != {(SUM_W - 1 - G_W) {1'b0}}) ? G_MAX : agc_sum_s1[G_W-1:0];
+  wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
+      (agc_use_da_s1 | agc_use_dd_s1) ? agc_clamped_s1 : agc_g_old_s1;
+
+  // 2. fine gain correction owed to an earlier VGA step
+  wire [HOLD_W-1:0] agc_hold_dec_s1 = agc_busy_s1 ? agc_hold_old_s1 - 1'b1 : {HOLD_W{1'b0}};
+  wire agc_correct_s1 = (agc_dir_old_s1 != DIR_NONE) & (agc_hold_dec_s1 == SETTLE);
+  wire [G_W-1:0] agc_g_double_s1 = agc_g1_s1[G_W-1] ? G_MAX : {agc_g1_s1[G_W-2:0], 1'b0};
+  wire [G_W-1:0] agc_g2_s1 = !agc_correct_s1 ? agc_g1_s1 :
+      (agc_dir_old_s1 == DIR_UP) ? {1'b0, agc_g1_s1[G_W-1:1]} : agc_g_double_s1;
+  wire [DIR_W-1:0] agc_dir2_s1 = agc_correct_s1 ? DIR_NONE : agc_dir_old_s1;
+
+  // 3. fine gain window
+  wire agc_window_s1 = ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
+  wire agc_step_up_s1 = agc_window_s1 & agc_g2_s1[G_W-1] & (agc_v_old_s1 <= VGA_TOP);
+  wire agc_step_down_s1 = agc_window_s1 & (agc_g2_s1[G_W-1:G_W-3] == 3'b000) &
+      (agc_v_old_s1 >= VGA_STEP);
+  wire [HOLD_W-1:0] agc_hold_step_s1 = SETTLE + ((agc_latency_s1 == {LAT_W{1'b0}}) ?
+      {{(HOLD_W - 1) {1'b0}}, 1'b1} : {{(HOLD_W - LAT_W) {1'b0}}, agc_latency_s1});
+  wire [VGA_W-1:0] agc_v3_s1 = agc_step_up_s1 ? agc_v_old_s1 + VGA_STEP :
+      agc_step_down_s1 ? agc_v_old_s1 - VGA_STEP : agc_v_old_s1;
+  wire [DIR_W-1:0] agc_dir3_s1 = agc_step_up_s1 ? DIR_UP : agc_step_down_s1 ? DIR_DOWN :
+      agc_dir2_s1;
+  wire [HOLD_W-1:0] agc_hold3_s1 = (agc_step_up_s1 | agc_step_down_s1) ? agc_hold_step_s1 :
+      agc_hold_dec_s1;
+
+  // 4. VGA range search
+  wire agc_searching_s1 = agc_search_s1 & agc_search_en_s1;
+  wire agc_clip_now_s1 = agc_clip_old_s1 |
+      (fe_event[EVT_SAT] & (agc_dwell_old_s1 >= {{(DWELL_W - LAT_W) {1'b0}}, agc_latency_s1}));
+  wire [DWELL_W-1:0] agc_dwell_inc_s1 = agc_dwell_old_s1 + 1'b1;
+  wire agc_window_end_s1 = agc_dwell_inc_s1 == agc_dwell_cfg_s1;
+  wire [VGA_W:0] agc_v_up_s1 = {1'b0, agc_v3_s1} + {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s1};
+  wire [VGA_W:0] agc_v_down_s1 = {1'b0, agc_v3_s1} -
+      {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s1};
+  reg [VGA_W-1:0] agc_v4_s1;
+  always @(*) begin
+    agc_v4_s1 = agc_v3_s1;
+    if (agc_searching_s1 && agc_window_end_s1) begin
+      if (agc_clip_now_s1)
+        agc_v4_s1 = agc_v_down_s1[VGA_W] ? {VGA_W{1'b0}} : agc_v_down_s1[VGA_W-1:0];
+      else if (agc_dropout_s1)
+        agc_v4_s1 = agc_v_up_s1[VGA_W] ? {VGA_W{1'b1}} : agc_v_up_s1[VGA_W-1:0];
+    end
+  end
+  wire [DWELL_W-1:0] agc_dwell4_s1 = (agc_searching_s1 & ~agc_window_end_s1) ? agc_dwell_inc_s1 :
+      {DWELL_W{1'b0}};
+  wire agc_clip4_s1 = agc_searching_s1 & ~agc_window_end_s1 & agc_clip_now_s1;
+
+  // state after the slot, or the register values with the loop off
+  wire [G_W-1:0] agc_g_new_s1 = agc_loop_on_s1 ? agc_g2_s1 :
+      {agc_cfg_s1[CFG_GAIN_LSB+:FGAIN_W], {GAIN_FRAC{1'b0}}};
+  wire [VGA_W-1:0] agc_v_new_s1 = agc_loop_on_s1 ? agc_v4_s1 : agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
+  wire [HOLD_W-1:0] agc_hold_new_s1 = agc_loop_on_s1 ? agc_hold3_s1 : {HOLD_W{1'b0}};
+  wire [DIR_W-1:0] agc_dir_new_s1 = agc_loop_on_s1 ? agc_dir3_s1 : DIR_NONE;
+  wire [DWELL_W-1:0] agc_dwell_new_s1 = agc_loop_on_s1 ? agc_dwell4_s1 : {DWELL_W{1'b0}};
+  wire agc_clip_new_s1 = agc_loop_on_s1 & agc_clip4_s1;
+
+  // arriving errors, positive when the signal is too large
+  wire signed [ERR_W-1:0] agc_dd_diff = $signed(
+      {{(ERR_W - Y_W) {tdet_y[Y_W-1]}}, tdet_y}
+  ) - $signed(
+      {{(ERR_W - TDET_S_W) {tdet_s[TDET_S_W-1]}}, tdet_s}
+  );
+  wire [ERR_W-1:0] agc_dd_arrive_err = tdet_s[TDET_S_W-1] ? -agc_dd_diff : agc_dd_diff;
+  wire agc_dd_arrive = tdet_valid & ~tdet_flags[FLAG_FREEZE] & (tdet_s != {TDET_S_W{1'b0}});
+
+  genvar t;
+  generate
+    for (t = 0; t < TPL; t = t + 1) begin : g_track
+      localparam [SLOT_W-1:0] SLOT = t;
+      wire here = agc_slot_used_s1 & (fe_track == SLOT);
+      wire dd_in = agc_dd_arrive & (tdet_track == SLOT);
+      wire da_in = pqual_gerr_valid & (pqual_gerr_track == SLOT);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          agc_g_q[t*G_W+:G_W] <= {G_W{1'b0}};
+          agc_v_q[t*VGA_W+:VGA_W] <= {VGA_W{1'b0}};
+          agc_hold_q[t*HOLD_W+:HOLD_W] <= {HOLD_W{1'b0}};
+          agc_dir_q[t*DIR_W+:DIR_W] <= DIR_NONE;
+          agc_dwell_q[t*DWELL_W+:DWELL_W] <= {DWELL_W{1'b0}};
+          agc_clip_q[t] <= 1'b0;
+        end else if (here) begin
+          agc_g_q[t*G_W+:G_W] <= agc_g_new_s1;
+          agc_v_q[t*VGA_W+:VGA_W] <= agc_v_new_s1;
+          agc_hold_q[t*HOLD_W+:HOLD_W] <= agc_hold_new_s1;
+          agc_dir_q[t*DIR_W+:DIR_W] <= agc_dir_new_s1;
+          agc_dwell_q[t*DWELL_W+:DWELL_W] <= agc_dwell_new_s1;
+          agc_clip_q[t] <= agc_clip_new_s1;
+        end
+      end
+
+      // A word that arrives in the track's slot waits for the next one.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          agc_dd_pend_q[t] <= 1'b0;
+          agc_dd_err_q[t*ERR_W+:ERR_W] <= {ERR_W{1'b0}};
+          agc_da_pend_q[t] <= 1'b0;
+          agc_da_err_q[t*ERR_W+:ERR_W] <= {ERR_W{1'b0}};
+          agc_load_pend_q[t] <= 1'b0;
+          agc_load_q[t*FGAIN_W+:FGAIN_W] <= {FGAIN_W{1'b0}};
+        end else begin
+          if (dd_in) begin
+            agc_dd_pend_q[t] <= 1'b1;
+            agc_dd_err_q[t*ERR_W+:ERR_W] <= agc_dd_arrive_err;
+          end else if (here) begin
+            agc_dd_pend_q[t] <= 1'b0;
+          end
+          if (da_in) begin
+            agc_da_pend_q[t] <= 1'b1;
+            agc_da_err_q[t*ERR_W+:ERR_W] <= pqual_gerr;
+          end else if (here) begin
+            agc_da_pend_q[t] <= 1'b0;
+          end
+          if (pqual_gain_load[t]) begin
+            agc_load_pend_q[t] <= 1'b1;
+            agc_load_q[t*FGAIN_W+:FGAIN_W] <= pqual_gain[t*FGAIN_W+:FGAIN_W];
+          end else if (here) begin
+            agc_load_pend_q[t] <= 1'b0;
+          end
+        end
+      end
+
+      assign agc_gain_state[t*REG_W+:REG_W] = {
+        {(REG_W - 16 - VGA_W) {1'b0}},
+        agc_v_q[t*VGA_W+:VGA_W],
+        {(16 - FGAIN_W) {1'b0}},
+        agc_g_q[t*G_W+GAIN_FRAC+:FGAIN_W]
+      };
+    end
+  endgenerate
+
+  // Gain and VGA code of the word's track come from the registers while the
+  // loop is off, so a track without the loop runs as before.
+  wire [FGAIN_W-1:0] agc_gain_s1 = agc_loop_on_s1 ? agc_g_old_s1[GAIN_FRAC+:FGAIN_W] :
+      agc_cfg_s1[CFG_GAIN_LSB+:FGAIN_W];
+  wire [VGA_W-1:0] agc_vga_s1 = agc_loop_on_s1 ? agc_v_old_s1 : agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
 
   // fine gain
   wire signed [PROD_W-1:0] agc_prod_s1 = $signed(fe_sample) * $signed({1'b0, agc_gain_s1});

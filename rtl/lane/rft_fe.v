@@ -16,6 +16,7 @@ module rft_fe #(
     lregs_fe_asym,
     lregs_fe_ta,
     lregs_fe_dropout,
+    lregs_agc_loop,
     fe_valid,
     fe_track,
     fe_sample,
@@ -56,6 +57,8 @@ module rft_fe #(
   localparam integer DC_FRAC = 16;
   localparam integer DC_SUM_W = 26;
   localparam integer ROUND_W = 2;
+  localparam integer HYST_W = 2;
+  localparam integer HYST_LSB = DC_FRAC - 4;
   localparam integer MAG_W = X_W - 1;
   localparam integer SQ_W = 2 * MAG_W - 1;
   localparam integer FILT_FRAC = 8;
@@ -89,6 +92,7 @@ module rft_fe #(
   input wire [TPL*REG_W-1:0] lregs_fe_asym;
   input wire [TPL*REG_W-1:0] lregs_fe_ta;
   input wire [TPL*REG_W-1:0] lregs_fe_dropout;
+  input wire [TPL*REG_W-1:0] lregs_agc_loop;
   output reg fe_valid;
   output wire [SLOT_W-1:0] fe_track;
   output reg [X_W-1:0] fe_sample;
@@ -128,6 +132,7 @@ module rft_fe #(
   wire [REG_W-1:0] fe_do_cfg_s3 = track_reg(lregs_fe_dropout, fe_slot_s3);
   wire [REG_W-1:0] fe_ctrl_s4 = track_reg(lregs_trk_ctrl, fe_slot_s4);
   wire [REG_W-1:0] fe_dc_cfg_s4 = track_reg(lregs_fe_dc, fe_slot_s4);
+  wire [REG_W-1:0] fe_loop_cfg_s4 = track_reg(lregs_agc_loop, fe_slot_s4);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADC port and alignment delay
@@ -177,6 +182,7 @@ module rft_fe #(
 
   // Stage 1: residual and saturation
   reg signed [DC_W-1:0] fe_dc_s1;
+  reg [OFS_W-1:0] fe_code_s1;
   reg [BASE_W-1:0] fe_base_s1;
   reg [ENV_W-1:0] fe_env_s1;
   reg [WEAK_W-1:0] fe_weak_s1;
@@ -186,7 +192,10 @@ module rft_fe #(
   wire fe_en_s1 = fe_ctrl_s1[F_CTRL_ENABLE];
   wire fe_valid_s1 = fe_en_s1 & (fe_locked | fe_mark_s1);
   wire fe_window_s1 = fe_realign | (fe_window_left != {WINDOW_W{1'b0}});
-  wire [ROUND_W-1:0] fe_round_s1 = {1'b0, fe_dc_s1[DC_FRAC-1]} + {1'b0, fe_dc_s1[DC_FRAC-2]};
+  // The residual against the code sent lies in -3/16 to 1 + 3/16 of a code,
+  // so rounding 2r to whole half codes gives 0 to 2.
+  wire [ROUND_W-1:0] fe_round_s1 = {fe_dc_s1[DC_FRAC] ^ fe_code_s1[0], fe_dc_s1[DC_FRAC-1]} +
+      {1'b0, fe_dc_s1[DC_FRAC-2]};
   wire signed [X_W-1:0] fe_xd_s1 = {{(X_W - ADC_W - 1) {fe_adc_s1[ADC_W-1]}}, fe_adc_s1, 1'b0} -
       $signed(
       {{(X_W - ROUND_W) {1'b0}}, fe_round_s1}
@@ -202,6 +211,7 @@ module rft_fe #(
   reg signed [X_W-1:0] fe_xd_s2;
   reg [MAG_W-1:0] fe_mag_s2;
   reg signed [DC_W-1:0] fe_dc_s2;
+  reg [OFS_W-1:0] fe_code_s2;
   reg signed [BASE_W-1:0] fe_base_s2;
   reg [ENV_W-1:0] fe_env_s2;
   reg [WEAK_W-1:0] fe_weak_s2;
@@ -217,6 +227,7 @@ module rft_fe #(
       fe_xd_s2 <= {X_W{1'b0}};
       fe_mag_s2 <= {MAG_W{1'b0}};
       fe_dc_s2 <= {DC_W{1'b0}};
+      fe_code_s2 <= {OFS_W{1'b0}};
       fe_base_s2 <= {BASE_W{1'b0}};
       fe_env_s2 <= {ENV_W{1'b0}};
       fe_weak_s2 <= {WEAK_W{1'b0}};
@@ -230,6 +241,7 @@ module rft_fe #(
       fe_xd_s2 <= fe_xd_s1;
       fe_mag_s2 <= fe_mag_s1;
       fe_dc_s2 <= fe_dc_s1;
+      fe_code_s2 <= fe_code_s1;
       fe_base_s2 <= fe_base_s1;
       fe_env_s2 <= fe_env_s1;
       fe_weak_s2 <= fe_weak_s1;
@@ -273,6 +285,7 @@ module rft_fe #(
   reg signed [X_W-1:0] fe_xd_s3;
   reg [SQ_W-1:0] fe_sq_s3;
   reg signed [DC_W-1:0] fe_dc_s3;
+  reg [OFS_W-1:0] fe_code_s3;
   reg signed [BASE_W-1:0] fe_base_s3;
   reg [ENV_W-1:0] fe_env_s3;
   reg [WEAK_W-1:0] fe_weak_s3;
@@ -288,6 +301,7 @@ module rft_fe #(
       fe_xd_s3 <= {X_W{1'b0}};
       fe_sq_s3 <= {SQ_W{1'b0}};
       fe_dc_s3 <= {DC_W{1'b0}};
+      fe_code_s3 <= {OFS_W{1'b0}};
       fe_base_s3 <= {BASE_W{1'b0}};
       fe_env_s3 <= {ENV_W{1'b0}};
       fe_weak_s3 <= {WEAK_W{1'b0}};
@@ -301,6 +315,7 @@ module rft_fe #(
       fe_xd_s3 <= fe_xd_s2;
       fe_sq_s3 <= fe_sq_s2;
       fe_dc_s3 <= fe_dc_s2;
+      fe_code_s3 <= fe_code_s2;
       fe_weak_s3 <= fe_weak_s2;
       fe_ta_s3 <= fe_ta_s2;
       fe_do_s3 <= fe_do_s2;
@@ -351,6 +366,7 @@ module rft_fe #(
   reg signed [X_W-1:0] fe_xd_s4;
   reg signed [ASYM_W-1:0] fe_asym_s4;
   reg signed [DC_W-1:0] fe_dc_s4;
+  reg [OFS_W-1:0] fe_code_s4;
   reg signed [BASE_W-1:0] fe_base_s4;
   reg [ENV_W-1:0] fe_env_s4;
   reg [WEAK_W-1:0] fe_weak_s4;
@@ -368,6 +384,7 @@ module rft_fe #(
       fe_xd_s4 <= {X_W{1'b0}};
       fe_asym_s4 <= {ASYM_W{1'b0}};
       fe_dc_s4 <= {DC_W{1'b0}};
+      fe_code_s4 <= {OFS_W{1'b0}};
       fe_base_s4 <= {BASE_W{1'b0}};
       fe_env_s4 <= {ENV_W{1'b0}};
       fe_weak_s4 <= {WEAK_W{1'b0}};
@@ -383,6 +400,7 @@ module rft_fe #(
       fe_xd_s4 <= fe_xd_s3;
       fe_asym_s4 <= fe_asym_s3;
       fe_dc_s4 <= fe_dc_s3;
+      fe_code_s4 <= fe_code_s3;
       fe_base_s4 <= fe_base_s3;
       fe_env_s4 <= fe_env_s3;
       if (!fe_en_s3) begin
@@ -441,9 +459,28 @@ module rft_fe #(
     else fe_dc_next_s4 = fe_dc_int_s4;
   end
 
+  // Offset code with hysteresis: the code moves only when the estimate
+  // leaves [c - H, c + 1 + H), H = OFS_HYST/16 of a code, and then to its
+  // integer part. H = 0 gives the plain integer part.
+  wire [HYST_W-1:0] fe_hyst_s4 = fe_loop_cfg_s4[F_AGC_OFS_HYST_LSB+:HYST_W];
+  wire [OFS_W:0] fe_code_diff_s4 = {fe_dc_next_s4[DC_W-1], fe_dc_next_s4[DC_W-1:DC_FRAC]} -
+      {fe_code_s4[OFS_W-1], fe_code_s4};
+  wire signed [DC_W:0] fe_code_dist_s4 = {fe_code_diff_s4, fe_dc_next_s4[DC_FRAC-1:0]};
+  wire signed [DC_W:0] fe_hyst_low_s4 = -$signed(
+      {{(DC_W + 1 - HYST_W - HYST_LSB) {1'b0}}, fe_hyst_s4, {HYST_LSB{1'b0}}}
+  );
+  wire signed [DC_W:0] fe_hyst_high_s4 = $signed(
+      {{(DC_W - DC_FRAC) {1'b0}}, 1'b1, {DC_FRAC{1'b0}}}
+  ) + $signed(
+      {{(DC_W + 1 - HYST_W - HYST_LSB) {1'b0}}, fe_hyst_s4, {HYST_LSB{1'b0}}}
+  );
+  wire fe_code_keep_s4 = (fe_code_dist_s4 >= fe_hyst_low_s4) & (fe_code_dist_s4 < fe_hyst_high_s4);
+  wire [OFS_W-1:0] fe_code_next_s4 = fe_code_keep_s4 ? fe_code_s4 : fe_dc_next_s4[DC_FRAC+:OFS_W];
+
   // ring closure: stage 4 and stage 1 state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fe_code_s1 <= {OFS_W{1'b0}};
       fe_dc_s1   <= {DC_W{1'b0}};
       fe_base_s1 <= {BASE_W{1'b0}};
       fe_env_s1  <= {ENV_W{1'b0}};
@@ -451,6 +488,7 @@ module rft_fe #(
       fe_ta_s1   <= 1'b0;
       fe_do_s1   <= 1'b0;
     end else begin
+      fe_code_s1 <= fe_code_next_s4;
       fe_dc_s1   <= fe_dc_next_s4;
       fe_base_s1 <= fe_base_s4;
       fe_env_s1  <= fe_env_s4;
@@ -488,7 +526,7 @@ module rft_fe #(
       fe_valid <= fe_valid_s4;
       fe_sample <= fe_valid_s4 ? fe_xq_s4 : {X_W{1'b0}};
       fe_flags <= fe_flags_s4;
-      fe_ofs_code <= fe_dc_next_s4[DC_FRAC+:OFS_W];
+      fe_ofs_code <= fe_code_next_s4;
       fe_event <= fe_event_s4;
     end
   end

@@ -117,6 +117,14 @@ module rft_lane #(
   wire [TPL*PERIOD_W-1:0] itr_freq_state;
   wire [   TPL*REG_W-1:0] agc_gain_state;
 
+  // preamble qualifier words read by the gain loop
+  wire [         TPL-1:0] pqual_search;
+  wire [         TPL-1:0] pqual_gain_load;
+  wire [ TPL*FGAIN_W-1:0] pqual_gain;
+  wire                    pqual_gerr_valid;
+  wire [      SLOT_W-1:0] pqual_gerr_track;
+  wire [      GERR_W-1:0] pqual_gerr;
+
   // unit register bus
   wire                    lregs_ureg_req;
   wire                    lregs_ureg_write;
@@ -162,12 +170,12 @@ module rft_lane #(
   // tentative detector
   // Not every loop that reads this word is wired into this lane yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 tdet_valid;
-  wire [   SLOT_W-1:0] tdet_track;
-  wire                 tdet_bit;
-  wire [      Y_W-1:0] tdet_y;
-  wire [ TDET_S_W-1:0] tdet_s;
-  wire [   FLAG_W-1:0] tdet_flags;
+  wire                    tdet_valid;
+  wire [      SLOT_W-1:0] tdet_track;
+  wire                    tdet_bit;
+  wire [         Y_W-1:0] tdet_y;
+  wire [    TDET_S_W-1:0] tdet_s;
+  wire [      FLAG_W-1:0] tdet_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // detector
@@ -279,7 +287,12 @@ module rft_lane #(
   assign pqual_acq = {TPL{1'b0}};
   assign pqual_lock = {TPL{1'b0}};
   assign itr_freq_state = {(TPL * PERIOD_W) {1'b0}};
-  assign agc_gain_state = {(TPL * REG_W) {1'b0}};
+  assign pqual_search = {TPL{1'b0}};
+  assign pqual_gain_load = {TPL{1'b0}};
+  assign pqual_gain = {(TPL * FGAIN_W) {1'b0}};
+  assign pqual_gerr_valid = 1'b0;
+  assign pqual_gerr_track = {SLOT_W{1'b0}};
+  assign pqual_gerr = {GERR_W{1'b0}};
 
   rft_wfmt #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
@@ -320,6 +333,7 @@ module rft_lane #(
       .lregs_fe_asym(lregs_fe_asym),
       .lregs_fe_ta(lregs_fe_ta),
       .lregs_fe_dropout(lregs_fe_dropout),
+      .lregs_agc_loop(lregs_agc_loop),
       .fe_valid(fe_valid),
       .fe_track(fe_track),
       .fe_sample(fe_sample),
@@ -341,13 +355,28 @@ module rft_lane #(
       .fe_sample(fe_sample),
       .fe_flags(fe_flags),
       .fe_ofs_code(fe_ofs_code),
+      .fe_event(fe_event),
+      .fe_dropout_active(fe_dropout_active),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_agc_cfg(lregs_agc_cfg),
       .lregs_agc_loop(lregs_agc_loop),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_gain_load(pqual_gain_load),
+      .pqual_gain(pqual_gain),
+      .pqual_gerr_valid(pqual_gerr_valid),
+      .pqual_gerr_track(pqual_gerr_track),
+      .pqual_gerr(pqual_gerr),
       .agc_valid(agc_valid),
       .agc_track(agc_track),
       .agc_sample(agc_sample),
       .agc_flags(agc_flags),
+      .agc_gain_state(agc_gain_state),
       .afe_valid(afe_valid),
       .afe_track(afe_track),
       .afe_vga(afe_vga),
