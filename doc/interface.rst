@@ -505,6 +505,28 @@ Bits   Field          Meaning
 23:16  VGA_CODE       VGA code sent to the AFE (reset 0x80)
 ====== ============== ===================================================
 
+With AGC_LOOP.LOOP_EN high the loop takes both values as its start and
+ignores later writes until LOOP_EN or ENABLE goes low.
+
+**AGC_LOOP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      LOOP_EN        Gain loop runs
+1      SEARCH_EN      VGA range search runs before acquisition
+5:4    OFS_HYST       Offset-DAC hysteresis in sixteenths of a code
+11:8   ACQ_SHIFT      Acquisition loop gain, 2^−ACQ_SHIFT
+15:12  TRK_SHIFT      Tracking loop gain, 2^−TRK_SHIFT
+19:16  VGA_LATENCY    Frames from a VGA step to the first sample taken
+                      with the new code (0 acts as 1)
+23:20  SEARCH_STEP    VGA codes per search step
+31:24  SEARCH_DWELL   Frames per search window (0 for 256)
+====== ============== ===================================================
+
+Every field resets to 0. The gain chapter gives the loop arithmetic, and
+the front end chapter applies OFS_HYST.
+
 **DET_CFG**
 
 ====== ============== ===================================================

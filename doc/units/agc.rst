@@ -65,9 +65,14 @@ The track's slot
 Everything the unit does for track k happens in the cycle c in which the
 front-end word of slot k (valid or not) is at its input, which we call the
 track's slot. The word of that cycle is scaled with the gain state as it was
-before the slot, and the loop updates the state at the end of the slot, so the
-word of the next frame sees the new state. ``agc_gain_state`` of track k is
-rewritten at the end of every slot of k and shows the state after it.
+before the slot. The loop reads the state and empties the pending errors in
+the slot, and it writes the new state at the end of the cycle after the
+slot (cycle c + 1), so the word of the next frame sees it.
+``agc_gain_state`` of track k shows the state from cycle c + 2 on
+(G >> 8 in bits 9:0, V in bits 23:16). It is zero after reset until the
+track's first slot, and from then on shows FINE_GAIN and VGA_CODE while the
+loop is off. While the loop holds (ADAPT_HOLD, a pending correction, a
+flagged error) it shows the held values.
 
 Fine gain
 ---------
@@ -241,5 +246,5 @@ OFS_HYST/16 of a code, which the front end chapter applies.
 Register AGC_LOOP
 -----------------
 
-The fields are given in the register chapter of :doc:`../interface`. Every
-field resets to 0, so the loop and the search are off after reset.
+The fields are given in :doc:`../interface`. Every field resets to 0, so the
+loop and the search are off after reset and a track runs on AGC_CFG alone.

@@ -68,9 +68,10 @@ E, B, V, n, ta and do are the per-track state.
 Offset DAC
 ----------
 
-The offset code of a track is the integer part of its DC estimate,
-c = E >> 16, and the residual r = E − c·2^16 (0 ≤ r < 2^16) is the fraction
-that the DAC cannot take. We assume that the AFE subtracts the offset code
+Each track keeps the offset code c it last sent next to its DC estimate E,
+and the residual r = E − c·2^16 is the part that the DAC cannot take. With
+AGC_LOOP.OFS_HYST = 0, c is simply the integer part E >> 16 and
+0 ≤ r < 2^16. We assume that the AFE subtracts the offset code
 from the signal ahead of the ADC, one offset code moving the ADC input by
 exactly one ADC code, so a positive code cancels a positive offset. The
 testbench's AFE model implements this scale and applies a code when it
@@ -85,7 +86,7 @@ order. Register fields are those of the word's track.
 
 .. code-block:: text
 
-   stage 1   rh  = E[15] + E[14]                       # round(2r / 2^16), 0 to 2
+   stage 1   rh  = (2*(E - c*2^16) + 2^15) >> 16        # round(2r / 2^16), 0 to 2
              xd  = 2*x - rh
              sat = (x == -128) or (x == 127)
 
@@ -102,13 +103,29 @@ order. Register fields are those of the word's track.
    stage 4   xq  = sat(xd - a, 10)
              s   = DC_FAST_SHIFT if ta' else DC_SHIFT
              E'  = sat(E + xq * 2^(15 - s), 24)         # when the loop updates
+             H   = OFS_HYST * 2^12
+             c'  = c if c*2^16 - H <= E' < (c+1)*2^16 + H else E' >> 16
 
-The word leaves with ``fe_sample`` = xq and ``fe_ofs_code`` = E' >> 16, and
+The word leaves with ``fe_sample`` = xq and ``fe_ofs_code`` = c', and
 the primed values become the track's state for its next word. The DC loop
 therefore closes within one frame, and the residual of sample k+1 of a
 track already includes the update by sample k. The offset code of sample k reaches
 the AFE one cycle after the word leaves the front end (see the gain chapter),
 and the ADC samples reflect it after the AFE's latency.
+
+Offset hysteresis
+~~~~~~~~~~~~~~~~~
+
+With OFS_HYST = 0, an estimate that sits near an integer moves the code up
+and down with the noise of the loop, and every change costs a bus update and
+a small step at the ADC. A hysteresis H keeps the code until E' leaves
+[c − H, c + 1 + H) and then sets it to the integer part, so the code moves
+only when the estimate has moved by at least H past the next integer. For
+example, with OFS_HYST = 2 (H = 1/8 code) and c = 3, E' may wander from 2.875
+to 4.125 codes without a change, and E' = 4.2 gives c' = 4, after which E'
+must fall below 3.875 to go back. The residual then lies in −H to 1 + H, and
+with H at most 3/16 of a code, rh stays in 0 to 2. Every rule that loads E'
+with OFS_INIT·2^16 loads c' = OFS_INIT as well.
 
 The loop integrates the output xq, not xd, because the quadratic term of an
 asymmetric head adds a DC component of its own. With the loop after the

@@ -149,9 +149,19 @@ module rft_chk_agc #(
   else $error("fine gain result wrong on slot %0d", agc_track);
 
   // Loop state rules. Per track, the checker notes whether an error that the
-  // loop may use or a gain load arrived since the track's last slot.
+  // loop may use or a gain load arrived since the track's last slot. The
+  // state of a slot shows two cycles after it, so the notes of the slot are
+  // delayed to match.
   logic [TPL-1:0] chk_usable;
   logic [TPL-1:0] chk_loaded;
+  logic [TPL-1:0] chk_slot_note;
+  logic [TPL-1:0] chk_loop_note;
+  logic [TPL-1:0] chk_hold_note;
+  logic [TPL-1:0] chk_search_note;
+  logic [TPL-1:0] chk_usable_note;
+  logic [TPL-1:0] chk_loaded_note;
+  logic [3:0] chk_step_note[TPL];
+  logic [31:0] chk_state_note;
   logic [TPL-1:0] chk_slot_before;
   logic [TPL-1:0] chk_loop_before;
   logic [TPL-1:0] chk_hold_before;
@@ -162,7 +172,8 @@ module rft_chk_agc #(
   logic [31:0] chk_state_before;
 
   always_ff @(posedge clk) begin
-    chk_state_before <= 32'(fe_track) < TPL ? agc_gain_state[32*fe_track+:32] : '0;
+    chk_state_note   <= 32'(fe_track) < TPL ? agc_gain_state[32*fe_track+:32] : '0;
+    chk_state_before <= chk_state_note;
     for (int k = 0; k < TPL; k++) begin
       logic here;
       logic tdet_in;
@@ -170,13 +181,20 @@ module rft_chk_agc #(
       here = 32'(fe_track) == k;
       tdet_in = tdet_valid && 32'(tdet_track) == k && !tdet_flags[FLAG_FREEZE] && tdet_s != '0;
       gerr_in = pqual_gerr_valid && 32'(pqual_gerr_track) == k;
-      chk_slot_before[k]   <= here;
-      chk_loop_before[k]   <= lregs_trk_ctrl[32*k] && lregs_agc_loop[32*k+F_AGC_LOOP_EN];
-      chk_hold_before[k]   <= lregs_trk_ctrl[32*k+F_CTRL_ADAPT_HOLD];
-      chk_search_before[k] <= pqual_search[k] && lregs_agc_loop[32*k+F_AGC_SEARCH_EN];
-      chk_step_before[k]   <= lregs_agc_loop[32*k+F_AGC_SEARCH_STEP_LSB+:4];
-      chk_usable_before[k] <= chk_usable[k];
-      chk_loaded_before[k] <= chk_loaded[k];
+      chk_slot_note[k] <= here;
+      chk_loop_note[k] <= lregs_trk_ctrl[32*k] && lregs_agc_loop[32*k+F_AGC_LOOP_EN];
+      chk_hold_note[k] <= lregs_trk_ctrl[32*k+F_CTRL_ADAPT_HOLD];
+      chk_search_note[k] <= pqual_search[k] && lregs_agc_loop[32*k+F_AGC_SEARCH_EN];
+      chk_step_note[k] <= lregs_agc_loop[32*k+F_AGC_SEARCH_STEP_LSB+:4];
+      chk_usable_note[k] <= chk_usable[k];
+      chk_loaded_note[k] <= chk_loaded[k];
+      chk_slot_before[k] <= chk_slot_note[k];
+      chk_loop_before[k] <= chk_loop_note[k];
+      chk_hold_before[k] <= chk_hold_note[k];
+      chk_search_before[k] <= chk_search_note[k];
+      chk_step_before[k] <= chk_step_note[k];
+      chk_usable_before[k] <= chk_usable_note[k];
+      chk_loaded_before[k] <= chk_loaded_note[k];
       if (!rst_n) begin
         chk_usable[k] <= 1'b0;
         chk_loaded[k] <= 1'b0;
@@ -202,7 +220,7 @@ module rft_chk_agc #(
 
     a_state_in_own_slot :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
+        rst_n, 2
     ) && !chk_slot_before[k] |-> $stable(
         agc_gain_state[32*k+:32]
     ))
@@ -214,7 +232,7 @@ module rft_chk_agc #(
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
     ) && chk_slot_before[k] && chk_loop_before[k] && $past(
-        chk_loop_before[k]
+        chk_loop_before[k], FRAME_LEN
     ) && !chk_loaded_before[k] && (!chk_usable_before[k] || chk_hold_before[k]) |-> gain_fixed_ok)
     else $error("gain of track %0d moved without a usable error", k);
 
@@ -222,7 +240,7 @@ module rft_chk_agc #(
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
     ) && chk_slot_before[k] && chk_loop_before[k] && $past(
-        chk_loop_before[k]
+        chk_loop_before[k], FRAME_LEN
     ) && vga_now != vga_before |->
         (chk_search_before[k] ? vga_search_ok :
          !chk_hold_before[k] && (vga_now == vga_before + 8'd16 || vga_now == vga_before - 8'd16)))

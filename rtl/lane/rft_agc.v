@@ -307,59 +307,117 @@ module rft_agc #(
   wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
       (agc_use_da_s1 | agc_use_dd_s1) ? agc_clamped_s1 : agc_g_old_s1;
 
-  // 2. fine gain correction owed to an earlier VGA step
   wire [HOLD_W-1:0] agc_hold_dec_s1 = agc_busy_s1 ? agc_hold_old_s1 - 1'b1 : {HOLD_W{1'b0}};
-  wire agc_correct_s1 = (agc_dir_old_s1 != DIR_NONE) & (agc_hold_dec_s1 == SETTLE);
-  wire [G_W-1:0] agc_g_double_s1 = agc_g1_s1[G_W-1] ? G_MAX : {agc_g1_s1[G_W-2:0], 1'b0};
-  wire [G_W-1:0] agc_g2_s1 = !agc_correct_s1 ? agc_g1_s1 :
-      (agc_dir_old_s1 == DIR_UP) ? {1'b0, agc_g1_s1[G_W-1:1]} : agc_g_double_s1;
-  wire [DIR_W-1:0] agc_dir2_s1 = agc_correct_s1 ? DIR_NONE : agc_dir_old_s1;
-
-  // 3. fine gain window
-  wire agc_window_s1 = ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
-  wire agc_step_up_s1 = agc_window_s1 & agc_g2_s1[G_W-1] & (agc_v_old_s1 <= VGA_TOP);
-  wire agc_step_down_s1 = agc_window_s1 & (agc_g2_s1[G_W-1:G_W-3] == 3'b000) &
-      (agc_v_old_s1 >= VGA_STEP);
-  wire [HOLD_W-1:0] agc_hold_step_s1 = SETTLE + ((agc_latency_s1 == {LAT_W{1'b0}}) ?
-      {{(HOLD_W - 1) {1'b0}}, 1'b1} : {{(HOLD_W - LAT_W) {1'b0}}, agc_latency_s1});
-  wire [VGA_W-1:0] agc_v3_s1 = agc_step_up_s1 ? agc_v_old_s1 + VGA_STEP :
-      agc_step_down_s1 ? agc_v_old_s1 - VGA_STEP : agc_v_old_s1;
-  wire [DIR_W-1:0] agc_dir3_s1 = agc_step_up_s1 ? DIR_UP : agc_step_down_s1 ? DIR_DOWN :
-      agc_dir2_s1;
-  wire [HOLD_W-1:0] agc_hold3_s1 = (agc_step_up_s1 | agc_step_down_s1) ? agc_hold_step_s1 :
-      agc_hold_dec_s1;
-
-  // 4. VGA range search
   wire agc_searching_s1 = agc_search_s1 & agc_search_en_s1;
   wire agc_clip_now_s1 = agc_clip_old_s1 |
       (fe_event[EVT_SAT] & (agc_dwell_old_s1 >= {{(DWELL_W - LAT_W) {1'b0}}, agc_latency_s1}));
   wire [DWELL_W-1:0] agc_dwell_inc_s1 = agc_dwell_old_s1 + 1'b1;
-  wire agc_window_end_s1 = agc_dwell_inc_s1 == agc_dwell_cfg_s1;
-  wire [VGA_W:0] agc_v_up_s1 = {1'b0, agc_v3_s1} + {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s1};
-  wire [VGA_W:0] agc_v_down_s1 = {1'b0, agc_v3_s1} -
-      {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s1};
-  reg [VGA_W-1:0] agc_v4_s1;
-  always @(*) begin
-    agc_v4_s1 = agc_v3_s1;
-    if (agc_searching_s1 && agc_window_end_s1) begin
-      if (agc_clip_now_s1)
-        agc_v4_s1 = agc_v_down_s1[VGA_W] ? {VGA_W{1'b0}} : agc_v_down_s1[VGA_W-1:0];
-      else if (agc_dropout_s1)
-        agc_v4_s1 = agc_v_up_s1[VGA_W] ? {VGA_W{1'b1}} : agc_v_up_s1[VGA_W-1:0];
+
+  // The rest of the slot runs one cycle later, because the update above
+  // fills the cycle. The track's next slot is a frame away.
+  reg agc_here_s2;
+  reg [SLOT_W-1:0] agc_track_s2;
+  reg agc_loop_on_s2;
+  reg [FGAIN_W-1:0] agc_cfg_gain_s2;
+  reg [VGA_W-1:0] agc_cfg_vga_s2;
+  reg [G_W-1:0] agc_g1_s2;
+  reg [VGA_W-1:0] agc_v_old_s2;
+  reg [HOLD_W-1:0] agc_hold_dec_s2;
+  reg [DIR_W-1:0] agc_dir_old_s2;
+  reg agc_window_s2;
+  reg [LAT_W-1:0] agc_latency_s2;
+  reg agc_searching_s2;
+  reg agc_clip_now_s2;
+  reg [DWELL_W-1:0] agc_dwell_inc_s2;
+  reg agc_window_end_s2;
+  reg agc_dropout_s2;
+  reg [STEP_W-1:0] agc_search_step_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_here_s2 <= 1'b0;
+      agc_track_s2 <= {SLOT_W{1'b0}};
+      agc_loop_on_s2 <= 1'b0;
+      agc_cfg_gain_s2 <= {FGAIN_W{1'b0}};
+      agc_cfg_vga_s2 <= {VGA_W{1'b0}};
+      agc_g1_s2 <= {G_W{1'b0}};
+      agc_v_old_s2 <= {VGA_W{1'b0}};
+      agc_hold_dec_s2 <= {HOLD_W{1'b0}};
+      agc_dir_old_s2 <= DIR_NONE;
+      agc_window_s2 <= 1'b0;
+      agc_latency_s2 <= {LAT_W{1'b0}};
+      agc_searching_s2 <= 1'b0;
+      agc_clip_now_s2 <= 1'b0;
+      agc_dwell_inc_s2 <= {DWELL_W{1'b0}};
+      agc_window_end_s2 <= 1'b0;
+      agc_dropout_s2 <= 1'b0;
+      agc_search_step_s2 <= {STEP_W{1'b0}};
+    end else begin
+      agc_here_s2 <= agc_slot_used_s1;
+      agc_track_s2 <= fe_track;
+      agc_loop_on_s2 <= agc_loop_on_s1;
+      agc_cfg_gain_s2 <= agc_cfg_s1[CFG_GAIN_LSB+:FGAIN_W];
+      agc_cfg_vga_s2 <= agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
+      agc_g1_s2 <= agc_g1_s1;
+      agc_v_old_s2 <= agc_v_old_s1;
+      agc_hold_dec_s2 <= agc_hold_dec_s1;
+      agc_dir_old_s2 <= agc_dir_old_s1;
+      agc_window_s2 <= ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
+      agc_latency_s2 <= agc_latency_s1;
+      agc_searching_s2 <= agc_searching_s1;
+      agc_clip_now_s2 <= agc_clip_now_s1;
+      agc_dwell_inc_s2 <= agc_dwell_inc_s1;
+      agc_window_end_s2 <= agc_dwell_inc_s1 == agc_dwell_cfg_s1;
+      agc_dropout_s2 <= agc_dropout_s1;
+      agc_search_step_s2 <= agc_search_step_s1;
     end
   end
-  wire [DWELL_W-1:0] agc_dwell4_s1 = (agc_searching_s1 & ~agc_window_end_s1) ? agc_dwell_inc_s1 :
+
+  // 2. fine gain correction owed to an earlier VGA step
+  wire agc_correct_s2 = (agc_dir_old_s2 != DIR_NONE) & (agc_hold_dec_s2 == SETTLE);
+  wire [G_W-1:0] agc_g_double_s2 = agc_g1_s2[G_W-1] ? G_MAX : {agc_g1_s2[G_W-2:0], 1'b0};
+  wire [G_W-1:0] agc_g2_s2 = !agc_correct_s2 ? agc_g1_s2 :
+      (agc_dir_old_s2 == DIR_UP) ? {1'b0, agc_g1_s2[G_W-1:1]} : agc_g_double_s2;
+  wire [DIR_W-1:0] agc_dir2_s2 = agc_correct_s2 ? DIR_NONE : agc_dir_old_s2;
+
+  // 3. fine gain window
+  wire agc_step_up_s2 = agc_window_s2 & agc_g2_s2[G_W-1] & (agc_v_old_s2 <= VGA_TOP);
+  wire agc_step_down_s2 = agc_window_s2 & (agc_g2_s2[G_W-1:G_W-3] == 3'b000) &
+      (agc_v_old_s2 >= VGA_STEP);
+  wire [HOLD_W-1:0] agc_hold_step_s2 = SETTLE + ((agc_latency_s2 == {LAT_W{1'b0}}) ?
+      {{(HOLD_W - 1) {1'b0}}, 1'b1} : {{(HOLD_W - LAT_W) {1'b0}}, agc_latency_s2});
+  wire [VGA_W-1:0] agc_v3_s2 = agc_step_up_s2 ? agc_v_old_s2 + VGA_STEP :
+      agc_step_down_s2 ? agc_v_old_s2 - VGA_STEP : agc_v_old_s2;
+  wire [DIR_W-1:0] agc_dir3_s2 = agc_step_up_s2 ? DIR_UP : agc_step_down_s2 ? DIR_DOWN :
+      agc_dir2_s2;
+  wire [HOLD_W-1:0] agc_hold3_s2 = (agc_step_up_s2 | agc_step_down_s2) ? agc_hold_step_s2 :
+      agc_hold_dec_s2;
+
+  // 4. VGA range search
+  wire [VGA_W:0] agc_v_up_s2 = {1'b0, agc_v3_s2} + {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s2};
+  wire [VGA_W:0] agc_v_down_s2 = {1'b0, agc_v3_s2} -
+      {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s2};
+  reg [VGA_W-1:0] agc_v4_s2;
+  always @(*) begin
+    agc_v4_s2 = agc_v3_s2;
+    if (agc_searching_s2 && agc_window_end_s2) begin
+      if (agc_clip_now_s2)
+        agc_v4_s2 = agc_v_down_s2[VGA_W] ? {VGA_W{1'b0}} : agc_v_down_s2[VGA_W-1:0];
+      else if (agc_dropout_s2)
+        agc_v4_s2 = agc_v_up_s2[VGA_W] ? {VGA_W{1'b1}} : agc_v_up_s2[VGA_W-1:0];
+    end
+  end
+  wire [DWELL_W-1:0] agc_dwell4_s2 = (agc_searching_s2 & ~agc_window_end_s2) ? agc_dwell_inc_s2 :
       {DWELL_W{1'b0}};
-  wire agc_clip4_s1 = agc_searching_s1 & ~agc_window_end_s1 & agc_clip_now_s1;
+  wire agc_clip4_s2 = agc_searching_s2 & ~agc_window_end_s2 & agc_clip_now_s2;
 
   // state after the slot, or the register values with the loop off
-  wire [G_W-1:0] agc_g_new_s1 = agc_loop_on_s1 ? agc_g2_s1 :
-      {agc_cfg_s1[CFG_GAIN_LSB+:FGAIN_W], {GAIN_FRAC{1'b0}}};
-  wire [VGA_W-1:0] agc_v_new_s1 = agc_loop_on_s1 ? agc_v4_s1 : agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
-  wire [HOLD_W-1:0] agc_hold_new_s1 = agc_loop_on_s1 ? agc_hold3_s1 : {HOLD_W{1'b0}};
-  wire [DIR_W-1:0] agc_dir_new_s1 = agc_loop_on_s1 ? agc_dir3_s1 : DIR_NONE;
-  wire [DWELL_W-1:0] agc_dwell_new_s1 = agc_loop_on_s1 ? agc_dwell4_s1 : {DWELL_W{1'b0}};
-  wire agc_clip_new_s1 = agc_loop_on_s1 & agc_clip4_s1;
+  wire [G_W-1:0] agc_g_new_s2 = agc_loop_on_s2 ? agc_g2_s2 : {agc_cfg_gain_s2, {GAIN_FRAC{1'b0}}};
+  wire [VGA_W-1:0] agc_v_new_s2 = agc_loop_on_s2 ? agc_v4_s2 : agc_cfg_vga_s2;
+  wire [HOLD_W-1:0] agc_hold_new_s2 = agc_loop_on_s2 ? agc_hold3_s2 : {HOLD_W{1'b0}};
+  wire [DIR_W-1:0] agc_dir_new_s2 = agc_loop_on_s2 ? agc_dir3_s2 : DIR_NONE;
+  wire [DWELL_W-1:0] agc_dwell_new_s2 = agc_loop_on_s2 ? agc_dwell4_s2 : {DWELL_W{1'b0}};
+  wire agc_clip_new_s2 = agc_loop_on_s2 & agc_clip4_s2;
 
   // arriving errors, positive when the signal is too large
   wire signed [ERR_W-1:0] agc_dd_diff = $signed(
@@ -375,6 +433,7 @@ module rft_agc #(
     for (t = 0; t < TPL; t = t + 1) begin : g_track
       localparam [SLOT_W-1:0] SLOT = t;
       wire here = agc_slot_used_s1 & (fe_track == SLOT);
+      wire write = agc_here_s2 & (agc_track_s2 == SLOT);
       wire dd_in = agc_dd_arrive & (tdet_track == SLOT);
       wire da_in = pqual_gerr_valid & (pqual_gerr_track == SLOT);
 
@@ -386,13 +445,13 @@ module rft_agc #(
           agc_dir_q[t*DIR_W+:DIR_W] <= DIR_NONE;
           agc_dwell_q[t*DWELL_W+:DWELL_W] <= {DWELL_W{1'b0}};
           agc_clip_q[t] <= 1'b0;
-        end else if (here) begin
-          agc_g_q[t*G_W+:G_W] <= agc_g_new_s1;
-          agc_v_q[t*VGA_W+:VGA_W] <= agc_v_new_s1;
-          agc_hold_q[t*HOLD_W+:HOLD_W] <= agc_hold_new_s1;
-          agc_dir_q[t*DIR_W+:DIR_W] <= agc_dir_new_s1;
-          agc_dwell_q[t*DWELL_W+:DWELL_W] <= agc_dwell_new_s1;
-          agc_clip_q[t] <= agc_clip_new_s1;
+        end else if (write) begin
+          agc_g_q[t*G_W+:G_W] <= agc_g_new_s2;
+          agc_v_q[t*VGA_W+:VGA_W] <= agc_v_new_s2;
+          agc_hold_q[t*HOLD_W+:HOLD_W] <= agc_hold_new_s2;
+          agc_dir_q[t*DIR_W+:DIR_W] <= agc_dir_new_s2;
+          agc_dwell_q[t*DWELL_W+:DWELL_W] <= agc_dwell_new_s2;
+          agc_clip_q[t] <= agc_clip_new_s2;
         end
       end
 

@@ -59,6 +59,7 @@ module rft_fe #(
   localparam integer ROUND_W = 2;
   localparam integer HYST_W = 2;
   localparam integer HYST_LSB = DC_FRAC - 4;
+  localparam integer BAND_W = DC_SUM_W + 1;
   localparam integer MAG_W = X_W - 1;
   localparam integer SQ_W = 2 * MAG_W - 1;
   localparam integer FILT_FRAC = 8;
@@ -461,21 +462,37 @@ module rft_fe #(
 
   // Offset code with hysteresis: the code moves only when the estimate
   // leaves [c - H, c + 1 + H), H = OFS_HYST/16 of a code, and then to its
-  // integer part. H = 0 gives the plain integer part.
+  // integer part. H = 0 gives the plain integer part. To keep the band test
+  // off the end of the estimate's adder, both band edges are taken relative
+  // to E from registers and the step is added to each in parallel. A held
+  // estimate stays inside its band, and a saturated one leaves the code at
+  // the end of the range.
   wire [HYST_W-1:0] fe_hyst_s4 = fe_loop_cfg_s4[F_AGC_OFS_HYST_LSB+:HYST_W];
-  wire [OFS_W:0] fe_code_diff_s4 = {fe_dc_next_s4[DC_W-1], fe_dc_next_s4[DC_W-1:DC_FRAC]} -
-      {fe_code_s4[OFS_W-1], fe_code_s4};
-  wire signed [DC_W:0] fe_code_dist_s4 = {fe_code_diff_s4, fe_dc_next_s4[DC_FRAC-1:0]};
-  wire signed [DC_W:0] fe_hyst_low_s4 = -$signed(
-      {{(DC_W + 1 - HYST_W - HYST_LSB) {1'b0}}, fe_hyst_s4, {HYST_LSB{1'b0}}}
+  wire signed [BAND_W-1:0] fe_hyst_value_s4 = $signed(
+      {{(BAND_W - HYST_W - HYST_LSB) {1'b0}}, fe_hyst_s4, {HYST_LSB{1'b0}}}
   );
-  wire signed [DC_W:0] fe_hyst_high_s4 = $signed(
-      {{(DC_W - DC_FRAC) {1'b0}}, 1'b1, {DC_FRAC{1'b0}}}
-  ) + $signed(
-      {{(DC_W + 1 - HYST_W - HYST_LSB) {1'b0}}, fe_hyst_s4, {HYST_LSB{1'b0}}}
+  wire signed [BAND_W-1:0] fe_resid_s4 = $signed(
+      {{(BAND_W - DC_W) {fe_dc_s4[DC_W-1]}}, fe_dc_s4}
+  ) - $signed(
+      {{(BAND_W - OFS_W - DC_FRAC) {fe_code_s4[OFS_W-1]}}, fe_code_s4, {DC_FRAC{1'b0}}}
   );
-  wire fe_code_keep_s4 = (fe_code_dist_s4 >= fe_hyst_low_s4) & (fe_code_dist_s4 < fe_hyst_high_s4);
-  wire [OFS_W-1:0] fe_code_next_s4 = fe_code_keep_s4 ? fe_code_s4 : fe_dc_next_s4[DC_FRAC+:OFS_W];
+  wire signed [BAND_W-1:0] fe_band_low_s4 = fe_resid_s4 + fe_hyst_value_s4;
+  wire signed [BAND_W-1:0] fe_band_high_s4 = fe_resid_s4 - fe_hyst_value_s4 - $signed(
+      {{(BAND_W - DC_FRAC - 1) {1'b0}}, 1'b1, {DC_FRAC{1'b0}}}
+  );
+  wire signed [BAND_W-1:0] fe_step_wide_s4 = {
+    {(BAND_W - DC_SUM_W) {fe_dc_step_s4[DC_SUM_W-1]}}, fe_dc_step_s4
+  };
+  wire signed [BAND_W-1:0] fe_above_low_s4 = fe_band_low_s4 + fe_step_wide_s4;
+  wire signed [BAND_W-1:0] fe_below_high_s4 = fe_band_high_s4 + fe_step_wide_s4;
+  wire fe_code_keep_s4 = ~fe_above_low_s4[BAND_W-1] & fe_below_high_s4[BAND_W-1];
+
+  reg [OFS_W-1:0] fe_code_next_s4;
+  always @(*) begin
+    if (!fe_en_s4 || !fe_dc_loop_en_s4) fe_code_next_s4 = fe_ofs_init_s4;
+    else if (fe_dc_hold_s4 || fe_code_keep_s4) fe_code_next_s4 = fe_code_s4;
+    else fe_code_next_s4 = fe_dc_int_s4[DC_FRAC+:OFS_W];
+  end
 
   // ring closure: stage 4 and stage 1 state
   always @(posedge clk or negedge rst_n) begin

@@ -301,10 +301,14 @@ def main():
                       line["tdet_flags"], line["search"], line["acq"], line["load"]]
             words += line["gain"] + [line["gerr_valid"], line["gerr_track"], line["gerr"]]
             handle.write(" ".join(f"{w:x}" for w in words) + "\n")
-    # The check in cycle c sees the registers written at the end of cycle c - 1.
+    # The check in cycle c sees the word registers written at the end of
+    # cycle c - 1 and the loop state written at the end of cycle c - 2.
     with open(folder / "expect.txt", "w") as handle:
         handle.write(" ".join(["0"] * 13) + "\n")
-        for check, out, bus, state in expect[:-1]:
+        for cycle in range(len(expect) - 1):
+            check, out, bus, _state = expect[cycle]
+            state = expect[cycle - 1][3] if cycle > 0 else [0] * SLOTS
+            check = check if cycle > 0 and expect[cycle - 1][0] else 0
             words = [check, *out, *bus, *state]
             handle.write(" ".join(f"{w:x}" for w in words) + "\n")
     summary = summarize(expect)
