@@ -20,6 +20,10 @@ EVT_SAT = 1
 PRE_AMP = 96
 TARGET = 32
 RESET_CYCLES = 6
+REQUIRED = ("load", "acquisition update", "tracking update", "step up", "correction up",
+            "search down", "search up")
+COUNTED = ("load", "acquisition update", "tracking update", "clamp", "step up", "step down",
+           "correction up", "correction down", "search down", "search up")
 
 
 def signed(value, bits):
@@ -53,6 +57,7 @@ class Track:
 class Model:
     def __init__(self):
         self.tracks = [Track() for _ in range(SLOTS)]
+        self.seen = dict.fromkeys(COUNTED, 0)
 
     def slot(self, k, line):
         """Outputs of the slot of track k and the state update, in chapter order."""
@@ -87,8 +92,7 @@ class Model:
         tr.dd = tr.da = tr.load = None
         return out, bus
 
-    @staticmethod
-    def loop_slot(tr, k, line, loop, hold_hw):
+    def loop_slot(self, tr, k, line, loop, hold_hw):
         search = (line["search"] >> k) & 1
         acq = (line["acq"] >> k) & 1
         acq_shift, trk_shift = field(loop, 8, 4), field(loop, 12, 4)
@@ -99,15 +103,24 @@ class Model:
         busy = tr.hold > 0
         if tr.load is not None:
             tr.g = tr.load << 8
+            self.seen["load"] += 1
         elif not busy and not hold_hw and not search:
+            error, shift = None, 0
             if acq and tr.da is not None:
-                tr.g = max(0, min(G_MAX, tr.g - ((tr.da << 16) >> acq_shift)))
+                error, shift = tr.da, acq_shift
+                self.seen["acquisition update"] += 1
             elif not acq and tr.dd is not None:
-                tr.g = max(0, min(G_MAX, tr.g - ((tr.dd << 16) >> trk_shift)))
+                error, shift = tr.dd, trk_shift
+                self.seen["tracking update"] += 1
+            if error is not None:
+                value = tr.g - ((error << 16) >> shift)
+                self.seen["clamp"] += int(value < 0 or value > G_MAX)
+                tr.g = max(0, min(G_MAX, value))
 
         # 2. correction owed to an earlier step
         tr.hold = tr.hold - 1 if busy else 0
         if tr.dir and tr.hold == SETTLE:
+            self.seen["correction up" if tr.dir == 1 else "correction down"] += 1
             tr.g = tr.g >> 1 if tr.dir == 1 else min(tr.g << 1, G_MAX)
             tr.dir = 0
 
@@ -115,10 +128,12 @@ class Model:
         if not busy and not hold_hw and not search:
             if tr.g >= 1 << 17 and tr.v <= 239:
                 tr.v += VGA_STEP
+                self.seen["step up"] += 1
                 tr.dir = 1
                 tr.hold = max(lat, 1) + SETTLE
             elif tr.g < 1 << 15 and tr.v >= 16:
                 tr.v -= VGA_STEP
+                self.seen["step down"] += 1
                 tr.dir = 2
                 tr.hold = max(lat, 1) + SETTLE
 
@@ -129,8 +144,10 @@ class Model:
             if tr.dwell == dwell_cfg:
                 if tr.clip:
                     tr.v = max(tr.v - step, 0)
+                    self.seen["search down"] += 1
                 elif (line["dropout"] >> k) & 1:
                     tr.v = min(tr.v + step, 255)
+                    self.seen["search up"] += 1
                 tr.dwell = 0
                 tr.clip = 0
         else:
@@ -190,6 +207,9 @@ def build(seed, frames):
     loops = [loop_word(rng, latency[t]) for t in range(SLOTS)]
     cfgs = [int(rng.integers(160, 400)) | (int(rng.integers(8, 248)) << 16) for _ in range(SLOTS)]
     channels = [Channel(float(rng.uniform(20, 300)), latency[t]) for t in range(SLOTS)]
+    # track 0 starts far too weak and track 3 far too strong for the search
+    cfgs[0] = (cfgs[0] & 0x3FF) | (8 << 16)
+    cfgs[3] = (cfgs[3] & 0x3FF) | (248 << 16)
     enable_at = [int(rng.integers(2, 30)) for _ in range(SLOTS)]
     loop_at = [int(rng.integers(40, 120)) for _ in range(SLOTS)]
     acq_at = [int(rng.integers(500, 800)) for _ in range(SLOTS)]
@@ -279,7 +299,7 @@ def build(seed, frames):
         model.arrivals(line)
         channels[k].frame(model.tracks[k].v)
         expect.append((1, out, bus, [model.state_word(t) for t in range(SLOTS)]))
-    return stim, expect
+    return stim, expect, model.seen
 
 
 def main():
@@ -288,7 +308,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=3000)
     args = parser.parse_args()
-    stim, expect = build(args.seed, args.frames)
+    stim, expect, seen = build(args.seed, args.frames)
     folder = Path(args.dir)
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "config.txt").write_text(f"{len(stim):x}\n")
@@ -311,27 +331,12 @@ def main():
             check = check if cycle > 0 and expect[cycle - 1][0] else 0
             words = [check, *out, *bus, *state]
             handle.write(" ".join(f"{w:x}" for w in words) + "\n")
-    summary = summarize(expect)
+    summary = ", ".join(f"{name} {count}" for name, count in seen.items())
     (folder / "summary.txt").write_text(summary + "\n")
     print(summary)
-
-
-def summarize(expect):
-    steps = 0
-    moves = 0
-    previous = None
-    for check, _out, bus, state in expect:
-        if not check:
-            continue
-        if previous is not None:
-            for t in range(SLOTS):
-                before, after = previous[t] >> 16, state[t] >> 16
-                if abs(after - before) == VGA_STEP:
-                    steps += 1
-                elif after != before:
-                    moves += 1
-        previous = state
-    return f"VGA changes by 16: {steps}, other VGA changes: {moves}"
+    missing = [name for name in REQUIRED if seen[name] == 0]
+    if missing:
+        raise SystemExit(f"the case does not reach: {', '.join(missing)}")
 
 
 if __name__ == "__main__":
