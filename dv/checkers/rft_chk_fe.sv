@@ -11,7 +11,14 @@ module rft_chk_fe #(
     input logic [               15:0] fe_event,
     input logic [                1:0] fe_event_track,
     input logic [TRACKS_PER_LANE-1:0] fe_ta_active,
-    input logic [TRACKS_PER_LANE-1:0] fe_dropout_active
+    input logic [TRACKS_PER_LANE-1:0] fe_dropout_active,
+    input logic [                1:0] fe_slot_s4,
+    input logic                       fe_en_s4,
+    input logic                       fe_dc_loop_en_s4,
+    input logic [               23:0] fe_dc_next_s4,
+    input logic [                7:0] fe_code_s4,
+    input logic [                7:0] fe_code_next_s4,
+    input logic [                1:0] fe_hyst_s4
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -84,6 +91,44 @@ module rft_chk_fe #(
   assert property (@(posedge clk) disable iff (!rst_n) fe_event[EVT_DROPOUT] |->
                    fe_dropout_active[fe_track] && !chk_dropout_before[fe_track])
   else $error("dropout event without a rising dropout status");
+
+  // Offset code and hysteresis, from the estimate after each update. A slot
+  // is checked once the track has loaded OFS_INIT since reset, because only
+  // that load ties the code to the estimate.
+  logic [3:0] chk_loaded;
+  longint chk_estimate;
+  longint chk_hyst;
+  longint chk_code_new;
+  longint chk_code_old;
+  logic chk_in_new_band;
+  logic chk_in_old_band;
+  logic chk_loop_runs;
+
+  always_comb begin
+    chk_estimate = longint'($signed(fe_dc_next_s4));
+    chk_hyst = longint'(fe_hyst_s4) * 4096;
+    chk_code_new = longint'($signed(fe_code_next_s4));
+    chk_code_old = longint'($signed(fe_code_s4));
+    chk_in_new_band = chk_estimate >= chk_code_new * 65536 - chk_hyst &&
+        chk_estimate < (chk_code_new + 1) * 65536 + chk_hyst;
+    chk_in_old_band = chk_estimate >= chk_code_old * 65536 - chk_hyst &&
+        chk_estimate < (chk_code_old + 1) * 65536 + chk_hyst;
+    chk_loop_runs = fe_en_s4 && fe_dc_loop_en_s4 && chk_loaded[fe_slot_s4];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chk_loaded <= '0;
+    else if (!fe_en_s4 || !fe_dc_loop_en_s4) chk_loaded[fe_slot_s4] <= 1'b1;
+  end
+
+  a_code_band :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_loaded[fe_slot_s4] |-> chk_in_new_band)
+  else $error("offset code %0d does not cover the DC estimate", $signed(fe_code_next_s4));
+  a_code_hysteresis :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_loop_runs && fe_code_next_s4 != fe_code_s4 |->
+                   !chk_in_old_band && chk_code_new == chk_estimate >>> 16)
+  else $error("offset code moved while the estimate was inside its band");
 
   // status changes only in the track's own slot
   for (genvar t = 0; t < TPL; t++) begin : g_status
