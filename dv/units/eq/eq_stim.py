@@ -41,6 +41,8 @@ class Scenario:
         self.tdet_first = [0] * SLOTS
         self.tdet_off = [set() for _ in range(SLOTS)]
         self.accesses = []
+        self.ack_data = []
+        self.ack_cycles = []
         self.resets = set()
 
     def set_ctrl(self, slot, first, value, last=None):
@@ -60,7 +62,7 @@ class Scenario:
         cycles = RESET_CYCLES + self.frames * SLOTS + 2 * model.LATENCY
         stim_lines = []
         expect_lines = []
-        queue = sorted(self.accesses)
+        queue = sorted(self.accesses, key=lambda access: access[0])
         busy = False
         reset_age = 0
         stats = {"words": 0, "errors": 0, "reads": 0, "writes": 0, "acks": 0}
@@ -95,6 +97,8 @@ class Scenario:
             if seen[4]:
                 busy = False
                 stats["acks"] += 1
+                self.ack_data.append(seen[5])
+                self.ack_cycles.append(cycle)
             if in_reset:
                 busy = False
                 reset_age = 0
