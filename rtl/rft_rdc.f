@@ -9,6 +9,7 @@ lane/rft_itr_farrow.v
 lane/rft_itr_nco.v
 lane/rft_lane.v
 lane/rft_lregs.v
+lane/rft_lregs_count.v
 lane/rft_lregs_track.v
 lane/rft_segbuf.v
 lane/rft_sova.v

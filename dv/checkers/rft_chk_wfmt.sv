@@ -26,9 +26,10 @@ module rft_chk_wfmt #(
     for (int t = 0; t < TPL; t++) chk_write_en[t] = lregs_trk_ctrl[32*t+WRITE_EN];
   end
 
-  // the bus slot advances by one every cycle
+  // The bus slot advances by one every cycle. The reset is taken as sampled,
+  // because the synchronized reset rises at the edge that starts the check.
   a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 wb_track == 2'($past(wb_track) + 1));
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> wb_track == 2'($past(wb_track) + 1));
 
   // strobes only for built tracks, and nothing rides a cycle without a strobe
   a_strobe_track :

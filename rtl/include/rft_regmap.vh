@@ -90,8 +90,11 @@ localparam [31:0] MASK_PRE_CFG = 32'h0000_0000;
 localparam [31:0] RESET_PRE_CFG = 32'h0000_0000;
 localparam [31:0] MASK_WR_CFG = 32'h3FFF_0FFF;
 localparam [31:0] RESET_WR_CFG = 32'h2840_0000;
-localparam [31:0] MASK_WR_PERIOD = 32'h00FF_FFFF;
+localparam [31:0] MASK_WR_PERIOD = 32'h00FF_FF00;
 localparam [31:0] RESET_WR_PERIOD = 32'h0040_0000;
+
+// WR_PERIOD keeps bits 23:8 of the TRK_BIT_PERIOD format
+localparam integer WR_PERIOD_LSB = 8;
 
 // WR_CFG fields
 localparam integer F_WR_PRECOMP_LSB = 0;

@@ -1,8 +1,9 @@
 // Lane register block. A request from rft_ctrl is decoded in its first cycle
-// into one-hot selects that every track shares: track registers answer in the
-// next cycle, while the equalizer's and the detector's ranges are passed on
-// the unit register bus and answered when the unit acknowledges. One request
-// is outstanding at a time.
+// into one-hot selects that every track and the counter ring share: track
+// registers answer in the next cycle, a counter when its track passes the
+// head of the counter ring, and the equalizer's and the detector's ranges are
+// passed on the unit register bus and answered when the unit acknowledges.
+// One request is outstanding at a time.
 module rft_lregs #(
     parameter integer TRACKS_PER_LANE = 4,
     parameter integer FIR_TAPS = 10
@@ -184,9 +185,10 @@ module rft_lregs #(
   input wire [TPL*REG_W-1:0] agc_gain_state;
 
   wire    [TPL*REG_W-1:0] lregs_rdata_trk;
+  wire    [TPL*EVT_W-1:0] lregs_trk_event;
+  wire    [TRK_CNT_W-1:0] lregs_count_rdata;
   wire    [      TPL-1:0] lregs_irq_trk;
   reg     [  NUM_SEL-1:0] lregs_sel_s0;
-  reg     [    EVT_W-1:0] lregs_count_sel_s0;
   reg     [    REG_W-1:0] lregs_local_rdata_s0;
   reg     [  PHASE_W-1:0] lregs_phase_step_q;
   wire    [          1:0] lregs_owner_s0;
@@ -200,8 +202,10 @@ module rft_lregs #(
   wire                    lregs_write_s0;
   reg                     lregs_wait_eq;
   reg                     lregs_wait_sova;
+  reg                     lregs_wait_count;
+  wire                    lregs_count_read_s0;
+  wire                    lregs_count_ack;
   integer                 trk_index;
-  integer                 evt_index;
 
   // shared decode of the request in its first cycle
   always @(*) begin
@@ -238,9 +242,6 @@ module rft_lregs #(
     lregs_sel_s0[SEL_LOOP_GAIN] = (lreg_addr == R_TRK_LOOP_GAIN);
     lregs_sel_s0[SEL_COUNT] = (lreg_addr[REG_OFS_W-1:COUNT_BLOCK_LSB] ==
                                R_COUNT_BASE[REG_OFS_W-1:COUNT_BLOCK_LSB]);
-    for (evt_index = 0; evt_index < EVT_W; evt_index = evt_index + 1)
-    lregs_count_sel_s0[evt_index] =
-        (lreg_addr[COUNT_INDEX_LSB+:COUNT_INDEX_W] == evt_index[COUNT_INDEX_W-1:0]);
   end
 
   assign lregs_aligned_s0 = (lreg_addr[1:0] == 2'b00);
@@ -256,6 +257,8 @@ module rft_lregs #(
   assign lregs_owner_s0 = (!lregs_aligned_s0 || !lregs_track_ok_s0) ? OWNER_NONE :
       lregs_eq_range_s0 ? OWNER_EQ : lregs_sova_range_s0 ? OWNER_SOVA :
       lregs_local_hit_s0 ? OWNER_TRACK : OWNER_NONE;
+  assign lregs_count_read_s0 = lreg_req && !lreg_write && (lregs_owner_s0 == OWNER_TRACK) &&
+      lregs_sel_s0[SEL_COUNT];
   assign lregs_write_s0 = lreg_req && lreg_write && (lregs_owner_s0 == OWNER_TRACK) &&
       !lregs_refused_s0;
 
@@ -276,6 +279,7 @@ module rft_lregs #(
       lregs_ureg_wdata <= {REG_W{1'b0}};
       lregs_wait_eq <= 1'b0;
       lregs_wait_sova <= 1'b0;
+      lregs_wait_count <= 1'b0;
     end else begin
       lregs_ureg_req <= lreg_req && ((lregs_owner_s0 == OWNER_EQ) || (lregs_owner_s0 == OWNER_SOVA));
       if (lreg_req) begin
@@ -288,6 +292,8 @@ module rft_lregs #(
       else if (eq_reg_ack) lregs_wait_eq <= 1'b0;
       if (lreg_req && (lregs_owner_s0 == OWNER_SOVA)) lregs_wait_sova <= 1'b1;
       else if (sova_reg_ack) lregs_wait_sova <= 1'b0;
+      if (lregs_count_read_s0) lregs_wait_count <= 1'b1;
+      else if (lregs_count_ack) lregs_wait_count <= 1'b0;
     end
   end
 
@@ -300,7 +306,7 @@ module rft_lregs #(
     end else begin
       lreg_ack <= 1'b0;
       lreg_err <= 1'b0;
-      if (lreg_req && (lregs_owner_s0 == OWNER_TRACK)) begin
+      if (lreg_req && (lregs_owner_s0 == OWNER_TRACK) && !lregs_count_read_s0) begin
         lreg_ack   <= 1'b1;
         lreg_err   <= lregs_refused_s0;
         lreg_rdata <= lreg_write ? {REG_W{1'b0}} : lregs_local_rdata_s0;
@@ -311,6 +317,9 @@ module rft_lregs #(
       end else if (lregs_wait_eq && eq_reg_ack) begin
         lreg_ack   <= 1'b1;
         lreg_rdata <= lregs_ureg_write ? {REG_W{1'b0}} : eq_reg_rdata;
+      end else if (lregs_wait_count && lregs_count_ack) begin
+        lreg_ack   <= 1'b1;
+        lreg_rdata <= {{(REG_W - TRK_CNT_W) {1'b0}}, lregs_count_rdata};
       end else if (lregs_wait_sova && sova_reg_ack) begin
         lreg_ack   <= 1'b1;
         lreg_rdata <= lregs_ureg_write ? {REG_W{1'b0}} : sova_reg_rdata;
@@ -327,6 +336,23 @@ module rft_lregs #(
   end
 
   assign lregs_phase_step = {TPL{lregs_phase_step_q}};
+
+  // event counters of every track
+  rft_lregs_count #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cnt_event(lregs_trk_event),
+      .cnt_clear(lregs_write_s0 && lregs_sel_s0[SEL_COUNT]),
+      .cnt_clear_track(lreg_track),
+      .cnt_clear_code(lreg_addr[COUNT_INDEX_LSB+:COUNT_INDEX_W]),
+      .cnt_rd_req(lregs_count_read_s0),
+      .cnt_rd_track(lreg_track),
+      .cnt_rd_code(lreg_addr[COUNT_INDEX_LSB+:COUNT_INDEX_W]),
+      .cnt_rd_ack(lregs_count_ack),
+      .cnt_rdata(lregs_count_rdata)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lreg_irq <= 1'b0;
@@ -358,7 +384,6 @@ module rft_lregs #(
           .trk_wr_en(lregs_write_s0 && trk_sel),
           .trk_wr_sel(lregs_sel_s0),
           .trk_rd_sel(trk_rd_sel),
-          .trk_count_sel(lregs_count_sel_s0),
           .trk_wdata(lreg_wdata),
           .trk_rdata(lregs_rdata_trk[trk*REG_W+:REG_W]),
           .trk_ctrl(lregs_trk_ctrl[trk*REG_W+:REG_W]),
@@ -397,6 +422,7 @@ module rft_lregs #(
       );
 
       assign lregs_enable[trk] = lregs_trk_ctrl[trk*REG_W+F_CTRL_ENABLE];
+      assign lregs_trk_event[trk*EVT_W+:EVT_W] = trk_event;
     end
   endgenerate
 

@@ -1,4 +1,4 @@
-// Registers, event counters and interrupt status of one track. The register
+// Registers and interrupt status of one track. The register
 // selects are decoded once in rft_lregs and shared by every track, so a track
 // holds only its storage, its counters and an AND-OR read path that is zero
 // unless the track is read.
@@ -8,7 +8,6 @@ module rft_lregs_track (
     trk_wr_en,
     trk_wr_sel,
     trk_rd_sel,
-    trk_count_sel,
     trk_wdata,
     trk_rdata,
     trk_ctrl,
@@ -62,7 +61,6 @@ module rft_lregs_track (
   localparam integer GAIN_VGA_LSB = 16;
   localparam integer SECTOR_TRAIN_LSB = 16;
   localparam [PERIOD_W-1:0] PERIOD_RESET = 24'h400000;
-  localparam [TRK_CNT_W-1:0] CNT_MAX = {TRK_CNT_W{1'b1}};
 
   // reset values of the unit registers
   localparam [FE_DC_W-1:0] FE_DC_RESET = 16'h6A00;
@@ -84,7 +82,6 @@ module rft_lregs_track (
   input wire trk_wr_en;
   input wire [NUM_SEL-1:0] trk_wr_sel;
   input wire [NUM_SEL-1:0] trk_rd_sel;
-  input wire [EVT_W-1:0] trk_count_sel;
   input wire [REG_W-1:0] trk_wdata;
   output reg [REG_W-1:0] trk_rdata;
   output wire [REG_W-1:0] trk_ctrl;
@@ -119,44 +116,41 @@ module rft_lregs_track (
   input wire [REG_W-1:0] trk_status_in;
   input wire [PERIOD_W-1:0] trk_loop_freq;
   input wire [REG_W-1:0] trk_loop_gain;
-  output reg trk_irq;
+  output wire trk_irq;
 
-  reg     [      CTRL_BITS-1:0] trk_ctrl_q;
-  reg     [       PERIOD_W-1:0] trk_bit_period_q;
-  reg     [        PHASE_W-1:0] trk_start_phase_q;
-  reg     [        FE_DC_W-1:0] trk_fe_dc_q;
-  reg     [      FE_ASYM_W-1:0] trk_fe_asym_q;
-  reg     [       FE_DET_W-1:0] trk_fe_ta_q;
-  reg     [       FE_DET_W-1:0] trk_fe_dropout_q;
-  reg     [        FGAIN_W-1:0] trk_fine_gain_q;
-  reg     [          VGA_W-1:0] trk_vga_q;
-  reg     [      DET_CFG_W-1:0] trk_det_cfg_q;
-  reg     [        3*TGT_W-1:0] trk_det_target_q;
-  reg     [          REG_W-1:0] trk_sync_pattern_q;
-  reg     [          REG_W-1:0] trk_sync_cfg_q;
-  reg     [          REG_W-1:0] trk_resync_pattern_q;
-  reg     [          REG_W-1:0] trk_resync_cfg_q;
-  reg     [          ROW_W-1:0] trk_codewords_q;
-  reg     [        TRAIN_W-1:0] trk_train_len_q;
-  reg     [         MISS_W-1:0] trk_miss_limit_q;
-  reg     [          EVT_W-1:0] trk_irq_status_q;
-  reg     [          EVT_W-1:0] trk_irq_enable_q;
+  reg  [CTRL_BITS-1:0] trk_ctrl_q;
+  reg  [ PERIOD_W-1:0] trk_bit_period_q;
+  reg  [  PHASE_W-1:0] trk_start_phase_q;
+  reg  [  FE_DC_W-1:0] trk_fe_dc_q;
+  reg  [FE_ASYM_W-1:0] trk_fe_asym_q;
+  reg  [ FE_DET_W-1:0] trk_fe_ta_q;
+  reg  [ FE_DET_W-1:0] trk_fe_dropout_q;
+  reg  [  FGAIN_W-1:0] trk_fine_gain_q;
+  reg  [    VGA_W-1:0] trk_vga_q;
+  reg  [DET_CFG_W-1:0] trk_det_cfg_q;
+  reg  [  3*TGT_W-1:0] trk_det_target_q;
+  reg  [    REG_W-1:0] trk_sync_pattern_q;
+  reg  [    REG_W-1:0] trk_sync_cfg_q;
+  reg  [    REG_W-1:0] trk_resync_pattern_q;
+  reg  [    REG_W-1:0] trk_resync_cfg_q;
+  reg  [    ROW_W-1:0] trk_codewords_q;
+  reg  [  TRAIN_W-1:0] trk_train_len_q;
+  reg  [   MISS_W-1:0] trk_miss_limit_q;
+  reg  [    EVT_W-1:0] trk_irq_status_q;
+  reg  [    EVT_W-1:0] trk_irq_enable_q;
 
   // masked storage, bits outside the mask are constant zero
-  reg     [          REG_W-1:0] trk_agc_loop_q;
-  reg     [          REG_W-1:0] trk_itr_loop_q;
-  reg     [          REG_W-1:0] trk_itr_slip_q;
-  reg     [          REG_W-1:0] trk_eq_cfg_q;
-  reg     [          REG_W-1:0] trk_stat_cfg_q;
-  reg     [          REG_W-1:0] trk_pre_cfg_q;
-  reg     [          REG_W-1:0] trk_wr_cfg_q;
-  reg     [          REG_W-1:0] trk_wr_period_q;
+  reg  [    REG_W-1:0] trk_agc_loop_q;
+  reg  [    REG_W-1:0] trk_itr_loop_q;
+  reg  [    REG_W-1:0] trk_itr_slip_q;
+  reg  [    REG_W-1:0] trk_eq_cfg_q;
+  reg  [    REG_W-1:0] trk_stat_cfg_q;
+  reg  [    REG_W-1:0] trk_pre_cfg_q;
+  reg  [    REG_W-1:0] trk_wr_cfg_q;
+  reg  [    REG_W-1:0] trk_wr_period_q;
 
-  wire    [EVT_W*TRK_CNT_W-1:0] trk_count;
-  reg     [      TRK_CNT_W-1:0] trk_count_rdata;
-  integer                       cnt_index;
-  wire    [        NUM_SEL-1:0] trk_wr;
-  wire    [          EVT_W-1:0] trk_w1c;
+  wire [  NUM_SEL-1:0] trk_wr;
+  wire [    EVT_W-1:0] trk_w1c;
 
   // write strobes
   assign trk_wr  = trk_wr_sel & {NUM_SEL{trk_wr_en}};
@@ -254,40 +248,12 @@ module rft_lregs_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_irq_status_q <= {EVT_W{1'b0}};
-      trk_irq <= 1'b0;
     end else begin
       trk_irq_status_q <= (trk_irq_status_q & ~trk_w1c) | trk_event;
-      trk_irq <= |(trk_irq_status_q & trk_irq_enable_q);
     end
   end
 
-  // event counters, cleared by any write; an event in the clearing cycle counts
-  genvar evt;
-  generate
-    for (evt = 0; evt < EVT_W; evt = evt + 1) begin : g_count
-      wire                 cnt_clear = trk_wr[SEL_COUNT] && trk_count_sel[evt];
-      reg  [TRK_CNT_W-1:0] cnt_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cnt_q <= {TRK_CNT_W{1'b0}};
-        end else if (cnt_clear) begin
-          cnt_q <= {{(TRK_CNT_W - 1) {1'b0}}, trk_event[evt]};
-        end else if (trk_event[evt] && (cnt_q != CNT_MAX)) begin
-          cnt_q <= cnt_q + 1'b1;
-        end
-      end
-
-      assign trk_count[evt*TRK_CNT_W+:TRK_CNT_W] = cnt_q & {TRK_CNT_W{trk_count_sel[evt]}};
-    end
-  endgenerate
-
-  // counter read, one-hot
-  always @(*) begin
-    trk_count_rdata = {TRK_CNT_W{1'b0}};
-    for (cnt_index = 0; cnt_index < EVT_W; cnt_index = cnt_index + 1)
-    trk_count_rdata = trk_count_rdata | trk_count[cnt_index*TRK_CNT_W+:TRK_CNT_W];
-  end
+  assign trk_irq = |(trk_irq_status_q & trk_irq_enable_q);
 
   // read path, zero unless this track is read
   always @(*) begin
@@ -322,8 +288,6 @@ module rft_lregs_track (
     if (trk_rd_sel[SEL_LOOP_FREQ])
       trk_rdata[PERIOD_W-1:0] = trk_rdata[PERIOD_W-1:0] | trk_loop_freq;
     if (trk_rd_sel[SEL_LOOP_GAIN]) trk_rdata = trk_rdata | trk_loop_gain;
-    if (trk_rd_sel[SEL_COUNT])
-      trk_rdata[TRK_CNT_W-1:0] = trk_rdata[TRK_CNT_W-1:0] | trk_count_rdata;
   end
 
   // register images

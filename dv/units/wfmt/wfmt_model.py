@@ -15,7 +15,7 @@ def mark_len(cfg):
 
 def decode(regs):
     return {
-        "period": max(regs["wr_period"] & 0xFFFFFF, ONE),
+        "period": max(regs["wr_period"] & 0xFFFF00, ONE),
         "table": [(regs["wr_cfg"] >> (3 * i)) & 7 for i in range(4)],
         "pre_len": 4 * ((regs["wr_cfg"] >> 16) & 0xFF),
         "post_len": 4 * ((regs["wr_cfg"] >> 24) & 0x3F),
