@@ -6,6 +6,7 @@
 ../checkers/rft_chk_ctrl.sv
 ../checkers/rft_chk_lregs.sv
 ../checkers/rft_chk_wfmt.sv
+../checkers/rft_chk_lregs_count.sv
 ../checkers/rft_chk_fe.sv
 ../checkers/rft_chk_agc.sv
 ../checkers/rft_chk_tdet.sv
