@@ -136,7 +136,9 @@ bind rft_out rft_chk_top_stream u_chk_top_stream (.*);
 
 // memory addresses stay inside each array
 bind rft_ram_1r1w rft_chk_ram_1r1w #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .TILING_OK(TILING_OK)
 ) u_chk_ram (
     .clk    (clk),
     .wr_en  (wr_en),
@@ -146,7 +148,9 @@ bind rft_ram_1r1w rft_chk_ram_1r1w #(
 );
 
 bind rft_ram_1rw rft_chk_ram_1rw #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .TILING_OK(TILING_OK)
 ) u_chk_ram (
     .clk (clk),
     .en  (en),

@@ -123,6 +123,7 @@ module rft_wfmt #(
   reg     [       FRAME_LEN-1:0] wfmt_arm_all;
   reg     [       FRAME_LEN-1:0] wfmt_valid_all;
   reg     [       FRAME_LEN-1:0] wfmt_last_all;
+  reg     [       FRAME_LEN-1:0] wfmt_gate_all;
   reg     [FRAME_LEN*BYTE_W-1:0] wfmt_data_all;
   reg     [ FRAME_LEN*REG_W-1:0] wfmt_sync_all;
   reg     [ FRAME_LEN*REG_W-1:0] wfmt_sync_cfg_all;
@@ -219,6 +220,8 @@ module rft_wfmt #(
     wfmt_valid_all[TPL-1:0] = wr_tvalid;
     wfmt_last_all[TPL-1:0] = wr_tlast;
     wfmt_data_all[TPL*BYTE_W-1:0] = wr_tdata;
+    wfmt_gate_all = {FRAME_LEN{1'b0}};
+    wfmt_gate_all[TPL-1:0] = wb_gate;
     wfmt_sync_all[TPL*REG_W-1:0] = lregs_sync_pattern;
     wfmt_sync_cfg_all[TPL*REG_W-1:0] = lregs_sync_cfg;
     wfmt_resync_all[TPL*REG_W-1:0] = lregs_resync_pattern;
@@ -284,7 +287,7 @@ module rft_wfmt #(
     wfmt_emit = 1'b0;
     wfmt_next_flip = 1'b0;
     wfmt_underrun = 1'b0;
-    wfmt_gate_n = wb_gate_slot(wfmt_slot_q);
+    wfmt_gate_n = wfmt_gate_all[wfmt_slot_q];
     wfmt_gate_set = 1'b0;
 
     if (!wfmt_we_now) begin
@@ -371,7 +374,15 @@ module rft_wfmt #(
         end
         default: begin
           if (wfmt_count_h == 0) begin
-            wfmt_mode_n = next_mode(wfmt_mode_h, wfmt_row_h + 1'b1, wfmt_since_h + 1'b1);
+            wfmt_mode_n = next_mode(
+              wfmt_mode_h,
+              wfmt_row_h + 1'b1,
+              wfmt_since_h + 1'b1,
+              wfmt_codewords,
+              wfmt_m,
+              wfmt_train_len,
+              wfmt_post_len
+            );
             if (wfmt_mode_h == MODE_DATA) begin
               wfmt_row_n   = wfmt_row_h + 1'b1;
               wfmt_pad_n   = 1'b0;
@@ -405,33 +416,28 @@ module rft_wfmt #(
     input [MODE_W-1:0] mode;
     input [ROW_W-1:0] next_row;
     input [M_W-1:0] next_since;
+    input [ROW_W-1:0] codewords;
+    input [M_W-1:0] m;
+    input [COUNT_W-1:0] train_len;
+    input [WR_POST_LEN_W-1:0] post_len;
     reg [MODE_W-1:0] tail;
     reg [MODE_W-1:0] data;
     begin
-      tail = (wfmt_post_len != 0) ? MODE_POST : MODE_LAST;
-      data = (wfmt_codewords != 0) ? MODE_DATA : tail;
+      tail = (post_len != 0) ? MODE_POST : MODE_LAST;
+      data = (codewords != 0) ? MODE_DATA : tail;
       case (mode)
         MODE_PRE: next_mode = MODE_SYNC;
-        MODE_SYNC: next_mode = (wfmt_train_len != 0) ? MODE_TRAIN : data;
+        MODE_SYNC: next_mode = (train_len != 0) ? MODE_TRAIN : data;
         MODE_TRAIN: next_mode = data;
         MODE_DATA:
-        next_mode = (next_row == wfmt_codewords) ? tail :
-            ((wfmt_m != 0) && (next_since == wfmt_m)) ? MODE_MARK : MODE_DATA;
+        next_mode = (next_row == codewords) ? tail :
+            ((m != 0) && (next_since == m)) ? MODE_MARK : MODE_DATA;
         MODE_MARK: next_mode = MODE_DATA;
         default: next_mode = MODE_LAST;
       endcase
     end
   endfunction
 
-  function wb_gate_slot;
-    input [SLOT_W-1:0] slot;
-    reg [FRAME_LEN-1:0] gate_all;
-    begin
-      gate_all = {FRAME_LEN{1'b0}};
-      gate_all[TPL-1:0] = wb_gate;
-      wb_gate_slot = gate_all[slot];
-    end
-  endfunction
 
   // precompensation code of the cell that goes out
   always @(*) begin

@@ -1,9 +1,13 @@
 // Reset synchronizer with asynchronous assertion and synchronous release
 module rft_reset_sync (
-    input  wire clk,
-    input  wire rst_n_in,
-    output wire rst_n_out
+    clk,
+    rst_n_in,
+    rst_n_out
 );
+
+  input wire clk;
+  input wire rst_n_in;
+  output wire rst_n_out;
 
   localparam integer SYNC_STAGES = 2;
 

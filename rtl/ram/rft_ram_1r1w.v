@@ -8,22 +8,26 @@ module rft_ram_1r1w #(
     parameter integer WIDTH = 64,
     parameter integer FORCE_MACRO = 0
 ) (
-    input wire clk,
-
-    // write port
-    input wire                     wr_en,
-    input wire [$clog2(DEPTH)-1:0] wr_addr,
-    input wire [        WIDTH-1:0] wr_data,
-
-    // read port
-    input  wire                     rd_en,
-    input  wire [$clog2(DEPTH)-1:0] rd_addr,
-    output wire [        WIDTH-1:0] rd_data
+    clk,
+    wr_en,
+    wr_addr,
+    wr_data,
+    rd_en,
+    rd_addr,
+    rd_data
 );
 
   localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer MACRO_MIN_BITS = 4096;
   localparam integer MAX_TILES = 32;
+
+  input wire clk;
+  input wire wr_en;
+  input wire [ADDR_W-1:0] wr_addr;
+  input wire [WIDTH-1:0] wr_data;
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WIDTH-1:0] rd_data;
 
   // fakeregfile shapes, area in thousandths of a square micron
   localparam integer NUM_SHAPES = 3;
@@ -66,12 +70,16 @@ module rft_ram_1r1w #(
 
   `include "rft_ram_tiling.vh"
 
+  localparam [0:0] TILING_OK = (DEPTH >= 2) && (WIDTH >= 1) &&
+      ((USE_MACRO == 0) || (ROWS * COLS <= MAX_TILES));
+
   genvar row;
   genvar col;
 
   generate
-    if (DEPTH < 2 || WIDTH < 1 || (USE_MACRO != 0 && ROWS * COLS > MAX_TILES)) begin : g_unsupported
-      $error("rft_ram_1r1w: no macro tiling for %0d x %0d", DEPTH, WIDTH);
+    if (!TILING_OK) begin : g_unsupported
+      // No tiling fits: rd_data stays undriven, which the elaboration check
+      // reports, and the bound checker stops elaboration in simulation.
     end else if (USE_MACRO == 0) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;

@@ -8,17 +8,24 @@ module rft_ram_1rw #(
     parameter integer WIDTH = 64,
     parameter integer FORCE_MACRO = 0
 ) (
-    input  wire                     clk,
-    input  wire                     en,
-    input  wire                     we,
-    input  wire [$clog2(DEPTH)-1:0] addr,
-    input  wire [        WIDTH-1:0] wdata,
-    output wire [        WIDTH-1:0] rdata
+    clk,
+    en,
+    we,
+    addr,
+    wdata,
+    rdata
 );
 
   localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer MACRO_MIN_BITS = 4096;
   localparam integer MAX_TILES = 32;
+
+  input wire clk;
+  input wire en;
+  input wire we;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wdata;
+  output wire [WIDTH-1:0] rdata;
 
   // fakeram shapes, area in thousandths of a square micron
   localparam integer NUM_SHAPES = 15;
@@ -109,12 +116,16 @@ module rft_ram_1rw #(
 
   `include "rft_ram_tiling.vh"
 
+  localparam [0:0] TILING_OK = (DEPTH >= 2) && (WIDTH >= 1) &&
+      ((USE_MACRO == 0) || (ROWS * COLS <= MAX_TILES));
+
   genvar row;
   genvar col;
 
   generate
-    if (DEPTH < 2 || WIDTH < 1 || (USE_MACRO != 0 && ROWS * COLS > MAX_TILES)) begin : g_unsupported
-      $error("rft_ram_1rw: no macro tiling for %0d x %0d", DEPTH, WIDTH);
+    if (!TILING_OK) begin : g_unsupported
+      // No tiling fits: rdata stays undriven, which the elaboration check
+      // reports, and the bound checker stops elaboration in simulation.
     end else if (USE_MACRO == 0) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;

@@ -1,16 +1,27 @@
 // Simulation model of the fakeram7_2048x39 macro, written from its Liberty pins
 module fakeram7_2048x39 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [10:0] addr_in,
-    input  wire [38:0] wd_in,
-    output wire [38:0] rd_out
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
 );
 
+  localparam integer DEPTH = 2048;
+  localparam integer DATA_W = 39;
+  localparam integer ADDR_W = 11;
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [ADDR_W-1:0] addr_in;
+  input wire [DATA_W-1:0] wd_in;
+  output wire [DATA_W-1:0] rd_out;
+
   rft_sim_sram #(
-      .DEPTH(2048),
-      .WIDTH(39)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_model (
       .clk(clk),
       .ce_in(ce_in),

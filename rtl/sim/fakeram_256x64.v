@@ -1,16 +1,27 @@
 // Simulation model of the fakeram_256x64 macro, written from its Liberty pins
 module fakeram_256x64 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [ 7:0] addr_in,
-    input  wire [63:0] wd_in,
-    output wire [63:0] rd_out
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
 );
 
+  localparam integer DEPTH = 256;
+  localparam integer DATA_W = 64;
+  localparam integer ADDR_W = 8;
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [ADDR_W-1:0] addr_in;
+  input wire [DATA_W-1:0] wd_in;
+  output wire [DATA_W-1:0] rd_out;
+
   rft_sim_sram #(
-      .DEPTH(256),
-      .WIDTH(64)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_model (
       .clk(clk),
       .ce_in(ce_in),

@@ -1,16 +1,27 @@
 // Simulation model of the fakeram_32x46 macro, written from its Liberty pins
 module fakeram_32x46 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [ 4:0] addr_in,
-    input  wire [45:0] wd_in,
-    output wire [45:0] rd_out
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
 );
 
+  localparam integer DEPTH = 32;
+  localparam integer DATA_W = 46;
+  localparam integer ADDR_W = 5;
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [ADDR_W-1:0] addr_in;
+  input wire [DATA_W-1:0] wd_in;
+  output wire [DATA_W-1:0] rd_out;
+
   rft_sim_sram #(
-      .DEPTH(32),
-      .WIDTH(46)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_model (
       .clk(clk),
       .ce_in(ce_in),

@@ -1,19 +1,33 @@
 // Simulation model of the fakeregfile_32x46 macro, written from its Liberty pins
 module fakeregfile_32x46 (
-    input  wire        rclk,
-    input  wire        wclk,
-    input  wire        ren_in,
-    input  wire        wen_in,
-    input  wire [ 4:0] raddr_in,
-    input  wire [ 4:0] waddr_in,
-    input  wire [45:0] wdata_in,
-    input  wire [45:0] wmask_in,
-    output wire [45:0] rdata_out
+    rclk,
+    wclk,
+    ren_in,
+    wen_in,
+    raddr_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    rdata_out
 );
 
+  localparam integer DEPTH = 32;
+  localparam integer DATA_W = 46;
+  localparam integer ADDR_W = 5;
+
+  input wire rclk;
+  input wire wclk;
+  input wire ren_in;
+  input wire wen_in;
+  input wire [ADDR_W-1:0] raddr_in;
+  input wire [ADDR_W-1:0] waddr_in;
+  input wire [DATA_W-1:0] wdata_in;
+  input wire [DATA_W-1:0] wmask_in;
+  output wire [DATA_W-1:0] rdata_out;
+
   rft_sim_regfile #(
-      .DEPTH(32),
-      .WIDTH(46)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_model (
       .rclk(rclk),
       .wclk(wclk),

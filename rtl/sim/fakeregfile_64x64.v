@@ -1,19 +1,33 @@
 // Simulation model of the fakeregfile_64x64 macro, written from its Liberty pins
 module fakeregfile_64x64 (
-    input  wire        rclk,
-    input  wire        wclk,
-    input  wire        ren_in,
-    input  wire        wen_in,
-    input  wire [ 5:0] raddr_in,
-    input  wire [ 5:0] waddr_in,
-    input  wire [63:0] wdata_in,
-    input  wire [63:0] wmask_in,
-    output wire [63:0] rdata_out
+    rclk,
+    wclk,
+    ren_in,
+    wen_in,
+    raddr_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    rdata_out
 );
 
+  localparam integer DEPTH = 64;
+  localparam integer DATA_W = 64;
+  localparam integer ADDR_W = 6;
+
+  input wire rclk;
+  input wire wclk;
+  input wire ren_in;
+  input wire wen_in;
+  input wire [ADDR_W-1:0] raddr_in;
+  input wire [ADDR_W-1:0] waddr_in;
+  input wire [DATA_W-1:0] wdata_in;
+  input wire [DATA_W-1:0] wmask_in;
+  output wire [DATA_W-1:0] rdata_out;
+
   rft_sim_regfile #(
-      .DEPTH(64),
-      .WIDTH(64)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_model (
       .rclk(rclk),
       .wclk(wclk),

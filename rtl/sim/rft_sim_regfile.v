@@ -3,16 +3,28 @@ module rft_sim_regfile #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 64
 ) (
-    input  wire                     rclk,
-    input  wire                     wclk,
-    input  wire                     ren_in,
-    input  wire                     wen_in,
-    input  wire [$clog2(DEPTH)-1:0] raddr_in,
-    input  wire [$clog2(DEPTH)-1:0] waddr_in,
-    input  wire [        WIDTH-1:0] wdata_in,
-    input  wire [        WIDTH-1:0] wmask_in,
-    output reg  [        WIDTH-1:0] rdata_out
+    rclk,
+    wclk,
+    ren_in,
+    wen_in,
+    raddr_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    rdata_out
 );
+
+  localparam integer ADDR_W = $clog2(DEPTH);
+
+  input wire rclk;
+  input wire wclk;
+  input wire ren_in;
+  input wire wen_in;
+  input wire [ADDR_W-1:0] raddr_in;
+  input wire [ADDR_W-1:0] waddr_in;
+  input wire [WIDTH-1:0] wdata_in;
+  input wire [WIDTH-1:0] wmask_in;
+  output reg [WIDTH-1:0] rdata_out;
 
   reg     [WIDTH-1:0] mem  [0:DEPTH-1];
   integer             word;

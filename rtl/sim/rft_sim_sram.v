@@ -3,13 +3,22 @@ module rft_sim_sram #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 64
 ) (
-    input  wire                     clk,
-    input  wire                     ce_in,
-    input  wire                     we_in,
-    input  wire [$clog2(DEPTH)-1:0] addr_in,
-    input  wire [        WIDTH-1:0] wd_in,
-    output reg  [        WIDTH-1:0] rd_out
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
 );
+
+  localparam integer ADDR_W = $clog2(DEPTH);
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [ADDR_W-1:0] addr_in;
+  input wire [WIDTH-1:0] wd_in;
+  output reg [WIDTH-1:0] rd_out;
 
   reg     [WIDTH-1:0] mem  [0:DEPTH-1];
   integer             word;
