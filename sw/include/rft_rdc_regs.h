@@ -42,6 +42,8 @@
 #define RFT_PRE_CFG 0x068u
 #define RFT_WR_CFG 0x06Cu
 #define RFT_WR_PERIOD 0x070u
+#define RFT_TRK_LOOP_FREQ 0x074u
+#define RFT_TRK_LOOP_GAIN 0x078u
 #define RFT_COUNT_BASE 0x080u
 #define RFT_COUNT(event) (RFT_COUNT_BASE + 4u * (uint32_t)(event))
 #define RFT_FIR_COEF_BASE 0x100u
@@ -81,6 +83,8 @@
 #define RFT_STATUS_IN_SECTOR (1u << 4)
 #define RFT_STATUS_TA_ACTIVE (1u << 5)
 #define RFT_STATUS_DROPOUT_ACTIVE (1u << 6)
+#define RFT_STATUS_ACQUIRING (1u << 7)
+#define RFT_STATUS_LOCKED (1u << 8)
 #define RFT_STATUS_ROW(value) (((value) >> 16) & 0xFFFu)
 
 /* event codes: TRK_IRQ_STATUS bit, TRK_IRQ_ENABLE bit and COUNT index */
@@ -102,6 +106,9 @@ enum rft_event {
   RFT_EVT_UNDERRUN = 14,
   RFT_EVT_SINGULAR = 15
 };
+
+/* COUNT: 8 bits, saturating */
+#define RFT_COUNT_MAX 0xFFu
 
 /* FE_DC */
 #define RFT_FE_DC_OFS_INIT(code) ((uint32_t)(code) & 0xFFu)
@@ -139,6 +146,39 @@ enum rft_event {
 #define RFT_SECTOR_TRAIN_LEN(bits) (((uint32_t)(bits) & 0xFFFu) << 16)
 #define RFT_SECTOR_MISS_LIMIT(count) ((uint32_t)(count) & 0xFu)
 
+/* WR_CFG: precompensation table, preamble and postamble in units of 4 bits */
+#define RFT_WR_PRECOMP(index, code) (((uint32_t)(code) & 0x7u) << (3u * (uint32_t)(index)))
+#define RFT_WR_PRE_LEN(units) (((uint32_t)(units) & 0xFFu) << 16)
+#define RFT_WR_POST_LEN(units) (((uint32_t)(units) & 0x3Fu) << 24)
+
+/* WR_PERIOD: TRK_BIT_PERIOD format in frames, bits 7:0 not stored */
+#define RFT_WR_PERIOD_ONE 0x200000u
+
+/* TRK_LOOP_GAIN */
+#define RFT_LOOP_FINE_GAIN(value) ((value) & 0x3FFu)
+#define RFT_LOOP_VGA_CODE(value) (((value) >> 16) & 0xFFu)
+
+/* Implemented bits and reset values of the registers that are plain storage
+   for their unit */
+#define RFT_AGC_LOOP_MASK 0x00000000u
+#define RFT_AGC_LOOP_RESET 0x00000000u
+#define RFT_ITR_LOOP_MASK 0x00000000u
+#define RFT_ITR_LOOP_RESET 0x00000000u
+#define RFT_ITR_SLIP_MASK 0x00000000u
+#define RFT_ITR_SLIP_RESET 0x00000000u
+#define RFT_EQ_CFG_MASK 0x00000071u
+#define RFT_EQ_CFG_RESET 0x00000000u
+#define RFT_STAT_CFG_MASK 0x00000000u
+#define RFT_STAT_CFG_RESET 0x00000000u
+#define RFT_PRE_CFG_MASK 0x00000000u
+#define RFT_PRE_CFG_RESET 0x00000000u
+#define RFT_WR_CFG_MASK 0x3FFF0FFFu
+#define RFT_WR_CFG_RESET 0x28400000u
+#define RFT_WR_PERIOD_MASK 0x00FFFF00u
+#define RFT_WR_PERIOD_RESET 0x00400000u
+#define RFT_GLB_PPP_CFG_MASK 0x00000FFFu
+#define RFT_GLB_PPP_EVENT_MASK 0x0001FFFFu
+
 /* detector store weight */
 #define RFT_DET_WEIGHT(mant, shift) \
   (((uint32_t)(mant) & 0xFu) | (((uint32_t)(shift) & 0xFu) << 4))
@@ -156,6 +196,12 @@ enum rft_event {
 #define RFT_GLB_PPP_EVENT(index) (RFT_GLB_PPP_EVENT_BASE + 4u * (uint32_t)(index))
 #define RFT_GLB_ID_VALUE 0x52444301u
 #define RFT_GLB_NUM_PPP_EVENTS 8u
+
+/* GLB_PPP_CFG and GLB_PPP_EVENT */
+#define RFT_PPP_THRESHOLD(value) ((uint32_t)(value) & 0xFFu)
+#define RFT_PPP_CORRECTED_REL(value) (((uint32_t)(value) & 0xFu) << 8)
+#define RFT_PPP_EVENT(mask, signs) \
+  (((uint32_t)(mask) & 0xFFu) | (((uint32_t)(signs) & 0xFFu) << 8) | (1u << 16))
 
 /* TUSER of the soft-bit stream */
 #define RFT_TUSER_TRACK(tuser) ((tuser) & 0x1Fu)
