@@ -21,6 +21,7 @@ register, and the unit chapters give each unit's arithmetic bit for bit.
    units/frm
    units/segbuf
    units/out
+   units/wfmt
    memories
    verification
    model

@@ -142,7 +142,8 @@ units as one-cycle pulses in cycle S + 2. ``pready`` is high in cycle S + 3
 for a track register and in cycle S + 2 for a global register. FIR_COEF and
 the detector's registers are passed on to their unit in cycle S + 2, and their
 chapters give when the unit applies them.
-A read returns the value that the register held in cycle S + 1. Each unit
+A COUNT read takes up to three cycles longer (see the counters below). A
+read returns the value that the register held in cycle S + 1. Each unit
 chapter says in which of its pipeline stages it samples a register, and so in
 which slot a new value first acts.
 
@@ -428,11 +429,20 @@ Bit    Field          Meaning
 **TRK_IRQ_STATUS**, **TRK_IRQ_ENABLE** and **COUNT[e]** use the event codes
 below. An event sets its status bit and increments its 8-bit counter, which
 saturates at 0xFF and keeps that value until it is cleared. A status bit
-that is written with 1 in the same cycle as its event stays set. A counter
-that is written in the same cycle as its event reads 1 afterwards. An event
-reaches the status bit and the counter one cycle after its unit raises it,
-and the track's interrupt request follows one cycle later, so ``irq`` rises
-at most four cycles after the unit's event.
+that is written with 1 in the same cycle as its event stays set. An event
+that a unit raises in cycle e sets the status bit from cycle e + 1 on, and
+with the bit enabled ``irq`` is high from cycle e + 3 on.
+
+The counters of a lane's tracks share one set of incrementers, which serves
+each track once per frame. An event waits for its track's turn, so it
+reaches the counter within four cycles. A COUNT read is answered in the
+track's next turn, in cycle S + 1 to S + 4, and ``pready`` follows three
+cycles later, in cycle S + 4 to S + 7. The value includes every event raised
+up to cycle S + 1 and may include events of the next three cycles. A COUNT
+write clears the counter in the same turn, and an event that is still
+waiting then counts after the clear, so the counter reads 1. Every unit
+raises a given event of a track at most once per frame, which the design
+relies on and a bound checker asserts.
 
 Software is expected to read and clear the counters once per sector or at
 an interrupt. We keep them at 8 bits because a larger count carries no more
@@ -567,9 +577,9 @@ Bits   Field          Meaning
                       160 bits)
 ====== ============== ===================================================
 
-**WR_PERIOD** bits 23:0 hold the write bit period in frames, unsigned with
-21 fractional bits, as TRK_BIT_PERIOD (reset 0x400000, 41.67 Mb/s). A value
-below 0x200000 acts as 0x200000. The write formatter chapter gives the
+**WR_PERIOD** bits 23:8 hold the write bit period in frames, in the format
+of TRK_BIT_PERIOD with bits 7:0 left out, so bits 7:0 read as zero (reset
+0x400000, 41.67 Mb/s). A value below 0x200000 acts as 0x200000. The write formatter chapter gives the
 precompensation table, the sector layout and the bit timing.
 
 **TRK_LOOP_FREQ** bits 23:0 show the timing loop's current bit period, in the

@@ -109,14 +109,18 @@ Bit-cell timing
 Each track has a numerically controlled oscillator at its write bit rate.
 WR_PERIOD holds the bit period in frames (one frame is four clock cycles,
 12 ns) as an unsigned number with 21 fractional bits, in the format of
-TRK_BIT_PERIOD. A value below 1.0 (0x200000) acts as 1.0, so a track never
-gets more than one bit cell per frame. The write rates of 20 to 80 Mb/s need
-periods from 4.167 (0x855555) down to 1.042 (0x215555).
+TRK_BIT_PERIOD, of which bits 7:0 are not stored. A value below 1.0
+(0x200000) acts as 1.0, so a track never gets more than one bit cell per
+frame. The write rates of 20 to 80 Mb/s need periods from 4.167 (0x855500)
+down to 1.042 (0x215500). The 13 fractional bits that remain set the rate to
+within 1.2·10^−4 of a frame per bit, far closer than the tape speed.
 
 The track's accumulator ``acc`` is cleared at the start of a sector. In every
 later frame of the sector, in the track's slot, the formatter computes
-``sum = acc + 0x200000``. When ``sum`` ≥ P (P is WR_PERIOD after the clamp)
-the frame has a tick and ``acc = sum − P``, otherwise ``acc = sum``. Counting
+``sum = acc + 0x200000``. When ``sum`` ≥ P (P is WR_PERIOD with bits 7:0
+cleared, after the clamp) the frame has a tick and ``acc = sum − P``,
+otherwise ``acc = sum``. The hardware keeps ``acc`` without its eight zero
+low bits. Counting
 the start frame as frame 0, tick n therefore falls in frame
 
 f(n) = ⌈(n + 1)·P / 2^21⌉.
