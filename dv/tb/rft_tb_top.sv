@@ -241,6 +241,7 @@ module rft_tb_top #(
 
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
+  `include "rft_tb_tests_loops.svh"
 
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives
@@ -307,6 +308,20 @@ module rft_tb_top #(
           .track(u_dut.g_lane[lane].u_lane.u_eq.eq_track),
           .value(u_dut.g_lane[lane].u_lane.u_eq.eq_y),
           .flags(u_dut.g_lane[lane].u_lane.u_eq.eq_flags)
+      );
+
+      rft_tb_tdet_mon #(
+          .LANE(lane)
+      ) u_tdet_mon (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .cycle   (cycle),
+          .valid   (u_dut.g_lane[lane].u_lane.tdet_valid),
+          .track   (u_dut.g_lane[lane].u_lane.tdet_track),
+          .decision(u_dut.g_lane[lane].u_lane.tdet_bit),
+          .y       (u_dut.g_lane[lane].u_lane.tdet_y),
+          .s       (u_dut.g_lane[lane].u_lane.tdet_s),
+          .flags   (u_dut.g_lane[lane].u_lane.tdet_flags)
       );
 
       rft_tb_bmu_mon #(
