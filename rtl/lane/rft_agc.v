@@ -58,15 +58,15 @@ module rft_agc #(
   localparam integer CFG_VGA_LSB = 16;
   localparam integer SHIFT_W = 4;
   localparam integer LAT_W = 4;
-  localparam integer STEP_W = 4;
+  localparam integer AGC_STEP_W = 4;
   localparam integer DWELL_W = 8;
 
   // loop state
   localparam integer G_W = 18;
   localparam integer G_FRAC = 16;
   localparam integer ERR_W = 11;
-  localparam integer DELTA_W = ERR_W + G_FRAC;
-  localparam integer SUM_W = DELTA_W + 1;
+  localparam integer AGC_DELTA_W = ERR_W + G_FRAC;
+  localparam integer SUM_W = AGC_DELTA_W + 1;
   localparam integer HOLD_W = 7;
   localparam integer DIR_W = 2;
   localparam [DIR_W-1:0] DIR_NONE = 2'd0;
@@ -251,7 +251,7 @@ module rft_agc #(
   wire [SHIFT_W-1:0] agc_acq_shift_s1 = agc_loop_cfg_s1[F_AGC_ACQ_SHIFT_LSB+:SHIFT_W];
   wire [SHIFT_W-1:0] agc_trk_shift_s1 = agc_loop_cfg_s1[F_AGC_TRK_SHIFT_LSB+:SHIFT_W];
   wire [LAT_W-1:0] agc_latency_s1 = agc_loop_cfg_s1[F_AGC_VGA_LATENCY_LSB+:LAT_W];
-  wire [STEP_W-1:0] agc_search_step_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_STEP_LSB+:STEP_W];
+  wire [AGC_STEP_W-1:0] agc_search_step_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_STEP_LSB+:AGC_STEP_W];
   wire [DWELL_W-1:0] agc_dwell_cfg_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_DWELL_LSB+:DWELL_W];
   wire agc_loop_on_s1 = agc_en_s1 & agc_loop_en_s1;
 
@@ -298,10 +298,12 @@ module rft_agc #(
   wire agc_use_dd_s1 = agc_adapt_s1 & ~agc_acq_s1 & agc_dd_pend_s1;
   wire [ERR_W-1:0] agc_err_s1 = agc_use_da_s1 ? agc_da_err_s1 : agc_dd_err_s1;
   wire [SHIFT_W-1:0] agc_shift_s1 = agc_use_da_s1 ? agc_acq_shift_s1 : agc_trk_shift_s1;
-  wire signed [DELTA_W-1:0] agc_delta_s1 = $signed({agc_err_s1, {G_FRAC{1'b0}}}) >>> agc_shift_s1;
+  wire signed [AGC_DELTA_W-1:0] agc_delta_s1 = $signed(
+      {agc_err_s1, {G_FRAC{1'b0}}}
+  ) >>> agc_shift_s1;
   wire signed [SUM_W-1:0] agc_sum_s1 = $signed(
       {{(SUM_W - G_W) {1'b0}}, agc_g_old_s1}
-  ) - {agc_delta_s1[DELTA_W-1], agc_delta_s1};
+  ) - {agc_delta_s1[AGC_DELTA_W-1], agc_delta_s1};
   wire [G_W-1:0] agc_clamped_s1 = agc_sum_s1[SUM_W-1] ? {G_W{1'b0}} :
       (agc_sum_s1[SUM_W-2:G_W] != {(SUM_W - 1 - G_W) {1'b0}}) ? G_MAX : agc_sum_s1[G_W-1:0];
   wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
@@ -331,7 +333,7 @@ module rft_agc #(
   reg [DWELL_W-1:0] agc_dwell_inc_s2;
   reg agc_window_end_s2;
   reg agc_dropout_s2;
-  reg [STEP_W-1:0] agc_search_step_s2;
+  reg [AGC_STEP_W-1:0] agc_search_step_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,7 +353,7 @@ module rft_agc #(
       agc_dwell_inc_s2 <= {DWELL_W{1'b0}};
       agc_window_end_s2 <= 1'b0;
       agc_dropout_s2 <= 1'b0;
-      agc_search_step_s2 <= {STEP_W{1'b0}};
+      agc_search_step_s2 <= {AGC_STEP_W{1'b0}};
     end else begin
       agc_here_s2 <= agc_slot_used_s1;
       agc_track_s2 <= fe_track;
@@ -394,9 +396,9 @@ module rft_agc #(
       agc_hold_dec_s2;
 
   // 4. VGA range search
-  wire [VGA_W:0] agc_v_up_s2 = {1'b0, agc_v3_s2} + {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s2};
+  wire [VGA_W:0] agc_v_up_s2 = {1'b0, agc_v3_s2} + {{(VGA_W + 1 - AGC_STEP_W) {1'b0}}, agc_search_step_s2};
   wire [VGA_W:0] agc_v_down_s2 = {1'b0, agc_v3_s2} -
-      {{(VGA_W + 1 - STEP_W) {1'b0}}, agc_search_step_s2};
+      {{(VGA_W + 1 - AGC_STEP_W) {1'b0}}, agc_search_step_s2};
   reg [VGA_W-1:0] agc_v4_s2;
   always @(*) begin
     agc_v4_s2 = agc_v3_s2;

@@ -34,7 +34,7 @@ module rft_eq_lms #(
   localparam integer FRAC_W = 10;
   localparam integer ACC_W = COEF_W + FRAC_W;
   localparam integer PROD_W = ERR_W + X_W;
-  localparam integer DELTA_W = PROD_W;
+  localparam integer LMS_DELTA_W = PROD_W;
 
   input wire clk;
   input wire rst_n;
@@ -113,7 +113,7 @@ module rft_eq_lms #(
   end
 
   // rounding shift; the bit below the shift goes in as the carry of the add
-  reg [TAPS*DELTA_W-1:0] lms_delta_l2;
+  reg [TAPS*LMS_DELTA_W-1:0] lms_delta_l2;
   reg [TAPS-1:0] lms_round_l2;
 
   always @(*) begin : shift
@@ -126,7 +126,7 @@ module rft_eq_lms #(
     /* verilator lint_on UNUSEDSIGNAL */
     reg [EQ_STEP_W-1:0] amount;
     reg pair;
-    lms_delta_l2 = {(TAPS * DELTA_W) {1'b0}};
+    lms_delta_l2 = {(TAPS * LMS_DELTA_W) {1'b0}};
     lms_round_l2 = {TAPS{1'b0}};
     for (k = 0; k < TAPS; k = k + 1) begin
       pair = (k == PAIR_LOW) || (k == PAIR_HIGH);
@@ -142,7 +142,7 @@ module rft_eq_lms #(
         scaled = half >>> 1;
       end
       if (k != MAIN_TAP) begin
-        lms_delta_l2[k*DELTA_W+:DELTA_W] = scaled[DELTA_W-1:0];
+        lms_delta_l2[k*LMS_DELTA_W+:LMS_DELTA_W] = scaled[LMS_DELTA_W-1:0];
         lms_round_l2[k] = half[0];
       end
     end
@@ -159,9 +159,9 @@ module rft_eq_lms #(
       wire signed [ACC_W-1:0] acc = {
         lms_coef_l2[i*COEF_W+:COEF_W], lms_frac_l2[FRAC_TAP*FRAC_W+:FRAC_W]
       };
-      wire signed [DELTA_W-1:0] delta = lms_delta_l2[i*DELTA_W+:DELTA_W];
+      wire signed [LMS_DELTA_W-1:0] delta = lms_delta_l2[i*LMS_DELTA_W+:LMS_DELTA_W];
       wire signed [ACC_W:0] sum = {acc[ACC_W-1], acc} + {
-        {(ACC_W + 1 - DELTA_W) {delta[DELTA_W-1]}}, delta
+        {(ACC_W + 1 - LMS_DELTA_W) {delta[LMS_DELTA_W-1]}}, delta
       } + {{ACC_W{1'b0}}, lms_round_l2[i]};
       assign lms_sum_l2[i*(ACC_W+1)+:ACC_W+1] = sum;
       assign lms_over_l2[i] = sum[ACC_W] != sum[ACC_W-1];

@@ -52,7 +52,7 @@ module rft_stat #(
   localparam integer CTX_IDX_W = 4;
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
   localparam integer TGT3_W = 3 * TGT_W;
-  localparam integer DELTA_W = TGT_W + 1;
+  localparam integer TGT_DELTA_W = TGT_W + 1;
 
   // moments word and memory
   localparam integer NUM_FIELDS = 9;
@@ -624,8 +624,8 @@ module rft_stat #(
 
   // ---------------------------------------------------------------- target
 
-  reg [TPL*DELTA_W-1:0] stat_delta1;
-  reg [TPL*DELTA_W-1:0] stat_delta2;
+  reg [TPL*TGT_DELTA_W-1:0] stat_delta1;
+  reg [TPL*TGT_DELTA_W-1:0] stat_delta2;
   reg [TPL*REFRESH_W-1:0] stat_refresh;
   reg signed [ACC_W-1:0] stat_acc1_p2;
   reg signed [ACC_W-1:0] stat_acc2_p2;
@@ -677,24 +677,24 @@ module rft_stat #(
   reg stat_turn_pend;
   reg [CTX_IDX_W-1:0] stat_turn_ctx;
   reg [MOM_W-1:0] stat_turn_mom;
-  reg [DELTA_W-1:0] stat_turn_delta1;
-  reg [DELTA_W-1:0] stat_turn_delta2;
+  reg [TGT_DELTA_W-1:0] stat_turn_delta1;
+  reg [TGT_DELTA_W-1:0] stat_turn_delta2;
 
   always @* begin
     stat_turn_refresh = {REFRESH_W{1'b0}};
     stat_turn_pend = 1'b0;
     stat_turn_ctx = {CTX_IDX_W{1'b0}};
     stat_turn_mom = {MOM_W{1'b0}};
-    stat_turn_delta1 = {DELTA_W{1'b0}};
-    stat_turn_delta2 = {DELTA_W{1'b0}};
+    stat_turn_delta1 = {TGT_DELTA_W{1'b0}};
+    stat_turn_delta2 = {TGT_DELTA_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_turn == trk[SLOT_W-1:0]) begin
         stat_turn_refresh = stat_refresh[trk*REFRESH_W+:REFRESH_W];
         stat_turn_pend = stat_pend_valid[trk];
         stat_turn_ctx = stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W];
         stat_turn_mom = stat_pend_mom[trk*MOM_W+:MOM_W];
-        stat_turn_delta1 = stat_delta1[trk*DELTA_W+:DELTA_W];
-        stat_turn_delta2 = stat_delta2[trk*DELTA_W+:DELTA_W];
+        stat_turn_delta1 = stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W];
+        stat_turn_delta2 = stat_delta2[trk*TGT_DELTA_W+:TGT_DELTA_W];
       end
     end
   end
@@ -722,8 +722,8 @@ module rft_stat #(
       stat_acc2 <= {(TPL * ACC_W) {1'b0}};
       stat_tgt1 <= {(TPL * TGT_W) {1'b0}};
       stat_tgt2 <= {(TPL * TGT_W) {1'b0}};
-      stat_delta1 <= {(TPL * DELTA_W) {1'b0}};
-      stat_delta2 <= {(TPL * DELTA_W) {1'b0}};
+      stat_delta1 <= {(TPL * TGT_DELTA_W) {1'b0}};
+      stat_delta2 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_refresh <= {(TPL * REFRESH_W) {1'b0}};
       stat_pend_valid <= {TPL{1'b0}};
       stat_pend_ctx <= {(TPL * CTX_IDX_W) {1'b0}};
@@ -739,8 +739,8 @@ module rft_stat #(
           };
           stat_tgt1[trk*TGT_W+:TGT_W] <= lregs_det_target[trk*REG_W+TGT_W+:TGT_W];
           stat_tgt2[trk*TGT_W+:TGT_W] <= lregs_det_target[trk*REG_W+2*TGT_W+:TGT_W];
-          stat_delta1[trk*DELTA_W+:DELTA_W] <= {DELTA_W{1'b0}};
-          stat_delta2[trk*DELTA_W+:DELTA_W] <= {DELTA_W{1'b0}};
+          stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {TGT_DELTA_W{1'b0}};
+          stat_delta2[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {TGT_DELTA_W{1'b0}};
         end else begin
           if (stat_lms_p2 && (stat_track_p2 == trk[SLOT_W-1:0])) begin
             stat_acc1[trk*ACC_W+:ACC_W] <= lms_step(
@@ -753,9 +753,9 @@ module rft_stat #(
           if (stat_commit_p3 && (stat_track_p3 == trk[SLOT_W-1:0])) begin
             stat_tgt1[trk*TGT_W+:TGT_W] <= stat_new1_p3;
             stat_tgt2[trk*TGT_W+:TGT_W] <= stat_new2_p3;
-            stat_delta1[trk*DELTA_W+:DELTA_W] <= {stat_new1_p3[TGT_W-1], stat_new1_p3} -
+            stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {stat_new1_p3[TGT_W-1], stat_new1_p3} -
                 {stat_old1_p3[TGT_W-1], stat_old1_p3};
-            stat_delta2[trk*DELTA_W+:DELTA_W] <= {stat_new2_p3[TGT_W-1], stat_new2_p3} -
+            stat_delta2[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {stat_new2_p3[TGT_W-1], stat_new2_p3} -
                 {stat_old2_p3[TGT_W-1], stat_old2_p3};
           end
         end

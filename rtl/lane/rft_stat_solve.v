@@ -45,7 +45,7 @@ module rft_stat_solve #(
   localparam integer CTX_IDX_W = 4;
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
   localparam integer TGT3_W = 3 * TGT_W;
-  localparam integer DELTA_W = TGT_W + 1;
+  localparam integer TGT_DELTA_W = TGT_W + 1;
 
   // moments word
   localparam integer MEAN_W = 16;
@@ -104,8 +104,8 @@ module rft_stat_solve #(
   input wire job_refresh;
   input wire [CTX_IDX_W-1:0] job_ctx;
   input wire [MOM_W-1:0] job_moments;
-  input wire [DELTA_W-1:0] job_delta1;
-  input wire [DELTA_W-1:0] job_delta2;
+  input wire [TGT_DELTA_W-1:0] job_delta1;
+  input wire [TGT_DELTA_W-1:0] job_delta2;
   input wire [TPL*TGT3_W-1:0] stat_commit_target;
   input wire [TPL-1:0] lregs_ctx_reset;
   input wire [PRED_W-1:0] pstore_stat_p1;
@@ -265,19 +265,19 @@ module rft_stat_solve #(
   reg signed [MEAN_W-1:0] solve_mean0_s1, solve_mean1_s1, solve_mean2_s1;
   reg signed [SQ_W-1:0] solve_sq00_s1, solve_sq01_s1, solve_sq02_s1;
   reg signed [SQ_W-1:0] solve_sq11_s1, solve_sq12_s1, solve_sq22_s1;
-  reg signed [DELTA_W-1:0] solve_delta1_s1, solve_delta2_s1;
+  reg signed [TGT_DELTA_W-1:0] solve_delta1_s1, solve_delta2_s1;
 
   reg signed [OP_W-1:0] solve_m0_s2, solve_m1_s2, solve_m2_s2;
   reg signed [SQ_W-1:0] solve_sq00_s2, solve_sq01_s2, solve_sq02_s2;
   reg signed [SQ_W-1:0] solve_sq11_s2, solve_sq12_s2, solve_sq22_s2;
-  reg signed [DELTA_W-1:0] solve_delta1_s2, solve_delta2_s2;
+  reg signed [TGT_DELTA_W-1:0] solve_delta1_s2, solve_delta2_s2;
 
   // means and second moments ride along until their stage
   reg signed [OP_W-1:0] solve_m0_q[3:18];
   reg signed [OP_W-1:0] solve_m1_q[3:18];
   reg signed [OP_W-1:0] solve_m2_q[3:18];
-  reg signed [DELTA_W-1:0] solve_delta1_q[3:17];
-  reg signed [DELTA_W-1:0] solve_delta2_q[3:17];
+  reg signed [TGT_DELTA_W-1:0] solve_delta1_q[3:17];
+  reg signed [TGT_DELTA_W-1:0] solve_delta2_q[3:17];
   reg signed [SQ_W-1:0] solve_sq00_s3;
   reg signed [SQ_W-1:0] solve_sq11_s3, solve_sq11_s4;
   reg signed [SQ_W-1:0] solve_sq22_s3, solve_sq22_s4, solve_sq22_s5;
@@ -321,7 +321,7 @@ module rft_stat_solve #(
   reg signed [PRED_W-1:0] solve_tap2_ref_s17;
   reg signed [SPROD_W-1:0] solve_u1_s18, solve_u1_s19, solve_u2_s19;
   reg signed [SVAL_W-1:0] solve_sa_s18, solve_sb_s18, solve_sc_s18;
-  reg signed [DELTA_W-1:0] solve_sd_s18;
+  reg signed [TGT_DELTA_W-1:0] solve_sd_s18;
   reg signed [SMALL_W-1:0] solve_x1_s19;
   reg signed [SMALL_W-1:0] solve_x2_s19, solve_x2_s20;
   reg signed [SMALL_W-1:0] solve_x3_s19, solve_x3_s20, solve_x3_s21, solve_x3_s22;
@@ -457,7 +457,7 @@ module rft_stat_solve #(
   );
 
   // stage 17: target terms of the context, or of the target change on a refresh
-  reg signed [DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
+  reg signed [TGT_DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
   reg [TGT3_W-1:0] solve_tgt_s17;
   integer trk;
 
@@ -467,7 +467,7 @@ module rft_stat_solve #(
       if (solve_trk_s17 == trk[SLOT_W-1:0]) solve_tgt_s17 = stat_commit_target[trk*TGT3_W+:TGT3_W];
     end
     if (solve_ref_s17) begin
-      solve_tx0 = {DELTA_W{1'b0}};
+      solve_tx0 = {TGT_DELTA_W{1'b0}};
       solve_tx1 = solve_delta1_q[17];
       solve_tx2 = solve_delta2_q[17];
     end else begin
@@ -479,10 +479,10 @@ module rft_stat_solve #(
 
   function signed [SVAL_W-1:0] signed_term;
     input bit_value;
-    input signed [DELTA_W-1:0] value;
+    input signed [TGT_DELTA_W-1:0] value;
     begin
-      signed_term = bit_value ? {{(SVAL_W - DELTA_W) {value[DELTA_W-1]}}, value} :
-          -{{(SVAL_W - DELTA_W) {value[DELTA_W-1]}}, value};
+      signed_term = bit_value ? {{(SVAL_W - TGT_DELTA_W) {value[TGT_DELTA_W-1]}}, value} :
+          -{{(SVAL_W - TGT_DELTA_W) {value[TGT_DELTA_W-1]}}, value};
     end
   endfunction
 
@@ -526,7 +526,7 @@ module rft_stat_solve #(
     {(SMALL_W - SVAL_W - 6) {solve_sc_s18[SVAL_W-1]}}, solve_sc_s18, 6'd0
   };
   wire signed [SMALL_W-1:0] solve_sd64 = {
-    {(SMALL_W - DELTA_W - 6) {solve_sd_s18[DELTA_W-1]}}, solve_sd_s18, 6'd0
+    {(SMALL_W - TGT_DELTA_W - 6) {solve_sd_s18[TGT_DELTA_W-1]}}, solve_sd_s18, 6'd0
   };
   wire signed [SMALL_W-1:0] solve_x0 = solve_sa64 + (solve_ref_s18 ? {SMALL_W{1'b0}} : solve_m0_wide);
 

@@ -32,7 +32,7 @@ module rft_tdet #(
   localparam integer REG_W = 32;
 
   // trellis
-  localparam integer NUM_STATES = 4;
+  localparam integer TDET_STATES = 4;
   localparam integer NUM_BRANCHES = 8;
   localparam integer SURV_W = TDET_DELAY;
 
@@ -40,8 +40,8 @@ module rft_tdet #(
   // because two states meet within two steps and candidates are compared by
   // the sign of their wrapped difference.
   localparam integer PM_W = 17;
-  localparam integer PM_ALL_W = NUM_STATES * PM_W;
-  localparam integer SURV_ALL_W = NUM_STATES * SURV_W;
+  localparam integer PM_ALL_W = TDET_STATES * PM_W;
+  localparam integer SURV_ALL_W = TDET_STATES * SURV_W;
 
   // branch metric: |e| saturated to 7 bits, squared
   localparam integer ERR_W = 11;
@@ -232,7 +232,7 @@ module rft_tdet #(
   reg pick_high;
   reg [SURV_W-2:0] surv_pred;
   always @(*) begin
-    for (state = 0; state < NUM_STATES; state = state + 1) begin
+    for (state = 0; state < TDET_STATES; state = state + 1) begin
       pred_low = {state[0], 1'b0};
       pred_high = {state[0], 1'b1};
       cand_low = tdet_pm_old_s2[pred_low*PM_W+:PM_W] +

@@ -49,8 +49,8 @@ module rft_wfmt #(
   localparam integer M_LSB = 16;
   localparam integer TRAIN_LSB = 16;
   localparam integer HIST_W = 3;
-  localparam integer STEP_W = PERIOD_W - WR_PERIOD_LSB;
-  localparam integer ACC_W = STEP_W + 1;
+  localparam integer WFMT_STEP_W = PERIOD_W - WR_PERIOD_LSB;
+  localparam integer ACC_W = WFMT_STEP_W + 1;
   localparam integer ONE_LSB = PERIOD_FRAC - WR_PERIOD_LSB;
   localparam integer TABLE_W = 4 * PRECOMP_W;
 
@@ -68,7 +68,7 @@ module rft_wfmt #(
 
   localparam [COUNT_W-1:0] CW_LAST_BIT = 12'd63;
   localparam [FILL_W-1:0] FILL_FULL = 2'd2;
-  localparam [STEP_W-1:0] PERIOD_ONE = 16'h2000;
+  localparam [WFMT_STEP_W-1:0] PERIOD_ONE = 16'h2000;
   localparam [MARK_LEN_W-1:0] MARK_MAX = 6'd32;
   localparam [COUNT_W-1:0] MARK_MAX_LOAD = 12'd31;
   localparam [ACC_W-1:0] ACC_ONE = 17'h02000;
@@ -103,7 +103,7 @@ module rft_wfmt #(
   reg     [             M_W-1:0] wfmt_since_q                                 [0:FRAME_LEN-1];
   reg     [    TRAIN_LFSR_W-1:0] wfmt_lfsr_q                                  [0:FRAME_LEN-1];
   reg                            wfmt_parity_q                                [0:FRAME_LEN-1];
-  reg     [          STEP_W-1:0] wfmt_acc_q                                   [0:FRAME_LEN-1];
+  reg     [     WFMT_STEP_W-1:0] wfmt_acc_q                                   [0:FRAME_LEN-1];
   reg     [          BYTE_W-1:0] wfmt_byte_a_q                                [0:FRAME_LEN-1];
   reg     [          BYTE_W-1:0] wfmt_byte_b_q                                [0:FRAME_LEN-1];
   reg     [          FILL_W-1:0] wfmt_fill_q                                  [0:FRAME_LEN-1];
@@ -139,7 +139,7 @@ module rft_wfmt #(
   wire    [           ROW_W-1:0] wfmt_row_h = wfmt_row_q[FRAME_LEN-1];
   wire    [             M_W-1:0] wfmt_since_h = wfmt_since_q[FRAME_LEN-1];
   wire    [    TRAIN_LFSR_W-1:0] wfmt_lfsr_h = wfmt_lfsr_q[FRAME_LEN-1];
-  wire    [          STEP_W-1:0] wfmt_acc_h = wfmt_acc_q[FRAME_LEN-1];
+  wire    [     WFMT_STEP_W-1:0] wfmt_acc_h = wfmt_acc_q[FRAME_LEN-1];
   wire    [          BYTE_W-1:0] wfmt_byte_a_h = wfmt_byte_a_q[FRAME_LEN-1];
   wire    [          BYTE_W-1:0] wfmt_byte_b_h = wfmt_byte_b_q[FRAME_LEN-1];
   wire    [          FILL_W-1:0] wfmt_fill_h = wfmt_fill_q[FRAME_LEN-1];
@@ -149,7 +149,7 @@ module rft_wfmt #(
   wire                           wfmt_we_now;
   wire                           wfmt_start;
   wire                           wfmt_active;
-  wire    [          STEP_W-1:0] wfmt_period;
+  wire    [     WFMT_STEP_W-1:0] wfmt_period;
   wire    [           ACC_W-1:0] wfmt_sum;
   wire    [           ACC_W-1:0] wfmt_rest;
   wire                           wfmt_tick;
@@ -180,7 +180,7 @@ module rft_wfmt #(
   reg     [             M_W-1:0] wfmt_since_n;
   reg     [    TRAIN_LFSR_W-1:0] wfmt_lfsr_n;
   reg                            wfmt_parity_n;
-  reg     [          STEP_W-1:0] wfmt_acc_n;
+  reg     [     WFMT_STEP_W-1:0] wfmt_acc_n;
   reg     [          BYTE_W-1:0] wfmt_byte_a_n;
   reg     [          BYTE_W-1:0] wfmt_byte_b_n;
   reg     [          FILL_W-1:0] wfmt_fill_n;
@@ -242,7 +242,7 @@ module rft_wfmt #(
   assign wfmt_pre_len = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_PRE_LEN_LSB+:WR_PRE_LEN_W];
   assign wfmt_post_len = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_POST_LEN_LSB+:WR_POST_LEN_W];
   assign wfmt_table = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_PRECOMP_LSB+:TABLE_W];
-  assign wfmt_period = wfmt_period_all[wfmt_slot_q*REG_W+WR_PERIOD_LSB+:STEP_W];
+  assign wfmt_period = wfmt_period_all[wfmt_slot_q*REG_W+WR_PERIOD_LSB+:WFMT_STEP_W];
 
   // A mark length of 0 or above 32 is a 32-bit mark, as in the framing unit.
   assign wfmt_sync_load = ((wfmt_sync_len == 0) || (wfmt_sync_len > MARK_MAX)) ? MARK_MAX_LOAD :
@@ -258,7 +258,7 @@ module rft_wfmt #(
                                       wfmt_pend_q[wfmt_slot_q]);
   assign wfmt_active = wfmt_we_now && (wfmt_mode_h != MODE_IDLE);
   assign wfmt_sum = {1'b0, wfmt_acc_h} + ACC_ONE;
-  assign wfmt_rest = wfmt_sum - {1'b0, (wfmt_period[STEP_W-1:ONE_LSB] == 0) ? PERIOD_ONE :
+  assign wfmt_rest = wfmt_sum - {1'b0, (wfmt_period[WFMT_STEP_W-1:ONE_LSB] == 0) ? PERIOD_ONE :
                                        wfmt_period};
   assign wfmt_tick = wfmt_active && !wfmt_start && !wfmt_rest[ACC_W-1];
 
@@ -293,7 +293,7 @@ module rft_wfmt #(
     if (!wfmt_we_now) begin
       // writer disabled: idle and empty
       wfmt_mode_n = MODE_IDLE;
-      wfmt_acc_n = {STEP_W{1'b0}};
+      wfmt_acc_n = {WFMT_STEP_W{1'b0}};
       wfmt_fill_n = {FILL_W{1'b0}};
       wfmt_bit_idx_n = {BIT_IDX_W{1'b0}};
       wfmt_ended_n = 1'b0;
@@ -307,7 +307,7 @@ module rft_wfmt #(
       wfmt_since_n = {M_W{1'b0}};
       wfmt_lfsr_n = TRAIN_LFSR_SEED;
       wfmt_parity_n = 1'b0;
-      wfmt_acc_n = {STEP_W{1'b0}};
+      wfmt_acc_n = {WFMT_STEP_W{1'b0}};
       wfmt_pad_n = 1'b0;
       wfmt_ended_n = 1'b0;
       wfmt_hist_n = {HIST_W{1'b0}};
@@ -319,7 +319,7 @@ module rft_wfmt #(
         wfmt_bit_idx_n = {BIT_IDX_W{1'b0}};
       end
     end else if (wfmt_active) begin
-      wfmt_acc_n = wfmt_tick ? wfmt_rest[STEP_W-1:0] : wfmt_sum[STEP_W-1:0];
+      wfmt_acc_n = wfmt_tick ? wfmt_rest[WFMT_STEP_W-1:0] : wfmt_sum[WFMT_STEP_W-1:0];
     end
 
     if (wfmt_tick) begin
@@ -465,7 +465,7 @@ module rft_wfmt #(
         wfmt_since_q[idx] <= {M_W{1'b0}};
         wfmt_lfsr_q[idx] <= TRAIN_LFSR_SEED;
         wfmt_parity_q[idx] <= 1'b0;
-        wfmt_acc_q[idx] <= {STEP_W{1'b0}};
+        wfmt_acc_q[idx] <= {WFMT_STEP_W{1'b0}};
         wfmt_byte_a_q[idx] <= {BYTE_W{1'b0}};
         wfmt_byte_b_q[idx] <= {BYTE_W{1'b0}};
         wfmt_fill_q[idx] <= {FILL_W{1'b0}};

@@ -43,7 +43,7 @@ module rft_ctrl #(
   localparam integer REG_W = APB_DATA_W;
   localparam integer LANE_SEL_W = 3;
   localparam integer MAX_LANES = 8;
-  localparam integer PPP_EVENT_W = 17;
+  localparam integer PPP_EVENT_REG_W = 17;
   localparam integer PPP_INDEX_LSB = 2;
   localparam integer PPP_INDEX_W = 3;
   localparam integer PPP_BLOCK_LSB = PPP_INDEX_LSB + PPP_INDEX_W;
@@ -86,39 +86,39 @@ module rft_ctrl #(
   output wire [NUM_PPP_EVENTS*REG_W-1:0] ctrl_ppp_event_list;
   output reg irq;
 
-  reg     [             1:0] ctrl_state;
-  reg     [  LANE_SEL_W-1:0] ctrl_lane_s1;
-  reg     [   REG_OFS_W-1:0] ctrl_offset_s1;
-  reg                        ctrl_write_s1;
-  reg     [ PPP_EVENT_W-1:0] ctrl_wdata_s1;
-  reg                        ctrl_global_s1;
+  reg     [                1:0] ctrl_state;
+  reg     [     LANE_SEL_W-1:0] ctrl_lane_s1;
+  reg     [      REG_OFS_W-1:0] ctrl_offset_s1;
+  reg                           ctrl_write_s1;
+  reg     [PPP_EVENT_REG_W-1:0] ctrl_wdata_s1;
+  reg                           ctrl_global_s1;
 
   // global registers
-  reg     [SKEW_LIMIT_W-1:0] ctrl_skew_limit;
-  reg                        ctrl_irq_status;
-  reg                        ctrl_irq_enable;
-  reg     [       CNT_W-1:0] ctrl_overflow_count;
-  reg     [       REG_W-1:0] ctrl_ppp_cfg_q;
-  reg     [       REG_W-1:0] ctrl_ppp_event_q    [0:NUM_PPP_EVENTS-1];
+  reg     [   SKEW_LIMIT_W-1:0] ctrl_skew_limit;
+  reg                           ctrl_irq_status;
+  reg                           ctrl_irq_enable;
+  reg     [          CNT_W-1:0] ctrl_overflow_count;
+  reg     [          REG_W-1:0] ctrl_ppp_cfg_q;
+  reg     [          REG_W-1:0] ctrl_ppp_event_q    [0:NUM_PPP_EVENTS-1];
 
-  wire                       ctrl_setup;
-  wire    [ADDR_BLOCK_W-1:0] ctrl_block;
-  wire    [      SLOT_W-1:0] ctrl_track;
-  wire                       ctrl_lane_ok;
-  wire                       ctrl_global_ok;
-  wire                       ctrl_global_wr;
-  wire                       ctrl_ppp_event_sel;
-  reg     [       REG_W-1:0] ctrl_global_rdata;
-  reg                        ctrl_global_hit;
-  wire                       ctrl_lane_ack;
-  wire    [       REG_W-1:0] ctrl_lane_rdata;
-  wire                       ctrl_lane_err;
-  wire    [   SUMMARY_W-1:0] ctrl_summary;
-  reg     [          NL-1:0] ctrl_lane_sel;
-  reg     [   MAX_LANES-1:0] ctrl_lane_irq_all;
-  wire    [ PPP_INDEX_W-1:0] ctrl_ppp_index;
-  integer                    lane;
-  integer                    evt;
+  wire                          ctrl_setup;
+  wire    [   ADDR_BLOCK_W-1:0] ctrl_block;
+  wire    [         SLOT_W-1:0] ctrl_track;
+  wire                          ctrl_lane_ok;
+  wire                          ctrl_global_ok;
+  wire                          ctrl_global_wr;
+  wire                          ctrl_ppp_event_sel;
+  reg     [          REG_W-1:0] ctrl_global_rdata;
+  reg                           ctrl_global_hit;
+  wire                          ctrl_lane_ack;
+  wire    [          REG_W-1:0] ctrl_lane_rdata;
+  wire                          ctrl_lane_err;
+  wire    [      SUMMARY_W-1:0] ctrl_summary;
+  reg     [             NL-1:0] ctrl_lane_sel;
+  reg     [      MAX_LANES-1:0] ctrl_lane_irq_all;
+  wire    [    PPP_INDEX_W-1:0] ctrl_ppp_index;
+  integer                       lane;
+  integer                       evt;
 
   // request decode in the setup phase
   assign ctrl_setup = psel && !penable && (ctrl_state == ST_IDLE);
@@ -140,7 +140,7 @@ module rft_ctrl #(
       ctrl_lane_s1 <= {LANE_SEL_W{1'b0}};
       ctrl_offset_s1 <= {REG_OFS_W{1'b0}};
       ctrl_write_s1 <= 1'b0;
-      ctrl_wdata_s1 <= {PPP_EVENT_W{1'b0}};
+      ctrl_wdata_s1 <= {PPP_EVENT_REG_W{1'b0}};
       ctrl_global_s1 <= 1'b0;
       ctrl_lreg_req <= {NL{1'b0}};
       ctrl_lreg_write <= 1'b0;
@@ -160,7 +160,7 @@ module rft_ctrl #(
             ctrl_lane_s1   <= ctrl_block[LANE_SEL_W-1:0];
             ctrl_offset_s1 <= paddr[REG_OFS_W-1:0];
             ctrl_write_s1  <= pwrite;
-            ctrl_wdata_s1  <= pwdata[PPP_EVENT_W-1:0];
+            ctrl_wdata_s1  <= pwdata[PPP_EVENT_REG_W-1:0];
             ctrl_global_s1 <= ctrl_global_ok;
             if (ctrl_lane_ok) begin
               ctrl_lreg_req <= ctrl_lane_sel;
@@ -215,7 +215,7 @@ module rft_ctrl #(
         R_GLB_OUT_CFG: ctrl_skew_limit <= ctrl_wdata_s1[SKEW_LIMIT_W-1:0];
         R_GLB_IRQ_ENABLE: ctrl_irq_enable <= ctrl_wdata_s1[0];
         R_GLB_PPP_CFG:
-        ctrl_ppp_cfg_q <= {{(REG_W - PPP_EVENT_W) {1'b0}}, ctrl_wdata_s1} & MASK_GLB_PPP_CFG;
+        ctrl_ppp_cfg_q <= {{(REG_W - PPP_EVENT_REG_W) {1'b0}}, ctrl_wdata_s1} & MASK_GLB_PPP_CFG;
         default: ;
       endcase
     end
@@ -228,7 +228,7 @@ module rft_ctrl #(
     end else begin
       for (evt = 0; evt < NUM_PPP_EVENTS; evt = evt + 1) begin
         if (ctrl_global_wr && ctrl_ppp_event_sel && (ctrl_ppp_index == evt[PPP_INDEX_W-1:0])) begin
-          ctrl_ppp_event_q[evt] <= {{(REG_W - PPP_EVENT_W) {1'b0}}, ctrl_wdata_s1} &
+          ctrl_ppp_event_q[evt] <= {{(REG_W - PPP_EVENT_REG_W) {1'b0}}, ctrl_wdata_s1} &
               MASK_GLB_PPP_EVENT;
         end
       end

@@ -153,9 +153,6 @@ module rft_rdc #(
   );
 
   genvar lane;
-  // post-processor registers, tied off until the shared control routes them
-  wire [ 31:0] ppp_cfg = 32'h0;
-  wire [255:0] ppp_event_list = 256'h0;
 
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
@@ -205,9 +202,7 @@ module rft_rdc #(
           .frm_active(lane_frm_active[lane*TPL+:TPL]),
           .lregs_enable(lane_enable[lane*TPL+:TPL]),
           .out_event(out_event[lane*16+:16]),
-          .out_event_track(out_event_track[lane*2+:2]),
-          .ppp_cfg(ppp_cfg),
-          .ppp_event_list(ppp_event_list)
+          .out_event_track(out_event_track[lane*2+:2])
       );
     end
   endgenerate
