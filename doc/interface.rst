@@ -187,6 +187,8 @@ Flag        Bit     Set by
 ERASE       0       Saturation, thermal asperity, dropout, frame error
 FREEZE      1       Any ERASE source; adaptive updates that read the word hold
 SLIP        2       The interpolant at which a cycle slip was reported
+PRE         3       The interpolant that the preamble qualifier marks as the
+                    preamble end, one per arming
 =========== ======= ========================================================
 
 Flags of input words that produce no output word are ORed into the next output
@@ -230,8 +232,8 @@ Offset       Name                 Type Reset        Content
 0x02C        FE_DROPOUT           RW   0x4_2008     Dropout detector
 0x030        AGC_CFG              RW   0x80_0100    Fine gain and VGA code
 0x034        AGC_LOOP             RW   0x0          Gain loop (reserved)
-0x038        ITR_LOOP             RW   0x0          Timing loop (reserved)
-0x03C        ITR_SLIP             RW   0x0          Slip detection (reserved)
+0x038        ITR_LOOP             RW   0x0          Timing loop
+0x03C        ITR_SLIP             RW   0x0          Slip detection
 0x040        EQ_CFG               RW   0x0          Equalizer
 0x044        DET_CFG              RW   0x382        Detector
 0x048        DET_TARGET           RW   0x20         Target, scaled
@@ -242,7 +244,7 @@ Offset       Name                 Type Reset        Content
 0x05C        RESYNC_CFG           RW   0x20         Resync search
 0x060        SECTOR_CFG           RW   0x0          Sector layout
 0x064        SECTOR_CFG2          RW   0x4          Sector layout, continued
-0x068        PRE_CFG              RW   0x0          Preamble (reserved)
+0x068        PRE_CFG              RW   0x0          Preamble
 0x06C        WR_CFG               RW   0x0          Write formatter (reserved)
 0x070        WR_PERIOD            RW   0x0          Write bit period (reserved)
 0x080–0x0BC  COUNT[0..15]         RC   0x0          Event counters
@@ -316,6 +318,9 @@ Bit    Field          Meaning
 4      IN_SECTOR      The track is inside a sector (participates in rows)
 5      TA_ACTIVE      Thermal asperity in progress
 6      DROPOUT_ACTIVE Dropout in progress
+7      ACQUIRING      The preamble qualifier is in acquisition
+8      LOCKED         The preamble qualifier has handed the loops to
+                      tracking
 27:16  ROW            Row being framed
 ====== ============== ===================================================
 
@@ -405,6 +410,49 @@ Bits   Field          Meaning
 T0 = A, bits 15:8 hold T1 = A·g1 and bits 23:16 hold T2 = A·g2, each two's
 complement. The ideal sample of bits a_k, a_k−1, a_k−2 (each ±1) is
 a_k·T0 + a_k−1·T1 + a_k−2·T2.
+
+**ITR_LOOP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      LOOP_EN        Run the timing loop. While low the strobes follow
+                      TRK_BIT_PERIOD
+12:8   KP_ACQ         Proportional gain shift during acquisition
+17:13  KI_ACQ         Integral gain shift during acquisition
+24:20  KP_TRK         Proportional gain shift while tracking
+29:25  KI_TRK         Integral gain shift while tracking
+====== ============== ===================================================
+
+A gain shift K scales the Mueller-Muller error z to (z·2^16) >> K, in units of
+2^−21 samples for the proportional term and 2^−29 samples for the integral
+term. The timing recovery chapter gives the loop and recommended values.
+
+**ITR_SLIP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+3:0    WIN            Slip window of 2^WIN error words, 0 turns the window
+                      test off
+27:16  BOUND          Bound on the frequency error during a hold, in units
+                      of 2^−16 (66 is 0.1%), 0 turns the hold test off
+====== ============== ===================================================
+
+**PRE_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      QUAL_EN        Run the preamble qualifier
+13:4   LEN            Preamble length in bits
+15:14  DET_BLOCKS     Qualifying 16-bit blocks in a row, minus one, that
+                      find the tone
+23:16  ACQ_LEN        Acquisition length in units of 4 bits
+31:24  PRE_AMP        Preamble sample magnitude that the zero-gain start
+                      and the data-aided gain error aim at, in interpolant
+                      LSBs (half ADC codes)
+====== ============== ===================================================
 
 **SYNC_CFG** and **RESYNC_CFG**
 

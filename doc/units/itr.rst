@@ -9,36 +9,55 @@ a backlog of at most one interpolant. A shared cubic Farrow interpolator
 computes the interpolants. The unit is slot-locked like the rest of the lane,
 so it takes one word per cycle and sends at most one word per track and frame.
 
-In this release the strobes follow TRK_BIT_PERIOD, TRK_START_PHASE and the
-one-time steps written to TRK_PHASE_STEP. The Mueller-Muller detector, the
-loop filter and the window-based slip test are later work, so ITR_LOOP and
-ITR_SLIP have no effect yet.
+With ITR_LOOP.LOOP_EN low the strobes follow TRK_BIT_PERIOD, TRK_START_PHASE
+and the one-time steps written to TRK_PHASE_STEP. With LOOP_EN high a
+second-order timing loop moves them. It takes a Mueller-Muller error per
+bit, data-aided from the preamble qualifier during acquisition and
+decision-directed from the tentative detector afterwards, adds the
+proportional term to the strobe phase and the integral term to a
+per-track frequency register that replaces TRK_BIT_PERIOD. The loop also
+watches for cycle slips.
 
 Ports
 -----
 
-========================== ====== ========== ==========================================
-Port                       Dir    Width      Description
-========================== ====== ========== ==========================================
-``agc_valid``              in     1          Gain word
-``agc_track``              in     2
-``agc_sample``             in     10         Sample, LSB = half an ADC code
-``agc_flags``              in     3
-``lregs_trk_ctrl``         in     32·TPL     TRK_CTRL per track (ENABLE)
-``lregs_bit_period``       in     32·TPL     TRK_BIT_PERIOD per track
-``lregs_start_phase``      in     32·TPL     TRK_START_PHASE per track
-``lregs_itr_loop``         in     32·TPL     ITR_LOOP per track, not used yet
-``lregs_itr_slip``         in     32·TPL     ITR_SLIP per track, not used yet
-``lregs_phase_load``       in     TPL        One-cycle PHASE_LOAD pulse per track
-``lregs_phase_step_valid`` in     TPL        One-cycle TRK_PHASE_STEP write per track
-``lregs_phase_step``       in     16·TPL     Step value of that write
-``itr_valid``              out    1          Interpolant word
-``itr_track``              out    2
-``itr_sample``             out    10         Interpolant, LSB = half an ADC code
-``itr_flags``              out    3
-``itr_event``              out    16         Event bits, only EVT_SLIP is used
-``itr_event_track``        out    2          Slot of the track the event is for
-========================== ====== ========== ==========================================
+========================== ====== ============ ==========================================
+Port                       Dir    Width        Description
+========================== ====== ============ ==========================================
+``agc_valid``              in     1            Gain word
+``agc_track``              in     SLOT_W
+``agc_sample``             in     X_W          Sample, LSB = half an ADC code
+``agc_flags``              in     FLAG_W
+``lregs_trk_ctrl``         in     32·TPL       TRK_CTRL per track (ENABLE, ADAPT_HOLD)
+``lregs_bit_period``       in     32·TPL       TRK_BIT_PERIOD per track
+``lregs_start_phase``      in     32·TPL       TRK_START_PHASE per track
+``lregs_itr_loop``         in     32·TPL       ITR_LOOP per track
+``lregs_itr_slip``         in     32·TPL       ITR_SLIP per track
+``lregs_phase_load``       in     TPL          One-cycle PHASE_LOAD pulse per track
+``lregs_phase_step_valid`` in     TPL          One-cycle TRK_PHASE_STEP write per track
+``lregs_phase_step``       in     16·TPL       Step value of that write
+``tdet_valid``             in     1            Tentative detector word
+``tdet_track``             in     SLOT_W
+``tdet_y``                 in     Y_W          Equalized sample of the decision
+``tdet_s``                 in     TDET_S_W     Ideal target value of the decision
+``tdet_flags``             in     FLAG_W
+``pqual_search``           in     TPL          Qualifier armed, no tone yet
+``pqual_acq``              in     TPL          Acquisition
+``pqual_terr_valid``       in     1            Data-aided timing error word
+``pqual_terr_track``       in     SLOT_W
+``pqual_terr``             in     TERR_W       Timing error, signed
+``pqual_terr_freeze``      in     1            The error is frozen
+``pqual_step_valid``       in     TPL          Zero-phase step pulse per track
+``pqual_step``             in     ADJ_W        Step in units of 2^−21 samples
+``pqual_pre_mark``         in     TPL          FLAG_PRE on the track's next word
+``itr_valid``              out    1            Interpolant word
+``itr_track``              out    SLOT_W
+``itr_sample``             out    X_W          Interpolant, LSB = half an ADC code
+``itr_flags``              out    FLAG_W
+``itr_event``              out    EVT_W        Event bits, only EVT_SLIP is used
+``itr_event_track``        out    SLOT_W       Slot of the track the event is for
+``itr_freq_state``         out    PERIOD_W·TPL Loop bit period per track
+========================== ====== ============ ==========================================
 
 Every output is a register and is zero while the unit is in reset. A word
 with ``itr_valid`` low carries sample and flags zero, and ``itr_event`` is
@@ -274,6 +293,224 @@ interpolant comes in the run's frame 3 unless a step moves it.
 TRK_BIT_PERIOD may change at any time and is used from the first word that
 sees it. Values outside the legal range, which the register block refuses,
 give undefined interpolants but cannot disturb other tracks.
+
+Timing loop
+-----------
+
+Each track's loop keeps the following state next to the NCO.
+
+====== ============================== =========================================
+State  Format                         Content
+====== ============================== =========================================
+F      unsigned, 32 bits, 29 frac     Frequency register, the bit period in
+                                      samples
+S      signed, 24 bits, 21 frac       Phase correction of the current slip
+                                      window, in samples
+C      unsigned, 16 bits              Error words in the current window
+H      unsigned, 16 bits, 16 frac     Predicted drift of the current hold, in
+                                      bits
+P      pending error word             valid, z (19 bits signed), frozen, acq
+====== ============================== =========================================
+
+The frame algorithm above runs unchanged, except that the strobes of a frame
+use the period T_f instead of TRK_BIT_PERIOD and the phase adjustment gains
+the proportional term p.
+
+.. code-block:: text
+
+   a = min(acc + ADJ + p, 8 * 2^21 - 1)
+   q[k] = a - 2^21 + k * T_f
+
+ADJ is the pending step in units of 2^−21 samples (STEP·2^7 for a
+TRK_PHASE_STEP write, the qualifier's ``pqual_step`` as it is), or 0.
+A qualifier step and a register step share the one pending step, so the
+later one replaces the earlier, and in the same cycle the qualifier's wins.
+
+The flags of an output word also carry FLAG_PRE when ``pqual_pre_mark`` of
+its track is high in the cycle before the word leaves. No other part of the
+unit sets or carries FLAG_PRE.
+
+Error words
+~~~~~~~~~~~
+
+The Mueller-Muller error of a pair of consecutive bits is z = y_k·s_(k−1) −
+y_(k−1)·s_k, where y is the sample and s its ideal value. It is positive
+when the strobes are early. The loop takes it from one of two sources,
+chosen per track in the cycle the word arrives.
+
+* While ``pqual_acq`` of the track is high, from the qualifier's data-aided
+  words (``pqual_terr``, where the qualifier puts the known preamble values
+  in for s and the interpolants for y). z is ``pqual_terr`` sign-extended
+  and frozen is ``pqual_terr_freeze``.
+* While ``pqual_acq`` and ``pqual_search`` of the track are low, from the
+  tentative detector. For two consecutive valid words of the track,
+
+  .. code-block:: text
+
+     z      = tdet_y(k) * tdet_s(k-1) - tdet_y(k-1) * tdet_s(k)     # exact, 19 bits
+     frozen = FREEZE of tdet_flags(k) or of tdet_flags(k-1)
+
+  The previous word of a track is forgotten while its ENABLE is low, so the
+  first valid word after that yields no error.
+
+Words of the other source, and every word while ``pqual_search`` is high, are
+ignored. An accepted word in cycle c becomes the track's pending error,
+with acq equal to ``pqual_acq``, and is taken by the track's first valid input
+word in cycle c + 2 or later, in the same way as a step. A newer error
+replaces a pending one. A disabled track discards its pending error, and a
+restart takes it without using it.
+
+Loop arithmetic
+~~~~~~~~~~~~~~~
+
+ITR_LOOP gives LOOP_EN and four gain shifts. KP and KI are KP_ACQ and KI_ACQ
+when the taken error has acq set, else KP_TRK and KI_TRK. ``>>`` is an
+arithmetic shift (floor), and clamp(v, lo, hi) limits v to [lo, hi]. Each
+valid word of an enabled track runs these steps in its frame.
+
+.. code-block:: text
+
+   PMIN = 0x2028F6 * 2^8;  PMAX = 0xA00000 * 2^8
+
+   if not LOOP_EN or restart:
+       F = TRK_BIT_PERIOD * 2^8;  S = 0;  C = 0;  H = 0
+       T_f = TRK_BIT_PERIOD;  p = 0
+       pending error dropped
+       done
+   T_f = F >> 8
+   p = 0
+   if no pending error, or ADAPT_HOLD:
+       pending error dropped
+       done
+   take the pending error (z, frozen, acq)
+   if frozen:
+       H = min(H + BOUND, 2^16 - 1)
+       hold_slip = H >= 2^15
+       if hold_slip:  H = 0
+   else:
+       H = 0
+       p = clamp((z * 2^16) >> KP, -2^20, 2^20 - 1)        # 2^-21 samples
+       F = clamp(F + ((z * 2^16) >> KI), PMIN, PMAX)        # 2^-29 samples
+   if WIN != 0:
+       S = clamp(S + p, -2^23, 2^23 - 1);  C = C + 1
+       win_slip = S >= (T_f >> 1) or S <= -(T_f >> 1)
+       if win_slip or C == 2^WIN:  S = 0;  C = 0
+   if hold_slip or win_slip:  report a slip in this frame
+
+The new F is first used by the track's next frame, so a frame's strobes use
+the F that was there when the frame began. The proportional term acts in
+the frame that takes the error. A slip of the loop is reported exactly like
+a dropped strobe: the frame raises EVT_SLIP once (also when it drops a strobe
+as well), and FLAG_SLIP goes on the frame's word or the track's next one.
+
+``itr_freq_state`` of a track holds T_f of the track's latest valid frame,
+which is TRK_BIT_PERIOD while the loop is off. It changes in cycle c + 2
+for a word that enters in cycle c and is zero after reset.
+
+With LOOP_EN low the unit behaves bit for bit as it did without the loop.
+
+Cycle slips of the loop
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two tests add to the dropped-strobe slip of the NCO.
+
+* Window test. S sums the proportional corrections over windows of 2^WIN
+  error words (ITR_SLIP.WIN, 0 turns the test off). When the sum reaches
+  half a bit in either direction, the loop has pulled the strobes by about a
+  bit, so a slip is reported and a new window starts. A correction that
+  straddles two windows can be split and missed, so WIN should give a
+  window of several loop time constants.
+* Hold test. While the error words are frozen (a dropout or a thermal
+  asperity), the loop holds F and cannot see its own drift. H adds
+  ITR_SLIP.BOUND per frozen word, the programmed bound on the frequency
+  error in units of 2^−16 (66 is 0.1%), and a slip is reported when the
+  predicted drift reaches half a bit. The first unfrozen word ends the hold.
+  For example, with BOUND = 66 a hold of 497 bits or more reports a slip,
+  and a hold of 60 bits does not, whatever the real offset.
+
+Loop latency
+~~~~~~~~~~~~
+
+A data-aided error comes from the interpolant of frame f, which leaves the
+unit in the cycle of frame f + 2's input word. The qualifier sends its error
+one cycle later, so frame f + 3 takes it and its strobes carry the
+correction. The acquisition loop therefore has a delay of three frames,
+which is 3ρ bits (0.7 bits at 20 Mb/s, 2.9 bits at 80 Mb/s).
+
+A decision-directed error of interpolant k waits for the equalizer's main
+tap (floor(FIR_TAPS/2) steps, 5 by default), the tentative detector's delay
+(TDET_DELAY = 8 steps) and the pipeline between them (two frames), then one
+more frame to be taken. The tracking loop's delay is therefore 13 bits plus
+three frames, 13.7 to 15.9 bits, and the tracking gains must be small to
+keep it stable.
+
+Lock
+~~~~
+
+A track is locked when all three of these hold:
+
+* phase: the mean timing error of the strobes, over 16 bits, is within
+  0.05 bit of the ideal point,
+* frequency: T_f is within 0.1% of the true bit period,
+* gain: the preamble sample magnitude is within 5% of PRE_AMP.
+
+The requirement is lock within 150 bits of the preamble start at ±1%
+frequency offset, at 20, 50 and 80 Mb/s. The timing part of the budget is
+laid out in the table below for the gains of the next table.
+
+The per-bit loop gains follow from the gain shifts. For a preamble of
+sample magnitude a (interpolant units) the data-aided error is
+z = −π·a·τ for a timing error of τ bits, so with T the bit period in samples
+
+.. code-block:: text
+
+   Kp = π·a / (2^(5+KP) · T)        phase correction per bit of error, in bits
+   Ki = π·a / (2^(13+KI) · T)       period correction per bit of error, in bits per bit
+
+For the decision-directed error we take z ≈ −π·a²·τ with a = 64 ADC codes,
+the same sample magnitude in equalizer units, so Kp = π·a²/(2^(5+KP)·T) and
+Ki = π·a²/(2^(13+KI)·T) there.
+
+The recommended gains, with PRE_AMP = 128 (64 ADC codes), are these.
+
+======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
+======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+20 Mb/s  4.167    4      1      0.188  0.0059 12     10      0.024  0.00037
+50 Mb/s  1.667    5      2      0.236  0.0074 13     11      0.029  0.00046
+80 Mb/s  1.042    6      3      0.188  0.0059 14     12      0.024  0.00037
+======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+
+The timing budget of the lock then runs as follows, in bits from the start of
+the preamble, with NBLK = 2.
+
+* The first qualifying block starts at most 15 bits into the tone, so the
+  tone is found by bit 47 and the zero-phase step acts on the strobes of
+  bit 48 to 51. Data-aided errors start at bit 52.
+* At the start the timing error is at most 0.3 bit: 1/8 bit from the phase
+  sector and 0.01 bit per bit of drift over the 16 bits between the middle
+  of the measured block and the first corrected strobe. The frequency error
+  is 1%.
+* With the gains above and the three-frame delay, the linearized loop
+  (τ' = τ + ε − Kp·τ_delayed, ε' = ε − Ki·τ_delayed) takes at most 85 bits
+  from there to hold |τ| < 0.05 bit and |ε| < 0.1% for good, at each of the
+  three rates and for either sign of both errors.
+* Timing lock is therefore reached by bit 137. The zero-gain start leaves at
+  most 7% gain error at bit 48, and the gain loop's chapter gives how fast
+  the data-aided gain error removes it.
+
+These figures are computed from the loop equations, not measured on the RTL.
+
+Tape-speed ramp
+~~~~~~~~~~~~~~~
+
+The loop is of second order, so a constant frequency offset leaves no phase
+error and a linear speed ramp leaves a constant one. A ramp of r (relative
+change of the bit period per bit) leaves τ = r / Ki. Holding τ within the
+0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 1.8·10^−5 per bit with
+the tracking gains above. At 80 Mb/s that is a full 3% speed change in about
+1,600 bits (20 µs), far faster than tape speed wanders, so the real limit is
+the range of F (a ratio of 0.20 to 0.995).
 
 Latency and output timing
 -------------------------

@@ -45,6 +45,12 @@ localparam [PRE_PERIOD-1:0] PRE_WORD = 4'b1100;
 localparam integer PERIOD_W = 24;
 localparam integer PERIOD_FRAC = 21;
 localparam integer PHASE_W = 16;
+localparam integer ADJ_W = 23;
+localparam integer MM_W = 19;
+
+// preamble qualifier error words
+localparam integer GERR_W = 11;
+localparam integer TERR_W = 12;
 
 // equalizer coefficients
 localparam integer COEF_W = 10;

@@ -1,0 +1,201 @@
+Preamble qualifier
+==================
+
+The preamble qualifier (``rft_pqual``) finds the preamble tone on each
+track's interpolants, measures its amplitude and phase, and starts the
+timing and gain loops from there. It loads the NCO phase (zero-phase start)
+and the fine gain (zero-gain start), feeds the loops data-aided errors from
+the known preamble pattern during acquisition, switches them to tracking
+after a programmed number of bits, and marks the preamble end with FLAG_PRE
+for framing. Each track has its own state, and the unit is slot-locked like
+the rest of the lane.
+
+The preamble is the 1100 pattern (``PRE_WORD``) repeated, so its readback is
+a tone at a quarter of the bit rate. We look for it on the interpolants
+rather than on the gain output. The interpolants come at the nominal bit
+period, so the tone takes exactly four of them per period and its in-phase
+and quadrature sums need adds only. On the gain output the tone's phase step
+per sample would be the reciprocal of the bit period.
+
+Ports
+-----
+
+====================== ====== ================ ===========================================
+Port                   Dir    Width            Description
+====================== ====== ================ ===========================================
+``itr_valid``          in     1                Interpolant word, as it leaves ``rft_itr``
+``itr_track``          in     SLOT_W
+``itr_sample``         in     X_W              Interpolant, LSB = half an ADC code
+``itr_flags``          in     FLAG_W
+``itr_freq_state``     in     TPL·PERIOD_W     Loop bit period per track
+``agc_gain_state``     in     TPL·32           Fine gain in bits 9:0 per track
+``lregs_trk_ctrl``     in     TPL·32           TRK_CTRL per track (ENABLE)
+``lregs_pre_cfg``      in     TPL·32           PRE_CFG per track
+``lregs_sector_arm``   in     TPL              SECTOR_ARM pulse per track
+``pqual_search``       out    TPL              Armed, no preamble found yet
+``pqual_acq``          out    TPL              Acquisition
+``pqual_lock``         out    TPL              Tracking after acquisition
+``pqual_gain_load``    out    TPL              One-cycle pulse, load ``pqual_gain``
+``pqual_gain``         out    TPL·FGAIN_W      Fine gain of the zero-gain start
+``pqual_gerr_valid``   out    1                Data-aided gain error word
+``pqual_gerr_track``   out    SLOT_W
+``pqual_gerr``         out    GERR_W           Gain error, signed
+``pqual_terr_valid``   out    1                Data-aided timing error word
+``pqual_terr_track``   out    SLOT_W
+``pqual_terr``         out    TERR_W           Timing error, signed
+``pqual_terr_freeze``  out    1                The error is frozen
+``pqual_step_valid``   out    TPL              One-cycle pulse, zero-phase step
+``pqual_step``         out    ADJ_W            Step in units of 2^−21 samples, signed
+``pqual_pre_mark``     out    TPL              Set FLAG_PRE on the next interpolant
+====================== ====== ================ ===========================================
+
+GERR_W is 11 and TERR_W is 12. Every output is a register and is zero in
+reset.
+
+States
+------
+
+Each track is in one of four states. ``pqual_search``, ``pqual_acq`` and
+``pqual_lock`` show SEARCH, ACQ and LOCK.
+
+======== ==================================================================
+State    Meaning
+======== ==================================================================
+OFF      PRE_CFG.QUAL_EN or TRK_CTRL.ENABLE is low
+SEARCH   Armed, looking for the tone
+ACQ      Tone found, loops in acquisition with data-aided errors
+LOCK     Loops tracking with decision-directed errors, until the next arm
+======== ==================================================================
+
+A track is armed by a SECTOR_ARM pulse or by the first cycle in which it is
+enabled with QUAL_EN high, and arming always enters SEARCH with cleared
+counters, from any state. ENABLE or QUAL_EN low puts it in OFF at once.
+
+Tone search
+-----------
+
+In SEARCH the track's valid interpolants are taken in blocks of 16. Within
+a block, j = 0 to 15 numbers the interpolants and x_j is the interpolant.
+
+.. code-block:: text
+
+   I = sum(x_j for j % 4 == 0) - sum(x_j for j % 4 == 2)
+   Q = sum(x_j for j % 4 == 1) - sum(x_j for j % 4 == 3)
+   E = sum(|x_j|)
+   M = max(|I|, |Q|) + ((3 * min(|I|, |Q|)) >> 3)
+
+A block qualifies when 2·M ≥ E, M ≥ 2·PRE_AMP and no interpolant of the
+block carries FREEZE. For a tone x_j = A·sin(π·j/2 + ψ) we get I = 8A·sin ψ
+and Q = 8A·cos ψ, so M is 8A to 8.55A and M/E is at least 0.69. A random
+pattern gives about 0.3. The tone is found at the end of the NBLK-th
+qualifying block in a row (NBLK = PRE_CFG.DET_BLOCKS + 1), and a block that
+does not qualify restarts the count. The I, Q and M of that last block are
+the measurement.
+
+Every interpolant of the track in SEARCH and ACQ gets an index n. The first
+interpolant of the first block in the qualifying row has n = 0, so the
+detection happens at n = 16·NBLK − 1 and the next interpolant has
+n = 16·NBLK.
+
+Zero-phase and zero-gain start
+------------------------------
+
+We want the strobes at the tone phases 45°, 135°, 225° and 315°, where the
+ideal samples are ±a with a = A/√2 and the Mueller-Muller error has no
+pattern noise. The tone phase ψ = atan2(I, Q) is rounded to a sector
+s of 22.5° (a quarter of a bit) from the signs of I and Q and the folded
+sector b of atan(|I|/|Q|).
+
+.. code-block:: text
+
+   b = (256*|I| > 51*|Q|) + (256*|I| > 171*|Q|)
+     + (171*|I| >= 256*|Q|) + (51*|I| >= 256*|Q|)
+   s = b            if I >= 0 and Q >= 0
+       8 - b        if I >= 0 and Q < 0
+       8 + b        if I < 0 and Q < 0
+       (16 - b) % 16 otherwise
+   k = ((4 - s) % 4) - 2                        # -2 to 1, k = 2 - s mod 4
+   m = ((s + k - 2) >> 2) % 4
+   step = (k * T) >> 2
+
+Here 51/256 and 171/256 stand for tan 11.25° and tan 33.75°, T is the
+track's ``itr_freq_state`` at the detection, and ``>>`` is an arithmetic
+shift. The step moves the strobes by k/4 bit (k = −2 to 1) and is sent on
+``pqual_step`` for the track. It leaves a phase error of at most 1/8 bit
+plus the drift since the measurement, which the acquisition loop removes.
+
+After the step, the interpolant with index n lies at the tone phase
+π/4 + (n + m)·π/2, so its known preamble value is
+
+.. code-block:: text
+
+   d(n) = +1 if (n + m) % 4 in (0, 1) else -1
+
+which is the 1100 pattern starting at position m.
+
+The fine gain of the zero-gain start scales the measured sample magnitude to
+PRE_AMP. With g0 the track's fine gain (``agc_gain_state`` bits 9:0) at the
+detection and e the position of the leading one of M,
+
+.. code-block:: text
+
+   f    = (M << 5 >> e) - 32                    # next five bits of M, truncated
+   R[f] = round(95846 / (32 + f))               # 2995 down to 1546, halves up
+   gain = min(1023, (g0 * PRE_AMP * R[f]) >> (e + 8))
+
+The constant 95846 is 8·1.034·√2·2^13 rounded: 8 from the block sum, 1.034
+for the mean bias of M, √2 from the tone amplitude to the sample magnitude.
+The zero-gain start lands within about ±7% of PRE_AMP (±3.4% from M, up to
+3% from the truncated mantissa).
+
+Both loads are sent together. In the cycle after the detecting interpolant
+leaves the search pipeline, ``pqual_step_valid`` and ``pqual_gain_load`` pulse
+for the track, and the track enters ACQ.
+
+Acquisition
+-----------
+
+In ACQ every valid interpolant with n ≥ 16·NBLK + 4 yields a data-aided
+error word in its own slot. The first four after the detection are skipped,
+because they were strobed before the step took effect.
+
+.. code-block:: text
+
+   terr = d(n-1) * x(n) - d(n) * x(n-1)          # TERR_W bits
+   terr_freeze = FREEZE of x(n) or of x(n-1)
+   gerr = d(n) * x(n) - PRE_AMP                   # GERR_W bits, not sent if x(n) has FREEZE
+
+``terr`` is positive when the strobes are early. ``gerr`` is positive when the
+signal is too large. The track enters LOCK with the interpolant
+n = 16·NBLK + 4·ACQ_LEN, which yields no error word.
+
+Preamble end
+------------
+
+FLAG_PRE marks the interpolant with n = max(LEN − 32, 16·NBLK), where LEN is
+PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
+most 15 bits after the tone began, so the mark falls 17 to 32 bits before
+the last preamble bit and framing opens its sync search ahead of the mark.
+The qualifier drives ``pqual_pre_mark`` for the track, and the timing recovery
+ORs FLAG_PRE into the track's next interpolant. There is at most one mark
+per arming, and none when the track is re-armed first.
+
+Timing
+------
+
+An interpolant at the qualifier's input in cycle c is counted in that cycle.
+Its error words leave in cycle c + 1 with its slot, and so does the step and
+gain pulse of a detecting interpolant. ``pqual_pre_mark`` rises in cycle c + 1
+after the interpolant n = max(LEN − 32, 16·NBLK) − 1 and falls after the
+marked word has passed, so exactly the track's next interpolant carries
+FLAG_PRE. The state outputs change in cycle c + 1.
+
+Implementation
+--------------
+
+The per-track counters, the pattern position and the last interpolant sit in
+a ring of four registers aligned with the interpolant's slot. The block sums
+are closed over the three cycles after the 16th interpolant, and the sector,
+step and gain are formed in the cycles after that, which the next
+interpolant of the track never reaches before. The reciprocal table R is a
+32-entry constant.
