@@ -6,10 +6,13 @@ lane/rft_fe.v
 lane/rft_frm.v
 lane/rft_itr.v
 lane/rft_itr_farrow.v
+lane/rft_itr_loop.v
 lane/rft_itr_nco.v
 lane/rft_lane.v
 lane/rft_lregs.v
 lane/rft_lregs_track.v
+lane/rft_pqual.v
+lane/rft_pqual_recip.v
 lane/rft_segbuf.v
 lane/rft_sova.v
 lane/rft_sova_acs.v

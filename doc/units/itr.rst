@@ -318,11 +318,14 @@ the proportional term p.
 
 .. code-block:: text
 
-   a = min(acc + ADJ + p, 8 * 2^21 - 1)
+   a = min(max(acc + ADJ + p, -2 * 2^21), 8 * 2^21 - 1)
    q[k] = a - 2^21 + k * T_f
 
 ADJ is the pending step in units of 2^−21 samples (STEP·2^7 for a
-TRK_PHASE_STEP write, the qualifier's ``pqual_step`` as it is), or 0.
+TRK_PHASE_STEP write, the qualifier's ``pqual_step`` as it is), or 0. The
+lower limit of a is never reached by a register step alone, so it changes
+nothing while the loop is off. It keeps q[3] from going negative when a
+large negative step meets a negative p.
 A qualifier step and a register step share the one pending step, so the
 later one replaces the earlier, and in the same cycle the qualifier's wins.
 

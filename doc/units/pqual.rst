@@ -84,8 +84,8 @@ a block, j = 0 to 15 numbers the interpolants and x_j is the interpolant.
    E = sum(|x_j|)
    M = max(|I|, |Q|) + ((3 * min(|I|, |Q|)) >> 3)
 
-A block qualifies when 2·M ≥ E, M ≥ 2·PRE_AMP and no interpolant of the
-block carries FREEZE. For a tone x_j = A·sin(π·j/2 + ψ) we get I = 8A·sin ψ
+A block qualifies when 2·M ≥ E, M ≥ 2·PRE_AMP, M > 0 and no interpolant of
+the block carries FREEZE. For a tone x_j = A·sin(π·j/2 + ψ) we get I = 8A·sin ψ
 and Q = 8A·cos ψ, so M is 8A to 8.55A and M/E is at least 0.69. A random
 pattern gives about 0.3. The tone is found at the end of the NBLK-th
 qualifying block in a row (NBLK = PRE_CFG.DET_BLOCKS + 1), and a block that
@@ -114,15 +114,19 @@ sector b of atan(|I|/|Q|).
        8 - b        if I >= 0 and Q < 0
        8 + b        if I < 0 and Q < 0
        (16 - b) % 16 otherwise
-   k = ((4 - s) % 4) - 2                        # -2 to 1, k = 2 - s mod 4
+   k = (18 - s) % 4                             # 0 to 3, k = 2 - s mod 4
    m = ((s + k - 2) >> 2) % 4
    step = (k * T) >> 2
 
 Here 51/256 and 171/256 stand for tan 11.25° and tan 33.75°, T is the
 track's ``itr_freq_state`` at the detection, and ``>>`` is an arithmetic
-shift. The step moves the strobes by k/4 bit (k = −2 to 1) and is sent on
-``pqual_step`` for the track. It leaves a phase error of at most 1/8 bit
-plus the drift since the measurement, which the acquisition loop removes.
+shift. The step delays the strobes by k/4 bit and is sent on ``pqual_step``
+for the track. It leaves a phase error of at most 1/8 bit plus the drift
+since the measurement, which the acquisition loop removes. We only step
+forward because the NCO's history reaches back about one sample, so a
+backward step of a quarter bit at a low rate would lose a strobe and shift
+the pattern. A forward step of up to 3/4 bit stays below the NCO's position
+limit for every bit period up to 4.57 samples (ratio 0.219).
 
 After the step, the interpolant with index n lies at the tone phase
 π/4 + (n + m)·π/2, so its known preamble value is
@@ -140,7 +144,7 @@ detection and e the position of the leading one of M,
 .. code-block:: text
 
    f    = (M << 5 >> e) - 32                    # next five bits of M, truncated
-   R[f] = round(95846 / (32 + f))               # 2995 down to 1546, halves up
+   R[f] = round(95846 / (32 + f))               # 2995 down to 1521, halves up
    gain = min(1023, (g0 * PRE_AMP * R[f]) >> (e + 8))
 
 The constant 95846 is 8·1.034·√2·2^13 rounded: 8 from the block sum, 1.034

@@ -45,7 +45,7 @@ localparam [PRE_PERIOD-1:0] PRE_WORD = 4'b1100;
 localparam integer PERIOD_W = 24;
 localparam integer PERIOD_FRAC = 21;
 localparam integer PHASE_W = 16;
-localparam integer ADJ_W = 23;
+localparam integer ADJ_W = 24;
 localparam integer MM_W = 19;
 
 // preamble qualifier error words

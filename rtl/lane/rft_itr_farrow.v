@@ -4,12 +4,11 @@
 // per stage. Its coefficients scaled by 6 are exact integers, and the last
 // multiplication uses g = round(8 * mu / 3), which carries the 1/6.
 module rft_itr_farrow (
-    input wire clk,
-
-    input  wire [49:0] itr_hist_s4,
-    input  wire        itr_older_s4,
-    input  wire [11:0] itr_mu_s4,
-    output wire [ 9:0] itr_interp_s7
+    clk,
+    itr_hist_s4,
+    itr_older_s4,
+    itr_mu_s4,
+    itr_interp_s7
 );
 
   `include "rft_defs.vh"
@@ -39,6 +38,12 @@ module rft_itr_farrow (
 
   localparam signed [X_W-1:0] Y_MAX = {1'b0, {(X_W - 1) {1'b1}}};
   localparam signed [X_W-1:0] Y_MIN = {1'b1, {(X_W - 1) {1'b0}}};
+
+  input wire clk;
+  input wire [5*X_W-1:0] itr_hist_s4;
+  input wire itr_older_s4;
+  input wire [MU_W-1:0] itr_mu_s4;
+  output wire [X_W-1:0] itr_interp_s7;
 
   // stage 4: taps and the scaled coefficients
   wire [TAP_W-1:0] itr_taps_s4 = itr_older_s4 ?

@@ -1,35 +1,35 @@
 // Strobe timing of the timing recovery: per-track NCO, five-sample history,
 // backlog and carried flags. All of it lives in rings of four registers, so a
 // track's state passes the update logic once per frame. Stage 1 restarts the
-// track, shifts the history and adds the phase adjustment, stage 2 finds the
-// strobes due in the frame, and stage 3 picks the one interpolant the frame
-// sends and keeps a stuff as the backlog.
+// track, shifts the history and adds the phase adjustment and the loop's
+// proportional term, stage 2 finds the strobes due in the frame, and stage 3
+// picks the one interpolant the frame sends and keeps a stuff as the backlog.
 module rft_itr_nco (
-    input wire clk,
-    input wire rst_n,
-
-    // word in stage 1
-    input wire        itr_valid_s1,
-    input wire        itr_enable_s1,
-    input wire        itr_load_s1,
-    input wire [ 9:0] itr_sample_s1,
-    input wire [ 3:0] itr_flags_s1,
-    input wire [23:0] itr_period_s1,
-    input wire [15:0] itr_start_s1,
-    input wire [22:0] itr_adjust_s1,
-
-    // interpolant request in stage 4
-    output reg         itr_req_s4,
-    output reg         itr_older_s4,
-    output reg  [11:0] itr_mu_s4,
-    output reg  [ 3:0] itr_flags_s4,
-    output reg         itr_slip_s4,
-    output wire [49:0] itr_hist_s4
+    clk,
+    rst_n,
+    itr_valid_s1,
+    itr_enable_s1,
+    itr_load_s1,
+    itr_sample_s1,
+    itr_flags_s1,
+    itr_period_s1,
+    itr_start_s1,
+    itr_adjust_s1,
+    itr_loop_p_s1,
+    itr_restart_s1,
+    itr_loop_slip_s3,
+    itr_req_s4,
+    itr_older_s4,
+    itr_mu_s4,
+    itr_flags_s4,
+    itr_slip_s4,
+    itr_hist_s4
 );
 
   `include "rft_defs.vh"
 
   localparam integer MU_W = 12;
+  localparam integer LOOP_P_W = PERIOD_FRAC;
   localparam integer HIST_LEN = 5;
   localparam integer HIST_W = HIST_LEN * X_W;
   localparam integer HFLAG_W = HIST_LEN * FLAG_W;
@@ -39,19 +39,45 @@ module rft_itr_nco (
   // time in units of 2^-PERIOD_FRAC samples
   localparam integer ACC_W = PERIOD_W;
   localparam integer ACC_INT_W = ACC_W - PERIOD_FRAC;
-  localparam integer ADJ_W = 23;
-  localparam integer TIME_W = ACC_W + 1;
+  localparam integer TIME_W = ACC_W + 2;
   localparam integer Q_W = ACC_W + 3;
   localparam integer Q_INT_W = Q_W - PERIOD_FRAC;
   localparam integer START_SHIFT = PERIOD_FRAC - PHASE_W;
   localparam integer MU_LSB = PERIOD_FRAC - MU_W;
+  localparam integer TIME_INT_W = TIME_W - 1 - PERIOD_FRAC;
 
   // integer parts of the time values
   localparam [ACC_INT_W:0] RESTART_INT = 2;
-  localparam [ACC_INT_W:0] TIME_INT_MAX = 7;
-  localparam [TIME_W-1:0] TIME_SAT = {TIME_INT_MAX - 1'b1, {PERIOD_FRAC{1'b1}}};
+  localparam [TIME_INT_W-1:0] TIME_INT_MAX = 7;
+  localparam [TIME_W-1:0] TIME_SAT = {1'b0, TIME_INT_MAX - 1'b1, {PERIOD_FRAC{1'b1}}};
+  localparam [TIME_INT_W:0] TIME_INT_MIN = 5'b11101;
+  localparam [TIME_W-1:0] TIME_FLOOR = {TIME_INT_MIN, {PERIOD_FRAC{1'b0}}};
   localparam [Q_INT_W-1:0] INT_CURRENT = {Q_INT_W{1'b1}};
   localparam [Q_INT_W-1:0] INT_PREVIOUS = {{(Q_INT_W - 1) {1'b1}}, 1'b0};
+
+  input wire clk;
+  input wire rst_n;
+
+  // word in stage 1
+  input wire itr_valid_s1;
+  input wire itr_enable_s1;
+  input wire itr_load_s1;
+  input wire [X_W-1:0] itr_sample_s1;
+  input wire [FLAG_W-1:0] itr_flags_s1;
+  input wire [PERIOD_W-1:0] itr_period_s1;
+  input wire [PHASE_W-1:0] itr_start_s1;
+  input wire [ADJ_W-1:0] itr_adjust_s1;
+  input wire [LOOP_P_W-1:0] itr_loop_p_s1;
+  output wire itr_restart_s1;
+  input wire itr_loop_slip_s3;
+
+  // interpolant request in stage 4
+  output reg itr_req_s4;
+  output reg itr_older_s4;
+  output reg [MU_W-1:0] itr_mu_s4;
+  output reg [FLAG_W-1:0] itr_flags_s4;
+  output reg itr_slip_s4;
+  output wire [HIST_W-1:0] itr_hist_s4;
 
   // ring stage 1
   reg  [   ACC_W-1:0] itr_acc_r1;
@@ -100,24 +126,33 @@ module rft_itr_nco (
 
   // stage 1: restart, history, phase adjustment
   wire                itr_go_s1 = itr_valid_s1 & itr_enable_s1;
-  wire                itr_restart_s1 = itr_go_s1 & (~itr_run_r1 | itr_load_s1);
-  wire                itr_run_s1 = itr_enable_s1 & (itr_run_r1 | itr_valid_s1);
+  assign itr_restart_s1 = itr_go_s1 & (~itr_run_r1 | itr_load_s1);
+  wire              itr_run_s1 = itr_enable_s1 & (itr_run_r1 | itr_valid_s1);
 
   // We work one sample below acc, so the integer part of a due strobe is -1
   // in the current interval and -2 in the previous one. After a restart the
   // first strobe lies 1 + START after the run's first sample.
-  wire [  TIME_W-1:0] itr_base_s1;
+  wire [TIME_W-1:0] itr_base_s1;
   assign itr_base_s1 = itr_restart_s1 ?
-      {RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}} :
-      {{1'b0, itr_acc_r1[ACC_W-1:PERIOD_FRAC]} - 1'b1, itr_acc_r1[PERIOD_FRAC-1:0]};
+      {1'b0, RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}} :
+      {{2'b00, itr_acc_r1[ACC_W-1:PERIOD_FRAC]} - 1'b1, itr_acc_r1[PERIOD_FRAC-1:0]};
 
   wire [TIME_W-1:0] itr_adjust_ext_s1 = {
     {(TIME_W - ADJ_W) {itr_adjust_s1[ADJ_W-1]}}, itr_adjust_s1
   };
-  wire [TIME_W-1:0] itr_pos_sum_s1 = itr_base_s1 + itr_adjust_ext_s1;
+  wire [TIME_W-1:0] itr_loop_p_ext_s1 = {
+    {(TIME_W - LOOP_P_W) {itr_loop_p_s1[LOOP_P_W-1]}}, itr_loop_p_s1
+  };
+  wire [TIME_W-1:0] itr_pos_sum_s1 = itr_base_s1 + itr_adjust_ext_s1 + itr_loop_p_ext_s1;
   wire itr_pos_over_s1 = ~itr_pos_sum_s1[TIME_W-1] &
-      (itr_pos_sum_s1[TIME_W-2:PERIOD_FRAC] == TIME_INT_MAX[ACC_INT_W-1:0]);
-  wire [TIME_W-1:0] itr_pos_s1 = itr_pos_over_s1 ? TIME_SAT : itr_pos_sum_s1;
+      (itr_pos_sum_s1[TIME_W-2:PERIOD_FRAC] >= TIME_INT_MAX);
+  wire itr_pos_under_s1 = itr_pos_sum_s1[TIME_W-1] & ($signed(
+      itr_pos_sum_s1
+  ) < $signed(
+      TIME_FLOOR
+  ));
+  wire [TIME_W-1:0] itr_pos_s1 = itr_pos_over_s1 ? TIME_SAT :
+      (itr_pos_under_s1 ? TIME_FLOOR : itr_pos_sum_s1);
 
   // Three periods, for the fourth candidate of a frame. Only its low bits
   // are kept, because that candidate is only taken when it is below T.
@@ -140,7 +175,7 @@ module rft_itr_nco (
   end
 
   always @(posedge clk) begin
-    itr_pos_r2 <= itr_go_s1 ? itr_pos_s1 : {1'b0, itr_acc_r1};
+    itr_pos_r2 <= itr_go_s1 ? itr_pos_s1 : {2'b00, itr_acc_r1};
     itr_backlog_mu_r2 <= itr_backlog_mu_r1;
     itr_period_r2 <= itr_period_s1;
     itr_period3_r2 <= itr_period3_s1;
@@ -230,9 +265,10 @@ module rft_itr_nco (
   // a stuff waits one frame unless the backlog is already full
   wire itr_stuff_s3 = itr_cur_r3 & (itr_backlog_r3 | itr_late_r3);
   wire itr_drop_s3 = itr_lost_r3 | (itr_backlog_r3 & itr_late_r3);
+  wire itr_slip_s3 = itr_drop_s3 | itr_loop_slip_s3;
   wire itr_backlog_s3 = itr_go_r3 ? itr_stuff_s3 : itr_backlog_r3;
 
-  wire [FLAG_W-1:0] itr_slip_flag_s3 = {{(FLAG_W - 1) {1'b0}}, itr_drop_s3} << FLAG_SLIP;
+  wire [FLAG_W-1:0] itr_slip_flag_s3 = {{(FLAG_W - 1) {1'b0}}, itr_slip_s3} << FLAG_SLIP;
   wire [FLAG_W-1:0] itr_carry_s3 = itr_carry_r3 | itr_slip_flag_s3;
 
   wire [TFLAG_W-1:0] itr_tap_flags_s3 = itr_older_s3 ?
@@ -263,7 +299,7 @@ module rft_itr_nco (
       itr_req_s4 <= itr_send_s3;
       itr_older_s4 <= itr_older_s3;
       itr_flags_s4 <= itr_send_s3 ? (itr_tap_or_s3 | itr_carry_s3) : {FLAG_W{1'b0}};
-      itr_slip_s4 <= itr_drop_s3;
+      itr_slip_s4 <= itr_slip_s3;
     end
   end
 

@@ -112,41 +112,85 @@ module rft_lane #(
   wire [      X_W-1:0] agc_sample;
   wire [   FLAG_W-1:0] agc_flags;
 
+  // tentative detector, zero until it is built
+  wire                 tdet_valid;
+  wire [   SLOT_W-1:0] tdet_track;
+  wire [      Y_W-1:0] tdet_y;
+  wire [ TDET_S_W-1:0] tdet_s;
+  wire [   FLAG_W-1:0] tdet_flags;
+
+  assign tdet_valid = 1'b0;
+  assign tdet_track = {SLOT_W{1'b0}};
+  assign tdet_y = {Y_W{1'b0}};
+  assign tdet_s = {TDET_S_W{1'b0}};
+  assign tdet_flags = {FLAG_W{1'b0}};
+
+  // fine gain and VGA code per track, as AGC_CFG sets them until the gain
+  // loop is built
+  wire [TPL*REG_W-1:0] agc_gain_state;
+  assign agc_gain_state = lregs_agc_cfg;
+
+  // preamble register image, zero (qualifier off) until the register block
+  // stores it
+  wire [TPL*REG_W-1:0] lregs_pre_cfg;
+  assign lregs_pre_cfg = {TPL * REG_W{1'b0}};
+
+  // Preamble qualifier. The lock level, the gain load and the gain error go
+  // to the gain loop and the status register, which do not take them yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         TPL-1:0] pqual_lock;
+  wire [         TPL-1:0] pqual_gain_load;
+  wire [ TPL*FGAIN_W-1:0] pqual_gain;
+  wire                    pqual_gerr_valid;
+  wire [      SLOT_W-1:0] pqual_gerr_track;
+  wire [      GERR_W-1:0] pqual_gerr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         TPL-1:0] pqual_search;
+  wire [         TPL-1:0] pqual_acq;
+  wire                    pqual_terr_valid;
+  wire [      SLOT_W-1:0] pqual_terr_track;
+  wire [      TERR_W-1:0] pqual_terr;
+  wire                    pqual_terr_freeze;
+  wire [         TPL-1:0] pqual_step_valid;
+  wire [       ADJ_W-1:0] pqual_step;
+  wire [         TPL-1:0] pqual_pre_mark;
+
   // timing recovery
-  wire                 itr_valid;
-  wire [   SLOT_W-1:0] itr_track;
-  wire [      X_W-1:0] itr_sample;
-  wire [   FLAG_W-1:0] itr_flags;
-  wire [    EVT_W-1:0] itr_event;
-  wire [   SLOT_W-1:0] itr_event_track;
+  wire                    itr_valid;
+  wire [      SLOT_W-1:0] itr_track;
+  wire [         X_W-1:0] itr_sample;
+  wire [      FLAG_W-1:0] itr_flags;
+  wire [       EVT_W-1:0] itr_event;
+  wire [      SLOT_W-1:0] itr_event_track;
+  wire [TPL*PERIOD_W-1:0] itr_freq_state;
 
   // equalizer
-  wire                 eq_valid;
-  wire [   SLOT_W-1:0] eq_track;
-  wire [      Y_W-1:0] eq_y;
-  wire [   FLAG_W-1:0] eq_flags;
+  wire                    eq_valid;
+  wire [      SLOT_W-1:0] eq_track;
+  wire [         Y_W-1:0] eq_y;
+  wire [      FLAG_W-1:0] eq_flags;
 
   // detector
-  wire                 sova_valid;
-  wire [   SLOT_W-1:0] sova_track;
-  wire                 sova_bit;
-  wire [    REL_W-1:0] sova_rel;
-  wire [      Y_W-1:0] sova_y;
-  wire [   FLAG_W-1:0] sova_flags;
+  wire                    sova_valid;
+  wire [      SLOT_W-1:0] sova_track;
+  wire                    sova_bit;
+  wire [       REL_W-1:0] sova_rel;
+  wire [         Y_W-1:0] sova_y;
+  wire [      FLAG_W-1:0] sova_flags;
 
   // framing
-  wire                 frm_valid;
-  wire [   SLOT_W-1:0] frm_track;
-  wire                 frm_bit;
-  wire [    REL_W-1:0] frm_rel;
-  wire [   FLAG_W-1:0] frm_flags;
-  wire [ CW_BIT_W-1:0] frm_bitpos;
-  wire [    ROW_W-1:0] frm_row;
-  wire [          2:0] frm_seg_flags;
-  wire [    PAR_W-1:0] frm_parity;
-  wire [    EVT_W-1:0] frm_event;
-  wire [   SLOT_W-1:0] frm_event_track;
-  wire [TPL*REG_W-1:0] frm_status;
+  wire                    frm_valid;
+  wire [      SLOT_W-1:0] frm_track;
+  wire                    frm_bit;
+  wire [       REL_W-1:0] frm_rel;
+  wire [      FLAG_W-1:0] frm_flags;
+  wire [    CW_BIT_W-1:0] frm_bitpos;
+  wire [       ROW_W-1:0] frm_row;
+  wire [             2:0] frm_seg_flags;
+  wire [       PAR_W-1:0] frm_parity;
+  wire [       EVT_W-1:0] frm_event;
+  wire [      SLOT_W-1:0] frm_event_track;
+  wire [   TPL*REG_W-1:0] frm_status;
 
   rft_lregs #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE),
@@ -276,12 +320,58 @@ module rft_lane #(
       .lregs_phase_load(lregs_phase_load),
       .lregs_phase_step_valid(lregs_phase_step_valid),
       .lregs_phase_step(lregs_phase_step),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_terr_valid(pqual_terr_valid),
+      .pqual_terr_track(pqual_terr_track),
+      .pqual_terr(pqual_terr),
+      .pqual_terr_freeze(pqual_terr_freeze),
+      .pqual_step_valid(pqual_step_valid),
+      .pqual_step(pqual_step),
+      .pqual_pre_mark(pqual_pre_mark),
       .itr_valid(itr_valid),
       .itr_track(itr_track),
       .itr_sample(itr_sample),
       .itr_flags(itr_flags),
       .itr_event(itr_event),
-      .itr_event_track(itr_event_track)
+      .itr_event_track(itr_event_track),
+      .itr_freq_state(itr_freq_state)
+  );
+
+  rft_pqual #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_pqual (
+      .clk(clk),
+      .rst_n(rst_n),
+      .itr_valid(itr_valid),
+      .itr_track(itr_track),
+      .itr_sample(itr_sample),
+      .itr_flags(itr_flags),
+      .itr_freq_state(itr_freq_state),
+      .agc_gain_state(agc_gain_state),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_sector_arm(lregs_sector_arm),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_lock(pqual_lock),
+      .pqual_gain_load(pqual_gain_load),
+      .pqual_gain(pqual_gain),
+      .pqual_gerr_valid(pqual_gerr_valid),
+      .pqual_gerr_track(pqual_gerr_track),
+      .pqual_gerr(pqual_gerr),
+      .pqual_terr_valid(pqual_terr_valid),
+      .pqual_terr_track(pqual_terr_track),
+      .pqual_terr(pqual_terr),
+      .pqual_terr_freeze(pqual_terr_freeze),
+      .pqual_step_valid(pqual_step_valid),
+      .pqual_step(pqual_step),
+      .pqual_pre_mark(pqual_pre_mark)
   );
 
   rft_eq #(

@@ -10,9 +10,11 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
+import itr_unit_model  # noqa: E402
 from rftmodel import itr as model_itr  # noqa: E402
 from rftmodel import regmap  # noqa: E402
 from rftmodel.fe import Word  # noqa: E402
+from rftmodel.fixed import wrap  # noqa: E402
 
 SLOTS = 4
 ONE = 1 << 21
@@ -22,6 +24,7 @@ LATENCY = 8
 FLAG_ERASE = 1
 FLAG_FREEZE = 2
 FLAG_SLIP = 4
+FLAG_PRE = 8
 EVT_SLIP_BIT = 1 << 4
 FULL_SCALE = 511
 
@@ -75,8 +78,25 @@ class Stimulus:
         self.start = np.zeros((SLOTS, n), dtype=np.int64)
         self.loads = [[] for _ in range(SLOTS)]
         self.steps = [[] for _ in range(SLOTS)]
-        self.loop = [int(rng.integers(0, 1 << 32)) for _ in range(SLOTS)]
-        self.slip = [int(rng.integers(0, 1 << 32)) for _ in range(SLOTS)]
+        # loop registers: random fields, loop off unless a test turns it on
+        self.loop = np.array([[int(rng.integers(0, 1 << 32)) & ~1] * n for _ in range(SLOTS)],
+                             dtype=np.int64)
+        self.slip = np.array([[int(rng.integers(0, 1 << 32))] * n for _ in range(SLOTS)],
+                             dtype=np.int64)
+        # tentative detector and preamble qualifier inputs
+        self.tdet_valid = np.zeros(n, dtype=int)
+        self.tdet_track = np.zeros(n, dtype=int)
+        self.tdet_y = np.zeros(n, dtype=int)
+        self.tdet_s = np.zeros(n, dtype=int)
+        self.tdet_flags = np.zeros(n, dtype=int)
+        self.pqual_search = np.zeros(n, dtype=int)
+        self.pqual_acq = np.zeros(n, dtype=int)
+        self.terr_valid = np.zeros(n, dtype=int)
+        self.terr_track = np.zeros(n, dtype=int)
+        self.terr = np.zeros(n, dtype=int)
+        self.terr_freeze = np.zeros(n, dtype=int)
+        self.psteps = [[] for _ in range(SLOTS)]
+        self.pre_mark = np.zeros(n, dtype=int)
         # register bits that the unit must ignore
         self.noise = [int(rng.integers(0, 1 << 32)) & ~1 for _ in range(SLOTS)]
         self.ctrl[:, :] = np.array(self.noise, dtype=np.int64)[:, None]
@@ -125,6 +145,15 @@ class Stimulus:
 
     def phase_step(self, slot, cycle, code):
         self.steps[slot].append((int(cycle), int(code) & 0xFFFF))
+
+    def qualifier_step(self, slot, cycle, value):
+        self.psteps[slot].append((int(cycle), int(value) & 0xFFFFFF))
+
+    def set_loop(self, slot, value, first_cycle=0):
+        self.loop[slot, first_cycle:] = value
+
+    def set_slip(self, slot, value, first_cycle=0):
+        self.slip[slot, first_cycle:] = value
 
     def reset(self, first, last):
         self.rst[first:last] = 1
@@ -250,6 +279,23 @@ def model_runs(stim, begin, end):
     return expected
 
 
+def loop_features(stim):
+    """True when the case uses the loop, the detector or the qualifier inputs."""
+    return bool((stim.loop & 1).any() or stim.tdet_valid.any() or stim.terr_valid.any()
+                or any(stim.psteps) or stim.pre_mark.any())
+
+
+def model_inputs(stim):
+    """Command tables in the form the unit model reads."""
+    stim.load_cycles = [set(stim.loads[slot]) for slot in range(SLOTS)]
+    stim.step_cycles = [dict(stim.steps[slot]) for slot in range(SLOTS)]
+    stim.pstep_cycles = [set(c for c, _ in stim.psteps[slot]) for slot in range(SLOTS)]
+    stim.pstep_value = {}
+    for slot in range(SLOTS):
+        for cycle, value in stim.psteps[slot]:
+            stim.pstep_value[cycle] = wrap(value, 24)
+
+
 def write_case(stim, directory, require=()):
     """Write stim.txt, config.txt and expect.txt, and check the scenario."""
     directory = Path(directory)
@@ -259,67 +305,98 @@ def write_case(stim, directory, require=()):
         for cycle, code in stim.steps[slot]:
             assert 0 <= cycle < n and 0 <= code <= 0xFFFF
     assert ((stim.period >= PERIOD_MIN) & (stim.period <= PERIOD_MAX)).all(), "illegal period"
+    pstep_cycles = [c for slot in range(SLOTS) for c, _ in stim.psteps[slot]]
+    assert len(pstep_cycles) == len(set(pstep_cycles)), "one qualifier step per cycle"
+    model_inputs(stim)
 
     expect = [None] * n
-    slips = {}
-    run_words = {}
+    freq = np.zeros((SLOTS, n), dtype=np.int64)
     for begin, end in epochs(stim):
-        out, epoch_slips = model_epoch(stim, begin, end)
-        for word in out:
-            if word.cycle < end:
-                expect[word.cycle] = word
-        for cycle, slot in epoch_slips:
+        out, changes = itr_unit_model.expected(stim, stim.tracks_per_lane, begin, end)
+        for cycle, result in out.items():
             if cycle < end:
-                slips[cycle] = slot
-        run_words.update({c: w for c, w in model_runs(stim, begin, end).items() if c < end})
+                expect[cycle] = result
+        for cycle, slot, period in changes:
+            if cycle < end:
+                freq[slot, cycle:end] = period
 
-    # the run-level and the cycle-level model must agree word for word
-    cycle_words = {w.cycle: (w.slot, w.value, w.flags) for w in expect if w is not None and w.valid}
-    if cycle_words != run_words:
-        diff = sorted(set(cycle_words.items()) ^ set(run_words.items()))[:10]
-        raise SystemExit(f"itr_track and TimingRecovery disagree: {diff}")
+    if not loop_features(stim):
+        # with the loop off the unit model must agree with the reference
+        # model's cycle and run models word for word
+        cycle_words = {}
+        slips = {}
+        run_words = {}
+        for begin, end in epochs(stim):
+            out, epoch_slips = model_epoch(stim, begin, end)
+            cycle_words.update({w.cycle: (w.slot, w.value, w.flags) for w in out
+                                if w.cycle < end and w.valid})
+            slips.update({c: s for c, s in epoch_slips if c < end})
+            run_words.update({c: w for c, w in model_runs(stim, begin, end).items() if c < end})
+        mine = {c: (r["slot"], *r["word"]) for c, r in enumerate(expect)
+                if r is not None and r["word"] is not None}
+        mine_slips = {c: r["slot"] for c, r in enumerate(expect) if r is not None and r["slip"]}
+        if cycle_words != run_words:
+            diff = sorted(set(cycle_words.items()) ^ set(run_words.items()))[:10]
+            raise SystemExit(f"itr_track and TimingRecovery disagree: {diff}")
+        if mine != cycle_words or mine_slips != slips:
+            diff = sorted(set(mine.items()) ^ set(cycle_words.items()))[:10]
+            raise SystemExit(f"the unit model and the reference model disagree: {diff}")
 
     lines = []
     for cycle in range(n):
-        loads = sum(1 << s for s in range(SLOTS) if cycle in stim.loads[s])
+        loads = sum(1 << s for s in range(SLOTS) if cycle in stim.load_cycles[s])
         step_valid = 0
         step_value = [0] * SLOTS
         for slot in range(SLOTS):
-            for c, code in stim.steps[slot]:
+            if cycle in stim.step_cycles[slot]:
+                step_valid |= 1 << slot
+                step_value[slot] = stim.step_cycles[slot][cycle]
+        pstep_valid = 0
+        pstep_value = 0
+        for slot in range(SLOTS):
+            for c, value in stim.psteps[slot]:
                 if c == cycle:
-                    step_valid |= 1 << slot
-                    step_value[slot] = code
+                    pstep_valid |= 1 << slot
+                    pstep_value = value
         fields = [stim.rst[cycle], stim.valid[cycle], stim.sample[cycle] & 0x3FF,
                   stim.flags[cycle], loads, step_valid, *step_value,
-                  *(stim.ctrl[:, cycle] & 0xFFFFFFFF), *stim.period[:, cycle], *stim.start[:, cycle]]
+                  *(stim.ctrl[:, cycle] & 0xFFFFFFFF), *stim.period[:, cycle], *stim.start[:, cycle],
+                  *(stim.loop[:, cycle] & 0xFFFFFFFF), *(stim.slip[:, cycle] & 0xFFFFFFFF),
+                  stim.tdet_valid[cycle], stim.tdet_track[cycle], stim.tdet_y[cycle] & 0xFF,
+                  stim.tdet_s[cycle] & 0x3FF, stim.tdet_flags[cycle],
+                  stim.pqual_search[cycle], stim.pqual_acq[cycle], stim.terr_valid[cycle],
+                  stim.terr_track[cycle], stim.terr[cycle] & 0xFFF, stim.terr_freeze[cycle],
+                  pstep_valid, pstep_value, stim.pre_mark[cycle]]
         lines.append(" ".join(f"{int(v):x}" for v in fields))
     (directory / "stim.txt").write_text("\n".join(lines) + "\n")
-
-    config = [n, *stim.loop, *stim.slip]
-    (directory / "config.txt").write_text(" ".join(f"{v:x}" for v in config) + "\n")
+    (directory / "config.txt").write_text(f"{n:x}\n")
 
     lines = []
-    stats = {"words": 0, "slips": len(slips), "slip_flags": 0, "saturated": 0, "flagged": 0}
+    stats = {"words": 0, "slips": 0, "slip_flags": 0, "saturated": 0, "flagged": 0, "pre_flags": 0,
+             "loop_frames": 0}
     for cycle in range(n):
-        word = expect[cycle]
-        slip = cycle in slips
-        if word is None:
-            lines.append("0 0 0 0 0 0")
-            assert not slip
+        result = expect[cycle]
+        freq_fields = " ".join(f"{int(v):x}" for v in freq[:, cycle])
+        if result is None:
+            lines.append(f"0 0 0 0 0 0 {freq_fields}")
             continue
-        assert not slip or slips[cycle] == word.slot
-        value = word.value if word.valid else 0
-        flags = word.flags if word.valid else 0
-        lines.append(f"1 {int(word.valid):x} {word.slot:x} {value & 0x3FF:x} {flags:x} {int(slip):x}")
-        if word.valid:
+        slot = result["slot"]
+        word = result["word"]
+        value, flags = word if word is not None else (0, 0)
+        lines.append(f"1 {int(word is not None):x} {slot:x} {value & 0x3FF:x} {flags:x} "
+                     f"{int(result['slip']):x} {freq_fields}")
+        stats["slips"] += result["slip"]
+        stats[f"slips_slot{slot}"] = stats.get(f"slips_slot{slot}", 0) + result["slip"]
+        if word is not None:
             stats["words"] += 1
             stats["slip_flags"] += bool(flags & FLAG_SLIP)
             stats["saturated"] += value in (-512, FULL_SCALE)
             stats["flagged"] += bool(flags & (FLAG_ERASE | FLAG_FREEZE))
+            stats["pre_flags"] += bool(flags & FLAG_PRE)
     (directory / "expect.txt").write_text("\n".join(lines) + "\n")
 
     for slot in range(SLOTS):
-        stats[f"slips_slot{slot}"] = sum(1 for owner in slips.values() if owner == slot)
+        stats.setdefault(f"slips_slot{slot}", 0)
     summary = ", ".join(f"{key} {value}" for key, value in stats.items())
     print(f"{n} cycles, {summary}")
     for note in stim.notes:
@@ -329,6 +406,7 @@ def write_case(stim, directory, require=()):
             raise SystemExit(f"the scenario was meant to produce {key} and produced none")
     if stats["words"] == 0:
         raise SystemExit("the scenario produced no output word")
+    return stats
 
 
 def arguments():

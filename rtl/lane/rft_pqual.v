@@ -1,0 +1,742 @@
+// Preamble qualifier of one lane. It watches each track's interpolants for the
+// quarter-rate preamble tone in blocks of 16, and after enough qualifying
+// blocks it steps the NCO onto the tone's 45-degree points, loads the fine
+// gain, and feeds the timing and gain loops data-aided errors until the
+// acquisition length has passed. Per-track state sits in a ring of four
+// registers aligned with the interpolant's slot: stage A counts the word,
+// stages B to D close a finished block and decide on the tone.
+module rft_pqual #(
+    parameter integer TRACKS_PER_LANE = 4
+) (
+    clk,
+    rst_n,
+    itr_valid,
+    itr_track,
+    itr_sample,
+    itr_flags,
+    itr_freq_state,
+    agc_gain_state,
+    lregs_trk_ctrl,
+    lregs_pre_cfg,
+    lregs_sector_arm,
+    pqual_search,
+    pqual_acq,
+    pqual_lock,
+    pqual_gain_load,
+    pqual_gain,
+    pqual_gerr_valid,
+    pqual_gerr_track,
+    pqual_gerr,
+    pqual_terr_valid,
+    pqual_terr_track,
+    pqual_terr,
+    pqual_terr_freeze,
+    pqual_step_valid,
+    pqual_step,
+    pqual_pre_mark
+);
+
+  `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+
+  localparam integer TPL = TRACKS_PER_LANE;
+  localparam integer REG_W = 32;
+
+  // states
+  localparam integer ST_W = 2;
+  localparam [ST_W-1:0] ST_OFF = 2'd0;
+  localparam [ST_W-1:0] ST_SEARCH = 2'd1;
+  localparam [ST_W-1:0] ST_ACQ = 2'd2;
+  localparam [ST_W-1:0] ST_LOCK = 2'd3;
+
+  // block sums
+  localparam integer BLK_POS_W = 4;
+  localparam integer SUM_W = X_W + 4;
+  localparam integer IDX_W = 11;
+  localparam integer GUARD = 4;
+  localparam integer MARK_LEAD = 32;
+
+  // sector thresholds, tan 11.25 and tan 33.75 in units of 2^-8
+  localparam integer TAN_W = 8;
+  localparam [TAN_W-1:0] TAN_NARROW = 8'd51;
+  localparam [TAN_W-1:0] TAN_WIDE = 8'd171;
+  localparam integer CMP_W = SUM_W + TAN_W;
+
+  // zero-gain start
+  localparam integer LOG_W = 4;
+  localparam integer MANT_W = 5;
+  localparam integer RECIP_W = 12;
+  localparam integer GAIN_AMP_W = FGAIN_W + PRE_AMP_W;
+  localparam integer GAIN_PROD_W = GAIN_AMP_W + RECIP_W;
+  localparam integer GAIN_SHIFT = 8;
+  localparam [FGAIN_W-1:0] GAIN_MAX = {FGAIN_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // interpolant words as they leave the timing recovery
+  input wire itr_valid;
+  input wire [SLOT_W-1:0] itr_track;
+  input wire [X_W-1:0] itr_sample;
+  input wire [FLAG_W-1:0] itr_flags;
+  input wire [TPL*PERIOD_W-1:0] itr_freq_state;
+
+  // Register images. Only ENABLE, the PRE_CFG fields and the fine gain are
+  // read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TPL*REG_W-1:0] agc_gain_state;
+  input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TPL*REG_W-1:0] lregs_pre_cfg;
+  input wire [TPL-1:0] lregs_sector_arm;
+
+  // state levels
+  output reg [TPL-1:0] pqual_search;
+  output reg [TPL-1:0] pqual_acq;
+  output reg [TPL-1:0] pqual_lock;
+
+  // zero-gain start
+  output reg [TPL-1:0] pqual_gain_load;
+  output reg [TPL*FGAIN_W-1:0] pqual_gain;
+
+  // data-aided errors
+  output reg pqual_gerr_valid;
+  output reg [SLOT_W-1:0] pqual_gerr_track;
+  output reg [GERR_W-1:0] pqual_gerr;
+  output reg pqual_terr_valid;
+  output reg [SLOT_W-1:0] pqual_terr_track;
+  output reg [TERR_W-1:0] pqual_terr;
+  output reg pqual_terr_freeze;
+
+  // zero-phase start and preamble end
+  output reg [TPL-1:0] pqual_step_valid;
+  output reg [ADJ_W-1:0] pqual_step;
+  output reg [TPL-1:0] pqual_pre_mark;
+
+  integer trk;
+  genvar slot;
+
+  // ------------------------------------------------------- stage A: images
+  wire [TPL-1:0] pqual_sel_a;
+
+  generate
+    for (slot = 0; slot < TPL; slot = slot + 1) begin : g_sel
+      localparam [SLOT_W-1:0] SLOT_ID = slot;
+      assign pqual_sel_a[slot] = itr_track == SLOT_ID;
+    end
+  endgenerate
+
+  reg [  TPL-1:0] pqual_arm_pend;
+  reg             pqual_on_a;
+  reg             pqual_arm_pend_a;
+  reg [REG_W-1:0] pqual_cfg_a;
+  reg             pqual_mark_a;
+
+  always @* begin
+    pqual_on_a = 1'b0;
+    pqual_arm_pend_a = 1'b0;
+    pqual_cfg_a = {REG_W{1'b0}};
+    pqual_mark_a = 1'b0;
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      pqual_on_a = pqual_on_a | (pqual_sel_a[trk] & lregs_trk_ctrl[trk*REG_W+F_CTRL_ENABLE] &
+          lregs_pre_cfg[trk*REG_W+F_PRE_QUAL_EN]);
+      pqual_arm_pend_a = pqual_arm_pend_a | (pqual_sel_a[trk] & pqual_arm_pend[trk]);
+      pqual_cfg_a = pqual_cfg_a | ({REG_W{pqual_sel_a[trk]}} & lregs_pre_cfg[trk*REG_W+:REG_W]);
+      pqual_mark_a = pqual_mark_a | (pqual_sel_a[trk] & pqual_pre_mark[trk]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pqual_arm_pend <= {TPL{1'b0}};
+    else pqual_arm_pend <= lregs_sector_arm | (pqual_arm_pend & ~pqual_sel_a);
+  end
+
+  wire [PRE_LEN_W-1:0] pqual_len_a = pqual_cfg_a[F_PRE_LEN+:PRE_LEN_W];
+  wire [PRE_DET_BLOCKS_W-1:0] pqual_nblk_a = pqual_cfg_a[F_PRE_DET_BLOCKS+:PRE_DET_BLOCKS_W];
+  wire [PRE_ACQ_LEN_W-1:0] pqual_acq_len_a = pqual_cfg_a[F_PRE_ACQ_LEN+:PRE_ACQ_LEN_W];
+  wire [PRE_AMP_W-1:0] pqual_amp_a = pqual_cfg_a[F_PRE_AMP+:PRE_AMP_W];
+
+  // ring registers, A is the slot at the input
+  reg [ST_W-1:0] pqual_st_ra;
+  reg pqual_was_on_ra;
+  reg [BLK_POS_W-1:0] pqual_pos_ra;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_ra;
+  reg [SUM_W-1:0] pqual_i_ra;
+  reg [SUM_W-1:0] pqual_q_ra;
+  reg [SUM_W-1:0] pqual_e_ra;
+  reg pqual_bfrz_ra;
+  reg [IDX_W-1:0] pqual_n_ra;
+  reg [1:0] pqual_m_ra;
+  reg [X_W-1:0] pqual_xprev_ra;
+  reg pqual_fprev_ra;
+  reg pqual_mdone_ra;
+
+  // ---------------------------------------------------- stage A: the word
+  wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
+  wire [ST_W-1:0] pqual_st0_a = !pqual_on_a ? ST_OFF : (pqual_arm_a ? ST_SEARCH : pqual_st_ra);
+  wire pqual_clear_a = ~pqual_on_a | pqual_arm_a;
+
+  wire [BLK_POS_W-1:0] pqual_pos0_a = pqual_clear_a ? {BLK_POS_W{1'b0}} : pqual_pos_ra;
+  wire [SUM_W-1:0] pqual_i0_a = pqual_clear_a ? {SUM_W{1'b0}} : pqual_i_ra;
+  wire [SUM_W-1:0] pqual_q0_a = pqual_clear_a ? {SUM_W{1'b0}} : pqual_q_ra;
+  wire [SUM_W-1:0] pqual_e0_a = pqual_clear_a ? {SUM_W{1'b0}} : pqual_e_ra;
+  wire pqual_bfrz0_a = ~pqual_clear_a & pqual_bfrz_ra;
+  wire [PRE_DET_BLOCKS_W-1:0] pqual_nq0_a = pqual_clear_a ? {PRE_DET_BLOCKS_W{1'b0}} : pqual_nq_ra;
+  wire [IDX_W-1:0] pqual_n0_a = pqual_clear_a ? {IDX_W{1'b0}} : pqual_n_ra;
+  wire pqual_mdone0_a = ~pqual_clear_a & pqual_mdone_ra;
+  wire pqual_mark0_a = ~pqual_clear_a & pqual_mark_a;
+
+  wire pqual_frz_a = itr_flags[FLAG_FREEZE];
+  wire signed [SUM_W-1:0] pqual_x_a = {{(SUM_W - X_W) {itr_sample[X_W-1]}}, itr_sample};
+  wire signed [SUM_W-1:0] pqual_xneg_a = -pqual_x_a;
+  wire [SUM_W-1:0] pqual_xabs_a = itr_sample[X_W-1] ? pqual_xneg_a : pqual_x_a;
+
+  // search: block sums
+  wire pqual_search_a = itr_valid & (pqual_st0_a == ST_SEARCH);
+  wire [1:0] pqual_phase_a = pqual_pos0_a[1:0];
+  wire [SUM_W-1:0] pqual_i_add_a = pqual_phase_a[0] ? {SUM_W{1'b0}} :
+      (pqual_phase_a[1] ? pqual_xneg_a : pqual_x_a);
+  wire [SUM_W-1:0] pqual_q_add_a = !pqual_phase_a[0] ? {SUM_W{1'b0}} :
+      (pqual_phase_a[1] ? pqual_xneg_a : pqual_x_a);
+  wire [SUM_W-1:0] pqual_i_sum_a = pqual_i0_a + pqual_i_add_a;
+  wire [SUM_W-1:0] pqual_q_sum_a = pqual_q0_a + pqual_q_add_a;
+  wire [SUM_W-1:0] pqual_e_sum_a = pqual_e0_a + pqual_xabs_a;
+  wire pqual_bfrz_sum_a = pqual_bfrz0_a | pqual_frz_a;
+  wire pqual_blk_end_a = pqual_search_a & (&pqual_pos0_a);
+
+  // acquisition: known preamble values and errors
+  wire [IDX_W-1:0] pqual_nblk16_a = {{(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_a, 4'h0} +
+      {{(IDX_W - 5) {1'b0}}, 5'd16};
+  wire [IDX_W-1:0] pqual_err_first_a = pqual_nblk16_a + GUARD[IDX_W-1:0];
+  wire [IDX_W-1:0] pqual_lock_n_a = pqual_nblk16_a +
+      {{(IDX_W - PRE_ACQ_LEN_W - 2) {1'b0}}, pqual_acq_len_a, 2'b00};
+  wire signed [IDX_W:0] pqual_len_lead_a = {{(IDX_W + 1 - PRE_LEN_W) {1'b0}}, pqual_len_a} -
+      MARK_LEAD[IDX_W:0];
+  wire [IDX_W-1:0] pqual_mark_n_a = (pqual_len_lead_a > $signed(
+      {1'b0, pqual_err_first_a}
+  )) ? pqual_len_lead_a[IDX_W-1:0] : pqual_err_first_a;
+
+  wire pqual_count_a = itr_valid & ((pqual_st0_a == ST_ACQ) | (pqual_st0_a == ST_LOCK));
+  wire [1:0] pqual_pat_a = pqual_n0_a[1:0] + pqual_m_ra;
+  wire pqual_dnew_a = ~pqual_pat_a[1];
+  wire pqual_dold_a = pqual_pat_a[1] ^ pqual_pat_a[0];
+  wire signed [TERR_W-1:0] pqual_x12_a = {{(TERR_W - X_W) {itr_sample[X_W-1]}}, itr_sample};
+  wire signed [TERR_W-1:0] pqual_p12_a = {{(TERR_W - X_W) {pqual_xprev_ra[X_W-1]}}, pqual_xprev_ra};
+  wire signed [TERR_W-1:0] pqual_dx_a = pqual_dnew_a ? pqual_x12_a : -pqual_x12_a;
+  wire signed [TERR_W-1:0] pqual_terr_a = (pqual_dold_a ? pqual_x12_a : -pqual_x12_a) -
+      (pqual_dnew_a ? pqual_p12_a : -pqual_p12_a);
+  // The gain error fits GERR_W bits, so the top bit only repeats the sign.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TERR_W-1:0] pqual_gerr_wide_a = pqual_dx_a - $signed(
+      {{(TERR_W - PRE_AMP_W) {1'b0}}, pqual_amp_a}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pqual_in_acq_a = pqual_count_a & (pqual_st0_a == ST_ACQ);
+  wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) &
+      (pqual_n0_a < pqual_lock_n_a);
+  wire pqual_to_lock_a = pqual_in_acq_a & (pqual_n0_a == pqual_lock_n_a);
+
+  // preamble end
+  wire pqual_mark_set_a = pqual_count_a & ~pqual_mdone0_a & ~pqual_mark0_a &
+      (pqual_n0_a + 1'b1 == pqual_mark_n_a);
+  wire pqual_mark_clear_a = itr_valid & pqual_mark0_a;
+  wire [IDX_W-1:0] pqual_n_inc_a = (&pqual_n0_a) ? pqual_n0_a : pqual_n0_a + 1'b1;
+
+  // error words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_terr_valid <= 1'b0;
+      pqual_terr_track <= {SLOT_W{1'b0}};
+      pqual_terr <= {TERR_W{1'b0}};
+      pqual_terr_freeze <= 1'b0;
+      pqual_gerr_valid <= 1'b0;
+      pqual_gerr_track <= {SLOT_W{1'b0}};
+      pqual_gerr <= {GERR_W{1'b0}};
+    end else begin
+      pqual_terr_valid <= pqual_err_a;
+      pqual_terr_track <= itr_track;
+      pqual_terr <= pqual_err_a ? pqual_terr_a : {TERR_W{1'b0}};
+      pqual_terr_freeze <= pqual_err_a & (pqual_frz_a | pqual_fprev_ra);
+      pqual_gerr_valid <= pqual_err_a & ~pqual_frz_a;
+      pqual_gerr_track <= itr_track;
+      pqual_gerr <= (pqual_err_a & ~pqual_frz_a) ? pqual_gerr_wide_a[GERR_W-1:0] : {GERR_W{1'b0}};
+    end
+  end
+
+  // preamble-end marks
+  generate
+    for (slot = 0; slot < TPL; slot = slot + 1) begin : g_mark
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pqual_pre_mark[slot] <= 1'b0;
+        end else if (pqual_sel_a[slot]) begin
+          pqual_pre_mark[slot] <= (pqual_mark0_a & ~pqual_mark_clear_a) | pqual_mark_set_a;
+        end
+      end
+    end
+  endgenerate
+
+  // next state of the slot
+  reg [ST_W-1:0] pqual_st_rb;
+  reg pqual_was_on_rb;
+  reg [BLK_POS_W-1:0] pqual_pos_rb;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_rb;
+  reg [SUM_W-1:0] pqual_i_rb;
+  reg [SUM_W-1:0] pqual_q_rb;
+  reg [SUM_W-1:0] pqual_e_rb;
+  reg pqual_bfrz_rb;
+  reg [IDX_W-1:0] pqual_n_rb;
+  reg [1:0] pqual_m_rb;
+  reg [X_W-1:0] pqual_xprev_rb;
+  reg pqual_fprev_rb;
+  reg pqual_mdone_rb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_st_rb <= ST_OFF;
+      pqual_was_on_rb <= 1'b0;
+      pqual_pos_rb <= {BLK_POS_W{1'b0}};
+      pqual_nq_rb <= {PRE_DET_BLOCKS_W{1'b0}};
+      pqual_i_rb <= {SUM_W{1'b0}};
+      pqual_q_rb <= {SUM_W{1'b0}};
+      pqual_e_rb <= {SUM_W{1'b0}};
+      pqual_bfrz_rb <= 1'b0;
+      pqual_n_rb <= {IDX_W{1'b0}};
+      pqual_m_rb <= 2'b00;
+      pqual_xprev_rb <= {X_W{1'b0}};
+      pqual_fprev_rb <= 1'b0;
+      pqual_mdone_rb <= 1'b0;
+    end else begin
+      pqual_st_rb <= pqual_to_lock_a ? ST_LOCK : pqual_st0_a;
+      pqual_was_on_rb <= pqual_on_a;
+      pqual_pos_rb <= pqual_search_a ? pqual_pos0_a + 1'b1 : pqual_pos0_a;
+      pqual_nq_rb <= pqual_nq0_a;
+      pqual_i_rb <= pqual_blk_end_a ? {SUM_W{1'b0}} : (pqual_search_a ? pqual_i_sum_a : pqual_i0_a);
+      pqual_q_rb <= pqual_blk_end_a ? {SUM_W{1'b0}} : (pqual_search_a ? pqual_q_sum_a : pqual_q0_a);
+      pqual_e_rb <= pqual_blk_end_a ? {SUM_W{1'b0}} : (pqual_search_a ? pqual_e_sum_a : pqual_e0_a);
+      pqual_bfrz_rb <= ~pqual_blk_end_a & (pqual_search_a ? pqual_bfrz_sum_a : pqual_bfrz0_a);
+      pqual_n_rb <= pqual_count_a ? pqual_n_inc_a : pqual_n0_a;
+      pqual_m_rb <= pqual_m_ra;
+      pqual_xprev_rb <= itr_valid ? itr_sample : pqual_xprev_ra;
+      pqual_fprev_rb <= itr_valid ? pqual_frz_a : pqual_fprev_ra;
+      pqual_mdone_rb <= pqual_mdone0_a | pqual_mark_clear_a;
+    end
+  end
+
+  // finished block
+  reg pqual_blk_b;
+  reg [SLOT_W-1:0] pqual_track_b;
+  reg [SUM_W-1:0] pqual_fi_b;
+  reg [SUM_W-1:0] pqual_fq_b;
+  reg [SUM_W-1:0] pqual_fe_b;
+  reg pqual_ffrz_b;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nblk_b;
+  reg [PRE_AMP_W-1:0] pqual_amp_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_blk_b   <= 1'b0;
+      pqual_track_b <= {SLOT_W{1'b0}};
+    end else begin
+      pqual_blk_b   <= pqual_blk_end_a;
+      pqual_track_b <= itr_track;
+    end
+  end
+
+  always @(posedge clk) begin
+    pqual_fi_b   <= pqual_i_sum_a;
+    pqual_fq_b   <= pqual_q_sum_a;
+    pqual_fe_b   <= pqual_e_sum_a;
+    pqual_ffrz_b <= pqual_bfrz_sum_a;
+    pqual_nblk_b <= pqual_nblk_a;
+    pqual_amp_b  <= pqual_amp_a;
+  end
+
+  // ------------------------------------------- stage B: magnitudes of I and Q
+  wire [SUM_W-1:0] pqual_ai_b = pqual_fi_b[SUM_W-1] ? -pqual_fi_b : pqual_fi_b;
+  wire [SUM_W-1:0] pqual_aq_b = pqual_fq_b[SUM_W-1] ? -pqual_fq_b : pqual_fq_b;
+  wire pqual_i_big_b = pqual_ai_b >= pqual_aq_b;
+
+  reg pqual_blk_c;
+  reg [SLOT_W-1:0] pqual_track_c;
+  reg [SUM_W-1:0] pqual_ai_c;
+  reg [SUM_W-1:0] pqual_aq_c;
+  reg [SUM_W-1:0] pqual_max_c;
+  reg [SUM_W-1:0] pqual_min_c;
+  reg pqual_ineg_c;
+  reg pqual_qneg_c;
+  reg [SUM_W-1:0] pqual_fe_c;
+  reg pqual_ffrz_c;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nblk_c;
+  reg [PRE_AMP_W-1:0] pqual_amp_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_blk_c   <= 1'b0;
+      pqual_track_c <= {SLOT_W{1'b0}};
+    end else begin
+      pqual_blk_c   <= pqual_blk_b;
+      pqual_track_c <= pqual_track_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    pqual_ai_c   <= pqual_ai_b;
+    pqual_aq_c   <= pqual_aq_b;
+    pqual_max_c  <= pqual_i_big_b ? pqual_ai_b : pqual_aq_b;
+    pqual_min_c  <= pqual_i_big_b ? pqual_aq_b : pqual_ai_b;
+    pqual_ineg_c <= pqual_fi_b[SUM_W-1];
+    pqual_qneg_c <= pqual_fq_b[SUM_W-1];
+    pqual_fe_c   <= pqual_fe_b;
+    pqual_ffrz_c <= pqual_ffrz_b;
+    pqual_nblk_c <= pqual_nblk_b;
+    pqual_amp_c  <= pqual_amp_b;
+  end
+
+  // ------------------------------------- stage C: amplitude, test and sector
+  // The low three bits of 3 * min fall off the shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W+1:0] pqual_min3_c = {2'b00, pqual_min_c} + {1'b0, pqual_min_c, 1'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SUM_W-1:0] pqual_mag_c = pqual_max_c + pqual_min3_c[SUM_W+1:3];
+  wire pqual_qualify_c = ({pqual_mag_c, 1'b0} >= {1'b0, pqual_fe_c}) &
+      ({1'b0, pqual_mag_c} >= {{(SUM_W - PRE_AMP_W) {1'b0}}, pqual_amp_c, 1'b0}) &
+      (|pqual_mag_c) & ~pqual_ffrz_c;
+
+  wire [CMP_W-1:0] pqual_i256_c = {pqual_ai_c, {TAN_W{1'b0}}};
+  wire [CMP_W-1:0] pqual_q256_c = {pqual_aq_c, {TAN_W{1'b0}}};
+  wire [CMP_W-1:0] pqual_i51_c = pqual_ai_c * TAN_NARROW;
+  wire [CMP_W-1:0] pqual_q51_c = pqual_aq_c * TAN_NARROW;
+  wire [CMP_W-1:0] pqual_i171_c = pqual_ai_c * TAN_WIDE;
+  wire [CMP_W-1:0] pqual_q171_c = pqual_aq_c * TAN_WIDE;
+  wire [2:0] pqual_fold_c = {2'b00, pqual_i256_c > pqual_q51_c} +
+      {2'b00, pqual_i256_c > pqual_q171_c} + {2'b00, pqual_i171_c >= pqual_q256_c} +
+      {2'b00, pqual_i51_c >= pqual_q256_c};
+
+  reg [3:0] pqual_sector_c;
+  always @* begin
+    case ({
+      pqual_ineg_c, pqual_qneg_c
+    })
+      2'b00:   pqual_sector_c = {1'b0, pqual_fold_c};
+      2'b01:   pqual_sector_c = 4'd8 - {1'b0, pqual_fold_c};
+      2'b11:   pqual_sector_c = 4'd8 + {1'b0, pqual_fold_c};
+      default: pqual_sector_c = 4'd0 - {1'b0, pqual_fold_c};
+    endcase
+  end
+
+  // forward step of k quarter bits onto the 45-degree points
+  wire [1:0] pqual_k_c = 2'd2 - pqual_sector_c[1:0];
+  // s + k - 2 is a multiple of four, so only its upper bits carry m.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] pqual_grid_c = pqual_sector_c + {2'b00, pqual_k_c} - 4'd2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg pqual_blk_d;
+  reg [SLOT_W-1:0] pqual_track_d;
+  reg pqual_qualify_d;
+  reg [1:0] pqual_k_d;
+  reg [1:0] pqual_m_d;
+  reg [SUM_W-1:0] pqual_mag_d;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nblk_d;
+  reg [PRE_AMP_W-1:0] pqual_amp_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_blk_d   <= 1'b0;
+      pqual_track_d <= {SLOT_W{1'b0}};
+    end else begin
+      pqual_blk_d   <= pqual_blk_c;
+      pqual_track_d <= pqual_track_c;
+    end
+  end
+
+  always @(posedge clk) begin
+    pqual_qualify_d <= pqual_qualify_c;
+    pqual_k_d <= pqual_k_c;
+    pqual_m_d <= pqual_grid_c[3:2];
+    pqual_mag_d <= pqual_mag_c;
+    pqual_nblk_d <= pqual_nblk_c;
+    pqual_amp_d <= pqual_amp_c;
+  end
+
+  // ring stages B and C carry the slot's state
+  reg [ST_W-1:0] pqual_st_rc;
+  reg pqual_was_on_rc;
+  reg [BLK_POS_W-1:0] pqual_pos_rc;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_rc;
+  reg [SUM_W-1:0] pqual_i_rc;
+  reg [SUM_W-1:0] pqual_q_rc;
+  reg [SUM_W-1:0] pqual_e_rc;
+  reg pqual_bfrz_rc;
+  reg [IDX_W-1:0] pqual_n_rc;
+  reg [1:0] pqual_m_rc;
+  reg [X_W-1:0] pqual_xprev_rc;
+  reg pqual_fprev_rc;
+  reg pqual_mdone_rc;
+  reg [ST_W-1:0] pqual_st_rd;
+  reg pqual_was_on_rd;
+  reg [BLK_POS_W-1:0] pqual_pos_rd;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_rd;
+  reg [SUM_W-1:0] pqual_i_rd;
+  reg [SUM_W-1:0] pqual_q_rd;
+  reg [SUM_W-1:0] pqual_e_rd;
+  reg pqual_bfrz_rd;
+  reg [IDX_W-1:0] pqual_n_rd;
+  reg [1:0] pqual_m_rd;
+  reg [X_W-1:0] pqual_xprev_rd;
+  reg pqual_fprev_rd;
+  reg pqual_mdone_rd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_st_rc <= ST_OFF;
+      pqual_was_on_rc <= 1'b0;
+      pqual_pos_rc <= {BLK_POS_W{1'b0}};
+      pqual_nq_rc <= {PRE_DET_BLOCKS_W{1'b0}};
+      pqual_i_rc <= {SUM_W{1'b0}};
+      pqual_q_rc <= {SUM_W{1'b0}};
+      pqual_e_rc <= {SUM_W{1'b0}};
+      pqual_bfrz_rc <= 1'b0;
+      pqual_n_rc <= {IDX_W{1'b0}};
+      pqual_m_rc <= 2'b00;
+      pqual_xprev_rc <= {X_W{1'b0}};
+      pqual_fprev_rc <= 1'b0;
+      pqual_mdone_rc <= 1'b0;
+      pqual_st_rd <= ST_OFF;
+      pqual_was_on_rd <= 1'b0;
+      pqual_pos_rd <= {BLK_POS_W{1'b0}};
+      pqual_nq_rd <= {PRE_DET_BLOCKS_W{1'b0}};
+      pqual_i_rd <= {SUM_W{1'b0}};
+      pqual_q_rd <= {SUM_W{1'b0}};
+      pqual_e_rd <= {SUM_W{1'b0}};
+      pqual_bfrz_rd <= 1'b0;
+      pqual_n_rd <= {IDX_W{1'b0}};
+      pqual_m_rd <= 2'b00;
+      pqual_xprev_rd <= {X_W{1'b0}};
+      pqual_fprev_rd <= 1'b0;
+      pqual_mdone_rd <= 1'b0;
+    end else begin
+      pqual_st_rc <= pqual_st_rb;
+      pqual_was_on_rc <= pqual_was_on_rb;
+      pqual_pos_rc <= pqual_pos_rb;
+      pqual_nq_rc <= pqual_nq_rb;
+      pqual_i_rc <= pqual_i_rb;
+      pqual_q_rc <= pqual_q_rb;
+      pqual_e_rc <= pqual_e_rb;
+      pqual_bfrz_rc <= pqual_bfrz_rb;
+      pqual_n_rc <= pqual_n_rb;
+      pqual_m_rc <= pqual_m_rb;
+      pqual_xprev_rc <= pqual_xprev_rb;
+      pqual_fprev_rc <= pqual_fprev_rb;
+      pqual_mdone_rc <= pqual_mdone_rb;
+      pqual_st_rd <= pqual_st_rc;
+      pqual_was_on_rd <= pqual_was_on_rc;
+      pqual_pos_rd <= pqual_pos_rc;
+      pqual_nq_rd <= pqual_nq_rc;
+      pqual_i_rd <= pqual_i_rc;
+      pqual_q_rd <= pqual_q_rc;
+      pqual_e_rd <= pqual_e_rc;
+      pqual_bfrz_rd <= pqual_bfrz_rc;
+      pqual_n_rd <= pqual_n_rc;
+      pqual_m_rd <= pqual_m_rc;
+      pqual_xprev_rd <= pqual_xprev_rc;
+      pqual_fprev_rd <= pqual_fprev_rc;
+      pqual_mdone_rd <= pqual_mdone_rc;
+    end
+  end
+
+  // --------------------------------------------- stage D: the tone decision
+  wire pqual_qual_blk_d = pqual_blk_d & pqual_qualify_d;
+  wire pqual_detect_d = pqual_qual_blk_d & (pqual_nq_rd == pqual_nblk_d);
+  wire [IDX_W-1:0] pqual_nblk16_d = {
+    {(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_d, 4'h0
+  } + {{(IDX_W - 5) {1'b0}}, 5'd16};
+
+  reg [ST_W-1:0] pqual_st_next_d;
+  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_next_d;
+  always @* begin
+    pqual_st_next_d = pqual_st_rd;
+    pqual_nq_next_d = pqual_nq_rd;
+    if (pqual_detect_d) begin
+      pqual_st_next_d = ST_ACQ;
+      pqual_nq_next_d = {PRE_DET_BLOCKS_W{1'b0}};
+    end else if (pqual_qual_blk_d) begin
+      pqual_nq_next_d = pqual_nq_rd + 1'b1;
+    end else if (pqual_blk_d) begin
+      pqual_nq_next_d = {PRE_DET_BLOCKS_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_st_ra <= ST_OFF;
+      pqual_was_on_ra <= 1'b0;
+      pqual_pos_ra <= {BLK_POS_W{1'b0}};
+      pqual_nq_ra <= {PRE_DET_BLOCKS_W{1'b0}};
+      pqual_i_ra <= {SUM_W{1'b0}};
+      pqual_q_ra <= {SUM_W{1'b0}};
+      pqual_e_ra <= {SUM_W{1'b0}};
+      pqual_bfrz_ra <= 1'b0;
+      pqual_n_ra <= {IDX_W{1'b0}};
+      pqual_m_ra <= 2'b00;
+      pqual_xprev_ra <= {X_W{1'b0}};
+      pqual_fprev_ra <= 1'b0;
+      pqual_mdone_ra <= 1'b0;
+    end else begin
+      pqual_st_ra <= pqual_st_next_d;
+      pqual_was_on_ra <= pqual_was_on_rd;
+      pqual_pos_ra <= pqual_pos_rd;
+      pqual_nq_ra <= pqual_nq_next_d;
+      pqual_i_ra <= pqual_i_rd;
+      pqual_q_ra <= pqual_q_rd;
+      pqual_e_ra <= pqual_e_rd;
+      pqual_bfrz_ra <= pqual_bfrz_rd;
+      pqual_n_ra <= pqual_detect_d ? pqual_nblk16_d : pqual_n_rd;
+      pqual_m_ra <= pqual_detect_d ? pqual_m_d : pqual_m_rd;
+      pqual_xprev_ra <= pqual_xprev_rd;
+      pqual_fprev_ra <= pqual_fprev_rd;
+      pqual_mdone_ra <= pqual_mdone_rd;
+    end
+  end
+
+  // state levels of the slot
+  wire [TPL-1:0] pqual_sel_d;
+
+  generate
+    for (slot = 0; slot < TPL; slot = slot + 1) begin : g_level
+      localparam [SLOT_W-1:0] SLOT_ID = slot;
+      assign pqual_sel_d[slot] = pqual_track_d == SLOT_ID;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pqual_search[slot] <= 1'b0;
+          pqual_acq[slot] <= 1'b0;
+          pqual_lock[slot] <= 1'b0;
+        end else if (pqual_sel_d[slot]) begin
+          pqual_search[slot] <= pqual_st_next_d == ST_SEARCH;
+          pqual_acq[slot] <= pqual_st_next_d == ST_ACQ;
+          pqual_lock[slot] <= pqual_st_next_d == ST_LOCK;
+        end
+      end
+    end
+  endgenerate
+
+  // zero-phase step: (k * T) >> 2
+  reg [PERIOD_W-1:0] pqual_period_d;
+  reg [ FGAIN_W-1:0] pqual_g0_d;
+  always @* begin
+    pqual_period_d = {PERIOD_W{1'b0}};
+    pqual_g0_d = {FGAIN_W{1'b0}};
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      pqual_period_d = pqual_period_d |
+          ({PERIOD_W{pqual_sel_d[trk]}} & itr_freq_state[trk*PERIOD_W+:PERIOD_W]);
+      pqual_g0_d = pqual_g0_d | ({FGAIN_W{pqual_sel_d[trk]}} & agc_gain_state[trk*REG_W+:FGAIN_W]);
+    end
+  end
+
+  // The step is floored to the 2^-21 grid, so the low two bits of k * T go.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PERIOD_W+1:0] pqual_kt_d = ({2'b00, pqual_period_d} & {(PERIOD_W + 2) {pqual_k_d[0]}}) +
+      ({1'b0, pqual_period_d, 1'b0} & {(PERIOD_W + 2) {pqual_k_d[1]}});
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_step_valid <= {TPL{1'b0}};
+      pqual_step <= {ADJ_W{1'b0}};
+    end else begin
+      pqual_step_valid <= pqual_sel_d & {TPL{pqual_detect_d}};
+      pqual_step <= pqual_kt_d[ADJ_W+1:2];
+    end
+  end
+
+  // zero-gain start, stage G1: leading one, mantissa, reciprocal, g0 * PRE_AMP
+  reg [LOG_W-1:0] pqual_log_d;
+  integer bit_index;
+  always @* begin
+    pqual_log_d = {LOG_W{1'b0}};
+    for (bit_index = 0; bit_index < SUM_W; bit_index = bit_index + 1) begin
+      if (pqual_mag_d[bit_index]) pqual_log_d = bit_index[LOG_W-1:0];
+    end
+  end
+
+  // Only the five bits below the leading one are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W+MANT_W-1:0] pqual_norm_d = {pqual_mag_d, {MANT_W{1'b0}}} >> pqual_log_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MANT_W-1:0] pqual_mant_d = pqual_norm_d[MANT_W-1:0];
+  wire [RECIP_W-1:0] pqual_recip_d;
+
+  rft_pqual_recip u_recip (
+      .recip_index(pqual_mant_d),
+      .recip_value(pqual_recip_d)
+  );
+
+  reg pqual_gain_g1;
+  reg [SLOT_W-1:0] pqual_track_g1;
+  reg [LOG_W-1:0] pqual_log_g1;
+  reg [RECIP_W-1:0] pqual_recip_g1;
+  reg [GAIN_AMP_W-1:0] pqual_gamp_g1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_gain_g1  <= 1'b0;
+      pqual_track_g1 <= {SLOT_W{1'b0}};
+    end else begin
+      pqual_gain_g1  <= pqual_detect_d;
+      pqual_track_g1 <= pqual_track_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    pqual_log_g1   <= pqual_log_d;
+    pqual_recip_g1 <= pqual_recip_d;
+    pqual_gamp_g1  <= pqual_g0_d * pqual_amp_d;
+  end
+
+  // stage G2: the product
+  reg pqual_gain_g2;
+  reg [SLOT_W-1:0] pqual_track_g2;
+  reg [LOG_W-1:0] pqual_log_g2;
+  reg [GAIN_PROD_W-1:0] pqual_prod_g2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pqual_gain_g2  <= 1'b0;
+      pqual_track_g2 <= {SLOT_W{1'b0}};
+    end else begin
+      pqual_gain_g2  <= pqual_gain_g1;
+      pqual_track_g2 <= pqual_track_g1;
+    end
+  end
+
+  always @(posedge clk) begin
+    pqual_log_g2  <= pqual_log_g1;
+    pqual_prod_g2 <= pqual_gamp_g1 * pqual_recip_g1;
+  end
+
+  // stage G3: shift, limit and load
+  wire [LOG_W:0] pqual_shift_g2 = {1'b0, pqual_log_g2} + GAIN_SHIFT[LOG_W:0];
+  wire [GAIN_PROD_W-1:0] pqual_shifted_g2 = pqual_prod_g2 >> pqual_shift_g2;
+  wire pqual_gain_over_g2 = |pqual_shifted_g2[GAIN_PROD_W-1:FGAIN_W];
+  wire [FGAIN_W-1:0] pqual_gain_g2_value = pqual_gain_over_g2 ? GAIN_MAX :
+      pqual_shifted_g2[FGAIN_W-1:0];
+
+  generate
+    for (slot = 0; slot < TPL; slot = slot + 1) begin : g_gain
+      localparam [SLOT_W-1:0] SLOT_ID = slot;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pqual_gain_load[slot] <= 1'b0;
+          pqual_gain[slot*FGAIN_W+:FGAIN_W] <= {FGAIN_W{1'b0}};
+        end else begin
+          pqual_gain_load[slot] <= pqual_gain_g2 & (pqual_track_g2 == SLOT_ID);
+          if (pqual_gain_g2 && (pqual_track_g2 == SLOT_ID)) begin
+            pqual_gain[slot*FGAIN_W+:FGAIN_W] <= pqual_gain_g2_value;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
