@@ -32,7 +32,24 @@ module rft_chk_itr #(
     input logic        itr_lost_r3,
     input logic        itr_send_s3,
     input logic        itr_backlog_s3,
-    input logic        itr_drop_s3
+    input logic        itr_drop_s3,
+
+    // timing loop
+    input logic                          itr_loop_en_s1,
+    input logic                          itr_restart_s1,
+    input logic                          itr_err_on_s1,
+    input logic                          itr_err_frozen_s1,
+    input logic                          itr_hold_s1,
+    input logic [                  23:0] itr_period_use_s1,
+    input logic [                  20:0] itr_loop_p_s1,
+    input logic                          itr_loop_slip_s3,
+    input logic                          itr_act_r2,
+    input logic                          itr_win_on_r2,
+    input logic                          itr_frozen_r2,
+    input logic [                  15:0] itr_drift_r2,
+    input logic [                  23:0] itr_sum_r2,
+    input logic [                  23:0] itr_half_r2,
+    input logic [TRACKS_PER_LANE*24-1:0] itr_freq_state
 );
 
   localparam int LATENCY = 8;
@@ -139,15 +156,52 @@ module rft_chk_itr #(
 
   a_slip_event :
   assert property (history_ok && $past(
-      itr_go_r3 && itr_drop_s3, LATENCY - 3
+      itr_go_r3 && (itr_drop_s3 || itr_loop_slip_s3), LATENCY - 3
   ) |-> itr_event[EVT_SLIP])
-  else $error("dropped strobe without EVT_SLIP");
+  else $error("dropped strobe or loop slip without EVT_SLIP");
 
   a_event_has_drop :
   assert property (history_ok && itr_event[EVT_SLIP] |-> $past(
-      itr_go_r3 && itr_drop_s3, LATENCY - 3
+      itr_go_r3 && (itr_drop_s3 || itr_loop_slip_s3), LATENCY - 3
   ))
-  else $error("EVT_SLIP without a dropped strobe");
+  else $error("EVT_SLIP without a dropped strobe or a loop slip");
+
+  // timing loop: the period of a frame stays legal, and the proportional
+  // term acts only on a taken, unfrozen error
+  a_loop_period_legal :
+  assert property (itr_valid_s1 && itr_enable_s1 |->
+      itr_period_use_s1 >= PERIOD_MIN && itr_period_use_s1 <= PERIOD_MAX)
+  else $error("loop period %h outside the legal range", itr_period_use_s1);
+
+  a_loop_p_source :
+  assert property (itr_loop_p_s1 != '0 |-> itr_valid_s1 && itr_enable_s1 && itr_loop_en_s1 &&
+      !itr_restart_s1 && itr_err_on_s1 && !itr_err_frozen_s1 && !itr_hold_s1)
+  else $error("proportional term without a taken, unfrozen error");
+
+  a_loop_slip_in_frame :
+  assert property (itr_loop_slip_s3 |-> itr_go_r3)
+  else $error("loop slip in a frame without a word");
+
+  // a hold slip needs a frozen error and half a bit of drift, a window slip
+  // half a bit of correction
+  a_loop_slip_cause :
+  assert property (itr_loop_slip_s3 |-> $past(
+      itr_act_r2 && ((itr_frozen_r2 && itr_drift_r2[15]) || (itr_win_on_r2 && (
+      (!itr_sum_r2[23] && itr_sum_r2 >= itr_half_r2) ||
+      (itr_sum_r2[23] && $signed(
+          itr_sum_r2
+      ) <= -$signed(
+          {1'b0, itr_half_r2}
+      )))))
+  ))
+  else $error("loop slip without its cause");
+
+  for (genvar track = 0; track < TRACKS_PER_LANE; track++) begin : g_freq_state
+    a_freq_state_legal :
+    assert property (itr_freq_state[track*24+:24] == '0 ||
+        (itr_freq_state[track*24+:24] >= PERIOD_MIN && itr_freq_state[track*24+:24] <= PERIOD_MAX))
+    else $error("loop period of track %0d outside the legal range", track);
+  end
 
   // cover points
   c_skip :
@@ -162,5 +216,13 @@ module rft_chk_itr #(
   cover property (itr_go_r3 && itr_lost_r3);
   c_invalid_word :
   cover property (!itr_valid_s1 && itr_enable_s1);
+  c_loop_window_slip :
+  cover property (itr_loop_slip_s3 && !$past(itr_frozen_r2));
+  c_loop_hold_slip :
+  cover property (itr_loop_slip_s3 && $past(itr_frozen_r2));
+  c_loop_period_min :
+  cover property (itr_valid_s1 && itr_loop_en_s1 && itr_period_use_s1 == PERIOD_MIN);
+  c_loop_period_max :
+  cover property (itr_valid_s1 && itr_loop_en_s1 && itr_period_use_s1 == PERIOD_MAX);
 
 endmodule

@@ -114,8 +114,9 @@ class Stimulus:
         return np.arange(first, last) * SLOTS + slot
 
     def enable(self, slot, first, last=None, on=True):
-        cycles = self.frame_cycles(slot, first, last)
-        cycles = cycles[cycles < self.cycles]
+        """ENABLE over every cycle from the slot's frame `first` up to its frame `last`."""
+        last = self.frames if last is None else last
+        cycles = np.arange(self.cycle(slot, first), min(self.cycles, self.cycle(slot, last)))
         if on:
             self.ctrl[slot, cycles] |= 1
         else:
@@ -147,6 +148,9 @@ class Stimulus:
         self.steps[slot].append((int(cycle), int(code) & 0xFFFF))
 
     def qualifier_step(self, slot, cycle, value):
+        """A zero-phase step pulse; a second pulse in a cycle already taken is left out."""
+        if any(c == cycle for steps in self.psteps for c, _ in steps) or not 0 <= cycle < self.cycles:
+            return
         self.psteps[slot].append((int(cycle), int(value) & 0xFFFFFF))
 
     def set_loop(self, slot, value, first_cycle=0):
@@ -386,6 +390,7 @@ def write_case(stim, directory, require=()):
         lines.append(f"1 {int(word is not None):x} {slot:x} {value & 0x3FF:x} {flags:x} "
                      f"{int(result['slip']):x} {freq_fields}")
         stats["slips"] += result["slip"]
+        stats["loop_frames"] += int(stim.loop[slot, cycle - 8] & 1)
         stats[f"slips_slot{slot}"] = stats.get(f"slips_slot{slot}", 0) + result["slip"]
         if word is not None:
             stats["words"] += 1

@@ -28,5 +28,20 @@ bind rft_itr rft_chk_itr #(
     .itr_lost_r3(u_nco.itr_lost_r3),
     .itr_send_s3(u_nco.itr_send_s3),
     .itr_backlog_s3(u_nco.itr_backlog_s3),
-    .itr_drop_s3(u_nco.itr_drop_s3)
+    .itr_drop_s3(u_nco.itr_drop_s3),
+    .itr_loop_en_s1(itr_loop_en_s1),
+    .itr_restart_s1(itr_restart_s1),
+    .itr_err_on_s1(itr_err_on_s1),
+    .itr_err_frozen_s1(itr_err_frz_s1),
+    .itr_hold_s1(itr_hold_s1),
+    .itr_period_use_s1(itr_period_use_s1),
+    .itr_loop_p_s1(itr_loop_p_s1),
+    .itr_loop_slip_s3(itr_loop_slip_s3),
+    .itr_act_r2(u_loop.itr_act_r2),
+    .itr_win_on_r2(u_loop.itr_win_on_r2),
+    .itr_frozen_r2(u_loop.itr_frozen_r2),
+    .itr_drift_r2(u_loop.itr_drift_r2),
+    .itr_sum_r2(u_loop.itr_sum_r2),
+    .itr_half_r2(u_loop.itr_half_r2),
+    .itr_freq_state(itr_freq_state)
 );
