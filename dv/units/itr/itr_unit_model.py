@@ -75,68 +75,81 @@ class Unit:
     def __init__(self, stim, tracks_per_lane):
         self.stim = stim
         self.tpl = tracks_per_lane
+        self.tracks = [Track() for _ in range(SLOTS)]
+        self.prev = [None] * SLOTS
+        self.out = {}
+        self.freq_changes = []
+        self.freq_history = [[] for _ in range(SLOTS)]
 
     def run(self, begin, end):
         """Model the cycles begin..end-1 after a reset; returns outputs by cycle."""
-        stim = self.stim
-        tracks = [Track() for _ in range(SLOTS)]
-        prev = [None] * SLOTS
-        out = {}
-        freq_changes = []
         for cycle in range(begin, end):
-            # error words reaching the unit in this cycle
-            tv = stim.tdet_valid[cycle]
-            tt = int(stim.tdet_track[cycle])
-            if tv and tt < self.tpl:
-                y = wrap(int(stim.tdet_y[cycle]), 8)
-                s = wrap(int(stim.tdet_s[cycle]), 10)
-                frz = bool(stim.tdet_flags[cycle] & FLAG_FREEZE)
-                acq = (stim.pqual_acq[cycle] >> tt) & 1
-                search = (stim.pqual_search[cycle] >> tt) & 1
-                if prev[tt] is not None and not acq and not search:
-                    py, ps, pfrz = prev[tt]
-                    z = y * ps - py * s
-                    tracks[tt].errors.append((cycle + 2, (z, frz or pfrz, False)))
-                prev[tt] = (y, s, frz)
-            for slot in range(self.tpl):
-                if not (stim.ctrl[slot, cycle] >> CTRL_ENABLE) & 1:
-                    prev[slot] = None
-            ev = stim.terr_valid[cycle]
-            et = int(stim.terr_track[cycle])
-            if ev and et < self.tpl and (stim.pqual_acq[cycle] >> et) & 1:
-                z = wrap(int(stim.terr[cycle]), 12)
-                tracks[et].errors.append((cycle + 2, (z, bool(stim.terr_freeze[cycle]), True)))
+            self.step(cycle)
+        return self.out, self.freq_changes
 
-            # commands of this cycle, taken by words in this cycle or later
-            for slot in range(self.tpl):
-                track = tracks[slot]
-                if cycle in stim.load_cycles[slot]:
-                    track.load_cycle = cycle
-                if cycle in stim.pstep_cycles[slot]:
-                    track.step_write = (cycle, stim.pstep_value[cycle])
-                elif cycle in stim.step_cycles[slot]:
-                    code = sfield(stim.step_cycles[slot][cycle], 0, 16)
-                    track.step_write = (cycle, code << 7)
+    def freq_at(self, slot, cycle):
+        """itr_freq_state of a slot in a cycle up to two cycles ahead of the last step."""
+        for when, period in reversed(self.freq_history[slot]):
+            if when <= cycle:
+                return period
+        return 0
 
-            # the word at the input
-            slot = cycle % SLOTS
-            if slot >= self.tpl:
-                continue
+    def step(self, cycle):
+        """One cycle: error words and commands reaching the unit, and the word at its input."""
+        stim = self.stim
+        tracks = self.tracks
+        prev = self.prev
+        tv = stim.tdet_valid[cycle]
+        tt = int(stim.tdet_track[cycle])
+        if tv and tt < self.tpl:
+            y = wrap(int(stim.tdet_y[cycle]), 8)
+            s = wrap(int(stim.tdet_s[cycle]), 10)
+            frz = bool(stim.tdet_flags[cycle] & FLAG_FREEZE)
+            acq = (stim.pqual_acq[cycle] >> tt) & 1
+            search = (stim.pqual_search[cycle] >> tt) & 1
+            if prev[tt] is not None and not acq and not search:
+                py, ps, pfrz = prev[tt]
+                z = y * ps - py * s
+                tracks[tt].errors.append((cycle + 2, (z, frz or pfrz, False)))
+            prev[tt] = (y, s, frz)
+        for slot in range(self.tpl):
+            if not (stim.ctrl[slot, cycle] >> CTRL_ENABLE) & 1:
+                prev[slot] = None
+        ev = stim.terr_valid[cycle]
+        et = int(stim.terr_track[cycle])
+        if ev and et < self.tpl and (stim.pqual_acq[cycle] >> et) & 1:
+            z = wrap(int(stim.terr[cycle]), 12)
+            tracks[et].errors.append((cycle + 2, (z, bool(stim.terr_freeze[cycle]), True)))
+
+        # commands of this cycle, taken by words in this cycle or later
+        for slot in range(self.tpl):
             track = tracks[slot]
-            self._commands(track, cycle)
-            enabled = (stim.ctrl[slot, cycle] >> CTRL_ENABLE) & 1
-            valid = stim.valid[cycle]
-            if not enabled:
-                track.disable()
-                track.errors = [e for e in track.errors if e[0] > cycle]
-                continue
-            if not valid:
-                continue
-            result = self._frame(track, slot, cycle)
+            if cycle in stim.load_cycles[slot]:
+                track.load_cycle = cycle
+            if cycle in stim.pstep_cycles[slot]:
+                track.step_write = (cycle, stim.pstep_value[cycle])
+            elif cycle in stim.step_cycles[slot]:
+                code = sfield(stim.step_cycles[slot][cycle], 0, 16)
+                track.step_write = (cycle, code << 7)
+
+        # the word at the input
+        slot = cycle % SLOTS
+        if slot >= self.tpl:
+            return
+        track = tracks[slot]
+        self._commands(track, cycle)
+        enabled = (stim.ctrl[slot, cycle] >> CTRL_ENABLE) & 1
+        if not enabled:
+            track.disable()
             track.errors = [e for e in track.errors if e[0] > cycle]
-            freq_changes.append((cycle + 2, slot, result["period"]))
-            out[cycle + LATENCY] = result
-        return out, freq_changes
+            return
+        if not stim.valid[cycle]:
+            return
+        result = self._frame(track, slot, cycle)
+        track.errors = [e for e in track.errors if e[0] > cycle]
+        self.freq_changes.append((cycle + 2, slot, result["period"]))
+        self.freq_history[slot].append((cycle + 2, result["period"]))
+        self.out[cycle + LATENCY] = result
 
     def _commands(self, track, cycle):
         """Latch the commands that this word takes: loads and steps seen up to now."""
@@ -252,6 +265,7 @@ class Unit:
         if word is not None:
             kind, mu = word
             low = 0 if kind == "previous" else 1
+            result["time"] = cycle // SLOTS - 3 + low + mu / 4096
             value = farrow(track.hist[low:low + 4], mu)
             word_flags = track.carry
             for tap_flags in track.hflags[low:low + 4]:

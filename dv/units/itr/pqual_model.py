@@ -1,0 +1,222 @@
+"""Cycle model of rft_pqual, from the preamble qualifier chapter."""
+
+from rftmodel.fixed import field, wrap
+
+SLOTS = 4
+OFF, SEARCH, ACQ, LOCK = range(4)
+FLAG_FREEZE = 2
+SUM_W = 14
+IDX_MAX = (1 << 11) - 1
+GUARD = 4
+MARK_LEAD = 32
+RECIP_SCALE = 95846
+GAIN_MAX = 1023
+
+# register fields
+CTRL_ENABLE = 0
+PRE_QUAL_EN = 0
+PRE_LEN = 4
+PRE_DET_BLOCKS = 14
+PRE_ACQ_LEN = 16
+PRE_AMP = 24
+
+
+def recip(index):
+    """Reciprocal table of the zero-gain start."""
+    divisor = 32 + index
+    return (2 * RECIP_SCALE + divisor) // (2 * divisor)
+
+
+def sector_of(i_sum, q_sum):
+    """Tone phase sector s (22.5 degrees) of a block's I and Q."""
+    ai, aq = abs(i_sum), abs(q_sum)
+    fold = (256 * ai > 51 * aq) + (256 * ai > 171 * aq) + (171 * ai >= 256 * aq) + (51 * ai >= 256 * aq)
+    if i_sum >= 0 and q_sum >= 0:
+        return fold
+    if i_sum >= 0:
+        return 8 - fold
+    if q_sum < 0:
+        return 8 + fold
+    return (16 - fold) % 16
+
+
+class Position:
+    """Ring state of one slot position."""
+
+    def __init__(self):
+        self.st = OFF
+        self.was_on = False
+        self.pos = 0
+        self.nq = 0
+        self.i = 0
+        self.q = 0
+        self.e = 0
+        self.bfrz = False
+        self.n = 0
+        self.m = 0
+        self.xprev = 0
+        self.fprev = False
+        self.mdone = False
+
+
+class Qualifier:
+    """rft_pqual for one lane; outputs are kept per cycle in self.trace."""
+
+    def __init__(self, stim, tracks_per_lane, freq_at):
+        self.stim = stim
+        self.tpl = tracks_per_lane
+        self.freq_at = freq_at
+        self.ring = [Position() for _ in range(SLOTS)]
+        self.regs = {"search": 0, "acq": 0, "lock": 0, "gain_load": 0, "gain": [0] * SLOTS,
+                     "gerr": (0, 0, 0), "terr": (0, 0, 0, 0), "step": (0, 0), "mark": 0}
+        self.arm_pend = 0
+        self.writes = {}
+        self.trace = {}
+
+    def _schedule(self, cycle, name, value):
+        self.writes.setdefault(cycle, []).append((name, value))
+
+    def begin_cycle(self, cycle):
+        """Register values seen in this cycle."""
+        regs = self.regs
+        regs["gain_load"] = 0
+        pulses = {"gain_load", "step"}
+        seen = set()
+        for name, value in self.writes.pop(cycle, []):
+            seen.add(name)
+            if name in ("search", "acq", "lock", "mark"):
+                slot, bit = value
+                regs[name] = (regs[name] & ~(1 << slot)) | (int(bit) << slot)
+            elif name == "gain":
+                slot, gain = value
+                regs["gain"][slot] = gain
+                regs["gain_load"] |= 1 << slot
+            else:
+                regs[name] = value
+        for name in pulses - seen:
+            if name == "step":
+                regs["step"] = (0, regs["step"][1])
+        self.trace[cycle] = {key: (list(value) if isinstance(value, list) else value)
+                             for key, value in regs.items()}
+        return regs
+
+    def step(self, cycle, word, itr_track):
+        """Stage A of the slot at the input, and the block decision of its stages B to D."""
+        stim = self.stim
+        regs = self.regs
+        valid, sample, flags = word
+        slot = itr_track
+        sel = slot < self.tpl
+        position = self.ring[cycle % SLOTS]
+
+        arm_pend_now = self.arm_pend
+        arm_pulse = int(stim.sector_arm[cycle])
+        self.arm_pend = arm_pulse | (arm_pend_now & ~((1 << slot) if sel else 0))
+
+        if sel:
+            on = bool((stim.ctrl[slot, cycle] >> CTRL_ENABLE) & 1 and
+                      (stim.pre_cfg[slot, cycle] >> PRE_QUAL_EN) & 1)
+            cfg = int(stim.pre_cfg[slot, cycle])
+            arm_pend_a = bool((arm_pend_now >> slot) & 1)
+            mark_a = bool((regs["mark"] >> slot) & 1)
+        else:
+            on, cfg, arm_pend_a, mark_a = False, 0, False, False
+        length = field(cfg, PRE_LEN, 10)
+        nblk = field(cfg, PRE_DET_BLOCKS, 2)
+        acq_len = field(cfg, PRE_ACQ_LEN, 8)
+        amp = field(cfg, PRE_AMP, 8)
+
+        arm = on and (arm_pend_a or not position.was_on)
+        st0 = OFF if not on else (SEARCH if arm else position.st)
+        clear = not on or arm
+        p = position
+        pos0 = 0 if clear else p.pos
+        i0 = 0 if clear else p.i
+        q0 = 0 if clear else p.q
+        e0 = 0 if clear else p.e
+        bfrz0 = False if clear else p.bfrz
+        nq0 = 0 if clear else p.nq
+        n0 = 0 if clear else p.n
+        mdone0 = False if clear else p.mdone
+        mark0 = False if clear else mark_a
+
+        x = wrap(sample, 10)
+        frz = bool(flags & FLAG_FREEZE)
+        search = valid and st0 == SEARCH
+        phase = pos0 & 3
+        i_add = 0 if phase & 1 else (-x if phase == 2 else x)
+        q_add = 0 if not phase & 1 else (-x if phase == 3 else x)
+        i_sum = wrap(i0 + i_add, SUM_W)
+        q_sum = wrap(q0 + q_add, SUM_W)
+        e_sum = (e0 + abs(x)) & ((1 << SUM_W) - 1)
+        bfrz_sum = bfrz0 or frz
+        blk_end = search and pos0 == 15
+
+        nblk16 = 16 * (nblk + 1)
+        err_first = nblk16 + GUARD
+        lock_n = nblk16 + 4 * acq_len
+        mark_n = max(length - MARK_LEAD, err_first)
+        count = valid and st0 in (ACQ, LOCK)
+        pat = (n0 + p.m) & 3
+        dnew = pat < 2
+        dold = pat in (1, 2)
+        terr = wrap((x if dold else -x) - (p.xprev if dnew else -p.xprev), 12)
+        gerr = wrap((x if dnew else -x) - amp, 11)
+        in_acq = count and st0 == ACQ
+        err = in_acq and err_first <= n0 < lock_n
+        to_lock = in_acq and n0 == lock_n
+        mark_set = count and not mdone0 and not mark0 and ((n0 + 1) & IDX_MAX) == mark_n
+        mark_clear = valid and mark0
+
+        self._schedule(cycle + 1, "terr", (int(err), slot, terr if err else 0, int(err and (frz or p.fprev))))
+        gerr_on = err and not frz
+        self._schedule(cycle + 1, "gerr", (int(gerr_on), slot, gerr if gerr_on else 0))
+        if sel:
+            self._schedule(cycle + 1, "mark", (slot, (mark0 and not mark_clear) or mark_set))
+
+        # next ring state
+        p.st = LOCK if to_lock else st0
+        p.was_on = on
+        p.pos = (pos0 + 1) & 15 if search else pos0
+        p.nq = nq0
+        p.i = 0 if blk_end else (i_sum if search else i0)
+        p.q = 0 if blk_end else (q_sum if search else q0)
+        p.e = 0 if blk_end else (e_sum if search else e0)
+        p.bfrz = not blk_end and (bfrz_sum if search else bfrz0)
+        p.n = (n0 if n0 == IDX_MAX else n0 + 1) if count else n0
+        p.xprev = x if valid else p.xprev
+        p.fprev = frz if valid else p.fprev
+        p.mdone = mdone0 or mark_clear
+
+        # block decision in stage D
+        detect = False
+        if blk_end:
+            ai, aq = abs(i_sum), abs(q_sum)
+            high, low = (ai, aq) if ai >= aq else (aq, ai)
+            mag = high + ((3 * low) >> 3)
+            qualify = 2 * mag >= e_sum and mag >= 2 * amp and mag > 0 and not bfrz_sum
+            sector = sector_of(i_sum, q_sum)
+            k = (2 - sector) & 3
+            m_new = ((sector + k - 2) & 15) >> 2
+            if qualify and p.nq == nblk:
+                detect = True
+                p.st = ACQ
+                p.nq = 0
+                p.n = nblk16
+                p.m = m_new
+            elif qualify:
+                p.nq = (p.nq + 1) & 3
+            else:
+                p.nq = 0
+        if sel:
+            for name, state in (("search", SEARCH), ("acq", ACQ), ("lock", LOCK)):
+                self._schedule(cycle + 4, name, (slot, p.st == state))
+        if detect:
+            period = self.freq_at(slot, cycle + 3)
+            self._schedule(cycle + 4, "step", (1 << slot, (k * period) >> 2))
+            g0 = int(stim.gain_state[slot, cycle + 3]) & 0x3FF
+            log = mag.bit_length() - 1
+            index = ((mag << 5) >> log) & 31
+            gain = min(GAIN_MAX, (g0 * amp * recip(index)) >> (log + 8))
+            self._schedule(cycle + 6, "gain", (slot, gain))
+        return detect

@@ -1,0 +1,82 @@
+"""PRE of the itr_acq tests: preamble qualifier and timing loop together on a 256-bit preamble at
+20, 50 and 80 Mb/s with up to 1% frequency offset, compared cycle by cycle with the models, and the
+lock bit of every track measured on the model against the 150-bit target. Odd seeds take scene 1,
+even seeds scene 2. The zero-gain start error is printed as a figure; the gain loop that removes it
+is not part of this testbench."""
+
+import argparse
+
+import numpy as np
+
+from acq_stim import (GAINS, SAMPLE_RATE, AcqStimulus, itr_loop, lock_figures, pre_cfg, readback,
+                      write_acq_case)
+from itr_stim import ONE, SLOTS
+
+SCENES = {
+    1: ((20, 1.01), (50, 0.99), (80, 1.01), (80, 0.99)),
+    2: ((20, 0.99), (50, 1.01), (80, 1.0), (50, 1.0)),
+}
+LOCK_TARGET = 150
+PRE_LEN = 256
+PRE_AMP = 128
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    scene = 1 if args.seed % 2 else 2
+    rng = np.random.default_rng(args.seed)
+    frames = 2400
+    stim = AcqStimulus(frames * SLOTS, rng)
+    amplitudes = {}
+    for slot, (rate, speed) in enumerate(SCENES[scene]):
+        nominal = round(ONE * SAMPLE_RATE / rate)
+        real = nominal / speed / ONE
+        stim.set_period(slot, nominal)
+        stim.set_start(slot, int(rng.integers(0, 1 << 16)))
+        stim.ctrl[slot, :] &= ~(1 << 2)
+        stim.enable(slot, 2)
+        stim.set_loop(slot, itr_loop(*GAINS[rate]))
+        stim.set_slip(slot, 6 | 66 << 16)
+        stim.pre_cfg[slot, :] = pre_cfg(PRE_LEN, 1, 24, PRE_AMP)
+        amplitude = float(rng.uniform(110, 150))
+        amplitudes[slot] = amplitude
+        start = float(rng.uniform(4, 12))
+        samples, centre = readback(rng, frames - 2, real, start, 40, PRE_LEN + 40, amplitude)
+        stim.play(slot, samples, first=2)
+        stim.scenes[slot] = {"period": real, "centre": centre + 2, "length": PRE_LEN,
+                             "rate": rate, "speed": speed}
+        stim.random_flags(slot, 0.0005)
+
+    stats, expect, words = write_acq_case(stim, args.dir)
+    for slot in range(SLOTS):
+        stim.scenes[slot]["freq"] = lambda cycle, slot=slot: expect[cycle]["freq"][slot]
+    figures = lock_figures(stim, words)
+
+    failures = []
+    for slot in range(SLOTS):
+        scene = stim.scenes[slot]
+        gains = [expect[c]["pqual"]["gain"][slot] for c in range(stim.cycles)
+                 if expect[c] is not None and (expect[c]["pqual"]["gain_load"] >> slot) & 1]
+        gain_error = (amplitudes[slot] * gains[0] / 256 / PRE_AMP - 1) if gains else None
+        lock = figures[slot]
+        gain_text = f"{gain_error:+.3f}" if gain_error is not None else "none"
+        print(f"slot {slot}: {scene['rate']} Mb/s, speed {scene['speed']:.2f}, timing lock at "
+              f"preamble bit {lock}, zero-gain start error {gain_text}")
+        if lock is None or lock > LOCK_TARGET:
+            failures.append(f"slot {slot} locks at {lock}, target {LOCK_TARGET}")
+        if gain_error is None:
+            failures.append(f"slot {slot} has no zero-gain start")
+    for key in ("pre_flags", "steps", "gain_loads", "terr_words", "lock_cycles"):
+        if stats[key] == 0:
+            failures.append(f"the scenario produced no {key}")
+    if stats["pre_flags"] != SLOTS:
+        failures.append(f"{stats['pre_flags']} preamble marks, one per track expected")
+    if failures:
+        raise SystemExit("; ".join(failures))
+
+
+if __name__ == "__main__":
+    main()
