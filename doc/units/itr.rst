@@ -73,6 +73,7 @@ T              unsigned, 24 bits, 21 frac TRK_BIT_PERIOD bits 23:0, bit period i
                                           samples, 1.005 to 5.0
 START          unsigned, 16 bits, 16 frac TRK_START_PHASE bits 15:0
 STEP           signed, 16 bits, 14 frac   TRK_PHASE_STEP bits 15:0, −2 to +2 samples
+ADJ            signed, 24 bits, 21 frac   Pending step of a track, −4 to +4 samples
 acc            unsigned, 24 bits, 21 frac Time of the next strobe, per track
 m              unsigned, 12 bits          Interpolation phase μ = m / 4096
 x, y           signed, 10 bits            Samples and interpolants
@@ -498,11 +499,33 @@ the preamble, with NBLK = 2.
   (τ' = τ + ε − Kp·τ_delayed, ε' = ε − Ki·τ_delayed) takes at most 85 bits
   from there to hold |τ| < 0.05 bit and |ε| < 0.1% for good, at each of the
   three rates and for either sign of both errors.
-* Timing lock is therefore reached by bit 137. The zero-gain start leaves at
-  most 7% gain error at bit 48, and the gain loop's chapter gives how fast
-  the data-aided gain error removes it.
+* Timing lock is therefore reached by bit 137. The zero-gain start leaves a
+  gain error at bit 48 (see the qualifier chapter), and the gain loop's
+  chapter gives how fast the data-aided gain error removes it.
 
-These figures are computed from the loop equations, not measured on the RTL.
+These figures are computed from the loop equations. The acquisition tests
+(``make test TESTS="itr_acq_1 itr_acq_2"``) run the qualifier and the timing
+recovery together on a Lorentzian readback (PW50 of 1.6 bits, noise of 3
+LSB) and measure on the unit model, which the RTL matches cycle for cycle,
+the first preamble bit from which the mean timing error over 16 bits stays
+within 0.05 bit and T_f within 0.1% of the true period to the end of the
+preamble.
+
+======== ======= ================ ========================================
+Rate     Speed   Timing lock bit  Test
+======== ======= ================ ========================================
+20 Mb/s  +1%     103              itr_acq_1
+20 Mb/s  −1%     73               itr_acq_2
+50 Mb/s  +1%     53               itr_acq_2
+50 Mb/s  −1%     99               itr_acq_1
+50 Mb/s  0       80               itr_acq_2
+80 Mb/s  +1%     94               itr_acq_1
+80 Mb/s  −1%     46               itr_acq_1
+80 Mb/s  0       34               itr_acq_2
+======== ======= ================ ========================================
+
+The gain part of the lock is not in these tests, because the gain loop that
+takes ``pqual_gerr`` and ``pqual_gain`` is not part of the timing recovery.
 
 Tape-speed ramp
 ~~~~~~~~~~~~~~~
@@ -543,9 +566,11 @@ three stages hold one multiplication each.
 ====== ==================================================================
 Cycle  Work
 ====== ==================================================================
-c      Input word, register images selected by track
-c + 1  Pending commands taken, restart, history shift, a = acc + step
-c + 2  q[0..3] and the class and μ of each due strobe
+c      Input word, register images selected by track, the error the word
+       will take and its p and integral terms
+c + 1  Pending commands taken, restart, history shift, a = acc + ADJ + p,
+       T_f, F updated, slip window and hold sums
+c + 2  q[0..3] and the class and μ of each due strobe, slip tests
 c + 3  Queue, backlog, carry and flags, tap select
 c + 4  Taps to v3, v2, v1, and g from m
 c + 5  t2
@@ -553,22 +578,29 @@ c + 6  t1
 c + 7  y, saturated, into the output register (seen in cycle c + 8)
 ====== ==================================================================
 
-The step enters the NCO as one phase adjustment added to acc, and T as the
-per-frame period. The timing loop will add its proportional term to the
-phase adjustment and its integral term to the period, so the NCO itself does
-not change.
+The loop state (F, S, C, H) sits in a ring of its own beside the NCO ring.
+An error word needs two cycles from the port to the pending register: the
+decision-directed pair is multiplied in the first and subtracted in the
+second, and the data-aided word is only registered. In cycle c the word's
+slot reads its pending error, or the error entering the pending register in
+that cycle, and forms p and the integral term with the gains of its own
+track, so stage 1 only adds.
 
 Verification
 ------------
 
-The unit has its own testbench (``dv/units/itr``), which drives ``rft_itr``
-with four tracks of stimulus from a PRE script and compares the outputs of
-every cycle (valid, slot, sample, flags and EVT_SLIP) with the reference
-model. The expected words come from ``rftmodel.itr.itr_track`` run by run,
-and the PRE script checks that the model's cycle-level ``TimingRecovery``
-gives the same words before it takes the slip events from it. ``make test``
-runs the tests of ``dv/tests/itr.txt``, and ``make test SIM=verilator`` runs
-them in Verilator.
+The unit has its own testbench (``dv/units/itr/tb_itr.sv``), which drives
+``rft_itr`` with four tracks of stimulus from a PRE script and compares the
+outputs of every cycle (valid, slot, sample, flags, EVT_SLIP and
+``itr_freq_state``) with the testbench's own cycle model of this chapter
+(``dv/units/itr/itr_unit_model.py``). When a case leaves the loop, the
+tentative detector and the qualifier inputs alone, the PRE script also
+checks that the reference model's ``rftmodel.itr.itr_track`` and
+``TimingRecovery`` give the same words and slips as the unit model. A second
+testbench (``tb_acq.sv``) runs ``rft_itr`` and ``rft_pqual`` together, and
+its PRE script runs the two unit models in the same closed loop. ``make
+test`` runs the tests of ``dv/tests/itr.txt``, and ``make test
+SIM=verilator`` runs them in Verilator.
 
 ================ ==========================================================
 Test             Stimulus
@@ -587,6 +619,18 @@ itr_random_N     Random periods, steps, loads, enables, flags, invalid
                  words and full-scale bursts from the seed, and one reset
 itr_tracks3      The random case with three tracks per lane
 itr_randinit     itr_ratios from a random initial state of the unit
+itr_loop_1       The loop on every track with random error words from both
+                 sources, random gains and slip fields changing in a run,
+                 the loop off for a while, ADAPT_HOLD, qualifier levels,
+                 zero-phase steps (one in the cycle of a register step),
+                 preamble marks, a PHASE_LOAD and a reset
+itr_slip         The hold test (600 frozen words with BOUND 0.1% must slip
+                 once, 60 words must not) and the window test (same-sign
+                 errors must slip, the same errors one per 80 words must
+                 not)
+itr_acq_N        Qualifier and timing recovery in closed loop on a
+                 256-bit preamble at 20, 50 and 80 Mb/s and ±1% speed,
+                 with the lock bit of every track measured
 ================ ==========================================================
 
 The checker ``rft_chk_itr`` is bound into every instance. It asserts that a
@@ -597,4 +641,10 @@ exactly in the frames that drop one and marks the frame's word with
 FLAG_SLIP, that a backlog holds only a current-interval strobe of a frame
 that sent a word, that the accumulator stays below 7 samples, and that with
 a legal period at most one current and one late strobe are due in a frame.
+For the loop it asserts that the frame's period and every track's
+``itr_freq_state`` stay in the legal range, that p acts only on a taken,
+unfrozen error of a track whose loop is on, and that a loop slip comes only
+from half a bit of hold drift or of window sum. ``rft_chk_pqual`` holds the
+qualifier's state order, the pairing of step and gain load, error words only
+in acquisition and FLAG_PRE only on a marked track.
 

@@ -67,9 +67,14 @@ ACQ      Tone found, loops in acquisition with data-aided errors
 LOCK     Loops tracking with decision-directed errors, until the next arm
 ======== ==================================================================
 
-A track is armed by a SECTOR_ARM pulse or by the first cycle in which it is
-enabled with QUAL_EN high, and arming always enters SEARCH with cleared
-counters, from any state. ENABLE or QUAL_EN low puts it in OFF at once.
+The qualifier visits a track's state once per frame, in the cycle in which
+the track's slot is at its input (``itr_track``), whether or not that cycle
+carries a valid interpolant. In that visit it reads ENABLE and PRE_CFG of
+the slot. ENABLE or QUAL_EN low puts the track in OFF. A track is armed in
+the first visit in which it is enabled with QUAL_EN high, and in the first
+visit after a SECTOR_ARM pulse (a pulse in the visit's own cycle waits for
+the next visit). Arming enters SEARCH with cleared counters from any state,
+and an interpolant in the arming visit is the first one counted.
 
 Tone search
 -----------
@@ -149,12 +154,16 @@ detection and e the position of the leading one of M,
 
 The constant 95846 is 8·1.034·√2·2^13 rounded: 8 from the block sum, 1.034
 for the mean bias of M, √2 from the tone amplitude to the sample magnitude.
-The zero-gain start lands within about ±7% of PRE_AMP (±3.4% from M, up to
-3% from the truncated mantissa).
+M measures the tone's fundamental, while the samples at the 45° points also
+carry the third harmonic of the 1100 pattern, which bit-rate sampling folds
+onto the fundamental. The zero-gain start therefore differs from PRE_AMP by
+the harmonic's share as well as by the ±3.4% of M and the up to 3% of the
+truncated mantissa. On the Lorentzian channel of the acquisition tests
+(PW50 of 1.6 bits) it came out 2% to 14% high (``make test TESTS="itr_acq_1
+itr_acq_2"``), and the data-aided gain error removes the rest.
 
-Both loads are sent together. In the cycle after the detecting interpolant
-leaves the search pipeline, ``pqual_step_valid`` and ``pqual_gain_load`` pulse
-for the track, and the track enters ACQ.
+The detection puts the track in ACQ and sends both loads, the step first
+and the gain two cycles later (see Timing).
 
 Acquisition
 -----------
@@ -176,8 +185,8 @@ n = 16·NBLK + 4·ACQ_LEN, which yields no error word.
 Preamble end
 ------------
 
-FLAG_PRE marks the interpolant with n = max(LEN − 32, 16·NBLK), where LEN is
-PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
+FLAG_PRE marks the interpolant with n = max(LEN − 32, 16·NBLK + 4), where
+LEN is PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
 most 15 bits after the tone began, so the mark falls 17 to 32 bits before
 the last preamble bit and framing opens its sync search ahead of the mark.
 The qualifier drives ``pqual_pre_mark`` for the track, and the timing recovery
@@ -187,12 +196,24 @@ per arming, and none when the track is re-armed first.
 Timing
 ------
 
-An interpolant at the qualifier's input in cycle c is counted in that cycle.
-Its error words leave in cycle c + 1 with its slot, and so does the step and
-gain pulse of a detecting interpolant. ``pqual_pre_mark`` rises in cycle c + 1
-after the interpolant n = max(LEN − 32, 16·NBLK) − 1 and falls after the
-marked word has passed, so exactly the track's next interpolant carries
-FLAG_PRE. The state outputs change in cycle c + 1.
+Take the visit of a slot in cycle c, with the interpolant (if any) at the
+input in that cycle.
+
+================================ =========================================
+Output                           Cycle
+================================ =========================================
+Error words of the interpolant   c + 1, with ``itr_track`` of cycle c
+``pqual_pre_mark`` of the slot   c + 1
+State levels of the slot         c + 4
+``pqual_step_valid``, step       c + 4, with T read in cycle c + 3
+``pqual_gain_load``, gain        c + 6, with g0 read in cycle c + 3
+================================ =========================================
+
+The mark rises after the interpolant n = max(LEN − 32, 16·NBLK + 4) − 1 and
+falls after the next valid interpolant of the track, which is the one that
+carries FLAG_PRE. ``pqual_step`` and the track's ``pqual_gain`` keep their
+values between pulses, and ``pqual_step`` only has a meaning in a cycle with
+a step pulse.
 
 Implementation
 --------------

@@ -114,3 +114,6 @@ bind rft_ram_1rw rft_chk_ram_1rw #(
     .we  (we),
     .addr(addr)
 );
+
+// preamble qualifier
+bind rft_pqual rft_chk_pqual #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_pqual (.*);

@@ -11,6 +11,7 @@
 ../checkers/rft_chk_acs.sv
 ../checkers/rft_chk_pstore.sv
 ../checkers/rft_chk_itr.sv
+../checkers/rft_chk_pqual.sv
 ../units/itr/rft_itr_bind.sv
 ../checkers/rft_chk_frm.sv
 ../checkers/rft_chk_segbuf.sv
