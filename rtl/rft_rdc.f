@@ -2,6 +2,7 @@
 +incdir+include
 lane/rft_agc.v
 lane/rft_eq.v
+lane/rft_eq_lms.v
 lane/rft_fe.v
 lane/rft_frm.v
 lane/rft_itr.v
@@ -23,6 +24,8 @@ lane/rft_sova_pstore.v
 lane/rft_sova_retime.v
 lane/rft_sova_surv.v
 lane/rft_sova_tbk.v
+lane/rft_tdet.v
+lane/rft_wfmt.v
 lib/rft_reset_sync.v
 ram/rft_ram_1r1w.v
 ram/rft_ram_1rw.v

@@ -16,6 +16,23 @@ module rft_lane #(
     output wire [7:0] afe_vga,
     output wire [7:0] afe_offset,
 
+    // write data per track
+    input  wire [TRACKS_PER_LANE*8-1:0] wr_tdata,
+    input  wire [  TRACKS_PER_LANE-1:0] wr_tvalid,
+    output wire [  TRACKS_PER_LANE-1:0] wr_tready,
+    input  wire [  TRACKS_PER_LANE-1:0] wr_tlast,
+
+    // writer bus
+    output wire                       wb_strobe,
+    output wire [                1:0] wb_track,
+    output wire                       wb_nrz,
+    output wire [                2:0] wb_precomp,
+    output wire [TRACKS_PER_LANE-1:0] wb_gate,
+
+    // global post-processor registers
+    input wire [    31:0] ppp_cfg,
+    input wire [8*32-1:0] ppp_event_list,
+
     // lane register bus
     input  wire        lreg_req,
     input  wire        lreg_write,
@@ -53,92 +70,84 @@ module rft_lane #(
   localparam integer REG_W = 32;
 
   // per-track register images
-  wire [TPL*REG_W-1:0] lregs_trk_ctrl;
-  wire [TPL*REG_W-1:0] lregs_bit_period;
-  wire [TPL*REG_W-1:0] lregs_start_phase;
-  wire [TPL*REG_W-1:0] lregs_fe_dc;
-  wire [TPL*REG_W-1:0] lregs_fe_asym;
-  wire [TPL*REG_W-1:0] lregs_fe_ta;
-  wire [TPL*REG_W-1:0] lregs_fe_dropout;
-  wire [TPL*REG_W-1:0] lregs_agc_cfg;
-  wire [TPL*REG_W-1:0] lregs_agc_loop;
-  wire [TPL*REG_W-1:0] lregs_itr_loop;
-  wire [TPL*REG_W-1:0] lregs_itr_slip;
-  wire [TPL*REG_W-1:0] lregs_eq_cfg;
-  wire [TPL*REG_W-1:0] lregs_det_cfg;
-  wire [TPL*REG_W-1:0] lregs_det_target;
-  wire [TPL*REG_W-1:0] lregs_sync_pattern;
-  wire [TPL*REG_W-1:0] lregs_sync_cfg;
-  wire [TPL*REG_W-1:0] lregs_resync_pattern;
-  wire [TPL*REG_W-1:0] lregs_resync_cfg;
-  wire [TPL*REG_W-1:0] lregs_sector_cfg;
-  wire [TPL*REG_W-1:0] lregs_sector_cfg2;
+  wire [   TPL*REG_W-1:0] lregs_trk_ctrl;
+  wire [   TPL*REG_W-1:0] lregs_bit_period;
+  wire [   TPL*REG_W-1:0] lregs_start_phase;
+  wire [   TPL*REG_W-1:0] lregs_fe_dc;
+  wire [   TPL*REG_W-1:0] lregs_fe_asym;
+  wire [   TPL*REG_W-1:0] lregs_fe_ta;
+  wire [   TPL*REG_W-1:0] lregs_fe_dropout;
+  wire [   TPL*REG_W-1:0] lregs_agc_cfg;
+  wire [   TPL*REG_W-1:0] lregs_agc_loop;
+  wire [   TPL*REG_W-1:0] lregs_itr_loop;
+  wire [   TPL*REG_W-1:0] lregs_itr_slip;
+  wire [   TPL*REG_W-1:0] lregs_eq_cfg;
+  wire [   TPL*REG_W-1:0] lregs_det_cfg;
+  wire [   TPL*REG_W-1:0] lregs_det_target;
+  wire [   TPL*REG_W-1:0] lregs_sync_pattern;
+  wire [   TPL*REG_W-1:0] lregs_sync_cfg;
+  wire [   TPL*REG_W-1:0] lregs_resync_pattern;
+  wire [   TPL*REG_W-1:0] lregs_resync_cfg;
+  wire [   TPL*REG_W-1:0] lregs_sector_cfg;
+  wire [   TPL*REG_W-1:0] lregs_sector_cfg2;
+  wire [   TPL*REG_W-1:0] lregs_stat_cfg;
+  wire [   TPL*REG_W-1:0] lregs_pre_cfg;
+  wire [   TPL*REG_W-1:0] lregs_wr_cfg;
+  wire [   TPL*REG_W-1:0] lregs_wr_period;
 
   // per-track command pulses
-  wire [      TPL-1:0] lregs_phase_load;
-  wire [      TPL-1:0] lregs_phase_step_valid;
-  wire [   TPL*16-1:0] lregs_phase_step;
-  wire [      TPL-1:0] lregs_sector_arm;
-  wire [      TPL-1:0] lregs_ctx_reset;
+  wire [         TPL-1:0] lregs_phase_load;
+  wire [         TPL-1:0] lregs_phase_step_valid;
+  wire [      TPL*16-1:0] lregs_phase_step;
+  wire [         TPL-1:0] lregs_sector_arm;
+  wire [         TPL-1:0] lregs_ctx_reset;
 
   // per-track target {T2, T1, T0}
-  wire [TPL*REG_W-1:0] stat_target;
+  wire [   TPL*REG_W-1:0] stat_target;
+
+  // events, status and loop state for the registers
+  wire [       EVT_W-1:0] ppp_event;
+  wire [      SLOT_W-1:0] ppp_event_track;
+  wire [       EVT_W-1:0] stat_event;
+  wire [      SLOT_W-1:0] stat_event_track;
+  wire [       EVT_W-1:0] wfmt_event;
+  wire [      SLOT_W-1:0] wfmt_event_track;
+  wire [         TPL-1:0] pqual_acq;
+  wire [         TPL-1:0] pqual_lock;
+  wire [TPL*PERIOD_W-1:0] itr_freq_state;
+  wire [   TPL*REG_W-1:0] agc_gain_state;
 
   // unit register bus
-  wire                 lregs_ureg_req;
-  wire                 lregs_ureg_write;
-  wire [          1:0] lregs_ureg_track;
-  wire [         11:0] lregs_ureg_addr;
-  wire [         31:0] lregs_ureg_wdata;
-  wire                 eq_reg_ack;
-  wire [         31:0] eq_reg_rdata;
-  wire                 sova_reg_ack;
-  wire [         31:0] sova_reg_rdata;
+  wire                    lregs_ureg_req;
+  wire                    lregs_ureg_write;
+  wire [             1:0] lregs_ureg_track;
+  wire [            11:0] lregs_ureg_addr;
+  wire [            31:0] lregs_ureg_wdata;
+  wire                    eq_reg_ack;
+  wire [            31:0] eq_reg_rdata;
+  wire                    sova_reg_ack;
+  wire [            31:0] sova_reg_rdata;
 
   // front end
-  wire                 fe_valid;
-  wire [   SLOT_W-1:0] fe_track;
-  wire [      X_W-1:0] fe_sample;
-  wire [   FLAG_W-1:0] fe_flags;
-  wire [    OFS_W-1:0] fe_ofs_code;
-  wire [    EVT_W-1:0] fe_event;
-  wire [   SLOT_W-1:0] fe_event_track;
-  wire [      TPL-1:0] fe_ta_active;
-  wire [      TPL-1:0] fe_dropout_active;
+  wire                    fe_valid;
+  wire [      SLOT_W-1:0] fe_track;
+  wire [         X_W-1:0] fe_sample;
+  wire [      FLAG_W-1:0] fe_flags;
+  wire [       OFS_W-1:0] fe_ofs_code;
+  wire [       EVT_W-1:0] fe_event;
+  wire [      SLOT_W-1:0] fe_event_track;
+  wire [         TPL-1:0] fe_ta_active;
+  wire [         TPL-1:0] fe_dropout_active;
 
   // gain
-  wire                 agc_valid;
-  wire [   SLOT_W-1:0] agc_track;
-  wire [      X_W-1:0] agc_sample;
-  wire [   FLAG_W-1:0] agc_flags;
+  wire                    agc_valid;
+  wire [      SLOT_W-1:0] agc_track;
+  wire [         X_W-1:0] agc_sample;
+  wire [      FLAG_W-1:0] agc_flags;
 
-  // tentative detector, zero until it is built
-  wire                 tdet_valid;
-  wire [   SLOT_W-1:0] tdet_track;
-  wire [      Y_W-1:0] tdet_y;
-  wire [ TDET_S_W-1:0] tdet_s;
-  wire [   FLAG_W-1:0] tdet_flags;
-
-  assign tdet_valid = 1'b0;
-  assign tdet_track = {SLOT_W{1'b0}};
-  assign tdet_y = {Y_W{1'b0}};
-  assign tdet_s = {TDET_S_W{1'b0}};
-  assign tdet_flags = {FLAG_W{1'b0}};
-
-  // fine gain and VGA code per track, as AGC_CFG sets them until the gain
-  // loop is built
-  wire [TPL*REG_W-1:0] agc_gain_state;
-  assign agc_gain_state = lregs_agc_cfg;
-
-  // preamble register image, zero (qualifier off) until the register block
-  // stores it
-  wire [TPL*REG_W-1:0] lregs_pre_cfg;
-  assign lregs_pre_cfg = {TPL * REG_W{1'b0}};
-
-  // Preamble qualifier. The lock level, the gain load and the gain error go
-  // to the gain loop and the status register, which do not take them yet.
+  // Preamble qualifier. The gain load and the gain error go to the gain loop,
+  // which does not take them yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         TPL-1:0] pqual_lock;
   wire [         TPL-1:0] pqual_gain_load;
   wire [ TPL*FGAIN_W-1:0] pqual_gain;
   wire                    pqual_gerr_valid;
@@ -146,7 +155,6 @@ module rft_lane #(
   wire [      GERR_W-1:0] pqual_gerr;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         TPL-1:0] pqual_search;
-  wire [         TPL-1:0] pqual_acq;
   wire                    pqual_terr_valid;
   wire [      SLOT_W-1:0] pqual_terr_track;
   wire [      TERR_W-1:0] pqual_terr;
@@ -162,13 +170,23 @@ module rft_lane #(
   wire [      FLAG_W-1:0] itr_flags;
   wire [       EVT_W-1:0] itr_event;
   wire [      SLOT_W-1:0] itr_event_track;
-  wire [TPL*PERIOD_W-1:0] itr_freq_state;
 
   // equalizer
   wire                    eq_valid;
   wire [      SLOT_W-1:0] eq_track;
   wire [         Y_W-1:0] eq_y;
   wire [      FLAG_W-1:0] eq_flags;
+
+  // tentative detector
+  // Not every loop that reads this word is wired into this lane yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    tdet_valid;
+  wire [      SLOT_W-1:0] tdet_track;
+  wire                    tdet_bit;
+  wire [         Y_W-1:0] tdet_y;
+  wire [    TDET_S_W-1:0] tdet_s;
+  wire [      FLAG_W-1:0] tdet_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // detector
   wire                    sova_valid;
@@ -236,6 +254,10 @@ module rft_lane #(
       .lregs_resync_cfg(lregs_resync_cfg),
       .lregs_sector_cfg(lregs_sector_cfg),
       .lregs_sector_cfg2(lregs_sector_cfg2),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_wr_cfg(lregs_wr_cfg),
+      .lregs_wr_period(lregs_wr_period),
       .lregs_enable(lregs_enable),
       .lregs_phase_load(lregs_phase_load),
       .lregs_phase_step_valid(lregs_phase_step_valid),
@@ -252,10 +274,54 @@ module rft_lane #(
       .frm_event_track(frm_event_track),
       .frm_status(frm_status),
       .out_event(out_event),
-      .out_event_track(out_event_track)
+      .out_event_track(out_event_track),
+      .ppp_event(ppp_event),
+      .ppp_event_track(ppp_event_track),
+      .stat_event(stat_event),
+      .stat_event_track(stat_event_track),
+      .wfmt_event(wfmt_event),
+      .wfmt_event_track(wfmt_event_track),
+      .pqual_acq(pqual_acq),
+      .pqual_lock(pqual_lock),
+      .itr_freq_state(itr_freq_state),
+      .agc_gain_state(agc_gain_state)
   );
 
   assign stat_target = lregs_det_target;
+
+  // Producers not built in this lane yet drive their stated idle values.
+  assign ppp_event = {EVT_W{1'b0}};
+  assign ppp_event_track = {SLOT_W{1'b0}};
+  assign stat_event = {EVT_W{1'b0}};
+  assign stat_event_track = {SLOT_W{1'b0}};
+  assign agc_gain_state = {(TPL * REG_W) {1'b0}};
+
+  rft_wfmt #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_wfmt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_tdata(wr_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tlast(wr_tlast),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_sector_arm(lregs_sector_arm),
+      .lregs_sync_pattern(lregs_sync_pattern),
+      .lregs_sync_cfg(lregs_sync_cfg),
+      .lregs_resync_pattern(lregs_resync_pattern),
+      .lregs_resync_cfg(lregs_resync_cfg),
+      .lregs_sector_cfg(lregs_sector_cfg),
+      .lregs_wr_cfg(lregs_wr_cfg),
+      .lregs_wr_period(lregs_wr_period),
+      .wb_strobe(wb_strobe),
+      .wb_track(wb_track),
+      .wb_nrz(wb_nrz),
+      .wb_precomp(wb_precomp),
+      .wb_gate(wb_gate),
+      .wfmt_event(wfmt_event),
+      .wfmt_event_track(wfmt_event_track)
+  );
 
   rft_fe #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
@@ -384,6 +450,11 @@ module rft_lane #(
       .itr_track(itr_track),
       .itr_sample(itr_sample),
       .itr_flags(itr_flags),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_eq_cfg(lregs_eq_cfg),
       .lregs_ureg_req(lregs_ureg_req),
@@ -397,6 +468,25 @@ module rft_lane #(
       .eq_track(eq_track),
       .eq_y(eq_y),
       .eq_flags(eq_flags)
+  );
+
+  rft_tdet #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_tdet (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_valid(eq_valid),
+      .eq_track(eq_track),
+      .eq_y(eq_y),
+      .eq_flags(eq_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .stat_target(stat_target),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_bit(tdet_bit),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags)
   );
 
   rft_sova #(
