@@ -546,7 +546,8 @@ Bits   Field          Meaning
 29:25  KI_TRK         Integral gain shift while tracking
 ====== ============== ===================================================
 
-A gain shift K scales the Mueller-Muller error z to (z·2^16) >> K, in units of
+Every field resets to 0. A gain shift K scales the Mueller-Muller error z to
+(z·2^16) >> K, in units of
 2^−21 samples for the proportional term and 2^−29 samples for the integral
 term. The timing recovery chapter gives the loop and recommended values.
 
@@ -560,6 +561,8 @@ Bits   Field          Meaning
 27:16  BOUND          Bound on the frequency error during a hold, in units
                       of 2^−16 (66 is 0.1%), 0 turns the hold test off
 ====== ============== ===================================================
+
+Every field of ITR_SLIP resets to 0.
 
 **PRE_CFG**
 
@@ -575,6 +578,8 @@ Bits   Field          Meaning
                       and the data-aided gain error aim at, in interpolant
                       LSBs (half ADC codes)
 ====== ============== ===================================================
+
+Every field of PRE_CFG resets to 0, so the qualifier is off after reset.
 
 **SYNC_CFG** and **RESYNC_CFG**
 
