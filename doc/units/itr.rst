@@ -497,19 +497,24 @@ the preamble, with NBLK = 2.
   is 1%.
 * With the gains above and the three-frame delay, the linearized loop
   (τ' = τ + ε − Kp·τ_delayed, ε' = ε − Ki·τ_delayed) takes at most 85 bits
-  from there to hold |τ| < 0.05 bit and |ε| < 0.1% for good, at each of the
+  from there to hold τ within ±0.05 bit and ε within ±0.1% for good, at each of the
   three rates and for either sign of both errors.
 * Timing lock is therefore reached by bit 137. The zero-gain start leaves a
   gain error at bit 48 (see the qualifier chapter), and the gain loop's
   chapter gives how fast the data-aided gain error removes it.
 
 These figures are computed from the loop equations. The acquisition tests
-(``make test TESTS="itr_acq_1 itr_acq_2"``) run the qualifier and the timing
-recovery together on a Lorentzian readback (PW50 of 1.6 bits, noise of 3
-LSB) and measure on the unit model, which the RTL matches cycle for cycle,
-the first preamble bit from which the mean timing error over 16 bits stays
-within 0.05 bit and T_f within 0.1% of the true period to the end of the
-preamble.
+(``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) run the qualifier and
+the timing recovery together on a Lorentzian readback (PW50 of 1.6 bits,
+noise of 3 LSB) with PRE_CFG at LEN = 256, DET_BLOCKS = 1, ACQ_LEN = 40 and
+PRE_AMP = 128. They measure on the unit model, which the RTL matches cycle
+for cycle, the first preamble bit from which the mean timing error over 16
+bits stays within 0.05 bit and T_f within 0.1% of the true period until the
+loop goes over to tracking (bit 192 to 207). The tentative detector is not
+in these tests, so the tracking loop after the handover is not measured.
+ACQ_LEN must leave the acquisition running well past bit 150, because at
+the handover T_f can still be 0.07% off and the tracking loop has to carry
+on from there.
 
 ======== ======= ================ ========================================
 Rate     Speed   Timing lock bit  Test
@@ -522,6 +527,10 @@ Rate     Speed   Timing lock bit  Test
 80 Mb/s  +1%     94               itr_acq_1
 80 Mb/s  −1%     46               itr_acq_1
 80 Mb/s  0       34               itr_acq_2
+20 Mb/s  +1%     120              itr_acq_3
+50 Mb/s  −1%     91               itr_acq_3
+80 Mb/s  +1%     78               itr_acq_3
+80 Mb/s  −1%     65               itr_acq_3
 ======== ======= ================ ========================================
 
 The gain part of the lock is not in these tests, because the gain loop that
@@ -631,6 +640,12 @@ itr_slip         The hold test (600 frozen words with BOUND 0.1% must slip
 itr_acq_N        Qualifier and timing recovery in closed loop on a
                  256-bit preamble at 20, 50 and 80 Mb/s and ±1% speed,
                  with the lock bit of every track measured
+itr_loop_2       The random loop case on another seed
+itr_loop_tracks3 The random loop case with three tracks per lane
+itr_loop_rand... The random loop case from a random initial state of
+                 ``rft_itr`` (itr_loop_randinit)
+itr_acq_rand...  Scene 1 on another seed from a random initial state of
+                 ``rft_pqual`` (itr_acq_randinit)
 ================ ==========================================================
 
 The checker ``rft_chk_itr`` is bound into every instance. It asserts that a

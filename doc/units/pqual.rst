@@ -109,7 +109,7 @@ We want the strobes at the tone phases 45°, 135°, 225° and 315°, where the
 ideal samples are ±a with a = A/√2 and the Mueller-Muller error has no
 pattern noise. The tone phase ψ = atan2(I, Q) is rounded to a sector
 s of 22.5° (a quarter of a bit) from the signs of I and Q and the folded
-sector b of atan(|I|/|Q|).
+sector b of atan(abs(I) / abs(Q)).
 
 .. code-block:: text
 

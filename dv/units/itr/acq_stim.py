@@ -124,7 +124,9 @@ def closed_loop(stim):
 
 
 def lock_figures(stim, words):
-    """First preamble bit from which timing and frequency stay locked, per scene."""
+    """First preamble bit from which timing and frequency stay locked until the loop goes over to
+    tracking, per scene. The tentative detector is not in this testbench, so the words after the
+    handover carry no timing error and are left out."""
     figures = {}
     for slot, scene in stim.scenes.items():
         period = scene["period"]
@@ -134,7 +136,7 @@ def lock_figures(stim, words):
         for cycle, _, _, time in words.get(slot, []):
             position = (time - centre0) / period
             bit = round(position)
-            if 0 <= bit < length:
+            if 0 <= bit < length and not scene["tracking"](cycle):
                 freq = scene["freq"](cycle)
                 errors.append((bit, position - bit, freq / (period * ONE) - 1.0))
         lock = None

@@ -19,6 +19,7 @@ SCENES = {
 LOCK_TARGET = 150
 PRE_LEN = 256
 PRE_AMP = 128
+ACQ_LEN = 40
 
 
 def main():
@@ -40,7 +41,7 @@ def main():
         stim.enable(slot, 2)
         stim.set_loop(slot, itr_loop(*GAINS[rate]))
         stim.set_slip(slot, 6 | 66 << 16)
-        stim.pre_cfg[slot, :] = pre_cfg(PRE_LEN, 1, 24, PRE_AMP)
+        stim.pre_cfg[slot, :] = pre_cfg(PRE_LEN, 1, ACQ_LEN, PRE_AMP)
         amplitude = float(rng.uniform(110, 150))
         amplitudes[slot] = amplitude
         start = float(rng.uniform(4, 12))
@@ -53,6 +54,8 @@ def main():
     stats, expect, words = write_acq_case(stim, args.dir)
     for slot in range(SLOTS):
         stim.scenes[slot]["freq"] = lambda cycle, slot=slot: expect[cycle]["freq"][slot]
+        stim.scenes[slot]["tracking"] = (
+            lambda cycle, slot=slot: bool(expect[cycle]["pqual"]["lock"] >> slot & 1))
     figures = lock_figures(stim, words)
 
     failures = []
