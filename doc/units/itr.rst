@@ -527,7 +527,7 @@ Rate     Speed   Timing lock bit  Test
 80 Mb/s  +1%     94               itr_acq_1
 80 Mb/s  −1%     46               itr_acq_1
 80 Mb/s  0       34               itr_acq_2
-20 Mb/s  +1%     120              itr_acq_3
+20 Mb/s  +1%     121              itr_acq_3
 50 Mb/s  −1%     91               itr_acq_3
 80 Mb/s  +1%     78               itr_acq_3
 80 Mb/s  −1%     65               itr_acq_3
@@ -646,6 +646,8 @@ itr_loop_rand... The random loop case from a random initial state of
                  ``rft_itr`` (itr_loop_randinit)
 itr_acq_rand...  Scene 1 on another seed from a random initial state of
                  ``rft_pqual`` (itr_acq_randinit)
+itr_acq_nodata   Two tracks with a preamble and two that read random
+                 data only, where no tone may be found
 ================ ==========================================================
 
 The checker ``rft_chk_itr`` is bound into every instance. It asserts that a

@@ -92,10 +92,19 @@ a block, j = 0 to 15 numbers the interpolants and x_j is the interpolant.
 A block qualifies when 2·M ≥ E, M ≥ 2·PRE_AMP, M > 0 and no interpolant of
 the block carries FREEZE. For a tone x_j = A·sin(π·j/2 + ψ) we get I = 8A·sin ψ
 and Q = 8A·cos ψ, so M is 8A to 8.55A and M/E is at least 0.69. A random
-pattern gives about 0.3. The tone is found at the end of the NBLK-th
+pattern gives about 0.3. The blocks of a row must also keep their phase.
+Each qualifying block's sector s (below) is kept, and a qualifying block
+whose s differs from the previous qualifying block's by more than one
+(modulo 16) starts a new row as its first block. A tone drifts by less than
+a sector per block at 1% offset, while random data that happens to pass the
+amplitude test jumps about. The tone is found at the end of the NBLK-th
 qualifying block in a row (NBLK = PRE_CFG.DET_BLOCKS + 1), and a block that
 does not qualify restarts the count. The I, Q and M of that last block are
 the measurement.
+
+Without the phase rule, itr_acq_nodata (random data only on two tracks)
+found a tone once in about 2,300 bits at 80 Mb/s. With it, the unit model
+found none in 100 track runs of 580 to 2,300 random bits each.
 
 Every interpolant of the track in SEARCH and ACQ gets an index n. The first
 interpolant of the first block in the qualifying row has n = 0, so the

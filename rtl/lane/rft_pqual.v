@@ -170,6 +170,7 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_ra;
   reg pqual_fprev_ra;
   reg pqual_mdone_ra;
+  reg [3:0] pqual_sector_ra;
 
   // ---------------------------------------------------- stage A: the word
   wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
@@ -290,6 +291,7 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_rb;
   reg pqual_fprev_rb;
   reg pqual_mdone_rb;
+  reg [3:0] pqual_sector_rb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,6 +308,7 @@ module rft_pqual #(
       pqual_xprev_rb <= {X_W{1'b0}};
       pqual_fprev_rb <= 1'b0;
       pqual_mdone_rb <= 1'b0;
+      pqual_sector_rb <= 4'd0;
     end else begin
       pqual_st_rb <= pqual_to_lock_a ? ST_LOCK : pqual_st0_a;
       pqual_was_on_rb <= pqual_on_a;
@@ -320,6 +323,7 @@ module rft_pqual #(
       pqual_xprev_rb <= itr_valid ? itr_sample : pqual_xprev_ra;
       pqual_fprev_rb <= itr_valid ? pqual_frz_a : pqual_fprev_ra;
       pqual_mdone_rb <= pqual_mdone0_a | pqual_mark_clear_a;
+      pqual_sector_rb <= pqual_sector_ra;
     end
   end
 
@@ -437,6 +441,7 @@ module rft_pqual #(
   reg pqual_qualify_d;
   reg [1:0] pqual_k_d;
   reg [1:0] pqual_m_d;
+  reg [3:0] pqual_sector_d;
   reg [SUM_W-1:0] pqual_mag_d;
   reg [PRE_DET_BLOCKS_W-1:0] pqual_nblk_d;
   reg [PRE_AMP_W-1:0] pqual_amp_d;
@@ -455,6 +460,7 @@ module rft_pqual #(
     pqual_qualify_d <= pqual_qualify_c;
     pqual_k_d <= pqual_k_c;
     pqual_m_d <= pqual_grid_c[3:2];
+    pqual_sector_d <= pqual_sector_c;
     pqual_mag_d <= pqual_mag_c;
     pqual_nblk_d <= pqual_nblk_c;
     pqual_amp_d <= pqual_amp_c;
@@ -474,6 +480,7 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_rc;
   reg pqual_fprev_rc;
   reg pqual_mdone_rc;
+  reg [3:0] pqual_sector_rc;
   reg [ST_W-1:0] pqual_st_rd;
   reg pqual_was_on_rd;
   reg [BLK_POS_W-1:0] pqual_pos_rd;
@@ -487,6 +494,7 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_rd;
   reg pqual_fprev_rd;
   reg pqual_mdone_rd;
+  reg [3:0] pqual_sector_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -503,6 +511,7 @@ module rft_pqual #(
       pqual_xprev_rc <= {X_W{1'b0}};
       pqual_fprev_rc <= 1'b0;
       pqual_mdone_rc <= 1'b0;
+      pqual_sector_rc <= 4'd0;
       pqual_st_rd <= ST_OFF;
       pqual_was_on_rd <= 1'b0;
       pqual_pos_rd <= {BLK_POS_W{1'b0}};
@@ -516,6 +525,7 @@ module rft_pqual #(
       pqual_xprev_rd <= {X_W{1'b0}};
       pqual_fprev_rd <= 1'b0;
       pqual_mdone_rd <= 1'b0;
+      pqual_sector_rd <= 4'd0;
     end else begin
       pqual_st_rc <= pqual_st_rb;
       pqual_was_on_rc <= pqual_was_on_rb;
@@ -530,6 +540,7 @@ module rft_pqual #(
       pqual_xprev_rc <= pqual_xprev_rb;
       pqual_fprev_rc <= pqual_fprev_rb;
       pqual_mdone_rc <= pqual_mdone_rb;
+      pqual_sector_rc <= pqual_sector_rb;
       pqual_st_rd <= pqual_st_rc;
       pqual_was_on_rd <= pqual_was_on_rc;
       pqual_pos_rd <= pqual_pos_rc;
@@ -543,12 +554,18 @@ module rft_pqual #(
       pqual_xprev_rd <= pqual_xprev_rc;
       pqual_fprev_rd <= pqual_fprev_rc;
       pqual_mdone_rd <= pqual_mdone_rc;
+      pqual_sector_rd <= pqual_sector_rc;
     end
   end
 
   // --------------------------------------------- stage D: the tone decision
+  // A row of blocks must keep its phase: a tone drifts by less than a
+  // sector per block at 1% offset, while random data jumps about.
   wire pqual_qual_blk_d = pqual_blk_d & pqual_qualify_d;
-  wire pqual_detect_d = pqual_qual_blk_d & (pqual_nq_rd == pqual_nblk_d);
+  wire [3:0] pqual_sector_step_d = pqual_sector_d - pqual_sector_rd;
+  wire pqual_steady_d = (pqual_nq_rd == {PRE_DET_BLOCKS_W{1'b0}}) |
+      (pqual_sector_step_d == 4'd0) | (pqual_sector_step_d == 4'd1) | (pqual_sector_step_d == 4'd15);
+  wire pqual_detect_d = pqual_qual_blk_d & pqual_steady_d & (pqual_nq_rd == pqual_nblk_d);
   wire [IDX_W-1:0] pqual_nblk16_d = {
     {(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_d, 4'h0
   } + {{(IDX_W - 5) {1'b0}}, 5'd16};
@@ -561,8 +578,10 @@ module rft_pqual #(
     if (pqual_detect_d) begin
       pqual_st_next_d = ST_ACQ;
       pqual_nq_next_d = {PRE_DET_BLOCKS_W{1'b0}};
-    end else if (pqual_qual_blk_d) begin
+    end else if (pqual_qual_blk_d && pqual_steady_d) begin
       pqual_nq_next_d = pqual_nq_rd + 1'b1;
+    end else if (pqual_qual_blk_d) begin
+      pqual_nq_next_d = {{(PRE_DET_BLOCKS_W - 1) {1'b0}}, 1'b1};
     end else if (pqual_blk_d) begin
       pqual_nq_next_d = {PRE_DET_BLOCKS_W{1'b0}};
     end
@@ -583,6 +602,7 @@ module rft_pqual #(
       pqual_xprev_ra <= {X_W{1'b0}};
       pqual_fprev_ra <= 1'b0;
       pqual_mdone_ra <= 1'b0;
+      pqual_sector_ra <= 4'd0;
     end else begin
       pqual_st_ra <= pqual_st_next_d;
       pqual_was_on_ra <= pqual_was_on_rd;
@@ -597,6 +617,7 @@ module rft_pqual #(
       pqual_xprev_ra <= pqual_xprev_rd;
       pqual_fprev_ra <= pqual_fprev_rd;
       pqual_mdone_ra <= pqual_mdone_rd;
+      pqual_sector_ra <= pqual_qual_blk_d ? pqual_sector_d : pqual_sector_rd;
     end
   end
 

@@ -71,7 +71,7 @@ def readback(rng, frames, period, start, bits_before, length, amplitude, pw50_bi
     level = level_at(np.arange(frames, dtype=float))
     # scale so that the preamble's bit centres read +-amplitude
     first_centre = start + (bits_before + 0.5) * period
-    centres = first_centre + period * np.arange(16, min(length, 64))
+    centres = first_centre + period * np.arange(16, 64)
     scale = amplitude / max(1e-9, np.abs(level_at(centres)).mean())
     level = level * scale + rng.normal(0, noise, frames)
     return np.clip(np.round(level), -512, 511).astype(int), first_centre

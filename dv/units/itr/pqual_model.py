@@ -57,6 +57,7 @@ class Position:
         self.xprev = 0
         self.fprev = False
         self.mdone = False
+        self.sector = 0
 
 
 class Qualifier:
@@ -198,14 +199,19 @@ class Qualifier:
             sector = sector_of(i_sum, q_sum)
             k = (2 - sector) & 3
             m_new = ((sector + k - 2) & 15) >> 2
-            if qualify and p.nq == nblk:
+            steady = p.nq == 0 or (sector - p.sector) % 16 in (15, 0, 1)
+            if qualify:
+                p.sector = sector
+            if qualify and steady and p.nq == nblk:
                 detect = True
                 p.st = ACQ
                 p.nq = 0
                 p.n = nblk16
                 p.m = m_new
-            elif qualify:
+            elif qualify and steady:
                 p.nq = (p.nq + 1) & 3
+            elif qualify:
+                p.nq = 1
             else:
                 p.nq = 0
         if sel:

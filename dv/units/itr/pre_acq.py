@@ -1,7 +1,7 @@
 """PRE of the itr_acq tests: preamble qualifier and timing loop together on a 256-bit preamble at
 20, 50 and 80 Mb/s with up to 1% frequency offset, compared cycle by cycle with the models, and the
 lock bit of every track measured on the model against the 150-bit target. Odd seeds take scene 1,
-even seeds scene 2. The zero-gain start error is printed as a figure; the gain loop that removes it
+even seeds scene 2, seeds from 40 on scene 3, where two tracks read random data only. The zero-gain start error is printed as a figure; the gain loop that removes it
 is not part of this testbench."""
 
 import argparse
@@ -15,7 +15,10 @@ from itr_stim import ONE, SLOTS
 SCENES = {
     1: ((20, 1.01), (50, 0.99), (80, 1.01), (80, 0.99)),
     2: ((20, 0.99), (50, 1.01), (80, 1.0), (50, 1.0)),
+    3: ((50, 1.0), (80, 1.01), (20, 0.99), (80, 1.0)),
 }
+# tracks that read random data and no preamble, which must never find a tone
+NO_PREAMBLE = {3: (0, 3)}
 LOCK_TARGET = 150
 PRE_LEN = 256
 PRE_AMP = 128
@@ -27,7 +30,11 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    scene = 1 if args.seed % 2 else 2
+    if args.seed >= 40:
+        scene = 3
+    else:
+        scene = 1 if args.seed % 2 else 2
+    silent = NO_PREAMBLE.get(scene, ())
     rng = np.random.default_rng(args.seed)
     frames = 2400
     stim = AcqStimulus(frames * SLOTS, rng)
@@ -45,9 +52,10 @@ def main():
         amplitude = float(rng.uniform(110, 150))
         amplitudes[slot] = amplitude
         start = float(rng.uniform(4, 12))
-        samples, centre = readback(rng, frames - 2, real, start, 40, PRE_LEN + 40, amplitude)
+        length = 0 if slot in silent else PRE_LEN
+        samples, centre = readback(rng, frames - 2, real, start, 40, length, amplitude)
         stim.play(slot, samples, first=2)
-        stim.scenes[slot] = {"period": real, "centre": centre + 2, "length": PRE_LEN,
+        stim.scenes[slot] = {"period": real, "centre": centre + 2, "length": length,
                              "rate": rate, "speed": speed}
         stim.random_flags(slot, 0.0005)
 
@@ -63,6 +71,11 @@ def main():
         scene = stim.scenes[slot]
         gains = [expect[c]["pqual"]["gain"][slot] for c in range(stim.cycles)
                  if expect[c] is not None and (expect[c]["pqual"]["gain_load"] >> slot) & 1]
+        if slot in silent:
+            print(f"slot {slot}: {scene['rate']} Mb/s, random data only, {len(gains)} tone detections")
+            if gains:
+                failures.append(f"slot {slot} found a tone in random data")
+            continue
         gain_error = (amplitudes[slot] * gains[0] / 256 / PRE_AMP - 1) if gains else None
         lock = figures[slot]
         gain_text = f"{gain_error:+.3f}" if gain_error is not None else "none"
@@ -75,8 +88,8 @@ def main():
     for key in ("pre_flags", "steps", "gain_loads", "terr_words", "lock_cycles"):
         if stats[key] == 0:
             failures.append(f"the scenario produced no {key}")
-    if stats["pre_flags"] != SLOTS:
-        failures.append(f"{stats['pre_flags']} preamble marks, one per track expected")
+    if stats["pre_flags"] != SLOTS - len(silent):
+        failures.append(f"{stats['pre_flags']} preamble marks, one per track with a preamble expected")
     if failures:
         raise SystemExit("; ".join(failures))
 
