@@ -102,9 +102,9 @@ qualifying block in a row (NBLK = PRE_CFG.DET_BLOCKS + 1), and a block that
 does not qualify restarts the count. The I, Q and M of that last block are
 the measurement.
 
-Without the phase rule, itr_acq_nodata (random data only on two tracks)
-found a tone once in about 2,300 bits at 80 Mb/s. With it, the unit model
-found none in 100 track runs of 580 to 2,300 random bits each.
+Without the phase rule, the test itr_acq_nodata (``make test
+TESTS=itr_acq_nodata``, random data only on two tracks) found a tone once in
+about 2,300 bits at 80 Mb/s, and with it the test finds none.
 
 Every interpolant of the track in SEARCH and ACQ gets an index n. The first
 interpolant of the first block in the qualifying row has n = 0, so the
