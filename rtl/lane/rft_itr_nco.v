@@ -50,6 +50,7 @@ module rft_itr_nco (
   localparam [ACC_INT_W:0] RESTART_INT = 2;
   localparam [TIME_INT_W-1:0] TIME_INT_MAX = 7;
   localparam [TIME_W-1:0] TIME_SAT = {1'b0, TIME_INT_MAX - 1'b1, {PERIOD_FRAC{1'b1}}};
+  // Lower limit of a - 1, which is -3 samples (two's complement).
   localparam [TIME_INT_W:0] TIME_INT_MIN = 5'b11101;
   localparam [TIME_W-1:0] TIME_FLOOR = {TIME_INT_MIN, {PERIOD_FRAC{1'b0}}};
   localparam [Q_INT_W-1:0] INT_CURRENT = {Q_INT_W{1'b1}};
