@@ -267,6 +267,8 @@ Flag        Bit     Set by
 ERASE       0       Saturation, thermal asperity, dropout, frame error
 FREEZE      1       Any ERASE source; adaptive updates that read the word hold
 SLIP        2       The interpolant at which a cycle slip was reported
+PRE         3       The interpolant that the preamble qualifier marks as the
+                    preamble end, one per arming
 =========== ======= ========================================================
 
 Flags of input words that produce no output word are ORed into the next output
@@ -421,8 +423,9 @@ Bit    Field          Meaning
 4      IN_SECTOR      The track is inside a sector (participates in rows)
 5      TA_ACTIVE      Thermal asperity in progress
 6      DROPOUT_ACTIVE Dropout in progress
-7      ACQUIRING      The preamble qualifier is acquiring the track
-8      LOCKED         The preamble qualifier has locked the track
+7      ACQUIRING      The preamble qualifier is in acquisition
+8      LOCKED         The preamble qualifier has handed the loops to
+                      tracking
 27:16  ROW            Row being framed
 ====== ============== ===================================================
 
@@ -576,6 +579,54 @@ Bits   Field          Meaning
 11:8   TGT_MU         Target LMS step 2^−TGT_MU, 4 to 15
 17:12  MIN_COUNT      Updates before a context is solved
 ====== ============== ===================================================
+
+**ITR_LOOP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      LOOP_EN        Run the timing loop. While low the strobes follow
+                      TRK_BIT_PERIOD
+12:8   KP_ACQ         Proportional gain shift during acquisition
+17:13  KI_ACQ         Integral gain shift during acquisition
+24:20  KP_TRK         Proportional gain shift while tracking
+29:25  KI_TRK         Integral gain shift while tracking
+====== ============== ===================================================
+
+Every field resets to 0. A gain shift K scales the Mueller-Muller error z to
+(z·2^16) >> K, in units of
+2^−21 samples for the proportional term and 2^−29 samples for the integral
+term. The timing recovery chapter gives the loop and recommended values.
+
+**ITR_SLIP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+3:0    WIN            Slip window of 2^WIN error words, 0 turns the window
+                      test off
+27:16  BOUND          Bound on the frequency error during a hold, in units
+                      of 2^−16 (66 is 0.1%), 0 turns the hold test off
+====== ============== ===================================================
+
+Every field of ITR_SLIP resets to 0.
+
+**PRE_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      QUAL_EN        Run the preamble qualifier
+13:4   LEN            Preamble length in bits
+15:14  DET_BLOCKS     Qualifying 16-bit blocks in a row, minus one, that
+                      find the tone
+23:16  ACQ_LEN        Acquisition length in units of 4 bits
+31:24  PRE_AMP        Preamble sample magnitude that the zero-gain start
+                      and the data-aided gain error aim at, in interpolant
+                      LSBs (half ADC codes)
+====== ============== ===================================================
+
+Every field of PRE_CFG resets to 0, so the qualifier is off after reset.
 
 **SYNC_CFG** and **RESYNC_CFG**
 

@@ -179,3 +179,5 @@ bind rft_stat rft_chk_stat #(
     .solve_sa_sel    (u_solve.solve_sa_sel),
     .solve_sb_sel    (u_solve.solve_sb_sel)
 );
+// preamble qualifier
+bind rft_pqual rft_chk_pqual #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_pqual (.*);

@@ -176,6 +176,15 @@ module rft_lane #(
   wire [          X_W-1:0] agc_sample;
   wire [       FLAG_W-1:0] agc_flags;
 
+  // preamble qualifier
+  wire                     pqual_terr_valid;
+  wire [       SLOT_W-1:0] pqual_terr_track;
+  wire [       TERR_W-1:0] pqual_terr;
+  wire                     pqual_terr_freeze;
+  wire [          TPL-1:0] pqual_step_valid;
+  wire [        ADJ_W-1:0] pqual_step;
+  wire [          TPL-1:0] pqual_pre_mark;
+
   // timing recovery
   wire                     itr_valid;
   wire [       SLOT_W-1:0] itr_track;
@@ -360,17 +369,6 @@ module rft_lane #(
       .stat_event_track(stat_event_track)
   );
 
-  // Producers not built in this lane yet drive their stated idle values.
-  assign pqual_acq = {TPL{1'b0}};
-  assign pqual_lock = {TPL{1'b0}};
-  assign itr_freq_state = {(TPL * PERIOD_W) {1'b0}};
-  assign pqual_search = {TPL{1'b0}};
-  assign pqual_gain_load = {TPL{1'b0}};
-  assign pqual_gain = {(TPL * FGAIN_W) {1'b0}};
-  assign pqual_gerr_valid = 1'b0;
-  assign pqual_gerr_track = {SLOT_W{1'b0}};
-  assign pqual_gerr = {GERR_W{1'b0}};
-
   rft_wfmt #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
   ) u_wfmt (
@@ -477,12 +475,58 @@ module rft_lane #(
       .lregs_phase_load(lregs_phase_load),
       .lregs_phase_step_valid(lregs_phase_step_valid),
       .lregs_phase_step(lregs_phase_step),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_terr_valid(pqual_terr_valid),
+      .pqual_terr_track(pqual_terr_track),
+      .pqual_terr(pqual_terr),
+      .pqual_terr_freeze(pqual_terr_freeze),
+      .pqual_step_valid(pqual_step_valid),
+      .pqual_step(pqual_step),
+      .pqual_pre_mark(pqual_pre_mark),
       .itr_valid(itr_valid),
       .itr_track(itr_track),
       .itr_sample(itr_sample),
       .itr_flags(itr_flags),
       .itr_event(itr_event),
-      .itr_event_track(itr_event_track)
+      .itr_event_track(itr_event_track),
+      .itr_freq_state(itr_freq_state)
+  );
+
+  rft_pqual #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_pqual (
+      .clk(clk),
+      .rst_n(rst_n),
+      .itr_valid(itr_valid),
+      .itr_track(itr_track),
+      .itr_sample(itr_sample),
+      .itr_flags(itr_flags),
+      .itr_freq_state(itr_freq_state),
+      .agc_gain_state(agc_gain_state),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_sector_arm(lregs_sector_arm),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_lock(pqual_lock),
+      .pqual_gain_load(pqual_gain_load),
+      .pqual_gain(pqual_gain),
+      .pqual_gerr_valid(pqual_gerr_valid),
+      .pqual_gerr_track(pqual_gerr_track),
+      .pqual_gerr(pqual_gerr),
+      .pqual_terr_valid(pqual_terr_valid),
+      .pqual_terr_track(pqual_terr_track),
+      .pqual_terr(pqual_terr),
+      .pqual_terr_freeze(pqual_terr_freeze),
+      .pqual_step_valid(pqual_step_valid),
+      .pqual_step(pqual_step),
+      .pqual_pre_mark(pqual_pre_mark)
   );
 
   rft_eq #(
