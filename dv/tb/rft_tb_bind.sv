@@ -76,6 +76,19 @@ bind rft_frm rft_chk_slot #(
 // unit checkers, connected by name inside their unit
 bind rft_ctrl rft_chk_ctrl #(.NUM_LANES(NUM_LANES)) u_chk_ctrl (.*);
 bind rft_lregs rft_chk_lregs u_chk_lregs (.*);
+bind rft_lregs_count rft_chk_lregs_count #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_lregs_count (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cnt_event(cnt_event),
+    .cnt_slot_q(cnt_slot_q),
+    .cnt_pend_q(cnt_pend_q),
+    .cnt_rd_req(cnt_rd_req),
+    .cnt_rd_valid_q(cnt_rd_valid_q),
+    .cnt_clear(cnt_clear),
+    .cnt_clr_valid_q(cnt_clr_valid_q)
+);
 bind rft_wfmt rft_chk_wfmt #(
     .TRACKS_PER_LANE(TRACKS_PER_LANE)
 ) u_chk_wfmt (
@@ -123,7 +136,9 @@ bind rft_out rft_chk_top_stream u_chk_top_stream (.*);
 
 // memory addresses stay inside each array
 bind rft_ram_1r1w rft_chk_ram_1r1w #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .TILING_OK(TILING_OK)
 ) u_chk_ram (
     .clk    (clk),
     .wr_en  (wr_en),
@@ -133,10 +148,36 @@ bind rft_ram_1r1w rft_chk_ram_1r1w #(
 );
 
 bind rft_ram_1rw rft_chk_ram_1rw #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .TILING_OK(TILING_OK)
 ) u_chk_ram (
     .clk (clk),
     .en  (en),
     .we  (we),
     .addr(addr)
 );
+
+// statistics engine
+bind rft_stat rft_chk_stat #(
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_stat (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .eq_track        (eq_track),
+    .stat_ps_we      (stat_ps_we),
+    .stat_ps_track   (stat_ps_track),
+    .lregs_ctx_reset (lregs_ctx_reset),
+    .stat_tgt_en     (stat_tgt_en),
+    .stat_target     (stat_target),
+    .lregs_det_target(lregs_det_target),
+    .stat_count      (stat_count),
+    .solve_b0_sel    (u_solve.solve_b0_sel),
+    .solve_b1_sel    (u_solve.solve_b1_sel),
+    .solve_b2_sel    (u_solve.solve_b2_sel),
+    .solve_b3_sel    (u_solve.solve_b3_sel),
+    .solve_sa_sel    (u_solve.solve_sa_sel),
+    .solve_sb_sel    (u_solve.solve_sb_sel)
+);
+// preamble qualifier
+bind rft_pqual rft_chk_pqual #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_pqual (.*);

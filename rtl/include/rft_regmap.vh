@@ -81,22 +81,25 @@ localparam integer NUM_PPP_EVENTS = 8;
 // Implemented bits and reset values of the loop, statistics, preamble and
 // write registers. The register block stores (write data & MASK) and resets
 // to RESET, so bits outside the mask cost no flops and read as zero.
-localparam [31:0] MASK_AGC_LOOP = 32'h0000_0000;
+localparam [31:0] MASK_AGC_LOOP = 32'hFFFF_FF33;
 localparam [31:0] RESET_AGC_LOOP = 32'h0000_0000;
-localparam [31:0] MASK_ITR_LOOP = 32'h0000_0000;
+localparam [31:0] MASK_ITR_LOOP = 32'h3FF3_FF01;
 localparam [31:0] RESET_ITR_LOOP = 32'h0000_0000;
-localparam [31:0] MASK_ITR_SLIP = 32'h0000_0000;
+localparam [31:0] MASK_ITR_SLIP = 32'h0FFF_000F;
 localparam [31:0] RESET_ITR_SLIP = 32'h0000_0000;
 localparam [31:0] MASK_EQ_CFG = 32'h0000_0071;
 localparam [31:0] RESET_EQ_CFG = 32'h0000_0000;
-localparam [31:0] MASK_STAT_CFG = 32'h0000_0000;
+localparam [31:0] MASK_STAT_CFG = 32'h0003_FFF3;
 localparam [31:0] RESET_STAT_CFG = 32'h0000_0000;
-localparam [31:0] MASK_PRE_CFG = 32'h0000_0000;
+localparam [31:0] MASK_PRE_CFG = 32'hFFFF_FFF1;
 localparam [31:0] RESET_PRE_CFG = 32'h0000_0000;
 localparam [31:0] MASK_WR_CFG = 32'h3FFF_0FFF;
 localparam [31:0] RESET_WR_CFG = 32'h2840_0000;
-localparam [31:0] MASK_WR_PERIOD = 32'h00FF_FFFF;
+localparam [31:0] MASK_WR_PERIOD = 32'h00FF_FF00;
 localparam [31:0] RESET_WR_PERIOD = 32'h0040_0000;
+
+// WR_PERIOD keeps bits 23:8 of the TRK_BIT_PERIOD format
+localparam integer WR_PERIOD_LSB = 8;
 
 // WR_CFG fields
 localparam integer F_WR_PRECOMP_LSB = 0;
@@ -108,10 +111,6 @@ localparam integer WR_POST_LEN_W = 6;
 // TRK_STATUS bits of the preamble qualifier
 localparam integer F_STATUS_ACQUIRING = 7;
 localparam integer F_STATUS_LOCKED = 8;
-
-// stored bits of the post-processor's global registers
-localparam [31:0] MASK_GLB_PPP_CFG = 32'h0000_0FFF;
-localparam [31:0] MASK_GLB_PPP_EVENT = 32'h0001_FFFF;
 
 // One-hot register selects, decoded once per lane and shared by the tracks
 localparam integer SEL_CTRL = 0;
@@ -146,3 +145,51 @@ localparam integer SEL_LOOP_FREQ = 28;
 localparam integer SEL_LOOP_GAIN = 29;
 localparam integer SEL_COUNT = 30;
 localparam integer NUM_SEL = 31;
+
+// post-processor registers
+localparam [31:0] MASK_GLB_PPP_CFG = 32'h0001_0FFF;
+localparam [31:0] RESET_GLB_PPP_CFG = 32'h0000_0000;
+localparam [31:0] MASK_GLB_PPP_EVENT = 32'h0001_FFFF;
+localparam [31:0] RESET_GLB_PPP_EVENT = 32'h0000_0000;
+localparam integer F_PPP_THRESH_LSB = 0;
+localparam integer F_PPP_REL_LSB = 8;
+localparam integer F_PPP_ENABLE = 16;
+localparam integer F_PPP_EVENT_MASK_LSB = 0;
+localparam integer F_PPP_EVENT_SIGN_LSB = 8;
+localparam integer F_PPP_EVENT_EN = 16;
+
+// STAT_CFG fields
+localparam integer F_STAT_CTX_EN = 0;
+localparam integer F_STAT_TGT_EN = 1;
+localparam integer F_STAT_K = 4;
+localparam integer F_STAT_TGT_MU = 8;
+localparam integer F_STAT_MIN_COUNT = 12;
+// AGC_LOOP fields
+localparam integer F_AGC_LOOP_EN = 0;
+localparam integer F_AGC_SEARCH_EN = 1;
+localparam integer F_AGC_OFS_HYST_LSB = 4;
+localparam integer F_AGC_ACQ_SHIFT_LSB = 8;
+localparam integer F_AGC_TRK_SHIFT_LSB = 12;
+localparam integer F_AGC_VGA_LATENCY_LSB = 16;
+localparam integer F_AGC_SEARCH_STEP_LSB = 20;
+localparam integer F_AGC_SEARCH_DWELL_LSB = 24;
+// timing loop, slip and preamble fields
+localparam integer F_ITR_LOOP_EN = 0;
+localparam integer F_ITR_KP_ACQ = 8;
+localparam integer F_ITR_KI_ACQ = 13;
+localparam integer F_ITR_KP_TRK = 20;
+localparam integer F_ITR_KI_TRK = 25;
+localparam integer ITR_GAIN_W = 5;
+localparam integer F_ITR_SLIP_WIN = 0;
+localparam integer ITR_SLIP_WIN_W = 4;
+localparam integer F_ITR_SLIP_BOUND = 16;
+localparam integer ITR_SLIP_BOUND_W = 12;
+localparam integer F_PRE_QUAL_EN = 0;
+localparam integer F_PRE_LEN = 4;
+localparam integer PRE_LEN_W = 10;
+localparam integer F_PRE_DET_BLOCKS = 14;
+localparam integer PRE_DET_BLOCKS_W = 2;
+localparam integer F_PRE_ACQ_LEN = 16;
+localparam integer PRE_ACQ_LEN_W = 8;
+localparam integer F_PRE_AMP = 24;
+localparam integer PRE_AMP_W = 8;
