@@ -232,6 +232,29 @@ def summary(out, tests):
     return 0 if worst <= LOCK_TARGET else 1
 
 
+def gain_loop_drift(streams, slot, run_frame, preamble, starts):
+    """Largest change of the gain loop's total gain (fine gain and VGA code)
+    over the data of a sector, against its value at the first data bit."""
+    timeline = streams.loops.gain_state[slot]
+    del run_frame
+    first = starts[preamble + 64] * 4
+    last = starts[-1] * 4
+
+    def total(value):
+        fine, vga = value
+        return fine * 2.0 ** ((vga - 128) / 16.0)
+
+    # sampled once per window, away from the few frames in which a VGA step
+    # waits for its fine gain correction
+    reference = total(timeline.at(first))
+    step = DRIFT_WINDOW * 4 * (starts[-1] - starts[0]) / len(starts)
+    values = [total(timeline.at(int(first + step * (index + 0.5))))
+              for index in range(int((last - first) / step))]
+    if not reference or not values:
+        return 0.0
+    return max(abs(value / reference - 1.0) for value in values)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", help="test folder with the dumps")
@@ -281,6 +304,11 @@ def main():
                             for cycle, value in zip(timeline.cycles, timeline.values)
                             if cycle <= last]
                 have = [(cycle, value) for cycle, this_slot, value in seen if this_slot == slot]
+                # The gain unit's slots run from the first cycle after reset,
+                # before the model's first front-end word, so the move from
+                # zero to the register values is compared by value only.
+                if name == "gain" and expected and have and expected[0][1] == have[0][1]:
+                    expected, have = expected[1:], have[1:]
                 compared += len(expected)
                 if expected != have:
                     first = next((index for index, pair in enumerate(zip(expected, have))
@@ -369,11 +397,16 @@ def main():
                 continue
             phase_drift = max(abs(value - phases[0]) for value in phases)
             gain_drift = max(abs(value / amplitude[0] - 1.0) for value in amplitude)
+            loop_drift = gain_loop_drift(streams_by_lane[lane], slot, run_frame, preamble,
+                                         starts)
             print(f"track {gtrack}: over {len(phases)} windows the timing moved by "
-                  f"{phase_drift:.3f} bit and the amplitude by {gain_drift * 100:.1f}%")
-            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT:
-                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit and "
-                                f"{gain_drift * 100:.1f}% in amplitude")
+                  f"{phase_drift:.3f} bit, the amplitude at the equalizer output by "
+                  f"{gain_drift * 100:.1f}% and the gain of the gain loop by "
+                  f"{loop_drift * 100:.1f}%")
+            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT or loop_drift > GAIN_LIMIT:
+                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit, "
+                                f"{gain_drift * 100:.1f}% in amplitude and "
+                                f"{loop_drift * 100:.1f}% in the loop gain")
         elif words[0] not in ("lock", "acquire"):
             problems.append(f"loop_checks.txt: unknown check {' '.join(words)}")
     if rates:

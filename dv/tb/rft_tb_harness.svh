@@ -32,6 +32,7 @@ task automatic close_dumps();
   if (fd_regs != 0) $fclose(fd_regs);
   if (fd_out != 0) $fclose(fd_out);
   if (fd_resets != 0) $fclose(fd_resets);
+  close_loop_checks();
   for (int lane = 0; lane < NUM_LANES; lane++) if (fd_adc[lane] != 0) $fclose(fd_adc[lane]);
 endtask
 

@@ -141,6 +141,7 @@ task automatic configure_track(int g);
   chan[g].jitter = 0.02;
   chan[g].jitter_close = 0.01;
   chan[g].width_noise = 0.02;
+  loops_before_design(g);
 
   pulse = new[rft_tb_eqdesign::Phases];
   foreach (pulse[m]) begin
@@ -152,6 +153,7 @@ task automatic configure_track(int g);
   eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp);
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;
+  loops_after_design(g, eq_design);
 
   // a window that ends on the sync mark's last decision, counted from arming
   if (window_auto[g]) begin
@@ -184,6 +186,7 @@ task automatic configure_track(int g);
   ctrl[F_CTRL_EUCLID] = euclid[g];
   ctrl[F_CTRL_DC_LOOP_EN] = dc_loop[g];
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  configure_loops(g);
 endtask
 
 // Parameter store with Euclidean-equivalent contexts: no predictor, no
@@ -218,6 +221,7 @@ task automatic configure_noise(int g);
   apb_write(track_addr(g, R_SECTOR_CFG), 32'd4);
   ctrl[F_CTRL_EUCLID] = 1'b1;
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  configure_loops(g);
 endtask
 
 task automatic enable_track(int g);
@@ -283,15 +287,17 @@ task automatic place_sector(int g, int grid_cell);
   sector[g].resync_pattern = ResyncPattern;
   sector[g].resync_len = ResyncLen;
   sector[g].odd_parity_row = odd_parity_row[g];
+  sector[g].preamble_len = preamble_length(g);
   sector[g].build(payload);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
       sector[g].bits[sector[g].sync_start+4*i] = !sector[g].bits[sector[g].sync_start+4*i];
-  chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g]) * chan[g].bit_period,
-                     media_seed);
+  chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g] + placement_offset(g
+                     )) * chan[g].bit_period, media_seed);
   foreach (sector[g].bits[i]) chan[g].push_bit(sector[g].bits[i]);
   sb.expect_sector(g, sector[g].words);
   write_written(g, sectors_done[g], sector[g]);
+  write_truth(g);
   sectors_done[g]++;
 endtask
 
@@ -1095,6 +1101,7 @@ task automatic run_test();
   if (!$value$plusargs("rate=%f", plus_rate)) plus_rate = 50.0;
   init_test();
   open_dumps();
+  open_loop_checks();
   apply_reset(8);
   case (test_name)
     "regs": test_regs();
@@ -1115,7 +1122,11 @@ task automatic run_test();
     "reset": test_reset();
     "throughput": test_throughput();
     "overflow": test_overflow();
-    default: fail($sformatf("unknown test %s", test_name));
+    default: begin
+      bit found;
+      run_loop_test(test_name, plus_rate, found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
+    end
   endcase
   finish_test();
 endtask

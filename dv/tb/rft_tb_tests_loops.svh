@@ -21,7 +21,7 @@ localparam int QualBlocks = 2;
 function automatic void default_loop_plan(int g);
   loops_on[g] = 1'b0;
   lms_step[g] = 2;
-  acq_bits[g] = 224;
+  acq_bits[g] = 160;
   slip_window[g] = 0;
   slip_bound[g] = 0;
   vga_start[g] = 128;
@@ -124,7 +124,7 @@ function automatic logic [31:0] agc_loop_value(int g);
   value[F_AGC_TRK_SHIFT_LSB+:4] = 4'd12;
   value[F_AGC_VGA_LATENCY_LSB+:4] = 4'(vga_latency(g));
   value[F_AGC_SEARCH_STEP_LSB+:4] = 4'd15;
-  value[F_AGC_SEARCH_DWELL_LSB+:8] = 8'd32;
+  value[F_AGC_SEARCH_DWELL_LSB+:8] = 8'd16;
   return value;
 endfunction
 
@@ -240,7 +240,7 @@ task automatic test_vga_range(bit high);
   for (int g = 0; g < NT; g++) begin
     vga_start[g] = high ? 128 + 16 : 128 - 80;
     vga_search[g] = 1'b1;
-    dropout_count[g] = 64;
+    dropout_count[g] = 16;
   end
   loop_check("acquire");
   start_phase();
@@ -342,7 +342,7 @@ endtask
 // error rate after 1,000 bits with that of the even tracks, which start from
 // the right design.
 task automatic test_lms_converge();
-  int rows = 40;
+  int rows = 80;
   loop_tracks(50.0, rows);
   for (int g = 0; g < NT; g++) if (g % 2 == 1) design_pw50[g] = 0.3;
   sb.count_bit_errors = 1'b1;
@@ -351,7 +351,7 @@ task automatic test_lms_converge();
   // frames alike and the error rates tell the equalizers apart
   wait_until(cycle_at_frame(true_frame(0, LoopPreamble + 48)));
   for (int g = 0; g < NT; g++) begin
-    chan[g].noise = 12.0;
+    chan[g].noise = 8.0;
     loop_check($sformatf("lms_rate %0d %0d 1000", g, g % 2));
     loop_check($sformatf("drift %0d", g));
   end

@@ -241,6 +241,7 @@ module rft_tb_top #(
 
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
+  `include "rft_tb_tests_loops.svh"
 
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives
@@ -321,6 +322,30 @@ module rft_tb_top #(
           .y       (u_dut.g_lane[lane].u_lane.tdet_y),
           .s       (u_dut.g_lane[lane].u_lane.tdet_s),
           .flags   (u_dut.g_lane[lane].u_lane.tdet_flags)
+      );
+
+      rft_tb_state_mon #(
+          .NAME ("freq"),
+          .LANE (lane),
+          .TPL  (TRACKS_PER_LANE),
+          .WIDTH(PERIOD_W)
+      ) u_freq_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .state(u_dut.g_lane[lane].u_lane.itr_freq_state)
+      );
+
+      rft_tb_state_mon #(
+          .NAME ("gain"),
+          .LANE (lane),
+          .TPL  (TRACKS_PER_LANE),
+          .WIDTH(32)
+      ) u_gain_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .state(u_dut.g_lane[lane].u_lane.agc_gain_state)
       );
 
       rft_tb_bmu_mon #(
