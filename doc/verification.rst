@@ -471,8 +471,11 @@ The rows are those of :doc:`design_review`.
    * - 1
      - Flags at skips and over filter windows
      - clip_l1 (erasure at 0.24 and 0.96, flags of every stream against the
-       model). The check that gain, timing, FIR, target and statistics are
-       unchanged waits for the loops
+       model). asperity_loops reads TRK_LOOP_FREQ, TRK_LOOP_GAIN and
+       FIR_COEF[0] inside a flagged span, and every loop test compares the
+       loop period and the gain loop's codes with the model change for
+       change. The target and statistics check waits for a test of the
+       statistics engine
    * - 3
      - Log-variance term and metric bound
      - basic_l1 and every POST step (bit-exact bmu and decisions)
@@ -482,8 +485,8 @@ The rows are those of :doc:`design_review`.
        engine
    * - 6
      - Cycle slip misframing
-     - slip_l1, slip_old_resync_l1. The long dropout at a frequency offset
-       waits for the timing loop
+     - slip_l1, slip_old_resync_l1, and slip_hold_speed for the long dropout
+       at a speed error
    * - 8
      - Release at step j + L
      - skew60_l2, and ``rft_chk_top_dec`` and the dec comparison in every
@@ -498,9 +501,16 @@ The rows are those of :doc:`design_review`.
    * - 16
      - Flywheeled track ahead of the others
      - flywheel_leader_l1
+   * - 17
+     - Slip test of a frozen loop
+     - slip_hold_speed (slip reported, rows unsynchronized until the next
+       resync mark), slip_hold_offset (no slip)
+   * - 19
+     - VGA code far from its range
+     - vga_range_high passes. vga_range_low fails (known, see below)
 
-Rows 2, 7, 10, 17, 18 and 19 need the statistics engine, the post-processor,
-the timing loop or the gain loop. Rows 4 and 11 to 14 are covered by the
+Rows 2, 7, 10 and 18 need tests of the statistics engine and the
+post-processor. Rows 4 and 11 to 14 are covered by the
 error-rate and synthesis targets.
 
 Cover points
@@ -518,9 +528,9 @@ the Verilator run, which is not yet a make target.
 Not covered
 ~~~~~~~~~~~
 
-* A full-range speed ramp during a read needs the timing loop, and a context
-  reset under traffic needs the statistics engine. The channel model already
-  produces speed ramps, and the tests are to be added with those units.
+* A context reset under traffic needs a test of the statistics engine.
+* The loop tests run at one seed each, in the team simulator. Their Verilator
+  run is given under the status below.
 * A counter that saturates at 0xFFFF, and a status bit or counter written in
   the same cycle as its event. The interface fixes the outcome, but not the
   cycle in which an event reaches the register block, so the testbench cannot
@@ -532,6 +542,33 @@ Not covered
 
 Status and known issues
 -----------------------
+
+Loop results
+~~~~~~~~~~~~
+
+In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
+the segments, the loop period and the gain loop's codes matched the model.
+``make lock`` measured the worst lock bit per rate below (the target is bit
+150 of the 256-bit preamble).
+
+================ ============ ===========================================
+Test             Worst lock   Result
+================ ============ ===========================================
+lock_20          bit 97       Met on all four tracks
+lock_50          bit 86       Met on all four tracks
+lock_80          bit 245      Missed on the two +1% tracks (245, 172)
+lock_default_80  bit 255      Missed on 11 of 32 tracks (``@slow``)
+gain_p6          bit 168      Missed on one track
+gain_m6          bit 201      Missed on one track
+vga_range_high   bit 103      Acquires and reads every row
+================ ============ ===========================================
+
+The late tracks had locked by bit 60 to 110 and then broke the rule again,
+mostly at the handover from acquisition to tracking near bit 192, where the
+loop period moves by about 0.1% and the timing by up to 0.07 bit. These
+tests, vga_range_low, ramp_short, ramp_full, lms_converge and
+isolation_loops_l1 fail and are tagged ``@known`` in ``dv/tests/loops.txt``.
+:doc:`known_issues` gives each reason.
 
 In the last run of ``make test`` in the team simulator all 49 tests passed,
 the 23 top-level tests among them, and every POST comparison found the
