@@ -570,10 +570,13 @@ tests, vga_range_low, ramp_short, ramp_full, lms_converge and
 isolation_loops_l1 fail and are tagged ``@known`` in ``dv/tests/loops.txt``.
 :doc:`known_issues` gives each reason.
 
-In the last run of ``make test`` in the team simulator all 49 tests passed,
-the 23 top-level tests among them, and every POST comparison found the
-streams, events and segments equal to the model's. No test is tagged
-``@known``.
+In the last run of ``make test`` in the team simulator 97 tests passed, 7 loop
+tests failed as known, and regs_l1, regs_default, randinit_l1 and
+isolation_l1 failed. The last four expect the reset values and the idle write
+path from before the write formatter and the new detector defaults were
+merged (DET_CFG reads 0x580 where the test and the model's register map
+expect 0x382, and ``wr_tready`` rises), and isolation_loops_l1 fails on the
+same DET_CFG reset value after its second reset.
 
 .. list-table::
    :header-rows: 1
