@@ -147,6 +147,29 @@ def check_reads(testdir, streams_by_lane, tracks_per_lane, fir_taps):
                                 f"at cycle {cycle}: {data:03x}, model {expected:03x}")
     if not count:
         problems.append("reads.txt: no read was checked")
+
+    # the accesses must meet LMS error words of their own track
+    met = {"read": 0, "write": 0}
+    writes = []
+    for lane, streams in streams_by_lane.items():
+        for slot in range(tracks_per_lane):
+            for cycle, tap, _ in streams.loops.equalizer.coef_writes(slot):
+                writes.append((cycle, lane, slot))
+    with open(path, encoding="ascii") as handle:
+        reads = [(int(line.split()[0]), int(line.split()[1], 16)) for line in handle]
+    accesses = [("write", cycle, lane, slot) for cycle, lane, slot in writes] + \
+        [("read", cycle, (addr >> regmap.BLOCK_LSB) & 0xF, (addr >> regmap.TRACK_LSB) & 0x3)
+         for cycle, addr in reads]
+    for kind, cycle, lane, slot in accesses:
+        equalizer = streams_by_lane[lane].loops.equalizer
+        serving = cycle + 1 + (equalizer.slot_residue[slot] - cycle - 1) % 4
+        if any(word.valid and word.slot == slot and word.cycle == serving
+               for word in equalizer.tentative_words):
+            met[kind] += 1
+    print(f"reads: {met['read']} reads and {met['write']} writes met an LMS error word of "
+          f"their track in the serving slot")
+    if not met["read"] or not met["write"]:
+        problems.append("no coefficient read or write met an LMS error word of its track")
     return count, problems
 
 
