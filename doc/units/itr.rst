@@ -471,18 +471,21 @@ z = −π·a·τ for a timing error of τ bits, so with T the bit period in samp
    Kp = π·a / (2^(5+KP) · T)        phase correction per bit of error, in bits
    Ki = π·a / (2^(13+KI) · T)       period correction per bit of error, in bits per bit
 
-For the decision-directed error we take z ≈ −π·a²·τ with a = 64 ADC codes,
-the same sample magnitude in equalizer units, so Kp = π·a²/(2^(5+KP)·T) and
-Ki = π·a²/(2^(13+KI)·T) there.
+The slope of the decision-directed error depends on the channel, the target
+and the signal level. On the Lorentzian channel of the itr_ramp test (PW50
+of 1.6 bits, readback level 150 half codes, the reset equalizer, so that y
+is the interpolant in ADC codes, and right decisions) it is z ≈ −777·τ
+(``make test TESTS=itr_ramp`` prints it), so there Kp = 777/(2^(5+KP)·T) and
+Ki = 777/(2^(13+KI)·T).
 
 The recommended gains, with PRE_AMP = 128 (64 ADC codes), are these.
 
 ======== ======== ====== ====== ====== ====== ====== ======= ====== ======
 Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
 ======== ======== ====== ====== ====== ====== ====== ======= ====== ======
-20 Mb/s  4.167    4      1      0.188  0.0059 12     10      0.024  0.00037
-50 Mb/s  1.667    5      2      0.236  0.0074 13     11      0.029  0.00046
-80 Mb/s  1.042    6      3      0.188  0.0059 14     12      0.024  0.00037
+20 Mb/s  4.167    4      1      0.188  0.0059 8       6      0.023  0.00036
+50 Mb/s  1.667    5      2      0.236  0.0074 9       7      0.028  0.00044
+80 Mb/s  1.042    6      3      0.188  0.0059 10      8      0.023  0.00036
 ======== ======== ====== ====== ====== ====== ====== ======= ====== ======
 
 The timing budget of the lock then runs as follows, in bits from the start of
@@ -544,8 +547,31 @@ error and a linear speed ramp leaves a constant one. A ramp of r (relative
 change of the bit period per bit) leaves τ = r / Ki. Holding τ within the
 0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 1.8·10^−5 per bit with
 the tracking gains above. At 80 Mb/s that is a full 3% speed change in about
-1,600 bits (20 µs), far faster than tape speed wanders, so the real limit is
+1,700 bits (21 µs), far faster than tape speed wanders, so the real limit is
 the range of F (a ratio of 0.20 to 0.995).
+
+The itr_ramp test runs the tracking loop in closed loop with a stand-in for
+the equalizer and the tentative detector (the word of interpolant i arrives
+when interpolant i + 13 leaves, plus eight cycles, with y the interpolant in
+ADC codes and s the noiseless readback at the bit centre), and the RTL
+reproduces that loop cycle for cycle. On the model it measured the
+following.
+
+======== =============== ============== ================ =================
+Rate     Ramp            r per bit      Worst mean τ,    Worst mean τ,
+                                        256 bits         16 bits
+======== =============== ============== ================ =================
+80 Mb/s  +3% in 4,000    7.5·10^−6      0.035            0.063
+50 Mb/s  −3% in 4,000    7.5·10^−6      0.028            0.062
+20 Mb/s  +3% in 3,000    1.0·10^−5      0.041            0.063
+80 Mb/s  none            0              0.018            0.045
+======== =============== ============== ================ =================
+
+No slip was reported. The 256-bit means, which show the ramp's own phase
+error, stay within the lock rule's 0.05 bit. The 16-bit means also carry the
+timing jitter that the noise (3 LSB) drives through Kp, and with a ramp they
+exceed 0.05 bit on this channel, so the lock rule's 16-bit window is kept
+for the preamble and not applied to data.
 
 Latency and output timing
 -------------------------
@@ -648,6 +674,9 @@ itr_acq_rand...  Scene 1 on another seed from a random initial state of
                  ``rft_pqual`` (itr_acq_randinit)
 itr_acq_nodata   Two tracks with a preamble and two that read random
                  data only, where no tone may be found
+itr_ramp         The tracking loop in closed loop through a detector
+                 stand-in, following 3% speed ramps at 20, 50 and
+                 80 Mb/s
 ================ ==========================================================
 
 The checker ``rft_chk_itr`` is bound into every instance. It asserts that a

@@ -24,7 +24,7 @@ def itr_loop(kp_acq, ki_acq, kp_trk, ki_trk):
 
 
 # recommended gains of the timing recovery chapter, by bit rate
-GAINS = {20: (4, 1, 12, 10), 50: (5, 2, 13, 11), 80: (6, 3, 14, 12)}
+GAINS = {20: (4, 1, 8, 6), 50: (5, 2, 9, 7), 80: (6, 3, 10, 8)}
 SAMPLE_RATE = 250.0 / 3.0
 
 
