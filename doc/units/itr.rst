@@ -672,6 +672,7 @@ itr_loop_rand... The random loop case from a random initial state of
                  ``rft_itr`` (itr_loop_randinit)
 itr_acq_rand...  Scene 1 on another seed from a random initial state of
                  ``rft_pqual`` (itr_acq_randinit)
+itr_acq_tracks3  Scene 1 with three tracks per lane
 itr_acq_nodata   Two tracks with a preamble and two that read random
                  data only, where no tone may be found
 itr_ramp         The tracking loop in closed loop through a detector

@@ -25,7 +25,7 @@ PRE_AMP = 128
 ACQ_LEN = 40
 
 
-def main():
+def main(tracks_per_lane=SLOTS):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--dir", required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -37,7 +37,7 @@ def main():
     silent = NO_PREAMBLE.get(scene, ())
     rng = np.random.default_rng(args.seed)
     frames = 2400
-    stim = AcqStimulus(frames * SLOTS, rng)
+    stim = AcqStimulus(frames * SLOTS, rng, tracks_per_lane)
     amplitudes = {}
     for slot, (rate, speed) in enumerate(SCENES[scene]):
         nominal = round(ONE * SAMPLE_RATE / rate)
@@ -67,7 +67,7 @@ def main():
     figures = lock_figures(stim, words)
 
     failures = []
-    for slot in range(SLOTS):
+    for slot in range(tracks_per_lane):
         scene = stim.scenes[slot]
         gains = [expect[c]["pqual"]["gain"][slot] for c in range(stim.cycles)
                  if expect[c] is not None and (expect[c]["pqual"]["gain_load"] >> slot) & 1]
@@ -88,7 +88,8 @@ def main():
     for key in ("pre_flags", "steps", "gain_loads", "terr_words", "lock_cycles"):
         if stats[key] == 0:
             failures.append(f"the scenario produced no {key}")
-    if stats["pre_flags"] != SLOTS - len(silent):
+    expected_marks = sum(1 for slot in range(tracks_per_lane) if slot not in silent)
+    if stats["pre_flags"] != expected_marks:
         failures.append(f"{stats['pre_flags']} preamble marks, one per track with a preamble expected")
     if failures:
         raise SystemExit("; ".join(failures))
