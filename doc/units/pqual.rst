@@ -133,7 +133,7 @@ sector b of atan(abs(I) / abs(Q)).
    step = (k * T) >> 2
 
 Here 51/256 and 171/256 stand for tan 11.25° and tan 33.75°, T is the
-track's ``itr_freq_state`` at the detection, and ``>>`` is an arithmetic
+track's ``itr_freq_state`` (see Timing for the cycle), and ``>>`` is an arithmetic
 shift. The step delays the strobes by k/4 bit and is sent on ``pqual_step``
 for the track. It leaves a phase error of at most 1/8 bit plus the drift
 since the measurement, which the acquisition loop removes. We only step
@@ -197,7 +197,8 @@ Preamble end
 FLAG_PRE marks the interpolant with n = max(LEN − 32, 16·NBLK + 4), where
 LEN is PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
 most 15 bits after the tone began, so the mark falls 17 to 32 bits before
-the last preamble bit and framing opens its sync search ahead of the mark.
+the last preamble bit, and framing, which opens its sync search at the mark,
+starts ahead of the sync mark.
 The qualifier drives ``pqual_pre_mark`` for the track, and the timing recovery
 ORs FLAG_PRE into the track's next interpolant. There is at most one mark
 per arming, and none when the track is re-armed first.
