@@ -2,23 +2,23 @@
 module rft_chk_fe #(
     parameter int TRACKS_PER_LANE = 4
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       fe_valid,
-    input logic [                1:0] fe_track,
-    input logic [                9:0] fe_sample,
-    input logic [                3:0] fe_flags,
-    input logic [               15:0] fe_event,
-    input logic [                1:0] fe_event_track,
-    input logic [TRACKS_PER_LANE-1:0] fe_ta_active,
-    input logic [TRACKS_PER_LANE-1:0] fe_dropout_active,
-    input logic [                1:0] fe_slot_s4,
-    input logic                       fe_en_s4,
-    input logic                       fe_dc_loop_en_s4,
-    input logic [               23:0] fe_dc_next_s4,
-    input logic [                7:0] fe_code_s4,
-    input logic [                7:0] fe_code_next_s4,
-    input logic [                1:0] fe_hyst_s4
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              fe_valid,
+    input logic        [                1:0] fe_track,
+    input logic        [                9:0] fe_sample,
+    input logic        [                3:0] fe_flags,
+    input logic        [               15:0] fe_event,
+    input logic        [                1:0] fe_event_track,
+    input logic        [TRACKS_PER_LANE-1:0] fe_ta_active,
+    input logic        [TRACKS_PER_LANE-1:0] fe_dropout_active,
+    input logic        [                1:0] fe_slot_s4,
+    input logic                              fe_en_s4,
+    input logic                              fe_dc_loop_en_s4,
+    input logic signed [               23:0] fe_dc_next_s4,
+    input logic        [                7:0] fe_code_s4,
+    input logic        [                7:0] fe_code_next_s4,
+    input logic        [                1:0] fe_hyst_s4
 );
 
   /* verilator lint_off UNUSEDPARAM */
