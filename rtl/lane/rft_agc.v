@@ -1,6 +1,6 @@
 // Fine gain, gain loop and AFE control bus of one lane. Each front-end word
-// is scaled by its track's fine gain in one stage. In the same slot the
-// track's loop state takes the error that waited since its last slot (the
+// is scaled by its track's fine gain in one stage. In the track's slot its
+// loop state takes the error that waited since its last slot (the
 // qualifier's during acquisition, the tentative detector's afterwards), steps
 // the VGA code when the fine gain leaves its window and owes the fine gain a
 // factor of two until the AFE has applied the step. The codes last sent per
@@ -262,7 +262,7 @@ module rft_agc #(
 
   // ---------------------------------------------------------- loop state
 
-  // Per-track state, read and written only in the track's own slot
+  // Per-track state, read in the track's slot and written in the cycle after
   reg [TPL*G_W-1:0] agc_g_q;
   reg [TPL*VGA_W-1:0] agc_v_q;
   reg [TPL*HOLD_W-1:0] agc_hold_q;
