@@ -206,8 +206,9 @@ module rft_chk_agc #(
   end
 
   for (genvar k = 0; k < TPL; k++) begin : g_loop
-    wire [17:0] gain_now = 18'(agc_gain_state[32*k+:10]);
-    wire [17:0] gain_before = 18'(chk_state_before[9:0]);
+    wire [10:0] gain_now = {1'b0, agc_gain_state[32*k+:10]};
+    wire [10:0] gain_before = {1'b0, chk_state_before[9:0]};
+    wire [10:0] gain_double = {gain_before[9:0], 1'b0};
     wire [7:0] vga_now = agc_gain_state[32*k+16+:8];
     wire [7:0] vga_before = chk_state_before[23:16];
     wire [8:0] vga_up = 9'(vga_before) + 9'(chk_step_before[k]);
@@ -215,8 +216,8 @@ module rft_chk_agc #(
     wire vga_search_ok = vga_now == (vga_up[8] ? 8'd255 : vga_up[7:0]) ||
         vga_now == (vga_down[8] ? 8'd0 : vga_down[7:0]);
     wire gain_fixed_ok = gain_now == gain_before || gain_now == gain_before >> 1 ||
-        gain_now == 18'(gain_before << 1) || gain_now == 18'(gain_before << 1) + 18'd1 ||
-        (gain_before >= 18'd512 && gain_now == 18'd1023);
+        gain_now == gain_double || gain_now == gain_double + 11'd1 ||
+        (gain_before >= 11'd512 && gain_now == 11'd1023);
 
     a_state_in_own_slot :
     assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -122,10 +122,10 @@ module tb_agc_lane;
     end
   end
 
-  function automatic logic [7:0] adc_of(input int track, input int frame);
+  function automatic logic [7:0] adc_of(input int track, input int frame_index);
     real value;
     int  code;
-    if (frame % 2 == 0) bit_value[track] = ($urandom() % 2) * 2 - 1;
+    if (frame_index % 2 == 0) bit_value[track] = ($urandom() % 2) * 2 - 1;
     value = level[track] * $pow(2.0, (vga_applied[track][AFE_LATENCY] - 128) / 16.0);
     value = value * bit_value[track] + NOISE * $itor($dist_normal(seed, 0, 1000)) / 1000.0;
     code  = $rtoi($floor(value + 0.5));

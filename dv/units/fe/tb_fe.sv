@@ -122,14 +122,10 @@ module tb_fe;
       end
     end
     repeat (8) @(posedge clk);
-    for (int t = 0; t < TPL; t++)
-    $display(
-        "track %0d, OFS_HYST %0d: %0d code changes in the last %0d frames",
-        t,
-        t < 2 ? 0 : 3,
-        changes[t],
-        FRAMES - SETTLE_FRAMES
-    );
+    for (int t = 0; t < TPL; t++) begin
+      $display("track %0d, OFS_HYST %0d: %0d code changes in the last %0d frames", t,
+               t < 2 ? 0 : 3, changes[t], FRAMES - SETTLE_FRAMES);
+    end
     if (changes[0] + changes[1] < TOGGLES_WITHOUT_HYST)
       $fatal(
           1, "TEST FAILED: the offset does not sit on a code boundary, so the case shows nothing"
