@@ -122,11 +122,16 @@ module tb_agc_lane;
     end
   end
 
+  // assumed VGA law, 6.02 dB per 16 codes around code 128
+  function automatic real vga_scale(input int code);
+    return 2.0 ** ($itor(code - 128) / 16.0);
+  endfunction
+
   function automatic logic [7:0] adc_of(input int track, input int frame_index);
     real value;
     int  code;
     if (frame_index % 2 == 0) bit_value[track] = ($urandom() % 2) * 2 - 1;
-    value = level[track] * $pow(2.0, (vga_applied[track][AFE_LATENCY] - 128) / 16.0);
+    value = level[track] * vga_scale(vga_applied[track][AFE_LATENCY]);
     value = value * bit_value[track] + NOISE * $itor($dist_normal(seed, 0, 1000)) / 1000.0;
     code  = $rtoi($floor(value + 0.5));
     if (code > 126) code = 126;
@@ -196,8 +201,7 @@ module tb_agc_lane;
     repeat (FRAMES * TPL) @(posedge clk);
     for (int t = 0; t < TPL; t++) begin
       reg_access(1'b0, t, R_TRK_LOOP_GAIN, '0, state_word);
-      effective = level[t] * $pow(2.0, (int'(state_word[23:16]) - 128) / 16.0) *
-          $itor(state_word[9:0]) / 256.0;
+      effective = level[t] * vga_scale(int'(state_word[23:16])) * $itor(state_word[9:0]) / 256.0;
       $display(
           "track %0d: level %0.1f, VGA code %0d (%0d steps), fine gain %0.3f, amplitude %0.2f", t,
           level[t], state_word[23:16], vga_steps[t], $itor(state_word[9:0]) / 256.0, effective);
