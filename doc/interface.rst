@@ -142,7 +142,8 @@ units as one-cycle pulses in cycle S + 2. ``pready`` is high in cycle S + 3
 for a track register and in cycle S + 2 for a global register. FIR_COEF and
 the detector's registers are passed on to their unit in cycle S + 2, and their
 chapters give when the unit applies them.
-A read returns the value that the register held in cycle S + 1. Each unit
+A COUNT read takes up to three cycles longer (see the counters below). A
+read returns the value that the register held in cycle S + 1. Each unit
 chapter says in which of its pipeline stages it samples a register, and so in
 which slot a new value first acts.
 
@@ -266,6 +267,8 @@ Flag        Bit     Set by
 ERASE       0       Saturation, thermal asperity, dropout, frame error
 FREEZE      1       Any ERASE source; adaptive updates that read the word hold
 SLIP        2       The interpolant at which a cycle slip was reported
+PRE         3       The interpolant that the preamble qualifier marks as the
+                    preamble end, one per arming
 =========== ======= ========================================================
 
 Flags of input words that produce no output word are ORed into the next output
@@ -314,7 +317,7 @@ Offset       Name                 Type Reset        Content
 0x040        EQ_CFG               RW   see field    Equalizer
 0x044        DET_CFG              RW   0x580        Detector
 0x048        DET_TARGET           RW   0x20         Target, scaled
-0x04C        STAT_CFG             RW   see field    Statistics
+0x04C        STAT_CFG             RW   0x0          Statistics engine
 0x050        SYNC_PATTERN         RW   0x0          Sync mark
 0x054        SYNC_CFG             RW   0x20         Sync search
 0x058        RESYNC_PATTERN       RW   0x0          Resync mark
@@ -420,19 +423,29 @@ Bit    Field          Meaning
 4      IN_SECTOR      The track is inside a sector (participates in rows)
 5      TA_ACTIVE      Thermal asperity in progress
 6      DROPOUT_ACTIVE Dropout in progress
-7      ACQUIRING      The preamble qualifier is acquiring the track
-8      LOCKED         The preamble qualifier has locked the track
+7      ACQUIRING      The preamble qualifier is in acquisition
+8      LOCKED         The preamble qualifier has handed the loops to
+                      tracking
 27:16  ROW            Row being framed
 ====== ============== ===================================================
 
 **TRK_IRQ_STATUS**, **TRK_IRQ_ENABLE** and **COUNT[e]** use the event codes
 below. An event sets its status bit and increments its 8-bit counter, which
 saturates at 0xFF and keeps that value until it is cleared. A status bit
-that is written with 1 in the same cycle as its event stays set. A counter
-that is written in the same cycle as its event reads 1 afterwards. An event
-reaches the status bit and the counter one cycle after its unit raises it,
-and the track's interrupt request follows one cycle later, so ``irq`` rises
-at most four cycles after the unit's event.
+that is written with 1 in the same cycle as its event stays set. An event
+that a unit raises in cycle e sets the status bit from cycle e + 1 on, and
+with the bit enabled ``irq`` is high from cycle e + 3 on.
+
+The counters of a lane's tracks share one set of incrementers, which serves
+each track once per frame. An event waits for its track's turn, so it
+reaches the counter within four cycles. A COUNT read is answered in the
+track's next turn, in cycle S + 1 to S + 4, and ``pready`` follows three
+cycles later, in cycle S + 4 to S + 7. The value includes every event raised
+up to cycle S + 1 and may include events of the next three cycles. A COUNT
+write clears the counter in the same turn, and an event that is still
+waiting then counts after the clear, so the counter reads 1. Every unit
+raises a given event of a track at most once per frame, which the design
+relies on and a bound checker asserts.
 
 Software is expected to read and clear the counters once per sector or at
 an interrupt. We keep them at 8 bits because a larger count carries no more
@@ -552,6 +565,69 @@ T0 = A, bits 15:8 hold T1 = A·g1 and bits 23:16 hold T2 = A·g2, each two's
 complement. The ideal sample of bits a_k, a_k−1, a_k−2 (each ±1) is
 a_k·T0 + a_k−1·T1 + a_k−2·T2.
 
+**STAT_CFG** controls the statistics engine (:doc:`units/stat`). It resets to
+zero, so the detector runs on register-loaded parameters until software
+enables the engine. K and TGT_MU below 4 are taken as 4, and K above 10 as 10.
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      CTX_EN         Context statistics and solver write the parameter
+                      store
+1      TGT_EN         Target adaptation drives T1 and T2
+7:4    K              Forgetting exponent, 4 to 10
+11:8   TGT_MU         Target LMS step 2^−TGT_MU, 4 to 15
+17:12  MIN_COUNT      Updates before a context is solved
+====== ============== ===================================================
+
+**ITR_LOOP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      LOOP_EN        Run the timing loop. While low the strobes follow
+                      TRK_BIT_PERIOD
+12:8   KP_ACQ         Proportional gain shift during acquisition
+17:13  KI_ACQ         Integral gain shift during acquisition
+24:20  KP_TRK         Proportional gain shift while tracking
+29:25  KI_TRK         Integral gain shift while tracking
+====== ============== ===================================================
+
+Every field resets to 0. A gain shift K scales the Mueller-Muller error z to
+(z·2^16) >> K, in units of
+2^−21 samples for the proportional term and 2^−29 samples for the integral
+term. The timing recovery chapter gives the loop and recommended values.
+
+**ITR_SLIP**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+3:0    WIN            Slip window of 2^WIN error words, 0 turns the window
+                      test off
+27:16  BOUND          Bound on the frequency error during a hold, in units
+                      of 2^−16 (66 is 0.1%), 0 turns the hold test off
+====== ============== ===================================================
+
+Every field of ITR_SLIP resets to 0.
+
+**PRE_CFG**
+
+====== ============== ===================================================
+Bits   Field          Meaning
+====== ============== ===================================================
+0      QUAL_EN        Run the preamble qualifier
+13:4   LEN            Preamble length in bits
+15:14  DET_BLOCKS     Qualifying 16-bit blocks in a row, minus one, that
+                      find the tone
+23:16  ACQ_LEN        Acquisition length in units of 4 bits
+31:24  PRE_AMP        Preamble sample magnitude that the zero-gain start
+                      and the data-aided gain error aim at, in interpolant
+                      LSBs (half ADC codes)
+====== ============== ===================================================
+
+Every field of PRE_CFG resets to 0, so the qualifier is off after reset.
+
 **SYNC_CFG** and **RESYNC_CFG**
 
 ====== ============== ===================================================
@@ -589,9 +665,9 @@ Bits   Field          Meaning
                       160 bits)
 ====== ============== ===================================================
 
-**WR_PERIOD** bits 23:0 hold the write bit period in frames, unsigned with
-21 fractional bits, as TRK_BIT_PERIOD (reset 0x400000, 41.67 Mb/s). A value
-below 0x200000 acts as 0x200000. The write formatter chapter gives the
+**WR_PERIOD** bits 23:8 hold the write bit period in frames, in the format
+of TRK_BIT_PERIOD with bits 7:0 left out, so bits 7:0 read as zero (reset
+0x400000, 41.67 Mb/s). A value below 0x200000 acts as 0x200000. The write formatter chapter gives the
 precompensation table, the sector layout and the bit timing.
 
 **TRK_LOOP_FREQ** bits 23:0 show the timing loop's current bit period, in the
@@ -632,9 +708,10 @@ bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
 GLB_IRQ_STATUS bit 0 is set by every row discard.
 
-GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0 and
-the reliability of corrected bits in bits 11:8. GLB_PPP_EVENT[i] holds a
-signed error event: the flip mask in bits 7:0, the sign of each flip (1 for
-a decided bit of 1) in bits 15:8 and an enable in bit 16. Only these bits
-are stored, and the others read as zero. Every lane sees the same values
-from cycle S + 2 of the write on.
+GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0
+(metric units), the reliability of corrected bits in bits 11:8 and its enable
+in bit 16. GLB_PPP_EVENT[i] holds a signed error event: the flip mask in bits
+7:0, the sign of each flip (1 for a decided bit of 1) in bits 15:8 and an
+enable in bit 16. Only these bits are stored, and the others read as zero.
+Every lane sees the same values from cycle S + 2 of the write on.
+:doc:`units/ppp` gives their use.

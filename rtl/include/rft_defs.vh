@@ -45,9 +45,12 @@ localparam [PRE_PERIOD-1:0] PRE_WORD = 4'b1100;
 localparam integer PERIOD_W = 24;
 localparam integer PERIOD_FRAC = 21;
 localparam integer PHASE_W = 16;
+localparam integer ADJ_W = 24;
+localparam integer MM_W = 19;
 
 // preamble qualifier error words
 localparam integer GERR_W = 11;
+localparam integer TERR_W = 12;
 
 // equalizer coefficients
 localparam integer COEF_W = 10;
@@ -121,3 +124,25 @@ localparam integer SKEW_LIMIT_W = 8;
 localparam integer APB_ADDR_W = 18;
 localparam integer APB_DATA_W = 32;
 localparam integer REG_OFS_W = 12;
+
+// post-processor: delay in decisions, word latency in cycles, metric widths
+localparam integer PPP_DELAY = 68;
+localparam integer PPP_LATENCY = 4;
+localparam integer PPP_W_W = 11;
+localparam integer PPP_V_W = 19;
+localparam integer PPP_Q_W = 12;
+localparam integer PPP_E_W = 17;
+localparam integer PPP_M_W = 18;
+localparam integer PPP_EVENT_W = 8;
+localparam integer PPP_THRESH_W = 8;
+
+// detector trellis and back half; FLAG_PRE is not stored per step, it rides
+// in a per-track pending-step register of the back half
+localparam integer NUM_STATES = 16;
+localparam integer STATE_W = 4;
+localparam integer DELTA_W = 4;
+localparam integer STEP_W = 7;
+localparam integer GROUP_LOG = 2;
+localparam integer SOVA_FLAG_W = 3;
+localparam integer RELEASE_LAG = 104;
+localparam integer PPP_EN_W = 16;
