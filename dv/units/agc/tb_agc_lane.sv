@@ -1,8 +1,12 @@
-// Gain loop in a whole lane: four tracks of random NRZ data held for two
-// samples a bit, read at -6 to +6 dB from the level that the target expects,
-// behind an AFE whose VGA follows the assumed law. The loop runs on the
-// tentative detector's decisions and must bring every track to the target
-// amplitude, stepping the VGA code where the fine gain leaves its window.
+// Gain loop in a whole lane: four tracks of NRZ data held for two samples a
+// bit, behind an AFE whose VGA follows the assumed law. By default the data
+// is random and read at -6 to +6 dB from the level that the target expects,
+// and the loop must bring every track to the target amplitude on the
+// tentative detector's decisions, stepping the VGA code where the fine gain
+// leaves its window. With +search the tracks start with VGA codes far too
+// high or far too low, the qualifier is armed and finds no tone in the
+// alternating data, and the range search must bring every track between
+// the dropout threshold and full scale.
 `timescale 1ns / 1ps
 
 module tb_agc_lane;
@@ -19,8 +23,16 @@ module tb_agc_lane;
   localparam logic [11:0] R_TRK_CTRL = 12'h000;
   localparam logic [11:0] R_AGC_LOOP = 12'h034;
   localparam logic [11:0] R_TRK_LOOP_GAIN = 12'h078;
+  localparam logic [11:0] R_AGC_CFG = 12'h030;
+  localparam logic [11:0] R_PRE_CFG = 12'h068;
   // LOOP_EN, TRK_SHIFT 9, VGA_LATENCY 4
   localparam logic [31:0] AGC_LOOP_VALUE = 32'h0004_9001;
+  // LOOP_EN, SEARCH_EN, VGA_LATENCY 4, SEARCH_STEP 8, SEARCH_DWELL 24
+  localparam logic [31:0] AGC_SEARCH_VALUE = 32'h1884_0003;
+  // QUAL_EN, LEN 256, ACQ_LEN 8, PRE_AMP 64
+  localparam logic [31:0] PRE_CFG_VALUE = 32'h4008_1001;
+  localparam real DROPOUT_LEVEL = 8.0;
+  localparam real FULL_SCALE = 127.0;
 
   logic              clk;
   logic              rst_n;
@@ -109,6 +121,8 @@ module tb_agc_lane;
   // head and AFE per track: level at VGA code 128, the codes the AFE holds
   // and applies AFE_LATENCY frames after it received them
   real level[TPL] = '{16.0, 64.0, 40.0, 24.0};
+  int search_vga[TPL] = '{248, 8, 128, 200};
+  bit search;
   int vga_held[TPL];
   int vga_applied[TPL][AFE_LATENCY+1];
   int seed;
@@ -130,12 +144,15 @@ module tb_agc_lane;
   function automatic logic [7:0] adc_of(input int track, input int frame_index);
     real value;
     int  code;
-    if (frame_index % 2 == 0) bit_value[track] = ($urandom() % 2) * 2 - 1;
+    if (frame_index % 2 == 0)
+      bit_value[track] = search ? -bit_value[track] : ($urandom() % 2) * 2 - 1;
     value = level[track] * vga_scale(vga_applied[track][AFE_LATENCY]);
     value = value * bit_value[track] + NOISE * $itor($dist_normal(seed, 0, 1000)) / 1000.0;
     code  = $rtoi($floor(value + 0.5));
-    if (code > 126) code = 126;
-    if (code < -127) code = -127;
+    if (code > 127) code = 127;
+    if (code < -128) code = -128;
+    if (!search && code == 127) code = 126;
+    if (!search && code == -128) code = -127;
     return 8'(code);
   endfunction
 
@@ -163,6 +180,8 @@ module tb_agc_lane;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    search = $test$plusargs("search");
+    if (search) level = '{16.0, 40.0, 40.0, 30.0};
     adc_sample = '0;
     adc_frame  = 1'b0;
     for (int t = 0; t < TPL; t++) begin
@@ -196,22 +215,40 @@ module tb_agc_lane;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     repeat (20) @(posedge clk);
-    for (int t = 0; t < TPL; t++) reg_access(1'b1, t, R_AGC_LOOP, AGC_LOOP_VALUE, unused);
+    if (search) begin
+      for (int t = 0; t < TPL; t++) begin
+        reg_access(1'b1, t, R_AGC_CFG, 32'h100 | (32'(search_vga[t]) << 16), unused);
+        reg_access(1'b1, t, R_AGC_LOOP, AGC_SEARCH_VALUE, unused);
+        reg_access(1'b1, t, R_PRE_CFG, PRE_CFG_VALUE, unused);
+      end
+    end else begin
+      for (int t = 0; t < TPL; t++) reg_access(1'b1, t, R_AGC_LOOP, AGC_LOOP_VALUE, unused);
+    end
     for (int t = 0; t < TPL; t++) reg_access(1'b1, t, R_TRK_CTRL, 32'h1, unused);
     repeat (FRAMES * TPL) @(posedge clk);
     for (int t = 0; t < TPL; t++) begin
       reg_access(1'b0, t, R_TRK_LOOP_GAIN, '0, state_word);
       effective = level[t] * vga_scale(int'(state_word[23:16])) * $itor(state_word[9:0]) / 256.0;
       $display(
-          "track %0d: level %0.1f, VGA code %0d (%0d steps), fine gain %0.3f, amplitude %0.2f", t,
-          level[t], state_word[23:16], vga_steps[t], $itor(state_word[9:0]) / 256.0, effective);
-      if (effective < TARGET * (1.0 - TOLERANCE) || effective > TARGET * (1.0 + TOLERANCE)) begin
+          "track %0d: level %0.1f, VGA code %0d (%0d changes), fine gain %0.3f, amplitude %0.2f",
+          t, level[t], state_word[23:16], vga_steps[t], $itor(state_word[9:0]) / 256.0, effective);
+      if (search) begin
+        if (effective < DROPOUT_LEVEL || effective >= FULL_SCALE) begin
+          $display("ERROR: track %0d searched to amplitude %0.2f", t, effective);
+          failures++;
+        end
+      end else if (effective < TARGET * (1.0 - TOLERANCE) ||
+                   effective > TARGET * (1.0 + TOLERANCE)) begin
         $display("ERROR: track %0d settled at amplitude %0.2f, target %0.1f", t, effective, TARGET);
         failures++;
       end
     end
-    if (vga_steps[0] == 0) begin
+    if (!search && vga_steps[0] == 0) begin
       $display("ERROR: track 0 needs a fine gain of 2.0 but never stepped its VGA code");
+      failures++;
+    end
+    if (search && vga_steps[2] != 0) begin
+      $display("ERROR: track 2 starts inside the range but its VGA code moved");
       failures++;
     end
     if (failures != 0) $fatal(1, "TEST FAILED: %0d tracks off target", failures);
