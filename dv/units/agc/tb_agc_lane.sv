@@ -217,7 +217,7 @@ module tb_agc_lane;
     repeat (20) @(posedge clk);
     if (search) begin
       for (int t = 0; t < TPL; t++) begin
-        reg_access(1'b1, t, R_AGC_CFG, 32'h100 | (32'(search_vga[t]) << 16), unused);
+        reg_access(1'b1, t, R_AGC_CFG, 32'h100 | (search_vga[t] << 16), unused);
         reg_access(1'b1, t, R_AGC_LOOP, AGC_SEARCH_VALUE, unused);
         reg_access(1'b1, t, R_PRE_CFG, PRE_CFG_VALUE, unused);
       end
