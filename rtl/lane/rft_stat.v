@@ -635,20 +635,30 @@ module rft_stat #(
   reg signed [TGT_W-1:0] stat_old1_p3;
   reg signed [TGT_W-1:0] stat_old2_p3;
 
+  // The track's accumulators are picked a stage early, which is safe because
+  // its previous word updated them at least two cycles before.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_acc1_p2 <= {ACC_W{1'b0}};
+      stat_acc2_p2 <= {ACC_W{1'b0}};
+      stat_mu_p2   <= MU_MIN;
+    end else begin
+      for (trk = 0; trk < TPL; trk = trk + 1) begin
+        if (stat_track_p1 == trk[SLOT_W-1:0]) begin
+          stat_acc1_p2 <= stat_acc1[trk*ACC_W+:ACC_W];
+          stat_acc2_p2 <= stat_acc2[trk*ACC_W+:ACC_W];
+          stat_mu_p2   <= stat_mu[trk*SHIFT_W+:SHIFT_W];
+        end
+      end
+    end
+  end
+
   always @* begin
-    stat_acc1_p2 = {ACC_W{1'b0}};
-    stat_acc2_p2 = {ACC_W{1'b0}};
-    stat_mu_p2   = MU_MIN;
     stat_acc1_p3 = {ACC_W{1'b0}};
     stat_acc2_p3 = {ACC_W{1'b0}};
     stat_old1_p3 = {TGT_W{1'b0}};
     stat_old2_p3 = {TGT_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (stat_track_p2 == trk[SLOT_W-1:0]) begin
-        stat_acc1_p2 = stat_acc1[trk*ACC_W+:ACC_W];
-        stat_acc2_p2 = stat_acc2[trk*ACC_W+:ACC_W];
-        stat_mu_p2   = stat_mu[trk*SHIFT_W+:SHIFT_W];
-      end
       if (stat_track_p3 == trk[SLOT_W-1:0]) begin
         stat_acc1_p3 = stat_acc1[trk*ACC_W+:ACC_W];
         stat_acc2_p3 = stat_acc2[trk*ACC_W+:ACC_W];

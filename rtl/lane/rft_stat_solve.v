@@ -63,15 +63,21 @@ module rft_stat_solve #(
 
   // solver widths
   localparam integer OP_W = 14;
-  localparam integer PROD_W = 2 * OP_W;
-  localparam integer COV_W = 21;
-  localparam integer SH_W = 4;
+  localparam integer MUL_W = 16;
+  localparam integer PROD_W = 2 * MUL_W;
+  localparam integer COV_W = 29;
+  localparam integer SCALE_W = 6;
+  localparam signed [SCALE_W-1:0] VAR_SCALE = 6'sd4;
+  localparam integer LIMIT_W = 15;
   localparam integer EXP_W = 5;
   localparam integer RECIP_W = 8;
-  localparam integer VAR_W = 25;
+  localparam integer VAR_W = 28;
   localparam integer SMALL_W = 17;
-  localparam integer SPROD_W = PRED_W + SMALL_W;
-  localparam integer SUM_W = 28;
+  localparam integer TAPHI_W = 12;
+  localparam integer TAPHI_FRAC = 9;
+  localparam integer VAR_FRAC = 10;
+  localparam integer SPROD_W = TAPHI_W + SMALL_W;
+  localparam integer SUM_W = 32;
   localparam integer SVAL_W = 11;
   localparam integer MANT_W = 5;
   localparam integer LN_EXP_W = 12;
@@ -83,7 +89,8 @@ module rft_stat_solve #(
   localparam [EXP_W-1:0] NORM_MSB = 5'd12;
   localparam [EXP_W-1:0] RECIP_MSB = 5'd8;
   localparam [EXP_W-1:0] MANT_MSB = 5'd5;
-  localparam [EXP_W-1:0] WEIGHT_EXP = 5'd4;
+  localparam [EXP_W-1:0] WEIGHT_EXP = 5'd8;
+  localparam [EXP_W-1:0] ADD_EXP = 5'd4;
   localparam [EXP_W-1:0] WSHIFT_MAX = 5'd15;
   localparam integer RECIP_FRAC = 13;
   localparam integer TB_FRAC = 12;
@@ -176,6 +183,37 @@ module rft_stat_solve #(
     end
   endfunction
 
+  // the same tap in 1/1024 for the variance
+  function signed [TAPHI_W-1:0] round_tap_hi;
+    input signed [PROD_W-1:0] value;
+    reg signed [PROD_W-1:0] rounded;
+    begin
+      rounded = (value + (1 <<< (TAPHI_FRAC - 1))) >>> TAPHI_FRAC;
+      if (rounded > $signed({{(PROD_W - TAPHI_W + 1) {1'b0}}, {(TAPHI_W - 1) {1'b1}}}))
+        round_tap_hi = {1'b0, {(TAPHI_W - 1) {1'b1}}};
+      else if (rounded < $signed({{(PROD_W - TAPHI_W + 1) {1'b1}}, {(TAPHI_W - 1) {1'b0}}}))
+        round_tap_hi = {1'b1, {(TAPHI_W - 1) {1'b0}}};
+      else round_tap_hi = rounded[TAPHI_W-1:0];
+    end
+  endfunction
+
+  function signed [TAPHI_W-1:0] widen_tap;
+    input signed [PRED_W-1:0] value;
+    begin
+      widen_tap = {{(TAPHI_W - PRED_W) {value[PRED_W-1]}}, value};
+    end
+  endfunction
+
+  function tap_outside;
+    input signed [PROD_W-1:0] value;
+    reg signed [PROD_W-1:0] rounded;
+    begin
+      rounded = (value + (1 <<< (RECIP_FRAC - 1))) >>> RECIP_FRAC;
+      tap_outside = (rounded > $signed({{(PROD_W - PRED_W) {1'b0}}, PRED_MAX})) ||
+          (rounded < $signed({{(PROD_W - PRED_W) {1'b1}}, PRED_MIN}));
+    end
+  endfunction
+
   // round half up at 2^12, then clip to a branch constant
   function signed [TB_W-1:0] round_tb;
     input signed [SUM_W-1:0] value;
@@ -188,17 +226,18 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // covariance from a second moment and the product of two means
+  // covariance in 1/4096 from a second moment and the product of two means
   function signed [COV_W-1:0] covariance;
     input signed [SQ_W-1:0] moment;
     input signed [PROD_W-1:0] product;
     // the rounded product of two means fits the covariance
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [PROD_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      rounded = (product + 28'sd128) >>> 8;
-      /* verilator lint_on UNUSEDSIGNAL */
-      covariance = $signed({{(COV_W - SQ_W) {moment[SQ_W-1]}}, moment}) - rounded[COV_W-1:0];
+      rounded = (product + 32'sd8) >>> 4;
+      covariance = $signed({{(COV_W - SQ_W - 8) {moment[SQ_W-1]}}, moment, 8'd0}) -
+          rounded[COV_W-1:0];
     end
   endfunction
 
@@ -211,11 +250,26 @@ module rft_stat_solve #(
 
   function signed [OP_W-1:0] normalize_cov;
     input signed [COV_W-1:0] value;
-    input [SH_W-1:0] shift;
-    reg signed [COV_W-1:0] shifted;
+    input signed [SCALE_W-1:0] scale;
+    reg signed [SUM_W-1:0] wide;
     begin
-      shifted = value >>> shift;
-      normalize_cov = clip_op({{(SUM_W - COV_W) {shifted[COV_W-1]}}, shifted});
+      wide = {{(SUM_W - COV_W) {value[COV_W-1]}}, value};
+      if (scale >= 0) normalize_cov = clip_op(wide >>> scale);
+      else begin
+        // Only a value that saturates anyway is limited before the left shift.
+        if (wide > $signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}}))
+          wide = {{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}};
+        if (wide < -$signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}}))
+          wide = -$signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}});
+        normalize_cov = clip_op(wide <<< (-scale));
+      end
+    end
+  endfunction
+
+  function signed [MUL_W-1:0] widen_op;
+    input signed [OP_W-1:0] value;
+    begin
+      widen_op = {{(MUL_W - OP_W) {value[OP_W-1]}}, value};
     end
   endfunction
 
@@ -267,15 +321,15 @@ module rft_stat_solve #(
   reg signed [SQ_W-1:0] solve_sq11_s1, solve_sq12_s1, solve_sq22_s1;
   reg signed [DELTA_W-1:0] solve_delta1_s1, solve_delta2_s1;
 
-  reg signed [OP_W-1:0] solve_m0_s2, solve_m1_s2, solve_m2_s2;
+  reg signed [MEAN_W-1:0] solve_m0_s2, solve_m1_s2, solve_m2_s2;
   reg signed [SQ_W-1:0] solve_sq00_s2, solve_sq01_s2, solve_sq02_s2;
   reg signed [SQ_W-1:0] solve_sq11_s2, solve_sq12_s2, solve_sq22_s2;
   reg signed [DELTA_W-1:0] solve_delta1_s2, solve_delta2_s2;
 
   // means and second moments ride along until their stage
-  reg signed [OP_W-1:0] solve_m0_q[3:18];
-  reg signed [OP_W-1:0] solve_m1_q[3:18];
-  reg signed [OP_W-1:0] solve_m2_q[3:18];
+  reg signed [MEAN_W-1:0] solve_m0_q[3:18];
+  reg signed [MEAN_W-1:0] solve_m1_q[3:18];
+  reg signed [MEAN_W-1:0] solve_m2_q[3:18];
   reg signed [DELTA_W-1:0] solve_delta1_q[3:17];
   reg signed [DELTA_W-1:0] solve_delta2_q[3:17];
   reg signed [SQ_W-1:0] solve_sq00_s3;
@@ -292,7 +346,7 @@ module rft_stat_solve #(
   reg signed [COV_W-1:0] solve_cov11_s5, solve_cov11_s6, solve_cov11_s7;
   reg signed [COV_W-1:0] solve_cov22_s6, solve_cov22_s7;
   reg signed [COV_W-1:0] solve_cov01_s7, solve_cov02_s8, solve_cov12_s9;
-  reg [SH_W-1:0] solve_sh_q[7:20];
+  reg signed [SCALE_W-1:0] solve_scale_q[7:20];
 
   // normalized covariances
   reg signed [OP_W-1:0] solve_c00_q[8:19];
@@ -314,11 +368,15 @@ module rft_stat_solve #(
   reg signed [OP_W-1:0] solve_num1n_s15, solve_num2n_s16;
   reg signed [PROD_W-1:0] solve_p1raw_s16, solve_p2raw_s17;
   reg solve_sing_q[12:24];
+  reg solve_range1_s17;
+  reg solve_range_s18;
 
   // taps, variance and branch constants
   reg signed [PRED_W-1:0] solve_tap1_q[17:24];
   reg signed [PRED_W-1:0] solve_tap2_q[18:24];
   reg signed [PRED_W-1:0] solve_tap2_ref_s17;
+  reg signed [TAPHI_W-1:0] solve_tap1hi_s17;
+  reg signed [TAPHI_W-1:0] solve_tap2hi_s18;
   reg signed [SPROD_W-1:0] solve_u1_s18, solve_u1_s19, solve_u2_s19;
   reg signed [SVAL_W-1:0] solve_sa_s18, solve_sb_s18, solve_sc_s18;
   reg signed [DELTA_W-1:0] solve_sd_s18;
@@ -349,29 +407,57 @@ module rft_stat_solve #(
   wire [1:0] solve_sa_sel = {solve_vld[19], solve_vld[17]};
   wire [2:0] solve_sb_sel = {solve_vld[22], solve_vld[20], solve_vld[18]};
 
-  wire signed [OP_W-1:0] solve_recip_op_s15 = {{(OP_W - RECIP_W) {1'b0}}, solve_recip_s15};
-  wire signed [OP_W-1:0] solve_recip_op_s16 = {{(OP_W - RECIP_W) {1'b0}}, solve_recip_s16};
+  wire signed [MUL_W-1:0] solve_recip_op_s15 = {{(MUL_W - RECIP_W) {1'b0}}, solve_recip_s15};
+  wire signed [MUL_W-1:0] solve_recip_op_s16 = {{(MUL_W - RECIP_W) {1'b0}}, solve_recip_s16};
 
-  wire signed [OP_W-1:0] solve_b0_a = ({OP_W{solve_b0_sel[0]}} & solve_m2_q[4]) |
-      ({OP_W{solve_b0_sel[1]}} & solve_c11_q[8]) | ({OP_W{solve_b0_sel[2]}} & solve_c11_q[12]) |
-      ({OP_W{solve_b0_sel[3]}} & solve_num2n_s16);
-  wire signed [OP_W-1:0] solve_b0_b = ({OP_W{solve_b0_sel[0]}} & solve_m2_q[4]) |
-      ({OP_W{solve_b0_sel[1]}} & solve_c22_s8) | ({OP_W{solve_b0_sel[2]}} & solve_c02_q[12]) |
-      ({OP_W{solve_b0_sel[3]}} & solve_recip_op_s16);
-  wire signed [OP_W-1:0] solve_b1_a = ({OP_W{solve_b1_sel[0]}} & solve_m0_q[5]) |
-      ({OP_W{solve_b1_sel[1]}} & solve_c22_s9) | ({OP_W{solve_b1_sel[2]}} & solve_c12_q[13]);
-  wire signed [OP_W-1:0] solve_b1_b = ({OP_W{solve_b1_sel[0]}} & solve_m1_q[5]) |
-      ({OP_W{solve_b1_sel[1]}} & solve_c01_q[9]) | ({OP_W{solve_b1_sel[2]}} & solve_c01_q[13]);
-  wire signed [OP_W-1:0] solve_b2_a = ({OP_W{solve_b2_sel[0]}} & solve_m0_s2) |
-      ({OP_W{solve_b2_sel[1]}} & solve_m0_q[6]) | ({OP_W{solve_b2_sel[2]}} & solve_c12_q[10]);
-  wire signed [OP_W-1:0] solve_b2_b = ({OP_W{solve_b2_sel[0]}} & solve_m0_s2) |
-      ({OP_W{solve_b2_sel[1]}} & solve_m2_q[6]) | ({OP_W{solve_b2_sel[2]}} & solve_c12_q[10]);
-  wire signed [OP_W-1:0] solve_b3_a = ({OP_W{solve_b3_sel[0]}} & solve_m1_q[3]) |
-      ({OP_W{solve_b3_sel[1]}} & solve_m1_q[7]) | ({OP_W{solve_b3_sel[2]}} & solve_c12_q[11]) |
-      ({OP_W{solve_b3_sel[3]}} & solve_num1n_s15);
-  wire signed [OP_W-1:0] solve_b3_b = ({OP_W{solve_b3_sel[0]}} & solve_m1_q[3]) |
-      ({OP_W{solve_b3_sel[1]}} & solve_m2_q[7]) | ({OP_W{solve_b3_sel[2]}} & solve_c02_q[11]) |
-      ({OP_W{solve_b3_sel[3]}} & solve_recip_op_s15);
+  wire signed [MUL_W-1:0] solve_b0_a = ({MUL_W{solve_b0_sel[0]}} & solve_m2_q[4]) |
+      ({MUL_W{solve_b0_sel[1]}} & widen_op(
+      solve_c11_q[8]
+  )) | ({MUL_W{solve_b0_sel[2]}} & widen_op(
+      solve_c11_q[12]
+  )) | ({MUL_W{solve_b0_sel[3]}} & widen_op(
+      solve_num2n_s16
+  ));
+  wire signed [MUL_W-1:0] solve_b0_b = ({MUL_W{solve_b0_sel[0]}} & solve_m2_q[4]) |
+      ({MUL_W{solve_b0_sel[1]}} & widen_op(
+      solve_c22_s8
+  )) | ({MUL_W{solve_b0_sel[2]}} & widen_op(
+      solve_c02_q[12]
+  )) | ({MUL_W{solve_b0_sel[3]}} & solve_recip_op_s16);
+  wire signed [MUL_W-1:0] solve_b1_a = ({MUL_W{solve_b1_sel[0]}} & solve_m0_q[5]) |
+      ({MUL_W{solve_b1_sel[1]}} & widen_op(
+      solve_c22_s9
+  )) | ({MUL_W{solve_b1_sel[2]}} & widen_op(
+      solve_c12_q[13]
+  ));
+  wire signed [MUL_W-1:0] solve_b1_b = ({MUL_W{solve_b1_sel[0]}} & solve_m1_q[5]) |
+      ({MUL_W{solve_b1_sel[1]}} & widen_op(
+      solve_c01_q[9]
+  )) | ({MUL_W{solve_b1_sel[2]}} & widen_op(
+      solve_c01_q[13]
+  ));
+  wire signed [MUL_W-1:0] solve_b2_a = ({MUL_W{solve_b2_sel[0]}} & solve_m0_s2) |
+      ({MUL_W{solve_b2_sel[1]}} & solve_m0_q[6]) |
+      ({MUL_W{solve_b2_sel[2]}} & widen_op(
+      solve_c12_q[10]
+  ));
+  wire signed [MUL_W-1:0] solve_b2_b = ({MUL_W{solve_b2_sel[0]}} & solve_m0_s2) |
+      ({MUL_W{solve_b2_sel[1]}} & solve_m2_q[6]) |
+      ({MUL_W{solve_b2_sel[2]}} & widen_op(
+      solve_c12_q[10]
+  ));
+  wire signed [MUL_W-1:0] solve_b3_a = ({MUL_W{solve_b3_sel[0]}} & solve_m1_q[3]) |
+      ({MUL_W{solve_b3_sel[1]}} & solve_m1_q[7]) |
+      ({MUL_W{solve_b3_sel[2]}} & widen_op(
+      solve_c12_q[11]
+  )) | ({MUL_W{solve_b3_sel[3]}} & widen_op(
+      solve_num1n_s15
+  ));
+  wire signed [MUL_W-1:0] solve_b3_b = ({MUL_W{solve_b3_sel[0]}} & solve_m1_q[3]) |
+      ({MUL_W{solve_b3_sel[1]}} & solve_m2_q[7]) |
+      ({MUL_W{solve_b3_sel[2]}} & widen_op(
+      solve_c02_q[11]
+  )) | ({MUL_W{solve_b3_sel[3]}} & solve_recip_op_s15);
 
   wire signed [PROD_W-1:0] solve_b0_p = solve_b0_a * solve_b0_b;
   wire signed [PROD_W-1:0] solve_b1_p = solve_b1_a * solve_b1_b;
@@ -385,37 +471,32 @@ module rft_stat_solve #(
   wire signed [SMALL_W-1:0] solve_c02_wide = {
     {(SMALL_W - OP_W) {solve_c02_q[18][OP_W-1]}}, solve_c02_q[18]
   };
-  wire signed [PRED_W-1:0] solve_sa_a = ({PRED_W{solve_sa_sel[0]}} & solve_tap1_q[17]) |
-      ({PRED_W{solve_sa_sel[1]}} & solve_tap1_q[19]);
+  wire signed [TAPHI_W-1:0] solve_sa_a = ({TAPHI_W{solve_sa_sel[0]}} & solve_tap1hi_s17) |
+      ({TAPHI_W{solve_sa_sel[1]}} & widen_tap(
+      solve_tap1_q[19]
+  ));
   wire signed [SMALL_W-1:0] solve_sa_b = ({SMALL_W{solve_sa_sel[0]}} & solve_c01_wide) |
       ({SMALL_W{solve_sa_sel[1]}} & solve_x1_s19);
-  wire signed [PRED_W-1:0] solve_sb_a = ({PRED_W{solve_sb_sel[0]}} & solve_tap2_q[18]) |
-      ({PRED_W{solve_sb_sel[1]}} & solve_tap2_q[20]) | ({PRED_W{solve_sb_sel[2]}} & solve_tap2_q[22]);
+  wire signed [TAPHI_W-1:0] solve_sb_a = ({TAPHI_W{solve_sb_sel[0]}} & solve_tap2hi_s18) |
+      ({TAPHI_W{solve_sb_sel[1]}} & widen_tap(
+      solve_tap2_q[20]
+  )) | ({TAPHI_W{solve_sb_sel[2]}} & widen_tap(
+      solve_tap2_q[22]
+  ));
   wire signed [SMALL_W-1:0] solve_sb_b = ({SMALL_W{solve_sb_sel[0]}} & solve_c02_wide) |
       ({SMALL_W{solve_sb_sel[1]}} & solve_x2_s20) | ({SMALL_W{solve_sb_sel[2]}} & solve_x3_s22);
   wire signed [SPROD_W-1:0] solve_sa_p = solve_sa_a * solve_sa_b;
   wire signed [SPROD_W-1:0] solve_sb_p = solve_sb_a * solve_sb_b;
 
-  // stage 1: rounded means
-  wire signed [MEAN_W:0] solve_m0_round = ($signed(
-      {solve_mean0_s1[MEAN_W-1], solve_mean0_s1}
-  ) + 2) >>> 2;
-  wire signed [MEAN_W:0] solve_m1_round = ($signed(
-      {solve_mean1_s1[MEAN_W-1], solve_mean1_s1}
-  ) + 2) >>> 2;
-  wire signed [MEAN_W:0] solve_m2_round = ($signed(
-      {solve_mean2_s1[MEAN_W-1], solve_mean2_s1}
-  ) + 2) >>> 2;
-
-  // stage 6: normalizing shift from the diagonal
+  // stage 6: normalizing scale, which puts the largest diagonal term in 2^12 to 2^13
   wire [EXP_W-1:0] solve_diag_len = bit_length(
       {{(SUM_W - COV_W) {1'b0}}, solve_cov00_s6 | solve_cov11_s6 | solve_cov22_s6}
   );
-  // the shift is at most 8
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [EXP_W-1:0] solve_sh_full = solve_diag_len - OP_LIMIT;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SH_W-1:0] solve_sh_s6 = (solve_diag_len > OP_LIMIT) ? solve_sh_full[SH_W-1:0] : {SH_W{1'b0}};
+  wire signed [SCALE_W-1:0] solve_scale_s6 = $signed(
+      {1'b0, solve_diag_len}
+  ) - $signed(
+      {1'b0, OP_LIMIT}
+  );
 
   // stages 11 to 13: determinant, singular test, reciprocal
   wire signed [PROD_W-1:0] solve_det = solve_qd1_s11 - solve_qd2_s11;
@@ -448,7 +529,7 @@ module rft_stat_solve #(
 
   rft_stat_tables u_tables (
       .recip_index(solve_det_norm[6:0]),
-      .ln_exp(solve_vexp_s22),
+      .ln_exp(solve_vexp_s22 - ADD_EXP),
       .ln_mant(solve_vmant_s22),
       .tbl_recip(solve_recip),
       .tbl_ln_exp(solve_ln_exp),
@@ -507,14 +588,17 @@ module rft_stat_solve #(
   );
 
   // stage 18: regressors in 1/64
+  wire signed [MEAN_W-1:0] solve_m0_round = (solve_m0_q[18] + 16'sd2) >>> 2;
+  wire signed [MEAN_W-1:0] solve_m1_round = (solve_m1_q[18] + 16'sd2) >>> 2;
+  wire signed [MEAN_W-1:0] solve_m2_round = (solve_m2_q[18] + 16'sd2) >>> 2;
   wire signed [SMALL_W-1:0] solve_m0_wide = {
-    {(SMALL_W - OP_W) {solve_m0_q[18][OP_W-1]}}, solve_m0_q[18]
+    {(SMALL_W - MEAN_W) {solve_m0_round[MEAN_W-1]}}, solve_m0_round
   };
   wire signed [SMALL_W-1:0] solve_m1_wide = {
-    {(SMALL_W - OP_W) {solve_m1_q[18][OP_W-1]}}, solve_m1_q[18]
+    {(SMALL_W - MEAN_W) {solve_m1_round[MEAN_W-1]}}, solve_m1_round
   };
   wire signed [SMALL_W-1:0] solve_m2_wide = {
-    {(SMALL_W - OP_W) {solve_m2_q[18][OP_W-1]}}, solve_m2_q[18]
+    {(SMALL_W - MEAN_W) {solve_m2_round[MEAN_W-1]}}, solve_m2_round
   };
   wire signed [SMALL_W-1:0] solve_sa64 = {
     {(SMALL_W - SVAL_W - 6) {solve_sa_s18[SVAL_W-1]}}, solve_sa_s18, 6'd0
@@ -535,27 +619,28 @@ module rft_stat_solve #(
       {solve_u1_s19[SPROD_W-1], solve_u1_s19}
   ) + $signed(
       {solve_u2_s19[SPROD_W-1], solve_u2_s19}
-  ) + 32;
+  ) + (1 <<< (VAR_FRAC - 1));
   wire signed [SUM_W-1:0] solve_var_n = $signed(
       {{(SUM_W - OP_W) {solve_c00_q[19][OP_W-1]}}, solve_c00_q[19]}
   ) - $signed(
-      {{(SUM_W - SPROD_W + 5) {solve_usum[SPROD_W]}}, solve_usum[SPROD_W:6]}
+      {{(SUM_W - SPROD_W + VAR_FRAC - 1) {solve_usum[SPROD_W]}}, solve_usum[SPROD_W:VAR_FRAC]}
   );
 
-  // stage 20: variance back to 1/16 units, at least one LSB
-  // the variance stays below 2^25
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] solve_var_shifted = solve_var_s20 <<< solve_sh_q[20];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire solve_var_low = solve_var_s20 <= 0;
+  // stage 20: variance back to 1/256 units, at least one LSB
+  wire signed [SCALE_W-1:0] solve_var_scale = solve_scale_q[20] - VAR_SCALE;
+  wire signed [SUM_W-1:0] solve_var_shifted = (solve_var_scale >= 0) ?
+      solve_var_s20 <<< solve_var_scale : solve_var_s20 >>> (-solve_var_scale);
+  wire solve_var_low = solve_var_shifted <= 0;
 
-  // stage 22: weight from the exponent
+  // stage 22: weight from the exponent, in 1/256 units the weight is 2^(12-E)/f
   wire solve_var_small = solve_vexp_s22 < WEIGHT_EXP;
+  wire solve_var_tiny = solve_vexp_s22 < ADD_EXP;
   wire [EXP_W-1:0] solve_wshift_full = solve_vexp_s22 - WEIGHT_EXP;
   wire [WSHIFT_W-1:0] solve_wshift = solve_var_small ? {WSHIFT_W{1'b0}} :
       (solve_wshift_full > WSHIFT_MAX) ? {WSHIFT_W{1'b1}} : solve_wshift_full[WSHIFT_W-1:0];
   wire [WMANT_W-1:0] solve_wmant_final = solve_var_small ? {WMANT_W{1'b1}} : solve_wmant;
-  wire [ADD_W-1:0] solve_add_final = (solve_ln_add > ADD_MAX) ? {ADD_W{1'b1}} : solve_ln_add[ADD_W-1:0];
+  wire [ADD_W-1:0] solve_add_final = solve_var_tiny ? {ADD_W{1'b0}} :
+      (solve_ln_add > ADD_MAX) ? {ADD_W{1'b1}} : solve_ln_add[ADD_W-1:0];
 
   // stage 21: refresh bases in 1/4096
   wire signed [SUM_W-1:0] solve_tbold0_wide = {
@@ -580,9 +665,9 @@ module rft_stat_solve #(
     solve_delta2_s1 <= job_delta2;
 
     // stage 1
-    solve_m0_s2 <= clip_op({{(SUM_W - MEAN_W - 1) {solve_m0_round[MEAN_W]}}, solve_m0_round});
-    solve_m1_s2 <= clip_op({{(SUM_W - MEAN_W - 1) {solve_m1_round[MEAN_W]}}, solve_m1_round});
-    solve_m2_s2 <= clip_op({{(SUM_W - MEAN_W - 1) {solve_m2_round[MEAN_W]}}, solve_m2_round});
+    solve_m0_s2 <= solve_mean0_s1;
+    solve_m1_s2 <= solve_mean1_s1;
+    solve_m2_s2 <= solve_mean2_s1;
     solve_sq00_s2 <= solve_sq00_s1;
     solve_sq01_s2 <= solve_sq01_s1;
     solve_sq02_s2 <= solve_sq02_s1;
@@ -607,56 +692,56 @@ module rft_stat_solve #(
       solve_delta1_q[stage+1] <= solve_delta1_q[stage];
       solve_delta2_q[stage+1] <= solve_delta2_q[stage];
     end
-    solve_sq00_s3  <= solve_sq00_s2;
-    solve_sq11_s3  <= solve_sq11_s2;
-    solve_sq11_s4  <= solve_sq11_s3;
-    solve_sq22_s3  <= solve_sq22_s2;
-    solve_sq22_s4  <= solve_sq22_s3;
-    solve_sq22_s5  <= solve_sq22_s4;
-    solve_sq01_s3  <= solve_sq01_s2;
-    solve_sq01_s4  <= solve_sq01_s3;
-    solve_sq01_s5  <= solve_sq01_s4;
-    solve_sq01_s6  <= solve_sq01_s5;
-    solve_sq02_s3  <= solve_sq02_s2;
-    solve_sq02_s4  <= solve_sq02_s3;
-    solve_sq02_s5  <= solve_sq02_s4;
-    solve_sq02_s6  <= solve_sq02_s5;
-    solve_sq02_s7  <= solve_sq02_s6;
-    solve_sq12_s3  <= solve_sq12_s2;
-    solve_sq12_s4  <= solve_sq12_s3;
-    solve_sq12_s5  <= solve_sq12_s4;
-    solve_sq12_s6  <= solve_sq12_s5;
-    solve_sq12_s7  <= solve_sq12_s6;
-    solve_sq12_s8  <= solve_sq12_s7;
+    solve_sq00_s3 <= solve_sq00_s2;
+    solve_sq11_s3 <= solve_sq11_s2;
+    solve_sq11_s4 <= solve_sq11_s3;
+    solve_sq22_s3 <= solve_sq22_s2;
+    solve_sq22_s4 <= solve_sq22_s3;
+    solve_sq22_s5 <= solve_sq22_s4;
+    solve_sq01_s3 <= solve_sq01_s2;
+    solve_sq01_s4 <= solve_sq01_s3;
+    solve_sq01_s5 <= solve_sq01_s4;
+    solve_sq01_s6 <= solve_sq01_s5;
+    solve_sq02_s3 <= solve_sq02_s2;
+    solve_sq02_s4 <= solve_sq02_s3;
+    solve_sq02_s5 <= solve_sq02_s4;
+    solve_sq02_s6 <= solve_sq02_s5;
+    solve_sq02_s7 <= solve_sq02_s6;
+    solve_sq12_s3 <= solve_sq12_s2;
+    solve_sq12_s4 <= solve_sq12_s3;
+    solve_sq12_s5 <= solve_sq12_s4;
+    solve_sq12_s6 <= solve_sq12_s5;
+    solve_sq12_s7 <= solve_sq12_s6;
+    solve_sq12_s8 <= solve_sq12_s7;
 
     // stages 2 to 8: covariances
-    solve_p00_s3   <= solve_b2_p;
-    solve_p11_s4   <= solve_b3_p;
+    solve_p00_s3 <= solve_b2_p;
+    solve_p11_s4 <= solve_b3_p;
     solve_cov00_s4 <= non_negative(covariance(solve_sq00_s3, solve_p00_s3));
-    solve_p22_s5   <= solve_b0_p;
+    solve_p22_s5 <= solve_b0_p;
     solve_cov00_s5 <= solve_cov00_s4;
     solve_cov11_s5 <= non_negative(covariance(solve_sq11_s4, solve_p11_s4));
-    solve_p01_s6   <= solve_b1_p;
+    solve_p01_s6 <= solve_b1_p;
     solve_cov00_s6 <= solve_cov00_s5;
     solve_cov11_s6 <= solve_cov11_s5;
     solve_cov22_s6 <= non_negative(covariance(solve_sq22_s5, solve_p22_s5));
-    solve_p02_s7   <= solve_b2_p;
+    solve_p02_s7 <= solve_b2_p;
     solve_cov00_s7 <= solve_cov00_s6;
     solve_cov11_s7 <= solve_cov11_s6;
     solve_cov22_s7 <= solve_cov22_s6;
     solve_cov01_s7 <= covariance(solve_sq01_s6, solve_p01_s6);
-    solve_sh_q[7]  <= solve_sh_s6;
-    for (stage = 7; stage < 20; stage = stage + 1) solve_sh_q[stage+1] <= solve_sh_q[stage];
+    solve_scale_q[7] <= solve_scale_s6;
+    for (stage = 7; stage < 20; stage = stage + 1) solve_scale_q[stage+1] <= solve_scale_q[stage];
     solve_p12_s8 <= solve_b3_p;
     solve_cov02_s8 <= covariance(solve_sq02_s7, solve_p02_s7);
-    solve_c00_q[8] <= normalize_cov(solve_cov00_s7, solve_sh_q[7]);
-    solve_c11_q[8] <= normalize_cov(solve_cov11_s7, solve_sh_q[7]);
-    solve_c22_s8 <= normalize_cov(solve_cov22_s7, solve_sh_q[7]);
-    solve_c01_q[8] <= normalize_cov(solve_cov01_s7, solve_sh_q[7]);
+    solve_c00_q[8] <= normalize_cov(solve_cov00_s7, solve_scale_q[7]);
+    solve_c11_q[8] <= normalize_cov(solve_cov11_s7, solve_scale_q[7]);
+    solve_c22_s8 <= normalize_cov(solve_cov22_s7, solve_scale_q[7]);
+    solve_c01_q[8] <= normalize_cov(solve_cov01_s7, solve_scale_q[7]);
     solve_cov12_s9 <= covariance(solve_sq12_s8, solve_p12_s8);
-    solve_c02_q[9] <= normalize_cov(solve_cov02_s8, solve_sh_q[8]);
+    solve_c02_q[9] <= normalize_cov(solve_cov02_s8, solve_scale_q[8]);
     solve_c22_s9 <= solve_c22_s8;
-    solve_c12_q[10] <= normalize_cov(solve_cov12_s9, solve_sh_q[9]);
+    solve_c12_q[10] <= normalize_cov(solve_cov12_s9, solve_scale_q[9]);
     for (stage = 8; stage < 19; stage = stage + 1) solve_c00_q[stage+1] <= solve_c00_q[stage];
     for (stage = 8; stage < 17; stage = stage + 1) solve_c01_q[stage+1] <= solve_c01_q[stage];
     for (stage = 9; stage < 18; stage = stage + 1) solve_c02_q[stage+1] <= solve_c02_q[stage];
@@ -674,7 +759,12 @@ module rft_stat_solve #(
     solve_qn1b_s12 <= solve_b3_p;
     solve_det_s12 <= solve_det;
     solve_sing_q[12] <= solve_sing;
-    for (stage = 12; stage < 24; stage = stage + 1) solve_sing_q[stage+1] <= solve_sing_q[stage];
+    for (stage = 12; stage < 24; stage = stage + 1) begin
+      if (stage == 18) solve_sing_q[stage+1] <= solve_sing_q[stage] || solve_range_s18;
+      else solve_sing_q[stage+1] <= solve_sing_q[stage];
+    end
+    solve_range1_s17 <= tap_outside(solve_p1raw_s16);
+    solve_range_s18 <= solve_range1_s17 || tap_outside(solve_p2raw_s17);
     solve_qn2a_s13 <= solve_b0_p;
     solve_qn2a_s14 <= solve_qn2a_s13;
     solve_num1_s13 <= solve_qn1a_s12 - solve_qn1b_s12;
@@ -696,6 +786,8 @@ module rft_stat_solve #(
     // stages 16 to 18: taps, the refresh reads the stored ones
     solve_tap1_q[17] <= solve_ref_s16 ? pstore_stat_p1 : round_tap(solve_p1raw_s16);
     solve_tap2_ref_s17 <= pstore_stat_p2;
+    solve_tap1hi_s17 <= round_tap_hi(solve_p1raw_s16);
+    solve_tap2hi_s18 <= round_tap_hi(solve_p2raw_s17);
     solve_tap2_q[18] <= solve_ref_s17 ? solve_tap2_ref_s17 : round_tap(solve_p2raw_s17);
     for (stage = 17; stage < 24; stage = stage + 1) solve_tap1_q[stage+1] <= solve_tap1_q[stage];
     for (stage = 18; stage < 24; stage = stage + 1) solve_tap2_q[stage+1] <= solve_tap2_q[stage];

@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""Compares the records of tb_stat with the statistics engine model.
+
+Moments, counts, solver starts, target commits and refreshes must match
+exactly. A solve must match a floating-point solve of the model's own moments
+within the tolerances of doc/units/stat.rst.
+"""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from stat_model import Config, Engine, pack_moments  # noqa: E402
+
+DRAIN = 40
+TAP_TOL = 2
+ADD_TOL = 2
+TB_TOL = 2
+WEIGHT_TOL = 1 / 8
+ADD_FLOOR_VAR = 0.25
+# The 8-bit reciprocal leaves about 2^-8 of relative error in p.b, which a
+# prediction gain g = C00/sigma^2 raises to g/256 in sigma^2, or g/16 in ADD.
+GAIN_TOL = 1 / 16
+RHO2_BORDER = (0.97, 0.995)
+TAP_BORDER = 3
+MAX_REPORTS = 12
+
+# least number of each record a scenario must show, so that no check is empty
+MINIMUM = {
+    "empty_start": {"W": 1000, "J": 50, "P": 50},
+    "forget_k4": {"W": 5000, "J": 200, "P": 200},
+    "forget_k10": {"W": 5000, "J": 200, "P": 200},
+    "singular": {"W": 500, "J": 50, "P": 20, "E": 20},
+    "solve": {"W": 5000, "J": 200, "P": 200},
+    "target": {"W": 5000, "J": 200, "P": 200, "T": 8, "refresh": 32},
+    "ctx_reset": {"W": 5000, "J": 200, "P": 200},
+    "off": {},
+}
+
+
+def read_dump(path):
+    records = {"W": [], "J": [], "P": [], "E": [], "T": []}
+    tracks, ended = None, False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "TRACKS":
+            tracks = int(words[1])
+        elif words[0] == "END":
+            ended = True
+        elif words[0] == "W":
+            records["W"].append((int(words[1]), int(words[2]), int(words[3]), int(words[4]), int(words[5], 16)))
+        elif words[0] == "J":
+            records["J"].append((int(words[1]), int(words[2]), int(words[3]), int(words[4]), int(words[5], 16)))
+        elif words[0] == "P":
+            records["P"].append(tuple(int(word) for word in words[1:]))
+        elif words[0] == "E":
+            records["E"].append((int(words[1]), int(words[2]), int(words[3], 16)))
+        elif words[0] == "T":
+            records["T"].append((int(words[1]), int(words[2]), int(words[3], 16)))
+        else:
+            raise ValueError(f"unknown record '{line}'")
+    if tracks is None or not ended:
+        raise ValueError("dump is incomplete")
+    return tracks, records
+
+
+def weight_value(weight):
+    return (weight & 15) / 2 ** (weight >> 4)
+
+
+def check_solve(solved, written):
+    """Reasons why a written context is not the float solve, empty if it is."""
+    _, _, _, p1, p2, add, weight, tb0, tb1 = written
+    reasons = []
+    for name, got, want in (("P1", p1, solved["P1"]), ("P2", p2, solved["P2"])):
+        want = min(127, max(-128, want))
+        if abs(got - want) > TAP_TOL:
+            reasons.append(f"{name} {got} for {want:.2f}")
+    want_add = min(255.0, max(0.0, solved["ADD"]))
+    floor_add = 16 * math.log(16 * ADD_FLOOR_VAR)
+    if want_add < floor_add:
+        if add > floor_add + ADD_TOL:
+            reasons.append(f"ADD {add} for {want_add:.2f}, below the floor {floor_add:.2f}")
+    elif abs(add - want_add) > ADD_TOL + solved["gain"] * GAIN_TOL:
+        reasons.append(f"ADD {add} for {want_add:.2f} (prediction gain {solved['gain']:.1f})")
+    want_weight = min(15.0, solved["weight"])
+    if abs(weight_value(weight) - want_weight) > (WEIGHT_TOL + solved["gain"] * GAIN_TOL / 16) * want_weight:
+        reasons.append(f"weight {weight_value(weight):.4f} for {want_weight:.4f}")
+    for name, got, want in (("TB0", tb0, solved["TB"][0]), ("TB1", tb1, solved["TB"][1])):
+        want = min(511, max(-512, want))
+        if abs(got - want) > TB_TOL:
+            reasons.append(f"{name} {got} for {want:.2f}")
+    return reasons
+
+
+def compare(folder):
+    scenario = json.loads((folder / "scenario.json").read_text())["name"]
+    tracks, records = read_dump(folder / "dump.txt")
+    lines = (folder / "regs.txt").read_text().split("\n")
+    configs = [Config(*(int(word, 16) for word in lines[trk].split())) for trk in range(tracks)]
+    stim_lines = (folder / "stim.txt").read_text().split("\n")
+    cycles = int(stim_lines[0])
+    stim, resets = [], []
+    for line in stim_lines[1 : cycles + 1]:
+        word, reset = line.split()
+        stim.append(int(word, 16))
+        resets.append(int(reset, 16))
+    stim += [0] * DRAIN
+    resets += [0] * DRAIN
+
+    # the testbench also records the cycle after the last one the model runs
+    for key in records:
+        records[key] = [rec for rec in records[key] if rec[0] < cycles + DRAIN]
+    written = {(rec[0], rec[1]): list(rec[3:]) for rec in records["P"]}
+    model = Engine(configs, stim, resets, tracks).run(cycles + DRAIN, written)
+    errors = []
+
+    # moments and counts, bit for bit
+    if model.writes != records["W"]:
+        for index, (want, got) in enumerate(zip(model.writes, records["W"])):
+            if want != got:
+                errors.append(f"memory write {index}: model {want[:4]}, RTL {got[:4]}")
+                break
+        if len(model.writes) != len(records["W"]):
+            errors.append(f"memory writes: model {len(model.writes)}, RTL {len(records['W'])}")
+
+    # solver starts
+    want_jobs = [(c, t, r, x) for c, t, r, x, _ in model.jobs]
+    got_jobs = [(c, t, r, x) for c, t, r, x, _ in records["J"]]
+    if want_jobs != got_jobs:
+        for want, got in zip(want_jobs, got_jobs):
+            if want != got:
+                errors.append(f"solver start: model {want}, RTL {got}")
+                break
+        errors.append(f"solver starts: model {len(want_jobs)}, RTL {len(got_jobs)}")
+    else:
+        for want, got in zip(model.jobs, records["J"]):
+            if want[2] == 0 and want[4] != got[4]:
+                errors.append(f"solver start {want[:4]}: pending moments differ")
+                break
+
+    # store writes and singular events
+    got_writes = {(rec[0], rec[1]): rec for rec in records["P"]}
+    got_events = {(rec[0], rec[1]): rec for rec in records["E"]}
+    used_writes, used_events = set(), set()
+    solves = refreshes = singulars = 0
+    for result in model.results:
+        key = (result["cycle"], result["track"])
+        write = got_writes.get(key)
+        event = got_events.get(key)
+        if write is not None and write[2] != result["ctx"]:
+            errors.append(f"store write {key}: context {write[2]}, model {result['ctx']}")
+            continue
+        if result["kind"] == "refresh":
+            refreshes += 1
+            used_writes.add(key)
+            if write is None or list(write[3:]) != result["values"]:
+                errors.append(f"refresh {key} ctx {result['ctx']}: RTL {write}, model {result['values']}")
+            continue
+        solved = result["solve"]
+        border = RHO2_BORDER[0] <= solved["rho2"] <= RHO2_BORDER[1] or abs(solved["margin"]) < TAP_BORDER
+        if solved["singular"]:
+            singulars += 1
+            if write is not None and not border:
+                errors.append(f"solve {key}: model singular (rho2 {solved['rho2']:.4f}), RTL wrote")
+            if write is None and event is None:
+                errors.append(f"solve {key}: singular without EVT_SINGULAR")
+        else:
+            solves += 1
+            if write is None:
+                if not border:
+                    errors.append(f"solve {key}: no store write (rho2 {solved['rho2']:.4f})")
+            else:
+                reasons = check_solve(solved, write)
+                if reasons:
+                    errors.append(f"solve {key} ctx {result['ctx']}: " + ", ".join(reasons))
+        if write is not None:
+            used_writes.add(key)
+        if event is not None:
+            used_events.add(key)
+    for key in sorted(set(got_writes) - used_writes):
+        errors.append(f"store write {key} without a job of the model")
+    for key in sorted(set(got_events) - used_events):
+        errors.append(f"event {key} without a singular job of the model")
+
+    # target commits
+    start = {(rec[1]): rec[2] for rec in records["T"] if rec[0] == 0}
+    got_targets = [rec for rec in records["T"] if rec not in [(0, trk, start.get(trk)) for trk in range(tracks)]]
+    want_targets = [
+        (cycle, trk, (configs[trk].target & 0xFF) | (new[0] & 0xFF) << 8 | (new[1] & 0xFF) << 16)
+        for cycle, trk, new in model.targets
+    ]
+    if got_targets != want_targets:
+        errors.append(f"target commits: model {want_targets[:3]}.., RTL {got_targets[:3]}..")
+
+    counts = {key: len(value) for key, value in records.items()}
+    counts["refresh"] = refreshes
+    for key, least in MINIMUM[scenario].items():
+        if counts.get(key, 0) < least:
+            errors.append(f"only {counts.get(key, 0)} {key} records, the scenario needs {least}")
+    if scenario == "off" and any(records[key] for key in "WJPE"):
+        errors.append("engine off, yet it wrote")
+    if scenario == "off" and got_targets:
+        errors.append("engine off, yet the target moved")
+    summary = (f"{scenario}: {counts['W']} updates, {counts['J']} solver starts, {solves} solves, "
+               f"{singulars} singular, {refreshes} refreshes, {len(want_targets)} target commits")
+    return summary, errors
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    folders = sorted(path.parent for path in Path(args.dir).glob("*/dump.txt"))
+    if not folders:
+        print("stat_post: no dump.txt found, so nothing was compared")
+        return 1
+    status = 0
+    for folder in folders:
+        summary, errors = compare(folder)
+        print(summary)
+        for error in errors[:MAX_REPORTS]:
+            print("  MISMATCH " + error)
+        if errors:
+            status = 1
+    print("stat_post: " + ("FAILED" if status else "all records match the model"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Stimulus of tb_stat, one folder per scenario: register images and one
+decision word per cycle. The testbench picks its folder with +scenario."""
+
+import argparse
+import json
+import random
+import sys
+from pathlib import Path
+
+FRAME = 4
+TRAIN_SEED = 0x7F
+
+
+def stat_cfg(ctx_en, tgt_en, k, mu, min_count):
+    return int(ctx_en) | int(tgt_en) << 1 | k << 4 | mu << 8 | min_count << 12
+
+
+def det_target(t0, t1, t2):
+    return (t0 & 0xFF) | (t1 & 0xFF) << 8 | (t2 & 0xFF) << 16
+
+
+def train_bits():
+    """Training burst: x^7 + x^6 + 1 from all ones."""
+    lfsr = TRAIN_SEED
+    while True:
+        out = lfsr >> 6 & 1
+        lfsr = ((lfsr << 1) & 0x7F) | ((lfsr >> 6 & 1) ^ (lfsr >> 5 & 1))
+        yield out
+
+
+class Channel:
+    """Bits, target and data-dependent coloured noise of one track."""
+
+    def __init__(self, rng, amp, g1, g2, sigma, color, quiet=False):
+        self.rng = rng
+        self.taps = (amp, amp * g1, amp * g2)
+        self.sigma = sigma
+        self.color = color
+        self.quiet = quiet
+        self.bits = [0, 0, 0]
+        self.white = 0.0
+
+    def sample(self, bit):
+        a = [1 if b else -1 for b in [bit] + self.bits[:2]]
+        clean = sum(tap * value for tap, value in zip(self.taps, a))
+        transition = bit != self.bits[0]
+        white = self.rng.gauss(0.0, 1.0)
+        noise = self.sigma * (1.5 if transition else 1.0) * (white + self.color * self.white)
+        self.white = white
+        self.bits = [bit] + self.bits[:2]
+        if self.quiet:
+            noise = 0.0
+        return max(-128, min(127, round(clean + noise)))
+
+
+SCENARIOS = {
+    # name: cycles, per-track settings
+    "empty_start": dict(cycles=6000, k=10, mu=10, min_count=4, train=256, ctx=True, tgt=False),
+    "forget_k4": dict(cycles=24000, k=4, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01, hold=0.01),
+    "forget_k10": dict(cycles=24000, k=10, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01),
+    "singular": dict(cycles=4000, k=6, mu=10, min_count=4, train=0, ctx=True, tgt=False, quiet=(0, 1)),
+    "solve": dict(cycles=32000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, small=True),
+    "target": dict(cycles=40000, k=6, mu=9, min_count=8, train=256, ctx=True, tgt=True, drift=True),
+    "ctx_reset": dict(cycles=20000, k=6, mu=10, min_count=8, train=0, ctx=True, tgt=False, resets=True),
+    "off": dict(cycles=4000, k=6, mu=10, min_count=8, train=0, ctx=False, tgt=False),
+}
+
+
+def write_scenario(out, name, seed):
+    spec = SCENARIOS[name]
+    rng = random.Random(seed * 7919 + sorted(SCENARIOS).index(name))
+    out.mkdir(parents=True, exist_ok=True)
+    tracks = FRAME
+
+    regs = []
+    channels = []
+    for trk in range(tracks):
+        if spec.get("small"):
+            amp, g1, g2, reg = 16, 0.375, -0.125, (16, 6, -2)
+        elif spec.get("drift"):
+            amp, g1, g2, reg = 32, 0.5, 0.1, (32, 8, 0)
+        else:
+            amp, g1, g2 = 32, 0.25 + 0.05 * trk, -0.0625 * trk
+            reg = (32, round(32 * g1), round(32 * g2))
+        quiet = trk in spec.get("quiet", ())
+        sigma = 2.0 + trk
+        channels.append(Channel(rng, amp, g1, g2, sigma, 0.6 if spec.get("small") else 0.3 * (trk % 2), quiet))
+        ctrl = 1
+        cfg = stat_cfg(spec["ctx"], spec["tgt"], spec["k"], spec["mu"], spec["min_count"])
+        det_cfg = 2 | 8 << 4 | 5 << 8
+        regs.append((ctrl, det_target(*reg), cfg, det_cfg))
+
+    words = [0] * spec["cycles"]
+    resets = [0] * spec["cycles"]
+    trainers = [train_bits() for _ in range(tracks)]
+    made = [0] * tracks
+    for cycle in range(spec["cycles"]):
+        trk = cycle % FRAME
+        if trk >= tracks or rng.random() < 0.04:
+            continue
+        train = made[trk] < spec["train"]
+        bit = next(trainers[trk]) if train else rng.randrange(2)
+        y = channels[trk].sample(bit)
+        shown = rng.randrange(2) if train else bit
+        freeze = rng.random() < spec.get("freeze", 0.0)
+        hold = rng.random() < spec.get("hold", 0.0)
+        words[cycle] = (1 | trk << 1 | shown << 3 | freeze << 4 | train << 5 | bit << 6 | hold << 7
+                        | (y & 0xFF) << 8)
+        made[trk] += 1
+
+    if spec.get("resets"):
+        # track 1 under traffic, twice, and track 3 once in the middle of a solve
+        for cycle, trk in ((5003, 1), (11017, 1), (15206, 3)):
+            if trk < tracks:
+                resets[cycle] |= 1 << trk
+
+    (out / "regs.txt").write_text("".join(f"{c:08x} {t:08x} {s:08x} {d:08x}\n" for c, t, s, d in regs))
+    with open(out / "stim.txt", "w") as handle:
+        handle.write(f"{spec['cycles']}\n")
+        for word, reset in zip(words, resets):
+            handle.write(f"{word:08x} {reset:08x}\n")
+    (out / "scenario.json").write_text(json.dumps({"name": name, "spec": spec}))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    for name in sorted(SCENARIOS):
+        write_scenario(Path(args.dir) / name, name, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,309 @@
+// Unit testbench of the statistics engine with the detector's parameter store
+module tb_stat;
+
+  `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+
+  parameter int TRACKS_PER_LANE = 4;
+
+  localparam int TPL = TRACKS_PER_LANE;
+  localparam int REG_W = 32;
+  localparam int CTX_IDX_W = 4;
+  localparam int WEIGHT_W = WMANT_W + WSHIFT_W;
+  localparam int MOM_W = 162;
+  localparam int RESET_CYCLES = 6;
+  localparam int DRAIN_CYCLES = 40;
+  localparam int MAX_CYCLES = 400000;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // decision words and register images
+  logic                        frm_valid;
+  logic [          SLOT_W-1:0] frm_track;
+  logic                        frm_bit;
+  logic [             Y_W-1:0] frm_y;
+  logic [          FLAG_W-1:0] frm_flags;
+  logic                        frm_train;
+  logic                        frm_train_bit;
+  logic                        frm_hold;
+  logic [          SLOT_W-1:0] eq_track;
+  logic [       TPL*REG_W-1:0] lregs_trk_ctrl;
+  logic [       TPL*REG_W-1:0] lregs_det_cfg;
+  logic [       TPL*REG_W-1:0] lregs_det_target;
+  logic [       TPL*REG_W-1:0] lregs_stat_cfg;
+  logic [             TPL-1:0] lregs_ctx_reset;
+
+  // engine and store
+  logic [       CTX_IDX_W-1:0] stat_rd_ctx;
+  logic [       TPL*REG_W-1:0] stat_target;
+  logic                        stat_ps_we;
+  logic [          SLOT_W-1:0] stat_ps_track;
+  logic [       CTX_IDX_W-1:0] stat_ps_ctx;
+  logic [          PRED_W-1:0] stat_ps_p1;
+  logic [          PRED_W-1:0] stat_ps_p2;
+  logic [           ADD_W-1:0] stat_ps_add;
+  logic [        WEIGHT_W-1:0] stat_ps_weight;
+  logic [            TB_W-1:0] stat_ps_tb0;
+  logic [            TB_W-1:0] stat_ps_tb1;
+  logic [           EVT_W-1:0] stat_event;
+  logic [          SLOT_W-1:0] stat_event_track;
+  logic [          PRED_W-1:0] pstore_stat_p1;
+  logic [          PRED_W-1:0] pstore_stat_p2;
+  logic [           ADD_W-1:0] pstore_stat_add;
+  logic [        WEIGHT_W-1:0] pstore_stat_weight;
+  logic [            TB_W-1:0] pstore_stat_tb0;
+  logic [            TB_W-1:0] pstore_stat_tb1;
+  logic                        pstore_reg_ack;
+  logic [           REG_W-1:0] pstore_reg_rdata;
+  logic [NUM_CTX*2*PRED_W-1:0] pstore_pred_s0;
+  logic [ NUM_BRANCH*TB_W-1:0] pstore_tb_s1;
+  logic [NUM_CTX*WEIGHT_W-1:0] pstore_weight_s2;
+  logic [   NUM_CTX*ADD_W-1:0] pstore_add_s3;
+
+  rft_stat #(
+      .TRACKS_PER_LANE(TPL)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_y(frm_y),
+      .frm_flags(frm_flags),
+      .frm_train(frm_train),
+      .frm_train_bit(frm_train_bit),
+      .frm_hold(frm_hold),
+      .eq_track(eq_track),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_det_target(lregs_det_target),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_ctx_reset(lregs_ctx_reset),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .stat_target(stat_target),
+      .stat_ps_we(stat_ps_we),
+      .stat_ps_track(stat_ps_track),
+      .stat_ps_ctx(stat_ps_ctx),
+      .stat_ps_p1(stat_ps_p1),
+      .stat_ps_p2(stat_ps_p2),
+      .stat_ps_add(stat_ps_add),
+      .stat_ps_weight(stat_ps_weight),
+      .stat_ps_tb0(stat_ps_tb0),
+      .stat_ps_tb1(stat_ps_tb1),
+      .stat_event(stat_event),
+      .stat_event_track(stat_event_track)
+  );
+
+  // The store sees the engine's target, as in the lane.
+  rft_sova_pstore #(
+      .TRACKS_PER_LANE(TPL)
+  ) u_pstore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_track(eq_track),
+      .lregs_det_cfg(lregs_det_cfg),
+      .lregs_det_target(stat_target),
+      .lregs_ctx_reset(lregs_ctx_reset),
+      .lregs_ureg_req(1'b0),
+      .lregs_ureg_write(1'b0),
+      .lregs_ureg_track({SLOT_W{1'b0}}),
+      .lregs_ureg_addr({REG_OFS_W{1'b0}}),
+      .lregs_ureg_wdata({REG_W{1'b0}}),
+      .pstore_reg_ack(pstore_reg_ack),
+      .pstore_reg_rdata(pstore_reg_rdata),
+      .upd_valid(stat_ps_we),
+      .upd_track(stat_ps_track),
+      .upd_ctx(stat_ps_ctx),
+      .upd_p1(stat_ps_p1),
+      .upd_p2(stat_ps_p2),
+      .upd_add(stat_ps_add),
+      .upd_weight(stat_ps_weight),
+      .upd_tb0(stat_ps_tb0),
+      .upd_tb1(stat_ps_tb1),
+      .stat_rd_ctx(stat_rd_ctx),
+      .pstore_stat_p1(pstore_stat_p1),
+      .pstore_stat_p2(pstore_stat_p2),
+      .pstore_stat_add(pstore_stat_add),
+      .pstore_stat_weight(pstore_stat_weight),
+      .pstore_stat_tb0(pstore_stat_tb0),
+      .pstore_stat_tb1(pstore_stat_tb1),
+      .pstore_pred_s0(pstore_pred_s0),
+      .pstore_tb_s1(pstore_tb_s1),
+      .pstore_weight_s2(pstore_weight_s2),
+      .pstore_add_s3(pstore_add_s3)
+  );
+
+  // STAT_CFG is applied in cycle 0, so the engine starts from DET_TARGET
+  logic [TPL*REG_W-1:0] stat_cfg_image;
+
+  // stimulus, one line per cycle
+  int unsigned stim_cycles;
+  logic [31:0] stim_word[];
+  logic [31:0] stim_reset[];
+
+  string folder;
+
+  task automatic load_files();
+    int fd;
+    int code;
+    logic [31:0] ctrl, target, cfg, det_cfg;
+    string casedir;
+    string scenario;
+    if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "tb_stat: +scenario is missing");
+    if (!$value$plusargs("casedir=%s", casedir)) casedir = ".";
+    folder = {casedir, "/", scenario};
+    fd = $fopen({folder, "/regs.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_stat: regs.txt is missing");
+    for (int trk = 0; trk < TPL; trk++) begin
+      code = $fscanf(fd, "%h %h %h %h", ctrl, target, cfg, det_cfg);
+      if (code != 4) $fatal(1, "tb_stat: regs.txt line %0d is not four words", trk);
+      lregs_trk_ctrl[trk*REG_W+:REG_W] = ctrl;
+      lregs_det_target[trk*REG_W+:REG_W] = target;
+      stat_cfg_image[trk*REG_W+:REG_W] = cfg;
+      lregs_det_cfg[trk*REG_W+:REG_W] = det_cfg;
+    end
+    $fclose(fd);
+    fd = $fopen({folder, "/stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_stat: stim.txt is missing");
+    code = $fscanf(fd, "%d", stim_cycles);
+    if (code != 1 || stim_cycles == 0 || stim_cycles > MAX_CYCLES)
+      $fatal(1, "tb_stat: bad cycle count in stim.txt");
+    stim_word  = new[stim_cycles];
+    stim_reset = new[stim_cycles];
+    for (int cyc = 0; cyc < stim_cycles; cyc++) begin
+      code = $fscanf(fd, "%h %h", stim_word[cyc], stim_reset[cyc]);
+      if (code != 2) $fatal(1, "tb_stat: stim.txt line %0d is not two words", cyc);
+    end
+    $fclose(fd);
+  endtask
+
+  // Word layout: valid 0, track 2:1, bit 3, freeze 4, train 5, train bit 6,
+  // hold 7, y 15:8.
+  int   cycle;
+  logic running;
+
+  always @(posedge clk) begin
+    if (running) begin
+      if (cycle < stim_cycles) begin
+        frm_valid <= stim_word[cycle][0];
+        frm_track <= stim_word[cycle][2:1];
+        frm_bit <= stim_word[cycle][3];
+        frm_flags <= {FLAG_W{1'b0}} | (FLAG_W'(stim_word[cycle][4]) << FLAG_FREEZE);
+        frm_train <= stim_word[cycle][5];
+        frm_train_bit <= stim_word[cycle][6];
+        frm_hold <= stim_word[cycle][7];
+        frm_y <= stim_word[cycle][15:8];
+        lregs_ctx_reset <= stim_reset[cycle][TPL-1:0];
+      end else begin
+        frm_valid <= 1'b0;
+        lregs_ctx_reset <= '0;
+      end
+      eq_track <= SLOT_W'(cycle);
+      lregs_stat_cfg <= stat_cfg_image;
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Records, sampled in the middle of each cycle
+  int dump;
+  logic [TPL*REG_W-1:0] target_seen;
+
+  always @(negedge clk) begin
+    if (running && cycle > 0) begin
+      if (u_stat.stat_write_p5)
+        $fdisplay(
+            dump,
+            "W %0d %0d %0d %0d %h",
+            cycle - 1,
+            u_stat.stat_track_p5,
+            u_stat.stat_ctx_p5,
+            u_stat.stat_count_p5,
+            u_stat.stat_mom_p5
+        );
+      if (u_stat.stat_job_valid)
+        $fdisplay(
+            dump,
+            "J %0d %0d %0d %0d %h",
+            cycle - 1,
+            u_stat.stat_turn,
+            u_stat.stat_job_refresh,
+            u_stat.stat_job_ctx,
+            u_stat.stat_turn_mom
+        );
+      if (stat_ps_we)
+        $fdisplay(
+            dump,
+            "P %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            cycle - 1,
+            stat_ps_track,
+            stat_ps_ctx,
+            $signed(
+                stat_ps_p1
+            ),
+            $signed(
+                stat_ps_p2
+            ),
+            stat_ps_add,
+            stat_ps_weight,
+            $signed(
+                stat_ps_tb0
+            ),
+            $signed(
+                stat_ps_tb1
+            )
+        );
+      if (stat_event != '0)
+        $fdisplay(dump, "E %0d %0d %h", cycle - 1, stat_event_track, stat_event);
+      for (int trk = 0; trk < TPL; trk++) begin
+        if (stat_target[trk*REG_W+:REG_W] != target_seen[trk*REG_W+:REG_W])
+          $fdisplay(dump, "T %0d %0d %h", cycle - 1, trk, stat_target[trk*REG_W+:REG_W]);
+      end
+      target_seen <= stat_target;
+    end
+  end
+
+  initial begin
+    frm_valid = 1'b0;
+    frm_track = '0;
+    frm_bit = 1'b0;
+    frm_y = '0;
+    frm_flags = '0;
+    frm_train = 1'b0;
+    frm_train_bit = 1'b0;
+    frm_hold = 1'b0;
+    eq_track = '0;
+    lregs_ctx_reset = '0;
+    lregs_stat_cfg = '0;
+    cycle = 0;
+    running = 1'b0;
+    load_files();
+    dump = $fopen({folder, "/dump.txt"}, "w");
+    if (dump == 0) $fatal(1, "tb_stat: cannot write dump.txt");
+    $fdisplay(dump, "TRACKS %0d", TPL);
+    for (int trk = 0; trk < TPL; trk++)
+    $fdisplay(dump, "T 0 %0d %h", trk, lregs_det_target[trk*REG_W+:REG_W]);
+    target_seen = lregs_det_target;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    running = 1'b1;
+    wait (cycle == stim_cycles + DRAIN_CYCLES + 1);
+    @(negedge clk);
+    $fdisplay(dump, "END %0d", cycle);
+    $fclose(dump);
+    // The records are compared with the model after the run.
+    $display("tb_stat: %0d cycles run, records in %s/dump.txt", cycle, folder);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
