@@ -289,8 +289,9 @@ module tb_stat;
     dump = $fopen({folder, "/dump.txt"}, "w");
     if (dump == 0) $fatal(1, "tb_stat: cannot write dump.txt");
     $fdisplay(dump, "TRACKS %0d", TPL);
-    for (int trk = 0; trk < TPL; trk++)
-    $fdisplay(dump, "T 0 %0d %h", trk, lregs_det_target[trk*REG_W+:REG_W]);
+    for (int trk = 0; trk < TPL; trk++) begin
+      $fdisplay(dump, "T 0 %0d %h", trk, lregs_det_target[trk*REG_W+:REG_W]);
+    end
     target_seen = lregs_det_target;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n = 1'b1;
