@@ -235,12 +235,20 @@ and every earlier step, including one at the input in cycle t_r itself, uses
 the old values. The store acknowledges the commit in the cycle after the
 write, so the register access that follows it already sees the new values.
 
-The statistics engine has a write port of its own with the same content as a
-commit (``upd_valid``, ``upd_track``, ``upd_ctx`` and the six values). It must
-present a write in the cycle in which its track's slot is at the detector
-input, and the write takes effect for the step of that slot. When both
-sources write one track in the same cycle, the engine's write goes first and
-the register commit waits for the track's next frame.
+The statistics engine (:doc:`stat`) has a write port of its own with the same
+content as a commit. The detector takes it as ``stat_ps_we``,
+``stat_ps_track``, ``stat_ps_ctx`` and the six values ``stat_ps_p1`` to
+``stat_ps_tb1``, and the store as ``upd_*``. The engine must present a write
+in the cycle in which its track's slot is at the detector input, and the write
+takes effect for the step of that slot. When both sources write one track in
+the same cycle, the engine's write goes first and the register commit waits
+for the track's next frame.
+
+For its target refreshes the engine also reads the store. In every cycle the
+store returns on ``pstore_stat_p1`` to ``pstore_stat_tb1`` the six values of
+context ``stat_rd_ctx`` of the entry at the write point, which belongs to the
+track whose slot is at the detector input. The values are those that the
+track's steps use before any write of that cycle.
 
 Context reset
 ~~~~~~~~~~~~~

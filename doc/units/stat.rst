@@ -253,11 +253,10 @@ All values are integers. ``rnd(z, s)`` is floor((z + 2^(s−1)) / 2^s), and
 
 .. code-block:: text
 
-   m_i  = clip(rnd(M_i, 2), -8191, 8191)           means in 1/64
-   C_ij = S_ij - rnd(m_i*m_j, 8)                   covariance in 1/16
+   C_ij = 256*S_ij - rnd(M_i*M_j, 4)               covariance in 1/4096
    C_ii = max(C_ii, 0)
-   sh   = max(0, bitlen(C00 | C11 | C22) - 13)
-   c_ij = clip(C_ij >> sh, -8191, 8191)            arithmetic shift
+   sc   = bitlen(C00 | C11 | C22) - 13             may be negative
+   c_ij = clip(C_ij >> sc, -8191, 8191)            (C_ij << -sc when sc < 0)
    D    = c11*c22 - c12*c12
    singular when D <= (c11*c22) >> 6
    N1   = c22*c01 - c12*c02
@@ -266,36 +265,49 @@ All values are integers. ``rnd(z, s)`` is floor((z + 2^(s−1)) / 2^s), and
    d    = D >> (e - 8)           (D << (8 - e) when e < 8), 128 to 255
    R    = RECIP[d]  = round(2^15 / (d + 0.5)), 128 to 255
    N'_i = clip(N_i >> (e - 12), -8191, 8191)       (<< (12 - e) when e < 12)
-   P_i  = clip(rnd(N'_i*R, 13), -128, 127)         taps, p_i = P_i/64
-   v    = c00 - rnd(P1*c01 + P2*c02, 6)
-   V    = max(1, v << sh)                          variance in 1/16
+   P_i  = rnd(N'_i*R, 13)                          taps, p_i = P_i/64
+   singular when P1 or P2 lies outside -128 to 127
+   H_i  = clip(rnd(N'_i*R, 9), -2048, 2047)        the same taps in 1/1024
+   v    = c00 - rnd(H1*c01 + H2*c02, 10)
+   V    = max(1, v << (sc - 4))                    variance in 1/256
+                                                   (v >> (4 - sc) when sc < 4)
 
-A system is singular when the correlation of r_k−1 and r_k−2 in the context
-reaches about 0.992 (D·64 ≤ c11·c22), which also covers an empty variance.
-A singular job writes nothing, so the context keeps its old parameters, and
-raises EVT_SINGULAR for the track in the cycle in which it would have
-written. The variance uses the rounded taps, so it is the prediction-error
-variance of the filter the detector really applies, up to second-order
-terms.
+The normalizing shift puts the largest diagonal term in 2^12 to 2^13, so the
+2 × 2 system always works on 13-bit operands, whatever the size of the
+variances. A system is singular when the correlation of r_k−1 and r_k−2 in
+the context reaches about 0.992 (D·64 ≤ c11·c22), which also covers an empty
+variance, or when a tap does not fit its 8 bits, which happens only for a
+badly conditioned context with few updates. A singular job writes nothing,
+so the context keeps its old parameters, and raises EVT_SINGULAR for the track
+in the cycle in which it would have written. The variance uses the taps in
+1/1024, because c00 − p·b is exact only at the optimal taps and the rounding
+of P to 1/64 would show in it to first order.
 
 The variance terms come from V = 2^E·f with 1 ≤ f < 2 and the five bits w of
 V below its leading one (zeros fill in below bit 0):
 
 .. code-block:: text
 
-   ADD    = min(255, floor((LNE[E] + LNF[w] + 4) / 8))
-   LNE[E] = round(128 * ln(2) * E)
+   ADD    = min(255, floor((LNE[E-4] + LNF[w] + 4) / 8)), 0 when E < 4
+   LNE[x] = round(128 * ln(2) * x)
    LNF[w] = round(128 * ln(1 + (w + 0.5)/32))
    M      = min(15, round(16 / (1 + (w + 0.5)/32)))
-   S      = E - 4, with M = 15 and S = 0 when E < 4
+   S      = min(15, E - 8), with M = 15 and S = 0 when E < 8
 
-ADD stands for 16·ln V = 16·ln σ² + 16·ln 16, which is 0 to 211 for V in 1 to
-2^19, so the offset keeps it non-negative without a per-track minimum. The
-weight M·2^−S stands for 16/σ² = 256/V, and M lies in 8 to 15. A context with
-σ² below one unit gets the largest weight, 15.
+ADD stands for 16·ln(V/16) = 16·ln σ² + 16·ln 16, which is 0 to about 200
+for σ² from 1/16 to the largest variance, so the offset keeps it non-negative
+without a per-track minimum. The weight M·2^−S stands for 16/σ² = 4096/V,
+and M lies in 8 to 15. A context with σ² below one unit gets the largest
+weight, 15.
 
-The branch constants use the track's committed target, taken 18 cycles after
-the job starts, and u = a_k−2·T0 + a_k−3·T1 with the bits of c:
+The reciprocal is good to about 2^−8, and p·b inherits that error. When the
+taps predict most of the residual, the variance is a small difference of two
+large terms and its relative error grows with the prediction gain
+g = C00/σ², to about g·2^−8.
+
+The branch constants use the track's committed target, taken 17 cycles after
+the job starts, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 +
+a_k−3·T1 with the bits of c:
 
 .. code-block:: text
 
@@ -311,9 +323,10 @@ This is T_b = s_k − p1·s_k−1 − p2·s_k−2 + μ with μ = m0 − p1·m1 �
 formula of :doc:`sova`, evaluated with the rounded taps.
 
 As an example, a context whose residuals are white with variance 25 and zero
-mean has C00 = C11 = C22 = 400, C01 = C02 = C12 = 0, so P1 = P2 = 0 and
-V = 400. Then E = 8, w = 18, ADD = floor((710 + 58 + 4)/8) = 96 (16·ln 400 =
-95.9), M = round(16/1.578) = 10 and S = 4, a weight of 0.625 for 16/25 = 0.64.
+mean has C00 = C11 = C22 = 102400, C01 = C02 = C12 = 0, so sc = 4, c00 = 6400,
+P1 = P2 = 0 and V = 6400. Then E = 12, w = 18, ADD = floor((710 + 58 + 4)/8)
+= 96 (16·ln 25 + 16·ln 16 = 95.9), M = round(16/1.578) = 10 and S = 4, a
+weight of 0.625 for 16/25 = 0.64.
 
 Target refresh
 ~~~~~~~~~~~~~~
@@ -353,11 +366,11 @@ are 5, 5, 5 and 1 cycles apart and a job's stage s always falls in position
 (5t + s) mod 16 of the 16-cycle round of track t. Two stages of different
 jobs can meet in one cycle only when their difference is 1, 5, 6, 10, 11 or
 15 modulo 16, so a multiplier can serve one stage in each residue class
-modulo 4 (stages s, s+4, s+8, s+12). The solver has four 14 × 14 multipliers,
-one per residue class, which form the 14 products of the covariances, the
-normal equations and the taps in stages 2 to 16, and two 8 × 17 multipliers
-for the five products with the rounded taps, one on stages 17 and 19 and one
-on stages 18, 20 and 22. A checker asserts that no multiplier is claimed by
+modulo 4 (stages s, s+4, s+8, s+12). The solver has four 16 × 16 multipliers,
+one per residue class, which form the 14 products of the means, the normal
+equations and the taps in stages 2 to 16, and two 12 × 17 multipliers for the
+five products with the taps, one on stages 17 and 19 and one on stages 18, 20
+and 22. A checker asserts that no multiplier is claimed by
 two jobs in one cycle.
 
 Context reset
@@ -397,7 +410,8 @@ from the same count, the same K, the same adapting words), the same target
 LMS and commit points, and solves a context at the same points. For a solve
 it computes the covariances, p = C⁻¹b, σ² = C00 − p·b, μ and T_b in real
 arithmetic, ADD = 16·ln(16σ²) and weight 16/σ², and it treats a context as
-singular where the correlation of r_k−1 and r_k−2 reaches 0.992.
+singular where the correlation of r_k−1 and r_k−2 reaches 0.992 or a tap lies
+outside −2 to 127/64.
 
 Verification
 ------------
@@ -431,8 +445,15 @@ Test                      Stimulus and check
 ========================= =====================================================
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
-ADD within 2 of 16·ln(16σ²), M·2^−S within 1/8 of 16/σ² relative, and TB0 and
-TB1 within 2 of the float T_b. The checker ``rft_chk_stat`` asserts in every
+TB0 and TB1 within 2 of the float T_b, ADD within 2 + g/16 of 16·ln(16σ²)
+and M·2^−S within a relative 1/8 + g/256 of 16/σ², with g = C00/σ² the
+prediction gain. Below σ² = 1/4 ADD need only stay below its value there plus
+2. Where the float solve lies within 0.97 to 0.995 of correlation or within 3
+of a tap limit, the singular decision may go either way. A refresh must
+match exactly the change of the values that the store held when the job read
+them, and the pending moments of every solve must equal the model's.
+
+The checker ``rft_chk_stat`` asserts in every
 test that store writes fall in the written track's slot, that every
 multiplier serves at most one job per cycle, that a context reset clears the
 counts of its track in the next cycle, and that ``stat_target`` equals
