@@ -21,28 +21,27 @@ storage* does per state transition (Section III-D).
 Ports
 -----
 
-=========================== ====== ============================================
-Port                        Dir    Meaning
-=========================== ====== ============================================
-``frm_valid``, ``frm_track``  in   Decision word of a track
-``frm_bit``                   in   Detected bit, 1 stands for +1
-``frm_y``                     in   Sample y of the decision, equalizer units
-``frm_flags``                 in   Flags of y, only FREEZE is used
-``frm_train``                 in   The decision lies in a training burst found
-                                   from a sync mark
-``frm_train_bit``             in   Known training bit of the decision
-``frm_hold``                  in   Training window at a flywheeled position
-``eq_track``                  in   Slot at the detector input
-``lregs_trk_ctrl``            in   TRK_CTRL images (ENABLE, ADAPT_HOLD)
-``lregs_det_target``          in   DET_TARGET images
-``lregs_stat_cfg``            in   STAT_CFG images
-``lregs_ctx_reset``           in   Context reset pulse per track
-``pstore_stat_*``             in   Store read-back for refreshes
-``stat_target``               out  Target image per track
-``stat_ps_*``                 out  Store write port
-``stat_rd_ctx``               out  Context of the store read-back
-``stat_event``, ``*_track``   out  EVT_SINGULAR and its slot
-=========================== ====== ============================================
+==================================== ==== ============================================================
+Port                                 Dir  Meaning
+==================================== ==== ============================================================
+``frm_valid``, ``frm_track``         in   Decision word of a track
+``frm_bit``                          in   Detected bit, 1 stands for +1
+``frm_y``                            in   Sample y of the decision, equalizer units
+``frm_flags``                        in   Flags of y, only FREEZE is used
+``frm_train``                        in   The decision lies in a training burst found from a sync mark
+``frm_train_bit``                    in   Known training bit of the decision
+``frm_hold``                         in   Training window at a flywheeled position
+``eq_track``                         in   Slot at the detector input
+``lregs_trk_ctrl``                   in   TRK_CTRL images (ENABLE, ADAPT_HOLD)
+``lregs_det_target``                 in   DET_TARGET images
+``lregs_stat_cfg``                   in   STAT_CFG images
+``lregs_ctx_reset``                  in   Context reset pulse per track
+``pstore_stat_*``                    in   Store read-back for refreshes
+``stat_target``                      out  Target image per track
+``stat_ps_*``                        out  Store write port
+``stat_rd_ctx``                      out  Context of the store read-back
+``stat_event``, ``stat_event_track`` out  EVT_SINGULAR and its slot
+==================================== ==== ============================================================
 
 The store write port carries ``stat_ps_we``, ``stat_ps_track``,
 ``stat_ps_ctx`` and the six values of one context (``stat_ps_p1``,
@@ -74,8 +73,8 @@ With both enables low the engine writes nothing and ``stat_target`` equals
 DET_TARGET bit for bit. Register-loaded parameters (DET_STAGE and DET_COMMIT)
 work in every setting. While CTX_EN is high a register commit stays in the
 store until the engine next writes that context, which is its next solve or
-a target refresh. A refresh reads the store from 8 cycles before it writes, so a
-register commit to the same context in between is lost.
+a target refresh. A refresh reads the store from 8 cycles before it writes,
+so a register commit to the same context in between is lost.
 
 Decision words
 --------------
