@@ -441,6 +441,7 @@ Test                      Stimulus and check
                           tracks compared with the model without the reset
 ``stat_off``              Both enables low: no store write and ``stat_target``
                           equal to DET_TARGET
+``stat_forget_k4_tpl2``   ``stat_forget_k4`` in a lane of two tracks
 ========================= =====================================================
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
