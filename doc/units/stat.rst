@@ -70,7 +70,9 @@ Bits   Field        Reset Meaning
 ====== ============ ===== ===================================================
 
 With both enables low the engine writes nothing and ``stat_target`` equals
-DET_TARGET bit for bit. Register-loaded parameters (DET_STAGE and DET_COMMIT)
+DET_TARGET bit for bit. The parameter store resets to zero, so software
+resets the track's contexts (TRK_CTRL.CTX_RESET) before it sets CTX_EN, which
+gives every context that is not yet solved Euclidean-equivalent values. Register-loaded parameters (DET_STAGE and DET_COMMIT)
 work in every setting. While CTX_EN is high a register commit stays in the
 store until the engine next writes that context, which is its next solve or
 a target refresh. A refresh reads the store from 8 cycles before it writes,
