@@ -424,7 +424,10 @@ commit and every event. ``stat_post.py`` compares them with
 ``dv/units/stat/stat_model.py``, a separate Python implementation of this
 chapter: the moments and counts bit for bit, the target commits bit for bit,
 and each store write against a floating-point solve of the model's own
-moments of that context.
+moments of that context. A twin of the engine and store in the same
+testbench gets only track 0's words, and in every test each cycle's track-0
+store write, target and event must be the same in both, so that no traffic
+or context reset of the other tracks can reach track 0.
 
 ========================= =====================================================
 Test                      Stimulus and check

@@ -143,7 +143,145 @@ module tb_stat;
   );
 
   // STAT_CFG is applied in cycle 0, so the engine starts from DET_TARGET
-  logic [TPL*REG_W-1:0] stat_cfg_image;
+  logic [       TPL*REG_W-1:0] stat_cfg_image;
+
+  // A twin engine and store see only track 0's words and none of the other
+  // tracks' words or resets. Track 0 must come out the same in both, which
+  // checks that the shared memory and solver keep the tracks apart.
+  logic                        twin_valid;
+  logic [             TPL-1:0] twin_ctx_reset;
+  logic [       CTX_IDX_W-1:0] twin_rd_ctx;
+  logic [       TPL*REG_W-1:0] twin_target;
+  logic                        twin_ps_we;
+  logic [          SLOT_W-1:0] twin_ps_track;
+  logic [       CTX_IDX_W-1:0] twin_ps_ctx;
+  logic [          PRED_W-1:0] twin_ps_p1;
+  logic [          PRED_W-1:0] twin_ps_p2;
+  logic [           ADD_W-1:0] twin_ps_add;
+  logic [        WEIGHT_W-1:0] twin_ps_weight;
+  logic [            TB_W-1:0] twin_ps_tb0;
+  logic [            TB_W-1:0] twin_ps_tb1;
+  logic [           EVT_W-1:0] twin_event;
+  logic [          SLOT_W-1:0] twin_event_track;
+  logic [          PRED_W-1:0] twin_rb_p1;
+  logic [          PRED_W-1:0] twin_rb_p2;
+  logic [           ADD_W-1:0] twin_rb_add;
+  logic [        WEIGHT_W-1:0] twin_rb_weight;
+  logic [            TB_W-1:0] twin_rb_tb0;
+  logic [            TB_W-1:0] twin_rb_tb1;
+  logic                        twin_ack;
+  logic [           REG_W-1:0] twin_rdata;
+  logic [NUM_CTX*2*PRED_W-1:0] twin_pred_s0;
+  logic [ NUM_BRANCH*TB_W-1:0] twin_tb_s1;
+  logic [NUM_CTX*WEIGHT_W-1:0] twin_weight_s2;
+  logic [   NUM_CTX*ADD_W-1:0] twin_add_s3;
+
+  rft_stat #(
+      .TRACKS_PER_LANE(TPL)
+  ) u_twin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_valid(twin_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_y(frm_y),
+      .frm_flags(frm_flags),
+      .frm_train(frm_train),
+      .frm_train_bit(frm_train_bit),
+      .frm_hold(frm_hold),
+      .eq_track(eq_track),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_det_target(lregs_det_target),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_ctx_reset(twin_ctx_reset),
+      .pstore_stat_p1(twin_rb_p1),
+      .pstore_stat_p2(twin_rb_p2),
+      .pstore_stat_add(twin_rb_add),
+      .pstore_stat_weight(twin_rb_weight),
+      .pstore_stat_tb0(twin_rb_tb0),
+      .pstore_stat_tb1(twin_rb_tb1),
+      .stat_rd_ctx(twin_rd_ctx),
+      .stat_target(twin_target),
+      .stat_ps_we(twin_ps_we),
+      .stat_ps_track(twin_ps_track),
+      .stat_ps_ctx(twin_ps_ctx),
+      .stat_ps_p1(twin_ps_p1),
+      .stat_ps_p2(twin_ps_p2),
+      .stat_ps_add(twin_ps_add),
+      .stat_ps_weight(twin_ps_weight),
+      .stat_ps_tb0(twin_ps_tb0),
+      .stat_ps_tb1(twin_ps_tb1),
+      .stat_event(twin_event),
+      .stat_event_track(twin_event_track)
+  );
+
+  rft_sova_pstore #(
+      .TRACKS_PER_LANE(TPL)
+  ) u_twin_pstore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_track(eq_track),
+      .lregs_det_cfg(lregs_det_cfg),
+      .lregs_det_target(twin_target),
+      .lregs_ctx_reset(twin_ctx_reset),
+      .lregs_ureg_req(1'b0),
+      .lregs_ureg_write(1'b0),
+      .lregs_ureg_track({SLOT_W{1'b0}}),
+      .lregs_ureg_addr({REG_OFS_W{1'b0}}),
+      .lregs_ureg_wdata({REG_W{1'b0}}),
+      .pstore_reg_ack(twin_ack),
+      .pstore_reg_rdata(twin_rdata),
+      .upd_valid(twin_ps_we),
+      .upd_track(twin_ps_track),
+      .upd_ctx(twin_ps_ctx),
+      .upd_p1(twin_ps_p1),
+      .upd_p2(twin_ps_p2),
+      .upd_add(twin_ps_add),
+      .upd_weight(twin_ps_weight),
+      .upd_tb0(twin_ps_tb0),
+      .upd_tb1(twin_ps_tb1),
+      .stat_rd_ctx(twin_rd_ctx),
+      .pstore_stat_p1(twin_rb_p1),
+      .pstore_stat_p2(twin_rb_p2),
+      .pstore_stat_add(twin_rb_add),
+      .pstore_stat_weight(twin_rb_weight),
+      .pstore_stat_tb0(twin_rb_tb0),
+      .pstore_stat_tb1(twin_rb_tb1),
+      .pstore_pred_s0(twin_pred_s0),
+      .pstore_tb_s1(twin_tb_s1),
+      .pstore_weight_s2(twin_weight_s2),
+      .pstore_add_s3(twin_add_s3)
+  );
+
+  assign twin_valid = frm_valid && (frm_track == '0);
+  assign twin_ctx_reset = lregs_ctx_reset & TPL'(1);
+
+  // track 0 of both engines, compared every cycle
+  int   twin_errors;
+  int   twin_writes;
+  logic main_write0;
+  logic twin_write0;
+
+  assign main_write0 = stat_ps_we && (stat_ps_track == '0);
+  assign twin_write0 = twin_ps_we && (twin_ps_track == '0);
+
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      if (main_write0) twin_writes++;
+      if (main_write0 != twin_write0 || (main_write0 &&
+          {stat_ps_ctx, stat_ps_p1, stat_ps_p2, stat_ps_add, stat_ps_weight, stat_ps_tb0, stat_ps_tb1} !=
+          {twin_ps_ctx, twin_ps_p1, twin_ps_p2, twin_ps_add, twin_ps_weight, twin_ps_tb0, twin_ps_tb1}) ||
+          stat_target[REG_W-1:0] != twin_target[REG_W-1:0] ||
+          ((stat_event != '0 && stat_event_track == '0) != (twin_event != '0 && twin_event_track == '0)))
+      begin
+        if (twin_errors < 10)
+          $display(
+              "ERROR cycle %0d: track 0 differs from the twin that carries track 0 alone", cycle - 1
+          );
+        twin_errors++;
+      end
+    end
+  end
 
   // stimulus, one line per cycle
   int unsigned stim_cycles;
@@ -303,7 +441,10 @@ module tb_stat;
     $fclose(dump);
     // The records are compared with the model after the run.
     $display("tb_stat: %0d cycles run, records in %s/dump.txt", cycle, folder);
-    $display("TEST PASSED");
+    $display("tb_stat: %0d store writes of track 0, %0d differences from the twin", twin_writes,
+             twin_errors);
+    if (twin_errors != 0) $display("TEST FAILED");
+    else $display("TEST PASSED");
     $finish;
   end
 
