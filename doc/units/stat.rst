@@ -436,7 +436,7 @@ Test                      Stimulus and check
                           training burst, the first updates of every context
                           against the model's running mean and variance
 ``stat_forget_k4``        K = 4, long decision-directed run, moments and solves
-``stat_forget_k10``       K = 10, long run, moments and solves
+``stat_forget_k10``       K = 10, long run, moments and solves, track 3 disabled
 ``stat_singular``         Residuals of r_k−1 and r_k−2 that are equal in some
                           contexts: no write and EVT_SINGULAR for those
 ``stat_solve``            Correlated coloured noise, every solve against a

@@ -58,7 +58,8 @@ SCENARIOS = {
     # name: cycles, per-track settings
     "empty_start": dict(cycles=6000, k=10, mu=10, min_count=4, train=256, ctx=True, tgt=False),
     "forget_k4": dict(cycles=24000, k=4, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01, hold=0.01),
-    "forget_k10": dict(cycles=24000, k=10, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01),
+    "forget_k10": dict(cycles=24000, k=10, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01,
+                       disabled=(3,)),
     "singular": dict(cycles=4000, k=6, mu=10, min_count=4, train=0, ctx=True, tgt=False, quiet=(0, 1)),
     "solve": dict(cycles=32000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, small=True),
     "target": dict(cycles=40000, k=6, mu=9, min_count=8, train=256, ctx=True, tgt=True, drift=True),
@@ -86,7 +87,7 @@ def write_scenario(out, name, seed):
         quiet = trk in spec.get("quiet", ())
         sigma = 2.0 + trk
         channels.append(Channel(rng, amp, g1, g2, sigma, 0.6 if spec.get("small") else 0.3 * (trk % 2), quiet))
-        ctrl = 1
+        ctrl = 0 if trk in spec.get("disabled", ()) else 1
         cfg = stat_cfg(spec["ctx"], spec["tgt"], spec["k"], spec["mu"], spec["min_count"])
         det_cfg = 2 | 8 << 4 | 5 << 8
         regs.append((ctrl, det_target(*reg), cfg, det_cfg))
