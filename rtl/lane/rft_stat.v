@@ -687,25 +687,28 @@ module rft_stat #(
   reg stat_turn_pend;
   reg [CTX_IDX_W-1:0] stat_turn_ctx;
   reg [MOM_W-1:0] stat_turn_mom;
-  reg [DELTA_W-1:0] stat_turn_delta1;
-  reg [DELTA_W-1:0] stat_turn_delta2;
+  reg [TPL*2*DELTA_W-1:0] stat_delta;
 
   always @* begin
     stat_turn_refresh = {REFRESH_W{1'b0}};
     stat_turn_pend = 1'b0;
     stat_turn_ctx = {CTX_IDX_W{1'b0}};
     stat_turn_mom = {MOM_W{1'b0}};
-    stat_turn_delta1 = {DELTA_W{1'b0}};
-    stat_turn_delta2 = {DELTA_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_turn == trk[SLOT_W-1:0]) begin
         stat_turn_refresh = stat_refresh[trk*REFRESH_W+:REFRESH_W];
         stat_turn_pend = stat_pend_valid[trk];
         stat_turn_ctx = stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W];
         stat_turn_mom = stat_pend_mom[trk*MOM_W+:MOM_W];
-        stat_turn_delta1 = stat_delta1[trk*DELTA_W+:DELTA_W];
-        stat_turn_delta2 = stat_delta2[trk*DELTA_W+:DELTA_W];
       end
+    end
+  end
+
+  always @* begin
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      stat_delta[trk*2*DELTA_W+:2*DELTA_W] = {
+        stat_delta2[trk*DELTA_W+:DELTA_W], stat_delta1[trk*DELTA_W+:DELTA_W]
+      };
     end
   end
 
@@ -805,8 +808,7 @@ module rft_stat #(
       .job_refresh(stat_job_refresh),
       .job_ctx(stat_job_ctx),
       .job_moments(stat_turn_mom),
-      .job_delta1(stat_turn_delta1),
-      .job_delta2(stat_turn_delta2),
+      .stat_delta(stat_delta),
       .stat_commit_target(stat_commit_target),
       .lregs_ctx_reset(lregs_ctx_reset),
       .pstore_stat_p1(pstore_stat_p1),

@@ -13,8 +13,7 @@ module rft_stat_solve #(
     job_refresh,
     job_ctx,
     job_moments,
-    job_delta1,
-    job_delta2,
+    stat_delta,
     stat_commit_target,
     lregs_ctx_reset,
     pstore_stat_p1,
@@ -111,8 +110,7 @@ module rft_stat_solve #(
   input wire job_refresh;
   input wire [CTX_IDX_W-1:0] job_ctx;
   input wire [MOM_W-1:0] job_moments;
-  input wire [DELTA_W-1:0] job_delta1;
-  input wire [DELTA_W-1:0] job_delta2;
+  input wire [TPL*2*DELTA_W-1:0] stat_delta;
   input wire [TPL*TGT3_W-1:0] stat_commit_target;
   input wire [TPL-1:0] lregs_ctx_reset;
   input wire [PRED_W-1:0] pstore_stat_p1;
@@ -319,19 +317,15 @@ module rft_stat_solve #(
   reg signed [MEAN_W-1:0] solve_mean0_s1, solve_mean1_s1, solve_mean2_s1;
   reg signed [SQ_W-1:0] solve_sq00_s1, solve_sq01_s1, solve_sq02_s1;
   reg signed [SQ_W-1:0] solve_sq11_s1, solve_sq12_s1, solve_sq22_s1;
-  reg signed [DELTA_W-1:0] solve_delta1_s1, solve_delta2_s1;
 
   reg signed [MEAN_W-1:0] solve_m0_s2, solve_m1_s2, solve_m2_s2;
   reg signed [SQ_W-1:0] solve_sq00_s2, solve_sq01_s2, solve_sq02_s2;
   reg signed [SQ_W-1:0] solve_sq11_s2, solve_sq12_s2, solve_sq22_s2;
-  reg signed [DELTA_W-1:0] solve_delta1_s2, solve_delta2_s2;
 
   // means and second moments ride along until their stage
   reg signed [MEAN_W-1:0] solve_m0_q[3:18];
   reg signed [MEAN_W-1:0] solve_m1_q[3:18];
   reg signed [MEAN_W-1:0] solve_m2_q[3:18];
-  reg signed [DELTA_W-1:0] solve_delta1_q[3:17];
-  reg signed [DELTA_W-1:0] solve_delta2_q[3:17];
   reg signed [SQ_W-1:0] solve_sq00_s3;
   reg signed [SQ_W-1:0] solve_sq11_s3, solve_sq11_s4;
   reg signed [SQ_W-1:0] solve_sq22_s3, solve_sq22_s4, solve_sq22_s5;
@@ -540,17 +534,25 @@ module rft_stat_solve #(
   // stage 17: target terms of the context, or of the target change on a refresh
   reg signed [DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
   reg [TGT3_W-1:0] solve_tgt_s17;
+  reg [2*DELTA_W-1:0] solve_delta_s17;
   integer trk;
 
+  // The change of the target is read here, not carried from the start. Target
+  // commits are at least 1,024 cycles apart and a refresh ends 256 cycles after
+  // its commit, so the value is the one of the job's commit.
   always @* begin
-    solve_tgt_s17 = {TGT3_W{1'b0}};
+    solve_tgt_s17   = {TGT3_W{1'b0}};
+    solve_delta_s17 = {(2 * DELTA_W) {1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (solve_trk_s17 == trk[SLOT_W-1:0]) solve_tgt_s17 = stat_commit_target[trk*TGT3_W+:TGT3_W];
+      if (solve_trk_s17 == trk[SLOT_W-1:0]) begin
+        solve_tgt_s17   = stat_commit_target[trk*TGT3_W+:TGT3_W];
+        solve_delta_s17 = stat_delta[trk*2*DELTA_W+:2*DELTA_W];
+      end
     end
     if (solve_ref_s17) begin
       solve_tx0 = {DELTA_W{1'b0}};
-      solve_tx1 = solve_delta1_q[17];
-      solve_tx2 = solve_delta2_q[17];
+      solve_tx1 = solve_delta_s17[0+:DELTA_W];
+      solve_tx2 = solve_delta_s17[DELTA_W+:DELTA_W];
     end else begin
       solve_tx0 = {solve_tgt_s17[TGT_W-1], solve_tgt_s17[0+:TGT_W]};
       solve_tx1 = {solve_tgt_s17[2*TGT_W-1], solve_tgt_s17[TGT_W+:TGT_W]};
@@ -661,8 +663,6 @@ module rft_stat_solve #(
     solve_sq11_s1 <= job_moments[F_S11+:SQ_W];
     solve_sq12_s1 <= job_moments[F_S12+:SQ_W];
     solve_sq22_s1 <= job_moments[F_S22+:SQ_W];
-    solve_delta1_s1 <= job_delta1;
-    solve_delta2_s1 <= job_delta2;
 
     // stage 1
     solve_m0_s2 <= solve_mean0_s1;
@@ -674,23 +674,15 @@ module rft_stat_solve #(
     solve_sq11_s2 <= solve_sq11_s1;
     solve_sq12_s2 <= solve_sq12_s1;
     solve_sq22_s2 <= solve_sq22_s1;
-    solve_delta1_s2 <= solve_delta1_s1;
-    solve_delta2_s2 <= solve_delta2_s1;
 
     // carried values
     solve_m0_q[3] <= solve_m0_s2;
     solve_m1_q[3] <= solve_m1_s2;
     solve_m2_q[3] <= solve_m2_s2;
-    solve_delta1_q[3] <= solve_delta1_s2;
-    solve_delta2_q[3] <= solve_delta2_s2;
     for (stage = 3; stage < 18; stage = stage + 1) begin
       solve_m0_q[stage+1] <= solve_m0_q[stage];
       solve_m1_q[stage+1] <= solve_m1_q[stage];
       solve_m2_q[stage+1] <= solve_m2_q[stage];
-    end
-    for (stage = 3; stage < 17; stage = stage + 1) begin
-      solve_delta1_q[stage+1] <= solve_delta1_q[stage];
-      solve_delta2_q[stage+1] <= solve_delta2_q[stage];
     end
     solve_sq00_s3 <= solve_sq00_s2;
     solve_sq11_s3 <= solve_sq11_s2;
