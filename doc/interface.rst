@@ -458,7 +458,7 @@ Code  Event            Raised when
 12    OVERFLOW         The track's ring forced a row discard
 13    LATE_DROP        A segment arrived after its row was sent
 14    UNDERRUN         A codeword was padded because the write stream ran dry
-15    SINGULAR         A context solve was skipped
+15    SINGULAR         A context solve found a near-singular system
 ===== ================ ================================================
 
 **FE_DC**
