@@ -1,7 +1,7 @@
 // Shared solver of the statistics engine. A job enters in its track's turn
 // and writes one context of the parameter store 24 cycles later, in the same
 // slot. Jobs start 5, 5, 5 and 1 cycles apart, so stages s, s+4, s+8 and s+12
-// of different jobs never meet, and each 14x14 multiplier serves one residue
+// of different jobs never meet, and each 16x16 multiplier serves one residue
 // of the stage number modulo 4.
 module rft_stat_solve #(
     parameter integer TRACKS_PER_LANE = 4
@@ -392,7 +392,7 @@ module rft_stat_solve #(
   reg [WEIGHT_W-1:0] solve_weight_s23, solve_weight_s24;
   reg signed [TB_W-1:0] solve_tb0_s24, solve_tb1_s24;
 
-  // Shared 14x14 multipliers, one per stage residue. The selects are one-hot
+  // Shared 16x16 multipliers, one per stage residue. The selects are one-hot
   // because of the turn pattern, which the checker asserts.
   wire [3:0] solve_b0_sel = {solve_vld[16], solve_vld[12], solve_vld[8], solve_vld[4]};
   wire [2:0] solve_b1_sel = {solve_vld[13], solve_vld[9], solve_vld[5]};
