@@ -7,10 +7,17 @@ lane/rft_fe.v
 lane/rft_frm.v
 lane/rft_itr.v
 lane/rft_itr_farrow.v
+lane/rft_itr_loop.v
 lane/rft_itr_nco.v
 lane/rft_lane.v
 lane/rft_lregs.v
+lane/rft_lregs_count.v
 lane/rft_lregs_track.v
+lane/rft_ppp.v
+lane/rft_ppp_corr.v
+lane/rft_ppp_energy.v
+lane/rft_pqual.v
+lane/rft_pqual_recip.v
 lane/rft_segbuf.v
 lane/rft_sova.v
 lane/rft_sova_acs.v

@@ -64,10 +64,14 @@ module rft_lane #(
     input wire [ 1:0] out_event_track
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
+  `include "rft_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
+  localparam [EVT_W-1:0] PPP_PARITY_MASK = 1 << EVT_PARITY_FAIL;
 
   // per-track register images
   wire [   TPL*REG_W-1:0] lregs_trk_ctrl;
@@ -136,6 +140,13 @@ module rft_lane #(
   wire [STAT_WEIGHT_W-1:0] pstore_stat_weight;
   wire [         TB_W-1:0] pstore_stat_tb0;
   wire [         TB_W-1:0] pstore_stat_tb1;
+  // preamble qualifier words read by the gain loop
+  wire [          TPL-1:0] pqual_search;
+  wire [          TPL-1:0] pqual_gain_load;
+  wire [  TPL*FGAIN_W-1:0] pqual_gain;
+  wire                     pqual_gerr_valid;
+  wire [       SLOT_W-1:0] pqual_gerr_track;
+  wire [       GERR_W-1:0] pqual_gerr;
 
   // unit register bus
   wire                     lregs_ureg_req;
@@ -164,6 +175,15 @@ module rft_lane #(
   wire [       SLOT_W-1:0] agc_track;
   wire [          X_W-1:0] agc_sample;
   wire [       FLAG_W-1:0] agc_flags;
+
+  // preamble qualifier
+  wire                     pqual_terr_valid;
+  wire [       SLOT_W-1:0] pqual_terr_track;
+  wire [       TERR_W-1:0] pqual_terr;
+  wire                     pqual_terr_freeze;
+  wire [          TPL-1:0] pqual_step_valid;
+  wire [        ADJ_W-1:0] pqual_step;
+  wire [          TPL-1:0] pqual_pre_mark;
 
   // timing recovery
   wire                     itr_valid;
@@ -210,17 +230,28 @@ module rft_lane #(
   wire [        PAR_W-1:0] frm_parity;
   wire [        EVT_W-1:0] frm_event;
   wire [       SLOT_W-1:0] frm_event_track;
+  wire [        EVT_W-1:0] lregs_frm_event;
   wire [    TPL*REG_W-1:0] frm_status;
 
-  // framing word for the statistics engine, idle until framing drives it
+  // post-processor
+  wire                     ppp_valid;
+  wire [       SLOT_W-1:0] ppp_track;
+  wire                     ppp_bit;
+  wire [        REL_W-1:0] ppp_rel;
+  wire [       FLAG_W-1:0] ppp_flags;
+  wire [     CW_BIT_W-1:0] ppp_bitpos;
+  wire [        ROW_W-1:0] ppp_row;
+  wire [              2:0] ppp_seg_flags;
+  wire [        PAR_W-1:0] ppp_parity;
+  wire [          TPL-1:0] ppp_active;
+
+  // training burst for the statistics engine
+  wire                     frm_dec_valid;
   wire [          Y_W-1:0] frm_y;
+  wire [          TPL-1:0] frm_in_sector;
   wire                     frm_train;
   wire                     frm_train_bit;
   wire                     frm_hold;
-  assign frm_y = {Y_W{1'b0}};
-  assign frm_train = 1'b0;
-  assign frm_train_bit = 1'b0;
-  assign frm_hold = 1'b0;
 
   rft_lregs #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE),
@@ -282,7 +313,7 @@ module rft_lane #(
       .fe_dropout_active(fe_dropout_active),
       .itr_event(itr_event),
       .itr_event_track(itr_event_track),
-      .frm_event(frm_event),
+      .frm_event(lregs_frm_event),
       .frm_event_track(frm_event_track),
       .frm_status(frm_status),
       .out_event(out_event),
@@ -338,14 +369,6 @@ module rft_lane #(
       .stat_event_track(stat_event_track)
   );
 
-  // Producers not built in this lane yet drive their stated idle values.
-  assign ppp_event = {EVT_W{1'b0}};
-  assign ppp_event_track = {SLOT_W{1'b0}};
-  assign pqual_acq = {TPL{1'b0}};
-  assign pqual_lock = {TPL{1'b0}};
-  assign itr_freq_state = {(TPL * PERIOD_W) {1'b0}};
-  assign agc_gain_state = {(TPL * REG_W) {1'b0}};
-
   rft_wfmt #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
   ) u_wfmt (
@@ -385,6 +408,7 @@ module rft_lane #(
       .lregs_fe_asym(lregs_fe_asym),
       .lregs_fe_ta(lregs_fe_ta),
       .lregs_fe_dropout(lregs_fe_dropout),
+      .lregs_agc_loop(lregs_agc_loop),
       .fe_valid(fe_valid),
       .fe_track(fe_track),
       .fe_sample(fe_sample),
@@ -406,13 +430,28 @@ module rft_lane #(
       .fe_sample(fe_sample),
       .fe_flags(fe_flags),
       .fe_ofs_code(fe_ofs_code),
+      .fe_event(fe_event),
+      .fe_dropout_active(fe_dropout_active),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_agc_cfg(lregs_agc_cfg),
       .lregs_agc_loop(lregs_agc_loop),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_gain_load(pqual_gain_load),
+      .pqual_gain(pqual_gain),
+      .pqual_gerr_valid(pqual_gerr_valid),
+      .pqual_gerr_track(pqual_gerr_track),
+      .pqual_gerr(pqual_gerr),
       .agc_valid(agc_valid),
       .agc_track(agc_track),
       .agc_sample(agc_sample),
       .agc_flags(agc_flags),
+      .agc_gain_state(agc_gain_state),
       .afe_valid(afe_valid),
       .afe_track(afe_track),
       .afe_vga(afe_vga),
@@ -436,12 +475,58 @@ module rft_lane #(
       .lregs_phase_load(lregs_phase_load),
       .lregs_phase_step_valid(lregs_phase_step_valid),
       .lregs_phase_step(lregs_phase_step),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_terr_valid(pqual_terr_valid),
+      .pqual_terr_track(pqual_terr_track),
+      .pqual_terr(pqual_terr),
+      .pqual_terr_freeze(pqual_terr_freeze),
+      .pqual_step_valid(pqual_step_valid),
+      .pqual_step(pqual_step),
+      .pqual_pre_mark(pqual_pre_mark),
       .itr_valid(itr_valid),
       .itr_track(itr_track),
       .itr_sample(itr_sample),
       .itr_flags(itr_flags),
       .itr_event(itr_event),
-      .itr_event_track(itr_event_track)
+      .itr_event_track(itr_event_track),
+      .itr_freq_state(itr_freq_state)
+  );
+
+  rft_pqual #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_pqual (
+      .clk(clk),
+      .rst_n(rst_n),
+      .itr_valid(itr_valid),
+      .itr_track(itr_track),
+      .itr_sample(itr_sample),
+      .itr_flags(itr_flags),
+      .itr_freq_state(itr_freq_state),
+      .agc_gain_state(agc_gain_state),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_sector_arm(lregs_sector_arm),
+      .pqual_search(pqual_search),
+      .pqual_acq(pqual_acq),
+      .pqual_lock(pqual_lock),
+      .pqual_gain_load(pqual_gain_load),
+      .pqual_gain(pqual_gain),
+      .pqual_gerr_valid(pqual_gerr_valid),
+      .pqual_gerr_track(pqual_gerr_track),
+      .pqual_gerr(pqual_gerr),
+      .pqual_terr_valid(pqual_terr_valid),
+      .pqual_terr_track(pqual_terr_track),
+      .pqual_terr(pqual_terr),
+      .pqual_terr_freeze(pqual_terr_freeze),
+      .pqual_step_valid(pqual_step_valid),
+      .pqual_step(pqual_step),
+      .pqual_pre_mark(pqual_pre_mark)
   );
 
   rft_eq #(
@@ -556,6 +641,11 @@ module rft_lane #(
       .lregs_sector_cfg(lregs_sector_cfg),
       .lregs_sector_cfg2(lregs_sector_cfg2),
       .lregs_sector_arm(lregs_sector_arm),
+      .frm_dec_valid(frm_dec_valid),
+      .frm_y(frm_y),
+      .frm_train(frm_train),
+      .frm_train_bit(frm_train_bit),
+      .frm_hold(frm_hold),
       .frm_valid(frm_valid),
       .frm_track(frm_track),
       .frm_bit(frm_bit),
@@ -567,10 +657,52 @@ module rft_lane #(
       .frm_parity(frm_parity),
       .frm_pos(frm_pos),
       .frm_pos_found(frm_pos_found),
-      .frm_active(frm_active),
+      .frm_active(frm_in_sector),
       .frm_event(frm_event),
       .frm_event_track(frm_event_track),
       .frm_status(frm_status)
+  );
+
+  // A held codeword keeps its track in the rows. The post-processor's events
+  // leave in the slot of the framing events, so the two share one port, and
+  // with the unit enabled its PARITY_FAIL replaces the one of framing.
+  assign frm_active = frm_in_sector | ppp_active;
+
+  // With the post-processor on, it raises PARITY_FAIL after its own check.
+  assign lregs_frm_event = ppp_cfg[F_PPP_ENABLE] ? frm_event & ~PPP_PARITY_MASK : frm_event;
+
+  rft_ppp #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_ppp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frm_dec_valid(frm_dec_valid),
+      .frm_valid(frm_valid),
+      .frm_track(frm_track),
+      .frm_bit(frm_bit),
+      .frm_y(frm_y),
+      .frm_rel(frm_rel),
+      .frm_flags(frm_flags),
+      .frm_bitpos(frm_bitpos),
+      .frm_row(frm_row),
+      .frm_seg_flags(frm_seg_flags),
+      .frm_parity(frm_parity),
+      .stat_target(stat_target),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .ppp_cfg(ppp_cfg),
+      .ppp_event_list(ppp_event_list),
+      .ppp_valid(ppp_valid),
+      .ppp_track(ppp_track),
+      .ppp_bit(ppp_bit),
+      .ppp_rel(ppp_rel),
+      .ppp_flags(ppp_flags),
+      .ppp_bitpos(ppp_bitpos),
+      .ppp_row(ppp_row),
+      .ppp_seg_flags(ppp_seg_flags),
+      .ppp_parity(ppp_parity),
+      .ppp_active(ppp_active),
+      .ppp_event(ppp_event),
+      .ppp_event_track(ppp_event_track)
   );
 
   rft_segbuf #(
@@ -578,15 +710,15 @@ module rft_lane #(
   ) u_segbuf (
       .clk(clk),
       .rst_n(rst_n),
-      .frm_valid(frm_valid),
-      .frm_track(frm_track),
-      .frm_bit(frm_bit),
-      .frm_rel(frm_rel),
-      .frm_flags(frm_flags),
-      .frm_bitpos(frm_bitpos),
-      .frm_row(frm_row),
-      .frm_seg_flags(frm_seg_flags),
-      .frm_parity(frm_parity),
+      .ppp_valid(ppp_valid),
+      .ppp_track(ppp_track),
+      .ppp_bit(ppp_bit),
+      .ppp_rel(ppp_rel),
+      .ppp_flags(ppp_flags),
+      .ppp_bitpos(ppp_bitpos),
+      .ppp_row(ppp_row),
+      .ppp_seg_flags(ppp_seg_flags),
+      .ppp_parity(ppp_parity),
       .seg_rd_req(seg_rd_req),
       .seg_rd_track(seg_rd_track),
       .seg_rd_beat(seg_rd_beat),

@@ -44,7 +44,7 @@ module rft_stat_solve #(
   localparam integer CTX_IDX_W = 4;
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
   localparam integer TGT3_W = 3 * TGT_W;
-  localparam integer DELTA_W = TGT_W + 1;
+  localparam integer TGT_DELTA_W = TGT_W + 1;
 
   // moments word
   localparam integer MEAN_W = 16;
@@ -110,7 +110,7 @@ module rft_stat_solve #(
   input wire job_refresh;
   input wire [CTX_IDX_W-1:0] job_ctx;
   input wire [MOM_W-1:0] job_moments;
-  input wire [TPL*2*DELTA_W-1:0] stat_delta;
+  input wire [TPL*2*TGT_DELTA_W-1:0] stat_delta;
   input wire [TPL*TGT3_W-1:0] stat_commit_target;
   input wire [TPL-1:0] lregs_ctx_reset;
   input wire [PRED_W-1:0] pstore_stat_p1;
@@ -373,7 +373,7 @@ module rft_stat_solve #(
   reg signed [TAPHI_W-1:0] solve_tap2hi_s18;
   reg signed [SPROD_W-1:0] solve_u1_s18, solve_u1_s19, solve_u2_s19;
   reg signed [SVAL_W-1:0] solve_sa_s18, solve_sb_s18, solve_sc_s18;
-  reg signed [DELTA_W-1:0] solve_sd_s18;
+  reg signed [TGT_DELTA_W-1:0] solve_sd_s18;
   reg signed [SMALL_W-1:0] solve_x1_s19;
   reg signed [SMALL_W-1:0] solve_x2_s19, solve_x2_s20;
   reg signed [SMALL_W-1:0] solve_x3_s19, solve_x3_s20, solve_x3_s21, solve_x3_s22;
@@ -532,9 +532,9 @@ module rft_stat_solve #(
   );
 
   // stage 17: target terms of the context, or of the target change on a refresh
-  reg signed [DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
+  reg signed [TGT_DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
   reg [TGT3_W-1:0] solve_tgt_s17;
-  reg [2*DELTA_W-1:0] solve_delta_s17;
+  reg [2*TGT_DELTA_W-1:0] solve_delta_s17;
   integer trk;
 
   // The change of the target is read here, not carried from the start. Target
@@ -542,17 +542,17 @@ module rft_stat_solve #(
   // its commit, so the value is the one of the job's commit.
   always @* begin
     solve_tgt_s17   = {TGT3_W{1'b0}};
-    solve_delta_s17 = {(2 * DELTA_W) {1'b0}};
+    solve_delta_s17 = {(2 * TGT_DELTA_W) {1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (solve_trk_s17 == trk[SLOT_W-1:0]) begin
         solve_tgt_s17   = stat_commit_target[trk*TGT3_W+:TGT3_W];
-        solve_delta_s17 = stat_delta[trk*2*DELTA_W+:2*DELTA_W];
+        solve_delta_s17 = stat_delta[trk*2*TGT_DELTA_W+:2*TGT_DELTA_W];
       end
     end
     if (solve_ref_s17) begin
-      solve_tx0 = {DELTA_W{1'b0}};
-      solve_tx1 = solve_delta_s17[0+:DELTA_W];
-      solve_tx2 = solve_delta_s17[DELTA_W+:DELTA_W];
+      solve_tx0 = {TGT_DELTA_W{1'b0}};
+      solve_tx1 = solve_delta_s17[0+:TGT_DELTA_W];
+      solve_tx2 = solve_delta_s17[TGT_DELTA_W+:TGT_DELTA_W];
     end else begin
       solve_tx0 = {solve_tgt_s17[TGT_W-1], solve_tgt_s17[0+:TGT_W]};
       solve_tx1 = {solve_tgt_s17[2*TGT_W-1], solve_tgt_s17[TGT_W+:TGT_W]};
@@ -562,10 +562,10 @@ module rft_stat_solve #(
 
   function signed [SVAL_W-1:0] signed_term;
     input bit_value;
-    input signed [DELTA_W-1:0] value;
+    input signed [TGT_DELTA_W-1:0] value;
     begin
-      signed_term = bit_value ? {{(SVAL_W - DELTA_W) {value[DELTA_W-1]}}, value} :
-          -{{(SVAL_W - DELTA_W) {value[DELTA_W-1]}}, value};
+      signed_term = bit_value ? {{(SVAL_W - TGT_DELTA_W) {value[TGT_DELTA_W-1]}}, value} :
+          -{{(SVAL_W - TGT_DELTA_W) {value[TGT_DELTA_W-1]}}, value};
     end
   endfunction
 
@@ -612,7 +612,7 @@ module rft_stat_solve #(
     {(SMALL_W - SVAL_W - 6) {solve_sc_s18[SVAL_W-1]}}, solve_sc_s18, 6'd0
   };
   wire signed [SMALL_W-1:0] solve_sd64 = {
-    {(SMALL_W - DELTA_W - 6) {solve_sd_s18[DELTA_W-1]}}, solve_sd_s18, 6'd0
+    {(SMALL_W - TGT_DELTA_W - 6) {solve_sd_s18[TGT_DELTA_W-1]}}, solve_sd_s18, 6'd0
   };
   wire signed [SMALL_W-1:0] solve_x0 = solve_sa64 + (solve_ref_s18 ? {SMALL_W{1'b0}} : solve_m0_wide);
 

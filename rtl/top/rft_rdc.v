@@ -153,6 +153,7 @@ module rft_rdc #(
   );
 
   genvar lane;
+
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
       rft_lane #(

@@ -18,6 +18,8 @@ module tb_stat;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  int   cycle;
+  logic running;
 
   always #1 clk = ~clk;
 
@@ -326,8 +328,6 @@ module tb_stat;
 
   // Word layout: valid 0, track 2:1, bit 3, freeze 4, train 5, train bit 6,
   // hold 7, y 15:8.
-  int   cycle;
-  logic running;
 
   always @(posedge clk) begin
     if (running) begin
