@@ -215,9 +215,9 @@ TRK_CTRL.SECTOR_ARM Pulse in cycle S + 2             The framing unit restarts t
 =================== ================================ ==========================================
 
 S is the cycle of the setup phase of the TRK_CTRL write. None of the track
-resets changes a register, a counter, a status bit or another track. A
-register access to the track is served normally while any of them is in
-effect.
+resets changes another register, a counter, an interrupt status bit or
+another track. A register access to the track is served normally while any
+of them is in effect.
 
 Block reset
 ~~~~~~~~~~~
