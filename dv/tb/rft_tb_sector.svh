@@ -13,6 +13,7 @@ class rft_tb_sector;
   int        resync_len;
   int        postamble_len;
   int        odd_parity_row;
+  bit [31:0] resync_flips;
 
   // content
   bit        bits           [$];
@@ -35,6 +36,7 @@ class rft_tb_sector;
     resync_len = 32;
     postamble_len = 160;
     odd_parity_row = -1;
+    resync_flips = 0;
   endfunction
 
   // training burst, a maximal-length x^7 + x^6 + 1 sequence from all ones
@@ -71,6 +73,7 @@ class rft_tb_sector;
         resync_start.push_back(bits.size());
         resync_row.push_back(row);
         push_mark(resync_pattern, resync_len);
+        if (resync_flips[resync_start.size()-1]) corrupt(resync_start[$], resync_len);
       end
       word = {rng.next64()};
       word[63] = ^word[62:0] ^ (row == odd_parity_row);
@@ -80,6 +83,12 @@ class rft_tb_sector;
     end
 
     for (int i = 0; i < postamble_len; i++) bits.push_back(preamble_word[3-i%4]);
+  endfunction
+
+  // Every fourth bit of a mark inverted, which puts it beyond the search
+  // tolerances of the tests
+  function void corrupt(int start, int length);
+    for (int i = 0; i < length; i += 4) bits[start+i] = !bits[start+i];
   endfunction
 
   // bit position of codeword bit within the sector

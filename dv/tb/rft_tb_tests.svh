@@ -31,6 +31,7 @@ int dropout_count[NT];
 int loss_count[NT];
 int odd_parity_row[NT];
 bit corrupt_sync[NT];
+bit [31:0] resync_flips[NT];
 bit run_watch[NT];
 bit run_seen[NT];
 int run_frame[NT];
@@ -122,6 +123,7 @@ function automatic void clear_plan();
     loss_count[g] = 4;
     odd_parity_row[g] = -1;
     corrupt_sync[g] = 1'b0;
+    resync_flips[g] = 0;
   end
   for (int g = 0; g < 32; g++) decision_log[g].delete();
 endfunction
@@ -278,6 +280,7 @@ task automatic place_sector(int g, int grid_cell);
   sector[g].resync_pattern = ResyncPattern;
   sector[g].resync_len = ResyncLen;
   sector[g].odd_parity_row = odd_parity_row[g];
+  sector[g].resync_flips = resync_flips[g];
   sector[g].build(payload);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
@@ -1110,7 +1113,11 @@ task automatic run_test();
     "reset": test_reset();
     "throughput": test_throughput();
     "overflow": test_overflow();
-    default: fail($sformatf("unknown test %s", test_name));
+    default: begin
+      bit known;
+      run_data_test(known);
+      if (!known) fail($sformatf("unknown test %s", test_name));
+    end
   endcase
   finish_test();
 endtask
