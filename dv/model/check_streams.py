@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from rftmodel import dumps, frm, out, regmap  # noqa: E402
 from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
 
-STREAMS = ("fe", "itr", "eq", "bmu", "dec")
+STREAMS = ("fe", "itr", "eq", "bmu", "dec", "ppp")
 SHOWN = 5
 
 
@@ -28,6 +28,10 @@ def expected_rows(stretches, name, last_cycle):
     elif name == "dec":
         rows = [(word.cycle, word.slot, *word.value, word.flags)
                 for word in streams.sova if word.valid]
+    elif name == "ppp":
+        rows = sorted((cycle, slot, word.bit, word.rel, word.flags, word.bitpos, word.row,
+                       word.seg_flags, word.parity)
+                      for slot, words in (streams.ppp or {}).items() for cycle, word in words)
     else:
         words = {"fe": streams.fe, "itr": streams.itr, "eq": streams.eq}[name]
         rows = [(word.cycle, word.slot, word.value, word.flags) for word in words if word.valid]
@@ -47,6 +51,8 @@ def expected_events(stretches, last_cycle):
         rows.extend((cycle, "itr", slot, EVT_SLIP) for cycle, slot in streams.itr_slips)
         for slot, events in streams.frm_events.items():
             rows.extend((cycle, "frm", slot, code) for cycle, code in events)
+        for slot, events in (streams.ppp_events or {}).items():
+            rows.extend((cycle, "ppp", slot, code) for cycle, code in events)
     return sorted(row for row in rows if row[0] <= last_cycle)
 
 
@@ -74,6 +80,8 @@ def read_stream(path, name):
         return dumps.read_bmu(path)
     if name == "dec":
         return dumps.read_dec(path)
+    if name == "ppp":
+        return dumps.read_ppp(path)
     return dumps.read_words(path)
 
 
@@ -234,19 +242,24 @@ def main():
         if not adc:
             problems.append(f"adc_l{lane}.txt: empty")
             continue
+        # a test that dumps the post-processor's words runs the lane with it
+        post = "ppp" in present or "ppp" in expect
         streams = run_lane_epochs(adc, writes, (lanes, tracks_per_lane, fir_taps), lane,
-                                  resets, timing, args.slot_phase)
+                                  resets, timing, args.slot_phase, post)
         for slot in range(tracks_per_lane):
             model_segments[lane * tracks_per_lane + slot] = [
-                item for stretch in streams for item in frm.segments(stretch.frm[slot])]
+                item for stretch in streams for item in frm.segments(stretch.segment_words[slot])]
         # The monitors stop one edge before the ADC log does, so the lane's
         # streams are compared up to the last cycle that any of them reached.
         last_cycle = min(adc[-1][0], max((rows[-1][0] for rows in seen.values() if rows),
                                          default=adc[-1][0]))
         events_path = os.path.join(args.dir, f"events_l{lane}.txt")
+        ppp_events_path = os.path.join(args.dir, f"ppp_events_l{lane}.txt")
         if os.path.exists(events_path) or "events" in expect:
             try:
                 seen_events = dumps.read_events(events_path)
+                if post:
+                    seen_events += dumps.read_events(ppp_events_path)
             except dumps.DumpError as error:
                 problems.append(str(error))
             else:

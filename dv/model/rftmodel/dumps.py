@@ -81,6 +81,11 @@ def read_dec(path):
     return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
 
 
+def read_ppp(path):
+    """ppp dump: list of (cycle, track, bit, rel, flags, bitpos, row, seg_flags, parity)."""
+    return [tuple(_ints(path, number, text, 9)) for number, text in _lines(path)]
+
+
 def read_out(path):
     """out dump: list of (cycle, tdata, tuser, tlast)."""
     rows = []
@@ -95,7 +100,7 @@ def read_out(path):
     return rows
 
 
-EVENT_UNITS = ("fe", "itr", "frm")
+EVENT_UNITS = ("fe", "itr", "frm", "ppp", "wfmt")
 
 
 def read_events(path):

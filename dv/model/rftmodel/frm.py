@@ -289,10 +289,12 @@ class Framing:
     events as (cycle, code).
     """
 
-    def __init__(self, tracks_per_lane, track_regs, arm_cycles):
+    def __init__(self, tracks_per_lane, track_regs, arm_cycles, parity_events=True):
         self.tracks_per_lane = tracks_per_lane
         self.track_regs = track_regs
         self.arm_cycles = arm_cycles
+        self.parity_events = parity_events
+        self.decisions = {}
 
     def run(self, sova_words):
         tracks = {slot: FramingTrack() for slot in range(self.tracks_per_lane)}
@@ -300,6 +302,8 @@ class Framing:
         enabled_before = {slot: False for slot in range(self.tracks_per_lane)}
         words = {slot: [] for slot in range(self.tracks_per_lane)}
         events = {slot: [] for slot in range(self.tracks_per_lane)}
+        # every decision that leaves with a framing word, for the post-processor
+        self.decisions = {slot: [] for slot in range(self.tracks_per_lane)}
         for word in sova_words:
             slot = word.slot
             if slot >= self.tracks_per_lane:
@@ -315,6 +319,7 @@ class Framing:
             if not enabled:
                 tracks[slot].idle()
                 enabled_before[slot] = False
+                self.decisions[slot].append((out_cycle, None, None, None))
                 continue
             if armed or not enabled_before[slot]:
                 tracks[slot].arm()
@@ -326,6 +331,11 @@ class Framing:
                 decision = (bit, rel, word.flags)
             found, raised = tracks[slot].slot(
                 decision, lambda offset, at=word.cycle: regs.value(offset, at))
+            if not self.parity_events:
+                raised = [code for code in raised if code != EVT_PARITY_FAIL]
+            if word.valid:
+                self.decisions[slot].append((out_cycle, word.value[0], word.value[2],
+                                             found[0] if found else None))
             words[slot].extend((out_cycle, item) for item in found)
             events[slot].extend((out_cycle, code) for code in raised)
         return words, events

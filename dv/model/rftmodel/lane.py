@@ -13,6 +13,7 @@ from .eq import Equalizer
 from .fe import FrontEnd
 from .frm import Framing
 from .itr import TimingRecovery
+from .ppp import PostProcessor
 from .sova import Detector
 
 
@@ -89,10 +90,18 @@ class LaneStreams:
     frm: dict
     frm_events: dict
     itr_slips: list = field(default_factory=list)
+    # post-processor output, the words that the segment buffer takes
+    ppp: dict = None
+    ppp_events: dict = None
+
+    @property
+    def segment_words(self):
+        return self.ppp if self.ppp is not None else self.frm
 
 
-def run_lane(adc, replay, lane, timing=None, slot_phase=0):
-    """Run one lane. adc is the lane's dump rows (cycle, sample, frame)."""
+def run_lane(adc, replay, lane, timing=None, slot_phase=0, post=False):
+    """Run one lane. adc is the lane's dump rows (cycle, sample, frame).
+    post puts the post-processor between framing and the segments."""
     timing = timing or RegisterTiming()
     tracks_per_lane = replay.tracks_per_lane
 
@@ -113,15 +122,24 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0):
         tracks_per_lane, image,
         lambda slot: detector_commits(replay.track(lane, slot), timing),
         lambda slot: context_resets(replay.track(lane, slot), timing)).run(eq_words)
-    framing, framing_events = Framing(
+    framing_unit = Framing(
         tracks_per_lane, image,
         lambda slot: [cycle + timing.command for cycle, _ in
-                      replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)]).run(sova)
-    return LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
-                       framing, framing_events, timing_recovery.slips)
+                      replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)],
+        parity_events=not post)
+    framing, framing_events = framing_unit.run(sova)
+    streams = LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
+                          framing, framing_events, timing_recovery.slips)
+    if post:
+        streams.ppp, streams.ppp_events = PostProcessor(
+            tracks_per_lane, image,
+            lambda offset, cycle: replay.global_value(offset, cycle - timing.image)).run(
+                framing_unit.decisions)
+    return streams
 
 
-def run_lane_epochs(adc, writes, params, lane, resets=(), timing=None, slot_phase=0):
+def run_lane_epochs(adc, writes, params, lane, resets=(), timing=None, slot_phase=0,
+                    post=False):
     """Run one lane across block resets.
 
     resets lists (assert cycle, first cycle out of reset) of the resets after
@@ -146,7 +164,7 @@ def run_lane_epochs(adc, writes, params, lane, resets=(), timing=None, slot_phas
         replay = RegisterReplay(*params, [write for write in writes
                                           if write[0] >= begin and (end is None or write[0] < end)])
         phase = (slot_phase - begin) % 4
-        streams = run_lane(rows, replay, lane, timing, phase)
+        streams = run_lane(rows, replay, lane, timing, phase, post)
         if end is not None:
             streams = _cut(streams, end)
         stretches.append(streams)
@@ -170,4 +188,8 @@ def _cut(streams, end):
         keep(streams.acs, tuple_cycle), keep(streams.sova, word_cycle),
         {slot: keep(words, tuple_cycle) for slot, words in streams.frm.items()},
         {slot: keep(events, tuple_cycle) for slot, events in streams.frm_events.items()},
-        keep(streams.itr_slips, tuple_cycle))
+        keep(streams.itr_slips, tuple_cycle),
+        None if streams.ppp is None else
+        {slot: keep(words, tuple_cycle) for slot, words in streams.ppp.items()},
+        None if streams.ppp_events is None else
+        {slot: keep(events, tuple_cycle) for slot, events in streams.ppp_events.items()})

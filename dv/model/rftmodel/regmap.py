@@ -201,6 +201,7 @@ class RegisterReplay:
         self.tracks = {(lane, slot): TrackRegisters(fir_taps)
                        for lane in range(num_lanes) for slot in range(tracks_per_lane)}
         self.global_writes = []
+        self._global_history = {}
         self.refused = []
         for cycle, addr, data in writes:
             self.write(cycle, addr, data)
@@ -219,6 +220,9 @@ class RegisterReplay:
                 return False
             if offset not in GLOBAL_READ_ONLY:
                 self.global_writes.append((cycle, offset, data))
+                cycles, values = self._global_history.setdefault(offset, ([], []))
+                cycles.append(cycle)
+                values.append(data)
             return True
         if block >= self.num_lanes:
             self.refused.append((cycle, addr, data, "no such lane"))
@@ -239,3 +243,9 @@ class RegisterReplay:
 
     def track(self, lane, slot):
         return self.tracks[(lane, slot)]
+
+    def global_value(self, offset, cycle):
+        """Value of a writable global register as the units see it in a cycle."""
+        cycles, values = self._global_history.get(offset, ([], []))
+        index = bisect_right(cycles, cycle)
+        return values[index - 1] if index else GLOBAL_RESET.get(offset, 0)
