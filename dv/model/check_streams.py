@@ -8,7 +8,7 @@ from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from rftmodel import dumps, frm, out, regmap  # noqa: E402
+from rftmodel import dumps, frm, out, regmap, wfmt  # noqa: E402
 from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
 
 STREAMS = ("fe", "itr", "eq", "bmu", "dec", "ppp")
@@ -177,6 +177,55 @@ def compare_output(beats, model_segments, resets, settle):
     return compared, sent_all, cut, problems
 
 
+def compare_writer(lane, wr_rows, wb_rows, writes, params, resets, last_cycle):
+    """Writer bus, gates and TREADY of one lane against the write formatter
+    model, one stretch between resets at a time. Returns (cells compared,
+    underruns predicted, problems)."""
+    problems = []
+    compared = 0
+    underruns = 0
+    tracks_per_lane = params[1]
+    for begin, end in reset_epochs(resets):
+        start = 0 if begin is None else begin
+        stop = last_cycle if end is None else end - 1
+
+        def inside(row, start=start, stop=stop):
+            return start <= row[0] <= stop
+
+        replay = regmap.RegisterReplay(*params, [write for write in writes if inside(write)])
+        writer = wfmt.Writer(
+            tracks_per_lane, lambda slot, replay=replay: replay.track(lane, slot),
+            lambda slot, replay=replay: [cycle for cycle, _ in replay.track(
+                lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)], start)
+        results = writer.run(
+            lambda slot: [row[:1] + row[2:] for row in wr_rows if row[1] == slot and inside(row)],
+            start, stop)
+        for slot in range(tracks_per_lane):
+            strobes, gates, events, ready = results[slot]
+            underruns += len(events)
+            seen = [(row[0], row[3], row[4]) for row in wb_rows
+                    if row[1] == slot and row[2] and inside(row)]
+            edges = []
+            gate = 0
+            for row in wb_rows:
+                if row[1] == slot and inside(row) and row[5] != gate:
+                    gate = row[5]
+                    edges.append((row[0], gate))
+            seen_ready = [row[0] for row in wr_rows if row[1] == slot and row[3] and inside(row)]
+            for name, want, have in (("strobes", strobes, seen), ("gate", gates, edges),
+                                     ("TREADY", ready, seen_ready)):
+                compared += min(len(want), len(have))
+                first = next((index for index, pair in enumerate(zip(want, have))
+                              if pair[0] != pair[1]), None)
+                if first is not None:
+                    problems.append(f"writer {name} lane {lane} slot {slot} item {first}: "
+                                    f"expected {want[first]}, seen {have[first]}")
+                elif len(want) != len(have):
+                    problems.append(f"writer {name} lane {lane} slot {slot}: expected "
+                                    f"{len(want)}, seen {len(have)}")
+    return compared, underruns, problems
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
@@ -202,7 +251,7 @@ def main():
 
     expect = [name for name in args.expect.split(",") if name]
     for name in expect:
-        if name not in STREAMS + ("out", "events"):
+        if name not in STREAMS + ("out", "events", "wb"):
             print(f"CHECK FAILED: unknown stream {name}")
             return 1
     try:
@@ -269,6 +318,23 @@ def main():
                 summary.append(f"events lane {lane}: {compared} expected, "
                                f"{len(seen_events)} seen")
                 problems.extend(found)
+        wr_path = os.path.join(args.dir, f"wr_l{lane}.txt")
+        wb_path = os.path.join(args.dir, f"wb_l{lane}.txt")
+        if os.path.exists(wr_path) or os.path.exists(wb_path) or "wb" in expect:
+            try:
+                wr_rows = dumps.read_wr(wr_path)
+                wb_rows = dumps.read_wb(wb_path)
+            except dumps.DumpError as error:
+                problems.append(str(error))
+            else:
+                compared, underruns, found = compare_writer(
+                    lane, wr_rows, wb_rows, writes, (lanes, tracks_per_lane, fir_taps), resets,
+                    adc[-1][0])
+                summary.append(f"writer lane {lane}: {compared} items compared, "
+                               f"{underruns} underruns predicted")
+                problems.extend(found)
+                if not compared:
+                    problems.append(f"writer lane {lane}: nothing was written, nothing checked")
         for name in present:
             expected = expected_rows(streams, name, last_cycle)
             compared, found = compare(name, lane, expected, seen[name], tracks_per_lane,

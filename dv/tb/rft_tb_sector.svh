@@ -14,6 +14,7 @@ class rft_tb_sector;
   int        postamble_len;
   int        odd_parity_row;
   bit [31:0] resync_flips;
+  bit [62:0] given          [$];
 
   // content
   bit        bits           [$];
@@ -75,7 +76,7 @@ class rft_tb_sector;
         push_mark(resync_pattern, resync_len);
         if (resync_flips[resync_start.size()-1]) corrupt(resync_start[$], resync_len);
       end
-      word = {rng.next64()};
+      word = (row < given.size()) ? {1'b0, given[row]} : {rng.next64()};
       word[63] = ^word[62:0] ^ (row == odd_parity_row);
       words.push_back(word);
       word_start.push_back(bits.size());
@@ -89,6 +90,20 @@ class rft_tb_sector;
   // tolerances of the tests
   function void corrupt(int start, int length);
     for (int i = 0; i < length; i += 4) bits[start+i] = !bits[start+i];
+  endfunction
+
+  // Payloads of a write stream, read least significant bit first, 63 bits
+  // to a codeword. A stream that ends early leaves zeros.
+  function void give_stream(byte unsigned data[$]);
+    given.delete();
+    for (int row = 0; row < codewords; row++) begin
+      bit [62:0] payload = 0;
+      for (int i = 0; i < 63; i++) begin
+        int index = 63 * row + i;
+        if (index / 8 < data.size()) payload[i] = data[index/8][index%8];
+      end
+      given.push_back(payload);
+    end
   endfunction
 
   // bit position of codeword bit within the sector

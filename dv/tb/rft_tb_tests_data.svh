@@ -9,6 +9,9 @@ task automatic run_data_test(output bit known);
     "ctx_reset": test_ctx_reset();
     "late_drop": test_late_drop();
     "count_saturate": test_count_saturate();
+    "write_loopback": test_write_loopback();
+    "write_underrun": test_write_underrun();
+    "write_reset": test_write_reset();
     default: known = 1'b0;
   endcase
 endtask
@@ -351,4 +354,328 @@ task automatic test_count_saturate();
   enabled_now[g] = 1'b0;
   chan[g].dc = 0.0;
   check_irq_per_event(g);
+endtask
+
+// Write path. The writer uses the read tests' layout: a 64-bit preamble,
+// the sync mark, the training burst, the codewords with resync marks and a
+// 160-bit postamble.
+localparam int WritePreLen = 16;
+localparam int WritePostLen = 40;
+
+logic [11:0] precomp_table[NT];
+byte unsigned write_data[NT][$];
+rft_tb_sector write_expect[NT];
+
+function automatic logic [31:0] wr_cfg_value(int g);
+  return {2'b0, 6'(WritePostLen), 8'(WritePreLen), 4'h0, precomp_table[g]};
+endfunction
+
+// Precompensation code of cell n from the NRZ bits, written here from the
+// interface table independently of the model
+function automatic bit [2:0] precomp_of(bit bits[$], int n, logic [11:0] table_bits);
+  bit x_before2 = (n >= 2) ? bits[n-2] : 1'b0;
+  bit x_before = (n >= 1) ? bits[n-1] : 1'b0;
+  bit x_now = bits[n];
+  bit x_after = (n + 1 < bits.size()) ? bits[n+1] : bits[n];
+  int entry;
+  if (x_now == x_before) return 3'd0;
+  entry = 2 * int'(x_before ^ x_before2) + int'(x_after ^ x_now);
+  return table_bits[3*entry+:3];
+endfunction
+
+function automatic void random_bytes(int g, int count, rft_tb_rng rng);
+  write_data[g].delete();
+  for (int i = 0; i < count; i++) write_data[g].push_back(byte'(rng.below(256)));
+endfunction
+
+// The sector that the writer must put out for a track's bytes
+function automatic void expect_written(int g);
+  rft_tb_rng unused = new(1);
+  write_expect[g] = new();
+  write_expect[g].preamble_len = 4 * WritePreLen;
+  write_expect[g].postamble_len = 4 * WritePostLen;
+  write_expect[g].codewords = codewords[g];
+  write_expect[g].train_len = train_len[g];
+  write_expect[g].resync_every = resync_every[g];
+  write_expect[g].resync_pattern = ResyncPattern;
+  write_expect[g].resync_len = ResyncLen;
+  write_expect[g].give_stream(write_data[g]);
+  write_expect[g].build(unused);
+endfunction
+
+// Layout and read-side registers of every planned track, then the write
+// registers, the bytes and WRITE_EN. Returns when every writer has dropped
+// its gate or the time is up.
+task automatic write_phase(int pause_permille);
+  rft_tb_rng pick = new(64'(seed) * 131 + 5);
+  longint    limit = cycle;
+  write_pause_permille = pause_permille;
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] != RoleData) continue;
+    configure_track(g);
+    precomp_table[g] = 12'(pick.below(4096));
+    apb_write(track_addr(g, R_WR_CFG), wr_cfg_value(g));
+    apb_write(track_addr(g, R_WR_PERIOD), period_reg[g]);
+    random_bytes(g, (63 * codewords[g] + 7) / 8, pick);
+    write_load(g, write_data[g]);
+    expect_written(g);
+    wb_clear(g);
+  end
+  for (int g = 0; g < NT; g++) begin
+    longint done;
+    if (role[g] != RoleData) continue;
+    write_enable(g, 1'b1, 1'b0, run_ctrl(g) & ~32'h1);
+    done = cycle + 4 * longint'(real'(write_expect[g].bits.size() + 4) * real'(period_reg[g])
+                                / 2097152.0) + 400;
+    if (done > limit) limit = done;
+  end
+  while (!writes_done() && cycle < limit) @(posedge clk);
+  check(writes_done(), $sformatf("writer gates still high or never raised at cycle %0d", cycle));
+  write_pause_permille = 0;
+endtask
+
+function automatic bit writes_done();
+  for (int g = 0; g < NT; g++) if (role[g] == RoleData && wb_gate_falls[g] == 0) return 1'b0;
+  return 1'b1;
+endfunction
+
+// The captured sector of a track against the expected one
+function automatic void check_written(int g);
+  int mismatches = 0;
+  int first = -1;
+  check(wb_bits[g].size() == write_expect[g].bits.size(), $sformatf(
+        "track %0d: %0d cells written, expected %0d",
+        g,
+        wb_bits[g].size(),
+        write_expect[g].bits.size()
+        ));
+  foreach (wb_bits[g][i]) begin
+    if (i >= write_expect[g].bits.size()) break;
+    if (wb_bits[g][i] != write_expect[g].bits[i]) begin
+      mismatches++;
+      if (first < 0) first = i;
+    end
+  end
+  check(mismatches == 0, $sformatf(
+        "track %0d: %0d written cells differ from the sector, the first at cell %0d",
+        g,
+        mismatches,
+        first
+        ));
+  mismatches = 0;
+  foreach (wb_codes[g][i])
+  if (wb_codes[g][i] != precomp_of(wb_bits[g], i, precomp_table[g])) mismatches++;
+  check(mismatches == 0, $sformatf("track %0d: %0d precompensation codes wrong", g, mismatches));
+  check(wb_gate_rises[g] == 1 && wb_gate_falls[g] == 1, $sformatf(
+        "track %0d: gate rose %0d and fell %0d times", g, wb_gate_rises[g], wb_gate_falls[g]));
+  check(write_sent[g] == write_data[g].size(), $sformatf(
+        "track %0d: %0d of %0d bytes taken", g, write_sent[g], write_data[g].size()));
+  for (int i = 1; i < wb_cycles[g].size(); i++)
+  check(wb_cycles[g][i] - wb_cycles[g][i-1] >= FRAME_LEN, $sformatf(
+        "track %0d: two strobes within one frame at cycle %0d", g, wb_cycles[g][i]));
+endfunction
+
+// Read back what the writers put on the bus. Each track's captured cells go
+// into its media model, and the scoreboard expects the payload of the bytes.
+task automatic read_written_phase();
+  longint limit;
+  sb.new_phase();
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] != RoleData) continue;
+    apb_write(track_addr(g, R_TRK_CTRL), run_ctrl(g) & ~32'h1);
+    write_en_now[g] = 1'b0;
+    write_en_before[g] = 1'b0;
+    enable_track(g);
+    first_cell[g] = FirstCell + skew_bits[g];
+    sector[g] = write_expect[g];
+    chan[g].start_grid(run_frame[g],
+                       real'(run_frame[g]) + 1.0 + real'(start_reg[g]) / 65536.0
+                       + (real'(first_cell[g]) - phase[g]) * chan[g].bit_period,
+                       64'(seed) * 7 + 64'(g) * 104729);
+    foreach (wb_bits[g][i]) chan[g].push_bit(wb_bits[g][i]);
+    sb.expect_sector(g, write_expect[g].words);
+  end
+  limit = cycle + 400;
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] != RoleData) continue;
+    while (!run_seen[g] && cycle < limit) @(posedge clk);
+    check(run_seen[g], $sformatf("track %0d sends no front-end word after it was enabled", g));
+  end
+  deadline = cycle;
+  for (int g = 0; g < NT; g++) begin
+    longint done;
+    if (role[g] != RoleData) continue;
+    done = decision_cycle(g, first_cell[g] + wb_bits[g].size());
+    if (done > deadline) deadline = done;
+  end
+  deadline += 4000;
+endtask
+
+// Four tracks at four rates write a sector each, and the read path reads the
+// written cells back through the media model
+task automatic test_write_loopback();
+  real rates[4] = '{20.0, 35.0, 50.0, 80.0};
+  write_init();
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = rates[t%4];
+    codewords[t] = 4;
+    resync_every[t] = (t % 2) ? 2 : 0;
+    train_len[t] = (t % 4 >= 2) ? 48 : 0;
+    start_reg[t] = (t * 4801) % 65536;
+  end
+  write_phase(0);
+  for (int t = 0; t < NT; t++) check_written(t);
+  read_written_phase();
+  finish_phase();
+  check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
+  for (int t = 0; t < NT; t++) apb_read_check(count_addr(t, EVT_UNDERRUN), 32'h0);
+endtask
+
+// Codeword parity and the fixed fields of a written sector whose payload is
+// not known in advance
+function automatic void check_written_layout(int g);
+  check(wb_bits[g].size() == write_expect[g].bits.size(), $sformatf(
+        "track %0d: %0d cells written, expected %0d",
+        g,
+        wb_bits[g].size(),
+        write_expect[g].bits.size()
+        ));
+  if (wb_bits[g].size() != write_expect[g].bits.size()) return;
+  for (int r = 0; r < write_expect[g].codewords; r++) begin
+    bit parity = 0;
+    for (int i = 0; i < 64; i++) parity ^= wb_bits[g][write_expect[g].position(r, i)];
+    check(!parity, $sformatf("track %0d: written codeword %0d has odd parity", g, r));
+  end
+  for (int i = 0; i < write_expect[g].train_start; i++)
+  check(wb_bits[g][i] == write_expect[g].bits[i], $sformatf(
+        "track %0d: preamble or sync cell %0d wrong", g, i));
+endfunction
+
+// Track 0's source stops for 3,000 cycles in the middle of its sector, and
+// track 1 sends TLAST on the last byte of codeword 1. Track 0 pads one
+// codeword, track 1 pads codeword 2 and every one after it.
+task automatic test_write_underrun();
+  int stall = 0;
+  int short = 1;
+  write_init();
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = (t < 2) ? RoleData : RoleOff;
+    rate[t] = 50.0;
+    codewords[t] = 5;
+    start_reg[t] = (t * 911) % 65536;
+  end
+  write_gap_from[stall] = cycle + 2500;
+  write_gap_to[stall]   = cycle + 5500;
+  begin
+    rft_tb_rng pick = new(64'(seed) * 17);
+    // track 1's stream ends with TLAST after 126 payload bits
+    random_bytes(short, 16, pick);
+  end
+  write_phase(0);
+  check_written_layout(stall);
+  check_written_layout(short);
+  apb_read_check(count_addr(stall, EVT_UNDERRUN), 32'h1);
+  apb_read_check(count_addr(short, EVT_UNDERRUN), codewords[short] - 2);
+  check_irq_per_event(stall);
+  check_irq_per_event(short);
+endtask
+
+// Backpressure and resets on the write streams: sources that pause at random,
+// a block reset in the middle of the writes with a stream offer and a
+// register access in the first cycle after it, WRITE_EN cleared in the middle
+// of a sector, and a SECTOR_ARM that restarts a sector
+task automatic test_write_reset();
+  int sent_before;
+  longint quiet_until;
+  write_init();
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 3;
+    start_reg[t] = (t * 1733) % 65536;
+  end
+
+  // a clean sector under a paused source, with every byte taken
+  write_phase(300);
+  for (int t = 0; t < NT; t++) check_written(t);
+
+  // block reset while every track writes
+  for (int t = 0; t < NT; t++) begin
+    write_load(t, write_data[t]);
+    write_enable(t, 1'b0);
+    write_enable(t, 1'b1);
+    wb_clear(t);
+  end
+  idle(600);
+  check(wb_bits[0].size() > 0, "no cell written before the block reset");
+  #(DriveDelay);
+  assert_reset();
+  repeat (4) @(posedge clk);
+  #(ClockPeriod * 0.2);
+  release_reset();
+  for (int t = 0; t < NT; t++) begin
+    write_en_now[t] = 1'b0;
+    write_en_before[t] = 1'b0;
+    write_en_from[t] = 0;
+    wb_clear(t);
+  end
+  sent_before = 0;
+  for (int t = 0; t < NT; t++) sent_before += write_sent[t];
+  // first cycle out of reset: a register access, with every source offering
+  apb_read_check(global_addr(R_GLB_ID), RDC_ID_VALUE);
+  apb_read_check(track_addr(0, R_WR_CFG), 32'h0, 32'hFFF);
+  idle(400);
+  for (int t = 0; t < NT; t++) begin
+    sent_before -= write_sent[t];
+    check(wb_bits[t].size() == 0 && wb_gate_rises[t] == 0, $sformatf(
+          "track %0d: writer active after the block reset", t));
+  end
+  check(sent_before == 0, "a write byte was taken after the block reset with WRITE_EN low");
+
+  // WRITE_EN cleared in mid-sector: TREADY low from S + 2 (checked in every
+  // cycle), the gate falls within a frame, and a new sector comes out whole
+  write_phase_start_only(0);
+  idle(1500);
+  quiet_until = cycle;
+  write_enable(0, 1'b0);
+  apb_read_check(track_addr(0, R_TRK_CTRL), 32'h0, 32'h10);
+  idle(8);
+  check(wb_gate_falls[0] == 1 && !wb_gate[0], "track 0: gate still high after WRITE_EN fell");
+  idle(200);
+  check(wb_gate_rises[0] == 1, "track 0: gate rose again with WRITE_EN low");
+  for (int t = 0; t < NT; t++) if (t != 0) write_enable(t, 1'b0);
+  write_phase(200);
+  for (int t = 0; t < NT; t++) check_written(t);
+
+  // SECTOR_ARM in mid-sector on track 1: the gate falls at the new start and
+  // rises with its first cell, and the new sector is laid out right
+  write_phase_start_only(1);
+  idle(1200);
+  write_load(1, write_data[1]);
+  apb_write(track_addr(1, R_TRK_CTRL), (run_ctrl(1
+            ) & ~32'h1) | (1 << F_CTRL_WRITE_EN) | (1 << F_CTRL_SECTOR_ARM));
+  wb_bits[1].delete();
+  wb_codes[1].delete();
+  wb_cycles[1].delete();
+  while (wb_gate_falls[1] < 2 && cycle < quiet_until + 40000) @(posedge clk);
+  check(wb_gate_rises[1] == 2 && wb_gate_falls[1] == 2, $sformatf(
+        "track 1: gate rose %0d and fell %0d times across the sector arm",
+        wb_gate_rises[1],
+        wb_gate_falls[1]
+        ));
+  check_written_layout(1);
+endtask
+
+// loads fresh bytes and raises WRITE_EN on one track without waiting
+task automatic write_phase_start_only(int g);
+  rft_tb_rng pick = new(64'(seed) * 977 + 64'(cycle));
+  random_bytes(g, (63 * codewords[g] + 7) / 8, pick);
+  write_load(g, write_data[g]);
+  expect_written(g);
+  wb_clear(g);
+  write_enable(g, 1'b1, 1'b0, run_ctrl(g) & ~32'h1);
 endtask

@@ -215,7 +215,7 @@ module rft_tb_top #(
     endcase
   end
 
-  // Outputs held quiet in reset, and write path not built. A flop that
+  // Outputs held quiet in reset. A flop that
   // starts from a random state takes the asynchronous reset at its first
   // clock edge, so the checks start two edges into the reset.
   always @(posedge clk) begin
@@ -226,8 +226,6 @@ module rft_tb_top #(
       check(afe_valid == '0, "AFE update while the block is in reset");
       check(!irq, "irq while the block is in reset");
     end
-    check(wr_tready == '0, "write data accepted, but the write formatter is not built");
-    check(wb_strobe == '0 && wb_gate == '0 && wb_nrz == '0, "writer bus active");
   end
 
   // watchdog
@@ -242,6 +240,7 @@ module rft_tb_top #(
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
   `include "rft_tb_tests_data.svh"
+  `include "rft_tb_write.svh"
 
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives

@@ -86,6 +86,16 @@ def read_ppp(path):
     return [tuple(_ints(path, number, text, 9)) for number, text in _lines(path)]
 
 
+def read_wr(path):
+    """wr dump: list of (cycle, slot, tvalid, tready, byte, last)."""
+    return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
+
+
+def read_wb(path):
+    """wb dump: list of (cycle, slot, strobe, nrz, precomp, gate)."""
+    return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
+
+
 def read_out(path):
     """out dump: list of (cycle, tdata, tuser, tlast)."""
     rows = []
