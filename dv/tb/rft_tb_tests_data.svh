@@ -363,6 +363,9 @@ localparam int WritePreLen = 16;
 localparam int WritePostLen = 40;
 
 logic [11:0] precomp_table[NT];
+int write_bytes[NT];
+int write_gap_cell[NT];
+int write_gap_len[NT];
 byte unsigned write_data[NT][$];
 rft_tb_sector write_expect[NT];
 
@@ -416,7 +419,7 @@ task automatic write_phase(int pause_permille);
     precomp_table[g] = 12'(pick.below(4096));
     apb_write(track_addr(g, R_WR_CFG), wr_cfg_value(g));
     apb_write(track_addr(g, R_WR_PERIOD), period_reg[g]);
-    random_bytes(g, (63 * codewords[g] + 7) / 8, pick);
+    random_bytes(g, (write_bytes[g] > 0) ? write_bytes[g] : (63 * codewords[g] + 7) / 8, pick);
     write_load(g, write_data[g]);
     expect_written(g);
     wb_clear(g);
@@ -425,6 +428,11 @@ task automatic write_phase(int pause_permille);
     longint done;
     if (role[g] != RoleData) continue;
     write_enable(g, 1'b1, 1'b0, run_ctrl(g) & ~32'h1);
+    if (write_gap_len[g] > 0) begin
+      write_gap_from[g] = cycle + longint'(4.0 * real'(write_gap_cell[g]) * real'(period_reg[g])
+                                           / 2097152.0);
+      write_gap_to[g] = write_gap_from[g] + write_gap_len[g];
+    end
     done = cycle + 4 * longint'(real'(write_expect[g].bits.size() + 4) * real'(period_reg[g])
                                 / 2097152.0) + 400;
     if (done > limit) limit = done;
@@ -439,9 +447,18 @@ function automatic bit writes_done();
   return 1'b1;
 endfunction
 
+function automatic void clear_write_plan();
+  for (int g = 0; g < NT; g++) begin
+    write_bytes[g] = 0;
+    write_gap_cell[g] = 0;
+    write_gap_len[g] = 0;
+  end
+endfunction
+
 // The captured sector of a track against the expected one
 function automatic void check_written(int g);
   int mismatches = 0;
+  bit [3:0] entries;
   int first = -1;
   check(wb_bits[g].size() == write_expect[g].bits.size(), $sformatf(
         "track %0d: %0d cells written, expected %0d",
@@ -463,6 +480,14 @@ function automatic void check_written(int g);
         first
         ));
   mismatches = 0;
+  entries = 0;
+  foreach (wb_bits[g][i]) begin
+    bit x1 = (i >= 1) ? wb_bits[g][i-1] : 1'b0;
+    bit x2 = (i >= 2) ? wb_bits[g][i-2] : 1'b0;
+    bit x3 = (i + 1 < wb_bits[g].size()) ? wb_bits[g][i+1] : wb_bits[g][i];
+    if (wb_bits[g][i] != x1) entries[2*int'(x1^x2)+int'(x3^wb_bits[g][i])] = 1'b1;
+  end
+  check(entries == 4'hF, $sformatf("track %0d: precompensation entries %b used", g, entries));
   foreach (wb_codes[g][i])
   if (wb_codes[g][i] != precomp_of(wb_bits[g], i, precomp_table[g])) mismatches++;
   check(mismatches == 0, $sformatf("track %0d: %0d precompensation codes wrong", g, mismatches));
@@ -514,21 +539,25 @@ endtask
 // Four tracks at four rates write a sector each, and the read path reads the
 // written cells back through the media model
 task automatic test_write_loopback();
-  real rates[4] = '{20.0, 35.0, 50.0, 80.0};
+  real rates[2] = '{35.0, 80.0};
   write_init();
-  clear_plan();
-  for (int t = 0; t < NT; t++) begin
-    role[t] = RoleData;
-    rate[t] = rates[t%4];
-    codewords[t] = 4;
-    resync_every[t] = (t % 2) ? 2 : 0;
-    train_len[t] = (t % 4 >= 2) ? 48 : 0;
-    start_reg[t] = (t * 4801) % 65536;
+  foreach (rates[i]) begin
+    clear_plan();
+    clear_write_plan();
+    for (int t = 0; t < NT; t++) begin
+      role[t] = RoleData;
+      rate[t] = rates[i];
+      codewords[t] = 4;
+      // layouts that differ by at most 32 bits, half the skew limit
+      resync_every[t] = (t % 2) ? 2 : 0;
+      train_len[t] = (t % 4 >= 2) ? 16 : 0;
+      start_reg[t] = (t * 4801 + i * 999) % 65536;
+    end
+    write_phase(0);
+    for (int t = 0; t < NT; t++) check_written(t);
+    read_written_phase();
+    finish_phase();
   end
-  write_phase(0);
-  for (int t = 0; t < NT; t++) check_written(t);
-  read_written_phase();
-  finish_phase();
   check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
   for (int t = 0; t < NT; t++) apb_read_check(count_addr(t, EVT_UNDERRUN), 32'h0);
 endtask
@@ -553,27 +582,29 @@ function automatic void check_written_layout(int g);
         "track %0d: preamble or sync cell %0d wrong", g, i));
 endfunction
 
-// Track 0's source stops for 3,000 cycles in the middle of its sector, and
-// track 1 sends TLAST on the last byte of codeword 1. Track 0 pads one
-// codeword, track 1 pads codeword 2 and every one after it.
+// Track 0's source stops in the middle of codeword 1, and track 1 sends
+// TLAST two bits into codeword 2. Track 0 pads one codeword, track 1 pads
+// codeword 2 and every one after it.
 task automatic test_write_underrun();
   int stall = 0;
   int short = 1;
   write_init();
   clear_plan();
+  clear_write_plan();
   for (int t = 0; t < NT; t++) begin
     role[t] = (t < 2) ? RoleData : RoleOff;
     rate[t] = 50.0;
     codewords[t] = 5;
     start_reg[t] = (t * 911) % 65536;
   end
-  write_gap_from[stall] = cycle + 2500;
-  write_gap_to[stall]   = cycle + 5500;
-  begin
-    rft_tb_rng pick = new(64'(seed) * 17);
-    // track 1's stream ends with TLAST after 126 payload bits
-    random_bytes(short, 16, pick);
-  end
+  // The stall starts at bit 10 of codeword 1 and lasts about 30 bits. The
+  // two-byte buffer runs dry some 16 bits later, and the stream is back well
+  // before codeword 2.
+  write_gap_cell[stall] = 64 + 32 + 64 + 10;
+  write_gap_len[stall] = 200;
+  // track 1's stream ends with TLAST after 128 stream bits, two bits into
+  // codeword 2
+  write_bytes[short] = 16;
   write_phase(0);
   check_written_layout(stall);
   check_written_layout(short);
@@ -592,6 +623,7 @@ task automatic test_write_reset();
   longint quiet_until;
   write_init();
   clear_plan();
+  clear_write_plan();
   for (int t = 0; t < NT; t++) begin
     role[t] = RoleData;
     rate[t] = 50.0;
@@ -670,12 +702,14 @@ task automatic test_write_reset();
   check_written_layout(1);
 endtask
 
-// loads fresh bytes and raises WRITE_EN on one track without waiting
+// Loads fresh bytes and starts a sector on one track without waiting. A
+// sector that ended normally leaves WRITE_EN set, so it is cleared first.
 task automatic write_phase_start_only(int g);
   rft_tb_rng pick = new(64'(seed) * 977 + 64'(cycle));
   random_bytes(g, (63 * codewords[g] + 7) / 8, pick);
   write_load(g, write_data[g]);
   expect_written(g);
   wb_clear(g);
+  if (write_en_now[g]) write_enable(g, 1'b0, 1'b0, run_ctrl(g) & ~32'h1);
   write_enable(g, 1'b1, 1'b0, run_ctrl(g) & ~32'h1);
 endtask

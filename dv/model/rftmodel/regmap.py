@@ -1,5 +1,7 @@
 """Register map of the block and a replay of APB writes into per-track images."""
 
+import os
+import re
 from bisect import bisect_right
 
 BLOCK_LSB = 14
@@ -97,6 +99,28 @@ TRACK_RESET = {
     DET_STAGE_TB0: 0x0,
     DET_STAGE_TB1: 0x0,
 }
+
+# The loop, statistics, preamble and write registers take their reset values
+# from the register header, where each unit owner sets them
+HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl",
+                      "include", "rft_regmap.vh")
+
+
+def header_resets(path=HEADER):
+    """RESET_<NAME> values of the header, by register name."""
+    values = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            match = re.match(r"\s*localparam\s*\[31:0\]\s*RESET_(\w+)\s*=\s*32'h([0-9A-Fa-f_]+)",
+                             line)
+            if match:
+                values[match.group(1)] = int(match.group(2).replace("_", ""), 16)
+    return values
+
+
+for _name, _value in header_resets().items():
+    if _name in globals() and globals()[_name] in TRACK_RESET:
+        TRACK_RESET[globals()[_name]] = _value
 
 # write-only and read-only registers of a track
 TRACK_WRITE_ONLY = {TRK_PHASE_STEP, DET_COMMIT}

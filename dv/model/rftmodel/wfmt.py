@@ -174,7 +174,8 @@ class WriteTrack:
         self.pending = []
 
     def ready(self):
-        reached_post = self.writing and len(self.bits) > self.layout.postamble_start
+        # The postamble counts as reached once the last parity bit is chosen
+        reached_post = self.writing and len(self.bits) >= self.layout.postamble_start
         return (self.writing and not reached_post
                 and len(self.buffer) + len(self.pending) <= 1 and not self.last_taken)
 
