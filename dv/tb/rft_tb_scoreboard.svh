@@ -34,6 +34,7 @@ class rft_tb_scoreboard;
   bit            optional[int];
   bit            errors_ok[int];
   int            row_limit[int];
+  bit            unordered[int];
   bit            overflow_ok;
   bit            missing_ok;
   bit            count_bit_errors;
@@ -100,6 +101,7 @@ class rft_tb_scoreboard;
     optional.delete();
     errors_ok.delete();
     row_limit.delete();
+    unordered.delete();
     seen.delete();
     seen_data.delete();
     seen_user.delete();
@@ -207,12 +209,15 @@ class rft_tb_scoreboard;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
-    check(row > last_row || (row == last_row && track > last_track), $sformatf(
-          "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
-    if (row > last_row + 1 && !user[TuOverflow])
-      check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
-    last_row   = row;
-    last_track = track;
+    // a track that starts its sector late numbers its rows on its own
+    if (!unordered.exists(track)) begin
+      check(row > last_row || (row == last_row && track > last_track), $sformatf(
+            "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
+      if (row > last_row + 1 && !user[TuOverflow])
+        check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
+      last_row   = row;
+      last_track = track;
+    end
 
     check(!seen.exists(k), $sformatf("track %0d row %0d sent twice", track, row));
     seen[k] = seen.exists(k) ? seen[k] + 1 : 1;

@@ -1137,22 +1137,22 @@ task automatic test_regs();
       '{R_FE_TA, 32'h0004_2030, 32'h000F_FFFF},
       '{R_FE_DROPOUT, 32'h0004_2008, 32'h000F_FFFF},
       '{R_AGC_CFG, 32'h0080_0100, 32'h00FF_03FF},
-      '{R_AGC_LOOP, 32'h0, 32'h0},
-      '{R_ITR_LOOP, 32'h0, 32'h0},
-      '{R_ITR_SLIP, 32'h0, 32'h0},
-      '{R_EQ_CFG, 32'h0, 32'h0},
+      '{R_AGC_LOOP, RESET_AGC_LOOP, MASK_AGC_LOOP},
+      '{R_ITR_LOOP, RESET_ITR_LOOP, MASK_ITR_LOOP},
+      '{R_ITR_SLIP, RESET_ITR_SLIP, MASK_ITR_SLIP},
+      '{R_EQ_CFG, RESET_EQ_CFG, MASK_EQ_CFG},
       '{R_DET_CFG, 32'h0000_0382, 32'h0000_0FFF},
       '{R_DET_TARGET, 32'h0000_0020, 32'h00FF_FFFF},
-      '{R_STAT_CFG, 32'h0, 32'h0},
+      '{R_STAT_CFG, RESET_STAT_CFG, MASK_STAT_CFG},
       '{R_SYNC_PATTERN, 32'h0, 32'hFFFF_FFFF},
       '{R_SYNC_CFG, 32'h0000_0020, 32'hFFF0_3F3F},
       '{R_RESYNC_PATTERN, 32'h0, 32'hFFFF_FFFF},
       '{R_RESYNC_CFG, 32'h0000_0020, 32'hFFFF_3F3F},
       '{R_SECTOR_CFG, 32'h0, 32'h0FFF_0FFF},
       '{R_SECTOR_CFG2, 32'h0000_0004, 32'h0000_000F},
-      '{R_PRE_CFG, 32'h0, 32'h0},
-      '{R_WR_CFG, 32'h0, 32'h0},
-      '{R_WR_PERIOD, 32'h0, 32'h0}
+      '{R_PRE_CFG, RESET_PRE_CFG, MASK_PRE_CFG},
+      '{R_WR_CFG, RESET_WR_CFG, MASK_WR_CFG},
+      '{R_WR_PERIOD, RESET_WR_PERIOD, MASK_WR_PERIOD}
   };
 
   // global block

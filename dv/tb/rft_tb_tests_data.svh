@@ -9,6 +9,8 @@ task automatic run_data_test(output bit known);
     "ctx_reset": test_ctx_reset();
     "late_drop": test_late_drop();
     "count_saturate": test_count_saturate();
+    "late_start": test_late_start();
+    "stall_unsync": test_stall_unsync();
     "write_loopback": test_write_loopback();
     "write_underrun": test_write_underrun();
     "write_reset": test_write_reset();
@@ -325,6 +327,75 @@ task automatic test_late_drop();
   end
   check_irq_per_event(g);
   apb_write(global_addr(R_GLB_OUT_CFG), 32'h40);
+endtask
+
+// Tracks 0, 1 and 3 read an eight-row sector. Track 2 is enabled while
+// they are in row 3 and reads a sector of three rows, which must all be sent
+// intact and none dropped as late. Its rows are numbered from 0, so the
+// scoreboard does not order them against the others.
+task automatic test_late_start();
+  int g = 2;
+  longint limit;
+  check(NT >= 4, "the late-start test needs four tracks");
+  if (NT < 4) return;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = (t == g) ? RoleOff : RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 8;
+    start_reg[t] = (t * 5113) % 65536;
+  end
+  start_phase();
+  wait_until(codeword_cycle(0, 3, 0));
+
+  role[g] = RoleData;
+  codewords[g] = 3;
+  configure_track(g);
+  enable_track(g);
+  apb_read_check(track_addr(g, R_TRK_CTRL), 32'h1, 32'h1);
+  place_sector(g, FirstCell);
+  sb.unordered[g] = 1'b1;
+  limit = cycle + 400;
+  while (!run_seen[g] && cycle < limit) @(posedge clk);
+  check(run_seen[g], $sformatf("track %0d sends no front-end word after it was enabled", g));
+  limit = decision_cycle(g, first_cell[g] + sector[g].bits.size()) + 4000;
+  if (limit > deadline) deadline = limit;
+  finish_phase();
+  check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
+  apb_read_check(count_addr(g, EVT_LATE_DROP), 32'h0);
+  apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
+endtask
+
+// No track has a found position: every sync mark is corrupted and each
+// track flywheels from the end of its sync window. Track 3's decisions then
+// stop for 4,000 cycles (a positive phase step in every register transfer
+// holds its strobes off). The rows of the other tracks must still go out,
+// all of them and without OVERFLOW.
+task automatic test_stall_unsync();
+  int g = 3;
+  longint stop;
+  check(NT >= 4, "the stall test needs four tracks");
+  if (NT < 4) return;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 50.0;
+    codewords[t] = 8;
+    window_auto[t] = 1'b1;
+    corrupt_sync[t] = 1'b1;
+    start_reg[t] = (t * 2903) % 65536;
+  end
+  start_phase();
+  for (int t = 0; t < NT; t++) sb.expect_unsync(t, 0, codewords[t] - 1);
+  sb.expect_lenient(g);
+  wait_until(codeword_cycle(g, 1, 10));
+  stop = cycle + 4000;
+  while (cycle < stop) apb_write(track_addr(g, R_TRK_PHASE_STEP), 32'h7FFF);
+  deadline += 4000;
+  finish_phase();
+  check(sb.overflow_rows == 0, $sformatf("%0d rows flagged OVERFLOW", sb.overflow_rows));
+  apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), 32'h0);
+  for (int t = 0; t < NT; t++) apb_read_check(count_addr(t, EVT_SYNC_MISS), 32'h1);
 endtask
 
 // A constant input far above full scale saturates every sample of track 0,
