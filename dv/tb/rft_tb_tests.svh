@@ -1127,6 +1127,7 @@ endtask
 task automatic test_regs();
   logic [31:0] value;
   int last = NT - 1;
+  logic [11:0] loop_state[2] = '{R_TRK_LOOP_FREQ, R_TRK_LOOP_GAIN};
   register_row_t trk[25] = '{
       '{R_TRK_CTRL, 32'h0, 32'h0000_001F},
       '{R_TRK_BIT_PERIOD, 32'h0040_0000, 32'h00FF_FFFF},
@@ -1141,7 +1142,7 @@ task automatic test_regs();
       '{R_ITR_LOOP, RESET_ITR_LOOP, MASK_ITR_LOOP},
       '{R_ITR_SLIP, RESET_ITR_SLIP, MASK_ITR_SLIP},
       '{R_EQ_CFG, RESET_EQ_CFG, MASK_EQ_CFG},
-      '{R_DET_CFG, 32'h0000_0382, 32'h0000_0FFF},
+      '{R_DET_CFG, 32'h0000_0580, 32'h0000_0FFF},
       '{R_DET_TARGET, 32'h0000_0020, 32'h00FF_FFFF},
       '{R_STAT_CFG, RESET_STAT_CFG, MASK_STAT_CFG},
       '{R_SYNC_PATTERN, 32'h0, 32'hFFFF_FFFF},
@@ -1167,6 +1168,26 @@ task automatic test_regs();
   apb_read_check(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++)
     apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C & MASK_GLB_PPP_CFG);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
+  for (int i = 0; i < NUM_PPP_EVENTS; i++) begin
+    apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h5A3C_A5C3 ^ i);
+    apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)),
+                   (32'h5A3C_A5C3 ^ i) & MASK_GLB_PPP_EVENT);
+  end
+  for (int i = 0; i < NUM_PPP_EVENTS; i++)
+    apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
+
+  // the loops' read-only state ignores writes
+  begin
+    logic [31:0] held;
+    foreach (loop_state[i]) begin
+      apb_read(track_addr(last, loop_state[i]), held);
+      apb_write(track_addr(last, loop_state[i]), ~held);
+      apb_read_check(track_addr(last, loop_state[i]), held);
+    end
+  end
   apb_write(global_addr(R_GLB_OUT_CFG), 32'hFFFF_FF3C);
   apb_read_check(global_addr(R_GLB_OUT_CFG), 32'h3C, 32'hFF);
   apb_write(global_addr(R_GLB_ID), 32'h0);
@@ -1210,7 +1231,7 @@ task automatic test_regs();
   apb_write_refused(track_addr(0, R_TRK_START_PHASE) | 18'h2, 32'h1234);
   apb_read_check(track_addr(0, R_TRK_START_PHASE), 32'h0);
   apb_read_refused(track_addr(0, 12'h01C));
-  apb_read_refused(track_addr(0, 12'h078));
+  apb_read_refused(track_addr(0, 12'h07C));
   apb_read_refused(track_addr(0, 12'h0C0));
   apb_read_refused(track_addr(0, 12'h21C));
   apb_read_refused(track_addr(0, 12'h480));

@@ -399,23 +399,23 @@ task automatic test_stall_unsync();
 endtask
 
 // A constant input far above full scale saturates every sample of track 0,
-// one SAT event a frame, until the counter has stopped at 0xFFFF. A write
-// clears it and it counts again.
+// one SAT event a frame, until the 8-bit counter stops at its maximum. It
+// stays there, a write clears it, and it counts again.
 task automatic test_count_saturate();
   int g = 0;
-  int frames = 65536 + 256;
+  int full = (1 << TRK_CNT_W) - 1;
   logic [31:0] count;
   clear_plan();
   chan[g].dc = 1000.0;
   apb_write(track_addr(g, R_TRK_CTRL), 32'h1);
   enabled_now[g] = 1'b1;
-  idle(4 * 2000);
+  idle(4 * 100);
   apb_read(count_addr(g, EVT_SAT), count);
-  check(count > 1000 && count < 32'hFFFF, $sformatf("SAT count %0d after 2000 frames", count));
-  idle(4 * frames);
-  apb_read_check(count_addr(g, EVT_SAT), 32'hFFFF);
+  check(count > 50 && count < full, $sformatf("SAT count %0d after 100 frames", count));
+  idle(4 * (full + 64));
+  apb_read_check(count_addr(g, EVT_SAT), full);
   idle(4 * 1000);
-  apb_read_check(count_addr(g, EVT_SAT), 32'hFFFF);
+  apb_read_check(count_addr(g, EVT_SAT), full);
   apb_read_check(track_addr(g, R_TRK_IRQ_STATUS), 32'h1, 32'h1);
   apb_write(count_addr(g, EVT_SAT), 32'h0);
   idle(4 * 100);

@@ -2,7 +2,7 @@
 
 // The interface of this release holds the writer bus and TREADY low. Set
 // once the write formatter is built, the bus carries its slot in every cycle.
-localparam bit WriteFormatterBuilt = 1'b0;
+localparam bit WriteFormatterBuilt = 1'b1;
 
 // source state: the bytes still to send, the cycles without an offer, and
 // how often the source pauses on its own

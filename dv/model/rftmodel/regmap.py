@@ -38,6 +38,8 @@ SECTOR_CFG2 = 0x064
 PRE_CFG = 0x068
 WR_CFG = 0x06C
 WR_PERIOD = 0x070
+TRK_LOOP_FREQ = 0x074
+TRK_LOOP_GAIN = 0x078
 COUNT_BASE = 0x080
 NUM_COUNTS = 16
 FIR_COEF_BASE = 0x100
@@ -80,7 +82,7 @@ TRACK_RESET = {
     ITR_LOOP: 0x0,
     ITR_SLIP: 0x0,
     EQ_CFG: 0x0,
-    DET_CFG: 0x382,
+    DET_CFG: 0x580,
     DET_TARGET: 0x20,
     STAT_CFG: 0x0,
     SYNC_PATTERN: 0x0,
@@ -124,7 +126,7 @@ for _name, _value in header_resets().items():
 
 # write-only and read-only registers of a track
 TRACK_WRITE_ONLY = {TRK_PHASE_STEP, DET_COMMIT}
-TRACK_READ_ONLY = {TRK_STATUS}
+TRACK_READ_ONLY = {TRK_STATUS, TRK_LOOP_FREQ, TRK_LOOP_GAIN}
 
 # global registers
 GLB_ID = 0x000
