@@ -10,6 +10,7 @@ task automatic run_data_test(output bit known);
     "late_drop": test_late_drop();
     "count_saturate": test_count_saturate();
     "late_start": test_late_start();
+    "irq_events": test_irq_events();
     "stall_unsync": test_stall_unsync();
     "write_loopback": test_write_loopback();
     "write_underrun": test_write_underrun();
@@ -327,6 +328,42 @@ task automatic test_late_drop();
   end
   check_irq_per_event(g);
   apb_write(global_addr(R_GLB_OUT_CFG), 32'h40);
+endtask
+
+// The front-end and timing events on one lane: a forced slip on track 0, an
+// asperity on track 1, a dropout on track 2 and a frame marker that arrives
+// one slot late on every track. Each count is checked, and each status bit
+// raises irq on its own enable. The model comparison checks every segment.
+task automatic test_irq_events();
+  int dip;
+  clear_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = RoleData;
+    rate[t] = 78.0;
+    codewords[t] = 8;
+    resync_every[t] = 2;
+    dc_loop[t] = 1'b1;
+    start_reg[t] = (t * 3989) % 65536;
+  end
+  dropout_count[2] = 64;
+  start_phase();
+  for (int t = 0; t < NT; t++) sb.expect_lenient(t);
+  chan[1].add_asperity(real'(frame_at_bit(1, 1, 20)), 70.0, 120.0);
+  dip = frame_at_bit(2, 2, 8);
+  chan[2].add_dropout(real'(dip), 220.0, 0.97);
+  wait_until(cycle_at_frame(bit_time(0, 3, 20)));
+  force_slip(0);
+  wait_until(cycle_at_frame(bit_time(0, 5, 32)));
+  shift_from   = cycle + 10;
+  shift_cycles = 1;
+  finish_phase();
+  apb_read_check(count_addr(0, EVT_SLIP), 32'h1);
+  apb_read_check(count_addr(1, EVT_TA), 32'h1);
+  apb_read_check(count_addr(2, EVT_DROPOUT), 32'h1);
+  for (int t = 0; t < NT; t++) begin
+    apb_read_check(count_addr(t, EVT_FRAME_ERR), 32'h1);
+    check_irq_per_event(t);
+  end
 endtask
 
 // Tracks 0, 1 and 3 read an eight-row sector. Track 2 is enabled while
