@@ -318,7 +318,7 @@ def test_disabled_unit_passes_words_four_cycles_later():
     sent = [(cycle, word) for cycle, _, _, word in decisions[0] if word is not None]
     assert [(cycle + ppp.LATENCY, word) for cycle, word in sent] == words[0]
     assert [word.bit for _, word in words[0]] == decided[lead:lead + 64]
-    assert raised[0] == [(sent[63][0] + ppp.LATENCY, ppp.EVT_PARITY_FAIL)]
+    assert raised[0] == []
 
 
 def test_enabled_unit_corrects_and_leaves_68_decisions_later():

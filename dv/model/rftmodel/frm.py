@@ -289,11 +289,10 @@ class Framing:
     events as (cycle, code).
     """
 
-    def __init__(self, tracks_per_lane, track_regs, arm_cycles, parity_events=True):
+    def __init__(self, tracks_per_lane, track_regs, arm_cycles):
         self.tracks_per_lane = tracks_per_lane
         self.track_regs = track_regs
         self.arm_cycles = arm_cycles
-        self.parity_events = parity_events
         self.decisions = {}
 
     def run(self, sova_words):
@@ -331,8 +330,6 @@ class Framing:
                 decision = (bit, rel, word.flags)
             found, raised = tracks[slot].slot(
                 decision, lambda offset, at=word.cycle: regs.value(offset, at))
-            if not self.parity_events:
-                raised = [code for code in raised if code != EVT_PARITY_FAIL]
             if word.valid:
                 self.decisions[slot].append((out_cycle, word.value[0], word.value[2],
                                              found[0] if found else None))

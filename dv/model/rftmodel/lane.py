@@ -125,8 +125,7 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0, post=False):
     framing_unit = Framing(
         tracks_per_lane, image,
         lambda slot: [cycle + timing.command for cycle, _ in
-                      replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)],
-        parity_events=not post)
+                      replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)])
     framing, framing_events = framing_unit.run(sova)
     streams = LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
                           framing, framing_events, timing_recovery.slips)

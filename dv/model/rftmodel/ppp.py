@@ -183,7 +183,9 @@ class PostProcessor:
     (cycle, bit, y, word or None) with the cycle in which the framing word
     leaves framing, or (cycle, None, None, None) for a slot of a disabled
     track. Returns per slot the output words as (cycle, CodewordBit) and the
-    events as (cycle, code).
+    events as (cycle, code). While the unit is enabled the lane masks
+    framing's PARITY_FAIL on the way to the registers, which the event dumps
+    do not see, so framing's events are left as they are.
     """
 
     def __init__(self, tracks_per_lane, track_regs, global_value):
@@ -204,11 +206,10 @@ class PostProcessor:
                     track.clear()
                     continue
                 if not (cfg >> CFG_ENABLE) & 1:
+                    # disabled: the word passes, and framing keeps PARITY_FAIL
                     track.clear()
                     if word is not None:
                         words[slot].append((out_cycle, word))
-                        if word.bitpos == 63 and word.parity == PAR_FAIL:
-                            raised[slot].append((out_cycle, EVT_PARITY_FAIL))
                     continue
                 registers = tuple(self.global_value(regmap.GLB_PPP_EVENT_BASE + 4 * index, cycle)
                                   for index in range(NUM_EVENTS))
