@@ -20,6 +20,7 @@ class rft_tb_scoreboard;
   localparam int TuUnsync = 30;
   localparam int ParOk = 0;
   localparam int ParFail = 1;
+  localparam int ParCorrected = 2;
   localparam int ParNone = 3;
 
   int            num_tracks;
@@ -38,6 +39,9 @@ class rft_tb_scoreboard;
   bit            overflow_ok;
   bit            missing_ok;
   bit            count_bit_errors;
+  bit            corrections_ok;
+  int            corrected[int];
+  int            failed[int];
 
   // what was seen, by segment key
   int            seen[int];
@@ -71,6 +75,7 @@ class rft_tb_scoreboard;
     overflow_rows = 0;
     max_messages = 20;
     count_bit_errors = 0;
+    corrections_ok = 0;
     new_phase();
   endfunction
 
@@ -102,6 +107,8 @@ class rft_tb_scoreboard;
     errors_ok.delete();
     row_limit.delete();
     unordered.delete();
+    corrected.delete();
+    failed.delete();
     seen.delete();
     seen_data.delete();
     seen_user.delete();
@@ -233,7 +240,13 @@ class rft_tb_scoreboard;
     if (parity == ParOk || parity == ParFail)
       check((^hard) == (parity == ParFail), $sformatf(
             "track %0d row %0d: PARITY %0d for bits of parity %0d", track, row, parity, ^hard));
-    check(parity != 2, $sformatf("track %0d row %0d: PARITY corrected, not built", track, row));
+    // a corrected codeword leaves with even parity
+    if (parity == ParCorrected) begin
+      check(corrections_ok, $sformatf("track %0d row %0d: PARITY corrected", track, row));
+      check(!(^hard), $sformatf("track %0d row %0d: corrected bits of odd parity", track, row));
+      corrected[track] = corrected.exists(track) ? corrected[track] + 1 : 1;
+    end
+    if (parity == ParFail) failed[track] = failed.exists(track) ? failed[track] + 1 : 1;
     if (user[TuOverflow]) begin
       overflow_rows++;
       check(overflow_ok, $sformatf("unexpected OVERFLOW at track %0d row %0d", track, row));

@@ -11,6 +11,7 @@ task automatic run_data_test(output bit known);
     "count_saturate": test_count_saturate();
     "late_start": test_late_start();
     "irq_events": test_irq_events();
+    "ppp_correct": test_ppp_correct();
     "stall_unsync": test_stall_unsync();
     "write_loopback": test_write_loopback();
     "write_underrun": test_write_underrun();
@@ -328,6 +329,58 @@ task automatic test_late_drop();
   end
   check_irq_per_event(g);
   apb_write(global_addr(R_GLB_OUT_CFG), 32'h40);
+endtask
+
+localparam int PppEnable = 16;
+
+// Noisy tracks at 80 Mb/s with the post-processor on and a list of the
+// dominant events: single errors, tribits on both sign patterns and a
+// five-bit alternating event. The model checks every corrected bit and
+// reliability. Here each corrected codeword must have even parity, and the
+// counters must equal the segments seen with PARITY = 1 and 2. A second
+// sector runs with the threshold at its top.
+task automatic test_ppp_correct();
+  logic [31:0] events[NUM_PPP_EVENTS] = '{
+      32'h1_01_01,
+      32'h1_00_01,
+      32'h1_05_07,
+      32'h1_02_07,
+      32'h1_07_07,
+      32'h1_00_07,
+      32'h1_15_1F,
+      32'h1_0A_1F
+  };
+  int thresholds[2] = '{4, 255};
+  int total;
+  foreach (events[i]) apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), events[i]);
+  foreach (thresholds[round]) begin
+    apb_write(global_addr(R_GLB_PPP_CFG), (1 << PppEnable) | (3 << 8) | thresholds[round]);
+    clear_plan();
+    sb.count_bit_errors = 1'b1;
+    sb.corrections_ok   = 1'b1;
+    for (int t = 0; t < NT; t++) begin
+      role[t] = RoleData;
+      rate[t] = 80.0;
+      codewords[t] = 12;
+      start_reg[t] = (t * 6151 + round * 77) % 65536;
+      for (int e = 0; e < EVT_W; e++) apb_write(count_addr(t, e), 32'h0);
+    end
+    start_phase();
+    for (int t = 0; t < NT; t++) chan[t].noise = 9.0;
+    finish_phase();
+    total = 0;
+    for (int t = 0; t < NT; t++) begin
+      int fixed = sb.corrected.exists(t) ? sb.corrected[t] : 0;
+      int left = sb.failed.exists(t) ? sb.failed[t] : 0;
+      total += fixed;
+      apb_read_check(count_addr(t, EVT_CORRECTED), fixed);
+      apb_read_check(count_addr(t, EVT_PARITY_FAIL), fixed + left);
+    end
+    if (round == 0) check(total > 0, "no codeword corrected at the low threshold");
+    $display("post-processor, threshold %0d: %0d corrected, %0d bit errors so far",
+             thresholds[round], total, sb.bit_errors);
+  end
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
 endtask
 
 // The front-end and timing events on one lane: a forced slip on track 0, an
