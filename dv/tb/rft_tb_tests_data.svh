@@ -222,7 +222,7 @@ endtask
 // Odd contexts of a running track get an additive term of 6, which moves
 // its branch metrics but not its decisions. The stage registers already
 // hold the Euclidean-equivalent predictor and weight.
-task automatic bias_odd_contexts(int g);
+task automatic bias_odd_contexts(int g, int add = 6);
   for (int c = 1; c < NUM_CTX; c += 2) begin
     int branch_t[2];
     for (int d = 0; d < 2; d++) begin
@@ -230,12 +230,29 @@ task automatic bias_odd_contexts(int g);
       branch_t[d] = (b[4] ? target[g][0] : -target[g][0]) + (b[3] ? target[g][1] : -target[g][1])
           + (b[2] ? target[g][2] : -target[g][2]);
     end
-    apb_write(track_addr(g, R_DET_STAGE_ADD), 32'h6);
+    apb_write(track_addr(g, R_DET_STAGE_ADD), add);
     apb_write(track_addr(g, R_DET_STAGE_TB0), branch_t[0] & 32'h3FF);
     apb_write(track_addr(g, R_DET_STAGE_TB1), branch_t[1] & 32'h3FF);
     apb_write(track_addr(g, R_DET_COMMIT), c);
   end
-  apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * 3 + 8)), 32'h6);
+  apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * 3 + 8)), add);
+endtask
+
+// Branch constants from a target whose T1 and T2 are off by the given
+// amounts, so that the detector is mismatched to the channel
+task automatic load_skewed_store(int g, int d1, int d2);
+  for (int c = 0; c < NUM_CTX; c++) begin
+    int branch_t[2];
+    for (int d = 0; d < 2; d++) begin
+      int b = 2 * c + d;
+      branch_t[d] = (b[4] ? target[g][0] : -target[g][0])
+          + (b[3] ? target[g][1] + d1 : -target[g][1] - d1)
+          + (b[2] ? target[g][2] + d2 : -target[g][2] - d2);
+    end
+    apb_write(track_addr(g, R_DET_STAGE_TB0), branch_t[0] & 32'h3FF);
+    apb_write(track_addr(g, R_DET_STAGE_TB1), branch_t[1] & 32'h3FF);
+    apb_write(track_addr(g, R_DET_COMMIT), c);
+  end
 endtask
 
 // CTX_RESET of track 1 in row 2 of a run in which its odd contexts carry a
@@ -337,8 +354,11 @@ localparam int PppEnable = 16;
 // dominant events: single errors, tribits on both sign patterns and a
 // five-bit alternating event. The model checks every corrected bit and
 // reliability. Here each corrected codeword must have even parity, and the
-// counters must equal the segments seen with PARITY = 1 and 2. A second
-// sector runs with the threshold at its top.
+// counters must equal the segments seen with PARITY = 1 and 2. The first
+// sector runs the Euclidean detector, whose errors the post-processor is
+// there to correct. The second runs a detector whose branch constants come
+// from a wrong target, which makes errors that the post-processor's metric
+// sees as gains, and the third repeats it with the threshold at its top.
 task automatic test_ppp_correct();
   logic [31:0] events[NUM_PPP_EVENTS] = '{
       32'h1_01_01,
@@ -350,7 +370,7 @@ task automatic test_ppp_correct();
       32'h1_15_1F,
       32'h1_0A_1F
   };
-  int thresholds[2] = '{4, 255};
+  int thresholds[3] = '{4, 4, 255};
   int total;
   foreach (events[i]) apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), events[i]);
   foreach (thresholds[round]) begin
@@ -362,11 +382,17 @@ task automatic test_ppp_correct();
       role[t] = RoleData;
       rate[t] = 80.0;
       codewords[t] = 12;
+      euclid[t] = round == 0;
       start_reg[t] = (t * 6151 + round * 77) % 65536;
       for (int e = 0; e < EVT_W; e++) apb_write(count_addr(t, e), 32'h0);
     end
     start_phase();
-    for (int t = 0; t < NT; t++) chan[t].noise = 9.0;
+    for (int t = 0; t < NT; t++) chan[t].noise = (round == 0) ? 6.0 : 3.0;
+    // the mismatch starts after the sync marks, which it would hide
+    if (round > 0) begin
+      wait_until(codeword_cycle(0, 0, 8));
+      for (int t = 0; t < NT; t++) load_skewed_store(t, -12, 8);
+    end
     finish_phase();
     total = 0;
     for (int t = 0; t < NT; t++) begin
@@ -376,7 +402,8 @@ task automatic test_ppp_correct();
       apb_read_check(count_addr(t, EVT_CORRECTED), fixed);
       apb_read_check(count_addr(t, EVT_PARITY_FAIL), fixed + left);
     end
-    if (round == 0) check(total > 0, "no codeword corrected at the low threshold");
+    if (round < 2)
+      check(total > 0, $sformatf("sector %0d: no codeword corrected at the low threshold", round));
     $display("post-processor, threshold %0d: %0d corrected, %0d bit errors so far",
              thresholds[round], total, sb.bit_errors);
   end
