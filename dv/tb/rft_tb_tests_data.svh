@@ -46,7 +46,7 @@ task automatic check_irq_per_event(int g);
     apb_read(count_addr(g, e), count);
     check(status[e] == (count != 0), $sformatf(
           "track %0d event %0d: status %0d with count %0d", g, e, status[e], count));
-    apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 32'(1) << e);
+    apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 32'h1 << e);
     idle(4);
     check(irq == status[e], $sformatf(
           "track %0d event %0d: irq %0d with status %0d enabled", g, e, irq, status[e]));
@@ -416,6 +416,11 @@ endtask
 // raises irq on its own enable. The model comparison checks every segment.
 task automatic test_irq_events();
   int dip;
+  int slip = 0;
+  int asperity = 1;
+  int faded = 2;
+  check(NT >= 4, "the event test needs four tracks");
+  if (NT < 4) return;
   clear_plan();
   for (int t = 0; t < NT; t++) begin
     role[t] = RoleData;
@@ -425,21 +430,21 @@ task automatic test_irq_events();
     dc_loop[t] = 1'b1;
     start_reg[t] = (t * 3989) % 65536;
   end
-  dropout_count[2] = 64;
+  dropout_count[faded] = 64;
   start_phase();
   for (int t = 0; t < NT; t++) sb.expect_lenient(t);
-  chan[1].add_asperity(real'(frame_at_bit(1, 1, 20)), 70.0, 120.0);
-  dip = frame_at_bit(2, 2, 8);
-  chan[2].add_dropout(real'(dip), 220.0, 0.97);
-  wait_until(cycle_at_frame(bit_time(0, 3, 20)));
-  force_slip(0);
-  wait_until(cycle_at_frame(bit_time(0, 5, 32)));
+  chan[asperity].add_asperity(real'(frame_at_bit(asperity, 1, 20)), 70.0, 120.0);
+  dip = frame_at_bit(faded, 2, 8);
+  chan[faded].add_dropout(real'(dip), 220.0, 0.97);
+  wait_until(cycle_at_frame(bit_time(slip, 3, 20)));
+  force_slip(slip);
+  wait_until(cycle_at_frame(bit_time(slip, 5, 32)));
   shift_from   = cycle + 10;
   shift_cycles = 1;
   finish_phase();
-  apb_read_check(count_addr(0, EVT_SLIP), 32'h1);
-  apb_read_check(count_addr(1, EVT_TA), 32'h1);
-  apb_read_check(count_addr(2, EVT_DROPOUT), 32'h1);
+  apb_read_check(count_addr(slip, EVT_SLIP), 32'h1);
+  apb_read_check(count_addr(asperity, EVT_TA), 32'h1);
+  apb_read_check(count_addr(faded, EVT_DROPOUT), 32'h1);
   for (int t = 0; t < NT; t++) begin
     apb_read_check(count_addr(t, EVT_FRAME_ERR), 32'h1);
     check_irq_per_event(t);
@@ -676,8 +681,9 @@ function automatic void check_written(int g);
     if (wb_bits[g][i] != x1) entries[2*int'(x1^x2)+int'(x3^wb_bits[g][i])] = 1'b1;
   end
   check(entries == 4'hF, $sformatf("track %0d: precompensation entries %b used", g, entries));
-  foreach (wb_codes[g][i])
-  if (wb_codes[g][i] != precomp_of(wb_bits[g], i, precomp_table[g])) mismatches++;
+  foreach (wb_codes[g][i]) begin
+    if (wb_codes[g][i] != precomp_of(wb_bits[g], i, precomp_table[g])) mismatches++;
+  end
   check(mismatches == 0, $sformatf("track %0d: %0d precompensation codes wrong", g, mismatches));
   check(wb_gate_rises[g] == 1 && wb_gate_falls[g] == 1, $sformatf(
         "track %0d: gate rose %0d and fell %0d times", g, wb_gate_rises[g], wb_gate_falls[g]));
@@ -737,7 +743,7 @@ task automatic test_write_loopback();
       rate[t] = rates[i];
       codewords[t] = 4;
       // layouts that differ by at most 32 bits, half the skew limit
-      resync_every[t] = (t % 2) ? 2 : 0;
+      resync_every[t] = (t % 2 == 1) ? 2 : 0;
       train_len[t] = (t % 4 >= 2) ? 16 : 0;
       start_reg[t] = (t * 4801 + i * 999) % 65536;
     end
@@ -893,7 +899,7 @@ endtask
 // Loads fresh bytes and starts a sector on one track without waiting. A
 // sector that ended normally leaves WRITE_EN set, so it is cleared first.
 task automatic write_phase_start_only(int g);
-  rft_tb_rng pick = new(64'(seed) * 977 + 64'(cycle));
+  rft_tb_rng pick = new(64'(seed) * 977 + cycle);
   random_bytes(g, (63 * codewords[g] + 7) / 8, pick);
   write_load(g, write_data[g]);
   expect_written(g);

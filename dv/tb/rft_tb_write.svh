@@ -59,12 +59,12 @@ task automatic write_init();
   end
 endtask
 
-task automatic write_close();
+function automatic void write_close();
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (fd_wr[lane] != 0) $fclose(fd_wr[lane]);
     if (fd_wb[lane] != 0) $fclose(fd_wb[lane]);
   end
-endtask
+endfunction
 
 function automatic void wb_clear(int g);
   wb_bits[g].delete();
