@@ -28,7 +28,10 @@ Module       Per-track function             Follows
 ``bmu``      ``branch_metrics``             :doc:`units/sova` (branch metrics, store)
 ``sova``     ``acs_step``, ``sova_track``   :doc:`units/sova`, :doc:`units/sova_traceback`
 ``frm``      ``FramingTrack``, ``segments`` :doc:`units/frm`, :doc:`units/segbuf`
+``ppp``      ``post_track``, ``energy``     :doc:`units/ppp`
 ``out``      ``parse_stream``               :doc:`interface`, :doc:`units/out`
+``wfmt``     ``format_sector``,             :doc:`units/wfmt`
+             ``precomp_codes``
 ============ ============================== ========================================
 
 Everything from the ADC port to the framing unit's codeword bits is exact,
@@ -41,10 +44,29 @@ which rows are discarded depend on backpressure and on the other tracks'
 timing, so the model does not predict them. It does flag a TIMEOUT of a
 segment that was complete when its row started.
 
+The post-processor sits between framing and the segments when the lane is
+run with ``post=True``. It is exact, with its delay of 68 decisions, its
+events and the corrected bits and reliabilities. The write formatter model
+(``wfmt.Writer``) is a cycle model of one lane's writers. It takes the
+testbench's write streams as they were offered, predicts TREADY itself, and
+gives every strobe with its NRZ bit and precompensation code, the gate edges
+and the UNDERRUN events.
+
+Where the chapters leave a detail open, the models take the following reading.
+
+* Every valid decision of an enabled track reaches the post-processor as a
+  decision (``frm_dec_valid``), except the one that an arm drops. Mark,
+  training and preamble decisions move its histories like codeword bits.
+* The write formatter reads its layout registers at the start of a sector,
+  and a track has reached its postamble, which stops TREADY, once the parity
+  bit of its last codeword is chosen.
+* The loop, statistics, preamble and write registers reset to the
+  ``RESET_<NAME>`` values of ``rtl/include/rft_regmap.vh``, which the model
+  reads from the header.
+
 The model does not yet cover the AFE control bus timing, the event counters
-and interrupts, or the register read path. The gain, timing and LMS loops,
-the statistics engine, the post-processor and the write formatter are later
-work in the design and are not modelled.
+and interrupts, or the register read path. The gain, timing and LMS loops
+and the statistics engine are later work in the design and are not modelled.
 
 Floating-point detector
 -----------------------
@@ -78,31 +100,38 @@ A testbench that wants its run compared writes the files below into its test
 folder. Values are decimal unless the table says otherwise, and every file
 has one record per line.
 
-======================= ==========================================================
-File                    Line
-======================= ==========================================================
-``regs.txt``            ``# NUM_LANES TRACKS_PER_LANE FIR_TAPS`` once, then every
-                        accepted APB write as ``cycle paddr pwdata`` (hex address
-                        and data), where cycle is the first cycle in which the
-                        units see the write
-``adc_l<L>.txt``        ``cycle sample frame`` for every cycle from the end of
-                        reset
-``fe_l<L>.txt``,        ``cycle slot sample flags`` for every valid word
+========================= ==========================================================
+File                      Line
+========================= ==========================================================
+``regs.txt``              ``# NUM_LANES TRACKS_PER_LANE FIR_TAPS`` once, then every
+                          accepted APB write as ``cycle paddr pwdata`` (hex address
+                          and data), where cycle is the first cycle in which the
+                          units see the write
+``adc_l<L>.txt``          ``cycle sample frame`` for every cycle from the end of
+                          reset
+``fe_l<L>.txt``,          ``cycle slot sample flags`` for every valid word
 ``itr_l<L>.txt``,
 ``eq_l<L>.txt``
-``bmu_l<L>.txt``        ``cycle slot m0 ... m31`` for every valid word
-``dec_l<L>.txt``        ``cycle slot bit rel y flags`` for every decision
-``events_l<L>.txt``     ``cycle unit slot code`` for every event bit that the
-                        front end (unit ``fe``), the timing recovery (``itr``) or
-                        the framing unit (``frm``) raises
-``out.txt``             ``cycle tdata tuser tlast`` for every accepted beat (hex
-                        data and TUSER)
-``written_t<G>.txt``    ``sector bits`` with the channel bits written on global
-                        track G, one sector a line
-``resets.txt``          ``assert release`` for every reset after the first: the
-                        cycle in which ``rst_n`` falls and the first cycle out of
-                        reset
-======================= ==========================================================
+``bmu_l<L>.txt``          ``cycle slot m0 ... m31`` for every valid word
+``dec_l<L>.txt``          ``cycle slot bit rel y flags`` for every decision
+``events_l<L>.txt``       ``cycle unit slot code`` for every event bit that the
+                          front end (unit ``fe``), the timing recovery (``itr``) or
+                          the framing unit (``frm``) raises
+``ppp_l<L>.txt``          ``cycle slot bit rel flags bitpos row seg_flags parity``
+                          for every valid post-processor word
+``ppp_events_l<L>.txt``   ``cycle ppp slot code`` for every post-processor event
+``wr_l<L>.txt``           ``cycle slot tvalid tready tdata tlast`` for every cycle in
+                          which a track's write stream has TVALID or TREADY high
+``wb_l<L>.txt``           ``cycle slot strobe nrz precomp gate`` for every strobe
+                          and every change of a write gate
+``out.txt``               ``cycle tdata tuser tlast`` for every accepted beat (hex
+                          data and TUSER)
+``written_t<G>.txt``      ``sector bits`` with the channel bits written on global
+                          track G, one sector a line
+``resets.txt``            ``assert release`` for every reset after the first: the
+                          cycle in which ``rst_n`` falls and the first cycle out of
+                          reset
+========================= ==========================================================
 
 The cycle of a write in ``regs.txt`` follows the write timing of
 :doc:`interface`. For a transfer whose setup phase is in cycle S the
@@ -135,6 +164,14 @@ missing or unreadable file, and when a dumped stream holds no word at all.
 ``--expect fe,itr,eq,bmu,dec,out`` names the dumps that a test must have
 written. Each difference is printed as the stream, lane, track, word index,
 and the expected and seen values.
+
+When the lane dumps post-processor words (``ppp_l<L>.txt``), the comparison
+runs the lane with the post-processor, compares its words and events, and
+takes the segments from its output. When ``wr_l<L>.txt`` and ``wb_l<L>.txt``
+are there, it runs the write formatter model on the offered streams and
+compares every strobe, gate edge and TREADY cycle in order.
+``dv/model/check_writer.py --dir TESTDIR`` makes only this writer comparison,
+for tests that do not read.
 
 The comparison makes the following assumptions where the specification does
 not yet fix a detail.
@@ -179,6 +216,18 @@ the strobe times with their closed form, and the FIR with
 Viterbi, the traceback's decisions with the float Viterbi, and the float
 Viterbi with a brute-force search over all paths. The DC loop, dropout
 detection, frame-marker realignment, stuffs and slips are checked against
-their specified behaviour. ``check_streams.py`` and ``ber.py`` run on dumps
+their specified behaviour. The post-processor's energies and metrics are
+checked against the chapter's example (160 and 928 for the tribit at
+T = (40, 32, 8), 128 for the single error at (32, 0, −32)), the review case
+of a tribit decided as +++ and as +−+ against the written bits, a failing
+codeword with no event above the threshold, an error across a codeword
+boundary, and random codewords at four targets against a brute-force search
+that scores every placement from the squared errors themselves. Of 160
+codewords, those whose two best placements lie within rounding of each other
+are left out, and at least 100 must remain. The
+write formatter is checked against the chapter's sector length and
+precompensation examples, the payload order, the tick frames f(n), every
+9-bit NRZ pattern through the per-frame path, and an underrun.
+``check_streams.py`` and ``ber.py`` run on dumps
 that the model writes itself, unchanged and with planted faults, and must
 pass the first and fail the second.

@@ -28,6 +28,11 @@ Testbench
      - Register port requester, reset sequence, dump files
    * - ``dv/tb/rft_tb_tests.svh``
      - Track set-up, run start, forced slips and the test scenarios
+   * - ``dv/tb/rft_tb_tests_data.svh``
+     - Scenarios of framing recovery, the scheduler, track resets, counters
+       and interrupts, the post-processor and the write path
+   * - ``dv/tb/rft_tb_write.svh``
+     - Write data source per track, writer-bus capture and its checks
    * - ``dv/tb/rft_tb_pkg.sv``
      - Random source, channel, formatter, equalizer design, scoreboard
    * - ``dv/tb/rft_tb_mon.sv``
@@ -126,7 +131,10 @@ The formatter writes a 64-bit preamble of the 1100 tone, the 32-bit sync mark
 0xB4D28E5A, an optional training burst (the x^7 + x^6 + 1 sequence), the
 codewords (63 random payload bits and an even parity bit, first bit first), a
 16-bit resync mark 0xE8B3 before every M-th codeword, and a 160-bit postamble
-of the preamble tone. A test can ask for one codeword of odd parity. The sync
+of the preamble tone. A test can ask for one codeword of odd parity, and for
+resync marks with every fourth bit inverted, which no search tolerance of
+the tests accepts. For the write tests it takes its payloads from a byte
+stream instead, least significant bit first, as the writer does. The sync
 search uses TOL = 2 and the resync search TOL = 1 with a half-width of 8 bits.
 Tests that flywheel set the sync window to end on the mark's last decision,
 or a given number of bits earlier.
@@ -139,9 +147,11 @@ The scoreboard assembles five beats into a segment and checks:
 * beat index 0 to 4 in order, TLAST on beat 4 only, TUSER equal on all beats
   except BEAT, reserved bit 31 zero,
 * rows in order and tracks in order within a row, no segment twice, no row
-  gap without OVERFLOW,
+  gap without OVERFLOW, except for a track that a test starts late, whose
+  rows are numbered on their own,
 * ERASE = 1111 and PARITY = 3 on TIMEOUT and UNSYNC segments, PARITY = 0 or 1
-  equal to the parity of the hard bits, no PARITY = 2 (not built), and on a
+  equal to the parity of the hard bits, PARITY = 2 only in the tests that run
+  the post-processor and then with hard bits of even parity, and on a
   segment without erasure the parity of the written codeword,
 * for a track with a written sector: every row sent, SYNC set, no TIMEOUT or
   UNSYNC, and the hard bits of every group that ERASE does not cover equal to
@@ -150,7 +160,9 @@ The scoreboard assembles five beats into a segment and checks:
   where a test requires one,
 * UNSYNC and RESYNC on the rows that a test names.
 
-It also counts TIMEOUT segments for the tests that forbid them.
+It also counts TIMEOUT segments for the tests that forbid them, and the
+segments with PARITY = 1 and 2 per track, which the post-processor test
+compares with the PARITY_FAIL and CORRECTED counters.
 
 Register port and stream sink
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -162,9 +174,35 @@ mask, and refused accesses are checked for ``pslverr``. The sink holds
 for a fixed part of a period. While the block is in reset the testbench checks
 that ``pready``, ``pslverr``, ``m_axis_tvalid``, ``afe_valid`` and ``irq`` are
 low, starting two edges into the reset, because a flop that starts from a
-random state takes the asynchronous reset at its first edge. In every cycle
-``wr_tready`` and the writer bus must be low, because the write formatter is
-not built.
+random state takes the asynchronous reset at its first edge.
+
+Write streams and writer bus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each track has a byte source that offers the bytes of one sector, the last
+with TLAST. Once it offers a byte it holds it until the byte is taken, and
+only then may it pause, either at random (a share of the cycles that a test
+sets) or for a stretch of cycles that a test places in the sector. New data
+for a track that still offers a byte starts with that byte, because the
+offer cannot be withdrawn.
+
+A capture block takes every strobe of every lane's writer bus into a list
+per track and counts the rises and falls of each write gate. In every cycle
+it checks that ``wb_track`` carries (t − r) mod 4, where r is the first
+cycle out of the last reset, that NRZ and precompensation are zero without
+a strobe, that a strobe belongs to a built slot and has its gate high, that
+a gate changes only in its own bus slot and rises only with a strobe, and
+that ``wr_tready`` of a slot is high only in the cycle before its bus slot
+and only while WRITE_EN is set as the units see it. In reset ``wr_tready``,
+every strobe and every gate must be low.
+
+A write test checks the captured cells of a sector against the sector
+formatter's cells for the same bytes, every precompensation code against
+the table of :doc:`interface` (written into the testbench on its own), that
+each of the four table entries was used, one rise and one fall of the gate,
+that every byte was taken, and at most one strobe per frame. The loopback
+then gives each track's captured cells to its media model and reads them
+back through the read path.
 
 Dumps
 ~~~~~
@@ -203,6 +241,16 @@ comparison reads.
    * - ``events_l<L>.txt``
      - ``<cycle> <unit> <track> <code>`` for every event bit that ``rft_fe``,
        ``rft_itr`` or ``rft_frm`` raises (unit ``fe``, ``itr`` or ``frm``)
+   * - ``ppp_l<L>.txt``, ``ppp_events_l<L>.txt``
+     - Post-processor words and events, as :doc:`model` gives them, once the
+       unit is built
+   * - ``wr_l<L>.txt``
+     - ``<cycle> <slot> <tvalid> <tready> <tdata> <tlast>`` for every cycle
+       in which a track's write stream has TVALID or TREADY high (write
+       tests only)
+   * - ``wb_l<L>.txt``
+     - ``<cycle> <slot> <strobe> <nrz> <precomp> <gate>`` for every strobe and
+       every change of a write gate (write tests only)
    * - ``out.txt``
      - ``<cycle> <tdata hex> <tuser hex> <tlast>`` for every accepted beat
    * - ``written_t<G>.txt``
@@ -262,7 +310,9 @@ as a check of nothing.
      - Content
    * - regs_l1
      - 1 lane
-     - Reset value and implemented bits of every register, refusals,
+     - Reset value and implemented bits of every register (the loop, write
+       and post-processor registers from the header's MASK\_ and RESET\_
+       values), loop state read-only, refusals,
        commands, parameter store stage and commit, AFE updates after reset
        and after a register change, SAT event, status, W1C, RC counter,
        ``irq``
@@ -369,6 +419,80 @@ as a check of nothing.
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
 
+The data-path tests are lines of ``dv/tests/data.txt``, all on the one-lane
+build. Each has the model comparison as its POST step, except the writer
+tests that do not read, whose POST step ``dv/model/check_writer.py``
+compares the writer bus alone, and the counter test, which dumps nothing.
+Every one of them ends with no wrong bit on a strict track.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Content
+   * - loss_of_sync_l1
+     - Resync mark before every codeword. Track 1 (N = 2) misses the marks
+       before rows 1 and 2, track 2 (N = 1) the same two. Row 2 of track 1
+       and rows 1 and 2 of track 2 UNSYNC, row 3 RESYNC, rows 3 to 7 intact,
+       status with LOSS_OF_SYNC in row 2 and found again in row 4, counters
+       exact, and each status bit raising ``irq`` on its own enable
+   * - dead_track_ref_l1
+     - Track 2 disabled in row 1, then after a reset the same sectors without
+       track 2. The lane-mates' decisions and segments are the same in both
+       runs
+   * - late_drop_l1
+     - Track 3 starts 40 bits late with a skew limit of 8. Its rows are sent
+       as TIMEOUT, LATE_DROP equals the TIMEOUT segments, no OVERFLOW
+   * - reset_arm_l1
+     - SECTOR_ARM in row 2 of track 0: no segment of track 0 from row 2 on,
+       status back to ENABLED, lane-mates intact, and a second sector on
+       every track read whole
+   * - ctx_reset_l1
+     - Track 1 in parameter-store mode with a bias on its odd contexts, and
+       CTX_RESET in row 2. The store reads back Euclidean-equivalent, and the
+       lane-mates' decisions and segments equal those of the same run without
+       the reset
+   * - irq_events_l1
+     - A forced slip, an asperity, a dropout and a frame marker one slot late
+       on one lane. Counts exact, each status bit raising ``irq`` on its own
+       enable
+   * - count_saturate_l1
+     - Every sample of track 0 saturated for 320 frames: the SAT counter
+       stops at 0xFF, stays there, clears on a write and counts again
+   * - write_loopback_l1
+     - Four tracks write a sector each at 35 and then at 80 Mb/s, with and
+       without resync marks and training bursts and a random precompensation
+       table. The written cells, codes, gate and bytes are checked, and the
+       read path reads the cells back through the media model with no wrong
+       bit
+   * - write_underrun_l1
+     - Track 0's source stalls in codeword 1, and track 1 sends TLAST two
+       bits into codeword 2. Parity and fixed fields of both sectors, UNDERRUN
+       1 and 3, and each status bit raising ``irq`` on its own enable
+   * - write_reset_l1
+     - Sources that pause 30% and 20% of the time, a block reset in the
+       middle of the writes with a register access and a stream offer in the
+       first cycle out of reset and no byte taken after it, WRITE_EN cleared
+       in mid-sector (gate down by the next register access, a new sector whole)
+       and a
+       SECTOR_ARM in mid-sector (the gate falls and rises again, and the new
+       sector is laid out right)
+   * - late_start_l1
+     - Track 2 is enabled while the others are in row 3 and reads a sector of
+       three rows, which must all be sent intact. Tagged known, see below
+   * - stall_unsync_l1
+     - No track has a found position, and track 3's decisions stop for 4,000
+       cycles. The other tracks' rows must all be sent without OVERFLOW.
+       Tagged known, see below
+   * - ppp_correct_l1
+     - Post-processor on, with single errors, tribits of both sign patterns
+       and a five-bit event in the list, on noisy tracks at 80 Mb/s: a sector
+       with the Euclidean detector, one with branch constants from a wrong
+       target, and one with the threshold at 255. Corrected codewords of even
+       parity, counters equal to the segments seen, and the post-processor's
+       words and events against the model. Tagged known, see below
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
@@ -412,9 +536,13 @@ The rows are those of :doc:`design_review`.
      - Flywheeled track ahead of the others
      - flywheel_leader_l1
 
-Rows 2, 7, 10, 17, 18 and 19 need the statistics engine, the post-processor,
-the timing loop or the gain loop. Rows 4 and 11 to 14 are covered by the
-error-rate and synthesis targets.
+Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
+tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
+(32, 0, −32), and a tribit that wins over a correct bit with a small gain),
+and in the design by ppp_correct_l1 once the post-processor is built, which
+compares every corrected bit and reliability with the model. Rows 2, 10, 17
+and 19 need the statistics engine, the timing loop or the gain loop. Rows 4
+and 11 to 14 are covered by the error-rate and synthesis targets.
 
 Cover points
 ~~~~~~~~~~~~
@@ -431,15 +559,20 @@ the Verilator run, which is not yet a make target.
 Not covered
 ~~~~~~~~~~~
 
-* A full-range speed ramp during a read needs the timing loop, and a context
-  reset under traffic needs the statistics engine. The channel model already
-  produces speed ramps, and the tests are to be added with those units.
-* A counter that saturates at 0xFFFF, and a status bit or counter written in
-  the same cycle as its event. The interface fixes the outcome, but not the
-  cycle in which an event reaches the register block, so the testbench cannot
-  aim a write at it from the ports.
-* LATE_DROP is only checked to stay zero. No test makes a segment arrive
-  after its row was sent.
+* A full-range speed ramp during a read needs the timing loop. The channel
+  model already produces speed ramps, and the test is to be added with that
+  unit. ctx_reset_l1 resets a context under traffic with the store loaded by
+  registers, and the same case with the statistics engine waits for it.
+* A status bit or counter written in the same cycle as its event. No test
+  aims a write at the cycle in which an event reaches the register block.
+* The track resets take effect with a pulse in cycle S + 2, and the earliest
+  APB transfer after it has its setup phase in cycle S + 4, so the access
+  "in the first cycle after the reset" is that one. The output stream is
+  not aimed at the first cycle after a track reset, it only keeps flowing
+  through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
+* CORRECTED cannot be raised while the post-processor is not built, UNDERRUN
+  raises ``irq`` in write_underrun_l1, and SINGULAR waits for the statistics
+  engine.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
 
@@ -502,12 +635,6 @@ landing of the unit it depends on.
      - The frequency register holds a 1% offset correctly and the loop freezes
        for 60 bits. No slip may be reported, because the NCO already applies
        the known drift.
-   * - ``ppp_single_tribit``
-     - 18, 7
-     - With A = 1 and target (1, 0, −1), a noise-free single error gains 8
-       and is corrected. A tribit error with −Σâv = 4 and energy 16 and a
-       correct bit with −âv = 1 and energy 8 elsewhere: the correct bit must
-       not be flipped.
    * - ``vga_range_high``, ``vga_range_low``
      - 19
      - The VGA code starts 6 dB too high (every preamble peak clips) or far

@@ -328,3 +328,33 @@ def test_enabled_unit_corrects_and_leaves_68_decisions_later():
     assert [word.rel for _, word in words[0]].count(5) == 1
     assert words[0][63][1].parity == PAR_CORRECTED
     assert [code for _, code in raised[0]] == [ppp.EVT_PARITY_FAIL, ppp.EVT_CORRECTED]
+
+
+def test_tribit_wins_over_a_correct_bit_with_a_small_gain():
+    """The review case at A = 32, target (32, 0, -32): a tribit error and,
+    elsewhere in the codeword, a correct bit whose single flip also scores a
+    small gain. The tribit is corrected and the correct bit is left alone."""
+    taps = (32, 0, -32)
+    rng = np.random.default_rng(17)
+    lead = 20
+    written = [int(bit) for bit in rng.integers(0, 2, lead + 64 + TAIL)]
+    start = lead + 10
+    written[start:start + 3] = [1, 0, 1]
+    written[lead + 63] = sum(written[lead:lead + 63]) % 2
+    decided, y = noise_free_case(taps, written, [start, start + 1, start + 2])
+    # push y at a correct bit part of the way towards its flipped value
+    spot = lead + 40
+    sigma = 2 * decided[spot] - 1
+    y[spot] += int(-2 * sigma * taps[0] * 0.6)
+    y[spot + 2] += int(-2 * sigma * taps[2] * 0.6)
+    single = [event_register(0x01, 0x01), event_register(0x01, 0x00)]
+    tribits = [event_register(0x07, sum(decided[start + 2 - n] << n for n in range(3)))]
+    events = single + tribits
+    best = brute_force_best(decided, y, taps, lead, events)
+    assert best[1] == 2
+    assert second_best(decided, y, taps, lead, events, best) > 0
+    out = run(decided, y, lead, 1, taps, (1 << 16) | (4 << 8), events)
+    rows, raised = codewords(out, 1)
+    assert [word.bit for word in rows[0]] == written[lead:lead + 64]
+    assert rows[0][spot - lead].rel == 9
+    assert raised == [ppp.EVT_PARITY_FAIL, ppp.EVT_CORRECTED]
