@@ -352,6 +352,34 @@ module rft_tb_top #(
     end
   endgenerate
 
+  // Post-processor words and events of every lane. The lane's ppp_* wires
+  // exist once the post-processor is built, so the monitors are bound only
+  // in builds that define RFT_TB_PPP_MON.
+`ifdef RFT_TB_PPP_MON
+  generate
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ppp_mon
+      rft_tb_ppp_mon #(
+          .LANE(lane)
+      ) u_ppp_mon (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .cycle      (cycle),
+          .valid      (u_dut.g_lane[lane].u_lane.ppp_valid),
+          .track      (u_dut.g_lane[lane].u_lane.ppp_track),
+          .hard       (u_dut.g_lane[lane].u_lane.ppp_bit),
+          .rel        (u_dut.g_lane[lane].u_lane.ppp_rel),
+          .flags      (u_dut.g_lane[lane].u_lane.ppp_flags),
+          .bitpos     (u_dut.g_lane[lane].u_lane.ppp_bitpos),
+          .row        (u_dut.g_lane[lane].u_lane.ppp_row),
+          .seg_flags  (u_dut.g_lane[lane].u_lane.ppp_seg_flags),
+          .parity     (u_dut.g_lane[lane].u_lane.ppp_parity),
+          .event_bits (u_dut.g_lane[lane].u_lane.ppp_event),
+          .event_track(u_dut.g_lane[lane].u_lane.ppp_event_track)
+      );
+    end
+  endgenerate
+`endif
+
   initial begin
     string dump_text;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";

@@ -24,5 +24,6 @@
 ../checkers/rft_chk_top_stream.sv
 rft_tb_pkg.sv
 rft_tb_mon.sv
+rft_tb_ppp_mon.sv
 rft_tb_bind.sv
 rft_tb_top.sv
