@@ -579,10 +579,10 @@ Not covered
 Status and known issues
 -----------------------
 
-In the last run of ``make test`` in the team simulator all 49 tests passed,
-the 23 top-level tests among them, and every POST comparison found the
-streams, events and segments equal to the model's. No test is tagged
-``@known``.
+In the last run of ``make test`` in the team simulator 76 tests passed and
+the three tests tagged ``@known`` below failed as listed. Every POST
+comparison of a passing test found the streams, events, writer bus and
+segments equal to the model's.
 
 .. list-table::
    :header-rows: 1
@@ -601,6 +601,25 @@ streams, events and segments equal to the model's. No test is tagged
    * - overflow_l1
      - Passes with the cut rule of :doc:`units/out`: row 0 leaves with
        tracks 0 and 1, row 1 carries OVERFLOW, GLB_OVERFLOW_COUNT is 1
+   * - late_start_l1 (known)
+     - Fails. Track 2's rows 0 to 2 are dropped as late and rows 6 and 7 go
+       out as TIMEOUT for it, as :doc:`units/out` specifies for a track that
+       starts while the others are mid-sector. The work list asks that such
+       a track is not dropped. The model comparison passes
+   * - stall_unsync_l1 (known)
+     - Fails. With no found track there is no leader, so rows wait for the
+       stalled track until the rings fill, and rows 1 and 2 are discarded
+       with OVERFLOW on row 3, as :doc:`units/out` specifies. The work list
+       asks that such a track never holds the rows. The model comparison
+       passes
+   * - ppp_correct_l1 (known)
+     - Fails in this build, which has no post-processor. Against the
+       post-processor of its branch the words, events and segments equal the
+       model's, and the mismatched-detector sector gets 4 corrections, but
+       the Euclidean sector gets none of its 27 failing codewords corrected:
+       the detector's errors are maximum-likelihood decisions under the same
+       target, so the correcting event never scores above zero, and THRESH
+       is unsigned
 
 ``make test SIM=verilator`` was run on the sixteen one-lane top-level
 tests, which share one build, and all of them passed with their POST
