@@ -616,10 +616,11 @@ segments equal to the model's.
      - Fails in this build, which has no post-processor. Against the
        post-processor of its branch the words, events and segments equal the
        model's, and the mismatched-detector sector gets 4 corrections, but
-       the Euclidean sector gets none of its 27 failing codewords corrected:
-       the detector's errors are maximum-likelihood decisions under the same
-       target, so the correcting event never scores above zero, and THRESH
-       is unsigned
+       the Euclidean sector gets none. Its errors are maximum-likelihood
+       decisions under the same target, so the event that corrects one
+       scores zero or less, and THRESH, being unsigned, cannot accept that.
+       In a run of the same sector at 9 codes of noise the model's best event
+       scored between −23 and 0 in all 27 failing codewords
 
 ``make test SIM=verilator`` was run on the sixteen one-lane top-level
 tests, which share one build, and all of them passed with their POST
