@@ -77,7 +77,7 @@ endfunction
 // Bytes of one sector, the last with TLAST. A byte that the source already
 // offers must stay on the bus until it is taken, so it becomes the first
 // byte of the new data.
-function automatic void write_load(int g, ref byte unsigned data[$]);
+function automatic void write_load(int g, inout byte unsigned data[$]);
   if (wr_tvalid[g] && data.size() > 0) begin
     check(!wr_tlast[g], $sformatf("track %0d: new data while a TLAST byte is offered", g));
     data[0] = wr_tdata[g*8+:8];
