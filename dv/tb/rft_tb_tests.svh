@@ -131,7 +131,7 @@ endfunction
 // media of a data track, and its equalizer and target
 task automatic configure_track(int g);
   rft_tb_eqdesign        eq_design = new();
-  real                   pulse             [];
+  real                   pulse             [][];
   logic           [31:0] ctrl;
   // a multiple of 128, so that a phase step of one bit is exact
   period_reg[g] = 128 * rft_tb_eqdesign::round(SampleRate / rate[g] * 16384.0);
@@ -143,12 +143,19 @@ task automatic configure_track(int g);
   chan[g].jitter = 0.02;
   chan[g].jitter_close = 0.01;
   chan[g].width_noise = 0.02;
+  loops_before_design(g);
 
-  pulse = new[2 * rft_tb_eqdesign::Span + 1];
-  foreach (pulse[j]) pulse[j] = chan[g].pulse(real'(j - rft_tb_eqdesign::Span) + phase[g]);
+  pulse = new[rft_tb_eqdesign::Phases];
+  foreach (pulse[m]) begin
+    real mu = (real'(m) + 0.5) / real'(rft_tb_eqdesign::Phases);
+    pulse[m] = new[2 * rft_tb_eqdesign::Span + 1];
+    foreach (pulse[m][j])
+    pulse[m][j] = chan[g].pulse_interpolated(real'(j - rft_tb_eqdesign::Span) + phase[g], mu);
+  end
   eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp);
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;
+  loops_after_design(g, eq_design);
 
   // a window that ends on the sync mark's last decision, counted from arming
   if (window_auto[g]) begin
@@ -181,6 +188,7 @@ task automatic configure_track(int g);
   ctrl[F_CTRL_EUCLID] = euclid[g];
   ctrl[F_CTRL_DC_LOOP_EN] = dc_loop[g];
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  configure_loops(g);
 endtask
 
 // Parameter store with Euclidean-equivalent contexts: no predictor, no
@@ -215,6 +223,7 @@ task automatic configure_noise(int g);
   apb_write(track_addr(g, R_SECTOR_CFG), 32'd4);
   ctrl[F_CTRL_EUCLID] = 1'b1;
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  configure_loops(g);
 endtask
 
 task automatic enable_track(int g);
@@ -281,6 +290,7 @@ task automatic place_sector(int g, int grid_cell);
   sector[g].resync_len = ResyncLen;
   sector[g].odd_parity_row = odd_parity_row[g];
   sector[g].resync_flips = resync_flips[g];
+  sector[g].preamble_len = preamble_length(g);
   sector[g].build(payload);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
@@ -290,6 +300,7 @@ task automatic place_sector(int g, int grid_cell);
   foreach (sector[g].bits[i]) chan[g].push_bit(sector[g].bits[i]);
   sb.expect_sector(g, sector[g].words);
   write_written(g, sectors_done[g], sector[g]);
+  write_truth(g);
   sectors_done[g]++;
 endtask
 
@@ -1114,9 +1125,10 @@ task automatic run_test();
     "throughput": test_throughput();
     "overflow": test_overflow();
     default: begin
-      bit known;
-      run_data_test(known);
-      if (!known) fail($sformatf("unknown test %s", test_name));
+      bit found;
+      run_loop_test(test_name, plus_rate, found);
+      if (!found) run_data_test(found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
     end
   endcase
   finish_test();

@@ -239,6 +239,7 @@ module rft_tb_top #(
 
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
+  `include "rft_tb_tests_loops.svh"
   `include "rft_tb_write.svh"
   `include "rft_tb_tests_data.svh"
 
@@ -307,6 +308,20 @@ module rft_tb_top #(
           .track(u_dut.g_lane[lane].u_lane.u_eq.eq_track),
           .value(u_dut.g_lane[lane].u_lane.u_eq.eq_y),
           .flags(u_dut.g_lane[lane].u_lane.u_eq.eq_flags)
+      );
+
+      rft_tb_tdet_mon #(
+          .LANE(lane)
+      ) u_tdet_mon (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .cycle   (cycle),
+          .valid   (u_dut.g_lane[lane].u_lane.tdet_valid),
+          .track   (u_dut.g_lane[lane].u_lane.tdet_track),
+          .decision(u_dut.g_lane[lane].u_lane.tdet_bit),
+          .y       (u_dut.g_lane[lane].u_lane.tdet_y),
+          .s       (u_dut.g_lane[lane].u_lane.tdet_s),
+          .flags   (u_dut.g_lane[lane].u_lane.tdet_flags)
       );
 
       rft_tb_bmu_mon #(

@@ -49,8 +49,9 @@ module rft_wfmt #(
   localparam integer M_LSB = 16;
   localparam integer TRAIN_LSB = 16;
   localparam integer HIST_W = 3;
-  localparam integer ACC_W = PERIOD_W + 1;
-  localparam integer ONE_LSB = PERIOD_FRAC;
+  localparam integer WFMT_STEP_W = PERIOD_W - WR_PERIOD_LSB;
+  localparam integer ACC_W = WFMT_STEP_W + 1;
+  localparam integer ONE_LSB = PERIOD_FRAC - WR_PERIOD_LSB;
   localparam integer TABLE_W = 4 * PRECOMP_W;
 
   // modes, in the order of the sector
@@ -67,10 +68,10 @@ module rft_wfmt #(
 
   localparam [COUNT_W-1:0] CW_LAST_BIT = 12'd63;
   localparam [FILL_W-1:0] FILL_FULL = 2'd2;
-  localparam [PERIOD_W-1:0] PERIOD_ONE = 24'h200000;
+  localparam [WFMT_STEP_W-1:0] PERIOD_ONE = 16'h2000;
   localparam [MARK_LEN_W-1:0] MARK_MAX = 6'd32;
   localparam [COUNT_W-1:0] MARK_MAX_LOAD = 12'd31;
-  localparam [ACC_W-1:0] ACC_ONE = 25'h0200000;
+  localparam [ACC_W-1:0] ACC_ONE = 17'h02000;
 
   input wire clk;
   input wire rst_n;
@@ -102,7 +103,7 @@ module rft_wfmt #(
   reg     [             M_W-1:0] wfmt_since_q                                 [0:FRAME_LEN-1];
   reg     [    TRAIN_LFSR_W-1:0] wfmt_lfsr_q                                  [0:FRAME_LEN-1];
   reg                            wfmt_parity_q                                [0:FRAME_LEN-1];
-  reg     [        PERIOD_W-1:0] wfmt_acc_q                                   [0:FRAME_LEN-1];
+  reg     [     WFMT_STEP_W-1:0] wfmt_acc_q                                   [0:FRAME_LEN-1];
   reg     [          BYTE_W-1:0] wfmt_byte_a_q                                [0:FRAME_LEN-1];
   reg     [          BYTE_W-1:0] wfmt_byte_b_q                                [0:FRAME_LEN-1];
   reg     [          FILL_W-1:0] wfmt_fill_q                                  [0:FRAME_LEN-1];
@@ -122,6 +123,7 @@ module rft_wfmt #(
   reg     [       FRAME_LEN-1:0] wfmt_arm_all;
   reg     [       FRAME_LEN-1:0] wfmt_valid_all;
   reg     [       FRAME_LEN-1:0] wfmt_last_all;
+  reg     [       FRAME_LEN-1:0] wfmt_gate_all;
   reg     [FRAME_LEN*BYTE_W-1:0] wfmt_data_all;
   reg     [ FRAME_LEN*REG_W-1:0] wfmt_sync_all;
   reg     [ FRAME_LEN*REG_W-1:0] wfmt_sync_cfg_all;
@@ -137,7 +139,7 @@ module rft_wfmt #(
   wire    [           ROW_W-1:0] wfmt_row_h = wfmt_row_q[FRAME_LEN-1];
   wire    [             M_W-1:0] wfmt_since_h = wfmt_since_q[FRAME_LEN-1];
   wire    [    TRAIN_LFSR_W-1:0] wfmt_lfsr_h = wfmt_lfsr_q[FRAME_LEN-1];
-  wire    [        PERIOD_W-1:0] wfmt_acc_h = wfmt_acc_q[FRAME_LEN-1];
+  wire    [     WFMT_STEP_W-1:0] wfmt_acc_h = wfmt_acc_q[FRAME_LEN-1];
   wire    [          BYTE_W-1:0] wfmt_byte_a_h = wfmt_byte_a_q[FRAME_LEN-1];
   wire    [          BYTE_W-1:0] wfmt_byte_b_h = wfmt_byte_b_q[FRAME_LEN-1];
   wire    [          FILL_W-1:0] wfmt_fill_h = wfmt_fill_q[FRAME_LEN-1];
@@ -147,7 +149,7 @@ module rft_wfmt #(
   wire                           wfmt_we_now;
   wire                           wfmt_start;
   wire                           wfmt_active;
-  wire    [        PERIOD_W-1:0] wfmt_period;
+  wire    [     WFMT_STEP_W-1:0] wfmt_period;
   wire    [           ACC_W-1:0] wfmt_sum;
   wire    [           ACC_W-1:0] wfmt_rest;
   wire                           wfmt_tick;
@@ -178,7 +180,7 @@ module rft_wfmt #(
   reg     [             M_W-1:0] wfmt_since_n;
   reg     [    TRAIN_LFSR_W-1:0] wfmt_lfsr_n;
   reg                            wfmt_parity_n;
-  reg     [        PERIOD_W-1:0] wfmt_acc_n;
+  reg     [     WFMT_STEP_W-1:0] wfmt_acc_n;
   reg     [          BYTE_W-1:0] wfmt_byte_a_n;
   reg     [          BYTE_W-1:0] wfmt_byte_b_n;
   reg     [          FILL_W-1:0] wfmt_fill_n;
@@ -218,6 +220,8 @@ module rft_wfmt #(
     wfmt_valid_all[TPL-1:0] = wr_tvalid;
     wfmt_last_all[TPL-1:0] = wr_tlast;
     wfmt_data_all[TPL*BYTE_W-1:0] = wr_tdata;
+    wfmt_gate_all = {FRAME_LEN{1'b0}};
+    wfmt_gate_all[TPL-1:0] = wb_gate;
     wfmt_sync_all[TPL*REG_W-1:0] = lregs_sync_pattern;
     wfmt_sync_cfg_all[TPL*REG_W-1:0] = lregs_sync_cfg;
     wfmt_resync_all[TPL*REG_W-1:0] = lregs_resync_pattern;
@@ -238,7 +242,7 @@ module rft_wfmt #(
   assign wfmt_pre_len = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_PRE_LEN_LSB+:WR_PRE_LEN_W];
   assign wfmt_post_len = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_POST_LEN_LSB+:WR_POST_LEN_W];
   assign wfmt_table = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_PRECOMP_LSB+:TABLE_W];
-  assign wfmt_period = wfmt_period_all[wfmt_slot_q*REG_W+:PERIOD_W];
+  assign wfmt_period = wfmt_period_all[wfmt_slot_q*REG_W+WR_PERIOD_LSB+:WFMT_STEP_W];
 
   // A mark length of 0 or above 32 is a 32-bit mark, as in the framing unit.
   assign wfmt_sync_load = ((wfmt_sync_len == 0) || (wfmt_sync_len > MARK_MAX)) ? MARK_MAX_LOAD :
@@ -254,7 +258,7 @@ module rft_wfmt #(
                                       wfmt_pend_q[wfmt_slot_q]);
   assign wfmt_active = wfmt_we_now && (wfmt_mode_h != MODE_IDLE);
   assign wfmt_sum = {1'b0, wfmt_acc_h} + ACC_ONE;
-  assign wfmt_rest = wfmt_sum - {1'b0, (wfmt_period[PERIOD_W-1:ONE_LSB] == 0) ? PERIOD_ONE :
+  assign wfmt_rest = wfmt_sum - {1'b0, (wfmt_period[WFMT_STEP_W-1:ONE_LSB] == 0) ? PERIOD_ONE :
                                        wfmt_period};
   assign wfmt_tick = wfmt_active && !wfmt_start && !wfmt_rest[ACC_W-1];
 
@@ -283,13 +287,13 @@ module rft_wfmt #(
     wfmt_emit = 1'b0;
     wfmt_next_flip = 1'b0;
     wfmt_underrun = 1'b0;
-    wfmt_gate_n = wb_gate_slot(wfmt_slot_q);
+    wfmt_gate_n = wfmt_gate_all[wfmt_slot_q];
     wfmt_gate_set = 1'b0;
 
     if (!wfmt_we_now) begin
       // writer disabled: idle and empty
       wfmt_mode_n = MODE_IDLE;
-      wfmt_acc_n = {PERIOD_W{1'b0}};
+      wfmt_acc_n = {WFMT_STEP_W{1'b0}};
       wfmt_fill_n = {FILL_W{1'b0}};
       wfmt_bit_idx_n = {BIT_IDX_W{1'b0}};
       wfmt_ended_n = 1'b0;
@@ -303,7 +307,7 @@ module rft_wfmt #(
       wfmt_since_n = {M_W{1'b0}};
       wfmt_lfsr_n = TRAIN_LFSR_SEED;
       wfmt_parity_n = 1'b0;
-      wfmt_acc_n = {PERIOD_W{1'b0}};
+      wfmt_acc_n = {WFMT_STEP_W{1'b0}};
       wfmt_pad_n = 1'b0;
       wfmt_ended_n = 1'b0;
       wfmt_hist_n = {HIST_W{1'b0}};
@@ -315,7 +319,7 @@ module rft_wfmt #(
         wfmt_bit_idx_n = {BIT_IDX_W{1'b0}};
       end
     end else if (wfmt_active) begin
-      wfmt_acc_n = wfmt_tick ? wfmt_rest[PERIOD_W-1:0] : wfmt_sum[PERIOD_W-1:0];
+      wfmt_acc_n = wfmt_tick ? wfmt_rest[WFMT_STEP_W-1:0] : wfmt_sum[WFMT_STEP_W-1:0];
     end
 
     if (wfmt_tick) begin
@@ -370,7 +374,15 @@ module rft_wfmt #(
         end
         default: begin
           if (wfmt_count_h == 0) begin
-            wfmt_mode_n = next_mode(wfmt_mode_h, wfmt_row_h + 1'b1, wfmt_since_h + 1'b1);
+            wfmt_mode_n = next_mode(
+              wfmt_mode_h,
+              wfmt_row_h + 1'b1,
+              wfmt_since_h + 1'b1,
+              wfmt_codewords,
+              wfmt_m,
+              wfmt_train_len,
+              wfmt_post_len
+            );
             if (wfmt_mode_h == MODE_DATA) begin
               wfmt_row_n   = wfmt_row_h + 1'b1;
               wfmt_pad_n   = 1'b0;
@@ -404,33 +416,28 @@ module rft_wfmt #(
     input [MODE_W-1:0] mode;
     input [ROW_W-1:0] next_row;
     input [M_W-1:0] next_since;
+    input [ROW_W-1:0] codewords;
+    input [M_W-1:0] m;
+    input [COUNT_W-1:0] train_len;
+    input [WR_POST_LEN_W-1:0] post_len;
     reg [MODE_W-1:0] tail;
     reg [MODE_W-1:0] data;
     begin
-      tail = (wfmt_post_len != 0) ? MODE_POST : MODE_LAST;
-      data = (wfmt_codewords != 0) ? MODE_DATA : tail;
+      tail = (post_len != 0) ? MODE_POST : MODE_LAST;
+      data = (codewords != 0) ? MODE_DATA : tail;
       case (mode)
         MODE_PRE: next_mode = MODE_SYNC;
-        MODE_SYNC: next_mode = (wfmt_train_len != 0) ? MODE_TRAIN : data;
+        MODE_SYNC: next_mode = (train_len != 0) ? MODE_TRAIN : data;
         MODE_TRAIN: next_mode = data;
         MODE_DATA:
-        next_mode = (next_row == wfmt_codewords) ? tail :
-            ((wfmt_m != 0) && (next_since == wfmt_m)) ? MODE_MARK : MODE_DATA;
+        next_mode = (next_row == codewords) ? tail :
+            ((m != 0) && (next_since == m)) ? MODE_MARK : MODE_DATA;
         MODE_MARK: next_mode = MODE_DATA;
         default: next_mode = MODE_LAST;
       endcase
     end
   endfunction
 
-  function wb_gate_slot;
-    input [SLOT_W-1:0] slot;
-    reg [FRAME_LEN-1:0] gate_all;
-    begin
-      gate_all = {FRAME_LEN{1'b0}};
-      gate_all[TPL-1:0] = wb_gate;
-      wb_gate_slot = gate_all[slot];
-    end
-  endfunction
 
   // precompensation code of the cell that goes out
   always @(*) begin
@@ -458,7 +465,7 @@ module rft_wfmt #(
         wfmt_since_q[idx] <= {M_W{1'b0}};
         wfmt_lfsr_q[idx] <= TRAIN_LFSR_SEED;
         wfmt_parity_q[idx] <= 1'b0;
-        wfmt_acc_q[idx] <= {PERIOD_W{1'b0}};
+        wfmt_acc_q[idx] <= {WFMT_STEP_W{1'b0}};
         wfmt_byte_a_q[idx] <= {BYTE_W{1'b0}};
         wfmt_byte_b_q[idx] <= {BYTE_W{1'b0}};
         wfmt_fill_q[idx] <= {FILL_W{1'b0}};

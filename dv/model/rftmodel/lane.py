@@ -8,11 +8,9 @@ which the unit sends it and the slot it belongs to.
 from dataclasses import dataclass, field
 
 from . import regmap
-from .agc import Gain
-from .eq import Equalizer
 from .fe import FrontEnd
 from .frm import Framing
-from .itr import TimingRecovery
+from .loops import LoopLane
 from .ppp import PostProcessor
 from .sova import Detector
 
@@ -71,6 +69,12 @@ def detector_commits(registers, timing):
     return commits
 
 
+def sector_arms(registers, timing):
+    """Cycles of the SECTOR_ARM pulses as the units see them."""
+    return [cycle + timing.command
+            for cycle, _ in registers.command_writes(regmap.CTRL_SECTOR_ARM)]
+
+
 def context_resets(registers, timing):
     """Cycles of the CTX_RESET pulses as the detector sees them."""
     return [cycle + timing.command
@@ -90,6 +94,8 @@ class LaneStreams:
     frm: dict
     frm_events: dict
     itr_slips: list = field(default_factory=list)
+    tdet: list = field(default_factory=list)
+    loops: object = None
     # post-processor output, the words that the segment buffer takes
     ppp: dict = None
     ppp_events: dict = None
@@ -109,26 +115,25 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0, post=False):
         return ShiftedRegisters(replay.track(lane, slot), timing.image)
 
     fe_words = FrontEnd(tracks_per_lane, image, slot_phase).run(adc)
-    agc_words, afe = Gain(tracks_per_lane, image).run(fe_words)
-    timing_recovery = TimingRecovery(
-        tracks_per_lane, image,
-        lambda slot: phase_commands(replay.track(lane, slot), timing))
-    itr_words = timing_recovery.run(agc_words)
-    eq_words = Equalizer(
+    # loops: gain, timing recovery, qualifier, equalizer and tentative
+    # detector close through each other, so they run together cycle by cycle
+    loops = LoopLane(
         tracks_per_lane, replay.fir_taps, image,
-        lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps,
-                                        timing)).run(itr_words)
+        lambda slot: phase_commands(replay.track(lane, slot), timing),
+        lambda slot: coefficient_writes(replay.track(lane, slot), replay.fir_taps, timing),
+        lambda slot: sector_arms(replay.track(lane, slot), timing))
+    agc_words, itr_words, eq_words, tdet_words = loops.run(fe_words)
+    afe = loops.afe
     bmu, acs, sova = Detector(
         tracks_per_lane, image,
         lambda slot: detector_commits(replay.track(lane, slot), timing),
         lambda slot: context_resets(replay.track(lane, slot), timing)).run(eq_words)
     framing_unit = Framing(
         tracks_per_lane, image,
-        lambda slot: [cycle + timing.command for cycle, _ in
-                      replay.track(lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)])
+        lambda slot: sector_arms(replay.track(lane, slot), timing))
     framing, framing_events = framing_unit.run(sova)
     streams = LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
-                          framing, framing_events, timing_recovery.slips)
+                          framing, framing_events, loops.slips, tdet_words, loops)
     if post:
         streams.ppp, streams.ppp_events = PostProcessor(
             tracks_per_lane, image,
@@ -187,7 +192,7 @@ def _cut(streams, end):
         keep(streams.acs, tuple_cycle), keep(streams.sova, word_cycle),
         {slot: keep(words, tuple_cycle) for slot, words in streams.frm.items()},
         {slot: keep(events, tuple_cycle) for slot, events in streams.frm_events.items()},
-        keep(streams.itr_slips, tuple_cycle),
+        keep(streams.itr_slips, tuple_cycle), keep(streams.tdet, word_cycle), streams.loops,
         None if streams.ppp is None else
         {slot: keep(words, tuple_cycle) for slot, words in streams.ppp.items()},
         None if streams.ppp_events is None else
