@@ -13,11 +13,13 @@ register, and the unit chapters give each unit's arithmetic bit for bit.
    interface
    units/fe
    units/agc
+   units/pqual
    units/itr
    units/tdet
    units/eq
    units/sova
    units/sova_traceback
+   units/stat
    units/frm
    units/ppp
    units/segbuf

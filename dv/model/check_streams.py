@@ -8,10 +8,10 @@ from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from rftmodel import dumps, frm, out, regmap  # noqa: E402
+from rftmodel import dumps, frm, out, regmap, wfmt  # noqa: E402
 from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
 
-STREAMS = ("fe", "itr", "eq", "tdet", "bmu", "dec")
+STREAMS = ("fe", "itr", "eq", "tdet", "bmu", "dec", "ppp")
 SHOWN = 5
 
 
@@ -31,6 +31,10 @@ def expected_rows(stretches, name, last_cycle):
     elif name == "tdet":
         rows = [(word.cycle, word.slot, word.bit, word.y, word.s, word.flags)
                 for word in streams.tdet if word.valid]
+    elif name == "ppp":
+        rows = sorted((cycle, slot, word.bit, word.rel, word.flags, word.bitpos, word.row,
+                       word.seg_flags, word.parity)
+                      for slot, words in (streams.ppp or {}).items() for cycle, word in words)
     else:
         words = {"fe": streams.fe, "itr": streams.itr, "eq": streams.eq}[name]
         rows = [(word.cycle, word.slot, word.value, word.flags) for word in words if word.valid]
@@ -50,6 +54,8 @@ def expected_events(stretches, last_cycle):
         rows.extend((cycle, "itr", slot, EVT_SLIP) for cycle, slot in streams.itr_slips)
         for slot, events in streams.frm_events.items():
             rows.extend((cycle, "frm", slot, code) for cycle, code in events)
+        for slot, events in (streams.ppp_events or {}).items():
+            rows.extend((cycle, "ppp", slot, code) for cycle, code in events)
     return sorted(row for row in rows if row[0] <= last_cycle)
 
 
@@ -79,6 +85,8 @@ def read_stream(path, name):
         return dumps.read_dec(path)
     if name == "tdet":
         return dumps.read_tdet(path)
+    if name == "ppp":
+        return dumps.read_ppp(path)
     return dumps.read_words(path)
 
 
@@ -174,6 +182,55 @@ def compare_output(beats, model_segments, resets, settle):
     return compared, sent_all, cut, problems
 
 
+def compare_writer(lane, wr_rows, wb_rows, writes, params, resets, last_cycle):
+    """Writer bus, gates and TREADY of one lane against the write formatter
+    model, one stretch between resets at a time. Returns (cells compared,
+    underruns predicted, problems)."""
+    problems = []
+    compared = 0
+    underruns = 0
+    tracks_per_lane = params[1]
+    for begin, end in reset_epochs(resets):
+        start = 0 if begin is None else begin
+        stop = last_cycle if end is None else end - 1
+
+        def inside(row, start=start, stop=stop):
+            return start <= row[0] <= stop
+
+        replay = regmap.RegisterReplay(*params, [write for write in writes if inside(write)])
+        writer = wfmt.Writer(
+            tracks_per_lane, lambda slot, replay=replay: replay.track(lane, slot),
+            lambda slot, replay=replay: [cycle for cycle, _ in replay.track(
+                lane, slot).command_writes(regmap.CTRL_SECTOR_ARM)], start)
+        results = writer.run(
+            lambda slot: [row[:1] + row[2:] for row in wr_rows if row[1] == slot and inside(row)],
+            start, stop)
+        for slot in range(tracks_per_lane):
+            strobes, gates, events, ready = results[slot]
+            underruns += len(events)
+            seen = [(row[0], row[3], row[4]) for row in wb_rows
+                    if row[1] == slot and row[2] and inside(row)]
+            edges = []
+            gate = 0
+            for row in wb_rows:
+                if row[1] == slot and inside(row) and row[5] != gate:
+                    gate = row[5]
+                    edges.append((row[0], gate))
+            seen_ready = [row[0] for row in wr_rows if row[1] == slot and row[3] and inside(row)]
+            for name, want, have in (("strobes", strobes, seen), ("gate", gates, edges),
+                                     ("TREADY", ready, seen_ready)):
+                compared += min(len(want), len(have))
+                first = next((index for index, pair in enumerate(zip(want, have))
+                              if pair[0] != pair[1]), None)
+                if first is not None:
+                    problems.append(f"writer {name} lane {lane} slot {slot} item {first}: "
+                                    f"expected {want[first]}, seen {have[first]}")
+                elif len(want) != len(have):
+                    problems.append(f"writer {name} lane {lane} slot {slot}: expected "
+                                    f"{len(want)}, seen {len(have)}")
+    return compared, underruns, problems
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
@@ -199,7 +256,7 @@ def main():
 
     expect = [name for name in args.expect.split(",") if name]
     for name in expect:
-        if name not in STREAMS + ("out", "events"):
+        if name not in STREAMS + ("out", "events", "wb"):
             print(f"CHECK FAILED: unknown stream {name}")
             return 1
     try:
@@ -239,19 +296,24 @@ def main():
         if not adc:
             problems.append(f"adc_l{lane}.txt: empty")
             continue
+        # a test that dumps the post-processor's words runs the lane with it
+        post = "ppp" in present or "ppp" in expect
         streams = run_lane_epochs(adc, writes, (lanes, tracks_per_lane, fir_taps), lane,
-                                  resets, timing, args.slot_phase)
+                                  resets, timing, args.slot_phase, post)
         for slot in range(tracks_per_lane):
             model_segments[lane * tracks_per_lane + slot] = [
-                item for stretch in streams for item in frm.segments(stretch.frm[slot])]
+                item for stretch in streams for item in frm.segments(stretch.segment_words[slot])]
         # The monitors stop one edge before the ADC log does, so the lane's
         # streams are compared up to the last cycle that any of them reached.
         last_cycle = min(adc[-1][0], max((rows[-1][0] for rows in seen.values() if rows),
                                          default=adc[-1][0]))
         events_path = os.path.join(args.dir, f"events_l{lane}.txt")
+        ppp_events_path = os.path.join(args.dir, f"ppp_events_l{lane}.txt")
         if os.path.exists(events_path) or "events" in expect:
             try:
                 seen_events = dumps.read_events(events_path)
+                if post:
+                    seen_events += dumps.read_events(ppp_events_path)
             except dumps.DumpError as error:
                 problems.append(str(error))
             else:
@@ -261,6 +323,23 @@ def main():
                 summary.append(f"events lane {lane}: {compared} expected, "
                                f"{len(seen_events)} seen")
                 problems.extend(found)
+        wr_path = os.path.join(args.dir, f"wr_l{lane}.txt")
+        wb_path = os.path.join(args.dir, f"wb_l{lane}.txt")
+        if os.path.exists(wr_path) or os.path.exists(wb_path) or "wb" in expect:
+            try:
+                wr_rows = dumps.read_wr(wr_path)
+                wb_rows = dumps.read_wb(wb_path)
+            except dumps.DumpError as error:
+                problems.append(str(error))
+            else:
+                compared, underruns, found = compare_writer(
+                    lane, wr_rows, wb_rows, writes, (lanes, tracks_per_lane, fir_taps), resets,
+                    adc[-1][0])
+                summary.append(f"writer lane {lane}: {compared} items compared, "
+                               f"{underruns} underruns predicted")
+                problems.extend(found)
+                if not compared:
+                    problems.append(f"writer lane {lane}: nothing was written, nothing checked")
         for name in present:
             expected = expected_rows(streams, name, last_cycle)
             compared, found = compare(name, lane, expected, seen[name], tracks_per_lane,

@@ -20,6 +20,7 @@ class rft_tb_scoreboard;
   localparam int TuUnsync = 30;
   localparam int ParOk = 0;
   localparam int ParFail = 1;
+  localparam int ParCorrected = 2;
   localparam int ParNone = 3;
 
   int            num_tracks;
@@ -34,9 +35,13 @@ class rft_tb_scoreboard;
   bit            optional[int];
   bit            errors_ok[int];
   int            row_limit[int];
+  bit            unordered[int];
   bit            overflow_ok;
   bit            missing_ok;
   bit            count_bit_errors;
+  bit            corrections_ok;
+  int            corrected[int];
+  int            failed[int];
 
   // what was seen, by segment key
   int            seen[int];
@@ -70,6 +75,7 @@ class rft_tb_scoreboard;
     overflow_rows = 0;
     max_messages = 20;
     count_bit_errors = 0;
+    corrections_ok = 0;
     new_phase();
   endfunction
 
@@ -100,6 +106,9 @@ class rft_tb_scoreboard;
     optional.delete();
     errors_ok.delete();
     row_limit.delete();
+    unordered.delete();
+    corrected.delete();
+    failed.delete();
     seen.delete();
     seen_data.delete();
     seen_user.delete();
@@ -207,12 +216,15 @@ class rft_tb_scoreboard;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
-    check(row > last_row || (row == last_row && track > last_track), $sformatf(
-          "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
-    if (row > last_row + 1 && !user[TuOverflow])
-      check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
-    last_row   = row;
-    last_track = track;
+    // a track that starts its sector late numbers its rows on its own
+    if (!unordered.exists(track)) begin
+      check(row > last_row || (row == last_row && track > last_track), $sformatf(
+            "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
+      if (row > last_row + 1 && !user[TuOverflow])
+        check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
+      last_row   = row;
+      last_track = track;
+    end
 
     check(!seen.exists(k), $sformatf("track %0d row %0d sent twice", track, row));
     seen[k] = seen.exists(k) ? seen[k] + 1 : 1;
@@ -228,7 +240,13 @@ class rft_tb_scoreboard;
     if (parity == ParOk || parity == ParFail)
       check((^hard) == (parity == ParFail), $sformatf(
             "track %0d row %0d: PARITY %0d for bits of parity %0d", track, row, parity, ^hard));
-    check(parity != 2, $sformatf("track %0d row %0d: PARITY corrected, not built", track, row));
+    // a corrected codeword leaves with even parity
+    if (parity == ParCorrected) begin
+      check(corrections_ok, $sformatf("track %0d row %0d: PARITY corrected", track, row));
+      check(!(^hard), $sformatf("track %0d row %0d: corrected bits of odd parity", track, row));
+      corrected[track] = corrected.exists(track) ? corrected[track] + 1 : 1;
+    end
+    if (parity == ParFail) failed[track] = failed.exists(track) ? failed[track] + 1 : 1;
     if (user[TuOverflow]) begin
       overflow_rows++;
       check(overflow_ok, $sformatf("unexpected OVERFLOW at track %0d row %0d", track, row));

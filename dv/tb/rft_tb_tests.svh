@@ -31,6 +31,7 @@ int dropout_count[NT];
 int loss_count[NT];
 int odd_parity_row[NT];
 bit corrupt_sync[NT];
+bit [31:0] resync_flips[NT];
 bit run_watch[NT];
 bit run_seen[NT];
 int run_frame[NT];
@@ -122,6 +123,7 @@ function automatic void clear_plan();
     loss_count[g] = 4;
     odd_parity_row[g] = -1;
     corrupt_sync[g] = 1'b0;
+    resync_flips[g] = 0;
   end
   for (int g = 0; g < 32; g++) decision_log[g].delete();
 endfunction
@@ -283,6 +285,8 @@ task automatic place_sector(int g, int grid_cell);
   sector[g].resync_pattern = ResyncPattern;
   sector[g].resync_len = ResyncLen;
   sector[g].odd_parity_row = odd_parity_row[g];
+  sector[g].resync_flips = resync_flips[g];
+  sector[g].preamble_len = preamble_length(g);
   sector[g].build(payload);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
@@ -1115,7 +1119,12 @@ task automatic run_test();
     "reset": test_reset();
     "throughput": test_throughput();
     "overflow": test_overflow();
-    default: fail($sformatf("unknown test %s", test_name));
+    default: begin
+      bit found;
+      run_loop_test(test_name, plus_rate, found);
+      if (!found) run_data_test(found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
+    end
   endcase
   finish_test();
 endtask
@@ -1125,6 +1134,7 @@ endtask
 task automatic test_regs();
   logic [31:0] value;
   int last = NT - 1;
+  logic [11:0] loop_state[2] = '{R_TRK_LOOP_FREQ, R_TRK_LOOP_GAIN};
   register_row_t trk[25] = '{
       '{R_TRK_CTRL, 32'h0, 32'h0000_001F},
       '{R_TRK_BIT_PERIOD, 32'h0040_0000, 32'h00FF_FFFF},
@@ -1135,22 +1145,22 @@ task automatic test_regs();
       '{R_FE_TA, 32'h0004_2030, 32'h000F_FFFF},
       '{R_FE_DROPOUT, 32'h0004_2008, 32'h000F_FFFF},
       '{R_AGC_CFG, 32'h0080_0100, 32'h00FF_03FF},
-      '{R_AGC_LOOP, 32'h0, 32'h0},
-      '{R_ITR_LOOP, 32'h0, 32'h0},
-      '{R_ITR_SLIP, 32'h0, 32'h0},
-      '{R_EQ_CFG, 32'h0, 32'h0},
-      '{R_DET_CFG, 32'h0000_0382, 32'h0000_0FFF},
+      '{R_AGC_LOOP, RESET_AGC_LOOP, MASK_AGC_LOOP},
+      '{R_ITR_LOOP, RESET_ITR_LOOP, MASK_ITR_LOOP},
+      '{R_ITR_SLIP, RESET_ITR_SLIP, MASK_ITR_SLIP},
+      '{R_EQ_CFG, RESET_EQ_CFG, MASK_EQ_CFG},
+      '{R_DET_CFG, 32'h0000_0580, 32'h0000_0FFF},
       '{R_DET_TARGET, 32'h0000_0020, 32'h00FF_FFFF},
-      '{R_STAT_CFG, 32'h0, 32'h0},
+      '{R_STAT_CFG, RESET_STAT_CFG, MASK_STAT_CFG},
       '{R_SYNC_PATTERN, 32'h0, 32'hFFFF_FFFF},
       '{R_SYNC_CFG, 32'h0000_0020, 32'hFFF0_3F3F},
       '{R_RESYNC_PATTERN, 32'h0, 32'hFFFF_FFFF},
       '{R_RESYNC_CFG, 32'h0000_0020, 32'hFFFF_3F3F},
       '{R_SECTOR_CFG, 32'h0, 32'h0FFF_0FFF},
       '{R_SECTOR_CFG2, 32'h0000_0004, 32'h0000_000F},
-      '{R_PRE_CFG, 32'h0, 32'h0},
-      '{R_WR_CFG, 32'h0, 32'h0},
-      '{R_WR_PERIOD, 32'h0, 32'h0}
+      '{R_PRE_CFG, RESET_PRE_CFG, MASK_PRE_CFG},
+      '{R_WR_CFG, RESET_WR_CFG, MASK_WR_CFG},
+      '{R_WR_PERIOD, RESET_WR_PERIOD, MASK_WR_PERIOD}
   };
 
   // global block
@@ -1165,6 +1175,26 @@ task automatic test_regs();
   apb_read_check(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++)
     apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C & MASK_GLB_PPP_CFG);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
+  for (int i = 0; i < NUM_PPP_EVENTS; i++) begin
+    apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h5A3C_A5C3 ^ i);
+    apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)),
+                   (32'h5A3C_A5C3 ^ i) & MASK_GLB_PPP_EVENT);
+  end
+  for (int i = 0; i < NUM_PPP_EVENTS; i++)
+    apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
+
+  // the loops' read-only state ignores writes
+  begin
+    logic [31:0] held;
+    foreach (loop_state[i]) begin
+      apb_read(track_addr(last, loop_state[i]), held);
+      apb_write(track_addr(last, loop_state[i]), ~held);
+      apb_read_check(track_addr(last, loop_state[i]), held);
+    end
+  end
   apb_write(global_addr(R_GLB_OUT_CFG), 32'hFFFF_FF3C);
   apb_read_check(global_addr(R_GLB_OUT_CFG), 32'h3C, 32'hFF);
   apb_write(global_addr(R_GLB_ID), 32'h0);
@@ -1208,7 +1238,7 @@ task automatic test_regs();
   apb_write_refused(track_addr(0, R_TRK_START_PHASE) | 18'h2, 32'h1234);
   apb_read_check(track_addr(0, R_TRK_START_PHASE), 32'h0);
   apb_read_refused(track_addr(0, 12'h01C));
-  apb_read_refused(track_addr(0, 12'h078));
+  apb_read_refused(track_addr(0, 12'h07C));
   apb_read_refused(track_addr(0, 12'h0C0));
   apb_read_refused(track_addr(0, 12'h21C));
   apb_read_refused(track_addr(0, 12'h480));

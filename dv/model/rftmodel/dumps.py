@@ -81,6 +81,21 @@ def read_dec(path):
     return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
 
 
+def read_ppp(path):
+    """ppp dump: list of (cycle, track, bit, rel, flags, bitpos, row, seg_flags, parity)."""
+    return [tuple(_ints(path, number, text, 9)) for number, text in _lines(path)]
+
+
+def read_wr(path):
+    """wr dump: list of (cycle, slot, tvalid, tready, byte, last)."""
+    return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
+
+
+def read_wb(path):
+    """wb dump: list of (cycle, slot, strobe, nrz, precomp, gate)."""
+    return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
+
+
 def read_tdet(path):
     """tdet dump: list of (cycle, track, bit, y, s, flags)."""
     return [tuple(_ints(path, number, text, 6)) for number, text in _lines(path)]
@@ -100,7 +115,7 @@ def read_out(path):
     return rows
 
 
-EVENT_UNITS = ("fe", "itr", "frm")
+EVENT_UNITS = ("fe", "itr", "frm", "ppp", "wfmt")
 
 
 def read_events(path):

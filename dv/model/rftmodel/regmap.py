@@ -1,5 +1,7 @@
 """Register map of the block and a replay of APB writes into per-track images."""
 
+import os
+import re
 from bisect import bisect_right
 
 BLOCK_LSB = 14
@@ -36,6 +38,8 @@ SECTOR_CFG2 = 0x064
 PRE_CFG = 0x068
 WR_CFG = 0x06C
 WR_PERIOD = 0x070
+TRK_LOOP_FREQ = 0x074
+TRK_LOOP_GAIN = 0x078
 COUNT_BASE = 0x080
 NUM_COUNTS = 16
 FIR_COEF_BASE = 0x100
@@ -78,7 +82,7 @@ TRACK_RESET = {
     ITR_LOOP: 0x0,
     ITR_SLIP: 0x0,
     EQ_CFG: 0x0,
-    DET_CFG: 0x382,
+    DET_CFG: 0x580,
     DET_TARGET: 0x20,
     STAT_CFG: 0x0,
     SYNC_PATTERN: 0x0,
@@ -98,9 +102,31 @@ TRACK_RESET = {
     DET_STAGE_TB1: 0x0,
 }
 
+# The loop, statistics, preamble and write registers take their reset values
+# from the register header, where each unit owner sets them
+HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl",
+                      "include", "rft_regmap.vh")
+
+
+def header_resets(path=HEADER):
+    """RESET_<NAME> values of the header, by register name."""
+    values = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            match = re.match(r"\s*localparam\s*\[31:0\]\s*RESET_(\w+)\s*=\s*32'h([0-9A-Fa-f_]+)",
+                             line)
+            if match:
+                values[match.group(1)] = int(match.group(2).replace("_", ""), 16)
+    return values
+
+
+for _name, _value in header_resets().items():
+    if _name in globals() and globals()[_name] in TRACK_RESET:
+        TRACK_RESET[globals()[_name]] = _value
+
 # write-only and read-only registers of a track
 TRACK_WRITE_ONLY = {TRK_PHASE_STEP, DET_COMMIT}
-TRACK_READ_ONLY = {TRK_STATUS}
+TRACK_READ_ONLY = {TRK_STATUS, TRK_LOOP_FREQ, TRK_LOOP_GAIN}
 
 # global registers
 GLB_ID = 0x000
@@ -201,6 +227,7 @@ class RegisterReplay:
         self.tracks = {(lane, slot): TrackRegisters(fir_taps)
                        for lane in range(num_lanes) for slot in range(tracks_per_lane)}
         self.global_writes = []
+        self._global_history = {}
         self.refused = []
         for cycle, addr, data in writes:
             self.write(cycle, addr, data)
@@ -219,6 +246,9 @@ class RegisterReplay:
                 return False
             if offset not in GLOBAL_READ_ONLY:
                 self.global_writes.append((cycle, offset, data))
+                cycles, values = self._global_history.setdefault(offset, ([], []))
+                cycles.append(cycle)
+                values.append(data)
             return True
         if block >= self.num_lanes:
             self.refused.append((cycle, addr, data, "no such lane"))
@@ -239,3 +269,9 @@ class RegisterReplay:
 
     def track(self, lane, slot):
         return self.tracks[(lane, slot)]
+
+    def global_value(self, offset, cycle):
+        """Value of a writable global register as the units see it in a cycle."""
+        cycles, values = self._global_history.get(offset, ([], []))
+        index = bisect_right(cycles, cycle)
+        return values[index - 1] if index else GLOBAL_RESET.get(offset, 0)
