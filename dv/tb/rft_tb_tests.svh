@@ -1124,6 +1124,7 @@ task automatic run_test();
     default: begin
       bit found;
       run_loop_test(test_name, plus_rate, found);
+      if (!found) run_stat_test(test_name, found);
       if (!found) fail($sformatf("unknown test %s", test_name));
     end
   endcase

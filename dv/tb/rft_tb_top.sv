@@ -242,6 +242,7 @@ module rft_tb_top #(
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
   `include "rft_tb_tests_loops.svh"
+  `include "rft_tb_tests_stat.svh"
 
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives

@@ -1,0 +1,528 @@
+// Tests of the statistics engine and the error-rate runs, included in rft_tb_top
+
+int stat_fd;
+int stat_fd_reads;
+int stat_train_words[NT];
+int stat_hold_words[NT];
+int stat_train_errors[NT];
+int stat_lfsr[NT];
+int stat_singular[NT];
+bit stat_dumping;
+int stat_port_train;
+real stat_jitter;
+
+localparam int StatMinCount = 8;
+localparam int StatTargetMu = 10;
+
+// Engine input words, SINGULAR events and store writes of lane 0, where
+// every engine test runs. Started by run_stat_test.
+task automatic stat_monitor();
+  forever begin
+    @(posedge clk);
+    if (rst_n && !in_reset) begin
+      if (u_dut.g_lane[0].u_lane.frm_dec_valid) begin
+        automatic int g = int'(u_dut.g_lane[0].u_lane.frm_track);
+        automatic bit train = u_dut.g_lane[0].u_lane.frm_train;
+        automatic bit known = u_dut.g_lane[0].u_lane.frm_train_bit;
+        automatic bit hold = u_dut.g_lane[0].u_lane.frm_hold;
+        stat_line($sformatf(
+                  "w %0d %0d %0d %0d %0d %0d %0d %0d",
+                  cycle,
+                  g,
+                  u_dut.g_lane[0].u_lane.frm_bit,
+                  $signed(
+                      u_dut.g_lane[0].u_lane.frm_y
+                  ),
+                  u_dut.g_lane[0].u_lane.frm_flags,
+                  train,
+                  known,
+                  hold
+                  ));
+        if (g < TRACKS_PER_LANE) begin
+          if (train) stat_train_words[g]++;
+          if (hold) stat_hold_words[g]++;
+          // the burst restarts its sequence after every word outside it
+          if (train || hold) begin
+            bit [6:0] lfsr = 7'(stat_lfsr[g]);
+            if (known != lfsr[6]) stat_train_errors[g]++;
+            stat_lfsr[g] = int'({lfsr[5:0], lfsr[6] ^ lfsr[5]});
+          end else begin
+            stat_lfsr[g] = 7'h7F;
+          end
+        end
+      end
+      // the words that the engine's own port takes, for a diagnosis
+      if (u_dut.g_lane[0].u_lane.u_stat.frm_valid) begin
+        automatic bit engine_train = u_dut.g_lane[0].u_lane.u_stat.frm_train;
+        stat_line($sformatf(
+                  "p %0d %0d %0d %0d %0d %0d %0d %0d",
+                  cycle,
+                  u_dut.g_lane[0].u_lane.u_stat.frm_track,
+                  u_dut.g_lane[0].u_lane.u_stat.frm_bit,
+                  $signed(
+                      u_dut.g_lane[0].u_lane.u_stat.frm_y
+                  ),
+                  u_dut.g_lane[0].u_lane.u_stat.frm_flags,
+                  engine_train,
+                  u_dut.g_lane[0].u_lane.u_stat.frm_train_bit,
+                  u_dut.g_lane[0].u_lane.u_stat.frm_hold
+                  ));
+        if (engine_train) stat_port_train++;
+      end
+      if (u_dut.g_lane[0].u_lane.u_stat.stat_event[EVT_SINGULAR]) begin
+        automatic int g = int'(u_dut.g_lane[0].u_lane.u_stat.stat_event_track);
+        stat_line($sformatf("e %0d %0d", cycle, g));
+        if (g < TRACKS_PER_LANE) stat_singular[g]++;
+      end
+      if (u_dut.g_lane[0].u_lane.u_stat.stat_ps_we) begin
+        stat_line($sformatf(
+                  "s %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                  cycle,
+                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_track,
+                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_ctx,
+                  $signed(
+                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_p1
+                  ),
+                  $signed(
+                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_p2
+                  ),
+                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_add,
+                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_weight,
+                  $signed(
+                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_tb0
+                  ),
+                  $signed(
+                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_tb1
+                  )
+                  ));
+      end
+    end
+  end
+endtask
+
+// The dumps of the engine are opened on first use, so that every other test
+// leaves no file behind
+function automatic void stat_line(string text);
+  if (!dump_on || !stat_dumping) return;
+  if (stat_fd == 0) stat_fd = $fopen({case_dir, "/stat_l0.txt"}, "w");
+  $fdisplay(stat_fd, "%s", text);
+endfunction
+
+function automatic void stat_clear_counts();
+  for (int g = 0; g < NT; g++) begin
+    stat_train_words[g] = 0;
+    stat_hold_words[g] = 0;
+    stat_train_errors[g] = 0;
+    stat_lfsr[g] = 7'h7F;
+    stat_singular[g] = 0;
+  end
+  stat_port_train = 0;
+endfunction
+
+function automatic logic [31:0] stat_cfg_value(bit ctx_en, bit tgt_en, int k, int min_count);
+  logic [31:0] value = 0;
+  value[F_STAT_CTX_EN] = ctx_en;
+  value[F_STAT_TGT_EN] = tgt_en;
+  value[F_STAT_K+:4] = 4'(k);
+  value[F_STAT_TGT_MU+:4] = 4'(StatTargetMu);
+  value[F_STAT_MIN_COUNT+:6] = 6'(min_count);
+  return value;
+endfunction
+
+function automatic logic [31:0] stat_ctrl_value(int g, bit hold);
+  logic [31:0] value = 0;
+  value[F_CTRL_ENABLE] = enabled_now[g];
+  value[F_CTRL_EUCLID] = euclid[g];
+  value[F_CTRL_ADAPT_HOLD] = hold;
+  value[F_CTRL_DC_LOOP_EN] = dc_loop[g];
+  return value;
+endfunction
+
+// Context reset, then the engine on. Software resets the contexts before it
+// sets CTX_EN, because the store itself resets to zero.
+task automatic stat_start(int g, bit tgt_en, int k, int min_count);
+  logic [31:0] ctrl = stat_ctrl_value(g, 1'b0);
+  ctrl[F_CTRL_CTX_RESET] = 1'b1;
+  apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  apb_write(track_addr(g, R_STAT_CFG), stat_cfg_value(1'b1, tgt_en, k, min_count));
+endtask
+
+task automatic stat_hold(int g);
+  apb_write(track_addr(g, R_TRK_CTRL), stat_ctrl_value(g, 1'b1));
+endtask
+
+// Every context and branch constant of a track over the register port, for
+// the comparison with the model
+task automatic stat_read_store(int g);
+  logic [31:0] value;
+  if (dump_on && stat_fd_reads == 0) stat_fd_reads = $fopen({case_dir, "/stat_reads.txt"}, "w");
+  for (int c = 0; c < NUM_CTX; c++) begin
+    for (int field = 0; field < 4; field++) begin
+      apb_read(track_addr(g, R_DET_CTX_BASE + 12'(16 * c + 4 * field)), value);
+      if (stat_fd_reads != 0)
+        $fdisplay(stat_fd_reads, "%0d %0d ctx %0d %0d %0d", cycle, g, c, field, value);
+    end
+  end
+  for (int b = 0; b < 2 * NUM_CTX; b++) begin
+    apb_read(track_addr(g, R_DET_TB_BASE + 12'(4 * b)), value);
+    if (stat_fd_reads != 0) $fdisplay(stat_fd_reads, "%0d %0d tb %0d 0 %0d", cycle, g, b, value);
+  end
+  apb_read(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SINGULAR)), value);
+  if (stat_fd_reads != 0)
+    $fdisplay(stat_fd_reads, "%0d %0d count %0d 0 %0d", cycle, g, EVT_SINGULAR, value);
+  checks++;
+endtask
+
+task automatic stat_close();
+  if (stat_fd != 0) $fclose(stat_fd);
+  if (stat_fd_reads != 0) $fclose(stat_fd_reads);
+  stat_fd = 0;
+  stat_fd_reads = 0;
+endtask
+
+// The phase start of the other tests, with the media settings and the
+// engine's start placed between the track set-up and the enables
+task automatic stat_start_phase(bit engine, bit tgt_en, int k, int min_count);
+  longint limit;
+  sb.new_phase();
+  for (int g = 0; g < NT; g++) begin
+    if (enabled_now[g]) apb_write(track_addr(g, R_TRK_CTRL), 32'h0);
+    enabled_now[g] = 1'b0;
+  end
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] == RoleData) configure_track(g);
+    else if (role[g] == RoleNoise) configure_noise(g);
+    if (role[g] == RoleOff) continue;
+    if (stat_jitter > 0.0) begin
+      chan[g].jitter = stat_jitter;
+      chan[g].jitter_close = stat_jitter / 2.0;
+      chan[g].width_noise = stat_jitter;
+      chan[g].width_close = stat_jitter / 2.0;
+    end
+    if (engine) stat_start(g, tgt_en, k, min_count);
+  end
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] == RoleOff) continue;
+    enable_track(g);
+    if (role[g] == RoleNoise) chan[g].start_grid(run_frame[g], 0.0, 64'(seed) + 64'(g));
+    if (role[g] == RoleData) place_sector(g, FirstCell + skew_bits[g]);
+  end
+
+  limit = cycle + 400;
+  for (int g = 0; g < NT; g++) begin
+    if (role[g] == RoleOff) continue;
+    while (!run_seen[g] && cycle < limit) @(posedge clk);
+    check(run_seen[g], $sformatf("track %0d sends no front-end word after it was enabled", g));
+  end
+
+  deadline = cycle;
+  for (int g = 0; g < NT; g++) begin
+    longint done;
+    if (role[g] != RoleData) continue;
+    done = decision_cycle(g, first_cell[g] + sector[g].bits.size());
+    if (done > deadline) deadline = done;
+  end
+  deadline += 4000;
+endtask
+
+// cycle after which the decision of a sector bit has reached the engine
+function automatic longint stat_bit_cycle(int g, int sector_bit);
+  return decision_cycle(g, first_cell[g] + sector_bit) + 16;
+endfunction
+
+// Training words must reach the engine's own port as they leave framing
+function automatic void stat_check_port();
+  int words = 0;
+  for (int g = 0; g < TRACKS_PER_LANE; g++) words += stat_train_words[g];
+  check(stat_port_train == words, $sformatf(
+        "%0d training words reach the engine's port, %0d leave the framing unit",
+        stat_port_train,
+        words
+        ));
+endfunction
+
+// Learned statistics: four tracks with a training burst and a data run in
+// predictor mode, the engine with target adaptation, then every context read
+// back with adaptation held
+task automatic test_stat_learn(int k);
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    role[g] = RoleData;
+    rate[g] = 50.0;
+    euclid[g] = 1'b0;
+    train_len[g] = 1024;
+    codewords[g] = 48;
+    start_reg[g] = (g * 7919) % 65536;
+  end
+  stat_start_phase(1'b1, 1'b1, k, StatMinCount);
+  finish_phase();
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    check(stat_train_words[g] == train_len[g], $sformatf(
+          "track %0d: %0d training words at a found position, %0d expected",
+          g,
+          stat_train_words[g],
+          train_len[g]
+          ));
+    check(stat_train_errors[g] == 0, $sformatf(
+          "track %0d: %0d training bits differ from the burst", g, stat_train_errors[g]));
+    stat_hold(g);
+  end
+  stat_check_port();
+  idle(400);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_read_store(g);
+  check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
+endtask
+
+// Empty contexts: a short burst is all the engine learns from, so every
+// solved context rests on a handful of updates from an empty start
+task automatic test_stat_empty();
+  longint hold_at;
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    role[g] = RoleData;
+    rate[g] = 50.0;
+    euclid[g] = 1'b0;
+    train_len[g] = 240;
+    codewords[g] = 2;
+    start_reg[g] = (g * 4099) % 65536;
+  end
+  stat_start_phase(1'b1, 1'b0, 10, StatMinCount);
+  hold_at = 0;
+  for (int g = 0; g < TRACKS_PER_LANE; g++)
+    if (stat_bit_cycle(g, sector[g].train_start + train_len[g]) > hold_at)
+      hold_at = stat_bit_cycle(g, sector[g].train_start + train_len[g]);
+  wait_until(hold_at);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_hold(g);
+  finish_phase();
+  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_read_store(g);
+endtask
+
+// A missed sync mark: track 1 flywheels from the end of its sync window
+// through the training burst, which must teach nothing. Track 0 finds its
+// mark and learns from the same burst.
+task automatic test_stat_hold();
+  longint hold_at;
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  for (int g = 0; g < 2; g++) begin
+    role[g] = RoleData;
+    rate[g] = 50.0;
+    euclid[g] = 1'b0;
+    train_len[g] = 2048;
+    codewords[g] = 1;
+    window_auto[g] = 1'b1;
+    start_reg[g] = (g * 6007) % 65536;
+  end
+  corrupt_sync[1] = 1'b1;
+  stat_start_phase(1'b1, 1'b0, 10, 40);
+  sb.expect_unsync(1, 0, 0);
+  hold_at = 0;
+  for (int g = 0; g < 2; g++)
+    if (stat_bit_cycle(g, sector[g].position(0, 63)) > hold_at)
+      hold_at = stat_bit_cycle(g, sector[g].position(0, 63));
+  wait_until(hold_at);
+  for (int g = 0; g < 2; g++) stat_hold(g);
+  finish_phase();
+  check(stat_train_words[0] == train_len[0] && stat_hold_words[0] == 0, $sformatf(
+        "track 0: %0d training and %0d held words, expected %0d and 0",
+        stat_train_words[0],
+        stat_hold_words[0],
+        train_len[0]
+        ));
+  check(stat_train_words[1] == 0 && stat_hold_words[1] == train_len[1], $sformatf(
+        "track 1: %0d training and %0d held words, expected 0 and %0d",
+        stat_train_words[1],
+        stat_hold_words[1],
+        train_len[1]
+        ));
+  for (int g = 0; g < 2; g++) begin
+    check(stat_train_errors[g] == 0, $sformatf(
+          "track %0d: %0d training bits differ from the burst", g, stat_train_errors[g]));
+    stat_read_store(g);
+  end
+endtask
+
+// A target far above the signal: the residual of y_k-1 is clipped to one
+// value in every context whose three older bits are equal, so those
+// contexts are singular and must keep their reset values. The tracks read a
+// sector first and the engine then learns from the decisions that follow on
+// the quiet media.
+task automatic test_stat_singular();
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    role[g]   = RoleData;
+    rate[g]   = 50.0;
+    euclid[g] = 1'b0;
+  end
+  stat_start_phase(1'b0, 1'b0, 6, StatMinCount);
+  finish_phase();
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    apb_write(track_addr(g, R_DET_TARGET), 32'h007F_7F7F);
+    stat_start(g, 1'b0, 6, StatMinCount);
+  end
+  idle(6000);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_hold(g);
+  idle(400);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    check(stat_singular[g] > 0, $sformatf("track %0d: no SINGULAR event", g));
+    stat_read_store(g);
+  end
+endtask
+
+// Context reset of track 1 in mid-sector, after a run without it. The
+// lane-mates must decide exactly as in the run without the reset.
+task automatic test_stat_ctx_reset();
+  int unsigned reference[NT][$];
+  int          g = 1;
+  for (int run = 0; run < 2; run++) begin
+    if (run > 0) begin
+      apply_reset(6);
+      sb.restart_stream();
+    end
+    clear_plan();
+    stat_clear_counts();
+    stat_dumping = 1'b1;
+    for (int t = 0; t < NT; t++) sectors_done[t] = 0;
+    for (int t = 0; t < TRACKS_PER_LANE; t++) begin
+      role[t] = RoleData;
+      rate[t] = 50.0;
+      euclid[t] = 1'b0;
+      train_len[t] = 512;
+      codewords[t] = 24;
+      start_reg[t] = (t * 4321) % 65536;
+    end
+    stat_start_phase(1'b1, 1'b1, 6, StatMinCount);
+    if (run == 1) begin
+      logic [31:0] ctrl = stat_ctrl_value(g, 1'b0);
+      wait_until(stat_bit_cycle(g, sector[g].position(12, 0)));
+      ctrl[F_CTRL_CTX_RESET] = 1'b1;
+      apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+    end
+    finish_phase();
+    for (int t = 0; t < TRACKS_PER_LANE; t++) begin
+      int keep = first_cell[t] + sector[t].position(codewords[t] - 1, 64) + det_delay[t];
+      while (decision_log[t].size() > keep) void'(decision_log[t].pop_back());
+      if (run == 0) begin
+        reference[t] = decision_log[t];
+      end else if (t != g) begin
+        int first = first_difference(decision_log[t], reference[t]);
+        check(first < 0, $sformatf(
+              "track %0d decides differently from decision %0d on after a context reset of track %0d",
+              t,
+              first,
+              g
+              ));
+      end
+    end
+    for (int t = 0; t < TRACKS_PER_LANE; t++) stat_hold(t);
+    idle(400);
+    for (int t = 0; t < TRACKS_PER_LANE; t++) stat_read_store(t);
+  end
+endtask
+
+// Track 1 with the engine running three times, its lane-mates carrying data,
+// noise and nothing, all with the engine on. Its decisions must match exactly.
+task automatic test_stat_isolation();
+  int          g = 1;
+  int unsigned reference[$];
+  string       names    [3] = '{"data", "noise", "nothing"};
+  for (int run = 0; run < 3; run++) begin
+    int keep;
+    if (run > 0) begin
+      apply_reset(6);
+      sb.restart_stream();
+    end
+    clear_plan();
+    stat_clear_counts();
+    stat_dumping = 1'b1;
+    for (int t = 0; t < NT; t++) sectors_done[t] = 0;
+    for (int t = 0; t < TRACKS_PER_LANE; t++) begin
+      role[t] = (t == g) ? RoleData : (run == 0) ? RoleData : (run == 1) ? RoleNoise : RoleOff;
+      rate[t] = 50.0;
+      euclid[t] = 1'b0;
+      train_len[t] = 512;
+      codewords[t] = 16;
+      start_reg[t] = (t * 4321) % 65536;
+    end
+    stat_start_phase(1'b1, 1'b1, 6, StatMinCount);
+    finish_phase();
+    keep = first_cell[g] + sector[g].position(codewords[g] - 1, 64) + det_delay[g];
+    while (decision_log[g].size() > keep) void'(decision_log[g].pop_back());
+    if (run == 0) begin
+      reference = decision_log[g];
+      check(reference.size() > 0, "no decisions of the isolated track");
+    end else begin
+      int first = first_difference(decision_log[g], reference);
+      check(first < 0, $sformatf(
+            "track %0d with the engine on decides differently from decision %0d on with lane-mates carrying %s",
+            g,
+            first,
+            names[run]
+            ));
+    end
+    stat_hold(g);
+    idle(400);
+    stat_read_store(g);
+  end
+endtask
+
+// Error-rate run: every track of the lane reads sectors of one training
+// burst and +ber_cw codewords, with transition jitter and width noise of
+// +ber_jitter bits rms, hold_at +ber_bits bits per track are written. The
+// detector uses the engine's contexts, or the Euclidean metric with
+// +ber_euclid=1. Bit errors are counted, and ber.py compares the rates.
+task automatic test_stat_ber();
+  int total_bits;
+  int cw;
+  int written;
+  bit euclid_run;
+  if (!$value$plusargs("ber_bits=%d", total_bits)) total_bits = 60000;
+  if (!$value$plusargs("ber_cw=%d", cw)) cw = 1000;
+  if (!$value$plusargs("ber_jitter=%f", stat_jitter)) stat_jitter = 0.06;
+  euclid_run = $test$plusargs("ber_euclid");
+  stat_dumping = 1'b0;
+  written = 0;
+  for (int phase_index = 0; written < total_bits; phase_index++) begin
+    clear_plan();
+    for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+      role[g] = RoleData;
+      rate[g] = 65.0;
+      euclid[g] = euclid_run;
+      train_len[g] = 1024;
+      codewords[g] = cw;
+      start_reg[g] = (g * 7919 + phase_index * 101) % 65536;
+    end
+    stat_start_phase(!euclid_run && phase_index == 0, 1'b0, 8, StatMinCount);
+    sb.count_bit_errors = 1'b1;
+    finish_phase();
+    written += 64 * cw;
+  end
+  $display("ber: %0d codeword bits per track, %0d bit errors in all", written, sb.bit_errors);
+endtask
+
+task automatic run_stat_test(string name, output bit found);
+  int k;
+  if (!$value$plusargs("stat_k=%d", k)) k = 10;
+  found = 1'b1;
+  fork
+    stat_monitor();
+  join_none
+  case (name)
+    "stat_learn": test_stat_learn(k);
+    "stat_empty": test_stat_empty();
+    "stat_hold": test_stat_hold();
+    "stat_singular": test_stat_singular();
+    "stat_ctx_reset": test_stat_ctx_reset();
+    "stat_isolation": test_stat_isolation();
+    "stat_ber": test_stat_ber();
+    default: found = 1'b0;
+  endcase
+  stat_close();
+endtask
