@@ -1,0 +1,630 @@
+#!/usr/bin/env python3
+"""Floating-point model of the statistics engine, and the comparison of a
+top-level test's parameter store with it.
+
+The model keeps the engine's 16 contexts per track with real moments, the
+same forgetting rule, the same adapting words, target LMS and commit points,
+and solves a context at the engine's solve points. Only the solve itself is
+done in real arithmetic.
+"""
+
+import argparse
+import heapq
+import math
+import os
+import sys
+
+import numpy as np
+
+if __name__ == "__main__":
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from rftmodel import dumps, regmap  # noqa: E402
+from rftmodel.fixed import field, sfield  # noqa: E402
+
+NUM_CONTEXTS = 16
+COUNT_MAX = 1023
+RESIDUAL_MAX = 127
+TARGET_PERIOD = 256
+ACC_MAX = 128.0 - 2.0 ** -16
+K_MIN, K_MAX = 4, 10
+MU_MIN = 4
+FLAG_FREEZE = 1
+FILL_FULL = 4
+
+# engine timing, in cycles from a word at the engine input or a job start
+PENDING_DELAY = 5
+COMMIT_DELAY = 4
+JOB_WRITE = 24
+JOB_TARGET = 18
+FRAME = 4
+ROUND = 16
+
+# singular threshold D <= c11*c22/64, and the band in which a solve may go
+# either way
+SINGULAR_RHO2 = 63.0 / 64.0
+BORDER_RHO = (0.97, 0.995)
+TAP_LIMITS = (-2.0, 127.0 / 64.0)
+TAP_BORDER = 3.0 / 64.0
+
+# store tolerances of the statistics chapter
+TOL_TAP = 2.0
+TOL_TB = 2.0
+TOL_ADD = 2.0
+TOL_WEIGHT = 1.0 / 8.0
+WEIGHT_MAX = 15.0
+SMALL_VARIANCE = 0.25
+
+
+def bitlen(value):
+    return int(value).bit_length()
+
+
+def forgetting_shift(count, k):
+    """Shift j of an update of a context whose count before it is count."""
+    return min(k, bitlen(count))
+
+
+# the chapter's moment fields: sample lags (i, j) and fractional bits, with
+# j = None for a mean
+FIELDS = ((0, None, 8), (1, None, 8), (2, None, 8),
+          (0, 0, 4), (0, 1, 4), (0, 2, 4), (1, 1, 4), (1, 2, 4), (2, 2, 4))
+
+
+def fixed_update(word, vector, shift):
+    """Bit-exact update of a context's nine moment fields."""
+    half = (1 << (shift - 1)) if shift > 0 else 0
+    out = word.copy()
+    for index, (i, j, fraction) in enumerate(FIELDS):
+        sample = (int(vector[i]) if j is None else int(vector[i]) * int(vector[j])) << fraction
+        out[index] = int(word[index]) + ((sample - int(word[index]) + half) >> shift)
+    return out
+
+
+def fixed_to_real(word):
+    mean = np.array([word[index] / 256.0 for index in range(3)])
+    second = np.zeros((3, 3))
+    for index, (i, j, fraction) in enumerate(FIELDS[3:], start=3):
+        second[i, j] = second[j, i] = word[index] / 16.0
+    return mean, second
+
+
+def stat_config(value):
+    k = min(K_MAX, max(K_MIN, field(value, 4, 4)))
+    return {
+        "ctx_en": bool(value & 1),
+        "tgt_en": bool(value & 2),
+        "k": k,
+        "mu": max(MU_MIN, field(value, 8, 4)),
+        "min_count": field(value, 12, 6),
+    }
+
+
+def target_of(value):
+    return tuple(sfield(value, 8 * index, 8) for index in range(3))
+
+
+def branch_bits(branch):
+    """Bits (a_k, .., a_k-4) of a branch as +1 and -1."""
+    return [1 if (branch >> (4 - index)) & 1 else -1 for index in range(5)]
+
+
+def ideal_triplet(branch, target):
+    a = branch_bits(branch)
+    t0, t1, t2 = target
+    return [t0 * a[lag] + t1 * a[lag + 1] + t2 * a[lag + 2] for lag in range(3)]
+
+
+def clip(value, low, high):
+    return min(high, max(low, value))
+
+
+def euclid_entry(det_cfg, target, context):
+    """Euclidean-equivalent store entry of a context: register values."""
+    weight = (field(det_cfg, 8, 4) << 4) | field(det_cfg, 4, 4)
+    tb = [ideal_triplet(2 * context + d, target)[0] for d in range(2)]
+    return {"kind": "exact", "p1": 0, "p2": 0, "add": 0, "weight": weight,
+            "tb": [clip(value, -512, 511) for value in tb]}
+
+
+def zero_entry():
+    return {"kind": "exact", "p1": 0, "p2": 0, "add": 0, "weight": 0, "tb": [0, 0]}
+
+
+def solve(mean, second, target, context):
+    """Float solve of one context's moments.
+
+    Returns (entries, singular), where entries lists the store entries the
+    engine may write (none for a certain singular case, one for a clear
+    case, and an entry next to None where the decision may go either way).
+    """
+    cov = second - np.outer(mean, mean)
+    c11, c22, c12 = cov[1, 1], cov[2, 2], cov[1, 2]
+    if c11 <= 0.0 or c22 <= 0.0:
+        return [], True
+    rho2 = c12 * c12 / (c11 * c22)
+    border = BORDER_RHO[0] ** 2 <= rho2 <= BORDER_RHO[1] ** 2
+    if rho2 >= SINGULAR_RHO2 and not border:
+        return [], True
+    lower = cov[1:, 1:]
+    taps = np.linalg.solve(lower, cov[1:, 0])
+    variance = cov[0, 0] - taps @ cov[1:, 0]
+    bias = mean[0] - taps[0] * mean[1] - taps[1] * mean[2]
+    outside = any(t < TAP_LIMITS[0] or t > TAP_LIMITS[1] for t in taps)
+    near = any(t < TAP_LIMITS[0] + TAP_BORDER or t > TAP_LIMITS[1] - TAP_BORDER for t in taps)
+    tb = []
+    for d in range(2):
+        s0, s1, s2 = ideal_triplet(2 * context + d, target)
+        tb.append(s0 - taps[0] * s1 - taps[1] * s2 + bias)
+    entry = {"kind": "float", "p1": float(taps[0]), "p2": float(taps[1]),
+             "variance": float(max(variance, 1e-6)), "tb": tb,
+             "gain": float(cov[0, 0] / max(variance, 1e-6))}
+    if border or near or outside or rho2 >= SINGULAR_RHO2:
+        return [entry, None], False
+    return [entry], False
+
+
+def refresh_entry(entry, context, delta):
+    """Entry after a target refresh with the change (dT1, dT2) of a commit."""
+    d1, d2 = delta
+    out = dict(entry)
+    tb = []
+    for d in range(2):
+        a = branch_bits(2 * context + d)
+        change = [d1 * a[lag + 1] + d2 * a[lag + 2] for lag in range(3)]
+        if entry["kind"] == "exact":
+            p1, p2 = entry["p1"] / 64.0, entry["p2"] / 64.0
+        else:
+            p1, p2 = entry["p1"], entry["p2"]
+        moved = entry["tb"][d] + change[0] - p1 * change[1] - p2 * change[2]
+        if entry["kind"] == "exact":
+            moved = clip(int(math.floor(moved + 0.5)), -512, 511)
+        tb.append(moved)
+    out["tb"] = tb
+    return out
+
+
+class StatTrack:
+    """One track of the engine. Feed it events in cycle order."""
+
+    def __init__(self, registers, slot, first_release=0, fixed_moments=False):
+        self.registers = registers
+        self.slot = slot
+        self.fixed_moments = fixed_moments
+        self.block_reset(first_release)
+
+    # state
+    def block_reset(self, release):
+        self.release = release
+        self.bits = [-1, -1, -1]
+        self.residuals = [0, 0]
+        self.freezes = [False, False]
+        self.fill = 0
+        self.acc = None
+        self.committed = None
+        self.counter = 0
+        self.commits = []
+        self.mean = np.zeros((NUM_CONTEXTS, 3))
+        self.second = np.zeros((NUM_CONTEXTS, 3, 3))
+        self.count = np.zeros(NUM_CONTEXTS, dtype=int)
+        self.fixed = np.zeros((NUM_CONTEXTS, len(FIELDS)), dtype=np.int64)
+        self.pending = None
+        self.refresh_left = 0
+        self.refresh_next = 0
+        self.refresh_delta = (0, 0)
+        self.refresh_from = 0
+        self.store = [[zero_entry()] for _ in range(NUM_CONTEXTS)]
+        self.writes = []
+        self.singular_sure = 0
+        self.singular_maybe = 0
+        self.singular_cycles = []
+        self.epoch = getattr(self, "epoch", 0) + 1
+        self.ctx_reset_at = None
+        self.updates = 0
+        self.adapting = 0
+
+    def value(self, offset, cycle):
+        return self.registers.value(offset, cycle)
+
+    def committed_at(self, cycle):
+        target = None
+        for when, value in self.commits:
+            if when <= cycle:
+                target = value
+        if target is None:
+            return target_of(self.value(regmap.DET_TARGET, cycle))
+        return target
+
+    def enable_dropped(self, start, stop):
+        """ENABLE was low at some cycle in (start, stop]."""
+        if self.value(regmap.TRK_CTRL, start + 1) & 1 == 0:
+            return True
+        for when, data in self.registers.changes(regmap.TRK_CTRL):
+            if start < when <= stop and data & 1 == 0:
+                return True
+        return False
+
+    def word(self, cycle, bit, y, flags, train, train_bit, hold, last_cycle, schedule):
+        if last_cycle is None or self.enable_dropped(last_cycle, cycle):
+            self.bits = [-1, -1, -1]
+            self.residuals = [0, 0]
+            self.freezes = [False, False]
+            self.fill = 0
+        cfg = stat_config(self.value(regmap.STAT_CFG, cycle))
+        ctrl = self.value(regmap.TRK_CTRL, cycle)
+        det_target = target_of(self.value(regmap.DET_TARGET, cycle))
+        if not cfg["tgt_en"] or self.acc is None:
+            self.acc = [float(det_target[1]), float(det_target[2])]
+            self.committed = det_target
+            self.counter = 0
+        if cfg["tgt_en"]:
+            self.committed = (det_target[0],) + tuple(self.committed[1:])
+
+        a_k = 1 if (train_bit if train else bit) else -1
+        a1, a2, a3 = self.bits
+        t0, t1, t2 = self.committed
+        s_k = a_k * t0 + a1 * t1 + a2 * t2
+        r_k = clip(y - s_k, -RESIDUAL_MAX, RESIDUAL_MAX)
+        context = (8 if a_k > 0 else 0) | (4 if a1 > 0 else 0) | (2 if a2 > 0 else 0) | (
+            1 if a3 > 0 else 0)
+        freeze = bool(flags >> FLAG_FREEZE & 1)
+        adapt = (self.fill == FILL_FULL and not freeze and not any(self.freezes)
+                 and not (ctrl >> regmap.CTRL_ADAPT_HOLD & 1) and not hold)
+        if adapt:
+            self.adapting += 1
+
+        if cfg["tgt_en"]:
+            if adapt:
+                step = 2.0 ** -cfg["mu"]
+                self.acc[0] = clip(self.acc[0] + a1 * r_k * step, -128.0, ACC_MAX)
+                self.acc[1] = clip(self.acc[1] + a2 * r_k * step, -128.0, ACC_MAX)
+            self.counter = (self.counter + 1) % TARGET_PERIOD
+            if self.counter == 0:
+                new = tuple(clip(int(math.floor(value + 0.5)), -128, 127) for value in self.acc)
+                if new != tuple(self.committed[1:]):
+                    delta = (new[0] - self.committed[1], new[1] - self.committed[2])
+                    self.committed = (self.committed[0],) + new
+                    self.commits.append((cycle + COMMIT_DELAY, self.committed))
+                    if cfg["ctx_en"]:
+                        self.refresh_left = NUM_CONTEXTS
+                        self.refresh_next = 0
+                        self.refresh_delta = delta
+                        self.refresh_from = cycle + COMMIT_DELAY
+
+        dropped = self.ctx_reset_at is not None and cycle <= self.ctx_reset_at < cycle + PENDING_DELAY
+        if adapt and cfg["ctx_en"] and not dropped:
+            vector = np.array([r_k, self.residuals[0], self.residuals[1]], dtype=float)
+            n = int(self.count[context])
+            weight = 2.0 ** -forgetting_shift(n, cfg["k"])
+            self.mean[context] += weight * (vector - self.mean[context])
+            self.second[context] += weight * (np.outer(vector, vector) - self.second[context])
+            self.fixed[context] = fixed_update(self.fixed[context], vector.astype(int),
+                                               forgetting_shift(n, cfg["k"]))
+            self.count[context] = min(n + 1, COUNT_MAX)
+            self.updates += 1
+            if self.count[context] >= cfg["min_count"]:
+                if self.fixed_moments:
+                    mean, second = fixed_to_real(self.fixed[context])
+                else:
+                    mean, second = self.mean[context].copy(), self.second[context].copy()
+                schedule(cycle + PENDING_DELAY, 3, "pending", (self.epoch, context, mean, second))
+
+        self.fill = min(FILL_FULL, self.fill + 1)
+        self.bits = [a_k, a1, a2]
+        self.residuals = [r_k, self.residuals[0]]
+        self.freezes = [freeze, self.freezes[0]]
+
+    def set_pending(self, data):
+        epoch, context, mean, second = data
+        if epoch == self.epoch:
+            self.pending = (context, mean, second)
+
+    def job(self, cycle, schedule):
+        cfg = stat_config(self.value(regmap.STAT_CFG, cycle))
+        if not cfg["ctx_en"]:
+            return
+        if self.refresh_left > 0 and cycle >= self.refresh_from:
+            context = self.refresh_next
+            self.refresh_next += 1
+            self.refresh_left -= 1
+            entries = [refresh_entry(entry, context, self.refresh_delta)
+                       for entry in self.store[context]]
+            schedule(cycle + JOB_WRITE, 1, "write", (self.epoch, context, entries, False))
+            return
+        if self.pending is None:
+            return
+        context, mean, second = self.pending
+        self.pending = None
+        target = self.committed_at(cycle + JOB_TARGET)
+        entries, singular = solve(mean, second, target, context)
+        schedule(cycle + JOB_WRITE, 1, "write", (self.epoch, context, entries, singular))
+
+    def apply_write(self, cycle, data):
+        epoch, context, entries, singular = data
+        if epoch != self.epoch:
+            return
+        if singular:
+            self.singular_sure += 1
+            self.singular_cycles.append((cycle, context, True))
+            self.writes.append((cycle, context, None))
+            return
+        if None in entries:
+            self.singular_maybe += 1
+            self.singular_cycles.append((cycle, context, False))
+            kept = [entry for entry in entries if entry is not None]
+            self.store[context] = self.store[context] + kept
+        else:
+            self.store[context] = entries
+        self.writes.append((cycle, context, entries))
+
+    def context_reset(self, cycle):
+        self.count[:] = 0
+        self.pending = None
+        self.refresh_left = 0
+        self.epoch += 1
+        self.ctx_reset_at = cycle
+        det_cfg = self.value(regmap.DET_CFG, cycle)
+        target = target_of(self.value(regmap.DET_TARGET, cycle))
+        self.store = [[euclid_entry(det_cfg, target, c)] for c in range(NUM_CONTEXTS)]
+
+
+def job_offsets(slot):
+    """Cycles after a reset release, modulo 16, in which the track's jobs start.
+
+    The detector input carries slot (d + 3) mod 4 in cycle d after the release,
+    and the turn counter advances after every cycle with slot 3.
+    """
+    return [d for d in range(ROUND) if (d + 3) % 4 == slot and ((d + 3) // 4) % 4 == slot]
+
+
+def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments=False):
+    """Runs one track's engine words; returns the model track and the store
+    candidates at every read as {cycle: store copy}."""
+    track = StatTrack(registers, slot, fixed_moments=fixed_moments)
+    events = []
+    order = [0]
+
+    def schedule(cycle, priority, kind, data=None):
+        order[0] += 1
+        heapq.heappush(events, (cycle, priority, order[0], kind, data))
+
+    releases = [0] + [release for _, release in resets]
+    asserts = [None] + [asserted for asserted, _ in resets]
+    for index, release in enumerate(releases):
+        stop = releases[index + 1] if index + 1 < len(releases) else end_cycle + JOB_WRITE + ROUND
+        if index > 0:
+            schedule(asserts[index], 0, "reset", release)
+        for offset in job_offsets(slot):
+            for start in range(release + offset, stop, ROUND):
+                if index + 1 < len(releases) and start >= asserts[index + 1]:
+                    break
+                schedule(start, 2, "job")
+    for cycle, data in registers.command_writes(regmap.CTRL_CTX_RESET):
+        schedule(cycle, 0, "ctx_reset")
+    for row in words:
+        schedule(row[0], 4, "word", row)
+    for cycle in reads:
+        schedule(cycle, 9, "read", cycle)
+
+    snapshots = {}
+    last = None
+    while events:
+        cycle, _, _, kind, data = heapq.heappop(events)
+        if kind == "reset":
+            track.block_reset(data)
+            last = None
+        elif kind == "ctx_reset":
+            track.context_reset(cycle)
+        elif kind == "job":
+            track.job(cycle, schedule)
+        elif kind == "pending":
+            track.set_pending(data)
+        elif kind == "write":
+            track.apply_write(cycle, data)
+        elif kind == "word":
+            _, _, bit, y, flags, train, train_bit, hold = data
+            track.word(cycle, bit, y, flags, train, train_bit, hold, last, schedule)
+            last = cycle
+        elif kind == "read":
+            snapshots[cycle] = ([list(entries) for entries in track.store],
+                                track.singular_sure, track.singular_maybe)
+    return track, snapshots
+
+
+# comparison of a store entry read from the design with the model's candidates
+def weight_value(code):
+    return (code & 0xF) * 2.0 ** -(code >> 4 & 0xF)
+
+
+def entry_matches(seen, entry):
+    """Why a read entry differs from a model candidate, or None when it matches."""
+    p1, p2, add, weight, tb0, tb1 = seen
+    if entry["kind"] == "exact":
+        expected = (entry["p1"], entry["p2"], entry["add"], entry["weight"], *entry["tb"])
+        return None if tuple(seen) == expected else f"expected exactly {expected}"
+    problems = []
+    for name, value, tap in (("P1", p1, entry["p1"]), ("P2", p2, entry["p2"])):
+        if abs(value - clip(64.0 * tap, -128.0, 127.0)) > TOL_TAP:
+            problems.append(f"{name} {value} for 64p = {64.0 * tap:.2f}")
+    for name, value, float_tb in (("TB0", tb0, entry["tb"][0]), ("TB1", tb1, entry["tb"][1])):
+        if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB:
+            problems.append(f"{name} {value} for {float_tb:.2f}")
+    variance = entry["variance"]
+    gain = entry["gain"]
+    add_float = clip(16.0 * math.log(16.0 * variance), 0.0, 255.0)
+    if variance < SMALL_VARIANCE:
+        add_ok = add <= 16.0 * math.log(16.0 * SMALL_VARIANCE) + TOL_ADD
+    else:
+        add_ok = abs(add - add_float) <= TOL_ADD + gain / 16.0
+    if not add_ok:
+        problems.append(f"ADD {add} for {add_float:.2f}")
+    weight_float = min(WEIGHT_MAX, 16.0 / variance)
+    if abs(weight_value(weight) - weight_float) > (TOL_WEIGHT + gain / 256.0) * weight_float:
+        problems.append(f"weight {weight_value(weight):.4f} for {weight_float:.4f}")
+    return "; ".join(problems) if problems else None
+
+
+def read_stat_dump(path):
+    words, ports, writes, events = [], [], [], []
+    for number, text in dumps._lines(path):
+        parts = text.split()
+        try:
+            values = [int(value) for value in parts[1:]]
+        except ValueError:
+            raise dumps.DumpError(f"{os.path.basename(path)}:{number}: not a number") from None
+        kind = parts[0]
+        if kind in ("w", "p") and len(values) == 8:
+            (words if kind == "w" else ports).append(tuple(values))
+        elif kind == "s" and len(values) == 9:
+            writes.append(tuple(values))
+        elif kind == "e" and len(values) == 2:
+            events.append(tuple(values))
+        else:
+            raise dumps.DumpError(f"{os.path.basename(path)}:{number}: cannot read '{text}'")
+    return words, ports, writes, events
+
+
+def read_store_reads(path):
+    """stat_reads.txt: {(cycle of the last read, track): (contexts, tbs, singular count)}."""
+    reads = {}
+    current = {}
+    for number, text in dumps._lines(path):
+        parts = text.split()
+        if len(parts) != 6 or parts[2] not in ("ctx", "tb", "count"):
+            raise dumps.DumpError(f"stat_reads.txt:{number}: cannot read '{text}'")
+        cycle, track, index, part, value = (int(parts[0]), int(parts[1]), int(parts[3]),
+                                            int(parts[4]), int(parts[5]))
+        entry = current.setdefault(track, {"ctx": {}, "tb": {}})
+        if parts[2] == "ctx":
+            entry["ctx"][(index, part)] = value
+        elif parts[2] == "tb":
+            entry["tb"][index] = value
+        else:
+            reads[(cycle, track)] = (entry["ctx"], entry["tb"], value)
+            del current[track]
+    if current:
+        raise dumps.DumpError("stat_reads.txt: a store read ends without its count")
+    return reads
+
+
+def seen_entry(ctx, tb, context):
+    return (sfield(ctx[(context, 0)], 0, 8), sfield(ctx[(context, 1)], 0, 8),
+            field(ctx[(context, 2)], 0, 8), field(ctx[(context, 3)], 0, 8),
+            sfield(tb[2 * context], 0, 10), sfield(tb[2 * context + 1], 0, 10))
+
+
+def check_dir(testdir, use_port=False, verbose=False, fixed_moments=False):
+    """Compares a test's store reads and store writes with the model.
+
+    Returns (number of checks, list of problems)."""
+    (lanes, tracks_per_lane, fir_taps), writes = dumps.read_regs(
+        os.path.join(testdir, "regs.txt"))
+    replay = regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
+    resets = dumps.read_resets(os.path.join(testdir, "resets.txt"))
+    words, ports, store_writes, events = read_stat_dump(os.path.join(testdir, "stat_l0.txt"))
+    reads = read_store_reads(os.path.join(testdir, "stat_reads.txt"))
+    stream = ports if use_port else words
+    if not stream:
+        return 0, ["the engine dump holds no decision word"]
+    if not reads:
+        return 0, ["no store was read back"]
+    end_cycle = max(row[0] for row in stream)
+    end_cycle = max([end_cycle] + [cycle for cycle, _ in reads])
+    problems = []
+    checks = 0
+    for slot in range(tracks_per_lane):
+        track_words = [row for row in stream if row[1] == slot]
+        read_cycles = sorted(cycle for cycle, track in reads if track == slot)
+        if not track_words and not read_cycles:
+            continue
+        model, snapshots = run_track(replay.track(0, slot), slot, track_words, resets,
+                                     end_cycle, read_cycles, fixed_moments)
+        if verbose:
+            print(f"track {slot}: {len(track_words)} words, {model.adapting} adapting, "
+                  f"{model.updates} context updates, {len(model.writes)} jobs written or "
+                  f"singular, {model.singular_sure} singular, {model.singular_maybe} either way")
+        for cycle in read_cycles:
+            ctx, tb, count = reads[(cycle, slot)]
+            store, sure, maybe = snapshots[cycle]
+            for context in range(NUM_CONTEXTS):
+                seen = seen_entry(ctx, tb, context)
+                reasons = [entry_matches(seen, entry) for entry in store[context]]
+                checks += 1
+                if all(reason is not None for reason in reasons):
+                    problems.append(f"track {slot} read at cycle {cycle}, context {context}: "
+                                    f"P1 P2 ADD WEIGHT TB0 TB1 = {seen}: {reasons[-1]}")
+            checks += 1
+            if not min(sure, 255) <= count <= min(sure + maybe, 255):
+                problems.append(f"track {slot} read at cycle {cycle}: SINGULAR count {count}, "
+                                f"model {sure} certain and {maybe} either way")
+        problems += compare_writes(model, slot, store_writes, events, verbose)
+        checks += len(model.writes)
+    return checks, problems
+
+
+def compare_writes(model, slot, store_writes, events, verbose):
+    """Every store write and SINGULAR event of the track against the model's
+    jobs, in cycle and context."""
+    problems = []
+    expected = {cycle: (context, entries) for cycle, context, entries in model.writes}
+    seen_writes = {row[0]: row for row in store_writes if row[1] == slot}
+    seen_events = {row[0] for row in events if row[1] == slot}
+    for cycle in sorted(set(expected) | set(seen_writes) | seen_events):
+        context, entries = expected.get(cycle, (None, None))
+        row = seen_writes.get(cycle)
+        if context is None:
+            what = f"write of context {row[2]}" if row else "SINGULAR event"
+            problems.append(f"track {slot}: {what} in cycle {cycle}, where the model has no job")
+            continue
+        if entries is None:
+            if row is not None or cycle not in seen_events:
+                problems.append(f"track {slot}: cycle {cycle} context {context} is singular in "
+                                f"the model, seen {'a write' if row else 'no event'}")
+            continue
+        if row is None:
+            if None in entries and cycle in seen_events:
+                continue
+            problems.append(f"track {slot}: no store write in cycle {cycle}, the model writes "
+                            f"context {context}")
+            continue
+        if row[2] != context:
+            problems.append(f"track {slot}: cycle {cycle} writes context {row[2]}, the model "
+                            f"context {context}")
+            continue
+        seen = tuple(row[3:9])
+        reasons = [entry_matches(seen, entry) for entry in entries if entry is not None]
+        if reasons and all(reason is not None for reason in reasons):
+            problems.append(f"track {slot}: write in cycle {cycle} of context {context} "
+                            f"{seen}: {reasons[0]}")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="test folder with the dumps")
+    parser.add_argument("--port", action="store_true",
+                        help="take the words at the engine's port instead of the framing output")
+    parser.add_argument("--fixed-moments", action="store_true",
+                        help="solve the chapter's integer moments instead of the real ones")
+    parser.add_argument("--verbose", action="store_true")
+    parser.add_argument("--max-problems", type=int, default=30)
+    args = parser.parse_args()
+    try:
+        checks, problems = check_dir(args.dir, args.port, args.verbose, args.fixed_moments)
+    except (dumps.DumpError, OSError, KeyError) as error:
+        print(f"STAT FAILED: {error}")
+        return 1
+    for problem in problems[:args.max_problems]:
+        print(f"MISMATCH: {problem}")
+    if len(problems) > args.max_problems:
+        print(f"MISMATCH: {len(problems) - args.max_problems} more")
+    print(f"stat: {checks} checks, {len(problems)} problems")
+    if checks == 0 or problems:
+        print("STAT FAILED")
+        return 1
+    print("STAT PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
