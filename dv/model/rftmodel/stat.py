@@ -191,6 +191,10 @@ class StatTrack:
         self.registers = registers
         self.slot = slot
         self.fixed_moments = fixed_moments
+        self.writes = []
+        self.singular_cycles = []
+        self.updates = 0
+        self.adapting = 0
         self.block_reset(first_release)
 
     # state
@@ -214,14 +218,10 @@ class StatTrack:
         self.refresh_delta = (0, 0)
         self.refresh_from = 0
         self.store = [[zero_entry()] for _ in range(NUM_CONTEXTS)]
-        self.writes = []
         self.singular_sure = 0
         self.singular_maybe = 0
-        self.singular_cycles = []
         self.epoch = getattr(self, "epoch", 0) + 1
         self.ctx_reset_at = None
-        self.updates = 0
-        self.adapting = 0
 
     def value(self, offset, cycle):
         return self.registers.value(offset, cycle)
