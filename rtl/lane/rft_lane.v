@@ -3,65 +3,49 @@ module rft_lane #(
     parameter integer TRACKS_PER_LANE = 4,
     parameter integer FIR_TAPS = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // ADC samples
-    input wire [7:0] adc_sample,
-    input wire       adc_frame,
-
-    // AFE control bus
-    output wire       afe_valid,
-    output wire [1:0] afe_track,
-    output wire [7:0] afe_vga,
-    output wire [7:0] afe_offset,
-
-    // write data per track
-    input  wire [TRACKS_PER_LANE*8-1:0] wr_tdata,
-    input  wire [  TRACKS_PER_LANE-1:0] wr_tvalid,
-    output wire [  TRACKS_PER_LANE-1:0] wr_tready,
-    input  wire [  TRACKS_PER_LANE-1:0] wr_tlast,
-
-    // writer bus
-    output wire                       wb_strobe,
-    output wire [                1:0] wb_track,
-    output wire                       wb_nrz,
-    output wire [                2:0] wb_precomp,
-    output wire [TRACKS_PER_LANE-1:0] wb_gate,
-
-    // global post-processor registers
-    input wire [    31:0] ppp_cfg,
-    input wire [8*32-1:0] ppp_event_list,
-
-    // lane register bus
-    input  wire        lreg_req,
-    input  wire        lreg_write,
-    input  wire [ 1:0] lreg_track,
-    input  wire [11:0] lreg_addr,
-    input  wire [31:0] lreg_wdata,
-    output wire        lreg_ack,
-    output wire [31:0] lreg_rdata,
-    output wire        lreg_err,
-    output wire        lreg_irq,
-
-    // segment read side, served to the output scheduler
-    input  wire                          seg_rd_req,
-    input  wire [                   1:0] seg_rd_track,
-    input  wire [                   2:0] seg_rd_beat,
-    output wire [                  63:0] seg_rd_data,
-    input  wire                          seg_pop,
-    input  wire [                   1:0] seg_pop_track,
-    output wire [ TRACKS_PER_LANE*3-1:0] seg_count,
-    output wire [TRACKS_PER_LANE*12-1:0] seg_head_row,
-    output wire [ TRACKS_PER_LANE*9-1:0] seg_head_meta,
-    output wire [TRACKS_PER_LANE*18-1:0] frm_pos,
-    output wire [   TRACKS_PER_LANE-1:0] frm_pos_found,
-    output wire [   TRACKS_PER_LANE-1:0] frm_active,
-    output wire [   TRACKS_PER_LANE-1:0] lregs_enable,
-
-    // output scheduler events for the track counters
-    input wire [15:0] out_event,
-    input wire [ 1:0] out_event_track
+    clk,
+    rst_n,
+    adc_sample,
+    adc_frame,
+    afe_valid,
+    afe_track,
+    afe_vga,
+    afe_offset,
+    wr_tdata,
+    wr_tvalid,
+    wr_tready,
+    wr_tlast,
+    wb_strobe,
+    wb_track,
+    wb_nrz,
+    wb_precomp,
+    wb_gate,
+    ppp_cfg,
+    ppp_event_list,
+    lreg_req,
+    lreg_write,
+    lreg_track,
+    lreg_addr,
+    lreg_wdata,
+    lreg_ack,
+    lreg_rdata,
+    lreg_err,
+    lreg_irq,
+    seg_rd_req,
+    seg_rd_track,
+    seg_rd_beat,
+    seg_rd_data,
+    seg_pop,
+    seg_pop_track,
+    seg_count,
+    seg_head_row,
+    seg_head_meta,
+    frm_pos,
+    frm_pos_found,
+    frm_active,
+    lregs_enable,
+    out_event,
+    out_event_track
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,7 +55,69 @@ module rft_lane #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
+  localparam integer BYTE_W = 8;
+  localparam integer SEG_META_W = 9;
   localparam [EVT_W-1:0] PPP_PARITY_MASK = 1 << EVT_PARITY_FAIL;
+
+  input wire clk;
+  input wire rst_n;
+
+  // ADC samples
+  input wire [ADC_W-1:0] adc_sample;
+  input wire adc_frame;
+
+  // AFE control bus
+  output wire afe_valid;
+  output wire [SLOT_W-1:0] afe_track;
+  output wire [VGA_W-1:0] afe_vga;
+  output wire [OFS_W-1:0] afe_offset;
+
+  // write data per track
+  input wire [TPL*BYTE_W-1:0] wr_tdata;
+  input wire [TPL-1:0] wr_tvalid;
+  output wire [TPL-1:0] wr_tready;
+  input wire [TPL-1:0] wr_tlast;
+
+  // writer bus
+  output wire wb_strobe;
+  output wire [SLOT_W-1:0] wb_track;
+  output wire wb_nrz;
+  output wire [PRECOMP_W-1:0] wb_precomp;
+  output wire [TPL-1:0] wb_gate;
+
+  // global post-processor registers
+  input wire [REG_W-1:0] ppp_cfg;
+  input wire [NUM_PPP_EVENTS*REG_W-1:0] ppp_event_list;
+
+  // lane register bus
+  input wire lreg_req;
+  input wire lreg_write;
+  input wire [SLOT_W-1:0] lreg_track;
+  input wire [REG_OFS_W-1:0] lreg_addr;
+  input wire [REG_W-1:0] lreg_wdata;
+  output wire lreg_ack;
+  output wire [REG_W-1:0] lreg_rdata;
+  output wire lreg_err;
+  output wire lreg_irq;
+
+  // segment read side, served to the output scheduler
+  input wire seg_rd_req;
+  input wire [SLOT_W-1:0] seg_rd_track;
+  input wire [BEAT_W-1:0] seg_rd_beat;
+  output wire [AXIS_W-1:0] seg_rd_data;
+  input wire seg_pop;
+  input wire [SLOT_W-1:0] seg_pop_track;
+  output wire [TPL*SEG_SLOT_W-1:0] seg_count;
+  output wire [TPL*ROW_W-1:0] seg_head_row;
+  output wire [TPL*SEG_META_W-1:0] seg_head_meta;
+  output wire [TPL*POS_W-1:0] frm_pos;
+  output wire [TPL-1:0] frm_pos_found;
+  output wire [TPL-1:0] frm_active;
+  output wire [TPL-1:0] lregs_enable;
+
+  // output scheduler events for the track counters
+  input wire [EVT_W-1:0] out_event;
+  input wire [SLOT_W-1:0] out_event_track;
 
   // per-track register images
   wire [   TPL*REG_W-1:0] lregs_trk_ctrl;
