@@ -197,13 +197,13 @@ module rft_lane #(
   // unit register bus
   wire                     lregs_ureg_req;
   wire                     lregs_ureg_write;
-  wire [              1:0] lregs_ureg_track;
-  wire [             11:0] lregs_ureg_addr;
-  wire [             31:0] lregs_ureg_wdata;
+  wire [       SLOT_W-1:0] lregs_ureg_track;
+  wire [    REG_OFS_W-1:0] lregs_ureg_addr;
+  wire [        REG_W-1:0] lregs_ureg_wdata;
   wire                     eq_reg_ack;
-  wire [             31:0] eq_reg_rdata;
+  wire [        REG_W-1:0] eq_reg_rdata;
   wire                     sova_reg_ack;
-  wire [             31:0] sova_reg_rdata;
+  wire [        REG_W-1:0] sova_reg_rdata;
 
   // front end
   wire                     fe_valid;
