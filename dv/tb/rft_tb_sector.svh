@@ -13,6 +13,8 @@ class rft_tb_sector;
   int        resync_len;
   int        postamble_len;
   int        odd_parity_row;
+  bit [31:0] resync_flips;
+  bit [62:0] given          [$];
 
   // content
   bit        bits           [$];
@@ -35,6 +37,7 @@ class rft_tb_sector;
     resync_len = 32;
     postamble_len = 160;
     odd_parity_row = -1;
+    resync_flips = 0;
   endfunction
 
   // training burst, a maximal-length x^7 + x^6 + 1 sequence from all ones
@@ -71,8 +74,9 @@ class rft_tb_sector;
         resync_start.push_back(bits.size());
         resync_row.push_back(row);
         push_mark(resync_pattern, resync_len);
+        if (resync_flips[resync_start.size()-1]) corrupt(resync_start[$], resync_len);
       end
-      word = {rng.next64()};
+      word = (row < given.size()) ? {1'b0, given[row]} : {rng.next64()};
       word[63] = ^word[62:0] ^ (row == odd_parity_row);
       words.push_back(word);
       word_start.push_back(bits.size());
@@ -80,6 +84,26 @@ class rft_tb_sector;
     end
 
     for (int i = 0; i < postamble_len; i++) bits.push_back(preamble_word[3-i%4]);
+  endfunction
+
+  // Every fourth bit of a mark inverted, which puts it beyond the search
+  // tolerances of the tests
+  function void corrupt(int start, int length);
+    for (int i = 0; i < length; i += 4) bits[start+i] = !bits[start+i];
+  endfunction
+
+  // Payloads of a write stream, read least significant bit first, 63 bits
+  // to a codeword. A stream that ends early leaves zeros.
+  function void give_stream(byte unsigned data[$]);
+    given.delete();
+    for (int row = 0; row < codewords; row++) begin
+      bit [62:0] payload = 0;
+      for (int i = 0; i < 63; i++) begin
+        int index = 63 * row + i;
+        if (index / 8 < data.size()) payload[i] = data[index/8][index%8];
+      end
+      given.push_back(payload);
+    end
   endfunction
 
   // bit position of codeword bit within the sector

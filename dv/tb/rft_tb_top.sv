@@ -215,7 +215,7 @@ module rft_tb_top #(
     endcase
   end
 
-  // Outputs held quiet in reset, and write path not built. A flop that
+  // Outputs held quiet in reset. A flop that
   // starts from a random state takes the asynchronous reset at its first
   // clock edge, so the checks start two edges into the reset.
   always @(posedge clk) begin
@@ -226,8 +226,6 @@ module rft_tb_top #(
       check(afe_valid == '0, "AFE update while the block is in reset");
       check(!irq, "irq while the block is in reset");
     end
-    check(wr_tready == '0, "write data accepted, but the write formatter is not built");
-    check(wb_strobe == '0 && wb_gate == '0 && wb_nrz == '0, "writer bus active");
   end
 
   // watchdog
@@ -242,6 +240,9 @@ module rft_tb_top #(
   `include "rft_tb_harness.svh"
   `include "rft_tb_tests.svh"
   `include "rft_tb_tests_loops.svh"
+  `include "rft_tb_write.svh"
+  `include "rft_tb_tests_data.svh"
+  `include "rft_tb_tests_stat.svh"
 
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives
@@ -390,6 +391,34 @@ module rft_tb_top #(
       );
     end
   endgenerate
+
+  // Post-processor words and events of every lane. The lane's ppp_* wires
+  // exist once the post-processor is built, so the monitors are bound only
+  // in builds that define RFT_TB_PPP_MON.
+`ifdef RFT_TB_PPP_MON
+  generate
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ppp_mon
+      rft_tb_ppp_mon #(
+          .LANE(lane)
+      ) u_ppp_mon (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .cycle      (cycle),
+          .valid      (u_dut.g_lane[lane].u_lane.ppp_valid),
+          .track      (u_dut.g_lane[lane].u_lane.ppp_track),
+          .hard       (u_dut.g_lane[lane].u_lane.ppp_bit),
+          .rel        (u_dut.g_lane[lane].u_lane.ppp_rel),
+          .flags      (u_dut.g_lane[lane].u_lane.ppp_flags),
+          .bitpos     (u_dut.g_lane[lane].u_lane.ppp_bitpos),
+          .row        (u_dut.g_lane[lane].u_lane.ppp_row),
+          .seg_flags  (u_dut.g_lane[lane].u_lane.ppp_seg_flags),
+          .parity     (u_dut.g_lane[lane].u_lane.ppp_parity),
+          .event_bits (u_dut.g_lane[lane].u_lane.ppp_event),
+          .event_track(u_dut.g_lane[lane].u_lane.ppp_event_track)
+      );
+    end
+  endgenerate
+`endif
 
   initial begin
     string dump_text;
