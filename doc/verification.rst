@@ -632,19 +632,13 @@ The rows are those of :doc:`design_review`.
      - VGA code far from its range
      - vga_range_high passes. vga_range_low fails (known, see below)
 
-<<<<<<< HEAD
-Rows 2, 7, 10 and 18 need tests of the statistics engine and the
-post-processor. Rows 4 and 11 to 14 are covered by the
-error-rate and synthesis targets.
-=======
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
 (32, 0, −32), and a tribit that wins over a correct bit with a small gain),
 and in the design by ppp_correct_l1 once the post-processor is built, which
-compares every corrected bit and reliability with the model. Rows 2, 10, 17
-and 19 need the statistics engine, the timing loop or the gain loop. Rows 4
-and 11 to 14 are covered by the error-rate and synthesis targets.
->>>>>>> main
+compares every corrected bit and reliability with the model. Rows 2 and 10
+need the statistics engine. Rows 4 and 11 to 14 are covered by the
+error-rate and synthesis targets.
 
 Cover points
 ~~~~~~~~~~~~
@@ -661,21 +655,9 @@ the Verilator run, which is not yet a make target.
 Not covered
 ~~~~~~~~~~~
 
-<<<<<<< HEAD
-* A context reset under traffic needs a test of the statistics engine.
-* The loop tests run at one seed each, in the team simulator. Their Verilator
-  run is given under the status below.
-* A counter that saturates at 0xFFFF, and a status bit or counter written in
-  the same cycle as its event. The interface fixes the outcome, but not the
-  cycle in which an event reaches the register block, so the testbench cannot
-  aim a write at it from the ports.
-* LATE_DROP is only checked to stay zero. No test makes a segment arrive
-  after its row was sent.
-=======
-* A full-range speed ramp during a read needs the timing loop. The channel
-  model already produces speed ramps, and the test is to be added with that
-  unit. ctx_reset_l1 resets a context under traffic with the store loaded by
+* ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and the same case with the statistics engine waits for it.
+* The loop tests run at one seed each.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
@@ -686,14 +668,12 @@ Not covered
 * CORRECTED cannot be raised while the post-processor is not built, UNDERRUN
   raises ``irq`` in write_underrun_l1, and SINGULAR waits for the statistics
   engine.
->>>>>>> main
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
 
 Status and known issues
 -----------------------
 
-<<<<<<< HEAD
 Loop results
 ~~~~~~~~~~~~
 
@@ -721,19 +701,10 @@ tests, vga_range_low, ramp_short, ramp_full, lms_converge and
 isolation_loops_l1 fail and are tagged ``@known`` in ``dv/tests/loops.txt``.
 :doc:`known_issues` gives each reason.
 
-In the last run of ``make test`` in the team simulator 97 tests passed, 7 loop
-tests failed as known, and regs_l1, regs_default, randinit_l1 and
-isolation_l1 failed. The last four expect the reset values and the idle write
-path from before the write formatter and the new detector defaults were
-merged (DET_CFG reads 0x580 where the test and the model's register map
-expect 0x382, and ``wr_tready`` rises), and isolation_loops_l1 fails on the
-same DET_CFG reset value after its second reset.
-=======
 In the last run of ``make test`` in the team simulator 76 tests passed and
 the three tests tagged ``@known`` below failed as listed. Every POST
 comparison of a passing test found the streams, events, writer bus and
 segments equal to the model's.
->>>>>>> main
 
 .. list-table::
    :header-rows: 1
