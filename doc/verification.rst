@@ -133,7 +133,11 @@ high-frequency boost made that error about 11 codes rms of residual at the
 equalizer output (T0 = 40). That design gave the throughput test 10 wrong bits
 in 49,152, all of them also made by the floating-point detector on the same
 equalizer output. The averaged design leaves about 8.5 codes rms and no wrong
-bit in that test. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
+bit in that test. A track whose loops run only takes a design whose largest
+coefficient is the main tap (FIR_TAPS/2), because the LMS holds that tap and
+leaves the amplitude to the gain loop. A design with its cursor elsewhere
+let the LMS shrink the cursor while the gain loop made up for it, and the
+gain rose without bound. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
 metric saturates. One track of four runs with EUCLID low and the parameter
 store loaded with Euclidean-equivalent contexts (no predictor, ADD = 0,
 WEIGHT = 0x58, T_b from the target), which gives the same decisions.

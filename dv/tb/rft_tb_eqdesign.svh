@@ -19,7 +19,10 @@ class rft_tb_eqdesign;
   // equations and the residual are averaged over the phases, so the design
   // is the least-squares one for the interpolated samples, as an LMS loop
   // would find it, and not the one for exact samples.
-  function void solve_for(real pulses[][], int taps, int main_amplitude, real regularization);
+  // With cursor at 0 or above, only designs whose largest tap is the cursor
+  // tap are taken, as the LMS loop needs when it holds that tap fixed.
+  function void solve_for(real pulses[][], int taps, int main_amplitude, real regularization,
+                          int cursor = -1);
     int  rows = 2 * Span + taps;
     int  phases = pulses.size();
     real best = 1.0e30;
@@ -79,6 +82,12 @@ class rft_tb_eqdesign;
       trial_target[0] = main_amplitude;
       trial_target[1] = clamp(round(solution[taps]), -128, 127);
       trial_target[2] = clamp(round(solution[taps+1]), -128, 127);
+      if (cursor >= 0) begin
+        int largest = 0;
+        for (int i = 1; i < taps; i++)
+        if (magnitude(real'(trial_coef[i])) > magnitude(real'(trial_coef[largest]))) largest = i;
+        if (largest != cursor) continue;
+      end
 
       // mean residual of the quantized design
       err = 0.0;

@@ -152,7 +152,8 @@ task automatic configure_track(int g);
     foreach (pulse[m][j])
     pulse[m][j] = chan[g].pulse_interpolated(real'(j - rft_tb_eqdesign::Span) + phase[g], mu);
   end
-  eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp);
+  eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp, design_cursor(
+                      g));
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;
   loops_after_design(g, eq_design);

@@ -103,6 +103,12 @@ function automatic void loops_before_design(int g);
   if (loops_on[g] && design_pw50[g] > 0.0) chan[g].pw50 = design_pw50[g];
 endfunction
 
+// The LMS holds the main tap fixed, so a track whose loops run gets a
+// design with its cursor there
+function automatic int design_cursor(int g);
+  return loops_on[g] ? FIR_TAPS / 2 : -1;
+endfunction
+
 function automatic void loops_after_design(int g, rft_tb_eqdesign result);
   chan[g].pw50 = saved_pw50[g];
   for (int i = 0; i < rft_tb_eqdesign::MaxTaps; i++) designed_coef[g][i] = result.coef[i];
