@@ -96,6 +96,17 @@ def track_lock(strobes, run_frame, preamble, starts, pre_amp):
     return lock, worst, len(bits)
 
 
+def reset_bounds(resets):
+    """(first cycle, cycle after the last) of each stretch between resets."""
+    bounds = []
+    start = None
+    for asserted, released in sorted(resets):
+        bounds.append((start, asserted))
+        start = released
+    bounds.append((start, None))
+    return bounds
+
+
 def read_state(path):
     """freq_l<L>.txt or gain_l<L>.txt: (cycle, slot, value) per change."""
     rows = []
@@ -305,14 +316,17 @@ def main():
     resets = dumps.read_resets(os.path.join(args.dir, "resets.txt"))
     problems = []
     streams_by_lane = {}
+    stretches_by_lane = {}
     for lane in range(lanes):
         adc = dumps.read_adc(os.path.join(args.dir, f"adc_l{lane}.txt"))
-        streams_by_lane[lane] = run_lane_epochs(
-            adc, writes, (lanes, tracks_per_lane, fir_taps), lane, resets,
-            RegisterTiming())[-1]
+        stretches_by_lane[lane] = run_lane_epochs(
+            adc, writes, (lanes, tracks_per_lane, fir_taps), lane, resets, RegisterTiming())
+        streams_by_lane[lane] = stretches_by_lane[lane][-1]
 
-    # loop state of every track against the model, where the test dumped it
-    for lane, streams in streams_by_lane.items():
+    # loop state of every track against the model, where the test dumped it,
+    # one stretch between resets at a time
+    bounds = reset_bounds(resets)
+    for lane, stretches in stretches_by_lane.items():
         for name in ("freq", "gain"):
             path = os.path.join(args.dir, f"{name}_l{lane}.txt")
             if not os.path.exists(path):
@@ -321,17 +335,26 @@ def main():
             last = seen[-1][0] if seen else 0
             compared = 0
             for slot in range(tracks_per_lane):
-                timeline = (streams.loops.freq_state if name == "freq"
-                            else streams.loops.gain_state)[slot]
-                expected = [(cycle, state_value(name, value))
+                expected = []
+                have = []
+                for index, streams in enumerate(stretches):
+                    begin, end = bounds[index] if index < len(bounds) else (None, None)
+                    timeline = (streams.loops.freq_state if name == "freq"
+                                else streams.loops.gain_state)[slot]
+                    part = [(cycle, state_value(name, value))
                             for cycle, value in zip(timeline.cycles, timeline.values)
-                            if cycle <= last]
-                have = [(cycle, value) for cycle, this_slot, value in seen if this_slot == slot]
-                # The gain unit's slots run from the first cycle after reset,
-                # before the model's first front-end word, so the move from
-                # zero to the register values is compared by value only.
-                if name == "gain" and expected and have and expected[0][1] == have[0][1]:
-                    expected, have = expected[1:], have[1:]
+                            if cycle <= last and (end is None or cycle < end)]
+                    got = [(cycle, value) for cycle, this_slot, value in seen
+                           if this_slot == slot and (begin is None or cycle >= begin)
+                           and (end is None or cycle < end)]
+                    # The gain unit's slots run from the first cycle after
+                    # reset, before the model's first front-end word, so the
+                    # move from zero to the register values is compared by
+                    # value only.
+                    if name == "gain" and part and got and part[0][1] == got[0][1]:
+                        part, got = part[1:], got[1:]
+                    expected += part
+                    have += got
                 compared += len(expected)
                 if expected != have:
                     first = next((index for index, pair in enumerate(zip(expected, have))
