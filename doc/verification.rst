@@ -691,8 +691,8 @@ Test             Worst lock   Result
 ================ ============ ===========================================
 lock_20          bit 97       Met on all four tracks
 lock_50          bit 86       Met on all four tracks
-lock_80          bit 245      Missed on the two +1% tracks (245, 172)
-lock_default_80  bit 255      Missed on 11 of 32 tracks (``@slow``)
+lock_80          bit 237      Missed on the two +1% tracks (237, 172)
+lock_default_80  none         Missed on 9 of 32 tracks, one of them never locked (``@slow``)
 gain_p6          bit 168      Missed on one track
 gain_m6          bit 201      Missed on one track
 vga_range_high   bit 103      Acquires and reads every row
@@ -701,9 +701,14 @@ vga_range_high   bit 103      Acquires and reads every row
 The late tracks had locked by bit 60 to 110 and then broke the rule again,
 mostly at the handover from acquisition to tracking near bit 192, where the
 loop period moves by about 0.1% and the timing by up to 0.07 bit. These
-tests, vga_range_low, ramp_short, ramp_full, lms_converge and
-isolation_loops_l1 fail and are tagged ``@known`` in ``dv/tests/loops.txt``.
-:doc:`known_issues` gives each reason.
+tests, vga_range_low, ramp_full and lms_converge fail and are tagged
+``@known`` in ``dv/tests/loops.txt``. The slip tests, the coefficient access,
+the asperity, ramp_short, the isolation and the sweeps with the loops pass.
+lms_converge meets its error rate (19 wrong tentative decisions of the
+detuned tracks in 9,136 bits against 31 of the right ones) and fails on the
+drift check: the gain loop's total gain wanders by 14% to 20% over about
+5,000 bits at 8 codes of noise, against the 5% of the lock rule, which the
+test takes as its limit because the specification gives none.
 
 In the last run of ``make test`` in the team simulator 76 tests passed and
 the three tests tagged ``@known`` below failed as listed. Every POST
