@@ -701,9 +701,10 @@ vga_range_high   bit 103      Acquires and reads every row
 The late tracks had locked by bit 60 to 110 and then broke the rule again,
 mostly at the handover from acquisition to tracking near bit 192, where the
 loop period moves by about 0.1% and the timing by up to 0.07 bit. These
-tests, vga_range_low, ramp_full and lms_converge fail and are tagged
-``@known`` in ``dv/tests/loops.txt``. The slip tests, the coefficient access,
-the asperity, ramp_short, the isolation and the sweeps with the loops pass.
+tests, vga_range_low and lms_converge fail and are tagged ``@known`` in
+``dv/tests/loops.txt``. The slip tests, the coefficient access, the asperity,
+both ramps (ramp_full over 77,000 bits from 20 to 80 Mb/s), the isolation and
+the sweeps with the loops pass.
 lms_converge meets its error rate (19 wrong tentative decisions of the
 detuned tracks in 9,136 bits against 31 of the right ones) and fails on the
 drift check: the gain loop's total gain wanders by 14% to 20% over about
