@@ -711,8 +711,11 @@ drift check: the gain loop's total gain wanders by 14% to 20% over about
 5,000 bits at 8 codes of noise, against the 5% of the lock rule, which the
 test takes as its limit because the specification gives none.
 
-In the last run of ``make test`` in the team simulator 76 tests passed and
-the three tests tagged ``@known`` below failed as listed. Every POST
+In the last run of ``make test`` in the team simulator on this tree 123
+tests passed, the eight tests tagged ``@known`` failed (the five loop tests
+above and the three below), and regs_l1, regs_default, write_underrun_l1,
+write_loopback_l1, write_reset_l1 and seven stat_* tests failed. Those twelve
+fail in the same way on the tree without the loop tests. Every POST
 comparison of a passing test found the streams, events, writer bus and
 segments equal to the model's.
 
