@@ -160,24 +160,26 @@ enum rft_event {
 
 /* Implemented bits and reset values of the registers that are plain storage
    for their unit */
-#define RFT_AGC_LOOP_MASK 0x00000000u
+#define RFT_AGC_LOOP_MASK 0xFFFFFF33u
 #define RFT_AGC_LOOP_RESET 0x00000000u
-#define RFT_ITR_LOOP_MASK 0x00000000u
+#define RFT_ITR_LOOP_MASK 0x3FF3FF01u
 #define RFT_ITR_LOOP_RESET 0x00000000u
-#define RFT_ITR_SLIP_MASK 0x00000000u
+#define RFT_ITR_SLIP_MASK 0x0FFF000Fu
 #define RFT_ITR_SLIP_RESET 0x00000000u
 #define RFT_EQ_CFG_MASK 0x00000071u
 #define RFT_EQ_CFG_RESET 0x00000000u
-#define RFT_STAT_CFG_MASK 0x00000000u
+#define RFT_STAT_CFG_MASK 0x0003FFF3u
 #define RFT_STAT_CFG_RESET 0x00000000u
-#define RFT_PRE_CFG_MASK 0x00000000u
+#define RFT_PRE_CFG_MASK 0xFFFFFFF1u
 #define RFT_PRE_CFG_RESET 0x00000000u
 #define RFT_WR_CFG_MASK 0x3FFF0FFFu
 #define RFT_WR_CFG_RESET 0x28400000u
 #define RFT_WR_PERIOD_MASK 0x00FFFF00u
 #define RFT_WR_PERIOD_RESET 0x00400000u
-#define RFT_GLB_PPP_CFG_MASK 0x00000FFFu
+#define RFT_GLB_PPP_CFG_MASK 0x00010FFFu
+#define RFT_GLB_PPP_CFG_RESET 0x00000000u
 #define RFT_GLB_PPP_EVENT_MASK 0x0001FFFFu
+#define RFT_GLB_PPP_EVENT_RESET 0x00000000u
 
 /* detector store weight */
 #define RFT_DET_WEIGHT(mant, shift) \
@@ -200,6 +202,7 @@ enum rft_event {
 /* GLB_PPP_CFG and GLB_PPP_EVENT */
 #define RFT_PPP_THRESHOLD(value) ((uint32_t)(value) & 0xFFu)
 #define RFT_PPP_CORRECTED_REL(value) (((uint32_t)(value) & 0xFu) << 8)
+#define RFT_PPP_ENABLE (1u << 16)
 #define RFT_PPP_EVENT(mask, signs) \
   (((uint32_t)(mask) & 0xFFu) | (((uint32_t)(signs) & 0xFFu) << 8) | (1u << 16))
 
