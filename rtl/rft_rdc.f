@@ -4,6 +4,7 @@ lane/rft_agc.v
 lane/rft_eq.v
 lane/rft_fe.v
 lane/rft_frm.v
+lane/rft_frm_track.v
 lane/rft_itr.v
 lane/rft_itr_farrow.v
 lane/rft_itr_nco.v

@@ -90,7 +90,8 @@ module rft_chk_frm #(
       frm_bitpos == chk_last_bitpos[frm_track] + 6'd1);
   assign chk_row_ok = frm_bitpos != 0 ? frm_row == chk_last_row[frm_track] :
       (!chk_seen[frm_track] || frm_row == 0 || frm_row == chk_last_row[frm_track] ||
-       frm_row == chk_last_row[frm_track] + 12'd1);
+       frm_row == chk_last_row[frm_track] + 12'd1 ||
+       (frm_seg_flags[1] && frm_row > chk_last_row[frm_track]));
 
   // reset and empty words, the reset check from the second edge in reset
   // (a reset low from time zero reaches the flops at the first clock edge)

@@ -48,6 +48,7 @@ module rft_frm #(
   /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_frm.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TPL = TRACKS_PER_LANE;
@@ -103,59 +104,6 @@ module rft_frm #(
   output reg [SLOT_W-1:0] frm_event_track;
   output reg [TPL*REG_W-1:0] frm_status;
 
-  // mark registers
-  localparam integer MARK_MAX = 32;
-  localparam integer LEN_W = 6;
-  localparam [LEN_W-1:0] LEN_MAX = 6'd32;
-  localparam integer TOL_W = 6;
-  localparam integer M_W = 4;
-  localparam integer WIN_W = 12;
-  localparam integer CFG_LEN_LSB = 0;
-  localparam integer CFG_TOL_LSB = 8;
-  localparam integer CFG_M_LSB = 16;
-  localparam integer CFG_WIN_LSB = 20;
-
-  // sector registers
-  localparam integer CNT_FIELD_W = 12;
-  localparam integer SECTOR_NUM_CW_LSB = 0;
-  localparam integer SECTOR_TRAIN_LSB = 16;
-  localparam integer MISS_W = 4;
-  localparam integer SECTOR2_N_LSB = 0;
-
-  // resync window half-width while unsynchronized, and its cap
-  localparam integer HALF_W = 5;
-  localparam [HALF_W-1:0] HALF_MAX = 5'd31;
-
-  localparam [CW_BIT_W-1:0] BIT_LAST = 6'd63;
-  localparam [CNT_FIELD_W-1:0] TAIL_LAST = 12'd1;
-
-  // track modes
-  localparam integer MODE_W = 3;
-  localparam [MODE_W-1:0] MODE_IDLE = 3'd0;
-  localparam [MODE_W-1:0] MODE_SEARCH = 3'd1;
-  localparam [MODE_W-1:0] MODE_TRAIN = 3'd2;
-  localparam [MODE_W-1:0] MODE_DATA = 3'd3;
-  localparam [MODE_W-1:0] MODE_MARK = 3'd4;
-  localparam [MODE_W-1:0] MODE_TAIL = 3'd5;
-
-  // fields of the per-track state word
-  localparam integer F_HIST = 0;
-  localparam integer F_MODE = F_HIST + MARK_MAX;
-  localparam integer F_FOUND = F_MODE + MODE_W;
-  localparam integer F_LOS = F_FOUND + 1;
-  localparam integer F_RESYNC_NEXT = F_LOS + 1;
-  localparam integer F_RESYNC_CUR = F_RESYNC_NEXT + 1;
-  localparam integer F_CLOSED = F_RESYNC_CUR + 1;
-  localparam integer F_PARITY = F_CLOSED + 1;
-  localparam integer F_CARRY = F_PARITY + 1;
-  localparam integer F_FRESH = F_CARRY + FLAG_W;
-  localparam integer F_ROW = F_FRESH + LEN_W;
-  localparam integer F_BITPOS = F_ROW + ROW_W;
-  localparam integer F_CNT = F_BITPOS + CW_BIT_W;
-  localparam integer F_GRP = F_CNT + CNT_FIELD_W;
-  localparam integer F_MISS = F_GRP + M_W;
-  localparam integer F_LFSR = F_MISS + MISS_W;
-  localparam integer ST_W = F_LFSR + TRAIN_LFSR_W;
 
   // status bits of TRK_STATUS that this unit drives
   localparam integer STATUS_POS_FOUND = 1;
@@ -262,6 +210,7 @@ module rft_frm #(
   reg frm_in_widest_s3;
   reg frm_win_last_s3;
   reg frm_early_s3;
+  reg [ROW_W-1:0] frm_mark_row_s3;
   reg frm_on_time_s3;
   reg frm_mark_due_s3;
   reg frm_row_last_s3;
@@ -353,6 +302,16 @@ module rft_frm #(
       frm_late_dist_s2 <= {2'b00, frm_half_s2};
   wire frm_mark_end_s2 = frm_mark_dist_s2 == {LEN_W{1'b0}};
 
+  // After a loss of sync the search of the next mark starts right after the
+  // late window of the last one and covers every row of the group in front of
+  // the mark. A match there realigns to the row after that mark.
+  wire frm_los_s2 = frm_state_s2[F_LOS];
+  wire [ROW_W-1:0] frm_mark_row_s2 = frm_row_s2 - {{(ROW_W - M_W) {1'b0}}, frm_grp_s2} +
+      {{(ROW_W - M_W) {1'b0}}, frm_m_s2};
+  wire frm_los_in_s2 = frm_data_s2 && frm_los_s2 && frm_m_on_s2 &&
+      frm_mark_row_s2 < num_cw[frm_track_s2] &&
+      !(frm_after_mark_s2 && frm_late_dist_s2 <= {2'b00, HALF_MAX});
+
   // A slip widens the window of a mark whose search has already ended, so the
   // search stays closed until the decision leaves the widest window.
   wire frm_in_widest_s2 = (frm_data_s2 && frm_mark_due_s2 &&
@@ -375,234 +334,50 @@ module rft_frm #(
   wire frm_arm_s3 = frm_arm_pend[frm_track_s3];
 
   // stage 3: next state and output word
-  reg [ST_W-1:0] frm_next_s3;
-  reg frm_out_valid_s3;
-  reg [FLAG_W-1:0] frm_out_flags_s3;
-  reg [CW_BIT_W-1:0] frm_out_bitpos_s3;
-  reg [ROW_W-1:0] frm_out_row_s3;
-  reg [PAR_W-1:0] frm_out_parity_s3;
-  reg [EVT_W-1:0] frm_out_event_s3;
+  wire [ST_W-1:0] frm_next_s3;
+  wire frm_out_valid_s3;
+  wire [FLAG_W-1:0] frm_out_flags_s3;
+  wire [CW_BIT_W-1:0] frm_out_bitpos_s3;
+  wire [ROW_W-1:0] frm_out_row_s3;
+  wire [PAR_W-1:0] frm_out_parity_s3;
+  wire [EVT_W-1:0] frm_out_event_s3;
+  wire in_train;
 
-  reg [MODE_W-1:0] mode;
-  reg found;
-  reg los;
-  reg resync_next;
-  reg resync_cur;
-  reg closed;
-  reg parity;
-  reg [FLAG_W-1:0] carry;
-  reg [ROW_W-1:0] row;
-  reg [CW_BIT_W-1:0] bitpos;
-  reg [CNT_FIELD_W-1:0] cnt;
-  reg [M_W-1:0] grp;
-  reg [MISS_W-1:0] miss;
-  reg has_pos;
-  reg find;
-  reg parity_sum;
-  reg [TRAIN_LFSR_W-1:0] lfsr;
-  reg in_train;
-
-  always @(*) begin
-    mode = frm_mode_s3;
-    found = frm_state_s3[F_FOUND];
-    los = frm_state_s3[F_LOS];
-    resync_next = frm_state_s3[F_RESYNC_NEXT];
-    resync_cur = frm_state_s3[F_RESYNC_CUR];
-    closed = frm_state_s3[F_CLOSED];
-    parity = frm_state_s3[F_PARITY];
-    carry = frm_state_s3[F_CARRY+:FLAG_W];
-    row = frm_state_s3[F_ROW+:ROW_W];
-    bitpos = frm_state_s3[F_BITPOS+:CW_BIT_W];
-    cnt = frm_state_s3[F_CNT+:CNT_FIELD_W];
-    grp = frm_state_s3[F_GRP+:M_W];
-    miss = frm_state_s3[F_MISS+:MISS_W];
-    lfsr = frm_state_s3[F_LFSR+:TRAIN_LFSR_W];
-    in_train = 1'b0;
-    has_pos = mode == MODE_TRAIN || mode == MODE_DATA || mode == MODE_MARK;
-    find = 1'b0;
-    parity_sum = parity ^ frm_bit_s3;
-
-    frm_next_s3 = frm_state_s3;
-    frm_out_valid_s3 = 1'b0;
-    frm_out_flags_s3 = {FLAG_W{1'b0}};
-    frm_out_bitpos_s3 = {CW_BIT_W{1'b0}};
-    frm_out_row_s3 = {ROW_W{1'b0}};
-    frm_out_parity_s3 = PAR_NONE;
-    frm_out_event_s3 = {EVT_W{1'b0}};
-
-    if (!frm_enable_s3 || frm_arm_s3) begin
-      // disable and arming reset the track, the arm slot's decision is dropped
-      mode = frm_enable_s3 ? MODE_SEARCH : MODE_IDLE;
-      found = 1'b0;
-      los = 1'b0;
-      resync_next = 1'b0;
-      resync_cur = 1'b0;
-      closed = 1'b0;
-      parity = 1'b0;
-      carry = {FLAG_W{1'b0}};
-      row = {ROW_W{1'b0}};
-      bitpos = {CW_BIT_W{1'b0}};
-      cnt = {CNT_FIELD_W{1'b0}};
-      grp = {M_W{1'b0}};
-      miss = {MISS_W{1'b0}};
-      frm_next_s3[F_FRESH+:LEN_W] = {LEN_W{1'b0}};
-    end else if (mode == MODE_TAIL) begin
-      // tail counts slots, with or without decisions
-      if (cnt == TAIL_LAST) begin
-        mode = MODE_IDLE;
-        cnt  = {CNT_FIELD_W{1'b0}};
-      end else begin
-        cnt = cnt + 1'b1;
-      end
-    end else if (frm_valid_s3 && mode != MODE_IDLE) begin
-      frm_next_s3[F_FRESH+:LEN_W] = frm_fresh_next_s3;
-
-      // slip drops the position found so far
-      if (frm_slip_s3 && has_pos) begin
-        found = 1'b0;
-      end
-
-      case (mode)
-        MODE_SEARCH: begin
-          cnt = cnt + 1'b1;
-          if (frm_pre_s3) begin
-            // the preamble end restarts the window
-            cnt = {CNT_FIELD_W{1'b0}};
-          end else if (frm_match_s3 || frm_sync_end_s3) begin
-            frm_out_event_s3[EVT_SYNC_FOUND] = frm_match_s3;
-            frm_out_event_s3[EVT_SYNC_MISS] = !frm_match_s3;
-            found = frm_match_s3;
-            los = 1'b0;
-            resync_next = 1'b0;
-            closed = 1'b0;
-            carry = {FLAG_W{1'b0}};
-            row = {ROW_W{1'b0}};
-            bitpos = {CW_BIT_W{1'b0}};
-            cnt = {CNT_FIELD_W{1'b0}};
-            grp = {M_W{1'b0}};
-            miss = {MISS_W{1'b0}};
-            lfsr = TRAIN_LFSR_SEED;
-            if (!frm_train_none_s3) begin
-              mode = MODE_TRAIN;
-            end else if (frm_cw_none_s3) begin
-              mode = MODE_TAIL;
-            end else begin
-              mode = MODE_DATA;
-            end
-          end
-        end
-
-        MODE_TRAIN: begin
-          in_train = 1'b1;
-          lfsr = {lfsr[TRAIN_LFSR_W-2:0], lfsr[TRAIN_LFSR_W-1] ^ lfsr[TRAIN_LFSR_W-2]};
-          carry = carry | frm_flags_s3;
-          if (frm_train_last_s3) begin
-            cnt  = {CNT_FIELD_W{1'b0}};
-            mode = frm_cw_none_s3 ? MODE_TAIL : MODE_DATA;
-          end else begin
-            cnt = cnt + 1'b1;
-          end
-        end
-
-        default: begin
-          // resync window, at most one decision per mark
-          if (!frm_in_widest_s3) begin
-            closed = 1'b0;
-          end
-          find = frm_in_win_s3 && !closed && frm_match_s3;
-
-          if (find) begin
-            frm_out_event_s3[EVT_RESYNC_FOUND] = 1'b1;
-            if (!frm_state_s3[F_FOUND] || !frm_on_time_s3) begin
-              resync_next = 1'b1;
-            end
-            found = 1'b1;
-            los = 1'b0;
-            miss = {MISS_W{1'b0}};
-            closed = 1'b1;
-            carry = carry | frm_flags_s3;
-            if (frm_early_s3) begin
-              row = row + 1'b1;
-            end
-            mode = MODE_DATA;
-            bitpos = {CW_BIT_W{1'b0}};
-            cnt = {CNT_FIELD_W{1'b0}};
-            grp = {M_W{1'b0}};
-          end else begin
-            if (frm_in_win_s3 && !closed && frm_win_last_s3) begin
-              frm_out_event_s3[EVT_RESYNC_MISS] = 1'b1;
-              closed = 1'b1;
-              if (miss != {MISS_W{1'b1}}) begin
-                miss = miss + 1'b1;
-              end
-              if (frm_los_hit_s3) begin
-                frm_out_event_s3[EVT_LOSS_OF_SYNC] = 1'b1;
-                los = 1'b1;
-                found = 1'b0;
-              end
-            end
-
-            if (mode == MODE_MARK) begin
-              carry = carry | frm_flags_s3;
-              if (frm_mark_last_s3) begin
-                mode = MODE_DATA;
-                cnt  = {CNT_FIELD_W{1'b0}};
-              end else begin
-                cnt = cnt + 1'b1;
-              end
-            end else begin
-              // codeword bit
-              if (bitpos == {CW_BIT_W{1'b0}}) begin
-                resync_cur  = resync_next;
-                resync_next = 1'b0;
-                parity_sum  = frm_bit_s3;
-              end
-              frm_out_valid_s3 = 1'b1;
-              frm_out_flags_s3 = frm_flags_s3 | carry;
-              frm_out_bitpos_s3 = bitpos;
-              frm_out_row_s3 = row;
-              carry = {FLAG_W{1'b0}};
-              parity = parity_sum;
-
-              if (bitpos == BIT_LAST) begin
-                if (found) begin
-                  frm_out_parity_s3 = parity_sum ? PAR_FAIL : PAR_OK;
-                  frm_out_event_s3[EVT_PARITY_FAIL] = parity_sum;
-                end
-                row = row + 1'b1;
-                bitpos = {CW_BIT_W{1'b0}};
-                grp = frm_grp_wrap_s3 ? {M_W{1'b0}} : grp + 1'b1;
-                if (frm_row_last_s3) begin
-                  mode = MODE_TAIL;
-                  cnt  = {CNT_FIELD_W{1'b0}};
-                end else if (frm_mark_due_s3) begin
-                  mode = MODE_MARK;
-                  cnt  = {CNT_FIELD_W{1'b0}};
-                end
-              end else begin
-                bitpos = bitpos + 1'b1;
-              end
-            end
-          end
-        end
-      endcase
-    end
-
-    frm_next_s3[F_MODE+:MODE_W] = mode;
-    frm_next_s3[F_FOUND] = found;
-    frm_next_s3[F_LOS] = los;
-    frm_next_s3[F_RESYNC_NEXT] = resync_next;
-    frm_next_s3[F_RESYNC_CUR] = resync_cur;
-    frm_next_s3[F_CLOSED] = closed;
-    frm_next_s3[F_PARITY] = parity;
-    frm_next_s3[F_CARRY+:FLAG_W] = carry;
-    frm_next_s3[F_ROW+:ROW_W] = row;
-    frm_next_s3[F_BITPOS+:CW_BIT_W] = bitpos;
-    frm_next_s3[F_CNT+:CNT_FIELD_W] = cnt;
-    frm_next_s3[F_GRP+:M_W] = grp;
-    frm_next_s3[F_MISS+:MISS_W] = miss;
-    frm_next_s3[F_LFSR+:TRAIN_LFSR_W] = lfsr;
-  end
+  rft_frm_track u_track (
+      .state(frm_state_s3),
+      .dec_valid(frm_valid_s3),
+      .dec_bit(frm_bit_s3),
+      .dec_flags(frm_flags_s3),
+      .track_enable(frm_enable_s3),
+      .track_arm(frm_arm_s3),
+      .fresh_next(frm_fresh_next_s3),
+      .slip(frm_slip_s3),
+      .pre(frm_pre_s3),
+      .match(frm_match_s3),
+      .sync_end(frm_sync_end_s3),
+      .train_none(frm_train_none_s3),
+      .cw_none(frm_cw_none_s3),
+      .train_last(frm_train_last_s3),
+      .in_win(frm_in_win_s3),
+      .in_widest(frm_in_widest_s3),
+      .win_last(frm_win_last_s3),
+      .early(frm_early_s3),
+      .mark_row(frm_mark_row_s3),
+      .on_time(frm_on_time_s3),
+      .los_hit(frm_los_hit_s3),
+      .mark_last(frm_mark_last_s3),
+      .row_last(frm_row_last_s3),
+      .grp_wrap(frm_grp_wrap_s3),
+      .mark_due(frm_mark_due_s3),
+      .next_state(frm_next_s3),
+      .out_valid(frm_out_valid_s3),
+      .out_flags(frm_out_flags_s3),
+      .out_bitpos(frm_out_bitpos_s3),
+      .out_row(frm_out_row_s3),
+      .out_parity(frm_out_parity_s3),
+      .out_event(frm_out_event_s3),
+      .in_train(in_train)
+  );
 
   wire frm_train_bit_s3 = frm_state_s3[F_LFSR+TRAIN_LFSR_W-1];
 
@@ -651,6 +426,7 @@ module rft_frm #(
       frm_in_widest_s3 <= 1'b0;
       frm_win_last_s3 <= 1'b0;
       frm_early_s3 <= 1'b0;
+      frm_mark_row_s3 <= {ROW_W{1'b0}};
       frm_on_time_s3 <= 1'b0;
       frm_mark_due_s3 <= 1'b0;
       frm_row_last_s3 <= 1'b0;
@@ -684,10 +460,11 @@ module rft_frm #(
       frm_dist_s3 <= frm_dist_s2;
       frm_len_s3 <= frm_search_s2 ? sync_len[frm_track_s2] : frm_rlen_s2;
       frm_tol_s3 <= frm_search_s2 ? sync_tol[frm_track_s2] : resync_tol[frm_track_s2];
-      frm_in_win_s3 <= frm_early_in_s2 || frm_mark_in_s2 || frm_late_in_s2;
+      frm_in_win_s3 <= frm_early_in_s2 || frm_mark_in_s2 || frm_late_in_s2 || frm_los_in_s2;
       frm_in_widest_s3 <= frm_in_widest_s2;
       frm_win_last_s3 <= frm_win_last_s2;
-      frm_early_s3 <= frm_early_in_s2;
+      frm_early_s3 <= frm_early_in_s2 || frm_los_in_s2;
+      frm_mark_row_s3 <= frm_mark_row_s2;
       frm_on_time_s3 <= frm_marking_s2 && frm_mark_end_s2;
       frm_mark_due_s3 <= frm_mark_due_s2;
       frm_row_last_s3 <= frm_row_last_s2;
