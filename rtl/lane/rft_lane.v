@@ -16,6 +16,23 @@ module rft_lane #(
     output wire [7:0] afe_vga,
     output wire [7:0] afe_offset,
 
+    // write data per track
+    input  wire [TRACKS_PER_LANE*8-1:0] wr_tdata,
+    input  wire [  TRACKS_PER_LANE-1:0] wr_tvalid,
+    output wire [  TRACKS_PER_LANE-1:0] wr_tready,
+    input  wire [  TRACKS_PER_LANE-1:0] wr_tlast,
+
+    // writer bus
+    output wire                       wb_strobe,
+    output wire [                1:0] wb_track,
+    output wire                       wb_nrz,
+    output wire [                2:0] wb_precomp,
+    output wire [TRACKS_PER_LANE-1:0] wb_gate,
+
+    // global post-processor registers
+    input wire [    31:0] ppp_cfg,
+    input wire [8*32-1:0] ppp_event_list,
+
     // lane register bus
     input  wire        lreg_req,
     input  wire        lreg_write,
@@ -44,11 +61,7 @@ module rft_lane #(
 
     // output scheduler events for the track counters
     input wire [15:0] out_event,
-    input wire [ 1:0] out_event_track,
-
-    // post-processor registers from the shared control
-    input wire [ 31:0] ppp_cfg,
-    input wire [255:0] ppp_event_list
+    input wire [ 1:0] out_event_track
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -61,126 +74,149 @@ module rft_lane #(
   localparam [EVT_W-1:0] PPP_PARITY_MASK = 1 << EVT_PARITY_FAIL;
 
   // per-track register images
-  wire [TPL*REG_W-1:0] lregs_trk_ctrl;
-  wire [TPL*REG_W-1:0] lregs_bit_period;
-  wire [TPL*REG_W-1:0] lregs_start_phase;
-  wire [TPL*REG_W-1:0] lregs_fe_dc;
-  wire [TPL*REG_W-1:0] lregs_fe_asym;
-  wire [TPL*REG_W-1:0] lregs_fe_ta;
-  wire [TPL*REG_W-1:0] lregs_fe_dropout;
-  wire [TPL*REG_W-1:0] lregs_agc_cfg;
-  wire [TPL*REG_W-1:0] lregs_agc_loop;
-  wire [TPL*REG_W-1:0] lregs_itr_loop;
-  wire [TPL*REG_W-1:0] lregs_itr_slip;
-  wire [TPL*REG_W-1:0] lregs_eq_cfg;
-  wire [TPL*REG_W-1:0] lregs_det_cfg;
-  wire [TPL*REG_W-1:0] lregs_det_target;
-  wire [TPL*REG_W-1:0] lregs_sync_pattern;
-  wire [TPL*REG_W-1:0] lregs_sync_cfg;
-  wire [TPL*REG_W-1:0] lregs_resync_pattern;
-  wire [TPL*REG_W-1:0] lregs_resync_cfg;
-  wire [TPL*REG_W-1:0] lregs_sector_cfg;
-  wire [TPL*REG_W-1:0] lregs_sector_cfg2;
+  wire [   TPL*REG_W-1:0] lregs_trk_ctrl;
+  wire [   TPL*REG_W-1:0] lregs_bit_period;
+  wire [   TPL*REG_W-1:0] lregs_start_phase;
+  wire [   TPL*REG_W-1:0] lregs_fe_dc;
+  wire [   TPL*REG_W-1:0] lregs_fe_asym;
+  wire [   TPL*REG_W-1:0] lregs_fe_ta;
+  wire [   TPL*REG_W-1:0] lregs_fe_dropout;
+  wire [   TPL*REG_W-1:0] lregs_agc_cfg;
+  wire [   TPL*REG_W-1:0] lregs_agc_loop;
+  wire [   TPL*REG_W-1:0] lregs_itr_loop;
+  wire [   TPL*REG_W-1:0] lregs_itr_slip;
+  wire [   TPL*REG_W-1:0] lregs_eq_cfg;
+  wire [   TPL*REG_W-1:0] lregs_det_cfg;
+  wire [   TPL*REG_W-1:0] lregs_det_target;
+  wire [   TPL*REG_W-1:0] lregs_sync_pattern;
+  wire [   TPL*REG_W-1:0] lregs_sync_cfg;
+  wire [   TPL*REG_W-1:0] lregs_resync_pattern;
+  wire [   TPL*REG_W-1:0] lregs_resync_cfg;
+  wire [   TPL*REG_W-1:0] lregs_sector_cfg;
+  wire [   TPL*REG_W-1:0] lregs_sector_cfg2;
+  wire [   TPL*REG_W-1:0] lregs_stat_cfg;
+  wire [   TPL*REG_W-1:0] lregs_pre_cfg;
+  wire [   TPL*REG_W-1:0] lregs_wr_cfg;
+  wire [   TPL*REG_W-1:0] lregs_wr_period;
 
   // per-track command pulses
-  wire [      TPL-1:0] lregs_phase_load;
-  wire [      TPL-1:0] lregs_phase_step_valid;
-  wire [   TPL*16-1:0] lregs_phase_step;
-  wire [      TPL-1:0] lregs_sector_arm;
-  wire [      TPL-1:0] lregs_ctx_reset;
+  wire [         TPL-1:0] lregs_phase_load;
+  wire [         TPL-1:0] lregs_phase_step_valid;
+  wire [      TPL*16-1:0] lregs_phase_step;
+  wire [         TPL-1:0] lregs_sector_arm;
+  wire [         TPL-1:0] lregs_ctx_reset;
 
   // per-track target {T2, T1, T0}
-  wire [TPL*REG_W-1:0] stat_target;
+  wire [   TPL*REG_W-1:0] stat_target;
+
+  // events, status and loop state for the registers
+  wire [       EVT_W-1:0] ppp_event;
+  wire [      SLOT_W-1:0] ppp_event_track;
+  wire [       EVT_W-1:0] stat_event;
+  wire [      SLOT_W-1:0] stat_event_track;
+  wire [       EVT_W-1:0] wfmt_event;
+  wire [      SLOT_W-1:0] wfmt_event_track;
+  wire [         TPL-1:0] pqual_acq;
+  wire [         TPL-1:0] pqual_lock;
+  wire [TPL*PERIOD_W-1:0] itr_freq_state;
+  wire [   TPL*REG_W-1:0] agc_gain_state;
 
   // unit register bus
-  wire                 lregs_ureg_req;
-  wire                 lregs_ureg_write;
-  wire [          1:0] lregs_ureg_track;
-  wire [         11:0] lregs_ureg_addr;
-  wire [         31:0] lregs_ureg_wdata;
-  wire                 eq_reg_ack;
-  wire [         31:0] eq_reg_rdata;
-  wire                 sova_reg_ack;
-  wire [         31:0] sova_reg_rdata;
+  wire                    lregs_ureg_req;
+  wire                    lregs_ureg_write;
+  wire [             1:0] lregs_ureg_track;
+  wire [            11:0] lregs_ureg_addr;
+  wire [            31:0] lregs_ureg_wdata;
+  wire                    eq_reg_ack;
+  wire [            31:0] eq_reg_rdata;
+  wire                    sova_reg_ack;
+  wire [            31:0] sova_reg_rdata;
 
   // front end
-  wire                 fe_valid;
-  wire [   SLOT_W-1:0] fe_track;
-  wire [      X_W-1:0] fe_sample;
-  wire [   FLAG_W-1:0] fe_flags;
-  wire [    OFS_W-1:0] fe_ofs_code;
-  wire [    EVT_W-1:0] fe_event;
-  wire [   SLOT_W-1:0] fe_event_track;
-  wire [      TPL-1:0] fe_ta_active;
-  wire [      TPL-1:0] fe_dropout_active;
+  wire                    fe_valid;
+  wire [      SLOT_W-1:0] fe_track;
+  wire [         X_W-1:0] fe_sample;
+  wire [      FLAG_W-1:0] fe_flags;
+  wire [       OFS_W-1:0] fe_ofs_code;
+  wire [       EVT_W-1:0] fe_event;
+  wire [      SLOT_W-1:0] fe_event_track;
+  wire [         TPL-1:0] fe_ta_active;
+  wire [         TPL-1:0] fe_dropout_active;
 
   // gain
-  wire                 agc_valid;
-  wire [   SLOT_W-1:0] agc_track;
-  wire [      X_W-1:0] agc_sample;
-  wire [   FLAG_W-1:0] agc_flags;
+  wire                    agc_valid;
+  wire [      SLOT_W-1:0] agc_track;
+  wire [         X_W-1:0] agc_sample;
+  wire [      FLAG_W-1:0] agc_flags;
 
   // timing recovery
-  wire                 itr_valid;
-  wire [   SLOT_W-1:0] itr_track;
-  wire [      X_W-1:0] itr_sample;
-  wire [   FLAG_W-1:0] itr_flags;
-  wire [    EVT_W-1:0] itr_event;
-  wire [   SLOT_W-1:0] itr_event_track;
+  wire                    itr_valid;
+  wire [      SLOT_W-1:0] itr_track;
+  wire [         X_W-1:0] itr_sample;
+  wire [      FLAG_W-1:0] itr_flags;
+  wire [       EVT_W-1:0] itr_event;
+  wire [      SLOT_W-1:0] itr_event_track;
 
   // equalizer
-  wire                 eq_valid;
-  wire [   SLOT_W-1:0] eq_track;
-  wire [      Y_W-1:0] eq_y;
-  wire [   FLAG_W-1:0] eq_flags;
+  wire                    eq_valid;
+  wire [      SLOT_W-1:0] eq_track;
+  wire [         Y_W-1:0] eq_y;
+  wire [      FLAG_W-1:0] eq_flags;
 
-  // detector
-  wire                 sova_valid;
-  wire [   SLOT_W-1:0] sova_track;
-  wire                 sova_bit;
-  wire [    REL_W-1:0] sova_rel;
-  wire [      Y_W-1:0] sova_y;
-  wire [   FLAG_W-1:0] sova_flags;
-
-  // framing
-  wire                 frm_valid;
-  wire [   SLOT_W-1:0] frm_track;
-  wire                 frm_bit;
-  wire [    REL_W-1:0] frm_rel;
-  wire [   FLAG_W-1:0] frm_flags;
-  wire [ CW_BIT_W-1:0] frm_bitpos;
-  wire [    ROW_W-1:0] frm_row;
-  wire [          2:0] frm_seg_flags;
-  wire [    PAR_W-1:0] frm_parity;
-  wire [    EVT_W-1:0] frm_event;
-  wire [   SLOT_W-1:0] frm_event_track;
-  wire [TPL*REG_W-1:0] frm_status;
-
-  // post-processor
-  wire                 ppp_valid;
-  wire [   SLOT_W-1:0] ppp_track;
-  wire                 ppp_bit;
-  wire [    REL_W-1:0] ppp_rel;
-  wire [   FLAG_W-1:0] ppp_flags;
-  wire [ CW_BIT_W-1:0] ppp_bitpos;
-  wire [    ROW_W-1:0] ppp_row;
-  wire [          2:0] ppp_seg_flags;
-  wire [    PAR_W-1:0] ppp_parity;
-  wire [      TPL-1:0] ppp_active;
-  wire [    EVT_W-1:0] ppp_event;
-  wire [    EVT_W-1:0] lane_frm_event;
+  // tentative detector
+  // Not every loop that reads this word is wired into this lane yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   SLOT_W-1:0] ppp_event_track;
+  wire                    tdet_valid;
+  wire [      SLOT_W-1:0] tdet_track;
+  wire                    tdet_bit;
+  wire [         Y_W-1:0] tdet_y;
+  wire [    TDET_S_W-1:0] tdet_s;
+  wire [      FLAG_W-1:0] tdet_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // detector
+  wire                    sova_valid;
+  wire [      SLOT_W-1:0] sova_track;
+  wire                    sova_bit;
+  wire [       REL_W-1:0] sova_rel;
+  wire [         Y_W-1:0] sova_y;
+  wire [      FLAG_W-1:0] sova_flags;
+
+  // framing
+  wire                    frm_valid;
+  wire [      SLOT_W-1:0] frm_track;
+  wire                    frm_bit;
+  wire [       REL_W-1:0] frm_rel;
+  wire [      FLAG_W-1:0] frm_flags;
+  wire [    CW_BIT_W-1:0] frm_bitpos;
+  wire [       ROW_W-1:0] frm_row;
+  wire [             2:0] frm_seg_flags;
+  wire [       PAR_W-1:0] frm_parity;
+  wire [       EVT_W-1:0] frm_event;
+  wire [      SLOT_W-1:0] frm_event_track;
+  wire [   TPL*REG_W-1:0] frm_status;
+
+  // post-processor
+  wire                    ppp_valid;
+  wire [      SLOT_W-1:0] ppp_track;
+  wire                    ppp_bit;
+  wire [       REL_W-1:0] ppp_rel;
+  wire [      FLAG_W-1:0] ppp_flags;
+  wire [    CW_BIT_W-1:0] ppp_bitpos;
+  wire [       ROW_W-1:0] ppp_row;
+  wire [             2:0] ppp_seg_flags;
+  wire [       PAR_W-1:0] ppp_parity;
+  wire [         TPL-1:0] ppp_active;
+  wire [       EVT_W-1:0] lane_frm_event;
+
   // training burst for the statistics engine
-  wire                 frm_dec_valid;
-  wire [      Y_W-1:0] frm_y;
-  wire [      TPL-1:0] frm_in_sector;
+  wire                    frm_dec_valid;
+  wire [         Y_W-1:0] frm_y;
+  wire [         TPL-1:0] frm_in_sector;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 frm_train;
-  wire                 frm_train_bit;
-  wire                 frm_hold;
+  wire                    frm_train;
+  wire                    frm_train_bit;
+  wire                    frm_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rft_lregs #(
@@ -227,6 +263,10 @@ module rft_lane #(
       .lregs_resync_cfg(lregs_resync_cfg),
       .lregs_sector_cfg(lregs_sector_cfg),
       .lregs_sector_cfg2(lregs_sector_cfg2),
+      .lregs_stat_cfg(lregs_stat_cfg),
+      .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_wr_cfg(lregs_wr_cfg),
+      .lregs_wr_period(lregs_wr_period),
       .lregs_enable(lregs_enable),
       .lregs_phase_load(lregs_phase_load),
       .lregs_phase_step_valid(lregs_phase_step_valid),
@@ -243,10 +283,55 @@ module rft_lane #(
       .frm_event_track(frm_event_track),
       .frm_status(frm_status),
       .out_event(out_event),
-      .out_event_track(out_event_track)
+      .out_event_track(out_event_track),
+      .ppp_event(ppp_event),
+      .ppp_event_track(ppp_event_track),
+      .stat_event(stat_event),
+      .stat_event_track(stat_event_track),
+      .wfmt_event(wfmt_event),
+      .wfmt_event_track(wfmt_event_track),
+      .pqual_acq(pqual_acq),
+      .pqual_lock(pqual_lock),
+      .itr_freq_state(itr_freq_state),
+      .agc_gain_state(agc_gain_state)
   );
 
   assign stat_target = lregs_det_target;
+
+  // Producers not built in this lane yet drive their stated idle values.
+  assign stat_event = {EVT_W{1'b0}};
+  assign stat_event_track = {SLOT_W{1'b0}};
+  assign pqual_acq = {TPL{1'b0}};
+  assign pqual_lock = {TPL{1'b0}};
+  assign itr_freq_state = {(TPL * PERIOD_W) {1'b0}};
+  assign agc_gain_state = {(TPL * REG_W) {1'b0}};
+
+  rft_wfmt #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_wfmt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_tdata(wr_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tlast(wr_tlast),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .lregs_sector_arm(lregs_sector_arm),
+      .lregs_sync_pattern(lregs_sync_pattern),
+      .lregs_sync_cfg(lregs_sync_cfg),
+      .lregs_resync_pattern(lregs_resync_pattern),
+      .lregs_resync_cfg(lregs_resync_cfg),
+      .lregs_sector_cfg(lregs_sector_cfg),
+      .lregs_wr_cfg(lregs_wr_cfg),
+      .lregs_wr_period(lregs_wr_period),
+      .wb_strobe(wb_strobe),
+      .wb_track(wb_track),
+      .wb_nrz(wb_nrz),
+      .wb_precomp(wb_precomp),
+      .wb_gate(wb_gate),
+      .wfmt_event(wfmt_event),
+      .wfmt_event_track(wfmt_event_track)
+  );
 
   rft_fe #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
@@ -329,6 +414,11 @@ module rft_lane #(
       .itr_track(itr_track),
       .itr_sample(itr_sample),
       .itr_flags(itr_flags),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_eq_cfg(lregs_eq_cfg),
       .lregs_ureg_req(lregs_ureg_req),
@@ -342,6 +432,25 @@ module rft_lane #(
       .eq_track(eq_track),
       .eq_y(eq_y),
       .eq_flags(eq_flags)
+  );
+
+  rft_tdet #(
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_tdet (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_valid(eq_valid),
+      .eq_track(eq_track),
+      .eq_y(eq_y),
+      .eq_flags(eq_flags),
+      .lregs_trk_ctrl(lregs_trk_ctrl),
+      .stat_target(stat_target),
+      .tdet_valid(tdet_valid),
+      .tdet_track(tdet_track),
+      .tdet_bit(tdet_bit),
+      .tdet_y(tdet_y),
+      .tdet_s(tdet_s),
+      .tdet_flags(tdet_flags)
   );
 
   rft_sova #(
@@ -413,12 +522,10 @@ module rft_lane #(
       .frm_status(frm_status)
   );
 
-  // A held codeword keeps its track in the rows. The post-processor's events
-  // leave in the slot of the framing events, so the two share one port, and
-  // with the unit enabled its PARITY_FAIL replaces the one of framing.
+  // A held codeword keeps its track in the rows. With the post-processor
+  // enabled its PARITY_FAIL replaces the one of framing.
   assign frm_active = frm_in_sector | ppp_active;
-  assign lane_frm_event = ppp_cfg[F_PPP_ENABLE] ?
-      (frm_event & ~PPP_PARITY_MASK) | ppp_event : frm_event;
+  assign lane_frm_event = ppp_cfg[F_PPP_ENABLE] ? frm_event & ~PPP_PARITY_MASK : frm_event;
 
   rft_ppp #(
       .TRACKS_PER_LANE(TRACKS_PER_LANE)
