@@ -98,9 +98,23 @@ sent or timed out. The scheduler then fixes the list of the row's segments and
 sends them in global track order. A row is never changed once it has started,
 except that an overflow can cut it short (see below). When no track takes
 part at all, R returns to 0, so every sector starts again at row 0, like the
-framing unit's rows. A track that starts its sector while the other tracks are
-in the middle of theirs therefore has its rows dropped as late until all
-tracks end their sectors.
+framing unit's rows.
+
+Row base
+~~~~~~~~
+
+Every track has a row base B, and its segment of framing row r belongs to
+scheduler row B + r. Its position for the skew test is likewise
+64·(row + B) + bit. B is 0 after reset and whenever R returns to 0. When a
+track becomes a member while the next row N already lies more than the skew
+limit beyond its row 0 (64·N greater than the limit), the track would only
+lag, so it is taken to start a sector of its own and B is set to N. In any
+other case, such as a track that finds its sync mark a little after the
+others, B is set to 0 and the track is deskewed against the others as before.
+For example, with the skew limit at 64 a track that starts its sector while
+the others send row 40 joins with B = 41 (the next row), its row 0 goes out in
+row 41 and nothing of it is dropped as late. TUSER carries the scheduler row,
+so within one row every segment shows the same row number.
 
 The scheduler also keeps a next row, which is R while R is being decided and
 R + 1 once R has started, or further on when later rows were discarded. The
@@ -119,12 +133,15 @@ Skew limit and timeout
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The leader is the enabled, active track with a found position (``frm_pos``
-as a bit count 64·row + bit) furthest ahead. A track is lagging when the
+as a bit count 64·(row + B) + bit) furthest ahead. A track is lagging when the
 leader is more than the skew limit (GLB_OUT_CFG bits 7:0) bits ahead of it.
-Only found tracks can lead, so a track whose position is flywheeled never
-times out another track, however far ahead its flywheel runs. A flywheeled
-track can itself lag and be timed out. With no found track there is no
-leader, and rows wait for every active track.
+While any track is found only found tracks can lead, so a track whose
+position is flywheeled never times out a found track's good segments,
+however far ahead its flywheel runs. A flywheeled track can itself lag and be
+timed out. When no active track has a found position, the furthest
+flywheeled track leads instead. A track whose decisions stop then falls
+behind the others and is timed out after the skew limit, so it never holds
+the rows of the other tracks for ever.
 
 The segment of a timed-out track arrives after its row has left. It is then
 dropped and raises LATE_DROP for that track. A track that keeps lagging is

@@ -6,6 +6,7 @@ module rft_chk_sova_back #(
     input logic rst_n,
     input logic acs_valid,
     input logic [1:0] acs_track,
+    input logic [3:0] acs_flags,
     input logic sova_restart_s0,
     input logic tbk_raise,
     input logic surv_rd_en,
@@ -15,7 +16,8 @@ module rft_chk_sova_back #(
     input logic rtm_release,
     input logic [5:0] rtm_release_index,
     input logic sova_valid,
-    input logic [1:0] sova_track
+    input logic [1:0] sova_track,
+    input logic [3:0] sova_flags
 );
 
   localparam int TPL = TRACKS_PER_LANE;
@@ -29,6 +31,7 @@ module rft_chk_sova_back #(
   localparam int SURV_STEPS = 128;
   localparam int SURV_GROUPS = SURV_STEPS / 4;
   localparam int RTM_GROUPS = 16;
+  localparam int FLAG_PRE = 3;
 
   // Every count below is the checker's own, kept from the ACS words and the
   // restart decision. None is taken from the engine or the buffer.
@@ -39,6 +42,9 @@ module rft_chk_sova_back #(
   int next_write[TPL];
   int row_group[TPL][RTM_GROUPS];
   int released[TPL];
+  int pre_step[TPL];
+  logic pre_due;
+  logic [1:0] pre_due_q;
   logic [1:0] settled;
   logic ordered;
   logic [1:0] acs_track_q;
@@ -59,6 +65,7 @@ module rft_chk_sova_back #(
     step_now = slot_used && acs_valid;
     raise_due = step_now && count_now >= JOB_SPAN && (count_now - JOB_SPAN) % BLOCK == 0;
     release_due = step_now && count_now >= RELEASE_LAG;
+    pre_due = release_due && pre_step[slot] == count_now - RELEASE_LAG;
   end
 
   // engine read and retiming write of this cycle
@@ -127,9 +134,12 @@ module rft_chk_sova_back #(
         next_read[t] <= 0;
         next_write[t] <= 0;
         released[t] <= 0;
+        pre_step[t] <= -1;
         for (int r = 0; r < RTM_GROUPS; r++) row_group[t][r] <= -1;
       end
+      pre_due_q <= 2'b00;
     end else begin
+      pre_due_q <= {pre_due_q[0], pre_due};
       if (settled != 2'd2) settled <= settled + 2'd1;
       acs_track_q <= acs_track;
       if (settled != 2'd0 && acs_track == acs_track_q + 2'd1) ordered <= 1'b1;
@@ -149,8 +159,10 @@ module rft_chk_sova_back #(
           reads_left[slot] <= 0;
           writes_left[slot] <= 0;
           released[slot] <= 0;
+          pre_step[slot] <= -1;
           for (int r = 0; r < RTM_GROUPS; r++) row_group[slot][r] <= -1;
         end
+        if (step_now && acs_flags[FLAG_PRE]) pre_step[slot] <= count_now;
         if (raise_due) begin
           next_read[slot]   <= count_now / 4;
           reads_left[slot]  <= JOB_GROUPS;
@@ -190,6 +202,15 @@ module rft_chk_sova_back #(
   a_acs_slot_order :
   assert property (p_acs_slot_order);
 
+  // FLAG_PRE leaves with the decision of the step that carried it, and only
+  // there, as long as the next one is at least RELEASE_LAG steps later
+  a_pre_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled == 2'd2 && sova_valid |-> sova_flags[FLAG_PRE] == pre_due_q[1])
+  else $error("FLAG_PRE on the wrong decision of track %0d", sova_track);
+  c_pre_release :
+  cover property (@(posedge clk) disable iff (!rst_n) sova_valid && sova_flags[FLAG_PRE]);
+
   a_sova_slot_order :
   assert property (p_sova_slot_order);
 
@@ -226,6 +247,7 @@ bind rft_sova_back rft_chk_sova_back #(
     .rst_n(rst_n),
     .acs_valid(acs_valid),
     .acs_track(acs_track),
+    .acs_flags(acs_flags),
     .sova_restart_s0(sova_restart_s0),
     .tbk_raise(tbk_raise),
     .surv_rd_en(surv_rd_en),
@@ -235,5 +257,6 @@ bind rft_sova_back rft_chk_sova_back #(
     .rtm_release(rtm_release),
     .rtm_release_index(rtm_release_index),
     .sova_valid(sova_valid),
-    .sova_track(sova_track)
+    .sova_track(sova_track),
+    .sova_flags(sova_flags)
 );

@@ -135,54 +135,65 @@ module rft_out #(
   endfunction
 
   // scheduler state
-  reg  [  MODE_W-1:0] out_mode;
-  reg  [   ROW_W-1:0] out_row;
-  reg  [   ROW_W-1:0] out_next_row;
-  reg  [         1:0] out_settle;
-  reg  [      NT-1:0] out_member;
-  reg  [  NT_PAD-1:0] out_send_mask;
-  reg  [  NT_PAD-1:0] out_remain;
-  reg  [      NT-1:0] out_hold;
-  reg                 out_row_ovf;
-  reg                 out_ovf_pend;
-  reg                 out_abort_req;
-  reg                 out_disc_valid;
-  reg  [   ROW_W-1:0] out_disc_lo;
-  reg  [   ROW_W-1:0] out_disc_hi;
+  reg [MODE_W-1:0] out_mode;
+  reg [ROW_W-1:0] out_row;
+  reg [ROW_W-1:0] out_next_row;
+  reg [1:0] out_settle;
+  reg [NT-1:0] out_member;
+  reg [NT_PAD-1:0] out_send_mask;
+  reg [NT_PAD-1:0] out_remain;
+  reg [NT-1:0] out_hold;
+  reg out_row_ovf;
+  reg out_ovf_pend;
+  reg out_abort_req;
+  reg out_disc_valid;
+  reg [ROW_W-1:0] out_disc_lo;
+  reg [ROW_W-1:0] out_disc_hi;
 
   // issue state
-  reg  [   IDX_W-1:0] out_next_idx;
-  reg                 out_next_any;
-  reg  [   IDX_W-1:0] out_cur_idx;
-  reg  [  BEAT_W-1:0] out_cur_beat;
-  reg                 out_cur_busy;
-  reg                 out_cur_fill;
-  reg  [  META_W-1:0] out_cur_meta;
-  reg  [CREDIT_W-1:0] out_credits;
-  wire                out_credit_back;
+  reg [IDX_W-1:0] out_next_idx;
+  reg out_next_any;
+  reg [IDX_W-1:0] out_cur_idx;
+  reg [BEAT_W-1:0] out_cur_beat;
+  reg out_cur_busy;
+  reg out_cur_fill;
+  reg [META_W-1:0] out_cur_meta;
+  reg [CREDIT_W-1:0] out_credits;
+  wire out_credit_back;
 
   // read pipeline, p1 leaves with the read request and p3 meets the data
-  reg                 out_valid_p1;
-  reg                 out_valid_p2;
-  reg                 out_valid_p3;
-  reg  [  LANE_W-1:0] out_lane_p1;
-  reg  [  LANE_W-1:0] out_lane_p2;
-  reg  [  LANE_W-1:0] out_lane_p3;
-  reg                 out_fill_p1;
-  reg                 out_fill_p2;
-  reg                 out_fill_p3;
-  reg  [ TUSER_W-1:0] out_user_p1;
-  reg  [ TUSER_W-1:0] out_user_p2;
-  reg  [ TUSER_W-1:0] out_user_p3;
+  reg out_valid_p1;
+  reg out_valid_p2;
+  reg out_valid_p3;
+  reg [LANE_W-1:0] out_lane_p1;
+  reg [LANE_W-1:0] out_lane_p2;
+  reg [LANE_W-1:0] out_lane_p3;
+  reg out_fill_p1;
+  reg out_fill_p2;
+  reg out_fill_p3;
+  reg [TUSER_W-1:0] out_user_p1;
+  reg [TUSER_W-1:0] out_user_p2;
+  reg [TUSER_W-1:0] out_user_p3;
+
+  // Row base of each track. A track that joins while the rows already started
+  // lie more than the skew limit beyond its row 0 would only lag, so it is
+  // taken to start a new sector and its rows count from the next row.
+  // Otherwise it is a skewed track of the same sector and counts from 0.
+  reg [NT*ROW_W-1:0] out_base;
+  wire [ROW_W+CW_BIT_W-1:0] out_started_bits = {out_next_row, {CW_BIT_W{1'b0}}};
+  wire [ROW_W+CW_BIT_W-1:0] out_join_bits = {
+    {(ROW_W + CW_BIT_W - SKEW_LIMIT_W) {1'b0}}, ctrl_out_cfg[SKEW_LIMIT_W-1:0]
+  };
+  wire out_new_sector = out_started_bits > out_join_bits;
 
   // registered track status
-  wire [      NT-1:0] out_st_enable;
-  wire [      NT-1:0] out_st_active;
-  wire [      NT-1:0] out_st_has;
-  wire [      NT-1:0] out_st_full;
-  wire [      NT-1:0] out_st_equal;
-  wire [      NT-1:0] out_st_below;
-  wire [      NT-1:0] out_st_lag;
+  wire [NT-1:0] out_st_enable;
+  wire [NT-1:0] out_st_active;
+  wire [NT-1:0] out_st_has;
+  wire [NT-1:0] out_st_full;
+  wire [NT-1:0] out_st_equal;
+  wire [NT-1:0] out_st_below;
+  wire [NT-1:0] out_st_lag;
 
   rft_out_status #(
       .NUM_LANES(NUM_LANES),
@@ -192,6 +203,7 @@ module rft_out #(
       .rst_n(rst_n),
       .out_next_row(out_next_row),
       .out_skew_limit(ctrl_out_cfg[SKEW_LIMIT_W-1:0]),
+      .out_base(out_base),
       .seg_count(seg_count),
       .seg_head_row(seg_head_row),
       .frm_pos(frm_pos),
@@ -266,7 +278,8 @@ module rft_out #(
         if (out_drop[lane*TPL+slot]) begin
           out_lane_drop[lane] = 1'b1;
           out_lane_drop_slot[lane*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
-          out_drop_row = seg_head_row[(lane*TPL+slot)*ROW_W+:ROW_W];
+          out_drop_row = seg_head_row[(lane*TPL+slot)*ROW_W+:ROW_W] +
+              out_base[(lane*TPL+slot)*ROW_W+:ROW_W];
           out_lane_late[lane] = out_st_enable[lane*TPL+slot];
         end
         if (out_ovf_cause[lane*TPL+slot]) begin
@@ -339,6 +352,7 @@ module rft_out #(
       out_next_row <= {ROW_W{1'b0}};
       out_settle <= 2'd0;
       out_member <= {NT{1'b0}};
+      out_base <= {(NT * ROW_W) {1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
       out_remain <= {NT_PAD{1'b0}};
       out_hold <= {NT{1'b0}};
@@ -364,6 +378,13 @@ module rft_out #(
       out_member <= out_do_latch ? out_live :
           (out_member & ~(out_st_enable & ~out_st_active)) | out_live;
       {out_next_any, out_next_idx} <= out_first;
+      for (track = 0; track < NT; track = track + 1) begin
+        if (out_do_idle) begin
+          out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
+        end else if (out_live[track] && !out_member[track]) begin
+          out_base[track*ROW_W+:ROW_W] <= out_new_sector ? out_next_row : {ROW_W{1'b0}};
+        end
+      end
 
       if (out_do_latch) begin
         out_send_mask <= pad_tracks(out_send);

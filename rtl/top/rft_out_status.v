@@ -1,5 +1,7 @@
 // Per-track ring state against the scheduler's next row, and the lag of every
-// track behind the leading found track, registered for the row decisions
+// track behind the leading track, registered for the row decisions. A found
+// track always leads a flywheeled one, and a flywheeled track leads only
+// while no track is found. Rows and positions count from each track's base.
 module rft_out_status #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4
@@ -9,7 +11,8 @@ module rft_out_status #(
 
     // next row to decide and skew limit
     input wire [11:0] out_next_row,
-    input wire [ 7:0] out_skew_limit,
+    input wire [7:0] out_skew_limit,
+    input wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] out_base,
 
     // lane state
     input wire [NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
@@ -38,7 +41,7 @@ module rft_out_status #(
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
   localparam integer CNT_W3 = 3;
-  localparam integer LEAD_W = POS_W + 1;
+  localparam integer LEAD_W = POS_W + 2;
   localparam integer LANE_PAD = 4;
   localparam integer TOP_PAD = 8;
   localparam [CNT_W3-1:0] COUNT_FULL = RING_SEGS[CNT_W3-1:0];
@@ -47,8 +50,22 @@ module rft_out_status #(
   genvar lane;
   genvar slot;
   genvar node;
+  genvar trk;
 
-  // leader candidates, {found, position} so that a found track always wins
+  // positions from each track's base
+  wire [POS_W-1:0] out_pos_s0 [0:NT-1];
+  wire [ROW_W-1:0] out_head_s0[0:NT-1];
+
+  generate
+    for (trk = 0; trk < NT; trk = trk + 1) begin : g_base
+      assign out_pos_s0[trk] = frm_pos[trk*POS_W+:POS_W] +
+          {out_base[trk*ROW_W+:ROW_W], {CW_BIT_W{1'b0}}};
+      assign out_head_s0[trk] = seg_head_row[trk*ROW_W+:ROW_W] + out_base[trk*ROW_W+:ROW_W];
+    end
+  endgenerate
+
+  // leader candidates, {found, live, position} so that a found track always
+  // wins and a live one beats an empty slot
   wire [LEAD_W-1:0] out_cand_s0[0:NL*LANE_PAD-1];
 
   generate
@@ -56,10 +73,10 @@ module rft_out_status #(
       for (slot = 0; slot < LANE_PAD; slot = slot + 1) begin : g_slot
         if (slot < TPL) begin : g_track
           localparam integer IDX = lane * TPL + slot;
-          wire lead_ok = frm_pos_found[IDX] & frm_active[IDX] & lregs_enable[IDX];
+          wire lead_live = frm_active[IDX] & lregs_enable[IDX];
 
-          assign out_cand_s0[lane*LANE_PAD+slot] = lead_ok ? {1'b1, frm_pos[IDX*POS_W+:POS_W]} :
-              {LEAD_W{1'b0}};
+          assign out_cand_s0[lane*LANE_PAD+slot] = lead_live ?
+              {frm_pos_found[IDX], 1'b1, out_pos_s0[IDX]} : {LEAD_W{1'b0}};
         end else begin : g_none
           assign out_cand_s0[lane*LANE_PAD+slot] = {LEAD_W{1'b0}};
         end
@@ -154,9 +171,9 @@ module rft_out_status #(
       for (t = 0; t < NT; t = t + 1) begin
         out_st_has[t]   <= seg_count[t*CNT_W3+:CNT_W3] != {CNT_W3{1'b0}};
         out_st_full[t]  <= seg_count[t*CNT_W3+:CNT_W3] == COUNT_FULL;
-        out_st_equal[t] <= seg_head_row[t*ROW_W+:ROW_W] == out_next_row;
-        out_st_below[t] <= seg_head_row[t*ROW_W+:ROW_W] < out_next_row;
-        out_st_lag[t]   <= out_lead_ok_s4 && frm_pos[t*POS_W+:POS_W] <= out_thresh_s4[POS_W-1:0];
+        out_st_equal[t] <= out_head_s0[t] == out_next_row;
+        out_st_below[t] <= out_head_s0[t] < out_next_row;
+        out_st_lag[t]   <= out_lead_ok_s4 && out_pos_s0[t] <= out_thresh_s4[POS_W-1:0];
       end
     end
   end

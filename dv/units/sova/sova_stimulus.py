@@ -140,11 +140,18 @@ class Bus:
         return cycle + CONTEXT_SPAN
 
 
+# The preamble end marks one step per sector. These input words carry it, at
+# least 128 steps apart, so that each one leaves with its own decision.
+FLAG_PRE = 0x8
+PRE_STEPS = (150, 700)
+
+
 def input_words(scenario, rng):
     """Detector input words: a per-track phase accumulator sets the steps."""
     words = []
     phase = [rng.random() for _ in range(FRAME_LEN)]
     history = {slot: [1, 0, 1] for slot in range(FRAME_LEN)}
+    steps = [0] * FRAME_LEN
     for cycle in range(scenario.cycles):
         slot = cycle % FRAME_LEN
         if slot >= scenario.tracks_per_lane:
@@ -162,6 +169,9 @@ def input_words(scenario, rng):
         ideal = sum((2 * bit - 1) * tap for bit, tap in zip(bits, plan.target))
         sample = max(-128, min(127, round(ideal + rng.gauss(0.0, plan.noise))))
         flags = rng.getrandbits(3) if rng.random() < plan.flag_rate else 0
+        steps[slot] += 1
+        if steps[slot] in PRE_STEPS:
+            flags |= FLAG_PRE
         words.append(Word(cycle, slot, True, sample, flags))
     return words
 
