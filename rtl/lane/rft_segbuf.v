@@ -6,30 +6,26 @@
 module rft_segbuf #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // codeword bits from the post-processor
-    input wire        ppp_valid,
-    input wire [ 1:0] ppp_track,
-    input wire        ppp_bit,
-    input wire [ 3:0] ppp_rel,
-    input wire [ 3:0] ppp_flags,
-    input wire [ 5:0] ppp_bitpos,
-    input wire [11:0] ppp_row,
-    input wire [ 2:0] ppp_seg_flags,
-    input wire [ 1:0] ppp_parity,
-
-    // read side, served to the output scheduler
-    input  wire                          seg_rd_req,
-    input  wire [                   1:0] seg_rd_track,
-    input  wire [                   2:0] seg_rd_beat,
-    output wire [                  63:0] seg_rd_data,
-    input  wire                          seg_pop,
-    input  wire [                   1:0] seg_pop_track,
-    output reg  [ TRACKS_PER_LANE*3-1:0] seg_count,
-    output reg  [TRACKS_PER_LANE*12-1:0] seg_head_row,
-    output reg  [ TRACKS_PER_LANE*9-1:0] seg_head_meta
+    clk,
+    rst_n,
+    ppp_valid,
+    ppp_track,
+    ppp_bit,
+    ppp_rel,
+    ppp_flags,
+    ppp_bitpos,
+    ppp_row,
+    ppp_seg_flags,
+    ppp_parity,
+    seg_rd_req,
+    seg_rd_track,
+    seg_rd_beat,
+    seg_rd_data,
+    seg_pop,
+    seg_pop_track,
+    seg_count,
+    seg_head_row,
+    seg_head_meta
 );
 
   // The shared includes hold every constant of the lane.
@@ -70,6 +66,33 @@ module rft_segbuf #(
   localparam integer SEGF_SYNC = 0;
   localparam integer SEGF_RESYNC = 1;
   localparam integer SEGF_UNSYNC = 2;
+
+  localparam integer SEGF_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // codeword bits from the post-processor
+  input wire ppp_valid;
+  input wire [SLOT_W-1:0] ppp_track;
+  input wire ppp_bit;
+  input wire [REL_W-1:0] ppp_rel;
+  input wire [FLAG_W-1:0] ppp_flags;
+  input wire [CW_BIT_W-1:0] ppp_bitpos;
+  input wire [ROW_W-1:0] ppp_row;
+  input wire [SEGF_W-1:0] ppp_seg_flags;
+  input wire [PAR_W-1:0] ppp_parity;
+
+  // read side, served to the output scheduler
+  input wire seg_rd_req;
+  input wire [SLOT_W-1:0] seg_rd_track;
+  input wire [BEAT_W-1:0] seg_rd_beat;
+  output wire [AXIS_W-1:0] seg_rd_data;
+  input wire seg_pop;
+  input wire [SLOT_W-1:0] seg_pop_track;
+  output reg [TPL*CNT_W3-1:0] seg_count;
+  output reg [TPL*ROW_W-1:0] seg_head_row;
+  output reg [TPL*META_W-1:0] seg_head_meta;
 
   integer t;
   integer s;

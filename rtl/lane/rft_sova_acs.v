@@ -9,27 +9,23 @@ module rft_sova_acs #(
     parameter integer BM_W = 12,
     parameter integer IN_STAGE = 18
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // branch metrics
-    input wire               bmu_valid,
-    input wire [        1:0] bmu_track,
-    input wire [32*BM_W-1:0] bmu_metric,
-    input wire [        7:0] bmu_y,
-    input wire [        3:0] bmu_flags,
-    input wire               bmu_restart,
-    input wire [        3:0] bmu_delta_shift,
-
-    // finished steps
-    output wire        acs_valid,
-    output wire [ 1:0] acs_track,
-    output wire [15:0] acs_dec,
-    output wire [63:0] acs_delta,
-    output wire [ 7:0] acs_y,
-    output wire [ 3:0] acs_flags,
-    output wire [ 3:0] acs_best,
-    output wire        acs_restart
+    clk,
+    rst_n,
+    bmu_valid,
+    bmu_track,
+    bmu_metric,
+    bmu_y,
+    bmu_flags,
+    bmu_restart,
+    bmu_delta_shift,
+    acs_valid,
+    acs_track,
+    acs_dec,
+    acs_delta,
+    acs_y,
+    acs_flags,
+    acs_best,
+    acs_restart
 );
 
   `include "rft_defs.vh"
@@ -43,6 +39,28 @@ module rft_sova_acs #(
   localparam integer SLOT_A1 = (FRAME_LEN - (IN_STAGE + 1) % FRAME_LEN) % FRAME_LEN;
   localparam integer SLOT_A2 = (SLOT_A1 + FRAME_LEN - 1) % FRAME_LEN;
   localparam integer SLOT_A3 = (SLOT_A2 + FRAME_LEN - 1) % FRAME_LEN;
+
+  input wire clk;
+  input wire rst_n;
+
+  // branch metrics
+  input wire bmu_valid;
+  input wire [SLOT_W-1:0] bmu_track;
+  input wire [NUM_BRANCH*BM_W-1:0] bmu_metric;
+  input wire [Y_W-1:0] bmu_y;
+  input wire [FLAG_W-1:0] bmu_flags;
+  input wire bmu_restart;
+  input wire [DSHIFT_W-1:0] bmu_delta_shift;
+
+  // finished steps
+  output wire acs_valid;
+  output wire [SLOT_W-1:0] acs_track;
+  output wire [SOVA_STATES-1:0] acs_dec;
+  output wire [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta;
+  output wire [Y_W-1:0] acs_y;
+  output wire [FLAG_W-1:0] acs_flags;
+  output wire [SOVA_STATE_W-1:0] acs_best;
+  output wire acs_restart;
 
   genvar st;
   genvar quad;

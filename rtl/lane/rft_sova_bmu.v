@@ -8,36 +8,26 @@ module rft_sova_bmu #(
     parameter integer TRACKS_PER_LANE = 4,
     parameter integer IN_STAGE = 13
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // equalized samples
-    input wire       eq_valid,
-    input wire [1:0] eq_track,
-    input wire [7:0] eq_y,
-    input wire [3:0] eq_flags,
-
-    // per-track registers, only their low fields are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_det_cfg,
-    input wire [TRACKS_PER_LANE*32-1:0] lregs_det_target,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // parameter store, each field at the stage that reads it
-    input wire [16*16-1:0] pstore_pred_s0,
-    input wire [32*10-1:0] pstore_tb_s1,
-    input wire [ 16*8-1:0] pstore_weight_s2,
-    input wire [ 16*8-1:0] pstore_add_s3,
-
-    // branch metrics
-    output wire             bmu_valid,
-    output wire [      1:0] bmu_track,
-    output wire [32*12-1:0] bmu_metric,
-    output wire [      7:0] bmu_y,
-    output wire [      3:0] bmu_flags,
-    output wire             bmu_restart,
-    output wire [      3:0] bmu_delta_shift
+    clk,
+    rst_n,
+    eq_valid,
+    eq_track,
+    eq_y,
+    eq_flags,
+    lregs_trk_ctrl,
+    lregs_det_cfg,
+    lregs_det_target,
+    pstore_pred_s0,
+    pstore_tb_s1,
+    pstore_weight_s2,
+    pstore_add_s3,
+    bmu_valid,
+    bmu_track,
+    bmu_metric,
+    bmu_y,
+    bmu_flags,
+    bmu_restart,
+    bmu_delta_shift
 );
 
   `include "rft_defs.vh"
@@ -79,6 +69,39 @@ module rft_sova_bmu #(
   localparam integer F_TGT_T1 = 8;
   localparam integer F_TGT_T2 = 16;
   localparam integer TARGET_W = 3 * TGT_W;
+
+  localparam integer PRED_PAIR_W = 2 * PRED_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // equalized samples
+  input wire eq_valid;
+  input wire [SLOT_W-1:0] eq_track;
+  input wire [Y_W-1:0] eq_y;
+  input wire [FLAG_W-1:0] eq_flags;
+
+  // per-track registers, only their low fields are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
+  input wire [TPL*REG_W-1:0] lregs_det_cfg;
+  input wire [TPL*REG_W-1:0] lregs_det_target;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // parameter store, each field at the stage that reads it
+  input wire [NUM_CTX*PRED_PAIR_W-1:0] pstore_pred_s0;
+  input wire [NUM_BRANCH*TB_W-1:0] pstore_tb_s1;
+  input wire [NUM_CTX*WEIGHT_W-1:0] pstore_weight_s2;
+  input wire [NUM_CTX*ADD_W-1:0] pstore_add_s3;
+
+  // branch metrics
+  output wire bmu_valid;
+  output wire [SLOT_W-1:0] bmu_track;
+  output wire [NUM_BRANCH*BM_W-1:0] bmu_metric;
+  output wire [Y_W-1:0] bmu_y;
+  output wire [FLAG_W-1:0] bmu_flags;
+  output wire bmu_restart;
+  output wire [DSHIFT_W-1:0] bmu_delta_shift;
 
   integer trk;
   genvar ctx;

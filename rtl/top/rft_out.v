@@ -10,40 +10,30 @@ module rft_out #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // GLB_OUT_CFG, only the skew limit is read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [31:0] ctrl_out_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // segment interface of every lane
-    output reg  [                   NUM_LANES-1:0] seg_rd_req,
-    output reg  [                 NUM_LANES*2-1:0] seg_rd_track,
-    output reg  [                 NUM_LANES*3-1:0] seg_rd_beat,
-    input  wire [                NUM_LANES*64-1:0] seg_rd_data,
-    output reg  [                   NUM_LANES-1:0] seg_pop,
-    output reg  [                 NUM_LANES*2-1:0] seg_pop_track,
-    input  wire [ NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
-    input  wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] seg_head_row,
-    input  wire [ NUM_LANES*TRACKS_PER_LANE*9-1:0] seg_head_meta,
-    input  wire [NUM_LANES*TRACKS_PER_LANE*18-1:0] frm_pos,
-    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
-    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
-    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
-
-    // events for the lane counters and the global overflow counter
-    output reg [NUM_LANES*16-1:0] out_event,
-    output reg [ NUM_LANES*2-1:0] out_event_track,
-    output reg                    out_overflow,
-
-    // soft-bit stream
-    output wire [63:0] m_axis_tdata,
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire        m_axis_tlast,
-    output wire [31:0] m_axis_tuser
+    clk,
+    rst_n,
+    ctrl_out_cfg,
+    seg_rd_req,
+    seg_rd_track,
+    seg_rd_beat,
+    seg_rd_data,
+    seg_pop,
+    seg_pop_track,
+    seg_count,
+    seg_head_row,
+    seg_head_meta,
+    frm_pos,
+    frm_pos_found,
+    frm_active,
+    lregs_enable,
+    out_event,
+    out_event_track,
+    out_overflow,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast,
+    m_axis_tuser
 );
 
   // The shared include holds every constant of the block.
@@ -82,6 +72,44 @@ module rft_out #(
   localparam integer META_SYNC = 6;
   localparam integer META_RESYNC = 7;
   localparam integer META_UNSYNC = 8;
+
+  localparam integer REG_W = 32;
+  localparam integer SEG_COUNT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // GLB_OUT_CFG, only the skew limit is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REG_W-1:0] ctrl_out_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // segment interface of every lane
+  output reg [NL-1:0] seg_rd_req;
+  output reg [NL*SLOT_W-1:0] seg_rd_track;
+  output reg [NL*BEAT_W-1:0] seg_rd_beat;
+  input wire [NL*AXIS_W-1:0] seg_rd_data;
+  output reg [NL-1:0] seg_pop;
+  output reg [NL*SLOT_W-1:0] seg_pop_track;
+  input wire [NT*SEG_COUNT_W-1:0] seg_count;
+  input wire [NT*ROW_W-1:0] seg_head_row;
+  input wire [NT*META_W-1:0] seg_head_meta;
+  input wire [NT*POS_W-1:0] frm_pos;
+  input wire [NT-1:0] frm_pos_found;
+  input wire [NT-1:0] frm_active;
+  input wire [NT-1:0] lregs_enable;
+
+  // events for the lane counters and the global overflow counter
+  output reg [NL*EVT_W-1:0] out_event;
+  output reg [NL*SLOT_W-1:0] out_event_track;
+  output reg out_overflow;
+
+  // soft-bit stream
+  output wire [AXIS_W-1:0] m_axis_tdata;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire m_axis_tlast;
+  output wire [TUSER_W-1:0] m_axis_tuser;
 
   integer t;
   integer lane;

@@ -6,30 +6,24 @@ module rft_out_status #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // next row to decide and skew limit
-    input wire [11:0] out_next_row,
-    input wire [7:0] out_skew_limit,
-    input wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] out_base,
-
-    // lane state
-    input wire [NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
-    input wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] seg_head_row,
-    input wire [NUM_LANES*TRACKS_PER_LANE*18-1:0] frm_pos,
-    input wire [NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
-    input wire [NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
-    input wire [NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
-
-    // registered status per track
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_enable,
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_active,
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_has,
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_full,
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_equal,
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_below,
-    output reg [NUM_LANES*TRACKS_PER_LANE-1:0] out_st_lag
+    clk,
+    rst_n,
+    out_next_row,
+    out_skew_limit,
+    out_base,
+    seg_count,
+    seg_head_row,
+    frm_pos,
+    frm_pos_found,
+    frm_active,
+    lregs_enable,
+    out_st_enable,
+    out_st_active,
+    out_st_has,
+    out_st_full,
+    out_st_equal,
+    out_st_below,
+    out_st_lag
 );
 
   // The shared include holds every constant of the block.
@@ -45,6 +39,31 @@ module rft_out_status #(
   localparam integer LANE_PAD = 4;
   localparam integer TOP_PAD = 8;
   localparam [CNT_W3-1:0] COUNT_FULL = RING_SEGS[CNT_W3-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // next row to decide and skew limit
+  input wire [ROW_W-1:0] out_next_row;
+  input wire [SKEW_LIMIT_W-1:0] out_skew_limit;
+  input wire [NT*ROW_W-1:0] out_base;
+
+  // lane state
+  input wire [NT*CNT_W3-1:0] seg_count;
+  input wire [NT*ROW_W-1:0] seg_head_row;
+  input wire [NT*POS_W-1:0] frm_pos;
+  input wire [NT-1:0] frm_pos_found;
+  input wire [NT-1:0] frm_active;
+  input wire [NT-1:0] lregs_enable;
+
+  // registered status per track
+  output reg [NT-1:0] out_st_enable;
+  output reg [NT-1:0] out_st_active;
+  output reg [NT-1:0] out_st_has;
+  output reg [NT-1:0] out_st_full;
+  output reg [NT-1:0] out_st_equal;
+  output reg [NT-1:0] out_st_below;
+  output reg [NT-1:0] out_st_lag;
 
   integer t;
   genvar lane;

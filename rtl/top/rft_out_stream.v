@@ -3,24 +3,18 @@
 module rft_out_stream #(
     parameter integer DEPTH = 5
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // beats from the read pipeline
-    input wire        out_wr_valid,
-    input wire [63:0] out_wr_data,
-    input wire [31:0] out_wr_user,
-    input wire        out_wr_last,
-
-    // one credit back per entry that leaves the FIFO
-    output wire out_credit,
-
-    // stream
-    output reg  [63:0] m_axis_tdata,
-    output reg         m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output reg         m_axis_tlast,
-    output reg  [31:0] m_axis_tuser
+    clk,
+    rst_n,
+    out_wr_valid,
+    out_wr_data,
+    out_wr_user,
+    out_wr_last,
+    out_credit,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast,
+    m_axis_tuser
 );
 
   // The shared include holds every constant of the block.
@@ -33,6 +27,25 @@ module rft_out_stream #(
   localparam integer COUNT_W = $clog2(DEPTH + 1);
   localparam integer PTR_LAST_INT = DEPTH - 1;
   localparam [PTR_W-1:0] PTR_LAST = PTR_LAST_INT[PTR_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // beats from the read pipeline
+  input wire out_wr_valid;
+  input wire [AXIS_W-1:0] out_wr_data;
+  input wire [TUSER_W-1:0] out_wr_user;
+  input wire out_wr_last;
+
+  // one credit back per entry that leaves the FIFO
+  output wire out_credit;
+
+  // stream
+  output reg [AXIS_W-1:0] m_axis_tdata;
+  output reg m_axis_tvalid;
+  input wire m_axis_tready;
+  output reg m_axis_tlast;
+  output reg [TUSER_W-1:0] m_axis_tuser;
 
   reg     [ENTRY_W-1:0] out_fifo                                                     [0:DEPTH-1];
   reg     [  PTR_W-1:0] out_wr_ptr;
