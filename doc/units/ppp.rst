@@ -43,13 +43,12 @@ Port                      Dir  Width               Description
 
 The output word has the fields ``valid``, ``track``, ``bit``, ``rel``,
 ``flags``, ``bitpos``, ``row``, ``seg_flags`` and ``parity`` with the same
-meaning as the framing word. In the enabled unit a framing word that enters
-in cycle t leaves in cycle t + 4 (PPP_LATENCY), so the output is slot-locked
-and ``ppp_event_track`` equals
-``frm_event_track`` in every cycle. The lane therefore ORs ``ppp_event`` into
-the framing events on their way to the lane registers, and while the unit is
-enabled it masks framing's PARITY_FAIL there. Every output is a register and
-is zero in reset.
+meaning as the framing word. In the enabled unit the word that leaves in
+cycle t + 4 (PPP_LATENCY) belongs to the slot of the framing word of cycle t,
+so the output is slot-locked. The lane sends ``ppp_event`` to the lane
+registers next to the framing events, and while the unit is enabled it masks
+framing's PARITY_FAIL there. Every output is a register and is zero in
+reset.
 
 Registers
 ---------
