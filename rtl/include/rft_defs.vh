@@ -140,3 +140,5 @@ localparam integer SOVA_STEP_W = 7;
 localparam integer SOVA_GROUP_LOG = 2;
 localparam integer SOVA_FLAG_W = 3;
 localparam integer SOVA_RELEASE_LAG = 104;
+localparam integer SOVA_BM_W = 12;
+localparam integer SOVA_DSHIFT_W = 4;

@@ -30,7 +30,6 @@ module rft_sova_acs #(
 
   `include "rft_defs.vh"
 
-  localparam integer DSHIFT_W = 4;
   localparam integer PM_VEC_W = SOVA_STATES * PM_W;
   localparam integer NUM_QUAD = SOVA_STATES / 4;
   localparam [SOVA_DELTA_W-1:0] DELTA_MAX = {SOVA_DELTA_W{1'b1}};
@@ -50,7 +49,7 @@ module rft_sova_acs #(
   input wire [Y_W-1:0] bmu_y;
   input wire [FLAG_W-1:0] bmu_flags;
   input wire bmu_restart;
-  input wire [DSHIFT_W-1:0] bmu_delta_shift;
+  input wire [SOVA_DSHIFT_W-1:0] bmu_delta_shift;
 
   // finished steps
   output wire acs_valid;
@@ -110,22 +109,22 @@ module rft_sova_acs #(
   end
 
   // control word a1 to a3
-  reg                acs_valid_a1;
-  reg [  SLOT_W-1:0] acs_track_a1;
-  reg [     Y_W-1:0] acs_y_a1;
-  reg [  FLAG_W-1:0] acs_flags_a1;
-  reg [DSHIFT_W-1:0] acs_dshift_a1;
-  reg                acs_restart_a1;
-  reg                acs_valid_a2;
-  reg [  SLOT_W-1:0] acs_track_a2;
-  reg [     Y_W-1:0] acs_y_a2;
-  reg [  FLAG_W-1:0] acs_flags_a2;
-  reg                acs_restart_a2;
-  reg                acs_valid_a3;
-  reg [  SLOT_W-1:0] acs_track_a3;
-  reg [     Y_W-1:0] acs_y_a3;
-  reg [  FLAG_W-1:0] acs_flags_a3;
-  reg                acs_restart_a3;
+  reg                     acs_valid_a1;
+  reg [       SLOT_W-1:0] acs_track_a1;
+  reg [          Y_W-1:0] acs_y_a1;
+  reg [       FLAG_W-1:0] acs_flags_a1;
+  reg [SOVA_DSHIFT_W-1:0] acs_dshift_a1;
+  reg                     acs_restart_a1;
+  reg                     acs_valid_a2;
+  reg [       SLOT_W-1:0] acs_track_a2;
+  reg [          Y_W-1:0] acs_y_a2;
+  reg [       FLAG_W-1:0] acs_flags_a2;
+  reg                     acs_restart_a2;
+  reg                     acs_valid_a3;
+  reg [       SLOT_W-1:0] acs_track_a3;
+  reg [          Y_W-1:0] acs_y_a3;
+  reg [       FLAG_W-1:0] acs_flags_a3;
+  reg                     acs_restart_a3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +132,7 @@ module rft_sova_acs #(
       acs_track_a1   <= SLOT_A1[SLOT_W-1:0];
       acs_y_a1       <= {Y_W{1'b0}};
       acs_flags_a1   <= {FLAG_W{1'b0}};
-      acs_dshift_a1  <= {DSHIFT_W{1'b0}};
+      acs_dshift_a1  <= {SOVA_DSHIFT_W{1'b0}};
       acs_restart_a1 <= 1'b1;
       acs_valid_a2   <= 1'b0;
       acs_track_a2   <= SLOT_A2[SLOT_W-1:0];

@@ -37,7 +37,6 @@ module rft_sova_bmu #(
   localparam integer REG_W = 32;
 
   // metric widths
-  localparam integer BM_W = 12;
   localparam integer PRED_FRAC = 6;
   localparam integer PROD_W = 2 * PRED_W;
   localparam integer YSUM_W = 17;
@@ -46,13 +45,12 @@ module rft_sova_bmu #(
   localparam integer MAG_W = 7;
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer WSQ_W = SQ_W + WMANT_W;
-  localparam integer ADDSUM_W = BM_W + 1;
+  localparam integer ADDSUM_W = SOVA_BM_W + 1;
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
   localparam integer HIST_W = 2 * Y_W;
-  localparam integer DSHIFT_W = 4;
   localparam integer NUM_EUCLID = 8;
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
-  localparam [BM_W-1:0] BM_MAX = {BM_W{1'b1}};
+  localparam [SOVA_BM_W-1:0] BM_MAX = {SOVA_BM_W{1'b1}};
   localparam signed [YSUM_W-1:0] Y_ROUND = 1 <<< (PRED_FRAC - 1);
 
   // slot of every stage in the first cycle after reset
@@ -97,11 +95,11 @@ module rft_sova_bmu #(
   // branch metrics
   output wire bmu_valid;
   output wire [SLOT_W-1:0] bmu_track;
-  output wire [NUM_BRANCH*BM_W-1:0] bmu_metric;
+  output wire [NUM_BRANCH*SOVA_BM_W-1:0] bmu_metric;
   output wire [Y_W-1:0] bmu_y;
   output wire [FLAG_W-1:0] bmu_flags;
   output wire bmu_restart;
-  output wire [DSHIFT_W-1:0] bmu_delta_shift;
+  output wire [SOVA_DSHIFT_W-1:0] bmu_delta_shift;
 
   integer trk;
   genvar ctx;
@@ -109,18 +107,18 @@ module rft_sova_bmu #(
   genvar pat;
 
   // register fields of the input slot
-  reg                bmu_enable_in;
-  reg                bmu_euclid_in;
-  reg [DSHIFT_W-1:0] bmu_dshift_in;
-  reg [WEIGHT_W-1:0] bmu_eweight_in;
-  reg [TARGET_W-1:0] bmu_target_in;
-  reg                bmu_idle_in;
-  reg [     TPL-1:0] bmu_idle;
+  reg                     bmu_enable_in;
+  reg                     bmu_euclid_in;
+  reg [SOVA_DSHIFT_W-1:0] bmu_dshift_in;
+  reg [     WEIGHT_W-1:0] bmu_eweight_in;
+  reg [     TARGET_W-1:0] bmu_target_in;
+  reg                     bmu_idle_in;
+  reg [          TPL-1:0] bmu_idle;
 
   always @* begin
     bmu_enable_in  = 1'b0;
     bmu_euclid_in  = 1'b0;
-    bmu_dshift_in  = {DSHIFT_W{1'b0}};
+    bmu_dshift_in  = {SOVA_DSHIFT_W{1'b0}};
     bmu_eweight_in = {WEIGHT_W{1'b0}};
     bmu_target_in  = {TARGET_W{1'b0}};
     bmu_idle_in    = 1'b0;
@@ -128,7 +126,7 @@ module rft_sova_bmu #(
       if (eq_track == trk[SLOT_W-1:0]) begin
         bmu_enable_in  = lregs_trk_ctrl[trk*REG_W+F_CTRL_ENABLE];
         bmu_euclid_in  = lregs_trk_ctrl[trk*REG_W+F_CTRL_EUCLID];
-        bmu_dshift_in  = lregs_det_cfg[trk*REG_W+F_CFG_DELTA_SHIFT+:DSHIFT_W];
+        bmu_dshift_in  = lregs_det_cfg[trk*REG_W+F_CFG_DELTA_SHIFT+:SOVA_DSHIFT_W];
         bmu_eweight_in = lregs_det_cfg[trk*REG_W+F_CFG_EUCLID_WEIGHT+:WEIGHT_W];
         bmu_target_in  = lregs_det_target[trk*REG_W+:TARGET_W];
         bmu_idle_in    = bmu_idle[trk];
@@ -149,15 +147,15 @@ module rft_sova_bmu #(
   end
 
   // s0: input word and sampled fields
-  reg                bmu_valid_s0;
-  reg [  SLOT_W-1:0] bmu_track_s0;
-  reg [     Y_W-1:0] bmu_y_s0;
-  reg [  FLAG_W-1:0] bmu_flags_s0;
-  reg                bmu_restart_s0;
-  reg                bmu_euclid_s0;
-  reg [DSHIFT_W-1:0] bmu_dshift_s0;
-  reg [WEIGHT_W-1:0] bmu_eweight_s0;
-  reg [TARGET_W-1:0] bmu_target_s0;
+  reg                     bmu_valid_s0;
+  reg [       SLOT_W-1:0] bmu_track_s0;
+  reg [          Y_W-1:0] bmu_y_s0;
+  reg [       FLAG_W-1:0] bmu_flags_s0;
+  reg                     bmu_restart_s0;
+  reg                     bmu_euclid_s0;
+  reg [SOVA_DSHIFT_W-1:0] bmu_dshift_s0;
+  reg [     WEIGHT_W-1:0] bmu_eweight_s0;
+  reg [     TARGET_W-1:0] bmu_target_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +165,7 @@ module rft_sova_bmu #(
       bmu_flags_s0   <= {FLAG_W{1'b0}};
       bmu_restart_s0 <= 1'b1;
       bmu_euclid_s0  <= 1'b0;
-      bmu_dshift_s0  <= {DSHIFT_W{1'b0}};
+      bmu_dshift_s0  <= {SOVA_DSHIFT_W{1'b0}};
       bmu_eweight_s0 <= {WEIGHT_W{1'b0}};
       bmu_target_s0  <= {TARGET_W{1'b0}};
     end else begin
@@ -266,35 +264,35 @@ module rft_sova_bmu #(
   endgenerate
 
   // s1 to s4: control word
-  reg                bmu_valid_s1;
-  reg [  SLOT_W-1:0] bmu_track_s1;
-  reg [     Y_W-1:0] bmu_y_s1;
-  reg [  FLAG_W-1:0] bmu_flags_s1;
-  reg                bmu_restart_s1;
-  reg                bmu_euclid_s1;
-  reg [DSHIFT_W-1:0] bmu_dshift_s1;
-  reg [WEIGHT_W-1:0] bmu_eweight_s1;
-  reg                bmu_valid_s2;
-  reg [  SLOT_W-1:0] bmu_track_s2;
-  reg [     Y_W-1:0] bmu_y_s2;
-  reg [  FLAG_W-1:0] bmu_flags_s2;
-  reg                bmu_restart_s2;
-  reg                bmu_euclid_s2;
-  reg [DSHIFT_W-1:0] bmu_dshift_s2;
-  reg [WEIGHT_W-1:0] bmu_eweight_s2;
-  reg                bmu_valid_s3;
-  reg [  SLOT_W-1:0] bmu_track_s3;
-  reg [     Y_W-1:0] bmu_y_s3;
-  reg [  FLAG_W-1:0] bmu_flags_s3;
-  reg                bmu_restart_s3;
-  reg                bmu_euclid_s3;
-  reg [DSHIFT_W-1:0] bmu_dshift_s3;
-  reg                bmu_valid_s4;
-  reg [  SLOT_W-1:0] bmu_track_s4;
-  reg [     Y_W-1:0] bmu_y_s4;
-  reg [  FLAG_W-1:0] bmu_flags_s4;
-  reg                bmu_restart_s4;
-  reg [DSHIFT_W-1:0] bmu_dshift_s4;
+  reg                     bmu_valid_s1;
+  reg [       SLOT_W-1:0] bmu_track_s1;
+  reg [          Y_W-1:0] bmu_y_s1;
+  reg [       FLAG_W-1:0] bmu_flags_s1;
+  reg                     bmu_restart_s1;
+  reg                     bmu_euclid_s1;
+  reg [SOVA_DSHIFT_W-1:0] bmu_dshift_s1;
+  reg [     WEIGHT_W-1:0] bmu_eweight_s1;
+  reg                     bmu_valid_s2;
+  reg [       SLOT_W-1:0] bmu_track_s2;
+  reg [          Y_W-1:0] bmu_y_s2;
+  reg [       FLAG_W-1:0] bmu_flags_s2;
+  reg                     bmu_restart_s2;
+  reg                     bmu_euclid_s2;
+  reg [SOVA_DSHIFT_W-1:0] bmu_dshift_s2;
+  reg [     WEIGHT_W-1:0] bmu_eweight_s2;
+  reg                     bmu_valid_s3;
+  reg [       SLOT_W-1:0] bmu_track_s3;
+  reg [          Y_W-1:0] bmu_y_s3;
+  reg [       FLAG_W-1:0] bmu_flags_s3;
+  reg                     bmu_restart_s3;
+  reg                     bmu_euclid_s3;
+  reg [SOVA_DSHIFT_W-1:0] bmu_dshift_s3;
+  reg                     bmu_valid_s4;
+  reg [       SLOT_W-1:0] bmu_track_s4;
+  reg [          Y_W-1:0] bmu_y_s4;
+  reg [       FLAG_W-1:0] bmu_flags_s4;
+  reg                     bmu_restart_s4;
+  reg [SOVA_DSHIFT_W-1:0] bmu_dshift_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,7 +302,7 @@ module rft_sova_bmu #(
       bmu_flags_s1   <= {FLAG_W{1'b0}};
       bmu_restart_s1 <= 1'b1;
       bmu_euclid_s1  <= 1'b0;
-      bmu_dshift_s1  <= {DSHIFT_W{1'b0}};
+      bmu_dshift_s1  <= {SOVA_DSHIFT_W{1'b0}};
       bmu_eweight_s1 <= {WEIGHT_W{1'b0}};
       bmu_valid_s2   <= 1'b0;
       bmu_track_s2   <= SLOT_S2[SLOT_W-1:0];
@@ -312,7 +310,7 @@ module rft_sova_bmu #(
       bmu_flags_s2   <= {FLAG_W{1'b0}};
       bmu_restart_s2 <= 1'b1;
       bmu_euclid_s2  <= 1'b0;
-      bmu_dshift_s2  <= {DSHIFT_W{1'b0}};
+      bmu_dshift_s2  <= {SOVA_DSHIFT_W{1'b0}};
       bmu_eweight_s2 <= {WEIGHT_W{1'b0}};
       bmu_valid_s3   <= 1'b0;
       bmu_track_s3   <= SLOT_S3[SLOT_W-1:0];
@@ -320,13 +318,13 @@ module rft_sova_bmu #(
       bmu_flags_s3   <= {FLAG_W{1'b0}};
       bmu_restart_s3 <= 1'b1;
       bmu_euclid_s3  <= 1'b0;
-      bmu_dshift_s3  <= {DSHIFT_W{1'b0}};
+      bmu_dshift_s3  <= {SOVA_DSHIFT_W{1'b0}};
       bmu_valid_s4   <= 1'b0;
       bmu_track_s4   <= SLOT_S4[SLOT_W-1:0];
       bmu_y_s4       <= {Y_W{1'b0}};
       bmu_flags_s4   <= {FLAG_W{1'b0}};
       bmu_restart_s4 <= 1'b1;
-      bmu_dshift_s4  <= {DSHIFT_W{1'b0}};
+      bmu_dshift_s4  <= {SOVA_DSHIFT_W{1'b0}};
     end else begin
       bmu_valid_s1   <= bmu_valid_s0;
       bmu_track_s1   <= bmu_track_s0;
@@ -361,7 +359,7 @@ module rft_sova_bmu #(
   end
 
   // s2 to s4: error magnitude, square and weighted metric per branch
-  wire [NUM_BRANCH*BM_W-1:0] bmu_metric_s4;
+  wire [NUM_BRANCH*SOVA_BM_W-1:0] bmu_metric_s4;
 
   generate
     for (br = 0; br < NUM_BRANCH; br = br + 1) begin : g_branch
@@ -394,23 +392,23 @@ module rft_sova_bmu #(
       wire [WSQ_W-1:0] wsq = {{(WSQ_W - WMANT_W) {1'b0}}, wmant} * {{(WSQ_W - SQ_W) {1'b0}}, sq};
       wire [WSQ_W-1:0] wsq_shifted = wsq >> wshift;
 
-      reg [BM_W-1:0] bmu_br_wsq_s3;
+      reg [SOVA_BM_W-1:0] bmu_br_wsq_s3;
 
       always @(posedge clk) begin
-        bmu_br_wsq_s3 <= (|wsq_shifted[WSQ_W-1:BM_W]) ? BM_MAX : wsq_shifted[BM_W-1:0];
+        bmu_br_wsq_s3 <= (|wsq_shifted[WSQ_W-1:SOVA_BM_W]) ? BM_MAX : wsq_shifted[SOVA_BM_W-1:0];
       end
 
       // s4: additive term, saturation
       wire [ADD_W-1:0] addterm = bmu_euclid_s3 ? {ADD_W{1'b0}} : pstore_add_s3[CTX*ADD_W+:ADD_W];
       wire [ADDSUM_W-1:0] sum = {1'b0, bmu_br_wsq_s3} + {{(ADDSUM_W - ADD_W) {1'b0}}, addterm};
 
-      reg [BM_W-1:0] bmu_br_metric_s4;
+      reg [SOVA_BM_W-1:0] bmu_br_metric_s4;
 
       always @(posedge clk) begin
-        bmu_br_metric_s4 <= sum[BM_W] ? BM_MAX : sum[BM_W-1:0];
+        bmu_br_metric_s4 <= sum[SOVA_BM_W] ? BM_MAX : sum[SOVA_BM_W-1:0];
       end
 
-      assign bmu_metric_s4[br*BM_W+:BM_W] = bmu_br_metric_s4;
+      assign bmu_metric_s4[br*SOVA_BM_W+:SOVA_BM_W] = bmu_br_metric_s4;
     end
   endgenerate
 
