@@ -22,6 +22,7 @@ register, and the unit chapters give each unit's arithmetic bit for bit.
    units/ppp
    units/segbuf
    units/out
+   units/wfmt
    memories
    verification
    model

@@ -8,13 +8,17 @@ lane/rft_frm.v
 lane/rft_frm_track.v
 lane/rft_itr.v
 lane/rft_itr_farrow.v
+lane/rft_itr_loop.v
 lane/rft_itr_nco.v
 lane/rft_lane.v
 lane/rft_lregs.v
+lane/rft_lregs_count.v
 lane/rft_lregs_track.v
 lane/rft_ppp.v
 lane/rft_ppp_corr.v
 lane/rft_ppp_energy.v
+lane/rft_pqual.v
+lane/rft_pqual_recip.v
 lane/rft_segbuf.v
 lane/rft_sova.v
 lane/rft_sova_acs.v
@@ -25,6 +29,9 @@ lane/rft_sova_pstore.v
 lane/rft_sova_retime.v
 lane/rft_sova_surv.v
 lane/rft_sova_tbk.v
+lane/rft_stat.v
+lane/rft_stat_solve.v
+lane/rft_stat_tables.v
 lane/rft_tdet.v
 lane/rft_wfmt.v
 lib/rft_reset_sync.v

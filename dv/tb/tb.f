@@ -6,13 +6,16 @@
 ../checkers/rft_chk_ctrl.sv
 ../checkers/rft_chk_lregs.sv
 ../checkers/rft_chk_wfmt.sv
+../checkers/rft_chk_lregs_count.sv
 ../checkers/rft_chk_fe.sv
 ../checkers/rft_chk_agc.sv
 ../checkers/rft_chk_tdet.sv
 ../checkers/rft_chk_eq.sv
 ../checkers/rft_chk_acs.sv
 ../checkers/rft_chk_pstore.sv
+../checkers/rft_chk_stat.sv
 ../checkers/rft_chk_itr.sv
+../checkers/rft_chk_pqual.sv
 ../units/itr/rft_itr_bind.sv
 ../checkers/rft_chk_frm.sv
 ../checkers/rft_chk_ppp.sv
