@@ -59,9 +59,10 @@ zero while the unit is in reset. Every valid decision leaves as a word with
 ``frm_dec_valid`` set, whatever the track's mode, so the statistics engine and
 the post-processor see the whole decision stream. ``frm_bit``, ``frm_y`` and
 ``frm_flags`` belong to every such word, and ``frm_train``, ``frm_train_bit``
-and ``frm_hold`` are set only on decisions of the training burst. The fields
-``frm_rel`` to ``frm_parity`` are zero when ``frm_valid`` is low, and all
-fields are zero when ``frm_dec_valid`` is low.
+and ``frm_hold`` are zero outside the training burst. ``frm_rel``,
+``frm_bitpos``, ``frm_row``, ``frm_seg_flags`` and ``frm_parity`` are zero when
+``frm_valid`` is low, and all fields are zero when ``frm_dec_valid`` is
+low.
 
 Timing
 ~~~~~~
