@@ -132,6 +132,9 @@ module rft_chk_frm #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (frm_train || frm_hold) |-> !frm_valid && !(frm_train && frm_hold))
   else $error("training flags on a codeword bit or both set");
+  a_train_bit_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frm_train || frm_hold) |-> !frm_train_bit)
+  else $error("training bit outside the burst");
   a_train_bit_lfsr :
   assert property (@(posedge clk) disable iff (!rst_n)
       frm_dec_valid && (frm_train || frm_hold) |->
