@@ -3,7 +3,7 @@
 // a RAM of four records a word, while the correlator finds the best odd event
 // of each codeword. When parity failed and the event's metric beats the
 // threshold, its bits leave flipped with the programmed reliability. With the
-// unit disabled the framing word passes through with the same latency.
+// unit disabled the framing word passes through one cycle later.
 module rft_ppp #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -278,7 +278,7 @@ module rft_ppp #(
       {{(PPP_M_W - PPP_THRESH_W) {1'b0}}, cfg_thresh}
   );
 
-  // stages 1 to 3: word for the pass-through and the read of the held record
+  // stages 1 to 3: read of the held record
   reg due_s1;
   reg [RAM_ADDR_W-1:0] rd_addr_s1;
   reg [LANE_W-1:0] lane_s1;
