@@ -32,7 +32,7 @@ Port                 Dir    Width      Description
 ``acs_dec``          in     16         Decision of state s in bit s
 ``acs_delta``        in     64         Δ of state s in bits 4s+3 to 4s
 ``acs_y``            in     8          The step's sample
-``acs_flags``        in     3          The step's flags
+``acs_flags``        in     4          The step's flags
 ``acs_best``         in     4          Best state after the step
 ``acs_restart``      in     1          The track restarts before this word's step
 ``sova_valid``       out    1          The word carries a decision
@@ -41,7 +41,7 @@ Port                 Dir    Width      Description
 ``sova_bit``         out    1          Hard decision, 1 for +1
 ``sova_rel``         out    4          Reliability, 0 (weakest) to 15
 ``sova_y``           out    8          Sample of the decision's step
-``sova_flags``       out    3          Flags of the decision's step
+``sova_flags``       out    4          Flags of the decision's step
 ==================== ====== ========== ===============================================
 
 Every output is a register. A word on ``sova_*`` carries the slot of the
@@ -205,8 +205,18 @@ Bits  Field
 0     Hard decision
 4:1   Reliability
 12:5  y
-15:13 Flags
+15:13 ERASE, FREEZE and SLIP
 ===== =========================
+
+FLAG_PRE is not stored per step, which keeps a decision at 16 bits and the
+buffer at one 64-bit word per four decisions. It marks one step per sector, so
+each track keeps a pending-step register instead: a step whose ACS word
+carries FLAG_PRE sets it to {1, k mod 128}, and the release of decision j sets
+FLAG_PRE on the output word when the register is pending and holds j mod 128,
+which also clears it. L = 104 is below 128, so the compare never takes a later
+step for the marked one. A restart clears the register, and a second FLAG_PRE
+before the release of the first replaces it. The survivor memory stores the
+same three flags.
 
 The engine writes one row per cycle while it reads the oldest eight groups of
 a job, newest first. Each decision keeps its y and flags, because the

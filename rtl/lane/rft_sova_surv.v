@@ -25,21 +25,21 @@ module rft_sova_surv #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer GROUP_STEPS = 1 << GROUP_LOG;
-  localparam integer GROUP_W = STEP_W - GROUP_LOG;
+  localparam integer GROUP_STEPS = 1 << SOVA_GROUP_LOG;
+  localparam integer GROUP_W = SOVA_STEP_W - SOVA_GROUP_LOG;
   localparam integer SURV_DEPTH = TPL * (1 << GROUP_W);
   localparam integer SURV_ROW_W = TRACK_W + GROUP_W;
-  localparam integer STEP_DELTA_W = NUM_STATES * DELTA_W;
-  localparam integer STEP_INFO_W = NUM_STATES + Y_W + SOVA_FLAG_W;
+  localparam integer STEP_DELTA_W = SOVA_STATES * SOVA_DELTA_W;
+  localparam integer STEP_INFO_W = SOVA_STATES + Y_W + SOVA_FLAG_W;
   localparam integer HOLD_W = (GROUP_STEPS - 1) * STEP_INFO_W;
   localparam integer GROUP_INFO_W = GROUP_STEPS * STEP_INFO_W;
-  localparam [GROUP_LOG-1:0] LAST_IN_GROUP = {GROUP_LOG{1'b1}};
+  localparam [SOVA_GROUP_LOG-1:0] LAST_IN_GROUP = {SOVA_GROUP_LOG{1'b1}};
 
   input wire clk;
   input wire surv_wr_en;
   input wire [TRACK_W-1:0] surv_wr_track;
-  input wire [STEP_W-1:0] surv_wr_step;
-  input wire [NUM_STATES-1:0] acs_dec;
+  input wire [SOVA_STEP_W-1:0] surv_wr_step;
+  input wire [SOVA_STATES-1:0] acs_dec;
   input wire [STEP_DELTA_W-1:0] acs_delta;
   input wire [Y_W-1:0] acs_y;
   input wire [SOVA_FLAG_W-1:0] acs_flags;
@@ -50,8 +50,8 @@ module rft_sova_surv #(
 
   integer slot;
 
-  wire [SURV_ROW_W-1:0] surv_wr_row = {surv_wr_track, surv_wr_step[STEP_W-1:GROUP_LOG]};
-  wire [GROUP_LOG-1:0] surv_wr_bank = surv_wr_step[GROUP_LOG-1:0];
+  wire [SURV_ROW_W-1:0] surv_wr_row = {surv_wr_track, surv_wr_step[SOVA_STEP_W-1:SOVA_GROUP_LOG]};
+  wire [SOVA_GROUP_LOG-1:0] surv_wr_bank = surv_wr_step[SOVA_GROUP_LOG-1:0];
   wire [STEP_INFO_W-1:0] surv_wr_info = {acs_flags, acs_y, acs_dec};
 
   // Holding ring, newest step on top. The head entry belongs to the track of
@@ -75,7 +75,7 @@ module rft_sova_surv #(
   genvar bank;
   generate
     for (bank = 0; bank < GROUP_STEPS; bank = bank + 1) begin : g_bank
-      localparam [GROUP_LOG-1:0] BANK = bank;
+      localparam [SOVA_GROUP_LOG-1:0] BANK = bank;
 
       rft_ram_1r1w #(
           .DEPTH(SURV_DEPTH),
