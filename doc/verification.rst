@@ -133,7 +133,11 @@ high-frequency boost made that error about 11 codes rms of residual at the
 equalizer output (T0 = 40). That design gave the throughput test 10 wrong bits
 in 49,152, all of them also made by the floating-point detector on the same
 equalizer output. The averaged design leaves about 8.5 codes rms and no wrong
-bit in that test. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
+bit in that test. A track whose loops run only takes a design whose largest
+coefficient is the main tap (FIR_TAPS/2), because the LMS holds that tap and
+leaves the amplitude to the gain loop. A design with its cursor elsewhere
+let the LMS shrink the cursor while the gain loop made up for it, and the
+gain rose without bound. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
 metric saturates. One track of four runs with EUCLID low and the parameter
 store loaded with Euclidean-equivalent contexts (no predictor, ADD = 0,
 WEIGHT = 0x58, T_b from the target), which gives the same decisions.
@@ -594,8 +598,11 @@ The rows are those of :doc:`design_review`.
    * - 1
      - Flags at skips and over filter windows
      - clip_l1 (erasure at 0.24 and 0.96, flags of every stream against the
-       model). The check that gain, timing, FIR, target and statistics are
-       unchanged waits for the loops
+       model). asperity_loops reads TRK_LOOP_FREQ, TRK_LOOP_GAIN and
+       FIR_COEF[0] inside a flagged span, and every loop test compares the
+       loop period and the gain loop's codes with the model change for
+       change. The target and statistics check waits for a test of the
+       statistics engine
    * - 3
      - Log-variance term and metric bound
      - basic_l1 and every POST step (bit-exact bmu and decisions)
@@ -605,8 +612,8 @@ The rows are those of :doc:`design_review`.
        engine
    * - 6
      - Cycle slip misframing
-     - slip_l1, slip_old_resync_l1. The long dropout at a frequency offset
-       waits for the timing loop
+     - slip_l1, slip_old_resync_l1, and slip_hold_speed for the long dropout
+       at a speed error
    * - 8
      - Release at step j + L
      - skew60_l2, and ``rft_chk_top_dec`` and the dec comparison in every
@@ -621,14 +628,21 @@ The rows are those of :doc:`design_review`.
    * - 16
      - Flywheeled track ahead of the others
      - flywheel_leader_l1
+   * - 17
+     - Slip test of a frozen loop
+     - slip_hold_speed (slip reported, rows unsynchronized until the next
+       resync mark), slip_hold_offset (no slip)
+   * - 19
+     - VGA code far from its range
+     - vga_range_high passes. vga_range_low fails (known, see below)
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
 (32, 0, −32), and a tribit that wins over a correct bit with a small gain),
 and in the design by ppp_correct_l1 once the post-processor is built, which
-compares every corrected bit and reliability with the model. Rows 2, 10, 17
-and 19 need the statistics engine, the timing loop or the gain loop. Rows 4
-and 11 to 14 are covered by the error-rate and synthesis targets.
+compares every corrected bit and reliability with the model. Rows 2 and 10
+need the statistics engine. Rows 4 and 11 to 14 are covered by the
+error-rate and synthesis targets.
 
 Cover points
 ~~~~~~~~~~~~
@@ -645,10 +659,9 @@ the Verilator run, which is not yet a make target.
 Not covered
 ~~~~~~~~~~~
 
-* A full-range speed ramp during a read needs the timing loop. The channel
-  model already produces speed ramps, and the test is to be added with that
-  unit. ctx_reset_l1 resets a context under traffic with the store loaded by
+* ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and the same case with the statistics engine waits for it.
+* The loop tests run at one seed each.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
@@ -664,6 +677,33 @@ Not covered
 
 Status and known issues
 -----------------------
+
+Loop results
+~~~~~~~~~~~~
+
+In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
+the segments, the loop period and the gain loop's codes matched the model.
+``make lock`` measured the worst lock bit per rate below (the target is bit
+150 of the 256-bit preamble).
+
+================ ============ ===========================================
+Test             Worst lock   Result
+================ ============ ===========================================
+lock_20          bit 97       Met on all four tracks
+lock_50          bit 86       Met on all four tracks
+lock_80          bit 245      Missed on the two +1% tracks (245, 172)
+lock_default_80  bit 255      Missed on 11 of 32 tracks (``@slow``)
+gain_p6          bit 168      Missed on one track
+gain_m6          bit 201      Missed on one track
+vga_range_high   bit 103      Acquires and reads every row
+================ ============ ===========================================
+
+The late tracks had locked by bit 60 to 110 and then broke the rule again,
+mostly at the handover from acquisition to tracking near bit 192, where the
+loop period moves by about 0.1% and the timing by up to 0.07 bit. These
+tests, vga_range_low, ramp_short, ramp_full, lms_converge and
+isolation_loops_l1 fail and are tagged ``@known`` in ``dv/tests/loops.txt``.
+:doc:`known_issues` gives each reason.
 
 In the last run of ``make test`` in the team simulator 76 tests passed and
 the three tests tagged ``@known`` below failed as listed. Every POST
