@@ -206,7 +206,12 @@ def compare_writer(lane, wr_rows, wb_rows, writes, params, resets, last_cycle):
             lambda slot: [row[:1] + row[2:] for row in wr_rows if row[1] == slot and inside(row)],
             start, stop)
         for slot in range(tracks_per_lane):
-            strobes, gates, events, ready = results[slot]
+            # the bus cycle after the last head cycle of a stretch is already
+            # in the next reset
+            strobes, gates, events, ready = [[item for item in items if item[0] <= stop]
+                                             if items and isinstance(items[0], tuple) else
+                                             [item for item in items if item <= stop]
+                                             for items in results[slot]]
             underruns += len(events)
             seen = [(row[0], row[3], row[4]) for row in wb_rows
                     if row[1] == slot and row[2] and inside(row)]

@@ -313,10 +313,10 @@ def lane_case(cfg):
     return unit.run(decisions), decisions, written, decided, lead
 
 
-def test_disabled_unit_passes_words_four_cycles_later():
+def test_disabled_unit_passes_words_one_cycle_later():
     (words, raised), decisions, _, decided, lead = lane_case(0x0000_0F7F)
     sent = [(cycle, word) for cycle, _, _, word in decisions[0] if word is not None]
-    assert [(cycle + ppp.LATENCY, word) for cycle, word in sent] == words[0]
+    assert [(cycle + 1, word) for cycle, word in sent] == words[0]
     assert [word.bit for _, word in words[0]] == decided[lead:lead + 64]
     assert raised[0] == []
 

@@ -1180,8 +1180,8 @@ task automatic test_regs();
   apb_read_check(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++)
     apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
-  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C);
-  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C & MASK_GLB_PPP_CFG);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C2_5A3C);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C2_5A3C & MASK_GLB_PPP_CFG);
   apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++) begin
     apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h5A3C_A5C3 ^ i);

@@ -12,6 +12,7 @@ task automatic run_data_test(output bit known);
     "late_start": test_late_start();
     "irq_events": test_irq_events();
     "ppp_correct": test_ppp_correct();
+    "ppp_toggle": test_ppp_toggle();
     "stall_unsync": test_stall_unsync();
     "write_loopback": test_write_loopback();
     "write_underrun": test_write_underrun();
@@ -387,7 +388,7 @@ task automatic test_ppp_correct();
       for (int e = 0; e < EVT_W; e++) apb_write(count_addr(t, e), 32'h0);
     end
     start_phase();
-    for (int t = 0; t < NT; t++) chan[t].noise = (round == 0) ? 6.0 : 3.0;
+    for (int t = 0; t < NT; t++) chan[t].noise = (round == 0) ? 10.0 : 3.0;
     // the mismatch starts after the sync marks, which it would hide
     if (round > 0) begin
       wait_until(codeword_cycle(0, 0, 8));
@@ -402,12 +403,27 @@ task automatic test_ppp_correct();
       apb_read_check(count_addr(t, EVT_CORRECTED), fixed);
       apb_read_check(count_addr(t, EVT_PARITY_FAIL), fixed + left);
     end
-    if (round < 2)
+    if (round < 2) begin
+      int failing = total;
+      for (int t = 0; t < NT; t++) failing += sb.failed.exists(t) ? sb.failed[t] : 0;
+      check(failing > 0, $sformatf("sector %0d: no failing codeword to correct", round));
       check(total > 0, $sformatf("sector %0d: no codeword corrected at the low threshold", round));
+    end
     $display("post-processor, threshold %0d: %0d corrected, %0d bit errors so far",
              thresholds[round], total, sb.bit_errors);
   end
   apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
+endtask
+
+// The post-processor's enable set and cleared while no track is in a
+// sector, which its chapter allows, with its fields read back
+task automatic test_ppp_toggle();
+  apb_write(global_addr(R_GLB_PPP_CFG), (1 << PppEnable) | 32'h0312);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), (1 << PppEnable) | 32'h0312);
+  idle(40);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'h0);
+  idle(40);
 endtask
 
 // The front-end and timing events on one lane: a forced slip on track 0, an

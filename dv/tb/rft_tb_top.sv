@@ -367,10 +367,7 @@ module rft_tb_top #(
     end
   endgenerate
 
-  // Post-processor words and events of every lane. The lane's ppp_* wires
-  // exist once the post-processor is built, so the monitors are bound only
-  // in builds that define RFT_TB_PPP_MON.
-`ifdef RFT_TB_PPP_MON
+  // post-processor words and events of every lane
   generate
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ppp_mon
       rft_tb_ppp_mon #(
@@ -393,7 +390,6 @@ module rft_tb_top #(
       );
     end
   endgenerate
-`endif
 
   initial begin
     string dump_text;

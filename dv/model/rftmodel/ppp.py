@@ -8,6 +8,7 @@ from .fixed import field, sfield
 from .frm import PAR_CORRECTED, PAR_FAIL
 
 LATENCY = 4
+BYPASS_LATENCY = 1
 DELAY = 68
 NUM_EVENTS = 8
 EVENT_BITS = 8
@@ -206,10 +207,11 @@ class PostProcessor:
                     track.clear()
                     continue
                 if not (cfg >> CFG_ENABLE) & 1:
-                    # disabled: the word passes, and framing keeps PARITY_FAIL
+                    # disabled: the word passes one cycle later, and framing
+                    # keeps PARITY_FAIL
                     track.clear()
                     if word is not None:
-                        words[slot].append((out_cycle, word))
+                        words[slot].append((cycle + BYPASS_LATENCY, word))
                     continue
                 registers = tuple(self.global_value(regmap.GLB_PPP_EVENT_BASE + 4 * index, cycle)
                                   for index in range(NUM_EVENTS))

@@ -293,7 +293,8 @@ class Writer:
                     frame = 0
                 elif track.writing and frame is not None:
                     frame += 1
-                    period = field(regs.value(regmap.WR_PERIOD, head), 0, 24)
+                    # bits 7:0 of WR_PERIOD are not stored
+                    period = field(regs.value(regmap.WR_PERIOD, head), 8, 16) << 8
                     sent, _, underrun = track.frame(period)
                     if sent is not None:
                         strobes.append((bus, sent[0], sent[1]))
