@@ -45,8 +45,9 @@ timing, so the model does not predict them. It does flag a TIMEOUT of a
 segment that was complete when its row started.
 
 The post-processor sits between framing and the segments when the lane is
-run with ``post=True``. It is exact, with its delay of 68 decisions, its
-events and the corrected bits and reliabilities. The write formatter model
+run with ``post=True``. It is exact, with its delay of 68 decisions (one
+cycle while it is disabled), its events and the corrected bits and
+reliabilities. The write formatter model
 (``wfmt.Writer``) is a cycle model of one lane's writers. It takes the
 testbench's write streams as they were offered, predicts TREADY itself, and
 gives every strobe with its NRZ bit and precompensation code, the gate edges

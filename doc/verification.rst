@@ -251,8 +251,7 @@ comparison reads.
      - ``<cycle> <unit> <track> <code>`` for every event bit that ``rft_fe``,
        ``rft_itr`` or ``rft_frm`` raises (unit ``fe``, ``itr`` or ``frm``)
    * - ``ppp_l<L>.txt``, ``ppp_events_l<L>.txt``
-     - Post-processor words and events, as :doc:`model` gives them, once the
-       unit is built
+     - Post-processor words and events, as :doc:`model` gives them
    * - ``wr_l<L>.txt``
      - ``<cycle> <slot> <tvalid> <tready> <tdata> <tlast>`` for every cycle
        in which a track's write stream has TVALID or TREADY high (write
@@ -494,12 +493,16 @@ Every one of them ends with no wrong bit on a strict track.
      - No track has a found position, and track 3's decisions stop for 4,000
        cycles. The other tracks' rows must all be sent without OVERFLOW.
        Tagged known, see below
+   * - ppp_toggle_l1
+     - GLB_PPP_CFG.ENABLE set and cleared with no track in a sector, read
+       back. Tagged known, see below
    * - ppp_correct_l1
      - Post-processor on, with single errors, tribits of both sign patterns
        and a five-bit event in the list, on noisy tracks at 80 Mb/s: a sector
        with the Euclidean detector, one with branch constants from a wrong
        target, and one with the threshold at 255. Corrected codewords of even
-       parity, counters equal to the segments seen, and the post-processor's
+       parity, counters equal to the segments seen, failing codewords in the
+       first two sectors and corrections in both, and the post-processor's
        words and events against the model. Tagged known, see below
 
 Design review rows
@@ -548,8 +551,8 @@ The rows are those of :doc:`design_review`.
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
 (32, 0, −32), and a tribit that wins over a correct bit with a small gain),
-and in the design by ppp_correct_l1 once the post-processor is built, which
-compares every corrected bit and reliability with the model. Rows 2, 10, 17
+and in the design by ppp_correct_l1, which compares every corrected bit and
+reliability with the model. Rows 2, 10, 17
 and 19 need the statistics engine, the timing loop or the gain loop. Rows 4
 and 11 to 14 are covered by the error-rate and synthesis targets.
 
@@ -579,17 +582,17 @@ Not covered
   "in the first cycle after the reset" is that one. The output stream is
   not aimed at the first cycle after a track reset, it only keeps flowing
   through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
-* CORRECTED cannot be raised while the post-processor is not built, UNDERRUN
-  raises ``irq`` in write_underrun_l1, and SINGULAR waits for the statistics
-  engine.
+* CORRECTED is counted in ppp_correct_l1 but not tried on ``irq``, UNDERRUN
+  raises ``irq`` in write_underrun_l1, and SINGULAR is left to the
+  statistics engine's tests.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
 
 Status and known issues
 -----------------------
 
-In the last run of ``make test`` in the team simulator 76 tests passed and
-the three tests tagged ``@known`` below failed as listed. Every POST
+In the last run of ``make test`` in the team simulator 101 tests passed and
+the four tests tagged ``@known`` below failed as listed. Every POST
 comparison of a passing test found the streams, events, writer bus and
 segments equal to the model's.
 
@@ -622,14 +625,18 @@ segments equal to the model's.
        asks that such a track never holds the rows. The model comparison
        passes
    * - ppp_correct_l1 (known)
-     - Fails in this build, which has no post-processor. Against the
-       post-processor of its branch the words, events and segments equal the
-       model's, and the mismatched-detector sector gets 4 corrections, but
-       the Euclidean sector gets none. Its errors are maximum-likelihood
-       decisions under the same target, so the event that corrects one
-       scores zero or less, and THRESH, being unsigned, cannot accept that.
-       In a run of the same sector at 9 codes of noise the model's best event
-       scored between −23 and 0 in all 27 failing codewords
+     - Fails. The post-processor's words, events and segments equal the
+       model's, and the mismatched-detector sector gets 5 corrections, but
+       the Euclidean sector gets none of its 22 failing codewords corrected.
+       Its errors are maximum-likelihood decisions under the same target, so
+       the event that corrects one gains nothing but rounding (the model's
+       best events scored −29 to 1), and THRESH, being unsigned, cannot
+       accept that. The unit's checker also fires when the enable changes
+       between the sectors
+   * - ppp_toggle_l1 (known)
+     - Fails. GLB_PPP_CFG.ENABLE set and cleared with no track enabled, which
+       the chapter allows, makes ``a_slot_latency`` and ``a_slot_bypass`` of
+       ``rft_chk_ppp`` fire
 
 ``make test SIM=verilator`` was run on the sixteen one-lane top-level
 tests, which share one build, and all of them passed with their POST
