@@ -502,8 +502,10 @@ Every one of them ends with no wrong bit on a strict track.
        with the Euclidean detector, one with branch constants from a wrong
        target, and one with the threshold at 255. Corrected codewords of even
        parity, counters equal to the segments seen, failing codewords in the
-       first two sectors and corrections in both, and the post-processor's
-       words and events against the model. Tagged known, see below
+       first two sectors and corrections in both, each status bit of the
+       second sector raising ``irq`` on its own enable, and the
+       post-processor's words and events against the model. Tagged known,
+       see below
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -582,8 +584,7 @@ Not covered
   "in the first cycle after the reset" is that one. The output stream is
   not aimed at the first cycle after a track reset, it only keeps flowing
   through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
-* CORRECTED is counted in ppp_correct_l1 but not tried on ``irq``, UNDERRUN
-  raises ``irq`` in write_underrun_l1, and SINGULAR is left to the
+* SINGULAR is not raised by any data-path test. It is left to the
   statistics engine's tests.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.

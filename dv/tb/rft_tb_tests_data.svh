@@ -38,26 +38,37 @@ function automatic logic [17:0] count_addr(int g, int code);
 endfunction
 
 // Each status bit must match its counter, and enabling that bit alone must
-// raise irq exactly when it is set. Every other enable is low.
+// raise irq exactly when it is set. Every other enable is low. An event that
+// arrives while its bit is being checked (a dropout on a track whose sector
+// has ended, say) leaves that bit unchecked.
 task automatic check_irq_per_event(int g);
-  logic [31:0] status;
+  logic [31:0] earlier;
+  logic [31:0] later;
   logic [31:0] count;
-  apb_read(track_addr(g, R_TRK_IRQ_STATUS), status);
+  bit          seen;
+  int          settled = 0;
   for (int e = 0; e < EVT_W; e++) begin
+    apb_read(track_addr(g, R_TRK_IRQ_STATUS), earlier);
     apb_read(count_addr(g, e), count);
-    check(status[e] == (count != 0), $sformatf(
-          "track %0d event %0d: status %0d with count %0d", g, e, status[e], count));
     apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 32'h1 << e);
     idle(4);
-    check(irq == status[e], $sformatf(
-          "track %0d event %0d: irq %0d with status %0d enabled", g, e, irq, status[e]));
+    seen = irq;
+    apb_read(track_addr(g, R_TRK_IRQ_STATUS), later);
+    if (earlier[e] != later[e]) continue;
+    settled++;
+    check(later[e] == (count != 0), $sformatf(
+          "track %0d event %0d: status %0d with count %0d", g, e, later[e], count));
+    check(seen == later[e], $sformatf(
+          "track %0d event %0d: irq %0d with status %0d enabled", g, e, seen, later[e]));
   end
+  check(settled >= EVT_W - 2, $sformatf(
+        "track %0d: only %0d status bits held still while they were checked", g, settled));
   apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 32'h0);
   idle(4);
-  check(!irq, $sformatf("irq high after the enables of track %0d were cleared", g));
+  check(!irq, $sformatf("irq high later the enables of track %0d were cleared", g));
 endtask
 
-// Two tracks miss resync marks in a sector with a mark before every
+// Two tracks miss resync marks in a sector with a mark earlier every
 // codeword. Track 1 declares loss of sync at its second miss (N = 2) and
 // track 2 at its first (N = 1, its second miss raises RESYNC_MISS only).
 // Both rejoin at the intact mark in front of row 3.
@@ -409,6 +420,7 @@ task automatic test_ppp_correct();
       check(failing > 0, $sformatf("sector %0d: no failing codeword to correct", round));
       check(total > 0, $sformatf("sector %0d: no codeword corrected at the low threshold", round));
     end
+    if (round == 1) for (int t = 0; t < NT; t++) check_irq_per_event(t);
     $display("post-processor, threshold %0d: %0d corrected, %0d bit errors so far",
              thresholds[round], total, sb.bit_errors);
   end
