@@ -68,7 +68,7 @@ task automatic check_irq_per_event(int g);
   check(!irq, $sformatf("irq high later the enables of track %0d were cleared", g));
 endtask
 
-// Two tracks miss resync marks in a sector with a mark earlier every
+// Two tracks miss resync marks in a sector with a mark before every
 // codeword. Track 1 declares loss of sync at its second miss (N = 2) and
 // track 2 at its first (N = 1, its second miss raises RESYNC_MISS only).
 // Both rejoin at the intact mark in front of row 3.
