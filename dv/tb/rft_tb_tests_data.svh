@@ -65,7 +65,7 @@ task automatic check_irq_per_event(int g);
         "track %0d: only %0d status bits held still while they were checked", g, settled));
   apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 32'h0);
   idle(4);
-  check(!irq, $sformatf("irq high later the enables of track %0d were cleared", g));
+  check(!irq, $sformatf("irq high after the enables of track %0d were cleared", g));
 endtask
 
 // Two tracks miss resync marks in a sector with a mark before every
