@@ -11,13 +11,15 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from rftmodel import dumps, floatdet, regmap  # noqa: E402
-from rftmodel.fixed import sfield  # noqa: E402
+from rftmodel import dumps, floatdet, regmap, stat  # noqa: E402
+from rftmodel.fixed import field, sfield  # noqa: E402
 
 RATIO_LIMIT = 1.3
 TRACKS_NEEDED = 4
 BITS_NEEDED = 500000
 GOAL_BER = 1e-3
+ALIGN_BITS = 4096
+TRAIN_PERIOD = 127
 
 
 def align(decided, sector, start):
@@ -47,12 +49,14 @@ def sector_runs(decided, written, settle):
     start = 0
     for sector in sorted(written):
         bits = np.array(written[sector], dtype=int)
-        offset, agreement = align(decided, bits, start)
+        offset, agreement = align(decided, bits[:ALIGN_BITS], start)
         if offset is None or agreement < 0.9:
             raise ValueError(f"sector {sector} not found in the decisions "
                              f"(best agreement {agreement:.3f})")
-        runs.append((offset + settle, offset + len(bits), bits[settle:]))
-        start = offset + len(bits)
+        # the run may end before the last bits of its last sector are decided
+        length = min(len(bits), len(decided) - offset)
+        runs.append((offset + settle, offset + length, bits[settle:length]))
+        start = offset + length
     return runs
 
 
@@ -62,12 +66,44 @@ def load_replay(testdir):
     return regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
 
 
+def training_sequence(length):
+    """The training burst, x^7 + x^6 + 1 from all ones, out = lfsr[6]."""
+    lfsr = 0x7F
+    out = []
+    for _ in range(length):
+        out.append((lfsr >> 6) & 1)
+        lfsr = ((lfsr << 1) & 0x7F) | (((lfsr >> 6) ^ (lfsr >> 5)) & 1)
+    return np.array(out, dtype=int)
+
+
+def training_mask(count, runs, written_bits, train_len):
+    """Decisions that lie in a training burst, and their known bits."""
+    mask = np.zeros(count, dtype=bool)
+    known = np.zeros(count, dtype=int)
+    if train_len == 0:
+        return mask, known
+    burst = training_sequence(train_len)
+    probe = burst[:TRAIN_PERIOD]
+    for (begin, _, _, settle), bits in zip(runs, written_bits):
+        head = np.asarray(bits[:ALIGN_BITS], dtype=int)
+        for index in range(len(head) - len(probe) + 1):
+            if np.array_equal(head[index:index + len(probe)], probe):
+                first = begin - settle + index
+                stop = min(count, first + train_len)
+                mask[first:stop] = True
+                known[first:stop] = burst[:stop - first]
+                break
+    return mask, known
+
+
 def measure_track(testdir, replay, lane, slot, gtrack, train_bits, settle):
     rows = [row for row in dumps.read_dec(os.path.join(testdir, f"dec_l{lane}.txt"))
             if row[1] == slot]
     written = dumps.read_written(os.path.join(testdir, f"written_t{gtrack}.txt"))
+    cycles = np.array([row[0] for row in rows], dtype=np.int64)
     decided = np.array([row[2] for row in rows], dtype=int)
     y = np.array([row[4] for row in rows], dtype=float)
+    flags = np.array([row[5] for row in rows], dtype=int)
     runs = sector_runs(decided, written, settle)
     target = track_target(replay, lane, slot)
 
@@ -76,15 +112,39 @@ def measure_track(testdir, replay, lane, slot, gtrack, train_bits, settle):
     if len(truth) <= train_bits:
         raise ValueError(f"only {len(truth)} aligned bits, {train_bits} needed for training")
     stats = floatdet.train_statistics(y[index[:train_bits]], truth[:train_bits], target)
-    model = floatdet.detect(y, target, stats)
+    batch = floatdet.detect(y, target, stats)
     euclid = floatdet.detect(y, target, euclid=True)
     scored = slice(train_bits, None)
-    return {
+    result = {
         "bits": len(truth) - train_bits,
         "rtl": int(np.count_nonzero(decided[index][scored] != truth[scored])),
-        "model": int(np.count_nonzero(model[index][scored] != truth[scored])),
+        "batch": int(np.count_nonzero(batch[index][scored] != truth[scored])),
         "euclid": int(np.count_nonzero(euclid[index][scored] != truth[scored])),
+        "engine": False,
     }
+
+    # the floating-point engine, adapting on the batch detector's decisions
+    # and on the known bits of the training bursts, with its solves at the
+    # engine's solve points
+    track = replay.track(lane, slot)
+    config = stat.stat_config(track.value(regmap.STAT_CFG, 1 << 62))
+    if config["ctx_en"]:
+        train_len = field(track.value(regmap.SECTOR_CFG, 1 << 62), 16, 12)
+        sectors = [np.array(written[sector], dtype=int) for sector in sorted(written)]
+        starts_of = [(begin, end, bits, settle) for begin, end, bits in runs]
+        mask, known = training_mask(len(decided), starts_of, sectors, train_len)
+        engine = stat.engine_run(track, slot, cycles, batch, y, flags, mask, known)
+        det_cfg = track.value(regmap.DET_CFG, 1 << 62)
+        initial = [stat.euclid_entry(det_cfg, tuple(int(t) for t in target), c)
+                   for c in range(stat.NUM_CONTEXTS)]
+        metrics = stat.timed_metrics(y, stat.input_cycles_of(cycles), stat.run_starts(cycles),
+                                     engine.writes, initial)
+        model = floatdet.viterbi(metrics)
+        result["model"] = int(np.count_nonzero(model[index][scored] != truth[scored]))
+        result["engine"] = True
+    else:
+        result["model"] = result["batch"]
+    return result
 
 
 def find_setting(error_rate, low, high, goal=GOAL_BER, steps=12):
@@ -134,7 +194,8 @@ def main():
         failures.append(f"{len(gtracks)} tracks written, {args.min_tracks} needed")
 
     results = {}
-    print(f"{'track':>5} {'bits':>8} {'rtl':>10} {'model':>10} {'ratio':>6} {'euclid':>10}")
+    print(f"{'track':>5} {'bits':>8} {'rtl':>10} {'model':>10} {'ratio':>6} {'batch':>10} "
+          f"{'euclid':>10}")
     for gtrack in gtracks:
         lane, slot = divmod(gtrack, tracks_per_lane)
         try:
@@ -145,9 +206,11 @@ def main():
             continue
         results[gtrack] = result
         bits = result["bits"]
-        rtl, model, euclid = (result[key] / bits for key in ("rtl", "model", "euclid"))
+        rtl, model, batch, euclid = (result[key] / bits
+                                     for key in ("rtl", "model", "batch", "euclid"))
         ratio = rtl / model if model else float("inf")
-        print(f"{gtrack:5d} {bits:8d} {rtl:10.3e} {model:10.3e} {ratio:6.2f} {euclid:10.3e}")
+        print(f"{gtrack:5d} {bits:8d} {rtl:10.3e} {model:10.3e} {ratio:6.2f} {batch:10.3e} "
+              f"{euclid:10.3e}")
         if bits < args.min_bits:
             failures.append(f"track {gtrack}: {bits} bits counted, {args.min_bits} needed")
         if not args.goal / args.goal_band <= model <= args.goal * args.goal_band:

@@ -502,6 +502,8 @@ task automatic test_stat_ber();
     stat_start_phase(!euclid_run && phase_index == 0, 1'b0, 8, StatMinCount);
     sb.count_bit_errors = 1'b1;
     finish_phase();
+    // the postamble's last decisions, for the alignment of the dumps
+    idle(3000);
     written += 64 * cw;
   end
   $display("ber: %0d codeword bits per track, %0d bit errors in all", written, sb.bit_errors);

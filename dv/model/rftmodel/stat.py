@@ -628,3 +628,94 @@ def main():
 
 if __name__ == "__main__":
     sys.exit(main())
+
+
+# error-rate runs: the same engine on a track's whole decision stream, and
+# the detector with the parameters in force at each step
+RELEASE_STEPS = 104
+RELEASE_CYCLES = 10
+ENGINE_DELAY = 3
+
+
+def entry_metric_terms(entry, context):
+    """(p1, p2, add, weight, tb0, tb1) of a store entry, in floating point."""
+    if entry["kind"] == "exact":
+        return (entry["p1"] / 64.0, entry["p2"] / 64.0, float(entry["add"]),
+                weight_value(entry["weight"]), float(entry["tb"][0]), float(entry["tb"][1]))
+    variance = entry["variance"]
+    return (entry["p1"], entry["p2"], 16.0 * math.log(16.0 * variance), 16.0 / variance,
+            entry["tb"][0], entry["tb"][1])
+
+
+def timed_metrics(y, input_cycles, starts, writes, initial):
+    """Branch metrics of every step, shape (len(y), 32), with the store that
+    the model's writes hold when the step is at the detector input.
+
+    starts marks the first step of every run, where y_k-1 and y_k-2 are zero.
+    """
+    y = np.asarray(y, dtype=float)
+    prev1 = np.concatenate([[0.0], y[:-1]])
+    prev2 = np.concatenate([[0.0, 0.0], y[:-2]])
+    for index in np.nonzero(starts)[0]:
+        prev1[index] = 0.0
+        prev2[index] = 0.0
+        if index + 1 < len(y):
+            prev2[index + 1] = 0.0
+    terms = np.array([entry_metric_terms(initial[c], c) for c in range(NUM_CONTEXTS)])
+    metrics = np.zeros((len(y), 32))
+    order = sorted(writes, key=lambda row: row[0])
+    position = 0
+    step = 0
+    branches = np.arange(32)
+    context = branches >> 1
+    while step < len(y):
+        while position < len(order) and order[position][0] <= input_cycles[step]:
+            _, ctx, entries = order[position]
+            position += 1
+            if entries:
+                kept = [entry for entry in entries if entry is not None]
+                if kept:
+                    terms[ctx] = entry_metric_terms(kept[0], ctx)
+        stop = len(y) if position >= len(order) else int(
+            np.searchsorted(input_cycles, order[position][0], side="left"))
+        stop = max(stop, step + 1)
+        p1, p2, add, weight = (terms[context, index] for index in range(4))
+        tb = np.where(branches & 1, terms[context, 5], terms[context, 4])
+        filtered = (y[step:stop, None] - p1 * prev1[step:stop, None]
+                    - p2 * prev2[step:stop, None])
+        error = filtered - tb
+        metrics[step:stop] = add + weight * error * error
+        step = stop
+    return metrics
+
+
+def engine_run(registers, slot, cycles, bits, y, flags, train_mask, train_bits, resets=()):
+    """Runs the engine model on a track's decisions. cycles are the cycles in
+    which the decisions leave the detector. Returns the model track."""
+    words = [(int(cycle) + ENGINE_DELAY, slot, int(bit), int(value), int(flag), int(train),
+              int(known), 0)
+             for cycle, bit, value, flag, train, known in zip(cycles, bits, y, flags, train_mask,
+                                                               train_bits)]
+    end = int(cycles[-1]) + ENGINE_DELAY if len(cycles) else 0
+    model, _ = run_track(registers, slot, words, list(resets), end)
+    return model
+
+
+def input_cycles_of(cycles):
+    """Cycle in which each step was at the detector input: decision j leaves
+    ten cycles after the input of step j + 104."""
+    cycles = np.asarray(cycles, dtype=np.int64)
+    gaps = np.diff(cycles)
+    step = float(np.median(gaps)) if len(gaps) else 4.0
+    return (cycles - RELEASE_CYCLES - RELEASE_STEPS * step).astype(np.int64)
+
+
+def run_starts(cycles, factor=50):
+    cycles = np.asarray(cycles, dtype=np.int64)
+    starts = np.zeros(len(cycles), dtype=bool)
+    if len(cycles):
+        starts[0] = True
+        gaps = np.diff(cycles)
+        limit = factor * float(np.median(gaps))
+        starts[1:] = gaps > limit
+    return starts
