@@ -48,7 +48,7 @@ endif
 # Every command that a target needs must be on PATH, or the target fails.
 require = $(foreach tool,$(1),$(if $(shell command -v $(tool)),,$(error $(tool) is not on PATH, so this target cannot run)))
 
-.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all elab synth synth-lane formal mutants clean versions
+.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all ber elab synth synth-lane formal mutants clean versions
 
 # Each stage runs whatever the ones before it gave, and the test summary is
 # repeated as the last line.
@@ -163,11 +163,21 @@ test-all:
 	$(call require,$(SIM))
 	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --all
 
-test test-all mutants: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
-test test-all mutants: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
-test test-all mutants: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
-test test-all mutants: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
-test test-all mutants: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
+# Error-rate target: the two full runs of dv/tests/stat_top.txt (the engine
+# run checks the target in its POST step), then the report with the
+# Euclidean-mode run alongside
+BER_RUNS := ber_full_l1 ber_full_euclid_l1
+
+ber:
+	$(call require,$(SIM))
+	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(BER_RUNS)
+	$(PYTHON) dv/model/ber.py --dir $(TEST_OUT)/ber_full_l1 --euclid-dir $(TEST_OUT)/ber_full_euclid_l1
+
+test test-all mutants ber: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
+test test-all mutants ber: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
+test test-all mutants ber: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
+test test-all mutants ber: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
+test test-all mutants ber: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
 
 # ------------------------------------------------------- synthesis and proofs
 

@@ -147,6 +147,22 @@ def measure_track(testdir, replay, lane, slot, gtrack, train_bits, settle):
     return result
 
 
+def planned_bits(testdir, train_bits):
+    """Bits a run must count: the target's 500,000, or what a shorter run in
+    make test planned, which is then reported as short."""
+    path = os.path.join(testdir, "ber_plan.txt")
+    if not os.path.exists(path):
+        return BITS_NEEDED
+    with open(path, encoding="ascii") as handle:
+        planned = int(handle.read().split()[0])
+    if planned >= BITS_NEEDED:
+        return BITS_NEEDED
+    needed = int(0.9 * planned) - train_bits
+    print(f"short run: {planned} bits written per track, {needed} counted at least; "
+          f"the target needs {BITS_NEEDED} (make ber)")
+    return needed
+
+
 def find_setting(error_rate, low, high, goal=GOAL_BER, steps=12):
     """Plant setting at which error_rate(setting) reaches goal.
 
@@ -170,7 +186,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
     parser.add_argument("--euclid-dir", help="same plant run with EUCLID set")
-    parser.add_argument("--min-bits", type=int, default=BITS_NEEDED)
+    parser.add_argument("--min-bits", type=int,
+                        help=f"bits counted per track, {BITS_NEEDED} unless the test "
+                             "planned a shorter run in ber_plan.txt")
     parser.add_argument("--min-tracks", type=int, default=TRACKS_NEEDED)
     parser.add_argument("--train-bits", type=int, default=20000)
     parser.add_argument("--settle", type=int, default=64,
@@ -181,6 +199,8 @@ def main():
     args = parser.parse_args()
 
     failures = []
+    if args.min_bits is None:
+        args.min_bits = planned_bits(args.dir, args.train_bits)
     try:
         replay = load_replay(args.dir)
         euclid_replay = load_replay(args.euclid_dir) if args.euclid_dir else None

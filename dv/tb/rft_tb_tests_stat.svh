@@ -486,8 +486,13 @@ task automatic test_stat_ber();
   if (!$value$plusargs("ber_bits=%d", total_bits)) total_bits = 60000;
   if (!$value$plusargs("ber_cw=%d", cw)) cw = 1000;
   if (!$value$plusargs("ber_jitter=%f", stat_jitter)) stat_jitter = 0.06;
-  euclid_run = $test$plusargs("ber_euclid");
+  euclid_run   = $test$plusargs("ber_euclid");
   stat_dumping = 1'b0;
+  if (dump_on) begin
+    int fd = $fopen({case_dir, "/ber_plan.txt"}, "w");
+    $fdisplay(fd, "%0d %.4f", total_bits, stat_jitter);
+    $fclose(fd);
+  end
   written = 0;
   for (int phase_index = 0; written < total_bits; phase_index++) begin
     clear_plan();
