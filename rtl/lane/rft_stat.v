@@ -635,20 +635,30 @@ module rft_stat #(
   reg signed [TGT_W-1:0] stat_old1_p3;
   reg signed [TGT_W-1:0] stat_old2_p3;
 
+  // The track's accumulators are picked a stage early, which is safe because
+  // its previous word updated them at least two cycles before.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_acc1_p2 <= {ACC_W{1'b0}};
+      stat_acc2_p2 <= {ACC_W{1'b0}};
+      stat_mu_p2   <= MU_MIN;
+    end else begin
+      for (trk = 0; trk < TPL; trk = trk + 1) begin
+        if (stat_track_p1 == trk[SLOT_W-1:0]) begin
+          stat_acc1_p2 <= stat_acc1[trk*ACC_W+:ACC_W];
+          stat_acc2_p2 <= stat_acc2[trk*ACC_W+:ACC_W];
+          stat_mu_p2   <= stat_mu[trk*SHIFT_W+:SHIFT_W];
+        end
+      end
+    end
+  end
+
   always @* begin
-    stat_acc1_p2 = {ACC_W{1'b0}};
-    stat_acc2_p2 = {ACC_W{1'b0}};
-    stat_mu_p2   = MU_MIN;
     stat_acc1_p3 = {ACC_W{1'b0}};
     stat_acc2_p3 = {ACC_W{1'b0}};
     stat_old1_p3 = {TGT_W{1'b0}};
     stat_old2_p3 = {TGT_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (stat_track_p2 == trk[SLOT_W-1:0]) begin
-        stat_acc1_p2 = stat_acc1[trk*ACC_W+:ACC_W];
-        stat_acc2_p2 = stat_acc2[trk*ACC_W+:ACC_W];
-        stat_mu_p2   = stat_mu[trk*SHIFT_W+:SHIFT_W];
-      end
       if (stat_track_p3 == trk[SLOT_W-1:0]) begin
         stat_acc1_p3 = stat_acc1[trk*ACC_W+:ACC_W];
         stat_acc2_p3 = stat_acc2[trk*ACC_W+:ACC_W];
@@ -677,25 +687,28 @@ module rft_stat #(
   reg stat_turn_pend;
   reg [CTX_IDX_W-1:0] stat_turn_ctx;
   reg [MOM_W-1:0] stat_turn_mom;
-  reg [TGT_DELTA_W-1:0] stat_turn_delta1;
-  reg [TGT_DELTA_W-1:0] stat_turn_delta2;
+  reg [TPL*2*TGT_DELTA_W-1:0] stat_delta;
 
   always @* begin
     stat_turn_refresh = {REFRESH_W{1'b0}};
     stat_turn_pend = 1'b0;
     stat_turn_ctx = {CTX_IDX_W{1'b0}};
     stat_turn_mom = {MOM_W{1'b0}};
-    stat_turn_delta1 = {TGT_DELTA_W{1'b0}};
-    stat_turn_delta2 = {TGT_DELTA_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_turn == trk[SLOT_W-1:0]) begin
         stat_turn_refresh = stat_refresh[trk*REFRESH_W+:REFRESH_W];
         stat_turn_pend = stat_pend_valid[trk];
         stat_turn_ctx = stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W];
         stat_turn_mom = stat_pend_mom[trk*MOM_W+:MOM_W];
-        stat_turn_delta1 = stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W];
-        stat_turn_delta2 = stat_delta2[trk*TGT_DELTA_W+:TGT_DELTA_W];
       end
+    end
+  end
+
+  always @* begin
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      stat_delta[trk*2*TGT_DELTA_W+:2*TGT_DELTA_W] = {
+        stat_delta2[trk*TGT_DELTA_W+:TGT_DELTA_W], stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W]
+      };
     end
   end
 
@@ -795,8 +808,7 @@ module rft_stat #(
       .job_refresh(stat_job_refresh),
       .job_ctx(stat_job_ctx),
       .job_moments(stat_turn_mom),
-      .job_delta1(stat_turn_delta1),
-      .job_delta2(stat_turn_delta2),
+      .stat_delta(stat_delta),
       .stat_commit_target(stat_commit_target),
       .lregs_ctx_reset(lregs_ctx_reset),
       .pstore_stat_p1(pstore_stat_p1),

@@ -293,6 +293,7 @@ class Framing:
         self.tracks_per_lane = tracks_per_lane
         self.track_regs = track_regs
         self.arm_cycles = arm_cycles
+        self.decisions = {}
 
     def run(self, sova_words):
         tracks = {slot: FramingTrack() for slot in range(self.tracks_per_lane)}
@@ -300,6 +301,8 @@ class Framing:
         enabled_before = {slot: False for slot in range(self.tracks_per_lane)}
         words = {slot: [] for slot in range(self.tracks_per_lane)}
         events = {slot: [] for slot in range(self.tracks_per_lane)}
+        # every decision that leaves with a framing word, for the post-processor
+        self.decisions = {slot: [] for slot in range(self.tracks_per_lane)}
         for word in sova_words:
             slot = word.slot
             if slot >= self.tracks_per_lane:
@@ -315,6 +318,7 @@ class Framing:
             if not enabled:
                 tracks[slot].idle()
                 enabled_before[slot] = False
+                self.decisions[slot].append((out_cycle, None, None, None))
                 continue
             if armed or not enabled_before[slot]:
                 tracks[slot].arm()
@@ -326,6 +330,9 @@ class Framing:
                 decision = (bit, rel, word.flags)
             found, raised = tracks[slot].slot(
                 decision, lambda offset, at=word.cycle: regs.value(offset, at))
+            if word.valid:
+                self.decisions[slot].append((out_cycle, word.value[0], word.value[2],
+                                             found[0] if found else None))
             words[slot].extend((out_cycle, item) for item in found)
             events[slot].extend((out_cycle, code) for code in raised)
         return words, events
