@@ -12,11 +12,15 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 TARGET = (32, 16, -12)
 
 
-def make_case(folder, corrupt=0.0, bits_per_sector=6000, sectors=4):
+def make_case(folder, corrupt=0.0, bits_per_sector=6000, sectors=4, engine=False):
     rng = np.random.default_rng(31)
     writes = [(1, (slot << 12) | regmap.DET_TARGET,
                (TARGET[0] & 0xFF) | ((TARGET[1] & 0xFF) << 8) | ((TARGET[2] & 0xFF) << 16))
               for slot in range(4)]
+    if engine:
+        # CTX_EN, K = 8, MIN_COUNT = 8, and the Euclidean weight of the store
+        writes += [(2, (slot << 12) | regmap.STAT_CFG, 0x8081) for slot in range(4)]
+        writes += [(2, (slot << 12) | regmap.DET_CFG, 0x582) for slot in range(4)]
     dumps.write_regs(os.path.join(folder, "regs.txt"), (1, 4, 10), writes)
     rows = []
     for slot in range(4):
@@ -34,7 +38,7 @@ def make_case(folder, corrupt=0.0, bits_per_sector=6000, sectors=4):
         decided = floatdet.detect(y, TARGET, stats)
         flip = rng.random(len(decided)) < corrupt
         decided = np.where(flip, 1 - decided, decided)
-        rows += [(index, slot, int(bit), 15, int(value), 0)
+        rows += [(100 + 4 * index + slot, slot, int(bit), 15, int(value), 0)
                  for index, (bit, value) in enumerate(zip(decided, y))]
         with open(os.path.join(folder, f"written_t{slot}.txt"), "w", encoding="ascii") as handle:
             for sector, values in written.items():
@@ -77,3 +81,27 @@ def test_find_setting_brackets_goal():
     setting, rate = ber.find_setting(lambda noise: 10 ** (-4 + 20 * (noise - 0.1)), 0.0, 0.5)
     assert abs(np.log10(rate) + 3) < 0.05
     assert abs(setting - 0.15) < 0.01
+
+
+def test_engine_model_runs_when_the_engine_is_on(tmp_path):
+    make_case(tmp_path, engine=True)
+    result = run_ber(tmp_path)
+    assert result.returncode == 0, result.stdout
+    rows = [line.split() for line in result.stdout.splitlines() if line[:5].strip().isdigit()]
+    assert len(rows) == 4
+    # the engine model differs from the batch-trained detector, but not by much
+    assert all(float(row[3]) > 0 and float(row[5]) > 0 for row in rows)
+
+
+def test_short_plan_is_reported(tmp_path):
+    make_case(tmp_path)
+    (tmp_path / "ber_plan.txt").write_text("20000 0.05\n")
+    result = subprocess.run([sys.executable, os.path.join(HERE, "ber.py"), "--dir", str(tmp_path),
+                             "--train-bits", "6000", "--goal-band", "1000"],
+                            capture_output=True, text=True, check=False)
+    assert "short run" in result.stdout
+    (tmp_path / "ber_plan.txt").write_text("600000 0.05\n")
+    result = subprocess.run([sys.executable, os.path.join(HERE, "ber.py"), "--dir", str(tmp_path),
+                             "--train-bits", "6000", "--goal-band", "1000"],
+                            capture_output=True, text=True, check=False)
+    assert result.returncode == 1 and "500000 needed" in result.stdout

@@ -1,0 +1,141 @@
+"""The floating-point statistics engine against the chapter's examples and
+independent computations."""
+
+import math
+
+import numpy as np
+
+from rftmodel import floatdet, regmap, stat
+
+TARGET = (40, 12, -8)
+
+
+def registers(stat_cfg, det_target=TARGET, det_cfg=0x582):
+    track = regmap.TrackRegisters(10)
+    track.write(0, regmap.DET_CFG, det_cfg)
+    track.write(0, regmap.DET_TARGET, sum((value & 0xFF) << (8 * i)
+                                          for i, value in enumerate(det_target)))
+    track.write(0, regmap.STAT_CFG, stat_cfg)
+    track.write(0, regmap.TRK_CTRL, 1)
+    return track
+
+
+def cfg(ctx_en=1, tgt_en=0, k=10, mu=10, min_count=8):
+    return ctx_en | (tgt_en << 1) | (k << 4) | (mu << 8) | (min_count << 12)
+
+
+def test_first_updates_follow_the_chapter_example():
+    # K = 10, residual samples 4, -2, 6, 3: the chapter's integer M0 and the
+    # real running value with the same weights 1, 1/2, 1/4, 1/4
+    word = np.zeros(len(stat.FIELDS), dtype=np.int64)
+    real = 0.0
+    integers, reals = [], []
+    for count, sample in enumerate((4, -2, 6, 3)):
+        shift = stat.forgetting_shift(count, 10)
+        word = stat.fixed_update(word, np.array([sample, 0, 0]), shift)
+        real += 2.0 ** -shift * (sample - real)
+        integers.append(int(word[0]))
+        reals.append(real)
+    assert integers == [1024, 256, 576, 624]
+    assert reals == [4.0, 1.0, 2.25, 2.4375]
+
+
+def test_forgetting_shift_is_bit_length_capped_at_k():
+    assert [stat.forgetting_shift(n, 10) for n in (0, 1, 2, 3, 4, 5, 1000)] == [0, 1, 2, 2, 3, 3, 10]
+    assert stat.forgetting_shift(1023, 4) == 4
+
+
+def test_white_residual_solve_matches_the_chapter_example():
+    mean = np.zeros(3)
+    second = 25.0 * np.eye(3)
+    entries, singular = stat.solve(mean, second, TARGET, 12)
+    assert not singular and len(entries) == 1
+    entry = entries[0]
+    assert abs(entry["p1"]) < 1e-12 and abs(entry["p2"]) < 1e-12
+    assert abs(16.0 * math.log(16.0 * entry["variance"]) - 95.87) < 0.01
+    ideal = [stat.ideal_triplet(24 + d, TARGET)[0] for d in range(2)]
+    # the chapter's integer result: ADD 96, M = 10 and S = 4
+    assert stat.entry_matches((0, 0, 96, 0x4A, *ideal), entry) is None
+    assert stat.entry_matches((0, 0, 99, 0x4A, *ideal), entry) is not None
+    assert stat.entry_matches((0, 0, 96, 0x48, *ideal), entry) is not None
+    assert stat.entry_matches((3, 0, 96, 0x4A, *ideal), entry) is not None
+
+
+def test_solve_agrees_with_least_squares():
+    rng = np.random.default_rng(5)
+    white = rng.normal(0.0, 3.0, 20000)
+    r = white.copy()
+    r[1:] += 0.5 * white[:-1]
+    r[2:] -= 0.2 * white[:-2]
+    r += 1.5
+    vectors = np.stack([r[2:], r[1:-1], r[:-2]], axis=1)
+    entries, _ = stat.solve(vectors.mean(axis=0), vectors.T @ vectors / len(vectors), TARGET, 5)
+    design = np.column_stack([np.ones(len(vectors)), vectors[:, 1], vectors[:, 2]])
+    coef, *_ = np.linalg.lstsq(design, vectors[:, 0], rcond=None)
+    error = vectors[:, 0] - design @ coef
+    entry = entries[0]
+    assert abs(entry["p1"] - coef[1]) < 1e-9 and abs(entry["p2"] - coef[2]) < 1e-9
+    assert abs(entry["variance"] - error.var()) < 1e-6
+    s0, s1, s2 = stat.ideal_triplet(10, TARGET)
+    assert abs(entry["tb"][0] - (s0 - coef[1] * s1 - coef[2] * s2 + coef[0])) < 1e-6
+
+
+def test_singular_and_either_way_cases():
+    equal = np.array([[4.0, 1.0, 1.0], [1.0, 9.0, 9.0], [1.0, 9.0, 9.0]])
+    assert stat.solve(np.zeros(3), equal, TARGET, 0) == ([], True)
+    flat = np.diag([4.0, 0.0, 9.0])
+    assert stat.solve(np.zeros(3), flat, TARGET, 0)[1]
+    rho = 0.98
+    near = np.array([[4.0, 0.5, 0.5], [0.5, 1.0, rho], [0.5, rho, 1.0]])
+    entries, singular = stat.solve(np.zeros(3), near, TARGET, 0)
+    assert not singular and None in entries
+
+
+def test_turns_give_every_track_one_job_per_round():
+    starts = sorted((offset, slot) for slot in range(4) for offset in stat.job_offsets(slot))
+    assert [slot for _, slot in starts] == [1, 2, 3, 0]
+    gaps = [b[0] - a[0] for a, b in zip(starts, starts[1:])] + [starts[0][0] + 16 - starts[-1][0]]
+    assert sorted(gaps) == [1, 5, 5, 5]
+
+
+def words_of(bits, y, start=100, step=4, **flags):
+    train = flags.get("train", 0)
+    hold = flags.get("hold", 0)
+    return [(start + step * i, 0, int(b), int(v), 0, train, int(b), hold)
+            for i, (b, v) in enumerate(zip(bits, y))]
+
+
+def test_target_commits_once_per_256_words():
+    rng = np.random.default_rng(2)
+    bits = rng.integers(0, 2, 600)
+    a = 2 * bits - 1
+    # the channel has T1 = 20, so the LMS moves T1 up from 12
+    y = np.clip(40 * a + 20 * np.roll(a, 1) - 8 * np.roll(a, 2), -128, 127)
+    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, mu=4)), 0, words_of(bits, y),
+                              [], 100 + 4 * 600)
+    commit_words = [(cycle - stat.COMMIT_DELAY - 100) // 4 for cycle, _ in model.commits]
+    assert commit_words == [255, 511]
+    assert model.commits[0][1][1] > TARGET[1]
+
+
+def test_held_words_teach_nothing_and_training_uses_the_known_bits():
+    rng = np.random.default_rng(3)
+    bits = rng.integers(0, 2, 400)
+    y = rng.integers(-60, 60, 400)
+    held, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y, hold=1), [], 2000)
+    assert held.updates == 0 and not held.writes
+    trained, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y, train=1), [], 2000)
+    plain, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y), [], 2000)
+    assert trained.updates == plain.updates == 400 - stat.FILL_FULL
+    assert np.allclose(trained.mean, plain.mean)
+
+
+def test_euclidean_store_gives_the_euclidean_decisions():
+    rng = np.random.default_rng(4)
+    bits = rng.integers(0, 2, 3000)
+    y = floatdet.ideal_sequence(bits, TARGET) + rng.normal(0.0, 12.0, len(bits))
+    y = np.clip(np.round(y), -128, 127)
+    initial = [stat.euclid_entry(0x582, TARGET, c) for c in range(16)]
+    cycles = np.arange(len(y)) * 4
+    metrics = stat.timed_metrics(y, cycles, stat.run_starts(cycles), [], initial)
+    assert np.array_equal(floatdet.viterbi(metrics), floatdet.detect(y, TARGET, euclid=True))
