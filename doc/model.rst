@@ -243,21 +243,64 @@ output over windows of 256 data bits against the first window, within the
 tests, ignores one older than the test's simulation log, and prints the worst
 lock bit. ``make lock`` runs it on lock_20, lock_50 and lock_80.
 
+Statistics engine
+-----------------
+
+``rftmodel.stat`` is the floating-point form of the statistics engine of
+:doc:`units/stat`. It keeps, per track, the 16 contexts with real moments and
+the update count, and it updates them with exactly the engine's rule: the
+same adapting words (a word adapts once four earlier decisions of the run
+are in the history, with no FREEZE on y_k, y_k−1 and y_k−2 and with
+ADAPT_HOLD and ``frm_hold`` low), the same weight 2^−j with j = min(K,
+bitlen(n)) and a first update at weight 1, the known bit in place of the
+detected one on training words, and the same target LMS with its commits on
+every 256th word. The accumulators of the target are exact, because the
+residual is an integer and the step a power of two. Only the solve is done
+in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and T_b with the committed
+target, ADD = 16·ln(16σ²) and the weight 16/σ².
+
+The model solves at the engine's solve points. A word at the engine input in
+cycle t writes the pending register in cycle t + 5, the track's job starts in
+the cycles in which the detector input and the turn counter both carry its
+slot (5, 5, 5 and 1 cycles apart after every reset), a refresh after a
+commit goes ahead of the pending solve, and the job writes the store 24
+cycles after its start. A context reset clears the counts, drops the track's
+jobs and updates in flight and loads the Euclidean-equivalent values. Where
+a solve lies in the band in which the chapter lets the singular decision go
+either way, the model keeps both outcomes as candidates.
+
+``python3 dv/model/rftmodel/stat.py --dir TESTDIR`` is the POST step of the
+engine tests (:doc:`verification`). It replays the register writes and
+resets, runs the model on the decision words of ``stat_l0.txt``, and
+compares the store read back over the register port, every store write and
+every SINGULAR event with it. ``fixed_update`` holds the chapter's integer
+moment update, which ``--fixed-moments`` uses in place of the real moments.
+
 Error rate
 ----------
 
 ``dv/model/ber.py --dir TESTDIR`` measures the design's bit error rate from
-``dec_l<L>.txt`` and ``written_t<G>.txt`` and runs the float detector on the
+``dec_l<L>.txt`` and ``written_t<G>.txt`` and runs the float detectors on the
 same equalized samples y. Each written sector is found in the decision stream
-by correlation, and the first 64 bits of each sector are left out while the
-detector settles. The float detector learns its statistics from the first
-20,000 aligned bits, and both rates are counted over the remaining bits. The
-run passes when, on at least four tracks of at least 500,000 counted bits
-each, the float rate lies within a factor of two of 1e-3 and the design's
-rate is at most 1.3 times the float rate. The float Euclidean rate is
-printed alongside, and ``--euclid-dir`` adds the design's Euclidean-mode rate
-from a second run of the same plant. ``ber.find_setting`` bisects a plant
-setting until the float rate reaches 1e-3.
+by correlation of its first 4,096 bits, and the first 64 bits of each sector
+are left out while the detector settles. A batch detector learns its
+statistics from the first 20,000 aligned bits. When the track's STAT_CFG has
+CTX_EN, the model is the floating-point engine: it adapts on the batch
+detector's decisions and on the known bits of the training bursts, and the
+detector uses at each step the parameters that the engine's writes hold when
+the step is at the detector input (decision j leaves ten cycles after the
+input of step j + 104). Otherwise the model is the batch detector. Rates are
+counted over the bits after the first 20,000.
+
+The run passes when, on at least four tracks of at least 500,000 counted
+bits each, the model's rate lies within a factor of two of 1e-3 and the
+design's rate is at most 1.3 times the model's. A test that writes
+``ber_plan.txt`` with fewer bits per track is checked on 90% of what it
+planned, less the training bits, and is reported as a short run. The batch
+detector's and the float Euclidean rates are printed alongside, and
+``--euclid-dir`` adds the design's Euclidean-mode rate from a second run of
+the same plant. ``ber.find_setting`` bisects a plant setting until the float
+rate reaches 1e-3.
 
 Tests of the model
 ------------------
@@ -287,6 +330,11 @@ are left out, and at least 100 must remain. The
 write formatter is checked against the chapter's sector length and
 precompensation examples, the payload order, the tick frames f(n), every
 9-bit NRZ pattern through the per-frame path, and an underrun.
+The statistics engine model is checked against the chapter's moment example
+(integer and real), its white-residual solve example, a least-squares fit of
+coloured residuals, the singular and either-way cases, the turn spacing,
+the commit points of the target, held and training words, and a Euclidean
+store that must give the float Euclidean decisions (``test_stat.py``).
 ``check_streams.py`` and ``ber.py`` run on dumps
 that the model writes itself, unchanged and with planted faults, and must
 pass the first and fail the second.

@@ -579,6 +579,90 @@ Every one of them ends with no wrong bit on a strict track.
        parity, counters equal to the segments seen, and the post-processor's
        words and events against the model. Tagged known, see below
 
+Statistics engine tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/stat_top.txt`` run the statistics engine in a
+one-lane build with the detector in predictor mode. Each track gets a context
+reset and then STAT_CFG (CTX_EN, and TGT_EN where the table says so, TGT_MU =
+10, MIN_COUNT = 8 unless given) before it is enabled, because the parameter
+store resets to zero. At the end every track is held (ADAPT_HOLD), and after
+400 cycles its 16 contexts (DET_CTX), its 32 branch constants (DET_TB) and
+its SINGULAR counter are read over the register port into
+``stat_reads.txt``. The testbench also dumps, into ``stat_l0.txt``, every
+decision word that leaves framing (``frm_dec_valid`` with bit, y, flags,
+training bit and hold), the words that reach the engine's own port, every
+store write of the engine and every SINGULAR event.
+
+The POST step ``dv/model/rftmodel/stat.py`` runs the floating-point engine of
+:doc:`model` on the decision words and compares each read-back context, and
+each store write in its cycle, with the model within the tolerance of
+:doc:`units/stat`. A context that the model never solved since its reset
+must hold its Euclidean-equivalent values exactly. ``--port`` takes the
+words at the engine's port instead, and ``--fixed-moments`` solves the
+chapter's integer moments instead of the real ones, which together tell a
+wiring fault and a precision limit apart from a solver fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - stat_learn_k10_l1, stat_learn_k4_l1
+     - Four tracks at 50 Mb/s, a training burst of 1,024 bits and 48
+       codewords, target adaptation on, K = 10 and K = 4. Every training
+       decision must reach the engine with the burst's bit, every context
+       read back against the model, no bit error
+   * - stat_empty_l1
+     - K = 10, a burst of 240 bits, and the tracks held right after it, so
+       every solved context rests on a handful of updates from an empty
+       start, where the first update has weight 1
+   * - stat_hold_l1
+     - Two tracks with a burst of 2,048 bits and MIN_COUNT = 40. Track 1
+       misses its sync mark and flywheels from the end of its window, so all
+       its training decisions carry ``frm_hold`` and none ``frm_train``, and
+       no context may be solved. Track 0 finds its mark and learns from the
+       same burst
+   * - stat_singular_l1
+     - After a sector, DET_TARGET = (127, 127, 127) and the engine learns on
+       the quiet media. The residual of y_k−1 is clipped to one value in
+       contexts 0, 7, 8 and 15, so they are singular, keep their reset values
+       and raise SINGULAR
+   * - stat_ctx_reset_l1
+     - Four tracks with the engine and target adaptation, twice with a reset
+       between. The second run resets the contexts of track 1 in row 12. The
+       lane-mates' decisions (bit, reliability, y, flags) must equal those of
+       the first run, and every store against the model with the reset
+   * - stat_isolation_l1
+     - Track 1 with the engine on, three times, its lane-mates carrying data,
+       noise and nothing, each with the engine on. Its decisions must match
+       exactly, and its store the model
+   * - ber_short_l1
+     - The error-rate run below with 60,000 bits per track
+
+Error rate
+~~~~~~~~~~
+
+The error-rate runs read four tracks of one lane at 65 Mb/s with transition
+jitter and width noise of 0.052 bits rms (half as much again after a
+transition one bit earlier) and 1 code rms of additive noise. Each sector
+has a 1,024-bit training burst and up to 4,095 codewords, and the engine runs
+with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on. The testbench
+counts bit errors instead of failing them. ``dv/model/ber.py`` aligns each
+written sector with the decisions, runs the floating-point engine and
+detector on the same samples y, and checks that the model's rate lies within
+a factor of two of 1e-3 and that the design's is at most 1.3 times the
+model's. The jitter of 0.052 was interpolated between shorter runs at other
+settings, and the model's rate in each run shows whether it still sits at
+1e-3.
+
+``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
+with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
+mode), both tagged ``@slow``, and prints the report with the Euclidean rate
+alongside. ``make test`` runs ber_short_l1, which counts about 41,000 bits
+per track and says that it is short of the target's 500,000.
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
