@@ -325,6 +325,30 @@ module rft_tb_top #(
           .flags   (u_dut.g_lane[lane].u_lane.tdet_flags)
       );
 
+      rft_tb_state_mon #(
+          .NAME ("freq"),
+          .LANE (lane),
+          .TPL  (TRACKS_PER_LANE),
+          .WIDTH(PERIOD_W)
+      ) u_freq_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .state(u_dut.g_lane[lane].u_lane.itr_freq_state)
+      );
+
+      rft_tb_state_mon #(
+          .NAME ("gain"),
+          .LANE (lane),
+          .TPL  (TRACKS_PER_LANE),
+          .WIDTH(32)
+      ) u_gain_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .state(u_dut.g_lane[lane].u_lane.agc_gain_state)
+      );
+
       rft_tb_bmu_mon #(
           .LANE(lane),
           .BM_W(BM_W)
