@@ -66,8 +66,9 @@ class rft_tb_eqdesign;
       // target columns: -1 in rows d + 1 and d + 2, and a ridge on the taps
       for (int a = 0; a < n; a++) for (int b = 0; b <= n; b++) normal[a][b] = 0.0;
       for (int a = 0; a < taps; a++) begin
-        for (int b = 0; b < taps; b++)
-        normal[a][b] = tap_normal[a][b] + ((a == b) ? regularization : 0.0);
+        for (int b = 0; b < taps; b++) begin
+          normal[a][b] = tap_normal[a][b] + ((a == b) ? regularization : 0.0);
+        end
         normal[a][taps] = (d + 1 < rows) ? -mean_g[d+1][a] : 0.0;
         normal[a][taps+1] = (d + 2 < rows) ? -mean_g[d+2][a] : 0.0;
         normal[taps][a] = normal[a][taps];
@@ -84,8 +85,9 @@ class rft_tb_eqdesign;
       trial_target[2] = clamp(round(solution[taps+1]), -128, 127);
       if (cursor >= 0) begin
         int largest = 0;
-        for (int i = 1; i < taps; i++)
-        if (magnitude(real'(trial_coef[i])) > magnitude(real'(trial_coef[largest]))) largest = i;
+        for (int i = 1; i < taps; i++) begin
+          if (magnitude(real'(trial_coef[i])) > magnitude(real'(trial_coef[largest]))) largest = i;
+        end
         if (largest != cursor) continue;
       end
 
