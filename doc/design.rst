@@ -21,7 +21,7 @@ one interpolated sample, and so at most one detector step, per frame.
 
 Every stage from the ADC input to the detector's output retiming is
 slot-locked. A word at stage n in cycle t belongs to track (t − n) mod 4. Each
-word carries a valid bit, its slot and three flags, and the slot field is
+word carries a valid bit, its slot and four flags, and the slot field is
 carried even when valid is low. A bound checker on every unit output asserts
 that the slot advances by one each cycle. Per-track state sits in rings of
 four registers that advance every cycle, so a track's state is read and
@@ -46,43 +46,94 @@ sample. A frame-marker error sets both on the samples of the affected frame.
 Flags of ADC samples that yield no interpolant are ORed into the next
 interpolant of the track, so a flag is never lost at a skip. An adaptive
 update is frozen when any word that it reads carries FREEZE, so each unit ORs
-FREEZE over its own input window. A cycle slip sets SLIP on the interpolant at
-which it was reported, and the flag rides with that sample through the
-detector to framing.
+FREEZE over its own input window: the Farrow taps, the FIR span and the LMS
+regressor, the Mueller-Muller pair, the tentative detector's window and the
+statistics engine's three-sample vector. A cycle slip sets SLIP on the
+interpolant at which it was reported, and the preamble qualifier sets PRE on
+the interpolant at which it declares the preamble's end. Both flags ride with
+their sample through the detector to framing. The detector's back half does
+not store PRE per step. It keeps one pending step number per track and puts
+PRE back on the decision of that step, so the retiming buffer stays one
+64-bit word per four decisions.
 
 Lane data flow
 --------------
 
 .. code-block:: text
 
-   ADC -> FE -> AGC -> ITR -> EQ -> SOVA -> FRM -> SEGBUF -> OUT -> AXI4-Stream
-           \      \
-            +------+--> AFE control bus          LREGS <- register port
+   ADC -> FE -> AGC -> ITR -> EQ -> SOVA -> FRM -> PPP -> SEGBUF -> OUT -> AXI4-Stream
+           |      ^      ^  |     |                |
+           |      |      |  |     +--> TDET --+    +--> STAT --> SOVA parameters, target
+           |      |      |  |                 |
+           |      +------+--+-----------------+  (tentative decisions for the loops)
+           |      |      |
+           |      +-- PQUAL (preamble: zero-phase and zero-gain start, data-aided errors)
+           +------+--> AFE control bus
+   write streams -> WFMT -> writer bus            LREGS <- register port
 
 ================== ================ =============================================
 Unit               Module           Job
 ================== ================ =============================================
-Front end          ``rft_fe``       DC loop, asymmetry correction, saturation,
-                                    thermal-asperity and dropout flags
-Gain               ``rft_agc``      Fine gain, AFE control bus
+Front end          ``rft_fe``       DC loop with offset hysteresis, asymmetry
+                                    correction, saturation, thermal-asperity and
+                                    dropout flags
+Gain               ``rft_agc``      Fine gain, gain loop, VGA steps and range
+                                    search, AFE control bus
+Preamble qualifier ``rft_pqual``    Tone search, zero-phase and zero-gain start,
+                                    data-aided errors, preamble end
 Timing recovery    ``rft_itr``      NCO, cubic Farrow interpolator, skip and
-                                    stuff
-Equalizer          ``rft_eq``       FIR and its coefficient register file
+                                    stuff, Mueller-Muller loop, slip tests
+Tentative detector ``rft_tdet``     4-state decisions and ideal values for the
+                                    timing, gain and LMS loops
+Equalizer          ``rft_eq``       FIR, constrained LMS, coefficient register
+                                    file
 Detector           ``rft_sova``     Branch metrics, ACS ring, survivor memory,
                                     traceback with reliability, retiming
+Statistics engine  ``rft_stat``     Target adaptation, context statistics,
+                                    shared solver, parameter store writes
 Framing            ``rft_frm``      Sync and resync search, codeword framing,
-                                    parity status
+                                    loss of sync, training bits
+Post-processor     ``rft_ppp``      Parity check, signed error-event correlator,
+                                    correction
 Segment buffer     ``rft_segbuf``   Per-track segment rings
+Write formatter    ``rft_wfmt``     Sector format, parity, precompensation,
+                                    writer bus
 Output             ``rft_out``      Row scheduler and the 64-bit stream
 Lane registers     ``rft_lregs``    Per-track registers, counters, interrupts
 Shared control     ``rft_ctrl``     Register port, global registers, ``irq``
 ================== ================ =============================================
 
 ``rft_lane`` holds one of each lane unit, and ``rft_rdc`` holds the lanes,
-``rft_out`` and ``rft_ctrl``. The preamble qualifier, the tentative detector,
-the timing, gain and LMS loops, the statistics engine, the post-processor and
-the write formatter are later work. :doc:`known_issues` lists them, and the
-register map already holds their registers.
+``rft_out`` and ``rft_ctrl``. Every adaptive loop and the statistics engine,
+post-processor and write formatter leave reset disabled by their register
+fields, so software enables them once the track's registers are set.
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+The units of a lane meet through a few shared words. Their exact timing is in
+the chapters of their producers.
+
+====================== ================== ==========================================
+Signals                Producer           Meaning
+====================== ================== ==========================================
+``stat_target``        ``rft_stat``       Per track {T2, T1, T0} in DET_TARGET
+                                          format, read by the detector, tentative
+                                          detector and post-processor
+``tdet_*``             ``rft_tdet``       y, ideal value s, decided bit and flags
+                                          of step k − 8, four cycles after the
+                                          equalizer word of step k
+``pqual_*``            ``rft_pqual``      Search, acquisition and lock levels,
+                                          zero-gain start and data-aided timing
+                                          and gain errors
+``frm_y``,             ``rft_frm``        y of each decision, and the known
+``frm_train*``,                           training bit inside a burst at a found
+``frm_hold``                              position, or a hold at a flywheeled one
+``stat_ps_*``          ``rft_stat``       One context's parameters and both branch
+                                          constants, committed in one cycle
+``ppp_*``              ``rft_ppp``        Framing word after parity correction
+``*_event``            every unit         Event bits of one track for the counters
+====================== ================== ==========================================
 
 Latency
 -------
@@ -101,7 +152,11 @@ Timing recovery    8 cycles                     An interpolant leaves with input
 Equalizer          4 cycles
 Detector           8 cycles to the ACS word,    L = 104 steps of the track's own
                    release at step j + L        timeline, whatever its bit rate
+Tentative detector 4 cycles, step k − 8           Decisions of step k leave with the
+                                                equalizer word of step k + 8
 Framing            3 cycles
+Post-processor     4 cycles, decision k + 68    Enabled: decision k leaves with
+                                                decision k + 68 of its track
 ================== ============================ ==================================
 
 The detector's latency L is counted in the track's own steps, so it is the
@@ -116,14 +171,20 @@ Track isolation
 
 A track's output bits must not depend on what its lane-mates carry. The
 slot-locked units give this by construction. The shared resources that are
-not slot-locked are the traceback engine, register access to internal
-memories and the output scheduler, and each acts on a track at a point fixed
-by that track's own timeline.
+not slot-locked are the traceback engine, the statistics solver and moments
+memory, register access to internal memories and the output scheduler, and
+each acts on a track at a point fixed by that track's own timeline.
 
 * The traceback engine serves jobs in any order, but a job's start step is
   fixed by the track's step count and its best state is captured when that
   step is written. Decision j of a track is released in the frame in which
   the track writes step j + L, whatever the queue held.
+* The statistics solver serves each track in its own slot of every fourth
+  frame, from a pending register that holds the track's newest updated
+  context, so the refresh of a track's parameters falls at the same point of
+  its bit stream whatever its lane-mates do. The moments memory is addressed
+  by track and context, and each track reads and writes it only in its own
+  slot.
 * Register access to a memory waits for a free port cycle and never takes a
   slot from the datapath.
 * The output scheduler changes only when segments are sent, never what they
@@ -132,7 +193,7 @@ by that track's own timeline.
 Memories
 --------
 
-Each lane has three memories, all behind the ``rft_ram_1r1w`` wrapper and
+Each lane has five memories, all behind the ``rft_ram_1r1w`` wrapper and
 described in :doc:`memories`.
 
 ================ ================================= ==================================
@@ -144,6 +205,10 @@ Segment ring     Six segments of five beats per     One write and one read per c
                  track
 Retiming buffer  Two blocks of 32 decisions per     One write and one read per cycle
                  track
+Moments          162 bits of statistics per         One write and one read per cycle
+                 context, 64 contexts
+Codeword delay   The post-processor's held          One write and one read per cycle
+                 decisions of each track
 ================ ================================= ==================================
 
 The survivor memory is built from one-read one-write register files. The
@@ -167,7 +232,7 @@ for the reason given.
   frequency register predicts, because the NCO already applies it. During a
   hold the test counts the hold length times a programmed bound on the
   frequency error, and asks framing for a resync mark once that reaches half
-  a bit. The bound will be a field of ITR_SLIP when the loop is built.
+  a bit. The bound is ITR_SLIP bits 27:16.
 * A resync mark that began before a slip must not cancel it. Framing accepts
   only a mark that lies wholly after the decision that carries SLIP.
 * The skew limit is measured only from tracks whose position comes from a
@@ -179,6 +244,10 @@ for the reason given.
   unit flips. With A = 1 and target (1, 0, −1), a noise-free single error has
   −âv = 4 and energy 8, so correcting it gains 8, where the plan's metric
   gave 0 and preferred a correct bit elsewhere.
+* The flag word has a fourth bit, PRE, so that the preamble's end reaches
+  framing in step with the decisions. A count of interpolants would need the
+  qualifier and framing to agree on a start point across the detector's
+  latency.
 * A VGA code far from the right one clips every preamble peak or hides the
   signal below the dropout threshold, and the flags then freeze the gain
   loop that would correct it. A non-adaptive range search therefore runs
