@@ -260,8 +260,7 @@ comparison reads.
      - ``<cycle> <unit> <track> <code>`` for every event bit that ``rft_fe``,
        ``rft_itr`` or ``rft_frm`` raises (unit ``fe``, ``itr`` or ``frm``)
    * - ``ppp_l<L>.txt``, ``ppp_events_l<L>.txt``
-     - Post-processor words and events, as :doc:`model` gives them, once the
-       unit is built
+     - Post-processor words and events, as :doc:`model` gives them
    * - ``wr_l<L>.txt``
      - ``<cycle> <slot> <tvalid> <tready> <tdata> <tlast>`` for every cycle
        in which a track's write stream has TVALID or TREADY high (write
@@ -575,13 +574,103 @@ Every one of them ends with no wrong bit on a strict track.
      - No track has a found position, and track 3's decisions stop for 4,000
        cycles. The other tracks' rows must all be sent without OVERFLOW.
        Tagged known, see below
+   * - ppp_toggle_l1
+     - GLB_PPP_CFG.ENABLE set and cleared with no track in a sector, read
+       back. Tagged known, see below
    * - ppp_correct_l1
      - Post-processor on, with single errors, tribits of both sign patterns
        and a five-bit event in the list, on noisy tracks at 80 Mb/s: a sector
        with the Euclidean detector, one with branch constants from a wrong
        target, and one with the threshold at 255. Corrected codewords of even
-       parity, counters equal to the segments seen, and the post-processor's
-       words and events against the model. Tagged known, see below
+       parity, counters equal to the segments seen, failing codewords in the
+       first two sectors and corrections in both, each status bit of the
+       second sector raising ``irq`` on its own enable, and the
+       post-processor's words and events against the model. Tagged known,
+       see below
+
+Statistics engine tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/stat_top.txt`` run the statistics engine in a
+one-lane build with the detector in predictor mode. Each track gets a context
+reset and then STAT_CFG (CTX_EN, and TGT_EN where the table says so, TGT_MU =
+10, MIN_COUNT = 8 unless given) before it is enabled, because the parameter
+store resets to zero. At the end every track is held (ADAPT_HOLD), and after
+400 cycles its 16 contexts (DET_CTX), its 32 branch constants (DET_TB) and
+its SINGULAR counter are read over the register port into
+``stat_reads.txt``. The testbench also dumps, into ``stat_l0.txt``, every
+decision word that leaves framing (``frm_dec_valid`` with bit, y, flags,
+training bit and hold), the words that reach the engine's own port, every
+store write of the engine and every SINGULAR event.
+
+The POST step ``dv/model/rftmodel/stat.py`` runs the floating-point engine of
+:doc:`model` on the decision words and compares each read-back context, and
+each store write in its cycle, with the model within the tolerance of
+:doc:`units/stat`. A context that the model never solved since its reset
+must hold its Euclidean-equivalent values exactly. ``--port`` takes the
+words at the engine's port instead, and ``--fixed-moments`` solves the
+chapter's integer moments instead of the real ones, which together tell a
+wiring fault and a precision limit apart from a solver fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - stat_learn_k10_l1, stat_learn_k4_l1
+     - Four tracks at 50 Mb/s, a training burst of 1,024 bits and 48
+       codewords, target adaptation on, K = 10 and K = 4. Every training
+       decision must reach the engine with the burst's bit, every context
+       read back against the model, no bit error
+   * - stat_empty_l1
+     - K = 10, a burst of 240 bits, and the tracks held right after it, so
+       every solved context rests on a handful of updates from an empty
+       start, where the first update has weight 1
+   * - stat_hold_l1
+     - Two tracks with a burst of 2,048 bits and MIN_COUNT = 40. Track 1
+       misses its sync mark and flywheels from the end of its window, so all
+       its training decisions carry ``frm_hold`` and none ``frm_train``, and
+       no context may be solved. Track 0 finds its mark and learns from the
+       same burst
+   * - stat_singular_l1
+     - After a sector, DET_TARGET = (127, 127, 127) and the engine learns on
+       the quiet media. The residual of y_k−1 is clipped to one value in
+       contexts 0, 7, 8 and 15, so they are singular, keep their reset values
+       and raise SINGULAR
+   * - stat_ctx_reset_l1
+     - Four tracks with the engine and target adaptation, twice with a reset
+       between. The second run resets the contexts of track 1 in row 12. The
+       lane-mates' decisions (bit, reliability, y, flags) must equal those of
+       the first run, and every store against the model with the reset
+   * - stat_isolation_l1
+     - Track 1 with the engine on, three times, its lane-mates carrying data,
+       noise and nothing, each with the engine on. Its decisions must match
+       exactly, and its store the model
+   * - ber_short_l1
+     - The error-rate run below with 60,000 bits per track
+
+Error rate
+~~~~~~~~~~
+
+The error-rate runs read four tracks of one lane at 65 Mb/s with transition
+jitter and width noise of 0.052 bits rms (half as much again after a
+transition one bit earlier) and 1 code rms of additive noise. Each sector
+has a 1,024-bit training burst and up to 4,095 codewords, and the engine runs
+with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on. The testbench
+counts bit errors instead of failing them. ``dv/model/ber.py`` aligns each
+written sector with the decisions, runs the floating-point engine and
+detector on the same samples y, and checks that the model's rate lies within
+a factor of two of 1e-3 and that the design's is at most 1.3 times the
+model's. The jitter of 0.052 was interpolated between shorter runs at other
+settings, and the model's rate in each run shows whether it still sits at
+1e-3.
+
+``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
+with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
+mode), both tagged ``@slow``, and prints the report with the Euclidean rate
+alongside. ``make test`` runs ber_short_l1, which counts about 41,000 bits
+per track and says that it is short of the target's 500,000.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -639,10 +728,10 @@ The rows are those of :doc:`design_review`.
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
 (32, 0, −32), and a tribit that wins over a correct bit with a small gain),
-and in the design by ppp_correct_l1 once the post-processor is built, which
-compares every corrected bit and reliability with the model. Rows 2 and 10
-need the statistics engine. Rows 4 and 11 to 14 are covered by the
-error-rate and synthesis targets.
+and in the design by ppp_correct_l1, which compares every corrected bit and
+reliability with the model. Rows 2, 10, 17
+and 19 need the statistics engine, the timing loop or the gain loop. Rows 4
+and 11 to 14 are covered by the error-rate and synthesis targets.
 
 Cover points
 ~~~~~~~~~~~~
@@ -669,9 +758,8 @@ Not covered
   "in the first cycle after the reset" is that one. The output stream is
   not aimed at the first cycle after a track reset, it only keeps flowing
   through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
-* CORRECTED cannot be raised while the post-processor is not built, UNDERRUN
-  raises ``irq`` in write_underrun_l1, and SINGULAR waits for the statistics
-  engine.
+* SINGULAR is not raised by any data-path test. It is left to the
+  statistics engine's tests.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
 
@@ -711,11 +799,7 @@ drift check: the gain loop's total gain wanders by 14% to 20% over about
 5,000 bits at 8 codes of noise, against the 5% of the lock rule, which the
 test takes as its limit because the specification gives none.
 
-In the last run of ``make test`` in the team simulator on this tree 123
-tests passed, the eight tests tagged ``@known`` failed (the five loop tests
-above and the three below), and regs_l1, regs_default, write_underrun_l1,
-write_loopback_l1, write_reset_l1 and seven stat_* tests failed. Those twelve
-fail in the same way on the tree without the loop tests. Every POST
+In the last run of ``make test`` in the team simulator RUNRESULT Every POST
 comparison of a passing test found the streams, events, writer bus and
 segments equal to the model's.
 
@@ -748,14 +832,18 @@ segments equal to the model's.
        asks that such a track never holds the rows. The model comparison
        passes
    * - ppp_correct_l1 (known)
-     - Fails in this build, which has no post-processor. Against the
-       post-processor of its branch the words, events and segments equal the
-       model's, and the mismatched-detector sector gets 4 corrections, but
-       the Euclidean sector gets none. Its errors are maximum-likelihood
-       decisions under the same target, so the event that corrects one
-       scores zero or less, and THRESH, being unsigned, cannot accept that.
-       In a run of the same sector at 9 codes of noise the model's best event
-       scored between −23 and 0 in all 27 failing codewords
+     - Fails. The post-processor's words, events and segments equal the
+       model's, and the mismatched-detector sector gets 5 corrections, but
+       the Euclidean sector gets none of its 22 failing codewords corrected.
+       Its errors are maximum-likelihood decisions under the same target, so
+       the event that corrects one gains nothing but rounding (the model's
+       best events scored −29 to 1), and THRESH, being unsigned, cannot
+       accept that. The unit's checker also fires when the enable changes
+       between the sectors
+   * - ppp_toggle_l1 (known)
+     - Fails. GLB_PPP_CFG.ENABLE set and cleared with no track enabled, which
+       the chapter allows, makes ``a_slot_latency`` and ``a_slot_bypass`` of
+       ``rft_chk_ppp`` fire
 
 ``make test SIM=verilator`` was run on the sixteen one-lane top-level
 tests, which share one build, and all of them passed with their POST

@@ -22,8 +22,8 @@ Port                      Dir  Width      Description
 ``sova_track``            in   2          Slot of the word
 ``sova_bit``              in   1          Hard decision
 ``sova_rel``              in   4          Reliability of the decision
-``sova_y``                in   8          Equalized sample (not used by this unit)
-``sova_flags``            in   3          ERASE, FREEZE, SLIP
+``sova_y``                in   8          Equalized sample
+``sova_flags``            in   4          ERASE, FREEZE, SLIP, PRE
 ``lregs_trk_ctrl``        in   32·TPL     TRK_CTRL per track (ENABLE)
 ``lregs_sync_pattern``    in   32·TPL     SYNC_PATTERN per track
 ``lregs_sync_cfg``        in   32·TPL     SYNC_CFG per track
@@ -32,11 +32,16 @@ Port                      Dir  Width      Description
 ``lregs_sector_cfg``      in   32·TPL     SECTOR_CFG per track
 ``lregs_sector_cfg2``     in   32·TPL     SECTOR_CFG2 per track
 ``lregs_sector_arm``      in   TPL        One-cycle SECTOR_ARM pulse per track
+``frm_dec_valid``         out  1          Word carries a decision of any kind
+``frm_y``                 out  8          Equalized sample of the decision
+``frm_train``             out  1          Training decision at a found position
+``frm_train_bit``         out  1          Known training bit (1 for +1)
+``frm_hold``              out  1          Training decision at a flywheeled position
 ``frm_valid``             out  1          Word carries a codeword bit
 ``frm_track``             out  2          Slot of the word, also when invalid
 ``frm_bit``               out  1          Hard decision
 ``frm_rel``               out  4          Reliability
-``frm_flags``             out  3          Flags of the decision, with carried flags
+``frm_flags``             out  4          Flags of the decision, with carried flags
 ``frm_bitpos``            out  6          Position of the bit in its codeword
 ``frm_row``               out  12         Row of the codeword
 ``frm_seg_flags``         out  3          {UNSYNC, RESYNC, SYNC} of the codeword
@@ -50,8 +55,14 @@ Port                      Dir  Width      Description
 ========================= ==== ========== =============================================
 
 TPL is ``TRACKS_PER_LANE``. Every output is a register, and every output is
-zero while the unit is in reset. The fields of ``frm_bit`` to ``frm_parity``
-are zero when ``frm_valid`` is low.
+zero while the unit is in reset. Every valid decision leaves as a word with
+``frm_dec_valid`` set, whatever the track's mode, so the statistics engine and
+the post-processor see the whole decision stream. ``frm_bit``, ``frm_y`` and
+``frm_flags`` belong to every such word, and ``frm_train``, ``frm_train_bit``
+and ``frm_hold`` are zero outside the training burst. ``frm_rel``,
+``frm_bitpos``, ``frm_row``, ``frm_seg_flags`` and ``frm_parity`` are zero when
+``frm_valid`` is low, and all fields are zero when ``frm_dec_valid`` is
+low.
 
 Timing
 ~~~~~~
@@ -62,7 +73,9 @@ framing output is slot-locked like the detector's. The first stage shifts the
 decision into the track's 32-bit history and forms the masked difference to
 the pattern, the second counts the differing bits and prepares the position
 tests, and the third decides and updates the track's state. A track's next
-decision arrives one frame later, after its state has been written back.
+decision arrives one frame later, after its state has been written back. The
+third stage's next-state logic is the module ``rft_frm_track``, and the
+constants that both share sit in ``rft_frm.vh``.
 
 Sector format
 -------------
@@ -149,15 +162,23 @@ SYNC_CFG.TOL. A match counts only when the mark lies wholly after arming and
 after the last slip (see below). The first counting match finds the sync mark.
 The track raises SYNC_FOUND, sets found and leaves SEARCH.
 
-SYNC_CFG.WINDOW limits the search to the first WINDOW decisions after arming,
-and 0 means no limit. When decision n = WINDOW does not match, the track
-raises SYNC_MISS and leaves SEARCH with found low. It then flywheels from the
-end of the window, which means that it takes decision WINDOW as the last bit
-of the sync mark. A track that is armed a known number of bits before its sync
-mark therefore lands on the right position when WINDOW is set to the number of
-decisions from arming to the mark's last bit. Marking the preamble's end is
-later work for a preamble qualifier, and the end of the window stands in for
-it now.
+The preamble qualifier marks the end of the preamble by setting FLAG_PRE on
+one decision of the sector. A decision with FLAG_PRE in SEARCH restarts the
+search: it becomes n = 0, so the window and the flywheel below count from the
+preamble end, and a mark must lie wholly after it, as after a slip. Without a
+FLAG_PRE (qualifier disabled) the count runs from arming as before. A match
+that completes before the preamble end still counts, so the qualifier only
+moves the window when the mark was not found earlier.
+
+SYNC_CFG.WINDOW limits the search to the first WINDOW decisions counted as
+above, and 0 means no limit. When decision n = WINDOW does not match, the
+track raises SYNC_MISS and leaves SEARCH with found low. It then flywheels
+from the end of the window, which means that it takes decision WINDOW as the
+last bit of the sync mark. With FLAG_PRE, WINDOW = LEN_S places the flywheel
+exactly where a sync mark that follows the preamble directly would end.
+Without it, a track that is armed a known number of bits before its sync mark
+lands on the right position when WINDOW is set to the number of decisions from
+arming to the mark's last bit.
 
 Either way, the next decision is bit 0 of the training burst, or bit 0 of row
 0 when TRAIN_LEN is 0. When NUM_CW is 0 the track goes from the end of the
@@ -225,6 +246,18 @@ equal to N = SECTOR_CFG2.N also raises LOSS_OF_SYNC, sets the loss-of-sync
 flag and clears found. N = 0 never declares a loss of sync. Later misses
 raise RESYNC_MISS only.
 
+While the loss-of-sync flag is set the track keeps flywheeling and searches a
+wider window. The search of the next mark opens right after the late half of
+the window of the previous mark (e + 32) and covers every decision of the
+rows of the group in front of the next mark, then the mark field and the late
+half as usual. A match in the rows in front of the mark realigns the track to
+the row after that mark, so the rows between the match and the mark are
+abandoned. When no mark follows the group (the last rows of a sector), those
+rows are not searched. The flag and the wider window stay until a resync mark
+is found, and each declared loss of sync raises LOSS_OF_SYNC once. With M = 1
+the window grows by LEN_R positions, and with M = 4 it covers almost three
+whole rows more.
+
 Cycle slips
 ~~~~~~~~~~~
 
@@ -273,11 +306,23 @@ A DATA decision that does not complete a mark leaves the unit as a valid word.
    have even parity and PAR_FAIL otherwise, and PAR_NONE when UNSYNC is set.
    A PAR_FAIL raises PARITY_FAIL. On other words the field is PAR_NONE.
 
-The post-processor is later work. It will sit between this unit and the
-segment buffer and take and give the same word stream. It can delay the
-stream by whole frames, change bits and reliabilities inside a codeword and
-set PAR_CORRECTED, as long as it keeps the slot and the word order of each
-track. The TAIL length then has to cover its delay as well.
+The post-processor (:doc:`ppp`) sits between this unit and the segment buffer.
+While it is enabled it holds every codeword for 68 decisions and raises
+PARITY_FAIL itself, and the lane masks this unit's PARITY_FAIL. Its
+``ppp_active`` keeps a track in the rows while codeword bits are held, so the
+TAIL length below need not cover that delay.
+
+Training burst
+~~~~~~~~~~~~~~
+
+Every decision in TRAIN leaves with ``frm_train_bit`` set to the known
+training bit, the output of the LFSR x^7 + x^6 + 1 started from all ones at
+the burst's first decision (out = lfsr[6], then lfsr = {lfsr[5:0], lfsr[6] ^
+lfsr[5]}), which the writer emits too. ``frm_train`` is set when the track's
+position comes from a found sync mark, and ``frm_hold`` when it is
+flywheeled, including every decision after a slip inside the burst. The
+statistics engine learns from the first and holds its adaptation on the
+second, because one bit of offset would teach every context the wrong bits.
 
 Per-track outputs
 -----------------

@@ -1,7 +1,7 @@
 // Back half of the detector. Every ACS step goes into the survivor memory, and
 // every 32 steps a track raises a traceback job for the lane's one engine. The
 // engine's decisions wait in the retiming buffer, and decision j of a track
-// leaves in its slot when the track writes step j + RELEASE_LAG, so nothing
+// leaves in its slot when the track writes step j + SOVA_RELEASE_LAG, so nothing
 // but the track's own step count decides when a decision leaves.
 module rft_sova_back #(
     parameter integer TRACKS_PER_LANE = 4
@@ -32,38 +32,38 @@ module rft_sova_back #(
   localparam integer TRACK_W = $clog2(TPL);
 
   // step numbering
-  localparam integer COUNT_W = STEP_W + 1;
-  localparam integer GROUP_W = STEP_W - GROUP_LOG;
+  localparam integer COUNT_W = SOVA_STEP_W + 1;
+  localparam integer GROUP_W = SOVA_STEP_W - SOVA_GROUP_LOG;
   localparam integer BLOCK_LOG = 5;
   localparam integer RTM_INDEX_W = BLOCK_LOG + 1;
 
   // A job covers merge depth 32, window 16 and block 32, so it starts 79
   // steps after its oldest decision.
   localparam integer JOB_SPAN = 79;
-  localparam [STEP_W-1:0] RELEASE_STEP = RELEASE_LAG[STEP_W-1:0];
+  localparam [SOVA_STEP_W-1:0] RELEASE_STEP = SOVA_RELEASE_LAG[SOVA_STEP_W-1:0];
   localparam [COUNT_W-1:0] JOB_FIRST = JOB_SPAN[COUNT_W-1:0];
   localparam [BLOCK_LOG-1:0] JOB_PHASE = JOB_SPAN[BLOCK_LOG-1:0];
-  localparam [COUNT_W-1:0] RELEASE_FIRST = RELEASE_LAG[COUNT_W-1:0];
-  localparam [RTM_INDEX_W-1:0] RELEASE_OFFSET = RELEASE_LAG[RTM_INDEX_W-1:0];
+  localparam [COUNT_W-1:0] RELEASE_FIRST = SOVA_RELEASE_LAG[COUNT_W-1:0];
+  localparam [RTM_INDEX_W-1:0] RELEASE_OFFSET = SOVA_RELEASE_LAG[RTM_INDEX_W-1:0];
 
   // memory geometry
   localparam integer SURV_ROW_W = TRACK_W + GROUP_W;
-  localparam integer RTM_ROW_W = TRACK_W + RTM_INDEX_W - GROUP_LOG;
-  localparam integer GROUP_DELTA_W = (1 << GROUP_LOG) * NUM_STATES * DELTA_W;
-  localparam integer STEP_INFO_W = NUM_STATES + Y_W + SOVA_FLAG_W;
-  localparam integer GROUP_INFO_W = (1 << GROUP_LOG) * STEP_INFO_W;
+  localparam integer RTM_ROW_W = TRACK_W + RTM_INDEX_W - SOVA_GROUP_LOG;
+  localparam integer GROUP_DELTA_W = (1 << SOVA_GROUP_LOG) * SOVA_STATES * SOVA_DELTA_W;
+  localparam integer STEP_INFO_W = SOVA_STATES + Y_W + SOVA_FLAG_W;
+  localparam integer GROUP_INFO_W = (1 << SOVA_GROUP_LOG) * STEP_INFO_W;
   localparam integer DECISION_W = 1 + REL_W + Y_W + SOVA_FLAG_W;
-  localparam integer GROUP_DECISION_W = (1 << GROUP_LOG) * DECISION_W;
+  localparam integer GROUP_DECISION_W = (1 << SOVA_GROUP_LOG) * DECISION_W;
 
   input wire clk;
   input wire rst_n;
   input wire acs_valid;
   input wire [SLOT_W-1:0] acs_track;
-  input wire [NUM_STATES-1:0] acs_dec;
-  input wire [NUM_STATES*DELTA_W-1:0] acs_delta;
+  input wire [SOVA_STATES-1:0] acs_dec;
+  input wire [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta;
   input wire [Y_W-1:0] acs_y;
   input wire [FLAG_W-1:0] acs_flags;
-  input wire [STATE_W-1:0] acs_best;
+  input wire [SOVA_STATE_W-1:0] acs_best;
   input wire acs_restart;
   output wire sova_valid;
   output wire [SLOT_W-1:0] sova_track;
@@ -89,7 +89,7 @@ module rft_sova_back #(
   reg [COUNT_W-1:0] sova_count_ring_q[0:FRAME_LEN-1];
   wire [COUNT_W-1:0] sova_count_s0 = sova_restart_s0 ? {COUNT_W{1'b0}} : sova_count_ring_q[0];
   wire sova_wrapped_s0 = sova_count_s0[COUNT_W-1];
-  wire [STEP_W-1:0] sova_step_s0 = sova_count_s0[STEP_W-1:0];
+  wire [SOVA_STEP_W-1:0] sova_step_s0 = sova_count_s0[SOVA_STEP_W-1:0];
   wire [COUNT_W-1:0] sova_count_next = {sova_wrapped_s0 | (&sova_step_s0), sova_step_s0 + 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -108,34 +108,34 @@ module rft_sova_back #(
   // job raise and release request
   wire tbk_raise = sova_step_valid_s0 && (sova_count_s0 >= JOB_FIRST) &&
       (sova_step_s0[BLOCK_LOG-1:0] == JOB_PHASE);
-  wire [GROUP_W-1:0] tbk_raise_group = sova_step_s0[STEP_W-1:GROUP_LOG];
+  wire [GROUP_W-1:0] tbk_raise_group = sova_step_s0[SOVA_STEP_W-1:SOVA_GROUP_LOG];
   wire rtm_release = sova_step_valid_s0 && (sova_count_s0 >= RELEASE_FIRST);
   wire [RTM_INDEX_W-1:0] rtm_release_index = sova_step_s0[RTM_INDEX_W-1:0] - RELEASE_OFFSET;
 
   // Preamble end. The step that carries FLAG_PRE is kept per track until its
-  // decision is released, RELEASE_LAG steps later, which is less than the
+  // decision is released, SOVA_RELEASE_LAG steps later, which is less than the
   // 128 steps of the count, so the compare is never ambiguous.
-  reg [STEP_W:0] sova_pre_ring_q[0:FRAME_LEN-1];
-  wire [STEP_W:0] sova_pre_s0 = sova_restart_s0 ? {(STEP_W + 1) {1'b0}} : sova_pre_ring_q[0];
-  wire sova_pre_pend_s0 = sova_pre_s0[STEP_W];
-  wire [STEP_W-1:0] sova_pre_step_s0 = sova_pre_s0[STEP_W-1:0];
-  wire [STEP_W-1:0] sova_release_step_s0 = sova_step_s0 - RELEASE_STEP;
+  reg [SOVA_STEP_W:0] sova_pre_ring_q[0:FRAME_LEN-1];
+  wire [SOVA_STEP_W:0] sova_pre_s0 = sova_restart_s0 ? {(SOVA_STEP_W + 1) {1'b0}} : sova_pre_ring_q[0];
+  wire sova_pre_pend_s0 = sova_pre_s0[SOVA_STEP_W];
+  wire [SOVA_STEP_W-1:0] sova_pre_step_s0 = sova_pre_s0[SOVA_STEP_W-1:0];
+  wire [SOVA_STEP_W-1:0] sova_release_step_s0 = sova_step_s0 - RELEASE_STEP;
   wire sova_pre_hit_s0 = sova_pre_pend_s0 && sova_pre_step_s0 == sova_release_step_s0;
-  reg [STEP_W:0] sova_pre_next_s0;
+  reg [SOVA_STEP_W:0] sova_pre_next_s0;
 
   always @(*) begin
     sova_pre_next_s0 = sova_pre_s0;
     if (sova_step_valid_s0 && acs_flags[FLAG_PRE]) begin
       sova_pre_next_s0 = {1'b1, sova_step_s0};
     end else if (rtm_release && sova_pre_hit_s0) begin
-      sova_pre_next_s0 = {(STEP_W + 1) {1'b0}};
+      sova_pre_next_s0 = {(SOVA_STEP_W + 1) {1'b0}};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (slot = 0; slot < FRAME_LEN; slot = slot + 1) begin
-        sova_pre_ring_q[slot] <= {(STEP_W + 1) {1'b0}};
+        sova_pre_ring_q[slot] <= {(SOVA_STEP_W + 1) {1'b0}};
       end
     end else begin
       for (slot = 0; slot < FRAME_LEN - 1; slot = slot + 1) begin
