@@ -799,7 +799,9 @@ drift check: the gain loop's total gain wanders by 14% to 20% over about
 5,000 bits at 8 codes of noise, against the 5% of the lock rule, which the
 test takes as its limit because the specification gives none.
 
-In the last run of ``make test`` in the team simulator RUNRESULT Every POST
+In the last run of ``make test`` in the team simulator 129 tests passed, and
+the 16 tests tagged ``@known`` failed as known (the five loop tests above
+and those listed below). Every POST
 comparison of a passing test found the streams, events, writer bus and
 segments equal to the model's.
 
