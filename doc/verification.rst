@@ -627,8 +627,10 @@ wiring fault and a precision limit apart from a solver fault.
    * - stat_singular_l1
      - After a sector, DET_TARGET = (127, 127, 127) and the engine learns on
        the quiet media. The residual of y_k−1 is clipped to one value in
-       contexts 0, 7, 8 and 15, so they are singular, keep their reset values
-       and raise SINGULAR
+       contexts 0, 7, 8 and 15, so those that the decisions reach (mostly
+       context 0 here) are singular, keep their reset values and raise
+       SINGULAR. The words of the dropout that the quiet media raises do not
+       adapt
    * - stat_ctx_reset_l1
      - Four tracks with the engine and target adaptation, twice with a reset
        between. The second run resets the contexts of track 1 in row 12. The

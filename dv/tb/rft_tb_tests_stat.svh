@@ -348,8 +348,8 @@ task automatic test_stat_hold();
 endtask
 
 // A target far above the signal: the residual of y_k-1 is clipped to one
-// value in every context whose three older bits are equal, so those
-// contexts are singular and must keep their reset values. The tracks read a
+// value in every context whose three older bits are equal, so those of them
+// that the decisions reach are singular and must keep their reset values. The tracks read a
 // sector first and the engine then learns from the decisions that follow on
 // the quiet media.
 task automatic test_stat_singular();
