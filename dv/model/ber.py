@@ -49,6 +49,10 @@ def sector_runs(decided, written, settle):
     start = 0
     for sector in sorted(written):
         bits = np.array(written[sector], dtype=int)
+        if len(decided) - start < ALIGN_BITS and runs:
+            # a run cut short: the later sectors were never read
+            print(f"sector {sector} and later not reached, {len(runs)} sectors measured")
+            break
         offset, agreement = align(decided, bits[:ALIGN_BITS], start)
         if offset is None or agreement < 0.9:
             raise ValueError(f"sector {sector} not found in the decisions "
