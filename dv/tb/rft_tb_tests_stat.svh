@@ -14,8 +14,8 @@ real stat_jitter;
 localparam int StatMinCount = 8;
 localparam int StatTargetMu = 10;
 
-// Engine input words, SINGULAR events and store writes of lane 0, where
-// every engine test runs. Started by run_stat_test.
+// Decision words out of framing, the words at the engine's port, store
+// writes and SINGULAR events of lane 0, where every engine test runs
 task automatic stat_monitor();
   forever begin
     @(posedge clk);
@@ -349,9 +349,9 @@ endtask
 
 // A target far above the signal: the residual of y_k-1 is clipped to one
 // value in every context whose three older bits are equal, so those of them
-// that the decisions reach are singular and must keep their reset values. The tracks read a
-// sector first and the engine then learns from the decisions that follow on
-// the quiet media.
+// that the decisions reach are singular and must keep their reset values.
+// The tracks read a sector first, and the engine then learns from the
+// decisions that follow on the quiet media.
 task automatic test_stat_singular();
   clear_plan();
   stat_clear_counts();
@@ -475,7 +475,7 @@ endtask
 
 // Error-rate run: every track of the lane reads sectors of one training
 // burst and +ber_cw codewords, with transition jitter and width noise of
-// +ber_jitter bits rms, hold_at +ber_bits bits per track are written. The
+// +ber_jitter bits rms, until +ber_bits bits per track are written. The
 // detector uses the engine's contexts, or the Euclidean metric with
 // +ber_euclid=1. Bit errors are counted, and ber.py compares the rates.
 task automatic test_stat_ber();
