@@ -147,6 +147,29 @@ def check_reads(testdir, streams_by_lane, tracks_per_lane, fir_taps):
                                 f"at cycle {cycle}: {data:03x}, model {expected:03x}")
     if not count:
         problems.append("reads.txt: no read was checked")
+
+    # the accesses must meet LMS error words of their own track
+    met = {"read": 0, "write": 0}
+    writes = []
+    for lane, streams in streams_by_lane.items():
+        for slot in range(tracks_per_lane):
+            for cycle, tap, _ in streams.loops.equalizer.coef_writes(slot):
+                writes.append((cycle, lane, slot))
+    with open(path, encoding="ascii") as handle:
+        reads = [(int(line.split()[0]), int(line.split()[1], 16)) for line in handle]
+    accesses = [("write", cycle, lane, slot) for cycle, lane, slot in writes] + \
+        [("read", cycle, (addr >> regmap.BLOCK_LSB) & 0xF, (addr >> regmap.TRACK_LSB) & 0x3)
+         for cycle, addr in reads]
+    for kind, cycle, lane, slot in accesses:
+        equalizer = streams_by_lane[lane].loops.equalizer
+        serving = cycle + 1 + (equalizer.slot_residue[slot] - cycle - 1) % 4
+        if any(word.valid and word.slot == slot and word.cycle == serving
+               for word in equalizer.tentative_words):
+            met[kind] += 1
+    print(f"reads: {met['read']} reads and {met['write']} writes met an LMS error word of "
+          f"their track in the serving slot")
+    if not met["read"] or not met["write"]:
+        problems.append("no coefficient read or write met an LMS error word of its track")
     return count, problems
 
 
@@ -232,6 +255,29 @@ def summary(out, tests):
     return 0 if worst <= LOCK_TARGET else 1
 
 
+def gain_loop_drift(streams, slot, run_frame, preamble, starts):
+    """Largest change of the gain loop's total gain (fine gain and VGA code)
+    over the data of a sector, against its value at the first data bit."""
+    timeline = streams.loops.gain_state[slot]
+    del run_frame
+    first = starts[preamble + 64] * 4
+    last = starts[-1] * 4
+
+    def total(value):
+        fine, vga = value
+        return fine * 2.0 ** ((vga - 128) / 16.0)
+
+    # sampled once per window, away from the few frames in which a VGA step
+    # waits for its fine gain correction
+    reference = total(timeline.at(first))
+    step = DRIFT_WINDOW * 4 * (starts[-1] - starts[0]) / len(starts)
+    values = [total(timeline.at(int(first + step * (index + 0.5))))
+              for index in range(int((last - first) / step))]
+    if not reference or not values:
+        return 0.0
+    return max(abs(value / reference - 1.0) for value in values)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", help="test folder with the dumps")
@@ -281,6 +327,11 @@ def main():
                             for cycle, value in zip(timeline.cycles, timeline.values)
                             if cycle <= last]
                 have = [(cycle, value) for cycle, this_slot, value in seen if this_slot == slot]
+                # The gain unit's slots run from the first cycle after reset,
+                # before the model's first front-end word, so the move from
+                # zero to the register values is compared by value only.
+                if name == "gain" and expected and have and expected[0][1] == have[0][1]:
+                    expected, have = expected[1:], have[1:]
                 compared += len(expected)
                 if expected != have:
                     first = next((index for index, pair in enumerate(zip(expected, have))
@@ -369,11 +420,16 @@ def main():
                 continue
             phase_drift = max(abs(value - phases[0]) for value in phases)
             gain_drift = max(abs(value / amplitude[0] - 1.0) for value in amplitude)
+            loop_drift = gain_loop_drift(streams_by_lane[lane], slot, run_frame, preamble,
+                                         starts)
             print(f"track {gtrack}: over {len(phases)} windows the timing moved by "
-                  f"{phase_drift:.3f} bit and the amplitude by {gain_drift * 100:.1f}%")
-            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT:
-                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit and "
-                                f"{gain_drift * 100:.1f}% in amplitude")
+                  f"{phase_drift:.3f} bit, the amplitude at the equalizer output by "
+                  f"{gain_drift * 100:.1f}% and the gain of the gain loop by "
+                  f"{loop_drift * 100:.1f}%")
+            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT or loop_drift > GAIN_LIMIT:
+                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit, "
+                                f"{gain_drift * 100:.1f}% in amplitude and "
+                                f"{loop_drift * 100:.1f}% in the loop gain")
         elif words[0] not in ("lock", "acquire"):
             problems.append(f"loop_checks.txt: unknown check {' '.join(words)}")
     if rates:

@@ -19,7 +19,10 @@ class rft_tb_eqdesign;
   // equations and the residual are averaged over the phases, so the design
   // is the least-squares one for the interpolated samples, as an LMS loop
   // would find it, and not the one for exact samples.
-  function void solve_for(real pulses[][], int taps, int main_amplitude, real regularization);
+  // With cursor at 0 or above, only designs whose largest tap is the cursor
+  // tap are taken, as the LMS loop needs when it holds that tap fixed.
+  function void solve_for(real pulses[][], int taps, int main_amplitude, real regularization,
+                          int cursor = -1);
     int  rows = 2 * Span + taps;
     int  phases = pulses.size();
     real best = 1.0e30;
@@ -63,8 +66,9 @@ class rft_tb_eqdesign;
       // target columns: -1 in rows d + 1 and d + 2, and a ridge on the taps
       for (int a = 0; a < n; a++) for (int b = 0; b <= n; b++) normal[a][b] = 0.0;
       for (int a = 0; a < taps; a++) begin
-        for (int b = 0; b < taps; b++)
-        normal[a][b] = tap_normal[a][b] + ((a == b) ? regularization : 0.0);
+        for (int b = 0; b < taps; b++) begin
+          normal[a][b] = tap_normal[a][b] + ((a == b) ? regularization : 0.0);
+        end
         normal[a][taps] = (d + 1 < rows) ? -mean_g[d+1][a] : 0.0;
         normal[a][taps+1] = (d + 2 < rows) ? -mean_g[d+2][a] : 0.0;
         normal[taps][a] = normal[a][taps];
@@ -79,6 +83,13 @@ class rft_tb_eqdesign;
       trial_target[0] = main_amplitude;
       trial_target[1] = clamp(round(solution[taps]), -128, 127);
       trial_target[2] = clamp(round(solution[taps+1]), -128, 127);
+      if (cursor >= 0) begin
+        int largest = 0;
+        for (int i = 1; i < taps; i++) begin
+          if (magnitude(real'(trial_coef[i])) > magnitude(real'(trial_coef[largest]))) largest = i;
+        end
+        if (largest != cursor) continue;
+      end
 
       // mean residual of the quantized design
       err = 0.0;

@@ -27,9 +27,9 @@ module rft_sova_retime #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam integer GROUP_STEPS = 1 << GROUP_LOG;
+  localparam integer GROUP_STEPS = 1 << SOVA_GROUP_LOG;
   localparam integer RTM_INDEX_W = 6;
-  localparam integer RTM_GROUP_W = RTM_INDEX_W - GROUP_LOG;
+  localparam integer RTM_GROUP_W = RTM_INDEX_W - SOVA_GROUP_LOG;
   localparam integer RTM_DEPTH = TPL * (1 << RTM_GROUP_W);
   localparam integer RTM_ROW_W = TRACK_W + RTM_GROUP_W;
   localparam integer DECISION_W = 1 + REL_W + Y_W + SOVA_FLAG_W;
@@ -59,7 +59,7 @@ module rft_sova_retime #(
 
   // read request, stage s0
   wire [RTM_ROW_W-1:0] rtm_rd_row_s0 = {
-    rtm_slot[TRACK_W-1:0], rtm_release_index[RTM_INDEX_W-1:GROUP_LOG]
+    rtm_slot[TRACK_W-1:0], rtm_release_index[RTM_INDEX_W-1:SOVA_GROUP_LOG]
   };
 
   // The buffer is exactly 4,096 bits at four tracks, where the wrapper would
@@ -81,21 +81,21 @@ module rft_sova_retime #(
   );
 
   // stage s1, the row at the buffer output
-  reg                 rtm_valid_s1;
-  reg [   SLOT_W-1:0] rtm_track_s1;
-  reg [GROUP_LOG-1:0] rtm_lane_s1;
-  reg                 rtm_pre_s1;
+  reg                      rtm_valid_s1;
+  reg [        SLOT_W-1:0] rtm_track_s1;
+  reg [SOVA_GROUP_LOG-1:0] rtm_lane_s1;
+  reg                      rtm_pre_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtm_valid_s1 <= 1'b0;
       rtm_track_s1 <= {SLOT_W{1'b0}};
-      rtm_lane_s1  <= {GROUP_LOG{1'b0}};
+      rtm_lane_s1  <= {SOVA_GROUP_LOG{1'b0}};
       rtm_pre_s1   <= 1'b0;
     end else begin
       rtm_valid_s1 <= rtm_release;
       rtm_track_s1 <= rtm_slot;
-      rtm_lane_s1  <= rtm_release_index[GROUP_LOG-1:0];
+      rtm_lane_s1  <= rtm_release_index[SOVA_GROUP_LOG-1:0];
       rtm_pre_s1   <= rtm_release && rtm_release_pre;
     end
   end

@@ -10,40 +10,30 @@ module rft_out #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // GLB_OUT_CFG, only the skew limit is read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [31:0] ctrl_out_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // segment interface of every lane
-    output reg  [                   NUM_LANES-1:0] seg_rd_req,
-    output reg  [                 NUM_LANES*2-1:0] seg_rd_track,
-    output reg  [                 NUM_LANES*3-1:0] seg_rd_beat,
-    input  wire [                NUM_LANES*64-1:0] seg_rd_data,
-    output reg  [                   NUM_LANES-1:0] seg_pop,
-    output reg  [                 NUM_LANES*2-1:0] seg_pop_track,
-    input  wire [ NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
-    input  wire [NUM_LANES*TRACKS_PER_LANE*12-1:0] seg_head_row,
-    input  wire [ NUM_LANES*TRACKS_PER_LANE*9-1:0] seg_head_meta,
-    input  wire [NUM_LANES*TRACKS_PER_LANE*18-1:0] frm_pos,
-    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
-    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
-    input  wire [   NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
-
-    // events for the lane counters and the global overflow counter
-    output reg [NUM_LANES*16-1:0] out_event,
-    output reg [ NUM_LANES*2-1:0] out_event_track,
-    output reg                    out_overflow,
-
-    // soft-bit stream
-    output wire [63:0] m_axis_tdata,
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire        m_axis_tlast,
-    output wire [31:0] m_axis_tuser
+    clk,
+    rst_n,
+    ctrl_out_cfg,
+    seg_rd_req,
+    seg_rd_track,
+    seg_rd_beat,
+    seg_rd_data,
+    seg_pop,
+    seg_pop_track,
+    seg_count,
+    seg_head_row,
+    seg_head_meta,
+    frm_pos,
+    frm_pos_found,
+    frm_active,
+    lregs_enable,
+    out_event,
+    out_event_track,
+    out_overflow,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast,
+    m_axis_tuser
 );
 
   // The shared include holds every constant of the block.
@@ -82,6 +72,44 @@ module rft_out #(
   localparam integer META_SYNC = 6;
   localparam integer META_RESYNC = 7;
   localparam integer META_UNSYNC = 8;
+
+  localparam integer REG_W = 32;
+  localparam integer SEG_COUNT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // GLB_OUT_CFG, only the skew limit is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REG_W-1:0] ctrl_out_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // segment interface of every lane
+  output reg [NL-1:0] seg_rd_req;
+  output reg [NL*SLOT_W-1:0] seg_rd_track;
+  output reg [NL*BEAT_W-1:0] seg_rd_beat;
+  input wire [NL*AXIS_W-1:0] seg_rd_data;
+  output reg [NL-1:0] seg_pop;
+  output reg [NL*SLOT_W-1:0] seg_pop_track;
+  input wire [NT*SEG_COUNT_W-1:0] seg_count;
+  input wire [NT*ROW_W-1:0] seg_head_row;
+  input wire [NT*META_W-1:0] seg_head_meta;
+  input wire [NT*POS_W-1:0] frm_pos;
+  input wire [NT-1:0] frm_pos_found;
+  input wire [NT-1:0] frm_active;
+  input wire [NT-1:0] lregs_enable;
+
+  // events for the lane counters and the global overflow counter
+  output reg [NL*EVT_W-1:0] out_event;
+  output reg [NL*SLOT_W-1:0] out_event_track;
+  output reg out_overflow;
+
+  // soft-bit stream
+  output wire [AXIS_W-1:0] m_axis_tdata;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire m_axis_tlast;
+  output wire [TUSER_W-1:0] m_axis_tuser;
 
   integer t;
   integer lane;
@@ -135,54 +163,65 @@ module rft_out #(
   endfunction
 
   // scheduler state
-  reg  [  MODE_W-1:0] out_mode;
-  reg  [   ROW_W-1:0] out_row;
-  reg  [   ROW_W-1:0] out_next_row;
-  reg  [         1:0] out_settle;
-  reg  [      NT-1:0] out_member;
-  reg  [  NT_PAD-1:0] out_send_mask;
-  reg  [  NT_PAD-1:0] out_remain;
-  reg  [      NT-1:0] out_hold;
-  reg                 out_row_ovf;
-  reg                 out_ovf_pend;
-  reg                 out_abort_req;
-  reg                 out_disc_valid;
-  reg  [   ROW_W-1:0] out_disc_lo;
-  reg  [   ROW_W-1:0] out_disc_hi;
+  reg [MODE_W-1:0] out_mode;
+  reg [ROW_W-1:0] out_row;
+  reg [ROW_W-1:0] out_next_row;
+  reg [1:0] out_settle;
+  reg [NT-1:0] out_member;
+  reg [NT_PAD-1:0] out_send_mask;
+  reg [NT_PAD-1:0] out_remain;
+  reg [NT-1:0] out_hold;
+  reg out_row_ovf;
+  reg out_ovf_pend;
+  reg out_abort_req;
+  reg out_disc_valid;
+  reg [ROW_W-1:0] out_disc_lo;
+  reg [ROW_W-1:0] out_disc_hi;
 
   // issue state
-  reg  [   IDX_W-1:0] out_next_idx;
-  reg                 out_next_any;
-  reg  [   IDX_W-1:0] out_cur_idx;
-  reg  [  BEAT_W-1:0] out_cur_beat;
-  reg                 out_cur_busy;
-  reg                 out_cur_fill;
-  reg  [  META_W-1:0] out_cur_meta;
-  reg  [CREDIT_W-1:0] out_credits;
-  wire                out_credit_back;
+  reg [IDX_W-1:0] out_next_idx;
+  reg out_next_any;
+  reg [IDX_W-1:0] out_cur_idx;
+  reg [BEAT_W-1:0] out_cur_beat;
+  reg out_cur_busy;
+  reg out_cur_fill;
+  reg [META_W-1:0] out_cur_meta;
+  reg [CREDIT_W-1:0] out_credits;
+  wire out_credit_back;
 
   // read pipeline, p1 leaves with the read request and p3 meets the data
-  reg                 out_valid_p1;
-  reg                 out_valid_p2;
-  reg                 out_valid_p3;
-  reg  [  LANE_W-1:0] out_lane_p1;
-  reg  [  LANE_W-1:0] out_lane_p2;
-  reg  [  LANE_W-1:0] out_lane_p3;
-  reg                 out_fill_p1;
-  reg                 out_fill_p2;
-  reg                 out_fill_p3;
-  reg  [ TUSER_W-1:0] out_user_p1;
-  reg  [ TUSER_W-1:0] out_user_p2;
-  reg  [ TUSER_W-1:0] out_user_p3;
+  reg out_valid_p1;
+  reg out_valid_p2;
+  reg out_valid_p3;
+  reg [LANE_W-1:0] out_lane_p1;
+  reg [LANE_W-1:0] out_lane_p2;
+  reg [LANE_W-1:0] out_lane_p3;
+  reg out_fill_p1;
+  reg out_fill_p2;
+  reg out_fill_p3;
+  reg [TUSER_W-1:0] out_user_p1;
+  reg [TUSER_W-1:0] out_user_p2;
+  reg [TUSER_W-1:0] out_user_p3;
+
+  // Row base of each track. A track that joins while the rows already started
+  // lie more than the skew limit beyond its row 0 would only lag, so it is
+  // taken to start a new sector and its rows count from the next row.
+  // Otherwise it is a skewed track of the same sector and counts from 0.
+  reg [NT*ROW_W-1:0] out_base;
+  wire [ROW_W+CW_BIT_W-1:0] out_started_bits = {out_next_row, {CW_BIT_W{1'b0}}};
+  wire [ROW_W+CW_BIT_W-1:0] out_join_bits = {
+    {(ROW_W + CW_BIT_W - SKEW_LIMIT_W) {1'b0}}, ctrl_out_cfg[SKEW_LIMIT_W-1:0]
+  };
+  wire out_new_sector = out_started_bits > out_join_bits;
 
   // registered track status
-  wire [      NT-1:0] out_st_enable;
-  wire [      NT-1:0] out_st_active;
-  wire [      NT-1:0] out_st_has;
-  wire [      NT-1:0] out_st_full;
-  wire [      NT-1:0] out_st_equal;
-  wire [      NT-1:0] out_st_below;
-  wire [      NT-1:0] out_st_lag;
+  wire [NT-1:0] out_st_enable;
+  wire [NT-1:0] out_st_active;
+  wire [NT-1:0] out_st_has;
+  wire [NT-1:0] out_st_full;
+  wire [NT-1:0] out_st_equal;
+  wire [NT-1:0] out_st_below;
+  wire [NT-1:0] out_st_lag;
 
   rft_out_status #(
       .NUM_LANES(NUM_LANES),
@@ -192,6 +231,7 @@ module rft_out #(
       .rst_n(rst_n),
       .out_next_row(out_next_row),
       .out_skew_limit(ctrl_out_cfg[SKEW_LIMIT_W-1:0]),
+      .out_base(out_base),
       .seg_count(seg_count),
       .seg_head_row(seg_head_row),
       .frm_pos(frm_pos),
@@ -266,7 +306,8 @@ module rft_out #(
         if (out_drop[lane*TPL+slot]) begin
           out_lane_drop[lane] = 1'b1;
           out_lane_drop_slot[lane*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
-          out_drop_row = seg_head_row[(lane*TPL+slot)*ROW_W+:ROW_W];
+          out_drop_row = seg_head_row[(lane*TPL+slot)*ROW_W+:ROW_W] +
+              out_base[(lane*TPL+slot)*ROW_W+:ROW_W];
           out_lane_late[lane] = out_st_enable[lane*TPL+slot];
         end
         if (out_ovf_cause[lane*TPL+slot]) begin
@@ -339,6 +380,7 @@ module rft_out #(
       out_next_row <= {ROW_W{1'b0}};
       out_settle <= 2'd0;
       out_member <= {NT{1'b0}};
+      out_base <= {(NT * ROW_W) {1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
       out_remain <= {NT_PAD{1'b0}};
       out_hold <= {NT{1'b0}};
@@ -364,6 +406,13 @@ module rft_out #(
       out_member <= out_do_latch ? out_live :
           (out_member & ~(out_st_enable & ~out_st_active)) | out_live;
       {out_next_any, out_next_idx} <= out_first;
+      for (track = 0; track < NT; track = track + 1) begin
+        if (out_do_idle) begin
+          out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
+        end else if (out_live[track] && !out_member[track]) begin
+          out_base[track*ROW_W+:ROW_W] <= out_new_sector ? out_next_row : {ROW_W{1'b0}};
+        end
+      end
 
       if (out_do_latch) begin
         out_send_mask <= pad_tracks(out_send);
