@@ -1,8 +1,9 @@
 // LMS update of the equalizer, shared by the tracks of a lane. Stage L1 forms
 // the error-regressor products and the sum of the two pair taps beside the
-// main tap. Stage L2 applies the rounding step shift, which halves the pair
-// sum, and adds the result to the accumulators of the ring entry that belongs
-// to the same track two cycles later. The main tap is never touched, and both pair taps always get the
+// main tap, and the coarse part of the step shift. Stage L2 finishes the
+// rounding shift, which also halves the pair sum, and adds the result to the
+// accumulators of the ring entry that belongs to the same track two cycles
+// later. The main tap is never touched, and both pair taps always get the
 // same update on a shared fraction, so their difference cannot move.
 module rft_eq_lms #(
     parameter integer FIR_TAPS = 10
@@ -93,52 +94,76 @@ module rft_eq_lms #(
   wire signed [PROD_W:0] lms_pair_sum_l1 = {lms_pair_low_l1[PROD_W-1], lms_pair_low_l1} +
       {lms_pair_high_l1[PROD_W-1], lms_pair_high_l1};
 
+  // The step shift is split into a coarse part in L1 and a fine part in L2,
+  // because the whole shift in front of the accumulator add misses the clock.
+  // Arithmetic shifts compose exactly, so the split changes no result.
+  localparam integer FINE_W = 2;
+  localparam integer SHIFT_W = PROD_W + 1;
+
+  reg [TAPS*SHIFT_W-1:0] lms_coarse_l1;
+  reg [TAPS*FINE_W-1:0] lms_fine_l1;
+  reg [TAPS-1:0] lms_plain_l1;
+
+  always @(*) begin : coarse
+    integer k;
+    reg signed [SHIFT_W-1:0] value;
+    reg [EQ_STEP_W-1:0] amount;
+    reg pair;
+    lms_coarse_l1 = {(TAPS * SHIFT_W) {1'b0}};
+    lms_fine_l1   = {(TAPS * FINE_W) {1'b0}};
+    lms_plain_l1  = {TAPS{1'b0}};
+    for (k = 0; k < TAPS; k = k + 1) begin
+      pair = (k == PAIR_LOW) || (k == PAIR_HIGH);
+      if (pair) value = lms_pair_sum_l1;
+      else value = {lms_prod_l1[k*PROD_W+PROD_W-1], lms_prod_l1[k*PROD_W+:PROD_W]};
+      amount = lms_step_l1;
+      if (!pair && amount != {EQ_STEP_W{1'b0}}) amount = amount - 1'b1;
+      lms_plain_l1[k] = !pair && lms_step_l1 == {EQ_STEP_W{1'b0}};
+      lms_coarse_l1[k*SHIFT_W+:SHIFT_W] = value >>> {amount[EQ_STEP_W-1:FINE_W], {FINE_W{1'b0}}};
+      lms_fine_l1[k*FINE_W+:FINE_W] = amount[FINE_W-1:0];
+    end
+  end
+
   reg lms_go_l2;
-  reg [EQ_STEP_W-1:0] lms_step_l2;
-  reg [TAPS*PROD_W-1:0] lms_prod_l2;
-  reg signed [PROD_W:0] lms_pair_sum_l2;
+  reg [TAPS*SHIFT_W-1:0] lms_coarse_l2;
+  reg [TAPS*FINE_W-1:0] lms_fine_l2;
+  reg [TAPS-1:0] lms_plain_l2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lms_go_l2 <= 1'b0;
-      lms_step_l2 <= {EQ_STEP_W{1'b0}};
-      lms_prod_l2 <= {(TAPS * PROD_W) {1'b0}};
-      lms_pair_sum_l2 <= {(PROD_W + 1) {1'b0}};
+      lms_coarse_l2 <= {(TAPS * SHIFT_W) {1'b0}};
+      lms_fine_l2 <= {(TAPS * FINE_W) {1'b0}};
+      lms_plain_l2 <= {TAPS{1'b0}};
     end else begin
       lms_go_l2 <= lms_go_l1;
-      lms_step_l2 <= lms_step_l1;
-      lms_prod_l2 <= lms_prod_l1;
-      lms_pair_sum_l2 <= lms_pair_sum_l1;
+      lms_coarse_l2 <= lms_coarse_l1;
+      lms_fine_l2 <= lms_fine_l1;
+      lms_plain_l2 <= lms_plain_l1;
     end
   end
 
-  // rounding shift; the bit below the shift goes in as the carry of the add
+  // fine shift; the bit below the shift goes in as the carry of the add
   reg [TAPS*LMS_DELTA_W-1:0] lms_delta_l2;
   reg [TAPS-1:0] lms_round_l2;
 
-  always @(*) begin : shift
+  always @(*) begin : fine
     integer k;
-    reg signed [PROD_W:0] value;
-    reg signed [PROD_W:0] half;
+    reg signed [SHIFT_W-1:0] value;
+    reg signed [SHIFT_W-1:0] half;
     // The pair sum is shifted at least once, so the top bit is only a sign copy.
     /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [PROD_W:0] scaled;
+    reg signed [SHIFT_W-1:0] scaled;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [EQ_STEP_W-1:0] amount;
-    reg pair;
     lms_delta_l2 = {(TAPS * LMS_DELTA_W) {1'b0}};
     lms_round_l2 = {TAPS{1'b0}};
     for (k = 0; k < TAPS; k = k + 1) begin
-      pair = (k == PAIR_LOW) || (k == PAIR_HIGH);
-      if (pair) value = lms_pair_sum_l2;
-      else value = {lms_prod_l2[k*PROD_W+PROD_W-1], lms_prod_l2[k*PROD_W+:PROD_W]};
-      amount = lms_step_l2;
-      if (!pair && amount == {EQ_STEP_W{1'b0}}) begin
+      value = lms_coarse_l2[k*SHIFT_W+:SHIFT_W];
+      if (lms_plain_l2[k]) begin
         scaled = value;
-        half   = {(PROD_W + 1) {1'b0}};
+        half   = {SHIFT_W{1'b0}};
       end else begin
-        if (!pair) amount = amount - 1'b1;
-        half   = value >>> amount;
+        half   = value >>> lms_fine_l2[k*FINE_W+:FINE_W];
         scaled = half >>> 1;
       end
       if (k != MAIN_TAP) begin
