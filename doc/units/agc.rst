@@ -74,6 +74,12 @@ track's first slot, and from then on shows FINE_GAIN and VGA_CODE while the
 loop is off. While the loop holds (ADAPT_HOLD, a pending correction, a
 flagged error) it shows the held values.
 
+The front end's slot counts through the frame from 0 after reset, and the
+unit selects the track's state with a one-hot ring of its own that follows
+that count, because a select decoded from ``fe_track`` missed the clock on
+the path into the loop update. The checker ``rft_chk_agc`` asserts in every
+cycle that the ring matches ``fe_track``.
+
 Fine gain
 ---------
 

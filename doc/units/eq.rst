@@ -184,9 +184,11 @@ loop delay is D steps plus one frame.
 Stage           Work
 =============== ===================================================
 L0 (input)      Error clamp, regressor select, gating
-L1              N − 1 products (6 × 10 bits), pair sum
-L2              Rounding shift, accumulator add and range check,
-                written into the track's ring entry
+L1              N − 1 products (6 × 10 bits), pair sum, the shift
+                by four when the tap's shift is four or more
+L2              The rest of the rounding shift (zero to three
+                places), accumulator add and range check, written
+                into the track's ring entry
 =============== ===================================================
 
 Convergence

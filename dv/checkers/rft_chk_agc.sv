@@ -28,7 +28,8 @@ module rft_chk_agc #(
     input logic                          afe_valid,
     input logic [                   1:0] afe_track,
     input logic [                   7:0] afe_vga,
-    input logic [                   7:0] afe_offset
+    input logic [                   7:0] afe_offset,
+    input logic [                   3:0] agc_sel_s1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -107,6 +108,13 @@ module rft_chk_agc #(
       !rst_n
   ) |-> !afe_valid && afe_vga == '0 && afe_offset == '0 && !agc_valid)
   else $error("gain outputs active in reset");
+
+  // the one-hot slot ring follows the front end's slot
+  a_sel_follows_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> agc_sel_s1 == 4'(1 << fe_track))
+  else $error("slot ring %b while fe_track is %0d", agc_sel_s1, fe_track);
 
   // AFE bus
   a_update_rule :

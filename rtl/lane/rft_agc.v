@@ -85,7 +85,6 @@ module rft_agc #(
   localparam integer PROD_W = X_W + FGAIN_W + 1;
   localparam integer SCALED_W = PROD_W - GAIN_FRAC;
   localparam integer SENT_W = VGA_W + OFS_W;
-  localparam [SLOT_W:0] TRACK_SLOTS = TPL[SLOT_W:0];
 
   // The gain word is one stage behind the front end, whose slot is zero in
   // reset, so its slot resets to the last one and the order holds across the
@@ -138,12 +137,12 @@ module rft_agc #(
   // One track's register image, zero for slots without a track
   function [REG_W-1:0] track_reg;
     input [TPL*REG_W-1:0] image;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_reg = {REG_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_reg = image[k*REG_W+:REG_W];
+        if (sel[k]) track_reg = image[k*REG_W+:REG_W];
       end
     end
   endfunction
@@ -151,12 +150,12 @@ module rft_agc #(
   // One track's bit of a lane vector, zero for slots without a track
   function track_bit;
     input [TPL-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_bit = 1'b0;
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_bit = vector[k];
+        if (sel[k]) track_bit = vector[k];
       end
     end
   endfunction
@@ -164,84 +163,94 @@ module rft_agc #(
   // One track's field of a per-track state vector
   function [G_W-1:0] track_field_g;
     input [TPL*G_W-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_field_g = {G_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_field_g = vector[k*G_W+:G_W];
+        if (sel[k]) track_field_g = vector[k*G_W+:G_W];
       end
     end
   endfunction
 
   function [VGA_W-1:0] track_byte;
     input [TPL*VGA_W-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_byte = {VGA_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_byte = vector[k*VGA_W+:VGA_W];
+        if (sel[k]) track_byte = vector[k*VGA_W+:VGA_W];
       end
     end
   endfunction
 
   function [HOLD_W-1:0] track_field_hold;
     input [TPL*HOLD_W-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_field_hold = {HOLD_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_field_hold = vector[k*HOLD_W+:HOLD_W];
+        if (sel[k]) track_field_hold = vector[k*HOLD_W+:HOLD_W];
       end
     end
   endfunction
 
   function [DIR_W-1:0] track_field_dir;
     input [TPL*DIR_W-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_field_dir = DIR_NONE;
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_field_dir = vector[k*DIR_W+:DIR_W];
+        if (sel[k]) track_field_dir = vector[k*DIR_W+:DIR_W];
       end
     end
   endfunction
 
   function [ERR_W-1:0] track_field_err;
     input [TPL*ERR_W-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_field_err = {ERR_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_field_err = vector[k*ERR_W+:ERR_W];
+        if (sel[k]) track_field_err = vector[k*ERR_W+:ERR_W];
       end
     end
   endfunction
 
   function [FGAIN_W-1:0] track_field_gain;
     input [TPL*FGAIN_W-1:0] vector;
-    input [SLOT_W-1:0] slot;
+    input [TPL-1:0] sel;
     integer k;
     begin
       track_field_gain = {FGAIN_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (slot == k[SLOT_W-1:0]) track_field_gain = vector[k*FGAIN_W+:FGAIN_W];
+        if (sel[k]) track_field_gain = vector[k*FGAIN_W+:FGAIN_W];
       end
     end
   endfunction
 
+  // The front end's slot counts through the frame from zero after reset, so
+  // a ring of one-hot selects follows it here. Decoding fe_track instead put
+  // a wide select on the path into the loop update, which missed the clock.
+  reg [FRAME_LEN-1:0] agc_sel_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) agc_sel_s1 <= {{(FRAME_LEN - 1) {1'b0}}, 1'b1};
+    else agc_sel_s1 <= {agc_sel_s1[FRAME_LEN-2:0], agc_sel_s1[FRAME_LEN-1]};
+  end
+
   // Only a few fields of each register image are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REG_W-1:0] agc_ctrl_s1 = track_reg(lregs_trk_ctrl, fe_track);
-  wire [REG_W-1:0] agc_cfg_s1 = track_reg(lregs_agc_cfg, fe_track);
+  wire [REG_W-1:0] agc_ctrl_s1 = track_reg(lregs_trk_ctrl, agc_sel_s1[TPL-1:0]);
+  wire [REG_W-1:0] agc_cfg_s1 = track_reg(lregs_agc_cfg, agc_sel_s1[TPL-1:0]);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [REG_W-1:0] agc_loop_cfg_s1 = track_reg(lregs_agc_loop, fe_track);
+  wire [REG_W-1:0] agc_loop_cfg_s1 = track_reg(lregs_agc_loop, agc_sel_s1[TPL-1:0]);
 
-  wire agc_slot_used_s1 = {1'b0, fe_track} < TRACK_SLOTS;
+  wire agc_slot_used_s1 = |agc_sel_s1[TPL-1:0];
   wire agc_en_s1 = agc_ctrl_s1[F_CTRL_ENABLE];
   wire agc_hold_hw_s1 = agc_ctrl_s1[F_CTRL_ADAPT_HOLD];
 
@@ -256,9 +265,9 @@ module rft_agc #(
   wire agc_loop_on_s1 = agc_en_s1 & agc_loop_en_s1;
 
   // per-track lines of the lane vectors
-  wire agc_search_s1 = track_bit(pqual_search, fe_track);
-  wire agc_acq_s1 = track_bit(pqual_acq, fe_track);
-  wire agc_dropout_s1 = track_bit(fe_dropout_active, fe_track);
+  wire agc_search_s1 = track_bit(pqual_search, agc_sel_s1[TPL-1:0]);
+  wire agc_acq_s1 = track_bit(pqual_acq, agc_sel_s1[TPL-1:0]);
+  wire agc_dropout_s1 = track_bit(fe_dropout_active, agc_sel_s1[TPL-1:0]);
 
   // ---------------------------------------------------------- loop state
 
@@ -278,18 +287,18 @@ module rft_agc #(
   reg [TPL-1:0] agc_load_pend_q;
   reg [TPL*FGAIN_W-1:0] agc_load_q;
 
-  wire [G_W-1:0] agc_g_old_s1 = track_field_g(agc_g_q, fe_track);
-  wire [VGA_W-1:0] agc_v_old_s1 = track_byte(agc_v_q, fe_track);
-  wire [HOLD_W-1:0] agc_hold_old_s1 = track_field_hold(agc_hold_q, fe_track);
-  wire [DIR_W-1:0] agc_dir_old_s1 = track_field_dir(agc_dir_q, fe_track);
-  wire [DWELL_W-1:0] agc_dwell_old_s1 = track_byte(agc_dwell_q, fe_track);
-  wire agc_clip_old_s1 = track_bit(agc_clip_q, fe_track);
-  wire agc_dd_pend_s1 = track_bit(agc_dd_pend_q, fe_track);
-  wire [ERR_W-1:0] agc_dd_err_s1 = track_field_err(agc_dd_err_q, fe_track);
-  wire agc_da_pend_s1 = track_bit(agc_da_pend_q, fe_track);
-  wire [ERR_W-1:0] agc_da_err_s1 = track_field_err(agc_da_err_q, fe_track);
-  wire agc_load_pend_s1 = track_bit(agc_load_pend_q, fe_track);
-  wire [FGAIN_W-1:0] agc_load_s1 = track_field_gain(agc_load_q, fe_track);
+  wire [G_W-1:0] agc_g_old_s1 = track_field_g(agc_g_q, agc_sel_s1[TPL-1:0]);
+  wire [VGA_W-1:0] agc_v_old_s1 = track_byte(agc_v_q, agc_sel_s1[TPL-1:0]);
+  wire [HOLD_W-1:0] agc_hold_old_s1 = track_field_hold(agc_hold_q, agc_sel_s1[TPL-1:0]);
+  wire [DIR_W-1:0] agc_dir_old_s1 = track_field_dir(agc_dir_q, agc_sel_s1[TPL-1:0]);
+  wire [DWELL_W-1:0] agc_dwell_old_s1 = track_byte(agc_dwell_q, agc_sel_s1[TPL-1:0]);
+  wire agc_clip_old_s1 = track_bit(agc_clip_q, agc_sel_s1[TPL-1:0]);
+  wire agc_dd_pend_s1 = track_bit(agc_dd_pend_q, agc_sel_s1[TPL-1:0]);
+  wire [ERR_W-1:0] agc_dd_err_s1 = track_field_err(agc_dd_err_q, agc_sel_s1[TPL-1:0]);
+  wire agc_da_pend_s1 = track_bit(agc_da_pend_q, agc_sel_s1[TPL-1:0]);
+  wire [ERR_W-1:0] agc_da_err_s1 = track_field_err(agc_da_err_q, agc_sel_s1[TPL-1:0]);
+  wire agc_load_pend_s1 = track_bit(agc_load_pend_q, agc_sel_s1[TPL-1:0]);
+  wire [FGAIN_W-1:0] agc_load_s1 = track_field_gain(agc_load_q, agc_sel_s1[TPL-1:0]);
 
   // 1. zero-gain start or one loop update
   wire agc_busy_s1 = agc_hold_old_s1 != {HOLD_W{1'b0}};
@@ -434,7 +443,7 @@ module rft_agc #(
   generate
     for (t = 0; t < TPL; t = t + 1) begin : g_track
       localparam [SLOT_W-1:0] SLOT = t;
-      wire here = agc_slot_used_s1 & (fe_track == SLOT);
+      wire here = agc_sel_s1[SLOT];
       wire write = agc_here_s2 & (agc_track_s2 == SLOT);
       wire dd_in = agc_dd_arrive & (tdet_track == SLOT);
       wire da_in = pqual_gerr_valid & (pqual_gerr_track == SLOT);

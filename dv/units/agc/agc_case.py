@@ -19,7 +19,7 @@ FLAG_FREEZE = 2
 EVT_SAT = 1
 PRE_AMP = 96
 TARGET = 32
-RESET_CYCLES = 6
+RESET_CYCLES = 8
 REQUIRED = ("load", "acquisition update", "tracking update", "step up", "correction up",
             "search down", "search up")
 COUNTED = ("load", "acquisition update", "tracking update", "clamp", "step up", "step down",
