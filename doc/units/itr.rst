@@ -475,18 +475,47 @@ The slope of the decision-directed error depends on the channel, the target
 and the signal level. On the Lorentzian channel of the itr_ramp test (PW50
 of 1.6 bits, readback level 150 half codes, the reset equalizer, so that y
 is the interpolant in ADC codes, and right decisions) it is z ≈ −777·τ
-(``make test TESTS=itr_ramp`` prints it), so there Kp = 777/(2^(5+KP)·T) and
-Ki = 777/(2^(13+KI)·T).
+(``make test TESTS=itr_ramp`` prints it). That test closes the loop through
+a stand-in for the equalizer and the tentative detector, and its slope does
+not carry over to the lane.
 
-The recommended gains, with PRE_AMP = 128 (64 ADC codes), are these.
+In the lane, y is the equalizer output and s is built from the target taps,
+so the slope follows the target. With random bits and an equalized response
+h(t) that meets the target at the bit centres, the mean error is
+z ≈ S·τ with
 
-======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+.. code-block:: text
+
+   S = sum(T_i * (h'(i + 1) - h'(i - 1)) for i in 0, 1, 2)
+
+and for ideal band-limited equalization h'(n) = sum(T_j·(−1)^(n−j)/(n − j)
+for j ≠ n). The reset target (32, 0, 0) gives S = −2,048. The target
+(40, 2, −38) that the top-level loop tests design for their channel gives
+S = −8,100, about ten times the stand-in's slope. There, Kp = 8,100/(2^(5+KP)·T)
+and Ki = 8,100/(2^(13+KI)·T), and a target of other amplitude scales S with
+the square of its taps.
+
+The recommended gains, with PRE_AMP = 128 (64 ADC codes) for acquisition and
+the target (40, 2, −38) for tracking, are these. With another PRE_AMP the
+acquisition gains scale with it, so at PRE_AMP = 64 each acquisition shift
+should be one less for the same Kp and Ki.
+
+======== ======== ====== ====== ====== ====== ====== ======= ====== =======
 Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
-======== ======== ====== ====== ====== ====== ====== ======= ====== ======
-20 Mb/s  4.167    4      1      0.188  0.0059 8       6      0.023  0.00036
-50 Mb/s  1.667    5      2      0.236  0.0074 9       7      0.028  0.00044
-80 Mb/s  1.042    6      3      0.188  0.0059 10      8      0.023  0.00036
-======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+======== ======== ====== ====== ====== ====== ====== ======= ====== =======
+20 Mb/s  4.167    4      1      0.188  0.0059 11      9      0.030  0.00046
+50 Mb/s  1.667    5      2      0.236  0.0074 12      10     0.037  0.00058
+80 Mb/s  1.042    6      3      0.188  0.0059 13      11     0.030  0.00046
+======== ======== ====== ====== ====== ====== ====== ======= ====== =======
+
+We ran the loop tests of ``dv/tests/loops.txt`` (lock_20, lock_50, lock_80,
+gain_p6, gain_m6 and ramp_short) with only the tracking shifts changed.
+With the table's shifts every row of every track came out right and
+ramp_short reported no slip. With every tracking shift one lower (twice the
+gain), lock_20, lock_50 and lock_80 lost rows on one to four tracks, two of
+them finding no sync mark. With every shift one higher (KP_TRK = 14 and
+KI_TRK = 12 at 80 Mb/s), ramp_short slipped and lost rows, because the ramp
+limit below halves with Ki.
 
 The timing budget of the lock then runs as follows, in bits from the start of
 the preamble, with NBLK = 2.
@@ -519,6 +548,17 @@ ACQ_LEN must leave the acquisition running well past bit 150, because at
 the handover T_f can still be 0.07% off and the tracking loop has to carry
 on from there.
 
+A handover inside the preamble has a second cost. On the preamble tone the
+decision-directed error is not centred where the data-aided loop holds the
+strobes, because the equalizer's phase at a quarter of the bit rate is not
+the target's, and the offset differs from track to track with the sector's
+placement against the strobes. After the handover the tracking loop walks
+the strobes to its own zero and takes the frequency register along. In the
+top-level lock tests (``make test TESTS="lock_20 lock_50 lock_80"``, ACQ_LEN
+= 40) this moved the 16-bit phase mean of some tracks past 0.05 bit, or T_f
+past 0.1%, between the handover and the preamble end. In data the error is
+centred again, so the excursion only matters to the lock rule.
+
 ======== ======= ================ ========================================
 Rate     Speed   Timing lock bit  Test
 ======== ======= ================ ========================================
@@ -545,10 +585,12 @@ Tape-speed ramp
 The loop is of second order, so a constant frequency offset leaves no phase
 error and a linear speed ramp leaves a constant one. A ramp of r (relative
 change of the bit period per bit) leaves τ = r / Ki. Holding τ within the
-0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 1.8·10^−5 per bit with
-the tracking gains above. At 80 Mb/s that is a full 3% speed change in about
-1,700 bits (21 µs), far faster than tape speed wanders, so the real limit is
-the range of F (a ratio of 0.20 to 0.995).
+0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 2.3·10^−5 per bit at
+20 and 80 Mb/s and 2.9·10^−5 at 50 Mb/s with the tracking gains above and
+the slope S of the target (40, 2, −38). At 80 Mb/s that is a full 3% speed
+change in about 1,300 bits (16 µs), far faster than tape speed wanders, so
+the real limit is the range of F (a ratio of 0.20 to 0.995). The test
+ramp_short runs at 1.8·10^−5 per bit, inside this limit.
 
 The itr_ramp test runs the tracking loop in closed loop with a stand-in for
 the equalizer and the tentative detector (the word of interpolant i arrives
