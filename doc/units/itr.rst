@@ -556,8 +556,8 @@ placement against the strobes. After the handover the tracking loop walks
 the strobes to its own zero and takes the frequency register along. In the
 top-level lock tests (``make test TESTS="lock_20 lock_50 lock_80"``, ACQ_LEN
 = 40) this moved the 16-bit phase mean of some tracks past 0.05 bit, or T_f
-past 0.1%, between the handover and the preamble end. In data the error is
-centred again, so the excursion only matters to the lock rule.
+past 0.1%, between the handover and the preamble end. Where the error
+settles in data has not been measured.
 
 ======== ======= ================ ========================================
 Rate     Speed   Timing lock bit  Test
