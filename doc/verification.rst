@@ -133,7 +133,11 @@ high-frequency boost made that error about 11 codes rms of residual at the
 equalizer output (T0 = 40). That design gave the throughput test 10 wrong bits
 in 49,152, all of them also made by the floating-point detector on the same
 equalizer output. The averaged design leaves about 8.5 codes rms and no wrong
-bit in that test. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
+bit in that test. A track whose loops run only takes a design whose largest
+coefficient is the main tap (FIR_TAPS/2), because the LMS holds that tap and
+leaves the amplitude to the gain loop. A design with its cursor elsewhere
+let the LMS shrink the cursor while the gain loop made up for it, and the
+gain rose without bound. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
 metric saturates. One track of four runs with EUCLID low and the parameter
 store loaded with Euclidean-equivalent contexts (no predictor, ADD = 0,
 WEIGHT = 0x58, T_b from the target), which gives the same decisions.
@@ -256,8 +260,7 @@ comparison reads.
      - ``<cycle> <unit> <track> <code>`` for every event bit that ``rft_fe``,
        ``rft_itr`` or ``rft_frm`` raises (unit ``fe``, ``itr`` or ``frm``)
    * - ``ppp_l<L>.txt``, ``ppp_events_l<L>.txt``
-     - Post-processor words and events, as :doc:`model` gives them, once the
-       unit is built
+     - Post-processor words and events, as :doc:`model` gives them
    * - ``wr_l<L>.txt``
      - ``<cycle> <slot> <tvalid> <tready> <tdata> <tlast>`` for every cycle
        in which a track's write stream has TVALID or TREADY high (write
@@ -571,13 +574,103 @@ Every one of them ends with no wrong bit on a strict track.
      - No track has a found position, and track 3's decisions stop for 4,000
        cycles. The other tracks' rows must all be sent without OVERFLOW.
        Tagged known, see below
+   * - ppp_toggle_l1
+     - GLB_PPP_CFG.ENABLE set and cleared with no track in a sector, read
+       back. Tagged known, see below
    * - ppp_correct_l1
      - Post-processor on, with single errors, tribits of both sign patterns
        and a five-bit event in the list, on noisy tracks at 80 Mb/s: a sector
        with the Euclidean detector, one with branch constants from a wrong
        target, and one with the threshold at 255. Corrected codewords of even
-       parity, counters equal to the segments seen, and the post-processor's
-       words and events against the model. Tagged known, see below
+       parity, counters equal to the segments seen, failing codewords in the
+       first two sectors and corrections in both, each status bit of the
+       second sector raising ``irq`` on its own enable, and the
+       post-processor's words and events against the model. Tagged known,
+       see below
+
+Statistics engine tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/stat_top.txt`` run the statistics engine in a
+one-lane build with the detector in predictor mode. Each track gets a context
+reset and then STAT_CFG (CTX_EN, and TGT_EN where the table says so, TGT_MU =
+10, MIN_COUNT = 8 unless given) before it is enabled, because the parameter
+store resets to zero. At the end every track is held (ADAPT_HOLD), and after
+400 cycles its 16 contexts (DET_CTX), its 32 branch constants (DET_TB) and
+its SINGULAR counter are read over the register port into
+``stat_reads.txt``. The testbench also dumps, into ``stat_l0.txt``, every
+decision word that leaves framing (``frm_dec_valid`` with bit, y, flags,
+training bit and hold), the words that reach the engine's own port, every
+store write of the engine and every SINGULAR event.
+
+The POST step ``dv/model/rftmodel/stat.py`` runs the floating-point engine of
+:doc:`model` on the decision words and compares each read-back context, and
+each store write in its cycle, with the model within the tolerance of
+:doc:`units/stat`. A context that the model never solved since its reset
+must hold its Euclidean-equivalent values exactly. ``--port`` takes the
+words at the engine's port instead, and ``--fixed-moments`` solves the
+chapter's integer moments instead of the real ones, which together tell a
+wiring fault and a precision limit apart from a solver fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - stat_learn_k10_l1, stat_learn_k4_l1
+     - Four tracks at 50 Mb/s, a training burst of 1,024 bits and 48
+       codewords, target adaptation on, K = 10 and K = 4. Every training
+       decision must reach the engine with the burst's bit, every context
+       read back against the model, no bit error
+   * - stat_empty_l1
+     - K = 10, a burst of 240 bits, and the tracks held right after it, so
+       every solved context rests on a handful of updates from an empty
+       start, where the first update has weight 1
+   * - stat_hold_l1
+     - Two tracks with a burst of 2,048 bits and MIN_COUNT = 40. Track 1
+       misses its sync mark and flywheels from the end of its window, so all
+       its training decisions carry ``frm_hold`` and none ``frm_train``, and
+       no context may be solved. Track 0 finds its mark and learns from the
+       same burst
+   * - stat_singular_l1
+     - After a sector, DET_TARGET = (127, 127, 127) and the engine learns on
+       the quiet media. The residual of y_k−1 is clipped to one value in
+       contexts 0, 7, 8 and 15, so they are singular, keep their reset values
+       and raise SINGULAR
+   * - stat_ctx_reset_l1
+     - Four tracks with the engine and target adaptation, twice with a reset
+       between. The second run resets the contexts of track 1 in row 12. The
+       lane-mates' decisions (bit, reliability, y, flags) must equal those of
+       the first run, and every store against the model with the reset
+   * - stat_isolation_l1
+     - Track 1 with the engine on, three times, its lane-mates carrying data,
+       noise and nothing, each with the engine on. Its decisions must match
+       exactly, and its store the model
+   * - ber_short_l1
+     - The error-rate run below with 60,000 bits per track
+
+Error rate
+~~~~~~~~~~
+
+The error-rate runs read four tracks of one lane at 65 Mb/s with transition
+jitter and width noise of 0.052 bits rms (half as much again after a
+transition one bit earlier) and 1 code rms of additive noise. Each sector
+has a 1,024-bit training burst and up to 4,095 codewords, and the engine runs
+with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on. The testbench
+counts bit errors instead of failing them. ``dv/model/ber.py`` aligns each
+written sector with the decisions, runs the floating-point engine and
+detector on the same samples y, and checks that the model's rate lies within
+a factor of two of 1e-3 and that the design's is at most 1.3 times the
+model's. The jitter of 0.052 was interpolated between shorter runs at other
+settings, and the model's rate in each run shows whether it still sits at
+1e-3.
+
+``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
+with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
+mode), both tagged ``@slow``, and prints the report with the Euclidean rate
+alongside. ``make test`` runs ber_short_l1, which counts about 41,000 bits
+per track and says that it is short of the target's 500,000.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -594,8 +687,11 @@ The rows are those of :doc:`design_review`.
    * - 1
      - Flags at skips and over filter windows
      - clip_l1 (erasure at 0.24 and 0.96, flags of every stream against the
-       model). The check that gain, timing, FIR, target and statistics are
-       unchanged waits for the loops
+       model). asperity_loops reads TRK_LOOP_FREQ, TRK_LOOP_GAIN and
+       FIR_COEF[0] inside a flagged span, and every loop test compares the
+       loop period and the gain loop's codes with the model change for
+       change. The target and statistics check waits for a test of the
+       statistics engine
    * - 3
      - Log-variance term and metric bound
      - basic_l1 and every POST step (bit-exact bmu and decisions)
@@ -605,8 +701,8 @@ The rows are those of :doc:`design_review`.
        engine
    * - 6
      - Cycle slip misframing
-     - slip_l1, slip_old_resync_l1. The long dropout at a frequency offset
-       waits for the timing loop
+     - slip_l1, slip_old_resync_l1, and slip_hold_speed for the long dropout
+       at a speed error
    * - 8
      - Release at step j + L
      - skew60_l2, and ``rft_chk_top_dec`` and the dec comparison in every
@@ -621,12 +717,19 @@ The rows are those of :doc:`design_review`.
    * - 16
      - Flywheeled track ahead of the others
      - flywheel_leader_l1
+   * - 17
+     - Slip test of a frozen loop
+     - slip_hold_speed (slip reported, rows unsynchronized until the next
+       resync mark), slip_hold_offset (no slip)
+   * - 19
+     - VGA code far from its range
+     - vga_range_high passes. vga_range_low fails (known, see below)
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
 (32, 0, −32), and a tribit that wins over a correct bit with a small gain),
-and in the design by ppp_correct_l1 once the post-processor is built, which
-compares every corrected bit and reliability with the model. Rows 2, 10, 17
+and in the design by ppp_correct_l1, which compares every corrected bit and
+reliability with the model. Rows 2, 10, 17
 and 19 need the statistics engine, the timing loop or the gain loop. Rows 4
 and 11 to 14 are covered by the error-rate and synthesis targets.
 
@@ -645,10 +748,9 @@ the Verilator run, which is not yet a make target.
 Not covered
 ~~~~~~~~~~~
 
-* A full-range speed ramp during a read needs the timing loop. The channel
-  model already produces speed ramps, and the test is to be added with that
-  unit. ctx_reset_l1 resets a context under traffic with the store loaded by
+* ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and the same case with the statistics engine waits for it.
+* The loop tests run at one seed each.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
@@ -656,17 +758,43 @@ Not covered
   "in the first cycle after the reset" is that one. The output stream is
   not aimed at the first cycle after a track reset, it only keeps flowing
   through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
-* CORRECTED cannot be raised while the post-processor is not built, UNDERRUN
-  raises ``irq`` in write_underrun_l1, and SINGULAR waits for the statistics
-  engine.
+* SINGULAR is not raised by any data-path test. It is left to the
+  statistics engine's tests.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
 
 Status and known issues
 -----------------------
 
-In the last run of ``make test`` in the team simulator 76 tests passed and
-the three tests tagged ``@known`` below failed as listed. Every POST
+Loop results
+~~~~~~~~~~~~
+
+In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
+the segments, the loop period and the gain loop's codes matched the model.
+``make lock`` measured the worst lock bit per rate below (the target is bit
+150 of the 256-bit preamble).
+
+================ ============ ===========================================
+Test             Worst lock   Result
+================ ============ ===========================================
+lock_20          bit 97       Met on all four tracks
+lock_50          bit 86       Met on all four tracks
+lock_80          bit 245      Missed on the two +1% tracks (245, 172)
+lock_default_80  bit 255      Missed on 11 of 32 tracks (``@slow``)
+gain_p6          bit 168      Missed on one track
+gain_m6          bit 201      Missed on one track
+vga_range_high   bit 103      Acquires and reads every row
+================ ============ ===========================================
+
+The late tracks had locked by bit 60 to 110 and then broke the rule again,
+mostly at the handover from acquisition to tracking near bit 192, where the
+loop period moves by about 0.1% and the timing by up to 0.07 bit. These
+tests, vga_range_low, ramp_short, ramp_full, lms_converge and
+isolation_loops_l1 fail and are tagged ``@known`` in ``dv/tests/loops.txt``.
+:doc:`known_issues` gives each reason.
+
+In the last run of ``make test`` in the team simulator 101 tests passed and
+the four tests tagged ``@known`` below failed as listed. Every POST
 comparison of a passing test found the streams, events, writer bus and
 segments equal to the model's.
 
@@ -699,14 +827,18 @@ segments equal to the model's.
        asks that such a track never holds the rows. The model comparison
        passes
    * - ppp_correct_l1 (known)
-     - Fails in this build, which has no post-processor. Against the
-       post-processor of its branch the words, events and segments equal the
-       model's, and the mismatched-detector sector gets 4 corrections, but
-       the Euclidean sector gets none. Its errors are maximum-likelihood
-       decisions under the same target, so the event that corrects one
-       scores zero or less, and THRESH, being unsigned, cannot accept that.
-       In a run of the same sector at 9 codes of noise the model's best event
-       scored between −23 and 0 in all 27 failing codewords
+     - Fails. The post-processor's words, events and segments equal the
+       model's, and the mismatched-detector sector gets 5 corrections, but
+       the Euclidean sector gets none of its 22 failing codewords corrected.
+       Its errors are maximum-likelihood decisions under the same target, so
+       the event that corrects one gains nothing but rounding (the model's
+       best events scored −29 to 1), and THRESH, being unsigned, cannot
+       accept that. The unit's checker also fires when the enable changes
+       between the sectors
+   * - ppp_toggle_l1 (known)
+     - Fails. GLB_PPP_CFG.ENABLE set and cleared with no track enabled, which
+       the chapter allows, makes ``a_slot_latency`` and ``a_slot_bypass`` of
+       ``rft_chk_ppp`` fire
 
 ``make test SIM=verilator`` was run on the sixteen one-lane top-level
 tests, which share one build, and all of them passed with their POST

@@ -5,6 +5,7 @@ lane/rft_eq.v
 lane/rft_eq_lms.v
 lane/rft_fe.v
 lane/rft_frm.v
+lane/rft_frm_track.v
 lane/rft_itr.v
 lane/rft_itr_farrow.v
 lane/rft_itr_loop.v

@@ -152,7 +152,8 @@ task automatic configure_track(int g);
     foreach (pulse[m][j])
     pulse[m][j] = chan[g].pulse_interpolated(real'(j - rft_tb_eqdesign::Span) + phase[g], mu);
   end
-  eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp);
+  eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp, design_cursor(
+                      g));
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;
   loops_after_design(g, eq_design);
@@ -1182,8 +1183,8 @@ task automatic test_regs();
   apb_read_check(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++)
     apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
-  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C);
-  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C & MASK_GLB_PPP_CFG);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C2_5A3C);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C2_5A3C & MASK_GLB_PPP_CFG);
   apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++) begin
     apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h5A3C_A5C3 ^ i);

@@ -133,16 +133,18 @@ localparam integer PPP_V_W = 19;
 localparam integer PPP_Q_W = 12;
 localparam integer PPP_E_W = 17;
 localparam integer PPP_M_W = 18;
-localparam integer PPP_EVENT_W = 8;
+localparam integer PPP_MASK_W = 8;
 localparam integer PPP_THRESH_W = 8;
+localparam integer PPP_EN_W = 16;
 
 // detector trellis and back half; FLAG_PRE is not stored per step, it rides
 // in a per-track pending-step register of the back half
-localparam integer NUM_STATES = 16;
-localparam integer STATE_W = 4;
-localparam integer DELTA_W = 4;
-localparam integer STEP_W = 7;
-localparam integer GROUP_LOG = 2;
+localparam integer SOVA_STATES = 16;
+localparam integer SOVA_STATE_W = 4;
+localparam integer SOVA_DELTA_W = 4;
+localparam integer SOVA_STEP_W = 7;
+localparam integer SOVA_GROUP_LOG = 2;
 localparam integer SOVA_FLAG_W = 3;
-localparam integer RELEASE_LAG = 104;
-localparam integer PPP_EN_W = 16;
+localparam integer SOVA_RELEASE_LAG = 104;
+localparam integer SOVA_BM_W = 12;
+localparam integer SOVA_DSHIFT_W = 4;

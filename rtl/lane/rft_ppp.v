@@ -3,7 +3,7 @@
 // a RAM of four records a word, while the correlator finds the best odd event
 // of each codeword. When parity failed and the event's metric beats the
 // threshold, its bits leave flipped with the programmed reliability. With the
-// unit disabled the framing word passes through with the same latency.
+// unit disabled the framing word passes through one cycle later.
 module rft_ppp #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -145,7 +145,7 @@ module rft_ppp #(
   wire [SLOT_W-1:0] corr_close_track;
   wire corr_keep_valid;
   wire [PPP_M_W-1:0] corr_keep_metric;
-  wire [PPP_EVENT_W-1:0] corr_keep_mask;
+  wire [PPP_MASK_W-1:0] corr_keep_mask;
   wire [CW_BIT_W-1:0] corr_keep_end;
 
   rft_ppp_energy #(
@@ -264,7 +264,7 @@ module rft_ppp #(
   reg [SEGF_W-1:0] ent_seg_flags[0:FRAME_LEN-1][0:1];
   reg [PAR_W-1:0] ent_parity[0:FRAME_LEN-1][0:1];
   reg ent_fix[0:FRAME_LEN-1][0:1];
-  reg [PPP_EVENT_W-1:0] ent_mask[0:FRAME_LEN-1][0:1];
+  reg [PPP_MASK_W-1:0] ent_mask[0:FRAME_LEN-1][0:1];
   reg [CW_BIT_W-1:0] ent_end[0:FRAME_LEN-1][0:1];
   reg [FRAME_LEN-1:0] ent_in_sel;
   reg [FRAME_LEN-1:0] ent_out_sel;
@@ -278,7 +278,7 @@ module rft_ppp #(
       {{(PPP_M_W - PPP_THRESH_W) {1'b0}}, cfg_thresh}
   );
 
-  // stages 1 to 3: word for the pass-through and the read of the held record
+  // stages 1 to 3: read of the held record
   reg due_s1;
   reg [RAM_ADDR_W-1:0] rd_addr_s1;
   reg [LANE_W-1:0] lane_s1;
@@ -422,8 +422,8 @@ module rft_ppp #(
         ent_parity[t][1] <= {PAR_W{1'b0}};
         ent_fix[t][0] <= 1'b0;
         ent_fix[t][1] <= 1'b0;
-        ent_mask[t][0] <= {PPP_EVENT_W{1'b0}};
-        ent_mask[t][1] <= {PPP_EVENT_W{1'b0}};
+        ent_mask[t][0] <= {PPP_MASK_W{1'b0}};
+        ent_mask[t][1] <= {PPP_MASK_W{1'b0}};
         ent_end[t][0] <= {CW_BIT_W{1'b0}};
         ent_end[t][1] <= {CW_BIT_W{1'b0}};
       end

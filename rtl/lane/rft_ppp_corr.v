@@ -40,7 +40,7 @@ module rft_ppp_corr #(
   localparam integer NEV = NUM_PPP_EVENTS;
   localparam integer EV_W = 3;
   localparam integer HIST_W = 9;
-  localparam integer WIN = PPP_EVENT_W;
+  localparam integer WIN = PPP_MASK_W;
   localparam integer S_W = TDET_S_W + 1;
   localparam integer P_W = PPP_V_W;
   localparam integer Q_SHIFT = 4;
@@ -74,7 +74,7 @@ module rft_ppp_corr #(
   output reg [SLOT_W-1:0] corr_close_track;
   output reg corr_keep_valid;
   output reg [PPP_M_W-1:0] corr_keep_metric;
-  output reg [PPP_EVENT_W-1:0] corr_keep_mask;
+  output reg [PPP_MASK_W-1:0] corr_keep_mask;
   output reg [CW_BIT_W-1:0] corr_keep_end;
 
   integer t;
@@ -96,15 +96,15 @@ module rft_ppp_corr #(
   endgenerate
 
   // event list decode
-  wire [PPP_EVENT_W-1:0] ev_mask[0:NEV-1];
-  wire [PPP_EVENT_W-1:0] ev_sign[0:NEV-1];
+  wire [PPP_MASK_W-1:0] ev_mask[0:NEV-1];
+  wire [PPP_MASK_W-1:0] ev_sign[0:NEV-1];
   wire [NEV-1:0] ev_usable;
   reg [CW_BIT_W-1:0] ev_span[0:NEV-1];
 
   generate
     for (ev = 0; ev < NEV; ev = ev + 1) begin : g_event
-      assign ev_mask[ev]   = ppp_event_list[ev*REG_W+F_PPP_EVENT_MASK_LSB+:PPP_EVENT_W];
-      assign ev_sign[ev]   = ppp_event_list[ev*REG_W+F_PPP_EVENT_SIGN_LSB+:PPP_EVENT_W];
+      assign ev_mask[ev]   = ppp_event_list[ev*REG_W+F_PPP_EVENT_MASK_LSB+:PPP_MASK_W];
+      assign ev_sign[ev]   = ppp_event_list[ev*REG_W+F_PPP_EVENT_SIGN_LSB+:PPP_MASK_W];
       assign ev_usable[ev] = ppp_event_list[ev*REG_W+F_PPP_EVENT_EN] && ^ev_mask[ev];
     end
   endgenerate
@@ -465,7 +465,7 @@ module rft_ppp_corr #(
       corr_close_track <= {SLOT_W{1'b0}};
       corr_keep_valid <= 1'b0;
       corr_keep_metric <= {PPP_M_W{1'b0}};
-      corr_keep_mask <= {PPP_EVENT_W{1'b0}};
+      corr_keep_mask <= {PPP_MASK_W{1'b0}};
       corr_keep_end <= {CW_BIT_W{1'b0}};
     end else begin
       corr_close <= act_s5 && en_s5 && cw_j_s5 && bitpos_j_s5 == BIT_LAST;

@@ -9,57 +9,74 @@ module rft_sova_acs #(
     parameter integer BM_W = 12,
     parameter integer IN_STAGE = 18
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // branch metrics
-    input wire               bmu_valid,
-    input wire [        1:0] bmu_track,
-    input wire [32*BM_W-1:0] bmu_metric,
-    input wire [        7:0] bmu_y,
-    input wire [        3:0] bmu_flags,
-    input wire               bmu_restart,
-    input wire [        3:0] bmu_delta_shift,
-
-    // finished steps
-    output wire        acs_valid,
-    output wire [ 1:0] acs_track,
-    output wire [15:0] acs_dec,
-    output wire [63:0] acs_delta,
-    output wire [ 7:0] acs_y,
-    output wire [ 3:0] acs_flags,
-    output wire [ 3:0] acs_best,
-    output wire        acs_restart
+    clk,
+    rst_n,
+    bmu_valid,
+    bmu_track,
+    bmu_metric,
+    bmu_y,
+    bmu_flags,
+    bmu_restart,
+    bmu_delta_shift,
+    acs_valid,
+    acs_track,
+    acs_dec,
+    acs_delta,
+    acs_y,
+    acs_flags,
+    acs_best,
+    acs_restart
 );
 
   `include "rft_defs.vh"
 
-  localparam integer DSHIFT_W = 4;
-  localparam integer PM_VEC_W = NUM_STATES * PM_W;
-  localparam integer NUM_QUAD = NUM_STATES / 4;
-  localparam [DELTA_W-1:0] DELTA_MAX = {DELTA_W{1'b1}};
+  localparam integer PM_VEC_W = SOVA_STATES * PM_W;
+  localparam integer NUM_QUAD = SOVA_STATES / 4;
+  localparam [SOVA_DELTA_W-1:0] DELTA_MAX = {SOVA_DELTA_W{1'b1}};
 
   // slot of every stage in the first cycle after reset
   localparam integer SLOT_A1 = (FRAME_LEN - (IN_STAGE + 1) % FRAME_LEN) % FRAME_LEN;
   localparam integer SLOT_A2 = (SLOT_A1 + FRAME_LEN - 1) % FRAME_LEN;
   localparam integer SLOT_A3 = (SLOT_A2 + FRAME_LEN - 1) % FRAME_LEN;
 
+  input wire clk;
+  input wire rst_n;
+
+  // branch metrics
+  input wire bmu_valid;
+  input wire [SLOT_W-1:0] bmu_track;
+  input wire [NUM_BRANCH*BM_W-1:0] bmu_metric;
+  input wire [Y_W-1:0] bmu_y;
+  input wire [FLAG_W-1:0] bmu_flags;
+  input wire bmu_restart;
+  input wire [SOVA_DSHIFT_W-1:0] bmu_delta_shift;
+
+  // finished steps
+  output wire acs_valid;
+  output wire [SLOT_W-1:0] acs_track;
+  output wire [SOVA_STATES-1:0] acs_dec;
+  output wire [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta;
+  output wire [Y_W-1:0] acs_y;
+  output wire [FLAG_W-1:0] acs_flags;
+  output wire [SOVA_STATE_W-1:0] acs_best;
+  output wire acs_restart;
+
   genvar st;
   genvar quad;
 
   // path-metric ring, a0 feeds the ACS units and a1 takes their result
-  reg  [  PM_VEC_W-1:0] acs_pm_a0;
-  reg  [  PM_VEC_W-1:0] acs_pm_a1;
-  reg  [  PM_VEC_W-1:0] acs_pm_a2;
-  reg  [  PM_VEC_W-1:0] acs_pm_a3;
-  wire [  PM_VEC_W-1:0] acs_pm_in = bmu_restart ? {PM_VEC_W{1'b0}} : acs_pm_a0;
-  wire [  PM_VEC_W-1:0] acs_pm_new;
-  wire [NUM_STATES-1:0] acs_dec_new;
-  wire [  PM_VEC_W-1:0] acs_diff_new;
+  reg [PM_VEC_W-1:0] acs_pm_a0;
+  reg [PM_VEC_W-1:0] acs_pm_a1;
+  reg [PM_VEC_W-1:0] acs_pm_a2;
+  reg [PM_VEC_W-1:0] acs_pm_a3;
+  wire [PM_VEC_W-1:0] acs_pm_in = bmu_restart ? {PM_VEC_W{1'b0}} : acs_pm_a0;
+  wire [PM_VEC_W-1:0] acs_pm_new;
+  wire [SOVA_STATES-1:0] acs_dec_new;
+  wire [PM_VEC_W-1:0] acs_diff_new;
 
   generate
-    for (st = 0; st < NUM_STATES; st = st + 1) begin : g_acs
-      localparam integer PRED0 = (st % (NUM_STATES / 2)) * 2;
+    for (st = 0; st < SOVA_STATES; st = st + 1) begin : g_acs
+      localparam integer PRED0 = (st % (SOVA_STATES / 2)) * 2;
       localparam integer PRED1 = PRED0 + 1;
 
       rft_sova_acs_unit #(
@@ -92,22 +109,22 @@ module rft_sova_acs #(
   end
 
   // control word a1 to a3
-  reg                acs_valid_a1;
-  reg [  SLOT_W-1:0] acs_track_a1;
-  reg [     Y_W-1:0] acs_y_a1;
-  reg [  FLAG_W-1:0] acs_flags_a1;
-  reg [DSHIFT_W-1:0] acs_dshift_a1;
-  reg                acs_restart_a1;
-  reg                acs_valid_a2;
-  reg [  SLOT_W-1:0] acs_track_a2;
-  reg [     Y_W-1:0] acs_y_a2;
-  reg [  FLAG_W-1:0] acs_flags_a2;
-  reg                acs_restart_a2;
-  reg                acs_valid_a3;
-  reg [  SLOT_W-1:0] acs_track_a3;
-  reg [     Y_W-1:0] acs_y_a3;
-  reg [  FLAG_W-1:0] acs_flags_a3;
-  reg                acs_restart_a3;
+  reg                     acs_valid_a1;
+  reg [       SLOT_W-1:0] acs_track_a1;
+  reg [          Y_W-1:0] acs_y_a1;
+  reg [       FLAG_W-1:0] acs_flags_a1;
+  reg [SOVA_DSHIFT_W-1:0] acs_dshift_a1;
+  reg                     acs_restart_a1;
+  reg                     acs_valid_a2;
+  reg [       SLOT_W-1:0] acs_track_a2;
+  reg [          Y_W-1:0] acs_y_a2;
+  reg [       FLAG_W-1:0] acs_flags_a2;
+  reg                     acs_restart_a2;
+  reg                     acs_valid_a3;
+  reg [       SLOT_W-1:0] acs_track_a3;
+  reg [          Y_W-1:0] acs_y_a3;
+  reg [       FLAG_W-1:0] acs_flags_a3;
+  reg                     acs_restart_a3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +132,7 @@ module rft_sova_acs #(
       acs_track_a1   <= SLOT_A1[SLOT_W-1:0];
       acs_y_a1       <= {Y_W{1'b0}};
       acs_flags_a1   <= {FLAG_W{1'b0}};
-      acs_dshift_a1  <= {DSHIFT_W{1'b0}};
+      acs_dshift_a1  <= {SOVA_DSHIFT_W{1'b0}};
       acs_restart_a1 <= 1'b1;
       acs_valid_a2   <= 1'b0;
       acs_track_a2   <= SLOT_A2[SLOT_W-1:0];
@@ -148,10 +165,10 @@ module rft_sova_acs #(
   end
 
   // decisions and differences
-  reg [NUM_STATES-1:0] acs_dec_a1;
-  reg [NUM_STATES-1:0] acs_dec_a2;
-  reg [NUM_STATES-1:0] acs_dec_a3;
-  reg [  PM_VEC_W-1:0] acs_diff_a1;
+  reg [SOVA_STATES-1:0] acs_dec_a1;
+  reg [SOVA_STATES-1:0] acs_dec_a2;
+  reg [SOVA_STATES-1:0] acs_dec_a3;
+  reg [PM_VEC_W-1:0] acs_diff_a1;
 
   always @(posedge clk) begin
     acs_dec_a1  <= acs_dec_new;
@@ -161,18 +178,18 @@ module rft_sova_acs #(
   end
 
   // a2: shifted and saturated deltas
-  wire [NUM_STATES*DELTA_W-1:0] acs_delta_new;
-  reg  [NUM_STATES*DELTA_W-1:0] acs_delta_a2;
-  reg  [NUM_STATES*DELTA_W-1:0] acs_delta_a3;
+  wire [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_new;
+  reg  [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a2;
+  reg  [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a3;
 
   generate
-    for (st = 0; st < NUM_STATES; st = st + 1) begin : g_delta
+    for (st = 0; st < SOVA_STATES; st = st + 1) begin : g_delta
       wire [PM_W-1:0] diff = acs_diff_a1[st*PM_W+:PM_W];
       wire [PM_W-1:0] mag = diff[PM_W-1] ? -diff : diff;
       wire [PM_W-1:0] shifted = mag >> acs_dshift_a1;
 
-      assign acs_delta_new[st*DELTA_W+:DELTA_W] = (|shifted[PM_W-1:DELTA_W]) ? DELTA_MAX :
-          shifted[DELTA_W-1:0];
+      assign acs_delta_new[st*SOVA_DELTA_W+:SOVA_DELTA_W] = (|shifted[PM_W-1:SOVA_DELTA_W]) ? DELTA_MAX :
+          shifted[SOVA_DELTA_W-1:0];
     end
   endgenerate
 
@@ -227,16 +244,16 @@ module rft_sova_acs #(
   wire acs_half_hi_take = acs_half_hi_diff[PM_W-1];
   wire [PM_W-1:0] acs_half_lo_pm = acs_half_lo_take ? acs_q1_pm : acs_q0_pm;
   wire [PM_W-1:0] acs_half_hi_pm = acs_half_hi_take ? acs_q3_pm : acs_q2_pm;
-  wire [STATE_W-2:0] acs_half_lo_idx = acs_half_lo_take ? {1'b1, acs_quad_idx_a2[2+:2]} :
+  wire [SOVA_STATE_W-2:0] acs_half_lo_idx = acs_half_lo_take ? {1'b1, acs_quad_idx_a2[2+:2]} :
       {1'b0, acs_quad_idx_a2[0+:2]};
-  wire [STATE_W-2:0] acs_half_hi_idx = acs_half_hi_take ? {1'b1, acs_quad_idx_a2[6+:2]} :
+  wire [SOVA_STATE_W-2:0] acs_half_hi_idx = acs_half_hi_take ? {1'b1, acs_quad_idx_a2[6+:2]} :
       {1'b0, acs_quad_idx_a2[4+:2]};
   wire [PM_W-1:0] acs_top_diff = acs_half_hi_pm - acs_half_lo_pm;
   wire acs_top_take = acs_top_diff[PM_W-1];
-  reg [STATE_W-1:0] acs_best_a3;
+  reg [SOVA_STATE_W-1:0] acs_best_a3;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) acs_best_a3 <= {STATE_W{1'b0}};
+    if (!rst_n) acs_best_a3 <= {SOVA_STATE_W{1'b0}};
     else acs_best_a3 <= acs_top_take ? {1'b1, acs_half_hi_idx} : {1'b0, acs_half_lo_idx};
   end
 
