@@ -490,32 +490,31 @@ z ≈ S·τ with
 
 and for ideal band-limited equalization h'(n) = sum(T_j·(−1)^(n−j)/(n − j)
 for j ≠ n). The reset target (32, 0, 0) gives S = −2,048. The target
-(40, 2, −38) that the top-level loop tests design for their channel gives
-S = −8,100, about ten times the stand-in's slope. There, Kp = 8,100/(2^(5+KP)·T)
-and Ki = 8,100/(2^(13+KI)·T), and a target of other amplitude scales S with
+(40, 1, −34) that the top-level loop tests design for their channel gives
+S = −7,300, about nine times the stand-in's slope. There, Kp = 7,300/(2^(5+KP)·T)
+and Ki = 7,300/(2^(13+KI)·T), and a target of other amplitude scales S with
 the square of its taps.
 
 The recommended gains, with PRE_AMP = 128 (64 ADC codes) for acquisition and
-the target (40, 2, −38) for tracking, are these. With another PRE_AMP the
+the target (40, 1, −34) for tracking, are these. With another PRE_AMP the
 acquisition gains scale with it, so at PRE_AMP = 64 each acquisition shift
 should be one less for the same Kp and Ki.
 
 ======== ======== ====== ====== ====== ====== ====== ======= ====== =======
 Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
 ======== ======== ====== ====== ====== ====== ====== ======= ====== =======
-20 Mb/s  4.167    4      1      0.188  0.0059 11      9      0.030  0.00046
-50 Mb/s  1.667    5      2      0.236  0.0074 12      10     0.037  0.00058
-80 Mb/s  1.042    6      3      0.188  0.0059 13      11     0.030  0.00046
+20 Mb/s  4.167    4      1      0.188  0.0059 12      10     0.013  0.00021
+50 Mb/s  1.667    5      2      0.236  0.0074 13      11     0.017  0.00026
+80 Mb/s  1.042    6      3      0.188  0.0059 14      12     0.013  0.00021
 ======== ======== ====== ====== ====== ====== ====== ======= ====== =======
 
-We ran the loop tests of ``dv/tests/loops.txt`` (lock_20, lock_50, lock_80,
-gain_p6, gain_m6 and ramp_short) with only the tracking shifts changed.
-With the table's shifts every row of every track came out right and
-ramp_short reported no slip. With every tracking shift one lower (twice the
-gain), lock_20, lock_50 and lock_80 lost rows on one to four tracks, two of
-them finding no sync mark. With every shift one higher (KP_TRK = 14 and
-KI_TRK = 12 at 80 Mb/s), ramp_short slipped and lost rows, because the ramp
-limit below halves with Ki.
+These tracking shifts are the ones in ``dv/tests/loops.txt``. The tracking
+loop's delay is 13.7 to 15.9 bits (see Loop latency), and the shifts of the
+stand-in's slope, four places lower, make it ring. With them lock_50 and
+lock_80 sent no row on any track and lock_20 none on three of its four.
+With every tracking shift one lower than the table, the rows of the loop
+tests still came out right, but lock_50 and gain_m6 held the lock rule on
+fewer tracks. Both runs changed only the tracking shifts of the tests.
 
 The timing budget of the lock then runs as follows, in bits from the start of
 the preamble, with NBLK = 2.
@@ -585,12 +584,14 @@ Tape-speed ramp
 The loop is of second order, so a constant frequency offset leaves no phase
 error and a linear speed ramp leaves a constant one. A ramp of r (relative
 change of the bit period per bit) leaves τ = r / Ki. Holding τ within the
-0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 2.3·10^−5 per bit at
-20 and 80 Mb/s and 2.9·10^−5 at 50 Mb/s with the tracking gains above and
-the slope S of the target (40, 2, −38). At 80 Mb/s that is a full 3% speed
-change in about 1,300 bits (16 µs), far faster than tape speed wanders, so
+0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 1.0·10^−5 per bit at
+20 and 80 Mb/s and 1.3·10^−5 at 50 Mb/s with the tracking gains above and
+the slope S of the target (40, 1, −34). At 80 Mb/s that is a full 3% speed
+change in about 3,000 bits (37 µs), far faster than tape speed wanders, so
 the real limit is the range of F (a ratio of 0.20 to 0.995). The test
-ramp_short runs at 1.8·10^−5 per bit, inside this limit.
+ramp_short (``make test TESTS=ramp_short``) ramps at 1.8·10^−5 per bit,
+above this limit, where τ = r / Ki is about 0.09 bit. It asks for no slip
+and intact rows, and it passes.
 
 The itr_ramp test runs the tracking loop in closed loop with a stand-in for
 the equalizer and the tentative detector (the word of interpolant i arrives
