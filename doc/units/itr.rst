@@ -547,16 +547,15 @@ ACQ_LEN must leave the acquisition running well past bit 150, because at
 the handover T_f can still be 0.07% off and the tracking loop has to carry
 on from there.
 
-A handover inside the preamble has a second cost. On the preamble tone the
+A handover inside the preamble has two costs. On the preamble tone the
 decision-directed error is not centred where the data-aided loop holds the
-strobes, because the equalizer's phase at a quarter of the bit rate is not
-the target's, and the offset differs from track to track with the sector's
-placement against the strobes. After the handover the tracking loop walks
-the strobes to its own zero and takes the frequency register along. In the
-top-level lock tests (``make test TESTS="lock_20 lock_50 lock_80"``, ACQ_LEN
-= 40) this moved the 16-bit phase mean of some tracks past 0.05 bit, or T_f
-past 0.1%, between the handover and the preamble end. Where the error
-settles in data has not been measured.
+strobes, and the offset differs from track to track, so after the handover
+the tracking loop walks the strobes to its own zero. The tracking loop is
+also slow to pull back a frequency error that the acquisition's noise leaves
+at the handover. In the top-level lock tests (``make test TESTS="lock_80
+gain_p6 gain_m6"``, ACQ_LEN = 40) the handover falls at about bit 185, and
+the late lock bits (168 to 237) come from windows between bit 150 and the
+preamble end, in which T_f left 0.1% or the 16-bit phase mean left 0.05 bit.
 
 ======== ======= ================ ========================================
 Rate     Speed   Timing lock bit  Test
