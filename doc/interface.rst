@@ -617,8 +617,7 @@ Every field of ITR_SLIP resets to 0.
 Bits   Field          Meaning
 ====== ============== ===================================================
 0      QUAL_EN        Run the preamble qualifier
-13:4   LEN            Preamble length in bits, for software and the model
-                      of the sector. The qualifier does not read it
+13:4   LEN            Preamble length in bits
 15:14  DET_BLOCKS     Qualifying 16-bit blocks in a row, minus one, that
                       find the tone
 23:16  ACQ_LEN        Acquisition length in units of 4 bits

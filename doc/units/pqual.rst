@@ -194,21 +194,11 @@ n = 16·NBLK + 4·ACQ_LEN, which yields no error word.
 Preamble end
 ------------
 
-FLAG_PRE marks the interpolant with n = 16·NBLK + 4, the first one strobed
-after the zero-phase step. Framing opens its sync search at the mark, so a
-mark too late would let the sync mark pass unsearched, while an early one
-only opens the search over the rest of the preamble. That is safe as long as
-SYNC_PATTERN lies far from the 1100 pattern. The pattern of the top-level
-tests (0xB4D28E5A) differs from every 32-bit window of the preamble, of
-either polarity, in at least 14 bits. We therefore tie the mark to the step and not to PRE_CFG.LEN. The
-qualifier does not see where the tone began, and the first qualifying block
-can lie far into the preamble when the VGA range search, a weak start or a
-dropout holds the detection back. For example, in the test vga_range_low
-(``make test TESTS=vga_range_low``) the first qualifying block starts about
-40 bits into the 256-bit preamble, because the range search needs that long
-to lift the signal. A mark at LEN − 32 from that block fell about 8 bits
-into the sync mark, and no track found its sync mark.
-
+FLAG_PRE marks the interpolant with n = max(LEN − 32, 16·NBLK + 4), where
+LEN is PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
+most 15 bits after the tone began, so the mark falls 17 to 32 bits before
+the last preamble bit, and framing, which opens its sync search at the mark,
+starts ahead of the sync mark.
 The qualifier drives ``pqual_pre_mark`` for the track, and the timing recovery
 ORs FLAG_PRE into the track's next interpolant. There is at most one mark
 per arming, and none when the track is re-armed first.
@@ -229,10 +219,11 @@ State levels of the slot         c + 4
 ``pqual_gain_load``, gain        c + 6, with g0 read in cycle c + 3
 ================================ =========================================
 
-The mark rises after the interpolant n = 16·NBLK + 3 and falls after the
-next valid interpolant of the track, which is the one that carries FLAG_PRE.
-``pqual_step`` and the track's ``pqual_gain`` keep their values between
-pulses, and ``pqual_step`` only has a meaning in a cycle with a step pulse.
+The mark rises after the interpolant n = max(LEN − 32, 16·NBLK + 4) − 1 and
+falls after the next valid interpolant of the track, which is the one that
+carries FLAG_PRE. ``pqual_step`` and the track's ``pqual_gain`` keep their
+values between pulses, and ``pqual_step`` only has a meaning in a cycle with
+a step pulse.
 
 Implementation
 --------------

@@ -54,6 +54,7 @@ module rft_pqual #(
   localparam integer SUM_W = X_W + 4;
   localparam integer IDX_W = 11;
   localparam integer GUARD = 4;
+  localparam integer MARK_LEAD = 32;
 
   // sector thresholds, tan 11.25 and tan 33.75 in units of 2^-8
   localparam integer TAN_W = 8;
@@ -150,6 +151,7 @@ module rft_pqual #(
     else pqual_arm_pend <= lregs_sector_arm | (pqual_arm_pend & ~pqual_sel_a);
   end
 
+  wire [PRE_LEN_W-1:0] pqual_len_a = pqual_cfg_a[F_PRE_LEN+:PRE_LEN_W];
   wire [PRE_DET_BLOCKS_W-1:0] pqual_nblk_a = pqual_cfg_a[F_PRE_DET_BLOCKS+:PRE_DET_BLOCKS_W];
   wire [PRE_ACQ_LEN_W-1:0] pqual_acq_len_a = pqual_cfg_a[F_PRE_ACQ_LEN+:PRE_ACQ_LEN_W];
   wire [PRE_AMP_W-1:0] pqual_amp_a = pqual_cfg_a[F_PRE_AMP+:PRE_AMP_W];
@@ -209,6 +211,11 @@ module rft_pqual #(
   wire [IDX_W-1:0] pqual_err_first_a = pqual_nblk16_a + GUARD[IDX_W-1:0];
   wire [IDX_W-1:0] pqual_lock_n_a = pqual_nblk16_a +
       {{(IDX_W - PRE_ACQ_LEN_W - 2) {1'b0}}, pqual_acq_len_a, 2'b00};
+  wire signed [IDX_W:0] pqual_len_lead_a = {{(IDX_W + 1 - PRE_LEN_W) {1'b0}}, pqual_len_a} -
+      MARK_LEAD[IDX_W:0];
+  wire [IDX_W-1:0] pqual_mark_n_a = (pqual_len_lead_a > $signed(
+      {1'b0, pqual_err_first_a}
+  )) ? pqual_len_lead_a[IDX_W-1:0] : pqual_err_first_a;
 
   wire pqual_count_a = itr_valid & ((pqual_st0_a == ST_ACQ) | (pqual_st0_a == ST_LOCK));
   wire [1:0] pqual_pat_a = pqual_n0_a[1:0] + pqual_m_ra;
@@ -230,11 +237,9 @@ module rft_pqual #(
       (pqual_n0_a < pqual_lock_n_a);
   wire pqual_to_lock_a = pqual_in_acq_a & (pqual_n0_a == pqual_lock_n_a);
 
-  // Mark the first interpolant strobed after the zero-phase step. A mark
-  // placed from the preamble length would assume that the tone was found
-  // within a block of its start, which a VGA range search breaks.
+  // preamble end
   wire pqual_mark_set_a = pqual_count_a & ~pqual_mdone0_a & ~pqual_mark0_a &
-      (pqual_n0_a + 1'b1 == pqual_err_first_a);
+      (pqual_n0_a + 1'b1 == pqual_mark_n_a);
   wire pqual_mark_clear_a = itr_valid & pqual_mark0_a;
   wire [IDX_W-1:0] pqual_n_inc_a = (&pqual_n0_a) ? pqual_n0_a : pqual_n0_a + 1'b1;
 

@@ -8,12 +8,14 @@ FLAG_FREEZE = 2
 SUM_W = 14
 IDX_MAX = (1 << 11) - 1
 GUARD = 4
+MARK_LEAD = 32
 RECIP_SCALE = 95846
 GAIN_MAX = 1023
 
 # register fields
 CTRL_ENABLE = 0
 PRE_QUAL_EN = 0
+PRE_LEN = 4
 PRE_DET_BLOCKS = 14
 PRE_ACQ_LEN = 16
 PRE_AMP = 24
@@ -120,6 +122,7 @@ class Qualifier:
             mark_a = bool((regs["mark"] >> slot) & 1)
         else:
             on, cfg, arm_pend_a, mark_a = False, 0, False, False
+        length = field(cfg, PRE_LEN, 10)
         nblk = field(cfg, PRE_DET_BLOCKS, 2)
         acq_len = field(cfg, PRE_ACQ_LEN, 8)
         amp = field(cfg, PRE_AMP, 8)
@@ -153,6 +156,7 @@ class Qualifier:
         nblk16 = 16 * (nblk + 1)
         err_first = nblk16 + GUARD
         lock_n = nblk16 + 4 * acq_len
+        mark_n = max(length - MARK_LEAD, err_first)
         count = valid and st0 in (ACQ, LOCK)
         pat = (n0 + p.m) & 3
         dnew = pat < 2
@@ -162,7 +166,7 @@ class Qualifier:
         in_acq = count and st0 == ACQ
         err = in_acq and err_first <= n0 < lock_n
         to_lock = in_acq and n0 == lock_n
-        mark_set = count and not mdone0 and not mark0 and ((n0 + 1) & IDX_MAX) == err_first
+        mark_set = count and not mdone0 and not mark0 and ((n0 + 1) & IDX_MAX) == mark_n
         mark_clear = valid and mark0
 
         self._schedule(cycle + 1, "terr", (int(err), slot, terr if err else 0, int(err and (frz or p.fprev))))
