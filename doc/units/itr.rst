@@ -707,7 +707,10 @@ itr_slip         The hold test (600 frozen words with BOUND 0.1% must slip
                  not)
 itr_acq_N        Qualifier and timing recovery in closed loop on a
                  256-bit preamble at 20, 50 and 80 Mb/s and ±1% speed,
-                 with the lock bit of every track measured
+                 with the lock bit of every track measured. In itr_acq_2
+                 the VGA code of track 3 steps during the search, and its
+                 preamble mark must follow the zero-phase step while the
+                 others keep the LEN − 32 rule
 itr_loop_2       The random loop case on another seed
 itr_loop_tracks3 The random loop case with three tracks per lane
 itr_loop_rand... The random loop case from a random initial state of

@@ -28,7 +28,7 @@ Port                   Dir    Width            Description
 ``itr_sample``         in     X_W              Interpolant, LSB = half an ADC code
 ``itr_flags``          in     FLAG_W
 ``itr_freq_state``     in     TPL·PERIOD_W     Loop bit period per track
-``agc_gain_state``     in     TPL·32           Fine gain in bits 9:0 per track
+``agc_gain_state``     in     TPL·32           Fine gain (9:0) and VGA code (23:16) per track
 ``lregs_trk_ctrl``     in     TPL·32           TRK_CTRL per track (ENABLE)
 ``lregs_pre_cfg``      in     TPL·32           PRE_CFG per track
 ``lregs_sector_arm``   in     TPL              SECTOR_ARM pulse per track
@@ -199,6 +199,24 @@ LEN is PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
 most 15 bits after the tone began, so the mark falls 17 to 32 bits before
 the last preamble bit, and framing, which opens its sync search at the mark,
 starts ahead of the sync mark.
+
+That bound fails when the VGA range search moves the code while the track
+searches. The tone may then have been there, too weak or clipped to
+qualify, for many blocks before the first qualifying one. In the test
+vga_range_low (``make test TESTS=vga_range_low``) the first qualifying block
+started about 40 bits into the 256-bit preamble, the mark fell about 8 bits
+into the sync mark, and no track found its sync mark. So the qualifier
+watches the track's VGA code (``agc_gain_state`` bits 23:16) in every visit
+in SEARCH after the arming visit, and when the code differs from the one of
+the previous visit, it puts the mark on the interpolant n = 16·NBLK + 4, the
+first one strobed after the zero-phase step. That mark opens the sync search
+early, which is safe as long as SYNC_PATTERN lies far from the 1100 pattern
+(the pattern of the top-level tests, 0xB4D28E5A, differs from every 32-bit
+window of the preamble, of either polarity, in at least 14 bits). A sync
+flywheel that framing counts from the mark then lands early by the rest of
+the preamble. A late detection for another reason, such as a dropout over
+the start of the preamble, is not recognized and keeps the rule above.
+
 The qualifier drives ``pqual_pre_mark`` for the track, and the timing recovery
 ORs FLAG_PRE into the track's next interpolant. There is at most one mark
 per arming, and none when the track is re-armed first.
@@ -219,17 +237,18 @@ State levels of the slot         c + 4
 ``pqual_gain_load``, gain        c + 6, with g0 read in cycle c + 3
 ================================ =========================================
 
-The mark rises after the interpolant n = max(LEN − 32, 16·NBLK + 4) − 1 and
-falls after the next valid interpolant of the track, which is the one that
-carries FLAG_PRE. ``pqual_step`` and the track's ``pqual_gain`` keep their
+The mark rises after the interpolant that precedes the marked one and falls
+after the next valid interpolant of the track, which is the one that carries
+FLAG_PRE. ``pqual_step`` and the track's ``pqual_gain`` keep their
 values between pulses, and ``pqual_step`` only has a meaning in a cycle with
 a step pulse.
 
 Implementation
 --------------
 
-The per-track counters, the pattern position and the last interpolant sit in
-a ring of four registers aligned with the interpolant's slot. The block sums
+The per-track counters, the pattern position, the last interpolant and the
+VGA code of the last visit sit in a ring of four registers aligned with the
+interpolant's slot. The block sums
 are closed over the three cycles after the 16th interpolant, and the sector,
 step and gain are formed in the cycles after that, which the next
 interpolant of the track never reaches before. The reciprocal table R is a

@@ -54,6 +54,7 @@ module rft_pqual #(
   localparam integer SUM_W = X_W + 4;
   localparam integer IDX_W = 11;
   localparam integer GUARD = 4;
+  localparam integer GAIN_STATE_VGA = 16;
   localparam integer MARK_LEAD = 32;
 
   // sector thresholds, tan 11.25 and tan 33.75 in units of 2^-8
@@ -131,18 +132,22 @@ module rft_pqual #(
   reg             pqual_arm_pend_a;
   reg [REG_W-1:0] pqual_cfg_a;
   reg             pqual_mark_a;
+  reg [VGA_W-1:0] pqual_vga_a;
 
   always @* begin
     pqual_on_a = 1'b0;
     pqual_arm_pend_a = 1'b0;
     pqual_cfg_a = {REG_W{1'b0}};
     pqual_mark_a = 1'b0;
+    pqual_vga_a = {VGA_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       pqual_on_a = pqual_on_a | (pqual_sel_a[trk] & lregs_trk_ctrl[trk*REG_W+F_CTRL_ENABLE] &
           lregs_pre_cfg[trk*REG_W+F_PRE_QUAL_EN]);
       pqual_arm_pend_a = pqual_arm_pend_a | (pqual_sel_a[trk] & pqual_arm_pend[trk]);
       pqual_cfg_a = pqual_cfg_a | ({REG_W{pqual_sel_a[trk]}} & lregs_pre_cfg[trk*REG_W+:REG_W]);
       pqual_mark_a = pqual_mark_a | (pqual_sel_a[trk] & pqual_pre_mark[trk]);
+      pqual_vga_a = pqual_vga_a |
+          ({VGA_W{pqual_sel_a[trk]}} & agc_gain_state[trk*REG_W+GAIN_STATE_VGA+:VGA_W]);
     end
   end
 
@@ -170,6 +175,8 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_ra;
   reg pqual_fprev_ra;
   reg pqual_mdone_ra;
+  reg [VGA_W-1:0] pqual_vga_ra;
+  reg pqual_moved_ra;
   reg [3:0] pqual_sector_ra;
 
   // ---------------------------------------------------- stage A: the word
@@ -185,6 +192,8 @@ module rft_pqual #(
   wire [PRE_DET_BLOCKS_W-1:0] pqual_nq0_a = pqual_clear_a ? {PRE_DET_BLOCKS_W{1'b0}} : pqual_nq_ra;
   wire [IDX_W-1:0] pqual_n0_a = pqual_clear_a ? {IDX_W{1'b0}} : pqual_n_ra;
   wire pqual_mdone0_a = ~pqual_clear_a & pqual_mdone_ra;
+  wire pqual_moved0_a = ~pqual_clear_a &
+      (pqual_moved_ra | ((pqual_st0_a == ST_SEARCH) & (pqual_vga_a != pqual_vga_ra)));
   wire pqual_mark0_a = ~pqual_clear_a & pqual_mark_a;
 
   wire pqual_frz_a = itr_flags[FLAG_FREEZE];
@@ -213,9 +222,12 @@ module rft_pqual #(
       {{(IDX_W - PRE_ACQ_LEN_W - 2) {1'b0}}, pqual_acq_len_a, 2'b00};
   wire signed [IDX_W:0] pqual_len_lead_a = {{(IDX_W + 1 - PRE_LEN_W) {1'b0}}, pqual_len_a} -
       MARK_LEAD[IDX_W:0];
-  wire [IDX_W-1:0] pqual_mark_n_a = (pqual_len_lead_a > $signed(
+  // A VGA step while searching means that the tone may have begun long
+  // before the first qualifying block, so the mark cannot be placed from the
+  // preamble length and goes on the first interpolant after the step.
+  wire [IDX_W-1:0] pqual_mark_n_a = (~pqual_moved0_a & (pqual_len_lead_a > $signed(
       {1'b0, pqual_err_first_a}
-  )) ? pqual_len_lead_a[IDX_W-1:0] : pqual_err_first_a;
+  ))) ? pqual_len_lead_a[IDX_W-1:0] : pqual_err_first_a;
 
   wire pqual_count_a = itr_valid & ((pqual_st0_a == ST_ACQ) | (pqual_st0_a == ST_LOCK));
   wire [1:0] pqual_pat_a = pqual_n0_a[1:0] + pqual_m_ra;
@@ -291,6 +303,8 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_rb;
   reg pqual_fprev_rb;
   reg pqual_mdone_rb;
+  reg [VGA_W-1:0] pqual_vga_rb;
+  reg pqual_moved_rb;
   reg [3:0] pqual_sector_rb;
 
   always @(posedge clk or negedge rst_n) begin
@@ -308,6 +322,8 @@ module rft_pqual #(
       pqual_xprev_rb <= {X_W{1'b0}};
       pqual_fprev_rb <= 1'b0;
       pqual_mdone_rb <= 1'b0;
+      pqual_vga_rb <= {VGA_W{1'b0}};
+      pqual_moved_rb <= 1'b0;
       pqual_sector_rb <= 4'd0;
     end else begin
       pqual_st_rb <= pqual_to_lock_a ? ST_LOCK : pqual_st0_a;
@@ -323,6 +339,8 @@ module rft_pqual #(
       pqual_xprev_rb <= itr_valid ? itr_sample : pqual_xprev_ra;
       pqual_fprev_rb <= itr_valid ? pqual_frz_a : pqual_fprev_ra;
       pqual_mdone_rb <= pqual_mdone0_a | pqual_mark_clear_a;
+      pqual_vga_rb <= pqual_vga_a;
+      pqual_moved_rb <= pqual_moved0_a;
       pqual_sector_rb <= pqual_sector_ra;
     end
   end
@@ -480,6 +498,8 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_rc;
   reg pqual_fprev_rc;
   reg pqual_mdone_rc;
+  reg [VGA_W-1:0] pqual_vga_rc;
+  reg pqual_moved_rc;
   reg [3:0] pqual_sector_rc;
   reg [ST_W-1:0] pqual_st_rd;
   reg pqual_was_on_rd;
@@ -494,6 +514,8 @@ module rft_pqual #(
   reg [X_W-1:0] pqual_xprev_rd;
   reg pqual_fprev_rd;
   reg pqual_mdone_rd;
+  reg [VGA_W-1:0] pqual_vga_rd;
+  reg pqual_moved_rd;
   reg [3:0] pqual_sector_rd;
 
   always @(posedge clk or negedge rst_n) begin
@@ -511,6 +533,8 @@ module rft_pqual #(
       pqual_xprev_rc <= {X_W{1'b0}};
       pqual_fprev_rc <= 1'b0;
       pqual_mdone_rc <= 1'b0;
+      pqual_vga_rc <= {VGA_W{1'b0}};
+      pqual_moved_rc <= 1'b0;
       pqual_sector_rc <= 4'd0;
       pqual_st_rd <= ST_OFF;
       pqual_was_on_rd <= 1'b0;
@@ -525,6 +549,8 @@ module rft_pqual #(
       pqual_xprev_rd <= {X_W{1'b0}};
       pqual_fprev_rd <= 1'b0;
       pqual_mdone_rd <= 1'b0;
+      pqual_vga_rd <= {VGA_W{1'b0}};
+      pqual_moved_rd <= 1'b0;
       pqual_sector_rd <= 4'd0;
     end else begin
       pqual_st_rc <= pqual_st_rb;
@@ -540,6 +566,8 @@ module rft_pqual #(
       pqual_xprev_rc <= pqual_xprev_rb;
       pqual_fprev_rc <= pqual_fprev_rb;
       pqual_mdone_rc <= pqual_mdone_rb;
+      pqual_vga_rc <= pqual_vga_rb;
+      pqual_moved_rc <= pqual_moved_rb;
       pqual_sector_rc <= pqual_sector_rb;
       pqual_st_rd <= pqual_st_rc;
       pqual_was_on_rd <= pqual_was_on_rc;
@@ -554,6 +582,8 @@ module rft_pqual #(
       pqual_xprev_rd <= pqual_xprev_rc;
       pqual_fprev_rd <= pqual_fprev_rc;
       pqual_mdone_rd <= pqual_mdone_rc;
+      pqual_vga_rd <= pqual_vga_rc;
+      pqual_moved_rd <= pqual_moved_rc;
       pqual_sector_rd <= pqual_sector_rc;
     end
   end
@@ -602,6 +632,8 @@ module rft_pqual #(
       pqual_xprev_ra <= {X_W{1'b0}};
       pqual_fprev_ra <= 1'b0;
       pqual_mdone_ra <= 1'b0;
+      pqual_vga_ra <= {VGA_W{1'b0}};
+      pqual_moved_ra <= 1'b0;
       pqual_sector_ra <= 4'd0;
     end else begin
       pqual_st_ra <= pqual_st_next_d;
@@ -617,6 +649,8 @@ module rft_pqual #(
       pqual_xprev_ra <= pqual_xprev_rd;
       pqual_fprev_ra <= pqual_fprev_rd;
       pqual_mdone_ra <= pqual_mdone_rd;
+      pqual_vga_ra <= pqual_vga_rd;
+      pqual_moved_ra <= pqual_moved_rd;
       pqual_sector_ra <= pqual_qual_blk_d ? pqual_sector_d : pqual_sector_rd;
     end
   end

@@ -57,6 +57,8 @@ class Position:
         self.xprev = 0
         self.fprev = False
         self.mdone = False
+        self.vga = 0
+        self.moved = False
         self.sector = 0
 
 
@@ -120,8 +122,9 @@ class Qualifier:
             cfg = int(stim.pre_cfg[slot, cycle])
             arm_pend_a = bool((arm_pend_now >> slot) & 1)
             mark_a = bool((regs["mark"] >> slot) & 1)
+            vga = (int(stim.gain_state[slot, cycle]) >> 16) & 0xFF
         else:
-            on, cfg, arm_pend_a, mark_a = False, 0, False, False
+            on, cfg, arm_pend_a, mark_a, vga = False, 0, False, False, 0
         length = field(cfg, PRE_LEN, 10)
         nblk = field(cfg, PRE_DET_BLOCKS, 2)
         acq_len = field(cfg, PRE_ACQ_LEN, 8)
@@ -139,6 +142,7 @@ class Qualifier:
         nq0 = 0 if clear else p.nq
         n0 = 0 if clear else p.n
         mdone0 = False if clear else p.mdone
+        moved0 = not clear and (p.moved or (st0 == SEARCH and vga != p.vga))
         mark0 = False if clear else mark_a
 
         x = wrap(sample, 10)
@@ -156,7 +160,7 @@ class Qualifier:
         nblk16 = 16 * (nblk + 1)
         err_first = nblk16 + GUARD
         lock_n = nblk16 + 4 * acq_len
-        mark_n = max(length - MARK_LEAD, err_first)
+        mark_n = err_first if moved0 else max(length - MARK_LEAD, err_first)
         count = valid and st0 in (ACQ, LOCK)
         pat = (n0 + p.m) & 3
         dnew = pat < 2
@@ -188,6 +192,8 @@ class Qualifier:
         p.xprev = x if valid else p.xprev
         p.fprev = frz if valid else p.fprev
         p.mdone = mdone0 or mark_clear
+        p.vga = vga
+        p.moved = moved0
 
         # block decision in stage D
         detect = False

@@ -19,6 +19,10 @@ SCENES = {
 }
 # tracks that read random data and no preamble, which must never find a tone
 NO_PREAMBLE = {3: (0, 3)}
+# Tracks whose VGA code changes while the qualifier searches, so that the
+# preamble mark must follow the zero-phase step, with the frame of the change.
+VGA_STEP = {2: {3: 25}}
+MARK_AFTER_STEP = 16 * 4 * 2
 LOCK_TARGET = 150
 PRE_LEN = 256
 PRE_AMP = 128
@@ -59,6 +63,11 @@ def main(tracks_per_lane=SLOTS):
                              "rate": rate, "speed": speed}
         stim.random_flags(slot, 0.0005)
 
+    stepped = {slot: frame for slot, frame in VGA_STEP.get(scene, {}).items()
+               if slot < tracks_per_lane}
+    for slot, frame in stepped.items():
+        stim.gain_state[slot, frame * SLOTS:] -= 1 << 16
+
     stats, expect, words = write_acq_case(stim, args.dir)
     for slot in range(SLOTS):
         stim.scenes[slot]["freq"] = lambda cycle, slot=slot: expect[cycle]["freq"][slot]
@@ -88,6 +97,22 @@ def main(tracks_per_lane=SLOTS):
     for key in ("pre_flags", "steps", "gain_loads", "terr_words", "lock_cycles"):
         if stats[key] == 0:
             failures.append(f"the scenario produced no {key}")
+    for slot in range(tracks_per_lane):
+        if slot in silent:
+            continue
+        loads = [c for c in range(stim.cycles)
+                 if expect[c] is not None and (expect[c]["pqual"]["gain_load"] >> slot) & 1]
+        marks = [c for c in range(1, stim.cycles)
+                 if expect[c] is not None and expect[c - 1] is not None
+                 and (expect[c]["pqual"]["mark"] >> slot) & 1
+                 and not (expect[c - 1]["pqual"]["mark"] >> slot) & 1]
+        if not loads or not marks:
+            continue
+        early = marks[0] - loads[0] < MARK_AFTER_STEP
+        print(f"slot {slot}: preamble mark {marks[0] - loads[0]} cycles after the gain load")
+        if early != (slot in stepped):
+            failures.append(f"slot {slot}: preamble mark {marks[0] - loads[0]} cycles after the "
+                            f"gain load with{'' if slot in stepped else 'out'} a VGA step in the search")
     expected_marks = sum(1 for slot in range(tracks_per_lane) if slot not in silent)
     if stats["pre_flags"] != expected_marks:
         failures.append(f"{stats['pre_flags']} preamble marks, one per track with a preamble expected")
