@@ -497,8 +497,12 @@ the square of its taps.
 
 The recommended gains, with PRE_AMP = 128 (64 ADC codes) for acquisition and
 the target (40, 1, −34) for tracking, are these. With another PRE_AMP the
-acquisition gains scale with it, so at PRE_AMP = 64 each acquisition shift
-should be one less for the same Kp and Ki.
+acquisition's Kp and Ki scale with it, but the noise that an error word
+carries into F does not, so a lower PRE_AMP is not made up by lower shifts.
+The loop tests run at PRE_AMP of about 60 with the table's shifts. With
+every acquisition shift one lower, which restores the table's Kp and Ki,
+lock_20, lock_50, lock_80, gain_p6 and gain_m6 all locked later, most
+tracks after bit 150.
 
 ======== ======== ====== ====== ====== ====== ====== ======= ====== =======
 Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
