@@ -243,6 +243,19 @@ module rft_agc #(
     else agc_sel_s1 <= {agc_sel_s1[FRAME_LEN-2:0], agc_sel_s1[FRAME_LEN-1]};
   end
 
+  // One loop update of the fine gain, clamped to its range
+  function [G_W-1:0] gain_step;
+    input [G_W-1:0] gain;
+    input signed [AGC_DELTA_W-1:0] delta;
+    reg signed [SUM_W-1:0] sum;
+    begin
+      sum = $signed({{(SUM_W - G_W) {1'b0}}, gain}) - {delta[AGC_DELTA_W-1], delta};
+      if (sum[SUM_W-1]) gain_step = {G_W{1'b0}};
+      else if (sum[SUM_W-2:G_W] != {(SUM_W - 1 - G_W) {1'b0}}) gain_step = G_MAX;
+      else gain_step = sum[G_W-1:0];
+    end
+  endfunction
+
   // Only a few fields of each register image are read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] agc_ctrl_s1 = track_reg(lregs_trk_ctrl, agc_sel_s1[TPL-1:0]);
@@ -305,18 +318,19 @@ module rft_agc #(
   wire agc_adapt_s1 = ~agc_load_pend_s1 & ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
   wire agc_use_da_s1 = agc_adapt_s1 & agc_acq_s1 & agc_da_pend_s1;
   wire agc_use_dd_s1 = agc_adapt_s1 & ~agc_acq_s1 & agc_dd_pend_s1;
-  wire [ERR_W-1:0] agc_err_s1 = agc_use_da_s1 ? agc_da_err_s1 : agc_dd_err_s1;
-  wire [SHIFT_W-1:0] agc_shift_s1 = agc_use_da_s1 ? agc_acq_shift_s1 : agc_trk_shift_s1;
-  wire signed [AGC_DELTA_W-1:0] agc_delta_s1 = $signed(
-      {agc_err_s1, {G_FRAC{1'b0}}}
-  ) >>> agc_shift_s1;
-  wire signed [SUM_W-1:0] agc_sum_s1 = $signed(
-      {{(SUM_W - G_W) {1'b0}}, agc_g_old_s1}
-  ) - {agc_delta_s1[AGC_DELTA_W-1], agc_delta_s1};
-  wire [G_W-1:0] agc_clamped_s1 = agc_sum_s1[SUM_W-1] ? {G_W{1'b0}} :
-      (agc_sum_s1[SUM_W-2:G_W] != {(SUM_W - 1 - G_W) {1'b0}}) ? G_MAX : agc_sum_s1[G_W-1:0];
+
+  // Both sources are shifted, added and clamped side by side and chosen at
+  // the end, so that the choice of source is not in front of the adder.
+  wire signed [AGC_DELTA_W-1:0] agc_delta_da_s1 = $signed(
+      {agc_da_err_s1, {G_FRAC{1'b0}}}
+  ) >>> agc_acq_shift_s1;
+  wire signed [AGC_DELTA_W-1:0] agc_delta_dd_s1 = $signed(
+      {agc_dd_err_s1, {G_FRAC{1'b0}}}
+  ) >>> agc_trk_shift_s1;
+  wire [G_W-1:0] agc_clamped_da_s1 = gain_step(agc_g_old_s1, agc_delta_da_s1);
+  wire [G_W-1:0] agc_clamped_dd_s1 = gain_step(agc_g_old_s1, agc_delta_dd_s1);
   wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
-      (agc_use_da_s1 | agc_use_dd_s1) ? agc_clamped_s1 : agc_g_old_s1;
+      agc_use_da_s1 ? agc_clamped_da_s1 : agc_use_dd_s1 ? agc_clamped_dd_s1 : agc_g_old_s1;
 
   wire [HOLD_W-1:0] agc_hold_dec_s1 = agc_busy_s1 ? agc_hold_old_s1 - 1'b1 : {HOLD_W{1'b0}};
   wire agc_searching_s1 = agc_search_s1 & agc_search_en_s1;
