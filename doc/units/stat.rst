@@ -24,7 +24,7 @@ Ports
 ==================================== ==== ============================================================
 Port                                 Dir  Meaning
 ==================================== ==== ============================================================
-``frm_valid``, ``frm_track``         in   Decision word of a track
+``frm_valid``, ``frm_track``         in   Decision word of a track (``frm_dec_valid`` of framing)
 ``frm_bit``                          in   Detected bit, 1 stands for +1
 ``frm_y``                            in   Sample y of the decision, equalizer units
 ``frm_flags``                        in   Flags of y, only FREEZE is used
@@ -156,18 +156,18 @@ three means and six second moments.
 ======= ========================== ====== ======== ============================
 Field   Sample                     Bits   Fraction Range of the sample
 ======= ========================== ====== ======== ============================
-M0      r_k                        16     8        −127 to 127
-M1      r_k−1                      16     8        −127 to 127
-M2      r_k−2                      16     8        −127 to 127
-S00     r_k·r_k                    19     4        0 to 16129
-S01     r_k·r_k−1                  19     4        −16129 to 16129
-S02     r_k·r_k−2                  19     4        −16129 to 16129
-S11     r_k−1·r_k−1                19     4        0 to 16129
-S12     r_k−1·r_k−2                19     4        −16129 to 16129
-S22     r_k−2·r_k−2                19     4        0 to 16129
+M0      r_k                        20     12       −127 to 127
+M1      r_k−1                      20     12       −127 to 127
+M2      r_k−2                      20     12       −127 to 127
+S00     r_k·r_k                    25     10       0 to 16129
+S01     r_k·r_k−1                  25     10       −16129 to 16129
+S02     r_k·r_k−2                  25     10       −16129 to 16129
+S11     r_k−1·r_k−1                25     10       0 to 16129
+S12     r_k−1·r_k−2                25     10       −16129 to 16129
+S22     r_k−2·r_k−2                25     10       0 to 16129
 ======= ========================== ====== ======== ============================
 
-The 162 bits of a context sit in one word of the moments memory, 64 words of
+The 210 bits of a context sit in one word of the moments memory, 64 words of
 one lane (``{track, c}``), behind ``rft_ram_1r1w``. Next to the memory each
 context has an update count n of 10 bits in flops, which saturates at 1023.
 A count of zero marks an empty context.
@@ -188,10 +188,17 @@ by 1/2, 1/4, 1/4, 1/8 and so on, which is close to a running average, until
 2^−K takes over as the forgetting factor 1 − 2^−K. A new field value always
 lies between the old value and the sample, so no field overflows.
 
+The fields carry at least K_max = 10 fractional bits because an update adds
+only floor((v·2^F − x + h)/2^j). With fewer bits the rounding would stop a
+field up to 2^(j−1) LSBs short of a steady sample, and with 4 fractional bits
+at K = 10 that is 32 units of a second moment, far more than a typical noise
+variance.
+
 As an example, take K = 10 and a context whose first four residual samples
-r_k are 4, −2, 6 and 3. M0 goes through 1024, 256 (1024 + floor((−512 − 1024
-+ 1)/2)), 576 and 624 (576 + floor((768 − 576 + 2)/4)), that is 4.0, 1.0,
-2.25 and 2.44, where the exact running means are 4.0, 1.0, 2.67 and 2.75.
+r_k are 4, −2, 6 and 3. M0 goes through 16384, 4096 (16384 + floor((−8192 −
+16384 + 1)/2)), 9216 and 9984 (9216 + floor((12288 − 9216 + 2)/4)), that is
+4.0, 1.0, 2.25 and 2.44, where the exact running means are 4.0, 1.0, 2.67 and
+2.75.
 
 Pipeline and memory timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -226,9 +233,11 @@ taps, bias, variance terms and branch constants.
 Turns and pending registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every update whose new count is at least MIN_COUNT copies the context index,
-its count and its new moments into the track's pending register, which
-therefore always holds the track's newest solvable context. The solver has a
+Every update whose new count is at least MIN_COUNT copies the context index
+and its new moments into the track's pending register, which therefore always
+holds the track's newest solvable context. The register keeps each field
+floored to 1/256 (16 bits for a mean, 23 bits for a second moment), which is
+all the solver takes. The solver has a
 two-bit turn counter that starts at zero after reset and advances in every
 cycle in which ``eq_track`` is 3. In the cycle in which ``eq_track`` equals
 the turn counter, the solver takes a job for that track when its CTX_EN is
@@ -249,12 +258,12 @@ Solve arithmetic
 ~~~~~~~~~~~~~~~~
 
 All values are integers. ``rnd(z, s)`` is floor((z + 2^(s−1)) / 2^s), and
-``clip(z, lo, hi)`` limits z to lo to hi. From the moments (M in 1/256, S in
-1/16 units) a solve computes:
+``clip(z, lo, hi)`` limits z to lo to hi. From the pending moments (M and S
+in 1/256) a solve computes:
 
 .. code-block:: text
 
-   C_ij = 256*S_ij - rnd(M_i*M_j, 4)               covariance in 1/4096
+   C_ij = 16*S_ij - rnd(M_i*M_j, 4)                covariance in 1/4096
    C_ii = max(C_ii, 0)
    sc   = bitlen(C00 | C11 | C22) - 13             may be negative
    c_ij = clip(C_ij >> sc, -8191, 8191)            (C_ij << -sc when sc < 0)
@@ -305,6 +314,13 @@ The reciprocal is good to about 2^−8, and p·b inherits that error. When the
 taps predict most of the residual, the variance is a small difference of two
 large terms and its relative error grows with the prediction gain
 g = C00/σ², to about g·2^−8.
+
+A covariance is the difference of a second moment and a product of means,
+and with both floored to 1/256 it is only good to about (|m_i| + |m_j| + 1)/256.
+A context whose residuals sit far from zero with little spread, such as one
+pinned near the residual clip (m ≈ 127, σ² below about 1), therefore has
+covariances that are mostly rounding, and its taps and singular decision can
+differ from a solve of exact moments.
 
 The branch constants use the track's committed target, taken 17 cycles after
 the job starts, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 +
@@ -424,7 +440,7 @@ commit and every event. ``stat_post.py`` compares them with
 ``dv/units/stat/stat_model.py``, a separate Python implementation of this
 chapter: the moments and counts bit for bit, the target commits bit for bit,
 and each store write against a floating-point solve of the model's own
-moments of that context. A twin of the engine and store in the same
+moments of that context as the pending register holds them. A twin of the engine and store in the same
 testbench gets only track 0's words, and in every test each cycle's track-0
 store write, target and event must be the same in both, so that no traffic
 or context reset of the other tracks can reach track 0.

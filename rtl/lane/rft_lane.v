@@ -335,7 +335,7 @@ module rft_lane #(
   ) u_stat (
       .clk(clk),
       .rst_n(rst_n),
-      .frm_valid(frm_valid),
+      .frm_valid(frm_dec_valid),
       .frm_track(frm_track),
       .frm_bit(frm_bit),
       .frm_y(frm_y),

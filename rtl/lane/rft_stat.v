@@ -57,11 +57,16 @@ module rft_stat #(
   // moments word and memory
   localparam integer NUM_FIELDS = 9;
   localparam integer NUM_MEANS = 3;
-  localparam integer MEAN_W = 16;
-  localparam integer MEAN_F = 8;
-  localparam integer SQ_W = 19;
-  localparam integer SQ_F = 4;
+  localparam integer MEAN_W = 20;
+  localparam integer MEAN_F = 12;
+  localparam integer SQ_W = 25;
+  localparam integer SQ_F = 10;
   localparam integer MOM_W = NUM_MEANS * MEAN_W + (NUM_FIELDS - NUM_MEANS) * SQ_W;
+
+  // the solver's view of a context, means in 1/256 and second moments in 1/256
+  localparam integer JOB_MEAN_W = 16;
+  localparam integer JOB_SQ_W = 23;
+  localparam integer JOB_W = NUM_MEANS * JOB_MEAN_W + (NUM_FIELDS - NUM_MEANS) * JOB_SQ_W;
   localparam integer NUM_WORDS = TPL * NUM_CTX;
   localparam integer ADDR_W = $clog2(NUM_WORDS);
 
@@ -518,6 +523,7 @@ module rft_stat #(
   reg [CTX_IDX_W-1:0] stat_ctx_p5;
   reg [COUNT_W-1:0] stat_count_p5;
   wire [MOM_W-1:0] stat_mom_p5;
+  wire [JOB_W-1:0] stat_job_p5;
   wire stat_write_p5 = stat_upd_p5 && !track_bit(lregs_ctx_reset, stat_track_p5);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W+CTX_IDX_W-1:0] stat_entry_p5 = {stat_track_p5, stat_ctx_p5};
@@ -566,6 +572,9 @@ module rft_stat #(
       localparam integer LSB = (field < NUM_MEANS) ? field * MEAN_W :
           NUM_MEANS * MEAN_W + (field - NUM_MEANS) * SQ_W;
       localparam integer DW = W + 2;
+      localparam integer JW = (field < NUM_MEANS) ? JOB_MEAN_W : JOB_SQ_W;
+      localparam integer JLSB = (field < NUM_MEANS) ? field * JOB_MEAN_W :
+          NUM_MEANS * JOB_MEAN_W + (field - NUM_MEANS) * JOB_SQ_W;
 
       wire signed [SAMPLE_W-1:0] sample = stat_sample_p2[field*SAMPLE_W+:SAMPLE_W];
       wire signed [DW-1:0] widened = {{(DW - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
@@ -592,7 +601,8 @@ module rft_stat #(
         new_p5  <= sum_p4[W-1:0];
       end
 
-      assign stat_mom_p5[LSB+:W] = new_p5;
+      assign stat_mom_p5[LSB+:W]   = new_p5;
+      assign stat_job_p5[JLSB+:JW] = new_p5[W-1-:JW];
     end
   endgenerate
 
@@ -682,24 +692,24 @@ module rft_stat #(
   );
   reg [TPL-1:0] stat_pend_valid;
   reg [TPL*CTX_IDX_W-1:0] stat_pend_ctx;
-  reg [TPL*MOM_W-1:0] stat_pend_mom;
+  reg [TPL*JOB_W-1:0] stat_pend_mom;
   reg [REFRESH_W-1:0] stat_turn_refresh;
   reg stat_turn_pend;
   reg [CTX_IDX_W-1:0] stat_turn_ctx;
-  reg [MOM_W-1:0] stat_turn_mom;
+  reg [JOB_W-1:0] stat_turn_mom;
   reg [TPL*2*TGT_DELTA_W-1:0] stat_delta;
 
   always @* begin
     stat_turn_refresh = {REFRESH_W{1'b0}};
     stat_turn_pend = 1'b0;
     stat_turn_ctx = {CTX_IDX_W{1'b0}};
-    stat_turn_mom = {MOM_W{1'b0}};
+    stat_turn_mom = {JOB_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_turn == trk[SLOT_W-1:0]) begin
         stat_turn_refresh = stat_refresh[trk*REFRESH_W+:REFRESH_W];
         stat_turn_pend = stat_pend_valid[trk];
         stat_turn_ctx = stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W];
-        stat_turn_mom = stat_pend_mom[trk*MOM_W+:MOM_W];
+        stat_turn_mom = stat_pend_mom[trk*JOB_W+:JOB_W];
       end
     end
   end
@@ -740,7 +750,7 @@ module rft_stat #(
       stat_refresh <= {(TPL * REFRESH_W) {1'b0}};
       stat_pend_valid <= {TPL{1'b0}};
       stat_pend_ctx <= {(TPL * CTX_IDX_W) {1'b0}};
-      stat_pend_mom <= {(TPL * MOM_W) {1'b0}};
+      stat_pend_mom <= {(TPL * JOB_W) {1'b0}};
     end else begin
       if (eq_track == {SLOT_W{1'b1}}) stat_turn <= stat_turn + 1'b1;
       for (trk = 0; trk < TPL; trk = trk + 1) begin
@@ -786,7 +796,7 @@ module rft_stat #(
         else if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0])) begin
           stat_pend_valid[trk] <= 1'b1;
           stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W] <= stat_ctx_p5;
-          stat_pend_mom[trk*MOM_W+:MOM_W] <= stat_mom_p5;
+          stat_pend_mom[trk*JOB_W+:JOB_W] <= stat_job_p5;
         end else if (stat_job_valid && !stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
           stat_pend_valid[trk] <= 1'b0;
       end

@@ -48,7 +48,7 @@ module rft_stat_solve #(
 
   // moments word
   localparam integer MEAN_W = 16;
-  localparam integer SQ_W = 19;
+  localparam integer SQ_W = 23;
   localparam integer MOM_W = 3 * MEAN_W + 6 * SQ_W;
   localparam integer F_M0 = 0;
   localparam integer F_M1 = MEAN_W;
@@ -234,7 +234,7 @@ module rft_stat_solve #(
     /* verilator lint_on UNUSEDSIGNAL */
     begin
       rounded = (product + 32'sd8) >>> 4;
-      covariance = $signed({{(COV_W - SQ_W - 8) {moment[SQ_W-1]}}, moment, 8'd0}) -
+      covariance = $signed({{(COV_W - SQ_W - 4) {moment[SQ_W-1]}}, moment, 4'd0}) -
           rounded[COV_W-1:0];
     end
   endfunction

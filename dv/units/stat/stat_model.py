@@ -10,10 +10,13 @@ from dataclasses import dataclass, field
 
 NUM_CTX = 16
 FRAME = 4
-MEAN_W, MEAN_F = 16, 8
-SQ_W, SQ_F = 19, 4
+MEAN_W, MEAN_F = 20, 12
+SQ_W, SQ_F = 25, 10
 FIELD_W = [MEAN_W] * 3 + [SQ_W] * 6
 FIELD_F = [MEAN_F] * 3 + [SQ_F] * 6
+# the solver's view of a context: both kinds of field in 1/256
+JOB_F = 8
+JOB_W = [MEAN_W - MEAN_F + JOB_F] * 3 + [SQ_W - SQ_F + JOB_F] * 6
 COUNT_MAX = 1023
 ACC_F = 16
 ACC_MAX = (1 << 23) - 1
@@ -49,6 +52,20 @@ def pm(bit):
 def pack_moments(fields):
     word, lsb = 0, 0
     for value, width in zip(fields, FIELD_W):
+        word |= (value & ((1 << width) - 1)) << lsb
+        lsb += width
+    return word
+
+
+def job_fields(fields):
+    """A context as the solver takes it: every field floored to 1/256."""
+    return [value >> (frac - JOB_F) for value, frac in zip(fields, FIELD_F)]
+
+
+def job_moments(fields):
+    """Pending-register word of a context."""
+    word, lsb = 0, 0
+    for value, width in zip(job_fields(fields), JOB_W):
         word |= (value & ((1 << width) - 1)) << lsb
         lsb += width
     return word
@@ -122,9 +139,9 @@ class TrackState:
 
 
 def float_solve(fields, target, ctx):
-    """Real-valued solve of one context; None when it is singular."""
-    mean = [value / 2**MEAN_F for value in fields[:3]]
-    sq = {key: value / 2**SQ_F for key, value in zip(["00", "01", "02", "11", "12", "22"], fields[3:])}
+    """Real-valued solve of one context from the solver's view of its moments."""
+    mean = [value / 2**JOB_F for value in fields[:3]]
+    sq = {key: value / 2**JOB_F for key, value in zip(["00", "01", "02", "11", "12", "22"], fields[3:])}
     cov = {key: sq[key] - mean[int(key[0])] * mean[int(key[1])] for key in sq}
     for key in ("00", "11", "22"):
         cov[key] = max(cov[key], 0.0)
@@ -308,9 +325,9 @@ class Engine:
             job = {"start": cycle, "track": turn, "kind": "refresh", "ctx": ctx, "delta": list(st.delta)}
         elif st.pending is not None:
             ctx, fields = st.pending
-            self.jobs.append((cycle, turn, 0, ctx, pack_moments(fields)))
+            self.jobs.append((cycle, turn, 0, ctx, job_moments(fields)))
             self.later(cycle + 1, 0, ("pending_clear", turn))
-            job = {"start": cycle, "track": turn, "kind": "solve", "ctx": ctx, "fields": fields}
+            job = {"start": cycle, "track": turn, "kind": "solve", "ctx": ctx, "fields": job_fields(fields)}
         else:
             return
         if not self.reset_within(turn, cycle, cycle + SOLVE_LATENCY):

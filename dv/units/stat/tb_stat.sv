@@ -10,7 +10,7 @@ module tb_stat;
   localparam int REG_W = 32;
   localparam int CTX_IDX_W = 4;
   localparam int WEIGHT_W = WMANT_W + WSHIFT_W;
-  localparam int MOM_W = 162;
+  localparam int MOM_W = 210;
   localparam int RESET_CYCLES = 6;
   localparam int DRAIN_CYCLES = 40;
   localparam int MAX_CYCLES = 400000;
