@@ -322,9 +322,12 @@ pinned near the residual clip (m ≈ 127, σ² below about 1), therefore has
 covariances that are mostly rounding, and its taps and singular decision can
 differ from a solve of exact moments.
 
-The branch constants use the track's committed target, taken 17 cycles after
+The branch constants use the track's committed target in the cycle in which
 the job starts, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 +
-a_k−3·T1 with the bits of c:
+a_k−3·T1 with the bits of c. The solver reads the target in stage 17 and
+subtracts ΔT1 and ΔT2 when a commit of the track came in between, because
+that commit starts a refresh, which will read this job's write and move it by
+the change once more.
 
 .. code-block:: text
 

@@ -637,6 +637,7 @@ module rft_stat #(
   reg [TPL*TGT_DELTA_W-1:0] stat_delta1;
   reg [TPL*TGT_DELTA_W-1:0] stat_delta2;
   reg [TPL*REFRESH_W-1:0] stat_refresh;
+  reg [TPL-1:0] stat_commit_flip;
   reg signed [ACC_W-1:0] stat_acc1_p2;
   reg signed [ACC_W-1:0] stat_acc2_p2;
   reg [SHIFT_W-1:0] stat_mu_p2;
@@ -748,6 +749,7 @@ module rft_stat #(
       stat_delta1 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_delta2 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_refresh <= {(TPL * REFRESH_W) {1'b0}};
+      stat_commit_flip <= {TPL{1'b0}};
       stat_pend_valid <= {TPL{1'b0}};
       stat_pend_ctx <= {(TPL * CTX_IDX_W) {1'b0}};
       stat_pend_mom <= {(TPL * JOB_W) {1'b0}};
@@ -774,6 +776,7 @@ module rft_stat #(
             );
           end
           if (stat_commit_p3 && (stat_track_p3 == trk[SLOT_W-1:0])) begin
+            stat_commit_flip[trk] <= !stat_commit_flip[trk];
             stat_tgt1[trk*TGT_W+:TGT_W] <= stat_new1_p3;
             stat_tgt2[trk*TGT_W+:TGT_W] <= stat_new2_p3;
             stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {stat_new1_p3[TGT_W-1], stat_new1_p3} -
@@ -820,6 +823,7 @@ module rft_stat #(
       .job_moments(stat_turn_mom),
       .stat_delta(stat_delta),
       .stat_commit_target(stat_commit_target),
+      .stat_commit_flip(stat_commit_flip),
       .lregs_ctx_reset(lregs_ctx_reset),
       .pstore_stat_p1(pstore_stat_p1),
       .pstore_stat_p2(pstore_stat_p2),

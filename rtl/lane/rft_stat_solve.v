@@ -15,6 +15,7 @@ module rft_stat_solve #(
     job_moments,
     stat_delta,
     stat_commit_target,
+    stat_commit_flip,
     lregs_ctx_reset,
     pstore_stat_p1,
     pstore_stat_p2,
@@ -95,6 +96,7 @@ module rft_stat_solve #(
   localparam integer TB_FRAC = 12;
   localparam integer LAST = 24;
   localparam integer CTL_W = SLOT_W + CTX_IDX_W + 1;
+  localparam integer TARGET_STAGE = 17;
 
   localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
   localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
@@ -112,6 +114,7 @@ module rft_stat_solve #(
   input wire [MOM_W-1:0] job_moments;
   input wire [TPL*2*TGT_DELTA_W-1:0] stat_delta;
   input wire [TPL*TGT3_W-1:0] stat_commit_target;
+  input wire [TPL-1:0] stat_commit_flip;
   input wire [TPL-1:0] lregs_ctx_reset;
   input wire [PRED_W-1:0] pstore_stat_p1;
   input wire [PRED_W-1:0] pstore_stat_p2;
@@ -143,6 +146,18 @@ module rft_stat_solve #(
       bit_length = {EXP_W{1'b0}};
       for (position = 0; position < SUM_W; position = position + 1) begin
         if (value[position]) bit_length = position[EXP_W-1:0] + 1'b1;
+      end
+    end
+  endfunction
+
+  function track_bit;
+    input [TPL-1:0] vector;
+    input [SLOT_W-1:0] track;
+    integer index;
+    begin
+      track_bit = 1'b0;
+      for (index = 0; index < TPL; index = index + 1) begin
+        if (track == index[SLOT_W-1:0]) track_bit = vector[index];
       end
     end
   endfunction
@@ -312,6 +327,14 @@ module rft_stat_solve #(
   wire solve_ref_s18 = solve_ctl[18*CTL_W+SLOT_W+CTX_IDX_W];
   wire solve_ref_s21 = solve_ctl[21*CTL_W+SLOT_W+CTX_IDX_W];
   wire solve_ref_s22 = solve_ctl[22*CTL_W+SLOT_W+CTX_IDX_W];
+
+  // commit toggle of the job's track at its start
+  reg [TARGET_STAGE:1] solve_flip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) solve_flip <= {TARGET_STAGE{1'b0}};
+    else solve_flip <= {solve_flip[TARGET_STAGE-1:1], track_bit(stat_commit_flip, job_track)};
+  end
 
   // pipeline data
   reg signed [MEAN_W-1:0] solve_mean0_s1, solve_mean1_s1, solve_mean2_s1;
@@ -540,6 +563,14 @@ module rft_stat_solve #(
   // The change of the target is read here, not carried from the start. Target
   // commits are at least 1,024 cycles apart and a refresh ends 256 cycles after
   // its commit, so the value is the one of the job's commit.
+  // A solve uses the target of its start. A commit since then is taken back
+  // out, because the refresh that it starts moves this write by the same change.
+  wire solve_moved_s17 = solve_flip[TARGET_STAGE] ^ track_bit(stat_commit_flip, solve_trk_s17);
+  wire signed [TGT_DELTA_W-1:0] solve_back1 = solve_moved_s17 ?
+      solve_delta_s17[0+:TGT_DELTA_W] : {TGT_DELTA_W{1'b0}};
+  wire signed [TGT_DELTA_W-1:0] solve_back2 = solve_moved_s17 ?
+      solve_delta_s17[TGT_DELTA_W+:TGT_DELTA_W] : {TGT_DELTA_W{1'b0}};
+
   always @* begin
     solve_tgt_s17   = {TGT3_W{1'b0}};
     solve_delta_s17 = {(2 * TGT_DELTA_W) {1'b0}};
@@ -555,8 +586,8 @@ module rft_stat_solve #(
       solve_tx2 = solve_delta_s17[TGT_DELTA_W+:TGT_DELTA_W];
     end else begin
       solve_tx0 = {solve_tgt_s17[TGT_W-1], solve_tgt_s17[0+:TGT_W]};
-      solve_tx1 = {solve_tgt_s17[2*TGT_W-1], solve_tgt_s17[TGT_W+:TGT_W]};
-      solve_tx2 = {solve_tgt_s17[3*TGT_W-1], solve_tgt_s17[2*TGT_W+:TGT_W]};
+      solve_tx1 = {solve_tgt_s17[2*TGT_W-1], solve_tgt_s17[TGT_W+:TGT_W]} - solve_back1;
+      solve_tx2 = {solve_tgt_s17[3*TGT_W-1], solve_tgt_s17[2*TGT_W+:TGT_W]} - solve_back2;
     end
   end
 

@@ -24,7 +24,6 @@ ACC_MIN = -(1 << 23)
 SOLVE_LATENCY = 24
 READ_TAPS_AT = 16
 READ_REST_AT = 20
-TARGET_AT = 17
 UPDATE_WRITE = 5
 FLAG_FREEZE = 1
 
@@ -327,7 +326,8 @@ class Engine:
             ctx, fields = st.pending
             self.jobs.append((cycle, turn, 0, ctx, job_moments(fields)))
             self.later(cycle + 1, 0, ("pending_clear", turn))
-            job = {"start": cycle, "track": turn, "kind": "solve", "ctx": ctx, "fields": job_fields(fields)}
+            job = {"start": cycle, "track": turn, "kind": "solve", "ctx": ctx, "fields": job_fields(fields),
+                   "target": self.target_of(turn)}
         else:
             return
         if not self.reset_within(turn, cycle, cycle + SOLVE_LATENCY):
@@ -339,8 +339,6 @@ class Engine:
             st = self.state[job["track"]]
             if age == READ_TAPS_AT:
                 job["taps"] = list(st.store[job["ctx"]])
-            if age == TARGET_AT:
-                job["target"] = self.target_of(job["track"])
             if age == READ_REST_AT:
                 job["rest"] = list(st.store[job["ctx"]])
             if age == SOLVE_LATENCY:
