@@ -143,6 +143,7 @@ task automatic configure_track(int g);
   chan[g].jitter = 0.02;
   chan[g].jitter_close = 0.01;
   chan[g].width_noise = 0.02;
+  loops_before_design(g);
 
   pulse = new[rft_tb_eqdesign::Phases];
   foreach (pulse[m]) begin
@@ -151,9 +152,11 @@ task automatic configure_track(int g);
     foreach (pulse[m][j])
     pulse[m][j] = chan[g].pulse_interpolated(real'(j - rft_tb_eqdesign::Span) + phase[g], mu);
   end
-  eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp);
+  eq_design.solve_for(pulse, FIR_TAPS, TargetMain, 0.003 * chan[g].amp * chan[g].amp, design_cursor(
+                      g));
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;
+  loops_after_design(g, eq_design);
 
   // a window that ends on the sync mark's last decision, counted from arming
   if (window_auto[g]) begin
@@ -186,6 +189,7 @@ task automatic configure_track(int g);
   ctrl[F_CTRL_EUCLID] = euclid[g];
   ctrl[F_CTRL_DC_LOOP_EN] = dc_loop[g];
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  configure_loops(g);
 endtask
 
 // Parameter store with Euclidean-equivalent contexts: no predictor, no
@@ -220,6 +224,7 @@ task automatic configure_noise(int g);
   apb_write(track_addr(g, R_SECTOR_CFG), 32'd4);
   ctrl[F_CTRL_EUCLID] = 1'b1;
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  configure_loops(g);
 endtask
 
 task automatic enable_track(int g);
@@ -291,11 +296,12 @@ task automatic place_sector(int g, int grid_cell);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
       sector[g].bits[sector[g].sync_start+4*i] = !sector[g].bits[sector[g].sync_start+4*i];
-  chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g]) * chan[g].bit_period,
-                     media_seed);
+  chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g] + placement_offset(g
+                     )) * chan[g].bit_period, media_seed);
   foreach (sector[g].bits[i]) chan[g].push_bit(sector[g].bits[i]);
   sb.expect_sector(g, sector[g].words);
   write_written(g, sectors_done[g], sector[g]);
+  write_truth(g);
   sectors_done[g]++;
 endtask
 
@@ -1099,6 +1105,7 @@ task automatic run_test();
   if (!$value$plusargs("rate=%f", plus_rate)) plus_rate = 50.0;
   init_test();
   open_dumps();
+  open_loop_checks();
   apply_reset(8);
   case (test_name)
     "regs": test_regs();
@@ -1176,8 +1183,8 @@ task automatic test_regs();
   apb_read_check(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++)
     apb_read_check(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h0);
-  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C);
-  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C3_5A3C & MASK_GLB_PPP_CFG);
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'hA5C2_5A3C);
+  apb_read_check(global_addr(R_GLB_PPP_CFG), 32'hA5C2_5A3C & MASK_GLB_PPP_CFG);
   apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
   for (int i = 0; i < NUM_PPP_EVENTS; i++) begin
     apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), 32'h5A3C_A5C3 ^ i);

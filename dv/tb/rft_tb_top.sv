@@ -325,6 +325,30 @@ module rft_tb_top #(
           .flags   (u_dut.g_lane[lane].u_lane.tdet_flags)
       );
 
+      rft_tb_state_mon #(
+          .NAME ("freq"),
+          .LANE (lane),
+          .TPL  (TRACKS_PER_LANE),
+          .WIDTH(PERIOD_W)
+      ) u_freq_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .state(u_dut.g_lane[lane].u_lane.itr_freq_state)
+      );
+
+      rft_tb_state_mon #(
+          .NAME ("gain"),
+          .LANE (lane),
+          .TPL  (TRACKS_PER_LANE),
+          .WIDTH(32)
+      ) u_gain_mon (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .state(u_dut.g_lane[lane].u_lane.agc_gain_state)
+      );
+
       rft_tb_bmu_mon #(
           .LANE(lane),
           .BM_W(BM_W)
@@ -368,10 +392,7 @@ module rft_tb_top #(
     end
   endgenerate
 
-  // Post-processor words and events of every lane. The lane's ppp_* wires
-  // exist once the post-processor is built, so the monitors are bound only
-  // in builds that define RFT_TB_PPP_MON.
-`ifdef RFT_TB_PPP_MON
+  // post-processor words and events of every lane
   generate
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ppp_mon
       rft_tb_ppp_mon #(
@@ -394,7 +415,6 @@ module rft_tb_top #(
       );
     end
   endgenerate
-`endif
 
   initial begin
     string dump_text;

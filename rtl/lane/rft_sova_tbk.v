@@ -30,14 +30,14 @@ module rft_sova_tbk #(
 
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer TRACK_W = $clog2(TPL);
-  localparam [DELTA_W-1:0] DELTA_MAX = {DELTA_W{1'b1}};
+  localparam [SOVA_DELTA_W-1:0] DELTA_MAX = {SOVA_DELTA_W{1'b1}};
 
   // groups of four steps
-  localparam integer GROUP_STEPS = 1 << GROUP_LOG;
-  localparam integer GROUP_W = STEP_W - GROUP_LOG;
-  localparam integer STEP_DELTA_W = NUM_STATES * DELTA_W;
-  localparam integer STEP_INFO_W = NUM_STATES + Y_W + SOVA_FLAG_W;
-  localparam integer GROUP_DEC_W = GROUP_STEPS * NUM_STATES;
+  localparam integer GROUP_STEPS = 1 << SOVA_GROUP_LOG;
+  localparam integer GROUP_W = SOVA_STEP_W - SOVA_GROUP_LOG;
+  localparam integer STEP_DELTA_W = SOVA_STATES * SOVA_DELTA_W;
+  localparam integer STEP_INFO_W = SOVA_STATES + Y_W + SOVA_FLAG_W;
+  localparam integer GROUP_DEC_W = GROUP_STEPS * SOVA_STATES;
 
   // job shape: merge depth 32, window 16, block 32
   localparam integer MERGE_GROUPS = 8;
@@ -63,7 +63,7 @@ module rft_sova_tbk #(
   input wire rst_n;
   input wire tbk_raise;
   input wire [TRACK_W-1:0] tbk_raise_track;
-  input wire [STATE_W-1:0] tbk_raise_best;
+  input wire [SOVA_STATE_W-1:0] tbk_raise_best;
   input wire [GROUP_W-1:0] tbk_raise_group;
   input wire tbk_kill;
   input wire [TRACK_W-1:0] tbk_kill_track;
@@ -81,18 +81,18 @@ module rft_sova_tbk #(
   integer step;
 
   // One step back through a decision word
-  function [STATE_W-1:0] step_back;
-    input [STATE_W-1:0] state;
-    input [NUM_STATES-1:0] dec;
+  function [SOVA_STATE_W-1:0] step_back;
+    input [SOVA_STATE_W-1:0] state;
+    input [SOVA_STATES-1:0] dec;
     begin
-      step_back = {state[STATE_W-2:0], dec[state]};
+      step_back = {state[SOVA_STATE_W-2:0], dec[state]};
     end
   endfunction
 
   // From a state inside the group down to the top of the next group, through
   // the decision words of the group's lowest `steps` steps
-  function [STATE_W-1:0] follow;
-    input [STATE_W-1:0] state;
+  function [SOVA_STATE_W-1:0] follow;
+    input [SOVA_STATE_W-1:0] state;
     input [GROUP_DEC_W-1:0] decs;
     input integer steps;
     integer level;
@@ -100,41 +100,41 @@ module rft_sova_tbk #(
       follow = state;
       for (level = GROUP_STEPS - 1; level >= 0; level = level - 1) begin
         if (level < steps) begin
-          follow = step_back(follow, decs[level*NUM_STATES+:NUM_STATES]);
+          follow = step_back(follow, decs[level*SOVA_STATES+:SOVA_STATES]);
         end
       end
     end
   endfunction
 
-  function [DELTA_W-1:0] min2;
-    input [DELTA_W-1:0] a;
-    input [DELTA_W-1:0] b;
+  function [SOVA_DELTA_W-1:0] min2;
+    input [SOVA_DELTA_W-1:0] a;
+    input [SOVA_DELTA_W-1:0] b;
     begin
       min2 = (b < a) ? b : a;
     end
   endfunction
 
   // Balanced tree of 4-bit minimum over the 16 candidates
-  function [DELTA_W-1:0] min16;
-    input [COMPS*DELTA_W-1:0] cands;
-    reg [COMPS*DELTA_W/2-1:0] level1;
-    reg [COMPS*DELTA_W/4-1:0] level2;
-    reg [COMPS*DELTA_W/8-1:0] level3;
+  function [SOVA_DELTA_W-1:0] min16;
+    input [COMPS*SOVA_DELTA_W-1:0] cands;
+    reg [COMPS*SOVA_DELTA_W/2-1:0] level1;
+    reg [COMPS*SOVA_DELTA_W/4-1:0] level2;
+    reg [COMPS*SOVA_DELTA_W/8-1:0] level3;
     integer k;
     begin
       for (k = 0; k < COMPS / 2; k = k + 1) begin
-        level1[k*DELTA_W+:DELTA_W] =
-            min2(cands[2*k*DELTA_W+:DELTA_W], cands[(2*k+1)*DELTA_W+:DELTA_W]);
+        level1[k*SOVA_DELTA_W+:SOVA_DELTA_W] =
+            min2(cands[2*k*SOVA_DELTA_W+:SOVA_DELTA_W], cands[(2*k+1)*SOVA_DELTA_W+:SOVA_DELTA_W]);
       end
       for (k = 0; k < COMPS / 4; k = k + 1) begin
-        level2[k*DELTA_W+:DELTA_W] =
-            min2(level1[2*k*DELTA_W+:DELTA_W], level1[(2*k+1)*DELTA_W+:DELTA_W]);
+        level2[k*SOVA_DELTA_W+:SOVA_DELTA_W] = min2(level1[2*k*SOVA_DELTA_W+:SOVA_DELTA_W],
+                                                    level1[(2*k+1)*SOVA_DELTA_W+:SOVA_DELTA_W]);
       end
       for (k = 0; k < COMPS / 8; k = k + 1) begin
-        level3[k*DELTA_W+:DELTA_W] =
-            min2(level2[2*k*DELTA_W+:DELTA_W], level2[(2*k+1)*DELTA_W+:DELTA_W]);
+        level3[k*SOVA_DELTA_W+:SOVA_DELTA_W] = min2(level2[2*k*SOVA_DELTA_W+:SOVA_DELTA_W],
+                                                    level2[(2*k+1)*SOVA_DELTA_W+:SOVA_DELTA_W]);
       end
-      min16 = min2(level3[0+:DELTA_W], level3[DELTA_W+:DELTA_W]);
+      min16 = min2(level3[0+:SOVA_DELTA_W], level3[SOVA_DELTA_W+:SOVA_DELTA_W]);
     end
   endfunction
 
@@ -150,16 +150,16 @@ module rft_sova_tbk #(
   // Job requests, one per track. A track raises at most one job per 128
   // cycles and a job leaves the engine within 84, so a request never meets
   // an older one of its track.
-  reg  [    TPL-1:0] tbk_req_q;
-  reg  [STATE_W-1:0] tbk_req_best_q                           [0:TPL-1];
-  reg  [GROUP_W-1:0] tbk_req_group_q                          [0:TPL-1];
-  wire [    TPL-1:0] tbk_req_live = tbk_req_q & ~tbk_kill_vec;
+  reg  [         TPL-1:0] tbk_req_q;
+  reg  [SOVA_STATE_W-1:0] tbk_req_best_q                           [0:TPL-1];
+  reg  [     GROUP_W-1:0] tbk_req_group_q                          [0:TPL-1];
+  wire [         TPL-1:0] tbk_req_live = tbk_req_q & ~tbk_kill_vec;
 
   // round-robin pick after the track served last
-  reg  [TRACK_W-1:0] tbk_last_q;
-  reg                tbk_grant_found;
-  reg  [TRACK_W-1:0] tbk_grant_track;
-  reg  [  TRACK_W:0] tbk_candidate;
+  reg  [     TRACK_W-1:0] tbk_last_q;
+  reg                     tbk_grant_found;
+  reg  [     TRACK_W-1:0] tbk_grant_track;
+  reg  [       TRACK_W:0] tbk_candidate;
 
   always @(*) begin
     tbk_grant_found = 1'b0;
@@ -177,22 +177,22 @@ module rft_sova_tbk #(
   end
 
   // read stage s0, the job register
-  reg                tbk_busy_s0;
-  reg  [TRACK_W-1:0] tbk_track_s0;
-  reg  [INDEX_W-1:0] tbk_index_s0;
-  reg  [GROUP_W-1:0] tbk_group_s0;
-  reg  [STATE_W-1:0] tbk_best_s0;
+  reg tbk_busy_s0;
+  reg [TRACK_W-1:0] tbk_track_s0;
+  reg [INDEX_W-1:0] tbk_index_s0;
+  reg [GROUP_W-1:0] tbk_group_s0;
+  reg [SOVA_STATE_W-1:0] tbk_best_s0;
 
-  wire               tbk_killed_s0 = tbk_busy_s0 && tbk_kill && (tbk_kill_track == tbk_track_s0);
-  wire               tbk_free_s0 = !tbk_busy_s0 || (tbk_index_s0 == INDEX_LAST) || tbk_killed_s0;
-  wire               tbk_load = tbk_free_s0 && tbk_grant_found;
+  wire tbk_killed_s0 = tbk_busy_s0 && tbk_kill && (tbk_kill_track == tbk_track_s0);
+  wire tbk_free_s0 = !tbk_busy_s0 || (tbk_index_s0 == INDEX_LAST) || tbk_killed_s0;
+  wire tbk_load = tbk_free_s0 && tbk_grant_found;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbk_req_q  <= {TPL{1'b0}};
       tbk_last_q <= {TRACK_W{1'b0}};
       for (track = 0; track < TPL; track = track + 1) begin
-        tbk_req_best_q[track]  <= {STATE_W{1'b0}};
+        tbk_req_best_q[track]  <= {SOVA_STATE_W{1'b0}};
         tbk_req_group_q[track] <= {GROUP_W{1'b0}};
       end
     end else begin
@@ -217,7 +217,7 @@ module rft_sova_tbk #(
       tbk_track_s0 <= {TRACK_W{1'b0}};
       tbk_index_s0 <= {INDEX_W{1'b0}};
       tbk_group_s0 <= {GROUP_W{1'b0}};
-      tbk_best_s0  <= {STATE_W{1'b0}};
+      tbk_best_s0  <= {SOVA_STATE_W{1'b0}};
     end else if (tbk_load) begin
       tbk_busy_s0  <= 1'b1;
       tbk_track_s0 <= tbk_grant_track;
@@ -236,11 +236,11 @@ module rft_sova_tbk #(
   assign surv_rd_row = {tbk_track_s0, tbk_group_s0};
 
   // trace stage s1, with the group's row at the memory outputs
-  reg                   tbk_valid_s1;
-  reg [    TRACK_W-1:0] tbk_track_s1;
-  reg [    INDEX_W-1:0] tbk_index_s1;
-  reg [RTM_GROUP_W-1:0] tbk_group_s1;
-  reg [    STATE_W-1:0] tbk_best_s1;
+  reg                    tbk_valid_s1;
+  reg [     TRACK_W-1:0] tbk_track_s1;
+  reg [     INDEX_W-1:0] tbk_index_s1;
+  reg [ RTM_GROUP_W-1:0] tbk_group_s1;
+  reg [SOVA_STATE_W-1:0] tbk_best_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,7 +248,7 @@ module rft_sova_tbk #(
       tbk_track_s1 <= {TRACK_W{1'b0}};
       tbk_index_s1 <= {INDEX_W{1'b0}};
       tbk_group_s1 <= {RTM_GROUP_W{1'b0}};
-      tbk_best_s1  <= {STATE_W{1'b0}};
+      tbk_best_s1  <= {SOVA_STATE_W{1'b0}};
     end else begin
       tbk_valid_s1 <= tbk_busy_s0 && !tbk_killed_s0;
       tbk_track_s1 <= tbk_track_s0;
@@ -266,9 +266,9 @@ module rft_sova_tbk #(
 
   always @(*) begin
     for (step = 0; step < GROUP_STEPS; step = step + 1) begin
-      tbk_decs_s1[step*NUM_STATES+:NUM_STATES] = surv_rd_info[step*STEP_INFO_W+:NUM_STATES];
-      tbk_y_s1[step] = surv_rd_info[step*STEP_INFO_W+NUM_STATES+:Y_W];
-      tbk_flags_s1[step] = surv_rd_info[step*STEP_INFO_W+NUM_STATES+Y_W+:SOVA_FLAG_W];
+      tbk_decs_s1[step*SOVA_STATES+:SOVA_STATES] = surv_rd_info[step*STEP_INFO_W+:SOVA_STATES];
+      tbk_y_s1[step] = surv_rd_info[step*STEP_INFO_W+SOVA_STATES+:Y_W];
+      tbk_flags_s1[step] = surv_rd_info[step*STEP_INFO_W+SOVA_STATES+Y_W+:SOVA_FLAG_W];
       tbk_deltas_s1[step] = surv_rd_delta[step*STEP_DELTA_W+:STEP_DELTA_W];
     end
   end
@@ -277,31 +277,31 @@ module rft_sova_tbk #(
   // that state is also their four decided bits of the group. Competitors are
   // started in every group, and those of the merge groups age out before the
   // first group that leaves.
-  reg [STATE_W-1:0] tbk_path_q;
-  reg [STATE_W-1:0] tbk_comp_state_q[0:COMPS-1];
-  reg [DELTA_W-1:0] tbk_comp_delta_q[0:COMPS-1];
+  reg [SOVA_STATE_W-1:0] tbk_path_q;
+  reg [SOVA_STATE_W-1:0] tbk_comp_state_q[0:COMPS-1];
+  reg [SOVA_DELTA_W-1:0] tbk_comp_delta_q[0:COMPS-1];
 
-  wire [STATE_W-1:0] tbk_path_top_s1 = (tbk_index_s1 == {INDEX_W{1'b0}}) ? tbk_best_s1 : tbk_path_q;
+  wire [SOVA_STATE_W-1:0] tbk_path_top_s1 = (tbk_index_s1 == {INDEX_W{1'b0}}) ? tbk_best_s1 : tbk_path_q;
 
   // path through the group and the competitors that it starts
-  reg [STATE_W-1:0] tbk_path_at_s1[0:GROUP_STEPS-1];
-  reg [STATE_W-1:0] tbk_path_next_s1;
-  reg [STATE_W-1:0] tbk_new_state_s1[0:GROUP_STEPS-1];
-  reg [DELTA_W-1:0] tbk_new_delta_s1[0:GROUP_STEPS-1];
-  reg [STATE_W-1:0] tbk_start_s1;
+  reg [SOVA_STATE_W-1:0] tbk_path_at_s1[0:GROUP_STEPS-1];
+  reg [SOVA_STATE_W-1:0] tbk_path_next_s1;
+  reg [SOVA_STATE_W-1:0] tbk_new_state_s1[0:GROUP_STEPS-1];
+  reg [SOVA_DELTA_W-1:0] tbk_new_delta_s1[0:GROUP_STEPS-1];
+  reg [SOVA_STATE_W-1:0] tbk_start_s1;
 
   always @(*) begin
     tbk_path_at_s1[GROUP_STEPS-1] = tbk_path_top_s1;
     for (step = GROUP_STEPS - 1; step > 0; step = step - 1) begin
       tbk_path_at_s1[step-1] =
-          step_back(tbk_path_at_s1[step], tbk_decs_s1[step*NUM_STATES+:NUM_STATES]);
+          step_back(tbk_path_at_s1[step], tbk_decs_s1[step*SOVA_STATES+:SOVA_STATES]);
     end
-    tbk_path_next_s1 = step_back(tbk_path_at_s1[0], tbk_decs_s1[0+:NUM_STATES]);
+    tbk_path_next_s1 = step_back(tbk_path_at_s1[0], tbk_decs_s1[0+:SOVA_STATES]);
 
     for (step = 0; step < GROUP_STEPS; step = step + 1) begin
-      tbk_start_s1 = step_back(tbk_path_at_s1[step], ~tbk_decs_s1[step*NUM_STATES+:NUM_STATES]);
+      tbk_start_s1 = step_back(tbk_path_at_s1[step], ~tbk_decs_s1[step*SOVA_STATES+:SOVA_STATES]);
       tbk_new_state_s1[step] = follow(tbk_start_s1, tbk_decs_s1, step);
-      tbk_new_delta_s1[step] = tbk_deltas_s1[step][tbk_path_at_s1[step]*DELTA_W+:DELTA_W];
+      tbk_new_delta_s1[step] = tbk_deltas_s1[step][tbk_path_at_s1[step]*SOVA_DELTA_W+:SOVA_DELTA_W];
     end
   end
 
@@ -325,7 +325,7 @@ module rft_sova_tbk #(
   // Reliabilities of the group. Competitor 4a + r was started at step r of
   // the group a + 1 above, and in its last group it covers only the steps at
   // or above r.
-  reg [COMPS*DELTA_W-1:0] tbk_cands_s1;
+  reg [COMPS*SOVA_DELTA_W-1:0] tbk_cands_s1;
   reg [GROUP_STEPS*DECISION_W-1:0] tbk_word_s1;
 
   always @(*) begin
@@ -333,9 +333,9 @@ module rft_sova_tbk #(
       for (comp = 0; comp < COMPS; comp = comp + 1) begin
         if ((comp < COMPS - GROUP_STEPS || comp % GROUP_STEPS <= step) &&
             (tbk_comp_state_q[comp][step] != tbk_path_top_s1[step])) begin
-          tbk_cands_s1[comp*DELTA_W+:DELTA_W] = tbk_comp_delta_q[comp];
+          tbk_cands_s1[comp*SOVA_DELTA_W+:SOVA_DELTA_W] = tbk_comp_delta_q[comp];
         end else begin
-          tbk_cands_s1[comp*DELTA_W+:DELTA_W] = DELTA_MAX;
+          tbk_cands_s1[comp*SOVA_DELTA_W+:SOVA_DELTA_W] = DELTA_MAX;
         end
       end
       tbk_word_s1[step*DECISION_W+:DECISION_W] = {
