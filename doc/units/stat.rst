@@ -167,10 +167,12 @@ S12     r_k−1·r_k−2                25     10       −16129 to 16129
 S22     r_k−2·r_k−2                25     10       0 to 16129
 ======= ========================== ====== ======== ============================
 
-The 210 bits of a context sit in one word of the moments memory, 64 words of
-one lane (``{track, c}``), behind ``rft_ram_1r1w``. Next to the memory each
-context has an update count n of 10 bits in flops, which saturates at 1023.
-A count of zero marks an empty context.
+The 210 bits of a context and its update count n of 10 bits, which
+saturates at 1023, sit in one word of the moments memory, 64 words of one
+lane (``{track, c}``), behind ``rft_ram_1r1w``. Next to the memory each
+context has a used flag in flops. A context whose flag is low reads as count
+zero, which marks an empty context, whatever its word holds, so a context
+reset only has to clear the 16 flags of its track.
 
 An adapting word with CTX_EN high updates its context c. With n the count
 before the update, every field x with F fractional bits and its integer
@@ -211,17 +213,17 @@ Cycle Work
 t     Bits, context, s_k. The track's bit and flag history advances
 t+1   r_k. The track's residual history advances. Target accumulators
       are updated from t+2 and a target commit shows from t+4
-t+2   Six products and the rounding constants, count read, memory read
-t+3   Differences, shifted by j
-t+4   Sums x'
-t+5   Memory write, count write, pending register write
+t+2   Six products and the pre-scaled samples, memory and used flag read
+t+3   Count from the memory word, j, differences v·2^F − x + h
+t+4   Differences shifted by j, sums x'
+t+5   Memory write, used flag set, pending register write
 ===== ===============================================================
 
 The products are formed before the memory data arrives, so the
 read-modify-write of a context ends in cycle t+5. The same track's next word
 enters in cycle t+4 at the earliest and reads in cycle t+6, so it sees the
 updated moments and count even when it hits the same context. The memory
-and the count flops are used in a cycle fixed by the slot of the word, so a
+and the flags are used in a cycle fixed by the slot of the word, so a
 track's traffic cannot delay another track's update.
 
 Solver
@@ -396,8 +398,8 @@ two jobs in one cycle.
 Context reset
 -------------
 
-A CTX_RESET pulse of a track clears the update counts of its 16 contexts in
-the pulse's cycle, empties its pending register, stops a running refresh and
+A CTX_RESET pulse of a track clears the used flags of its 16 contexts in the
+pulse's cycle, which empties them, empties its pending register, stops a running refresh and
 drops the track's updates and solver jobs that are in flight. The other
 tracks run on. The store loads the Euclidean-equivalent parameters within one
 frame (:doc:`sova`), so the track's contexts keep them until each is solved
@@ -480,5 +482,5 @@ them, and the pending moments of every solve must equal the model's.
 The checker ``rft_chk_stat`` asserts in every
 test that store writes fall in the written track's slot, that every
 multiplier serves at most one job per cycle, that a context reset clears the
-counts of its track in the next cycle, and that ``stat_target`` equals
+used flags of its track in the next cycle, and that ``stat_target`` equals
 DET_TARGET while TGT_EN is low.

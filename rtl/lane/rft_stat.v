@@ -428,25 +428,23 @@ module rft_stat #(
   assign stat_sample_p2[7*SAMPLE_W+:SAMPLE_W] = stat_r1_p2 * stat_r2_p2;
   assign stat_sample_p2[8*SAMPLE_W+:SAMPLE_W] = stat_r2_p2 * stat_r2_p2;
 
-  // update count and shift of the context
-  reg [TPL*NUM_CTX*COUNT_W-1:0] stat_count;
-  reg [COUNT_W-1:0] stat_count_p2;
+  // used flag of the context and forgetting exponent of the track
+  reg [TPL*NUM_CTX-1:0] stat_used;
+  reg stat_used_p2;
   reg [SHIFT_W-1:0] stat_k_p2;
 
   always @* begin
-    stat_count_p2 = {COUNT_W{1'b0}};
+    stat_used_p2 = 1'b0;
     stat_k_p2 = K_MIN;
     for (entry = 0; entry < TPL * NUM_CTX; entry = entry + 1) begin
       if ({stat_track_p2, stat_ctx_p2} == entry[SLOT_W+CTX_IDX_W-1:0])
-        stat_count_p2 = stat_count[entry*COUNT_W+:COUNT_W];
+        stat_used_p2 = stat_used[entry];
     end
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_track_p2 == trk[SLOT_W-1:0]) stat_k_p2 = stat_k[trk*SHIFT_W+:SHIFT_W];
     end
   end
 
-  wire [SHIFT_W-1:0] stat_len_p2 = count_length(stat_count_p2);
-  wire [SHIFT_W-1:0] stat_shift_p2 = (stat_len_p2 < stat_k_p2) ? stat_len_p2 : stat_k_p2;
   // With two tracks the upper slot bit is always zero and drops out.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W+CTX_IDX_W-1:0] stat_entry_p2 = {stat_track_p2, stat_ctx_p2};
@@ -505,9 +503,15 @@ module rft_stat #(
   reg stat_wrap_p3;
   reg [SLOT_W-1:0] stat_track_p3;
   reg [CTX_IDX_W-1:0] stat_ctx_p3;
-  reg [COUNT_W-1:0] stat_count_p3;
-  reg [SHIFT_W-1:0] stat_shift_p3;
-  wire [MOM_W-1:0] stat_rd_data_p3;
+  reg stat_used_p3;
+  reg [SHIFT_W-1:0] stat_k_p3;
+  wire [COUNT_W+MOM_W-1:0] stat_rd_data_p3;
+
+  // A context that is not in use reads as empty, whatever its word holds.
+  wire [COUNT_W-1:0] stat_count_p3 = stat_used_p3 ? stat_rd_data_p3[MOM_W+:COUNT_W] :
+      {COUNT_W{1'b0}};
+  wire [SHIFT_W-1:0] stat_len_p3 = count_length(stat_count_p3);
+  wire [SHIFT_W-1:0] stat_shift_p3 = (stat_len_p3 < stat_k_p3) ? stat_len_p3 : stat_k_p3;
 
   // ---------------------------------------------------------------- stage 4
 
@@ -515,6 +519,7 @@ module rft_stat #(
   reg [SLOT_W-1:0] stat_track_p4;
   reg [CTX_IDX_W-1:0] stat_ctx_p4;
   reg [COUNT_W-1:0] stat_count_p4;
+  reg [SHIFT_W-1:0] stat_shift_p4;
 
   // ---------------------------------------------------------------- stage 5
 
@@ -536,12 +541,13 @@ module rft_stat #(
       stat_wrap_p3  <= 1'b0;
       stat_track_p3 <= {SLOT_W{1'b0}};
       stat_ctx_p3   <= {CTX_IDX_W{1'b0}};
-      stat_count_p3 <= {COUNT_W{1'b0}};
-      stat_shift_p3 <= {SHIFT_W{1'b0}};
+      stat_used_p3  <= 1'b0;
+      stat_k_p3     <= K_MIN;
       stat_upd_p4   <= 1'b0;
       stat_track_p4 <= {SLOT_W{1'b0}};
       stat_ctx_p4   <= {CTX_IDX_W{1'b0}};
       stat_count_p4 <= {COUNT_W{1'b0}};
+      stat_shift_p4 <= {SHIFT_W{1'b0}};
       stat_upd_p5   <= 1'b0;
       stat_track_p5 <= {SLOT_W{1'b0}};
       stat_ctx_p5   <= {CTX_IDX_W{1'b0}};
@@ -551,12 +557,13 @@ module rft_stat #(
       stat_wrap_p3  <= stat_wrap_p2;
       stat_track_p3 <= stat_track_p2;
       stat_ctx_p3   <= stat_ctx_p2;
-      stat_count_p3 <= stat_count_p2;
-      stat_shift_p3 <= stat_shift_p2;
+      stat_used_p3  <= stat_used_p2;
+      stat_k_p3     <= stat_k_p2;
       stat_upd_p4   <= stat_upd_p3 && !track_bit(lregs_ctx_reset, stat_track_p3);
       stat_track_p4 <= stat_track_p3;
       stat_ctx_p4   <= stat_ctx_p3;
       stat_count_p4 <= stat_count_p3;
+      stat_shift_p4 <= stat_shift_p3;
       stat_upd_p5   <= stat_upd_p4 && !track_bit(lregs_ctx_reset, stat_track_p4);
       stat_track_p5 <= stat_track_p4;
       stat_ctx_p5   <= stat_ctx_p4;
@@ -564,7 +571,7 @@ module rft_stat #(
     end
   end
 
-  // field updates: pre-scaled sample in stage 2, shifted difference in 3, sum in 4
+  // field updates: pre-scaled sample in stage 2, difference in 3, shift and sum in 4
   generate
     for (field = 0; field < NUM_FIELDS; field = field + 1) begin : g_field
       localparam integer W = (field < NUM_MEANS) ? MEAN_W : SQ_W;
@@ -579,24 +586,25 @@ module rft_stat #(
       wire signed [SAMPLE_W-1:0] sample = stat_sample_p2[field*SAMPLE_W+:SAMPLE_W];
       wire signed [DW-1:0] widened = {{(DW - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
       wire signed [DW-1:0] scaled = widened <<< F;
-      wire [DW-1:0] half = (stat_shift_p2 == 0) ? {DW{1'b0}} :
-          {{(DW - 1) {1'b0}}, 1'b1} << (stat_shift_p2 - 1'b1);
+      wire [DW-1:0] half = (stat_shift_p3 == 0) ? {DW{1'b0}} :
+          {{(DW - 1) {1'b0}}, 1'b1} << (stat_shift_p3 - 1'b1);
       reg signed [DW-1:0] pre_p3;
-      reg signed [DW-1:0] step_p4;
+      reg signed [DW-1:0] diff_p4;
       reg signed [W-1:0] old_p4;
       reg signed [W-1:0] new_p5;
 
       // An empty context loads the sample, so its word is never read.
-      wire signed [W-1:0] old_p3 = (stat_shift_p3 == 0) ? {W{1'b0}} : stat_rd_data_p3[LSB+:W];
-      wire signed [DW-1:0] diff_p3 = pre_p3 - {{2{old_p3[W-1]}}, old_p3};
+      wire signed [W-1:0] old_p3 = stat_used_p3 ? stat_rd_data_p3[LSB+:W] : {W{1'b0}};
+      wire signed [DW-1:0] diff_p3 = pre_p3 - {{2{old_p3[W-1]}}, old_p3} + $signed(half);
+      wire signed [DW-1:0] step_p4 = diff_p4 >>> stat_shift_p4;
       // a new value lies between the old one and the sample
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [DW-1:0] sum_p4 = {{2{old_p4[W-1]}}, old_p4} + step_p4;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        pre_p3  <= scaled + $signed(half);
-        step_p4 <= diff_p3 >>> stat_shift_p3;
+        pre_p3  <= scaled;
+        diff_p4 <= diff_p3;
         old_p4  <= old_p3;
         new_p5  <= sum_p4[W-1:0];
       end
@@ -606,28 +614,28 @@ module rft_stat #(
     end
   endgenerate
 
-  // moments memory, read in stage 2 and written in stage 5
+  // moments and count memory, read in stage 2 and written in stage 5
   rft_ram_1r1w #(
       .DEPTH(NUM_WORDS),
-      .WIDTH(MOM_W)
+      .WIDTH(COUNT_W + MOM_W)
   ) u_moments (
       .clk(clk),
       .wr_en(stat_write_p5),
       .wr_addr(stat_addr_p5),
-      .wr_data(stat_mom_p5),
+      .wr_data({stat_count_p5, stat_mom_p5}),
       .rd_en(stat_upd_p2),
       .rd_addr(stat_addr_p2),
       .rd_data(stat_rd_data_p3)
   );
 
-  // update counts, cleared for the whole track by a context reset
+  // used flags, cleared for the whole track by a context reset
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stat_count <= {(TPL * NUM_CTX * COUNT_W) {1'b0}};
+    if (!rst_n) stat_used <= {(TPL * NUM_CTX) {1'b0}};
     else begin
       for (entry = 0; entry < TPL * NUM_CTX; entry = entry + 1) begin
-        if (lregs_ctx_reset[entry/NUM_CTX]) stat_count[entry*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        if (lregs_ctx_reset[entry/NUM_CTX]) stat_used[entry] <= 1'b0;
         else if (stat_write_p5 && ({stat_track_p5, stat_ctx_p5} == entry[SLOT_W+CTX_IDX_W-1:0]))
-          stat_count[entry*COUNT_W+:COUNT_W] <= stat_count_p5;
+          stat_used[entry] <= 1'b1;
       end
     end
   end

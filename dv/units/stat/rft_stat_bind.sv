@@ -11,7 +11,7 @@ bind rft_stat rft_chk_stat #(
     .stat_tgt_en     (stat_tgt_en),
     .stat_target     (stat_target),
     .lregs_det_target(lregs_det_target),
-    .stat_count      (stat_count),
+    .stat_used       (stat_used),
     .solve_b0_sel    (u_solve.solve_b0_sel),
     .solve_b1_sel    (u_solve.solve_b1_sel),
     .solve_b2_sel    (u_solve.solve_b2_sel),
