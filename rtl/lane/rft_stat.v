@@ -759,8 +759,6 @@ module rft_stat #(
       stat_refresh <= {(TPL * REFRESH_W) {1'b0}};
       stat_commit_flip <= {TPL{1'b0}};
       stat_pend_valid <= {TPL{1'b0}};
-      stat_pend_ctx <= {(TPL * CTX_IDX_W) {1'b0}};
-      stat_pend_mom <= {(TPL * JOB_W) {1'b0}};
     end else begin
       if (eq_track == {SLOT_W{1'b1}}) stat_turn <= stat_turn + 1'b1;
       for (trk = 0; trk < TPL; trk = trk + 1) begin
@@ -804,12 +802,20 @@ module rft_stat #(
 
         // pending context
         if (lregs_ctx_reset[trk]) stat_pend_valid[trk] <= 1'b0;
-        else if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0])) begin
+        else if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0]))
           stat_pend_valid[trk] <= 1'b1;
-          stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W] <= stat_ctx_p5;
-          stat_pend_mom[trk*JOB_W+:JOB_W] <= stat_job_p5;
-        end else if (stat_job_valid && !stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
+        else if (stat_job_valid && !stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
           stat_pend_valid[trk] <= 1'b0;
+      end
+    end
+  end
+
+  // pending moments, read only while their valid flag is set
+  always @(posedge clk) begin
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0])) begin
+        stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W] <= stat_ctx_p5;
+        stat_pend_mom[trk*JOB_W+:JOB_W] <= stat_job_p5;
       end
     end
   end

@@ -97,6 +97,11 @@ module rft_stat_solve #(
   localparam integer LAST = 24;
   localparam integer CTL_W = SLOT_W + CTX_IDX_W + 1;
   localparam integer TARGET_STAGE = 17;
+  localparam integer ROUND_W = MEAN_W - 2;
+  // products of two normalized operands, and a tap before rounding
+  localparam integer EQ_W = 2 * OP_W - 1;
+  localparam integer RAW_W = OP_W + RECIP_W;
+  localparam integer KEEP_W = 3 * ROUND_W + OP_W + SCALE_W;
 
   localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
   localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
@@ -136,6 +141,7 @@ module rft_stat_solve #(
   output wire [SLOT_W-1:0] stat_singular_track;
 
   integer stage;
+  integer trk;
   integer ctl_stage;
 
   // Position of the leading one plus one, zero for zero
@@ -346,9 +352,9 @@ module rft_stat_solve #(
   reg signed [SQ_W-1:0] solve_sq11_s2, solve_sq12_s2, solve_sq22_s2;
 
   // means and second moments ride along until their stage
-  reg signed [MEAN_W-1:0] solve_m0_q[3:18];
-  reg signed [MEAN_W-1:0] solve_m1_q[3:18];
-  reg signed [MEAN_W-1:0] solve_m2_q[3:18];
+  reg signed [MEAN_W-1:0] solve_m0_q[3:7];
+  reg signed [MEAN_W-1:0] solve_m1_q[3:7];
+  reg signed [MEAN_W-1:0] solve_m2_q[3:7];
   reg signed [SQ_W-1:0] solve_sq00_s3;
   reg signed [SQ_W-1:0] solve_sq11_s3, solve_sq11_s4;
   reg signed [SQ_W-1:0] solve_sq22_s3, solve_sq22_s4, solve_sq22_s5;
@@ -363,10 +369,10 @@ module rft_stat_solve #(
   reg signed [COV_W-1:0] solve_cov11_s5, solve_cov11_s6, solve_cov11_s7;
   reg signed [COV_W-1:0] solve_cov22_s6, solve_cov22_s7;
   reg signed [COV_W-1:0] solve_cov01_s7, solve_cov02_s8, solve_cov12_s9;
-  reg signed [SCALE_W-1:0] solve_scale_q[7:20];
+  reg signed [SCALE_W-1:0] solve_scale_q[7:9];
 
   // normalized covariances
-  reg signed [OP_W-1:0] solve_c00_q[8:19];
+  reg signed [OP_W-1:0] solve_c00_s8;
   reg signed [OP_W-1:0] solve_c01_q[8:17];
   reg signed [OP_W-1:0] solve_c02_q[9:18];
   reg signed [OP_W-1:0] solve_c11_q[8:12];
@@ -374,16 +380,16 @@ module rft_stat_solve #(
   reg signed [OP_W-1:0] solve_c12_q[10:13];
 
   // normal equations
-  reg signed [PROD_W-1:0] solve_qd1_s9, solve_qd1_s10, solve_qd1_s11;
-  reg signed [PROD_W-1:0] solve_qn1a_s10, solve_qn1a_s11, solve_qn1a_s12;
-  reg signed [PROD_W-1:0] solve_qd2_s11, solve_qn1b_s12, solve_qn2a_s13, solve_qn2a_s14;
-  reg signed [PROD_W-1:0] solve_qn2b_s14;
-  reg signed [PROD_W-1:0] solve_det_s12, solve_det_s13;
-  reg signed [PROD_W-1:0] solve_num1_s13, solve_num1_s14, solve_num2_s15;
+  reg signed [EQ_W-1:0] solve_qd1_s9, solve_qd1_s10, solve_qd1_s11;
+  reg signed [EQ_W-1:0] solve_qn1a_s10, solve_qn1a_s11, solve_qn1a_s12;
+  reg signed [EQ_W-1:0] solve_qd2_s11, solve_qn1b_s12, solve_qn2a_s13, solve_qn2a_s14;
+  reg signed [EQ_W-1:0] solve_qn2b_s14;
+  reg signed [EQ_W:0] solve_det_s12, solve_det_s13;
+  reg signed [EQ_W:0] solve_num1_s13, solve_num1_s14, solve_num2_s15;
   reg [EXP_W-1:0] solve_exp_s13, solve_exp_s14, solve_exp_s15;
   reg [RECIP_W-1:0] solve_recip_s14, solve_recip_s15, solve_recip_s16;
   reg signed [OP_W-1:0] solve_num1n_s15, solve_num2n_s16;
-  reg signed [PROD_W-1:0] solve_p1raw_s16, solve_p2raw_s17;
+  reg signed [RAW_W-1:0] solve_p1raw_s16, solve_p2raw_s17;
   reg solve_sing_q[12:24];
   reg solve_range1_s17;
   reg solve_range_s18;
@@ -516,12 +522,22 @@ module rft_stat_solve #(
   );
 
   // stages 11 to 13: determinant, singular test, reciprocal
-  wire signed [PROD_W-1:0] solve_det = solve_qd1_s11 - solve_qd2_s11;
-  wire solve_sing = solve_det <= (solve_qd1_s11 >>> 6);
+  wire signed [EQ_W:0] solve_det = {solve_qd1_s11[EQ_W-1], solve_qd1_s11} -
+      {solve_qd2_s11[EQ_W-1], solve_qd2_s11};
+  wire signed [SUM_W-1:0] solve_det_wide = {
+    {(SUM_W - EQ_W - 1) {solve_det_s13[EQ_W]}}, solve_det_s13
+  };
+  wire signed [PROD_W-1:0] solve_p1raw_wide = {
+    {(PROD_W - RAW_W) {solve_p1raw_s16[RAW_W-1]}}, solve_p1raw_s16
+  };
+  wire signed [PROD_W-1:0] solve_p2raw_wide = {
+    {(PROD_W - RAW_W) {solve_p2raw_s17[RAW_W-1]}}, solve_p2raw_s17
+  };
+  wire solve_sing = solve_det <= ($signed({solve_qd1_s11[EQ_W-1], solve_qd1_s11}) >>> 6);
   // the table takes the seven bits below the leading one
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] solve_det_norm = (solve_exp_s13 >= RECIP_MSB) ?
-      solve_det_s13 >> (solve_exp_s13 - RECIP_MSB) : solve_det_s13 << (RECIP_MSB - solve_exp_s13);
+      solve_det_wide >> (solve_exp_s13 - RECIP_MSB) : solve_det_wide << (RECIP_MSB - solve_exp_s13);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RECIP_W-1:0] solve_recip;
 
@@ -554,11 +570,55 @@ module rft_stat_solve #(
       .tbl_weight_mant(solve_wmant)
   );
 
+  // Values used late in a job wait per track, written in stages 7 to 9 and read
+  // in stages 18 to 20. The track's next job writes them 16 cycles later at
+  // the earliest, in its own stage 7, after this job's last read.
+  reg [TPL*KEEP_W-1:0] solve_keep;
+  reg [3*ROUND_W-1:0] solve_kept_s18;
+  reg signed [OP_W-1:0] solve_kept_s19;
+  reg signed [SCALE_W-1:0] solve_kept_s20;
+  wire [SLOT_W-1:0] solve_trk_s7 = solve_ctl[7*CTL_W+:SLOT_W];
+  wire [SLOT_W-1:0] solve_trk_s8 = solve_ctl[8*CTL_W+:SLOT_W];
+  wire [SLOT_W-1:0] solve_trk_s9 = solve_ctl[9*CTL_W+:SLOT_W];
+  wire [SLOT_W-1:0] solve_trk_s18 = solve_ctl[18*CTL_W+:SLOT_W];
+  wire [SLOT_W-1:0] solve_trk_s19 = solve_ctl[19*CTL_W+:SLOT_W];
+  wire [SLOT_W-1:0] solve_trk_s20 = solve_ctl[20*CTL_W+:SLOT_W];
+  // a mean never reaches 128, so the rounding sum does not overflow
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MEAN_W-1:0] solve_m0_half = solve_m0_q[7] + 16'sd2;
+  wire signed [MEAN_W-1:0] solve_m1_half = solve_m1_q[7] + 16'sd2;
+  wire signed [MEAN_W-1:0] solve_m2_half = solve_m2_q[7] + 16'sd2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (solve_vld[7] && (solve_trk_s7 == trk[SLOT_W-1:0]))
+        solve_keep[trk*KEEP_W+:3*ROUND_W] <= {
+          solve_m2_half[MEAN_W-1:2], solve_m1_half[MEAN_W-1:2], solve_m0_half[MEAN_W-1:2]
+        };
+      if (solve_vld[8] && (solve_trk_s8 == trk[SLOT_W-1:0]))
+        solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W] <= solve_c00_s8;
+      if (solve_vld[9] && (solve_trk_s9 == trk[SLOT_W-1:0]))
+        solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:SCALE_W] <= solve_scale_q[9];
+    end
+  end
+
+  always @* begin
+    solve_kept_s18 = {(3 * ROUND_W) {1'b0}};
+    solve_kept_s19 = {OP_W{1'b0}};
+    solve_kept_s20 = {SCALE_W{1'b0}};
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (solve_trk_s18 == trk[SLOT_W-1:0]) solve_kept_s18 = solve_keep[trk*KEEP_W+:3*ROUND_W];
+      if (solve_trk_s19 == trk[SLOT_W-1:0]) solve_kept_s19 = solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W];
+      if (solve_trk_s20 == trk[SLOT_W-1:0])
+        solve_kept_s20 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:SCALE_W];
+    end
+  end
+
   // stage 17: target terms of the context, or of the target change on a refresh
   reg signed [TGT_DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
   reg [TGT3_W-1:0] solve_tgt_s17;
   reg [2*TGT_DELTA_W-1:0] solve_delta_s17;
-  integer trk;
 
   // The change of the target is read here, not carried from the start. Target
   // commits are at least 1,024 cycles apart and a refresh ends 256 cycles after
@@ -621,17 +681,14 @@ module rft_stat_solve #(
   );
 
   // stage 18: regressors in 1/64
-  wire signed [MEAN_W-1:0] solve_m0_round = (solve_m0_q[18] + 16'sd2) >>> 2;
-  wire signed [MEAN_W-1:0] solve_m1_round = (solve_m1_q[18] + 16'sd2) >>> 2;
-  wire signed [MEAN_W-1:0] solve_m2_round = (solve_m2_q[18] + 16'sd2) >>> 2;
   wire signed [SMALL_W-1:0] solve_m0_wide = {
-    {(SMALL_W - MEAN_W) {solve_m0_round[MEAN_W-1]}}, solve_m0_round
+    {(SMALL_W - ROUND_W) {solve_kept_s18[ROUND_W-1]}}, solve_kept_s18[0+:ROUND_W]
   };
   wire signed [SMALL_W-1:0] solve_m1_wide = {
-    {(SMALL_W - MEAN_W) {solve_m1_round[MEAN_W-1]}}, solve_m1_round
+    {(SMALL_W - ROUND_W) {solve_kept_s18[2*ROUND_W-1]}}, solve_kept_s18[ROUND_W+:ROUND_W]
   };
   wire signed [SMALL_W-1:0] solve_m2_wide = {
-    {(SMALL_W - MEAN_W) {solve_m2_round[MEAN_W-1]}}, solve_m2_round
+    {(SMALL_W - ROUND_W) {solve_kept_s18[3*ROUND_W-1]}}, solve_kept_s18[2*ROUND_W+:ROUND_W]
   };
   wire signed [SMALL_W-1:0] solve_sa64 = {
     {(SMALL_W - SVAL_W - 6) {solve_sa_s18[SVAL_W-1]}}, solve_sa_s18, 6'd0
@@ -654,13 +711,13 @@ module rft_stat_solve #(
       {solve_u2_s19[SPROD_W-1], solve_u2_s19}
   ) + (1 <<< (VAR_FRAC - 1));
   wire signed [SUM_W-1:0] solve_var_n = $signed(
-      {{(SUM_W - OP_W) {solve_c00_q[19][OP_W-1]}}, solve_c00_q[19]}
+      {{(SUM_W - OP_W) {solve_kept_s19[OP_W-1]}}, solve_kept_s19}
   ) - $signed(
       {{(SUM_W - SPROD_W + VAR_FRAC - 1) {solve_usum[SPROD_W]}}, solve_usum[SPROD_W:VAR_FRAC]}
   );
 
   // stage 20: variance back to 1/256 units, at least one LSB
-  wire signed [SCALE_W-1:0] solve_var_scale = solve_scale_q[20] - VAR_SCALE;
+  wire signed [SCALE_W-1:0] solve_var_scale = solve_kept_s20 - VAR_SCALE;
   wire signed [SUM_W-1:0] solve_var_shifted = (solve_var_scale >= 0) ?
       solve_var_s20 <<< solve_var_scale : solve_var_s20 >>> (-solve_var_scale);
   wire solve_var_low = solve_var_shifted <= 0;
@@ -710,7 +767,7 @@ module rft_stat_solve #(
     solve_m0_q[3] <= solve_m0_s2;
     solve_m1_q[3] <= solve_m1_s2;
     solve_m2_q[3] <= solve_m2_s2;
-    for (stage = 3; stage < 18; stage = stage + 1) begin
+    for (stage = 3; stage < 7; stage = stage + 1) begin
       solve_m0_q[stage+1] <= solve_m0_q[stage];
       solve_m1_q[stage+1] <= solve_m1_q[stage];
       solve_m2_q[stage+1] <= solve_m2_q[stage];
@@ -754,10 +811,10 @@ module rft_stat_solve #(
     solve_cov22_s7 <= solve_cov22_s6;
     solve_cov01_s7 <= covariance(solve_sq01_s6, solve_p01_s6);
     solve_scale_q[7] <= solve_scale_s6;
-    for (stage = 7; stage < 20; stage = stage + 1) solve_scale_q[stage+1] <= solve_scale_q[stage];
+    for (stage = 7; stage < 9; stage = stage + 1) solve_scale_q[stage+1] <= solve_scale_q[stage];
     solve_p12_s8 <= solve_b3_p;
     solve_cov02_s8 <= covariance(solve_sq02_s7, solve_p02_s7);
-    solve_c00_q[8] <= normalize_cov(solve_cov00_s7, solve_scale_q[7]);
+    solve_c00_s8 <= normalize_cov(solve_cov00_s7, solve_scale_q[7]);
     solve_c11_q[8] <= normalize_cov(solve_cov11_s7, solve_scale_q[7]);
     solve_c22_s8 <= normalize_cov(solve_cov22_s7, solve_scale_q[7]);
     solve_c01_q[8] <= normalize_cov(solve_cov01_s7, solve_scale_q[7]);
@@ -765,53 +822,60 @@ module rft_stat_solve #(
     solve_c02_q[9] <= normalize_cov(solve_cov02_s8, solve_scale_q[8]);
     solve_c22_s9 <= solve_c22_s8;
     solve_c12_q[10] <= normalize_cov(solve_cov12_s9, solve_scale_q[9]);
-    for (stage = 8; stage < 19; stage = stage + 1) solve_c00_q[stage+1] <= solve_c00_q[stage];
     for (stage = 8; stage < 17; stage = stage + 1) solve_c01_q[stage+1] <= solve_c01_q[stage];
     for (stage = 9; stage < 18; stage = stage + 1) solve_c02_q[stage+1] <= solve_c02_q[stage];
     for (stage = 8; stage < 12; stage = stage + 1) solve_c11_q[stage+1] <= solve_c11_q[stage];
     for (stage = 10; stage < 13; stage = stage + 1) solve_c12_q[stage+1] <= solve_c12_q[stage];
 
     // stages 8 to 16: normal equations
-    solve_qd1_s9 <= solve_b0_p;
+    solve_qd1_s9 <= solve_b0_p[EQ_W-1:0];
     solve_qd1_s10 <= solve_qd1_s9;
     solve_qd1_s11 <= solve_qd1_s10;
-    solve_qn1a_s10 <= solve_b1_p;
+    solve_qn1a_s10 <= solve_b1_p[EQ_W-1:0];
     solve_qn1a_s11 <= solve_qn1a_s10;
     solve_qn1a_s12 <= solve_qn1a_s11;
-    solve_qd2_s11 <= solve_b2_p;
-    solve_qn1b_s12 <= solve_b3_p;
+    solve_qd2_s11 <= solve_b2_p[EQ_W-1:0];
+    solve_qn1b_s12 <= solve_b3_p[EQ_W-1:0];
     solve_det_s12 <= solve_det;
     solve_sing_q[12] <= solve_sing;
     for (stage = 12; stage < 24; stage = stage + 1) begin
       if (stage == 18) solve_sing_q[stage+1] <= solve_sing_q[stage] || solve_range_s18;
       else solve_sing_q[stage+1] <= solve_sing_q[stage];
     end
-    solve_range1_s17 <= tap_outside(solve_p1raw_s16);
-    solve_range_s18 <= solve_range1_s17 || tap_outside(solve_p2raw_s17);
-    solve_qn2a_s13 <= solve_b0_p;
+    solve_range1_s17 <= tap_outside(solve_p1raw_wide);
+    solve_range_s18 <= solve_range1_s17 || tap_outside(solve_p2raw_wide);
+    solve_qn2a_s13 <= solve_b0_p[EQ_W-1:0];
     solve_qn2a_s14 <= solve_qn2a_s13;
-    solve_num1_s13 <= solve_qn1a_s12 - solve_qn1b_s12;
+    solve_num1_s13 <= {solve_qn1a_s12[EQ_W-1], solve_qn1a_s12} -
+        {solve_qn1b_s12[EQ_W-1], solve_qn1b_s12};
     solve_det_s13 <= solve_det_s12;
-    solve_exp_s13 <= bit_length(solve_det_s12[SUM_W-1] ? {SUM_W{1'b0}} : solve_det_s12);
-    solve_qn2b_s14 <= solve_b1_p;
+    solve_exp_s13 <= bit_length(
+        solve_det_s12[EQ_W] ? {SUM_W{1'b0}} : {{(SUM_W - EQ_W - 1) {1'b0}}, solve_det_s12}
+    );
+    solve_qn2b_s14 <= solve_b1_p[EQ_W-1:0];
     solve_num1_s14 <= solve_num1_s13;
     solve_exp_s14 <= solve_exp_s13;
     solve_recip_s14 <= solve_recip;
-    solve_num2_s15 <= solve_qn2a_s14 - solve_qn2b_s14;
-    solve_num1n_s15 <= normalize_num(solve_num1_s14, solve_exp_s14);
+    solve_num2_s15 <= {solve_qn2a_s14[EQ_W-1], solve_qn2a_s14} -
+        {solve_qn2b_s14[EQ_W-1], solve_qn2b_s14};
+    solve_num1n_s15 <= normalize_num(
+        {{(SUM_W - EQ_W - 1) {solve_num1_s14[EQ_W]}}, solve_num1_s14}, solve_exp_s14
+    );
     solve_exp_s15 <= solve_exp_s14;
     solve_recip_s15 <= solve_recip_s14;
-    solve_p1raw_s16 <= solve_b3_p;
-    solve_num2n_s16 <= normalize_num(solve_num2_s15, solve_exp_s15);
+    solve_p1raw_s16 <= solve_b3_p[RAW_W-1:0];
+    solve_num2n_s16 <= normalize_num(
+        {{(SUM_W - EQ_W - 1) {solve_num2_s15[EQ_W]}}, solve_num2_s15}, solve_exp_s15
+    );
     solve_recip_s16 <= solve_recip_s15;
-    solve_p2raw_s17 <= solve_b0_p;
+    solve_p2raw_s17 <= solve_b0_p[RAW_W-1:0];
 
     // stages 16 to 18: taps, the refresh reads the stored ones
-    solve_tap1_q[17] <= solve_ref_s16 ? pstore_stat_p1 : round_tap(solve_p1raw_s16);
+    solve_tap1_q[17] <= solve_ref_s16 ? pstore_stat_p1 : round_tap(solve_p1raw_wide);
     solve_tap2_ref_s17 <= pstore_stat_p2;
-    solve_tap1hi_s17 <= round_tap_hi(solve_p1raw_s16);
-    solve_tap2hi_s18 <= round_tap_hi(solve_p2raw_s17);
-    solve_tap2_q[18] <= solve_ref_s17 ? solve_tap2_ref_s17 : round_tap(solve_p2raw_s17);
+    solve_tap1hi_s17 <= round_tap_hi(solve_p1raw_wide);
+    solve_tap2hi_s18 <= round_tap_hi(solve_p2raw_wide);
+    solve_tap2_q[18] <= solve_ref_s17 ? solve_tap2_ref_s17 : round_tap(solve_p2raw_wide);
     for (stage = 17; stage < 24; stage = stage + 1) solve_tap1_q[stage+1] <= solve_tap1_q[stage];
     for (stage = 18; stage < 24; stage = stage + 1) solve_tap2_q[stage+1] <= solve_tap2_q[stage];
     solve_u1_s18 <= solve_sa_p;
