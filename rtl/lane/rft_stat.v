@@ -57,11 +57,16 @@ module rft_stat #(
   // moments word and memory
   localparam integer NUM_FIELDS = 9;
   localparam integer NUM_MEANS = 3;
-  localparam integer MEAN_W = 16;
-  localparam integer MEAN_F = 8;
-  localparam integer SQ_W = 19;
-  localparam integer SQ_F = 4;
+  localparam integer MEAN_W = 20;
+  localparam integer MEAN_F = 12;
+  localparam integer SQ_W = 25;
+  localparam integer SQ_F = 10;
   localparam integer MOM_W = NUM_MEANS * MEAN_W + (NUM_FIELDS - NUM_MEANS) * SQ_W;
+
+  // the solver's view of a context, means in 1/256 and second moments in 1/256
+  localparam integer JOB_MEAN_W = 16;
+  localparam integer JOB_SQ_W = 23;
+  localparam integer JOB_W = NUM_MEANS * JOB_MEAN_W + (NUM_FIELDS - NUM_MEANS) * JOB_SQ_W;
   localparam integer NUM_WORDS = TPL * NUM_CTX;
   localparam integer ADDR_W = $clog2(NUM_WORDS);
 
@@ -423,25 +428,23 @@ module rft_stat #(
   assign stat_sample_p2[7*SAMPLE_W+:SAMPLE_W] = stat_r1_p2 * stat_r2_p2;
   assign stat_sample_p2[8*SAMPLE_W+:SAMPLE_W] = stat_r2_p2 * stat_r2_p2;
 
-  // update count and shift of the context
-  reg [TPL*NUM_CTX*COUNT_W-1:0] stat_count;
-  reg [COUNT_W-1:0] stat_count_p2;
+  // used flag of the context and forgetting exponent of the track
+  reg [TPL*NUM_CTX-1:0] stat_used;
+  reg stat_used_p2;
   reg [SHIFT_W-1:0] stat_k_p2;
 
   always @* begin
-    stat_count_p2 = {COUNT_W{1'b0}};
+    stat_used_p2 = 1'b0;
     stat_k_p2 = K_MIN;
     for (entry = 0; entry < TPL * NUM_CTX; entry = entry + 1) begin
       if ({stat_track_p2, stat_ctx_p2} == entry[SLOT_W+CTX_IDX_W-1:0])
-        stat_count_p2 = stat_count[entry*COUNT_W+:COUNT_W];
+        stat_used_p2 = stat_used[entry];
     end
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_track_p2 == trk[SLOT_W-1:0]) stat_k_p2 = stat_k[trk*SHIFT_W+:SHIFT_W];
     end
   end
 
-  wire [SHIFT_W-1:0] stat_len_p2 = count_length(stat_count_p2);
-  wire [SHIFT_W-1:0] stat_shift_p2 = (stat_len_p2 < stat_k_p2) ? stat_len_p2 : stat_k_p2;
   // With two tracks the upper slot bit is always zero and drops out.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W+CTX_IDX_W-1:0] stat_entry_p2 = {stat_track_p2, stat_ctx_p2};
@@ -500,9 +503,15 @@ module rft_stat #(
   reg stat_wrap_p3;
   reg [SLOT_W-1:0] stat_track_p3;
   reg [CTX_IDX_W-1:0] stat_ctx_p3;
-  reg [COUNT_W-1:0] stat_count_p3;
-  reg [SHIFT_W-1:0] stat_shift_p3;
-  wire [MOM_W-1:0] stat_rd_data_p3;
+  reg stat_used_p3;
+  reg [SHIFT_W-1:0] stat_k_p3;
+  wire [COUNT_W+MOM_W-1:0] stat_rd_data_p3;
+
+  // A context that is not in use reads as empty, whatever its word holds.
+  wire [COUNT_W-1:0] stat_count_p3 = stat_used_p3 ? stat_rd_data_p3[MOM_W+:COUNT_W] :
+      {COUNT_W{1'b0}};
+  wire [SHIFT_W-1:0] stat_len_p3 = count_length(stat_count_p3);
+  wire [SHIFT_W-1:0] stat_shift_p3 = (stat_len_p3 < stat_k_p3) ? stat_len_p3 : stat_k_p3;
 
   // ---------------------------------------------------------------- stage 4
 
@@ -510,6 +519,7 @@ module rft_stat #(
   reg [SLOT_W-1:0] stat_track_p4;
   reg [CTX_IDX_W-1:0] stat_ctx_p4;
   reg [COUNT_W-1:0] stat_count_p4;
+  reg [SHIFT_W-1:0] stat_shift_p4;
 
   // ---------------------------------------------------------------- stage 5
 
@@ -518,6 +528,7 @@ module rft_stat #(
   reg [CTX_IDX_W-1:0] stat_ctx_p5;
   reg [COUNT_W-1:0] stat_count_p5;
   wire [MOM_W-1:0] stat_mom_p5;
+  wire [JOB_W-1:0] stat_job_p5;
   wire stat_write_p5 = stat_upd_p5 && !track_bit(lregs_ctx_reset, stat_track_p5);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W+CTX_IDX_W-1:0] stat_entry_p5 = {stat_track_p5, stat_ctx_p5};
@@ -530,12 +541,13 @@ module rft_stat #(
       stat_wrap_p3  <= 1'b0;
       stat_track_p3 <= {SLOT_W{1'b0}};
       stat_ctx_p3   <= {CTX_IDX_W{1'b0}};
-      stat_count_p3 <= {COUNT_W{1'b0}};
-      stat_shift_p3 <= {SHIFT_W{1'b0}};
+      stat_used_p3  <= 1'b0;
+      stat_k_p3     <= K_MIN;
       stat_upd_p4   <= 1'b0;
       stat_track_p4 <= {SLOT_W{1'b0}};
       stat_ctx_p4   <= {CTX_IDX_W{1'b0}};
       stat_count_p4 <= {COUNT_W{1'b0}};
+      stat_shift_p4 <= {SHIFT_W{1'b0}};
       stat_upd_p5   <= 1'b0;
       stat_track_p5 <= {SLOT_W{1'b0}};
       stat_ctx_p5   <= {CTX_IDX_W{1'b0}};
@@ -545,12 +557,13 @@ module rft_stat #(
       stat_wrap_p3  <= stat_wrap_p2;
       stat_track_p3 <= stat_track_p2;
       stat_ctx_p3   <= stat_ctx_p2;
-      stat_count_p3 <= stat_count_p2;
-      stat_shift_p3 <= stat_shift_p2;
+      stat_used_p3  <= stat_used_p2;
+      stat_k_p3     <= stat_k_p2;
       stat_upd_p4   <= stat_upd_p3 && !track_bit(lregs_ctx_reset, stat_track_p3);
       stat_track_p4 <= stat_track_p3;
       stat_ctx_p4   <= stat_ctx_p3;
       stat_count_p4 <= stat_count_p3;
+      stat_shift_p4 <= stat_shift_p3;
       stat_upd_p5   <= stat_upd_p4 && !track_bit(lregs_ctx_reset, stat_track_p4);
       stat_track_p5 <= stat_track_p4;
       stat_ctx_p5   <= stat_ctx_p4;
@@ -558,7 +571,7 @@ module rft_stat #(
     end
   end
 
-  // field updates: pre-scaled sample in stage 2, shifted difference in 3, sum in 4
+  // field updates: pre-scaled sample in stage 2, difference in 3, shift and sum in 4
   generate
     for (field = 0; field < NUM_FIELDS; field = field + 1) begin : g_field
       localparam integer W = (field < NUM_MEANS) ? MEAN_W : SQ_W;
@@ -566,58 +579,63 @@ module rft_stat #(
       localparam integer LSB = (field < NUM_MEANS) ? field * MEAN_W :
           NUM_MEANS * MEAN_W + (field - NUM_MEANS) * SQ_W;
       localparam integer DW = W + 2;
+      localparam integer JW = (field < NUM_MEANS) ? JOB_MEAN_W : JOB_SQ_W;
+      localparam integer JLSB = (field < NUM_MEANS) ? field * JOB_MEAN_W :
+          NUM_MEANS * JOB_MEAN_W + (field - NUM_MEANS) * JOB_SQ_W;
 
       wire signed [SAMPLE_W-1:0] sample = stat_sample_p2[field*SAMPLE_W+:SAMPLE_W];
       wire signed [DW-1:0] widened = {{(DW - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
       wire signed [DW-1:0] scaled = widened <<< F;
-      wire [DW-1:0] half = (stat_shift_p2 == 0) ? {DW{1'b0}} :
-          {{(DW - 1) {1'b0}}, 1'b1} << (stat_shift_p2 - 1'b1);
+      wire [DW-1:0] half = (stat_shift_p3 == 0) ? {DW{1'b0}} :
+          {{(DW - 1) {1'b0}}, 1'b1} << (stat_shift_p3 - 1'b1);
       reg signed [DW-1:0] pre_p3;
-      reg signed [DW-1:0] step_p4;
+      reg signed [DW-1:0] diff_p4;
       reg signed [W-1:0] old_p4;
       reg signed [W-1:0] new_p5;
 
       // An empty context loads the sample, so its word is never read.
-      wire signed [W-1:0] old_p3 = (stat_shift_p3 == 0) ? {W{1'b0}} : stat_rd_data_p3[LSB+:W];
-      wire signed [DW-1:0] diff_p3 = pre_p3 - {{2{old_p3[W-1]}}, old_p3};
+      wire signed [W-1:0] old_p3 = stat_used_p3 ? stat_rd_data_p3[LSB+:W] : {W{1'b0}};
+      wire signed [DW-1:0] diff_p3 = pre_p3 - {{2{old_p3[W-1]}}, old_p3} + $signed(half);
+      wire signed [DW-1:0] step_p4 = diff_p4 >>> stat_shift_p4;
       // a new value lies between the old one and the sample
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [DW-1:0] sum_p4 = {{2{old_p4[W-1]}}, old_p4} + step_p4;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        pre_p3  <= scaled + $signed(half);
-        step_p4 <= diff_p3 >>> stat_shift_p3;
+        pre_p3  <= scaled;
+        diff_p4 <= diff_p3;
         old_p4  <= old_p3;
         new_p5  <= sum_p4[W-1:0];
       end
 
-      assign stat_mom_p5[LSB+:W] = new_p5;
+      assign stat_mom_p5[LSB+:W]   = new_p5;
+      assign stat_job_p5[JLSB+:JW] = new_p5[W-1-:JW];
     end
   endgenerate
 
-  // moments memory, read in stage 2 and written in stage 5
+  // moments and count memory, read in stage 2 and written in stage 5
   rft_ram_1r1w #(
       .DEPTH(NUM_WORDS),
-      .WIDTH(MOM_W)
+      .WIDTH(COUNT_W + MOM_W)
   ) u_moments (
       .clk(clk),
       .wr_en(stat_write_p5),
       .wr_addr(stat_addr_p5),
-      .wr_data(stat_mom_p5),
+      .wr_data({stat_count_p5, stat_mom_p5}),
       .rd_en(stat_upd_p2),
       .rd_addr(stat_addr_p2),
       .rd_data(stat_rd_data_p3)
   );
 
-  // update counts, cleared for the whole track by a context reset
+  // used flags, cleared for the whole track by a context reset
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stat_count <= {(TPL * NUM_CTX * COUNT_W) {1'b0}};
+    if (!rst_n) stat_used <= {(TPL * NUM_CTX) {1'b0}};
     else begin
       for (entry = 0; entry < TPL * NUM_CTX; entry = entry + 1) begin
-        if (lregs_ctx_reset[entry/NUM_CTX]) stat_count[entry*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        if (lregs_ctx_reset[entry/NUM_CTX]) stat_used[entry] <= 1'b0;
         else if (stat_write_p5 && ({stat_track_p5, stat_ctx_p5} == entry[SLOT_W+CTX_IDX_W-1:0]))
-          stat_count[entry*COUNT_W+:COUNT_W] <= stat_count_p5;
+          stat_used[entry] <= 1'b1;
       end
     end
   end
@@ -627,6 +645,7 @@ module rft_stat #(
   reg [TPL*TGT_DELTA_W-1:0] stat_delta1;
   reg [TPL*TGT_DELTA_W-1:0] stat_delta2;
   reg [TPL*REFRESH_W-1:0] stat_refresh;
+  reg [TPL-1:0] stat_commit_flip;
   reg signed [ACC_W-1:0] stat_acc1_p2;
   reg signed [ACC_W-1:0] stat_acc2_p2;
   reg [SHIFT_W-1:0] stat_mu_p2;
@@ -682,24 +701,24 @@ module rft_stat #(
   );
   reg [TPL-1:0] stat_pend_valid;
   reg [TPL*CTX_IDX_W-1:0] stat_pend_ctx;
-  reg [TPL*MOM_W-1:0] stat_pend_mom;
+  reg [TPL*JOB_W-1:0] stat_pend_mom;
   reg [REFRESH_W-1:0] stat_turn_refresh;
   reg stat_turn_pend;
   reg [CTX_IDX_W-1:0] stat_turn_ctx;
-  reg [MOM_W-1:0] stat_turn_mom;
+  reg [JOB_W-1:0] stat_turn_mom;
   reg [TPL*2*TGT_DELTA_W-1:0] stat_delta;
 
   always @* begin
     stat_turn_refresh = {REFRESH_W{1'b0}};
     stat_turn_pend = 1'b0;
     stat_turn_ctx = {CTX_IDX_W{1'b0}};
-    stat_turn_mom = {MOM_W{1'b0}};
+    stat_turn_mom = {JOB_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       if (stat_turn == trk[SLOT_W-1:0]) begin
         stat_turn_refresh = stat_refresh[trk*REFRESH_W+:REFRESH_W];
         stat_turn_pend = stat_pend_valid[trk];
         stat_turn_ctx = stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W];
-        stat_turn_mom = stat_pend_mom[trk*MOM_W+:MOM_W];
+        stat_turn_mom = stat_pend_mom[trk*JOB_W+:JOB_W];
       end
     end
   end
@@ -738,9 +757,8 @@ module rft_stat #(
       stat_delta1 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_delta2 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_refresh <= {(TPL * REFRESH_W) {1'b0}};
+      stat_commit_flip <= {TPL{1'b0}};
       stat_pend_valid <= {TPL{1'b0}};
-      stat_pend_ctx <= {(TPL * CTX_IDX_W) {1'b0}};
-      stat_pend_mom <= {(TPL * MOM_W) {1'b0}};
     end else begin
       if (eq_track == {SLOT_W{1'b1}}) stat_turn <= stat_turn + 1'b1;
       for (trk = 0; trk < TPL; trk = trk + 1) begin
@@ -764,6 +782,7 @@ module rft_stat #(
             );
           end
           if (stat_commit_p3 && (stat_track_p3 == trk[SLOT_W-1:0])) begin
+            stat_commit_flip[trk] <= !stat_commit_flip[trk];
             stat_tgt1[trk*TGT_W+:TGT_W] <= stat_new1_p3;
             stat_tgt2[trk*TGT_W+:TGT_W] <= stat_new2_p3;
             stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {stat_new1_p3[TGT_W-1], stat_new1_p3} -
@@ -783,12 +802,20 @@ module rft_stat #(
 
         // pending context
         if (lregs_ctx_reset[trk]) stat_pend_valid[trk] <= 1'b0;
-        else if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0])) begin
+        else if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0]))
           stat_pend_valid[trk] <= 1'b1;
-          stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W] <= stat_ctx_p5;
-          stat_pend_mom[trk*MOM_W+:MOM_W] <= stat_mom_p5;
-        end else if (stat_job_valid && !stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
+        else if (stat_job_valid && !stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
           stat_pend_valid[trk] <= 1'b0;
+      end
+    end
+  end
+
+  // pending moments, read only while their valid flag is set
+  always @(posedge clk) begin
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0])) begin
+        stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W] <= stat_ctx_p5;
+        stat_pend_mom[trk*JOB_W+:JOB_W] <= stat_job_p5;
       end
     end
   end
@@ -810,6 +837,7 @@ module rft_stat #(
       .job_moments(stat_turn_mom),
       .stat_delta(stat_delta),
       .stat_commit_target(stat_commit_target),
+      .stat_commit_flip(stat_commit_flip),
       .lregs_ctx_reset(lregs_ctx_reset),
       .pstore_stat_p1(pstore_stat_p1),
       .pstore_stat_p2(pstore_stat_p2),
