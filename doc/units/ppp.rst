@@ -58,7 +58,7 @@ Registers
 ====== ========== =================================================================
 Bits   Field      Meaning
 ====== ========== =================================================================
-7:0    THRESH     Correction threshold in metric units (unsigned)
+7:0    THRESH     Largest metric loss a correction may cost (unsigned)
 11:8   REL        Reliability given to every flipped bit
 16     ENABLE     1 runs the correlator and the delay, 0 passes the word through
 ====== ========== =================================================================
@@ -191,9 +191,16 @@ codeword is closed:
 
 * Framing's parity PAR_OK or PAR_NONE is kept, and nothing changes.
 * With PAR_FAIL, when a kept event exists and its metric is greater than
-  THRESH, its flipped decisions get the inverted bit and reliability REL, and
+  −THRESH, its flipped decisions get the inverted bit and reliability REL, and
   the parity becomes PAR_CORRECTED.
 * Otherwise the parity stays PAR_FAIL.
+
+THRESH is a cost because the detector has already chosen the more likely
+path under nearly the same metric, so the event of a real error usually
+scores a little below zero. In the first sector of the top-level test
+``ppp_correct_l1`` (Euclidean detector, 80 Mb/s) the kept events of failing
+codewords scored between −29 and +1. THRESH = 0 corrects only events that
+gain, and a larger value trades miscorrections for corrections.
 
 Only the bit and the reliability of flipped decisions change. The flags,
 positions, row and segment flags leave as framing gave them.

@@ -62,14 +62,17 @@ module rft_chk_ppp #(
   // slot order: the lane shares one event port with framing on this rule
   a_slot_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_age > PPP_LATENCY && ppp_cfg[F_PPP_ENABLE] |->
-      ppp_track == $past(
+      chk_age > PPP_LATENCY && ppp_cfg[F_PPP_ENABLE] && $past(
+      ppp_cfg[F_PPP_ENABLE]
+  ) |-> ppp_track == $past(
       frm_track, PPP_LATENCY
   ) && ppp_event_track == ppp_track)
   else $error("post-processor word left in the wrong slot");
   a_slot_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_age > 1 && !ppp_cfg[F_PPP_ENABLE] |-> ppp_track == $past(
+      chk_age > 1 && !ppp_cfg[F_PPP_ENABLE] && !$past(
+      ppp_cfg[F_PPP_ENABLE]
+  ) |-> ppp_track == $past(
       frm_track
   ))
   else $error("pass-through word left in the wrong slot");

@@ -272,10 +272,15 @@ module rft_ppp #(
   wire close_s0 = dec_s0 && frm_valid && frm_bitpos == BIT_LAST;
   wire close_sel = ent_in_sel[corr_close_track];
   wire close_fail = ent_parity[corr_close_track][close_sel] == PAR_FAIL;
+  // THRESH is the largest loss of likelihood that a correction may cost, so
+  // the kept metric is compared with its negative. A detector that decides by
+  // the same metric leaves almost no event with a gain.
+  wire [PPP_M_W-1:0] close_floor = {PPP_M_W{1'b0}} -
+      {{(PPP_M_W - PPP_THRESH_W) {1'b0}}, cfg_thresh};
   wire close_fix = corr_keep_valid && close_fail && $signed(
       corr_keep_metric
   ) > $signed(
-      {{(PPP_M_W - PPP_THRESH_W) {1'b0}}, cfg_thresh}
+      close_floor
   );
 
   // stages 1 to 3: read of the held record

@@ -107,7 +107,7 @@ def correlate(decisions, taps, events, thresh):
             if best is not None and (kept is None or best[0] > kept[0]):
                 kept = (best[0], best[1], d["bitpos"])
             if d["bitpos"] == 63:
-                fix = (kept is not None and d["parity"] == PAR_FAIL and kept[0] > thresh)
+                fix = (kept is not None and d["parity"] == PAR_FAIL and kept[0] > -thresh)
                 closes[j] = (kept, fix)
     return closes, energies
 
