@@ -113,8 +113,9 @@ other case, such as a track that finds its sync mark a little after the
 others, B is set to 0 and the track is deskewed against the others as before.
 For example, with the skew limit at 64 a track that starts its sector while
 the others send row 40 joins with B = 41 (the next row), its row 0 goes out in
-row 41 and nothing of it is dropped as late. TUSER carries the scheduler row,
-so within one row every segment shows the same row number.
+row 41 and nothing of it is dropped as late. TUSER carries the row of the
+track's own sector, the scheduler row less B, so that track's segments show
+rows 0, 1, 2 and so on while its neighbours in the same rows show 41, 42, 43.
 
 The scheduler also keeps a next row, which is R while R is being decided and
 R + 1 once R has started, or further on when later rows were discarded. The

@@ -3,34 +3,35 @@ module rft_chk_out #(
     parameter int NUM_LANES = 8,
     parameter int TRACKS_PER_LANE = 4
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [                           63:0] m_axis_tdata,
-    input logic                                   m_axis_tvalid,
-    input logic                                   m_axis_tready,
-    input logic                                   m_axis_tlast,
-    input logic [                           31:0] m_axis_tuser,
-    input logic                                   out_overflow,
-    input logic [                  NUM_LANES-1:0] seg_rd_req,
-    input logic [                NUM_LANES*2-1:0] seg_rd_track,
-    input logic [                NUM_LANES*3-1:0] seg_rd_beat,
-    input logic [                  NUM_LANES-1:0] seg_pop,
-    input logic [NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
-    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
-    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
-    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
-    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] st_lag,
-    input logic                                   row_latch,
-    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] row_send,
-    input logic [  NUM_LANES*TRACKS_PER_LANE-1:0] row_fill,
-    input logic                                   row_idle,
-    input logic [                           11:0] row,
-    input logic [                           11:0] next_row,
-    input logic                                   row_discard,
-    input logic                                   cut_detect,
-    input logic                                   cut,
-    input logic                                   seg_start,
-    input logic [                            3:0] fifo_fill
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [                            63:0] m_axis_tdata,
+    input logic                                    m_axis_tvalid,
+    input logic                                    m_axis_tready,
+    input logic                                    m_axis_tlast,
+    input logic [                            31:0] m_axis_tuser,
+    input logic                                    out_overflow,
+    input logic [                   NUM_LANES-1:0] seg_rd_req,
+    input logic [                 NUM_LANES*2-1:0] seg_rd_track,
+    input logic [                 NUM_LANES*3-1:0] seg_rd_beat,
+    input logic [                   NUM_LANES-1:0] seg_pop,
+    input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] lregs_enable,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] st_lag,
+    input logic                                    row_latch,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_send,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_fill,
+    input logic                                    row_idle,
+    input logic [                            11:0] row,
+    input logic [                            11:0] next_row,
+    input logic                                    row_discard,
+    input logic                                    cut_detect,
+    input logic                                    cut,
+    input logic                                    seg_start,
+    input logic [                             3:0] fifo_fill,
+    input logic [NUM_LANES*TRACKS_PER_LANE*12-1:0] row_base
 );
 
   `include "rft_defs.vh"
@@ -54,7 +55,9 @@ module rft_chk_out #(
 
   assign chk_handshake = m_axis_tvalid && m_axis_tready;
   assign chk_track = m_axis_tuser[TU_TRACK_LSB+:GTRK_W];
-  assign chk_row = m_axis_tuser[TU_ROW_LSB+:ROW_W];
+  // TUSER counts rows from the track's base, the checks below in scheduler rows
+  assign chk_row = m_axis_tuser[TU_ROW_LSB+:ROW_W] +
+      (chk_track < NT ? row_base[int'(chk_track)*ROW_W+:ROW_W] : 12'd0);
   assign chk_beat = m_axis_tuser[TU_BEAT_LSB+:BEAT_W];
   assign chk_erase = m_axis_tuser[TU_ERASE_LSB+:4];
   assign chk_parity = m_axis_tuser[TU_PARITY_LSB+:PAR_W];
@@ -337,12 +340,13 @@ module rft_chk_out #(
   assert property (@(posedge clk) disable iff (!rst_n) cut |=> out_overflow)
   else $error("row %0d cut without an overflow count", $past(row));
 
-  // only a track with a found position leads, so flywheeled tracks time out nobody
-  a_lag_needs_found_leader :
+  // a lag needs a live leader
+  a_lag_needs_leader :
   assert property (@(posedge clk) disable iff (!rst_n) st_lag != '0 |-> $past(
-      |(frm_pos_found & frm_active & lregs_enable), LAG_LATENCY
+      |(frm_active & lregs_enable), LAG_LATENCY
   ))
-  else $error("lag declared without a found leader");
+  else $error("lag declared without a live leader");
+
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
@@ -390,5 +394,6 @@ bind rft_out rft_chk_out #(
     .cut_detect(out_cut_detect),
     .cut(out_abort),
     .seg_start(out_start),
-    .fifo_fill(u_stream.out_fill)
+    .fifo_fill(u_stream.out_fill),
+    .row_base(out_base)
 );

@@ -343,13 +343,15 @@ module rft_out #(
   wire out_issue_pop = out_issue && out_issue_last && !out_issue_fill;
   wire [IDX_W:0] out_first = first_set(out_remain);
 
-  // side information of the beat
+  // side information of the beat, with the row counted from the track's base
+  wire [NT_PAD*ROW_W-1:0] out_base_pad = {{((NT_PAD - NT) * ROW_W) {1'b0}}, out_base};
+  wire [ROW_W-1:0] out_issue_base = out_base_pad[out_issue_idx*ROW_W+:ROW_W];
   reg [TUSER_W-1:0] out_issue_user;
 
   always @(*) begin
     out_issue_user = {TUSER_W{1'b0}};
     out_issue_user[TU_TRACK_LSB+:GTRK_W] = out_issue_idx;
-    out_issue_user[TU_ROW_LSB+:ROW_W] = out_row;
+    out_issue_user[TU_ROW_LSB+:ROW_W] = out_row - out_issue_base;
     out_issue_user[TU_BEAT_LSB+:BEAT_W] = out_issue_beat;
     out_issue_user[TU_OVERFLOW] = out_row_ovf;
     if (out_issue_fill) begin
