@@ -79,6 +79,9 @@ Where the chapters leave a detail open, the models take the following reading.
 * The write formatter reads its layout registers at the start of a sector,
   and a track has reached its postamble, which stops TREADY, once the parity
   bit of its last codeword is chosen.
+* A sector's first segment sent fixes the track's row base for the output
+  comparison, as the base that the scheduler gave it, when the sector has
+  no framing row of that number.
 * The loop, statistics, preamble and write registers reset to the
   ``RESET_<NAME>`` values of ``rtl/include/rft_regmap.vh``, which the model
   reads from the header.

@@ -165,8 +165,8 @@ The scoreboard assembles five beats into a segment and checks:
 * beat index 0 to 4 in order, TLAST on beat 4 only, TUSER equal on all beats
   except BEAT, reserved bit 31 zero,
 * rows in order and tracks in order within a row, no segment twice, no row
-  gap without OVERFLOW, except for a track that a test starts late, whose
-  rows are numbered on their own,
+  gap without OVERFLOW, and for a track that a test starts late, its rows on
+  the row base that its first segment shows,
 * ERASE = 1111 and PARITY = 3 on TIMEOUT and UNSYNC segments, PARITY = 0 or 1
   equal to the parity of the hard bits, PARITY = 2 only in the tests that run
   the post-processor and then with hard bits of even parity, and on a
@@ -569,7 +569,8 @@ Every one of them ends with no wrong bit on a strict track.
        sector is laid out right)
    * - late_start_l1
      - Track 2 is enabled while the others are in row 3 and reads a sector of
-       three rows, which must all be sent intact. Tagged known, see below
+       three rows, which must all be sent intact and in row order on a row
+       base of their own, with no LATE_DROP
    * - stall_unsync_l1
      - No track has a found position, and track 3's decisions stop for 4,000
        cycles. The other tracks' rows must all be sent without OVERFLOW.
@@ -815,17 +816,16 @@ segments equal to the model's.
    * - overflow_l1
      - Passes with the cut rule of :doc:`units/out`: row 0 leaves with
        tracks 0 and 1, row 1 carries OVERFLOW, GLB_OVERFLOW_COUNT is 1
-   * - late_start_l1 (known)
-     - Fails. Track 2's rows 0 to 2 are dropped as late and rows 6 and 7 go
-       out as TIMEOUT for it, as :doc:`units/out` specifies for a track that
-       starts while the others are mid-sector. The work list asks that such
-       a track is not dropped. The model comparison passes
+   * - late_start_l1
+     - Passes with the row base of :doc:`units/out`. An earlier scheduler
+       dropped the late track's rows as late and sent rows 6 and 7 of it as
+       TIMEOUT
    * - stall_unsync_l1 (known)
-     - Fails. With no found track there is no leader, so rows wait for the
-       stalled track until the rings fill, and rows 1 and 2 are discarded
-       with OVERFLOW on row 3, as :doc:`units/out` specifies. The work list
-       asks that such a track never holds the rows. The model comparison
-       passes
+     - Fails on an assertion only. The rows go out, the stalled track's as
+       TIMEOUT, and the scoreboard and the model comparison pass, but
+       ``a_lag_needs_found_leader`` of ``rft_chk_out`` fires, because it
+       still takes only found tracks as leaders, which the chapter no longer
+       says
    * - ppp_correct_l1 (known)
      - Fails. The post-processor's words, events and segments equal the
        model's, and the mismatched-detector sector gets 5 corrections, but

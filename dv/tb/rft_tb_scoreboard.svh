@@ -35,7 +35,8 @@ class rft_tb_scoreboard;
   bit            optional[int];
   bit            errors_ok[int];
   int            row_limit[int];
-  bit            unordered[int];
+  bit            rebased[int];
+  int            base[int];
   bit            overflow_ok;
   bit            missing_ok;
   bit            count_bit_errors;
@@ -106,7 +107,8 @@ class rft_tb_scoreboard;
     optional.delete();
     errors_ok.delete();
     row_limit.delete();
-    unordered.delete();
+    rebased.delete();
+    base.delete();
     corrected.delete();
     failed.delete();
     seen.delete();
@@ -204,8 +206,9 @@ class rft_tb_scoreboard;
   function void segment();
     bit [31:0] user = beat_user[0];
     int track = int'(user[4:0]);
-    int row = int'(user[TuRowLsb+:12]);
-    int k = key(track, row);
+    int sent_row = int'(user[TuRowLsb+:12]);
+    int row = sent_row;
+    int k;
     bit [3:0] erase = user[TuEraseLsb+:4];
     int parity = int'(user[TuParityLsb+:2]);
     bit flywheel = user[TuTimeout] || user[TuUnsync];
@@ -216,15 +219,19 @@ class rft_tb_scoreboard;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
-    // a track that starts its sector late numbers its rows on its own
-    if (!unordered.exists(track)) begin
-      check(row > last_row || (row == last_row && track > last_track), $sformatf(
-            "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
-      if (row > last_row + 1 && !user[TuOverflow])
-        check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
-      last_row   = row;
-      last_track = track;
+    check(row > last_row || (row == last_row && track > last_track), $sformatf(
+          "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
+    if (row > last_row + 1 && !user[TuOverflow])
+      check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
+    last_row   = row;
+    last_track = track;
+    // A track that starts its sector late sends its row r as scheduler row
+    // B + r, and its first segment gives B
+    if (rebased.exists(track)) begin
+      if (!base.exists(track)) base[track] = sent_row;
+      row = sent_row - base[track];
     end
+    k = key(track, row);
 
     check(!seen.exists(k), $sformatf("track %0d row %0d sent twice", track, row));
     seen[k] = seen.exists(k) ? seen[k] + 1 : 1;

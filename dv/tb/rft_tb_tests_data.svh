@@ -481,8 +481,8 @@ endtask
 
 // Tracks 0, 1 and 3 read an eight-row sector. Track 2 is enabled while
 // they are in row 3 and reads a sector of three rows, which must all be sent
-// intact and none dropped as late. Its rows are numbered from 0, so the
-// scoreboard does not order them against the others.
+// intact and none dropped as late. Its rows go out on a row base of its own,
+// which the scoreboard takes from its first segment.
 task automatic test_late_start();
   int g = 2;
   longint limit;
@@ -504,7 +504,7 @@ task automatic test_late_start();
   enable_track(g);
   apb_read_check(track_addr(g, R_TRK_CTRL), 32'h1, 32'h1);
   place_sector(g, FirstCell);
-  sb.unordered[g] = 1'b1;
+  sb.rebased[g] = 1'b1;
   limit = cycle + 400;
   while (!run_seen[g] && cycle < limit) @(posedge clk);
   check(run_seen[g], $sformatf("track %0d sends no front-end word after it was enabled", g));

@@ -141,10 +141,18 @@ def compare_segments(sent, expected, settle_cycle):
         timeouts = {segment.row for segment in by_track.get(track, []) if segment.timeout}
         overflow_seen = any(segment.overflow for segment in sent)
         position = 0
+        # A track that joins while the others are far into their sector
+        # sends its framing row r as scheduler row B + r. The model does not
+        # know B, so the first segment sent of a sector fixes it: B is that
+        # segment's row when the sector has no framing row of that number.
+        base = 0
         for segment in by_track.get(track, []):
             if segment.timeout:
                 continue
-            while position < len(model) and model[position][1].row != segment.row:
+            if position < len(model) and model[position][1].row == 0:
+                rows = {item.row for _, item in model[position:]}
+                base = 0 if segment.row in rows else segment.row
+            while position < len(model) and model[position][1].row != segment.row - base:
                 _, skipped = model[position]
                 if skipped.row not in timeouts and not overflow_seen:
                     problems.append(f"track {track} row {skipped.row}: model segment not sent")
