@@ -209,14 +209,14 @@ module rft_agc #(
     end
   endfunction
 
-  function [ERR_W-1:0] track_field_err;
-    input [TPL*ERR_W-1:0] vector;
+  function [AGC_DELTA_W-1:0] track_field_delta;
+    input [TPL*AGC_DELTA_W-1:0] vector;
     input [TPL-1:0] sel;
     integer k;
     begin
-      track_field_err = {ERR_W{1'b0}};
+      track_field_delta = {AGC_DELTA_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_field_err = vector[k*ERR_W+:ERR_W];
+        if (sel[k]) track_field_delta = vector[k*AGC_DELTA_W+:AGC_DELTA_W];
       end
     end
   endfunction
@@ -270,8 +270,6 @@ module rft_agc #(
   // AGC_LOOP fields
   wire agc_loop_en_s1 = agc_loop_cfg_s1[F_AGC_LOOP_EN];
   wire agc_search_en_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_EN];
-  wire [SHIFT_W-1:0] agc_acq_shift_s1 = agc_loop_cfg_s1[F_AGC_ACQ_SHIFT_LSB+:SHIFT_W];
-  wire [SHIFT_W-1:0] agc_trk_shift_s1 = agc_loop_cfg_s1[F_AGC_TRK_SHIFT_LSB+:SHIFT_W];
   wire [LAT_W-1:0] agc_latency_s1 = agc_loop_cfg_s1[F_AGC_VGA_LATENCY_LSB+:LAT_W];
   wire [AGC_STEP_W-1:0] agc_search_step_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_STEP_LSB+:AGC_STEP_W];
   wire [DWELL_W-1:0] agc_dwell_cfg_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_DWELL_LSB+:DWELL_W];
@@ -307,9 +305,7 @@ module rft_agc #(
   wire [DWELL_W-1:0] agc_dwell_old_s1 = track_byte(agc_dwell_q, agc_sel_s1[TPL-1:0]);
   wire agc_clip_old_s1 = track_bit(agc_clip_q, agc_sel_s1[TPL-1:0]);
   wire agc_dd_pend_s1 = track_bit(agc_dd_pend_q, agc_sel_s1[TPL-1:0]);
-  wire [ERR_W-1:0] agc_dd_err_s1 = track_field_err(agc_dd_err_q, agc_sel_s1[TPL-1:0]);
   wire agc_da_pend_s1 = track_bit(agc_da_pend_q, agc_sel_s1[TPL-1:0]);
-  wire [ERR_W-1:0] agc_da_err_s1 = track_field_err(agc_da_err_q, agc_sel_s1[TPL-1:0]);
   wire agc_load_pend_s1 = track_bit(agc_load_pend_q, agc_sel_s1[TPL-1:0]);
   wire [FGAIN_W-1:0] agc_load_s1 = track_field_gain(agc_load_q, agc_sel_s1[TPL-1:0]);
 
@@ -319,14 +315,33 @@ module rft_agc #(
   wire agc_use_da_s1 = agc_adapt_s1 & agc_acq_s1 & agc_da_pend_s1;
   wire agc_use_dd_s1 = agc_adapt_s1 & ~agc_acq_s1 & agc_dd_pend_s1;
 
-  // Both sources are shifted, added and clamped side by side and chosen at
-  // the end, so that the choice of source is not in front of the adder.
-  wire signed [AGC_DELTA_W-1:0] agc_delta_da_s1 = $signed(
-      {agc_da_err_s1, {G_FRAC{1'b0}}}
-  ) >>> agc_acq_shift_s1;
-  wire signed [AGC_DELTA_W-1:0] agc_delta_dd_s1 = $signed(
-      {agc_dd_err_s1, {G_FRAC{1'b0}}}
-  ) >>> agc_trk_shift_s1;
+  // Each track's pending errors are shifted by its own AGC_LOOP fields before
+  // the slot's track is selected, and both sources are added and clamped side
+  // by side and chosen at the end. Selecting first put the track and source
+  // choice in front of the shifter and the adder, which missed the clock.
+  wire [TPL*AGC_DELTA_W-1:0] agc_delta_da_all;
+  wire [TPL*AGC_DELTA_W-1:0] agc_delta_dd_all;
+
+  genvar d;
+  generate
+    for (d = 0; d < TPL; d = d + 1) begin : g_delta
+      wire [SHIFT_W-1:0] acq_shift = lregs_agc_loop[d*REG_W+F_AGC_ACQ_SHIFT_LSB+:SHIFT_W];
+      wire [SHIFT_W-1:0] trk_shift = lregs_agc_loop[d*REG_W+F_AGC_TRK_SHIFT_LSB+:SHIFT_W];
+      assign agc_delta_da_all[d*AGC_DELTA_W+:AGC_DELTA_W] = $signed(
+          {agc_da_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
+      ) >>> acq_shift;
+      assign agc_delta_dd_all[d*AGC_DELTA_W+:AGC_DELTA_W] = $signed(
+          {agc_dd_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
+      ) >>> trk_shift;
+    end
+  endgenerate
+
+  wire signed [AGC_DELTA_W-1:0] agc_delta_da_s1 = track_field_delta(
+      agc_delta_da_all, agc_sel_s1[TPL-1:0]
+  );
+  wire signed [AGC_DELTA_W-1:0] agc_delta_dd_s1 = track_field_delta(
+      agc_delta_dd_all, agc_sel_s1[TPL-1:0]
+  );
   wire [G_W-1:0] agc_clamped_da_s1 = gain_step(agc_g_old_s1, agc_delta_da_s1);
   wire [G_W-1:0] agc_clamped_dd_s1 = gain_step(agc_g_old_s1, agc_delta_dd_s1);
   wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
