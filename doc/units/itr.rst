@@ -517,8 +517,9 @@ loop's delay is 13.7 to 15.9 bits (see Loop latency), and the shifts of the
 stand-in's slope, four places lower, make it ring. With them lock_50 and
 lock_80 sent no row on any track and lock_20 none on three of its four.
 With every tracking shift one lower than the table, the rows of the loop
-tests still came out right, but lock_50 and gain_m6 held the lock rule on
-fewer tracks. Both runs changed only the tracking shifts of the tests.
+tests still came out right, but one more track of lock_50 missed the lock
+rule, and the slowest track of gain_m6 never met it. Both runs changed only
+the tracking shifts of the tests.
 
 The timing budget of the lock then runs as follows, in bits from the start of
 the preamble, with NBLK = 2.
