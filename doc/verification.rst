@@ -751,6 +751,10 @@ Not covered
 * ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and the same case with the statistics engine waits for it.
 * The loop tests run at one seed each.
+* The loop tests have not run in Verilator. Its one-lane build of the
+  testbench with the loop units did not finish within the 3,600 s build
+  time-out on this machine (``make test SIM=verilator TESTS="lock_50
+  slip_hold_offset" TEST_TIMEOUT=3600``), so that run failed.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
