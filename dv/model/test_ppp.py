@@ -132,15 +132,17 @@ def test_no_event_above_threshold_keeps_failure():
     written = [int(bit) for bit in rng.integers(0, 2, lead + 64 + TAIL)]
     written[lead + 63] = sum(written[lead:lead + 63]) % 2
     decided, y = noise_free_case(taps, written, [lead + 40])
-    single = [event_register(0x01, 0x01), event_register(0x01, 0x00)]
-    # the single error scores exactly its energy, 128, so a threshold of 128
-    # refuses it and 127 takes it
-    out = run(decided, y, lead, 1, taps, (1 << 16) | 128, single)
+    # Only tribits in the list: every placement that covers the wrong bit also
+    # flips two right ones and scores below zero, so THRESH = 0 refuses them.
+    tribits = [event_register(0x07, signs) for signs in range(8)]
+    out = run(decided, y, lead, 1, taps, (1 << 16) | 0, tribits)
     rows, raised = codewords(out, 1)
     assert [word.bit for word in rows[0]] == decided[lead:lead + 64]
     assert rows[0][63].parity == PAR_FAIL
     assert raised == [ppp.EVT_PARITY_FAIL]
-    out = run(decided, y, lead, 1, taps, (1 << 16) | 127, single)
+    # the single error itself scores its energy, 128, above -THRESH
+    single = [event_register(0x01, 0x01), event_register(0x01, 0x00)]
+    out = run(decided, y, lead, 1, taps, (1 << 16) | 0, single)
     rows, raised = codewords(out, 1)
     assert [word.bit for word in rows[0]] == written[lead:lead + 64]
     assert rows[0][63].parity == PAR_CORRECTED

@@ -313,7 +313,10 @@ class LoopLane:
             qualifier.off()
         elif armed or not self.enabled_before[slot]:
             qualifier.arm()
+        arming = enabled and (armed or not self.enabled_before[slot])
         self.enabled_before[slot] = enabled
+        if enabled:
+            qualifier.watch_vga(self.gain_state[slot].at(cycle)[1], arming)
         if itr_word.valid and enabled:
             out = qualifier.interpolant(itr_word.value, itr_word.flags, config)
             when = cycle + QUAL_WORD_DELAY

@@ -104,6 +104,8 @@ class QualifierTrack:
     detect_n: int = 0
     mark_n: int = None
     marked: bool = False
+    vga_seen: int = None
+    moved: bool = False
 
     def arm(self):
         self.__init__()
@@ -111,6 +113,15 @@ class QualifierTrack:
 
     def off(self):
         self.__init__()
+
+    def watch_vga(self, vga, arming):
+        """VGA code of one visit in SEARCH; a change from the previous visit
+        marks the search as moved."""
+        if self.state != SEARCH:
+            return
+        if not arming and self.vga_seen is not None and vga != self.vga_seen:
+            self.moved = True
+        self.vga_seen = vga
 
     def interpolant(self, x, flags, config):
         """One valid interpolant of the track. Returns a QualifierOutput,
@@ -146,7 +157,12 @@ class QualifierTrack:
             self.state = ACQ
             self.n = BLOCK * config.blocks - 1
             self.detect_n = self.n
-            self.mark_n = max(config.length - 32, BLOCK * config.blocks + SKIP_AFTER_STEP)
+            # after a VGA step in the search the tone may have started long
+            # before the first qualifying block, so the mark follows the step
+            if self.moved:
+                self.mark_n = BLOCK * config.blocks + SKIP_AFTER_STEP
+            else:
+                self.mark_n = max(config.length - 32, BLOCK * config.blocks + SKIP_AFTER_STEP)
             self.previous = (x, flags)
             out.mark_after = self.n == self.mark_n - 1
             return out
