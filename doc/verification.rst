@@ -671,8 +671,27 @@ settings, and the model's rate in each run shows whether it still sits at
 ``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
 with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
 mode), both tagged ``@slow``, and prints the report with the Euclidean rate
-alongside. ``make test`` runs ber_short_l1, which counts about 41,000 bits
-per track and says that it is short of the target's 500,000.
+alongside. The runs take about 35 minutes each in the team simulator. ``make
+test`` runs ber_short_l1, which counts about 41,000 bits per track and says
+that it is short of the target's 500,000.
+
+In the last run of ``make ber`` the target was met on all four tracks, with
+506,592 counted bits each.
+
+===== ============ ============ ===== ============ ==================
+Track Design       Float engine Ratio Float batch  Euclidean (design)
+===== ============ ============ ===== ============ ==================
+0     1.504e-3     1.526e-3     0.99  1.413e-3     1.019e-3
+1     1.471e-3     1.494e-3     0.98  1.321e-3     0.910e-3
+2     1.498e-3     1.540e-3     0.97  1.386e-3     0.981e-3
+3     1.488e-3     1.486e-3     1.00  1.291e-3     1.021e-3
+===== ============ ============ ===== ============ ==================
+
+Note that at this plant the Euclidean metric does better than the
+data-dependent detector, in floating point as in the design, so the run
+shows that the design matches its floating-point model and not that the
+contexts gain anything. The float Euclidean rates equal the design's
+Euclidean-mode rates above.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
