@@ -770,7 +770,10 @@ Not covered
 ~~~~~~~~~~~
 
 * ctx_reset_l1 resets a context under traffic with the store loaded by
-  registers, and the same case with the statistics engine waits for it.
+  registers, and stat_ctx_reset_l1 with the statistics engine, which is
+  tagged known.
+* No engine test puts FREEZE on a training or data word, so the engine's
+  freeze window is checked only by the engine's own testbench.
 * The loop tests run at one seed each.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
