@@ -475,18 +475,51 @@ The slope of the decision-directed error depends on the channel, the target
 and the signal level. On the Lorentzian channel of the itr_ramp test (PW50
 of 1.6 bits, readback level 150 half codes, the reset equalizer, so that y
 is the interpolant in ADC codes, and right decisions) it is z ≈ −777·τ
-(``make test TESTS=itr_ramp`` prints it), so there Kp = 777/(2^(5+KP)·T) and
-Ki = 777/(2^(13+KI)·T).
+(``make test TESTS=itr_ramp`` prints it). That test closes the loop through
+a stand-in for the equalizer and the tentative detector, and its slope does
+not carry over to the lane.
 
-The recommended gains, with PRE_AMP = 128 (64 ADC codes), are these.
+In the lane, y is the equalizer output and s is built from the target taps,
+so the slope follows the target. With random bits and an equalized response
+h(t) that meets the target at the bit centres, the mean error is
+z ≈ S·τ with
 
-======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+.. code-block:: text
+
+   S = sum(T_i * (h'(i + 1) - h'(i - 1)) for i in 0, 1, 2)
+
+and for ideal band-limited equalization h'(n) = sum(T_j·(−1)^(n−j)/(n − j)
+for j ≠ n). The reset target (32, 0, 0) gives S = −2,048. The target
+(40, 1, −34) that the top-level loop tests design for their channel gives
+S = −7,300, about nine times the stand-in's slope. There, Kp = 7,300/(2^(5+KP)·T)
+and Ki = 7,300/(2^(13+KI)·T), and a target of other amplitude scales S with
+the square of its taps.
+
+The recommended gains, with PRE_AMP = 128 (64 ADC codes) for acquisition and
+the target (40, 1, −34) for tracking, are these. With another PRE_AMP the
+acquisition's Kp and Ki scale with it, but the noise that an error word
+carries into F does not, so a lower PRE_AMP is not made up by lower shifts.
+The loop tests run at PRE_AMP of about 60 with the table's shifts. With
+every acquisition shift one lower, which restores the table's Kp and Ki,
+lock_20, lock_50, lock_80, gain_p6 and gain_m6 all locked later, most
+tracks after bit 150.
+
+======== ======== ====== ====== ====== ====== ====== ======= ====== =======
 Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
-======== ======== ====== ====== ====== ====== ====== ======= ====== ======
-20 Mb/s  4.167    4      1      0.188  0.0059 8       6      0.023  0.00036
-50 Mb/s  1.667    5      2      0.236  0.0074 9       7      0.028  0.00044
-80 Mb/s  1.042    6      3      0.188  0.0059 10      8      0.023  0.00036
-======== ======== ====== ====== ====== ====== ====== ======= ====== ======
+======== ======== ====== ====== ====== ====== ====== ======= ====== =======
+20 Mb/s  4.167    4      1      0.188  0.0059 12      10     0.013  0.00021
+50 Mb/s  1.667    5      2      0.236  0.0074 13      11     0.017  0.00026
+80 Mb/s  1.042    6      3      0.188  0.0059 14      12     0.013  0.00021
+======== ======== ====== ====== ====== ====== ====== ======= ====== =======
+
+These tracking shifts are the ones in ``dv/tests/loops.txt``. The tracking
+loop's delay is 13.7 to 15.9 bits (see Loop latency), and the shifts of the
+stand-in's slope, four places lower, make it ring. With them lock_50 and
+lock_80 sent no row on any track and lock_20 none on three of its four.
+With every tracking shift one lower than the table, the rows of the loop
+tests still came out right, but one more track of lock_50 missed the lock
+rule, and the slowest track of gain_m6 never met it. Both runs changed only
+the tracking shifts of the tests.
 
 The timing budget of the lock then runs as follows, in bits from the start of
 the preamble, with NBLK = 2.
@@ -519,6 +552,16 @@ ACQ_LEN must leave the acquisition running well past bit 150, because at
 the handover T_f can still be 0.07% off and the tracking loop has to carry
 on from there.
 
+A handover inside the preamble has two costs. On the preamble tone the
+decision-directed error is not centred where the data-aided loop holds the
+strobes, and the offset differs from track to track, so after the handover
+the tracking loop walks the strobes to its own zero. The tracking loop is
+also slow to pull back a frequency error that the acquisition's noise leaves
+at the handover. In the top-level lock tests (``make test TESTS="lock_80
+gain_p6 gain_m6"``, ACQ_LEN = 40) the handover falls at about bit 185, and
+the late lock bits (168 to 237) come from windows between bit 150 and the
+preamble end, in which T_f left 0.1% or the 16-bit phase mean left 0.05 bit.
+
 ======== ======= ================ ========================================
 Rate     Speed   Timing lock bit  Test
 ======== ======= ================ ========================================
@@ -545,10 +588,14 @@ Tape-speed ramp
 The loop is of second order, so a constant frequency offset leaves no phase
 error and a linear speed ramp leaves a constant one. A ramp of r (relative
 change of the bit period per bit) leaves τ = r / Ki. Holding τ within the
-0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 1.8·10^−5 per bit with
-the tracking gains above. At 80 Mb/s that is a full 3% speed change in about
-1,700 bits (21 µs), far faster than tape speed wanders, so the real limit is
-the range of F (a ratio of 0.20 to 0.995).
+0.05 bit of the lock rule gives r ≤ 0.05·Ki, which is 1.0·10^−5 per bit at
+20 and 80 Mb/s and 1.3·10^−5 at 50 Mb/s with the tracking gains above and
+the slope S of the target (40, 1, −34). At 80 Mb/s that is a full 3% speed
+change in about 3,000 bits (37 µs), far faster than tape speed wanders, so
+the real limit is the range of F (a ratio of 0.20 to 0.995). The test
+ramp_short (``make test TESTS=ramp_short``) ramps at 1.8·10^−5 per bit,
+above this limit, where τ = r / Ki is about 0.09 bit. It asks for no slip
+and intact rows, and it passes.
 
 The itr_ramp test runs the tracking loop in closed loop with a stand-in for
 the equalizer and the tentative detector (the word of interpolant i arrives
@@ -665,7 +712,10 @@ itr_slip         The hold test (600 frozen words with BOUND 0.1% must slip
                  not)
 itr_acq_N        Qualifier and timing recovery in closed loop on a
                  256-bit preamble at 20, 50 and 80 Mb/s and ±1% speed,
-                 with the lock bit of every track measured
+                 with the lock bit of every track measured. In itr_acq_2
+                 the VGA code of track 3 steps during the search, and its
+                 preamble mark must follow the zero-phase step while the
+                 others keep the LEN − 32 rule
 itr_loop_2       The random loop case on another seed
 itr_loop_tracks3 The random loop case with three tracks per lane
 itr_loop_rand... The random loop case from a random initial state of

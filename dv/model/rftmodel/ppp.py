@@ -150,7 +150,7 @@ class PostTrack:
             return
         raised = [EVT_PARITY_FAIL]
         threshold = field(cfg, 0, 8)
-        if self.kept is not None and self.kept.metric > threshold:
+        if self.kept is not None and self.kept.metric > -threshold:
             event = events[self.kept.index]
             for n, _ in event.flips():
                 flipped = self.words[self.kept.decision - n]
