@@ -36,7 +36,7 @@ def test_first_updates_follow_the_chapter_example():
         real += 2.0 ** -shift * (sample - real)
         integers.append(int(word[0]))
         reals.append(real)
-    assert integers == [1024, 256, 576, 624]
+    assert integers == [16384, 4096, 9216, 9984]
     assert reals == [4.0, 1.0, 2.25, 2.4375]
 
 

@@ -36,7 +36,7 @@ FILL_FULL = 4
 PENDING_DELAY = 5
 COMMIT_DELAY = 4
 JOB_WRITE = 24
-JOB_TARGET = 17
+JOB_TARGET = 0
 FRAME = 4
 ROUND = 16
 
@@ -67,8 +67,8 @@ def forgetting_shift(count, k):
 
 # the chapter's moment fields: sample lags (i, j) and fractional bits, with
 # j = None for a mean
-FIELDS = ((0, None, 8), (1, None, 8), (2, None, 8),
-          (0, 0, 4), (0, 1, 4), (0, 2, 4), (1, 1, 4), (1, 2, 4), (2, 2, 4))
+FIELDS = ((0, None, 12), (1, None, 12), (2, None, 12),
+          (0, 0, 10), (0, 1, 10), (0, 2, 10), (1, 1, 10), (1, 2, 10), (2, 2, 10))
 
 
 def fixed_update(word, vector, shift):
@@ -82,10 +82,10 @@ def fixed_update(word, vector, shift):
 
 
 def fixed_to_real(word):
-    mean = np.array([word[index] / 256.0 for index in range(3)])
+    mean = np.array([word[index] / 2.0 ** FIELDS[index][2] for index in range(3)])
     second = np.zeros((3, 3))
     for index, (i, j, fraction) in enumerate(FIELDS[3:], start=3):
-        second[i, j] = second[j, i] = word[index] / 16.0
+        second[i, j] = second[j, i] = word[index] / 2.0 ** fraction
     return mean, second
 
 
