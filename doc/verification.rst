@@ -653,18 +653,19 @@ wiring fault and a precision limit apart from a solver fault.
    * - ber_short_l1
      - The error-rate run below with 60,000 bits per track
 
-In the last run, stat_learn_k10_l1, stat_empty_l1, stat_hold_l1 and
-stat_isolation_l1 passed, and three tests are tagged known. stat_learn_k4_l1
-has five store writes of context 0 outside the tolerance, at taps up to 16
-off. In stat_ctx_reset_l1 the lane-mates decide exactly as without the
-reset, but after the reset seven refresh writes of never-solved contexts of
-track 1 differ by one from the model in TB, and context 0 gets a solved
-value where the model has none. In stat_singular_l1 the quiet media give
-nearly degenerate contexts, and the engine writes some whose float taps lie
-far outside the 8-bit range (P1 = 88 where 64·p1 is about 2,259) and counts
-48 SINGULAR events on track 0 where the model has 33, plus 3 that may go
-either way. None of the three is settled yet as a fault of the design or of
-the model.
+In the last run five of the seven engine tests passed, and two are tagged
+known. stat_learn_k4_l1 has one store write outside the tolerance, an early
+solve of context 0 on track 1 (cycle 5338) with P2 = −57 where 64·p2 is
+−59.9 and TB1 = −45 where the float T_b is −47.5. In stat_singular_l1 the
+quiet media give nearly degenerate contexts, and the engine writes some whose
+float taps lie far outside the 8-bit range (P1 = 88 where 64·p1 is about
+2,259) and counts 48 SINGULAR events on track 0 where the model has 33, plus
+3 that may go either way. Neither case is settled yet as a fault of the
+design or of the model.
+
+The context reset loads T_b from the target that the engine has committed,
+which the detector sees in place of DET_TARGET, and the model does the
+same.
 
 Error rate
 ~~~~~~~~~~

@@ -36,6 +36,7 @@ FILL_FULL = 4
 PENDING_DELAY = 5
 COMMIT_DELAY = 4
 JOB_WRITE = 24
+REFRESH_READ = 16
 JOB_TARGET = 0
 FRAME = 4
 ROUND = 16
@@ -327,9 +328,10 @@ class StatTrack:
             context = self.refresh_next
             self.refresh_next += 1
             self.refresh_left -= 1
-            entries = [refresh_entry(entry, context, self.refresh_delta)
-                       for entry in self.store[context]]
-            schedule(cycle + JOB_WRITE, 1, "write", (self.epoch, context, entries, False))
+            # the refresh reads the store in its cycle 16, so a solve written
+            # after the job started is what it moves
+            schedule(cycle + REFRESH_READ, 1, "refresh",
+                     (self.epoch, context, self.refresh_delta, cycle + JOB_WRITE))
             return
         if self.pending is None:
             return
@@ -338,6 +340,13 @@ class StatTrack:
         target = self.committed_at(cycle + JOB_TARGET)
         entries, singular = solve(mean, second, target, context)
         schedule(cycle + JOB_WRITE, 1, "write", (self.epoch, context, entries, singular))
+
+    def refresh_read(self, data, schedule):
+        epoch, context, delta, write_cycle = data
+        if epoch != self.epoch:
+            return
+        entries = [refresh_entry(entry, context, delta) for entry in self.store[context]]
+        schedule(write_cycle, 1, "write", (epoch, context, entries, False))
 
     def apply_write(self, cycle, data):
         epoch, context, entries, singular = data
@@ -363,8 +372,10 @@ class StatTrack:
         self.refresh_left = 0
         self.epoch += 1
         self.ctx_reset_at = cycle
+        # the store takes the engine's committed target, which is what the
+        # detector sees in place of DET_TARGET
         det_cfg = self.value(regmap.DET_CFG, cycle)
-        target = target_of(self.value(regmap.DET_TARGET, cycle))
+        target = self.committed_at(cycle)
         self.store = [[euclid_entry(det_cfg, target, c)] for c in range(NUM_CONTEXTS)]
 
 
@@ -421,6 +432,8 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
             track.set_pending(data)
         elif kind == "write":
             track.apply_write(cycle, data)
+        elif kind == "refresh":
+            track.refresh_read(data, schedule)
         elif kind == "word":
             _, _, bit, y, flags, train, train_bit, hold = data
             track.word(cycle, bit, y, flags, train, train_bit, hold, last, schedule)
