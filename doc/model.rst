@@ -267,9 +267,11 @@ The model solves at the engine's solve points. A word at the engine input in
 cycle t writes the pending register in cycle t + 5, the track's job starts in
 the cycles in which the detector input and the turn counter both carry its
 slot (5, 5, 5 and 1 cycles apart after every reset), a refresh after a
-commit goes ahead of the pending solve, and the job writes the store 24
-cycles after its start. A context reset clears the counts, drops the track's
-jobs and updates in flight and loads the Euclidean-equivalent values. Where
+commit goes ahead of the pending solve and moves the values that the store
+holds in its cycle 16, and the job writes the store 24 cycles after its
+start. A context reset clears the counts, drops the track's jobs and updates
+in flight and loads the Euclidean-equivalent values of the committed target,
+which the detector sees in place of DET_TARGET. Where
 a solve lies in the band in which the chapter lets the singular decision go
 either way, the model keeps both outcomes as candidates.
 
