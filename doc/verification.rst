@@ -691,7 +691,9 @@ test`` runs ber_short_l1, which counts about 41,000 bits per track and says
 that it is short of the target's 500,000.
 
 In the last run of ``make ber`` the target was met on all four tracks, with
-506,592 counted bits each.
+506,592 counted bits each. That run predates the engine's change to take
+every framing decision and to keep ten fractional bits in its moments, and
+``make ber`` has not been run since.
 
 ===== ============ ============ ===== ============ ==================
 Track Design       Float engine Ratio Float batch  Euclidean (design)
