@@ -653,6 +653,20 @@ wiring fault and a precision limit apart from a solver fault.
    * - ber_short_l1
      - The error-rate run below with 60,000 bits per track
 
+In the last run five of the seven engine tests passed, and two are tagged
+known. stat_learn_k4_l1 has one store write outside the tolerance, an early
+solve of context 0 on track 1 (cycle 5338) with P2 = −57 where 64·p2 is
+−59.9 and TB1 = −45 where the float T_b is −47.5. In stat_singular_l1 the
+quiet media give nearly degenerate contexts, and the engine writes some whose
+float taps lie far outside the 8-bit range (P1 = 88 where 64·p1 is about
+2,259) and counts 48 SINGULAR events on track 0 where the model has 33, plus
+3 that may go either way. Neither case is settled yet as a fault of the
+design or of the model.
+
+The context reset loads T_b from the target that the engine has committed,
+which the detector sees in place of DET_TARGET, and the model does the
+same.
+
 Error rate
 ~~~~~~~~~~
 
@@ -672,8 +686,29 @@ settings, and the model's rate in each run shows whether it still sits at
 ``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
 with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
 mode), both tagged ``@slow``, and prints the report with the Euclidean rate
-alongside. ``make test`` runs ber_short_l1, which counts about 41,000 bits
-per track and says that it is short of the target's 500,000.
+alongside. The runs take about 35 minutes each in the team simulator. ``make
+test`` runs ber_short_l1, which counts about 41,000 bits per track and says
+that it is short of the target's 500,000.
+
+In the last run of ``make ber`` the target was met on all four tracks, with
+506,592 counted bits each. That run predates the engine's change to take
+every framing decision and to keep ten fractional bits in its moments, and
+``make ber`` has not been run since.
+
+===== ============ ============ ===== ============ ==================
+Track Design       Float engine Ratio Float batch  Euclidean (design)
+===== ============ ============ ===== ============ ==================
+0     1.504e-3     1.526e-3     0.99  1.413e-3     1.019e-3
+1     1.471e-3     1.494e-3     0.98  1.321e-3     0.910e-3
+2     1.498e-3     1.540e-3     0.97  1.386e-3     0.981e-3
+3     1.488e-3     1.486e-3     1.00  1.291e-3     1.021e-3
+===== ============ ============ ===== ============ ==================
+
+Note that at this plant the Euclidean metric does better than the
+data-dependent detector, in floating point as in the design, so the run
+shows that the design matches its floating-point model and not that the
+contexts gain anything. The float Euclidean rates equal the design's
+Euclidean-mode rates above.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -752,7 +787,10 @@ Not covered
 ~~~~~~~~~~~
 
 * ctx_reset_l1 resets a context under traffic with the store loaded by
-  registers, and the same case with the statistics engine waits for it.
+  registers, and stat_ctx_reset_l1 with the statistics engine, which is
+  tagged known.
+* No engine test puts FREEZE on a training or data word, so the engine's
+  freeze window is checked only by the engine's own testbench.
 * The loop tests run at one seed each.
 * The loop tests have not run in Verilator. Its one-lane build of the
   testbench with the loop units did not finish within the 3,600 s build
