@@ -529,6 +529,7 @@ Bits   Field          Meaning
 0      LOOP_EN        Gain loop runs
 1      SEARCH_EN      VGA range search runs before acquisition
 5:4    OFS_HYST       Offset-DAC hysteresis in sixteenths of a code
+7:6    ERR_MIN        Tracking error only from words with \|s\| ≥ 16 · ERR_MIN
 11:8   ACQ_SHIFT      Acquisition loop gain, 2^−ACQ_SHIFT
 15:12  TRK_SHIFT      Tracking loop gain, 2^−TRK_SHIFT
 19:16  VGA_LATENCY    Frames from a VGA step to the first sample taken

@@ -119,11 +119,13 @@ register of the track. Each source has its own.
 ============================ ===============================================================
 Source                       Pending value
 ============================ ===============================================================
-tentative word of track k    ``d = sgn(s) * (y − s)``, 11 bits signed, kept only if s ≠ 0
-                             and FREEZE of ``tdet_flags`` is low
+tentative word of track k    ``d = sgn(s) * (y − s)``, 11 bits signed, kept only if s ≠ 0,
+                             \|s\| ≥ 16 · ERR_MIN and FREEZE of ``tdet_flags`` is low
 qualifier word of track k    ``pqual_gerr``
 ``pqual_gain_load[k]``       ``pqual_gain[k]``, sampled in the cycle of the pulse
 ============================ ===============================================================
+
+ERR_MIN is the field of AGC_LOOP of track k in the cycle the word arrives.
 
 A word that arrives in cycle a is used by the first slot of its track after
 cycle a, so a word that arrives during the track's own slot waits a frame.
@@ -189,6 +191,37 @@ error is −3 at TRK_SHIFT = 10 gets G = 0x1_FF80 + 192 = 0x2_0040 in step 1.
 Step 3 then raises V by 16 and sets hold to LAT + 96. LAT frames later, in
 step 2, G becomes 0x1_0020, and from then on the samples are both twice as
 large at the ADC and half as strongly scaled.
+
+Weak ideal values
+-----------------
+
+The sign error gives every word the same weight, whatever the size of its
+ideal value. That is right for a target such as (40, 0, −40), where every
+nonzero s is ±80. A target that the statistics engine adapts is rarely that
+clean. With (40, 1, −34), for example, half the nonzero words have \|s\| of
+5 to 7 codes. Such a word carries almost no amplitude information, because
+its y is mostly noise and the equalizer's residual ISI, yet it pulls the loop
+as hard as a word of 74. The residual of those patterns is not zero on
+average, so the loop settles where the large words are too large. It also
+moves whenever the LMS reshapes the equalizer, because the LMS changes that
+residual. ERR_MIN drops the weak words. We set it so that 16 · ERR_MIN lies
+between the small and the large \|s\| of the track's target (ERR_MIN = 2 for
+the target above). With ERR_MIN = 0 every word with s ≠ 0 is used, as in
+the loop before the field was added.
+
+Total gain and the equalizer
+----------------------------
+
+The gain loop holds the amplitude at the equalizer output, not the total
+gain of the VGA code and the fine gain. The LMS never adapts the main tap,
+but its side taps still change the equalizer's response at the target's
+cursors whenever the LMS moves away from the written design. The loop then moves the total gain to keep the output amplitude. A
+fine gain read at one instant also carries the loop's own jitter, which
+grows with the noise in y − s and with a smaller TRK_SHIFT. In
+``make test TESTS=lms_converge`` (TRK_SHIFT = 12, noise of 8 codes, LMS on
+every track, ERR_MIN = 0) the total gain sampled once per 256-bit window
+moved by 13.9% to 19.5% from its value at the first data bit, while the
+amplitude at the equalizer output moved by 2.7% to 6.2%.
 
 VGA law and code latency
 ------------------------

@@ -81,7 +81,7 @@ localparam integer NUM_PPP_EVENTS = 8;
 // Implemented bits and reset values of the loop, statistics, preamble and
 // write registers. The register block stores (write data & MASK) and resets
 // to RESET, so bits outside the mask cost no flops and read as zero.
-localparam [31:0] MASK_AGC_LOOP = 32'hFFFF_FF33;
+localparam [31:0] MASK_AGC_LOOP = 32'hFFFF_FFF3;
 localparam [31:0] RESET_AGC_LOOP = 32'h0000_0000;
 localparam [31:0] MASK_ITR_LOOP = 32'h3FF3_FF01;
 localparam [31:0] RESET_ITR_LOOP = 32'h0000_0000;
@@ -168,6 +168,8 @@ localparam integer F_STAT_MIN_COUNT = 12;
 localparam integer F_AGC_LOOP_EN = 0;
 localparam integer F_AGC_SEARCH_EN = 1;
 localparam integer F_AGC_OFS_HYST_LSB = 4;
+localparam integer F_AGC_ERR_MIN_LSB = 6;
+localparam integer AGC_ERR_MIN_W = 2;
 localparam integer F_AGC_ACQ_SHIFT_LSB = 8;
 localparam integer F_AGC_TRK_SHIFT_LSB = 12;
 localparam integer F_AGC_VGA_LATENCY_LSB = 16;

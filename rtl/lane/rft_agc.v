@@ -65,6 +65,8 @@ module rft_agc #(
   localparam integer G_W = 18;
   localparam integer G_FRAC = 16;
   localparam integer ERR_W = 11;
+  localparam integer ERR_MIN_SHIFT = 4;
+  localparam integer S_COARSE_W = TDET_S_W - ERR_MIN_SHIFT;
   localparam integer AGC_DELTA_W = ERR_W + G_FRAC;
   localparam integer SUM_W = AGC_DELTA_W + 1;
   localparam integer HOLD_W = 7;
@@ -468,13 +470,21 @@ module rft_agc #(
   wire [ERR_W-1:0] agc_dd_arrive_err = tdet_s[TDET_S_W-1] ? -agc_dd_diff : agc_dd_diff;
   wire agc_dd_arrive = tdet_valid & ~tdet_flags[FLAG_FREEZE] & (tdet_s != {TDET_S_W{1'b0}});
 
+  // |s| in steps of 16 for the ERR_MIN test, exact at -512 as an unsigned value
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TDET_S_W-1:0] agc_dd_s_mag = tdet_s[TDET_S_W-1] ? -tdet_s : tdet_s;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [S_COARSE_W-1:0] agc_dd_s_coarse = agc_dd_s_mag[TDET_S_W-1:ERR_MIN_SHIFT];
+
   genvar t;
   generate
     for (t = 0; t < TPL; t = t + 1) begin : g_track
       localparam [SLOT_W-1:0] SLOT = t;
       wire here = agc_sel_s1[SLOT];
       wire write = agc_here_s2 & (agc_track_s2 == SLOT);
-      wire dd_in = agc_dd_arrive & (tdet_track == SLOT);
+      wire [AGC_ERR_MIN_W-1:0] err_min = lregs_agc_loop[t*REG_W+F_AGC_ERR_MIN_LSB+:AGC_ERR_MIN_W];
+      wire dd_large = agc_dd_s_coarse >= {{(S_COARSE_W - AGC_ERR_MIN_W) {1'b0}}, err_min};
+      wire dd_in = agc_dd_arrive & dd_large & (tdet_track == SLOT);
       wire da_in = pqual_gerr_valid & (pqual_gerr_track == SLOT);
 
       always @(posedge clk or negedge rst_n) begin

@@ -160,7 +160,7 @@ enum rft_event {
 
 /* Implemented bits and reset values of the registers that are plain storage
    for their unit */
-#define RFT_AGC_LOOP_MASK 0xFFFFFF33u
+#define RFT_AGC_LOOP_MASK 0xFFFFFFF3u
 #define RFT_AGC_LOOP_RESET 0x00000000u
 #define RFT_ITR_LOOP_MASK 0x3FF3FF01u
 #define RFT_ITR_LOOP_RESET 0x00000000u

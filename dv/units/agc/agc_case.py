@@ -21,9 +21,9 @@ PRE_AMP = 96
 TARGET = 32
 RESET_CYCLES = 8
 REQUIRED = ("load", "acquisition update", "tracking update", "step up", "correction up",
-            "search down", "search up")
+            "search down", "search up", "weak error dropped")
 COUNTED = ("load", "acquisition update", "tracking update", "clamp", "step up", "step down",
-           "correction up", "correction down", "search down", "search up")
+           "correction up", "correction down", "search down", "search up", "weak error dropped")
 
 
 def signed(value, bits):
@@ -158,7 +158,11 @@ class Model:
         if line["tdet_valid"]:
             k = line["tdet_track"]
             s = signed(line["tdet_s"], 10)
-            if k < SLOTS and s != 0 and not line["tdet_flags"] & FLAG_FREEZE:
+            err_min = field(line["loop"][k], 6, 2) * 16 if k < SLOTS else 0
+            if k < SLOTS and s != 0 and abs(s) < err_min:
+                self.seen["weak error dropped"] += 1
+            if (k < SLOTS and s != 0 and abs(s) >= err_min
+                    and not line["tdet_flags"] & FLAG_FREEZE):
                 diff = signed(line["tdet_y"], 8) - s
                 self.tracks[k].dd = diff if s > 0 else -diff
         if line["gerr_valid"]:
@@ -192,6 +196,7 @@ class Channel:
 def loop_word(rng, latency):
     word = 1 | (1 << 1)
     word |= int(rng.integers(0, 4)) << 4
+    word |= int(rng.integers(0, 4)) << 6
     word |= int(rng.integers(3, 7)) << 8
     word |= int(rng.integers(5, 9)) << 12
     word |= latency << 16
@@ -279,8 +284,10 @@ def build(seed, frames):
             line["gerr"] = max(-1024, min(1023, err)) & 0x7FF
         elif frame >= lock_at[source] and rng.random() < 0.9:
             sign = 1 if rng.random() < 0.5 else -1
-            ideal = 0 if rng.random() < 0.05 else sign * TARGET
-            y = round(sign * TARGET * level / PRE_AMP + rng.normal(0, 2))
+            # weak ideal values next to the main one, so that ERR_MIN drops some
+            size = int(rng.choice([TARGET, TARGET, 6, 16, 31, 47, 48]))
+            ideal = 0 if rng.random() < 0.05 else sign * size
+            y = round(sign * size * level / PRE_AMP + rng.normal(0, 2))
             line["tdet_valid"] = 1
             line["tdet_track"] = source
             line["tdet_y"] = max(-128, min(127, y)) & 0xFF
