@@ -17,7 +17,9 @@ and updates a track once per frame at most. Two constraints keep it from
 fighting the other loops. The main tap is never adapted, because the gain
 loop owns the amplitude. The two taps beside the main tap always receive the
 same update, so their difference stays put, because the timing loop owns the
-phase.
+phase. The side taps still change the equalizer's response at the target's
+cursors, so when the LMS moves away from the written design the gain loop
+moves the total gain to hold the output amplitude (see :doc:`agc`).
 
 Ports
 -----
