@@ -167,8 +167,8 @@ S12     r_k−1·r_k−2                25     10       −16129 to 16129
 S22     r_k−2·r_k−2                25     10       0 to 16129
 ======= ========================== ====== ======== ============================
 
-The 210 bits of a context and its update count n of 10 bits, which
-saturates at 1023, sit in one word of the moments memory, 64 words of one
+The 210 bits of a context, its update count n of 10 bits, which saturates
+at 1023, and bitlen(n) in 4 bits sit in one word of the moments memory, 64 words of one
 lane (``{track, c}``), behind ``rft_ram_1r1w``. Next to the memory each
 context has a used flag in flops. A context whose flag is low reads as count
 zero, which marks an empty context, whatever its word holds, so a context
@@ -395,15 +395,24 @@ five products with the taps, one on stages 17 and 19 and one on stages 18, 20
 and 22. A checker asserts that no multiplier is claimed by
 two jobs in one cycle.
 
+A track's next job starts 16 cycles after its last one at the earliest, so
+values that a job needs only late wait in one register per track instead of
+riding along the pipeline. The rounded means are written in stage 7, C00 in
+stage 8 and the scale sc in stage 9, and stages 18 to 20 read them before the
+next job of the track can overwrite them in its own stage 7.
+
 Context reset
 -------------
 
 A CTX_RESET pulse of a track clears the used flags of its 16 contexts in the
-pulse's cycle, which empties them, empties its pending register, stops a running refresh and
-drops the track's updates and solver jobs that are in flight. The other
-tracks run on. The store loads the Euclidean-equivalent parameters within one
-frame (:doc:`sova`), so the track's contexts keep them until each is solved
-again after MIN_COUNT new updates. The target is not reset.
+pulse's cycle, which empties them. It also empties the track's pending
+register, stops a running refresh and drops the track's updates and solver
+jobs that are in flight. The other tracks run on. The store loads the
+Euclidean-equivalent parameters within one frame (:doc:`sova`), so the
+track's contexts keep them until each is solved again after MIN_COUNT new
+updates. The store's target input is ``stat_target``, so with TGT_EN high the
+branch constants of the load use the committed target, not the DET_TARGET
+register. The target is not reset.
 
 Freeze and hold
 ---------------

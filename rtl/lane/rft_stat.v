@@ -505,12 +505,14 @@ module rft_stat #(
   reg [CTX_IDX_W-1:0] stat_ctx_p3;
   reg stat_used_p3;
   reg [SHIFT_W-1:0] stat_k_p3;
-  wire [COUNT_W+MOM_W-1:0] stat_rd_data_p3;
+  wire [SHIFT_W+COUNT_W+MOM_W-1:0] stat_rd_data_p3;
 
-  // A context that is not in use reads as empty, whatever its word holds.
+  // A context that is not in use reads as empty, whatever its word holds. The
+  // word also keeps bitlen of its count, which takes it out of this stage's path.
   wire [COUNT_W-1:0] stat_count_p3 = stat_used_p3 ? stat_rd_data_p3[MOM_W+:COUNT_W] :
       {COUNT_W{1'b0}};
-  wire [SHIFT_W-1:0] stat_len_p3 = count_length(stat_count_p3);
+  wire [SHIFT_W-1:0] stat_len_p3 = stat_used_p3 ? stat_rd_data_p3[MOM_W+COUNT_W+:SHIFT_W] :
+      {SHIFT_W{1'b0}};
   wire [SHIFT_W-1:0] stat_shift_p3 = (stat_len_p3 < stat_k_p3) ? stat_len_p3 : stat_k_p3;
 
   // ---------------------------------------------------------------- stage 4
@@ -617,12 +619,12 @@ module rft_stat #(
   // moments and count memory, read in stage 2 and written in stage 5
   rft_ram_1r1w #(
       .DEPTH(NUM_WORDS),
-      .WIDTH(COUNT_W + MOM_W)
+      .WIDTH(SHIFT_W + COUNT_W + MOM_W)
   ) u_moments (
       .clk(clk),
       .wr_en(stat_write_p5),
       .wr_addr(stat_addr_p5),
-      .wr_data({stat_count_p5, stat_mom_p5}),
+      .wr_data({count_length(stat_count_p5), stat_count_p5, stat_mom_p5}),
       .rd_en(stat_upd_p2),
       .rd_addr(stat_addr_p2),
       .rd_data(stat_rd_data_p3)
