@@ -285,8 +285,12 @@ in 1/256) a solve computes:
                                                    (v >> (4 - sc) when sc < 4)
 
 The normalizing shift puts the largest diagonal term in 2^12 to 2^13, so the
-2 × 2 system always works on 13-bit operands, whatever the size of the
-variances. A system is singular when the correlation of r_k−1 and r_k−2 in
+2 × 2 system works on 13-bit operands whatever the overall size of the
+variances. The shift is common to all three residuals, so a diagonal term far
+below the largest keeps only its upper bits. When one variance of a context
+exceeds another by more than about 2^12 (for example r_k−2 swinging to the
+clip while r_k and r_k−1 stay near 1), the small terms become zero and the job
+reads as singular, although the context is well conditioned. A system is singular when the correlation of r_k−1 and r_k−2 in
 the context reaches about 0.992 (D·64 ≤ c11·c22), which also covers an empty
 variance, or when a tap does not fit its 8 bits, which happens only for a
 badly conditioned context with few updates. A singular job writes nothing,
