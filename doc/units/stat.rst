@@ -267,8 +267,8 @@ in 1/256) a solve computes:
 
    C_ij = 16*S_ij - rnd(M_i*M_j, 4)                covariance in 1/4096
    C_ii = max(C_ii, 0)
-   sc   = bitlen(C00 | C11 | C22) - 13             may be negative
-   c_ij = clip(C_ij >> sc, -8191, 8191)            (C_ij << -sc when sc < 0)
+   a_i  = floor((bitlen(C_ii) - 12) / 2)           -6 to 8, one per residual
+   c_ij = clip(C_ij >> (a_i + a_j), -8191, 8191)   (<< when a_i + a_j < 0)
    D    = c11*c22 - c12*c12
    singular when D <= (c11*c22) >> 6
    N1   = c22*c01 - c12*c02
@@ -277,27 +277,29 @@ in 1/256) a solve computes:
    d    = D >> (e - 8)           (D << (8 - e) when e < 8), 128 to 255
    R    = RECIP[d]  = round(2^15 / (d + 0.5)), 128 to 255
    N'_i = clip(N_i >> (e - 12), -8191, 8191)       (<< (12 - e) when e < 12)
-   P_i  = rnd(N'_i*R, 13)                          taps, p_i = P_i/64
+   δ_i  = a_0 - a_i
+   P_i  = rnd(N'_i*R, 13 - δ_i)                    taps, p_i = P_i/64
    singular when P1 or P2 lies outside -128 to 127
-   H_i  = clip(rnd(N'_i*R, 9), -2048, 2047)        the same taps in 1/1024
+   H_i  = clip(rnd(N'_i*R, 9), -16384, 16383)      scaled taps in 1/1024
    v    = c00 - rnd(H1*c01 + H2*c02, 10)
-   V    = max(1, v << (sc - 4))                    variance in 1/256
-                                                   (v >> (4 - sc) when sc < 4)
+   V    = max(1, v << (2*a_0 - 4))                 variance in 1/256
+                                                   (v >> (4 - 2*a_0) when a_0 < 2)
 
-The normalizing shift puts the largest diagonal term in 2^12 to 2^13, so the
-2 × 2 system works on 13-bit operands whatever the overall size of the
-variances. The shift is common to all three residuals, so a diagonal term far
-below the largest keeps only its upper bits. When one variance of a context
-exceeds another by more than about 2^12 (for example r_k−2 swinging to the
-clip while r_k and r_k−1 stay near 1), the small terms become zero and the job
-reads as singular, although the context is well conditioned. A system is singular when the correlation of r_k−1 and r_k−2 in
-the context reaches about 0.992 (D·64 ≤ c11·c22), which also covers an empty
-variance, or when a tap does not fit its 8 bits, which happens only for a
-badly conditioned context with few updates. A singular job writes nothing,
-so the context keeps its old parameters, and raises EVT_SINGULAR for the track
-in the cycle in which it would have written. The variance uses the taps in
-1/1024, because c00 − p·b is exact only at the optimal taps and the rounding
-of P to 1/64 would show in it to first order.
+Each residual gets its own power-of-two scale 2^a_i, which puts every
+diagonal term c_ii in 2^11 to 2^13 (an empty variance stays zero), so the
+2 × 2 system works on 13-bit operands whatever the size of each variance. It
+solves for the taps of the scaled residuals, p_i·2^−δ_i, and the rounding
+shift 13 − δ_i (7 to 27 bits below the product's LSB after a shift of 8)
+turns them back into the taps of the residuals themselves. The scaled taps
+H_i are those of residuals whose variances lie within a factor of 4, which
+stay within ±16 for any system that is not singular. A system is singular when the correlation of
+r_k−1 and r_k−2 in the context reaches about 0.992 (D·64 ≤ c11·c22), which
+also covers an empty variance, or when a tap does not fit its 8 bits, which
+happens only for a badly conditioned context with few updates. A singular
+job writes nothing, so the context keeps its old parameters, and raises
+EVT_SINGULAR for the track in the cycle in which it would have written. The
+variance uses the taps in 1/1024, because c00 − p·b is exact only at the
+optimal taps and the rounding of P to 1/64 would show in it to first order.
 
 The variance terms come from V = 2^E·f with 1 ≤ f < 2 and the five bits w of
 V below its leading one (zeros fill in below bit 0):
@@ -349,7 +351,7 @@ This is T_b = s_k − p1·s_k−1 − p2·s_k−2 + μ with μ = m0 − p1·m1 �
 formula of :doc:`sova`, evaluated with the rounded taps.
 
 As an example, a context whose residuals are white with variance 25 and zero
-mean has C00 = C11 = C22 = 102400, C01 = C02 = C12 = 0, so sc = 4, c00 = 6400,
+mean has C00 = C11 = C22 = 102400, C01 = C02 = C12 = 0, so every a_i = 2, c00 = 6400,
 P1 = P2 = 0 and V = 6400. Then E = 12, w = 18, ADD = floor((710 + 58 + 4)/8)
 = 96 (16·ln 25 + 16·ln 16 = 95.9), M = round(16/1.578) = 10 and S = 4, a
 weight of 0.625 for 16/25 = 0.64.
@@ -394,7 +396,7 @@ jobs can meet in one cycle only when their difference is 1, 5, 6, 10, 11 or
 15 modulo 16, so a multiplier can serve one stage in each residue class
 modulo 4 (stages s, s+4, s+8, s+12). The solver has four 16 × 16 multipliers,
 one per residue class, which form the 14 products of the means, the normal
-equations and the taps in stages 2 to 16, and two 12 × 17 multipliers for the
+equations and the taps in stages 2 to 16, and two 15 × 17 multipliers for the
 five products with the taps, one on stages 17 and 19 and one on stages 18, 20
 and 22. A checker asserts that no multiplier is claimed by
 two jobs in one cycle.

@@ -73,7 +73,7 @@ module rft_stat_solve #(
   localparam integer RECIP_W = 8;
   localparam integer VAR_W = 28;
   localparam integer SMALL_W = 17;
-  localparam integer TAPHI_W = 12;
+  localparam integer TAPHI_W = 15;
   localparam integer TAPHI_FRAC = 9;
   localparam integer VAR_FRAC = 10;
   localparam integer SPROD_W = TAPHI_W + SMALL_W;
@@ -85,14 +85,13 @@ module rft_stat_solve #(
   localparam integer LN_SUM_W = LN_EXP_W + 1;
   localparam [LN_SUM_W-1:0] LN_ROUND = 4;
   localparam [LN_SUM_W-4:0] ADD_MAX = 255;
-  localparam [EXP_W-1:0] OP_LIMIT = 5'd13;
+  localparam [EXP_W-1:0] DIAG_OFFSET = 5'd12;
   localparam [EXP_W-1:0] NORM_MSB = 5'd12;
   localparam [EXP_W-1:0] RECIP_MSB = 5'd8;
   localparam [EXP_W-1:0] MANT_MSB = 5'd5;
   localparam [EXP_W-1:0] WEIGHT_EXP = 5'd8;
   localparam [EXP_W-1:0] ADD_EXP = 5'd4;
   localparam [EXP_W-1:0] WSHIFT_MAX = 5'd15;
-  localparam integer RECIP_FRAC = 13;
   localparam integer TB_FRAC = 12;
   localparam integer LAST = 24;
   localparam integer CTL_W = SLOT_W + CTX_IDX_W + 1;
@@ -101,7 +100,11 @@ module rft_stat_solve #(
   // products of two normalized operands, and a tap before rounding
   localparam integer EQ_W = 2 * OP_W - 1;
   localparam integer RAW_W = OP_W + RECIP_W;
-  localparam integer KEEP_W = 3 * ROUND_W + OP_W + SCALE_W;
+  localparam integer KEEP_W = 3 * ROUND_W + OP_W + 3 * SCALE_W;
+  // a tap is rounded at 2^(13 - delta), taken as a shift of the raw value by 8 more
+  localparam integer TAP_WIDE_W = 40;
+  localparam integer TAP_PRESHIFT = 8;
+  localparam signed [SCALE_W:0] TAP_SHIFT = 7'sd21;
 
   localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
   localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
@@ -190,14 +193,30 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // round half up at 2^13, then clip to a predictor tap
-  function signed [PRED_W-1:0] round_tap;
-    input signed [PROD_W-1:0] value;
-    reg signed [PROD_W-1:0] rounded;
+  // Round half up at 2^(13 - delta). The scaled system gives the tap times
+  // 2^-delta, with delta the exponent of r_k less that of the tap's residual.
+  function signed [TAP_WIDE_W-1:0] tap_rounded;
+    input signed [RAW_W-1:0] raw;
+    input signed [SCALE_W-1:0] delta;
+    reg signed [TAP_WIDE_W-1:0] value;
+    reg signed [TAP_WIDE_W-1:0] half;
+    reg signed [TAP_WIDE_W-1:0] sum;
+    reg signed [SCALE_W:0] shift;
     begin
-      rounded = (value + (1 <<< (RECIP_FRAC - 1))) >>> RECIP_FRAC;
-      if (rounded > $signed({{(PROD_W - PRED_W) {1'b0}}, PRED_MAX})) round_tap = PRED_MAX;
-      else if (rounded < $signed({{(PROD_W - PRED_W) {1'b1}}, PRED_MIN})) round_tap = PRED_MIN;
+      value = {{(TAP_WIDE_W - RAW_W) {raw[RAW_W-1]}}, raw} <<< TAP_PRESHIFT;
+      shift = TAP_SHIFT - {delta[SCALE_W-1], delta};
+      half = {{(TAP_WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1);
+      sum = value + half;
+      tap_rounded = sum >>> shift;
+    end
+  endfunction
+
+  // clip to a predictor tap
+  function signed [PRED_W-1:0] round_tap;
+    input signed [TAP_WIDE_W-1:0] rounded;
+    begin
+      if (rounded > $signed({{(TAP_WIDE_W - PRED_W) {1'b0}}, PRED_MAX})) round_tap = PRED_MAX;
+      else if (rounded < $signed({{(TAP_WIDE_W - PRED_W) {1'b1}}, PRED_MIN})) round_tap = PRED_MIN;
       else round_tap = rounded[PRED_W-1:0];
     end
   endfunction
@@ -224,12 +243,20 @@ module rft_stat_solve #(
   endfunction
 
   function tap_outside;
-    input signed [PROD_W-1:0] value;
-    reg signed [PROD_W-1:0] rounded;
+    input signed [TAP_WIDE_W-1:0] rounded;
     begin
-      rounded = (value + (1 <<< (RECIP_FRAC - 1))) >>> RECIP_FRAC;
-      tap_outside = (rounded > $signed({{(PROD_W - PRED_W) {1'b0}}, PRED_MAX})) ||
-          (rounded < $signed({{(PROD_W - PRED_W) {1'b1}}, PRED_MIN}));
+      tap_outside = (rounded > $signed({{(TAP_WIDE_W - PRED_W) {1'b0}}, PRED_MAX})) ||
+          (rounded < $signed({{(TAP_WIDE_W - PRED_W) {1'b1}}, PRED_MIN}));
+    end
+  endfunction
+
+  // exponent a with C >> 2a in 2^11 to 2^13, from the bit length of C
+  function signed [SCALE_W-1:0] half_exponent;
+    input [EXP_W-1:0] length;
+    reg signed [SCALE_W-1:0] excess;
+    begin
+      excess = $signed({1'b0, length}) - $signed({1'b0, DIAG_OFFSET});
+      half_exponent = excess >>> 1;
     end
   endfunction
 
@@ -369,7 +396,9 @@ module rft_stat_solve #(
   reg signed [COV_W-1:0] solve_cov11_s5, solve_cov11_s6, solve_cov11_s7;
   reg signed [COV_W-1:0] solve_cov22_s6, solve_cov22_s7;
   reg signed [COV_W-1:0] solve_cov01_s7, solve_cov02_s8, solve_cov12_s9;
-  reg signed [SCALE_W-1:0] solve_scale_q[7:9];
+  reg signed [SCALE_W-1:0] solve_exp0_q[7:9];
+  reg signed [SCALE_W-1:0] solve_exp1_q[7:9];
+  reg signed [SCALE_W-1:0] solve_exp2_q[7:9];
 
   // normalized covariances
   reg signed [OP_W-1:0] solve_c00_s8;
@@ -511,14 +540,15 @@ module rft_stat_solve #(
   wire signed [SPROD_W-1:0] solve_sa_p = solve_sa_a * solve_sa_b;
   wire signed [SPROD_W-1:0] solve_sb_p = solve_sb_a * solve_sb_b;
 
-  // stage 6: normalizing scale, which puts the largest diagonal term in 2^12 to 2^13
-  wire [EXP_W-1:0] solve_diag_len = bit_length(
-      {{(SUM_W - COV_W) {1'b0}}, solve_cov00_s6 | solve_cov11_s6 | solve_cov22_s6}
+  // stage 6: an exponent per residual, which puts each diagonal term in 2^11 to 2^13
+  wire signed [SCALE_W-1:0] solve_exp0_s6 = half_exponent(
+      bit_length({{(SUM_W - COV_W) {1'b0}}, solve_cov00_s6})
   );
-  wire signed [SCALE_W-1:0] solve_scale_s6 = $signed(
-      {1'b0, solve_diag_len}
-  ) - $signed(
-      {1'b0, OP_LIMIT}
+  wire signed [SCALE_W-1:0] solve_exp1_s6 = half_exponent(
+      bit_length({{(SUM_W - COV_W) {1'b0}}, solve_cov11_s6})
+  );
+  wire signed [SCALE_W-1:0] solve_exp2_s6 = half_exponent(
+      bit_length({{(SUM_W - COV_W) {1'b0}}, solve_cov22_s6})
   );
 
   // stages 11 to 13: determinant, singular test, reciprocal
@@ -577,6 +607,9 @@ module rft_stat_solve #(
   reg [3*ROUND_W-1:0] solve_kept_s18;
   reg signed [OP_W-1:0] solve_kept_s19;
   reg signed [SCALE_W-1:0] solve_kept_s20;
+  reg signed [SCALE_W-1:0] solve_delta1_s16;
+  reg signed [SCALE_W-1:0] solve_delta2_s17;
+  wire [SLOT_W-1:0] solve_trk_s16 = solve_ctl[16*CTL_W+:SLOT_W];
   wire [SLOT_W-1:0] solve_trk_s7 = solve_ctl[7*CTL_W+:SLOT_W];
   wire [SLOT_W-1:0] solve_trk_s8 = solve_ctl[8*CTL_W+:SLOT_W];
   wire [SLOT_W-1:0] solve_trk_s9 = solve_ctl[9*CTL_W+:SLOT_W];
@@ -599,21 +632,33 @@ module rft_stat_solve #(
       if (solve_vld[8] && (solve_trk_s8 == trk[SLOT_W-1:0]))
         solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W] <= solve_c00_s8;
       if (solve_vld[9] && (solve_trk_s9 == trk[SLOT_W-1:0]))
-        solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:SCALE_W] <= solve_scale_q[9];
+        solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:3*SCALE_W] <= {
+          solve_exp0_q[9] - solve_exp2_q[9], solve_exp0_q[9] - solve_exp1_q[9], solve_exp0_q[9]
+        };
     end
   end
 
   always @* begin
-    solve_kept_s18 = {(3 * ROUND_W) {1'b0}};
-    solve_kept_s19 = {OP_W{1'b0}};
-    solve_kept_s20 = {SCALE_W{1'b0}};
+    solve_kept_s18   = {(3 * ROUND_W) {1'b0}};
+    solve_kept_s19   = {OP_W{1'b0}};
+    solve_kept_s20   = {SCALE_W{1'b0}};
+    solve_delta1_s16 = {SCALE_W{1'b0}};
+    solve_delta2_s17 = {SCALE_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (solve_trk_s16 == trk[SLOT_W-1:0])
+        solve_delta1_s16 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+SCALE_W+:SCALE_W];
+      if (solve_trk_s17 == trk[SLOT_W-1:0])
+        solve_delta2_s17 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+2*SCALE_W+:SCALE_W];
       if (solve_trk_s18 == trk[SLOT_W-1:0]) solve_kept_s18 = solve_keep[trk*KEEP_W+:3*ROUND_W];
       if (solve_trk_s19 == trk[SLOT_W-1:0]) solve_kept_s19 = solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W];
       if (solve_trk_s20 == trk[SLOT_W-1:0])
         solve_kept_s20 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:SCALE_W];
     end
   end
+
+  // stages 16 and 17: taps of the residuals' own scale
+  wire signed [TAP_WIDE_W-1:0] solve_p1_rounded = tap_rounded(solve_p1raw_s16, solve_delta1_s16);
+  wire signed [TAP_WIDE_W-1:0] solve_p2_rounded = tap_rounded(solve_p2raw_s17, solve_delta2_s17);
 
   // stage 17: target terms of the context, or of the target change on a refresh
   reg signed [TGT_DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
@@ -717,7 +762,7 @@ module rft_stat_solve #(
   );
 
   // stage 20: variance back to 1/256 units, at least one LSB
-  wire signed [SCALE_W-1:0] solve_var_scale = solve_kept_s20 - VAR_SCALE;
+  wire signed [SCALE_W-1:0] solve_var_scale = solve_kept_s20 + solve_kept_s20 - VAR_SCALE;
   wire signed [SUM_W-1:0] solve_var_shifted = (solve_var_scale >= 0) ?
       solve_var_s20 <<< solve_var_scale : solve_var_s20 >>> (-solve_var_scale);
   wire solve_var_low = solve_var_shifted <= 0;
@@ -810,18 +855,24 @@ module rft_stat_solve #(
     solve_cov11_s7 <= solve_cov11_s6;
     solve_cov22_s7 <= solve_cov22_s6;
     solve_cov01_s7 <= covariance(solve_sq01_s6, solve_p01_s6);
-    solve_scale_q[7] <= solve_scale_s6;
-    for (stage = 7; stage < 9; stage = stage + 1) solve_scale_q[stage+1] <= solve_scale_q[stage];
+    solve_exp0_q[7] <= solve_exp0_s6;
+    solve_exp1_q[7] <= solve_exp1_s6;
+    solve_exp2_q[7] <= solve_exp2_s6;
+    for (stage = 7; stage < 9; stage = stage + 1) begin
+      solve_exp0_q[stage+1] <= solve_exp0_q[stage];
+      solve_exp1_q[stage+1] <= solve_exp1_q[stage];
+      solve_exp2_q[stage+1] <= solve_exp2_q[stage];
+    end
     solve_p12_s8 <= solve_b3_p;
     solve_cov02_s8 <= covariance(solve_sq02_s7, solve_p02_s7);
-    solve_c00_s8 <= normalize_cov(solve_cov00_s7, solve_scale_q[7]);
-    solve_c11_q[8] <= normalize_cov(solve_cov11_s7, solve_scale_q[7]);
-    solve_c22_s8 <= normalize_cov(solve_cov22_s7, solve_scale_q[7]);
-    solve_c01_q[8] <= normalize_cov(solve_cov01_s7, solve_scale_q[7]);
+    solve_c00_s8 <= normalize_cov(solve_cov00_s7, solve_exp0_q[7] + solve_exp0_q[7]);
+    solve_c11_q[8] <= normalize_cov(solve_cov11_s7, solve_exp1_q[7] + solve_exp1_q[7]);
+    solve_c22_s8 <= normalize_cov(solve_cov22_s7, solve_exp2_q[7] + solve_exp2_q[7]);
+    solve_c01_q[8] <= normalize_cov(solve_cov01_s7, solve_exp0_q[7] + solve_exp1_q[7]);
     solve_cov12_s9 <= covariance(solve_sq12_s8, solve_p12_s8);
-    solve_c02_q[9] <= normalize_cov(solve_cov02_s8, solve_scale_q[8]);
+    solve_c02_q[9] <= normalize_cov(solve_cov02_s8, solve_exp0_q[8] + solve_exp2_q[8]);
     solve_c22_s9 <= solve_c22_s8;
-    solve_c12_q[10] <= normalize_cov(solve_cov12_s9, solve_scale_q[9]);
+    solve_c12_q[10] <= normalize_cov(solve_cov12_s9, solve_exp1_q[9] + solve_exp2_q[9]);
     for (stage = 8; stage < 17; stage = stage + 1) solve_c01_q[stage+1] <= solve_c01_q[stage];
     for (stage = 9; stage < 18; stage = stage + 1) solve_c02_q[stage+1] <= solve_c02_q[stage];
     for (stage = 8; stage < 12; stage = stage + 1) solve_c11_q[stage+1] <= solve_c11_q[stage];
@@ -842,8 +893,8 @@ module rft_stat_solve #(
       if (stage == 18) solve_sing_q[stage+1] <= solve_sing_q[stage] || solve_range_s18;
       else solve_sing_q[stage+1] <= solve_sing_q[stage];
     end
-    solve_range1_s17 <= tap_outside(solve_p1raw_wide);
-    solve_range_s18 <= solve_range1_s17 || tap_outside(solve_p2raw_wide);
+    solve_range1_s17 <= tap_outside(solve_p1_rounded);
+    solve_range_s18 <= solve_range1_s17 || tap_outside(solve_p2_rounded);
     solve_qn2a_s13 <= solve_b0_p[EQ_W-1:0];
     solve_qn2a_s14 <= solve_qn2a_s13;
     solve_num1_s13 <= {solve_qn1a_s12[EQ_W-1], solve_qn1a_s12} -
@@ -871,11 +922,11 @@ module rft_stat_solve #(
     solve_p2raw_s17 <= solve_b0_p[RAW_W-1:0];
 
     // stages 16 to 18: taps, the refresh reads the stored ones
-    solve_tap1_q[17] <= solve_ref_s16 ? pstore_stat_p1 : round_tap(solve_p1raw_wide);
+    solve_tap1_q[17] <= solve_ref_s16 ? pstore_stat_p1 : round_tap(solve_p1_rounded);
     solve_tap2_ref_s17 <= pstore_stat_p2;
     solve_tap1hi_s17 <= round_tap_hi(solve_p1raw_wide);
     solve_tap2hi_s18 <= round_tap_hi(solve_p2raw_wide);
-    solve_tap2_q[18] <= solve_ref_s17 ? solve_tap2_ref_s17 : round_tap(solve_p2raw_wide);
+    solve_tap2_q[18] <= solve_ref_s17 ? solve_tap2_ref_s17 : round_tap(solve_p2_rounded);
     for (stage = 17; stage < 24; stage = stage + 1) solve_tap1_q[stage+1] <= solve_tap1_q[stage];
     for (stage = 18; stage < 24; stage = stage + 1) solve_tap2_q[stage+1] <= solve_tap2_q[stage];
     solve_u1_s18 <= solve_sa_p;
