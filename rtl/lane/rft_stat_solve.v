@@ -101,10 +101,9 @@ module rft_stat_solve #(
   localparam integer EQ_W = 2 * OP_W - 1;
   localparam integer RAW_W = OP_W + RECIP_W;
   localparam integer KEEP_W = 3 * ROUND_W + OP_W + 3 * SCALE_W;
-  // a tap is rounded at 2^(13 - delta), taken as a shift of the raw value by 8 more
-  localparam integer TAP_WIDE_W = 40;
-  localparam integer TAP_PRESHIFT = 8;
-  localparam signed [SCALE_W:0] TAP_SHIFT = 7'sd21;
+  // a raw tap times 4, shifted right by 14 - delta
+  localparam integer TAP_WIDE_W = RAW_W + 2;
+  localparam signed [SCALE_W-1:0] TAP_SHIFT = 6'sd14;
 
   localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
   localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
@@ -195,19 +194,17 @@ module rft_stat_solve #(
 
   // Round half up at 2^(13 - delta). The scaled system gives the tap times
   // 2^-delta, with delta the exponent of r_k less that of the tap's residual.
+  // The shift comes first and the half is added after it, as
+  // rnd(x, s) = floor((floor(x / 2^(s-1)) + 1) / 2), which keeps the adder short.
   function signed [TAP_WIDE_W-1:0] tap_rounded;
     input signed [RAW_W-1:0] raw;
-    input signed [SCALE_W-1:0] delta;
+    input [EXP_W-1:0] shift;
     reg signed [TAP_WIDE_W-1:0] value;
-    reg signed [TAP_WIDE_W-1:0] half;
     reg signed [TAP_WIDE_W-1:0] sum;
-    reg signed [SCALE_W:0] shift;
     begin
-      value = {{(TAP_WIDE_W - RAW_W) {raw[RAW_W-1]}}, raw} <<< TAP_PRESHIFT;
-      shift = TAP_SHIFT - {delta[SCALE_W-1], delta};
-      half = {{(TAP_WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1);
-      sum = value + half;
-      tap_rounded = sum >>> shift;
+      value = $signed({raw, 2'b00}) >>> shift;
+      sum = value + {{(TAP_WIDE_W - 1) {1'b0}}, 1'b1};
+      tap_rounded = sum >>> 1;
     end
   endfunction
 
@@ -607,8 +604,11 @@ module rft_stat_solve #(
   reg [3*ROUND_W-1:0] solve_kept_s18;
   reg signed [OP_W-1:0] solve_kept_s19;
   reg signed [SCALE_W-1:0] solve_kept_s20;
-  reg signed [SCALE_W-1:0] solve_delta1_s16;
-  reg signed [SCALE_W-1:0] solve_delta2_s17;
+  reg signed [SCALE_W-1:0] solve_delta1_s15;
+  reg signed [SCALE_W-1:0] solve_delta2_s16;
+  reg [EXP_W-1:0] solve_tshift1_s16;
+  reg [EXP_W-1:0] solve_tshift2_s17;
+  wire [SLOT_W-1:0] solve_trk_s15 = solve_ctl[15*CTL_W+:SLOT_W];
   wire [SLOT_W-1:0] solve_trk_s16 = solve_ctl[16*CTL_W+:SLOT_W];
   wire [SLOT_W-1:0] solve_trk_s7 = solve_ctl[7*CTL_W+:SLOT_W];
   wire [SLOT_W-1:0] solve_trk_s8 = solve_ctl[8*CTL_W+:SLOT_W];
@@ -642,13 +642,13 @@ module rft_stat_solve #(
     solve_kept_s18   = {(3 * ROUND_W) {1'b0}};
     solve_kept_s19   = {OP_W{1'b0}};
     solve_kept_s20   = {SCALE_W{1'b0}};
-    solve_delta1_s16 = {SCALE_W{1'b0}};
-    solve_delta2_s17 = {SCALE_W{1'b0}};
+    solve_delta1_s15 = {SCALE_W{1'b0}};
+    solve_delta2_s16 = {SCALE_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (solve_trk_s15 == trk[SLOT_W-1:0])
+        solve_delta1_s15 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+SCALE_W+:SCALE_W];
       if (solve_trk_s16 == trk[SLOT_W-1:0])
-        solve_delta1_s16 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+SCALE_W+:SCALE_W];
-      if (solve_trk_s17 == trk[SLOT_W-1:0])
-        solve_delta2_s17 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+2*SCALE_W+:SCALE_W];
+        solve_delta2_s16 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+2*SCALE_W+:SCALE_W];
       if (solve_trk_s18 == trk[SLOT_W-1:0]) solve_kept_s18 = solve_keep[trk*KEEP_W+:3*ROUND_W];
       if (solve_trk_s19 == trk[SLOT_W-1:0]) solve_kept_s19 = solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W];
       if (solve_trk_s20 == trk[SLOT_W-1:0])
@@ -657,8 +657,18 @@ module rft_stat_solve #(
   end
 
   // stages 16 and 17: taps of the residuals' own scale
-  wire signed [TAP_WIDE_W-1:0] solve_p1_rounded = tap_rounded(solve_p1raw_s16, solve_delta1_s16);
-  wire signed [TAP_WIDE_W-1:0] solve_p2_rounded = tap_rounded(solve_p2raw_s17, solve_delta2_s17);
+  // 14 - delta lies in 0 to 28, so the sign bit drops out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SCALE_W-1:0] solve_tshift1_s15 = TAP_SHIFT - solve_delta1_s15;
+  wire signed [SCALE_W-1:0] solve_tshift2_s16 = TAP_SHIFT - solve_delta2_s16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [TAP_WIDE_W-1:0] solve_p1_rounded = tap_rounded(solve_p1raw_s16, solve_tshift1_s16);
+  wire signed [TAP_WIDE_W-1:0] solve_p2_rounded = tap_rounded(solve_p2raw_s17, solve_tshift2_s17);
+
+  always @(posedge clk) begin
+    solve_tshift1_s16 <= solve_tshift1_s15[EXP_W-1:0];
+    solve_tshift2_s17 <= solve_tshift2_s16[EXP_W-1:0];
+  end
 
   // stage 17: target terms of the context, or of the target change on a refresh
   reg signed [TGT_DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
