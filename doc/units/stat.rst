@@ -289,8 +289,9 @@ Each residual gets its own power-of-two scale 2^a_i, which puts every
 diagonal term c_ii in 2^11 to 2^13 (an empty variance stays zero), so the
 2 × 2 system works on 13-bit operands whatever the size of each variance. It
 solves for the taps of the scaled residuals, p_i·2^−δ_i, and the rounding
-shift 13 − δ_i (7 to 27 bits below the product's LSB after a shift of 8)
-turns them back into the taps of the residuals themselves. The scaled taps
+shift 13 − δ_i (−1 to 27) turns them back into the taps of the residuals
+themselves. The hardware shifts first and rounds after, as
+rnd(x, s) = floor((floor(x/2^(s−1)) + 1)/2), which gives the same value. The scaled taps
 H_i are those of residuals whose variances lie within a factor of 4, which
 stay within ±16 for any system that is not singular. A system is singular when the correlation of
 r_k−1 and r_k−2 in the context reaches about 0.992 (D·64 ≤ c11·c22), which
