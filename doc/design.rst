@@ -205,8 +205,8 @@ Segment ring     Six segments of five beats per     One write and one read per c
                  track
 Retiming buffer  Two blocks of 32 decisions per     One write and one read per cycle
                  track
-Moments          162 bits of statistics per         One write and one read per cycle
-                 context, 64 contexts
+Moments          224 bits of statistics and count   One write and one read per cycle
+                 per context, 64 contexts
 Codeword delay   The post-processor's held          One write and one read per cycle
                  decisions of each track
 ================ ================================= ==================================

@@ -86,9 +86,9 @@ tests set DO_COUNT to 255, except where a test wants a dropout.
 Run start and strobes
 ~~~~~~~~~~~~~~~~~~~~~
 
-The timing loop is not built, so each track's bits are written at exactly the
-bit period of its TRK_BIT_PERIOD value and aligned to the strobes that the
-timing recovery chapter defines. The testbench works out sample 0 of a
+With the timing loop off, which is every test outside the loop tests, each
+track's bits are written at exactly the bit period of its TRK_BIT_PERIOD
+value and aligned to the strobes that the timing recovery chapter defines. The testbench works out sample 0 of a
 track's run from the specification alone.
 
 #. The write of ENABLE whose setup phase is in cycle S is seen by the units
@@ -121,7 +121,7 @@ times above and from the cycle in which the track's word reaches the timing
 recovery (p + 6 + d), and checks that the two steps land in consecutive
 frames.
 
-The equalizer's LMS loop is not built either. The testbench designs the FIR
+With the LMS off, the testbench designs the FIR
 coefficients and the 3-tap target (T0 fixed at 40) by least squares from the
 channel's pulse, over every alignment, and writes them to FIR_COEF and
 DET_TARGET. The pulse is taken as the cubic interpolator gives it, at eight
