@@ -266,8 +266,13 @@ Cell budget
 -----------
 
 The target is at most 30,000 standard cells per track, excluding SRAM macros,
-in ``make synth``. The plan's estimate per lane, which ``make synth``
-compares each unit against, is below.
+in ``make synth``. Each unit has a line of cells per lane in
+``syn/budget.tsv``, which ``make synth`` compares it against. The lines start
+from the first estimate. The traceback's line was 9,000 and its units take
+about 3,100, because the retiming buffer is a macro, so 2,500 of its cells
+went to framing and the post-processor (the codeword delay and the energy
+ring) and 2,000 to the register line (the stored fields of the loop,
+statistics and write registers).
 
 ========================================== ==============
 Unit                                       Cells per lane
@@ -278,8 +283,8 @@ Tentative detector                         4,000
 Equalizer                                  9,000
 Branch metrics and parameter store         26,000
 ACS ring                                   6,000
-Traceback, reliability and retiming        9,000
+Traceback, reliability and retiming        4,000
 Statistics engine                          15,000
-Framing and post-processor                 10,000
-Segment buffer, write formatter, registers 13,000
+Framing and post-processor                 12,500
+Segment buffer, write formatter, registers 15,000
 ========================================== ==============
