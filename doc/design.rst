@@ -152,7 +152,7 @@ Timing recovery    8 cycles                     An interpolant leaves with input
 Equalizer          4 cycles
 Detector           8 cycles to the ACS word,    L = 104 steps of the track's own
                    release at step j + L        timeline, whatever its bit rate
-Tentative detector 4 cycles, step k − 8           Decisions of step k leave with the
+Tentative detector 4 cycles, step k − 8         Decisions of step k leave with the
                                                 equalizer word of step k + 8
 Framing            3 cycles
 Post-processor     4 cycles, decision k + 68    Enabled: decision k leaves with

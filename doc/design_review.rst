@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who took no part in it
 and had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
-plan added the last five rows. Each row gives the failing case, its severity,
-the fix now in the specification, and the test or run that covers it. "Not yet
-covered" means that the unit the row depends on is not built in this release.
+plan added rows 15 to 19. Rows 20 to 23 came from reading the built units
+against their tests, where a fault lay in the specification rather than in
+one line of RTL. Each row gives the failing case, its severity, the fix now in
+the specification, and the test or run that covers it. A test named with a
+unit prefix runs in that unit's own testbench.
 
 .. list-table::
    :header-rows: 1
@@ -25,15 +27,20 @@ covered" means that the unit the row depends on is not built in this release.
      - high
      - Flags of samples that yield no interpolant are ORed into the next
        interpolant, and every unit ORs FREEZE over its own input window.
-     - ``clip_l1`` (one clipped sample, bit erased); ``itr_ratios`` in the
-       interpolator's own testbench. Adaptation checks not yet covered
+     - ``clip_l1`` (one clipped sample, bit erased); ``itr_ratios``;
+       ``asperity_loops`` (timing, gain and LMS state read over the register
+       port through the flagged span); ``eq_freeze`` and the LMS checker's
+       frozen-regressor rule; the gain checker's frozen-gain rule in every
+       test. The statistics engine's three-sample freeze is checked in
+       ``stat_*`` of its own testbench only
    * - 2
      - Empty contexts start from zero at weight 2^−4, so after a 256-bit
        training burst their moments are 20 to 60% low.
      - high
      - Update count per context, first update at weight 1, effective
        k = min(k, ⌈log2(n+1)⌉), and a minimum count before a solve.
-     - Not yet covered (statistics engine)
+     - ``stat_empty_start``, ``stat_forget_k4``, ``stat_forget_k10`` against
+       a running mean and variance; ``stat_empty_l1`` at the top level
    * - 3
      - A log2 variance term overweights the variance by 1/ln 2 and can pick
        the wrong path. A negative log term breaks the path-metric bound.
@@ -54,7 +61,9 @@ covered" means that the unit the row depends on is not built in this release.
      - high
      - Training bits are used only after a found sync mark. On a flywheeled
        position target and context adaptation hold through the window.
-     - Not yet covered (statistics engine). Framing side: ``sync_miss_l1``
+     - ``stat_hold_l1`` (statistics unchanged through the window of a
+       flywheeled position) and the engine's own testbench. Framing side:
+       ``sync_miss_l1``
    * - 6
      - A one-bit cycle slip leaves rows misframed, half of them pass parity
        and leave with high reliability. A slip inside a frozen hold is not
@@ -62,15 +71,17 @@ covered" means that the unit the row depends on is not built in this release.
      - high
      - A slip makes the track unsynchronized at once, its segments erased
        and flagged until a resync mark realigns it.
-     - ``slip_l1``, ``slip_old_resync_l1``. The hold case is not yet covered
-       (timing loop)
+     - ``slip_l1``, ``slip_old_resync_l1``; the hold case by
+       ``slip_hold_speed`` and ``itr_slip``
    * - 7
      - Post-processor energies precomputed per flip mask ignore the signs of
        neighbouring flips (a tribit has energy 1.6 on +−+ and 9.28 on +++).
      - medium
      - Events are signed patterns, tested only where the decided bits match
        their signs.
-     - Not yet covered (post-processor)
+     - ``ppp_single_tribit``, ``ppp_random*``, the model's own tests of both
+       tribit cases, ``ppp_correct_l1`` (corrected codewords against the
+       model, bit for bit)
    * - 8
      - Release paced by job readiness made a track's output position depend
        on its job phase, so at ratio 0.24 a good segment was erased.
@@ -84,21 +95,23 @@ covered" means that the unit the row depends on is not built in this release.
      - medium
      - A context's parameters and both of its T_b are committed in one cycle.
      - Parameter-store checker in every test, ``sova_bmu_predict`` (commits
-       under traffic)
+       under traffic), the statistics checker's whole-context write rule
    * - 10
      - A context reset needed 16 writes to a one-port memory, which made it
        depend on lane-mates.
      - medium
      - Update counts in flops, a count of zero reads as empty, the reset
        takes one cycle.
-     - ``sova_bmu_ctxreset`` (store side, one cycle, lane-mates unchanged).
-       Update counts not yet covered (statistics engine)
+     - ``sova_bmu_ctxreset`` (store side, one cycle, lane-mates unchanged),
+       ``stat_ctx_reset`` (counts cleared in one cycle), ``ctx_reset_l1`` and
+       ``stat_ctx_reset_l1`` at the top level
    * - 11
      - A solver that takes one context per cycle needs about 16 multipliers
        and two dividers, about 33,000 cells.
      - high
      - One shared solver per lane at one context per frame. Budget 15,000.
-     - Not yet covered (statistics engine)
+     - ``make synth``: the engine is 22,483 cells per lane, so the line is
+       missed (see :doc:`known_issues`)
    * - 12
      - The branch metrics need 32 predictor multiplies and 32 squares per
        cycle, estimated at 26,000 cells or more.
@@ -144,7 +157,8 @@ covered" means that the unit the row depends on is not built in this release.
      - During a hold the slip test counts the hold length times a programmed
        bound on the frequency error, and asks for a resync mark once that
        reaches half a bit.
-     - Not yet covered (timing loop). Rule in the timing recovery chapter
+     - ``slip_hold_speed`` (0.1% off, 600-bit hold, slip reported) and
+       ``slip_hold_offset`` (correct 1% offset, 60-bit hold, none); ``itr_slip``
    * - 18
      - The post-processor's event metric used −2·Σâv, half the correlation
        term for ±1 bits whose flips change a bit by 2, so it flips correct
@@ -152,7 +166,8 @@ covered" means that the unit the row depends on is not built in this release.
      - medium
      - The metric is −4A·Σâv minus the energy of the A-scaled target
        response to the ±2 bit changes.
-     - Not yet covered (post-processor). Rule in the design chapter
+     - ``ppp_single_tribit`` (energies 160 and 928), the model's tests of a
+       single error, ``ppp_correct_l1``
    * - 19
      - A VGA code far too high clips every preamble peak, which freezes the
        gain loop, and a code far too low looks like a dropout. The track
@@ -161,4 +176,35 @@ covered" means that the unit the row depends on is not built in this release.
      - A non-adaptive range search before acquisition steps the VGA code in
        fixed steps while the preamble tone is clipped or weak. Adaptive
        updates stay frozen on flags.
-     - Not yet covered (gain loop). Rule in the design chapter
+     - ``vga_range_high``, ``vga_range_low``, ``agc_lane_search_*``
+   * - 20
+     - A post-processor that corrects only events of positive metric never
+       corrects an error of a matched detector, because the detector already
+       chose the path with the better metric. In ``ppp_correct_l1`` the kept
+       events of 22 failing codewords scored −29 to +1.
+     - high
+     - THRESH is a cost: a failing codeword is corrected when its kept event
+       scores above −THRESH.
+     - ``ppp_correct_l1``, the model's threshold test
+   * - 21
+     - The reset Euclidean weight of 1 saturates every branch metric whose
+       error is 64 or more in magnitude, so large errors lose their order.
+     - medium
+     - DET_CFG resets to a weight of 1/4 and a Δ shift of 0.
+     - ``isolation_l1`` and every top-level test's branch-metric comparison
+   * - 22
+     - After the VGA range search has moved the code, the tone is found many
+       blocks after it began, and the preamble-end mark falls inside the sync
+       mark, so no track finds its sync mark.
+     - high
+     - A qualifier that saw the VGA code move puts the mark on the first
+       interpolant after its zero-phase step.
+     - ``vga_range_low``, ``itr_acq_2``
+   * - 23
+     - Tracking gains taken from a stand-in detector with a Mueller-Muller
+       slope nine times flatter than the lane's made the timing loop ring at
+       the handover, and no row was sent at 50 and 80 Mb/s.
+     - high
+     - The timing chapter derives the tracking gains from the lane's own
+       slope for the target.
+     - ``lock_20``, ``lock_50``, ``ramp_short``, ``ramp_full``

@@ -10,13 +10,13 @@ flattened vectors in which index 0 sits in the least significant bits.
 Parameters
 ----------
 
-================== ======= ======= =====================================
-Parameter          Range   Default Meaning
-================== ======= ======= =====================================
-``NUM_LANES``      1 to 8  8       Lanes, each with its own detector
-``TRACKS_PER_LANE`` 2 to 4 4       Tracks that share one lane
-``FIR_TAPS``       8 to 14 10      Equalizer taps
-================== ======= ======= =====================================
+=================== ======= ======= =====================================
+Parameter           Range   Default Meaning
+=================== ======= ======= =====================================
+``NUM_LANES``       1 to 8  8       Lanes, each with its own detector
+``TRACKS_PER_LANE`` 2 to 4  4       Tracks that share one lane
+``FIR_TAPS``        8 to 14 10      Equalizer taps
+=================== ======= ======= =====================================
 
 Ports
 -----
@@ -556,12 +556,12 @@ Bits   Field          Meaning
 11:8   EUCLID_WSHIFT  Euclidean weight shift (reset 5)
 ====== ============== ===================================================
 
-The reset weight is 8·2^−5 = 1/4. With a weight of 1 the squared error of
-|e| ≥ 64 already reaches BM_MAX (64² = 4096), so every branch with a large
-error got the same saturated metric and the detector lost the difference
+The reset weight is 8·2^−5 = 1/4. With a weight of 1 the square of an
+error of 64 or more in magnitude already reaches BM_MAX (64² = 4096), so
+every branch with a large error got the same saturated metric and the detector lost the difference
 between them. At 1/4 the largest error gives ⌊127²/4⌋ = 4032, below BM_MAX,
 so no Euclidean metric saturates, and a target amplitude near 32 still
-leaves ⌊e²/4⌋ a resolution of one unit for |e| ≥ 2. The metrics are four
+leaves ⌊e²/4⌋ a resolution of one unit for \|e\| ≥ 2. The metrics are four
 times smaller than at a weight of 1, so the reset DELTA_SHIFT is 0 where it
 was 2, which keeps the scale of the reliabilities.
 

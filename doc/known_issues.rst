@@ -54,16 +54,64 @@ Failing tests
 Each test below is tagged ``@known`` in its list, runs in ``make test`` and
 does not fail the suite.
 
-======================= =========================================================
-Test                    Reason
-======================= =========================================================
-KNOWN_TABLE
-======================= =========================================================
+========================== =========================================================
+Test                       Reason
+========================== =========================================================
+``lock_80``                Lock by bit 150 missed on two of four tracks (worst bit
+                           237), see Targets
+``lock_default_80``        The lock test on all 32 tracks (``@slow``): 9 of 32
+                           tracks lock late and one never, see Targets
+``gain_p6``, ``gain_m6``   The gain locks on every track by bit 56 to 138, but one
+                           track each breaks the timing loop's frequency rule
+                           until bit 167 (p6) or 199 (m6). In p6 the zero-gain
+                           start loaded a fine gain below 0.5, the VGA stepped and
+                           its 96-frame hold froze acquisition for about 60 bits.
+                           In m6 the needed fine gain sits on the window edge of
+                           2.0, which has no hysteresis
+``lms_converge``           The LMS converges (19 wrong tentative decisions
+                           against 31 for the right design), but the check on the
+                           loop's total gain (VGA code and fine gain within 5%
+                           over the read) sees 14 to 20%. Part is a fault of the
+                           gain error, which gives full weight to words with a
+                           small ideal value: AGC_LOOP.ERR_MIN now excludes them,
+                           but the model and the test do not set it yet. The
+                           rest is expected, because the side taps change the
+                           equalizer's gain and the gain loop follows. The check
+                           should measure the amplitude at the equalizer output
+``late_start_l1``          The scoreboard and the stream checker still order
+                           segments by TUSER.ROW, which for a track with a row
+                           base counts from 0 in its own sector as the output
+                           chapter and the interface now state
+``stat_learn_k4_l1``       Store writes differ from the model where a solve is
+                           written between a refresh's start and its store reads
+                           (the chapter reads P1 and P2 in cycle 16 and the rest
+                           in cycle 20, the model at the job's start), and one
+                           early, ill-conditioned context is off by 3 in P2
+``stat_singular_l1``       DET_TARGET (127, 127, 127) pins the residuals at ±127,
+                           so the covariance is mostly rounding and the model's
+                           moments (still at the older 8 and 4 fractional bits in
+                           its fixed-point mode) cannot match the design's
+========================== =========================================================
 
 Budget lines
 ------------
 
-UNIT_BUDGET
+``make synth`` compares each unit with its line in ``syn/budget.tsv``. These
+lines are missed, and the per-track target is met all the same.
+
+================================== ========== ========== ======================================
+Line                               Cells      Line       Reason
+================================== ========== ========== ======================================
+Statistics engine                  STAT_C     15,000     Two attempts. The shared solver keeps
+                                                         a deep pipeline with six multipliers
+                                                         (about 13,000 cells). A solver that
+                                                         holds each stage for a frame is the
+                                                         next step
+Branch metrics and parameter store BMU_C      26,000     The store's write port from the engine
+                                                         and its read-back add about 900 to a
+                                                         line that was already over
+ACS ring                           ACS_C      6,000      Over since the first synthesis
+================================== ========== ========== ======================================
 
 Fault table
 -----------
@@ -132,7 +180,18 @@ Weaknesses
 * The write formatter samples its layout registers when it enters each field,
   so a change in mid-sector is not supported. TLAST on a sector's last byte is
   not checked.
-* STATISTICS_WEAKNESSES
+* The statistics engine: unsolved contexts keep ADD = 0 while solved ones
+  carry a positive offset, so the metrics favour unsolved contexts until all
+  16 are solved. A DET_COMMIT between a refresh's store read and its write is
+  lost. The store resets to zero, so software must write CTX_RESET before
+  CTX_EN. T_b is formed from the rounded taps. After a target commit the
+  means hold residuals against the old target for about 2^K updates of each
+  context. A context whose mean is near ±127 with a variance below about 1 has
+  covariances that are mostly rounding. No engine test puts FREEZE on a
+  training or data word at the top level, and the engine's tests use lane 0
+  only. At the error-rate plant the contexts show no gain over the Euclidean
+  metric, and the plant setting (0.052 bit of jitter) was interpolated from
+  calibration runs that no make target reproduces.
 * Every loop and statistics test uses one seed. The loop tests' drift limits
   (0.05 bit and 5%) and the gain loop shifts (10 and 12) are the tests' own
   choices, not the specification's.

@@ -508,6 +508,10 @@ the test's loop checks. ``+loops`` turns the loops on in the older tests.
    * - isolation_loops_l1, sweep_loops_*
      - isolation and traffic with every loop on, at 1/4/10, 2/3/8, 1/2/14
        and the default build
+
+Data-path tests
+~~~~~~~~~~~~~~~
+
 The data-path tests are lines of ``dv/tests/data.txt``, all on the one-lane
 build. Each has the model comparison as its POST step, except the writer
 tests that do not read, whose POST step ``dv/model/check_writer.py``

@@ -325,7 +325,7 @@ large terms and its relative error grows with the prediction gain
 g = C00/σ², to about g·2^−8.
 
 A covariance is the difference of a second moment and a product of means,
-and with both floored to 1/256 it is only good to about (|m_i| + |m_j| + 1)/256.
+and with both floored to 1/256 it is only good to about (\|m_i\| + \|m_j\| + 1)/256.
 A context whose residuals sit far from zero with little spread, such as one
 pinned near the residual clip (m ≈ 127, σ² below about 1), therefore has
 covariances that are mostly rounding, and its taps and singular decision can

@@ -72,7 +72,7 @@ taken from ``stat_target`` in cycle t, branch b has the error and metric
    e_b  = y_k − (a_k·T0 + a_k−1·T1 + a_k−2·T2)      exact, 11 bits
    BM_b = min(|e_b|, 127)^2                          0 to 16129, 14 bits
 
-We saturate |e| at 127 to keep the squarers at 7 bits. The correct branch
+We saturate \|e\| at 127 to keep the squarers at 7 bits. The correct branch
 rarely has an error that large, and a wrong branch that saturates still
 loses against it.
 
