@@ -266,6 +266,12 @@ empty table it passes, and with rows of which none is in CI it fails.
 ``python3 dv/mutants/run.py ID..`` runs given rows, and ``--update`` writes the
 results into the status column.
 
+``python3 dv/mutants/equiv.py ID..`` proves rows equivalent with eqy. It copies
+``rtl/`` twice, applies the row to the second copy and runs
+``dv/mutants/eqy/ID.eqy`` on the pair, with induction of up to five steps per
+partition at the default build. A missing proof file, an undecided partition
+or a time-out fails it. ``make mutants`` does not rerun the proofs.
+
 CI
 --
 

@@ -116,7 +116,34 @@ ACS ring                           ACS_C      6,000      Over since the first sy
 Fault table
 -----------
 
-FAULT_TABLE
+``dv/mutants/mutants.tsv`` holds 33 rows. 42 were drawn in all: 30 in the
+first draw across the units built then, and 12 in one later draw across the
+new units (the statistics engine was left out because it was still changing).
+Eight rows left because their line is gone after the units were rewritten, and
+one (M043) because it does not build. Of the 33, 14 are killed and run in
+``make mutants``, 8 are proved equivalent with eqy
+(``dv/mutants/equiv.py``), one is waived and 10 survive. None of the 10 is
+waived, so the table is over the rule of at most two waived survivors until
+each gets a test or a proof.
+
+=================== ===========================================================
+Rows                Status and reason
+=================== ===========================================================
+M009                Waived: the fault makes a loop run about 2^31 passes per
+                    clock edge, so no simulation reaches its cycle watchdog,
+                    and a wall-clock time-out is no kill
+M002, M006, M013,   Survive. A reset value that is overwritten or refreshed
+M033, M035, M036,   before use. They look equivalent from reset, but eqy
+M037                compares partitions from any state, so they need a proof
+                    that starts from reset
+M016                Survives. A state encoding moved to the unused code 3;
+                    eqy's recode left partitions unproved
+M030                Survives. The filter rounding of the asperity and dropout
+                    detectors changes, but no test reaches a threshold edge
+M041                Survives. A state register gains an upper bit that is
+                    always zero, which eqy's induction cannot see
+M038, M042          Proved equivalent at four tracks per lane only
+=================== ===========================================================
 
 Weaknesses
 ----------
