@@ -27,8 +27,13 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         CELLS_STATUS
-Every path at 3.0 ns at the slow corner         SLACK_STATUS
+At most 30,000 standard cells per track         Met in ``make synth`` (29,040)
+Every path at 3.0 ns at the slow corner         Met by synthesis' layout estimate (+85 ps), which
+                                                is the target of ``make synth``. The timing with
+                                                an ideal clock and fan-out wires misses by
+                                                179.1 ps on the gain unit's fine-gain multiply,
+                                                whose one-hot slot select fans out to every
+                                                per-track field
 Error rate at most 1.3 times the float model's  Met in ``make ber`` (0.97 to 1.00 times on the
                                                 four tracks, 506,592 bits each), measured
                                                 before the last fixes of the statistics
@@ -102,15 +107,15 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Statistics engine                  STAT_C     15,000     Two attempts. The shared solver keeps
+Statistics engine                  22,483     15,000     Two attempts. The shared solver keeps
                                                          a deep pipeline with six multipliers
                                                          (about 13,000 cells). A solver that
                                                          holds each stage for a frame is the
                                                          next step
-Branch metrics and parameter store BMU_C      26,000     The store's write port from the engine
+Branch metrics and parameter store 28,055     26,000     The store's write port from the engine
                                                          and its read-back add about 900 to a
                                                          line that was already over
-ACS ring                           ACS_C      6,000      Over since the first synthesis
+ACS ring                           7,003      6,000      Over since the first synthesis
 ================================== ========== ========== ======================================
 
 Fault table

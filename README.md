@@ -98,9 +98,21 @@ Each figure names the make target that measured it. The synthesis figures are
 for the default build (8 lanes, 4 tracks per lane, 10 taps) at the ASAP7 slow
 corner and a 3.0 ns clock, before placement.
 
-RESULTS_TABLE
+| Figure | Target | Result | Make target |
+|---|---|---|---|
+| Standard cells per track, excluding macros | at most 30,000 | 29,040 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +85 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | −179.1 ps, in the gain unit's fine-gain multiply (see known issues) | `make synth` |
+| Macros | | 64 fakeregfile_128x64, 80 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
+| Lock within 150 bits of a 256-bit preamble at ±1%, worst track | bit 150 | 97 at 20 Mb/s, 86 at 50 Mb/s, 237 at 80 Mb/s (missed) | `make lock` |
+| Error rate against the floating-point model, 4 tracks of 506,592 bits | at most 1.3 times | 0.97 to 1.00 times (1.47e-3 to 1.50e-3); Euclidean mode 0.91e-3 to 1.02e-3 | `make ber` |
+| Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
+| Path-metric spread inside half the modulo range | proved | 141 of 141 proof tasks before this release's restyling of the detector's ports; since then one task (`copy`) was rerun and passed | `make formal` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
-prints every unit against its line. OVER_LINES The total stays under the
-per-track target. `doc/known_issues.rst` lists every missed target, failing
+prints every unit against its line. Three units are over their lines: the
+statistics engine (22,483 cells against 15,000), branch metrics and parameter
+store (28,055 against 26,000) and the ACS ring (7,003 against 6,000). The
+total stays under the per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
