@@ -14,9 +14,9 @@ Every unit of the block is built. These flows are not provided yet.
 =================================== ==========================================================
 Item                                Reason and effect
 =================================== ==========================================================
-``make coverage``                   Not provided. The top-level testbench takes longer than
-                                    an hour to compile in Verilator on this testbench's
-                                    size, so line and branch coverage are not measured.
+``make coverage``                   Not provided, so line and branch coverage are not
+                                    measured. The top-level testbench takes 18 minutes to
+                                    over an hour to compile in Verilator.
 ``make pnr``                        Not provided, so the routed layout, its equivalence
                                     check and the gate-level reset test are not run.
 =================================== ==========================================================
@@ -227,6 +227,7 @@ Weaknesses
 * Every loop and statistics test uses one seed. The loop tests' drift limits
   (0.05 bit and 5%) and the gain loop shifts (10 and 12) are the tests' own
   choices, not the specification's.
-* No loop, statistics, post-processor or write-formatter test has run in
-  Verilator, because the top-level testbench did not finish compiling within
-  an hour. Their unit testbenches run in both simulators.
+* No top-level loop, statistics, post-processor or write-formatter test has
+  run in Verilator, because under load the top-level testbench did not finish
+  compiling within an hour (``basic_l1`` built in about 18 minutes once and
+  passed). Their unit testbenches run in both simulators.

@@ -848,11 +848,12 @@ drift check: the gain loop's total gain wanders by 14% to 20% over about
 5,000 bits at 8 codes of noise, against the 5% of the lock rule, which the
 test takes as its limit because the specification gives none.
 
-In the last run of ``make test`` in the team simulator 129 tests passed and
-no test failed. Of the tests tagged ``@known`` the three data-path ones below
-failed as listed, and the loop and statistics tests have their own rows. Every POST
-comparison of a passing test found the streams, events, writer bus and
-segments equal to the model's.
+In the last run of ``make ci`` in the team simulator 138 tests passed and
+none failed. The seven tests tagged ``@known`` that still fail (``lock_80``,
+``gain_p6``, ``gain_m6``, ``lms_converge``, ``late_start_l1``,
+``stat_learn_k4_l1`` and ``stat_singular_l1``) ran and failed as
+:doc:`known_issues` gives. Every POST comparison of a passing test found the
+streams, events, writer bus and segments equal to the model's.
 
 .. list-table::
    :header-rows: 1
@@ -871,66 +872,29 @@ segments equal to the model's.
    * - overflow_l1
      - Passes with the cut rule of :doc:`units/out`: row 0 leaves with
        tracks 0 and 1, row 1 carries OVERFLOW, GLB_OVERFLOW_COUNT is 1
-   * - late_start_l1
-     - Passes with the row base of :doc:`units/out`. An earlier scheduler
-       dropped the late track's rows as late and sent rows 6 and 7 of it as
-       TIMEOUT
-   * - stall_unsync_l1 (known)
-     - Fails on an assertion only. The rows go out, the stalled track's as
-       TIMEOUT, and the scoreboard and the model comparison pass, but
-       ``a_lag_needs_found_leader`` of ``rft_chk_out`` fires, because it
-       still takes only found tracks as leaders, which the chapter no longer
-       says
-   * - ppp_correct_l1 (known)
-     - Fails. The post-processor's words, events and segments equal the
-       model's, and the mismatched-detector sector gets 5 corrections, but
-       the Euclidean sector gets none of its 22 failing codewords corrected.
-       Its errors are maximum-likelihood decisions under the same target, so
-       the event that corrects one gains nothing but rounding (the model's
-       best events scored −29 to 1), and THRESH, being unsigned, cannot
-       accept that. The unit's checker also fires when the enable changes
-       between the sectors
-   * - ppp_toggle_l1 (known)
-     - Fails. GLB_PPP_CFG.ENABLE set and cleared with no track enabled, which
-       the chapter allows, makes ``a_slot_latency`` and ``a_slot_bypass`` of
-       ``rft_chk_ppp`` fire
+   * - late_start_l1 (known)
+     - Fails in the scoreboard and the stream checker, which order segments
+       by TUSER.ROW. With the row base of :doc:`units/out` the late track's
+       ROW counts from 0 in its own sector, so both must follow the row base
+   * - stall_unsync_l1
+     - Passes. The rows go out and the stalled track's segments leave as
+       TIMEOUT, led by the furthest flywheeled track
+   * - ppp_correct_l1
+     - Passes. The Euclidean sector's failing codewords are corrected now
+       that THRESH is a cost (a kept event above −THRESH corrects), and the
+       mismatched-detector sector's corrections equal the model's
+   * - ppp_toggle_l1
+     - Passes. GLB_PPP_CFG.ENABLE set and cleared with no track enabled
 
-``make test SIM=verilator`` was run on the sixteen one-lane top-level
-tests, which share one build, and all of them passed with their POST
-comparisons. The build took about 19 minutes on a loaded machine, longer than
+Before the loops, the statistics engine, the post-processor and the write
+formatter were built, ``make test SIM=verilator`` was run on the sixteen
+one-lane top-level tests, which share one build, and all of them passed with
+their POST comparisons. With the write formatter, the register block and the
+timing loop in, ``basic_l1`` built in about 18 minutes and passed in
+Verilator. Under load the later builds did not finish within an hour, so the
+loop, statistics and data-path tests have not run in Verilator. The first
+build took about 19 minutes on a loaded machine, longer than
 the default ``TEST_TIMEOUT`` of 900 s, so that run used ``TEST_TIMEOUT=5400``.
 The builds of the default, two-lane and sweep tests were not run in
 Verilator. Verilator stops at the first failed assertion unless the run gets
 ``+verilator+error+limit+N``.
-
-Planned tests for units not yet built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These cases come from the review of the plan. Each becomes a named test in the
-landing of the unit it depends on.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 68
-
-   * - Test
-     - Review row
-     - Case and expected outcome
-   * - ``slip_hold_speed``
-     - 17
-     - The frequency register is at nominal and the tape runs 0.1% fast. A
-       dropout freezes the timing loop for 600 bits. The slip test must count
-       the hold length times the programmed frequency-error bound, reach half
-       a bit, report a possible slip and keep the track unsynchronized until a
-       resync mark.
-   * - ``slip_hold_offset``
-     - 17
-     - The frequency register holds a 1% offset correctly and the loop freezes
-       for 60 bits. No slip may be reported, because the NCO already applies
-       the known drift.
-   * - ``vga_range_high``, ``vga_range_low``
-     - 19
-     - The VGA code starts 6 dB too high (every preamble peak clips) or far
-       too low (below the dropout threshold). The range search must step the
-       code until the tone is neither clipped nor weak, the track must then
-       acquire, and no adaptive loop may update on a flagged sample.
