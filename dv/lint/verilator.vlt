@@ -12,11 +12,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/rft_reset_sync.v"
 
 // Bits of the last macro column above WIDTH are padding and never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/rft_ram_*.v" -match "*tile_rd*data*"
-
-// The post-processor, statistics engine and preamble qualifier are not in
-// this lane yet, so their register images and global registers reach the
-// lane without a reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/rft_lane.v" -match "*'lregs_stat_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/rft_lane.v" -match "*'lregs_pre_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/rft_lane.v" -match "*'ppp_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/rft_lane.v" -match "*'ppp_event_list'*"

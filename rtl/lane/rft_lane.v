@@ -246,15 +246,15 @@ module rft_lane #(
   wire [       FLAG_W-1:0] eq_flags;
 
   // tentative detector
-  // Not every loop that reads this word is wired into this lane yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                     tdet_valid;
   wire [       SLOT_W-1:0] tdet_track;
+  // The loops use y and s only; the decided bit is kept for the checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                     tdet_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [          Y_W-1:0] tdet_y;
   wire [     TDET_S_W-1:0] tdet_s;
   wire [       FLAG_W-1:0] tdet_flags;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // detector
   wire                     sova_valid;
