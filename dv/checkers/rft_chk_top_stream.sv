@@ -23,15 +23,38 @@ module rft_chk_top_stream (
   logic [31:0] segment_user;
   int last_row;
   int last_track;
+  int base[32];
+  logic [31:0] based;
+  int join_row;
+  int scheduler_row;
   logic overflow_pending;
   logic overflow_grace;
   logic overflow_row;
 
   wire [4:0] track = m_axis_tuser[4:0];
   wire [11:0] row = m_axis_tuser[TuRowLsb+:12];
-  wire new_row = (int'(row) != last_row);
-  wire         order_ok = last_row < 0 || (int'(row) > last_row)
-      || (int'(row) == last_row && int'(track) > last_track) || (row == 12'd0 && last_row > 0);
+  wire first_of_sector = !based[track] || row == 12'd0;
+  wire base_zero_ok = last_row < 0 || int'(row) > last_row
+      || (int'(row) == last_row && int'(track) > last_track);
+  wire may_rebase = row == 12'd0 || m_axis_tuser[TuOverflow];
+  wire rebase = first_of_sector && !base_zero_ok && may_rebase;
+
+  // A late-starting track sends its row r in scheduler row B + r and shows r
+  // in TUSER. B is fixed by the first segment of its sector, which joins the
+  // current row if the track order and OVERFLOW allow it and opens the next
+  // one otherwise. A sector's first segment is row 0 unless rows were
+  // discarded, which OVERFLOW shows.
+  always_comb begin
+    if (int'(track) > last_track && m_axis_tuser[TuOverflow] == overflow_row) join_row = last_row;
+    else join_row = last_row + 1;
+    if (rebase) scheduler_row = join_row;
+    else if (first_of_sector) scheduler_row = int'(row);
+    else scheduler_row = int'(row) + base[track];
+  end
+
+  wire new_row = scheduler_row != last_row;
+  wire order_ok = last_row < 0 || scheduler_row > last_row
+      || (scheduler_row == last_row && int'(track) > last_track);
 
   assign accept = m_axis_tvalid && m_axis_tready;
 
@@ -41,6 +64,8 @@ module rft_chk_top_stream (
       segment_user <= '0;
       last_row <= -1;
       last_track <= -1;
+      based <= '0;
+      for (int t = 0; t < 32; t++) base[t] <= 0;
       overflow_pending <= 1'b0;
       overflow_grace <= 1'b0;
       overflow_row <= 1'b0;
@@ -49,8 +74,10 @@ module rft_chk_top_stream (
         beat <= m_axis_tlast ? 3'd0 : beat + 3'd1;
         if (beat == 3'd0) begin
           segment_user <= m_axis_tuser;
-          last_row <= int'(row);
+          last_row <= scheduler_row;
           last_track <= int'(track);
+          based[track] <= 1'b1;
+          base[track] <= scheduler_row - int'(row);
         end
       end
 
@@ -102,17 +129,20 @@ module rft_chk_top_stream (
       m_axis_tvalid && (m_axis_tuser[TuTimeout] || m_axis_tuser[TuUnsync]) |->
       m_axis_tuser[TuEraseLsb+:4] == 4'hF && m_axis_tuser[TuParityLsb+:2] == 2'd3);
 
-  // rows in order, tracks in order within a row, nothing twice
+  // scheduler rows in order, tracks in order within a row, nothing twice
   a_segment_order :
   assert property (@(posedge clk) disable iff (!rst_n) accept && beat == 3'd0 |-> order_ok)
   else
     $error(
-        "segment of track %0d row %0d after track %0d row %0d",
+        "segment of track %0d row %0d (scheduler row %0d) after track %0d scheduler row %0d",
         $sampled(
             track
         ),
         $sampled(
             row
+        ),
+        $sampled(
+            scheduler_row
         ),
         $sampled(
             last_track

@@ -55,6 +55,7 @@ class rft_tb_scoreboard;
   bit     [31:0] beat_user        [5];
   int            last_row;
   int            last_track;
+  bit            last_overflow;
 
   longint        checks;
   int            errors;
@@ -119,6 +120,7 @@ class rft_tb_scoreboard;
     beat_count = 0;
     last_row = -1;
     last_track = -1;
+    last_overflow = 0;
     for (int t = 0; t < num_tracks; t++) mode[t] = Absent;
   endfunction
 
@@ -206,8 +208,8 @@ class rft_tb_scoreboard;
   function void segment();
     bit [31:0] user = beat_user[0];
     int track = int'(user[4:0]);
-    int sent_row = int'(user[TuRowLsb+:12]);
-    int row = sent_row;
+    int row = int'(user[TuRowLsb+:12]);
+    int scheduler_row;
     int k;
     bit [3:0] erase = user[TuEraseLsb+:4];
     int parity = int'(user[TuParityLsb+:2]);
@@ -219,18 +221,35 @@ class rft_tb_scoreboard;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
-    check(row > last_row || (row == last_row && track > last_track), $sformatf(
-          "segment track %0d row %0d after track %0d row %0d", track, row, last_track, last_row));
-    if (row > last_row + 1 && !user[TuOverflow])
-      check(missing_ok, $sformatf("row %0d follows row %0d without OVERFLOW", row, last_row));
-    last_row   = row;
-    last_track = track;
-    // A track that starts its sector late sends its row r as scheduler row
-    // B + r, and its first segment gives B
-    if (rebased.exists(track)) begin
-      if (!base.exists(track)) base[track] = sent_row;
-      row = sent_row - base[track];
+    // A late-starting track sends its row r in scheduler row B + r and shows
+    // r in TUSER. B is fixed by its first segment, which joins the current
+    // row if the track order and OVERFLOW allow it and opens the next one
+    // otherwise. The stream cannot tell a later row apart when no lower track
+    // sends in it, so the earliest row is taken.
+    if (rebased.exists(track) && !base.exists(track)) begin
+      if (last_row >= 0 && track > last_track && user[TuOverflow] == last_overflow)
+        base[track] = last_row - row;
+      else base[track] = last_row + 1 - row;
+      check(base[track] >= 0, $sformatf(
+            "track %0d row %0d: row base %0d below zero", track, row, base[track]));
     end
+    scheduler_row = base.exists(track) ? row + base[track] : row;
+
+    // scheduler rows in order, tracks in order within a row
+    check(scheduler_row > last_row || (scheduler_row == last_row && track > last_track), $sformatf(
+          "segment track %0d row %0d (scheduler row %0d) after track %0d scheduler row %0d",
+          track,
+          row,
+          scheduler_row,
+          last_track,
+          last_row
+          ));
+    if (scheduler_row > last_row + 1 && !user[TuOverflow])
+      check(missing_ok, $sformatf(
+            "scheduler row %0d follows row %0d without OVERFLOW", scheduler_row, last_row));
+    last_row = scheduler_row;
+    last_track = track;
+    last_overflow = user[TuOverflow];
     k = key(track, row);
 
     check(!seen.exists(k), $sformatf("track %0d row %0d sent twice", track, row));
@@ -344,8 +363,9 @@ class rft_tb_scoreboard;
   // stream cut by a reset
   function void restart_stream();
     beat_count = 0;
-    last_row   = -1;
+    last_row = -1;
     last_track = -1;
+    last_overflow = 0;
   endfunction
 
   // segments of one track, in row order, for comparisons across runs

@@ -106,14 +106,37 @@ def parse_stream(rows):
 
 
 def check_order(segments):
-    """Rows in order, tracks in global order within a row."""
+    """Scheduler rows in order, tracks in global order within a row.
+
+    A track sends its row r in scheduler row B + r and shows r in TUSER. The
+    first segment of its sector fixes B. It keeps B = 0 where that is in
+    order, and otherwise joins the current row if the track order and
+    OVERFLOW allow it and opens the next one if not. A sector's first
+    segment is row 0 unless rows were discarded, which OVERFLOW shows.
+    """
     problems = []
-    for before, after in zip(segments, segments[1:]):
-        same_row = after.row == before.row and after.track > before.track
-        next_row = after.row > before.row or after.row == 0
-        if not (same_row or next_row):
-            problems.append(f"segment at cycle {after.cycle}: track {after.track} row "
-                            f"{after.row} after track {before.track} row {before.row}")
+    base = {}
+    last_row = -1
+    last_track = -1
+    last_overflow = False
+    for segment in segments:
+        def in_order(row):
+            return (last_row < 0 or row > last_row
+                    or (row == last_row and segment.track > last_track))
+        if segment.track not in base or segment.row == 0:
+            base[segment.track] = 0
+            if not in_order(segment.row) and (segment.row == 0 or segment.overflow):
+                same_row = segment.track > last_track and segment.overflow == last_overflow
+                join_row = last_row if same_row else last_row + 1
+                base[segment.track] = join_row - segment.row
+        row = segment.row + base[segment.track]
+        if not in_order(row):
+            problems.append(f"segment at cycle {segment.cycle}: track {segment.track} row "
+                            f"{segment.row} (scheduler row {row}) after track {last_track} "
+                            f"scheduler row {last_row}")
+        last_row = row
+        last_track = segment.track
+        last_overflow = segment.overflow
     return problems
 
 
