@@ -709,9 +709,7 @@ module rft_lane #(
       .frm_status(frm_status)
   );
 
-  // A held codeword keeps its track in the rows. The post-processor's events
-  // leave in the slot of the framing events, so the two share one port, and
-  // with the unit enabled its PARITY_FAIL replaces the one of framing.
+  // A held codeword keeps its track in the rows.
   assign frm_active = frm_in_sector | ppp_active;
 
   // With the post-processor on, it raises PARITY_FAIL after its own check.
