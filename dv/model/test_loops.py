@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from rftmodel import eq, plant, tdet
+from rftmodel import agc, eq, loops, plant, regmap, tdet
 from rftmodel.fe import FLAG_ERASE, FLAG_FREEZE
 
 
@@ -185,3 +185,30 @@ def test_lms_update_rounding_and_range():
     accumulators = [eq.ACC_HIGH] * 10
     eq.lms_update(accumulators, regressor, 5, 0)
     assert accumulators == [eq.ACC_HIGH] * 10
+
+
+# gain loop, weak tentative words
+
+def test_err_min_drops_words_below_sixteen_times_the_field():
+    assert agc.tentative_gain_error(40, 31, 0, FLAG_FREEZE, 2) is None
+    assert agc.tentative_gain_error(40, 32, 0, FLAG_FREEZE, 2) == 8
+    assert agc.tentative_gain_error(-40, -32, 0, FLAG_FREEZE, 2) == 8
+    assert agc.tentative_gain_error(-20, -31, 0, FLAG_FREEZE, 2) is None
+    assert agc.tentative_gain_error(10, 47, 0, FLAG_FREEZE, 3) is None
+    assert agc.tentative_gain_error(50, 48, 0, FLAG_FREEZE, 3) == 2
+    # ERR_MIN = 0 keeps every word with s != 0, and s = 0 never counts
+    assert agc.tentative_gain_error(3, 1, 0, FLAG_FREEZE, 0) == 2
+    assert agc.tentative_gain_error(3, 0, 0, FLAG_FREEZE, 0) is None
+    assert agc.tentative_gain_error(90, 80, FLAG_FREEZE, FLAG_FREEZE, 1) is None
+
+
+def test_err_min_is_read_in_the_cycle_the_word_arrives():
+    image = regmap.TrackRegisters(10)
+    field_lsb, _ = agc.ERR_MIN
+    image.write(100, regmap.AGC_LOOP, 2 << field_lsb)
+    image.write(200, regmap.AGC_LOOP, 0)
+    lane = loops.LoopLane(1, 10, lambda slot: image, lambda slot: ([], []), lambda slot: [],
+                          lambda slot: [])
+    for cycle in (99, 100, 199, 200):
+        lane._tentative_gain_word(0, tdet.TentativeWord(cycle, 0, True, 1, 30, 20, 0))
+    assert lane.gain_pending[0]["derr"] == [(99, 10), (200, 10)]

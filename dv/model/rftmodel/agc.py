@@ -70,6 +70,8 @@ def gain_track(samples, gains):
 # AGC_LOOP fields as (lsb, width)
 LOOP_EN = (0, 1)
 SEARCH_EN = (1, 1)
+ERR_MIN = (6, 2)
+ERR_MIN_UNIT = 16
 ACQ_SHIFT = (8, 4)
 TRK_SHIFT = (12, 4)
 VGA_LATENCY = (16, 4)
@@ -169,8 +171,10 @@ class GainTrack:
             self.clip = False
 
 
-def tentative_gain_error(y, s, flags, freeze_flag):
-    """Pending value of a tentative word, or None when it is not kept."""
-    if s == 0 or flags & freeze_flag:
+def tentative_gain_error(y, s, flags, freeze_flag, err_min=0):
+    """Pending value of a tentative word, or None when it is not kept.
+
+    err_min is AGC_LOOP.ERR_MIN of the track in the cycle the word arrives."""
+    if s == 0 or abs(s) < ERR_MIN_UNIT * err_min or flags & freeze_flag:
         return None
     return (y - s) if s > 0 else (s - y)

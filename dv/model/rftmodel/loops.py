@@ -5,7 +5,7 @@ from bisect import bisect_right
 from dataclasses import dataclass, field as dataclass_field
 
 from . import regmap
-from .agc import LATENCY as AGC_LATENCY, STATE_DELAY as GAIN_STATE_DELAY, AfeUpdate, GainLoopConfig, GainTrack, fine_gain, \
+from .agc import LATENCY as AGC_LATENCY, STATE_DELAY as GAIN_STATE_DELAY, ERR_MIN, AfeUpdate, GainLoopConfig, GainTrack, fine_gain, \
     tentative_gain_error
 from .eq import Equalizer
 from .fe import FLAG_FREEZE, Word
@@ -139,15 +139,21 @@ class LoopLane:
                 if tentative.valid or not self._enabled(slot, eq_word.cycle):
                     self.arrivals[slot].append(("tdet", tentative.cycle, tentative))
                 if tentative.valid:
-                    error = tentative_gain_error(tentative.y, tentative.s, tentative.flags,
-                                                 FLAG_FREEZE)
-                    if error is not None:
-                        self.gain_pending[slot]["derr"].append((tentative.cycle, error))
+                    self._tentative_gain_word(slot, tentative)
         self.itr_words.sort(key=lambda item: item.cycle)
         self.slips.sort()
         return self.agc_words, self.itr_words, self.eq_words, self.equalizer.tentative_words
 
     # gain
+
+    def _tentative_gain_word(self, slot, tentative):
+        """Pending gain error of a valid tentative word, with ERR_MIN read in
+        the cycle the word arrives."""
+        agc_loop = self.image(slot).value(regmap.AGC_LOOP, tentative.cycle)
+        error = tentative_gain_error(tentative.y, tentative.s, tentative.flags, FLAG_FREEZE,
+                                     field(agc_loop, *ERR_MIN))
+        if error is not None:
+            self.gain_pending[slot]["derr"].append((tentative.cycle, error))
 
     def _gain_word(self, word):
         """The gain word of one front-end word, and the track's slot of the
