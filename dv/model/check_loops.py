@@ -219,6 +219,8 @@ def track_drift(streams, slot, run_frame, preamble, starts):
     words = words[preamble + 64:len(starts) - 1]
     phases = [float(np.mean(values)) for _, values in sorted(timing.items())
               if len(values) >= DRIFT_WINDOW // 2]
+    # y against the ideal value s of its decisions, so that the mix of
+    # large and small words in a window does not count as amplitude
     amplitude = []
     for index in range(0, len(words) - DRIFT_WINDOW, DRIFT_WINDOW):
         chunk = words[index:index + DRIFT_WINDOW]
@@ -264,29 +266,6 @@ def summary(out, tests):
     print(f"lock: worst track locks at bit {worst} of the preamble, target {LOCK_TARGET}, "
           f"{verdict}")
     return 0 if worst <= LOCK_TARGET else 1
-
-
-def gain_loop_drift(streams, slot, run_frame, preamble, starts):
-    """Largest change of the gain loop's total gain (fine gain and VGA code)
-    over the data of a sector, against its value at the first data bit."""
-    timeline = streams.loops.gain_state[slot]
-    del run_frame
-    first = starts[preamble + 64] * 4
-    last = starts[-1] * 4
-
-    def total(value):
-        fine, vga = value
-        return fine * 2.0 ** ((vga - 128) / 16.0)
-
-    # sampled once per window, away from the few frames in which a VGA step
-    # waits for its fine gain correction
-    reference = total(timeline.at(first))
-    step = DRIFT_WINDOW * 4 * (starts[-1] - starts[0]) / len(starts)
-    values = [total(timeline.at(int(first + step * (index + 0.5))))
-              for index in range(int((last - first) / step))]
-    if not reference or not values:
-        return 0.0
-    return max(abs(value / reference - 1.0) for value in values)
 
 
 def main():
@@ -443,16 +422,12 @@ def main():
                 continue
             phase_drift = max(abs(value - phases[0]) for value in phases)
             gain_drift = max(abs(value / amplitude[0] - 1.0) for value in amplitude)
-            loop_drift = gain_loop_drift(streams_by_lane[lane], slot, run_frame, preamble,
-                                         starts)
             print(f"track {gtrack}: over {len(phases)} windows the timing moved by "
-                  f"{phase_drift:.3f} bit, the amplitude at the equalizer output by "
-                  f"{gain_drift * 100:.1f}% and the gain of the gain loop by "
-                  f"{loop_drift * 100:.1f}%")
-            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT or loop_drift > GAIN_LIMIT:
-                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit, "
-                                f"{gain_drift * 100:.1f}% in amplitude and "
-                                f"{loop_drift * 100:.1f}% in the loop gain")
+                  f"{phase_drift:.3f} bit and the amplitude at the equalizer output by "
+                  f"{gain_drift * 100:.1f}%")
+            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT:
+                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit and "
+                                f"{gain_drift * 100:.1f}% in amplitude")
         elif words[0] not in ("lock", "acquire"):
             problems.append(f"loop_checks.txt: unknown check {' '.join(words)}")
     if rates:

@@ -122,10 +122,27 @@ function automatic int vga_latency(int g);
   return (g % TRACKS_PER_LANE + 10 + front_end_delay(cycle)) / FRAME_LEN + chan[g].afe_latency;
 endfunction
 
+// The gain chapter sets ERR_MIN = 2 where 32 lies between the small and the
+// large ideal values of the track's target, such as (40, 1, -34)
+function automatic int weak_word_limit(int g);
+  int smallest = 1 << 30;
+  int largest = 0;
+  int ideal;
+  for (int b = 0; b < 8; b++) begin
+    ideal = (b[0] ? target[g][0] : -target[g][0]) + (b[1] ? target[g][1] : -target[g][1])
+        + (b[2] ? target[g][2] : -target[g][2]);
+    if (ideal < 0) ideal = -ideal;
+    if (ideal != 0 && ideal < smallest) smallest = ideal;
+    if (ideal > largest) largest = ideal;
+  end
+  return (smallest < 32 && largest >= 32) ? 2 : 0;
+endfunction
+
 function automatic logic [31:0] agc_loop_value(int g);
   logic [31:0] value = 0;
   value[F_AGC_LOOP_EN] = 1'b1;
   value[F_AGC_SEARCH_EN] = vga_search[g];
+  value[F_AGC_ERR_MIN_LSB+:AGC_ERR_MIN_W] = AGC_ERR_MIN_W'(weak_word_limit(g));
   value[F_AGC_ACQ_SHIFT_LSB+:4] = 4'd10;
   value[F_AGC_TRK_SHIFT_LSB+:4] = 4'd12;
   value[F_AGC_VGA_LATENCY_LSB+:4] = 4'(vga_latency(g));
