@@ -490,11 +490,14 @@ the test's loop checks. ``+loops`` turns the loops on in the older tests.
        every decision bit-exact with the model
    * - lms_converge
      - Odd tracks start from a least-squares equalizer for a PW50 of 0.3 bit
-       instead of 0.5. After the sync mark the noise rises to 12 codes. From
-       bit 1,000 on, the tentative detector's error rate of the detuned
-       tracks must be within 1.3 times that of the right ones (the 1,000
-       bits of :doc:`units/eq`), the main tap and the pair difference must
-       read back as written, and timing and amplitude must not drift
+       instead of 0.5, and AGC_LOOP.ERR_MIN is 2 as :doc:`units/agc`
+       recommends for their targets. After the sync mark the noise rises to
+       8 codes. From bit 1,000 on, the tentative detector's error rate of the
+       detuned tracks must be within 1.3 times that of the right ones (the
+       1,000 bits of :doc:`units/eq`), and the main tap and the pair
+       difference must read back as written. In every 256-bit window of the
+       data the mean timing error must stay within 0.05 bit, and the
+       amplitude at the equalizer output within 5%, of the first window
    * - asperity_loops
      - A 70-code asperity in row 3 of track 1 with every loop on.
        TRK_LOOP_FREQ, TRK_LOOP_GAIN and FIR_COEF[0] are read while
@@ -838,15 +841,39 @@ vga_range_high   bit 103      Acquires and reads every row
 The late tracks had locked by bit 60 to 110 and then broke the rule again,
 mostly at the handover from acquisition to tracking near bit 192, where the
 loop period moves by about 0.1% and the timing by up to 0.07 bit. These
-tests, vga_range_low and lms_converge fail and are tagged ``@known`` in
-``dv/tests/loops.txt``. The slip tests, the coefficient access, the asperity,
+tests fail and are tagged ``@known`` in ``dv/tests/loops.txt``. The slip
+tests, vga_range_low, lms_converge, the coefficient access, the asperity,
 both ramps (ramp_full over 77,000 bits from 20 to 80 Mb/s), the isolation and
 the sweeps with the loops pass.
-lms_converge meets its error rate (19 wrong tentative decisions of the
-detuned tracks in 9,136 bits against 31 of the right ones) and fails on the
-drift check: the gain loop's total gain wanders by 14% to 20% over about
-5,000 bits at 8 codes of noise, against the 5% of the lock rule, which the
-test takes as its limit because the specification gives none.
+
+The requirements ask that timing and amplitude do not drift against the
+other loops over a long read, but give no figure. lms_converge therefore
+takes the lock rule of :doc:`units/itr` as its limit, 0.05 bit in phase and
+5% in gain, because a track that drifts past it would no longer count as
+locked. The amplitude of a window is the least-squares ratio of the
+equalizer output y to the ideal value s of its tentative decisions, so that
+the share of weak and strong ideal values in a window does not count as
+amplitude. The mean \|y\| of a window moves with that mix alone, since a
+window of many strong ideal values has a larger \|y\| at the same gain.
+The check does not watch the gain loop's total gain, because the side taps
+change the equalizer's gain and the gain loop follows, as :doc:`units/agc`
+says.
+
+In ``make test TESTS=lms_converge`` the detuned tracks made 19 wrong
+tentative decisions in 9,136 bits against 26 of the right ones, the timing
+moved by 0.029 to 0.039 bit and the amplitude by 2.7% to 3.6%, and the test
+passes. Two deliberate test bugs, each applied to a copy of the testbench
+and never to the product, show that the amplitude check can fail. Each copy
+ran ``make test TESTS=lms_converge``, its streams matched the model, and the
+drift check failed as below.
+
+======================================== ==================================
+Deliberate test bug                      Result of lms_converge
+======================================== ==================================
+ERR_MIN left at 0 on every track         Fails, track 0 moves by 6.2%
+TRK_SHIFT 15 instead of 12               Fails, tracks 1 to 3 move by 5.4%
+                                         to 6.9%
+======================================== ==================================
 
 In the last run of ``make ci`` in the team simulator 138 tests passed and
 none failed. The seven tests tagged ``@known`` that still fail (``lock_80``,
