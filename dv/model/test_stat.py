@@ -139,3 +139,48 @@ def test_euclidean_store_gives_the_euclidean_decisions():
     cycles = np.arange(len(y)) * 4
     metrics = stat.timed_metrics(y, cycles, stat.run_starts(cycles), [], initial)
     assert np.array_equal(floatdet.viterbi(metrics), floatdet.detect(y, TARGET, euclid=True))
+
+
+def test_pending_register_floors_the_fields_to_1_256():
+    # K = 10 after one update of 3 and one of -2: M0 = 0.5 exactly, and an
+    # update of 1 then gives 0.5 + (1 - 0.5)/4 = 0.625 in 12 bits
+    word = np.zeros(len(stat.FIELDS), dtype=np.int64)
+    for count, sample in enumerate((3, -2, 1)):
+        word = stat.fixed_update(word, np.array([sample, sample, 0]),
+                                 stat.forgetting_shift(count, 10))
+    assert int(word[0]) == 2560
+    mean, second = stat.fixed_to_real(word)
+    assert mean[0] == 0.625 and second[0, 1] == second[1, 0]
+    # a field below 1/256 reads as zero, and a negative one floors down
+    word = np.zeros(len(stat.FIELDS), dtype=np.int64)
+    word[0] = 15
+    word[1] = -1
+    word[3] = 3
+    mean, second = stat.fixed_to_real(word)
+    assert mean[0] == 0.0 and mean[1] == -1.0 / 256.0 and second[0, 0] == 0.0
+
+
+def test_negative_covariance_of_floored_moments_keeps_the_weight_check():
+    # floored moments can give C00 below zero; the chapter clips it to zero,
+    # so the gain is zero and an exact weight of 15 for a variance near zero
+    # passes while a weight of 8 does not
+    mean = np.array([2.0, 0.0, 0.0])
+    second = np.diag([4.0 - 1.0 / 256.0, 9.0, 4.0])
+    entries, singular = stat.solve(mean, second, TARGET, 3)
+    assert not singular and entries[0]["gain"] == 0.0
+    ideal = [round(v) for v in entries[0]["tb"]]
+    assert stat.entry_matches((0, 0, 0, 0x0F, *ideal), entries[0]) is None
+    assert stat.entry_matches((0, 0, 0, 0x08, *ideal), entries[0]) is not None
+
+
+def test_refresh_takes_taps_from_its_first_read_and_the_rest_from_the_second():
+    early = [{"kind": "exact", "p1": 10, "p2": -5, "add": 1, "weight": 2, "tb": [3, 4]}]
+    late = [{"kind": "exact", "p1": 20, "p2": 7, "add": 9, "weight": 15, "tb": [30, 40]}]
+    both = stat.combined_entries(early, late)
+    assert both == [{"kind": "exact", "p1": 10, "p2": -5, "add": 9, "weight": 15,
+                     "tb": [30, 40]}]
+    assert stat.combined_entries(late, late) == late
+    # a change of one in T1 moves TB0 of context 0 (bits all -1) by
+    # a_k-1*dT1 - p1*(a_k-2*dT1) = -1 + 10/64, which rounds to -1
+    moved = stat.refresh_entry(both[0], 0, (1, 0))
+    assert moved["tb"][0] == 29 and moved["p1"] == 10

@@ -2,10 +2,11 @@
 """Floating-point model of the statistics engine, and the comparison of a
 top-level test's parameter store with it.
 
-The model keeps the engine's 16 contexts per track with real moments, the
-same forgetting rule, the same adapting words, target LMS and commit points,
-and solves a context at the engine's solve points. Only the solve itself is
-done in real arithmetic.
+The model keeps the engine's 16 contexts per track with real moments and with
+the chapter's integer moment fields, the same forgetting rule, the same
+adapting words, target LMS and commit points, and solves a context at the
+engine's solve points. A top-level test compares the store with a real solve
+of the moments as the pending register holds them, floored to 1/256.
 """
 
 import argparse
@@ -36,7 +37,8 @@ FILL_FULL = 4
 PENDING_DELAY = 5
 COMMIT_DELAY = 4
 JOB_WRITE = 24
-REFRESH_READ = 16
+REFRESH_READ_TAPS = 16
+REFRESH_READ = 20
 JOB_TARGET = 0
 FRAME = 4
 ROUND = 16
@@ -82,11 +84,19 @@ def fixed_update(word, vector, shift):
     return out
 
 
+# the pending register and the solver keep each field floored to 1/256
+PENDING_FRACTION = 8
+
+
+def pending_value(value, fraction):
+    return (int(value) >> (fraction - PENDING_FRACTION)) / 2.0 ** PENDING_FRACTION
+
+
 def fixed_to_real(word):
-    mean = np.array([word[index] / 2.0 ** FIELDS[index][2] for index in range(3)])
+    mean = np.array([pending_value(word[index], FIELDS[index][2]) for index in range(3)])
     second = np.zeros((3, 3))
     for index, (i, j, fraction) in enumerate(FIELDS[3:], start=3):
-        second[i, j] = second[j, i] = word[index] / 2.0 ** fraction
+        second[i, j] = second[j, i] = pending_value(word[index], fraction)
     return mean, second
 
 
@@ -159,7 +169,7 @@ def solve(mean, second, target, context):
         tb.append(s0 - taps[0] * s1 - taps[1] * s2 + bias)
     entry = {"kind": "float", "p1": float(taps[0]), "p2": float(taps[1]),
              "variance": float(max(variance, 1e-6)), "tb": tb,
-             "gain": float(cov[0, 0] / max(variance, 1e-6))}
+             "gain": float(max(cov[0, 0], 0.0) / max(variance, 1e-6))}
     if border or near or outside or rho2 >= SINGULAR_RHO2:
         return [entry, None], False
     return [entry], False
@@ -182,6 +192,26 @@ def refresh_entry(entry, context, delta):
             moved = clip(int(math.floor(moved + 0.5)), -512, 511)
         tb.append(moved)
     out["tb"] = tb
+    return out
+
+
+def combined_entries(early, late):
+    """Candidates of a refresh that read P1 and P2 from the store entries early
+    and the other four values from the entries late."""
+    if early is late:
+        return list(late)
+    out = []
+    for tap_entry in early:
+        for entry in late:
+            both = dict(entry)
+            if entry["kind"] == tap_entry["kind"]:
+                both["p1"], both["p2"] = tap_entry["p1"], tap_entry["p2"]
+            elif entry["kind"] == "exact":
+                both["p1"] = int(round(64.0 * tap_entry["p1"]))
+                both["p2"] = int(round(64.0 * tap_entry["p2"]))
+            else:
+                both["p1"], both["p2"] = tap_entry["p1"] / 64.0, tap_entry["p2"] / 64.0
+            out.append(both)
     return out
 
 
@@ -218,6 +248,7 @@ class StatTrack:
         self.refresh_next = 0
         self.refresh_delta = (0, 0)
         self.refresh_from = 0
+        self.refresh_taps = {}
         self.store = [[zero_entry()] for _ in range(NUM_CONTEXTS)]
         self.singular_sure = 0
         self.singular_maybe = 0
@@ -328,8 +359,8 @@ class StatTrack:
             context = self.refresh_next
             self.refresh_next += 1
             self.refresh_left -= 1
-            # the refresh reads the store in its cycle 16, so a solve written
-            # after the job started is what it moves
+            # a solve written after the job started is what the refresh moves
+            schedule(cycle + REFRESH_READ_TAPS, 1, "refresh_taps", (self.epoch, context))
             schedule(cycle + REFRESH_READ, 1, "refresh",
                      (self.epoch, context, self.refresh_delta, cycle + JOB_WRITE))
             return
@@ -341,11 +372,18 @@ class StatTrack:
         entries, singular = solve(mean, second, target, context)
         schedule(cycle + JOB_WRITE, 1, "write", (self.epoch, context, entries, singular))
 
+    def refresh_read_taps(self, data):
+        epoch, context = data
+        if epoch == self.epoch:
+            self.refresh_taps[context] = self.store[context]
+
     def refresh_read(self, data, schedule):
         epoch, context, delta, write_cycle = data
         if epoch != self.epoch:
             return
-        entries = [refresh_entry(entry, context, delta) for entry in self.store[context]]
+        early = self.refresh_taps.pop(context, self.store[context])
+        entries = [refresh_entry(entry, context, delta)
+                   for entry in combined_entries(early, self.store[context])]
         schedule(write_cycle, 1, "write", (epoch, context, entries, False))
 
     def apply_write(self, cycle, data):
@@ -432,6 +470,8 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
             track.set_pending(data)
         elif kind == "write":
             track.apply_write(cycle, data)
+        elif kind == "refresh_taps":
+            track.refresh_read_taps(data)
         elif kind == "refresh":
             track.refresh_read(data, schedule)
         elif kind == "word":
@@ -526,7 +566,7 @@ def seen_entry(ctx, tb, context):
             sfield(tb[2 * context], 0, 10), sfield(tb[2 * context + 1], 0, 10))
 
 
-def check_dir(testdir, use_port=False, verbose=False, fixed_moments=False):
+def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     """Compares a test's store reads and store writes with the model.
 
     Returns (number of checks, list of problems)."""
@@ -617,13 +657,14 @@ def main():
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
     parser.add_argument("--port", action="store_true",
                         help="take the words at the engine's port instead of the framing output")
-    parser.add_argument("--fixed-moments", action="store_true",
-                        help="solve the chapter's integer moments instead of the real ones")
+    parser.add_argument("--real-moments", action="store_true",
+                        help="solve the real moments instead of the pending register's")
     parser.add_argument("--verbose", action="store_true")
     parser.add_argument("--max-problems", type=int, default=30)
     args = parser.parse_args()
     try:
-        checks, problems = check_dir(args.dir, args.port, args.verbose, args.fixed_moments)
+        checks, problems = check_dir(args.dir, args.port, args.verbose,
+                                   not args.real_moments)
     except (dumps.DumpError, OSError, KeyError) as error:
         print(f"STAT FAILED: {error}")
         return 1
