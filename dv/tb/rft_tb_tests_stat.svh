@@ -347,11 +347,12 @@ task automatic test_stat_hold();
   end
 endtask
 
-// A target far above the signal: the residual of y_k-1 is clipped to one
-// value in every context whose three older bits are equal, so those of them
-// that the decisions reach are singular and must keep their reset values.
-// The tracks read a sector first, and the engine then learns from the
-// decisions that follow on the quiet media.
+// Target (127, 127, 0) on the quiet media after a sector: s is 0 or
+// +-254, so each residual is either the small media noise about zero or
+// clipped to exactly +-127. A context whose r_k-1 or r_k-2 is clipped has an
+// empty variance and is singular, so it keeps its reset values. A target
+// with a third tap would leave residuals near the clip with little spread,
+// whose covariances the chapter leaves to rounding.
 task automatic test_stat_singular();
   clear_plan();
   stat_clear_counts();
@@ -363,10 +364,10 @@ task automatic test_stat_singular();
   end
   stat_start_phase(1'b0, 1'b0, 6, StatMinCount);
   finish_phase();
-  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
-    apb_write(track_addr(g, R_DET_TARGET), 32'h007F_7F7F);
-    stat_start(g, 1'b0, 6, StatMinCount);
-  end
+  for (int g = 0; g < TRACKS_PER_LANE; g++) apb_write(track_addr(g, R_DET_TARGET), 32'h0000_7F7F);
+  // the sector's last bits are still in the detector
+  idle(1000);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_start(g, 1'b0, 6, StatMinCount);
   idle(6000);
   for (int g = 0; g < TRACKS_PER_LANE; g++) stat_hold(g);
   idle(400);
