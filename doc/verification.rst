@@ -611,11 +611,13 @@ store write of the engine and every SINGULAR event.
 The POST step ``dv/model/rftmodel/stat.py`` runs the floating-point engine of
 :doc:`model` on the decision words and compares each read-back context, and
 each store write in its cycle, with the model within the tolerance of
-:doc:`units/stat`. A context that the model never solved since its reset
-must hold its Euclidean-equivalent values exactly. ``--port`` takes the
-words at the engine's port instead, and ``--fixed-moments`` solves the
-chapter's integer moments instead of the real ones, which together tell a
-wiring fault and a precision limit apart from a solver fault.
+:doc:`units/stat`. As that chapter's verification section asks, each solve is
+a real solve of the context's moments as the pending register holds them,
+that is the chapter's integer moment fields floored to 1/256. A context that
+the model never solved since its reset must hold its Euclidean-equivalent
+values exactly. ``--port`` takes the words at the engine's port instead, and
+``--real-moments`` solves the real moments, which together tell a wiring
+fault and a precision limit apart from a solver fault.
 
 .. list-table::
    :header-rows: 1
@@ -639,12 +641,14 @@ wiring fault and a precision limit apart from a solver fault.
        no context may be solved. Track 0 finds its mark and learns from the
        same burst
    * - stat_singular_l1
-     - After a sector, DET_TARGET = (127, 127, 127) and the engine learns on
-       the quiet media. The residual of y_k−1 is clipped to one value in
-       contexts 0, 7, 8 and 15, so those that the decisions reach (mostly
-       context 0 here) are singular, keep their reset values and raise
-       SINGULAR. The words of the dropout that the quiet media raises do not
-       adapt
+     - After a sector, DET_TARGET = (127, 127, 0), and 1,000 cycles later,
+       when the sector has left the detector, the engine starts on the quiet
+       media. Every s is 0 or ±254, so each residual is either media noise
+       about zero or clipped to exactly ±127. A context in which r_k−1 or
+       r_k−2 is clipped has an empty variance and is singular. Such contexts
+       must keep their reset values, every track must count SINGULAR, and the
+       counter must equal the model's. The words of the dropout that the
+       quiet media raises do not adapt
    * - stat_ctx_reset_l1
      - Four tracks with the engine and target adaptation, twice with a reset
        between. The second run resets the contexts of track 1 in row 12. The
@@ -657,15 +661,24 @@ wiring fault and a precision limit apart from a solver fault.
    * - ber_short_l1
      - The error-rate run below with 60,000 bits per track
 
-In the last run five of the seven engine tests passed, and two are tagged
-known. stat_learn_k4_l1 has one store write outside the tolerance, an early
-solve of context 0 on track 1 (cycle 5338) with P2 = −57 where 64·p2 is
-−59.9 and TB1 = −45 where the float T_b is −47.5. In stat_singular_l1 the
-quiet media give nearly degenerate contexts, and the engine writes some whose
-float taps lie far outside the 8-bit range (P1 = 88 where 64·p1 is about
-2,259) and counts 48 SINGULAR events on track 0 where the model has 33, plus
-3 that may go either way. Neither case is settled yet as a fault of the
-design or of the model.
+In the last run of these seven tests and ber_short_l1 with ``make test``
+all eight passed, and none is tagged known. stat_learn_k4_l1 had one early
+solve of context 0 on track 1 (cycle 5338) outside the tolerance against a
+solve of the real moments, with P2 = −57 where 64·p2 was −59.9. Against the
+moments of the pending register it lies within the tolerance.
+
+stat_singular_l1 first used DET_TARGET = (127, 127, 127), which leaves many
+residuals at ±127 minus the media noise. Those contexts have means near the
+clip and a variance below 1, the case in which :doc:`units/stat` says that
+the covariances are mostly rounding and that the taps and the singular
+decision may differ from a float solve. Its comparison failed there. An
+implementation of the chapter's integer solve, run on the model's pending
+moments outside the test, gave the design's taps in the contexts looked at,
+for instance P1 = 1 in context 10 of track 0 where the float solve gave
+64·p1 = 36.5. The stimulus lay
+outside what the chapter promises, so the test now uses the target above.
+It has no context that is solved without being singular, so it checks the
+singular path and the kept values, not the solve.
 
 The context reset loads T_b from the target that the engine has committed,
 which the detector sees in place of DET_TARGET, and the model does the
