@@ -56,8 +56,9 @@ but a nearly identical variant did not, so it was not built.
 Failing tests
 -------------
 
-Each test below is tagged ``@known`` in its list, runs in ``make test`` and
-does not fail the suite.
+Each test below is tagged ``@known`` in its list and runs in ``make test``
+(``lock_default_80``, also tagged ``@slow``, in ``make test-all``), and none
+fails the suite.
 
 ========================== =========================================================
 Test                       Reason
@@ -73,29 +74,6 @@ Test                       Reason
                            its 96-frame hold froze acquisition for about 60 bits.
                            In m6 the needed fine gain sits on the window edge of
                            2.0, which has no hysteresis
-``lms_converge``           The LMS converges (19 wrong tentative decisions
-                           against 31 for the right design), but the check on the
-                           loop's total gain (VGA code and fine gain within 5%
-                           over the read) sees 14 to 20%. Part is a fault of the
-                           gain error, which gives full weight to words with a
-                           small ideal value: AGC_LOOP.ERR_MIN now excludes them,
-                           but the model and the test do not set it yet. The
-                           rest is expected, because the side taps change the
-                           equalizer's gain and the gain loop follows. The check
-                           should measure the amplitude at the equalizer output
-``late_start_l1``          The scoreboard and the stream checker still order
-                           segments by TUSER.ROW, which for a track with a row
-                           base counts from 0 in its own sector as the output
-                           chapter and the interface now state
-``stat_learn_k4_l1``       Store writes differ from the model where a solve is
-                           written between a refresh's start and its store reads
-                           (the chapter reads P1 and P2 in cycle 16 and the rest
-                           in cycle 20, the model at the job's start), and one
-                           early, ill-conditioned context is off by 3 in P2
-``stat_singular_l1``       DET_TARGET (127, 127, 127) pins the residuals at ±127,
-                           so the covariance is mostly rounding and the model's
-                           moments (still at the older 8 and 4 fractional bits in
-                           its fixed-point mode) cannot match the design's
 ========================== =========================================================
 
 Budget lines
@@ -224,6 +202,16 @@ Weaknesses
   only. At the error-rate plant the contexts show no gain over the Euclidean
   metric, and the plant setting (0.052 bit of jitter) was interpolated from
   calibration runs that no make target reproduces.
+* The gain error's ERR_MIN (AGC_LOOP) is a fixed value, not derived from the
+  adapted target, so software must reprogram it when the target's small and
+  large ideal values stop straddling the 16-code step. The 96-frame hold after
+  a VGA step also applies during acquisition, and the fine-gain window (0.5 to
+  2.0) has no hysteresis.
+* The stream checker cannot see the skew limit, so it accepts any row-0
+  segment as a new sector with a new row base. When no lower-numbered track
+  sends in a late track's first row, the stream cannot show whether that
+  segment joined the current row or started the next one, and the checks take
+  the earlier.
 * Every loop and statistics test uses one seed. The loop tests' drift limits
   (0.05 bit and 5%) and the gain loop shifts (10 and 12) are the tests' own
   choices, not the specification's.

@@ -888,11 +888,9 @@ TRK_SHIFT 15 instead of 12               Fails, tracks 1 to 3 move by 5.4%
                                          to 6.9%
 ======================================== ==================================
 
-In the last run of ``make ci`` in the team simulator 138 tests passed and
-none failed. The seven tests tagged ``@known`` that still fail (``lock_80``,
-``gain_p6``, ``gain_m6``, ``lms_converge``, ``late_start_l1``,
-``stat_learn_k4_l1`` and ``stat_singular_l1``) ran and failed as
-:doc:`known_issues` gives. Every POST comparison of a passing test found the
+In the last run of ``make ci`` in the team simulator 142 tests passed and
+none failed. The three tests tagged ``@known`` that run there (``lock_80``,
+``gain_p6`` and ``gain_m6``) ran and failed as :doc:`known_issues` gives. Every POST comparison of a passing test found the
 streams, events, writer bus and segments equal to the model's.
 
 .. list-table::
@@ -912,10 +910,10 @@ streams, events, writer bus and segments equal to the model's.
    * - overflow_l1
      - Passes with the cut rule of :doc:`units/out`: row 0 leaves with
        tracks 0 and 1, row 1 carries OVERFLOW, GLB_OVERFLOW_COUNT is 1
-   * - late_start_l1 (known)
-     - Fails in the scoreboard and the stream checker, which order segments
-       by TUSER.ROW. With the row base of :doc:`units/out` the late track's
-       ROW counts from 0 in its own sector, so both must follow the row base
+   * - late_start_l1
+     - Passes. The scoreboard, the stream checker and the model's order check
+       order segments by scheduler row, the track's ROW plus its row base
+       (:doc:`units/out`)
    * - stall_unsync_l1
      - Passes. The rows go out and the stalled track's segments leave as
        TIMEOUT, led by the furthest flywheeled track
