@@ -213,8 +213,10 @@ Weaknesses
   segment joined the current row or started the next one, and the checks take
   the earlier.
 * Every loop and statistics test uses one seed. The loop tests' drift limits
-  (0.05 bit and 5%) and the gain loop shifts (10 and 12) are the tests' own
-  choices, not the specification's.
+  (0.05 bit and 5%) follow the lock rule of the timing chapter, because the
+  requirements give no drift figure, and the margin is narrow (3.6% measured
+  in ``lms_converge``). The gain loop shifts (10 and 12) are the tests' own
+  choices.
 * No top-level loop, statistics, post-processor or write-formatter test has
   run in Verilator, because under load the top-level testbench did not finish
   compiling within an hour (``basic_l1`` built in about 18 minutes once and

@@ -215,13 +215,16 @@ Total gain and the equalizer
 The gain loop holds the amplitude at the equalizer output, not the total
 gain of the VGA code and the fine gain. The LMS never adapts the main tap,
 but its side taps still change the equalizer's response at the target's
-cursors whenever the LMS moves away from the written design. The loop then moves the total gain to keep the output amplitude. A
-fine gain read at one instant also carries the loop's own jitter, which
+cursors whenever the LMS moves away from the written design. The loop then
+moves the total gain to keep the output amplitude. A fine gain read at one
+instant also carries the loop's own jitter, which
 grows with the noise in y − s and with a smaller TRK_SHIFT. In
 ``make test TESTS=lms_converge`` (TRK_SHIFT = 12, noise of 8 codes, LMS on
 every track, ERR_MIN = 0) the total gain sampled once per 256-bit window
 moved by 13.9% to 19.5% from its value at the first data bit, while the
-amplitude at the equalizer output moved by 2.7% to 6.2%.
+amplitude at the equalizer output moved by 2.7% to 6.2%. The test now runs
+with ERR_MIN = 2 and checks the amplitude at the equalizer output, which
+moves by 2.7% to 3.6%.
 
 VGA law and code latency
 ------------------------
