@@ -199,7 +199,10 @@ Weaknesses
   context. A context whose mean is near ±127 with a variance below about 1 has
   covariances that are mostly rounding. No engine test puts FREEZE on a
   training or data word at the top level, and the engine's tests use lane 0
-  only. At the error-rate plant the contexts show no gain over the Euclidean
+  only. ``stat_singular_l1`` checks the singular path and the kept values
+  only, because every job of its run is singular. The solver's arithmetic is
+  checked within the chapter's float tolerance, with no bit-exact reference.
+  At the error-rate plant the contexts show no gain over the Euclidean
   metric, and the plant setting (0.052 bit of jitter) was interpolated from
   calibration runs that no make target reproduces.
 * The gain error's ERR_MIN (AGC_LOOP) is a fixed value, not derived from the

@@ -279,8 +279,10 @@ either way, the model keeps both outcomes as candidates.
 engine tests (:doc:`verification`). It replays the register writes and
 resets, runs the model on the decision words of ``stat_l0.txt``, and
 compares the store read back over the register port, every store write and
-every SINGULAR event with it. ``fixed_update`` holds the chapter's integer
-moment update, which ``--fixed-moments`` uses in place of the real moments.
+every SINGULAR event with it. By default each write is compared with a
+solve of the moments as the engine's pending register holds them, floored
+to 1/256 as the chapter gives, and ``--real-moments`` solves the model's
+real moments instead.
 
 Error rate
 ----------
