@@ -34,12 +34,10 @@ Every path at 3.0 ns at the slow corner         Met by synthesis' layout estimat
                                                 179.1 ps on the gain unit's fine-gain multiply,
                                                 whose one-hot slot select fans out to every
                                                 per-track field
-Error rate at most 1.3 times the float model's  Met in ``make ber`` (0.97 to 1.00 times on the
-                                                four tracks, 506,592 bits each), measured
-                                                before the last fixes of the statistics
-                                                engine and not repeated since. At that plant
+Error rate at most 1.3 times the float model's  Met in ``make ber`` (1.02 to 1.04 times on the
+                                                four tracks, 506,592 bits each). At that plant
                                                 the Euclidean mode reads about 1.0e-3 against
-                                                1.5e-3, so the contexts show no gain there
+                                                1.55e-3, so the contexts show no gain there
 Gain, phase and frequency lock within 150 bits  Met at 20 and 50 Mb/s (worst bits 97 and 86),
                                                 missed at 80 Mb/s (worst bit 237 in
                                                 ``make lock``), after two attempts

@@ -710,18 +710,16 @@ alongside. The runs take about 35 minutes each in the team simulator. ``make
 test`` runs ber_short_l1, which counts about 41,000 bits per track and says
 that it is short of the target's 500,000.
 
-In the last run of ``make ber`` the target was met on all four tracks, with
-506,592 counted bits each. That run predates the engine's change to take
-every framing decision and to keep ten fractional bits in its moments, and
-``make ber`` has not been run since.
+In the last run of ``make ber``, on the released design, the target was met
+on all four tracks, with 506,592 counted bits each.
 
 ===== ============ ============ ===== ============ ==================
 Track Design       Float engine Ratio Float batch  Euclidean (design)
 ===== ============ ============ ===== ============ ==================
-0     1.504e-3     1.526e-3     0.99  1.413e-3     1.019e-3
-1     1.471e-3     1.494e-3     0.98  1.321e-3     0.910e-3
-2     1.498e-3     1.540e-3     0.97  1.386e-3     0.981e-3
-3     1.488e-3     1.486e-3     1.00  1.291e-3     1.021e-3
+0     1.587e-3     1.526e-3     1.04  1.413e-3     1.019e-3
+1     1.540e-3     1.494e-3     1.03  1.321e-3     0.910e-3
+2     1.565e-3     1.540e-3     1.02  1.386e-3     0.981e-3
+3     1.540e-3     1.486e-3     1.04  1.291e-3     1.021e-3
 ===== ============ ============ ===== ============ ==================
 
 Note that at this plant the Euclidean metric does better than the

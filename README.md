@@ -106,7 +106,7 @@ corner and a 3.0 ns clock, before placement.
 | Macros | | 64 fakeregfile_128x64, 80 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track | bit 150 | 97 at 20 Mb/s, 86 at 50 Mb/s, 237 at 80 Mb/s (missed) | `make lock` |
-| Error rate against the floating-point model, 4 tracks of 506,592 bits | at most 1.3 times | 0.97 to 1.00 times (1.47e-3 to 1.50e-3); Euclidean mode 0.91e-3 to 1.02e-3 | `make ber` |
+| Error rate against the floating-point model, 4 tracks of 506,592 bits | at most 1.3 times | 1.02 to 1.04 times (1.54e-3 to 1.59e-3); Euclidean mode 0.91e-3 to 1.02e-3 | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Path-metric spread inside half the modulo range | proved | 141 of 141 proof tasks before this release's restyling of the detector's ports; since then one task (`copy`) was rerun and passed | `make formal` |
 
