@@ -89,21 +89,7 @@ module tb_eq #(
 
   logic [31:0] stim[STIM_FIELDS];
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
-
-  task automatic open_case();
-    int config_fd;
-    if (!$value$plusargs("casedir=%s", casedir)) fail("no +casedir= plusarg");
-    stim_fd   = $fopen({casedir, "/stim.txt"}, "r");
-    expect_fd = $fopen({casedir, "/expect.txt"}, "r");
-    config_fd = $fopen({casedir, "/config.txt"}, "r");
-    if (stim_fd == 0 || expect_fd == 0 || config_fd == 0) fail({"case files missing in ", casedir});
-    if ($fscanf(config_fd, "%h", total_cycles) != 1) fail("config.txt is not parsed");
-    $fclose(config_fd);
-  endtask
+  `include "../rft_unit_case.svh"
 
   // reads the line of cycle `cycle` and drives it
   task automatic drive_line();
