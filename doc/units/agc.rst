@@ -78,7 +78,10 @@ The front end's slot counts through the frame from 0 after reset, and the
 unit selects the track's state with a one-hot ring of its own that follows
 that count, because a select decoded from ``fe_track`` missed the clock on
 the path into the loop update. The checker ``rft_chk_agc`` asserts in every
-cycle that the ring matches ``fe_track``.
+cycle that the ring matches ``fe_track``. The fine gain of the word is
+selected one cycle ahead, in cycle c − 1, with the ring's select of the next
+slot, and registered, so the multiplier starts from a register (see Fine
+gain).
 
 Fine gain
 ---------
@@ -92,9 +95,13 @@ valid bit, slot and flags, and with
 
 where ``>>`` is an arithmetic shift (floor) and ``sat(a, 10)`` clamps to
 −512 to 511. F is the unsigned fine gain with 8 fractional bits, 0 to
-1023/256. With LOOP_EN low F is AGC_CFG.FINE_GAIN read in cycle c, and with
-LOOP_EN high it is G >> 8, G being the loop's gain state. An invalid word
-carries sample zero, so it leaves as zero.
+1023/256. F is chosen in cycle c − 1: with ENABLE or LOOP_EN low in that
+cycle it is AGC_CFG.FINE_GAIN of that cycle, and otherwise it is G >> 8,
+G being the loop's gain state as the track's previous slot left it. The
+state written in cycle c − 3 is already there in cycle c − 1, so this is the
+same G as the slot itself reads. Only a register write in the cycle just
+before the slot differs from reading in cycle c. An invalid word carries
+sample zero, so it leaves as zero.
 
 Loop state
 ----------
@@ -109,6 +116,7 @@ G         18 u    Fine gain with 16 fractional bits                     FINE_GAI
 V         8 u     VGA code                                              VGA_CODE
 hold      7 u     Frames left until the loop may adapt again            0
 dir       2       Fine gain correction still owed to a VGA step         none
+short     1       The step was taken in acquisition (settle of 4)       0
 dwell     8 u     Frames of the current search window                   0
 clip      1       A saturated sample was seen in the search window      0
 ========= ======= ===================================================== ========================
@@ -120,12 +128,22 @@ register of the track. Each source has its own.
 Source                       Pending value
 ============================ ===============================================================
 tentative word of track k    ``d = sgn(s) * (y − s)``, 11 bits signed, kept only if s ≠ 0,
-                             \|s\| ≥ 16 · ERR_MIN and FREEZE of ``tdet_flags`` is low
+                             \|s\| ≥ 16 · ERR_MIN, FREEZE of ``tdet_flags`` is low and
+                             ``dd_on`` of track k is high (see below)
 qualifier word of track k    ``pqual_gerr``
 ``pqual_gain_load[k]``       ``pqual_gain[k]``, sampled in the cycle of the pulse
 ============================ ===============================================================
 
 ERR_MIN is the field of AGC_LOOP of track k in the cycle the word arrives.
+
+Tentative words that come from the preamble tone are not used, for the same
+reason as in the timing loop: on the tone the error is not centred where the
+data-aided loop left the gain. Each track keeps a bit ``dd_on``, set after
+reset, cleared in every cycle in which ``pqual_search`` or ``pqual_acq`` of
+the track is high, and set by a valid tentative word of the track that
+carries FLAG_PRE. That word itself is used. The qualifier puts FLAG_PRE on
+the fifth bit after the preamble, so the gain loop goes over to tracking on
+the sync mark.
 
 A word that arrives in cycle a is used by the first slot of its track after
 cycle a, so a word that arrives during the track's own slot waits a frame.
@@ -156,17 +174,18 @@ SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
 
    # 2. fine gain correction of an earlier VGA step
    hold = hold − 1 if busy else 0
-   if dir != none and hold == SETTLE:
+   if dir != none and hold == (4 if short else 96):
        G = G >> 1                        if dir == up
        G = min(G << 1, 2^18 − 1)         if dir == down
        dir = none
 
    # 3. window, checked only when no step is in progress
+   settle = 4 if acq else 96
    if not busy and not hold_hw and not search:
-       if G >= 2^17 and V <= 239:
-           V = V + 16;  dir = up;    hold = max(LAT, 1) + SETTLE
-       elif G < 2^15 and V >= 16:
-           V = V − 16;  dir = down;  hold = max(LAT, 1) + SETTLE
+       if G >= 5 * 2^15 and V <= 239:                 # 2.5
+           V = V + 16;  dir = up;    hold = max(LAT, 1) + settle;  short = acq
+       elif G < 3 * 2^13 and V >= 16:                 # 0.375
+           V = V − 16;  dir = down;  hold = max(LAT, 1) + settle;  short = acq
 
    # 4. VGA range search
    if search and SEARCH_EN:
@@ -179,17 +198,32 @@ SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
    else:
        dwell = 0;  clip = 0
 
-SETTLE is 96 frames. After the fine gain correction, the tentative words in
-flight still come from samples scaled the old way (the timing recovery,
-equalizer and tentative detector hold about 16 steps, which is 67 frames at a
-ratio of 0.24), so the loop waits out SETTLE before it adapts again. All
-shifts are arithmetic, and ``<<`` on the error is exact. A DWELL of 0 gives a
-window of 256 frames.
+The track keeps the settle that the step chose in ``short``, so the
+correction in step 2 lands LAT frames after the step either way. The window's edges lie outside the nominal range of 0.5
+to 2.0. A step up halves G, which leaves it at 1.25 or more, and a step down
+doubles it to less than 0.75, so after a step the fine gain is well inside
+the window, and a step back needs the signal to change by a factor of more
+than three. A needed gain that sits on 2.0, as at −6 dB, or on 0.5, as at
++6 dB, therefore never moves the VGA code, and a needed gain that sits on
+an edge steps once and then stays. This is the window's hysteresis.
 
-For example, a track with G = 0x1_FF80 (just under 2.0) whose tentative
-error is −3 at TRK_SHIFT = 10 gets G = 0x1_FF80 + 192 = 0x2_0040 in step 1.
+The hold has two parts. The first, LAT frames (VGA_LATENCY, see VGA law and
+code latency), ends on the first slot whose word was sampled with the new
+code, where the fine gain correction lands. The second, the settle, waits
+for the error words that still come from samples scaled the old way. In
+acquisition these are the qualifier's data-aided words, whose interpolant
+leaves the timing recovery two frames after its newest tap and reaches the
+gain unit one cycle later, so 4 frames cover them. In tracking they are the
+tentative words, which hold about 16 steps of the timing recovery,
+equalizer and tentative detector. At a ratio of 0.24 that is 67 frames, and
+96 frames cover it with the pipeline between the units. All shifts are
+arithmetic, and ``<<`` on the error is exact. A DWELL of 0 gives a window of
+256 frames.
+
+For example, a track with G = 0x2_7F80 (just under 2.5) whose tentative
+error is −3 at TRK_SHIFT = 10 gets G = 0x2_7F80 + 192 = 0x2_8040 in step 1.
 Step 3 then raises V by 16 and sets hold to LAT + 96. LAT frames later, in
-step 2, G becomes 0x1_0020, and from then on the samples are both twice as
+step 2, G becomes 0x1_4020, and from then on the samples are both twice as
 large at the ADC and half as strongly scaled.
 
 Weak ideal values
@@ -238,6 +272,16 @@ after the AFE's own latency. VGA_LATENCY must be set to the number of frames
 from the slot that steps V to the first slot whose front-end word was
 sampled with the new code, so that the correction in step 2 lands on that
 word. A value of 0 acts as 1.
+
+The parts of that latency are these. The new V leaves on the AFE bus in the
+track's next slot, one frame after the step. The testbench's AFE model
+applies a code 2 frames after the frame in which it arrives (see the
+verification chapter's channel model), and the front end holds a sample 5 +
+d cycles from the ADC port to the gain unit, where d (0 to 3) is the
+alignment of the frame marker that the front end chapter gives. For the
+track in slot k that makes VGA_LATENCY = 2 + ⌊(k + 10 + d) / 4⌋, which is 4
+to 6 frames, and the loop tests set it so. An AFE with a latency of A frames
+takes A − 2 frames more.
 
 The search moves V by STEP codes without any correction of G, because it
 runs before acquisition and the zero-gain start sets G afterwards. A window

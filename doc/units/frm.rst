@@ -163,12 +163,24 @@ after the last slip (see below). The first counting match finds the sync mark.
 The track raises SYNC_FOUND, sets found and leaves SEARCH.
 
 The preamble qualifier marks the end of the preamble by setting FLAG_PRE on
-one decision of the sector. A decision with FLAG_PRE in SEARCH restarts the
-search: it becomes n = 0, so the window and the flywheel below count from the
-preamble end, and a mark must lie wholly after it, as after a slip. Without a
-FLAG_PRE (qualifier disabled) the count runs from arming as before. A match
-that completes before the preamble end still counts, so the qualifier only
-moves the window when the mark was not found earlier.
+one decision of the sector, the fifth after the last preamble bit (mark bit
+4), as its chapter describes. That holds exactly for every sync mark whose
+first four bits differ from the continued 1100 pattern in at least one
+place. A decision with FLAG_PRE in SEARCH restarts the search at n = 5, so
+that n counts from the preamble end as if the last preamble bit had been
+n = 0, and a mark must begin after that bit, that is, a match at decision n
+counts only when n ≥ LEN_S. The mark bits that arrived before the FLAG_PRE
+decision stay in the comparison, so the sync mark is still found when it
+follows the preamble directly. Without a FLAG_PRE (qualifier disabled) the
+count runs from arming as before. A match that completes before the
+preamble end still counts, so the qualifier only moves the window when the
+mark was not found earlier.
+
+For example, with a 32-bit sync mark right after the preamble, FLAG_PRE
+falls on mark bit 4, which becomes n = 5, and mark bit 31 is n = 32 = LEN_S,
+where the match counts. The FLAG_PRE decision also sets the counter of
+decisions since the last slip (see Cycle slips) to 5, or to 0 when the same
+decision carries FLAG_SLIP.
 
 SYNC_CFG.WINDOW limits the search to the first WINDOW decisions counted as
 above, and 0 means no limit. When decision n = WINDOW does not match, the

@@ -357,8 +357,20 @@ chosen per track in the cycle the word arrives.
   The previous word of a track is forgotten while its ENABLE is low, so the
   first valid word after that yields no error.
 
-Words of the other source, and every word while ``pqual_search`` is high, are
-ignored. An accepted word in cycle c becomes the track's pending error,
+  After acquisition the words still in flight come from the preamble tone,
+  where the decision-directed error is not centred on the point that the
+  data-aided loop holds, and the offset differs from track to track. So a
+  track takes decision-directed errors only from its first tentative word
+  with FLAG_PRE on. Each track keeps a bit ``dd_on`` for this. It is cleared
+  in every cycle in which ``pqual_search`` or ``pqual_acq`` of the track is
+  high, set by a valid tentative word of the track whose ``tdet_flags``
+  carry FLAG_PRE (that word's error is taken), and set after reset, so a
+  track whose qualifier is off takes every word. The previous word of the
+  pair is kept whatever ``dd_on`` is, so the marked word pairs with the
+  word before it.
+
+Words of the other source, words of a track whose ``dd_on`` is low, and
+every word while ``pqual_search`` is high, are ignored. An accepted word in cycle c becomes the track's pending error,
 with acq equal to ``pqual_acq``, and is taken by the track's first valid input
 word in cycle c + 2 or later, in the same way as a step. A newer error
 replaces a pending one. A disabled track discards its pending error, and a
@@ -459,8 +471,9 @@ A track is locked when all three of these hold:
 * gain: the preamble sample magnitude is within 5% of PRE_AMP.
 
 The requirement is lock within 150 bits of the preamble start at ±1%
-frequency offset, at 20, 50 and 80 Mb/s. The timing part of the budget is
-laid out in the table below for the gains of the next table.
+frequency offset, at 20, 50 and 80 Mb/s, and the lock must hold until the
+sync mark is found. The timing part of the budget is laid out below for the
+gains of the next table.
 
 The per-bit loop gains follow from the gain shifts. For a preamble of
 sample magnitude a (interpolant units) the data-aided error is
@@ -522,65 +535,62 @@ rule, and the slowest track of gain_m6 never met it. Both runs changed only
 the tracking shifts of the tests.
 
 The timing budget of the lock then runs as follows, in bits from the start of
-the preamble, with NBLK = 2.
+the preamble, with NBLK = 2, ACQ_LEN = 32 and a 256-bit preamble.
 
-* The first qualifying block starts at most 15 bits into the tone, so the
-  tone is found by bit 47 and the zero-phase step acts on the strobes of
-  bit 48 to 51. Data-aided errors start at bit 52.
-* At the start the timing error is at most 0.3 bit: 1/8 bit from the phase
-  sector and 0.01 bit per bit of drift over the 16 bits between the middle
-  of the measured block and the first corrected strobe. The frequency error
-  is 1%.
-* With the gains above and the three-frame delay, the linearized loop
-  (τ' = τ + ε − Kp·τ_delayed, ε' = ε − Ki·τ_delayed) takes at most 85 bits
-  from there to hold τ within ±0.05 bit and ε within ±0.1% for good, at each of the
-  three rates and for either sign of both errors.
-* Timing lock is therefore reached by bit 137. The zero-gain start leaves a
-  gain error at bit 48 (see the qualifier chapter), and the gain loop's
-  chapter gives how fast the data-aided gain error removes it.
+============= ================================================================
+Bits          Step
+============= ================================================================
+0 to 47       Tone search. The first qualifying block starts at most 15 bits
+              into the tone, so the tone is found by bit 47
+48 to 51      The zero-phase step acts on the strobes of these bits, the
+              zero-gain start loads the fine gain
+52            First data-aided error word. The timing error is at most
+              0.3 bit (1/8 bit from the phase sector and 0.01 bit per bit of
+              drift over the 16 bits between the middle of the measured
+              block and the first corrected strobe), the frequency error 1%
+52 to 137     Coarse gear. With the gains of the table and the three-frame
+              delay, the linearized loop (τ' = τ + ε − Kp·τ_delayed,
+              ε' = ε − Ki·τ_delayed) takes at most 85 bits to hold τ within
+              ±0.05 bit and ε within ±0.1% for good, at each of the three
+              rates and for either sign of both errors
+160 to 175    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 160. Kp and Ki halve,
+              the damping drops by √2 and stays above 0.8, and the noise
+              that the error words carry into F halves
+255           Last preamble bit, still under the data-aided loop
+256 or 257    The qualifier's end test fires (mark bit 0 or 1 of the tests'
+              sync mark), acquisition ends without a change of F or of the
+              strobes
+260           FLAG_PRE, on mark bit 4
+about 275     The first decision-directed error, of the marked word, is
+              taken 13.7 to 15.9 bits after the marked interpolant (see
+              Loop latency). Until then the loop runs on F alone, and a
+              period error of 0.1% would move the strobes by 0.02 bit
+287           Last bit of a 32-bit sync mark
+============= ================================================================
 
-These figures are computed from the loop equations. The acquisition tests
-(``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) run the qualifier and
-the timing recovery together on a Lorentzian readback (PW50 of 1.6 bits,
-noise of 3 LSB) with PRE_CFG at LEN = 256, DET_BLOCKS = 1, ACQ_LEN = 40 and
-PRE_AMP = 128. They measure on the unit model, which the RTL matches cycle
-for cycle, the first preamble bit from which the mean timing error over 16
-bits stays within 0.05 bit and T_f within 0.1% of the true period until the
-loop goes over to tracking (bit 192 to 207). The tentative detector is not
-in these tests, so the tracking loop after the handover is not measured.
-ACQ_LEN must leave the acquisition running well past bit 150, because at
-the handover T_f can still be 0.07% off and the tracking loop has to carry
-on from there.
+The gain part of the lock follows the gain chapter. The data-aided gain
+error runs over the same bits as the timing error, so the gain loop too
+works on the tone until its end and goes over to the tentative words from
+the marked word on.
 
-A handover inside the preamble has two costs. On the preamble tone the
-decision-directed error is not centred where the data-aided loop holds the
-strobes, and the offset differs from track to track, so after the handover
-the tracking loop walks the strobes to its own zero. The tracking loop is
-also slow to pull back a frequency error that the acquisition's noise leaves
-at the handover. In the top-level lock tests (``make test TESTS="lock_80
-gain_p6 gain_m6"``, ACQ_LEN = 40) the handover falls at about bit 185, and
-the late lock bits (168 to 237) come from windows between bit 150 and the
-preamble end, in which T_f left 0.1% or the 16-bit phase mean left 0.05 bit.
+Handover to tracking
+~~~~~~~~~~~~~~~~~~~~
 
-======== ======= ================ ========================================
-Rate     Speed   Timing lock bit  Test
-======== ======= ================ ========================================
-20 Mb/s  +1%     103              itr_acq_1
-20 Mb/s  −1%     73               itr_acq_2
-50 Mb/s  +1%     53               itr_acq_2
-50 Mb/s  −1%     99               itr_acq_1
-50 Mb/s  0       80               itr_acq_2
-80 Mb/s  +1%     94               itr_acq_1
-80 Mb/s  −1%     46               itr_acq_1
-80 Mb/s  0       34               itr_acq_2
-20 Mb/s  +1%     121              itr_acq_3
-50 Mb/s  −1%     91               itr_acq_3
-80 Mb/s  +1%     78               itr_acq_3
-80 Mb/s  −1%     65               itr_acq_3
-======== ======= ================ ========================================
+The data-aided loop runs for the whole preamble, so the handover falls
+where the tone ends. It changes neither the strobes nor F: the last
+data-aided word acts like any other, and the first decision-directed word is
+the tentative word of the interpolant that carries FLAG_PRE, which lies
+after the preamble. Every tentative word that the tracking loop takes is
+therefore a word of the sync mark or of data, on which the
+decision-directed error is centred where the equalizer was designed. The
+gains switch from the ITR_LOOP acquisition shifts to the tracking shifts
+with the first decision-directed word.
 
-The gain part of the lock is not in these tests, because the gain loop that
-takes ``pqual_gerr`` and ``pqual_gain`` is not part of the timing recovery.
+In an earlier version acquisition ended after a fixed ACQ_LEN, inside the
+preamble, and the tracking loop then walked the strobes on the tone to its
+own zero and pulled back the frequency error that acquisition left only
+slowly. In the top-level lock tests that version locked at bit 237 at the
+worst (``make lock``).
 
 Tape-speed ramp
 ~~~~~~~~~~~~~~~

@@ -5,9 +5,8 @@ The preamble qualifier (``rft_pqual``) finds the preamble tone on each
 track's interpolants, measures its amplitude and phase, and starts the
 timing and gain loops from there. It loads the NCO phase (zero-phase start)
 and the fine gain (zero-gain start), feeds the loops data-aided errors from
-the known preamble pattern during acquisition, switches them to tracking
-after a programmed number of bits, and marks the preamble end with FLAG_PRE
-for framing. Each track has its own state, and the unit is slot-locked like
+the known preamble pattern until the tone ends, and marks the preamble end
+with FLAG_PRE for framing. Each track has its own state, and the unit is slot-locked like
 the rest of the lane.
 
 The preamble is the 1100 pattern (``PRE_WORD``) repeated, so its readback is
@@ -179,43 +178,85 @@ Acquisition
 
 In ACQ every valid interpolant with n ≥ 16·NBLK + 4 yields a data-aided
 error word in its own slot. The first four after the detection are skipped,
-because they were strobed before the step took effect.
+because they were strobed before the step took effect. Acquisition lasts
+until the tone ends (see Preamble end), so the data-aided errors carry the
+loops over the whole preamble and the decision-directed errors never see
+the tone.
 
 .. code-block:: text
 
-   terr = d(n-1) * x(n) - d(n) * x(n-1)          # TERR_W bits
+   terr_full = d(n-1) * x(n) - d(n) * x(n-1)
+   terr = terr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
+          terr_full >> 1    otherwise                           # fine gear
    terr_freeze = FREEZE of x(n) or of x(n-1)
    gerr = d(n) * x(n) - PRE_AMP                   # GERR_W bits, not sent if x(n) has FREEZE
 
-``terr`` is positive when the strobes are early. ``gerr`` is positive when the
-signal is too large. The track enters LOCK with the interpolant
-n = 16·NBLK + 4·ACQ_LEN, which yields no error word.
+``terr`` is positive when the strobes are early and ``gerr`` is positive when
+the signal is too large. Both fit their widths (TERR_W = 12, GERR_W = 11)
+for every 10-bit interpolant. ``>>`` is an arithmetic shift. The fine gear
+halves the data-aided error, which halves both the proportional and the
+integral gain of the timing loop once the loops have pulled in, so the
+frequency register carries half the noise into the rest of the preamble.
+ACQ_LEN therefore sets the length of the coarse gear in units of 4 bits
+from the detection, and the timing recovery chapter gives the value we use.
+
+The interpolant that ends acquisition yields no error word. The track then
+goes to LOCK.
 
 Preamble end
 ------------
 
-FLAG_PRE marks the interpolant with n = max(LEN − 32, 16·NBLK + 4), where
-LEN is PRE_CFG.LEN. The first interpolant of the first qualifying block lies at
-most 15 bits after the tone began, so the mark falls 17 to 32 bits before
-the last preamble bit, and framing, which opens its sync search at the mark,
-starts ahead of the sync mark.
+A track leaves ACQ at the first interpolant at which the tone is gone. The
+test is made on every valid interpolant with n ≥ 16·NBLK + 20 (16 bits after
+the first error word) that does not carry FREEZE:
 
-That bound fails when the VGA range search moves the code while the track
-searches. The tone may then have been there, too weak or clipped to
-qualify, for many blocks before the first qualifying one. In the test
-vga_range_low (``make test TESTS=vga_range_low``) the first qualifying block
-started about 40 bits into the 256-bit preamble, the mark fell about 8 bits
-into the sync mark, and no track found its sync mark. So the qualifier
-watches the track's VGA code (``agc_gain_state`` bits 23:16) in every visit
-in SEARCH after the arming visit, and when the code differs from the one of
-the previous visit, it puts the mark on the interpolant n = 16·NBLK + 4, the
-first one strobed after the zero-phase step. That mark opens the sync search
-early, which is safe as long as SYNC_PATTERN lies far from the 1100 pattern
-(the pattern of the top-level tests, 0xB4D28E5A, differs from every 32-bit
-window of the preamble, of either polarity, in at least 14 bits). A sync
-flywheel that framing counts from the mark then lands early by the rest of
-the preamble. A late detection for another reason, such as a dropout over
-the start of the preamble, is not recognized and keeps the rule above.
+.. code-block:: text
+
+   gone = d(n) * x(n) < (PRE_AMP >> 2)
+
+On the preamble the gain loop holds d(n)·x(n) near PRE_AMP, and the noise of
+the loop tests is far below three quarters of it. After the last preamble bit
+the readback follows the sync mark, and the first bit that departs from the
+1100 pattern pulls d(n)·x(n) below zero or close to it. With the tests' sync
+mark (0xB4D28E5A, first bit sent first) the second mark bit departs, and the
+intersymbol interference of that bit already pulls the first mark bit's
+sample below the threshold, so the test fires on mark bit 0 or 1.
+
+When no interpolant is gone up to n = LEN + 16, that interpolant ends
+acquisition instead. The preamble cannot last that long after the first
+qualifying block, so this only happens when the tone fades without a clean
+end, and the mark is then not exact.
+
+After a DA lock the pattern position (n + m) mod 4 of every interpolant
+equals the preamble bit index mod 4, because the preamble starts with the
+first bit of PRE_WORD = 1100. The last preamble bit therefore has position
+(LEN − 1) mod 4, and the four bits after the preamble have the positions
+LEN, LEN + 1, LEN + 2 and LEN + 3, mod 4. The qualifier uses this to place
+the mark exactly, whatever mark bit the test fired on:
+
+.. code-block:: text
+
+   mark on interpolant n + 1 when
+       acquisition has ended at interpolant n or earlier (gone or the limit),
+       no mark was sent since arming, and
+       (n + m) % 4 == (LEN + 3) % 4,  or  acquisition ended on the limit at n
+
+FLAG_PRE therefore goes on the fifth interpolant after the last preamble bit
+(the mark's bit 4) whenever the test fires within the first four bits after
+the preamble, which holds for every sync mark whose first four bits differ
+from 1, 1, 0, 0 in at least one place. The qualifier also keeps counting n
+in LOCK, so the mark can follow acquisition by up to three interpolants.
+Because the rule looks at the tone's end and not at its start, it does not
+depend on when the tone was found. A late detection after a VGA step in the
+search, or after a dropout over the start of the preamble, gives the same
+mark. The framing chapter gives the count that framing starts from the mark.
+
+A flagged interpolant (FREEZE) is never taken as the tone's end, so a
+dropout that covers the preamble end moves the test, and the mark, to the
+first unflagged interpolant after it. A dropout inside the preamble whose
+first samples reach the qualifier without FREEZE (the dropout detector needs
+a few samples) can end acquisition early and put the mark inside the
+preamble.
 
 The qualifier drives ``pqual_pre_mark`` for the track, and the timing recovery
 ORs FLAG_PRE into the track's next interpolant. There is at most one mark
@@ -247,8 +288,8 @@ Implementation
 --------------
 
 The per-track counters, the pattern position, the last interpolant and the
-VGA code of the last visit sit in a ring of four registers aligned with the
-interpolant's slot. The block sums
+end and mark bits sit in one packed state word per track, and four copies of
+it form a ring aligned with the interpolant's slot. The block sums
 are closed over the three cycles after the 16th interpolant, and the sector,
 step and gain are formed in the cycles after that, which the next
 interpolant of the track never reaches before. The reciprocal table R is a
