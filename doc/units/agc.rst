@@ -204,8 +204,12 @@ to 2.0. A step up halves G, which leaves it at 1.25 or more, and a step down
 doubles it to less than 0.75, so after a step the fine gain is well inside
 the window, and a step back needs the signal to change by a factor of more
 than three. A needed gain that sits on 2.0, as at −6 dB, or on 0.5, as at
-+6 dB, therefore never moves the VGA code, and a needed gain that sits on
-an edge steps once and then stays. This is the window's hysteresis.
++6 dB, therefore leaves the VGA code alone once the loop has settled, and
+when the loop overshoots past an outer edge on its way there, the code
+steps once and then stays. This is the window's hysteresis. The test
+agc_lane_1 (``make test TESTS=agc_lane_1``) reads one track that needs a
+fine gain of 3.2, which must step, and two that need 0.5 and 2.0, which may
+step at most once.
 
 The hold has two parts. The first, LAT frames (VGA_LATENCY, see VGA law and
 code latency), ends on the first slot whose word was sampled with the new

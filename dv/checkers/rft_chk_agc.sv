@@ -50,6 +50,8 @@ module rft_chk_agc #(
   logic chk_enable_now;
   logic chk_loop_on;
   logic [9:0] chk_gain;
+  logic [9:0] chk_gain_ahead;
+  int chk_next;
 
   function automatic logic [X_W-1:0] fine_gain(input logic signed [X_W-1:0] sample,
                                                input logic [9:0] gain);
@@ -66,18 +68,28 @@ module rft_chk_agc #(
     chk_enable_now = 1'b0;
     chk_sample = '0;
     chk_loop_on = 1'b0;
-    chk_gain = '0;
+    chk_gain_ahead = '0;
+    // The fine gain of a word is chosen in the cycle before it.
+    chk_next = (int'(fe_track) + 1) % FRAME_LEN;
+    if (chk_next < TPL) begin
+      chk_gain_ahead = (lregs_trk_ctrl[32*chk_next] && lregs_agc_loop[32*chk_next+F_AGC_LOOP_EN]) ?
+          agc_gain_state[32*chk_next+:10] : lregs_agc_cfg[32*chk_next+:10];
+    end
     if (32'(fe_track) < TPL) begin
       // With the loop on, the codes in use are the state shown for the track.
       chk_enable_now = lregs_trk_ctrl[32*fe_track];
       chk_loop_on = chk_enable_now && lregs_agc_loop[32*fe_track+F_AGC_LOOP_EN];
       chk_vga = chk_loop_on ? agc_gain_state[32*fe_track+16+:VGA_W] :
           lregs_agc_cfg[32*fe_track+16+:VGA_W];
-      chk_gain = chk_loop_on ? agc_gain_state[32*fe_track+:10] : lregs_agc_cfg[32*fe_track+:10];
       chk_send = chk_fresh[fe_track] || (chk_enable_now && !chk_enabled[fe_track]) ||
           chk_sent[fe_track] != {chk_vga, fe_ofs_code};
       chk_sample = fine_gain(fe_sample, chk_gain);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chk_gain <= '0;
+    else chk_gain <= chk_gain_ahead;
   end
 
   always_ff @(posedge clk) begin

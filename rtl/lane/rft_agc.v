@@ -1,10 +1,11 @@
 // Fine gain, gain loop and AFE control bus of one lane. Each front-end word
-// is scaled by its track's fine gain in one stage. In the track's slot its
-// loop state takes the error that waited since its last slot (the
-// qualifier's during acquisition, the tentative detector's afterwards), steps
-// the VGA code when the fine gain leaves its window and owes the fine gain a
-// factor of two until the AFE has applied the step. The codes last sent per
-// track ride in a four-entry ring, and a difference sends one bus update.
+// is scaled by its track's fine gain, chosen a cycle ahead. In the track's
+// slot its loop state takes the error that waited since its last slot (the
+// qualifier's during acquisition, the tentative detector's from the marked
+// word on), steps the VGA code when the fine gain leaves its window and owes
+// the fine gain a factor of two until the AFE has applied the step. The codes
+// last sent per track ride in a four-entry ring, and a difference sends one
+// bus update.
 module rft_agc #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -80,8 +81,42 @@ module rft_agc #(
 
   // Tentative words in flight after a fine gain correction still hold
   // samples scaled the old way, about 67 frames at a ratio of 0.24, so the
-  // loop waits 96 frames before it adapts again.
+  // loop waits 96 frames before it adapts again. The qualifier's words of
+  // acquisition lag by less than 4 frames.
   localparam [HOLD_W-1:0] SETTLE = 7'd96;
+  localparam [HOLD_W-1:0] SETTLE_ACQ = 7'd4;
+
+  // fine gain window with hysteresis, 2.5 and 0.375
+  localparam [G_W-1:0] G_STEP_UP = 18'h28000;
+  localparam [G_W-1:0] G_STEP_DOWN = 18'h06000;
+
+  // Everything a slot reads of its track, as one word per track
+  localparam integer W_EN = 0;
+  localparam integer W_HOLD_HW = W_EN + 1;
+  localparam integer W_CFG_GAIN = W_HOLD_HW + 1;
+  localparam integer W_CFG_VGA = W_CFG_GAIN + FGAIN_W;
+  localparam integer W_LOOP_EN = W_CFG_VGA + VGA_W;
+  localparam integer W_SEARCH_EN = W_LOOP_EN + 1;
+  localparam integer W_LAT = W_SEARCH_EN + 1;
+  localparam integer W_SEARCH_STEP = W_LAT + LAT_W;
+  localparam integer W_DWELL_CFG = W_SEARCH_STEP + AGC_STEP_W;
+  localparam integer W_SEARCH = W_DWELL_CFG + DWELL_W;
+  localparam integer W_ACQ = W_SEARCH + 1;
+  localparam integer W_DROPOUT = W_ACQ + 1;
+  localparam integer W_G = W_DROPOUT + 1;
+  localparam integer W_V = W_G + G_W;
+  localparam integer W_HOLD = W_V + VGA_W;
+  localparam integer W_DIR = W_HOLD + HOLD_W;
+  localparam integer W_SHORT = W_DIR + DIR_W;
+  localparam integer W_DWELL = W_SHORT + 1;
+  localparam integer W_CLIP = W_DWELL + DWELL_W;
+  localparam integer W_DD_PEND = W_CLIP + 1;
+  localparam integer W_DA_PEND = W_DD_PEND + 1;
+  localparam integer W_LOAD_PEND = W_DA_PEND + 1;
+  localparam integer W_LOAD = W_LOAD_PEND + 1;
+  localparam integer W_DELTA_DA = W_LOAD + FGAIN_W;
+  localparam integer W_DELTA_DD = W_DELTA_DA + AGC_DELTA_W;
+  localparam integer SLOT_WORD_W = W_DELTA_DD + AGC_DELTA_W;
 
   // datapath widths
   localparam integer PROD_W = X_W + FGAIN_W + 1;
@@ -108,14 +143,17 @@ module rft_agc #(
   input wire [EVT_W-1:0] fe_event;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [TPL-1:0] fe_dropout_active;
+  // Only a few fields of each register image are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
   input wire [TPL*REG_W-1:0] lregs_agc_cfg;
   input wire [TPL*REG_W-1:0] lregs_agc_loop;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire tdet_valid;
   input wire [SLOT_W-1:0] tdet_track;
   input wire [Y_W-1:0] tdet_y;
   input wire [TDET_S_W-1:0] tdet_s;
-  // Only FREEZE of the tentative word is read.
+  // Only FREEZE and FLAG_PRE of the tentative word are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [FLAG_W-1:0] tdet_flags;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -136,101 +174,15 @@ module rft_agc #(
   output reg [VGA_W-1:0] afe_vga;
   output reg [OFS_W-1:0] afe_offset;
 
-  // One track's register image, zero for slots without a track
-  function [REG_W-1:0] track_reg;
-    input [TPL*REG_W-1:0] image;
+  // One track's word of a per-track vector, zero for slots without a track
+  function [SLOT_WORD_W-1:0] track_word;
+    input [TPL*SLOT_WORD_W-1:0] vector;
     input [TPL-1:0] sel;
     integer k;
     begin
-      track_reg = {REG_W{1'b0}};
+      track_word = {SLOT_WORD_W{1'b0}};
       for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_reg = image[k*REG_W+:REG_W];
-      end
-    end
-  endfunction
-
-  // One track's bit of a lane vector, zero for slots without a track
-  function track_bit;
-    input [TPL-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_bit = 1'b0;
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_bit = vector[k];
-      end
-    end
-  endfunction
-
-  // One track's field of a per-track state vector
-  function [G_W-1:0] track_field_g;
-    input [TPL*G_W-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_field_g = {G_W{1'b0}};
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_field_g = vector[k*G_W+:G_W];
-      end
-    end
-  endfunction
-
-  function [VGA_W-1:0] track_byte;
-    input [TPL*VGA_W-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_byte = {VGA_W{1'b0}};
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_byte = vector[k*VGA_W+:VGA_W];
-      end
-    end
-  endfunction
-
-  function [HOLD_W-1:0] track_field_hold;
-    input [TPL*HOLD_W-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_field_hold = {HOLD_W{1'b0}};
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_field_hold = vector[k*HOLD_W+:HOLD_W];
-      end
-    end
-  endfunction
-
-  function [DIR_W-1:0] track_field_dir;
-    input [TPL*DIR_W-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_field_dir = DIR_NONE;
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_field_dir = vector[k*DIR_W+:DIR_W];
-      end
-    end
-  endfunction
-
-  function [AGC_DELTA_W-1:0] track_field_delta;
-    input [TPL*AGC_DELTA_W-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_field_delta = {AGC_DELTA_W{1'b0}};
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_field_delta = vector[k*AGC_DELTA_W+:AGC_DELTA_W];
-      end
-    end
-  endfunction
-
-  function [FGAIN_W-1:0] track_field_gain;
-    input [TPL*FGAIN_W-1:0] vector;
-    input [TPL-1:0] sel;
-    integer k;
-    begin
-      track_field_gain = {FGAIN_W{1'b0}};
-      for (k = 0; k < TPL; k = k + 1) begin
-        if (sel[k]) track_field_gain = vector[k*FGAIN_W+:FGAIN_W];
+        if (sel[k]) track_word = vector[k*SLOT_WORD_W+:SLOT_WORD_W];
       end
     end
   endfunction
@@ -258,30 +210,6 @@ module rft_agc #(
     end
   endfunction
 
-  // Only a few fields of each register image are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REG_W-1:0] agc_ctrl_s1 = track_reg(lregs_trk_ctrl, agc_sel_s1[TPL-1:0]);
-  wire [REG_W-1:0] agc_cfg_s1 = track_reg(lregs_agc_cfg, agc_sel_s1[TPL-1:0]);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [REG_W-1:0] agc_loop_cfg_s1 = track_reg(lregs_agc_loop, agc_sel_s1[TPL-1:0]);
-
-  wire agc_slot_used_s1 = |agc_sel_s1[TPL-1:0];
-  wire agc_en_s1 = agc_ctrl_s1[F_CTRL_ENABLE];
-  wire agc_hold_hw_s1 = agc_ctrl_s1[F_CTRL_ADAPT_HOLD];
-
-  // AGC_LOOP fields
-  wire agc_loop_en_s1 = agc_loop_cfg_s1[F_AGC_LOOP_EN];
-  wire agc_search_en_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_EN];
-  wire [LAT_W-1:0] agc_latency_s1 = agc_loop_cfg_s1[F_AGC_VGA_LATENCY_LSB+:LAT_W];
-  wire [AGC_STEP_W-1:0] agc_search_step_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_STEP_LSB+:AGC_STEP_W];
-  wire [DWELL_W-1:0] agc_dwell_cfg_s1 = agc_loop_cfg_s1[F_AGC_SEARCH_DWELL_LSB+:DWELL_W];
-  wire agc_loop_on_s1 = agc_en_s1 & agc_loop_en_s1;
-
-  // per-track lines of the lane vectors
-  wire agc_search_s1 = track_bit(pqual_search, agc_sel_s1[TPL-1:0]);
-  wire agc_acq_s1 = track_bit(pqual_acq, agc_sel_s1[TPL-1:0]);
-  wire agc_dropout_s1 = track_bit(fe_dropout_active, agc_sel_s1[TPL-1:0]);
-
   // ---------------------------------------------------------- loop state
 
   // Per-track state, read in the track's slot and written in the cycle after
@@ -289,6 +217,7 @@ module rft_agc #(
   reg [TPL*VGA_W-1:0] agc_v_q;
   reg [TPL*HOLD_W-1:0] agc_hold_q;
   reg [TPL*DIR_W-1:0] agc_dir_q;
+  reg [TPL-1:0] agc_short_q;
   reg [TPL*DWELL_W-1:0] agc_dwell_q;
   reg [TPL-1:0] agc_clip_q;
 
@@ -299,17 +228,106 @@ module rft_agc #(
   reg [TPL*ERR_W-1:0] agc_da_err_q;
   reg [TPL-1:0] agc_load_pend_q;
   reg [TPL*FGAIN_W-1:0] agc_load_q;
+  reg [TPL-1:0] agc_dd_allow;
 
-  wire [G_W-1:0] agc_g_old_s1 = track_field_g(agc_g_q, agc_sel_s1[TPL-1:0]);
-  wire [VGA_W-1:0] agc_v_old_s1 = track_byte(agc_v_q, agc_sel_s1[TPL-1:0]);
-  wire [HOLD_W-1:0] agc_hold_old_s1 = track_field_hold(agc_hold_q, agc_sel_s1[TPL-1:0]);
-  wire [DIR_W-1:0] agc_dir_old_s1 = track_field_dir(agc_dir_q, agc_sel_s1[TPL-1:0]);
-  wire [DWELL_W-1:0] agc_dwell_old_s1 = track_byte(agc_dwell_q, agc_sel_s1[TPL-1:0]);
-  wire agc_clip_old_s1 = track_bit(agc_clip_q, agc_sel_s1[TPL-1:0]);
-  wire agc_dd_pend_s1 = track_bit(agc_dd_pend_q, agc_sel_s1[TPL-1:0]);
-  wire agc_da_pend_s1 = track_bit(agc_da_pend_q, agc_sel_s1[TPL-1:0]);
-  wire agc_load_pend_s1 = track_bit(agc_load_pend_q, agc_sel_s1[TPL-1:0]);
-  wire [FGAIN_W-1:0] agc_load_s1 = track_field_gain(agc_load_q, agc_sel_s1[TPL-1:0]);
+  // Each track's pending errors are shifted by its own AGC_LOOP fields before
+  // the slot's track is selected, and both sources are added and clamped side
+  // by side and chosen at the end. Selecting first put the track and source
+  // choice in front of the shifter and the adder, which missed the clock.
+  wire [TPL*SLOT_WORD_W-1:0] agc_words;
+
+  genvar d;
+  generate
+    for (d = 0; d < TPL; d = d + 1) begin : g_word
+      wire [REG_W-1:0] loop_cfg = lregs_agc_loop[d*REG_W+:REG_W];
+      wire [SHIFT_W-1:0] acq_shift = loop_cfg[F_AGC_ACQ_SHIFT_LSB+:SHIFT_W];
+      wire [SHIFT_W-1:0] trk_shift = loop_cfg[F_AGC_TRK_SHIFT_LSB+:SHIFT_W];
+      wire [AGC_DELTA_W-1:0] delta_da = $signed(
+          {agc_da_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
+      ) >>> acq_shift;
+      wire [AGC_DELTA_W-1:0] delta_dd = $signed(
+          {agc_dd_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
+      ) >>> trk_shift;
+      assign agc_words[d*SLOT_WORD_W+:SLOT_WORD_W] = {
+        delta_dd,
+        delta_da,
+        agc_load_q[d*FGAIN_W+:FGAIN_W],
+        agc_load_pend_q[d],
+        agc_da_pend_q[d],
+        agc_dd_pend_q[d],
+        agc_clip_q[d],
+        agc_dwell_q[d*DWELL_W+:DWELL_W],
+        agc_short_q[d],
+        agc_dir_q[d*DIR_W+:DIR_W],
+        agc_hold_q[d*HOLD_W+:HOLD_W],
+        agc_v_q[d*VGA_W+:VGA_W],
+        agc_g_q[d*G_W+:G_W],
+        fe_dropout_active[d],
+        pqual_acq[d],
+        pqual_search[d],
+        loop_cfg[F_AGC_SEARCH_DWELL_LSB+:DWELL_W],
+        loop_cfg[F_AGC_SEARCH_STEP_LSB+:AGC_STEP_W],
+        loop_cfg[F_AGC_VGA_LATENCY_LSB+:LAT_W],
+        loop_cfg[F_AGC_SEARCH_EN],
+        loop_cfg[F_AGC_LOOP_EN],
+        lregs_agc_cfg[d*REG_W+CFG_VGA_LSB+:VGA_W],
+        lregs_agc_cfg[d*REG_W+CFG_GAIN_LSB+:FGAIN_W],
+        lregs_trk_ctrl[d*REG_W+F_CTRL_ADAPT_HOLD],
+        lregs_trk_ctrl[d*REG_W+F_CTRL_ENABLE]
+      };
+    end
+  endgenerate
+
+  wire [SLOT_WORD_W-1:0] agc_word_s1 = track_word(agc_words, agc_sel_s1[TPL-1:0]);
+
+  wire agc_slot_used_s1 = |agc_sel_s1[TPL-1:0];
+  wire agc_en_s1 = agc_word_s1[W_EN];
+  wire agc_hold_hw_s1 = agc_word_s1[W_HOLD_HW];
+  wire [FGAIN_W-1:0] agc_cfg_gain_s1 = agc_word_s1[W_CFG_GAIN+:FGAIN_W];
+  wire [VGA_W-1:0] agc_cfg_vga_s1 = agc_word_s1[W_CFG_VGA+:VGA_W];
+
+  // AGC_LOOP fields
+  wire agc_loop_en_s1 = agc_word_s1[W_LOOP_EN];
+  wire agc_search_en_s1 = agc_word_s1[W_SEARCH_EN];
+  wire [LAT_W-1:0] agc_latency_s1 = agc_word_s1[W_LAT+:LAT_W];
+  wire [AGC_STEP_W-1:0] agc_search_step_s1 = agc_word_s1[W_SEARCH_STEP+:AGC_STEP_W];
+  wire [DWELL_W-1:0] agc_dwell_cfg_s1 = agc_word_s1[W_DWELL_CFG+:DWELL_W];
+  wire agc_loop_on_s1 = agc_en_s1 & agc_loop_en_s1;
+
+  // per-track lines of the lane vectors
+  wire agc_search_s1 = agc_word_s1[W_SEARCH];
+  wire agc_acq_s1 = agc_word_s1[W_ACQ];
+  wire agc_dropout_s1 = agc_word_s1[W_DROPOUT];
+
+  wire [G_W-1:0] agc_g_old_s1 = agc_word_s1[W_G+:G_W];
+  wire [VGA_W-1:0] agc_v_old_s1 = agc_word_s1[W_V+:VGA_W];
+  wire [HOLD_W-1:0] agc_hold_old_s1 = agc_word_s1[W_HOLD+:HOLD_W];
+  wire [DIR_W-1:0] agc_dir_old_s1 = agc_word_s1[W_DIR+:DIR_W];
+  wire agc_short_old_s1 = agc_word_s1[W_SHORT];
+  wire [DWELL_W-1:0] agc_dwell_old_s1 = agc_word_s1[W_DWELL+:DWELL_W];
+  wire agc_clip_old_s1 = agc_word_s1[W_CLIP];
+  wire agc_dd_pend_s1 = agc_word_s1[W_DD_PEND];
+  wire agc_da_pend_s1 = agc_word_s1[W_DA_PEND];
+  wire agc_load_pend_s1 = agc_word_s1[W_LOAD_PEND];
+  wire [FGAIN_W-1:0] agc_load_s1 = agc_word_s1[W_LOAD+:FGAIN_W];
+  wire signed [AGC_DELTA_W-1:0] agc_delta_da_s1 = agc_word_s1[W_DELTA_DA+:AGC_DELTA_W];
+  wire signed [AGC_DELTA_W-1:0] agc_delta_dd_s1 = agc_word_s1[W_DELTA_DD+:AGC_DELTA_W];
+
+  // Fine gain of the next slot, chosen a cycle ahead. Selecting it in the
+  // word's own cycle put the one-hot select in front of the multiplier,
+  // which missed the clock. The state of that slot was written two cycles
+  // earlier, so nothing is lost.
+  wire [TPL-1:0] agc_sel_next = {agc_sel_s1[TPL-2:0], agc_sel_s1[FRAME_LEN-1]};
+  wire [SLOT_WORD_W-1:0] agc_word_next = track_word(agc_words, agc_sel_next);
+  wire agc_loop_on_next = agc_word_next[W_EN] & agc_word_next[W_LOOP_EN];
+  wire [FGAIN_W-1:0] agc_gain_next = agc_loop_on_next ? agc_word_next[W_G+GAIN_FRAC+:FGAIN_W] :
+      agc_word_next[W_CFG_GAIN+:FGAIN_W];
+
+  reg [FGAIN_W-1:0] agc_gain_s1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) agc_gain_s1 <= {FGAIN_W{1'b0}};
+    else agc_gain_s1 <= agc_gain_next;
+  end
 
   // 1. zero-gain start or one loop update
   wire agc_busy_s1 = agc_hold_old_s1 != {HOLD_W{1'b0}};
@@ -317,33 +335,6 @@ module rft_agc #(
   wire agc_use_da_s1 = agc_adapt_s1 & agc_acq_s1 & agc_da_pend_s1;
   wire agc_use_dd_s1 = agc_adapt_s1 & ~agc_acq_s1 & agc_dd_pend_s1;
 
-  // Each track's pending errors are shifted by its own AGC_LOOP fields before
-  // the slot's track is selected, and both sources are added and clamped side
-  // by side and chosen at the end. Selecting first put the track and source
-  // choice in front of the shifter and the adder, which missed the clock.
-  wire [TPL*AGC_DELTA_W-1:0] agc_delta_da_all;
-  wire [TPL*AGC_DELTA_W-1:0] agc_delta_dd_all;
-
-  genvar d;
-  generate
-    for (d = 0; d < TPL; d = d + 1) begin : g_delta
-      wire [SHIFT_W-1:0] acq_shift = lregs_agc_loop[d*REG_W+F_AGC_ACQ_SHIFT_LSB+:SHIFT_W];
-      wire [SHIFT_W-1:0] trk_shift = lregs_agc_loop[d*REG_W+F_AGC_TRK_SHIFT_LSB+:SHIFT_W];
-      assign agc_delta_da_all[d*AGC_DELTA_W+:AGC_DELTA_W] = $signed(
-          {agc_da_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
-      ) >>> acq_shift;
-      assign agc_delta_dd_all[d*AGC_DELTA_W+:AGC_DELTA_W] = $signed(
-          {agc_dd_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
-      ) >>> trk_shift;
-    end
-  endgenerate
-
-  wire signed [AGC_DELTA_W-1:0] agc_delta_da_s1 = track_field_delta(
-      agc_delta_da_all, agc_sel_s1[TPL-1:0]
-  );
-  wire signed [AGC_DELTA_W-1:0] agc_delta_dd_s1 = track_field_delta(
-      agc_delta_dd_all, agc_sel_s1[TPL-1:0]
-  );
   wire [G_W-1:0] agc_clamped_da_s1 = gain_step(agc_g_old_s1, agc_delta_da_s1);
   wire [G_W-1:0] agc_clamped_dd_s1 = gain_step(agc_g_old_s1, agc_delta_dd_s1);
   wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
@@ -366,6 +357,8 @@ module rft_agc #(
   reg [VGA_W-1:0] agc_v_old_s2;
   reg [HOLD_W-1:0] agc_hold_dec_s2;
   reg [DIR_W-1:0] agc_dir_old_s2;
+  reg agc_short_old_s2;
+  reg agc_acq_s2;
   reg agc_window_s2;
   reg [LAT_W-1:0] agc_latency_s2;
   reg agc_searching_s2;
@@ -386,6 +379,8 @@ module rft_agc #(
       agc_v_old_s2 <= {VGA_W{1'b0}};
       agc_hold_dec_s2 <= {HOLD_W{1'b0}};
       agc_dir_old_s2 <= DIR_NONE;
+      agc_short_old_s2 <= 1'b0;
+      agc_acq_s2 <= 1'b0;
       agc_window_s2 <= 1'b0;
       agc_latency_s2 <= {LAT_W{1'b0}};
       agc_searching_s2 <= 1'b0;
@@ -398,12 +393,14 @@ module rft_agc #(
       agc_here_s2 <= agc_slot_used_s1;
       agc_track_s2 <= fe_track;
       agc_loop_on_s2 <= agc_loop_on_s1;
-      agc_cfg_gain_s2 <= agc_cfg_s1[CFG_GAIN_LSB+:FGAIN_W];
-      agc_cfg_vga_s2 <= agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
+      agc_cfg_gain_s2 <= agc_cfg_gain_s1;
+      agc_cfg_vga_s2 <= agc_cfg_vga_s1;
       agc_g1_s2 <= agc_g1_s1;
       agc_v_old_s2 <= agc_v_old_s1;
       agc_hold_dec_s2 <= agc_hold_dec_s1;
       agc_dir_old_s2 <= agc_dir_old_s1;
+      agc_short_old_s2 <= agc_short_old_s1;
+      agc_acq_s2 <= agc_acq_s1;
       agc_window_s2 <= ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
       agc_latency_s2 <= agc_latency_s1;
       agc_searching_s2 <= agc_searching_s1;
@@ -416,24 +413,26 @@ module rft_agc #(
   end
 
   // 2. fine gain correction owed to an earlier VGA step
-  wire agc_correct_s2 = (agc_dir_old_s2 != DIR_NONE) & (agc_hold_dec_s2 == SETTLE);
+  wire [HOLD_W-1:0] agc_settle_old_s2 = agc_short_old_s2 ? SETTLE_ACQ : SETTLE;
+  wire agc_correct_s2 = (agc_dir_old_s2 != DIR_NONE) & (agc_hold_dec_s2 == agc_settle_old_s2);
   wire [G_W-1:0] agc_g_double_s2 = agc_g1_s2[G_W-1] ? G_MAX : {agc_g1_s2[G_W-2:0], 1'b0};
   wire [G_W-1:0] agc_g2_s2 = !agc_correct_s2 ? agc_g1_s2 :
       (agc_dir_old_s2 == DIR_UP) ? {1'b0, agc_g1_s2[G_W-1:1]} : agc_g_double_s2;
   wire [DIR_W-1:0] agc_dir2_s2 = agc_correct_s2 ? DIR_NONE : agc_dir_old_s2;
 
   // 3. fine gain window
-  wire agc_step_up_s2 = agc_window_s2 & agc_g2_s2[G_W-1] & (agc_v_old_s2 <= VGA_TOP);
-  wire agc_step_down_s2 = agc_window_s2 & (agc_g2_s2[G_W-1:G_W-3] == 3'b000) &
-      (agc_v_old_s2 >= VGA_STEP);
-  wire [HOLD_W-1:0] agc_hold_step_s2 = SETTLE + ((agc_latency_s2 == {LAT_W{1'b0}}) ?
+  wire agc_step_up_s2 = agc_window_s2 & (agc_g2_s2 >= G_STEP_UP) & (agc_v_old_s2 <= VGA_TOP);
+  wire agc_step_down_s2 = agc_window_s2 & (agc_g2_s2 < G_STEP_DOWN) & (agc_v_old_s2 >= VGA_STEP);
+  wire agc_step_s2 = agc_step_up_s2 | agc_step_down_s2;
+  wire [HOLD_W-1:0] agc_settle_new_s2 = agc_acq_s2 ? SETTLE_ACQ : SETTLE;
+  wire [HOLD_W-1:0] agc_hold_step_s2 = agc_settle_new_s2 + ((agc_latency_s2 == {LAT_W{1'b0}}) ?
       {{(HOLD_W - 1) {1'b0}}, 1'b1} : {{(HOLD_W - LAT_W) {1'b0}}, agc_latency_s2});
   wire [VGA_W-1:0] agc_v3_s2 = agc_step_up_s2 ? agc_v_old_s2 + VGA_STEP :
       agc_step_down_s2 ? agc_v_old_s2 - VGA_STEP : agc_v_old_s2;
   wire [DIR_W-1:0] agc_dir3_s2 = agc_step_up_s2 ? DIR_UP : agc_step_down_s2 ? DIR_DOWN :
       agc_dir2_s2;
-  wire [HOLD_W-1:0] agc_hold3_s2 = (agc_step_up_s2 | agc_step_down_s2) ? agc_hold_step_s2 :
-      agc_hold_dec_s2;
+  wire [HOLD_W-1:0] agc_hold3_s2 = agc_step_s2 ? agc_hold_step_s2 : agc_hold_dec_s2;
+  wire agc_short3_s2 = agc_step_s2 ? agc_acq_s2 : agc_short_old_s2;
 
   // 4. VGA range search
   wire [VGA_W:0] agc_v_up_s2 = {1'b0, agc_v3_s2} + {{(VGA_W + 1 - AGC_STEP_W) {1'b0}}, agc_search_step_s2};
@@ -458,6 +457,7 @@ module rft_agc #(
   wire [VGA_W-1:0] agc_v_new_s2 = agc_loop_on_s2 ? agc_v4_s2 : agc_cfg_vga_s2;
   wire [HOLD_W-1:0] agc_hold_new_s2 = agc_loop_on_s2 ? agc_hold3_s2 : {HOLD_W{1'b0}};
   wire [DIR_W-1:0] agc_dir_new_s2 = agc_loop_on_s2 ? agc_dir3_s2 : DIR_NONE;
+  wire agc_short_new_s2 = agc_loop_on_s2 & agc_short3_s2;
   wire [DWELL_W-1:0] agc_dwell_new_s2 = agc_loop_on_s2 ? agc_dwell4_s2 : {DWELL_W{1'b0}};
   wire agc_clip_new_s2 = agc_loop_on_s2 & agc_clip4_s2;
 
@@ -484,7 +484,9 @@ module rft_agc #(
       wire write = agc_here_s2 & (agc_track_s2 == SLOT);
       wire [AGC_ERR_MIN_W-1:0] err_min = lregs_agc_loop[t*REG_W+F_AGC_ERR_MIN_LSB+:AGC_ERR_MIN_W];
       wire dd_large = agc_dd_s_coarse >= {{(S_COARSE_W - AGC_ERR_MIN_W) {1'b0}}, err_min};
-      wire dd_in = agc_dd_arrive & dd_large & (tdet_track == SLOT);
+      wire dd_word = tdet_valid & (tdet_track == SLOT);
+      wire dd_in = agc_dd_arrive & dd_large & (tdet_track == SLOT) &
+          (agc_dd_allow[t] | tdet_flags[FLAG_PRE]);
       wire da_in = pqual_gerr_valid & (pqual_gerr_track == SLOT);
 
       always @(posedge clk or negedge rst_n) begin
@@ -493,6 +495,7 @@ module rft_agc #(
           agc_v_q[t*VGA_W+:VGA_W] <= {VGA_W{1'b0}};
           agc_hold_q[t*HOLD_W+:HOLD_W] <= {HOLD_W{1'b0}};
           agc_dir_q[t*DIR_W+:DIR_W] <= DIR_NONE;
+          agc_short_q[t] <= 1'b0;
           agc_dwell_q[t*DWELL_W+:DWELL_W] <= {DWELL_W{1'b0}};
           agc_clip_q[t] <= 1'b0;
         end else if (write) begin
@@ -500,9 +503,19 @@ module rft_agc #(
           agc_v_q[t*VGA_W+:VGA_W] <= agc_v_new_s2;
           agc_hold_q[t*HOLD_W+:HOLD_W] <= agc_hold_new_s2;
           agc_dir_q[t*DIR_W+:DIR_W] <= agc_dir_new_s2;
+          agc_short_q[t] <= agc_short_new_s2;
           agc_dwell_q[t*DWELL_W+:DWELL_W] <= agc_dwell_new_s2;
           agc_clip_q[t] <= agc_clip_new_s2;
         end
+      end
+
+      // Tentative words of the preamble tone are skipped, tracking starts
+      // with the word that carries FLAG_PRE.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) agc_dd_allow[t] <= 1'b1;
+        else
+          agc_dd_allow[t] <= (agc_dd_allow[t] | (dd_word & tdet_flags[FLAG_PRE])) &
+            ~pqual_acq[t] & ~pqual_search[t];
       end
 
       // A word that arrives in the track's slot waits for the next one.
@@ -545,11 +558,9 @@ module rft_agc #(
     end
   endgenerate
 
-  // Gain and VGA code of the word's track come from the registers while the
-  // loop is off, so a track without the loop runs as before.
-  wire [FGAIN_W-1:0] agc_gain_s1 = agc_loop_on_s1 ? agc_g_old_s1[GAIN_FRAC+:FGAIN_W] :
-      agc_cfg_s1[CFG_GAIN_LSB+:FGAIN_W];
-  wire [VGA_W-1:0] agc_vga_s1 = agc_loop_on_s1 ? agc_v_old_s1 : agc_cfg_s1[CFG_VGA_LSB+:VGA_W];
+  // The VGA code of the word's track comes from the register while the loop
+  // is off, so a track without the loop runs as before.
+  wire [VGA_W-1:0] agc_vga_s1 = agc_loop_on_s1 ? agc_v_old_s1 : agc_cfg_vga_s1;
 
   // fine gain
   wire signed [PROD_W-1:0] agc_prod_s1 = $signed(fe_sample) * $signed({1'b0, agc_gain_s1});

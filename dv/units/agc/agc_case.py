@@ -14,16 +14,21 @@ import numpy as np
 SLOTS = 4
 G_MAX = (1 << 18) - 1
 SETTLE = 96
+SETTLE_ACQ = 4
+STEP_UP = 5 << 15
+STEP_DOWN = 3 << 13
 VGA_STEP = 16
 FLAG_FREEZE = 2
+FLAG_PRE = 8
 EVT_SAT = 1
 PRE_AMP = 96
 TARGET = 32
 RESET_CYCLES = 8
 REQUIRED = ("load", "acquisition update", "tracking update", "step up", "correction up",
-            "search down", "search up", "weak error dropped")
+            "search down", "search up", "weak error dropped", "tone word dropped")
 COUNTED = ("load", "acquisition update", "tracking update", "clamp", "step up", "step down",
-           "correction up", "correction down", "search down", "search up", "weak error dropped")
+           "correction up", "correction down", "search down", "search up", "weak error dropped",
+           "tone word dropped")
 
 
 def signed(value, bits):
@@ -43,7 +48,9 @@ class Track:
         self.v = 0
         self.hold = 0
         self.dir = 0
+        self.short = 0
         self.dwell = 0
+        self.allow = True
         self.clip = 0
         self.dd = None
         self.da = None
@@ -59,13 +66,18 @@ class Model:
         self.tracks = [Track() for _ in range(SLOTS)]
         self.seen = dict.fromkeys(COUNTED, 0)
 
-    def slot(self, k, line):
-        """Outputs of the slot of track k and the state update, in chapter order."""
+    def slot(self, k, line, ahead):
+        """Outputs of the slot of track k and the state update, in chapter order.
+        ahead is the line of the cycle before, in which the fine gain is chosen,
+        or None when that cycle was in reset."""
         tr = self.tracks[k]
         ctrl, cfg, loop = line["ctrl"][k], line["cfg"][k], line["loop"][k]
         enable, hold_hw = ctrl & 1, (ctrl >> 2) & 1
         loop_on = enable and (loop & 1)
-        fine = (tr.g >> 8) if loop_on else field(cfg, 0, 10)
+        fine = 0
+        if ahead is not None:
+            ahead_on = (ahead["ctrl"][k] & 1) and (ahead["loop"][k] & 1)
+            fine = (tr.g >> 8) if ahead_on else field(ahead["cfg"][k], 0, 10)
         vga = tr.v if loop_on else field(cfg, 16, 8)
 
         # fine gain of the word
@@ -86,7 +98,7 @@ class Model:
         if not loop_on:
             tr.g = field(cfg, 0, 10) << 8
             tr.v = field(cfg, 16, 8)
-            tr.hold = tr.dir = tr.dwell = tr.clip = 0
+            tr.hold = tr.dir = tr.dwell = tr.clip = tr.short = 0
         else:
             self.loop_slot(tr, k, line, loop, hold_hw)
         tr.dd = tr.da = tr.load = None
@@ -119,23 +131,26 @@ class Model:
 
         # 2. correction owed to an earlier step
         tr.hold = tr.hold - 1 if busy else 0
-        if tr.dir and tr.hold == SETTLE:
+        if tr.dir and tr.hold == (SETTLE_ACQ if tr.short else SETTLE):
             self.seen["correction up" if tr.dir == 1 else "correction down"] += 1
             tr.g = tr.g >> 1 if tr.dir == 1 else min(tr.g << 1, G_MAX)
             tr.dir = 0
 
         # 3. window
+        settle = SETTLE_ACQ if acq else SETTLE
         if not busy and not hold_hw and not search:
-            if tr.g >= 1 << 17 and tr.v <= 239:
+            if tr.g >= STEP_UP and tr.v <= 239:
                 tr.v += VGA_STEP
                 self.seen["step up"] += 1
                 tr.dir = 1
-                tr.hold = max(lat, 1) + SETTLE
-            elif tr.g < 1 << 15 and tr.v >= 16:
+                tr.hold = max(lat, 1) + settle
+                tr.short = acq
+            elif tr.g < STEP_DOWN and tr.v >= 16:
                 tr.v -= VGA_STEP
                 self.seen["step down"] += 1
                 tr.dir = 2
-                tr.hold = max(lat, 1) + SETTLE
+                tr.hold = max(lat, 1) + settle
+                tr.short = acq
 
         # 4. search
         if search and search_en:
@@ -161,10 +176,18 @@ class Model:
             err_min = field(line["loop"][k], 6, 2) * 16 if k < SLOTS else 0
             if k < SLOTS and s != 0 and abs(s) < err_min:
                 self.seen["weak error dropped"] += 1
-            if (k < SLOTS and s != 0 and abs(s) >= err_min
-                    and not line["tdet_flags"] & FLAG_FREEZE):
+            marked = bool(line["tdet_flags"] & FLAG_PRE)
+            usable = k < SLOTS and s != 0 and abs(s) >= err_min and not line["tdet_flags"] & FLAG_FREEZE
+            if usable and not (self.tracks[k].allow or marked):
+                self.seen["tone word dropped"] += 1
+            elif usable:
                 diff = signed(line["tdet_y"], 8) - s
                 self.tracks[k].dd = diff if s > 0 else -diff
+            if k < SLOTS and marked:
+                self.tracks[k].allow = True
+        for k in range(SLOTS):
+            if ((line["search"] | line["acq"]) >> k) & 1:
+                self.tracks[k].allow = False
         if line["gerr_valid"]:
             self.tracks[line["gerr_track"]].da = signed(line["gerr"], 11)
         for k in range(SLOTS):
@@ -221,6 +244,7 @@ def build(seed, frames):
     lock_at = [acq_at[t] + int(rng.integers(150, 300)) for t in range(SLOTS)]
     off_at = int(rng.integers(frames // 2, frames // 2 + 200))
     ofs = [0] * SLOTS
+    marked = [False] * SLOTS
     stim, expect = [], []
 
     def enabled(t, frame):
@@ -293,6 +317,10 @@ def build(seed, frames):
             line["tdet_y"] = max(-128, min(127, y)) & 0xFF
             line["tdet_s"] = ideal & 0x3FF
             line["tdet_flags"] = FLAG_FREEZE if rng.random() < 0.05 else 0
+            # the words of the tone before the mark are not used
+            if not marked[source] and frame >= lock_at[source] + 20:
+                line["tdet_flags"] |= FLAG_PRE
+                marked[source] = True
         if reset:
             for key in ("tdet_valid", "gerr_valid", "load", "search", "acq", "sat"):
                 line[key] = 0
@@ -302,7 +330,8 @@ def build(seed, frames):
         if reset:
             expect.append((0, (0, 0, 0, 0), (0, 0, 0, 0), [0] * SLOTS))
             continue
-        out, bus = model.slot(k, line)
+        ahead = stim[-2] if len(stim) >= 2 and cycle - 1 >= RESET_CYCLES else None
+        out, bus = model.slot(k, line, ahead)
         model.arrivals(line)
         channels[k].frame(model.tracks[k].v)
         expect.append((1, out, bus, [model.state_word(t) for t in range(SLOTS)]))

@@ -1,9 +1,10 @@
 // Gain loop in a whole lane: four tracks of NRZ data held for two samples a
 // bit, behind an AFE whose VGA follows the assumed law. By default the data
-// is random and read at -6 to +6 dB from the level that the target expects,
+// is random and read at -10 to +6 dB from the level that the target expects,
 // and the loop must bring every track to the target amplitude on the
 // tentative detector's decisions, stepping the VGA code where the fine gain
-// leaves its window. With +search the tracks start with VGA codes far too
+// leaves its window and without toggling where it sits on an edge of 0.5 or
+// 2.0. With +search the tracks start with VGA codes far too
 // high or far too low, the qualifier is armed and finds no tone in the
 // alternating data, and the range search must bring every track between
 // the dropout threshold and full scale.
@@ -120,7 +121,7 @@ module tb_agc_lane;
 
   // head and AFE per track: level at VGA code 128, the codes the AFE holds
   // and applies AFE_LATENCY frames after it received them
-  real level[TPL] = '{16.0, 64.0, 40.0, 24.0};
+  real level[TPL] = '{10.0, 64.0, 40.0, 16.0};
   int search_vga[TPL] = '{248, 8, 128, 200};
   bit search;
   int vga_held[TPL];
@@ -244,7 +245,15 @@ module tb_agc_lane;
       end
     end
     if (!search && vga_steps[0] == 0) begin
-      $display("ERROR: track 0 needs a fine gain of 2.0 but never stepped its VGA code");
+      $display("ERROR: track 0 needs a fine gain of 3.2 but never stepped its VGA code");
+      failures++;
+    end
+    // The fine gain starts at 1.0, and the loop may overshoot an outer edge
+    // once on the way, but a gain on an edge must not toggle the code.
+    if (!search && (vga_steps[1] > 1 || vga_steps[3] > 1)) begin
+      $display(
+          "ERROR: tracks 1 and 3 need a fine gain of 0.5 and 2.0 but stepped %0d and %0d times",
+          vga_steps[1], vga_steps[3]);
       failures++;
     end
     if (search && vga_steps[2] != 0) begin
