@@ -133,6 +133,12 @@ module rft_itr #(
   reg [TPL*TDET_S_W-1:0] itr_dd_prev_s;
   reg [TPL-1:0] itr_dd_prev_frz;
 
+  // Tentative words of the preamble tone carry an offset that the
+  // data-aided loop does not have, so tracking starts with the word that
+  // carries FLAG_PRE.
+  reg [TPL-1:0] itr_dd_allow;
+  wire [TPL-1:0] itr_dd_allow_e0 = itr_dd_allow | {TPL{tdet_flags[FLAG_PRE]}};
+
   wire [TPL-1:0] itr_dd_sel_e0;
   wire [TPL-1:0] itr_terr_sel_e0;
   wire [TPL-1:0] itr_enable_vec;
@@ -166,7 +172,8 @@ module rft_itr #(
       itr_dd_ps_e0 = itr_dd_ps_e0 |
           ({TDET_S_W{itr_dd_sel_e0[trk]}} & itr_dd_prev_s[trk*TDET_S_W+:TDET_S_W]);
       itr_dd_pfrz_e0 = itr_dd_pfrz_e0 | (itr_dd_sel_e0[trk] & itr_dd_prev_frz[trk]);
-      itr_dd_mode_e0 = itr_dd_mode_e0 | (itr_dd_sel_e0[trk] & ~pqual_acq[trk] & ~pqual_search[trk]);
+      itr_dd_mode_e0 = itr_dd_mode_e0 |
+          (itr_dd_sel_e0[trk] & itr_dd_allow_e0[trk] & ~pqual_acq[trk] & ~pqual_search[trk]);
       itr_da_mode_e0 = itr_da_mode_e0 | (itr_terr_sel_e0[trk] & pqual_acq[trk]);
     end
   end
@@ -174,8 +181,11 @@ module rft_itr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itr_dd_prev_on <= {TPL{1'b0}};
+      itr_dd_allow   <= {TPL{1'b1}};
     end else begin
       itr_dd_prev_on <= (itr_dd_prev_on | itr_dd_sel_e0) & itr_enable_vec;
+      itr_dd_allow <= (itr_dd_allow | (itr_dd_sel_e0 & {TPL{tdet_flags[FLAG_PRE]}})) &
+          ~(pqual_acq | pqual_search);
     end
   end
 

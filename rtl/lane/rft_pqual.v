@@ -1,10 +1,10 @@
 // Preamble qualifier of one lane. It watches each track's interpolants for the
 // quarter-rate preamble tone in blocks of 16, and after enough qualifying
 // blocks it steps the NCO onto the tone's 45-degree points, loads the fine
-// gain, and feeds the timing and gain loops data-aided errors until the
-// acquisition length has passed. Per-track state sits in a ring of four
-// registers aligned with the interpolant's slot: stage A counts the word,
-// stages B to D close a finished block and decide on the tone.
+// gain, and feeds the timing and gain loops data-aided errors until the tone
+// ends, where it marks the fifth bit after the preamble. Per-track state is
+// one packed word in a ring of four aligned with the interpolant's slot:
+// stage A counts the word, stages B to D close a finished block and decide.
 module rft_pqual #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -54,8 +54,12 @@ module rft_pqual #(
   localparam integer SUM_W = X_W + 4;
   localparam integer IDX_W = 11;
   localparam integer GUARD = 4;
-  localparam integer GAIN_STATE_VGA = 16;
-  localparam integer MARK_LEAD = 32;
+  localparam integer RING_N = 4;
+
+  // acquisition: first error word, first end test and the limit, in bits
+  localparam integer GUARD_END = 20;
+  localparam integer LIMIT_LEAD = 16;
+  localparam integer MARK_POS_OFS = 3;
 
   // sector thresholds, tan 11.25 and tan 33.75 in units of 2^-8
   localparam integer TAN_W = 8;
@@ -117,6 +121,24 @@ module rft_pqual #(
   integer trk;
   genvar slot;
 
+  // packed per-track state
+  localparam integer S_ST = 0;
+  localparam integer S_WAS_ON = S_ST + ST_W;
+  localparam integer S_POS = S_WAS_ON + 1;
+  localparam integer S_NQ = S_POS + BLK_POS_W;
+  localparam integer S_I = S_NQ + PRE_DET_BLOCKS_W;
+  localparam integer S_Q = S_I + SUM_W;
+  localparam integer S_E = S_Q + SUM_W;
+  localparam integer S_BFRZ = S_E + SUM_W;
+  localparam integer S_N = S_BFRZ + 1;
+  localparam integer S_M = S_N + IDX_W;
+  localparam integer S_XPREV = S_M + 2;
+  localparam integer S_FPREV = S_XPREV + X_W;
+  localparam integer S_MDONE = S_FPREV + 1;
+  localparam integer S_ENDED = S_MDONE + 1;
+  localparam integer S_SECTOR = S_ENDED + 1;
+  localparam integer STATE_W = S_SECTOR + 4;
+
   // ------------------------------------------------------- stage A: images
   wire [TPL-1:0] pqual_sel_a;
 
@@ -132,22 +154,18 @@ module rft_pqual #(
   reg             pqual_arm_pend_a;
   reg [REG_W-1:0] pqual_cfg_a;
   reg             pqual_mark_a;
-  reg [VGA_W-1:0] pqual_vga_a;
 
   always @* begin
     pqual_on_a = 1'b0;
     pqual_arm_pend_a = 1'b0;
     pqual_cfg_a = {REG_W{1'b0}};
     pqual_mark_a = 1'b0;
-    pqual_vga_a = {VGA_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
       pqual_on_a = pqual_on_a | (pqual_sel_a[trk] & lregs_trk_ctrl[trk*REG_W+F_CTRL_ENABLE] &
           lregs_pre_cfg[trk*REG_W+F_PRE_QUAL_EN]);
       pqual_arm_pend_a = pqual_arm_pend_a | (pqual_sel_a[trk] & pqual_arm_pend[trk]);
       pqual_cfg_a = pqual_cfg_a | ({REG_W{pqual_sel_a[trk]}} & lregs_pre_cfg[trk*REG_W+:REG_W]);
       pqual_mark_a = pqual_mark_a | (pqual_sel_a[trk] & pqual_pre_mark[trk]);
-      pqual_vga_a = pqual_vga_a |
-          ({VGA_W{pqual_sel_a[trk]}} & agc_gain_state[trk*REG_W+GAIN_STATE_VGA+:VGA_W]);
     end
   end
 
@@ -161,23 +179,27 @@ module rft_pqual #(
   wire [PRE_ACQ_LEN_W-1:0] pqual_acq_len_a = pqual_cfg_a[F_PRE_ACQ_LEN+:PRE_ACQ_LEN_W];
   wire [PRE_AMP_W-1:0] pqual_amp_a = pqual_cfg_a[F_PRE_AMP+:PRE_AMP_W];
 
-  // ring registers, A is the slot at the input
-  reg [ST_W-1:0] pqual_st_ra;
-  reg pqual_was_on_ra;
-  reg [BLK_POS_W-1:0] pqual_pos_ra;
-  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_ra;
-  reg [SUM_W-1:0] pqual_i_ra;
-  reg [SUM_W-1:0] pqual_q_ra;
-  reg [SUM_W-1:0] pqual_e_ra;
-  reg pqual_bfrz_ra;
-  reg [IDX_W-1:0] pqual_n_ra;
-  reg [1:0] pqual_m_ra;
-  reg [X_W-1:0] pqual_xprev_ra;
-  reg pqual_fprev_ra;
-  reg pqual_mdone_ra;
-  reg [VGA_W-1:0] pqual_vga_ra;
-  reg pqual_moved_ra;
-  reg [3:0] pqual_sector_ra;
+  // The ring holds one state word per slot. Entry 0 is the slot at the
+  // input (stage A), entries 1 to 3 follow it through stages B to D.
+  reg [RING_N*STATE_W-1:0] pqual_ring;
+  wire [STATE_W-1:0] pqual_state_a = pqual_ring[0+:STATE_W];
+  wire [STATE_W-1:0] pqual_state_d = pqual_ring[(RING_N-1)*STATE_W+:STATE_W];
+
+  wire [ST_W-1:0] pqual_st_ra = pqual_state_a[S_ST+:ST_W];
+  wire pqual_was_on_ra = pqual_state_a[S_WAS_ON];
+  wire [BLK_POS_W-1:0] pqual_pos_ra = pqual_state_a[S_POS+:BLK_POS_W];
+  wire [PRE_DET_BLOCKS_W-1:0] pqual_nq_ra = pqual_state_a[S_NQ+:PRE_DET_BLOCKS_W];
+  wire [SUM_W-1:0] pqual_i_ra = pqual_state_a[S_I+:SUM_W];
+  wire [SUM_W-1:0] pqual_q_ra = pqual_state_a[S_Q+:SUM_W];
+  wire [SUM_W-1:0] pqual_e_ra = pqual_state_a[S_E+:SUM_W];
+  wire pqual_bfrz_ra = pqual_state_a[S_BFRZ];
+  wire [IDX_W-1:0] pqual_n_ra = pqual_state_a[S_N+:IDX_W];
+  wire [1:0] pqual_m_ra = pqual_state_a[S_M+:2];
+  wire [X_W-1:0] pqual_xprev_ra = pqual_state_a[S_XPREV+:X_W];
+  wire pqual_fprev_ra = pqual_state_a[S_FPREV];
+  wire pqual_mdone_ra = pqual_state_a[S_MDONE];
+  wire pqual_ended_ra = pqual_state_a[S_ENDED];
+  wire [3:0] pqual_sector_ra = pqual_state_a[S_SECTOR+:4];
 
   // ---------------------------------------------------- stage A: the word
   wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
@@ -192,8 +214,7 @@ module rft_pqual #(
   wire [PRE_DET_BLOCKS_W-1:0] pqual_nq0_a = pqual_clear_a ? {PRE_DET_BLOCKS_W{1'b0}} : pqual_nq_ra;
   wire [IDX_W-1:0] pqual_n0_a = pqual_clear_a ? {IDX_W{1'b0}} : pqual_n_ra;
   wire pqual_mdone0_a = ~pqual_clear_a & pqual_mdone_ra;
-  wire pqual_moved0_a = ~pqual_clear_a &
-      (pqual_moved_ra | ((pqual_st0_a == ST_SEARCH) & (pqual_vga_a != pqual_vga_ra)));
+  wire pqual_ended0_a = ~pqual_clear_a & pqual_ended_ra;
   wire pqual_mark0_a = ~pqual_clear_a & pqual_mark_a;
 
   wire pqual_frz_a = itr_flags[FLAG_FREEZE];
@@ -218,16 +239,11 @@ module rft_pqual #(
   wire [IDX_W-1:0] pqual_nblk16_a = {{(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_a, 4'h0} +
       {{(IDX_W - 5) {1'b0}}, 5'd16};
   wire [IDX_W-1:0] pqual_err_first_a = pqual_nblk16_a + GUARD[IDX_W-1:0];
-  wire [IDX_W-1:0] pqual_lock_n_a = pqual_nblk16_a +
+  wire [IDX_W-1:0] pqual_test_first_a = pqual_nblk16_a + GUARD_END[IDX_W-1:0];
+  wire [IDX_W-1:0] pqual_gear_n_a = pqual_nblk16_a +
       {{(IDX_W - PRE_ACQ_LEN_W - 2) {1'b0}}, pqual_acq_len_a, 2'b00};
-  wire signed [IDX_W:0] pqual_len_lead_a = {{(IDX_W + 1 - PRE_LEN_W) {1'b0}}, pqual_len_a} -
-      MARK_LEAD[IDX_W:0];
-  // A VGA step while searching means that the tone may have begun long
-  // before the first qualifying block, so the mark cannot be placed from the
-  // preamble length and goes on the first interpolant after the step.
-  wire [IDX_W-1:0] pqual_mark_n_a = (~pqual_moved0_a & (pqual_len_lead_a > $signed(
-      {1'b0, pqual_err_first_a}
-  ))) ? pqual_len_lead_a[IDX_W-1:0] : pqual_err_first_a;
+  wire [IDX_W-1:0] pqual_limit_n_a = {{(IDX_W - PRE_LEN_W) {1'b0}}, pqual_len_a} +
+      LIMIT_LEAD[IDX_W-1:0];
 
   wire pqual_count_a = itr_valid & ((pqual_st0_a == ST_ACQ) | (pqual_st0_a == ST_LOCK));
   wire [1:0] pqual_pat_a = pqual_n0_a[1:0] + pqual_m_ra;
@@ -236,22 +252,35 @@ module rft_pqual #(
   wire signed [TERR_W-1:0] pqual_x12_a = {{(TERR_W - X_W) {itr_sample[X_W-1]}}, itr_sample};
   wire signed [TERR_W-1:0] pqual_p12_a = {{(TERR_W - X_W) {pqual_xprev_ra[X_W-1]}}, pqual_xprev_ra};
   wire signed [TERR_W-1:0] pqual_dx_a = pqual_dnew_a ? pqual_x12_a : -pqual_x12_a;
-  wire signed [TERR_W-1:0] pqual_terr_a = (pqual_dold_a ? pqual_x12_a : -pqual_x12_a) -
+  wire signed [TERR_W-1:0] pqual_terr_full_a = (pqual_dold_a ? pqual_x12_a : -pqual_x12_a) -
       (pqual_dnew_a ? pqual_p12_a : -pqual_p12_a);
+  wire pqual_fine_a = pqual_n0_a >= pqual_gear_n_a;
+  wire signed [TERR_W-1:0] pqual_terr_a = pqual_fine_a ? (pqual_terr_full_a >>> 1) :
+      pqual_terr_full_a;
   // The gain error fits GERR_W bits, so the top bit only repeats the sign.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TERR_W-1:0] pqual_gerr_wide_a = pqual_dx_a - $signed(
       {{(TERR_W - PRE_AMP_W) {1'b0}}, pqual_amp_a}
   );
   /* verilator lint_on UNUSEDSIGNAL */
-  wire pqual_in_acq_a = pqual_count_a & (pqual_st0_a == ST_ACQ);
-  wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) &
-      (pqual_n0_a < pqual_lock_n_a);
-  wire pqual_to_lock_a = pqual_in_acq_a & (pqual_n0_a == pqual_lock_n_a);
 
-  // preamble end
+  // end of the tone
+  wire signed [TERR_W-1:0] pqual_gone_level_a = $signed(
+      {{(TERR_W - PRE_AMP_W + 2) {1'b0}}, pqual_amp_a[PRE_AMP_W-1:2]}
+  );
+  wire pqual_in_acq_a = pqual_count_a & (pqual_st0_a == ST_ACQ);
+  wire pqual_gone_a = pqual_in_acq_a & (pqual_n0_a >= pqual_test_first_a) & ~pqual_frz_a &
+      (pqual_dx_a < pqual_gone_level_a);
+  wire pqual_limit_a = pqual_in_acq_a & (pqual_n0_a >= pqual_limit_n_a);
+  wire pqual_to_lock_a = pqual_gone_a | pqual_limit_a;
+  wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) & ~pqual_to_lock_a;
+
+  // preamble end: the mark goes on mark bit 4, whose predecessor has the
+  // pattern position of mark bit 3
+  wire [1:0] pqual_mark_pat_a = pqual_len_a[1:0] + MARK_POS_OFS[1:0];
+  wire pqual_ended_now_a = pqual_ended0_a | pqual_to_lock_a;
   wire pqual_mark_set_a = pqual_count_a & ~pqual_mdone0_a & ~pqual_mark0_a &
-      (pqual_n0_a + 1'b1 == pqual_mark_n_a);
+      ((pqual_ended_now_a & (pqual_pat_a == pqual_mark_pat_a)) | pqual_limit_a);
   wire pqual_mark_clear_a = itr_valid & pqual_mark0_a;
   wire [IDX_W-1:0] pqual_n_inc_a = (&pqual_n0_a) ? pqual_n0_a : pqual_n0_a + 1'b1;
 
@@ -289,60 +318,47 @@ module rft_pqual #(
     end
   endgenerate
 
-  // next state of the slot
-  reg [ST_W-1:0] pqual_st_rb;
-  reg pqual_was_on_rb;
-  reg [BLK_POS_W-1:0] pqual_pos_rb;
-  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_rb;
-  reg [SUM_W-1:0] pqual_i_rb;
-  reg [SUM_W-1:0] pqual_q_rb;
-  reg [SUM_W-1:0] pqual_e_rb;
-  reg pqual_bfrz_rb;
-  reg [IDX_W-1:0] pqual_n_rb;
-  reg [1:0] pqual_m_rb;
-  reg [X_W-1:0] pqual_xprev_rb;
-  reg pqual_fprev_rb;
-  reg pqual_mdone_rb;
-  reg [VGA_W-1:0] pqual_vga_rb;
-  reg pqual_moved_rb;
-  reg [3:0] pqual_sector_rb;
+  // next state of the slot, into ring entry 1
+  reg [STATE_W-1:0] pqual_state_next_a;
+  always @* begin
+    pqual_state_next_a = {STATE_W{1'b0}};
+    pqual_state_next_a[S_ST+:ST_W] = pqual_to_lock_a ? ST_LOCK : pqual_st0_a;
+    pqual_state_next_a[S_WAS_ON] = pqual_on_a;
+    pqual_state_next_a[S_POS+:BLK_POS_W] = pqual_search_a ? pqual_pos0_a + 1'b1 : pqual_pos0_a;
+    pqual_state_next_a[S_NQ+:PRE_DET_BLOCKS_W] = pqual_nq0_a;
+    pqual_state_next_a[S_I+:SUM_W] = pqual_blk_end_a ? {SUM_W{1'b0}} :
+        (pqual_search_a ? pqual_i_sum_a : pqual_i0_a);
+    pqual_state_next_a[S_Q+:SUM_W] = pqual_blk_end_a ? {SUM_W{1'b0}} :
+        (pqual_search_a ? pqual_q_sum_a : pqual_q0_a);
+    pqual_state_next_a[S_E+:SUM_W] = pqual_blk_end_a ? {SUM_W{1'b0}} :
+        (pqual_search_a ? pqual_e_sum_a : pqual_e0_a);
+    pqual_state_next_a[S_BFRZ] = ~pqual_blk_end_a &
+        (pqual_search_a ? pqual_bfrz_sum_a : pqual_bfrz0_a);
+    pqual_state_next_a[S_N+:IDX_W] = pqual_count_a ? pqual_n_inc_a : pqual_n0_a;
+    pqual_state_next_a[S_M+:2] = pqual_m_ra;
+    pqual_state_next_a[S_XPREV+:X_W] = itr_valid ? itr_sample : pqual_xprev_ra;
+    pqual_state_next_a[S_FPREV] = itr_valid ? pqual_frz_a : pqual_fprev_ra;
+    pqual_state_next_a[S_MDONE] = pqual_mdone0_a | pqual_mark_clear_a;
+    pqual_state_next_a[S_ENDED] = pqual_ended0_a | (pqual_count_a & pqual_to_lock_a);
+    pqual_state_next_a[S_SECTOR+:4] = pqual_sector_ra;
+  end
+
+  // OFF with every field zero
+  localparam [STATE_W-1:0] RESET_STATE = {STATE_W{1'b0}};
+
+  // ring entries 2 and 3 only carry the slot's state
+  wire [RING_N*STATE_W-1:0] pqual_ring_next;
+  genvar stage;
+  generate
+    for (stage = 2; stage < RING_N; stage = stage + 1) begin : g_ring
+      assign pqual_ring_next[stage*STATE_W+:STATE_W] = pqual_ring[(stage-1)*STATE_W+:STATE_W];
+    end
+  endgenerate
+  assign pqual_ring_next[STATE_W+:STATE_W] = pqual_state_next_a;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pqual_st_rb <= ST_OFF;
-      pqual_was_on_rb <= 1'b0;
-      pqual_pos_rb <= {BLK_POS_W{1'b0}};
-      pqual_nq_rb <= {PRE_DET_BLOCKS_W{1'b0}};
-      pqual_i_rb <= {SUM_W{1'b0}};
-      pqual_q_rb <= {SUM_W{1'b0}};
-      pqual_e_rb <= {SUM_W{1'b0}};
-      pqual_bfrz_rb <= 1'b0;
-      pqual_n_rb <= {IDX_W{1'b0}};
-      pqual_m_rb <= 2'b00;
-      pqual_xprev_rb <= {X_W{1'b0}};
-      pqual_fprev_rb <= 1'b0;
-      pqual_mdone_rb <= 1'b0;
-      pqual_vga_rb <= {VGA_W{1'b0}};
-      pqual_moved_rb <= 1'b0;
-      pqual_sector_rb <= 4'd0;
-    end else begin
-      pqual_st_rb <= pqual_to_lock_a ? ST_LOCK : pqual_st0_a;
-      pqual_was_on_rb <= pqual_on_a;
-      pqual_pos_rb <= pqual_search_a ? pqual_pos0_a + 1'b1 : pqual_pos0_a;
-      pqual_nq_rb <= pqual_nq0_a;
-      pqual_i_rb <= pqual_blk_end_a ? {SUM_W{1'b0}} : (pqual_search_a ? pqual_i_sum_a : pqual_i0_a);
-      pqual_q_rb <= pqual_blk_end_a ? {SUM_W{1'b0}} : (pqual_search_a ? pqual_q_sum_a : pqual_q0_a);
-      pqual_e_rb <= pqual_blk_end_a ? {SUM_W{1'b0}} : (pqual_search_a ? pqual_e_sum_a : pqual_e0_a);
-      pqual_bfrz_rb <= ~pqual_blk_end_a & (pqual_search_a ? pqual_bfrz_sum_a : pqual_bfrz0_a);
-      pqual_n_rb <= pqual_count_a ? pqual_n_inc_a : pqual_n0_a;
-      pqual_m_rb <= pqual_m_ra;
-      pqual_xprev_rb <= itr_valid ? itr_sample : pqual_xprev_ra;
-      pqual_fprev_rb <= itr_valid ? pqual_frz_a : pqual_fprev_ra;
-      pqual_mdone_rb <= pqual_mdone0_a | pqual_mark_clear_a;
-      pqual_vga_rb <= pqual_vga_a;
-      pqual_moved_rb <= pqual_moved0_a;
-      pqual_sector_rb <= pqual_sector_ra;
-    end
+    if (!rst_n) pqual_ring <= {RING_N{RESET_STATE}};
+    else pqual_ring <= pqual_ring_next;
   end
 
   // finished block
@@ -484,111 +500,11 @@ module rft_pqual #(
     pqual_amp_d <= pqual_amp_c;
   end
 
-  // ring stages B and C carry the slot's state
-  reg [ST_W-1:0] pqual_st_rc;
-  reg pqual_was_on_rc;
-  reg [BLK_POS_W-1:0] pqual_pos_rc;
-  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_rc;
-  reg [SUM_W-1:0] pqual_i_rc;
-  reg [SUM_W-1:0] pqual_q_rc;
-  reg [SUM_W-1:0] pqual_e_rc;
-  reg pqual_bfrz_rc;
-  reg [IDX_W-1:0] pqual_n_rc;
-  reg [1:0] pqual_m_rc;
-  reg [X_W-1:0] pqual_xprev_rc;
-  reg pqual_fprev_rc;
-  reg pqual_mdone_rc;
-  reg [VGA_W-1:0] pqual_vga_rc;
-  reg pqual_moved_rc;
-  reg [3:0] pqual_sector_rc;
-  reg [ST_W-1:0] pqual_st_rd;
-  reg pqual_was_on_rd;
-  reg [BLK_POS_W-1:0] pqual_pos_rd;
-  reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_rd;
-  reg [SUM_W-1:0] pqual_i_rd;
-  reg [SUM_W-1:0] pqual_q_rd;
-  reg [SUM_W-1:0] pqual_e_rd;
-  reg pqual_bfrz_rd;
-  reg [IDX_W-1:0] pqual_n_rd;
-  reg [1:0] pqual_m_rd;
-  reg [X_W-1:0] pqual_xprev_rd;
-  reg pqual_fprev_rd;
-  reg pqual_mdone_rd;
-  reg [VGA_W-1:0] pqual_vga_rd;
-  reg pqual_moved_rd;
-  reg [3:0] pqual_sector_rd;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pqual_st_rc <= ST_OFF;
-      pqual_was_on_rc <= 1'b0;
-      pqual_pos_rc <= {BLK_POS_W{1'b0}};
-      pqual_nq_rc <= {PRE_DET_BLOCKS_W{1'b0}};
-      pqual_i_rc <= {SUM_W{1'b0}};
-      pqual_q_rc <= {SUM_W{1'b0}};
-      pqual_e_rc <= {SUM_W{1'b0}};
-      pqual_bfrz_rc <= 1'b0;
-      pqual_n_rc <= {IDX_W{1'b0}};
-      pqual_m_rc <= 2'b00;
-      pqual_xprev_rc <= {X_W{1'b0}};
-      pqual_fprev_rc <= 1'b0;
-      pqual_mdone_rc <= 1'b0;
-      pqual_vga_rc <= {VGA_W{1'b0}};
-      pqual_moved_rc <= 1'b0;
-      pqual_sector_rc <= 4'd0;
-      pqual_st_rd <= ST_OFF;
-      pqual_was_on_rd <= 1'b0;
-      pqual_pos_rd <= {BLK_POS_W{1'b0}};
-      pqual_nq_rd <= {PRE_DET_BLOCKS_W{1'b0}};
-      pqual_i_rd <= {SUM_W{1'b0}};
-      pqual_q_rd <= {SUM_W{1'b0}};
-      pqual_e_rd <= {SUM_W{1'b0}};
-      pqual_bfrz_rd <= 1'b0;
-      pqual_n_rd <= {IDX_W{1'b0}};
-      pqual_m_rd <= 2'b00;
-      pqual_xprev_rd <= {X_W{1'b0}};
-      pqual_fprev_rd <= 1'b0;
-      pqual_mdone_rd <= 1'b0;
-      pqual_vga_rd <= {VGA_W{1'b0}};
-      pqual_moved_rd <= 1'b0;
-      pqual_sector_rd <= 4'd0;
-    end else begin
-      pqual_st_rc <= pqual_st_rb;
-      pqual_was_on_rc <= pqual_was_on_rb;
-      pqual_pos_rc <= pqual_pos_rb;
-      pqual_nq_rc <= pqual_nq_rb;
-      pqual_i_rc <= pqual_i_rb;
-      pqual_q_rc <= pqual_q_rb;
-      pqual_e_rc <= pqual_e_rb;
-      pqual_bfrz_rc <= pqual_bfrz_rb;
-      pqual_n_rc <= pqual_n_rb;
-      pqual_m_rc <= pqual_m_rb;
-      pqual_xprev_rc <= pqual_xprev_rb;
-      pqual_fprev_rc <= pqual_fprev_rb;
-      pqual_mdone_rc <= pqual_mdone_rb;
-      pqual_vga_rc <= pqual_vga_rb;
-      pqual_moved_rc <= pqual_moved_rb;
-      pqual_sector_rc <= pqual_sector_rb;
-      pqual_st_rd <= pqual_st_rc;
-      pqual_was_on_rd <= pqual_was_on_rc;
-      pqual_pos_rd <= pqual_pos_rc;
-      pqual_nq_rd <= pqual_nq_rc;
-      pqual_i_rd <= pqual_i_rc;
-      pqual_q_rd <= pqual_q_rc;
-      pqual_e_rd <= pqual_e_rc;
-      pqual_bfrz_rd <= pqual_bfrz_rc;
-      pqual_n_rd <= pqual_n_rc;
-      pqual_m_rd <= pqual_m_rc;
-      pqual_xprev_rd <= pqual_xprev_rc;
-      pqual_fprev_rd <= pqual_fprev_rc;
-      pqual_mdone_rd <= pqual_mdone_rc;
-      pqual_vga_rd <= pqual_vga_rc;
-      pqual_moved_rd <= pqual_moved_rc;
-      pqual_sector_rd <= pqual_sector_rc;
-    end
-  end
-
   // --------------------------------------------- stage D: the tone decision
+  wire [ST_W-1:0] pqual_st_rd = pqual_state_d[S_ST+:ST_W];
+  wire [PRE_DET_BLOCKS_W-1:0] pqual_nq_rd = pqual_state_d[S_NQ+:PRE_DET_BLOCKS_W];
+  wire [3:0] pqual_sector_rd = pqual_state_d[S_SECTOR+:4];
+
   // A row of blocks must keep its phase: a tone drifts by less than a
   // sector per block at 1% offset, while random data jumps about.
   wire pqual_qual_blk_d = pqual_blk_d & pqual_qualify_d;
@@ -617,43 +533,20 @@ module rft_pqual #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pqual_st_ra <= ST_OFF;
-      pqual_was_on_ra <= 1'b0;
-      pqual_pos_ra <= {BLK_POS_W{1'b0}};
-      pqual_nq_ra <= {PRE_DET_BLOCKS_W{1'b0}};
-      pqual_i_ra <= {SUM_W{1'b0}};
-      pqual_q_ra <= {SUM_W{1'b0}};
-      pqual_e_ra <= {SUM_W{1'b0}};
-      pqual_bfrz_ra <= 1'b0;
-      pqual_n_ra <= {IDX_W{1'b0}};
-      pqual_m_ra <= 2'b00;
-      pqual_xprev_ra <= {X_W{1'b0}};
-      pqual_fprev_ra <= 1'b0;
-      pqual_mdone_ra <= 1'b0;
-      pqual_vga_ra <= {VGA_W{1'b0}};
-      pqual_moved_ra <= 1'b0;
-      pqual_sector_ra <= 4'd0;
-    end else begin
-      pqual_st_ra <= pqual_st_next_d;
-      pqual_was_on_ra <= pqual_was_on_rd;
-      pqual_pos_ra <= pqual_pos_rd;
-      pqual_nq_ra <= pqual_nq_next_d;
-      pqual_i_ra <= pqual_i_rd;
-      pqual_q_ra <= pqual_q_rd;
-      pqual_e_ra <= pqual_e_rd;
-      pqual_bfrz_ra <= pqual_bfrz_rd;
-      pqual_n_ra <= pqual_detect_d ? pqual_nblk16_d : pqual_n_rd;
-      pqual_m_ra <= pqual_detect_d ? pqual_m_d : pqual_m_rd;
-      pqual_xprev_ra <= pqual_xprev_rd;
-      pqual_fprev_ra <= pqual_fprev_rd;
-      pqual_mdone_ra <= pqual_mdone_rd;
-      pqual_vga_ra <= pqual_vga_rd;
-      pqual_moved_ra <= pqual_moved_rd;
-      pqual_sector_ra <= pqual_qual_blk_d ? pqual_sector_d : pqual_sector_rd;
+  // back into ring entry 0
+  reg [STATE_W-1:0] pqual_state_next_d;
+  always @* begin
+    pqual_state_next_d = pqual_state_d;
+    pqual_state_next_d[S_ST+:ST_W] = pqual_st_next_d;
+    pqual_state_next_d[S_NQ+:PRE_DET_BLOCKS_W] = pqual_nq_next_d;
+    if (pqual_detect_d) begin
+      pqual_state_next_d[S_N+:IDX_W] = pqual_nblk16_d;
+      pqual_state_next_d[S_M+:2] = pqual_m_d;
     end
+    if (pqual_qual_blk_d) pqual_state_next_d[S_SECTOR+:4] = pqual_sector_d;
   end
+
+  assign pqual_ring_next[0+:STATE_W] = pqual_state_next_d;
 
   // state levels of the slot
   wire [TPL-1:0] pqual_sel_d;

@@ -11,6 +11,7 @@ import pqual_model
 from itr_stim import ONE, PERIOD_MAX, PERIOD_MIN, SLOTS, Stimulus, epochs, model_inputs
 
 FLAG_PRE = 8
+SYNC_MARK = 0xB4D28E5A
 LATENCY = 8
 ITR_RESET_SLOT = 3
 
@@ -43,17 +44,23 @@ class AcqStimulus(Stimulus):
         self.sector_arm[cycle] |= 1 << slot
 
 
-def readback(rng, frames, period, start, bits_before, length, amplitude, pw50_bits=1.6, noise=3.0):
-    """ADC-rate samples of random bits, the 1100 preamble of `length` bits and random bits again.
+def readback(rng, frames, period, start, bits_before, length, amplitude, pw50_bits=1.6, noise=3.0,
+             dropout=0):
+    """ADC-rate samples of random bits, the 1100 preamble of `length` bits, the sync mark of the
+    top-level tests and random bits again.
 
     The bit cells start at sample time `start`, so bit j of the preamble has its centre at
-    start + (bits_before + j + 0.5) * period samples. Returns the samples and the centre of the
-    first preamble bit.
+    start + (bits_before + j + 0.5) * period samples. A dropout of `dropout` bits leaves only the
+    noise up to the start of that preamble bit. Returns the samples and the centre of the first
+    preamble bit.
     """
     total = int((frames - start) / period) + 8
     bits = rng.integers(0, 2, total) * 2 - 1
     pattern = np.array([1, 1, -1, -1])
     bits[bits_before:bits_before + length] = np.resize(pattern, length)
+    if length:
+        mark = [1 if (SYNC_MARK >> (31 - k)) & 1 else -1 for k in range(32)]
+        bits[bits_before + length:bits_before + length + 32] = mark
     changes = np.flatnonzero(np.diff(bits)) + 1
     edges = start + changes * period
     heights = (bits[changes] - bits[changes - 1]) / 2.0
@@ -73,7 +80,10 @@ def readback(rng, frames, period, start, bits_before, length, amplitude, pw50_bi
     first_centre = start + (bits_before + 0.5) * period
     centres = first_centre + period * np.arange(16, 64)
     scale = amplitude / max(1e-9, np.abs(level_at(centres)).mean())
-    level = level * scale + rng.normal(0, noise, frames)
+    level = level * scale
+    if dropout:
+        level[:max(0, int(first_centre + (dropout - 0.5) * period))] = 0.0
+    level = level + rng.normal(0, noise, frames)
     return np.clip(np.round(level), -512, 511).astype(int), first_centre
 
 

@@ -77,6 +77,8 @@ class Unit:
         self.tpl = tracks_per_lane
         self.tracks = [Track() for _ in range(SLOTS)]
         self.prev = [None] * SLOTS
+        # decision-directed errors are taken from the word with FLAG_PRE on
+        self.allow = [True] * SLOTS
         self.out = {}
         self.freq_changes = []
         self.freq_history = [[] for _ in range(SLOTS)]
@@ -107,11 +109,16 @@ class Unit:
             frz = bool(stim.tdet_flags[cycle] & FLAG_FREEZE)
             acq = (stim.pqual_acq[cycle] >> tt) & 1
             search = (stim.pqual_search[cycle] >> tt) & 1
-            if prev[tt] is not None and not acq and not search:
+            marked = bool(stim.tdet_flags[cycle] & FLAG_PRE)
+            if prev[tt] is not None and not acq and not search and (self.allow[tt] or marked):
                 py, ps, pfrz = prev[tt]
                 z = y * ps - py * s
                 tracks[tt].errors.append((cycle + 2, (z, frz or pfrz, False)))
             prev[tt] = (y, s, frz)
+        for slot in range(self.tpl):
+            marked = tv and tt == slot and stim.tdet_flags[cycle] & FLAG_PRE
+            busy = ((stim.pqual_acq[cycle] | stim.pqual_search[cycle]) >> slot) & 1
+            self.allow[slot] = bool((self.allow[slot] or marked) and not busy)
         for slot in range(self.tpl):
             if not (stim.ctrl[slot, cycle] >> CTRL_ENABLE) & 1:
                 prev[slot] = None

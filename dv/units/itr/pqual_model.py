@@ -8,7 +8,8 @@ FLAG_FREEZE = 2
 SUM_W = 14
 IDX_MAX = (1 << 11) - 1
 GUARD = 4
-MARK_LEAD = 32
+GUARD_END = 20
+LIMIT_LEAD = 16
 RECIP_SCALE = 95846
 GAIN_MAX = 1023
 
@@ -57,8 +58,7 @@ class Position:
         self.xprev = 0
         self.fprev = False
         self.mdone = False
-        self.vga = 0
-        self.moved = False
+        self.ended = False
         self.sector = 0
 
 
@@ -122,9 +122,8 @@ class Qualifier:
             cfg = int(stim.pre_cfg[slot, cycle])
             arm_pend_a = bool((arm_pend_now >> slot) & 1)
             mark_a = bool((regs["mark"] >> slot) & 1)
-            vga = (int(stim.gain_state[slot, cycle]) >> 16) & 0xFF
         else:
-            on, cfg, arm_pend_a, mark_a, vga = False, 0, False, False, 0
+            on, cfg, arm_pend_a, mark_a = False, 0, False, False
         length = field(cfg, PRE_LEN, 10)
         nblk = field(cfg, PRE_DET_BLOCKS, 2)
         acq_len = field(cfg, PRE_ACQ_LEN, 8)
@@ -142,7 +141,7 @@ class Qualifier:
         nq0 = 0 if clear else p.nq
         n0 = 0 if clear else p.n
         mdone0 = False if clear else p.mdone
-        moved0 = not clear and (p.moved or (st0 == SEARCH and vga != p.vga))
+        ended0 = False if clear else p.ended
         mark0 = False if clear else mark_a
 
         x = wrap(sample, 10)
@@ -159,18 +158,25 @@ class Qualifier:
 
         nblk16 = 16 * (nblk + 1)
         err_first = nblk16 + GUARD
-        lock_n = nblk16 + 4 * acq_len
-        mark_n = err_first if moved0 else max(length - MARK_LEAD, err_first)
+        test_first = nblk16 + GUARD_END
+        gear_n = nblk16 + 4 * acq_len
+        limit_n = length + LIMIT_LEAD
         count = valid and st0 in (ACQ, LOCK)
         pat = (n0 + p.m) & 3
         dnew = pat < 2
         dold = pat in (1, 2)
-        terr = wrap((x if dold else -x) - (p.xprev if dnew else -p.xprev), 12)
-        gerr = wrap((x if dnew else -x) - amp, 11)
+        terr_full = (x if dold else -x) - (p.xprev if dnew else -p.xprev)
+        terr = wrap(terr_full >> 1 if n0 >= gear_n else terr_full, 12)
+        dx = x if dnew else -x
+        gerr = wrap(dx - amp, 11)
         in_acq = count and st0 == ACQ
-        err = in_acq and err_first <= n0 < lock_n
-        to_lock = in_acq and n0 == lock_n
-        mark_set = count and not mdone0 and not mark0 and ((n0 + 1) & IDX_MAX) == mark_n
+        gone = in_acq and n0 >= test_first and not frz and dx < (amp >> 2)
+        limit = in_acq and n0 >= limit_n
+        to_lock = gone or limit
+        err = in_acq and n0 >= err_first and not to_lock
+        ended_now = ended0 or to_lock
+        mark_set = count and not mdone0 and not mark0 and (
+            (ended_now and pat == ((length + 3) & 3)) or limit)
         mark_clear = valid and mark0
 
         self._schedule(cycle + 1, "terr", (int(err), slot, terr if err else 0, int(err and (frz or p.fprev))))
@@ -192,8 +198,7 @@ class Qualifier:
         p.xprev = x if valid else p.xprev
         p.fprev = frz if valid else p.fprev
         p.mdone = mdone0 or mark_clear
-        p.vga = vga
-        p.moved = moved0
+        p.ended = ended_now
 
         # block decision in stage D
         detect = False

@@ -1,8 +1,10 @@
 """PRE of the itr_acq tests: preamble qualifier and timing loop together on a 256-bit preamble at
-20, 50 and 80 Mb/s with up to 1% frequency offset, compared cycle by cycle with the models, and the
-lock bit of every track measured on the model against the 150-bit target. Odd seeds take scene 1,
-even seeds scene 2, seeds from 40 on scene 3, where two tracks read random data only. The zero-gain start error is printed as a figure; the gain loop that removes it
-is not part of this testbench."""
+20, 50 and 80 Mb/s with up to 1% frequency offset, compared cycle by cycle with the models, the
+lock bit of every track measured on the model against the 150-bit target, and the preamble mark
+checked on the fifth bit after the preamble. Odd seeds take scene 1, even seeds scene 2, seeds
+from 40 on scene 3, where two tracks read random data only and one starts with a dropout over the
+preamble's first bits. The zero-gain start error is printed as a figure; the gain loop that
+removes it is not part of this testbench."""
 
 import argparse
 
@@ -10,7 +12,7 @@ import numpy as np
 
 from acq_stim import (GAINS, SAMPLE_RATE, AcqStimulus, itr_loop, lock_figures, pre_cfg, readback,
                       write_acq_case)
-from itr_stim import ONE, SLOTS
+from itr_stim import FLAG_PRE, ONE, SLOTS
 
 SCENES = {
     1: ((20, 1.01), (50, 0.99), (80, 1.01), (80, 0.99)),
@@ -19,14 +21,17 @@ SCENES = {
 }
 # tracks that read random data and no preamble, which must never find a tone
 NO_PREAMBLE = {3: (0, 3)}
-# Tracks whose VGA code changes while the qualifier searches, so that the
-# preamble mark must follow the zero-phase step, with the frame of the change.
+# Tracks whose VGA code changes while the qualifier searches, with the frame
+# of the change, and tracks whose preamble starts under a dropout, with its
+# length in bits. The mark must be exact on both, and the second cannot meet
+# the lock target.
 VGA_STEP = {2: {3: 25}}
-MARK_AFTER_STEP = 16 * 4 * 2
+DROPOUT = {3: {1: 48}}
+MARK_BIT = 4
 LOCK_TARGET = 150
 PRE_LEN = 256
 PRE_AMP = 128
-ACQ_LEN = 40
+ACQ_LEN = 32
 
 
 def main(tracks_per_lane=SLOTS):
@@ -57,10 +62,12 @@ def main(tracks_per_lane=SLOTS):
         amplitudes[slot] = amplitude
         start = float(rng.uniform(4, 12))
         length = 0 if slot in silent else PRE_LEN
-        samples, centre = readback(rng, frames - 2, real, start, 40, length, amplitude)
+        dropout = DROPOUT.get(scene, {}).get(slot, 0)
+        samples, centre = readback(rng, frames - 2, real, start, 40, length, amplitude,
+                                   dropout=dropout)
         stim.play(slot, samples, first=2)
         stim.scenes[slot] = {"period": real, "centre": centre + 2, "length": length,
-                             "rate": rate, "speed": speed}
+                             "rate": rate, "speed": speed, "dropout": dropout}
         stim.random_flags(slot, 0.0005)
 
     stepped = {slot: frame for slot, frame in VGA_STEP.get(scene, {}).items()
@@ -90,7 +97,10 @@ def main(tracks_per_lane=SLOTS):
         gain_text = f"{gain_error:+.3f}" if gain_error is not None else "none"
         print(f"slot {slot}: {scene['rate']} Mb/s, speed {scene['speed']:.2f}, timing lock at "
               f"preamble bit {lock}, zero-gain start error {gain_text}")
-        if lock is None or lock > LOCK_TARGET:
+        if scene["dropout"]:
+            print(f"slot {slot}: dropout over the first {scene['dropout']} preamble bits, "
+                  f"no lock target")
+        elif lock is None or lock > LOCK_TARGET:
             failures.append(f"slot {slot} locks at {lock}, target {LOCK_TARGET}")
         if gain_error is None:
             failures.append(f"slot {slot} has no zero-gain start")
@@ -100,19 +110,15 @@ def main(tracks_per_lane=SLOTS):
     for slot in range(tracks_per_lane):
         if slot in silent:
             continue
-        loads = [c for c in range(stim.cycles)
-                 if expect[c] is not None and (expect[c]["pqual"]["gain_load"] >> slot) & 1]
-        marks = [c for c in range(1, stim.cycles)
-                 if expect[c] is not None and expect[c - 1] is not None
-                 and (expect[c]["pqual"]["mark"] >> slot) & 1
-                 and not (expect[c - 1]["pqual"]["mark"] >> slot) & 1]
-        if not loads or not marks:
-            continue
-        early = marks[0] - loads[0] < MARK_AFTER_STEP
-        print(f"slot {slot}: preamble mark {marks[0] - loads[0]} cycles after the gain load")
-        if early != (slot in stepped):
-            failures.append(f"slot {slot}: preamble mark {marks[0] - loads[0]} cycles after the "
-                            f"gain load with{'' if slot in stepped else 'out'} a VGA step in the search")
+        scene = stim.scenes[slot]
+        marked = [round((time - scene["centre"]) / scene["period"])
+                  for _, _, flags, time in words.get(slot, []) if flags & FLAG_PRE]
+        print(f"slot {slot}: FLAG_PRE on preamble bit {marked}, expected "
+              f"{scene['length'] + MARK_BIT}"
+              + (" after a VGA step in the search" if slot in stepped else ""))
+        if marked != [scene["length"] + MARK_BIT]:
+            failures.append(f"slot {slot}: FLAG_PRE on bits {marked}, expected "
+                            f"{scene['length'] + MARK_BIT}")
     expected_marks = sum(1 for slot in range(tracks_per_lane) if slot not in silent)
     if stats["pre_flags"] != expected_marks:
         failures.append(f"{stats['pre_flags']} preamble marks, one per track with a preamble expected")

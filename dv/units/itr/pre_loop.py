@@ -4,8 +4,8 @@ steps and preamble marks, drawn from the seed."""
 
 import numpy as np
 
-from itr_stim import (FLAG_ERASE, FLAG_FREEZE, PERIOD_MAX, PERIOD_MIN, SLOTS, Stimulus, arguments,
-                      recorded_signal, step_code, write_case)
+from itr_stim import (FLAG_ERASE, FLAG_FREEZE, FLAG_PRE, PERIOD_MAX, PERIOD_MIN, SLOTS, Stimulus,
+                      arguments, recorded_signal, step_code, write_case)
 
 ONE = 1 << 21
 CTRL_ADAPT_HOLD = 1 << 2
@@ -82,6 +82,8 @@ def random_loop_case(args, tracks_per_lane=SLOTS):
     stim.tdet_y[:] = rng.integers(-128, 128, n)
     stim.tdet_s[:] = rng.integers(-512, 512, n)
     stim.tdet_flags[:] = np.where(rng.random(n) < 0.05, FLAG_FREEZE, 0)
+    # marked words end the wait for tracking after a qualifier level
+    stim.tdet_flags[:] |= np.where(rng.random(n) < 0.02, FLAG_PRE, 0)
     busy = rng.random(n) < 0.3
     stim.terr_valid[busy] = 1
     stim.terr_track[:] = rng.integers(0, SLOTS, n)
