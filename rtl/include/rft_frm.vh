@@ -27,6 +27,9 @@ localparam [HALF_W-1:0] HALF_MAX = 5'd31;
 localparam [CW_BIT_W-1:0] BIT_LAST = 6'd63;
 localparam [CNT_FIELD_W-1:0] TAIL_LAST = 12'd1;
 
+// The decision with FLAG_PRE is the fifth after the last preamble bit.
+localparam integer PRE_END_POS = 5;
+
 // track modes
 localparam integer MODE_W = 3;
 localparam [MODE_W-1:0] MODE_IDLE = 3'd0;

@@ -327,8 +327,8 @@ module rft_frm #(
   wire [LEN_W-1:0] frm_fresh_s3 = frm_state_s3[F_FRESH+:LEN_W];
   wire frm_slip_s3 = frm_flags_s3[FLAG_SLIP];
   wire frm_pre_s3 = frm_flags_s3[FLAG_PRE] && frm_mode_s3 == MODE_SEARCH;
-  wire [     LEN_W-1:0] frm_fresh_next_s3 = (frm_slip_s3 || frm_pre_s3) ? {LEN_W{1'b0}} :
-      (&frm_fresh_s3) ? frm_fresh_s3 : frm_fresh_s3 + 1'b1;
+  wire [LEN_W-1:0] frm_fresh_next_s3 = frm_slip_s3 ? {LEN_W{1'b0}} :
+      frm_pre_s3 ? PRE_END_POS[LEN_W-1:0] : (&frm_fresh_s3) ? frm_fresh_s3 : frm_fresh_s3 + 1'b1;
   wire frm_match_s3 = frm_valid_s3 && frm_dist_s3 <= frm_tol_s3 && frm_fresh_next_s3 >= frm_len_s3;
   wire frm_enable_s3 = slot_enable[frm_track_s3];
   wire frm_arm_s3 = frm_arm_pend[frm_track_s3];

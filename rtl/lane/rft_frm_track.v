@@ -162,8 +162,8 @@ module rft_frm_track (
         MODE_SEARCH: begin
           cnt = cnt + 1'b1;
           if (pre) begin
-            // the preamble end restarts the window
-            cnt = {CNT_FIELD_W{1'b0}};
+            // the count restarts at the last preamble bit
+            cnt = PRE_END_POS[CNT_FIELD_W-1:0];
           end else if (match || sync_end) begin
             out_event[EVT_SYNC_FOUND] = match;
             out_event[EVT_SYNC_MISS] = !match;
