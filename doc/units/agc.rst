@@ -182,9 +182,9 @@ SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
    # 3. window, checked only when no step is in progress
    settle = 4 if acq else 96
    if not busy and not hold_hw and not search:
-       if G >= 5 * 2^15 and V <= 239:                 # 2.5
+       if G >= 2^17 and V <= 239:                     # 2.0
            V = V + 16;  dir = up;    hold = max(LAT, 1) + settle;  short = acq
-       elif G < 3 * 2^13 and V >= 16:                 # 0.375
+       elif G < 5 * 2^13 and V >= 16:                 # 0.625
            V = V − 16;  dir = down;  hold = max(LAT, 1) + settle;  short = acq
 
    # 4. VGA range search
@@ -199,14 +199,19 @@ SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
        dwell = 0;  clip = 0
 
 The track keeps the settle that the step chose in ``short``, so the
-correction in step 2 lands LAT frames after the step either way. The window's edges lie outside the nominal range of 0.5
-to 2.0. A step up halves G, which leaves it at 1.25 or more, and a step down
-doubles it to less than 0.75, so after a step the fine gain is well inside
-the window, and a step back needs the signal to change by a factor of more
-than three. A needed gain that sits on 2.0, as at −6 dB, or on 0.5, as at
-+6 dB, therefore leaves the VGA code alone once the loop has settled, and
-when the loop overshoots past an outer edge on its way there, the code
-steps once and then stays. This is the window's hysteresis. The test
+correction in step 2 lands LAT frames after the step either way.
+
+The window runs from 0.625 to 2.0. A step up halves G, which leaves it at
+1.0 or more, and a step down doubles it to less than 1.25, so after a step
+the fine gain lies at least a factor of 1.6 inside the far edge, and a
+needed gain near either edge steps once and then stays. This is the
+window's hysteresis. The lower edge lies above 0.5 on purpose. A needed
+gain of 0.5 means that the ADC runs at twice the nominal level, and with an
+edge at 0.5 such a track (+6 dB) hovers at the edge, steps at a random time
+or not at all, and clips meanwhile. With the edge at 0.625 it steps at the
+zero-gain start, whose gain comes out 2% to 14% high, and in acquisition
+that step holds the loop for LAT + 4 frames only. A track at −6 dB needs
+2.0 and steps up at the zero-gain start in the same way. The test
 agc_lane_1 (``make test TESTS=agc_lane_1``) reads one track that needs a
 fine gain of 3.2, which must step, and two that need 0.5 and 2.0, which may
 step at most once.
@@ -224,10 +229,10 @@ equalizer and tentative detector. At a ratio of 0.24 that is 67 frames, and
 arithmetic, and ``<<`` on the error is exact. A DWELL of 0 gives a window of
 256 frames.
 
-For example, a track with G = 0x2_7F80 (just under 2.5) whose tentative
-error is −3 at TRK_SHIFT = 10 gets G = 0x2_7F80 + 192 = 0x2_8040 in step 1.
+For example, a track with G = 0x1_FF80 (just under 2.0) whose tentative
+error is −3 at TRK_SHIFT = 10 gets G = 0x1_FF80 + 192 = 0x2_0040 in step 1.
 Step 3 then raises V by 16 and sets hold to LAT + 96. LAT frames later, in
-step 2, G becomes 0x1_4020, and from then on the samples are both twice as
+step 2, G becomes 0x1_0020, and from then on the samples are both twice as
 large at the ADC and half as strongly scaled.
 
 Weak ideal values

@@ -86,9 +86,11 @@ module rft_agc #(
   localparam [HOLD_W-1:0] SETTLE = 7'd96;
   localparam [HOLD_W-1:0] SETTLE_ACQ = 7'd4;
 
-  // fine gain window with hysteresis, 2.5 and 0.375
-  localparam [G_W-1:0] G_STEP_UP = 18'h28000;
-  localparam [G_W-1:0] G_STEP_DOWN = 18'h06000;
+  // Fine gain window, 0.625 to 2.0. The lower edge lies above 0.5, so a
+  // signal 6 dB over the nominal level steps the VGA at the zero-gain start
+  // and not after it has hovered at the edge with the ADC near clipping.
+  localparam [G_W-1:0] G_STEP_UP = 18'h20000;
+  localparam [G_W-1:0] G_STEP_DOWN = 18'h0A000;
 
   // Everything a slot reads of its track, as one word per track
   localparam integer W_EN = 0;

@@ -3,9 +3,8 @@
 // is random and read at -10 to +6 dB from the level that the target expects,
 // and the loop must bring every track to the target amplitude on the
 // tentative detector's decisions, stepping the VGA code where the fine gain
-// leaves its window and without toggling where it sits on an edge of 0.5 or
-// 2.0. With +search the tracks start with VGA codes far too
-// high or far too low, the qualifier is armed and finds no tone in the
+// leaves its window, and once at most where it needs 0.5 or 2.0. With
+// +search the tracks start with VGA codes far too high or far too low, the qualifier is armed and finds no tone in the
 // alternating data, and the range search must bring every track between
 // the dropout threshold and full scale.
 `timescale 1ns / 1ps
