@@ -193,7 +193,22 @@ the tone.
 
 ``terr`` is positive when the strobes are early and ``gerr`` is positive when
 the signal is too large. Both fit their widths (TERR_W = 12, GERR_W = 11)
-for every 10-bit interpolant. ``>>`` is an arithmetic shift. The fine gear
+for every 10-bit interpolant.
+
+The timing error word of interpolant n leaves in its own visit. The gain
+error of interpolant n is held back and leaves in the visit of the track's
+third valid interpolant after it (n + 3), and only if that interpolant
+neither ends acquisition nor comes after its end. The interpolant that ends
+acquisition discards the gain errors still held, those of n − 1 to n − 3.
+The reason is that the first bits of the sync mark change the
+intersymbol interference of the last preamble bits. On the channel of the
+loop tests the last two preamble samples come out about 20% larger than
+the tone's and mark bit 0 about 70% smaller, and with ACQ_SHIFT = 10 the
+three words moved the gain by about 5% right before the handover. The
+timing errors are not held back, because three more frames of delay would
+slow the timing loop, and their effect at the end stayed within 0.02 bit.
+A held gain error therefore always leaves together with a timing error
+word of the same track. ``>>`` is an arithmetic shift. The fine gear
 halves the data-aided error, which halves both the proportional and the
 integral gain of the timing loop once the loops have pulled in, so the
 frequency register carries half the noise into the rest of the preamble.

@@ -61,6 +61,11 @@ module rft_pqual #(
   localparam integer LIMIT_LEAD = 16;
   localparam integer MARK_POS_OFS = 3;
 
+  // The gain error of an interpolant waits for three more, because the
+  // sync mark's first bits already raise the last preamble samples.
+  localparam integer GQ_N = 3;
+  localparam integer GQ_W = GERR_W + 1;
+
   // sector thresholds, tan 11.25 and tan 33.75 in units of 2^-8
   localparam integer TAN_W = 8;
   localparam [TAN_W-1:0] TAN_NARROW = 8'd51;
@@ -137,7 +142,8 @@ module rft_pqual #(
   localparam integer S_MDONE = S_FPREV + 1;
   localparam integer S_ENDED = S_MDONE + 1;
   localparam integer S_SECTOR = S_ENDED + 1;
-  localparam integer STATE_W = S_SECTOR + 4;
+  localparam integer S_GQ = S_SECTOR + 4;
+  localparam integer STATE_W = S_GQ + GQ_N * GQ_W;
 
   // ------------------------------------------------------- stage A: images
   wire [TPL-1:0] pqual_sel_a;
@@ -200,6 +206,7 @@ module rft_pqual #(
   wire pqual_mdone_ra = pqual_state_a[S_MDONE];
   wire pqual_ended_ra = pqual_state_a[S_ENDED];
   wire [3:0] pqual_sector_ra = pqual_state_a[S_SECTOR+:4];
+  wire [GQ_N*GQ_W-1:0] pqual_gq_ra = pqual_state_a[S_GQ+:GQ_N*GQ_W];
 
   // ---------------------------------------------------- stage A: the word
   wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
@@ -275,6 +282,18 @@ module rft_pqual #(
   wire pqual_to_lock_a = pqual_gone_a | pqual_limit_a;
   wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) & ~pqual_to_lock_a;
 
+  // gain errors of the last three interpolants, the oldest on top
+  wire [GQ_N*GQ_W-1:0] pqual_gq0_a = pqual_clear_a ? {(GQ_N * GQ_W) {1'b0}} : pqual_gq_ra;
+  wire [GQ_W-1:0] pqual_gq_new_a = {pqual_err_a & ~pqual_frz_a, pqual_gerr_wide_a[GERR_W-1:0]};
+  wire [GQ_W-1:0] pqual_gq_old_a = pqual_gq0_a[(GQ_N-1)*GQ_W+:GQ_W];
+  wire pqual_gq_send_a = pqual_in_acq_a & ~pqual_to_lock_a & pqual_gq_old_a[GERR_W];
+  reg [GQ_N*GQ_W-1:0] pqual_gq_next_a;
+  always @* begin
+    if (pqual_in_acq_a && pqual_to_lock_a) pqual_gq_next_a = {(GQ_N * GQ_W) {1'b0}};
+    else if (pqual_in_acq_a) pqual_gq_next_a = {pqual_gq0_a[0+:(GQ_N-1)*GQ_W], pqual_gq_new_a};
+    else pqual_gq_next_a = pqual_gq0_a;
+  end
+
   // preamble end: the mark goes on mark bit 4, whose predecessor has the
   // pattern position of mark bit 3
   wire [1:0] pqual_mark_pat_a = pqual_len_a[1:0] + MARK_POS_OFS[1:0];
@@ -299,9 +318,9 @@ module rft_pqual #(
       pqual_terr_track <= itr_track;
       pqual_terr <= pqual_err_a ? pqual_terr_a : {TERR_W{1'b0}};
       pqual_terr_freeze <= pqual_err_a & (pqual_frz_a | pqual_fprev_ra);
-      pqual_gerr_valid <= pqual_err_a & ~pqual_frz_a;
+      pqual_gerr_valid <= pqual_gq_send_a;
       pqual_gerr_track <= itr_track;
-      pqual_gerr <= (pqual_err_a & ~pqual_frz_a) ? pqual_gerr_wide_a[GERR_W-1:0] : {GERR_W{1'b0}};
+      pqual_gerr <= pqual_gq_send_a ? pqual_gq_old_a[GERR_W-1:0] : {GERR_W{1'b0}};
     end
   end
 
@@ -341,6 +360,7 @@ module rft_pqual #(
     pqual_state_next_a[S_MDONE] = pqual_mdone0_a | pqual_mark_clear_a;
     pqual_state_next_a[S_ENDED] = pqual_ended0_a | (pqual_count_a & pqual_to_lock_a);
     pqual_state_next_a[S_SECTOR+:4] = pqual_sector_ra;
+    pqual_state_next_a[S_GQ+:GQ_N*GQ_W] = pqual_gq_next_a;
   end
 
   // OFF with every field zero

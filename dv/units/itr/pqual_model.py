@@ -60,6 +60,8 @@ class Position:
         self.mdone = False
         self.ended = False
         self.sector = 0
+        # gain errors of the last three interpolants, oldest first
+        self.gq = [None, None, None]
 
 
 class Qualifier:
@@ -142,6 +144,7 @@ class Qualifier:
         n0 = 0 if clear else p.n
         mdone0 = False if clear else p.mdone
         ended0 = False if clear else p.ended
+        gq0 = [None, None, None] if clear else list(p.gq)
         mark0 = False if clear else mark_a
 
         x = wrap(sample, 10)
@@ -180,8 +183,12 @@ class Qualifier:
         mark_clear = valid and mark0
 
         self._schedule(cycle + 1, "terr", (int(err), slot, terr if err else 0, int(err and (frz or p.fprev))))
-        gerr_on = err and not frz
-        self._schedule(cycle + 1, "gerr", (int(gerr_on), slot, gerr if gerr_on else 0))
+        send = in_acq and not to_lock and gq0[0] is not None
+        self._schedule(cycle + 1, "gerr", (int(send), slot, gq0[0] if send else 0))
+        if in_acq and to_lock:
+            gq0 = [None, None, None]
+        elif in_acq:
+            gq0 = gq0[1:] + [gerr if err and not frz else None]
         if sel:
             self._schedule(cycle + 1, "mark", (slot, (mark0 and not mark_clear) or mark_set))
 
@@ -199,6 +206,7 @@ class Qualifier:
         p.fprev = frz if valid else p.fprev
         p.mdone = mdone0 or mark_clear
         p.ended = ended_now
+        p.gq = gq0
 
         # block decision in stage D
         detect = False
