@@ -32,6 +32,7 @@ Port                      Dir  Width      Description
 ``lregs_sector_cfg``      in   32·TPL     SECTOR_CFG per track
 ``lregs_sector_cfg2``     in   32·TPL     SECTOR_CFG2 per track
 ``lregs_sector_arm``      in   TPL        One-cycle SECTOR_ARM pulse per track
+``lregs_pre_cfg``         in   32·TPL     PRE_CFG per track, only QUAL_EN is read
 ``frm_dec_valid``         out  1          Word carries a decision of any kind
 ``frm_y``                 out  8          Equalized sample of the decision
 ``frm_train``             out  1          Training decision at a found position
@@ -183,7 +184,13 @@ decisions since the last slip (see Cycle slips) to 5, or to 0 when the same
 decision carries FLAG_SLIP.
 
 SYNC_CFG.WINDOW limits the search to the first WINDOW decisions counted as
-above, and 0 means no limit. When decision n = WINDOW does not match, the
+above, and 0 means no limit. While the track's PRE_CFG.QUAL_EN is high the
+window only counts from FLAG_PRE, because the preamble alone is longer than
+any useful window: arming with QUAL_EN high sets a wait bit of the track,
+the FLAG_PRE decision clears it, and the window cannot close while it is
+set. A track whose qualifier never finds its tone therefore stays in SEARCH
+until it is armed again. QUAL_EN is read in the slot in which the arming
+takes effect. When decision n = WINDOW does not match, the
 track raises SYNC_MISS and leaves SEARCH with found low. It then flywheels
 from the end of the window, which means that it takes decision WINDOW as the
 last bit of the sync mark. With FLAG_PRE, WINDOW = LEN_S places the flywheel

@@ -56,4 +56,5 @@ localparam integer F_CNT = F_BITPOS + CW_BIT_W;
 localparam integer F_GRP = F_CNT + CNT_FIELD_W;
 localparam integer F_MISS = F_GRP + M_W;
 localparam integer F_LFSR = F_MISS + MISS_W;
-localparam integer ST_W = F_LFSR + TRAIN_LFSR_W;
+localparam integer F_PRE_WAIT = F_LFSR + TRAIN_LFSR_W;
+localparam integer ST_W = F_PRE_WAIT + 1;

@@ -22,6 +22,7 @@ module rft_frm #(
     lregs_sector_cfg,
     lregs_sector_cfg2,
     lregs_sector_arm,
+    lregs_pre_cfg,
     frm_dec_valid,
     frm_y,
     frm_train,
@@ -77,6 +78,10 @@ module rft_frm #(
   input wire [TPL*REG_W-1:0] lregs_sector_cfg2;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [TPL-1:0] lregs_sector_arm;
+  // Only QUAL_EN of PRE_CFG is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TPL*REG_W-1:0] lregs_pre_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // every decision, with training bits
   output reg frm_dec_valid;
@@ -143,6 +148,7 @@ module rft_frm #(
   wire [     MISS_W-1:0] los_misses    [0:FRAME_LEN-1];
   wire [  FRAME_LEN-1:0] slot_enable;
   wire [  FRAME_LEN-1:0] slot_arm;
+  wire [  FRAME_LEN-1:0] slot_qual;
 
   generate
     for (slot = 0; slot < FRAME_LEN; slot = slot + 1) begin : g_cfg
@@ -161,6 +167,7 @@ module rft_frm #(
         assign los_misses[slot] = lregs_sector_cfg2[slot*REG_W+SECTOR2_N_LSB+:MISS_W];
         assign slot_enable[slot] = lregs_trk_ctrl[slot*REG_W+F_CTRL_ENABLE];
         assign slot_arm[slot] = lregs_sector_arm[slot];
+        assign slot_qual[slot] = lregs_pre_cfg[slot*REG_W+F_PRE_QUAL_EN];
       end else begin : g_empty
         assign sync_pattern[slot] = {REG_W{1'b0}};
         assign resync_pattern[slot] = {REG_W{1'b0}};
@@ -176,6 +183,7 @@ module rft_frm #(
         assign los_misses[slot] = {MISS_W{1'b0}};
         assign slot_enable[slot] = 1'b0;
         assign slot_arm[slot] = 1'b0;
+        assign slot_qual[slot] = 1'b0;
       end
     end
   endgenerate
@@ -350,6 +358,7 @@ module rft_frm #(
       .dec_flags(frm_flags_s3),
       .track_enable(frm_enable_s3),
       .track_arm(frm_arm_s3),
+      .qual_on(slot_qual[frm_track_s3]),
       .fresh_next(frm_fresh_next_s3),
       .slip(frm_slip_s3),
       .pre(frm_pre_s3),
@@ -471,7 +480,9 @@ module rft_frm #(
       frm_grp_wrap_s3 <= !frm_m_on_s2 || frm_grp_end_s2;
       frm_train_last_s3 <= frm_cnt_s2 + 1'b1 == train_len[frm_track_s2];
       frm_mark_last_s3 <= frm_mark_end_s2;
-      frm_sync_end_s3 <= frm_swin_s2 != {WIN_W{1'b0}} && frm_cnt_s2 + 1'b1 == frm_swin_s2;
+      // With the qualifier on, the window counts from FLAG_PRE only.
+      frm_sync_end_s3 <= frm_swin_s2 != {WIN_W{1'b0}} && frm_cnt_s2 + 1'b1 == frm_swin_s2 &&
+          !frm_state_s2[F_PRE_WAIT];
       frm_los_hit_s3 <= frm_n_s2 != {MISS_W{1'b0}} && frm_miss_s2 + 1'b1 == frm_n_s2;
       frm_train_none_s3 <= train_len[frm_track_s2] == {CNT_FIELD_W{1'b0}};
       frm_cw_none_s3 <= num_cw[frm_track_s2] == {ROW_W{1'b0}};

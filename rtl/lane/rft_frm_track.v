@@ -9,6 +9,7 @@ module rft_frm_track (
     dec_flags,
     track_enable,
     track_arm,
+    qual_on,
     fresh_next,
     slip,
     pre,
@@ -49,6 +50,7 @@ module rft_frm_track (
   input wire [FLAG_W-1:0] dec_flags;
   input wire track_enable;
   input wire track_arm;
+  input wire qual_on;
   input wire [LEN_W-1:0] fresh_next;
   input wire slip;
   input wire pre;
@@ -142,6 +144,7 @@ module rft_frm_track (
       grp = {M_W{1'b0}};
       miss = {MISS_W{1'b0}};
       next_state[F_FRESH+:LEN_W] = {LEN_W{1'b0}};
+      next_state[F_PRE_WAIT] = track_enable & qual_on;
     end else if (mode == MODE_TAIL) begin
       // tail counts slots, with or without decisions
       if (cnt == TAIL_LAST) begin
@@ -164,6 +167,7 @@ module rft_frm_track (
           if (pre) begin
             // the count restarts at the last preamble bit
             cnt = PRE_END_POS[CNT_FIELD_W-1:0];
+            next_state[F_PRE_WAIT] = 1'b0;
           end else if (match || sync_end) begin
             out_event[EVT_SYNC_FOUND] = match;
             out_event[EVT_SYNC_MISS] = !match;

@@ -687,6 +687,7 @@ module rft_lane #(
       .lregs_sector_cfg(lregs_sector_cfg),
       .lregs_sector_cfg2(lregs_sector_cfg2),
       .lregs_sector_arm(lregs_sector_arm),
+      .lregs_pre_cfg(lregs_pre_cfg),
       .frm_dec_valid(frm_dec_valid),
       .frm_y(frm_y),
       .frm_train(frm_train),
