@@ -643,8 +643,10 @@ Bits   Field          Meaning
 13:8   TOL            Largest accepted Hamming distance
 19:16  M              RESYNC_CFG only: a resync mark precedes every M-th
                       codeword, 0 for none
-31:20  WINDOW         SYNC_CFG: bits searched after arming, 0 for no limit.
-                      RESYNC_CFG: half-width of the search window in bits
+31:20  WINDOW         SYNC_CFG: bits searched after arming, or after the
+                      preamble end that FLAG_PRE marks while PRE_CFG.QUAL_EN
+                      is set, 0 for no limit. RESYNC_CFG: half-width of the
+                      search window in bits
 ====== ============== ===================================================
 
 A mark of length LEN matches when the last LEN decisions, oldest first,
