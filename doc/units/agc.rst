@@ -182,7 +182,7 @@ SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
    # 3. window, checked only when no step is in progress
    settle = 4 if acq else 96
    if not busy and not hold_hw and not search:
-       if G >= 2^17 and V <= 239:                     # 2.0
+       if G >= 5 * 2^15 and V <= 239:                 # 2.5
            V = V + 16;  dir = up;    hold = max(LAT, 1) + settle;  short = acq
        elif G < 5 * 2^13 and V >= 16:                 # 0.625
            V = V − 16;  dir = down;  hold = max(LAT, 1) + settle;  short = acq
@@ -201,20 +201,21 @@ SEARCH_EN are fields of AGC_LOOP, also read in cycle c.
 The track keeps the settle that the step chose in ``short``, so the
 correction in step 2 lands LAT frames after the step either way.
 
-The window runs from 0.625 to 2.0. A step up halves G, which leaves it at
-1.0 or more, and a step down doubles it to less than 1.25, so after a step
-the fine gain lies at least a factor of 1.6 inside the far edge, and a
-needed gain near either edge steps once and then stays. This is the
-window's hysteresis. The lower edge lies above 0.5 on purpose. A needed
-gain of 0.5 means that the ADC runs at twice the nominal level, and with an
-edge at 0.5 such a track (+6 dB) hovers at the edge, steps at a random time
-or not at all, and clips meanwhile. With the edge at 0.625 it steps at the
-zero-gain start, whose gain comes out 2% to 14% high, and in acquisition
-that step holds the loop for LAT + 4 frames only. A track at −6 dB needs
-2.0 and steps up at the zero-gain start in the same way. The test
-agc_lane_1 (``make test TESTS=agc_lane_1``) reads one track that needs a
-fine gain of 3.2, which must step, and two that need 0.5 and 2.0, which may
-step at most once.
+The window runs from 0.625 to 2.5. A step up halves G, which leaves it at
+1.25 or more, and a step down doubles it to less than 1.25, so after a step
+the fine gain lies a factor of two inside the far edge, and a needed gain
+near either edge steps once and then stays. This is the window's
+hysteresis. Neither edge lies on the gain that a track 6 dB off the
+nominal level needs. A track at +6 dB needs 0.5, which means that the ADC
+runs at twice the nominal level, and it steps down at the zero-gain start,
+whose gain comes out 2% to 14% high (0.51 to 0.57). In acquisition that
+step holds the loop for LAT + 4 frames only. A track at −6 dB needs 2.0 and
+never steps. With an edge at 2.0, such a track stepped whenever the
+data-aided loop carried G across the edge, in one of the top-level runs at
+bit 160, and the transient broke the gain rule of the lock for 27 bits.
+The test agc_lane_1 (``make test TESTS=agc_lane_1``) reads one track that
+needs a fine gain of 3.2, which must step, and two that need 0.5 and 2.0,
+which may step at most once.
 
 The hold has two parts. The first, LAT frames (VGA_LATENCY, see VGA law and
 code latency), ends on the first slot whose word was sampled with the new
@@ -229,10 +230,10 @@ equalizer and tentative detector. At a ratio of 0.24 that is 67 frames, and
 arithmetic, and ``<<`` on the error is exact. A DWELL of 0 gives a window of
 256 frames.
 
-For example, a track with G = 0x1_FF80 (just under 2.0) whose tentative
-error is −3 at TRK_SHIFT = 10 gets G = 0x1_FF80 + 192 = 0x2_0040 in step 1.
+For example, a track with G = 0x2_7F80 (just under 2.5) whose tentative
+error is −3 at TRK_SHIFT = 10 gets G = 0x2_7F80 + 192 = 0x2_8040 in step 1.
 Step 3 then raises V by 16 and sets hold to LAT + 96. LAT frames later, in
-step 2, G becomes 0x1_0020, and from then on the samples are both twice as
+step 2, G becomes 0x1_4020, and from then on the samples are both twice as
 large at the ADC and half as strongly scaled.
 
 Weak ideal values

@@ -535,7 +535,7 @@ rule, and the slowest track of gain_m6 never met it. Both runs changed only
 the tracking shifts of the tests.
 
 The timing budget of the lock then runs as follows, in bits from the start of
-the preamble, with NBLK = 2, ACQ_LEN = 32 and a 256-bit preamble.
+the preamble, with NBLK = 2, ACQ_LEN = 24 and a 256-bit preamble.
 
 ============= ================================================================
 Bits          Step
@@ -553,7 +553,7 @@ Bits          Step
               ε' = ε − Ki·τ_delayed) takes at most 85 bits to hold τ within
               ±0.05 bit and ε within ±0.1% for good, at each of the three
               rates and for either sign of both errors
-160 to 175    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 160. Kp and Ki halve,
+128 to 143    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 128. Kp and Ki halve,
               the damping drops by √2 and stays above 0.8, and the noise
               that the error words carry into F halves
 255           Last preamble bit, still under the data-aided loop
@@ -571,7 +571,7 @@ about 275     The first decision-directed error, of the marked word, is
 The acquisition tests (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``)
 run the qualifier and the timing recovery together on a Lorentzian readback
 (PW50 of 1.6 bits, noise of 3 LSB) with PRE_CFG at LEN = 256, DET_BLOCKS =
-1, ACQ_LEN = 32 and PRE_AMP = 128, and the recommended acquisition gains.
+1, ACQ_LEN = 24 and PRE_AMP = 128, and the recommended acquisition gains.
 They measure on the unit model, which the RTL matches cycle for cycle, the
 first preamble bit from which the mean timing error over 16 bits stays
 within 0.05 bit and T_f within 0.1% of the true period up to the last
@@ -598,6 +598,12 @@ Rate     Speed   Timing lock bit  Test
 In every one of these runs FLAG_PRE fell on the fifth bit after the
 preamble, also after the VGA step of itr_acq_2 and after the 48-bit dropout
 of itr_acq_nodata.
+
+The fine gear matters at the top level, where the lock rule holds up to the
+sync mark's last bit. On the channel of the loop tests (PRE_AMP of about
+60), one 80 Mb/s track of a lock run let T_f wander to 0.1% near bit 150
+with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
+with ACQ_LEN = 24. We use ACQ_LEN = 24.
 
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too

@@ -86,10 +86,10 @@ module rft_agc #(
   localparam [HOLD_W-1:0] SETTLE = 7'd96;
   localparam [HOLD_W-1:0] SETTLE_ACQ = 7'd4;
 
-  // Fine gain window, 0.625 to 2.0. The lower edge lies above 0.5, so a
-  // signal 6 dB over the nominal level steps the VGA at the zero-gain start
-  // and not after it has hovered at the edge with the ADC near clipping.
-  localparam [G_W-1:0] G_STEP_UP = 18'h20000;
+  // Fine gain window, 0.625 to 2.5. Neither edge lies on the needed gain of
+  // a track 6 dB off the nominal level (0.5 or 2.0), so such a track steps
+  // at the zero-gain start or never, and not in the middle of acquisition.
+  localparam [G_W-1:0] G_STEP_UP = 18'h28000;
   localparam [G_W-1:0] G_STEP_DOWN = 18'h0A000;
 
   // Everything a slot reads of its track, as one word per track

@@ -31,7 +31,7 @@ MARK_BIT = 4
 LOCK_TARGET = 150
 PRE_LEN = 256
 PRE_AMP = 128
-ACQ_LEN = 32
+ACQ_LEN = 24
 
 
 def main(tracks_per_lane=SLOTS):
