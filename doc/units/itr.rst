@@ -605,6 +605,13 @@ sync mark's last bit. On the channel of the loop tests (PRE_AMP of about
 with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
 with ACQ_LEN = 24. We use ACQ_LEN = 24.
 
+At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
+cubic interpolator's gain is 1.0 at μ = 0 and 0.90 at μ = 0.5 (0.98 at
+50 Mb/s and 1.0 at 20 Mb/s). At a ratio near 0.96, μ runs through its range
+about every 25 bits, so the 16-bit mean sample magnitude of the tone ripples
+by a few percent around its mean. The gain loop is too slow to follow it,
+and the ripple takes most of the lock rule's 5% gain margin at 80 Mb/s.
+
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too
 works on the tone until its end and goes over to the tentative words from
