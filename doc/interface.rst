@@ -625,7 +625,8 @@ Bits   Field          Meaning
 13:4   LEN            Preamble length in bits
 15:14  DET_BLOCKS     Qualifying 16-bit blocks in a row, minus one, that
                       find the tone
-23:16  ACQ_LEN        Acquisition length in units of 4 bits
+23:16  ACQ_LEN        Length of the coarse acquisition gear in units of 4
+                      bits, acquisition itself lasts until the tone ends
 31:24  PRE_AMP        Preamble sample magnitude that the zero-gain start
                       and the data-aided gain error aim at, in interpolant
                       LSBs (half ADC codes)
@@ -642,8 +643,10 @@ Bits   Field          Meaning
 13:8   TOL            Largest accepted Hamming distance
 19:16  M              RESYNC_CFG only: a resync mark precedes every M-th
                       codeword, 0 for none
-31:20  WINDOW         SYNC_CFG: bits searched after arming, 0 for no limit.
-                      RESYNC_CFG: half-width of the search window in bits
+31:20  WINDOW         SYNC_CFG: bits searched after arming, or after the
+                      preamble end that FLAG_PRE marks while PRE_CFG.QUAL_EN
+                      is set, 0 for no limit. RESYNC_CFG: half-width of the
+                      search window in bits
 ====== ============== ===================================================
 
 A mark of length LEN matches when the last LEN decisions, oldest first,

@@ -8,7 +8,8 @@ FLAG_FREEZE = 2
 SUM_W = 14
 IDX_MAX = (1 << 11) - 1
 GUARD = 4
-MARK_LEAD = 32
+GUARD_END = 20
+LIMIT_LEAD = 16
 RECIP_SCALE = 95846
 GAIN_MAX = 1023
 
@@ -57,9 +58,10 @@ class Position:
         self.xprev = 0
         self.fprev = False
         self.mdone = False
-        self.vga = 0
-        self.moved = False
+        self.ended = False
         self.sector = 0
+        # gain errors of the last three interpolants, oldest first
+        self.gq = [None, None, None]
 
 
 class Qualifier:
@@ -122,9 +124,8 @@ class Qualifier:
             cfg = int(stim.pre_cfg[slot, cycle])
             arm_pend_a = bool((arm_pend_now >> slot) & 1)
             mark_a = bool((regs["mark"] >> slot) & 1)
-            vga = (int(stim.gain_state[slot, cycle]) >> 16) & 0xFF
         else:
-            on, cfg, arm_pend_a, mark_a, vga = False, 0, False, False, 0
+            on, cfg, arm_pend_a, mark_a = False, 0, False, False
         length = field(cfg, PRE_LEN, 10)
         nblk = field(cfg, PRE_DET_BLOCKS, 2)
         acq_len = field(cfg, PRE_ACQ_LEN, 8)
@@ -142,7 +143,8 @@ class Qualifier:
         nq0 = 0 if clear else p.nq
         n0 = 0 if clear else p.n
         mdone0 = False if clear else p.mdone
-        moved0 = not clear and (p.moved or (st0 == SEARCH and vga != p.vga))
+        ended0 = False if clear else p.ended
+        gq0 = [None, None, None] if clear else list(p.gq)
         mark0 = False if clear else mark_a
 
         x = wrap(sample, 10)
@@ -159,23 +161,34 @@ class Qualifier:
 
         nblk16 = 16 * (nblk + 1)
         err_first = nblk16 + GUARD
-        lock_n = nblk16 + 4 * acq_len
-        mark_n = err_first if moved0 else max(length - MARK_LEAD, err_first)
+        test_first = nblk16 + GUARD_END
+        gear_n = nblk16 + 4 * acq_len
+        limit_n = length + LIMIT_LEAD
         count = valid and st0 in (ACQ, LOCK)
         pat = (n0 + p.m) & 3
         dnew = pat < 2
         dold = pat in (1, 2)
-        terr = wrap((x if dold else -x) - (p.xprev if dnew else -p.xprev), 12)
-        gerr = wrap((x if dnew else -x) - amp, 11)
+        terr_full = (x if dold else -x) - (p.xprev if dnew else -p.xprev)
+        terr = wrap(terr_full >> 1 if n0 >= gear_n else terr_full, 12)
+        dx = x if dnew else -x
+        gerr = wrap(dx - amp, 11)
         in_acq = count and st0 == ACQ
-        err = in_acq and err_first <= n0 < lock_n
-        to_lock = in_acq and n0 == lock_n
-        mark_set = count and not mdone0 and not mark0 and ((n0 + 1) & IDX_MAX) == mark_n
+        gone = in_acq and n0 >= test_first and not frz and dx < (amp >> 2)
+        limit = in_acq and n0 >= limit_n
+        to_lock = gone or limit
+        err = in_acq and n0 >= err_first and not to_lock
+        ended_now = ended0 or to_lock
+        mark_set = count and not mdone0 and not mark0 and (
+            (ended_now and pat == ((length + 3) & 3)) or limit)
         mark_clear = valid and mark0
 
         self._schedule(cycle + 1, "terr", (int(err), slot, terr if err else 0, int(err and (frz or p.fprev))))
-        gerr_on = err and not frz
-        self._schedule(cycle + 1, "gerr", (int(gerr_on), slot, gerr if gerr_on else 0))
+        send = in_acq and not to_lock and gq0[0] is not None
+        self._schedule(cycle + 1, "gerr", (int(send), slot, gq0[0] if send else 0))
+        if in_acq and to_lock:
+            gq0 = [None, None, None]
+        elif in_acq:
+            gq0 = gq0[1:] + [gerr if err and not frz else None]
         if sel:
             self._schedule(cycle + 1, "mark", (slot, (mark0 and not mark_clear) or mark_set))
 
@@ -192,8 +205,8 @@ class Qualifier:
         p.xprev = x if valid else p.xprev
         p.fprev = frz if valid else p.fprev
         p.mdone = mdone0 or mark_clear
-        p.vga = vga
-        p.moved = moved0
+        p.ended = ended_now
+        p.gq = gq0
 
         # block decision in stage D
         detect = False
