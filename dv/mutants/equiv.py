@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
-"""Proves rows of mutants.tsv equivalent to the unchanged RTL with eqy."""
+"""Proves rows of mutants.tsv equivalent to the unchanged RTL, with eqy from
+any state (eqy/ID*.eqy) or with a bounded check from reset (eqy/ID*.reset)."""
 
 import argparse
+import configparser
+import json
 import shutil
 import subprocess
 import sys
@@ -14,20 +17,49 @@ from draw import read_table  # noqa: E402
 from run import apply_row  # noqa: E402
 
 
+def proof_files(row):
+    """The row's proof files: ID.eqy, ID.equiv and ID.reset, each also as
+    ID_NAME.SUFFIX."""
+    folder = HERE / "eqy"
+    found = []
+    for suffix in ("eqy", "equiv", "reset"):
+        found += sorted(folder.glob(f"{row['id']}.{suffix}")) + sorted(folder.glob(f"{row['id']}_*.{suffix}"))
+    return found
+
+
 def prove(row, root, out, jobs, timeout):
-    """Runs the row's proof file in out/ID and returns (passed, reason)."""
-    proof = HERE / "eqy" / f"{row['id']}.eqy"
-    if not proof.is_file():
-        return False, f"no proof file {proof.relative_to(root)}"
-    work = out / row["id"]
+    """Runs every proof file of the row, each in its own folder, and returns
+    (passed, reason). Every file must pass."""
+    files = proof_files(row)
+    if not files:
+        return False, "no proof file in dv/mutants/eqy"
+    for proof in files:
+        work = out / proof.stem
+        if proof.suffix == ".eqy":
+            passed, reason = prove_eqy(row, root, proof, work, jobs, timeout)
+        elif proof.suffix == ".equiv":
+            passed, reason = prove_equiv(row, root, proof, work, timeout)
+        else:
+            passed, reason = prove_reset(row, root, proof, work, timeout)
+        print(f"  {proof.name}: {'proved' if passed else 'not proved'}" + (f" ({reason})" if reason else ""))
+        if not passed:
+            return False, f"{proof.name}: {reason}"
+    return True, ""
+
+
+def trees(root, work, row):
+    """gold is the tree as it stands, gate the same tree with the row applied."""
+    shutil.copytree(root / "rtl", work / "gold" / "rtl")
+    shutil.copytree(root / "rtl", work / "gate" / "rtl")
+    return apply_row(work / "gate", row)
+
+
+def prove_eqy(row, root, proof, work, jobs, timeout):
+    """eqy compares the two designs partition by partition, from any state."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-
-    # gold is the tree as it stands, gate the same tree with the row applied
-    shutil.copytree(root / "rtl", work / "gold" / "rtl")
-    shutil.copytree(root / "rtl", work / "gate" / "rtl")
-    if not apply_row(work / "gate", row):
+    if not trees(root, work, row):
         return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
 
     shutil.copy2(proof, work / "proof.eqy")
@@ -44,6 +76,186 @@ def prove(row, root, out, jobs, timeout):
     if result.returncode == 0 and "Successfully proved designs equivalent" in text:
         return True, ""
     return False, f"eqy exit {result.returncode}, see {work / 'eqy.log'}"
+
+
+# Yosys's own equivalence passes on the whole flattened module: registers are
+# paired by name, equiv_simple proves each output and register input from the
+# paired registers, and equiv_induct proves what is left by induction. This
+# is a proof from any state, for rows that change logic but no register.
+def prove_equiv(row, root, proof, work, timeout):
+    config = configparser.ConfigParser()
+    config.read(proof)
+    spec = config["equiv"]
+    top = spec["top"]
+    files = spec["files"].split()
+    params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    if not trees(root, work, row):
+        return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+    steps = []
+    for name in ("gold", "gate"):
+        steps += ["design -reset", READ.format(tree=name, files=" ".join(f"{name}/{item}" for item in files),
+                                              top=top, params=params), PREPARE.format(top=top).strip(),
+                  f"rename {top} {name}", f"design -stash {name}_design"]
+    steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync", "equiv_simple -seq 2",
+              "equiv_induct -seq 2", "equiv_status -assert"]
+    (work / "equiv.ys").write_text("\n".join(steps) + "\n")
+    try:
+        with open(work / "yosys.log", "w") as log:
+            result = subprocess.run(["yosys", "equiv.ys"], cwd=work, stdin=subprocess.DEVNULL, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    text = (work / "yosys.log").read_text()
+    if result.returncode == 0 and " and 0 are unproven." in text:
+        return True, ""
+    return False, f"yosys exit {result.returncode}, see {work / 'yosys.log'}"
+
+
+# Bounded check from reset. Both designs are in reset in step 0 and get the
+# same inputs ever after, and registers without a reset start at zero in both.
+# The check asserts that the outputs agree in every step from 1 up to the
+# depth, an output named in care only while its condition holds (a write
+# address while its enable is high), and that every register agrees from step
+# SETTLE on. Two machines in
+# the same state with the same inputs stay equal, so this proves the outputs
+# equal for ever after a reset. A later reset starts the same argument again,
+# so the reset input is held high after step 0. The outputs of step 0 are not
+# compared: the whole block is in reset then, so every register that sees
+# them takes its reset value, and the memories' write enables come from
+# registers that are in reset. A reset value that reaches an output
+# combinationally (a write address beside a low enable) differs only there.
+# The RTL is Verilog-2005, so Yosys's own reader takes it. read_slang gives
+# the local variables of a function called in two places two drivers.
+READ = "read_verilog -I {tree}/rtl/include {files}\n{params}hierarchy -top {top}"
+PREPARE = "hierarchy -top {top}\nproc\nflatten\nmemory -nomap\nmemory_map\nopt_clean\n"
+
+
+def prove_reset(row, root, proof, work, timeout):
+    config = configparser.ConfigParser()
+    config.read(proof)
+    spec = config["reset"]
+    top = spec["top"]
+    files = spec["files"].split()
+    params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
+    mode = spec.get("mode", "bmc")
+    settle = int(spec.get("settle", "1"))
+    depth = int(spec.get("depth", str(settle + 2)))
+    exclude = spec.get("exclude", "").split()
+    if mode not in ("bmc", "prove"):
+        return False, f"mode {mode} is neither bmc nor prove"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    if not trees(root, work, row):
+        return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+
+    def prepare(tree, name):
+        """Commands that read one design, flatten it, make every register an
+        output and name it gold or gate."""
+        return ["design -reset", READ.format(tree=tree, files=" ".join(f"{tree}/{item}" for item in files),
+                                             top=top, params=params), PREPARE.format(top=top).strip(),
+                f"write_json {name}_ports.json", f"expose -dff {top}/w:*", f"rename {top} {name}"]
+
+    # ports of both designs, before and after the registers were exposed
+    ports, registers = {}, {}
+    for name in ("gold", "gate"):
+        script = "\n".join(prepare(name, name) + [f"write_json {name}.json"]) + "\n"
+        (work / f"{name}_ports.ys").write_text(script)
+        result = subprocess.run(["yosys", "-q", f"{name}_ports.ys"], cwd=work, stdin=subprocess.DEVNULL,
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            return False, "yosys could not read the design: " + result.stderr.strip()[-300:]
+        ports[name] = json.loads((work / f"{name}_ports.json").read_text())["modules"][top]["ports"]
+        exposed = json.loads((work / f"{name}.json").read_text())["modules"][name]["ports"]
+        registers[name] = {port: len(value["bits"]) for port, value in exposed.items() if port not in ports[name]}
+    if "clk" not in ports["gold"] or "rst_n" not in ports["gold"]:
+        return False, f"{top} has no clk and rst_n"
+    if set(registers["gold"]) != set(registers["gate"]):
+        return False, "the two designs have different registers: " + ", ".join(
+            sorted(set(registers["gold"]) ^ set(registers["gate"])))
+    missing = [item for item in exclude if item not in registers["gold"]]
+    if missing:
+        return False, "exclude names no register: " + ", ".join(missing)
+    inputs = [(name, len(port["bits"])) for name, port in ports["gold"].items()
+              if port["direction"] == "input" and name not in ("clk", "rst_n")]
+    outputs = [name for name, port in ports["gold"].items() if port["direction"] == "output"]
+    care = dict(item.split("=", 1) for item in spec.get("care", "").split())
+    unknown = sorted(set(care) - set(outputs))
+    if unknown:
+        return False, "care names no output " + ", ".join(unknown)
+
+    # Wires of the wrapper are numbered, because register names of a
+    # flattened design hold dots. Narrower signals are zero-extended in the
+    # comparison, so a register that gains an upper bit must keep it at 0.
+    signals = {}
+    lines = ["module reset_check (", "    input wire clk" + "".join(
+        f",\n    input wire [{width - 1}:0] {name}" for name, width in inputs), ");",
+             "  reg started = 1'b0;", "  reg [7:0] step = 8'd0;",
+             "  always @(posedge clk) begin", "    started <= 1'b1;",
+             "    if (step != 8'hff) step <= step + 1'b1;", "  end"]
+    for design in ("gold", "gate"):
+        widths = {name: len(ports[design][name]["bits"]) for name in outputs}
+        widths.update(registers[design])
+        connections = [".clk(clk)", ".rst_n(started)"] + [f".{port}({port})" for port, _ in inputs]
+        for index, (name, width) in enumerate(sorted(widths.items())):
+            wire = f"{design}_{index}"
+            signals[(design, name)] = wire
+            lines.append(f"  wire [{width - 1}:0] {wire};")
+            connections.append(f".\\{name} ({wire})")
+        lines.append(f"  {design} u_{design} (" + ", ".join(connections) + ");")
+    relation = spec.get("relation", "")
+    for item in exclude:
+        relation = relation.replace(f"gold_{item}", signals[("gold", item)])
+        relation = relation.replace(f"gate_{item}", signals[("gate", item)])
+    lines.append("  always @(*) begin")
+    for name in outputs:
+        condition = care.get(name, "1'b1")
+        for design in ("gold", "gate"):
+            condition = condition.replace(f"{design}_", f"{design}__")
+        for (design, signal), wire in sorted(signals.items(), key=lambda item: -len(item[0][1])):
+            condition = condition.replace(f"{design}__{signal}", wire)
+        lines.append(f"    if (started && ({condition})) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
+    for name in sorted(registers["gold"]):
+        if name in exclude and relation:
+            continue
+        check = "started" if name in exclude or mode == "prove" else f"started && step >= {settle}"
+        lines.append(f"    if ({check}) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
+    if relation:
+        lines.append(f"    if (started) assert ({relation});")
+    if mode == "prove":
+        # Induction starts in any state. The counter can only be 0 before
+        # the first step, and the designs leave a reset in their reset state.
+        lines.append("    assert (started == (step != 8'd0));")
+    lines += ["  end", "endmodule", ""]
+    (work / "reset_check.v").write_text("\n".join(lines))
+
+    steps = []
+    for name in ("gold", "gate"):
+        steps += prepare(name, name) + [f"design -stash {name}_design"]
+    steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
+              "read_verilog -formal reset_check.v", "hierarchy -top reset_check", "proc", "flatten",
+              "setundef -zero -init -undriven"]
+    engine = spec.get("engine", "smtbmc yices")
+    sby = ["[options]", f"mode {mode}", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
+    sby += steps + ["", "[files]", "gold", "gate", "reset_check.v", ""]
+    (work / "reset.sby").write_text("\n".join(sby))
+    try:
+        with open(work / "sby.log", "w") as log:
+            result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, stdin=subprocess.DEVNULL,
+                                    stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+    except FileNotFoundError:
+        return False, "sby is not installed"
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    status = work / "reset" / "status"
+    text = status.read_text().strip() if status.is_file() else ""
+    if result.returncode == 0 and text.startswith("PASS"):
+        return True, ""
+    return False, f"sby exit {result.returncode} {text}, see {work / 'sby.log'}"
 
 
 def main():
