@@ -134,6 +134,16 @@ READ = "read_verilog -I {tree}/rtl/include {files}\n{params}hierarchy -top {top}
 PREPARE = "hierarchy -top {top}\nproc\nflatten\nmemory -nomap\nmemory_map\nopt_clean\n"
 
 
+# A register named in free starts at any value in both designs, as it would
+# on silicon. This is for a fault that keeps a register's value through
+# reset, which the zero start of every other register would hide.
+def free_selection(free):
+    if not free:
+        return ""
+    picked = "".join(f" reset_check/w:u_{design}.{name} %ci1:+[Q] %d" for name in free for design in ("gold", "gate"))
+    return " reset_check/*" + picked
+
+
 def prove_reset(row, root, proof, work, timeout):
     config = configparser.ConfigParser()
     config.read(proof)
@@ -145,6 +155,7 @@ def prove_reset(row, root, proof, work, timeout):
     settle = int(spec.get("settle", "1"))
     depth = int(spec.get("depth", str(settle + 2)))
     exclude = spec.get("exclude", "").split()
+    free = spec.get("free", "").split()
     if mode not in ("bmc", "prove"):
         return False, f"mode {mode} is neither bmc nor prove"
     if work.exists():
@@ -238,7 +249,7 @@ def prove_reset(row, root, proof, work, timeout):
         steps += prepare(name, name) + [f"design -stash {name}_design"]
     steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
               "read_verilog -formal reset_check.v", "hierarchy -top reset_check", "proc", "flatten",
-              "setundef -zero -init -undriven"]
+              "setundef -zero -init -undriven" + free_selection(free)]
     engine = spec.get("engine", "smtbmc yices")
     sby = ["[options]", f"mode {mode}", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
     sby += steps + ["", "[files]", "gold", "gate", "reset_check.v", ""]
