@@ -173,7 +173,7 @@ Register         Bits      Meaning
 ================ ========= =================================================
 DET_STAGE_P1     7:0       P1 = round(64·p1), predictor tap on y_k−1
 DET_STAGE_P2     7:0       P2 = round(64·p2), predictor tap on y_k−2
-DET_STAGE_ADD    7:0       ADD = round(16·ln(σ_c²/σ_ref²)), clipped to 255
+DET_STAGE_ADD    7:0       ADD = round(16·ln(16·σ_c²)), clipped to 0 to 255
 DET_STAGE_WEIGHT 3:0       M, weight mantissa
 DET_STAGE_WEIGHT 7:4       S, weight shift. The weight M·2^−S stands for
                            16/σ_c²
@@ -183,8 +183,10 @@ DET_COMMIT       3:0       Context c that receives the six values
 ================ ========= =================================================
 
 Here σ_c² is the variance of the context's prediction error in equalizer
-units squared, and σ_ref² is the smallest σ_c² of the track's contexts, so the
-smallest ADD is zero. We normalize the weight so that M lies in 8 to 15, which
+units squared. ADD is 16·ln σ_c² with an offset of 16·ln 16 that keeps it
+non-negative down to σ_c² = 1/16, which is the scale of the statistics
+engine and of a context reset. Software may use another offset only when it
+loads all 16 contexts of the track itself. We normalize the weight so that M lies in 8 to 15, which
 keeps the weight within 1/16 of 16/σ_c². A weight that is a pure power of two
 would be off by up to a factor of 2^±0.5, and a log2 variance term would
 overweight the variance by 1/ln 2, and either of these would cost more than
@@ -208,11 +210,10 @@ Example
 
 Take a target T0 = 32, T1 = 16, T2 = −8 and context c = 12 (binary 1100, so
 a_k = +1, a_k−1 = +1, a_k−2 = −1, a_k−3 = −1). The statistics give p1 = 0.41,
-p2 = −0.125, μ_c = 1.5 and σ_c² = 40, and the track's smallest variance is
-σ_ref² = 25.
+p2 = −0.125, μ_c = 1.5 and σ_c² = 40.
 
 * P1 = round(64·0.41) = 26 and P2 = −8, so p1 = 0.40625 and p2 = −0.125.
-* ADD = round(16·ln(40/25)) = round(7.52) = 8.
+* ADD = round(16·ln 640) = round(103.4) = 103.
 * The weight 16/40 = 0.4 is 12.8·2^−5, so M = 13 and S = 5 (WEIGHT = 0x5D).
 * s_k = 32 + 16 + 8 = 56 and s_k−1 = 32 − 16 + 8 = 24. With a_k−4 = −1,
   s_k−2 = −32 − 16 + 8 = −40, and T_24 = round(56 − 9.75 − 5 + 1.5) = 43.
@@ -220,8 +221,8 @@ p2 = −0.125, μ_c = 1.5 and σ_c² = 40, and the track's smallest variance is
 
 For y_k = 45, y_k−1 = 20 and y_k−2 = −38 the step computes
 Y_12 = floor((2880 − 520 − 304 + 32)/64) = 32, then e_24 = −11 and e_25 = −9,
-q_24 = floor(13·121/32) = 49 and q_25 = floor(13·81/32) = 32, so BM_24 = 57
-and BM_25 = 40. In the Euclidean mode with weight 8·2^−5 both branches have
+q_24 = floor(13·121/32) = 49 and q_25 = floor(13·81/32) = 32, so BM_24 = 152
+and BM_25 = 135. In the Euclidean mode with weight 8·2^−5 both branches have
 T = 56 and e = −11, and BM_24 = BM_25 = floor(8·121/32) = 30.
 
 Commit timing
@@ -257,18 +258,40 @@ A CTX_RESET pulse of a track (``lregs_ctx_reset[t]``, one cycle long, sent by
 the lane registers for a write of TRK_CTRL.CTX_RESET) loads
 Euclidean-equivalent parameters into all 16 contexts and 32 branch constants
 of the track's store. With them a step outside the Euclidean mode computes
-Y_c = y_k and exactly the metrics of the Euclidean mode.
+Y_c = y_k, and every branch metric is that of the Euclidean mode plus the
+same constant ADD_E, so the decisions are those of the Euclidean mode.
 
 =========== ==============================================================
 Value       Euclidean-equivalent value
 =========== ==============================================================
 P1, P2      0
-ADD         0
+ADD         ADD_E of DET_CFG, given below
 WEIGHT      EUCLID_WSHIFT in bits 7:4 and EUCLID_WMANT in bits 3:0, from
             DET_CFG
 T_b         a_k·T0 + a_k−1·T1 + a_k−2·T2 from DET_TARGET, with the bits
             taken from b as in the Euclidean mode
 =========== ==============================================================
+
+ADD_E is the additive term that the Euclidean weight stands for, on the
+scale of the contexts that the statistics engine solves. The weight M·2^−S
+(M = EUCLID_WMANT, S = EUCLID_WSHIFT) stands for 16/σ_E², so σ_E² =
+16·2^S/M, and
+
+.. code-block:: text
+
+   ADD_E  = min(255, max(0, floor((LNE[8+S] - LNM[M] + 4) / 8))), 0 when M = 0
+   LNE[x] = round(128 * ln(2) * x)
+   LNM[M] = round(128 * ln(M))
+
+This is 16·ln(16σ_E²) in metric units, the ADD that the engine gives a
+solved context of variance σ_E² (:doc:`stat`). A track whose contexts are
+partly solved and partly reset therefore weighs all of them on one scale,
+and a context that has not been solved yet gets no head start over the
+solved ones. With the usual weight of 1/4 (M = 8, S = 5, σ_E² = 64), LNE[13]
+= 1153 and LNM[8] = 266, so ADD_E = floor(891/8) = 111, and 16·ln 1024 is
+110.9. ADD_E lies in 45 (M = 15, S = 0) to 255. The Euclidean mode
+(TRK_CTRL.EUCLID) itself keeps ADD = 0 on every branch, because a constant
+that is the same for all branches changes no decision.
 
 The pulse is held like a commit until the track's entry next passes the
 write point, between one and four cycles later, so the load completes within
@@ -288,9 +311,9 @@ again.
 
 As an example, take the target and context of the example above with
 EUCLID_WMANT = 8 and EUCLID_WSHIFT = 5. After a reset, context 12 holds P1 =
-P2 = ADD = 0 and WEIGHT = 0x58, and T_24 = T_25 = 32 + 16 + 8 = 56. For
-y_k = 45 the step computes Y_12 = 45, e = −11 and BM_24 = BM_25 = 30, the
-Euclidean metrics.
+P2 = 0, ADD = 111 and WEIGHT = 0x58, and T_24 = T_25 = 32 + 16 + 8 = 56. For
+y_k = 45 the step computes Y_12 = 45, e = −11, q = 30 and BM_24 = BM_25 =
+141, the Euclidean metric 30 plus ADD_E.
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -401,8 +424,9 @@ Example
 ~~~~~~~
 
 For state s = 12 the predecessors are 8 (d = 0) and 9 (d = 1). With PM[8] =
-65530 (that is −6), PM[9] = 3, BM_24 = 57 and BM_25 = 40, cand0 = 51, cand1 =
-43 and D = 8, so dec_12 = 1, PM[12] = 43 and, with DELTA_SHIFT = 2, Δ_12 = 2.
+65530 (that is −6), PM[9] = 3, BM_24 = 152 and BM_25 = 135, cand0 = 146,
+cand1 = 138 and D = 8, so dec_12 = 1, PM[12] = 138 and, with DELTA_SHIFT = 2,
+Δ_12 = 2.
 
 Verification
 ------------

@@ -72,7 +72,10 @@ Bits   Field        Reset Meaning
 With both enables low the engine writes nothing and ``stat_target`` equals
 DET_TARGET bit for bit. The parameter store resets to zero, so software
 resets the track's contexts (TRK_CTRL.CTX_RESET) before it sets CTX_EN, which
-gives every context that is not yet solved Euclidean-equivalent values. Register-loaded parameters (DET_STAGE and DET_COMMIT)
+gives every context that is not yet solved Euclidean-equivalent values. Their
+additive term is ADD_E of :doc:`sova`, which is 16·ln(16σ_E²) for the variance
+σ_E² that the Euclidean weight stands for, on the same scale as the ADD of a
+solved context below. Register-loaded parameters (DET_STAGE and DET_COMMIT)
 work in every setting. While CTX_EN is high a register commit stays in the
 store until the engine next writes that context, which is its next solve or
 a target refresh. A refresh reads the store from 8 cycles before it writes,
@@ -415,9 +418,11 @@ A CTX_RESET pulse of a track clears the used flags of its 16 contexts in the
 pulse's cycle, which empties them. It also empties the track's pending
 register, stops a running refresh and drops the track's updates and solver
 jobs that are in flight. The other tracks run on. The store loads the
-Euclidean-equivalent parameters within one frame (:doc:`sova`), so the
-track's contexts keep them until each is solved again after MIN_COUNT new
-updates. The store's target input is ``stat_target``, so with TGT_EN high the
+Euclidean-equivalent parameters within one frame (:doc:`sova`), with ADD =
+ADD_E of the track's DET_CFG, so the track's contexts keep them until each is
+solved again after MIN_COUNT new updates. For the usual weight of 1/4 an
+unsolved context carries ADD = 111, and a solved context of the same
+variance (σ² = 64) gets 111 from the solver as well. The store's target input is ``stat_target``, so with TGT_EN high the
 branch constants of the load use the committed target, not the DET_TARGET
 register. The target is not reset.
 
