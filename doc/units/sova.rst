@@ -259,7 +259,10 @@ the lane registers for a write of TRK_CTRL.CTX_RESET) loads
 Euclidean-equivalent parameters into all 16 contexts and 32 branch constants
 of the track's store. With them a step outside the Euclidean mode computes
 Y_c = y_k, and every branch metric is that of the Euclidean mode plus the
-same constant ADD_E, so the decisions are those of the Euclidean mode.
+same constant ADD_E, up to the saturation at BM_MAX. With the usual weight
+of 1/4 only an error of 127 saturates (4032 + 111), so the decisions are
+those of the Euclidean mode except where a saturated metric takes part in an
+ACS decision.
 
 =========== ==============================================================
 Value       Euclidean-equivalent value

@@ -103,16 +103,17 @@ module rft_chk_pstore #(
       pstore_ctx_next[pstore_wr_ctx*CTX_W+:CTX_W] == pstore_wr_ctx_data &&
       pstore_tb_next[pstore_wr_ctx*PAIR_W+:PAIR_W] == pstore_wr_tb_data);
 
-  // A context reset zeroes both taps and the additive term of every
-  // context, gives all contexts one weight, and gives both branches of a
-  // context one constant. The values themselves are compared with the model
-  // by the detector testbench.
+  // A context reset zeroes both taps of every context, gives all contexts
+  // one additive term and one weight, and gives both branches of a context
+  // one constant. The values themselves are compared with the model by the
+  // detector and engine testbenches.
   function automatic logic euclid_equivalent(input logic [NUM_CTX*CTX_W-1:0] ctx,
                                              input logic [NUM_CTX*PAIR_W-1:0] tb);
     euclid_equivalent = 1'b1;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (ctx[c*CTX_W+:WEIGHT_LSB] != '0) euclid_equivalent = 1'b0;
-      if (ctx[c*CTX_W+WEIGHT_LSB+:WEIGHT_W] != ctx[WEIGHT_LSB+:WEIGHT_W]) euclid_equivalent = 1'b0;
+      if (ctx[c*CTX_W+:2*PRED_W] != '0) euclid_equivalent = 1'b0;
+      if (ctx[c*CTX_W+2*PRED_W+:ADD_W+WEIGHT_W] != ctx[2*PRED_W+:ADD_W+WEIGHT_W])
+        euclid_equivalent = 1'b0;
       if (tb[c*PAIR_W+:TB_W] != tb[c*PAIR_W+TB_W+:TB_W]) euclid_equivalent = 1'b0;
     end
   endfunction

@@ -58,6 +58,8 @@ module rft_sova_pstore #(
   localparam integer FIELD_W = 8;
   localparam integer SEL_W = 7;
   localparam integer NUM_EUCLID = 8;
+  localparam integer LN_W = 11;
+  localparam [LN_W-1:0] LN_ROUND = 11'd4;
 
   // DET_CFG and DET_TARGET fields
   localparam integer F_CFG_EUCLID_WEIGHT = 4;
@@ -248,8 +250,63 @@ module rft_sova_pstore #(
   };
   wire signed [TB_W-1:0] pstore_t12_sum = pstore_t1 + pstore_t2;
   wire signed [TB_W-1:0] pstore_t12_diff = pstore_t1 - pstore_t2;
+  // Additive term of the Euclidean weight, 16 ln(16 sigma^2) for sigma^2 =
+  // 16 2^S / M, so that reset contexts sit on the scale of solved ones.
+  reg [LN_W-1:0] pstore_ln_shift;
+  reg [LN_W-1:0] pstore_ln_mant;
+
+  always @* begin
+    case (pstore_euclid_weight[WMANT_W+:WSHIFT_W])
+      4'd0: pstore_ln_shift = 11'd710;
+      4'd1: pstore_ln_shift = 11'd799;
+      4'd2: pstore_ln_shift = 11'd887;
+      4'd3: pstore_ln_shift = 11'd976;
+      4'd4: pstore_ln_shift = 11'd1065;
+      4'd5: pstore_ln_shift = 11'd1153;
+      4'd6: pstore_ln_shift = 11'd1242;
+      4'd7: pstore_ln_shift = 11'd1331;
+      4'd8: pstore_ln_shift = 11'd1420;
+      4'd9: pstore_ln_shift = 11'd1508;
+      4'd10: pstore_ln_shift = 11'd1597;
+      4'd11: pstore_ln_shift = 11'd1686;
+      4'd12: pstore_ln_shift = 11'd1774;
+      4'd13: pstore_ln_shift = 11'd1863;
+      4'd14: pstore_ln_shift = 11'd1952;
+      4'd15: pstore_ln_shift = 11'd2041;
+      default: pstore_ln_shift = 11'd0;
+    endcase
+    case (pstore_euclid_weight[0+:WMANT_W])
+      4'd1: pstore_ln_mant = 11'd0;
+      4'd2: pstore_ln_mant = 11'd89;
+      4'd3: pstore_ln_mant = 11'd141;
+      4'd4: pstore_ln_mant = 11'd177;
+      4'd5: pstore_ln_mant = 11'd206;
+      4'd6: pstore_ln_mant = 11'd229;
+      4'd7: pstore_ln_mant = 11'd249;
+      4'd8: pstore_ln_mant = 11'd266;
+      4'd9: pstore_ln_mant = 11'd281;
+      4'd10: pstore_ln_mant = 11'd295;
+      4'd11: pstore_ln_mant = 11'd307;
+      4'd12: pstore_ln_mant = 11'd318;
+      4'd13: pstore_ln_mant = 11'd328;
+      4'd14: pstore_ln_mant = 11'd338;
+      4'd15: pstore_ln_mant = 11'd347;
+      default: pstore_ln_mant = 11'd0;
+    endcase
+  end
+
+  // The sum lies in 367 to 2045, so neither limit of the definition is
+  // reached, and its three fraction bits drop out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LN_W-1:0] pstore_ln_sum = pstore_ln_shift - pstore_ln_mant + LN_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ADD_W-1:0] pstore_euclid_add = (pstore_euclid_weight[0+:WMANT_W] == {WMANT_W{1'b0}}) ?
+      {ADD_W{1'b0}} : pstore_ln_sum[LN_W-1:3];
+
   wire [NUM_EUCLID*TB_W-1:0] pstore_euclid_tb;
-  wire [CTX_W-1:0] pstore_euclid_ctx = {pstore_euclid_weight, {(CTX_W - WEIGHT_W) {1'b0}}};
+  wire [CTX_W-1:0] pstore_euclid_ctx = {
+    pstore_euclid_weight, pstore_euclid_add, {(2 * PRED_W) {1'b0}}
+  };
 
   assign pstore_euclid_tb[7*TB_W+:TB_W] = pstore_t0 + pstore_t12_sum;
   assign pstore_euclid_tb[6*TB_W+:TB_W] = pstore_t0 + pstore_t12_diff;

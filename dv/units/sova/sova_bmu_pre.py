@@ -520,9 +520,15 @@ def scenario_ctxreset(rng):
                 raise SystemExit(f"ctxreset: the resets of track {slot} change no {name} word")
     euclidean = rerun([write for write in sc.image_writes
                        if (write[0], write[1]) != (leave, euclid_slot)], True)
-    for mine, theirs in ((sc.bmu_words, euclidean.bmu_words), (sc.acs_words, euclidean.acs_words)):
-        if [word for word in mine if word[1] == euclid_slot] != [
-                word for word in theirs if word[1] == euclid_slot]:
+    # Reset contexts give the Euclidean metrics plus one additive term per
+    # step, up to the saturation at BM_MAX.
+    mine = [word for word in sc.bmu_words if word[1] == euclid_slot]
+    theirs = [word for word in euclidean.bmu_words if word[1] == euclid_slot]
+    if [word[:2] for word in mine] != [word[:2] for word in theirs]:
+        raise SystemExit("ctxreset: Euclidean-equivalent parameters change the steps")
+    for (_, _, got), (_, _, want) in zip(mine, theirs):
+        offset = min(g - w for g, w in zip(got, want))
+        if list(got) != [min(BM_MAX, w + offset) for w in want]:
             raise SystemExit("ctxreset: Euclidean-equivalent parameters change the metrics")
     return sc
 

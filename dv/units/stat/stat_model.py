@@ -181,6 +181,16 @@ def float_solve(fields, target, ctx):
     }
 
 
+def euclid_add(weight):
+    """ADD_E of a Euclidean weight M*2^-S, 16 ln(16 sigma^2) with sigma^2 = 16 2^S / M."""
+    mant, shift = weight & 15, weight >> 4
+    if mant == 0:
+        return 0
+    lne = round(128 * math.log(2) * (8 + shift))
+    lnm = round(128 * math.log(mant))
+    return min(255, max(0, (lne - lnm + 4) // 8))
+
+
 def refresh_values(stored, ctx, delta):
     """Exact refresh of one context's branch constants after a target commit."""
     p1, p2, add, weight, tb0, tb1 = stored
@@ -307,7 +317,7 @@ class Engine:
                 for ctx in range(NUM_CTX):
                     a = [pm(ctx >> 3 & 1), pm(ctx >> 2 & 1), pm(ctx >> 1 & 1)]
                     tb = a[0] * t0 + a[1] * t1 + a[2] * t2
-                    st.store[ctx] = [0, 0, 0, weight, tb, tb]
+                    st.store[ctx] = [0, 0, euclid_add(weight), weight, tb, tb]
 
     def launch(self, cycle):
         eq = cycle % FRAME
