@@ -245,6 +245,11 @@ takes effect for the step of that slot. When both sources write one track in
 the same cycle, the engine's write goes first and the register commit waits
 for the track's next frame.
 
+A register commit and a target refresh of the engine meet on one context
+only if the commit lands between the refresh's two reads of it. The later
+write wins, as :doc:`stat` describes under Target refresh, and no commit is
+lost.
+
 For its target refreshes the engine also reads the store. In every cycle the
 store returns on ``pstore_stat_p1`` to ``pstore_stat_tb1`` the six values of
 context ``stat_rd_ctx`` of the entry at the write point, which belongs to the

@@ -78,8 +78,8 @@ additive term is ADD_E of :doc:`sova`, which is 16·ln(16σ_E²) for the varianc
 solved context below. Register-loaded parameters (DET_STAGE and DET_COMMIT)
 work in every setting. While CTX_EN is high a register commit stays in the
 store until the engine next writes that context, which is its next solve or
-a target refresh. A refresh reads the store from 8 cycles before it writes,
-so a register commit to the same context in between is lost.
+a target refresh. A register commit is never lost to a refresh, because the
+later of the two writes wins (see Target refresh).
 
 Decision words
 --------------
@@ -232,8 +232,9 @@ track's traffic cannot delay another track's update.
 Solver
 ------
 
-The lane has one solver. It turns a context's moments into its predictor
-taps, bias, variance terms and branch constants.
+The lane has one solver, built around one 16 × 16 multiplier. It turns a
+context's moments into its predictor taps, bias, variance terms and branch
+constants, one job at a time.
 
 Turns and pending registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -242,22 +243,41 @@ Every update whose new count is at least MIN_COUNT copies the context index
 and its new moments into the track's pending register, which therefore always
 holds the track's newest solvable context. The register keeps each field
 floored to 1/256 (16 bits for a mean, 23 bits for a second moment), which is
-all the solver takes. The solver has a
-two-bit turn counter that starts at zero after reset and advances in every
-cycle in which ``eq_track`` is 3. In the cycle in which ``eq_track`` equals
-the turn counter, the solver takes a job for that track when its CTX_EN is
-high:
+all the solver takes.
 
-#. a refresh of the next context, while a target refresh is running,
+The solver serves the four slots in turns of 7 frames. A frame counter and a
+two-bit turn counter start at zero after reset. The frame counter advances
+in every cycle in which ``eq_track`` is 3 and wraps from 6 to 0, and the turn
+counter advances when it wraps. In the cycle in which the frame counter is
+zero and ``eq_track`` equals the turn counter, the solver starts the turn's
+job for that track, when the track has CTX_EN high and no context reset in
+that cycle:
+
+#. a refresh of up to five contexts, while a target refresh is running,
 #. otherwise a solve of the pending context, whose pending register is then
-   emptied (a pending write in the same cycle wins).
+   emptied (a pending write in the same cycle wins),
+#. otherwise nothing, and the turn goes unused.
 
-Each track thus gets every fourth frame, in its own slot, whatever its
-lane-mates do, and a solve lags its statistics by at most four frames plus
-the pipeline. The job writes the store 24 cycles after it starts, in the
-track's slot, through ``stat_ps_*``, which the store applies for the step at
-the detector input in that cycle. All six values of a context are written
-together.
+Job starts are therefore 29, 29, 29 and 25 cycles apart, and a track starts
+a job in every 112 cycles (28 frames), in its own slot, whatever its
+lane-mates do. We call the cycle of the start phase 0 of the job. Every store
+access of a job falls in a phase that is a multiple of 4, which is the
+track's slot, and the last one is phase 24, so a job always ends before the
+next turn starts.
+
+============================== ==================================================
+Quantity                       Value
+============================== ==================================================
+Job starts of one track        Every 112 cycles, at fixed points after reset
+Solve, start to store write    24 cycles (phase 24)
+Pending context to job start   At most 112 cycles while no refresh runs
+Refresh of 16 contexts         Four turns, done within 473 cycles of the commit
+============================== ==================================================
+
+A solve takes the pending moments and the track's committed target in phase
+0 and writes all six values of the context in phase 24, which the store
+applies for the step at the detector input in that cycle. A singular solve
+writes nothing and raises EVT_SINGULAR in phase 24 instead.
 
 Solve arithmetic
 ~~~~~~~~~~~~~~~~
@@ -334,12 +354,10 @@ pinned near the residual clip (m ≈ 127, σ² below about 1), therefore has
 covariances that are mostly rounding, and its taps and singular decision can
 differ from a solve of exact moments.
 
-The branch constants use the track's committed target in the cycle in which
-the job starts, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 +
-a_k−3·T1 with the bits of c. The solver reads the target in stage 17 and
-subtracts ΔT1 and ΔT2 when a commit of the track came in between, because
-that commit starts a refresh, which will read this job's write and move it by
-the change once more.
+The branch constants use the track's committed target in phase 0 of the
+job, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 + a_k−3·T1 with the
+bits of c. A target commit during the job starts a refresh, which begins in
+the track's next turn, reads this job's write and moves it by the change.
 
 .. code-block:: text
 
@@ -364,60 +382,101 @@ Target refresh
 ~~~~~~~~~~~~~~
 
 A target commit of a track with CTX_EN high sets the track's refresh count to
-16, and the next 16 turns of the track refresh contexts 0 to 15 in order,
-ahead of any pending solve. A refresh job reads the context's P1 and P2 from
-the store in its cycle 16 and TB0, TB1, ADD and WEIGHT in its cycle 20 (both
-in the track's slot), and with ΔT1 and ΔT2 the change of the commit it writes
+16. While the count is not zero, the track's turns are refresh turns and
+refresh contexts 0 to 15 in order, five per turn (the fourth turn does the
+last one). Each context of the turn is read in phase 4j and written in phase
+4j + 8, for j = 0 to 4, and the count drops by one at each read. In phase 4j
+the refresh reads the context's P1 and P2 from the store, and with ΔT1 and
+ΔT2 the change of the commit it forms
 
 .. code-block:: text
 
    x1 = 64*(a_k-2*ΔT1 + a_k-3*ΔT2)
    x2 = 64*a_k-3*ΔT1
    x3 = 64*ΔT2
-   B_i = 4096*(TB_i + a_k-1*ΔT1 + a_k-2*ΔT2)
-   TB0' = clip(rnd(B_0 - P1*x1 - P2*x2 + P2*x3, 12), -512, 511)
-   TB1' = clip(rnd(B_1 - P1*x1 - P2*x2 - P2*x3, 12), -512, 511)
+   B  = 4096*(a_k-1*ΔT1 + a_k-2*ΔT2)
+   δ0 = rnd(B - P1*x1 - P2*x2 + P2*x3, 12)
+   δ1 = rnd(B - P1*x1 - P2*x2 - P2*x3, 12)
 
-with P1, P2, ADD and WEIGHT written back unchanged. This moves each T_b by
-exactly the change of s_k − p1·s_k−1 − p2·s_k−2, so a context that was never
-solved ends with the Euclidean constants of the new target. The refresh
-rounds once per commit, and the next solve of the context recomputes T_b
-from its statistics. Target commits are at least 256 bits apart and a
-refresh takes 64 frames, so a refresh always ends before the next commit.
+In phase 4j + 8 it reads all six values again, and when P1 and P2 are still
+those of phase 4j it writes
+
+.. code-block:: text
+
+   TB0' = clip(TB0 + δ0, -512, 511)
+   TB1' = clip(TB1 + δ1, -512, 511)
+
+with P1, P2, ADD and WEIGHT written back as read in that phase. This moves
+each T_b by exactly the change of s_k − p1·s_k−1 − p2·s_k−2, so a context
+that was never solved ends with the Euclidean constants of the new target.
+The refresh rounds once per commit, and the next solve of the context
+recomputes T_b from its statistics. Target commits are at least 256 bits
+(1,024 cycles) apart and a refresh ends within 473 cycles, so a refresh
+always ends before the next commit.
+
+A register commit (DET_COMMIT) can reach the store between the two reads of
+a refresh of the same context. The later write wins either way, and no
+commit is lost:
+
+* A commit that keeps P1 and P2 is moved by the refresh like any other
+  value, because the refresh adds δ to the T_b that the store holds in its
+  write phase. The result is that of the commit followed by the refresh.
+* A commit that changes P1 or P2 makes the refresh write nothing, so the
+  committed values stay, as if the commit had come after the refresh. The
+  refresh count still moves on, and that context is not refreshed again.
+* A commit that reaches the store in the write phase waits for the next
+  frame (:doc:`sova`), so it lands after the refresh and stays.
+
+As an example, take ΔT1 = 2, ΔT2 = 0 and context 12 (a_k−1 = +1, a_k−2 =
+a_k−3 = −1) holding P1 = 26, P2 = −8 and TB0 = 43. The refresh reads the
+taps in phase 0 and gets x1 = −128, x2 = −128, x3 = 0 and B = 8192, so δ0 =
+rnd(8192 + 3328 − 1024, 12) = 3. A commit in phase 4 that loads TB0 = 40
+with the same taps ends as TB0 = 43 after phase 8. A commit that loads P1 =
+20 ends as exactly the committed values.
 
 The moments of a context are residuals against the target in force at each
 update. After a commit they still hold residuals against the old target for
 a while, so T_b of a solve carries part of the change until the context's
 means have followed it, over about 2^K updates of the context.
 
-Pipeline and multipliers
+Multiplier and job steps
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The solver is a pipeline of 24 stages. Job starts follow the turns, so they
-are 5, 5, 5 and 1 cycles apart and a job's stage s always falls in position
-(5t + s) mod 16 of the 16-cycle round of track t. Two stages of different
-jobs can meet in one cycle only when their difference is 1, 5, 6, 10, 11 or
-15 modulo 16, so a multiplier can serve one stage in each residue class
-modulo 4 (stages s, s+4, s+8, s+12). The solver has four 16 × 16 multipliers,
-one per residue class, which form the 14 products of the means, the normal
-equations and the taps in stages 2 to 16, and two 15 × 17 multipliers for the
-five products with the taps, one on stages 17 and 19 and one on stages 18, 20
-and 22. A checker asserts that no multiplier is claimed by
-two jobs in one cycle.
+Every product of the job goes through the one 16 × 16 signed multiplier,
+whose operands are picked from the job's registers and whose product is
+registered. A solve issues 19 products, one per cycle where their operands
+are ready. A step that consumes a product adds at most a rounding or a
+subtraction to it, and each normalization (bit length, shift and clip) has a
+cycle of its own.
 
-A track's next job starts 16 cycles after its last one at the earliest, so
-values that a job needs only late wait in one register per track instead of
-riding along the pipeline. The rounded means are written in stage 7, C00 in
-stage 8 and the scale sc in stage 9, and stages 18 to 20 read them before the
-next job of the track can overwrite them in its own stage 7.
+===== ============================================ ==============================
+Phase Multiplier operands                          Result formed from the product
+===== ============================================ ==============================
+0     (moments and target taken)                   x1, x2, x3 and B in phase 1
+1–6   M0·M0, M1·M1, M2·M2, M0·M1, M0·M2, M1·M2     C_ij in the next phase, c_ij
+                                                   and a_i one phase later
+7–12  c11·c22, c22·c01, c12·c12, c12·c02,          D, singular test, N1 and N2
+      c11·c02, c12·c01
+11–14 (none)                                       e, R, N'1 and N'2
+13,15 N'1·R, N'2·R                                 P_i and H_i
+16,17 H1·c01, H2·c02                               v, V, then ADD and the weight
+18–20 P1·x1, P2·x2, P2·x3                          Z, then TB0 and TB1
+24    (none)                                       Store write or EVT_SINGULAR
+===== ============================================ ==============================
+
+A refresh turn uses the multiplier for P1·x1, P2·x2 and P2·x3 in phases
+4j + 1 to 4j + 3 of each of its contexts, and forms δ0 and δ1 in phase
+4j + 4. The job registers hold one job, so a job never overlaps another. A
+checker asserts that every job of a track starts exactly 112 cycles after
+the track's previous turn and writes only in phase 4j of its own slot.
 
 Context reset
 -------------
 
 A CTX_RESET pulse of a track clears the used flags of its 16 contexts in the
 pulse's cycle, which empties them. It also empties the track's pending
-register, stops a running refresh and drops the track's updates and solver
-jobs that are in flight. The other tracks run on. The store loads the
+register, stops a running refresh and drops the track's updates in flight
+and its solver job, which then writes nothing from the pulse's cycle on. The other tracks run on. The store loads the
 Euclidean-equivalent parameters within one frame (:doc:`sova`), with ADD =
 ADD_E of the track's DET_CFG, so the track's contexts keep them until each is
 solved again after MIN_COUNT new updates. For the usual weight of 1/4 an
@@ -450,7 +509,8 @@ Floating-point model
 A floating-point model of the same detector keeps, per track and context, the
 nine moments as real numbers with exactly the update rule above (the same j
 from the same count, the same K, the same adapting words), the same target
-LMS and commit points, and solves a context at the same points. For a solve
+LMS and commit points, and solves a context at the same points, which are
+the turns and phases of the solver above. For a solve
 it computes the covariances, p = C⁻¹b, σ² = C00 − p·b, μ and T_b in real
 arithmetic, ADD = 16·ln(16σ²) and weight 16/σ², and it treats a context as
 singular where the correlation of r_k−1 and r_k−2 reaches 0.992 or a tap lies
@@ -489,6 +549,9 @@ Test                      Stimulus and check
 ``stat_off``              Both enables low: no store write and ``stat_target``
                           equal to DET_TARGET
 ``stat_forget_k4_tpl2``   ``stat_forget_k4`` in a lane of two tracks
+``stat_commit_race``      Target refreshes with register commits landing on
+                          the refreshed context before, between and at the
+                          two reads, with and without a change of the taps
 ========================= =====================================================
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
@@ -500,8 +563,18 @@ of a tap limit, the singular decision may go either way. A refresh must
 match exactly the change of the values that the store held when the job read
 them, and the pending moments of every solve must equal the model's.
 
-The checker ``rft_chk_stat`` asserts in every
-test that store writes fall in the written track's slot, that every
-multiplier serves at most one job per cycle, that a context reset clears the
-used flags of its track in the next cycle, and that ``stat_target`` equals
+The checker ``rft_chk_stat`` asserts in every test that store writes fall
+in the written track's slot, that each track's turns come exactly 112 cycles
+apart and a pending solve starts at the track's next turn when no refresh
+runs, that a solve writes or raises EVT_SINGULAR exactly 24 cycles after its
+start unless a context reset drops it, that a context reset clears the used
+flags of its track in the next cycle, and that ``stat_target`` equals
 DET_TARGET while TGT_EN is low.
+
+The proof job ``stat_solve`` (make formal) takes the solver's turn counter
+alone, with ``eq_track`` advancing by one every cycle from any start, and
+proves that each slot's turn comes exactly every 16·F cycles and only in
+that slot's cycle. It runs at F = 2 frames per turn, the smallest size at
+which turns of different tracks differ in length, as a bounded proof of
+depth 40 from reset, which covers more than one full round. The same
+properties are concurrent assertions in ``rft_chk_stat`` at F = 7.
