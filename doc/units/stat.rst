@@ -253,7 +253,7 @@ zero and ``eq_track`` equals the turn counter, the solver starts the turn's
 job for that track, when the track has CTX_EN high and no context reset in
 that cycle:
 
-#. a refresh of up to five contexts, while a target refresh is running,
+#. a refresh of up to three contexts, while a target refresh is running,
 #. otherwise a solve of the pending context, whose pending register is then
    emptied (a pending write in the same cycle wins),
 #. otherwise nothing, and the turn goes unused.
@@ -271,7 +271,7 @@ Quantity                       Value
 Job starts of one track        Every 112 cycles, at fixed points after reset
 Solve, start to store write    24 cycles (phase 24)
 Pending context to job start   At most 112 cycles while no refresh runs
-Refresh of 16 contexts         Four turns, done within 473 cycles of the commit
+Refresh of 16 contexts         Six turns, done within 692 cycles of the commit
 ============================== ==================================================
 
 A solve takes the pending moments and the track's committed target in phase
@@ -383,9 +383,9 @@ Target refresh
 
 A target commit of a track with CTX_EN high sets the track's refresh count to
 16. While the count is not zero, the track's turns are refresh turns and
-refresh contexts 0 to 15 in order, five per turn (the fourth turn does the
-last one). Each context of the turn is read in phase 4j and written in phase
-4j + 8, for j = 0 to 4, and the count drops by one at each read. In phase 4j
+refresh contexts 0 to 15 in order, three per turn (the sixth turn does the
+last one). Each context of the turn is read in phase 8j and written in phase
+8j + 4, for j = 0 to 2, and the count drops by one at each read. In phase 8j
 the refresh reads the context's P1 and P2 from the store, and with ΔT1 and
 ΔT2 the change of the commit it forms
 
@@ -398,8 +398,8 @@ the refresh reads the context's P1 and P2 from the store, and with ΔT1 and
    δ0 = rnd(B - P1*x1 - P2*x2 + P2*x3, 12)
    δ1 = rnd(B - P1*x1 - P2*x2 - P2*x3, 12)
 
-In phase 4j + 8 it reads all six values again, and when P1 and P2 are still
-those of phase 4j it writes
+In phase 8j + 4 it reads all six values again, and when P1 and P2 are still
+those of phase 8j it writes
 
 .. code-block:: text
 
@@ -411,12 +411,13 @@ each T_b by exactly the change of s_k − p1·s_k−1 − p2·s_k−2, so a cont
 that was never solved ends with the Euclidean constants of the new target.
 The refresh rounds once per commit, and the next solve of the context
 recomputes T_b from its statistics. Target commits are at least 256 bits
-(1,024 cycles) apart and a refresh ends within 473 cycles, so a refresh
+(1,024 cycles) apart and a refresh ends within 692 cycles, so a refresh
 always ends before the next commit.
 
-A register commit (DET_COMMIT) can reach the store between the two reads of
-a refresh of the same context. The later write wins either way, and no
-commit is lost:
+A register commit (DET_COMMIT) is applied in the track's slot, so it can
+reach the store between the two reads of a refresh of the same context only
+in the read phase 8j itself, where the read sees the values from before the
+commit. The later write wins either way, and no commit is lost:
 
 * A commit that keeps P1 and P2 is moved by the refresh like any other
   value, because the refresh adds δ to the T_b that the store holds in its
@@ -430,9 +431,9 @@ commit is lost:
 As an example, take ΔT1 = 2, ΔT2 = 0 and context 12 (a_k−1 = +1, a_k−2 =
 a_k−3 = −1) holding P1 = 26, P2 = −8 and TB0 = 43. The refresh reads the
 taps in phase 0 and gets x1 = −128, x2 = −128, x3 = 0 and B = 8192, so δ0 =
-rnd(8192 + 3328 − 1024, 12) = 3. A commit in phase 4 that loads TB0 = 40
-with the same taps ends as TB0 = 43 after phase 8. A commit that loads P1 =
-20 ends as exactly the committed values.
+rnd(8192 + 3328 − 1024, 12) = 3. A commit applied in phase 0 that loads
+TB0 = 40 with the same taps ends as TB0 = 43 after phase 4. A commit that
+loads P1 = 20 ends as exactly the committed values.
 
 The moments of a context are residuals against the target in force at each
 update. After a commit they still hold residuals against the old target for
@@ -460,13 +461,13 @@ Phase Multiplier operands                          Result formed from the produc
 11–14 (none)                                       e, R, N'1 and N'2
 13,15 N'1·R, N'2·R                                 P_i and H_i
 16,17 H1·c01, H2·c02                               v, V, then ADD and the weight
-18–20 P1·x1, P2·x2, P2·x3                          Z, then TB0 and TB1
+18–20 P2·x3, P1·x1, P2·x2                          Z, then TB0 and TB1
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
-A refresh turn uses the multiplier for P1·x1, P2·x2 and P2·x3 in phases
-4j + 1 to 4j + 3 of each of its contexts, and forms δ0 and δ1 in phase
-4j + 4. The job registers hold one job, so a job never overlaps another. A
+A refresh turn uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases 8j
+to 8j + 2 of each of its contexts, the first with P2 straight from the
+store, and forms δ0 and δ1 in phase 8j + 3. The job registers hold one job, so a job never overlaps another. A
 checker asserts that every job of a track starts exactly 112 cycles after
 the track's previous turn and writes only in phase 4j of its own slot.
 
