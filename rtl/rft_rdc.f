@@ -32,6 +32,7 @@ lane/rft_sova_tbk.v
 lane/rft_stat.v
 lane/rft_stat_solve.v
 lane/rft_stat_tables.v
+lane/rft_stat_turn.v
 lane/rft_tdet.v
 lane/rft_wfmt.v
 lib/rft_reset_sync.v

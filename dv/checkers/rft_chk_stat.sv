@@ -1,4 +1,4 @@
-// Store writes, shared multipliers, context resets and the target bypass of the statistics engine
+// Store writes, solver turns and job bounds, context resets and the target bypass of the statistics engine
 module rft_chk_stat #(
     parameter int TRACKS_PER_LANE = 4,
     parameter int NUM_CTX = 16
@@ -8,36 +8,88 @@ module rft_chk_stat #(
     input logic [                        1:0] eq_track,
     input logic                               stat_ps_we,
     input logic [                        1:0] stat_ps_track,
+    input logic                               stat_singular,
     input logic [        TRACKS_PER_LANE-1:0] lregs_ctx_reset,
     input logic [        TRACKS_PER_LANE-1:0] stat_tgt_en,
+    input logic [        TRACKS_PER_LANE-1:0] stat_ctx_en,
     input logic [     TRACKS_PER_LANE*32-1:0] stat_target,
     input logic [     TRACKS_PER_LANE*32-1:0] lregs_det_target,
     input logic [TRACKS_PER_LANE*NUM_CTX-1:0] stat_used,
-    input logic [                        3:0] solve_b0_sel,
-    input logic [                        2:0] solve_b1_sel,
-    input logic [                        2:0] solve_b2_sel,
-    input logic [                        3:0] solve_b3_sel,
-    input logic [                        1:0] solve_sa_sel,
-    input logic [                        2:0] solve_sb_sel
+    input logic [        TRACKS_PER_LANE-1:0] stat_pend_valid,
+    input logic [      TRACKS_PER_LANE*5-1:0] stat_refresh,
+    input logic                               turn_start,
+    input logic [                        1:0] turn_track,
+    input logic                               job_start,
+    input logic                               job_has_refresh,
+    input logic                               job_active
 );
+
+  localparam int ROUND = 112;
+  localparam int SOLVE_WRITE = 24;
+  localparam int REFRESH_BOUND = 692;
 
   // a solve or refresh writes in its own track's slot
   a_write_slot :
   assert property (@(posedge clk) disable iff (!rst_n) stat_ps_we |-> stat_ps_track == eq_track);
 
-  // the turn pattern keeps every shared multiplier to one job per cycle
-  a_b0_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(solve_b0_sel));
-  a_b1_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(solve_b1_sel));
-  a_b2_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(solve_b2_sel));
-  a_b3_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(solve_b3_sel));
-  a_sa_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(solve_sa_sel));
-  a_sb_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(solve_sb_sel));
+  // turns fall in their own slot, and a job never starts over another
+  a_turn_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_start |-> eq_track == turn_track);
+  a_job_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> turn_start && !job_active);
+
+  // Age of the running solve and whether a context reset of its track has
+  // dropped it. The solve must write or raise EVT_SINGULAR in phase 24
+  // exactly when it was not dropped.
+  int unsigned chk_age;
+  logic chk_solving;
+  logic chk_dropped;
+  logic [1:0] chk_track;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_age <= 0;
+      chk_solving <= 1'b0;
+      chk_dropped <= 1'b0;
+      chk_track <= '0;
+    end else if (job_start && !job_has_refresh) begin
+      chk_age <= 1;
+      chk_solving <= 1'b1;
+      chk_dropped <= 1'b0;
+      chk_track <= turn_track;
+    end else if (chk_solving) begin
+      chk_age <= chk_age + 1;
+      if (lregs_ctx_reset[chk_track]) chk_dropped <= 1'b1;
+      if (chk_age == SOLVE_WRITE) chk_solving <= 1'b0;
+    end
+  end
+
+  wire chk_due = chk_solving && chk_age == SOLVE_WRITE;
+  wire chk_ended = stat_ps_we || stat_singular;
+  wire chk_dropped_now = chk_dropped || lregs_ctx_reset[chk_track];
+
+  a_solve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_due |-> chk_ended == !chk_dropped_now);
+  a_solve_only_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_singular |-> chk_due && stat_ps_track == chk_track);
+
+  // The turn checks hold only while the slots advance by one every cycle, as
+  // they do in the lane from the first cycle after reset.
+  logic [1:0] chk_prev_slot;
+  logic chk_slots_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_prev_slot <= '0;
+      chk_slots_run <= 1'b0;
+    end else begin
+      chk_prev_slot <= eq_track;
+      chk_slots_run <= eq_track == chk_prev_slot + 2'd1;
+    end
+  end
+
+  wire chk_slot_step = chk_slots_run && eq_track == chk_prev_slot + 2'd1;
 
   for (genvar trk = 0; trk < TRACKS_PER_LANE; trk++) begin : g_track
     // a context reset empties every context of its track at the next edge
@@ -49,6 +101,52 @@ module rft_chk_stat #(
     a_target_bypass :
     assert property (@(posedge clk) disable iff (!rst_n)
         !stat_tgt_en[trk] |-> stat_target[trk*32+:32] == lregs_det_target[trk*32+:32]);
+
+    // Each track's turn comes every 112 cycles, whatever the other tracks do.
+    int unsigned chk_since;
+    logic chk_seen;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_since <= 0;
+        chk_seen <= 1'b0;
+      end else if (!chk_slot_step) begin
+        chk_since <= 0;
+        chk_seen <= 1'b0;
+      end else if (turn_start && turn_track == trk) begin
+        chk_since <= 1;
+        chk_seen <= 1'b1;
+      end else begin
+        chk_since <= chk_since + 1;
+      end
+    end
+
+    a_turn_period :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_slot_step && turn_start && turn_track == trk && chk_seen |-> chk_since == ROUND);
+    a_turn_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_seen |-> chk_since <= ROUND);
+
+    // a pending context is taken at the track's next turn unless a refresh runs
+    a_pending_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        turn_start && turn_track == trk && stat_ctx_en[trk] && !lregs_ctx_reset[trk] &&
+        stat_pend_valid[trk] && stat_refresh[trk*5+:5] == '0 |-> job_start && !job_has_refresh);
+
+    // a target refresh of 16 contexts ends within its bound
+    int unsigned chk_refresh_age;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) chk_refresh_age <= 0;
+      else if (stat_refresh[trk*5+:5] == 5'd16 || stat_refresh[trk*5+:5] == '0) chk_refresh_age <= 0;
+      else chk_refresh_age <= chk_refresh_age + 1;
+    end
+
+    a_refresh_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_refresh_age < REFRESH_BOUND);
   end
+
+  c_refresh_write :
+  cover property (@(posedge clk) disable iff (!rst_n) job_active && stat_ps_we && job_has_refresh);
 
 endmodule

@@ -647,7 +647,6 @@ module rft_stat #(
   reg [TPL*TGT_DELTA_W-1:0] stat_delta1;
   reg [TPL*TGT_DELTA_W-1:0] stat_delta2;
   reg [TPL*REFRESH_W-1:0] stat_refresh;
-  reg [TPL-1:0] stat_commit_flip;
   reg signed [ACC_W-1:0] stat_acc1_p2;
   reg signed [ACC_W-1:0] stat_acc2_p2;
   reg [SHIFT_W-1:0] stat_mu_p2;
@@ -694,13 +693,10 @@ module rft_stat #(
   wire stat_commit_p3 = stat_wrap_p3 &&
       ((stat_new1_p3 != stat_old1_p3) || (stat_new2_p3 != stat_old2_p3));
 
-  // solver turn
-  reg [SLOT_W-1:0] stat_turn;
-  wire stat_turn_hit = (eq_track == stat_turn) && track_bit(
-      stat_ctx_en, stat_turn
-  ) && !track_bit(
-      lregs_ctx_reset, stat_turn
-  );
+  // solver turn, the solver names the track whose pending context it may take
+  wire [SLOT_W-1:0] solve_track;
+  wire solve_take;
+  wire solve_refresh_read;
   reg [TPL-1:0] stat_pend_valid;
   reg [TPL*CTX_IDX_W-1:0] stat_pend_ctx;
   reg [TPL*JOB_W-1:0] stat_pend_mom;
@@ -716,7 +712,7 @@ module rft_stat #(
     stat_turn_ctx = {CTX_IDX_W{1'b0}};
     stat_turn_mom = {JOB_W{1'b0}};
     for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (stat_turn == trk[SLOT_W-1:0]) begin
+      if (solve_track == trk[SLOT_W-1:0]) begin
         stat_turn_refresh = stat_refresh[trk*REFRESH_W+:REFRESH_W];
         stat_turn_pend = stat_pend_valid[trk];
         stat_turn_ctx = stat_pend_ctx[trk*CTX_IDX_W+:CTX_IDX_W];
@@ -733,10 +729,6 @@ module rft_stat #(
     end
   end
 
-  wire stat_job_refresh = stat_turn_refresh != {REFRESH_W{1'b0}};
-  wire stat_job_valid = stat_turn_hit && (stat_job_refresh || stat_turn_pend);
-  wire [CTX_IDX_W-1:0] stat_refresh_ctx = REFRESH_ALL[CTX_IDX_W-1:0] - stat_turn_refresh[CTX_IDX_W-1:0];
-  wire [CTX_IDX_W-1:0] stat_job_ctx = stat_job_refresh ? stat_refresh_ctx : stat_turn_ctx;
   reg [MIN_COUNT_W-1:0] stat_min_p5;
 
   always @* begin
@@ -751,7 +743,6 @@ module rft_stat #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_turn <= {SLOT_W{1'b0}};
       stat_acc1 <= {(TPL * ACC_W) {1'b0}};
       stat_acc2 <= {(TPL * ACC_W) {1'b0}};
       stat_tgt1 <= {(TPL * TGT_W) {1'b0}};
@@ -759,10 +750,8 @@ module rft_stat #(
       stat_delta1 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_delta2 <= {(TPL * TGT_DELTA_W) {1'b0}};
       stat_refresh <= {(TPL * REFRESH_W) {1'b0}};
-      stat_commit_flip <= {TPL{1'b0}};
       stat_pend_valid <= {TPL{1'b0}};
     end else begin
-      if (eq_track == {SLOT_W{1'b1}}) stat_turn <= stat_turn + 1'b1;
       for (trk = 0; trk < TPL; trk = trk + 1) begin
         // accumulators and committed target
         if (!stat_tgt_en[trk]) begin
@@ -784,7 +773,6 @@ module rft_stat #(
             );
           end
           if (stat_commit_p3 && (stat_track_p3 == trk[SLOT_W-1:0])) begin
-            stat_commit_flip[trk] <= !stat_commit_flip[trk];
             stat_tgt1[trk*TGT_W+:TGT_W] <= stat_new1_p3;
             stat_tgt2[trk*TGT_W+:TGT_W] <= stat_new2_p3;
             stat_delta1[trk*TGT_DELTA_W+:TGT_DELTA_W] <= {stat_new1_p3[TGT_W-1], stat_new1_p3} -
@@ -799,15 +787,14 @@ module rft_stat #(
           stat_refresh[trk*REFRESH_W+:REFRESH_W] <= {REFRESH_W{1'b0}};
         else if (stat_commit_p3 && (stat_track_p3 == trk[SLOT_W-1:0]))
           stat_refresh[trk*REFRESH_W+:REFRESH_W] <= REFRESH_ALL;
-        else if (stat_job_valid && stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
+        else if (solve_refresh_read && (solve_track == trk[SLOT_W-1:0]))
           stat_refresh[trk*REFRESH_W+:REFRESH_W] <= stat_turn_refresh - 1'b1;
 
         // pending context
         if (lregs_ctx_reset[trk]) stat_pend_valid[trk] <= 1'b0;
         else if (stat_pend_set_p5 && (stat_track_p5 == trk[SLOT_W-1:0]))
           stat_pend_valid[trk] <= 1'b1;
-        else if (stat_job_valid && !stat_job_refresh && (stat_turn == trk[SLOT_W-1:0]))
-          stat_pend_valid[trk] <= 1'b0;
+        else if (solve_take && (solve_track == trk[SLOT_W-1:0])) stat_pend_valid[trk] <= 1'b0;
       end
     end
   end
@@ -832,14 +819,14 @@ module rft_stat #(
   ) u_solve (
       .clk(clk),
       .rst_n(rst_n),
-      .job_valid(stat_job_valid),
-      .job_track(stat_turn),
-      .job_refresh(stat_job_refresh),
-      .job_ctx(stat_job_ctx),
-      .job_moments(stat_turn_mom),
+      .eq_track(eq_track),
+      .stat_ctx_en(stat_ctx_en),
+      .turn_pend(stat_turn_pend),
+      .turn_refresh(stat_turn_refresh),
+      .turn_ctx(stat_turn_ctx),
+      .turn_moments(stat_turn_mom),
       .stat_delta(stat_delta),
       .stat_commit_target(stat_commit_target),
-      .stat_commit_flip(stat_commit_flip),
       .lregs_ctx_reset(lregs_ctx_reset),
       .pstore_stat_p1(pstore_stat_p1),
       .pstore_stat_p2(pstore_stat_p2),
@@ -847,6 +834,9 @@ module rft_stat #(
       .pstore_stat_weight(pstore_stat_weight),
       .pstore_stat_tb0(pstore_stat_tb0),
       .pstore_stat_tb1(pstore_stat_tb1),
+      .solve_track(solve_track),
+      .solve_take(solve_take),
+      .solve_refresh_read(solve_refresh_read),
       .stat_rd_ctx(stat_rd_ctx),
       .stat_ps_we(stat_ps_we),
       .stat_ps_track(stat_ps_track),

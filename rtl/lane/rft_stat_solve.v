@@ -1,21 +1,22 @@
-// Shared solver of the statistics engine. A job enters in its track's turn
-// and writes one context of the parameter store 24 cycles later, in the same
-// slot. Jobs start 5, 5, 5 and 1 cycles apart, so stages s, s+4, s+8 and s+12
-// of different jobs never meet, and each 16x16 multiplier serves one residue
-// of the stage number modulo 4.
+// Shared solver of the statistics engine, built around one 16x16 multiplier.
+// A job runs in its track's turn: a solve takes the pending moments and the
+// committed target in phase 0, issues its 19 products one per cycle and
+// writes the store in phase 24, and a refresh turn moves the branch constants
+// of up to three contexts by a target change. Store reads and writes fall in
+// phases that are multiples of 4, which are the track's slot.
 module rft_stat_solve #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
     clk,
     rst_n,
-    job_valid,
-    job_track,
-    job_refresh,
-    job_ctx,
-    job_moments,
+    eq_track,
+    stat_ctx_en,
+    turn_pend,
+    turn_refresh,
+    turn_ctx,
+    turn_moments,
     stat_delta,
     stat_commit_target,
-    stat_commit_flip,
     lregs_ctx_reset,
     pstore_stat_p1,
     pstore_stat_p2,
@@ -23,6 +24,9 @@ module rft_stat_solve #(
     pstore_stat_weight,
     pstore_stat_tb0,
     pstore_stat_tb1,
+    solve_track,
+    solve_take,
+    solve_refresh_read,
     stat_rd_ctx,
     stat_ps_we,
     stat_ps_track,
@@ -46,6 +50,8 @@ module rft_stat_solve #(
   localparam integer WEIGHT_W = WMANT_W + WSHIFT_W;
   localparam integer TGT3_W = 3 * TGT_W;
   localparam integer TGT_DELTA_W = TGT_W + 1;
+  localparam integer REFRESH_W = 5;
+  localparam integer TURN_FRAMES = 7;
 
   // moments word
   localparam integer MEAN_W = 16;
@@ -72,11 +78,9 @@ module rft_stat_solve #(
   localparam integer EXP_W = 5;
   localparam integer RECIP_W = 8;
   localparam integer VAR_W = 28;
-  localparam integer SMALL_W = 17;
   localparam integer TAPHI_W = 15;
   localparam integer TAPHI_FRAC = 9;
   localparam integer VAR_FRAC = 10;
-  localparam integer SPROD_W = TAPHI_W + SMALL_W;
   localparam integer SUM_W = 32;
   localparam integer SVAL_W = 11;
   localparam integer MANT_W = 5;
@@ -93,17 +97,55 @@ module rft_stat_solve #(
   localparam [EXP_W-1:0] ADD_EXP = 5'd4;
   localparam [EXP_W-1:0] WSHIFT_MAX = 5'd15;
   localparam integer TB_FRAC = 12;
-  localparam integer LAST = 24;
-  localparam integer CTL_W = SLOT_W + CTX_IDX_W + 1;
-  localparam integer TARGET_STAGE = 17;
-  localparam integer ROUND_W = MEAN_W - 2;
-  // products of two normalized operands, and a tap before rounding
   localparam integer EQ_W = 2 * OP_W - 1;
   localparam integer RAW_W = OP_W + RECIP_W;
-  localparam integer KEEP_W = 3 * ROUND_W + OP_W + 3 * SCALE_W;
-  // a raw tap times 4, shifted right by 14 - delta
   localparam integer TAP_WIDE_W = RAW_W + 2;
   localparam signed [SCALE_W-1:0] TAP_SHIFT = 6'sd14;
+  localparam integer ROUND_W = MEAN_W - 2;
+  localparam integer TERM_W = 16;
+  localparam integer Z_W = 26;
+  localparam integer TBSUM_W = Z_W - TB_FRAC;
+  localparam integer TBNEW_W = TBSUM_W + 1;
+
+  // job phases
+  localparam integer STEP_W = 5;
+  localparam [STEP_W-1:0] PH_START = 5'd0;
+  localparam [STEP_W-1:0] PH_COV00 = 5'd2;
+  localparam [STEP_W-1:0] PH_COV11 = 5'd3;
+  localparam [STEP_W-1:0] PH_COV22 = 5'd4;
+  localparam [STEP_W-1:0] PH_COV01 = 5'd5;
+  localparam [STEP_W-1:0] PH_COV02 = 5'd6;
+  localparam [STEP_W-1:0] PH_COV12 = 5'd7;
+  localparam [STEP_W-1:0] PH_NORM00 = 5'd3;
+  localparam [STEP_W-1:0] PH_NORM11 = 5'd4;
+  localparam [STEP_W-1:0] PH_NORM22 = 5'd5;
+  localparam [STEP_W-1:0] PH_NORM01 = 5'd6;
+  localparam [STEP_W-1:0] PH_NORM02 = 5'd7;
+  localparam [STEP_W-1:0] PH_NORM12 = 5'd8;
+  localparam [STEP_W-1:0] PH_DET = 5'd8;
+  localparam [STEP_W-1:0] PH_NUM1 = 5'd9;
+  localparam [STEP_W-1:0] PH_DET_DONE = 5'd10;
+  localparam [STEP_W-1:0] PH_NUM1_DONE = 5'd11;
+  localparam [STEP_W-1:0] PH_NUM2 = 5'd12;
+  localparam [STEP_W-1:0] PH_NUM2_DONE = 5'd13;
+  localparam [STEP_W-1:0] PH_TAP1 = 5'd14;
+  localparam [STEP_W-1:0] PH_TAP2 = 5'd16;
+  localparam [STEP_W-1:0] PH_DOT = 5'd17;
+  localparam [STEP_W-1:0] PH_DOT_DONE = 5'd18;
+  localparam [STEP_W-1:0] PH_VAR = 5'd19;
+  localparam [STEP_W-1:0] PH_VAR_SCALED = 5'd20;
+  localparam [STEP_W-1:0] PH_VAR_SPLIT = 5'd21;
+  localparam [STEP_W-1:0] PH_TERMS = 5'd22;
+  localparam [STEP_W-1:0] PH_Z_INIT = 5'd19;
+  localparam [STEP_W-1:0] PH_Z_SUB = 5'd20;
+  localparam [STEP_W-1:0] PH_Z_DONE = 5'd21;
+  localparam [STEP_W-1:0] PH_LAST = 5'd24;
+  localparam [STEP_W-1:0] PH_LAST_READ = 5'd16;
+  localparam [2:0] RF_READ = 3'd0;
+  localparam [2:0] RF_Z_INIT = 3'd1;
+  localparam [2:0] RF_Z_SUB = 3'd2;
+  localparam [2:0] RF_Z_DONE = 3'd3;
+  localparam [2:0] RF_WRITE = 3'd4;
 
   localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
   localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
@@ -114,14 +156,14 @@ module rft_stat_solve #(
 
   input wire clk;
   input wire rst_n;
-  input wire job_valid;
-  input wire [SLOT_W-1:0] job_track;
-  input wire job_refresh;
-  input wire [CTX_IDX_W-1:0] job_ctx;
-  input wire [MOM_W-1:0] job_moments;
+  input wire [SLOT_W-1:0] eq_track;
+  input wire [TPL-1:0] stat_ctx_en;
+  input wire turn_pend;
+  input wire [REFRESH_W-1:0] turn_refresh;
+  input wire [CTX_IDX_W-1:0] turn_ctx;
+  input wire [MOM_W-1:0] turn_moments;
   input wire [TPL*2*TGT_DELTA_W-1:0] stat_delta;
   input wire [TPL*TGT3_W-1:0] stat_commit_target;
-  input wire [TPL-1:0] stat_commit_flip;
   input wire [TPL-1:0] lregs_ctx_reset;
   input wire [PRED_W-1:0] pstore_stat_p1;
   input wire [PRED_W-1:0] pstore_stat_p2;
@@ -129,6 +171,9 @@ module rft_stat_solve #(
   input wire [WEIGHT_W-1:0] pstore_stat_weight;
   input wire [TB_W-1:0] pstore_stat_tb0;
   input wire [TB_W-1:0] pstore_stat_tb1;
+  output wire [SLOT_W-1:0] solve_track;
+  output wire solve_take;
+  output wire solve_refresh_read;
   output wire [CTX_IDX_W-1:0] stat_rd_ctx;
   output wire stat_ps_we;
   output wire [SLOT_W-1:0] stat_ps_track;
@@ -142,9 +187,7 @@ module rft_stat_solve #(
   output wire stat_singular;
   output wire [SLOT_W-1:0] stat_singular_track;
 
-  integer stage;
   integer trk;
-  integer ctl_stage;
 
   // Position of the leading one plus one, zero for zero
   function [EXP_W-1:0] bit_length;
@@ -170,18 +213,6 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // a context reset of the track drops its jobs in flight
-  function killed;
-    input [SLOT_W-1:0] track;
-    input [TPL-1:0] mask;
-    integer index;
-    begin
-      killed = 1'b0;
-      for (index = 0; index < TPL; index = index + 1) begin
-        if (track == index[SLOT_W-1:0]) killed = mask[index];
-      end
-    end
-  endfunction
 
   function signed [OP_W-1:0] clip_op;
     input signed [SUM_W-1:0] value;
@@ -232,12 +263,6 @@ module rft_stat_solve #(
     end
   endfunction
 
-  function signed [TAPHI_W-1:0] widen_tap;
-    input signed [PRED_W-1:0] value;
-    begin
-      widen_tap = {{(TAPHI_W - PRED_W) {value[PRED_W-1]}}, value};
-    end
-  endfunction
 
   function tap_outside;
     input signed [TAP_WIDE_W-1:0] rounded;
@@ -257,17 +282,6 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // round half up at 2^12, then clip to a branch constant
-  function signed [TB_W-1:0] round_tb;
-    input signed [SUM_W-1:0] value;
-    reg signed [SUM_W-1:0] rounded;
-    begin
-      rounded = (value + (1 <<< (TB_FRAC - 1))) >>> TB_FRAC;
-      if (rounded > $signed({{(SUM_W - TB_W) {1'b0}}, TB_MAX})) round_tb = TB_MAX;
-      else if (rounded < $signed({{(SUM_W - TB_W) {1'b1}}, TB_MIN})) round_tb = TB_MIN;
-      else round_tb = rounded[TB_W-1:0];
-    end
-  endfunction
 
   // covariance in 1/4096 from a second moment and the product of two means
   function signed [COV_W-1:0] covariance;
@@ -309,12 +323,6 @@ module rft_stat_solve #(
     end
   endfunction
 
-  function signed [MUL_W-1:0] widen_op;
-    input signed [OP_W-1:0] value;
-    begin
-      widen_op = {{(MUL_W - OP_W) {value[OP_W-1]}}, value};
-    end
-  endfunction
 
   // numerator scaled to the normalized determinant
   function signed [OP_W-1:0] normalize_num;
@@ -326,385 +334,16 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // control per stage: {refresh, context, track}
-  reg  [            LAST:1] solve_vld;
-  reg  [(LAST+1)*CTL_W-1:0] solve_ctl;
-  wire [           TPL-1:0] solve_kill_mask = lregs_ctx_reset;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      solve_vld <= {LAST{1'b0}};
-      solve_ctl <= {((LAST + 1) * CTL_W) {1'b0}};
-    end else begin
-      solve_vld[1] <= job_valid && !killed(job_track, solve_kill_mask);
-      solve_ctl[CTL_W+:CTL_W] <= {job_refresh, job_ctx, job_track};
-      for (ctl_stage = 1; ctl_stage < LAST; ctl_stage = ctl_stage + 1) begin
-        solve_vld[ctl_stage+1] <= solve_vld[ctl_stage] && !killed(
-            solve_ctl[ctl_stage*CTL_W+:SLOT_W], solve_kill_mask
-        );
-        solve_ctl[(ctl_stage+1)*CTL_W+:CTL_W] <= solve_ctl[ctl_stage*CTL_W+:CTL_W];
-      end
+  // round half up at 2^12 was folded into Z, so only the clip is left
+  function signed [TB_W-1:0] clip_tb;
+    input signed [TBNEW_W-1:0] value;
+    begin
+      if (value > $signed({{(TBNEW_W - TB_W) {1'b0}}, TB_MAX})) clip_tb = TB_MAX;
+      else if (value < $signed({{(TBNEW_W - TB_W) {1'b1}}, TB_MIN})) clip_tb = TB_MIN;
+      else clip_tb = value[TB_W-1:0];
     end
-  end
-
-  // stage fields
-  wire [SLOT_W-1:0] solve_trk_s17 = solve_ctl[17*CTL_W+:SLOT_W];
-  wire [CTX_IDX_W-1:0] solve_ctx_s16 = solve_ctl[16*CTL_W+SLOT_W+:CTX_IDX_W];
-  wire [CTX_IDX_W-1:0] solve_ctx_s17 = solve_ctl[17*CTL_W+SLOT_W+:CTX_IDX_W];
-  wire [CTX_IDX_W-1:0] solve_ctx_s20 = solve_ctl[20*CTL_W+SLOT_W+:CTX_IDX_W];
-  wire solve_ref_s16 = solve_ctl[16*CTL_W+SLOT_W+CTX_IDX_W];
-  wire solve_ref_s17 = solve_ctl[17*CTL_W+SLOT_W+CTX_IDX_W];
-  wire solve_ref_s18 = solve_ctl[18*CTL_W+SLOT_W+CTX_IDX_W];
-  wire solve_ref_s21 = solve_ctl[21*CTL_W+SLOT_W+CTX_IDX_W];
-  wire solve_ref_s22 = solve_ctl[22*CTL_W+SLOT_W+CTX_IDX_W];
-
-  // commit toggle of the job's track at its start
-  reg [TARGET_STAGE:1] solve_flip;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) solve_flip <= {TARGET_STAGE{1'b0}};
-    else solve_flip <= {solve_flip[TARGET_STAGE-1:1], track_bit(stat_commit_flip, job_track)};
-  end
-
-  // pipeline data
-  reg signed [MEAN_W-1:0] solve_mean0_s1, solve_mean1_s1, solve_mean2_s1;
-  reg signed [SQ_W-1:0] solve_sq00_s1, solve_sq01_s1, solve_sq02_s1;
-  reg signed [SQ_W-1:0] solve_sq11_s1, solve_sq12_s1, solve_sq22_s1;
-
-  reg signed [MEAN_W-1:0] solve_m0_s2, solve_m1_s2, solve_m2_s2;
-  reg signed [SQ_W-1:0] solve_sq00_s2, solve_sq01_s2, solve_sq02_s2;
-  reg signed [SQ_W-1:0] solve_sq11_s2, solve_sq12_s2, solve_sq22_s2;
-
-  // means and second moments ride along until their stage
-  reg signed [MEAN_W-1:0] solve_m0_q[3:7];
-  reg signed [MEAN_W-1:0] solve_m1_q[3:7];
-  reg signed [MEAN_W-1:0] solve_m2_q[3:7];
-  reg signed [SQ_W-1:0] solve_sq00_s3;
-  reg signed [SQ_W-1:0] solve_sq11_s3, solve_sq11_s4;
-  reg signed [SQ_W-1:0] solve_sq22_s3, solve_sq22_s4, solve_sq22_s5;
-  reg signed [SQ_W-1:0] solve_sq01_s3, solve_sq01_s4, solve_sq01_s5, solve_sq01_s6;
-  reg signed [SQ_W-1:0] solve_sq02_s3, solve_sq02_s4, solve_sq02_s5, solve_sq02_s6, solve_sq02_s7;
-  reg signed [SQ_W-1:0] solve_sq12_s3, solve_sq12_s4, solve_sq12_s5, solve_sq12_s6, solve_sq12_s7;
-  reg signed [SQ_W-1:0] solve_sq12_s8;
-
-  reg signed [PROD_W-1:0] solve_p00_s3, solve_p11_s4, solve_p22_s5, solve_p01_s6, solve_p02_s7;
-  reg signed [PROD_W-1:0] solve_p12_s8;
-  reg signed [COV_W-1:0] solve_cov00_s4, solve_cov00_s5, solve_cov00_s6, solve_cov00_s7;
-  reg signed [COV_W-1:0] solve_cov11_s5, solve_cov11_s6, solve_cov11_s7;
-  reg signed [COV_W-1:0] solve_cov22_s6, solve_cov22_s7;
-  reg signed [COV_W-1:0] solve_cov01_s7, solve_cov02_s8, solve_cov12_s9;
-  reg signed [SCALE_W-1:0] solve_exp0_q[7:9];
-  reg signed [SCALE_W-1:0] solve_exp1_q[7:9];
-  reg signed [SCALE_W-1:0] solve_exp2_q[7:9];
-
-  // normalized covariances
-  reg signed [OP_W-1:0] solve_c00_s8;
-  reg signed [OP_W-1:0] solve_c01_q[8:17];
-  reg signed [OP_W-1:0] solve_c02_q[9:18];
-  reg signed [OP_W-1:0] solve_c11_q[8:12];
-  reg signed [OP_W-1:0] solve_c22_s8, solve_c22_s9;
-  reg signed [OP_W-1:0] solve_c12_q[10:13];
-
-  // normal equations
-  reg signed [EQ_W-1:0] solve_qd1_s9, solve_qd1_s10, solve_qd1_s11;
-  reg signed [EQ_W-1:0] solve_qn1a_s10, solve_qn1a_s11, solve_qn1a_s12;
-  reg signed [EQ_W-1:0] solve_qd2_s11, solve_qn1b_s12, solve_qn2a_s13, solve_qn2a_s14;
-  reg signed [EQ_W-1:0] solve_qn2b_s14;
-  reg signed [EQ_W:0] solve_det_s12, solve_det_s13;
-  reg signed [EQ_W:0] solve_num1_s13, solve_num1_s14, solve_num2_s15;
-  reg [EXP_W-1:0] solve_exp_s13, solve_exp_s14, solve_exp_s15;
-  reg [RECIP_W-1:0] solve_recip_s14, solve_recip_s15, solve_recip_s16;
-  reg signed [OP_W-1:0] solve_num1n_s15, solve_num2n_s16;
-  reg signed [RAW_W-1:0] solve_p1raw_s16, solve_p2raw_s17;
-  reg solve_sing_q[12:24];
-  reg solve_range1_s17;
-  reg solve_range_s18;
-
-  // taps, variance and branch constants
-  reg signed [PRED_W-1:0] solve_tap1_q[17:24];
-  reg signed [PRED_W-1:0] solve_tap2_q[18:24];
-  reg signed [PRED_W-1:0] solve_tap2_ref_s17;
-  reg signed [TAPHI_W-1:0] solve_tap1hi_s17;
-  reg signed [TAPHI_W-1:0] solve_tap2hi_s18;
-  reg signed [SPROD_W-1:0] solve_u1_s18, solve_u1_s19, solve_u2_s19;
-  reg signed [SVAL_W-1:0] solve_sa_s18, solve_sb_s18, solve_sc_s18;
-  reg signed [TGT_DELTA_W-1:0] solve_sd_s18;
-  reg signed [SMALL_W-1:0] solve_x1_s19;
-  reg signed [SMALL_W-1:0] solve_x2_s19, solve_x2_s20;
-  reg signed [SMALL_W-1:0] solve_x3_s19, solve_x3_s20, solve_x3_s21, solve_x3_s22;
-  reg signed [SUM_W-1:0] solve_base_s19, solve_base_s20, solve_base_s21;
-  reg signed [SUM_W-1:0] solve_var_s20;
-  reg [VAR_W-1:0] solve_var_s21;
-  reg signed [SPROD_W-1:0] solve_w1_s20, solve_w1_s21, solve_w2_s21, solve_w3_s23;
-  reg signed [TB_W-1:0] solve_tbold0_s21, solve_tbold1_s21;
-  reg [ADD_W-1:0] solve_add_old_s21, solve_add_old_s22;
-  reg [WEIGHT_W-1:0] solve_weight_old_s21, solve_weight_old_s22;
-  reg signed [SUM_W-1:0] solve_wsum_s22, solve_b0_s22, solve_b1_s22;
-  reg [ EXP_W-1:0] solve_vexp_s22;
-  reg [MANT_W-1:0] solve_vmant_s22;
-  reg signed [SUM_W-1:0] solve_z0_s23, solve_z1_s23;
-  reg [ADD_W-1:0] solve_add_s23, solve_add_s24;
-  reg [WEIGHT_W-1:0] solve_weight_s23, solve_weight_s24;
-  reg signed [TB_W-1:0] solve_tb0_s24, solve_tb1_s24;
-
-  // Shared 16x16 multipliers, one per stage residue. The selects are one-hot
-  // because of the turn pattern, which the checker asserts.
-  wire [3:0] solve_b0_sel = {solve_vld[16], solve_vld[12], solve_vld[8], solve_vld[4]};
-  wire [2:0] solve_b1_sel = {solve_vld[13], solve_vld[9], solve_vld[5]};
-  wire [2:0] solve_b2_sel = {solve_vld[10], solve_vld[6], solve_vld[2]};
-  wire [3:0] solve_b3_sel = {solve_vld[15], solve_vld[11], solve_vld[7], solve_vld[3]};
-  wire [1:0] solve_sa_sel = {solve_vld[19], solve_vld[17]};
-  wire [2:0] solve_sb_sel = {solve_vld[22], solve_vld[20], solve_vld[18]};
-
-  wire signed [MUL_W-1:0] solve_recip_op_s15 = {{(MUL_W - RECIP_W) {1'b0}}, solve_recip_s15};
-  wire signed [MUL_W-1:0] solve_recip_op_s16 = {{(MUL_W - RECIP_W) {1'b0}}, solve_recip_s16};
-
-  wire signed [MUL_W-1:0] solve_b0_a = ({MUL_W{solve_b0_sel[0]}} & solve_m2_q[4]) |
-      ({MUL_W{solve_b0_sel[1]}} & widen_op(
-      solve_c11_q[8]
-  )) | ({MUL_W{solve_b0_sel[2]}} & widen_op(
-      solve_c11_q[12]
-  )) | ({MUL_W{solve_b0_sel[3]}} & widen_op(
-      solve_num2n_s16
-  ));
-  wire signed [MUL_W-1:0] solve_b0_b = ({MUL_W{solve_b0_sel[0]}} & solve_m2_q[4]) |
-      ({MUL_W{solve_b0_sel[1]}} & widen_op(
-      solve_c22_s8
-  )) | ({MUL_W{solve_b0_sel[2]}} & widen_op(
-      solve_c02_q[12]
-  )) | ({MUL_W{solve_b0_sel[3]}} & solve_recip_op_s16);
-  wire signed [MUL_W-1:0] solve_b1_a = ({MUL_W{solve_b1_sel[0]}} & solve_m0_q[5]) |
-      ({MUL_W{solve_b1_sel[1]}} & widen_op(
-      solve_c22_s9
-  )) | ({MUL_W{solve_b1_sel[2]}} & widen_op(
-      solve_c12_q[13]
-  ));
-  wire signed [MUL_W-1:0] solve_b1_b = ({MUL_W{solve_b1_sel[0]}} & solve_m1_q[5]) |
-      ({MUL_W{solve_b1_sel[1]}} & widen_op(
-      solve_c01_q[9]
-  )) | ({MUL_W{solve_b1_sel[2]}} & widen_op(
-      solve_c01_q[13]
-  ));
-  wire signed [MUL_W-1:0] solve_b2_a = ({MUL_W{solve_b2_sel[0]}} & solve_m0_s2) |
-      ({MUL_W{solve_b2_sel[1]}} & solve_m0_q[6]) |
-      ({MUL_W{solve_b2_sel[2]}} & widen_op(
-      solve_c12_q[10]
-  ));
-  wire signed [MUL_W-1:0] solve_b2_b = ({MUL_W{solve_b2_sel[0]}} & solve_m0_s2) |
-      ({MUL_W{solve_b2_sel[1]}} & solve_m2_q[6]) |
-      ({MUL_W{solve_b2_sel[2]}} & widen_op(
-      solve_c12_q[10]
-  ));
-  wire signed [MUL_W-1:0] solve_b3_a = ({MUL_W{solve_b3_sel[0]}} & solve_m1_q[3]) |
-      ({MUL_W{solve_b3_sel[1]}} & solve_m1_q[7]) |
-      ({MUL_W{solve_b3_sel[2]}} & widen_op(
-      solve_c12_q[11]
-  )) | ({MUL_W{solve_b3_sel[3]}} & widen_op(
-      solve_num1n_s15
-  ));
-  wire signed [MUL_W-1:0] solve_b3_b = ({MUL_W{solve_b3_sel[0]}} & solve_m1_q[3]) |
-      ({MUL_W{solve_b3_sel[1]}} & solve_m2_q[7]) |
-      ({MUL_W{solve_b3_sel[2]}} & widen_op(
-      solve_c02_q[11]
-  )) | ({MUL_W{solve_b3_sel[3]}} & solve_recip_op_s15);
-
-  wire signed [PROD_W-1:0] solve_b0_p = solve_b0_a * solve_b0_b;
-  wire signed [PROD_W-1:0] solve_b1_p = solve_b1_a * solve_b1_b;
-  wire signed [PROD_W-1:0] solve_b2_p = solve_b2_a * solve_b2_b;
-  wire signed [PROD_W-1:0] solve_b3_p = solve_b3_a * solve_b3_b;
-
-  // Two tap multipliers, on stages 17 and 19 and on stages 18, 20 and 22
-  wire signed [SMALL_W-1:0] solve_c01_wide = {
-    {(SMALL_W - OP_W) {solve_c01_q[17][OP_W-1]}}, solve_c01_q[17]
-  };
-  wire signed [SMALL_W-1:0] solve_c02_wide = {
-    {(SMALL_W - OP_W) {solve_c02_q[18][OP_W-1]}}, solve_c02_q[18]
-  };
-  wire signed [TAPHI_W-1:0] solve_sa_a = ({TAPHI_W{solve_sa_sel[0]}} & solve_tap1hi_s17) |
-      ({TAPHI_W{solve_sa_sel[1]}} & widen_tap(
-      solve_tap1_q[19]
-  ));
-  wire signed [SMALL_W-1:0] solve_sa_b = ({SMALL_W{solve_sa_sel[0]}} & solve_c01_wide) |
-      ({SMALL_W{solve_sa_sel[1]}} & solve_x1_s19);
-  wire signed [TAPHI_W-1:0] solve_sb_a = ({TAPHI_W{solve_sb_sel[0]}} & solve_tap2hi_s18) |
-      ({TAPHI_W{solve_sb_sel[1]}} & widen_tap(
-      solve_tap2_q[20]
-  )) | ({TAPHI_W{solve_sb_sel[2]}} & widen_tap(
-      solve_tap2_q[22]
-  ));
-  wire signed [SMALL_W-1:0] solve_sb_b = ({SMALL_W{solve_sb_sel[0]}} & solve_c02_wide) |
-      ({SMALL_W{solve_sb_sel[1]}} & solve_x2_s20) | ({SMALL_W{solve_sb_sel[2]}} & solve_x3_s22);
-  wire signed [SPROD_W-1:0] solve_sa_p = solve_sa_a * solve_sa_b;
-  wire signed [SPROD_W-1:0] solve_sb_p = solve_sb_a * solve_sb_b;
-
-  // stage 6: an exponent per residual, which puts each diagonal term in 2^11 to 2^13
-  wire signed [SCALE_W-1:0] solve_exp0_s6 = half_exponent(
-      bit_length({{(SUM_W - COV_W) {1'b0}}, solve_cov00_s6})
-  );
-  wire signed [SCALE_W-1:0] solve_exp1_s6 = half_exponent(
-      bit_length({{(SUM_W - COV_W) {1'b0}}, solve_cov11_s6})
-  );
-  wire signed [SCALE_W-1:0] solve_exp2_s6 = half_exponent(
-      bit_length({{(SUM_W - COV_W) {1'b0}}, solve_cov22_s6})
-  );
-
-  // stages 11 to 13: determinant, singular test, reciprocal
-  wire signed [EQ_W:0] solve_det = {solve_qd1_s11[EQ_W-1], solve_qd1_s11} -
-      {solve_qd2_s11[EQ_W-1], solve_qd2_s11};
-  wire signed [SUM_W-1:0] solve_det_wide = {
-    {(SUM_W - EQ_W - 1) {solve_det_s13[EQ_W]}}, solve_det_s13
-  };
-  wire signed [PROD_W-1:0] solve_p1raw_wide = {
-    {(PROD_W - RAW_W) {solve_p1raw_s16[RAW_W-1]}}, solve_p1raw_s16
-  };
-  wire signed [PROD_W-1:0] solve_p2raw_wide = {
-    {(PROD_W - RAW_W) {solve_p2raw_s17[RAW_W-1]}}, solve_p2raw_s17
-  };
-  wire solve_sing = solve_det <= ($signed({solve_qd1_s11[EQ_W-1], solve_qd1_s11}) >>> 6);
-  // the table takes the seven bits below the leading one
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_W-1:0] solve_det_norm = (solve_exp_s13 >= RECIP_MSB) ?
-      solve_det_wide >> (solve_exp_s13 - RECIP_MSB) : solve_det_wide << (RECIP_MSB - solve_exp_s13);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RECIP_W-1:0] solve_recip;
-
-  // stage 21: variance exponent and mantissa
-  wire [EXP_W-1:0] solve_var_len = bit_length({{(SUM_W - VAR_W) {1'b0}}, solve_var_s21});
-  wire [EXP_W-1:0] solve_var_exp = solve_var_len - 1'b1;
-  // the tables take the five bits below the leading one
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VAR_W-1:0] solve_var_frac = (solve_var_exp >= MANT_MSB) ?
-      solve_var_s21 >> (solve_var_exp - MANT_MSB) : solve_var_s21 << (MANT_MSB - solve_var_exp);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [LN_EXP_W-1:0] solve_ln_exp;
-  wire [LN_MANT_W-1:0] solve_ln_mant;
-  wire [WMANT_W-1:0] solve_wmant;
-  // the sum is in 1/8 and drops its fraction
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LN_SUM_W-1:0] solve_ln_sum = {1'b0, solve_ln_exp} +
-      {{(LN_SUM_W - LN_MANT_W) {1'b0}}, solve_ln_mant} + LN_ROUND;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [LN_SUM_W-3-1:0] solve_ln_add = solve_ln_sum[LN_SUM_W-1:3];
-
-  rft_stat_tables u_tables (
-      .recip_index(solve_det_norm[6:0]),
-      .ln_exp(solve_vexp_s22 - ADD_EXP),
-      .ln_mant(solve_vmant_s22),
-      .tbl_recip(solve_recip),
-      .tbl_ln_exp(solve_ln_exp),
-      .tbl_ln_mant(solve_ln_mant),
-      .tbl_weight_mant(solve_wmant)
-  );
-
-  // Values used late in a job wait per track, written in stages 7 to 9 and read
-  // in stages 18 to 20. The track's next job writes them 16 cycles later at
-  // the earliest, in its own stage 7, after this job's last read.
-  reg [TPL*KEEP_W-1:0] solve_keep;
-  reg [3*ROUND_W-1:0] solve_kept_s18;
-  reg signed [OP_W-1:0] solve_kept_s19;
-  reg signed [SCALE_W-1:0] solve_kept_s20;
-  reg signed [SCALE_W-1:0] solve_delta1_s15;
-  reg signed [SCALE_W-1:0] solve_delta2_s16;
-  reg [EXP_W-1:0] solve_tshift1_s16;
-  reg [EXP_W-1:0] solve_tshift2_s17;
-  wire [SLOT_W-1:0] solve_trk_s15 = solve_ctl[15*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s16 = solve_ctl[16*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s7 = solve_ctl[7*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s8 = solve_ctl[8*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s9 = solve_ctl[9*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s18 = solve_ctl[18*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s19 = solve_ctl[19*CTL_W+:SLOT_W];
-  wire [SLOT_W-1:0] solve_trk_s20 = solve_ctl[20*CTL_W+:SLOT_W];
-  // a mean never reaches 128, so the rounding sum does not overflow
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MEAN_W-1:0] solve_m0_half = solve_m0_q[7] + 16'sd2;
-  wire signed [MEAN_W-1:0] solve_m1_half = solve_m1_q[7] + 16'sd2;
-  wire signed [MEAN_W-1:0] solve_m2_half = solve_m2_q[7] + 16'sd2;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (solve_vld[7] && (solve_trk_s7 == trk[SLOT_W-1:0]))
-        solve_keep[trk*KEEP_W+:3*ROUND_W] <= {
-          solve_m2_half[MEAN_W-1:2], solve_m1_half[MEAN_W-1:2], solve_m0_half[MEAN_W-1:2]
-        };
-      if (solve_vld[8] && (solve_trk_s8 == trk[SLOT_W-1:0]))
-        solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W] <= solve_c00_s8;
-      if (solve_vld[9] && (solve_trk_s9 == trk[SLOT_W-1:0]))
-        solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:3*SCALE_W] <= {
-          solve_exp0_q[9] - solve_exp2_q[9], solve_exp0_q[9] - solve_exp1_q[9], solve_exp0_q[9]
-        };
-    end
-  end
-
-  always @* begin
-    solve_kept_s18   = {(3 * ROUND_W) {1'b0}};
-    solve_kept_s19   = {OP_W{1'b0}};
-    solve_kept_s20   = {SCALE_W{1'b0}};
-    solve_delta1_s15 = {SCALE_W{1'b0}};
-    solve_delta2_s16 = {SCALE_W{1'b0}};
-    for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (solve_trk_s15 == trk[SLOT_W-1:0])
-        solve_delta1_s15 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+SCALE_W+:SCALE_W];
-      if (solve_trk_s16 == trk[SLOT_W-1:0])
-        solve_delta2_s16 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+2*SCALE_W+:SCALE_W];
-      if (solve_trk_s18 == trk[SLOT_W-1:0]) solve_kept_s18 = solve_keep[trk*KEEP_W+:3*ROUND_W];
-      if (solve_trk_s19 == trk[SLOT_W-1:0]) solve_kept_s19 = solve_keep[trk*KEEP_W+3*ROUND_W+:OP_W];
-      if (solve_trk_s20 == trk[SLOT_W-1:0])
-        solve_kept_s20 = solve_keep[trk*KEEP_W+3*ROUND_W+OP_W+:SCALE_W];
-    end
-  end
-
-  // stages 16 and 17: taps of the residuals' own scale
-  // 14 - delta lies in 0 to 28, so the sign bit drops out
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SCALE_W-1:0] solve_tshift1_s15 = TAP_SHIFT - solve_delta1_s15;
-  wire signed [SCALE_W-1:0] solve_tshift2_s16 = TAP_SHIFT - solve_delta2_s16;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [TAP_WIDE_W-1:0] solve_p1_rounded = tap_rounded(solve_p1raw_s16, solve_tshift1_s16);
-  wire signed [TAP_WIDE_W-1:0] solve_p2_rounded = tap_rounded(solve_p2raw_s17, solve_tshift2_s17);
-
-  always @(posedge clk) begin
-    solve_tshift1_s16 <= solve_tshift1_s15[EXP_W-1:0];
-    solve_tshift2_s17 <= solve_tshift2_s16[EXP_W-1:0];
-  end
-
-  // stage 17: target terms of the context, or of the target change on a refresh
-  reg signed [TGT_DELTA_W-1:0] solve_tx0, solve_tx1, solve_tx2;
-  reg [TGT3_W-1:0] solve_tgt_s17;
-  reg [2*TGT_DELTA_W-1:0] solve_delta_s17;
-
-  // The change of the target is read here, not carried from the start. Target
-  // commits are at least 1,024 cycles apart and a refresh ends 256 cycles after
-  // its commit, so the value is the one of the job's commit.
-  // A solve uses the target of its start. A commit since then is taken back
-  // out, because the refresh that it starts moves this write by the same change.
-  wire solve_moved_s17 = solve_flip[TARGET_STAGE] ^ track_bit(stat_commit_flip, solve_trk_s17);
-  wire signed [TGT_DELTA_W-1:0] solve_back1 = solve_moved_s17 ?
-      solve_delta_s17[0+:TGT_DELTA_W] : {TGT_DELTA_W{1'b0}};
-  wire signed [TGT_DELTA_W-1:0] solve_back2 = solve_moved_s17 ?
-      solve_delta_s17[TGT_DELTA_W+:TGT_DELTA_W] : {TGT_DELTA_W{1'b0}};
-
-  always @* begin
-    solve_tgt_s17   = {TGT3_W{1'b0}};
-    solve_delta_s17 = {(2 * TGT_DELTA_W) {1'b0}};
-    for (trk = 0; trk < TPL; trk = trk + 1) begin
-      if (solve_trk_s17 == trk[SLOT_W-1:0]) begin
-        solve_tgt_s17   = stat_commit_target[trk*TGT3_W+:TGT3_W];
-        solve_delta_s17 = stat_delta[trk*2*TGT_DELTA_W+:2*TGT_DELTA_W];
-      end
-    end
-    if (solve_ref_s17) begin
-      solve_tx0 = {TGT_DELTA_W{1'b0}};
-      solve_tx1 = solve_delta_s17[0+:TGT_DELTA_W];
-      solve_tx2 = solve_delta_s17[TGT_DELTA_W+:TGT_DELTA_W];
-    end else begin
-      solve_tx0 = {solve_tgt_s17[TGT_W-1], solve_tgt_s17[0+:TGT_W]};
-      solve_tx1 = {solve_tgt_s17[2*TGT_W-1], solve_tgt_s17[TGT_W+:TGT_W]} - solve_back1;
-      solve_tx2 = {solve_tgt_s17[3*TGT_W-1], solve_tgt_s17[2*TGT_W+:TGT_W]} - solve_back2;
-    end
-  end
+  endfunction
 
   function signed [SVAL_W-1:0] signed_term;
     input bit_value;
@@ -715,301 +354,539 @@ module rft_stat_solve #(
     end
   endfunction
 
-  wire signed [SVAL_W-1:0] solve_sa = signed_term(
-      solve_ctx_s17[3], solve_tx0
-  ) + signed_term(
-      solve_ctx_s17[2], solve_tx1
-  ) + signed_term(
-      solve_ctx_s17[1], solve_tx2
-  );
-  wire signed [SVAL_W-1:0] solve_sb = signed_term(
-      solve_ctx_s17[2], solve_tx0
-  ) + signed_term(
-      solve_ctx_s17[1], solve_tx1
-  ) + signed_term(
-      solve_ctx_s17[0], solve_tx2
-  );
-  wire signed [SVAL_W-1:0] solve_sc = signed_term(
-      solve_ctx_s17[1], solve_tx0
-  ) + signed_term(
-      solve_ctx_s17[0], solve_tx1
+  // turns
+  wire [SLOT_W-1:0] turn_track;
+  wire turn_start;
+
+  rft_stat_turn #(
+      .TURN_FRAMES(TURN_FRAMES)
+  ) u_turn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_track(eq_track),
+      .turn_track(turn_track),
+      .turn_start(turn_start)
   );
 
-  // stage 18: regressors in 1/64
-  wire signed [SMALL_W-1:0] solve_m0_wide = {
-    {(SMALL_W - ROUND_W) {solve_kept_s18[ROUND_W-1]}}, solve_kept_s18[0+:ROUND_W]
-  };
-  wire signed [SMALL_W-1:0] solve_m1_wide = {
-    {(SMALL_W - ROUND_W) {solve_kept_s18[2*ROUND_W-1]}}, solve_kept_s18[ROUND_W+:ROUND_W]
-  };
-  wire signed [SMALL_W-1:0] solve_m2_wide = {
-    {(SMALL_W - ROUND_W) {solve_kept_s18[3*ROUND_W-1]}}, solve_kept_s18[2*ROUND_W+:ROUND_W]
-  };
-  wire signed [SMALL_W-1:0] solve_sa64 = {
-    {(SMALL_W - SVAL_W - 6) {solve_sa_s18[SVAL_W-1]}}, solve_sa_s18, 6'd0
-  };
-  wire signed [SMALL_W-1:0] solve_sb64 = {
-    {(SMALL_W - SVAL_W - 6) {solve_sb_s18[SVAL_W-1]}}, solve_sb_s18, 6'd0
-  };
-  wire signed [SMALL_W-1:0] solve_sc64 = {
-    {(SMALL_W - SVAL_W - 6) {solve_sc_s18[SVAL_W-1]}}, solve_sc_s18, 6'd0
-  };
-  wire signed [SMALL_W-1:0] solve_sd64 = {
-    {(SMALL_W - TGT_DELTA_W - 6) {solve_sd_s18[TGT_DELTA_W-1]}}, solve_sd_s18, 6'd0
-  };
-  wire signed [SMALL_W-1:0] solve_x0 = solve_sa64 + (solve_ref_s18 ? {SMALL_W{1'b0}} : solve_m0_wide);
+  // job control
+  reg job_active;
+  reg [STEP_W-1:0] job_phase;
+  reg job_refresh;
+  reg job_kill;
+  reg [SLOT_W-1:0] job_track;
+  reg [CTX_IDX_W-1:0] job_ctx;
+  reg job_read_valid;
 
-  // stage 19: prediction-error variance in normalized units
-  wire signed [SPROD_W:0] solve_usum = $signed(
-      {solve_u1_s19[SPROD_W-1], solve_u1_s19}
-  ) + $signed(
-      {solve_u2_s19[SPROD_W-1], solve_u2_s19}
-  ) + (1 <<< (VAR_FRAC - 1));
-  wire signed [SUM_W-1:0] solve_var_n = $signed(
-      {{(SUM_W - OP_W) {solve_kept_s19[OP_W-1]}}, solve_kept_s19}
-  ) - $signed(
-      {{(SUM_W - SPROD_W + VAR_FRAC - 1) {solve_usum[SPROD_W]}}, solve_usum[SPROD_W:VAR_FRAC]}
-  );
+  wire job_has_refresh = turn_refresh != {REFRESH_W{1'b0}};
+  wire job_start = turn_start && track_bit(stat_ctx_en, turn_track) &&
+      !track_bit(lregs_ctx_reset, turn_track) && (job_has_refresh || turn_pend);
+  // A job ends in phase 24 and the next turn starts 25 cycles after it at the
+  // earliest, so a start never meets an active job.
+  wire job_on = job_start || job_active;
+  wire [STEP_W-1:0] phase = job_active ? job_phase : PH_START;
+  wire job_is_refresh = job_active ? job_refresh : job_has_refresh;
+  wire [SLOT_W-1:0] job_track_now = job_active ? job_track : turn_track;
+  wire job_dead = job_kill || track_bit(lregs_ctx_reset, job_track_now);
+  wire job_solving = job_on && !job_is_refresh;
+  wire job_refreshing = job_on && job_is_refresh;
+  wire [2:0] refresh_step = phase[2:0];
+  wire refresh_read = job_refreshing && (refresh_step == RF_READ) && (phase <= PH_LAST_READ) &&
+      job_has_refresh && !job_dead;
+  wire refresh_write = job_refreshing && (refresh_step == RF_WRITE) && job_read_valid && !job_dead;
+  wire [CTX_IDX_W-1:0] refresh_ctx = -turn_refresh[CTX_IDX_W-1:0];
 
-  // stage 20: variance back to 1/256 units, at least one LSB
-  wire signed [SCALE_W-1:0] solve_var_scale = solve_kept_s20 + solve_kept_s20 - VAR_SCALE;
-  wire signed [SUM_W-1:0] solve_var_shifted = (solve_var_scale >= 0) ?
-      solve_var_s20 <<< solve_var_scale : solve_var_s20 >>> (-solve_var_scale);
-  wire solve_var_low = solve_var_shifted <= 0;
-
-  // stage 22: weight from the exponent, in 1/256 units the weight is 2^(12-E)/f
-  wire solve_var_small = solve_vexp_s22 < WEIGHT_EXP;
-  wire solve_var_tiny = solve_vexp_s22 < ADD_EXP;
-  wire [EXP_W-1:0] solve_wshift_full = solve_vexp_s22 - WEIGHT_EXP;
-  wire [WSHIFT_W-1:0] solve_wshift = solve_var_small ? {WSHIFT_W{1'b0}} :
-      (solve_wshift_full > WSHIFT_MAX) ? {WSHIFT_W{1'b1}} : solve_wshift_full[WSHIFT_W-1:0];
-  wire [WMANT_W-1:0] solve_wmant_final = solve_var_small ? {WMANT_W{1'b1}} : solve_wmant;
-  wire [ADD_W-1:0] solve_add_final = solve_var_tiny ? {ADD_W{1'b0}} :
-      (solve_ln_add > ADD_MAX) ? {ADD_W{1'b1}} : solve_ln_add[ADD_W-1:0];
-
-  // stage 21: refresh bases in 1/4096
-  wire signed [SUM_W-1:0] solve_tbold0_wide = {
-    {(SUM_W - TB_W - TB_FRAC) {solve_tbold0_s21[TB_W-1]}}, solve_tbold0_s21, {TB_FRAC{1'b0}}
-  };
-  wire signed [SUM_W-1:0] solve_tbold1_wide = {
-    {(SUM_W - TB_W - TB_FRAC) {solve_tbold1_s21[TB_W-1]}}, solve_tbold1_s21, {TB_FRAC{1'b0}}
-  };
-
-  always @(posedge clk) begin
-    // stage 0: job entry
-    solve_mean0_s1 <= job_moments[F_M0+:MEAN_W];
-    solve_mean1_s1 <= job_moments[F_M1+:MEAN_W];
-    solve_mean2_s1 <= job_moments[F_M2+:MEAN_W];
-    solve_sq00_s1 <= job_moments[F_S00+:SQ_W];
-    solve_sq01_s1 <= job_moments[F_S01+:SQ_W];
-    solve_sq02_s1 <= job_moments[F_S02+:SQ_W];
-    solve_sq11_s1 <= job_moments[F_S11+:SQ_W];
-    solve_sq12_s1 <= job_moments[F_S12+:SQ_W];
-    solve_sq22_s1 <= job_moments[F_S22+:SQ_W];
-
-    // stage 1
-    solve_m0_s2 <= solve_mean0_s1;
-    solve_m1_s2 <= solve_mean1_s1;
-    solve_m2_s2 <= solve_mean2_s1;
-    solve_sq00_s2 <= solve_sq00_s1;
-    solve_sq01_s2 <= solve_sq01_s1;
-    solve_sq02_s2 <= solve_sq02_s1;
-    solve_sq11_s2 <= solve_sq11_s1;
-    solve_sq12_s2 <= solve_sq12_s1;
-    solve_sq22_s2 <= solve_sq22_s1;
-
-    // carried values
-    solve_m0_q[3] <= solve_m0_s2;
-    solve_m1_q[3] <= solve_m1_s2;
-    solve_m2_q[3] <= solve_m2_s2;
-    for (stage = 3; stage < 7; stage = stage + 1) begin
-      solve_m0_q[stage+1] <= solve_m0_q[stage];
-      solve_m1_q[stage+1] <= solve_m1_q[stage];
-      solve_m2_q[stage+1] <= solve_m2_q[stage];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active <= 1'b0;
+      job_phase <= {STEP_W{1'b0}};
+      job_refresh <= 1'b0;
+      job_kill <= 1'b0;
+      job_track <= {SLOT_W{1'b0}};
+      job_ctx <= {CTX_IDX_W{1'b0}};
+      job_read_valid <= 1'b0;
+    end else begin
+      if (job_start) begin
+        job_active <= 1'b1;
+        job_phase <= PH_START + 1'b1;
+        job_refresh <= job_has_refresh;
+        job_kill <= 1'b0;
+        job_track <= turn_track;
+      end else if (job_active) begin
+        job_phase <= job_phase + 1'b1;
+        job_kill <= job_dead;
+        if (job_phase == PH_LAST) job_active <= 1'b0;
+      end
+      if (job_start && !job_has_refresh) job_ctx <= turn_ctx;
+      else if (refresh_read) job_ctx <= refresh_ctx;
+      if (job_refreshing && (refresh_step == RF_READ)) job_read_valid <= refresh_read;
     end
-    solve_sq00_s3 <= solve_sq00_s2;
-    solve_sq11_s3 <= solve_sq11_s2;
-    solve_sq11_s4 <= solve_sq11_s3;
-    solve_sq22_s3 <= solve_sq22_s2;
-    solve_sq22_s4 <= solve_sq22_s3;
-    solve_sq22_s5 <= solve_sq22_s4;
-    solve_sq01_s3 <= solve_sq01_s2;
-    solve_sq01_s4 <= solve_sq01_s3;
-    solve_sq01_s5 <= solve_sq01_s4;
-    solve_sq01_s6 <= solve_sq01_s5;
-    solve_sq02_s3 <= solve_sq02_s2;
-    solve_sq02_s4 <= solve_sq02_s3;
-    solve_sq02_s5 <= solve_sq02_s4;
-    solve_sq02_s6 <= solve_sq02_s5;
-    solve_sq02_s7 <= solve_sq02_s6;
-    solve_sq12_s3 <= solve_sq12_s2;
-    solve_sq12_s4 <= solve_sq12_s3;
-    solve_sq12_s5 <= solve_sq12_s4;
-    solve_sq12_s6 <= solve_sq12_s5;
-    solve_sq12_s7 <= solve_sq12_s6;
-    solve_sq12_s8 <= solve_sq12_s7;
-
-    // stages 2 to 8: covariances
-    solve_p00_s3 <= solve_b2_p;
-    solve_p11_s4 <= solve_b3_p;
-    solve_cov00_s4 <= non_negative(covariance(solve_sq00_s3, solve_p00_s3));
-    solve_p22_s5 <= solve_b0_p;
-    solve_cov00_s5 <= solve_cov00_s4;
-    solve_cov11_s5 <= non_negative(covariance(solve_sq11_s4, solve_p11_s4));
-    solve_p01_s6 <= solve_b1_p;
-    solve_cov00_s6 <= solve_cov00_s5;
-    solve_cov11_s6 <= solve_cov11_s5;
-    solve_cov22_s6 <= non_negative(covariance(solve_sq22_s5, solve_p22_s5));
-    solve_p02_s7 <= solve_b2_p;
-    solve_cov00_s7 <= solve_cov00_s6;
-    solve_cov11_s7 <= solve_cov11_s6;
-    solve_cov22_s7 <= solve_cov22_s6;
-    solve_cov01_s7 <= covariance(solve_sq01_s6, solve_p01_s6);
-    solve_exp0_q[7] <= solve_exp0_s6;
-    solve_exp1_q[7] <= solve_exp1_s6;
-    solve_exp2_q[7] <= solve_exp2_s6;
-    for (stage = 7; stage < 9; stage = stage + 1) begin
-      solve_exp0_q[stage+1] <= solve_exp0_q[stage];
-      solve_exp1_q[stage+1] <= solve_exp1_q[stage];
-      solve_exp2_q[stage+1] <= solve_exp2_q[stage];
-    end
-    solve_p12_s8 <= solve_b3_p;
-    solve_cov02_s8 <= covariance(solve_sq02_s7, solve_p02_s7);
-    solve_c00_s8 <= normalize_cov(solve_cov00_s7, solve_exp0_q[7] + solve_exp0_q[7]);
-    solve_c11_q[8] <= normalize_cov(solve_cov11_s7, solve_exp1_q[7] + solve_exp1_q[7]);
-    solve_c22_s8 <= normalize_cov(solve_cov22_s7, solve_exp2_q[7] + solve_exp2_q[7]);
-    solve_c01_q[8] <= normalize_cov(solve_cov01_s7, solve_exp0_q[7] + solve_exp1_q[7]);
-    solve_cov12_s9 <= covariance(solve_sq12_s8, solve_p12_s8);
-    solve_c02_q[9] <= normalize_cov(solve_cov02_s8, solve_exp0_q[8] + solve_exp2_q[8]);
-    solve_c22_s9 <= solve_c22_s8;
-    solve_c12_q[10] <= normalize_cov(solve_cov12_s9, solve_exp1_q[9] + solve_exp2_q[9]);
-    for (stage = 8; stage < 17; stage = stage + 1) solve_c01_q[stage+1] <= solve_c01_q[stage];
-    for (stage = 9; stage < 18; stage = stage + 1) solve_c02_q[stage+1] <= solve_c02_q[stage];
-    for (stage = 8; stage < 12; stage = stage + 1) solve_c11_q[stage+1] <= solve_c11_q[stage];
-    for (stage = 10; stage < 13; stage = stage + 1) solve_c12_q[stage+1] <= solve_c12_q[stage];
-
-    // stages 8 to 16: normal equations
-    solve_qd1_s9 <= solve_b0_p[EQ_W-1:0];
-    solve_qd1_s10 <= solve_qd1_s9;
-    solve_qd1_s11 <= solve_qd1_s10;
-    solve_qn1a_s10 <= solve_b1_p[EQ_W-1:0];
-    solve_qn1a_s11 <= solve_qn1a_s10;
-    solve_qn1a_s12 <= solve_qn1a_s11;
-    solve_qd2_s11 <= solve_b2_p[EQ_W-1:0];
-    solve_qn1b_s12 <= solve_b3_p[EQ_W-1:0];
-    solve_det_s12 <= solve_det;
-    solve_sing_q[12] <= solve_sing;
-    for (stage = 12; stage < 24; stage = stage + 1) begin
-      if (stage == 18) solve_sing_q[stage+1] <= solve_sing_q[stage] || solve_range_s18;
-      else solve_sing_q[stage+1] <= solve_sing_q[stage];
-    end
-    solve_range1_s17 <= tap_outside(solve_p1_rounded);
-    solve_range_s18 <= solve_range1_s17 || tap_outside(solve_p2_rounded);
-    solve_qn2a_s13 <= solve_b0_p[EQ_W-1:0];
-    solve_qn2a_s14 <= solve_qn2a_s13;
-    solve_num1_s13 <= {solve_qn1a_s12[EQ_W-1], solve_qn1a_s12} -
-        {solve_qn1b_s12[EQ_W-1], solve_qn1b_s12};
-    solve_det_s13 <= solve_det_s12;
-    solve_exp_s13 <= bit_length(
-        solve_det_s12[EQ_W] ? {SUM_W{1'b0}} : {{(SUM_W - EQ_W - 1) {1'b0}}, solve_det_s12}
-    );
-    solve_qn2b_s14 <= solve_b1_p[EQ_W-1:0];
-    solve_num1_s14 <= solve_num1_s13;
-    solve_exp_s14 <= solve_exp_s13;
-    solve_recip_s14 <= solve_recip;
-    solve_num2_s15 <= {solve_qn2a_s14[EQ_W-1], solve_qn2a_s14} -
-        {solve_qn2b_s14[EQ_W-1], solve_qn2b_s14};
-    solve_num1n_s15 <= normalize_num(
-        {{(SUM_W - EQ_W - 1) {solve_num1_s14[EQ_W]}}, solve_num1_s14}, solve_exp_s14
-    );
-    solve_exp_s15 <= solve_exp_s14;
-    solve_recip_s15 <= solve_recip_s14;
-    solve_p1raw_s16 <= solve_b3_p[RAW_W-1:0];
-    solve_num2n_s16 <= normalize_num(
-        {{(SUM_W - EQ_W - 1) {solve_num2_s15[EQ_W]}}, solve_num2_s15}, solve_exp_s15
-    );
-    solve_recip_s16 <= solve_recip_s15;
-    solve_p2raw_s17 <= solve_b0_p[RAW_W-1:0];
-
-    // stages 16 to 18: taps, the refresh reads the stored ones
-    solve_tap1_q[17] <= solve_ref_s16 ? pstore_stat_p1 : round_tap(solve_p1_rounded);
-    solve_tap2_ref_s17 <= pstore_stat_p2;
-    solve_tap1hi_s17 <= round_tap_hi(solve_p1raw_wide);
-    solve_tap2hi_s18 <= round_tap_hi(solve_p2raw_wide);
-    solve_tap2_q[18] <= solve_ref_s17 ? solve_tap2_ref_s17 : round_tap(solve_p2_rounded);
-    for (stage = 17; stage < 24; stage = stage + 1) solve_tap1_q[stage+1] <= solve_tap1_q[stage];
-    for (stage = 18; stage < 24; stage = stage + 1) solve_tap2_q[stage+1] <= solve_tap2_q[stage];
-    solve_u1_s18 <= solve_sa_p;
-    solve_u1_s19 <= solve_u1_s18;
-    solve_u2_s19 <= solve_sb_p;
-    solve_sa_s18 <= solve_sa;
-    solve_sb_s18 <= solve_sb;
-    solve_sc_s18 <= solve_sc;
-    solve_sd_s18 <= solve_tx2;
-
-    // stages 18 to 23: variance terms and branch constants
-    solve_x1_s19 <= solve_sb64 + (solve_ref_s18 ? {SMALL_W{1'b0}} : solve_m1_wide);
-    solve_x2_s19 <= solve_sc64 + (solve_ref_s18 ? {SMALL_W{1'b0}} : solve_m2_wide);
-    solve_x3_s19 <= solve_sd64;
-    solve_base_s19 <= {{(SUM_W - SMALL_W - 6) {solve_x0[SMALL_W-1]}}, solve_x0, 6'd0};
-    solve_x2_s20 <= solve_x2_s19;
-    solve_x3_s20 <= solve_x3_s19;
-    solve_x3_s21 <= solve_x3_s20;
-    solve_x3_s22 <= solve_x3_s21;
-    solve_base_s20 <= solve_base_s19;
-    solve_base_s21 <= solve_base_s20;
-    solve_var_s20 <= solve_var_n;
-    solve_w1_s20 <= solve_sa_p;
-    solve_w1_s21 <= solve_w1_s20;
-    solve_w2_s21 <= solve_sb_p;
-    solve_var_s21 <= solve_var_low ? {{(VAR_W - 1) {1'b0}}, 1'b1} : solve_var_shifted[VAR_W-1:0];
-    solve_tbold0_s21 <= pstore_stat_tb0;
-    solve_tbold1_s21 <= pstore_stat_tb1;
-    solve_add_old_s21 <= pstore_stat_add;
-    solve_weight_old_s21 <= pstore_stat_weight;
-    solve_add_old_s22 <= solve_add_old_s21;
-    solve_weight_old_s22 <= solve_weight_old_s21;
-    solve_wsum_s22 <= $signed(
-        {{(SUM_W - SPROD_W) {solve_w1_s21[SPROD_W-1]}}, solve_w1_s21}
-    ) + $signed(
-        {{(SUM_W - SPROD_W) {solve_w2_s21[SPROD_W-1]}}, solve_w2_s21}
-    );
-    solve_b0_s22 <= solve_base_s21 + (solve_ref_s21 ? solve_tbold0_wide : {SUM_W{1'b0}});
-    solve_b1_s22 <= solve_base_s21 + (solve_ref_s21 ? solve_tbold1_wide : {SUM_W{1'b0}});
-    solve_vexp_s22 <= solve_var_exp;
-    solve_vmant_s22 <= solve_var_frac[MANT_W-1:0];
-    solve_z0_s23 <= solve_b0_s22 - solve_wsum_s22;
-    solve_z1_s23 <= solve_b1_s22 - solve_wsum_s22;
-    solve_w3_s23 <= solve_sb_p;
-    solve_add_s23 <= solve_ref_s22 ? solve_add_old_s22 : solve_add_final;
-    solve_weight_s23 <= solve_ref_s22 ? solve_weight_old_s22 : {solve_wshift, solve_wmant_final};
-    solve_tb0_s24 <= round_tb(
-        solve_z0_s23 + {{(SUM_W - SPROD_W) {solve_w3_s23[SPROD_W-1]}}, solve_w3_s23}
-    );
-    solve_tb1_s24 <= round_tb(
-        solve_z1_s23 - {{(SUM_W - SPROD_W) {solve_w3_s23[SPROD_W-1]}}, solve_w3_s23}
-    );
-    solve_add_s24 <= solve_add_s23;
-    solve_weight_s24 <= solve_weight_s23;
   end
 
-  // store read-back for refreshes, P1 and P2 in stage 16 and the rest in 20
-  assign stat_rd_ctx = solve_vld[16] ? solve_ctx_s16 : solve_ctx_s20;
+  assign solve_track = job_track_now;
+  assign solve_take = job_start && !job_has_refresh;
+  assign solve_refresh_read = refresh_read;
+  assign stat_rd_ctx = (refresh_step == RF_READ) ? refresh_ctx : job_ctx;
 
-  // store write in the track's slot
-  wire solve_ref_s24 = solve_ctl[LAST*CTL_W+SLOT_W+CTX_IDX_W];
-  wire solve_done = solve_vld[LAST] && !killed(stat_ps_track, solve_kill_mask);
+  // branch terms of the context: the target for a solve, its change for a refresh
+  reg [TGT3_W-1:0] job_target;
+  reg [2*TGT_DELTA_W-1:0] job_delta;
 
-  assign stat_ps_track = solve_ctl[LAST*CTL_W+:SLOT_W];
-  assign stat_ps_ctx = solve_ctl[LAST*CTL_W+SLOT_W+:CTX_IDX_W];
-  assign stat_ps_we = solve_done && (solve_ref_s24 || !solve_sing_q[LAST]);
-  assign stat_ps_p1 = solve_tap1_q[LAST];
-  assign stat_ps_p2 = solve_tap2_q[LAST];
-  assign stat_ps_add = solve_add_s24;
-  assign stat_ps_weight = solve_weight_s24;
-  assign stat_ps_tb0 = solve_tb0_s24;
-  assign stat_ps_tb1 = solve_tb1_s24;
-  assign stat_singular = solve_done && !solve_ref_s24 && solve_sing_q[LAST];
-  assign stat_singular_track = stat_ps_track;
+  always @* begin
+    job_target = {TGT3_W{1'b0}};
+    job_delta  = {(2 * TGT_DELTA_W) {1'b0}};
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (job_track_now == trk[SLOT_W-1:0]) begin
+        job_target = stat_commit_target[trk*TGT3_W+:TGT3_W];
+        job_delta  = stat_delta[trk*2*TGT_DELTA_W+:2*TGT_DELTA_W];
+      end
+    end
+  end
+
+  wire [CTX_IDX_W-1:0] term_ctx = job_is_refresh ? refresh_ctx : turn_ctx;
+  wire signed [TGT_DELTA_W-1:0] term_t0 = job_is_refresh ? {TGT_DELTA_W{1'b0}} :
+      {job_target[TGT_W-1], job_target[0+:TGT_W]};
+  wire signed [TGT_DELTA_W-1:0] term_t1 = job_is_refresh ? job_delta[0+:TGT_DELTA_W] :
+      {job_target[2*TGT_W-1], job_target[TGT_W+:TGT_W]};
+  wire signed [TGT_DELTA_W-1:0] term_t2 = job_is_refresh ? job_delta[TGT_DELTA_W+:TGT_DELTA_W] :
+      {job_target[3*TGT_W-1], job_target[2*TGT_W+:TGT_W]};
+
+  // means in 1/64, zero for a refresh; a mean never reaches 128
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MEAN_W-1:0] term_m0_half = $signed(turn_moments[F_M0+:MEAN_W]) + 16'sd2;
+  wire signed [MEAN_W-1:0] term_m1_half = $signed(turn_moments[F_M1+:MEAN_W]) + 16'sd2;
+  wire signed [MEAN_W-1:0] term_m2_half = $signed(turn_moments[F_M2+:MEAN_W]) + 16'sd2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [TERM_W-1:0] term_m0 = job_is_refresh ? {TERM_W{1'b0}} :
+      {{(TERM_W - ROUND_W) {term_m0_half[MEAN_W-1]}}, term_m0_half[MEAN_W-1:2]};
+  wire signed [TERM_W-1:0] term_m1 = job_is_refresh ? {TERM_W{1'b0}} :
+      {{(TERM_W - ROUND_W) {term_m1_half[MEAN_W-1]}}, term_m1_half[MEAN_W-1:2]};
+  wire signed [TERM_W-1:0] term_m2 = job_is_refresh ? {TERM_W{1'b0}} :
+      {{(TERM_W - ROUND_W) {term_m2_half[MEAN_W-1]}}, term_m2_half[MEAN_W-1:2]};
+
+  // the sums lie within -384 to 384, so their top bit is a sign copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SVAL_W-1:0] term_sa = signed_term(
+      term_ctx[3], term_t0
+  ) + signed_term(
+      term_ctx[2], term_t1
+  ) + signed_term(
+      term_ctx[1], term_t2
+  );
+  wire signed [SVAL_W-1:0] term_sb = signed_term(
+      term_ctx[2], term_t0
+  ) + signed_term(
+      term_ctx[1], term_t1
+  ) + signed_term(
+      term_ctx[0], term_t2
+  );
+  wire signed [SVAL_W-1:0] term_sc = signed_term(
+      term_ctx[1], term_t0
+  ) + signed_term(
+      term_ctx[0], term_t1
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the largest sum is 64*384 + 8128, which fits 16 bits
+  wire signed [TERM_W-1:0] term_x1 = {term_sb[TERM_W-7:0], 6'd0} + term_m1;
+  wire signed [TERM_W-1:0] term_x2 = {term_sc[TERM_W-7:0], 6'd0} + term_m2;
+  wire signed [TERM_W-1:0] term_x3 = {{(TERM_W - TGT_DELTA_W - 6) {term_t2[TGT_DELTA_W-1]}}, term_t2, 6'd0};
+  wire signed [TERM_W-1:0] term_x0 = {term_sa[TERM_W-7:0], 6'd0} + term_m0;
+  // B plus the half of the final rounding at 2^12
+  wire signed [Z_W-1:0] term_base = {{(Z_W - TERM_W - 6) {term_x0[TERM_W-1]}}, term_x0, 6'd0} +
+      (1 <<< (TB_FRAC - 1));
+
+  // job registers
+  reg signed [MEAN_W-1:0] job_m0, job_m1, job_m2;
+  reg signed [SQ_W-1:0] job_s00, job_s01, job_s02, job_s11, job_s12, job_s22;
+  reg signed [TERM_W-1:0] job_x1, job_x2, job_x3;
+  reg signed [Z_W-1:0] job_base;
+  reg signed [COV_W-1:0] job_cov;
+  reg signed [OP_W-1:0] job_c00, job_c11, job_c22, job_c01, job_c02, job_c12;
+  reg signed [SCALE_W-1:0] job_a0, job_a1, job_a2;
+  reg signed [EQ_W:0] job_det;
+  reg signed [EQ_W:0] job_num1, job_num2;
+  reg [EXP_W-1:0] job_exp;
+  reg [RECIP_W-1:0] job_recip;
+  reg signed [OP_W-1:0] job_num1n, job_num2n;
+  reg job_sing;
+  reg signed [PRED_W-1:0] job_p1, job_p2;
+  reg signed [TAPHI_W-1:0] job_h1, job_h2;
+  reg signed [SUM_W-1:0] job_dot;
+  reg signed [SUM_W-1:0] job_var;
+  reg [VAR_W-1:0] job_vpos;
+  reg [EXP_W-1:0] job_vexp;
+  reg [MANT_W-1:0] job_vmant;
+  reg [ADD_W-1:0] job_add;
+  reg [WEIGHT_W-1:0] job_weight;
+  reg signed [Z_W-1:0] job_z0, job_z1;
+  reg signed [TBSUM_W-1:0] job_sum0, job_sum1;
+  reg signed [PROD_W-1:0] job_prod;
+
+  // multiplier operands by phase
+  function signed [MUL_W-1:0] widen_op;
+    input signed [OP_W-1:0] value;
+    begin
+      widen_op = {{(MUL_W - OP_W) {value[OP_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [MUL_W-1:0] widen_pred;
+    input signed [PRED_W-1:0] value;
+    begin
+      widen_pred = {{(MUL_W - PRED_W) {value[PRED_W-1]}}, value};
+    end
+  endfunction
+
+  reg signed [MUL_W-1:0] mul_a;
+  reg signed [MUL_W-1:0] mul_b;
+
+  always @* begin
+    mul_a = {MUL_W{1'b0}};
+    mul_b = {MUL_W{1'b0}};
+    if (job_refreshing) begin
+      case (refresh_step)
+        RF_READ: begin
+          mul_a = widen_pred(pstore_stat_p2);
+          mul_b = term_x3;
+        end
+        RF_Z_INIT: begin
+          mul_a = widen_pred(job_p1);
+          mul_b = job_x1;
+        end
+        RF_Z_SUB: begin
+          mul_a = widen_pred(job_p2);
+          mul_b = job_x2;
+        end
+        default: ;
+      endcase
+    end else begin
+      case (phase)
+        5'd1: begin
+          mul_a = job_m0;
+          mul_b = job_m0;
+        end
+        5'd2: begin
+          mul_a = job_m1;
+          mul_b = job_m1;
+        end
+        5'd3: begin
+          mul_a = job_m2;
+          mul_b = job_m2;
+        end
+        5'd4: begin
+          mul_a = job_m0;
+          mul_b = job_m1;
+        end
+        5'd5: begin
+          mul_a = job_m0;
+          mul_b = job_m2;
+        end
+        5'd6: begin
+          mul_a = job_m1;
+          mul_b = job_m2;
+        end
+        5'd7: begin
+          mul_a = widen_op(job_c11);
+          mul_b = widen_op(job_c22);
+        end
+        5'd8: begin
+          mul_a = widen_op(job_c22);
+          mul_b = widen_op(job_c01);
+        end
+        5'd9: begin
+          mul_a = widen_op(job_c12);
+          mul_b = widen_op(job_c12);
+        end
+        5'd10: begin
+          mul_a = widen_op(job_c12);
+          mul_b = widen_op(job_c02);
+        end
+        5'd11: begin
+          mul_a = widen_op(job_c11);
+          mul_b = widen_op(job_c02);
+        end
+        5'd12: begin
+          mul_a = widen_op(job_c12);
+          mul_b = widen_op(job_c01);
+        end
+        5'd13: begin
+          mul_a = widen_op(job_num1n);
+          mul_b = {{(MUL_W - RECIP_W) {1'b0}}, job_recip};
+        end
+        5'd15: begin
+          mul_a = widen_op(job_num2n);
+          mul_b = {{(MUL_W - RECIP_W) {1'b0}}, job_recip};
+        end
+        5'd16: begin
+          mul_a = {job_h1[TAPHI_W-1], job_h1};
+          mul_b = widen_op(job_c01);
+        end
+        5'd17: begin
+          mul_a = {job_h2[TAPHI_W-1], job_h2};
+          mul_b = widen_op(job_c02);
+        end
+        5'd18: begin
+          mul_a = widen_pred(job_p2);
+          mul_b = job_x3;
+        end
+        5'd19: begin
+          mul_a = widen_pred(job_p1);
+          mul_b = job_x1;
+        end
+        5'd20: begin
+          mul_a = widen_pred(job_p2);
+          mul_b = job_x2;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_on) job_prod <= mul_a * mul_b;
+  end
+
+  // covariance of the phase, from its second moment and the product of means
+  reg signed [SQ_W-1:0] cov_moment;
+  reg cov_diag;
+
+  always @* begin
+    case (phase)
+      PH_COV00: cov_moment = job_s00;
+      PH_COV11: cov_moment = job_s11;
+      PH_COV22: cov_moment = job_s22;
+      PH_COV01: cov_moment = job_s01;
+      PH_COV02: cov_moment = job_s02;
+      default:  cov_moment = job_s12;
+    endcase
+  end
+
+  always @* cov_diag = (phase == PH_COV00) || (phase == PH_COV11) || (phase == PH_COV22);
+
+  wire signed [COV_W-1:0] cov_value = covariance(cov_moment, job_prod);
+
+  // normalization: a diagonal term sets its own exponent
+  wire signed [SCALE_W-1:0] norm_own = half_exponent(
+      bit_length({{(SUM_W - COV_W) {1'b0}}, job_cov})
+  );
+  reg signed [SCALE_W-1:0] norm_scale;
+
+  always @* begin
+    case (phase)
+      PH_NORM01: norm_scale = job_a0 + job_a1;
+      PH_NORM02: norm_scale = job_a0 + job_a2;
+      PH_NORM12: norm_scale = job_a1 + job_a2;
+      default:   norm_scale = norm_own + norm_own;
+    endcase
+  end
+
+  wire signed [OP_W-1:0] norm_value = normalize_cov(job_cov, norm_scale);
+
+  // determinant, numerators, reciprocal
+  wire signed [EQ_W:0] prod_eq = {job_prod[EQ_W-1], job_prod[EQ_W-1:0]};
+  wire signed [EQ_W:0] det_final = job_det - prod_eq;
+  wire det_singular = det_final <= (job_det >>> 6);
+  wire signed [SUM_W-1:0] det_wide = {{(SUM_W - EQ_W - 1) {job_det[EQ_W]}}, job_det};
+  // the table takes the seven bits below the leading one
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] det_norm = (job_exp >= RECIP_MSB) ? det_wide >> (job_exp - RECIP_MSB) :
+      det_wide << (RECIP_MSB - job_exp);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RECIP_W-1:0] table_recip;
+
+  // taps in the scale of each residual
+  wire signed [SCALE_W-1:0] tap_delta = (phase == PH_TAP1) ? (job_a0 - job_a1) : (job_a0 - job_a2);
+  // 14 - delta lies in 0 to 28, so the sign bit drops out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SCALE_W-1:0] tap_shift = TAP_SHIFT - tap_delta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod[RAW_W-1:0], tap_shift[EXP_W-1:0]);
+  wire signed [PROD_W-1:0] tap_raw_wide = {{(PROD_W - RAW_W) {job_prod[RAW_W-1]}}, job_prod[RAW_W-1:0]};
+
+  // variance
+  wire signed [SUM_W-1:0] var_value = $signed(
+      {{(SUM_W - OP_W) {job_c00[OP_W-1]}}, job_c00}
+  ) - (job_dot >>> VAR_FRAC);
+  wire signed [SCALE_W-1:0] var_scale = job_a0 + job_a0 - VAR_SCALE;
+  wire signed [SUM_W-1:0] var_shifted = (var_scale >= 0) ? job_var <<< var_scale :
+      job_var >>> (-var_scale);
+  wire var_low = var_shifted <= 0;
+  wire [EXP_W-1:0] var_len = bit_length({{(SUM_W - VAR_W) {1'b0}}, job_vpos});
+  wire [EXP_W-1:0] var_exp = var_len - 1'b1;
+  // the tables take the five bits below the leading one
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VAR_W-1:0] var_frac = (var_exp >= MANT_MSB) ? job_vpos >> (var_exp - MANT_MSB) :
+      job_vpos << (MANT_MSB - var_exp);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [LN_EXP_W-1:0] table_ln_exp;
+  wire [LN_MANT_W-1:0] table_ln_mant;
+  wire [WMANT_W-1:0] table_wmant;
+  // the sum is in 1/8 and drops its fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LN_SUM_W-1:0] ln_sum = {1'b0, table_ln_exp} +
+      {{(LN_SUM_W - LN_MANT_W) {1'b0}}, table_ln_mant} + LN_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LN_SUM_W-3-1:0] ln_add = ln_sum[LN_SUM_W-1:3];
+  wire var_small = job_vexp < WEIGHT_EXP;
+  wire var_tiny = job_vexp < ADD_EXP;
+  wire [EXP_W-1:0] wshift_full = job_vexp - WEIGHT_EXP;
+  wire [WSHIFT_W-1:0] wshift = var_small ? {WSHIFT_W{1'b0}} :
+      (wshift_full > WSHIFT_MAX) ? {WSHIFT_W{1'b1}} : wshift_full[WSHIFT_W-1:0];
+  wire [WMANT_W-1:0] wmant = var_small ? {WMANT_W{1'b1}} : table_wmant;
+  wire [ADD_W-1:0] add_final = var_tiny ? {ADD_W{1'b0}} :
+      (ln_add > ADD_MAX) ? {ADD_W{1'b1}} : ln_add[ADD_W-1:0];
+
+  rft_stat_tables u_tables (
+      .recip_index(det_norm[6:0]),
+      .ln_exp(job_vexp - ADD_EXP),
+      .ln_mant(job_vmant),
+      .tbl_recip(table_recip),
+      .tbl_ln_exp(table_ln_exp),
+      .tbl_ln_mant(table_ln_mant),
+      .tbl_weight_mant(table_wmant)
+  );
+
+  // branch constants: Z = B +- P2*x3 - P1*x1 - P2*x2
+  wire signed [Z_W-1:0] prod_z = job_prod[Z_W-1:0];
+  wire z_init = job_is_refresh ? (refresh_step == RF_Z_INIT) : (phase == PH_Z_INIT);
+  wire z_sub = job_is_refresh ? (refresh_step == RF_Z_SUB) : (phase == PH_Z_SUB);
+  wire z_done = job_is_refresh ? (refresh_step == RF_Z_DONE) : (phase == PH_Z_DONE);
+  // the rounding half is already in Z, so the fraction drops out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [Z_W-1:0] z_final0 = job_z0 - prod_z;
+  wire signed [Z_W-1:0] z_final1 = job_z1 - prod_z;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire load_terms = job_is_refresh ? refresh_read : job_start;
+
+  always @(posedge clk) begin
+    if (job_start && !job_has_refresh) begin
+      job_m0  <= turn_moments[F_M0+:MEAN_W];
+      job_m1  <= turn_moments[F_M1+:MEAN_W];
+      job_m2  <= turn_moments[F_M2+:MEAN_W];
+      job_s00 <= turn_moments[F_S00+:SQ_W];
+      job_s01 <= turn_moments[F_S01+:SQ_W];
+      job_s02 <= turn_moments[F_S02+:SQ_W];
+      job_s11 <= turn_moments[F_S11+:SQ_W];
+      job_s12 <= turn_moments[F_S12+:SQ_W];
+      job_s22 <= turn_moments[F_S22+:SQ_W];
+    end
+    if (job_on && load_terms) begin
+      job_x1   <= term_x1;
+      job_x2   <= term_x2;
+      job_x3   <= term_x3;
+      job_base <= term_base;
+    end
+
+    if (job_solving) begin
+      // covariances and their normalized forms
+      if (phase >= PH_COV00 && phase <= PH_COV12)
+        job_cov <= cov_diag ? non_negative(cov_value) : cov_value;
+      case (phase)
+        PH_NORM00: begin
+          job_c00 <= norm_value;
+          job_a0  <= norm_own;
+        end
+        PH_NORM11: begin
+          job_c11 <= norm_value;
+          job_a1  <= norm_own;
+        end
+        PH_NORM22: begin
+          job_c22 <= norm_value;
+          job_a2  <= norm_own;
+        end
+        PH_NORM01: job_c01 <= norm_value;
+        PH_NORM02: job_c02 <= norm_value;
+        default: ;
+      endcase
+      if (phase == PH_NORM12) job_c12 <= norm_value;
+
+      // normal equations
+      if (phase == PH_DET) job_det <= prod_eq;
+      if (phase == PH_DET_DONE) begin
+        job_det  <= det_final;
+        job_sing <= det_singular;
+      end
+      if (phase == PH_NUM1) job_num1 <= prod_eq;
+      if (phase == PH_NUM1_DONE) begin
+        job_num1 <= job_num1 - prod_eq;
+        job_exp  <= job_det[EQ_W] ? {EXP_W{1'b0}} : bit_length(det_wide);
+      end
+      if (phase == PH_NUM2) begin
+        job_num2  <= prod_eq;
+        job_recip <= table_recip;
+        job_num1n <= normalize_num({{(SUM_W - EQ_W - 1) {job_num1[EQ_W]}}, job_num1}, job_exp);
+      end
+      if (phase == PH_NUM2_DONE) job_num2 <= job_num2 - prod_eq;
+
+      // taps
+      if (phase == PH_TAP1) begin
+        job_p1 <= round_tap(tap_value);
+        job_h1 <= round_tap_hi(tap_raw_wide);
+        job_sing <= job_sing || tap_outside(tap_value);
+        job_num2n <= normalize_num({{(SUM_W - EQ_W - 1) {job_num2[EQ_W]}}, job_num2}, job_exp);
+      end
+      if (phase == PH_TAP2) begin
+        job_p2 <= round_tap(tap_value);
+        job_h2 <= round_tap_hi(tap_raw_wide);
+        job_sing <= job_sing || tap_outside(tap_value);
+      end
+
+      // variance terms
+      if (phase == PH_DOT) job_dot <= job_prod + (1 <<< (VAR_FRAC - 1));
+      if (phase == PH_DOT_DONE) job_dot <= job_dot + job_prod;
+      if (phase == PH_VAR) job_var <= var_value;
+      if (phase == PH_VAR_SCALED)
+        job_vpos <= var_low ? {{(VAR_W - 1) {1'b0}}, 1'b1} : var_shifted[VAR_W-1:0];
+      if (phase == PH_VAR_SPLIT) begin
+        job_vexp  <= var_exp;
+        job_vmant <= var_frac[MANT_W-1:0];
+      end
+      if (phase == PH_TERMS) begin
+        job_add <= add_final;
+        job_weight <= {wshift, wmant};
+      end
+    end
+
+    // refresh reads the stored taps
+    if (refresh_read) begin
+      job_p1 <= pstore_stat_p1;
+      job_p2 <= pstore_stat_p2;
+    end
+
+    // branch constants, shared by solves and refreshes
+    if (job_on && z_init) begin
+      job_z0 <= job_base + prod_z;
+      job_z1 <= job_base - prod_z;
+    end
+    if (job_on && z_sub) begin
+      job_z0 <= job_z0 - prod_z;
+      job_z1 <= job_z1 - prod_z;
+    end
+    if (job_on && z_done) begin
+      job_sum0 <= z_final0[Z_W-1:TB_FRAC];
+      job_sum1 <= z_final1[Z_W-1:TB_FRAC];
+    end
+  end
+
+  // store write: a solve in phase 24, a refresh in phase 8j + 4 when its taps held
+  wire refresh_taps_held = (pstore_stat_p1 == job_p1) && (pstore_stat_p2 == job_p2);
+  wire solve_end = job_solving && (phase == PH_LAST) && !job_dead;
+  wire signed [TBNEW_W-1:0] tb_base0 = job_is_refresh ?
+      {{(TBNEW_W - TB_W) {pstore_stat_tb0[TB_W-1]}}, pstore_stat_tb0} : {TBNEW_W{1'b0}};
+  wire signed [TBNEW_W-1:0] tb_base1 = job_is_refresh ?
+      {{(TBNEW_W - TB_W) {pstore_stat_tb1[TB_W-1]}}, pstore_stat_tb1} : {TBNEW_W{1'b0}};
+
+  assign stat_ps_track = job_track_now;
+  assign stat_ps_ctx = job_ctx;
+  assign stat_ps_we = (solve_end && !job_sing) || (refresh_write && refresh_taps_held);
+  assign stat_ps_p1 = job_is_refresh ? pstore_stat_p1 : job_p1;
+  assign stat_ps_p2 = job_is_refresh ? pstore_stat_p2 : job_p2;
+  assign stat_ps_add = job_is_refresh ? pstore_stat_add : job_add;
+  assign stat_ps_weight = job_is_refresh ? pstore_stat_weight : job_weight;
+  assign stat_ps_tb0 = clip_tb(tb_base0 + {job_sum0[TBSUM_W-1], job_sum0});
+  assign stat_ps_tb1 = clip_tb(tb_base1 + {job_sum1[TBSUM_W-1], job_sum1});
+  assign stat_singular = solve_end && job_sing;
+  assign stat_singular_track = job_track_now;
 
 endmodule

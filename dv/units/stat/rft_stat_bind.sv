@@ -12,10 +12,13 @@ bind rft_stat rft_chk_stat #(
     .stat_target     (stat_target),
     .lregs_det_target(lregs_det_target),
     .stat_used       (stat_used),
-    .solve_b0_sel    (u_solve.solve_b0_sel),
-    .solve_b1_sel    (u_solve.solve_b1_sel),
-    .solve_b2_sel    (u_solve.solve_b2_sel),
-    .solve_b3_sel    (u_solve.solve_b3_sel),
-    .solve_sa_sel    (u_solve.solve_sa_sel),
-    .solve_sb_sel    (u_solve.solve_sb_sel)
+    .stat_singular   (u_solve.stat_singular),
+    .stat_ctx_en     (stat_ctx_en),
+    .stat_pend_valid (stat_pend_valid),
+    .stat_refresh    (stat_refresh),
+    .turn_start      (u_solve.turn_start),
+    .turn_track      (u_solve.turn_track),
+    .job_start       (u_solve.job_start),
+    .job_has_refresh (u_solve.job_has_refresh),
+    .job_active      (u_solve.job_active)
 );

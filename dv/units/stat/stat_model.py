@@ -22,8 +22,9 @@ ACC_F = 16
 ACC_MAX = (1 << 23) - 1
 ACC_MIN = -(1 << 23)
 SOLVE_LATENCY = 24
-READ_TAPS_AT = 16
-READ_REST_AT = 20
+TURN_FRAMES = 7
+REFRESH_READS = (0, 8, 16)
+REFRESH_LATENCY = 4
 UPDATE_WRITE = 5
 FLAG_FREEZE = 1
 
@@ -209,7 +210,12 @@ def refresh_values(stored, ctx, delta):
 class Engine:
     """Cycle schedule of one lane's engine."""
 
-    def __init__(self, configs, stim, resets, tracks):
+    def __init__(self, configs, stim, resets, tracks, commits=()):
+        """commits: register commits as (request cycle, track, ctx, [p1, p2, add, weight, tb0, tb1])."""
+        self.commit_requests = {}
+        for cycle, trk, ctx, values in commits:
+            self.commit_requests.setdefault(cycle, []).append({"cycle": cycle, "track": trk, "ctx": ctx,
+                                                               "values": list(values)})
         self.cfg = configs
         self.stim = stim
         self.resets = resets
@@ -320,63 +326,101 @@ class Engine:
                     st.store[ctx] = [0, 0, euclid_add(weight), weight, tb, tb]
 
     def launch(self, cycle):
+        # refresh reads of a running refresh turn, phases 8 and 16
+        for turn_job in list(self.refresh_turns):
+            age = cycle - turn_job["start"]
+            if age in REFRESH_READS[1:]:
+                self.refresh_read(cycle, turn_job)
+        self.refresh_turns = [job for job in self.refresh_turns if cycle - job["start"] < REFRESH_READS[-1]]
+
         eq = cycle % FRAME
-        turn = (cycle // FRAME) % FRAME
-        if eq != turn or turn >= self.tracks:
+        frame = cycle // FRAME
+        turn = (frame // TURN_FRAMES) % FRAME
+        if eq != turn or frame % TURN_FRAMES or turn >= self.tracks:
             return
         cfg, st = self.cfg[turn], self.state[turn]
         if not cfg.ctx_en or self.resets[cycle] >> turn & 1:
             return
         if st.refresh:
-            ctx = 16 - st.refresh
-            self.jobs.append((cycle, turn, 1, ctx, None))
-            self.later(cycle + 1, 0, ("refresh_step", turn, st.refresh - 1))
-            job = {"start": cycle, "track": turn, "kind": "refresh", "ctx": ctx, "delta": list(st.delta)}
+            turn_job = {"start": cycle, "track": turn}
+            self.refresh_turns.append(turn_job)
+            self.refresh_read(cycle, turn_job)
         elif st.pending is not None:
             ctx, fields = st.pending
             self.jobs.append((cycle, turn, 0, ctx, job_moments(fields)))
             self.later(cycle + 1, 0, ("pending_clear", turn))
-            job = {"start": cycle, "track": turn, "kind": "solve", "ctx": ctx, "fields": job_fields(fields),
-                   "target": self.target_of(turn)}
-        else:
+            job = {"start": cycle, "end": cycle + SOLVE_LATENCY, "track": turn, "kind": "solve", "ctx": ctx,
+                   "fields": job_fields(fields), "target": self.target_of(turn)}
+            if not self.reset_within(turn, cycle, cycle + SOLVE_LATENCY):
+                self.inflight.append(job)
+
+    def refresh_read(self, cycle, turn_job):
+        """One context of a refresh turn: taps read now, the rest at the write."""
+        trk = turn_job["track"]
+        st = self.state[trk]
+        if not st.refresh or self.reset_within(trk, turn_job["start"], cycle):
             return
-        if not self.reset_within(turn, cycle, cycle + SOLVE_LATENCY):
+        ctx = 16 - st.refresh
+        self.jobs.append((cycle, trk, 1, ctx, None))
+        st.refresh -= 1
+        job = {"start": cycle, "end": cycle + REFRESH_LATENCY, "track": trk, "kind": "refresh", "ctx": ctx,
+               "delta": list(st.delta), "taps": list(st.store[ctx][:2])}
+        if not self.reset_within(trk, turn_job["start"], cycle + REFRESH_LATENCY):
             self.inflight.append(job)
 
     def milestones(self, cycle):
         for job in self.inflight:
-            age = cycle - job["start"]
-            st = self.state[job["track"]]
-            if age == READ_TAPS_AT:
-                job["taps"] = list(st.store[job["ctx"]])
-            if age == READ_REST_AT:
-                job["rest"] = list(st.store[job["ctx"]])
-            if age == SOLVE_LATENCY:
+            if job["end"] == cycle:
                 self.finish(cycle, job)
-        self.inflight = [job for job in self.inflight if cycle - job["start"] < SOLVE_LATENCY]
+        self.inflight = [job for job in self.inflight if job["end"] > cycle]
 
     def finish(self, cycle, job):
         trk, ctx = job["track"], job["ctx"]
+        st = self.state[trk]
         if job["kind"] == "refresh":
-            stored = job["taps"][:2] + job["rest"][2:]
+            stored = list(st.store[ctx])
+            if stored[:2] != job["taps"]:
+                # a register commit changed the taps since the read, and it stays
+                self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": None})
+                return
             values = refresh_values(stored, ctx, job["delta"])
             self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": values})
+            self.engine_writes.add((cycle, trk))
             self.later(cycle + 1, 2, ("store", trk, ctx, values))
         else:
             solved = float_solve(job["fields"], job["target"], ctx)
             self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "solve", "solve": solved})
             written = self.rtl_writes.get((cycle, trk))
-            if written is not None and not solved["singular"]:
-                self.later(cycle + 1, 2, ("store", trk, ctx, written))
+            if written is not None:
+                self.engine_writes.add((cycle, trk))
+                if not solved["singular"]:
+                    self.later(cycle + 1, 2, ("store", trk, ctx, written))
+
+    def register_commits(self, cycle):
+        """Register commits wait for the track's slot, behind an engine write there."""
+        waiting = []
+        for commit in self.commits_waiting:
+            trk = commit["track"]
+            if cycle > commit["cycle"] and cycle % FRAME == trk and (cycle, trk) not in self.engine_writes:
+                self.later(cycle + 1, 3, ("store", trk, commit["ctx"], commit["values"]))
+                self.commit_points.append((cycle, trk, commit["ctx"]))
+            else:
+                waiting.append(commit)
+        self.commits_waiting = waiting
 
     def run(self, cycles, rtl_writes=None):
         """rtl_writes maps (cycle, track) of a solve to the six values the
         store received, which later refreshes start from."""
         self.rtl_writes = rtl_writes or {}
         self.inflight = []
+        self.refresh_turns = []
+        self.engine_writes = set()
+        self.commits_waiting = []
+        self.commit_points = []
         for cycle in range(cycles):
             self.apply(cycle)
             self.milestones(cycle)
+            self.register_commits(cycle)
             for trk in range(self.tracks):
                 if cycle < len(self.resets) and self.resets[cycle] >> trk & 1:
                     self.state[trk].counts = [0] * NUM_CTX
@@ -387,4 +431,5 @@ class Engine:
             self.launch(cycle)
             if self.stim[cycle] & 1:
                 self.word(cycle, self.stim[cycle])
+            self.commits_waiting += self.commit_requests.get(cycle, [])
         return self

@@ -39,6 +39,8 @@ MINIMUM = {
     "target": {"W": 5000, "J": 200, "P": 200, "T": 8, "refresh": 32},
     "ctx_reset": {"W": 5000, "J": 200, "P": 200},
     "off": {},
+    "target_race": {"W": 1000, "J": 50, "P": 32, "T": 2, "refresh": 32, "race_moved": 2, "race_kept": 2,
+                    "race_after": 2},
 }
 
 
@@ -118,7 +120,14 @@ def compare(folder):
     for key in records:
         records[key] = [rec for rec in records[key] if rec[0] < cycles + DRAIN]
     written = {(rec[0], rec[1]): list(rec[3:]) for rec in records["P"]}
-    model = Engine(configs, stim, resets, tracks).run(cycles + DRAIN, written)
+    commits = []
+    commit_file = folder / "commits.txt"
+    if commit_file.exists():
+        commit_lines = commit_file.read_text().split("\n")
+        for line in commit_lines[1 : int(commit_lines[0]) + 1]:
+            words = [int(word) for word in line.split()]
+            commits.append((words[0], words[1], words[8], words[2:8]))
+    model = Engine(configs, stim, resets, tracks, commits).run(cycles + DRAIN, written)
     errors = []
 
     # moments and counts, bit for bit
@@ -159,6 +168,10 @@ def compare(folder):
             continue
         if result["kind"] == "refresh":
             refreshes += 1
+            if result["values"] is None:
+                if write is not None:
+                    errors.append(f"refresh {key} ctx {result['ctx']} wrote over a commit that changed the taps")
+                continue
             used_writes.add(key)
             if write is None or list(write[3:]) != result["values"]:
                 errors.append(f"refresh {key} ctx {result['ctx']}: RTL {write}, model {result['values']}")
@@ -201,6 +214,16 @@ def compare(folder):
 
     counts = {key: len(value) for key, value in records.items()}
     counts["refresh"] = refreshes
+    # register commits that met a refresh of their context, by outcome
+    reads = {(cycle, trk): ctx for cycle, trk, kind, ctx, _ in model.jobs if kind == 1}
+    outcomes = {(res["cycle"], res["track"]): res["values"] for res in model.results if res["kind"] == "refresh"}
+    counts["race_moved"] = counts["race_kept"] = counts["race_after"] = 0
+    for cycle, trk, ctx in model.commit_points:
+        if reads.get((cycle, trk)) == ctx and (cycle + 4, trk) in outcomes:
+            kind = "race_kept" if outcomes[(cycle + 4, trk)] is None else "race_moved"
+            counts[kind] += 1
+        elif reads.get((cycle - 8, trk)) == ctx:
+            counts["race_after"] += 1
     for key, least in MINIMUM[scenario].items():
         if counts.get(key, 0) < least:
             errors.append(f"only {counts.get(key, 0)} {key} records, the scenario needs {least}")
@@ -209,7 +232,9 @@ def compare(folder):
     if scenario == "off" and got_targets:
         errors.append("engine off, yet the target moved")
     summary = (f"{scenario}: {counts['W']} updates, {counts['J']} solver starts, {solves} solves, "
-               f"{singulars} singular, {refreshes} refreshes, {len(want_targets)} target commits")
+               f"{singulars} singular, {refreshes} refreshes, {len(want_targets)} target commits, "
+               f"register commits at a refresh: {counts['race_moved']} moved, {counts['race_kept']} kept, "
+               f"{counts['race_after']} after")
     return summary, errors
 
 

@@ -8,6 +8,8 @@ import random
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
 FRAME = 4
 TRAIN_SEED = 0x7F
 
@@ -65,7 +67,39 @@ SCENARIOS = {
     "target": dict(cycles=40000, k=6, mu=9, min_count=8, train=256, ctx=True, tgt=True, drift=True),
     "ctx_reset": dict(cycles=20000, k=6, mu=10, min_count=8, train=0, ctx=True, tgt=False, resets=True),
     "off": dict(cycles=4000, k=6, mu=10, min_count=8, train=0, ctx=False, tgt=False),
+    # few solves, so that the refreshed contexts mostly hold the reset taps of zero
+    "target_race": dict(cycles=9000, k=6, mu=9, min_count=63, train=256, ctx=True, tgt=True, drift=True,
+                        race=True),
 }
+
+# where a register commit lands against a refresh read in cycle r, and whether it keeps the taps
+RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("at_write", 4, True),
+              ("at_write", 4, False))
+STAGE_WRITES = 6
+COMMIT_ACK = 9
+
+
+def race_commits(rng, regs, words, resets, tracks):
+    """Register commits of tracks 1 to 3 placed around the refresh reads of the model."""
+    from stat_model import Config, Engine
+
+    configs = [Config(*reg) for reg in regs]
+    model = Engine(configs, words, resets, tracks).run(len(words))
+    reads = [(cycle, trk, ctx) for cycle, trk, kind, ctx, _ in model.jobs if kind == 1 and trk != 0]
+    commits, last = [], -100
+    for index, (cycle, trk, ctx) in enumerate(reads):
+        name, offset, keep = RACE_CASES[index % len(RACE_CASES)]
+        request = cycle + offset - 2
+        # The lane registers wait for the store's acknowledge, which a commit
+        # behind an engine write gives up to nine cycles after its request.
+        if request - STAGE_WRITES <= last + COMMIT_ACK:
+            continue
+        last = request
+        taps = (0, 0) if keep else (rng.randint(1, 40), -rng.randint(1, 40))
+        values = [taps[0], taps[1], rng.randint(0, 255), rng.randint(0, 255), rng.randint(-300, 300),
+                  rng.randint(-300, 300)]
+        commits.append((request, trk, ctx, values))
+    return commits
 
 
 def write_scenario(out, name, seed):
@@ -115,6 +149,12 @@ def write_scenario(out, name, seed):
         for cycle, trk in ((5003, 1), (11017, 1), (15206, 3)):
             if trk < tracks:
                 resets[cycle] |= 1 << trk
+
+    commits = race_commits(rng, regs, words, resets, tracks) if spec.get("race") else []
+    with open(out / "commits.txt", "w") as handle:
+        handle.write(f"{len(commits)}\n")
+        for request, trk, ctx, values in commits:
+            handle.write(f"{request} {trk} " + " ".join(str(value) for value in values) + f" {ctx}\n")
 
     (out / "regs.txt").write_text("".join(f"{c:08x} {t:08x} {s:08x} {d:08x}\n" for c, t, s, d in regs))
     with open(out / "stim.txt", "w") as handle:

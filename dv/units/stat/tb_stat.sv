@@ -24,6 +24,11 @@ module tb_stat;
   always #1 clk = ~clk;
 
   // decision words and register images
+  // register bus of the main store
+  logic                        ureg_req;
+  logic [          SLOT_W-1:0] ureg_track;
+  logic [       REG_OFS_W-1:0] ureg_addr;
+  logic [           REG_W-1:0] ureg_wdata;
   logic                        frm_valid;
   logic [          SLOT_W-1:0] frm_track;
   logic                        frm_bit;
@@ -115,11 +120,11 @@ module tb_stat;
       .lregs_det_cfg(lregs_det_cfg),
       .lregs_det_target(stat_target),
       .lregs_ctx_reset(lregs_ctx_reset),
-      .lregs_ureg_req(1'b0),
-      .lregs_ureg_write(1'b0),
-      .lregs_ureg_track({SLOT_W{1'b0}}),
-      .lregs_ureg_addr({REG_OFS_W{1'b0}}),
-      .lregs_ureg_wdata({REG_W{1'b0}}),
+      .lregs_ureg_req(ureg_req),
+      .lregs_ureg_write(1'b1),
+      .lregs_ureg_track(ureg_track),
+      .lregs_ureg_addr(ureg_addr),
+      .lregs_ureg_wdata(ureg_wdata),
       .pstore_reg_ack(pstore_reg_ack),
       .pstore_reg_rdata(pstore_reg_rdata),
       .upd_valid(stat_ps_we),
@@ -143,6 +148,46 @@ module tb_stat;
       .pstore_weight_s2(pstore_weight_s2),
       .pstore_add_s3(pstore_add_s3)
   );
+
+  // Register commits of the main store: six stage writes in the cycles
+  // before the commit request, one request per cycle. Commits go to tracks
+  // other than 0, so the twin below sees none of them.
+  localparam int MAX_COMMITS = 4096;
+  localparam int STAGE_WRITES = 6;
+  int                          commit_count;
+  int                          commit_cycle     [MAX_COMMITS];
+  int                          commit_track     [MAX_COMMITS];
+  int                          commit_value     [MAX_COMMITS][STAGE_WRITES+1];
+  logic [       REG_OFS_W-1:0] commit_addr      [STAGE_WRITES+1];
+
+  initial begin
+    commit_addr[0] = R_DET_STAGE_P1;
+    commit_addr[1] = R_DET_STAGE_P2;
+    commit_addr[2] = R_DET_STAGE_ADD;
+    commit_addr[3] = R_DET_STAGE_WEIGHT;
+    commit_addr[4] = R_DET_STAGE_TB0;
+    commit_addr[5] = R_DET_STAGE_TB1;
+    commit_addr[6] = R_DET_COMMIT;
+  end
+
+  always @(posedge clk) begin
+    ureg_req   <= 1'b0;
+    ureg_track <= '0;
+    ureg_addr  <= '0;
+    ureg_wdata <= '0;
+    if (running) begin
+      for (int index = 0; index < commit_count; index++) begin
+        for (int step = 0; step <= STAGE_WRITES; step++) begin
+          if (cycle == commit_cycle[index] - STAGE_WRITES + step) begin
+            ureg_req   <= 1'b1;
+            ureg_track <= SLOT_W'(commit_track[index]);
+            ureg_addr  <= commit_addr[step];
+            ureg_wdata <= REG_W'(commit_value[index][step]);
+          end
+        end
+      end
+    end
+  end
 
   // STAT_CFG is applied in cycle 0, so the engine starts from DET_TARGET
   logic [       TPL*REG_W-1:0] stat_cfg_image;
@@ -324,6 +369,22 @@ module tb_stat;
       if (code != 2) $fatal(1, "tb_stat: stim.txt line %0d is not two words", cyc);
     end
     $fclose(fd);
+    commit_count = 0;
+    fd = $fopen({folder, "/commits.txt"}, "r");
+    if (fd != 0) begin
+      code = $fscanf(fd, "%d", commit_count);
+      if (code != 1 || commit_count > MAX_COMMITS) $fatal(1, "tb_stat: bad count in commits.txt");
+      for (int index = 0; index < commit_count; index++) begin
+        code = $fscanf(fd, "%d %d", commit_cycle[index], commit_track[index]);
+        if (code != 2 || commit_track[index] == 0 || commit_track[index] >= TPL)
+          $fatal(1, "tb_stat: commits.txt line %0d is bad", index);
+        for (int step = 0; step <= STAGE_WRITES; step++) begin
+          code = $fscanf(fd, "%d", commit_value[index][step]);
+          if (code != 1) $fatal(1, "tb_stat: commits.txt line %0d is short", index);
+        end
+      end
+      $fclose(fd);
+    end
   endtask
 
   // Word layout: valid 0, track 2:1, bit 3, freeze 4, train 5, train bit 6,
@@ -367,15 +428,22 @@ module tb_stat;
             u_stat.stat_count_p5,
             u_stat.stat_mom_p5
         );
-      if (u_stat.stat_job_valid)
+      if (u_stat.solve_take)
         $fdisplay(
             dump,
-            "J %0d %0d %0d %0d %h",
+            "J %0d %0d 0 %0d %h",
             cycle - 1,
-            u_stat.stat_turn,
-            u_stat.stat_job_refresh,
-            u_stat.stat_job_ctx,
+            u_stat.solve_track,
+            u_stat.stat_turn_ctx,
             u_stat.stat_turn_mom
+        );
+      if (u_stat.solve_refresh_read)
+        $fdisplay(
+            dump,
+            "J %0d %0d 1 %0d 0",
+            cycle - 1,
+            u_stat.solve_track,
+            u_stat.u_solve.refresh_ctx
         );
       if (stat_ps_we)
         $fdisplay(
