@@ -26,7 +26,7 @@ module rft_chk_stat #(
 
   localparam int ROUND = 112;
   localparam int SOLVE_WRITE = 24;
-  localparam int REFRESH_BOUND = 692;
+  localparam int REFRESH_BOUND = 920;
 
   // a solve or refresh writes in its own track's slot
   a_write_slot :

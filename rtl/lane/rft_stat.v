@@ -696,6 +696,7 @@ module rft_stat #(
   // solver turn, the solver names the track whose pending context it may take
   wire [SLOT_W-1:0] solve_track;
   wire solve_take;
+  wire solve_lock;
   wire solve_refresh_read;
   reg [TPL-1:0] stat_pend_valid;
   reg [TPL*CTX_IDX_W-1:0] stat_pend_ctx;
@@ -739,7 +740,9 @@ module rft_stat #(
     end
   end
 
-  wire stat_pend_set_p5 = stat_write_p5 && (stat_count_p5 >= {{(COUNT_W - MIN_COUNT_W) {1'b0}}, stat_min_p5});
+  wire stat_pend_locked_p5 = solve_lock && (solve_track == stat_track_p5);
+  wire stat_pend_set_p5 = stat_write_p5 && !stat_pend_locked_p5 &&
+      (stat_count_p5 >= {{(COUNT_W - MIN_COUNT_W) {1'b0}}, stat_min_p5});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -836,6 +839,7 @@ module rft_stat #(
       .pstore_stat_tb1(pstore_stat_tb1),
       .solve_track(solve_track),
       .solve_take(solve_take),
+      .solve_lock(solve_lock),
       .solve_refresh_read(solve_refresh_read),
       .stat_rd_ctx(stat_rd_ctx),
       .stat_ps_we(stat_ps_we),

@@ -26,6 +26,7 @@ module rft_stat_solve #(
     pstore_stat_tb1,
     solve_track,
     solve_take,
+    solve_lock,
     solve_refresh_read,
     stat_rd_ctx,
     stat_ps_we,
@@ -109,7 +110,6 @@ module rft_stat_solve #(
 
   // job phases
   localparam integer STEP_W = 5;
-  localparam [STEP_W-1:0] PH_START = 5'd0;
   localparam [STEP_W-1:0] PH_COV00 = 5'd2;
   localparam [STEP_W-1:0] PH_COV11 = 5'd3;
   localparam [STEP_W-1:0] PH_COV22 = 5'd4;
@@ -140,12 +140,14 @@ module rft_stat_solve #(
   localparam [STEP_W-1:0] PH_Z_SUB = 5'd20;
   localparam [STEP_W-1:0] PH_Z_DONE = 5'd21;
   localparam [STEP_W-1:0] PH_LAST = 5'd24;
-  localparam [STEP_W-1:0] PH_LAST_READ = 5'd16;
-  localparam [2:0] RF_READ = 3'd0;
-  localparam [2:0] RF_Z_INIT = 3'd1;
-  localparam [2:0] RF_Z_SUB = 3'd2;
-  localparam [2:0] RF_Z_DONE = 3'd3;
-  localparam [2:0] RF_WRITE = 3'd4;
+  localparam [STEP_W-1:0] PH_LOCK_END = 5'd7;
+  // refresh of two contexts, read in phases 4 and 16 and written 8 later
+  localparam [STEP_W-1:0] RF_READ_A = 5'd4;
+  localparam [STEP_W-1:0] RF_READ_B = 5'd16;
+  localparam [STEP_W-1:0] RF_Z_INIT = 5'd2;
+  localparam [STEP_W-1:0] RF_Z_SUB = 5'd3;
+  localparam [STEP_W-1:0] RF_Z_DONE = 5'd4;
+  localparam [STEP_W-1:0] RF_WRITE = 5'd8;
 
   localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
   localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
@@ -173,6 +175,7 @@ module rft_stat_solve #(
   input wire [TB_W-1:0] pstore_stat_tb1;
   output wire [SLOT_W-1:0] solve_track;
   output wire solve_take;
+  output wire solve_lock;
   output wire solve_refresh_read;
   output wire [CTX_IDX_W-1:0] stat_rd_ctx;
   output wire stat_ps_we;
@@ -370,10 +373,10 @@ module rft_stat_solve #(
 
   // job control
   reg job_active;
-  reg [STEP_W-1:0] job_phase;
+  // one-hot phase, bit p set in phase p of a job (phase 0 is the start itself)
+  reg [PH_LAST:1] job_hot;
   reg job_refresh;
   reg job_kill;
-  reg [SLOT_W-1:0] job_track;
   reg [CTX_IDX_W-1:0] job_ctx;
   reg job_read_valid;
 
@@ -381,51 +384,90 @@ module rft_stat_solve #(
   wire job_start = turn_start && track_bit(stat_ctx_en, turn_track) &&
       !track_bit(lregs_ctx_reset, turn_track) && (job_has_refresh || turn_pend);
   // A job ends in phase 24 and the next turn starts 25 cycles after it at the
-  // earliest, so a start never meets an active job.
+  // earliest, so a start never meets an active job. The turn counter moves on
+  // after phase 24 at the earliest, so it names the job's track throughout.
   wire job_on = job_start || job_active;
-  wire [STEP_W-1:0] phase = job_active ? job_phase : PH_START;
   wire job_is_refresh = job_active ? job_refresh : job_has_refresh;
-  wire [SLOT_W-1:0] job_track_now = job_active ? job_track : turn_track;
+  wire [SLOT_W-1:0] job_track_now = turn_track;
   wire job_dead = job_kill || track_bit(lregs_ctx_reset, job_track_now);
   wire job_solving = job_on && !job_is_refresh;
   wire job_refreshing = job_on && job_is_refresh;
-  wire [2:0] refresh_step = phase[2:0];
-  wire refresh_read = job_refreshing && (refresh_step == RF_READ) && (phase <= PH_LAST_READ) &&
-      job_has_refresh && !job_dead;
-  wire refresh_write = job_refreshing && (refresh_step == RF_WRITE) && job_read_valid && !job_dead;
-  wire [CTX_IDX_W-1:0] refresh_ctx = -turn_refresh[CTX_IDX_W-1:0];
+  // step of the refresh context in flight, counted from its read
+  wire refresh_read_phase = job_hot[RF_READ_A] || job_hot[RF_READ_B];
+  wire refresh_read = job_refreshing && refresh_read_phase && job_has_refresh && !job_dead;
+  wire refresh_write = job_refreshing && (job_hot[RF_READ_A+RF_WRITE] || job_hot[RF_READ_B+RF_WRITE]) &&
+      job_read_valid && !job_dead;
+  // Context of the next refresh read, taken from the count a cycle ahead. The
+  // count moves only at a read, a commit, a context reset or with CTX_EN, and
+  // none of these can come between without stopping the read.
+  reg [CTX_IDX_W-1:0] refresh_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_active <= 1'b0;
-      job_phase <= {STEP_W{1'b0}};
+      job_hot <= {PH_LAST{1'b0}};
       job_refresh <= 1'b0;
       job_kill <= 1'b0;
-      job_track <= {SLOT_W{1'b0}};
       job_ctx <= {CTX_IDX_W{1'b0}};
       job_read_valid <= 1'b0;
+      refresh_ctx <= {CTX_IDX_W{1'b0}};
     end else begin
+      refresh_ctx <= -turn_refresh[CTX_IDX_W-1:0];
       if (job_start) begin
         job_active <= 1'b1;
-        job_phase <= PH_START + 1'b1;
+        job_hot <= {{(PH_LAST - 1) {1'b0}}, 1'b1};
         job_refresh <= job_has_refresh;
         job_kill <= 1'b0;
-        job_track <= turn_track;
       end else if (job_active) begin
-        job_phase <= job_phase + 1'b1;
         job_kill <= job_dead;
-        if (job_phase == PH_LAST) job_active <= 1'b0;
+        if (job_hot[PH_LAST]) job_active <= 1'b0;
+        job_hot <= {job_hot[PH_LAST-1:1], 1'b0};
       end
       if (job_start && !job_has_refresh) job_ctx <= turn_ctx;
       else if (refresh_read) job_ctx <= refresh_ctx;
-      if (job_refreshing && (refresh_step == RF_READ)) job_read_valid <= refresh_read;
+      if (job_refreshing && refresh_read_phase) job_read_valid <= refresh_read;
     end
   end
 
   assign solve_track = job_track_now;
   assign solve_take = job_start && !job_has_refresh;
   assign solve_refresh_read = refresh_read;
-  assign stat_rd_ctx = (refresh_step == RF_READ) ? refresh_ctx : job_ctx;
+  assign stat_rd_ctx = refresh_read_phase ? refresh_ctx : job_ctx;
+
+  // The solve reads the pending register until phase 7, so the track's
+  // pending writes are held off until then.
+  assign solve_lock = job_solving && (job_start || (|job_hot[PH_LOCK_END:1]));
+
+  // The means are copied in phase 0, which keeps the track multiplexer away
+  // from the multiplier. The second moments are read from the locked pending
+  // register.
+  reg signed [MEAN_W-1:0] job_m0, job_m1, job_m2;
+
+  // job registers, several of which take a second value once the first is used
+  reg signed [TERM_W-1:0] job_x1, job_x2, job_x3;
+  reg signed [COV_W-1:0] job_cov;
+  reg signed [OP_W-1:0] job_c00, job_c11, job_c22, job_c01, job_c02, job_c12;
+  reg signed [SCALE_W-1:0] job_a0, job_a1, job_a2;
+  // D, then N2 from phase 12
+  reg signed [EQ_W:0] job_det;
+  reg signed [EQ_W:0] job_num1;
+  reg [EXP_W-1:0] job_exp;
+  reg [RECIP_W-1:0] job_recip;
+  // N'1, then N'2 from phase 14
+  reg signed [OP_W-1:0] job_numn;
+  reg job_sing;
+  reg signed [PRED_W-1:0] job_p1, job_p2;
+  // H1, then H2 from phase 16
+  reg signed [TAPHI_W-1:0] job_h;
+  // the dot product, then v in phase 19 and V in phase 20
+  reg signed [SUM_W-1:0] job_dot;
+  reg [EXP_W-1:0] job_vexp;
+  reg [MANT_W-1:0] job_vmant;
+  reg [ADD_W-1:0] job_add;
+  reg [WEIGHT_W-1:0] job_weight;
+  // B, then the two sums, then the rounded sums from the last step
+  reg signed [Z_W-1:0] job_z0, job_z1;
+  reg signed [PROD_W-1:0] job_prod;
 
   // branch terms of the context: the target for a solve, its change for a refresh
   reg [TGT3_W-1:0] job_target;
@@ -452,9 +494,9 @@ module rft_stat_solve #(
 
   // means in 1/64, zero for a refresh; a mean never reaches 128
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MEAN_W-1:0] term_m0_half = $signed(turn_moments[F_M0+:MEAN_W]) + 16'sd2;
-  wire signed [MEAN_W-1:0] term_m1_half = $signed(turn_moments[F_M1+:MEAN_W]) + 16'sd2;
-  wire signed [MEAN_W-1:0] term_m2_half = $signed(turn_moments[F_M2+:MEAN_W]) + 16'sd2;
+  wire signed [MEAN_W-1:0] term_m0_half = job_m0 + 16'sd2;
+  wire signed [MEAN_W-1:0] term_m1_half = job_m1 + 16'sd2;
+  wire signed [MEAN_W-1:0] term_m2_half = job_m2 + 16'sd2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [TERM_W-1:0] term_m0 = job_is_refresh ? {TERM_W{1'b0}} :
       {{(TERM_W - ROUND_W) {term_m0_half[MEAN_W-1]}}, term_m0_half[MEAN_W-1:2]};
@@ -486,41 +528,26 @@ module rft_stat_solve #(
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the largest sum is 64*384 + 8128, which fits 16 bits
-  wire signed [TERM_W-1:0] term_x1 = {term_sb[TERM_W-7:0], 6'd0} + term_m1;
-  wire signed [TERM_W-1:0] term_x2 = {term_sc[TERM_W-7:0], 6'd0} + term_m2;
+  // The target sums are registered first and the means added in the next
+  // cycle, which keeps the track multiplexers out of the adders.
   wire signed [TERM_W-1:0] term_x3 = {{(TERM_W - TGT_DELTA_W - 6) {term_t2[TGT_DELTA_W-1]}}, term_t2, 6'd0};
-  wire signed [TERM_W-1:0] term_x0 = {term_sa[TERM_W-7:0], 6'd0} + term_m0;
+  wire signed [TERM_W-1:0] term_sa_wide = {{(TERM_W - SVAL_W) {term_sa[SVAL_W-1]}}, term_sa};
+  wire signed [TERM_W-1:0] term_sb_wide = {{(TERM_W - SVAL_W) {term_sb[SVAL_W-1]}}, term_sb};
+  wire signed [TERM_W-1:0] term_sc_wide = {{(TERM_W - SVAL_W) {term_sc[SVAL_W-1]}}, term_sc};
+  // the largest sum is 64*384 + 8128, which fits 16 bits
+  wire signed [TERM_W-1:0] term_x1 = {job_x1[TERM_W-7:0], 6'd0} + term_m1;
+  wire signed [TERM_W-1:0] term_x2 = {job_x2[TERM_W-7:0], 6'd0} + term_m2;
+  wire signed [TERM_W-1:0] term_x0 = {job_z0[TERM_W-7:0], 6'd0} + term_m0;
   // B plus the half of the final rounding at 2^12
   wire signed [Z_W-1:0] term_base = {{(Z_W - TERM_W - 6) {term_x0[TERM_W-1]}}, term_x0, 6'd0} +
       (1 <<< (TB_FRAC - 1));
 
-  // job registers
-  reg signed [MEAN_W-1:0] job_m0, job_m1, job_m2;
-  reg signed [SQ_W-1:0] job_s00, job_s01, job_s02, job_s11, job_s12, job_s22;
-  reg signed [TERM_W-1:0] job_x1, job_x2, job_x3;
-  reg signed [Z_W-1:0] job_base;
-  reg signed [COV_W-1:0] job_cov;
-  reg signed [OP_W-1:0] job_c00, job_c11, job_c22, job_c01, job_c02, job_c12;
-  reg signed [SCALE_W-1:0] job_a0, job_a1, job_a2;
-  reg signed [EQ_W:0] job_det;
-  reg signed [EQ_W:0] job_num1, job_num2;
-  reg [EXP_W-1:0] job_exp;
-  reg [RECIP_W-1:0] job_recip;
-  reg signed [OP_W-1:0] job_num1n, job_num2n;
-  reg job_sing;
-  reg signed [PRED_W-1:0] job_p1, job_p2;
-  reg signed [TAPHI_W-1:0] job_h1, job_h2;
-  reg signed [SUM_W-1:0] job_dot;
-  reg signed [SUM_W-1:0] job_var;
-  reg [VAR_W-1:0] job_vpos;
-  reg [EXP_W-1:0] job_vexp;
-  reg [MANT_W-1:0] job_vmant;
-  reg [ADD_W-1:0] job_add;
-  reg [WEIGHT_W-1:0] job_weight;
-  reg signed [Z_W-1:0] job_z0, job_z1;
-  reg signed [TBSUM_W-1:0] job_sum0, job_sum1;
-  reg signed [PROD_W-1:0] job_prod;
+  wire signed [SQ_W-1:0] job_s00 = turn_moments[F_S00+:SQ_W];
+  wire signed [SQ_W-1:0] job_s01 = turn_moments[F_S01+:SQ_W];
+  wire signed [SQ_W-1:0] job_s02 = turn_moments[F_S02+:SQ_W];
+  wire signed [SQ_W-1:0] job_s11 = turn_moments[F_S11+:SQ_W];
+  wire signed [SQ_W-1:0] job_s12 = turn_moments[F_S12+:SQ_W];
+  wire signed [SQ_W-1:0] job_s22 = turn_moments[F_S22+:SQ_W];
 
   // multiplier operands by phase
   function signed [MUL_W-1:0] widen_op;
@@ -537,110 +564,112 @@ module rft_stat_solve #(
     end
   endfunction
 
-  reg signed [MUL_W-1:0] mul_a;
-  reg signed [MUL_W-1:0] mul_b;
+  // Operand selects, registered from the next phase's one-hot bit so that
+  // only a flop stands in front of the multiplier. A refresh uses phases 5 to
+  // 7 and 17 to 19 for its two contexts; no product is formed in phase 0.
+  // phases 14 and 21 to 24 issue no product
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PH_LAST:1] hot_next = job_start ? {{(PH_LAST - 1) {1'b0}}, 1'b1} : {job_hot[PH_LAST-1:1], 1'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sel_sv = !job_is_refresh;
+  wire sel_rf = job_is_refresh;
+  wire a_m0_next = sel_sv && (hot_next[1] || hot_next[4] || hot_next[5]);
+  wire a_m1_next = sel_sv && (hot_next[2] || hot_next[6]);
+  wire a_m2_next = sel_sv && hot_next[3];
+  wire a_c11_next = sel_sv && (hot_next[7] || hot_next[11]);
+  wire a_c22_next = sel_sv && hot_next[8];
+  wire a_c12_next = sel_sv && (hot_next[9] || hot_next[10] || hot_next[12]);
+  wire a_numn_next = sel_sv && (hot_next[13] || hot_next[15]);
+  wire a_h_next = sel_sv && (hot_next[16] || hot_next[17]);
+  wire a_p1_next = (sel_sv && hot_next[19]) || (sel_rf && (hot_next[6] || hot_next[18]));
+  wire a_p2_next = (sel_sv && (hot_next[18] || hot_next[20])) ||
+      (sel_rf && (hot_next[5] || hot_next[7] || hot_next[17] || hot_next[19]));
+  wire b_m0_next = sel_sv && hot_next[1];
+  wire b_m1_next = sel_sv && (hot_next[2] || hot_next[4]);
+  wire b_m2_next = sel_sv && (hot_next[3] || hot_next[5] || hot_next[6]);
+  wire b_c22_next = sel_sv && hot_next[7];
+  wire b_c01_next = sel_sv && (hot_next[8] || hot_next[12] || hot_next[16]);
+  wire b_c12_next = sel_sv && hot_next[9];
+  wire b_c02_next = sel_sv && (hot_next[10] || hot_next[11] || hot_next[17]);
+  wire b_recip_next = sel_sv && (hot_next[13] || hot_next[15]);
+  wire b_x3_next = (sel_sv && hot_next[18]) || (sel_rf && (hot_next[5] || hot_next[17]));
+  wire b_x1_next = (sel_sv && hot_next[19]) || (sel_rf && (hot_next[6] || hot_next[18]));
+  wire b_x2_next = (sel_sv && hot_next[20]) || (sel_rf && (hot_next[7] || hot_next[19]));
+  reg a_m0, a_m1, a_m2, a_c11, a_c22, a_c12, a_numn, a_h, a_p1, a_p2, b_m0, b_m1, b_m2, b_c22, b_c01, b_c12, b_c02, b_recip, b_x3, b_x1, b_x2;
 
-  always @* begin
-    mul_a = {MUL_W{1'b0}};
-    mul_b = {MUL_W{1'b0}};
-    if (job_refreshing) begin
-      case (refresh_step)
-        RF_READ: begin
-          mul_a = widen_pred(pstore_stat_p2);
-          mul_b = term_x3;
-        end
-        RF_Z_INIT: begin
-          mul_a = widen_pred(job_p1);
-          mul_b = job_x1;
-        end
-        RF_Z_SUB: begin
-          mul_a = widen_pred(job_p2);
-          mul_b = job_x2;
-        end
-        default: ;
-      endcase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_m0 <= 1'b0;
+      a_m1 <= 1'b0;
+      a_m2 <= 1'b0;
+      a_c11 <= 1'b0;
+      a_c22 <= 1'b0;
+      a_c12 <= 1'b0;
+      a_numn <= 1'b0;
+      a_h <= 1'b0;
+      a_p1 <= 1'b0;
+      a_p2 <= 1'b0;
+      b_m0 <= 1'b0;
+      b_m1 <= 1'b0;
+      b_m2 <= 1'b0;
+      b_c22 <= 1'b0;
+      b_c01 <= 1'b0;
+      b_c12 <= 1'b0;
+      b_c02 <= 1'b0;
+      b_recip <= 1'b0;
+      b_x3 <= 1'b0;
+      b_x1 <= 1'b0;
+      b_x2 <= 1'b0;
     end else begin
-      case (phase)
-        5'd1: begin
-          mul_a = job_m0;
-          mul_b = job_m0;
-        end
-        5'd2: begin
-          mul_a = job_m1;
-          mul_b = job_m1;
-        end
-        5'd3: begin
-          mul_a = job_m2;
-          mul_b = job_m2;
-        end
-        5'd4: begin
-          mul_a = job_m0;
-          mul_b = job_m1;
-        end
-        5'd5: begin
-          mul_a = job_m0;
-          mul_b = job_m2;
-        end
-        5'd6: begin
-          mul_a = job_m1;
-          mul_b = job_m2;
-        end
-        5'd7: begin
-          mul_a = widen_op(job_c11);
-          mul_b = widen_op(job_c22);
-        end
-        5'd8: begin
-          mul_a = widen_op(job_c22);
-          mul_b = widen_op(job_c01);
-        end
-        5'd9: begin
-          mul_a = widen_op(job_c12);
-          mul_b = widen_op(job_c12);
-        end
-        5'd10: begin
-          mul_a = widen_op(job_c12);
-          mul_b = widen_op(job_c02);
-        end
-        5'd11: begin
-          mul_a = widen_op(job_c11);
-          mul_b = widen_op(job_c02);
-        end
-        5'd12: begin
-          mul_a = widen_op(job_c12);
-          mul_b = widen_op(job_c01);
-        end
-        5'd13: begin
-          mul_a = widen_op(job_num1n);
-          mul_b = {{(MUL_W - RECIP_W) {1'b0}}, job_recip};
-        end
-        5'd15: begin
-          mul_a = widen_op(job_num2n);
-          mul_b = {{(MUL_W - RECIP_W) {1'b0}}, job_recip};
-        end
-        5'd16: begin
-          mul_a = {job_h1[TAPHI_W-1], job_h1};
-          mul_b = widen_op(job_c01);
-        end
-        5'd17: begin
-          mul_a = {job_h2[TAPHI_W-1], job_h2};
-          mul_b = widen_op(job_c02);
-        end
-        5'd18: begin
-          mul_a = widen_pred(job_p2);
-          mul_b = job_x3;
-        end
-        5'd19: begin
-          mul_a = widen_pred(job_p1);
-          mul_b = job_x1;
-        end
-        5'd20: begin
-          mul_a = widen_pred(job_p2);
-          mul_b = job_x2;
-        end
-        default: ;
-      endcase
+      a_m0 <= job_on && a_m0_next;
+      a_m1 <= job_on && a_m1_next;
+      a_m2 <= job_on && a_m2_next;
+      a_c11 <= job_on && a_c11_next;
+      a_c22 <= job_on && a_c22_next;
+      a_c12 <= job_on && a_c12_next;
+      a_numn <= job_on && a_numn_next;
+      a_h <= job_on && a_h_next;
+      a_p1 <= job_on && a_p1_next;
+      a_p2 <= job_on && a_p2_next;
+      b_m0 <= job_on && b_m0_next;
+      b_m1 <= job_on && b_m1_next;
+      b_m2 <= job_on && b_m2_next;
+      b_c22 <= job_on && b_c22_next;
+      b_c01 <= job_on && b_c01_next;
+      b_c12 <= job_on && b_c12_next;
+      b_c02 <= job_on && b_c02_next;
+      b_recip <= job_on && b_recip_next;
+      b_x3 <= job_on && b_x3_next;
+      b_x1 <= job_on && b_x1_next;
+      b_x2 <= job_on && b_x2_next;
     end
   end
+
+  wire signed [MUL_W-1:0] mul_a = ({MUL_W{a_m0}} & job_m0) | ({MUL_W{a_m1}} & job_m1) |
+      ({MUL_W{a_m2}} & job_m2) | ({MUL_W{a_c11}} & widen_op(
+      job_c11
+  )) | ({MUL_W{a_c22}} & widen_op(
+      job_c22
+  )) | ({MUL_W{a_c12}} & widen_op(
+      job_c12
+  )) | ({MUL_W{a_numn}} & widen_op(
+      job_numn
+  )) | ({MUL_W{a_h}} & {job_h[TAPHI_W-1], job_h}) | ({MUL_W{a_p1}} & widen_pred(
+      job_p1
+  )) | ({MUL_W{a_p2}} & widen_pred(
+      job_p2
+  ));
+  wire signed [MUL_W-1:0] mul_b = ({MUL_W{b_m0}} & job_m0) | ({MUL_W{b_m1}} & job_m1) |
+      ({MUL_W{b_m2}} & job_m2) | ({MUL_W{b_c22}} & widen_op(
+      job_c22
+  )) | ({MUL_W{b_c01}} & widen_op(
+      job_c01
+  )) | ({MUL_W{b_c12}} & widen_op(
+      job_c12
+  )) | ({MUL_W{b_c02}} & widen_op(
+      job_c02
+  )) | ({MUL_W{b_recip}} & {{(MUL_W - RECIP_W) {1'b0}}, job_recip}) |
+      ({MUL_W{b_x3}} & job_x3) | ({MUL_W{b_x1}} & job_x1) | ({MUL_W{b_x2}} & job_x2);
 
   always @(posedge clk) begin
     if (job_on) job_prod <= mul_a * mul_b;
@@ -651,17 +680,15 @@ module rft_stat_solve #(
   reg cov_diag;
 
   always @* begin
-    case (phase)
-      PH_COV00: cov_moment = job_s00;
-      PH_COV11: cov_moment = job_s11;
-      PH_COV22: cov_moment = job_s22;
-      PH_COV01: cov_moment = job_s01;
-      PH_COV02: cov_moment = job_s02;
-      default:  cov_moment = job_s12;
-    endcase
+    if (job_hot[PH_COV00]) cov_moment = job_s00;
+    else if (job_hot[PH_COV11]) cov_moment = job_s11;
+    else if (job_hot[PH_COV22]) cov_moment = job_s22;
+    else if (job_hot[PH_COV01]) cov_moment = job_s01;
+    else if (job_hot[PH_COV02]) cov_moment = job_s02;
+    else cov_moment = job_s12;
   end
 
-  always @* cov_diag = (phase == PH_COV00) || (phase == PH_COV11) || (phase == PH_COV22);
+  always @* cov_diag = job_hot[PH_COV00] || job_hot[PH_COV11] || job_hot[PH_COV22];
 
   wire signed [COV_W-1:0] cov_value = covariance(cov_moment, job_prod);
 
@@ -672,12 +699,10 @@ module rft_stat_solve #(
   reg signed [SCALE_W-1:0] norm_scale;
 
   always @* begin
-    case (phase)
-      PH_NORM01: norm_scale = job_a0 + job_a1;
-      PH_NORM02: norm_scale = job_a0 + job_a2;
-      PH_NORM12: norm_scale = job_a1 + job_a2;
-      default:   norm_scale = norm_own + norm_own;
-    endcase
+    if (job_hot[PH_NORM01]) norm_scale = job_a0 + job_a1;
+    else if (job_hot[PH_NORM02]) norm_scale = job_a0 + job_a2;
+    else if (job_hot[PH_NORM12]) norm_scale = job_a1 + job_a2;
+    else norm_scale = norm_own + norm_own;
   end
 
   wire signed [OP_W-1:0] norm_value = normalize_cov(job_cov, norm_scale);
@@ -695,7 +720,7 @@ module rft_stat_solve #(
   wire [RECIP_W-1:0] table_recip;
 
   // taps in the scale of each residual
-  wire signed [SCALE_W-1:0] tap_delta = (phase == PH_TAP1) ? (job_a0 - job_a1) : (job_a0 - job_a2);
+  wire signed [SCALE_W-1:0] tap_delta = job_hot[PH_TAP1] ? (job_a0 - job_a1) : (job_a0 - job_a2);
   // 14 - delta lies in 0 to 28, so the sign bit drops out
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SCALE_W-1:0] tap_shift = TAP_SHIFT - tap_delta;
@@ -708,9 +733,10 @@ module rft_stat_solve #(
       {{(SUM_W - OP_W) {job_c00[OP_W-1]}}, job_c00}
   ) - (job_dot >>> VAR_FRAC);
   wire signed [SCALE_W-1:0] var_scale = job_a0 + job_a0 - VAR_SCALE;
-  wire signed [SUM_W-1:0] var_shifted = (var_scale >= 0) ? job_var <<< var_scale :
-      job_var >>> (-var_scale);
+  wire signed [SUM_W-1:0] var_shifted = (var_scale >= 0) ? job_dot <<< var_scale :
+      job_dot >>> (-var_scale);
   wire var_low = var_shifted <= 0;
+  wire [VAR_W-1:0] job_vpos = job_dot[VAR_W-1:0];
   wire [EXP_W-1:0] var_len = bit_length({{(SUM_W - VAR_W) {1'b0}}, job_vpos});
   wire [EXP_W-1:0] var_exp = var_len - 1'b1;
   // the tables take the five bits below the leading one
@@ -749,100 +775,106 @@ module rft_stat_solve #(
 
   // branch constants: Z = B +- P2*x3 - P1*x1 - P2*x2
   wire signed [Z_W-1:0] prod_z = job_prod[Z_W-1:0];
-  wire z_init = job_is_refresh ? (refresh_step == RF_Z_INIT) : (phase == PH_Z_INIT);
-  wire z_sub = job_is_refresh ? (refresh_step == RF_Z_SUB) : (phase == PH_Z_SUB);
-  wire z_done = job_is_refresh ? (refresh_step == RF_Z_DONE) : (phase == PH_Z_DONE);
+  wire z_init = job_refresh ? (job_hot[RF_READ_A+RF_Z_INIT] || job_hot[RF_READ_B+RF_Z_INIT]) :
+      job_hot[PH_Z_INIT];
+  wire z_sub = job_refresh ? (job_hot[RF_READ_A+RF_Z_SUB] || job_hot[RF_READ_B+RF_Z_SUB]) :
+      job_hot[PH_Z_SUB];
+  wire z_done = job_refresh ? (job_hot[RF_READ_A+RF_Z_DONE] || job_hot[RF_READ_B+RF_Z_DONE]) :
+      job_hot[PH_Z_DONE];
   // the rounding half is already in Z, so the fraction drops out
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [Z_W-1:0] z_final0 = job_z0 - prod_z;
   wire signed [Z_W-1:0] z_final1 = job_z1 - prod_z;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [TBSUM_W-1:0] job_sum0 = job_z0[TBSUM_W-1:0];
+  wire signed [TBSUM_W-1:0] job_sum1 = job_z1[TBSUM_W-1:0];
   wire load_terms = job_is_refresh ? refresh_read : job_start;
+  reg finish_terms;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) finish_terms <= 1'b0;
+    else finish_terms <= job_on && load_terms;
+  end
 
   always @(posedge clk) begin
     if (job_start && !job_has_refresh) begin
-      job_m0  <= turn_moments[F_M0+:MEAN_W];
-      job_m1  <= turn_moments[F_M1+:MEAN_W];
-      job_m2  <= turn_moments[F_M2+:MEAN_W];
-      job_s00 <= turn_moments[F_S00+:SQ_W];
-      job_s01 <= turn_moments[F_S01+:SQ_W];
-      job_s02 <= turn_moments[F_S02+:SQ_W];
-      job_s11 <= turn_moments[F_S11+:SQ_W];
-      job_s12 <= turn_moments[F_S12+:SQ_W];
-      job_s22 <= turn_moments[F_S22+:SQ_W];
+      job_m0 <= turn_moments[F_M0+:MEAN_W];
+      job_m1 <= turn_moments[F_M1+:MEAN_W];
+      job_m2 <= turn_moments[F_M2+:MEAN_W];
     end
     if (job_on && load_terms) begin
-      job_x1   <= term_x1;
-      job_x2   <= term_x2;
-      job_x3   <= term_x3;
-      job_base <= term_base;
+      job_x1 <= term_sb_wide;
+      job_x2 <= term_sc_wide;
+      job_x3 <= term_x3;
+    end
+    if (finish_terms) begin
+      job_x1 <= term_x1;
+      job_x2 <= term_x2;
     end
 
     if (job_solving) begin
       // covariances and their normalized forms
-      if (phase >= PH_COV00 && phase <= PH_COV12)
+      if (|job_hot[PH_COV12:PH_COV00])
         job_cov <= cov_diag ? non_negative(cov_value) : cov_value;
-      case (phase)
-        PH_NORM00: begin
-          job_c00 <= norm_value;
-          job_a0  <= norm_own;
-        end
-        PH_NORM11: begin
-          job_c11 <= norm_value;
-          job_a1  <= norm_own;
-        end
-        PH_NORM22: begin
-          job_c22 <= norm_value;
-          job_a2  <= norm_own;
-        end
-        PH_NORM01: job_c01 <= norm_value;
-        PH_NORM02: job_c02 <= norm_value;
-        default: ;
-      endcase
-      if (phase == PH_NORM12) job_c12 <= norm_value;
+      if (job_hot[PH_NORM00]) begin
+        job_c00 <= norm_value;
+        job_a0  <= norm_own;
+      end
+      if (job_hot[PH_NORM11]) begin
+        job_c11 <= norm_value;
+        job_a1  <= norm_own;
+      end
+      if (job_hot[PH_NORM22]) begin
+        job_c22 <= norm_value;
+        job_a2  <= norm_own;
+      end
+      if (job_hot[PH_NORM01]) job_c01 <= norm_value;
+      if (job_hot[PH_NORM02]) job_c02 <= norm_value;
+      if (job_hot[PH_NORM12]) job_c12 <= norm_value;
 
       // normal equations
-      if (phase == PH_DET) job_det <= prod_eq;
-      if (phase == PH_DET_DONE) begin
+      if (job_hot[PH_DET]) job_det <= prod_eq;
+      if (job_hot[PH_DET_DONE]) begin
         job_det  <= det_final;
         job_sing <= det_singular;
       end
-      if (phase == PH_NUM1) job_num1 <= prod_eq;
-      if (phase == PH_NUM1_DONE) begin
+      if (job_hot[PH_NUM1]) job_num1 <= prod_eq;
+      if (job_hot[PH_NUM1_DONE]) begin
         job_num1 <= job_num1 - prod_eq;
         job_exp  <= job_det[EQ_W] ? {EXP_W{1'b0}} : bit_length(det_wide);
       end
-      if (phase == PH_NUM2) begin
-        job_num2  <= prod_eq;
+      if (job_hot[PH_NUM2]) begin
+        job_det   <= prod_eq;
         job_recip <= table_recip;
-        job_num1n <= normalize_num({{(SUM_W - EQ_W - 1) {job_num1[EQ_W]}}, job_num1}, job_exp);
+        job_numn  <= normalize_num({{(SUM_W - EQ_W - 1) {job_num1[EQ_W]}}, job_num1}, job_exp);
       end
-      if (phase == PH_NUM2_DONE) job_num2 <= job_num2 - prod_eq;
+      if (job_hot[PH_NUM2_DONE]) job_det <= job_det - prod_eq;
 
       // taps
-      if (phase == PH_TAP1) begin
+      if (job_hot[PH_TAP1]) begin
         job_p1 <= round_tap(tap_value);
-        job_h1 <= round_tap_hi(tap_raw_wide);
+        job_h <= round_tap_hi(tap_raw_wide);
         job_sing <= job_sing || tap_outside(tap_value);
-        job_num2n <= normalize_num({{(SUM_W - EQ_W - 1) {job_num2[EQ_W]}}, job_num2}, job_exp);
+        job_numn <= normalize_num({{(SUM_W - EQ_W - 1) {job_det[EQ_W]}}, job_det}, job_exp);
       end
-      if (phase == PH_TAP2) begin
+      if (job_hot[PH_TAP2]) begin
         job_p2 <= round_tap(tap_value);
-        job_h2 <= round_tap_hi(tap_raw_wide);
+        job_h <= round_tap_hi(tap_raw_wide);
         job_sing <= job_sing || tap_outside(tap_value);
       end
 
       // variance terms
-      if (phase == PH_DOT) job_dot <= job_prod + (1 <<< (VAR_FRAC - 1));
-      if (phase == PH_DOT_DONE) job_dot <= job_dot + job_prod;
-      if (phase == PH_VAR) job_var <= var_value;
-      if (phase == PH_VAR_SCALED)
-        job_vpos <= var_low ? {{(VAR_W - 1) {1'b0}}, 1'b1} : var_shifted[VAR_W-1:0];
-      if (phase == PH_VAR_SPLIT) begin
+      if (job_hot[PH_DOT]) job_dot <= job_prod + (1 <<< (VAR_FRAC - 1));
+      if (job_hot[PH_DOT_DONE]) job_dot <= job_dot + job_prod;
+      if (job_hot[PH_VAR]) job_dot <= var_value;
+      if (job_hot[PH_VAR_SCALED])
+        job_dot <= var_low ? {{(SUM_W - 1) {1'b0}}, 1'b1} :
+            {{(SUM_W - VAR_W) {1'b0}}, var_shifted[VAR_W-1:0]};
+      if (job_hot[PH_VAR_SPLIT]) begin
         job_vexp  <= var_exp;
         job_vmant <= var_frac[MANT_W-1:0];
       end
-      if (phase == PH_TERMS) begin
+      if (job_hot[PH_TERMS]) begin
         job_add <= add_final;
         job_weight <= {wshift, wmant};
       end
@@ -855,23 +887,28 @@ module rft_stat_solve #(
     end
 
     // branch constants, shared by solves and refreshes
+    if (job_on && load_terms) job_z0 <= {{(Z_W - TERM_W) {term_sa_wide[TERM_W-1]}}, term_sa_wide};
+    if (finish_terms) begin
+      job_z0 <= term_base;
+      job_z1 <= term_base;
+    end
     if (job_on && z_init) begin
-      job_z0 <= job_base + prod_z;
-      job_z1 <= job_base - prod_z;
+      job_z0 <= job_z0 + prod_z;
+      job_z1 <= job_z0 - prod_z;
     end
     if (job_on && z_sub) begin
       job_z0 <= job_z0 - prod_z;
       job_z1 <= job_z1 - prod_z;
     end
     if (job_on && z_done) begin
-      job_sum0 <= z_final0[Z_W-1:TB_FRAC];
-      job_sum1 <= z_final1[Z_W-1:TB_FRAC];
+      job_z0 <= {{TB_FRAC{z_final0[Z_W-1]}}, z_final0[Z_W-1:TB_FRAC]};
+      job_z1 <= {{TB_FRAC{z_final1[Z_W-1]}}, z_final1[Z_W-1:TB_FRAC]};
     end
   end
 
-  // store write: a solve in phase 24, a refresh in phase 8j + 4 when its taps held
+  // store write: a solve in phase 24, a refresh in phase 4 + 12j + 8
   wire refresh_taps_held = (pstore_stat_p1 == job_p1) && (pstore_stat_p2 == job_p2);
-  wire solve_end = job_solving && (phase == PH_LAST) && !job_dead;
+  wire solve_end = job_solving && job_hot[PH_LAST] && !job_dead;
   wire signed [TBNEW_W-1:0] tb_base0 = job_is_refresh ?
       {{(TBNEW_W - TB_W) {pstore_stat_tb0[TB_W-1]}}, pstore_stat_tb0} : {TBNEW_W{1'b0}};
   wire signed [TBNEW_W-1:0] tb_base1 = job_is_refresh ?
@@ -879,13 +916,18 @@ module rft_stat_solve #(
 
   assign stat_ps_track = job_track_now;
   assign stat_ps_ctx = job_ctx;
-  assign stat_ps_we = (solve_end && !job_sing) || (refresh_write && refresh_taps_held);
+  // A refresh whose taps changed writes the stored values back unchanged, which
+  // keeps the comparison out of the store's write enable.
+  assign stat_ps_we = (solve_end && !job_sing) || refresh_write;
   assign stat_ps_p1 = job_is_refresh ? pstore_stat_p1 : job_p1;
   assign stat_ps_p2 = job_is_refresh ? pstore_stat_p2 : job_p2;
   assign stat_ps_add = job_is_refresh ? pstore_stat_add : job_add;
   assign stat_ps_weight = job_is_refresh ? pstore_stat_weight : job_weight;
-  assign stat_ps_tb0 = clip_tb(tb_base0 + {job_sum0[TBSUM_W-1], job_sum0});
-  assign stat_ps_tb1 = clip_tb(tb_base1 + {job_sum1[TBSUM_W-1], job_sum1});
+  wire [TB_W-1:0] tb_moved0 = clip_tb(tb_base0 + {job_sum0[TBSUM_W-1], job_sum0});
+  wire [TB_W-1:0] tb_moved1 = clip_tb(tb_base1 + {job_sum1[TBSUM_W-1], job_sum1});
+  wire tb_kept = job_is_refresh && !refresh_taps_held;
+  assign stat_ps_tb0 = tb_kept ? pstore_stat_tb0 : tb_moved0;
+  assign stat_ps_tb1 = tb_kept ? pstore_stat_tb1 : tb_moved1;
   assign stat_singular = solve_end && job_sing;
   assign stat_singular_track = job_track_now;
 

@@ -23,8 +23,10 @@ ACC_MAX = (1 << 23) - 1
 ACC_MIN = -(1 << 23)
 SOLVE_LATENCY = 24
 TURN_FRAMES = 7
-REFRESH_READS = (0, 8, 16)
-REFRESH_LATENCY = 4
+REFRESH_READS = (4, 16)
+REFRESH_LATENCY = 8
+# a solve reads the pending register until this phase, and the track's pending writes wait
+PENDING_LOCK = 7
 UPDATE_WRITE = 5
 FLAG_FREEZE = 1
 
@@ -313,7 +315,10 @@ class Engine:
             elif kind == "pending_clear":
                 st.pending = None
             elif kind == "pending":
-                st.pending = (action[2], action[3])
+                # the write happened in the previous cycle
+                start = self.solve_start.get(trk)
+                if start is None or not start <= cycle - 1 <= start + PENDING_LOCK:
+                    st.pending = (action[2], action[3])
             elif kind == "store":
                 st.store[action[2]] = action[3]
             elif kind == "euclid":
@@ -326,10 +331,10 @@ class Engine:
                     st.store[ctx] = [0, 0, euclid_add(weight), weight, tb, tb]
 
     def launch(self, cycle):
-        # refresh reads of a running refresh turn, phases 8 and 16
+        # refresh reads of a running refresh turn
         for turn_job in list(self.refresh_turns):
             age = cycle - turn_job["start"]
-            if age in REFRESH_READS[1:]:
+            if age in REFRESH_READS:
                 self.refresh_read(cycle, turn_job)
         self.refresh_turns = [job for job in self.refresh_turns if cycle - job["start"] < REFRESH_READS[-1]]
 
@@ -342,11 +347,10 @@ class Engine:
         if not cfg.ctx_en or self.resets[cycle] >> turn & 1:
             return
         if st.refresh:
-            turn_job = {"start": cycle, "track": turn}
-            self.refresh_turns.append(turn_job)
-            self.refresh_read(cycle, turn_job)
+            self.refresh_turns.append({"start": cycle, "track": turn})
         elif st.pending is not None:
             ctx, fields = st.pending
+            self.solve_start[turn] = cycle
             self.jobs.append((cycle, turn, 0, ctx, job_moments(fields)))
             self.later(cycle + 1, 0, ("pending_clear", turn))
             job = {"start": cycle, "end": cycle + SOLVE_LATENCY, "track": turn, "kind": "solve", "ctx": ctx,
@@ -381,10 +385,11 @@ class Engine:
             stored = list(st.store[ctx])
             if stored[:2] != job["taps"]:
                 # a register commit changed the taps since the read, and it stays
-                self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": None})
-                return
-            values = refresh_values(stored, ctx, job["delta"])
-            self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": values})
+                values, kept = stored, True
+            else:
+                values, kept = refresh_values(stored, ctx, job["delta"]), False
+            self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": values,
+                                 "kept": kept})
             self.engine_writes.add((cycle, trk))
             self.later(cycle + 1, 2, ("store", trk, ctx, values))
         else:
@@ -414,6 +419,7 @@ class Engine:
         self.rtl_writes = rtl_writes or {}
         self.inflight = []
         self.refresh_turns = []
+        self.solve_start = {}
         self.engine_writes = set()
         self.commits_waiting = []
         self.commit_points = []

@@ -168,10 +168,6 @@ def compare(folder):
             continue
         if result["kind"] == "refresh":
             refreshes += 1
-            if result["values"] is None:
-                if write is not None:
-                    errors.append(f"refresh {key} ctx {result['ctx']} wrote over a commit that changed the taps")
-                continue
             used_writes.add(key)
             if write is None or list(write[3:]) != result["values"]:
                 errors.append(f"refresh {key} ctx {result['ctx']}: RTL {write}, model {result['values']}")
@@ -216,13 +212,14 @@ def compare(folder):
     counts["refresh"] = refreshes
     # register commits that met a refresh of their context, by outcome
     reads = {(cycle, trk): ctx for cycle, trk, kind, ctx, _ in model.jobs if kind == 1}
-    outcomes = {(res["cycle"], res["track"]): res["values"] for res in model.results if res["kind"] == "refresh"}
+    outcomes = {(res["cycle"], res["track"]): res["kept"] for res in model.results if res["kind"] == "refresh"}
     counts["race_moved"] = counts["race_kept"] = counts["race_after"] = 0
     for cycle, trk, ctx in model.commit_points:
-        if reads.get((cycle, trk)) == ctx and (cycle + 4, trk) in outcomes:
-            kind = "race_kept" if outcomes[(cycle + 4, trk)] is None else "race_moved"
-            counts[kind] += 1
-        elif reads.get((cycle - 8, trk)) == ctx:
+        for read in (cycle, cycle - 4):
+            if reads.get((read, trk)) == ctx and (read + 8, trk) in outcomes:
+                kind = "race_kept" if outcomes[(read + 8, trk)] else "race_moved"
+                counts[kind] += 1
+        if reads.get((cycle - 12, trk)) == ctx:
             counts["race_after"] += 1
     for key, least in MINIMUM[scenario].items():
         if counts.get(key, 0) < least:

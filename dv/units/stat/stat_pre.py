@@ -73,8 +73,8 @@ SCENARIOS = {
 }
 
 # where a register commit lands against a refresh read in cycle r, and whether it keeps the taps
-RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("at_write", 4, True),
-              ("at_write", 4, False))
+RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("between", 4, True),
+              ("between", 4, False), ("at_write", 8, True), ("at_write", 8, False))
 STAGE_WRITES = 6
 COMMIT_ACK = 9
 
