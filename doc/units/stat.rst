@@ -253,17 +253,24 @@ zero and ``eq_track`` equals the turn counter, the solver starts the turn's
 job for that track, when the track has CTX_EN high and no context reset in
 that cycle:
 
-#. a refresh of up to three contexts, while a target refresh is running,
+#. a refresh of up to two contexts, while a target refresh is running,
 #. otherwise a solve of the pending context, whose pending register is then
-   emptied (a pending write in the same cycle wins),
+   emptied,
 #. otherwise nothing, and the turn goes unused.
 
-Job starts are therefore 29, 29, 29 and 25 cycles apart, and a track starts
-a job in every 112 cycles (28 frames), in its own slot, whatever its
-lane-mates do. We call the cycle of the start phase 0 of the job. Every store
-access of a job falls in a phase that is a multiple of 4, which is the
-track's slot, and the last one is phase 24, so a job always ends before the
-next turn starts.
+Turns start 29, 29, 29 and 25 cycles apart, so each track has a turn every
+112 cycles (28 frames), in its own slot, whatever its lane-mates do. We call
+the cycle of the start phase 0 of the job. Every store access of a job falls
+in a phase that is a multiple of 4, which is the track's slot, and the last
+one is phase 24, so a job always ends before the next turn starts.
+
+A solve copies the three means in phase 0 and reads the second moments from
+the pending register itself until phase 7. The track's pending register is
+therefore locked in phases 0 to 7 of a solve: an update of the track whose
+pending write (cycle t + 5 of its word) falls in those phases leaves the
+register as it is, so it stays empty after the solve until a later update
+writes it. A solvable context that loses its pending write this way is
+offered again by its next update.
 
 ============================== ==================================================
 Quantity                       Value
@@ -271,7 +278,7 @@ Quantity                       Value
 Job starts of one track        Every 112 cycles, at fixed points after reset
 Solve, start to store write    24 cycles (phase 24)
 Pending context to job start   At most 112 cycles while no refresh runs
-Refresh of 16 contexts         Six turns, done within 692 cycles of the commit
+Refresh of 16 contexts         Eight turns, done within 920 cycles of the commit
 ============================== ==================================================
 
 A solve takes the pending moments and the track's committed target in phase
@@ -383,11 +390,11 @@ Target refresh
 
 A target commit of a track with CTX_EN high sets the track's refresh count to
 16. While the count is not zero, the track's turns are refresh turns and
-refresh contexts 0 to 15 in order, three per turn (the sixth turn does the
-last one). Each context of the turn is read in phase 8j and written in phase
-8j + 4, for j = 0 to 2, and the count drops by one at each read. In phase 8j
-the refresh reads the context's P1 and P2 from the store, and with ΔT1 and
-ΔT2 the change of the commit it forms
+refresh contexts 0 to 15 in order, two per turn. The first context of a turn
+is read in phase 4 and written in phase 12, the second is read in phase 16
+and written in phase 24, and the count drops by one at each read. In its read
+phase the refresh reads the context's P1 and P2 from the store, and with ΔT1
+and ΔT2 the change of the commit it forms
 
 .. code-block:: text
 
@@ -398,8 +405,8 @@ the refresh reads the context's P1 and P2 from the store, and with ΔT1 and
    δ0 = rnd(B - P1*x1 - P2*x2 + P2*x3, 12)
    δ1 = rnd(B - P1*x1 - P2*x2 - P2*x3, 12)
 
-In phase 8j + 4 it reads all six values again, and when P1 and P2 are still
-those of phase 8j it writes
+In its write phase it reads all six values again, and when P1 and P2 are
+still those of the read phase it writes
 
 .. code-block:: text
 
@@ -411,29 +418,31 @@ each T_b by exactly the change of s_k − p1·s_k−1 − p2·s_k−2, so a cont
 that was never solved ends with the Euclidean constants of the new target.
 The refresh rounds once per commit, and the next solve of the context
 recomputes T_b from its statistics. Target commits are at least 256 bits
-(1,024 cycles) apart and a refresh ends within 692 cycles, so a refresh
+(1,024 cycles) apart and a refresh ends within 920 cycles, so a refresh
 always ends before the next commit.
 
 A register commit (DET_COMMIT) is applied in the track's slot, so it can
-reach the store between the two reads of a refresh of the same context only
-in the read phase 8j itself, where the read sees the values from before the
-commit. The later write wins either way, and no commit is lost:
+reach the store between the two reads of a refresh of the same context in
+the read phase itself, where the read sees the values from before the
+commit, or four cycles later. The later write wins either way, and no commit
+is lost:
 
 * A commit that keeps P1 and P2 is moved by the refresh like any other
   value, because the refresh adds δ to the T_b that the store holds in its
   write phase. The result is that of the commit followed by the refresh.
-* A commit that changes P1 or P2 makes the refresh write nothing, so the
-  committed values stay, as if the commit had come after the refresh. The
-  refresh count still moves on, and that context is not refreshed again.
+* A commit that changes P1 or P2 makes the refresh write the six values back
+  as the store holds them, so the committed values stay, as if the commit
+  had come after the refresh. The refresh count still moves on, and that
+  context is not refreshed again.
 * A commit that reaches the store in the write phase waits for the next
   frame (:doc:`sova`), so it lands after the refresh and stays.
 
 As an example, take ΔT1 = 2, ΔT2 = 0 and context 12 (a_k−1 = +1, a_k−2 =
 a_k−3 = −1) holding P1 = 26, P2 = −8 and TB0 = 43. The refresh reads the
-taps in phase 0 and gets x1 = −128, x2 = −128, x3 = 0 and B = 8192, so δ0 =
-rnd(8192 + 3328 − 1024, 12) = 3. A commit applied in phase 0 that loads
-TB0 = 40 with the same taps ends as TB0 = 43 after phase 4. A commit that
-loads P1 = 20 ends as exactly the committed values.
+taps in phase 4 and gets x1 = −128, x2 = −128, x3 = 0 and B = 8192, so δ0 =
+rnd(8192 + 3328 − 1024, 12) = 3. A commit applied in phase 4 or 8 that
+loads TB0 = 40 with the same taps ends as TB0 = 43 after phase 12. A commit
+that loads P1 = 20 ends as exactly the committed values.
 
 The moments of a context are residuals against the target in force at each
 update. After a commit they still hold residuals against the old target for
@@ -453,7 +462,8 @@ cycle of its own.
 ===== ============================================ ==============================
 Phase Multiplier operands                          Result formed from the product
 ===== ============================================ ==============================
-0     (moments and target taken)                   x1, x2, x3 and B in phase 1
+0     (means and target taken)                     Target sums, then x1, x2, x3
+                                                   and B with the means in phase 1
 1–6   M0·M0, M1·M1, M2·M2, M0·M1, M0·M2, M1·M2     C_ij in the next phase, c_ij
                                                    and a_i one phase later
 7–12  c11·c22, c22·c01, c12·c12, c12·c02,          D, singular test, N1 and N2
@@ -465,9 +475,14 @@ Phase Multiplier operands                          Result formed from the produc
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
-A refresh turn uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases 8j
-to 8j + 2 of each of its contexts, the first with P2 straight from the
-store, and forms δ0 and δ1 in phase 8j + 3. The job registers hold one job, so a job never overlaps another. A
+The engine, solver included, is about 14,500 cells per lane in make
+synth-lane, against its budget line of 15,000.
+
+A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
+uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases r + 1 to r + 3
+(5 to 7 and 17 to 19), and forms δ0 and δ1 in phase r + 4. The operand
+selects of the multiplier are registered from the next phase, so only a flop
+stands in front of it. The job registers hold one job, so a job never overlaps another. A
 checker asserts that every job of a track starts exactly 112 cycles after
 the track's previous turn and writes only in phase 4j of its own slot.
 
@@ -574,8 +589,11 @@ DET_TARGET while TGT_EN is low.
 
 The proof job ``stat_solve`` (make formal) takes the solver's turn counter
 alone, with ``eq_track`` advancing by one every cycle from any start, and
-proves that each slot's turn comes exactly every 16·F cycles and only in
-that slot's cycle. It runs at F = 2 frames per turn, the smallest size at
-which turns of different tracks differ in length, as a bounded proof of
-depth 40 from reset, which covers more than one full round. The same
-properties are concurrent assertions in ``rft_chk_stat`` at F = 7.
+proves that each slot's turn comes only in that slot's cycle, first within
+16·F + 4 cycles of reset and then exactly every 16·F cycles, with F frames
+per turn. It runs at F = 2, the smallest size at which turns of different
+tracks differ in length, as a bounded proof of depth 72 from reset, which
+covers the first turn of every slot and a full round after it. The same
+properties are concurrent assertions in ``rft_chk_stat`` at F = 7, where
+they run in every engine test. The solve bound itself (phase 24 after the
+start) is asserted in simulation only.
