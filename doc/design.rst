@@ -179,9 +179,9 @@ each acts on a track at a point fixed by that track's own timeline.
   fixed by the track's step count and its best state is captured when that
   step is written. Decision j of a track is released in the frame in which
   the track writes step j + L, whatever the queue held.
-* The statistics solver serves each track in its own slot of every fourth
-  frame, from a pending register that holds the track's newest updated
-  context, so the refresh of a track's parameters falls at the same point of
+* The statistics solver serves each track in its own slot once every 28
+  frames, in a fixed turn of 7 frames per slot, from a pending register that
+  holds the track's newest updated context, so the refresh of a track's parameters falls at the same point of
   its bit stream whatever its lane-mates do. The moments memory is addressed
   by track and context, and each track reads and writes it only in its own
   slot.
