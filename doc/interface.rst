@@ -688,7 +688,11 @@ bits), ADD (bits 7:0, unsigned metric units), WEIGHT (bits 3:0 mantissa,
 bits 7:4 shift) and TB0 and TB1 (bits 9:0, two's complement, equalizer
 units). A write of context c to DET_COMMIT bits 3:0 copies all six values
 into context c and branches 2c and 2c+1 of the track's store in one cycle.
-The detector chapter gives the meaning of each value.
+The detector chapter gives the meaning of each value. A commit that meets a
+write of the statistics engine to the same context is never lost: the later
+of the two wins, and a commit that lands between the two store reads of a
+target refresh of that context is kept, moved by the refresh when its taps
+are those the refresh read (:doc:`units/stat`, Target refresh).
 
 Global registers
 ~~~~~~~~~~~~~~~~
