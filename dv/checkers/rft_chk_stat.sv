@@ -109,13 +109,13 @@ module rft_chk_stat #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         chk_since <= 0;
-        chk_seen <= 1'b0;
+        chk_seen  <= 1'b0;
       end else if (!chk_slot_step) begin
         chk_since <= 0;
-        chk_seen <= 1'b0;
+        chk_seen  <= 1'b0;
       end else if (turn_start && turn_track == trk) begin
         chk_since <= 1;
-        chk_seen <= 1'b1;
+        chk_seen  <= 1'b1;
       end else begin
         chk_since <= chk_since + 1;
       end
@@ -138,7 +138,8 @@ module rft_chk_stat #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) chk_refresh_age <= 0;
-      else if (stat_refresh[trk*5+:5] == 5'd16 || stat_refresh[trk*5+:5] == '0) chk_refresh_age <= 0;
+      else if (stat_refresh[trk*5+:5] == 5'd16 || stat_refresh[trk*5+:5] == '0)
+        chk_refresh_age <= 0;
       else chk_refresh_age <= chk_refresh_age + 1;
     end
 

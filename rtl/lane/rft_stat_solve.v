@@ -381,8 +381,11 @@ module rft_stat_solve #(
   reg job_read_valid;
 
   wire job_has_refresh = turn_refresh != {REFRESH_W{1'b0}};
-  wire job_start = turn_start && track_bit(stat_ctx_en, turn_track) &&
-      !track_bit(lregs_ctx_reset, turn_track) && (job_has_refresh || turn_pend);
+  wire job_start = turn_start && track_bit(
+      stat_ctx_en, turn_track
+  ) && !track_bit(
+      lregs_ctx_reset, turn_track
+  ) && (job_has_refresh || turn_pend);
   // A job ends in phase 24 and the next turn starts 25 cycles after it at the
   // earliest, so a start never meets an active job. The turn counter moves on
   // after phase 24 at the earliest, so it names the job's track throughout.
@@ -530,7 +533,9 @@ module rft_stat_solve #(
 
   // The target sums are registered first and the means added in the next
   // cycle, which keeps the track multiplexers out of the adders.
-  wire signed [TERM_W-1:0] term_x3 = {{(TERM_W - TGT_DELTA_W - 6) {term_t2[TGT_DELTA_W-1]}}, term_t2, 6'd0};
+  wire signed [TERM_W-1:0] term_x3 = {
+    {(TERM_W - TGT_DELTA_W - 6) {term_t2[TGT_DELTA_W-1]}}, term_t2, 6'd0
+  };
   wire signed [TERM_W-1:0] term_sa_wide = {{(TERM_W - SVAL_W) {term_sa[SVAL_W-1]}}, term_sa};
   wire signed [TERM_W-1:0] term_sb_wide = {{(TERM_W - SVAL_W) {term_sb[SVAL_W-1]}}, term_sb};
   wire signed [TERM_W-1:0] term_sc_wide = {{(TERM_W - SVAL_W) {term_sc[SVAL_W-1]}}, term_sc};
@@ -595,7 +600,28 @@ module rft_stat_solve #(
   wire b_x3_next = (sel_sv && hot_next[18]) || (sel_rf && (hot_next[5] || hot_next[17]));
   wire b_x1_next = (sel_sv && hot_next[19]) || (sel_rf && (hot_next[6] || hot_next[18]));
   wire b_x2_next = (sel_sv && hot_next[20]) || (sel_rf && (hot_next[7] || hot_next[19]));
-  reg a_m0, a_m1, a_m2, a_c11, a_c22, a_c12, a_numn, a_h, a_p1, a_p2, b_m0, b_m1, b_m2, b_c22, b_c01, b_c12, b_c02, b_recip, b_x3, b_x1, b_x2;
+  reg
+      a_m0,
+      a_m1,
+      a_m2,
+      a_c11,
+      a_c22,
+      a_c12,
+      a_numn,
+      a_h,
+      a_p1,
+      a_p2,
+      b_m0,
+      b_m1,
+      b_m2,
+      b_c22,
+      b_c01,
+      b_c12,
+      b_c02,
+      b_recip,
+      b_x3,
+      b_x1,
+      b_x2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -668,8 +694,8 @@ module rft_stat_solve #(
       job_c12
   )) | ({MUL_W{b_c02}} & widen_op(
       job_c02
-  )) | ({MUL_W{b_recip}} & {{(MUL_W - RECIP_W) {1'b0}}, job_recip}) |
-      ({MUL_W{b_x3}} & job_x3) | ({MUL_W{b_x1}} & job_x1) | ({MUL_W{b_x2}} & job_x2);
+  )) | ({MUL_W{b_recip}} & {{(MUL_W - RECIP_W) {1'b0}}, job_recip}) | ({MUL_W{b_x3}} & job_x3) |
+      ({MUL_W{b_x1}} & job_x1) | ({MUL_W{b_x2}} & job_x2);
 
   always @(posedge clk) begin
     if (job_on) job_prod <= mul_a * mul_b;
@@ -726,7 +752,9 @@ module rft_stat_solve #(
   wire signed [SCALE_W-1:0] tap_shift = TAP_SHIFT - tap_delta;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod[RAW_W-1:0], tap_shift[EXP_W-1:0]);
-  wire signed [PROD_W-1:0] tap_raw_wide = {{(PROD_W - RAW_W) {job_prod[RAW_W-1]}}, job_prod[RAW_W-1:0]};
+  wire signed [PROD_W-1:0] tap_raw_wide = {
+    {(PROD_W - RAW_W) {job_prod[RAW_W-1]}}, job_prod[RAW_W-1:0]
+  };
 
   // variance
   wire signed [SUM_W-1:0] var_value = $signed(
@@ -814,8 +842,7 @@ module rft_stat_solve #(
 
     if (job_solving) begin
       // covariances and their normalized forms
-      if (|job_hot[PH_COV12:PH_COV00])
-        job_cov <= cov_diag ? non_negative(cov_value) : cov_value;
+      if (|job_hot[PH_COV12:PH_COV00]) job_cov <= cov_diag ? non_negative(cov_value) : cov_value;
       if (job_hot[PH_NORM00]) begin
         job_c00 <= norm_value;
         job_a0  <= norm_own;

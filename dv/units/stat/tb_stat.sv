@@ -154,11 +154,11 @@ module tb_stat;
   // other than 0, so the twin below sees none of them.
   localparam int MAX_COMMITS = 4096;
   localparam int STAGE_WRITES = 6;
-  int                          commit_count;
-  int                          commit_cycle     [MAX_COMMITS];
-  int                          commit_track     [MAX_COMMITS];
-  int                          commit_value     [MAX_COMMITS][STAGE_WRITES+1];
-  logic [       REG_OFS_W-1:0] commit_addr      [STAGE_WRITES+1];
+  int                   commit_count;
+  int                   commit_cycle [   MAX_COMMITS];
+  int                   commit_track [   MAX_COMMITS];
+  int                   commit_value [   MAX_COMMITS] [STAGE_WRITES+1];
+  logic [REG_OFS_W-1:0] commit_addr  [STAGE_WRITES+1];
 
   initial begin
     commit_addr[0] = R_DET_STAGE_P1;
@@ -182,7 +182,7 @@ module tb_stat;
             ureg_req   <= 1'b1;
             ureg_track <= SLOT_W'(commit_track[index]);
             ureg_addr  <= commit_addr[step];
-            ureg_wdata <= REG_W'(commit_value[index][step]);
+            ureg_wdata <= commit_value[index][step];
           end
         end
       end
@@ -439,11 +439,7 @@ module tb_stat;
         );
       if (u_stat.solve_refresh_read)
         $fdisplay(
-            dump,
-            "J %0d %0d 1 %0d 0",
-            cycle - 1,
-            u_stat.solve_track,
-            u_stat.u_solve.refresh_ctx
+            dump, "J %0d %0d 1 %0d 0", cycle - 1, u_stat.solve_track, u_stat.u_solve.refresh_ctx
         );
       if (stat_ps_we)
         $fdisplay(
