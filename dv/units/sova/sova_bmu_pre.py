@@ -527,7 +527,7 @@ def scenario_ctxreset(rng):
     if [word[:2] for word in mine] != [word[:2] for word in theirs]:
         raise SystemExit("ctxreset: Euclidean-equivalent parameters change the steps")
     for (_, _, got), (_, _, want) in zip(mine, theirs):
-        offset = min(g - w for g, w in zip(got, want))
+        offset = max(g - w for g, w in zip(got, want))
         if list(got) != [min(BM_MAX, w + offset) for w in want]:
             raise SystemExit("ctxreset: Euclidean-equivalent parameters change the metrics")
     return sc
