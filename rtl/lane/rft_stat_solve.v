@@ -392,7 +392,9 @@ module rft_stat_solve #(
   wire job_on = job_start || job_active;
   wire job_is_refresh = job_active ? job_refresh : job_has_refresh;
   wire [SLOT_W-1:0] job_track_now = turn_track;
-  wire job_dead = job_kill || track_bit(lregs_ctx_reset, job_track_now);
+  // a copy of the job's track with few loads, for the store port and the kill
+  reg [SLOT_W-1:0] job_track;
+  wire job_dead = job_kill || track_bit(lregs_ctx_reset, job_track);
   wire job_solving = job_on && !job_is_refresh;
   wire job_refreshing = job_on && job_is_refresh;
   // step of the refresh context in flight, counted from its read
@@ -411,6 +413,7 @@ module rft_stat_solve #(
       job_hot <= {PH_LAST{1'b0}};
       job_refresh <= 1'b0;
       job_kill <= 1'b0;
+      job_track <= {SLOT_W{1'b0}};
       job_ctx <= {CTX_IDX_W{1'b0}};
       job_read_valid <= 1'b0;
       refresh_ctx <= {CTX_IDX_W{1'b0}};
@@ -421,6 +424,7 @@ module rft_stat_solve #(
         job_hot <= {{(PH_LAST - 1) {1'b0}}, 1'b1};
         job_refresh <= job_has_refresh;
         job_kill <= 1'b0;
+        job_track <= turn_track;
       end else if (job_active) begin
         job_kill <= job_dead;
         if (job_hot[PH_LAST]) job_active <= 1'b0;
@@ -941,7 +945,7 @@ module rft_stat_solve #(
   wire signed [TBNEW_W-1:0] tb_base1 = job_is_refresh ?
       {{(TBNEW_W - TB_W) {pstore_stat_tb1[TB_W-1]}}, pstore_stat_tb1} : {TBNEW_W{1'b0}};
 
-  assign stat_ps_track = job_track_now;
+  assign stat_ps_track = job_track;
   assign stat_ps_ctx = job_ctx;
   // A refresh whose taps changed writes the stored values back unchanged, which
   // keeps the comparison out of the store's write enable.
@@ -956,6 +960,6 @@ module rft_stat_solve #(
   assign stat_ps_tb0 = tb_kept ? pstore_stat_tb0 : tb_moved0;
   assign stat_ps_tb1 = tb_kept ? pstore_stat_tb1 : tb_moved1;
   assign stat_singular = solve_end && job_sing;
-  assign stat_singular_track = job_track_now;
+  assign stat_singular_track = job_track;
 
 endmodule
