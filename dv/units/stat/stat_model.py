@@ -22,8 +22,11 @@ ACC_F = 16
 ACC_MAX = (1 << 23) - 1
 ACC_MIN = -(1 << 23)
 SOLVE_LATENCY = 24
-READ_TAPS_AT = 16
-READ_REST_AT = 20
+TURN_FRAMES = 7
+REFRESH_READS = (4, 16)
+REFRESH_LATENCY = 8
+# a solve reads the pending register until this phase, and the track's pending writes wait
+PENDING_LOCK = 7
 UPDATE_WRITE = 5
 FLAG_FREEZE = 1
 
@@ -181,6 +184,16 @@ def float_solve(fields, target, ctx):
     }
 
 
+def euclid_add(weight):
+    """ADD_E of a Euclidean weight M*2^-S, 16 ln(16 sigma^2) with sigma^2 = 16 2^S / M."""
+    mant, shift = weight & 15, weight >> 4
+    if mant == 0:
+        return 0
+    lne = round(128 * math.log(2) * (8 + shift))
+    lnm = round(128 * math.log(mant))
+    return min(255, max(0, (lne - lnm + 4) // 8))
+
+
 def refresh_values(stored, ctx, delta):
     """Exact refresh of one context's branch constants after a target commit."""
     p1, p2, add, weight, tb0, tb1 = stored
@@ -199,7 +212,12 @@ def refresh_values(stored, ctx, delta):
 class Engine:
     """Cycle schedule of one lane's engine."""
 
-    def __init__(self, configs, stim, resets, tracks):
+    def __init__(self, configs, stim, resets, tracks, commits=()):
+        """commits: register commits as (request cycle, track, ctx, [p1, p2, add, weight, tb0, tb1])."""
+        self.commit_requests = {}
+        for cycle, trk, ctx, values in commits:
+            self.commit_requests.setdefault(cycle, []).append({"cycle": cycle, "track": trk, "ctx": ctx,
+                                                               "values": list(values)})
         self.cfg = configs
         self.stim = stim
         self.resets = resets
@@ -297,7 +315,10 @@ class Engine:
             elif kind == "pending_clear":
                 st.pending = None
             elif kind == "pending":
-                st.pending = (action[2], action[3])
+                # the write happened in the previous cycle
+                start = self.solve_start.get(trk)
+                if start is None or not start <= cycle - 1 <= start + PENDING_LOCK:
+                    st.pending = (action[2], action[3])
             elif kind == "store":
                 st.store[action[2]] = action[3]
             elif kind == "euclid":
@@ -307,66 +328,105 @@ class Engine:
                 for ctx in range(NUM_CTX):
                     a = [pm(ctx >> 3 & 1), pm(ctx >> 2 & 1), pm(ctx >> 1 & 1)]
                     tb = a[0] * t0 + a[1] * t1 + a[2] * t2
-                    st.store[ctx] = [0, 0, 0, weight, tb, tb]
+                    st.store[ctx] = [0, 0, euclid_add(weight), weight, tb, tb]
 
     def launch(self, cycle):
+        # refresh reads of a running refresh turn
+        for turn_job in list(self.refresh_turns):
+            age = cycle - turn_job["start"]
+            if age in REFRESH_READS:
+                self.refresh_read(cycle, turn_job)
+        self.refresh_turns = [job for job in self.refresh_turns if cycle - job["start"] < REFRESH_READS[-1]]
+
         eq = cycle % FRAME
-        turn = (cycle // FRAME) % FRAME
-        if eq != turn or turn >= self.tracks:
+        frame = cycle // FRAME
+        turn = (frame // TURN_FRAMES) % FRAME
+        if eq != turn or frame % TURN_FRAMES or turn >= self.tracks:
             return
         cfg, st = self.cfg[turn], self.state[turn]
         if not cfg.ctx_en or self.resets[cycle] >> turn & 1:
             return
         if st.refresh:
-            ctx = 16 - st.refresh
-            self.jobs.append((cycle, turn, 1, ctx, None))
-            self.later(cycle + 1, 0, ("refresh_step", turn, st.refresh - 1))
-            job = {"start": cycle, "track": turn, "kind": "refresh", "ctx": ctx, "delta": list(st.delta)}
+            self.refresh_turns.append({"start": cycle, "track": turn})
         elif st.pending is not None:
             ctx, fields = st.pending
+            self.solve_start[turn] = cycle
             self.jobs.append((cycle, turn, 0, ctx, job_moments(fields)))
             self.later(cycle + 1, 0, ("pending_clear", turn))
-            job = {"start": cycle, "track": turn, "kind": "solve", "ctx": ctx, "fields": job_fields(fields),
-                   "target": self.target_of(turn)}
-        else:
+            job = {"start": cycle, "end": cycle + SOLVE_LATENCY, "track": turn, "kind": "solve", "ctx": ctx,
+                   "fields": job_fields(fields), "target": self.target_of(turn)}
+            if not self.reset_within(turn, cycle, cycle + SOLVE_LATENCY):
+                self.inflight.append(job)
+
+    def refresh_read(self, cycle, turn_job):
+        """One context of a refresh turn: taps read now, the rest at the write."""
+        trk = turn_job["track"]
+        st = self.state[trk]
+        if not st.refresh or self.reset_within(trk, turn_job["start"], cycle):
             return
-        if not self.reset_within(turn, cycle, cycle + SOLVE_LATENCY):
+        ctx = 16 - st.refresh
+        self.jobs.append((cycle, trk, 1, ctx, None))
+        st.refresh -= 1
+        job = {"start": cycle, "end": cycle + REFRESH_LATENCY, "track": trk, "kind": "refresh", "ctx": ctx,
+               "delta": list(st.delta), "taps": list(st.store[ctx][:2])}
+        if not self.reset_within(trk, turn_job["start"], cycle + REFRESH_LATENCY):
             self.inflight.append(job)
 
     def milestones(self, cycle):
         for job in self.inflight:
-            age = cycle - job["start"]
-            st = self.state[job["track"]]
-            if age == READ_TAPS_AT:
-                job["taps"] = list(st.store[job["ctx"]])
-            if age == READ_REST_AT:
-                job["rest"] = list(st.store[job["ctx"]])
-            if age == SOLVE_LATENCY:
+            if job["end"] == cycle:
                 self.finish(cycle, job)
-        self.inflight = [job for job in self.inflight if cycle - job["start"] < SOLVE_LATENCY]
+        self.inflight = [job for job in self.inflight if job["end"] > cycle]
 
     def finish(self, cycle, job):
         trk, ctx = job["track"], job["ctx"]
+        st = self.state[trk]
         if job["kind"] == "refresh":
-            stored = job["taps"][:2] + job["rest"][2:]
-            values = refresh_values(stored, ctx, job["delta"])
-            self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": values})
+            stored = list(st.store[ctx])
+            if stored[:2] != job["taps"]:
+                # a register commit changed the taps since the read, and it stays
+                values, kept = stored, True
+            else:
+                values, kept = refresh_values(stored, ctx, job["delta"]), False
+            self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "refresh", "values": values,
+                                 "kept": kept})
+            self.engine_writes.add((cycle, trk))
             self.later(cycle + 1, 2, ("store", trk, ctx, values))
         else:
             solved = float_solve(job["fields"], job["target"], ctx)
             self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "solve", "solve": solved})
             written = self.rtl_writes.get((cycle, trk))
-            if written is not None and not solved["singular"]:
-                self.later(cycle + 1, 2, ("store", trk, ctx, written))
+            if written is not None:
+                self.engine_writes.add((cycle, trk))
+                if not solved["singular"]:
+                    self.later(cycle + 1, 2, ("store", trk, ctx, written))
+
+    def register_commits(self, cycle):
+        """Register commits wait for the track's slot, behind an engine write there."""
+        waiting = []
+        for commit in self.commits_waiting:
+            trk = commit["track"]
+            if cycle > commit["cycle"] and cycle % FRAME == trk and (cycle, trk) not in self.engine_writes:
+                self.later(cycle + 1, 3, ("store", trk, commit["ctx"], commit["values"]))
+                self.commit_points.append((cycle, trk, commit["ctx"]))
+            else:
+                waiting.append(commit)
+        self.commits_waiting = waiting
 
     def run(self, cycles, rtl_writes=None):
         """rtl_writes maps (cycle, track) of a solve to the six values the
         store received, which later refreshes start from."""
         self.rtl_writes = rtl_writes or {}
         self.inflight = []
+        self.refresh_turns = []
+        self.solve_start = {}
+        self.engine_writes = set()
+        self.commits_waiting = []
+        self.commit_points = []
         for cycle in range(cycles):
             self.apply(cycle)
             self.milestones(cycle)
+            self.register_commits(cycle)
             for trk in range(self.tracks):
                 if cycle < len(self.resets) and self.resets[cycle] >> trk & 1:
                     self.state[trk].counts = [0] * NUM_CTX
@@ -377,4 +437,5 @@ class Engine:
             self.launch(cycle)
             if self.stim[cycle] & 1:
                 self.word(cycle, self.stim[cycle])
+            self.commits_waiting += self.commit_requests.get(cycle, [])
         return self
