@@ -195,6 +195,19 @@ codeword is closed:
   the parity becomes PAR_CORRECTED.
 * Otherwise the parity stays PAR_FAIL.
 
+A codeword any of whose 64 decisions carries ERASE or FREEZE is never
+corrected. When its parity fails it leaves as PAR_FAIL with its bits
+unchanged, which marks it uncorrected, and it raises PARITY_FAIL without
+CORRECTED. An erased decision comes from a saturated, asperity or dropout
+sample, and a frozen one from a track whose loops have stopped following the
+signal, so the residuals around it say nothing reliable about the written
+bits. The event that they favour would be a guess, and a wrong flip turns a
+detected error into a silent one. The host's decoder does better with the
+erasure flags and a codeword that is known to fail. Flags of decisions
+outside the codeword (preamble, marks, training) and the SLIP and PRE flags
+do not count. For example, a codeword whose bit 50 carries ERASE and whose
+single error sits at bit 20 leaves with PAR_FAIL and the error in place.
+
 THRESH is a cost because the detector has already chosen the more likely
 path under nearly the same metric, so the event of a real error usually
 scores a little below zero. In the first sector of the top-level test

@@ -38,13 +38,18 @@ module rft_chk_ppp #(
   int chk_out[TPL];
   logic [TPL-1:0] chk_parity;
   logic chk_parity_now;
+  logic [TPL-1:0] chk_flagged;
+  logic chk_flagged_now;
 
   assign chk_parity_now = (ppp_bitpos == 0 ? 1'b0 : chk_parity[ppp_track]) ^ ppp_bit;
+  assign chk_flagged_now = (ppp_bitpos == 0 ? 1'b0 : chk_flagged[ppp_track]) ||
+      ppp_flags[FLAG_ERASE] || ppp_flags[FLAG_FREEZE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_age <= 0;
       chk_parity <= '0;
+      chk_flagged <= '0;
       for (int t = 0; t < TPL; t++) begin
         chk_in[t]  <= 0;
         chk_out[t] <= 0;
@@ -55,6 +60,7 @@ module rft_chk_ppp #(
       if (ppp_valid && ppp_track < TPL) begin
         chk_out[ppp_track] <= chk_out[ppp_track] + 1;
         chk_parity[ppp_track] <= chk_parity_now;
+        chk_flagged[ppp_track] <= chk_flagged_now;
       end
     end
   end
@@ -130,6 +136,12 @@ module rft_chk_ppp #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ppp_valid && ppp_bitpos == 6'd63 && ppp_parity == PAR_CORRECTED |-> !chk_parity_now)
   else $error("track %0d corrected codeword fails parity", ppp_track);
+  // the output carries the input flags, so a flagged codeword can be seen
+  a_flagged_uncorrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ppp_valid && ppp_bitpos == 6'd63 && ppp_track < TPL && chk_flagged_now |->
+      ppp_parity != PAR_CORRECTED)
+  else $error("track %0d corrected a codeword with ERASE or FREEZE", ppp_track);
   a_held_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       ppp_valid && ppp_cfg[F_PPP_ENABLE] && ppp_track < TPL |-> ppp_active[ppp_track])
@@ -140,6 +152,9 @@ module rft_chk_ppp #(
   c_uncorrected :
   cover property (@(posedge clk) disable iff (!rst_n)
       ppp_event[EVT_PARITY_FAIL] && !ppp_event[EVT_CORRECTED]);
+  c_flagged_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ppp_valid && ppp_bitpos == 6'd63 && chk_flagged_now && ppp_parity == PAR_FAIL);
   c_input_fail :
   cover property (@(posedge clk) disable iff (!rst_n)
       frm_dec_valid && frm_valid && frm_bitpos == 6'd63 && frm_parity == PAR_FAIL);

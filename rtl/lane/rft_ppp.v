@@ -3,7 +3,8 @@
 // a RAM of four records a word, while the correlator finds the best odd event
 // of each codeword. When parity failed and the event's metric beats the
 // threshold, its bits leave flipped with the programmed reliability. With the
-// unit disabled the framing word passes through one cycle later.
+// unit disabled the framing word passes through one cycle later. A codeword
+// with an erased or frozen decision is never corrected.
 module rft_ppp #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -73,13 +74,14 @@ module rft_ppp #(
   localparam integer R_CW = R_BITPOS + CW_BIT_W;
 
   // per-track ring at the input stage: staged records, decision count, fill,
-  // decisions until the last codeword bit leaves, tail frames
+  // decisions until the last codeword bit leaves, tail frames, flagged codeword
   localparam integer F_STAGE = 0;
   localparam integer F_COUNT = F_STAGE + STAGE_W;
   localparam integer F_FILL = F_COUNT + COUNT_W;
   localparam integer F_HELD = F_FILL + COUNT_W;
   localparam integer F_TAIL = F_HELD + COUNT_W;
-  localparam integer IN_W = F_TAIL + TAIL_W;
+  localparam integer F_TAINT = F_TAIL + TAIL_W;
+  localparam integer IN_W = F_TAINT + 1;
 
   localparam [CW_BIT_W-1:0] BIT_LAST = 6'd63;
   localparam integer FLIP_IDX_W = 3;
@@ -202,6 +204,7 @@ module rft_ppp #(
   wire [COUNT_W-1:0] fill_s0 = in_s0[F_FILL+:COUNT_W];
   wire [COUNT_W-1:0] held_s0 = in_s0[F_HELD+:COUNT_W];
   wire [TAIL_W-1:0] tail_s0 = in_s0[F_TAIL+:TAIL_W];
+  wire taint_s0 = in_s0[F_TAINT];
   wire [LANE_W-1:0] lane_s0 = count_s0[LANE_W-1:0];
   wire [WORD_IDX_W-1:0] word_s0 = count_s0[COUNT_W-1:LANE_W];
   wire due_s0 = dec_s0 && fill_s0 == DELAY;
@@ -213,7 +216,11 @@ module rft_ppp #(
   reg [STAGE_W-1:0] stage_next_s0;
   reg [COUNT_W-1:0] held_next_s0;
   reg [TAIL_W-1:0] tail_next_s0;
+  reg taint_next_s0;
   reg [IN_W-1:0] in_next_s0;
+
+  // ERASE or FREEZE on any bit of the codeword so far
+  wire flagged_s0 = frm_flags[FLAG_ERASE] || frm_flags[FLAG_FREEZE];
 
   always @(*) begin
     stage_next_s0 = stage_s0;
@@ -228,6 +235,11 @@ module rft_ppp #(
       end else if (held_s0 != {COUNT_W{1'b0}}) begin
         held_next_s0 = held_s0 - 1'b1;
       end
+    end
+
+    taint_next_s0 = taint_s0;
+    if (dec_s0 && frm_valid) begin
+      taint_next_s0 = (frm_bitpos != {CW_BIT_W{1'b0}} && taint_s0) || flagged_s0;
     end
 
     // The tail counts frames, with or without a decision. It also covers the
@@ -250,6 +262,7 @@ module rft_ppp #(
       in_next_s0[F_STAGE+:STAGE_W] = stage_next_s0;
       in_next_s0[F_HELD+:COUNT_W] = held_next_s0;
       in_next_s0[F_TAIL+:TAIL_W] = tail_next_s0;
+      in_next_s0[F_TAINT] = taint_next_s0;
       if (dec_s0) begin
         in_next_s0[F_COUNT+:COUNT_W] = count_s0 + 1'b1;
         if (fill_s0 != DELAY) begin
@@ -264,6 +277,7 @@ module rft_ppp #(
   reg [SEGF_W-1:0] ent_seg_flags[0:FRAME_LEN-1][0:1];
   reg [PAR_W-1:0] ent_parity[0:FRAME_LEN-1][0:1];
   reg ent_fix[0:FRAME_LEN-1][0:1];
+  reg ent_taint[0:FRAME_LEN-1][0:1];
   reg [PPP_MASK_W-1:0] ent_mask[0:FRAME_LEN-1][0:1];
   reg [CW_BIT_W-1:0] ent_end[0:FRAME_LEN-1][0:1];
   reg [FRAME_LEN-1:0] ent_in_sel;
@@ -277,7 +291,11 @@ module rft_ppp #(
   // the same metric leaves almost no event with a gain.
   wire [PPP_M_W-1:0] close_floor = {PPP_M_W{1'b0}} -
       {{(PPP_M_W - PPP_THRESH_W) {1'b0}}, cfg_thresh};
-  wire close_fix = corr_keep_valid && close_fail && $signed(
+  // The samples of an erased or frozen decision say nothing about the written
+  // bits, so the event that they favour would be a guess. Such a codeword
+  // keeps PAR_FAIL and is left to the host's erasure decoding.
+  wire close_clean = !ent_taint[corr_close_track][close_sel];
+  wire close_fix = corr_keep_valid && close_fail && close_clean && $signed(
       corr_keep_metric
   ) > $signed(
       close_floor
@@ -427,6 +445,8 @@ module rft_ppp #(
         ent_parity[t][1] <= {PAR_W{1'b0}};
         ent_fix[t][0] <= 1'b0;
         ent_fix[t][1] <= 1'b0;
+        ent_taint[t][0] <= 1'b0;
+        ent_taint[t][1] <= 1'b0;
         ent_mask[t][0] <= {PPP_MASK_W{1'b0}};
         ent_mask[t][1] <= {PPP_MASK_W{1'b0}};
         ent_end[t][0] <= {CW_BIT_W{1'b0}};
@@ -451,6 +471,7 @@ module rft_ppp #(
         ent_row[frm_track][ent_in_sel[frm_track]] <= frm_row;
         ent_seg_flags[frm_track][ent_in_sel[frm_track]] <= frm_seg_flags;
         ent_parity[frm_track][ent_in_sel[frm_track]] <= frm_parity;
+        ent_taint[frm_track][ent_in_sel[frm_track]] <= taint_next_s0;
       end
       if (corr_close) begin
         ent_fix[corr_close_track][close_sel]  <= close_fix;

@@ -1,5 +1,6 @@
 """Post-processor model, written from its chapter: the metric, the event
-placement, the kept event of a codeword, the correction and the delay of 68
+placement, the kept event of a codeword, the correction, the rule that a
+codeword with an ERASE or FREEZE flag is never corrected, and the delay of 68
 decisions. It works on each track's whole decision list at once."""
 
 DELAY = 68
@@ -8,6 +9,7 @@ Q_MIN, Q_MAX = -2048, 2047
 PAR_OK, PAR_FAIL, PAR_CORRECTED, PAR_NONE = 0, 1, 2, 3
 EVT_PARITY_FAIL = 10
 EVT_CORRECTED = 11
+FLAG_ERASE, FLAG_FREEZE = 0, 1
 
 
 def to_signed(value, bits):
@@ -81,6 +83,7 @@ def correlate(decisions, taps, events, thresh):
     energies = [energy(e, taps) for e in events]
     closes = {}
     kept = None
+    flagged = False
     for j in range(count - 2):
         d = decisions[j]
         best = None
@@ -104,10 +107,14 @@ def correlate(decisions, taps, events, thresh):
                     best = (metric, index)
             if d["bitpos"] == 0:
                 kept = None
+                flagged = False
+            if d["flags"] >> FLAG_ERASE & 1 or d["flags"] >> FLAG_FREEZE & 1:
+                flagged = True
             if best is not None and (kept is None or best[0] > kept[0]):
                 kept = (best[0], best[1], d["bitpos"])
             if d["bitpos"] == 63:
-                fix = (kept is not None and d["parity"] == PAR_FAIL and kept[0] > -thresh)
+                fix = (kept is not None and d["parity"] == PAR_FAIL and kept[0] > -thresh
+                       and not flagged)
                 closes[j] = (kept, fix)
     return closes, energies
 

@@ -28,10 +28,13 @@ def ideal(bits, taps, k):
     return a(k) * taps[0] + a(k - 1) * taps[1] + a(k - 2) * taps[2]
 
 
-def track_decisions(rng, taps, codewords, noise, errors, gap):
+def track_decisions(rng, taps, codewords, noise, errors, gap, flagged=None, pre_flags=0):
     """Decision list of one sector: preamble bits, codewords with resync-like
     gaps, postamble. Written bits have even parity per codeword, and error
-    events are flipped where the decided bits match their signs."""
+    events are flipped where the decided bits match their signs. flagged maps
+    (row, bitpos) to the flags of that codeword bit, and pre_flags goes on
+    every tenth preamble decision. Without flagged, about 2% of the codeword
+    bits carry a random flag."""
     forced = {}
     for (mask, sign), row, end in errors:
         for n in range(8):
@@ -78,15 +81,17 @@ def track_decisions(rng, taps, codewords, noise, errors, gap):
         word = dict(dec=1, bit=int(bit), y=y, rel=rng.randint(3, 15), flags=0, cw=0, bitpos=0,
                     row=0, segf=0, parity=0)
         if rng.random() < 0.02:
-            word["flags"] = 1
+            word["flags"] = rng.choice([1, 2, 4, 8])
         if lay is not None:
             row, bitpos = lay
             parity = (0 if bitpos == 0 else parity) ^ int(bit)
             word.update(cw=1, bitpos=bitpos, row=row, segf=SEGF_SYNC, parity=model.PAR_NONE)
             if bitpos == 63:
                 word["parity"] = model.PAR_FAIL if parity else model.PAR_OK
+            if flagged is not None:
+                word["flags"] = flagged.get(lay, 0)
         else:
-            word["flags"] = 0
+            word["flags"] = pre_flags if k % 10 == 0 and k < 20 else 0
         decisions.append(word)
     return decisions
 
@@ -149,7 +154,27 @@ def scenario(name, seed):
                   [((0x07, 0x02), 1, 2)],
                   []]
         for track in range(TRACKS):
-            per_track.append(track_decisions(rng, taps[track], 5, 2, errors[track], 0))
+            per_track.append(track_decisions(rng, taps[track], 5, 2, errors[track], 0, {}))
+        rate = 1.0
+    elif name == "erase":
+        # Every row of tracks 0 to 2 holds a tribit or single error that the
+        # correlator would correct. Track 0 carries ERASE on one bit of rows 1
+        # and 3 (far from the error and on the parity bit), track 1 FREEZE on
+        # rows 0 and 4 (on a flipped bit and on bit 0), and track 2 both on
+        # row 2. Those rows must leave as PAR_FAIL. Track 3 has flags on
+        # preamble decisions only and SLIP and PRE on codeword bits, which
+        # must not stop its corrections.
+        taps = [model.targets(target_word(t)) for t in TARGETS]
+        kinds = [(0x07, 0x05), (0x01, 0x01), (0x07, 0x02), (0x01, 0x00), (0x07, 0x07)]
+        errors = [[(kinds[(row + track) % 5], row, 20 + 7 * row) for row in range(5)]
+                  for track in range(TRACKS)]
+        flagged = [{(1, 50): 1, (3, 63): 1},
+                   {(0, 20): 2, (4, 0): 2},
+                   {(2, 5): 3},
+                   {(1, 30): 4, (2, 10): 8}]
+        for track in range(TRACKS):
+            per_track.append(track_decisions(rng, taps[track], 5, 2, errors[track], 0,
+                                             flagged[track], pre_flags=3 if track == 3 else 0))
         rate = 1.0
     else:
         cfg = (1 << 16) | (rng.randint(0, 15) << 8) | rng.randint(0, 60)
@@ -170,6 +195,21 @@ def scenario(name, seed):
     corrected = sum(1 for w in expected if w and w["event"] >> model.EVT_CORRECTED & 1)
     if name == "tribit" and corrected < 5:
         raise SystemExit("the model corrected %d of the five planted errors" % corrected)
+    if name == "erase":
+        # the rule itself, apart from the model: the flagged rows fail, the
+        # others are corrected
+        fails = {}
+        for cycle, word in enumerate(expected):
+            if word and word["bitpos"] == 63:
+                fails[(cycle % 4, word["row"])] = word["parity"]
+        flagged_rows = {(0, 1), (0, 3), (1, 0), (1, 4), (2, 2)}
+        for key, parity in sorted(fails.items()):
+            want = model.PAR_FAIL if key in flagged_rows else model.PAR_CORRECTED
+            if parity != want:
+                raise SystemExit("erase scenario: track %d row %d leaves with parity %d, "
+                                 "the rule gives %d" % (key[0], key[1], parity, want))
+        if len(fails) != 20:
+            raise SystemExit("erase scenario: %d codewords close, expected 20" % len(fails))
     return stream, expected, trk_ctrl, target, cfg, corrected
 
 
