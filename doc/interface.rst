@@ -474,7 +474,8 @@ Code  Event            Raised when
 11    CORRECTED        A codeword is corrected
 12    OVERFLOW         The track's ring forced a row discard
 13    LATE_DROP        A segment arrived after its row was sent
-14    UNDERRUN         A codeword was padded because the write stream ran dry
+14    UNDERRUN         A codeword was padded because the write stream ran
+                       dry, or the sector's last byte came without TLAST
 15    SINGULAR         A context solve found a near-singular system
 ===== ================ ================================================
 

@@ -99,9 +99,9 @@ on byte boundaries. As an example, codeword 0 holds bytes 0 to 6 and bits 0 to
 6 of byte 7, and codeword 1 starts with bit 7 of byte 7.
 
 The host sends ⌈63·NUM_CW/8⌉ bytes for a sector, with TLAST on the last one.
-The unused high bits of the last byte are dropped. The formatter does not
-check TLAST on the last byte. A byte with TLAST ends the sector's data early
-if it is not the last one (see underrun below).
+The unused high bits of the last byte are dropped. A byte with TLAST ends the
+sector's data early if it is not the last one, and a last byte without TLAST
+is flagged (see below).
 
 Bit-cell timing
 ---------------
@@ -206,6 +206,34 @@ underruns raises one event however many bits it pads.
 
 A byte with TLAST that is not the sector's last byte ends the sector's data:
 no further byte is taken, and every following codeword underruns.
+
+Misplaced TLAST
+~~~~~~~~~~~~~~~
+
+At the tick of the sector's last payload bit (bit 62 of codeword NUM_CW − 1),
+when that bit comes from the stream and no codeword of the sector has
+underrun, the byte that it comes from must have been taken with TLAST in this
+sector. Otherwise the track raises UNDERRUN
+once, in the same way as an underrun (one cycle after the tick's head cycle).
+The sector keeps its length and its bits, because tape cannot stop. This
+catches the two faults that underrun alone does not see:
+
+* missing TLAST, where the host's sector has the right length but its last
+  byte comes without TLAST,
+* late TLAST, where the host sends more bytes than the sector holds.
+
+An early TLAST pads the rest of the sector, so it raises UNDERRUN as an
+underrun, and the last bit is then not checked. After an underrun the stream
+lags the sector by the padded bits, so its TLAST byte cannot line up, and the
+check is skipped because the sector has been counted already. A TLAST taken in an earlier
+sector does not count. In either fault the bytes that follow the sector's last
+byte stay in the buffer and the stream, and they become the first bytes of
+the next sector, so every later sector is shifted. Software should clear
+WRITE_EN, which empties the buffer, and start the stream again at a sector
+boundary. For example, with NUM_CW = 2 the host sends 16 bytes. If byte 15
+comes without TLAST and byte 16 (the first byte of the next sector) is
+already waiting, the formatter can take it into the buffer during the last
+codeword, the last bit's byte has no TLAST, and UNDERRUN is counted once.
 
 Start, stop and resets
 ----------------------

@@ -16,6 +16,7 @@ task automatic run_data_test(output bit known);
     "stall_unsync": test_stall_unsync();
     "write_loopback": test_write_loopback();
     "write_underrun": test_write_underrun();
+    "write_tlast": test_write_tlast();
     "write_reset": test_write_reset();
     default: known = 1'b0;
   endcase
@@ -834,6 +835,34 @@ task automatic test_write_underrun();
   apb_read_check(count_addr(short, EVT_UNDERRUN), codewords[short] - 2);
   check_irq_per_event(stall);
   check_irq_per_event(short);
+endtask
+
+// Misplaced TLAST. Track 0 sends its sector's bytes without TLAST, track 1
+// sends one byte more with TLAST on it, and track 2 is sent as it should be.
+// Tracks 0 and 1 count UNDERRUN once and write their sector in full.
+task automatic test_write_tlast();
+  int missing = 0;
+  int late = 1;
+  int clean = 2;
+  write_init();
+  clear_plan();
+  clear_write_plan();
+  for (int t = 0; t < NT; t++) begin
+    role[t] = (t < 3) ? RoleData : RoleOff;
+    rate[t] = 50.0;
+    codewords[t] = 4;
+    start_reg[t] = (t * 2711) % 65536;
+  end
+  write_no_tlast[missing] = 1'b1;
+  write_bytes[late] = (63 * codewords[late] + 7) / 8 + 1;
+  write_phase(0);
+  check_written(missing);
+  check_written_layout(late);
+  check_written(clean);
+  apb_read_check(count_addr(missing, EVT_UNDERRUN), 32'h1);
+  apb_read_check(count_addr(late, EVT_UNDERRUN), 32'h1);
+  apb_read_check(count_addr(clean, EVT_UNDERRUN), 32'h0);
+  check_irq_per_event(missing);
 endtask
 
 // Backpressure and resets on the write streams: sources that pause at random,

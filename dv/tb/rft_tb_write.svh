@@ -11,6 +11,7 @@ int                 write_sent           [       NT];
 longint             write_gap_from       [       NT];
 longint             write_gap_to         [       NT];
 int                 write_pause_permille;
+bit                 write_no_tlast       [       NT];
 rft_tb_rng          write_rng;
 bit                 write_en_now         [       NT];
 bit                 write_en_before      [       NT];
@@ -44,6 +45,7 @@ task automatic write_init();
     write_sent[g] = 0;
     write_gap_from[g] = -1;
     write_gap_to[g] = -1;
+    write_no_tlast[g] = 1'b0;
     write_en_now[g] = 1'b0;
     write_en_before[g] = 1'b0;
     write_en_from[g] = 0;
@@ -129,7 +131,7 @@ always @(posedge clk) begin
     end else begin
       wr_tvalid[g] <= 1'b1;
       wr_tdata[g*8+:8] <= write_queue[g][0];
-      wr_tlast[g] <= write_queue[g].size() == 1;
+      wr_tlast[g] <= write_queue[g].size() == 1 && !write_no_tlast[g];
     end
   end
 end

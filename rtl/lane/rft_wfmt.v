@@ -4,7 +4,9 @@
 // training burst, codeword payload and parity, postamble) and sends the bit
 // chosen one tick earlier on the writer bus, so that its precompensation code
 // can look one cell ahead. The write stream fills a two-byte buffer in the
-// same ring, one byte per frame at most.
+// same ring, one byte per frame at most. A sector's last payload bit must come
+// from the byte with TLAST, or the track raises UNDERRUN, unless the sector
+// has already underrun.
 module rft_wfmt #(
     parameter integer TRACKS_PER_LANE = 4
 ) (
@@ -67,6 +69,8 @@ module rft_wfmt #(
   localparam [MODE_W-1:0] MODE_END = 4'd8;
 
   localparam [COUNT_W-1:0] CW_LAST_BIT = 12'd63;
+  localparam [COUNT_W-1:0] CW_LAST_PAYLOAD = 12'd1;
+  localparam [FILL_W-1:0] FILL_ONE = 2'd1;
   localparam [FILL_W-1:0] FILL_FULL = 2'd2;
   localparam [WFMT_STEP_W-1:0] PERIOD_ONE = 16'h2000;
   localparam [MARK_LEN_W-1:0] MARK_MAX = 6'd32;
@@ -110,6 +114,7 @@ module rft_wfmt #(
   reg     [       BIT_IDX_W-1:0] wfmt_bit_idx_q                               [0:FRAME_LEN-1];
   reg                            wfmt_pad_q                                   [0:FRAME_LEN-1];
   reg                            wfmt_ended_q                                 [0:FRAME_LEN-1];
+  reg                            wfmt_dry_q                                   [0:FRAME_LEN-1];
   reg     [          HIST_W-1:0] wfmt_hist_q                                  [0:FRAME_LEN-1];
   reg                            wfmt_primed_q                                [0:FRAME_LEN-1];
   reg                            wfmt_we_q                                    [0:FRAME_LEN-1];
@@ -187,12 +192,14 @@ module rft_wfmt #(
   reg     [       BIT_IDX_W-1:0] wfmt_bit_idx_n;
   reg                            wfmt_pad_n;
   reg                            wfmt_ended_n;
+  reg                            wfmt_dry_n;
   reg     [          HIST_W-1:0] wfmt_hist_n;
   reg                            wfmt_primed_n;
   reg                            wfmt_bit;
   reg                            wfmt_emit;
   reg                            wfmt_next_flip;
   reg                            wfmt_underrun;
+  reg                            wfmt_tlast_miss;
   reg                            wfmt_gate_n;
   reg                            wfmt_gate_set;
   reg     [       PRECOMP_W-1:0] wfmt_code;
@@ -281,12 +288,14 @@ module rft_wfmt #(
     wfmt_bit_idx_n = wfmt_bit_idx_h;
     wfmt_pad_n = wfmt_pad_q[FRAME_LEN-1];
     wfmt_ended_n = wfmt_ended_q[FRAME_LEN-1];
+    wfmt_dry_n = wfmt_dry_q[FRAME_LEN-1];
     wfmt_hist_n = wfmt_hist_h;
     wfmt_primed_n = wfmt_primed_q[FRAME_LEN-1];
     wfmt_bit = 1'b0;
     wfmt_emit = 1'b0;
     wfmt_next_flip = 1'b0;
     wfmt_underrun = 1'b0;
+    wfmt_tlast_miss = 1'b0;
     wfmt_gate_n = wfmt_gate_all[wfmt_slot_q];
     wfmt_gate_set = 1'b0;
 
@@ -310,6 +319,7 @@ module rft_wfmt #(
       wfmt_acc_n = {WFMT_STEP_W{1'b0}};
       wfmt_pad_n = 1'b0;
       wfmt_ended_n = 1'b0;
+      wfmt_dry_n = 1'b0;
       wfmt_hist_n = {HIST_W{1'b0}};
       wfmt_primed_n = 1'b0;
       wfmt_gate_n = 1'b0;
@@ -335,9 +345,18 @@ module rft_wfmt #(
           end else if (wfmt_pad_q[FRAME_LEN-1] || (wfmt_fill_h == 0)) begin
             wfmt_underrun = !wfmt_pad_q[FRAME_LEN-1];
             wfmt_pad_n = 1'b1;
+            wfmt_dry_n = 1'b1;
           end else begin
             wfmt_bit = wfmt_byte_a_h[wfmt_bit_idx_h];
             wfmt_bit_idx_n = wfmt_bit_idx_h + 1'b1;
+
+            // TLAST check on the sector's last payload bit: the byte in use
+            // must be the TLAST byte, which is then the only one buffered.
+            // After an underrun the stream lags the sector, and that is
+            // counted already.
+            wfmt_tlast_miss = !wfmt_dry_q[FRAME_LEN-1] && (wfmt_row_h + 1'b1 == wfmt_codewords) &&
+                (wfmt_count_h == CW_LAST_PAYLOAD) &&
+                !(wfmt_ended_q[FRAME_LEN-1] && (wfmt_fill_h == FILL_ONE));
             if (wfmt_bit_idx_h == {BIT_IDX_W{1'b1}}) begin
               wfmt_byte_a_n = wfmt_byte_b_h;
               wfmt_fill_n   = wfmt_fill_h - 1'b1;
@@ -472,6 +491,7 @@ module rft_wfmt #(
         wfmt_bit_idx_q[idx] <= {BIT_IDX_W{1'b0}};
         wfmt_pad_q[idx] <= 1'b0;
         wfmt_ended_q[idx] <= 1'b0;
+        wfmt_dry_q[idx] <= 1'b0;
         wfmt_hist_q[idx] <= {HIST_W{1'b0}};
         wfmt_primed_q[idx] <= 1'b0;
         wfmt_we_q[idx] <= 1'b0;
@@ -492,6 +512,7 @@ module rft_wfmt #(
         wfmt_bit_idx_q[idx] <= wfmt_bit_idx_q[idx-1];
         wfmt_pad_q[idx] <= wfmt_pad_q[idx-1];
         wfmt_ended_q[idx] <= wfmt_ended_q[idx-1];
+        wfmt_dry_q[idx] <= wfmt_dry_q[idx-1];
         wfmt_hist_q[idx] <= wfmt_hist_q[idx-1];
         wfmt_primed_q[idx] <= wfmt_primed_q[idx-1];
         wfmt_we_q[idx] <= wfmt_we_q[idx-1];
@@ -509,6 +530,7 @@ module rft_wfmt #(
       wfmt_bit_idx_q[0] <= wfmt_bit_idx_n;
       wfmt_pad_q[0] <= wfmt_pad_n;
       wfmt_ended_q[0] <= wfmt_ended_n;
+      wfmt_dry_q[0] <= wfmt_dry_n;
       wfmt_hist_q[0] <= wfmt_hist_n;
       wfmt_primed_q[0] <= wfmt_primed_n;
       wfmt_we_q[0] <= wfmt_we_now;
@@ -557,7 +579,7 @@ module rft_wfmt #(
         if (wfmt_slot_q == idx[SLOT_W-1:0]) wb_gate[idx] <= wfmt_gate_n;
       end
       wfmt_event <= {EVT_W{1'b0}};
-      wfmt_event[EVT_UNDERRUN] <= wfmt_underrun;
+      wfmt_event[EVT_UNDERRUN] <= wfmt_underrun || wfmt_tlast_miss;
       wfmt_event_track <= wfmt_slot_q;
     end
   end

@@ -13,7 +13,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True)
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--scenario", default="basic", choices=["basic", "underrun", "tlast", "stop"])
+    parser.add_argument("--scenario", default="basic", choices=["basic", "underrun", "tlast", "tlast_missing", "stop"])
     args = parser.parse_args()
     rng = random.Random(args.seed)
     regs, starts, stops, streams = [], [], [], []
@@ -31,6 +31,13 @@ def main():
         one = case.steady_stream(rng, need, 0, spacing, short_last=short)
         if short is not None:
             one = one[:short + 1]
+        if args.scenario == "tlast_missing" and t in (0, 2):
+            # the sector's bytes without TLAST
+            one = [(data, False, time) for data, _, time in one]
+        if args.scenario == "tlast_missing" and t == 3:
+            # TLAST one byte late
+            one = [(data, False, time) for data, _, time in one]
+            one.append((rng.getrandbits(8), True, one[-1][2]))
         two_bytes = case.steady_stream(rng, need, one[-1][2], spacing)
         stop = None
         if args.scenario == "stop" and t != 2:

@@ -1,5 +1,6 @@
 """Model of the write formatter, written from its chapter: sector layout,
-bit-cell timing, precompensation, write stream buffer and underrun."""
+bit-cell timing, precompensation, write stream buffer, underrun and the TLAST
+check on the sector's last payload bit."""
 import math
 
 FRAME = 4
@@ -74,20 +75,25 @@ class Buffer:
 
     def __init__(self):
         self.bytes = []
+        self.lasts = []
         self.used = 0
         self.ended = False
 
     def start(self):
         if self.used:
             self.bytes.pop(0)
+            self.lasts.pop(0)
         self.used = 0
         self.ended = False
+        # a TLAST taken in the last sector does not count in this one
+        self.lasts = [False] * len(self.lasts)
 
     def take_bit(self):
         bit = (self.bytes[0] >> self.used) & 1
         self.used += 1
         if self.used == 8:
             self.bytes.pop(0)
+            self.lasts.pop(0)
             self.used = 0
         return bit
 
@@ -118,6 +124,7 @@ def run_track(slot, regs, starts, stop, takes, end_cycle):
         buffer.start()
         x = []
         padding = False
+        dry = False
         frame = 0
         ticks = 0
         finished = False
@@ -147,8 +154,13 @@ def run_track(slot, regs, starts, stop, takes, end_cycle):
                             if not padding:
                                 underruns.append(head + 1)
                             padding = True
+                            dry = True
                             bit = 0
                         else:
+                            # the last payload bit must come from the TLAST byte
+                            if n + 1 < total and bits[n + 1] == ("parity", cfg["codewords"] - 1) \
+                                    and not buffer.lasts[0] and not dry:
+                                underruns.append(head + 1)
                             bit = buffer.take_bit()
                     else:
                         row_bits = x[-63:]
@@ -170,6 +182,7 @@ def run_track(slot, regs, starts, stop, takes, end_cycle):
                 if head not in ready:
                     problems.append(f"byte taken in cycle {head} without ready")
                 buffer.bytes.append(data)
+                buffer.lasts.append(bool(last))
                 buffer.ended = buffer.ended or last
         if not finished:
             problems.append(f"sector {index} of slot {slot} did not finish by cycle {limit}")
