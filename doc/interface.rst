@@ -449,7 +449,10 @@ up to cycle S + 1 and may include events of the next three cycles. A COUNT
 write clears the counter in the same turn, and an event that is still
 waiting then counts after the clear, so the counter reads 1. Every unit
 raises a given event of a track at most once per frame, which the design
-relies on and a bound checker asserts.
+relies on and a bound checker asserts. The output scheduler, whose drops
+are not slot-locked, keeps this by queueing its LATE_DROP and OVERFLOW events
+per track and sending each track's in its own turn, so a burst of drops
+reaches the counter one event per frame (see :doc:`units/out`).
 
 Software is expected to read and clear the counters once per sector or at
 an interrupt. We keep them at 8 bits because a larger count carries no more

@@ -218,7 +218,29 @@ and 75% of those with ``m_axis_tready`` low 20% of the time.
 Events
 ------
 
-``out_event`` of a lane carries LATE_DROP when a late segment of one of its
-tracks is dropped and OVERFLOW when one of its tracks forced a discard or a
-cut, with ``out_event_track`` set to the track's slot. Drops of a disabled
+A track raises LATE_DROP when one of its late segments is dropped and
+OVERFLOW when its full ring forces a discard or a cut. Drops of a disabled
 track's segments and of discarded rows raise no event.
+
+The lane counters take one event of a code per track and frame (see
+:doc:`../interface`), because an event waits in a single pending bit until
+its track's turn. Drops are not slot-locked, though. A lane can drop a
+segment in every cycle, so a track's ring of six segments could lose several
+LATE_DROP events within one frame, and a drop and a discard in one cycle can
+belong to different tracks. We therefore count each track's events in two
+small queues, a 3-bit count of LATE_DROP and a 2-bit count of OVERFLOW. A
+free-running slot counter gives each track a turn every fourth cycle, and in
+its turn a track sends one of each code that it holds on ``out_event``, with
+``out_event_track`` set to its slot. Every code of a track thus reaches the
+lane at least four cycles after its previous one, whatever the phase of the
+lane counters, so no event is merged, and it reaches the counter within
+4·n cycles when it is the n-th event waiting.
+
+The queues cannot overflow. A track can have at most six segments to drop
+before a new segment arrives, which takes a codeword (64 frames or more),
+while its queue drains by one every frame. A discard or cut frees the track's
+ring, and the ring fills again only after a codeword, so two OVERFLOW events
+never wait together for long. The checker asserts that no queue is full when
+an event arrives and that no code of a track is sent twice within a frame.
+The lane counters keep their own assertion that no event finds its pending
+bit set.

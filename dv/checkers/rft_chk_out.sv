@@ -31,7 +31,13 @@ module rft_chk_out #(
     input logic                                    cut,
     input logic                                    seg_start,
     input logic [                             3:0] fifo_fill,
-    input logic [NUM_LANES*TRACKS_PER_LANE*12-1:0] row_base
+    input logic [NUM_LANES*TRACKS_PER_LANE*12-1:0] row_base,
+    input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] late_queue,
+    input logic [ NUM_LANES*TRACKS_PER_LANE*2-1:0] overflow_queue,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] late_add,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] overflow_add,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] late_send,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] overflow_send
 );
 
   `include "rft_defs.vh"
@@ -358,6 +364,28 @@ module rft_chk_out #(
   cover property (@(posedge clk) disable iff (!rst_n) cut);
   c_discard_while_sending :
   cover property (@(posedge clk) disable iff (!rst_n) row_discard && next_row != row);
+  // No event is lost in the queues that feed the lane counters, and a queue
+  // sends at most one of each code per frame.
+  for (genvar g = 0; g < NT; g++) begin : g_queue
+    a_late_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late_add[g] && !late_send[g] |-> late_queue[g*3+:3] != 3'h7)
+    else $error("track %0d: LATE_DROP queue full, an event would be lost", g);
+    a_overflow_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        overflow_add[g] && !overflow_send[g] |-> overflow_queue[g*2+:2] != 2'h3)
+    else $error("track %0d: OVERFLOW queue full, an event would be lost", g);
+    a_late_spaced :
+    assert property (@(posedge clk) disable iff (!rst_n) late_send[g] |=> !late_send[g] [* 3])
+    else $error("track %0d: two LATE_DROP events within a frame", g);
+    a_overflow_spaced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        overflow_send[g] |=> !overflow_send[g] [* 3])
+    else $error("track %0d: two OVERFLOW events within a frame", g);
+  end
+
+  c_late_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) |(late_add & ~late_send));
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) chk_handshake ##1 chk_handshake);
 
@@ -395,5 +423,11 @@ bind rft_out rft_chk_out #(
     .cut(out_abort),
     .seg_start(out_start),
     .fifo_fill(u_stream.out_fill),
-    .row_base(out_base)
+    .row_base(out_base),
+    .late_queue(out_late_q),
+    .overflow_queue(out_ovf_q),
+    .late_add(out_late_add),
+    .overflow_add(out_ovf_add),
+    .late_send(out_late_send),
+    .overflow_send(out_ovf_send)
 );

@@ -5,7 +5,8 @@
 // discard the oldest row that has not started, or cut the row being sent when
 // that ring still holds its unread segment. Within a row it reads one beat per
 // cycle and starts a segment only when the return FIFO has room for all five
-// beats, so a started segment always finishes.
+// beats, so a started segment always finishes. Events wait in small per-track
+// queues and leave in their track's turn, one of each code per frame.
 module rft_out #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4
@@ -75,6 +76,10 @@ module rft_out #(
 
   localparam integer REG_W = 32;
   localparam integer SEG_COUNT_W = 3;
+
+  // event queues: six late segments of a ring, or two overflows, at most
+  localparam integer LATE_Q_W = 3;
+  localparam integer OVF_Q_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -526,8 +531,6 @@ module rft_out #(
       seg_rd_beat <= {(NL * BEAT_W) {1'b0}};
       seg_pop <= {NL{1'b0}};
       seg_pop_track <= {(NL * SLOT_W) {1'b0}};
-      out_event <= {(NL * EVT_W) {1'b0}};
-      out_event_track <= {(NL * SLOT_W) {1'b0}};
       out_overflow <= 1'b0;
     end else begin
       out_overflow <= out_disc_now;
@@ -542,12 +545,70 @@ module rft_out #(
           seg_pop[t] <= out_lane_drop_go[t];
           seg_pop_track[t*SLOT_W+:SLOT_W] <= out_lane_drop_slot[t*SLOT_W+:SLOT_W];
         end
+      end
+    end
+  end
 
-        out_event[t*EVT_W+:EVT_W] <= {EVT_W{1'b0}};
-        out_event[t*EVT_W+EVT_LATE_DROP] <= out_lane_drop_go[t] && out_lane_late[t];
-        out_event[t*EVT_W+EVT_OVERFLOW] <= (out_do_discard || out_cut_detect) && out_lane_full[t];
-        out_event_track[t*SLOT_W+:SLOT_W] <= out_do_drop ? out_lane_drop_slot[t*SLOT_W+:SLOT_W] :
-            out_lane_full_slot[t*SLOT_W+:SLOT_W];
+  // event queues per track
+  integer queue_track;
+  integer queue_lane;
+  integer queue_slot;
+  integer event_track;
+  integer event_lane;
+  integer event_slot;
+  reg [SLOT_W-1:0] out_event_slot;
+  reg [NT*LATE_Q_W-1:0] out_late_q;
+  reg [NT*OVF_Q_W-1:0] out_ovf_q;
+  reg [NT-1:0] out_late_add;
+  reg [NT-1:0] out_ovf_add;
+  reg [NT-1:0] out_late_send;
+  reg [NT-1:0] out_ovf_send;
+
+  always @(*) begin
+    for (queue_lane = 0; queue_lane < NL; queue_lane = queue_lane + 1) begin
+      for (queue_slot = 0; queue_slot < TPL; queue_slot = queue_slot + 1) begin
+        queue_track = queue_lane * TPL + queue_slot;
+        out_late_add[queue_track] = out_lane_drop_go[queue_lane] && out_lane_late[queue_lane] &&
+            out_lane_drop_slot[queue_lane*SLOT_W+:SLOT_W] == queue_slot[SLOT_W-1:0];
+        out_ovf_add[queue_track] = (out_do_discard || out_cut_detect) &&
+            out_lane_full[queue_lane] &&
+            out_lane_full_slot[queue_lane*SLOT_W+:SLOT_W] == queue_slot[SLOT_W-1:0];
+        out_late_send[queue_track] = out_event_slot == queue_slot[SLOT_W-1:0] &&
+            out_late_q[queue_track*LATE_Q_W+:LATE_Q_W] != {LATE_Q_W{1'b0}};
+        out_ovf_send[queue_track] = out_event_slot == queue_slot[SLOT_W-1:0] &&
+            out_ovf_q[queue_track*OVF_Q_W+:OVF_Q_W] != {OVF_Q_W{1'b0}};
+      end
+    end
+  end
+
+  // A lane's counters merge two events of one code that reach them within a
+  // frame, so each track sends at most one of each code in its own turn.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_event_slot <= {SLOT_W{1'b0}};
+      out_late_q <= {(NT * LATE_Q_W) {1'b0}};
+      out_ovf_q <= {(NT * OVF_Q_W) {1'b0}};
+      out_event <= {(NL * EVT_W) {1'b0}};
+      out_event_track <= {(NL * SLOT_W) {1'b0}};
+    end else begin
+      out_event_slot <= out_event_slot + 1'b1;
+      for (event_track = 0; event_track < NT; event_track = event_track + 1) begin
+        out_late_q[event_track*LATE_Q_W+:LATE_Q_W] <= out_late_q[event_track*LATE_Q_W+:LATE_Q_W] +
+            {{(LATE_Q_W - 1) {1'b0}}, out_late_add[event_track]} -
+            {{(LATE_Q_W - 1) {1'b0}}, out_late_send[event_track]};
+        out_ovf_q[event_track*OVF_Q_W+:OVF_Q_W] <= out_ovf_q[event_track*OVF_Q_W+:OVF_Q_W] +
+            {{(OVF_Q_W - 1) {1'b0}}, out_ovf_add[event_track]} -
+            {{(OVF_Q_W - 1) {1'b0}}, out_ovf_send[event_track]};
+      end
+      for (event_lane = 0; event_lane < NL; event_lane = event_lane + 1) begin
+        out_event[event_lane*EVT_W+:EVT_W] <= {EVT_W{1'b0}};
+        out_event_track[event_lane*SLOT_W+:SLOT_W] <= out_event_slot;
+        for (event_slot = 0; event_slot < TPL; event_slot = event_slot + 1) begin
+          if (out_event_slot == event_slot[SLOT_W-1:0]) begin
+            out_event[event_lane*EVT_W+EVT_LATE_DROP] <= out_late_send[event_lane*TPL+event_slot];
+            out_event[event_lane*EVT_W+EVT_OVERFLOW]  <= out_ovf_send[event_lane*TPL+event_slot];
+          end
+        end
       end
     end
   end
