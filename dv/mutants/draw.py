@@ -273,9 +273,58 @@ def read_table(path):
     return header, rows
 
 
+def unit_files(root, units, skip):
+    """RTL files of the named units, without the skipped ones."""
+    skipped = {(root / name).resolve() for name in skip}
+    found = []
+    for path in sorted((root / "rtl").rglob("rft_*.v")):
+        if "sim" in path.relative_to(root).parts:
+            continue
+        if unit_of(path.name) in units and path.resolve() not in skipped:
+            found.append(path)
+    return found
+
+
+def find_line(path, row):
+    """Line number of the row's old text: its own line when that still holds
+    it, else the one line of the file that does, else None."""
+    if not path.is_file():
+        return None
+    lines = [line.strip() for line in path.read_text().split("\n")]
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def relocate(table, root):
+    """Moves the line numbers of rows whose line moved. The old and new text
+    stay as drawn, so the fault is the same."""
+    header, rows = read_table(table)
+    moved = []
+    for row in rows:
+        number = find_line(root / row["file"], row)
+        if number is not None and number != int(row["line"]):
+            moved.append(f"{row['id']} {row['file']}:{row['line']} -> {number}")
+            row["line"] = str(number)
+    with open(table, "w") as out:
+        out.write("\n".join(header) + "\n")
+        for row in rows:
+            out.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    for line in moved:
+        print("moved", line)
+    print(f"draw: {len(moved)} rows moved")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("files", nargs="+", type=Path, help="unit RTL files to draw from")
+    parser.add_argument("files", nargs="*", type=Path, help="unit RTL files to draw from")
+    parser.add_argument("--units", default="", help="comma-separated units (rft_UNIT*.v) to draw from")
+    parser.add_argument("--skip", action="append", default=[], help="a file of those units to leave out")
+    parser.add_argument("--relocate", action="store_true",
+                        help="update the line numbers of rows whose line moved, and draw nothing")
     parser.add_argument("--count", type=int, default=30, help="rows to add, half control and half data")
     parser.add_argument("--seed", type=int, default=1, help="fixes the bytes that shuf draws from")
     parser.add_argument("--table", type=Path, default=TABLE)
@@ -283,12 +332,19 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="print the rows instead of adding them")
     args = parser.parse_args()
     root = args.root.resolve()
+    if args.relocate:
+        return relocate(args.table, root)
+    files = list(args.files)
+    if args.units:
+        files += unit_files(root, set(args.units.split(",")), args.skip)
+    if not files:
+        parser.error("name files or --units to draw from")
 
     header, rows = read_table(args.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = {"control": [], "data": []}
     details = {}
-    for path in args.files:
+    for path in files:
         for relative, number, kind, old, mutants in candidates(path, root):
             if (relative, number) in taken:
                 continue

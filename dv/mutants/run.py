@@ -13,7 +13,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.path.insert(0, str(HERE))
-from draw import COLUMNS, read_table  # noqa: E402
+from draw import COLUMNS, find_line, read_table  # noqa: E402
 
 MAX_WAIVED = 2
 COPIED = ("rtl", "dv", "syn", "tools", "Makefile")
@@ -33,14 +33,14 @@ def copy_tree(root, destination):
 
 
 def apply_row(tree, row):
-    """Replaces the row's line; False when the line no longer holds the old text."""
+    """Replaces the row's line, found by its number or else as the one line of
+    the file with the old text; False when the line is gone."""
     path = tree / row["file"]
-    if not path.is_file():
+    number = find_line(path, row)
+    if number is None:
         return False
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+    index = number - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
