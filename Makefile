@@ -239,9 +239,14 @@ formal:
 	echo "formal: $$passed of $$total proof tasks passed"; \
 	[ "$$passed" -eq "$$total" ]
 
+# The fault table's CI rows, or the rows named in MUTANTS (for example
+# MUTANTS="M045 M046"), each in its own folder of build/mutants
+MUTANTS ?=
+
 mutants:
 	$(call require,$(SIM))
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --in-ci
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(strip $(MUTANTS)),$(MUTANTS),--in-ci)
 
 # --------------------------------------------------------------------- other
 
