@@ -17,6 +17,7 @@ task automatic run_data_test(output bit known);
     "write_loopback": test_write_loopback();
     "write_underrun": test_write_underrun();
     "write_tlast": test_write_tlast();
+    "overflow_lead": test_overflow_lead();
     "write_reset": test_write_reset();
     default: known = 1'b0;
   endcase
@@ -963,4 +964,76 @@ task automatic write_phase_start_only(int g);
   wb_clear(g);
   if (write_en_now[g]) write_enable(g, 1'b0, 1'b0, run_ctrl(g) & ~32'h1);
   write_enable(g, 1'b1, 1'b0, run_ctrl(g) & ~32'h1);
+endtask
+
+// Overflow with one leading track. The stream is stalled from the start, so
+// row 0 holds track 0's segment in the return FIFO, and track 0, which runs
+// 60 bits ahead of the others, fills its ring first. Its full ring has no
+// unread segment, so the scheduler must discard the next row for it alone,
+// before the other rings are full. Rows are whole, cut after a prefix of the
+// tracks or discarded, and the OVERFLOW counters add up to the global count.
+task automatic test_overflow_lead();
+  int     discarded = 0;
+  int     cut = 0;
+  int     events = 0;
+  int     fast_events = 0;
+  bit     flag_due = 1'b0;
+  longint stall;
+  clear_plan();
+  for (int g = 0; g < NT; g++) begin
+    role[g] = RoleData;
+    rate[g] = 80.0;
+    codewords[g] = 16;
+    skew_bits[g] = (g == 0) ? 0 : 60;
+  end
+  ready_mode = ReadyPeriodic;
+  ready_period = 1 << 30;
+  ready_low_cycles = 1 << 30;
+  start_phase();
+  sb.overflow_ok = 1'b1;
+  sb.missing_ok = 1'b1;
+  stall = decision_cycle(0, first_cell[0] + sector[0].position(8, 63));
+  wait_until(stall);
+  check(m_axis_tvalid, "no row waits on the stalled stream");
+  ready_mode = ReadyAlways;
+  while (!last_rows_sent() && cycle < deadline) @(posedge clk);
+  check(last_rows_sent(), $sformatf("last rows not sent by cycle %0d", cycle));
+  idle(600);
+  sb.finish_phase();
+
+  for (int r = 0; r < codewords[0]; r++) begin
+    int present = 0;
+    bit prefix = 1'b1;
+    bit flagged = 1'b0;
+    for (int g = 0; g < NT; g++) begin
+      int k = rft_tb_scoreboard::key(g, r);
+      if (!sb.seen.exists(k)) continue;
+      present++;
+      if (present != g + 1) prefix = 1'b0;
+      flagged |= sb.seen_user[k*8][rft_tb_scoreboard::TuOverflow];
+    end
+    if (present == 0) begin
+      discarded++;
+      flag_due = 1'b1;
+      continue;
+    end
+    check(prefix, $sformatf("row %0d sent with %0d tracks that are not the first ones", r, present
+          ));
+    check(flagged == flag_due, $sformatf("row %0d: OVERFLOW %0d, expected %0d", r, flagged, flag_due
+          ));
+    flag_due = present < NT;
+    if (present < NT) cut++;
+  end
+  check(discarded > 0, "no row was discarded for the fast track's full ring");
+
+  for (int g = 0; g < NT; g++) begin
+    logic [31:0] count;
+    apb_read(count_addr(g, EVT_OVERFLOW), count);
+    events += int'(count);
+    if (g == 0) fast_events = int'(count);
+  end
+  check(fast_events > 0, "the fast track raised no OVERFLOW");
+  check(events == discarded + cut, $sformatf(
+        "%0d OVERFLOW events for %0d discarded and %0d cut rows", events, discarded, cut));
+  apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), discarded + cut);
 endtask
