@@ -237,7 +237,8 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate one-line faults of the RTL, with
 the old and the new text of the line and the test that must catch each one.
 
-``dv/mutants/draw.py FILES..`` draws lines of the given unit files with
+``dv/mutants/draw.py FILES..`` (or ``--units fe,eq,..`` with ``--skip FILE``
+for files of those units to leave out) draws lines of the given unit files with
 ``shuf`` from a byte stream fixed by ``--seed``, half of them control and half
 data, and picks each line's fault from a fixed list of operators: ``==`` and
 ``!=`` swapped, ``<`` and ``>=`` (and ``>`` and ``<=``) swapped, ``&&`` and
@@ -249,7 +250,10 @@ case label) holds a condition (``if``, ``case``, ``?``), a comparison or a
 logical operator, or when the signal it assigns is named for control (valid,
 enable, state, count and similar words). Every other line is data. The script
 only appends rows, with ``test`` unset, ``in_ci`` 0 and the status ``new``,
-and skips lines that already have a row.
+and skips lines that already have a row. When an edit moves a row's line, the
+row keeps its old and new text, and ``draw.py --relocate`` updates its line
+number. run.py finds such a line by its text when the number is stale, as long
+as exactly one line of the file holds it.
 
 ``dv/mutants/run.py`` copies the tree to ``build/mutants/ID/tree``, applies a
 row and runs its test there through the test runner. The test must first pass
@@ -263,14 +267,32 @@ A unit's rows join CI in the landing where the unit's own tests first pass:
 their ``test`` column is filled in and ``in_ci`` set to 1. ``make mutants`` runs
 the rows with ``in_ci`` 1 and fails if any of them is not killed. With an
 empty table it passes, and with rows of which none is in CI it fails.
-``python3 dv/mutants/run.py ID..`` runs given rows, and ``--update`` writes the
-results into the status column.
+``make mutants MUTANTS="M045 M046"`` or ``python3 dv/mutants/run.py ID..``
+runs given rows, and ``--update`` writes the results into the status column.
 
-``python3 dv/mutants/equiv.py ID..`` proves rows equivalent with eqy. It copies
-``rtl/`` twice, applies the row to the second copy and runs
-``dv/mutants/eqy/ID.eqy`` on the pair, with induction of up to five steps per
-partition at the default build. A missing proof file, an undecided partition
-or a time-out fails it. ``make mutants`` does not rerun the proofs.
+``python3 dv/mutants/equiv.py ID..`` proves rows equivalent. It copies
+``rtl/`` twice, applies the row to the second copy and runs every proof file
+of the row on the pair, and each must pass:
+
+* ``dv/mutants/eqy/ID.eqy`` and ``ID_NAME.eqy`` run eqy, with induction of up
+  to five steps per partition, from any state. A build with other parameters
+  gets a file of its own (``M038_tpl2.eqy``).
+* ``dv/mutants/eqy/ID.reset`` runs SymbiYosys on a wrapper that holds both
+  designs, flattened, with every register made an output. Both are in reset
+  in step 0 and get the same inputs after it, and registers without a reset
+  start at zero. The outputs must agree from step 1 (an output listed in
+  ``care`` only while its condition holds, such as a write address beside its
+  enable). With ``mode = bmc``, which is only for a row that changes a reset
+  value, every register must agree from step ``settle`` on. The two designs
+  then have the same next-state logic and the same state, so they stay equal.
+  With ``mode = prove`` the registers must agree in every step, or match by
+  ``relation`` where ``exclude`` names them, and k-induction proves it for
+  every step after reset.
+
+The outputs of the reset step itself are not compared, because every
+register of the block is in reset then and no memory is written. A missing
+proof file, an undecided partition or proof, or a time-out fails it. ``make
+mutants`` does not rerun the proofs.
 
 CI
 --

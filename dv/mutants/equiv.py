@@ -18,10 +18,11 @@ from run import apply_row  # noqa: E402
 
 
 def proof_files(row):
-    """The row's proof files: ID.eqy and ID_NAME.eqy, ID.reset and ID_NAME.reset."""
+    """The row's proof files: ID.eqy, ID.equiv and ID.reset, each also as
+    ID_NAME.SUFFIX."""
     folder = HERE / "eqy"
     found = []
-    for suffix in ("eqy", "reset"):
+    for suffix in ("eqy", "equiv", "reset"):
         found += sorted(folder.glob(f"{row['id']}.{suffix}")) + sorted(folder.glob(f"{row['id']}_*.{suffix}"))
     return found
 
@@ -36,6 +37,8 @@ def prove(row, root, out, jobs, timeout):
         work = out / proof.stem
         if proof.suffix == ".eqy":
             passed, reason = prove_eqy(row, root, proof, work, jobs, timeout)
+        elif proof.suffix == ".equiv":
+            passed, reason = prove_equiv(row, root, proof, work, timeout)
         else:
             passed, reason = prove_reset(row, root, proof, work, timeout)
         print(f"  {proof.name}: {'proved' if passed else 'not proved'}" + (f" ({reason})" if reason else ""))
@@ -75,6 +78,43 @@ def prove_eqy(row, root, proof, work, jobs, timeout):
     return False, f"eqy exit {result.returncode}, see {work / 'eqy.log'}"
 
 
+# Yosys's own equivalence passes on the whole flattened module: registers are
+# paired by name, equiv_simple proves each output and register input from the
+# paired registers, and equiv_induct proves what is left by induction. This
+# is a proof from any state, for rows that change logic but no register.
+def prove_equiv(row, root, proof, work, timeout):
+    config = configparser.ConfigParser()
+    config.read(proof)
+    spec = config["equiv"]
+    top = spec["top"]
+    files = spec["files"].split()
+    params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    if not trees(root, work, row):
+        return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+    steps = []
+    for name in ("gold", "gate"):
+        steps += ["design -reset", READ.format(tree=name, files=" ".join(f"{name}/{item}" for item in files),
+                                              top=top, params=params), PREPARE.format(top=top).strip(),
+                  f"rename {top} {name}", f"design -stash {name}_design"]
+    steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync", "equiv_simple -seq 2",
+              "equiv_induct -seq 2", "equiv_status -assert"]
+    (work / "equiv.ys").write_text("\n".join(steps) + "\n")
+    try:
+        with open(work / "yosys.log", "w") as log:
+            result = subprocess.run(["yosys", "equiv.ys"], cwd=work, stdin=subprocess.DEVNULL, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    text = (work / "yosys.log").read_text()
+    if result.returncode == 0 and " and 0 are unproven." in text:
+        return True, ""
+    return False, f"yosys exit {result.returncode}, see {work / 'yosys.log'}"
+
+
 # Bounded check from reset. Both designs are in reset in step 0 and get the
 # same inputs ever after, and registers without a reset start at zero in both.
 # The check asserts that the outputs agree in every step from 1 up to the
@@ -101,66 +141,106 @@ def prove_reset(row, root, proof, work, timeout):
     top = spec["top"]
     files = spec["files"].split()
     params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
-    settle = int(spec["settle"])
+    mode = spec.get("mode", "bmc")
+    settle = int(spec.get("settle", "1"))
     depth = int(spec.get("depth", str(settle + 2)))
+    exclude = spec.get("exclude", "").split()
+    if mode not in ("bmc", "prove"):
+        return False, f"mode {mode} is neither bmc nor prove"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     if not trees(root, work, row):
         return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
 
-    def read(tree):
-        return READ.format(tree=tree, files=" ".join(f"{tree}/{name}" for name in files), top=top,
-                           params=params)
+    def prepare(tree, name):
+        """Commands that read one design, flatten it, make every register an
+        output and name it gold or gate."""
+        return ["design -reset", READ.format(tree=tree, files=" ".join(f"{tree}/{item}" for item in files),
+                                             top=top, params=params), PREPARE.format(top=top).strip(),
+                f"write_json {name}_ports.json", f"expose -dff {top}/w:*", f"rename {top} {name}"]
 
-    # port list of the top, for the wrapper
-    script = read("gold") + "\nproc\nwrite_json ports.json\n"
-    (work / "ports.ys").write_text(script)
-    result = subprocess.run(["yosys", "-q", "ports.ys"], cwd=work, stdin=subprocess.DEVNULL,
-                            capture_output=True, text=True)
-    if result.returncode != 0:
-        return False, "yosys could not read the design: " + result.stderr.strip()[-300:]
-    ports = json.loads((work / "ports.json").read_text())["modules"][top]["ports"]
-    inputs = [(name, len(port["bits"])) for name, port in ports.items()
-              if port["direction"] == "input" and name not in ("clk", "rst_n")]
-    outputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "output"]
-    if "clk" not in ports or "rst_n" not in ports:
+    # ports of both designs, before and after the registers were exposed
+    ports, registers = {}, {}
+    for name in ("gold", "gate"):
+        script = "\n".join(prepare(name, name) + [f"write_json {name}.json"]) + "\n"
+        (work / f"{name}_ports.ys").write_text(script)
+        result = subprocess.run(["yosys", "-q", f"{name}_ports.ys"], cwd=work, stdin=subprocess.DEVNULL,
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            return False, "yosys could not read the design: " + result.stderr.strip()[-300:]
+        ports[name] = json.loads((work / f"{name}_ports.json").read_text())["modules"][top]["ports"]
+        exposed = json.loads((work / f"{name}.json").read_text())["modules"][name]["ports"]
+        registers[name] = {port: len(value["bits"]) for port, value in exposed.items() if port not in ports[name]}
+    if "clk" not in ports["gold"] or "rst_n" not in ports["gold"]:
         return False, f"{top} has no clk and rst_n"
+    if set(registers["gold"]) != set(registers["gate"]):
+        return False, "the two designs have different registers: " + ", ".join(
+            sorted(set(registers["gold"]) ^ set(registers["gate"])))
+    missing = [item for item in exclude if item not in registers["gold"]]
+    if missing:
+        return False, "exclude names no register: " + ", ".join(missing)
+    inputs = [(name, len(port["bits"])) for name, port in ports["gold"].items()
+              if port["direction"] == "input" and name not in ("clk", "rst_n")]
+    outputs = [name for name, port in ports["gold"].items() if port["direction"] == "output"]
     care = dict(item.split("=", 1) for item in spec.get("care", "").split())
-    unknown = sorted(set(care) - {name for name, _ in outputs})
+    unknown = sorted(set(care) - set(outputs))
     if unknown:
         return False, "care names no output " + ", ".join(unknown)
 
+    # Wires of the wrapper are numbered, because register names of a
+    # flattened design hold dots. Narrower signals are zero-extended in the
+    # comparison, so a register that gains an upper bit must keep it at 0.
+    signals = {}
     lines = ["module reset_check (", "    input wire clk" + "".join(
         f",\n    input wire [{width - 1}:0] {name}" for name, width in inputs), ");",
-             "  reg started = 1'b0;", "  reg [7:0] step = 8'd0;", "  wire state_differs;",
+             "  reg started = 1'b0;", "  reg [7:0] step = 8'd0;",
              "  always @(posedge clk) begin", "    started <= 1'b1;",
              "    if (step != 8'hff) step <= step + 1'b1;", "  end"]
     for design in ("gold", "gate"):
-        lines += [f"  wire [{width - 1}:0] {design}_{name};" for name, width in outputs]
+        widths = {name: len(ports[design][name]["bits"]) for name in outputs}
+        widths.update(registers[design])
         connections = [".clk(clk)", ".rst_n(started)"] + [f".{port}({port})" for port, _ in inputs]
-        connections += [f".{port}({design}_{port})" for port, _ in outputs]
+        for index, (name, width) in enumerate(sorted(widths.items())):
+            wire = f"{design}_{index}"
+            signals[(design, name)] = wire
+            lines.append(f"  wire [{width - 1}:0] {wire};")
+            connections.append(f".\\{name} ({wire})")
         lines.append(f"  {design} u_{design} (" + ", ".join(connections) + ");")
-    connections = [".in_clk(clk)", ".in_rst_n(started)"] + [f".in_{port}({port})" for port, _ in inputs]
-    lines.append("  miter_state u_state (" + ", ".join(connections + [".trigger(state_differs)"]) + ");")
+    relation = spec.get("relation", "")
+    for item in exclude:
+        relation = relation.replace(f"gold_{item}", signals[("gold", item)])
+        relation = relation.replace(f"gate_{item}", signals[("gate", item)])
     lines.append("  always @(*) begin")
-    for name, _ in outputs:
-        condition = f"started && ({care[name]})" if name in care else "started"
-        lines.append(f"    if ({condition}) assert (gold_{name} == gate_{name});")
-    lines += [f"    if (step >= {settle}) assert (!state_differs);", "  end", "endmodule", ""]
+    for name in outputs:
+        condition = care.get(name, "1'b1")
+        for design in ("gold", "gate"):
+            condition = condition.replace(f"{design}_", f"{design}__")
+        for (design, signal), wire in sorted(signals.items(), key=lambda item: -len(item[0][1])):
+            condition = condition.replace(f"{design}__{signal}", wire)
+        lines.append(f"    if (started && ({condition})) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
+    for name in sorted(registers["gold"]):
+        if name in exclude and relation:
+            continue
+        check = "started" if name in exclude or mode == "prove" else f"started && step >= {settle}"
+        lines.append(f"    if ({check}) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
+    if relation:
+        lines.append(f"    if (started) assert ({relation});")
+    if mode == "prove":
+        # Induction starts in any state. The counter can only be 0 before
+        # the first step, and the designs leave a reset in their reset state.
+        lines.append("    assert (started == (step != 8'd0));")
+    lines += ["  end", "endmodule", ""]
     (work / "reset_check.v").write_text("\n".join(lines))
 
     steps = []
     for name in ("gold", "gate"):
-        steps += ["design -reset", read(name), PREPARE.format(top=top).strip(), f"rename {top} {name}",
-                  f"design -stash {name}_design"]
+        steps += prepare(name, name) + [f"design -stash {name}_design"]
     steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
-              "copy gold gold_state", "copy gate gate_state", "expose -dff gold_state gate_state",
-              "miter -equiv -flatten gold_state gate_state miter_state",
-              "delete gold_state gate_state",
               "read_verilog -formal reset_check.v", "hierarchy -top reset_check", "proc", "flatten",
               "setundef -zero -init -undriven"]
-    sby = ["[options]", "mode bmc", f"depth {depth}", "", "[engines]", "smtbmc yices", "", "[script]"]
+    engine = spec.get("engine", "smtbmc yices")
+    sby = ["[options]", f"mode {mode}", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
     sby += steps + ["", "[files]", "gold", "gate", "reset_check.v", ""]
     (work / "reset.sby").write_text("\n".join(sby))
     try:
