@@ -6,6 +6,7 @@ module rft_chk_wfmt #(
     input logic                          rst_n,
     input logic [   TRACKS_PER_LANE-1:0] wr_tvalid,
     input logic [   TRACKS_PER_LANE-1:0] wr_tready,
+    input logic [   TRACKS_PER_LANE-1:0] wr_tlast,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
     input logic                          wb_strobe,
     input logic [                   1:0] wb_track,
@@ -13,6 +14,7 @@ module rft_chk_wfmt #(
     input logic [                   2:0] wb_precomp,
     input logic [   TRACKS_PER_LANE-1:0] wb_gate,
     input logic [                  15:0] wfmt_event,
+    input logic [                   1:0] wfmt_event_track,
     input logic [                   1:0] wfmt_fill_h
 );
 
@@ -39,6 +41,30 @@ module rft_chk_wfmt #(
   a_event_code :
   assert property (@(posedge clk) disable iff (!rst_n) (wfmt_event & ~(16'd1 << EVT_UNDERRUN)) == 0);
 
+  // UNDERRUN, also for a misplaced TLAST, only on a track that is writing
+  a_underrun_in_sector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wfmt_event[EVT_UNDERRUN] |-> 32'(wfmt_event_track) < TPL && wb_gate[wfmt_event_track])
+  else $error("UNDERRUN on slot %0d, which is not writing", wfmt_event_track);
+
+  // A byte with TLAST ends the sector's data: no byte is taken after it until
+  // the sector's gate has fallen or WRITE_EN is cleared.
+  logic [TPL-1:0] chk_ended;
+  logic [TPL-1:0] chk_gate_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_ended <= '0;
+      chk_gate_last <= '0;
+    end else begin
+      chk_gate_last <= wb_gate;
+      for (int t = 0; t < TPL; t++) begin
+        if (!chk_write_en[t] || (!wb_gate[t] && chk_gate_last[t])) chk_ended[t] <= 1'b0;
+        else if (wr_tvalid[t] && wr_tready[t] && wr_tlast[t]) chk_ended[t] <= 1'b1;
+      end
+    end
+  end
+
   // buffer of two bytes per track, seen at the head of the ring
   a_fill :
   assert property (@(posedge clk) disable iff (!rst_n) wfmt_fill_h <= 2);
@@ -48,6 +74,9 @@ module rft_chk_wfmt #(
     // the writer is disabled
     a_ready_slot :
     assert property (@(posedge clk) disable iff (!rst_n) wr_tready[t] |-> wb_track == 2'(t - 1));
+    a_no_byte_after_tlast :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_ended[t] |-> !wr_tready[t])
+    else $error("track %0d: ready after a byte with TLAST in the same sector", t);
     a_ready_enabled :
     assert property (@(posedge clk) disable iff (!rst_n) wr_tready[t] |-> chk_write_en[t]);
 
