@@ -566,6 +566,19 @@ Every one of them ends with no wrong bit on a strict track.
      - Track 0's source stalls in codeword 1, and track 1 sends TLAST two
        bits into codeword 2. Parity and fixed fields of both sectors, UNDERRUN
        1 and 3, and each status bit raising ``irq`` on its own enable
+   * - write_tlast_l1
+     - Track 0 sends its sector's bytes without TLAST, track 1 one byte more
+       with TLAST on it, track 2 as it should. Tracks 0 and 2 write their
+       sector bit for bit, track 1 its parity and fixed fields, UNDERRUN is 1,
+       1 and 0, and track 0's status bits each raise ``irq`` on their own
+       enable
+   * - overflow_lead_l1
+     - The stream is stalled from the start, and track 0 runs 60 bits ahead
+       of the others at 80 Mb/s, so its ring fills first with its row 0
+       segment already read. A row must be discarded for it alone. Rows are
+       whole, cut after a prefix or discarded, OVERFLOW flags the next row
+       sent, the OVERFLOW counters add up to GLB_OVERFLOW_COUNT, and track 0
+       counts at least one
    * - write_reset_l1
      - Sources that pause 30% and 20% of the time, a block reset in the
        middle of the writes with a register access and a stream offer in the
@@ -825,6 +838,41 @@ Not covered
   statistics engine's tests.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
+
+Fault table
+-----------
+
+The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
+faults, each applied to a copy of the tree. The table holds 51 rows: the 42
+of the first two draws less the nine that left (eight whose line is gone and
+one that does not build), and 18 added by a third draw (M045 to M062, seed
+3, 16 rows across the front end, equalizer, framing, post-processor,
+segment buffer, lane registers, write formatter, control block, output
+scheduler and detector back end, and 2 more in the write formatter). That
+draw left out the files that were being rewritten (preamble qualifier,
+timing loop, gain loop, statistics engine, parameter store, branch metric
+and ACS units), and the table was committed before any of its rows ran.
+
+============================= ======= ========================================
+Status                        Rows    Note
+============================= ======= ========================================
+Killed, in ``make mutants``   28      M001, M021, M027 and M028 lie in files
+                                      being rewritten
+Equivalent                    16      eqy, Yosys's equiv passes, or a check
+                                      from reset (``dv/mutants/equiv.py``)
+Waived                        2       M009 and M030, reasons in the table
+Surviving                     5       M013, M033, M036, M037 and M041, all in
+                                      files being rewritten
+============================= ======= ========================================
+
+The 39 rows outside the files being rewritten are 21 control and 18 data
+rows, and none of them survives. Of the new rows, M046 and M052 are killed by
+``loss_of_sync_l1`` and M055 by ``overflow_lead_l1``, which was written for it.
+The rows that change only a reset value (M002, M006, M035, M047) are proved by
+a bounded check from reset, and M016 (a state moved to an unused code), M054
+(an index with an upper bit that stays 0) and M038 at two and three tracks a
+lane by k-induction over both designs with a map of the changed register.
+``flow.rst`` describes the three kinds of proof.
 
 Status and known issues
 -----------------------
