@@ -872,6 +872,8 @@ The rows that change only a reset value (M002, M006, M035, M047) are proved by
 a bounded check from reset, and M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
 lane by k-induction over both designs with a map of the changed register.
+M038 and M042 were proved before at four tracks a lane only, and now also at
+two and three.
 ``flow.rst`` describes the three kinds of proof.
 
 Status and known issues
