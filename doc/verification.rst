@@ -873,7 +873,9 @@ a bounded check from reset, and M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
 lane by k-induction over both designs with a map of the changed register.
 M038 and M042 were proved before at four tracks a lane only, and now also at
-two and three.
+two and three. ``make mutants`` ran the 28 rows in CI, all killed, in 3 min 23 s with
+``JOBS=2`` and in 10 min 21 s with ``JOBS=1``, on a machine shared with other
+jobs. It was not timed on eight cores.
 ``flow.rst`` describes the three kinds of proof.
 
 Status and known issues
