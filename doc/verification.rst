@@ -856,11 +856,11 @@ and ACS units), and the table was committed before any of its rows ran.
 ============================= ======= ========================================
 Status                        Rows    Note
 ============================= ======= ========================================
-Killed, in ``make mutants``   28      M001, M021, M027 and M028 lie in files
+Killed, in ``make mutants``   29      M001, M021, M027 and M028 lie in files
                                       being rewritten
 Equivalent                    16      eqy, Yosys's equiv passes, or a check
                                       from reset (``dv/mutants/equiv.py``)
-Waived                        2       M009 and M030, reasons in the table
+Waived                        1       M009, reason in the table
 Surviving                     5       M013, M033, M036, M037 and M041, all in
                                       files being rewritten
 ============================= ======= ========================================
@@ -868,14 +868,19 @@ Surviving                     5       M013, M033, M036, M037 and M041, all in
 The 39 rows outside the files being rewritten are 21 control and 18 data
 rows, and none of them survives. Of the new rows, M046 and M052 are killed by
 ``loss_of_sync_l1`` and M055 by ``overflow_lead_l1``, which was written for it.
+M030, which adds a fractional bit to the asperity and dropout filters, is
+killed by ``fe_detect_edges`` (``dv/units/fe/tb_fe_env.sv``). That test steps
+each track between two levels at settings where a filter crosses its
+threshold within a few units of 2^−8 h, and it checks every TA and DROPOUT
+event against the chapter's filter arithmetic.
 The rows that change only a reset value (M002, M006, M035, M047) are proved by
 a bounded check from reset, and M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
 lane by k-induction over both designs with a map of the changed register.
 M038 and M042 were proved before at four tracks a lane only, and now also at
-two and three. ``make mutants`` ran the 28 rows in CI, all killed, in 3 min 23 s with
+two and three. ``make mutants`` ran the 28 rows then in CI, all killed, in 3 min 23 s with
 ``JOBS=2`` and in 10 min 21 s with ``JOBS=1``, on a machine shared with other
-jobs. It was not timed on eight cores.
+jobs, before M030 joined them. It was not timed on eight cores.
 ``flow.rst`` describes the three kinds of proof.
 
 Status and known issues

@@ -1,0 +1,7 @@
+// Front-end detector testbench
+-F ../../../rtl/rft_rdc.f
+-F ../../../rtl/sim.f
+../../checkers/rft_chk_slot.sv
+../../checkers/rft_chk_fe.sv
+rft_fe_bind.sv
+tb_fe_env.sv
