@@ -878,9 +878,10 @@ a bounded check from reset, and M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
 lane by k-induction over both designs with a map of the changed register.
 M038 and M042 were proved before at four tracks a lane only, and now also at
-two and three. ``make mutants`` ran the 28 rows then in CI, all killed, in 3 min 23 s with
-``JOBS=2`` and in 10 min 21 s with ``JOBS=1``, on a machine shared with other
-jobs, before M030 joined them. It was not timed on eight cores.
+two and three. ``make mutants`` ran the 29 rows in CI, all killed, in 2 min 9 s with
+``JOBS=2`` on a machine shared with other jobs (an earlier run of 28 rows
+took 3 min 23 s with ``JOBS=2`` and 10 min 21 s with ``JOBS=1``). It was not
+timed on eight cores.
 ``flow.rst`` describes the three kinds of proof.
 
 Status and known issues
