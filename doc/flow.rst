@@ -255,6 +255,10 @@ row keeps its old and new text, and ``draw.py --relocate`` updates its line
 number. run.py finds such a line by its text when the number is stale, as long
 as exactly one line of the file holds it.
 
+Two draws made at the same time must not give out the same ids, so
+``--first-id N`` starts the new rows at N when the table's highest id is
+lower. The rows from M100 up were drawn this way.
+
 ``dv/mutants/run.py`` copies the tree to ``build/mutants/ID/tree``, applies a
 row and runs its test there through the test runner. The test must first pass
 on an unchanged copy. A row is killed when its test fails, and it survives
@@ -288,6 +292,10 @@ of the row on the pair, and each must pass:
   With ``mode = prove`` the registers must agree in every step, or match by
   ``relation`` where ``exclude`` names them, and k-induction proves it for
   every step after reset.
+* A register listed in ``free`` of an ``ID.reset`` file starts at any value
+  in both designs instead of zero. We use it for a row that replaces a reset
+  value by a hold of the register, because a zero start would give the held
+  register its old reset value and prove nothing.
 
 The outputs of the reset step itself are not compared, because every
 register of the block is in reset then and no memory is written. A missing
