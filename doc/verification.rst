@@ -884,6 +884,42 @@ took 3 min 23 s with ``JOBS=2`` and 10 min 21 s with ``JOBS=1``). It was not
 timed on eight cores.
 ``flow.rst`` describes the three kinds of proof.
 
+The rewritten qualifier, timing and gain units got ten rows (M100 to M109,
+seed 100, five control and five data), and the statistics engine and
+parameter store four more once they had landed (M110 to M113, seed 101, two
+control and two data, without the generated table ``rft_stat_tables.v``).
+Both draws were committed before any of their rows ran. M107 left the table
+because its narrower ring word does not build.
+
+====== ====== ======= ============================================================
+Row    Unit   Kind    Result
+====== ====== ======= ============================================================
+M100   itr    control proved from reset (``M100.reset``)
+M101   agc    control killed by ``agc_loop_1`` (the checker's reset assertion)
+M102   agc    control killed by ``agc_loop_1``
+M103   agc    control killed by ``agc_loop_1``
+M104   agc    control proved from reset with the register free (``M104.reset``)
+M105   itr    data    killed by ``itr_restart``
+M106   itr    data    killed by ``itr_loop_1``
+M108   pqual  data    killed by ``itr_acq_1``
+M109   agc    data    killed by ``agc_loop_1``
+M110   sova   control killed by ``sova_bmu_predict``
+M111   stat   control killed by ``stat_empty_start``
+M112   sova   data    not killed, because every test that makes a context reset
+                      fails without the fault
+M113   stat   data    killed by ``stat_target``
+====== ====== ======= ============================================================
+
+M112 changes ADD_E, which only a context reset loads. ``sova_bmu_ctxreset``,
+``ctx_reset_l1`` and ``stat_ctx_reset_l1`` all fail on the unchanged tree,
+and the detector model still loads ADD = 0 on a context reset where the
+detector chapter gives ADD_E, so the row waits for the model. M028 is in the
+same position, since its test is ``sova_bmu_ctxreset``. With the ten new
+rows, ``make mutants`` ran 39 rows in 2 min 9 s with ``JOBS=2`` and killed
+37. The other two are M028, whose test fails without the fault, and M052,
+whose line moved with the framing change to the sync window and whose text
+now stands on three lines of ``rft_frm_track.v``.
+
 Status and known issues
 -----------------------
 
