@@ -34,6 +34,7 @@ LOCK_TARGET = 150
 RATE_LIMIT = 1.3
 DRIFT_WINDOW = 256
 PRE_AMP_LSB, PRE_AMP_W = 24, 8
+SAMPLE_RATE = 1000.0 / 3.0 / 4.0  # MS/s per track
 
 
 class TruthError(Exception):
@@ -231,9 +232,11 @@ def track_drift(streams, slot, run_frame, preamble, starts):
 
 
 def summary(out, tests):
-    """Worst lock bit over the lock.json files of the named tests."""
-    worst = None
+    """Worst lock bit of each named test and of each rate, from the tests'
+    lock.json files. Fails on a test without a fresh result, a track that
+    never locks and a lock after LOCK_TARGET."""
     missing = []
+    by_rate = {}
     for test in tests:
         path = os.path.join(out, test, "lock.json")
         log = os.path.join(out, test, "sim.log")
@@ -243,29 +246,39 @@ def summary(out, tests):
             missing.append(test)
             continue
         with open(path, encoding="ascii") as handle:
-            locks = json.load(handle)
-        if not locks:
+            result = json.load(handle)
+        locks = result.get("tracks", {}) if isinstance(result, dict) else {}
+        if not locks or "rate" not in result:
             missing.append(test)
             continue
-        never = [track for track, lock in locks.items() if lock is None]
+        rate = result["rate"]
+        never = sorted(int(track) for track, lock in locks.items() if lock is None)
         late = max((lock for lock in locks.values() if lock is not None), default=None)
-        print(f"{test}: {len(locks)} tracks, " + (f"never locked: {never}" if never else
-                                                  f"worst lock at bit {late}"))
-        if never:
-            worst = float("inf")
-        elif worst is None or late > worst:
-            worst = late
+        worst = float("inf") if never else late
+        print(f"{test}: {rate} Mb/s, {len(locks)} tracks, "
+              + (f"never locked: tracks {never}" if never else f"worst lock at bit {late}"))
+        entry = by_rate.setdefault(rate, [None, 0, []])
+        if entry[0] is None or worst > entry[0]:
+            entry[0] = worst
+        entry[1] += len(locks)
+        entry[2].append(test)
+    status = 0
+    for rate in sorted(by_rate):
+        worst, tracks, names = by_rate[rate]
+        text = "never" if worst == float("inf") else f"bit {worst}"
+        verdict = "met" if worst <= LOCK_TARGET else "missed"
+        print(f"lock at {rate} Mb/s: worst track locks at {text} of the preamble over "
+              f"{tracks} tracks of {len(names)} tests, target bit {LOCK_TARGET}, {verdict}")
+        if worst > LOCK_TARGET:
+            status = 1
     for test in missing:
         print(f"LOCK FAILED: {test} measured no lock (test failed or did not run)")
-    if missing or worst is None:
-        return 1
-    if worst == float("inf"):
-        print("LOCK FAILED: a track never locked")
-        return 1
-    verdict = "met" if worst <= LOCK_TARGET else "missed"
-    print(f"lock: worst track locks at bit {worst} of the preamble, target {LOCK_TARGET}, "
-          f"{verdict}")
-    return 0 if worst <= LOCK_TARGET else 1
+        status = 1
+    if not by_rate:
+        print("LOCK FAILED: no lock was measured")
+        status = 1
+    print("lock: " + ("target met at every rate" if status == 0 else "FAILED"))
+    return status
 
 
 def main():
@@ -346,6 +359,7 @@ def main():
 
     # lock of every track that has a truth file
     results = {}
+    rates_seen = []
     for lane, streams in streams_by_lane.items():
         last_cycle = streams.fe[-1].cycle if streams.fe else 0
         for slot in range(tracks_per_lane):
@@ -359,12 +373,15 @@ def main():
                 problems.append(str(error))
                 continue
             pre_cfg = streams.loops.image(slot).value(regmap.PRE_CFG, last_cycle)
+            period = field(streams.loops.image(slot).value(regmap.TRK_BIT_PERIOD, last_cycle),
+                           0, 24)
             pre_amp = field(pre_cfg, PRE_AMP_LSB, PRE_AMP_W)
             if pre_amp == 0:
                 continue
             lock, worst, count = track_lock(streams.loops.traces[slot].strobes, run_frame,
                                             preamble, starts, pre_amp)
             results[gtrack] = lock
+            rates_seen.append(round(SAMPLE_RATE * 2 ** 21 / period))
             text = "never" if lock is None else f"bit {lock}"
             print(f"track {gtrack}: lock at {text} of a {preamble}-bit preamble "
                   f"({count} preamble interpolants); at the end phase {worst[0]:+.3f} bit, "
@@ -372,7 +389,8 @@ def main():
                   if worst else f"track {gtrack}: no preamble interpolant")
     if results:
         with open(os.path.join(args.dir, "lock.json"), "w", encoding="ascii") as handle:
-            json.dump({str(track): lock for track, lock in results.items()}, handle)
+            json.dump({"rate": max(rates_seen), "tracks": {str(track): lock for track, lock
+                                                          in results.items()}}, handle)
 
     names = [words[0] for words in checks]
     if "lock" in names or "acquire" in names:
