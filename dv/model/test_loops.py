@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from rftmodel import agc, eq, loops, plant, regmap, tdet
+from rftmodel import agc, eq, itr, loops, plant, pqual, regmap, tdet
 from rftmodel.fe import FLAG_ERASE, FLAG_FREEZE
 
 
@@ -212,3 +212,92 @@ def test_err_min_is_read_in_the_cycle_the_word_arrives():
     for cycle in (99, 100, 199, 200):
         lane._tentative_gain_word(0, tdet.TentativeWord(cycle, 0, True, 1, 30, 20, 0))
     assert lane.gain_pending[0]["derr"] == [(99, 10), (200, 10)]
+
+
+# preamble qualifier
+
+def test_tone_sector_follows_the_angle():
+    """s is atan2(I, Q) rounded to 22.5 degrees, away from the sector edges."""
+    for step in range(360 * 4):
+        angle = step / 4.0
+        edge = (angle / 22.5 + 0.5) % 1.0
+        if edge < 0.01 or edge > 0.99:
+            continue
+        i = round(4000 * np.sin(np.radians(angle)))
+        q = round(4000 * np.cos(np.radians(angle)))
+        assert pqual.tone_sector(i, q) == round(angle / 22.5) % 16, angle
+
+
+def test_zero_phase_step_moves_the_strobes_to_the_45_degree_points():
+    """A tone sampled at phase psi has its sector s, and the step of k
+    quarter bits with the pattern position m puts interpolant n at
+    pi/4 + (n + m) pi/2 within one sector."""
+    period = 0x400000
+    for sector in range(16):
+        psi = np.radians(22.5 * sector)
+        block = [round(100 * np.sin(np.pi * j / 2 + psi)) for j in range(16)]
+        i, q, _, _ = pqual.block_sums(block)
+        step, m = pqual.zero_phase(i, q, period)
+        k = step * 4 // period
+        assert step == (k * period) >> 2 and 0 <= k <= 3
+        # phase of interpolant n after the step, in quarter bits of the tone
+        for n in range(16, 24):
+            after = np.degrees(np.pi * (n + k / 4.0) / 2 + psi) % 360
+            want = (45 + 90 * (n + m)) % 360
+            assert min(abs(after - want), 360 - abs(after - want)) <= 11.25 + 1e-9
+
+
+def test_zero_gain_scales_the_tone_to_pre_amp():
+    """The zero-gain start against the float formula. The truncated mantissa
+    of M makes it up to 1/32 high."""
+    for magnitude in (40, 100, 257, 511, 1000, 3000, 8191):
+        for pre_amp in (60, 128):
+            for gain in (128, 256, 400):
+                want = gain * pre_amp * 8 * 1.034 * np.sqrt(2) / magnitude
+                got = pqual.zero_gain(magnitude, gain, pre_amp)
+                if want >= 1023:
+                    assert got == 1023
+                else:
+                    assert want * 0.999 - 1 <= got <= want * 33 / 32 + 1, (magnitude, pre_amp, gain)
+
+
+# timing loop
+
+def test_hold_test_slips_after_497_frozen_words_at_bound_66():
+    slip_cfg = 66 << itr.SLIP_BOUND_LSB
+    loop_cfg = 1 | (4 << itr.KP_ACQ) | (1 << itr.KI_ACQ)
+    state = itr.LoopState()
+    state.frame(loop_cfg, slip_cfg, 0x400000, True, None, False)
+    slips = [state.frame(loop_cfg, slip_cfg, 0x400000, False, (100, True, True), False)[2]
+             for _ in range(600)]
+    assert slips.index(True) == 496
+    state.frame(loop_cfg, slip_cfg, 0x400000, False, (0, False, True), False)
+    assert not any(state.frame(loop_cfg, slip_cfg, 0x400000, False, (100, True, True), False)[2]
+                   for _ in range(60))
+
+
+def test_loop_gains_scale_the_error_by_their_shifts():
+    loop_cfg = 1 | (4 << itr.KP_ACQ) | (1 << itr.KI_ACQ) | (12 << itr.KP_TRK) | (10 << itr.KI_TRK)
+    for acq, kp, ki in ((True, 4, 1), (False, 12, 10)):
+        state = itr.LoopState()
+        state.frame(loop_cfg, 0, 0x400000, True, None, False)
+        period, p, slip = state.frame(loop_cfg, 0, 0x400000, False, (-37, False, acq), False)
+        assert (period, slip) == (0x400000, False)
+        assert p == (-37 << 16) >> kp
+        assert state.frequency == (0x400000 << 8) + ((-37 << 16) >> ki)
+        period, p, _ = state.frame(loop_cfg, 0, 0x400000, False, None, False)
+        assert period == state.frequency >> 8 and p == 0
+
+
+# gain loop
+
+def test_gain_chapter_example_of_a_vga_step():
+    """G = 0x1_FF80 with a tentative error of -3 at TRK_SHIFT = 10 goes to
+    0x2_0040, steps V by 16 and halves G LAT frames later."""
+    config = agc.GainLoopConfig(True, 8, 10, 3, 0, 0, False)
+    track = agc.GainTrack(gain=0x1FF80, vga=128)
+    track.slot(config, False, False, False, False, False, None, -3, None)
+    assert (track.gain, track.vga, track.hold) == (0x20040, 144, 3 + agc.SETTLE)
+    for _ in range(3):
+        track.slot(config, False, False, False, False, False, None, None, None)
+    assert track.gain == 0x10020 and track.direction == 0
