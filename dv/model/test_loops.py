@@ -211,7 +211,8 @@ def test_err_min_is_read_in_the_cycle_the_word_arrives():
                           lambda slot: [])
     for cycle in (99, 100, 199, 200):
         lane._tentative_gain_word(0, tdet.TentativeWord(cycle, 0, True, 1, 30, 20, 0))
-    assert lane.gain_pending[0]["derr"] == [(99, 10), (200, 10)]
+    assert [(cycle, error) for cycle, error, _ in lane.gain_words[0]] == \
+        [(99, 10), (100, None), (199, None), (200, 10)]
 
 
 # preamble qualifier
@@ -292,12 +293,179 @@ def test_loop_gains_scale_the_error_by_their_shifts():
 # gain loop
 
 def test_gain_chapter_example_of_a_vga_step():
-    """G = 0x1_FF80 with a tentative error of -3 at TRK_SHIFT = 10 goes to
-    0x2_0040, steps V by 16 and halves G LAT frames later."""
+    """G = 0x2_7F80 with a tentative error of -3 at TRK_SHIFT = 10 goes to
+    0x2_8040, steps V by 16 and halves G LAT frames later."""
     config = agc.GainLoopConfig(True, 8, 10, 3, 0, 0, False)
-    track = agc.GainTrack(gain=0x1FF80, vga=128)
+    track = agc.GainTrack(gain=0x27F80, vga=128)
     track.slot(config, False, False, False, False, False, None, -3, None)
-    assert (track.gain, track.vga, track.hold) == (0x20040, 144, 3 + agc.SETTLE)
+    assert (track.gain, track.vga, track.hold) == (0x28040, 144, 3 + 96)
     for _ in range(3):
         track.slot(config, False, False, False, False, False, None, None, None)
-    assert track.gain == 0x10020 and track.direction == 0
+    assert track.gain == 0x14020 and track.direction == 0
+
+
+def gain_steps(start, errors, acq, shift=8, latency=3):
+    """Run a track's slots from G = start on a list of errors; returns the
+    slots in which V moved and the (G, V) after each slot."""
+    config = agc.GainLoopConfig(True, shift, shift, latency, 0, 0, False)
+    track = agc.GainTrack(gain=start, vga=128)
+    trace = []
+    for error in errors:
+        track.slot(config, False, acq, False, False, False, error if acq else None,
+                   None if acq else error, None)
+        trace.append((track.gain, track.vga))
+    moves = [index for index in range(1, len(trace)) if trace[index][1] != trace[index - 1][1]]
+    return moves, trace
+
+
+def test_gain_window_edges_are_2_5_and_0_375():
+    assert gain_steps(5 * 2 ** 15 - 1, [0] * 4, False)[0] == []
+    assert gain_steps(5 * 2 ** 15 - 256, [-1], False)[1][0] == (5 * 2 ** 15, 144)
+    assert gain_steps(3 * 2 ** 13, [0] * 4, False)[0] == []
+    assert gain_steps(3 * 2 ** 13 + 255, [1], False)[1][0] == (3 * 2 ** 13 - 1, 112)
+
+
+def test_gain_window_hysteresis_holds_a_needed_gain_on_an_edge():
+    """A loop that needs 2.0 (-6 dB) or 0.5 (+6 dB) moves no code, and one
+    that needs 2.5 steps once and then stays: the errors push G to the
+    needed gain, which after the step lies inside the window."""
+    for needed, steps in ((2.0, 0), (0.5, 0), (2.6, 1), (0.36, 1)):
+        config = agc.GainLoopConfig(True, 10, 10, 3, 0, 0, False)
+        track = agc.GainTrack(gain=1 << 16, vga=128)
+        moves = 0
+        for _ in range(4000):
+            total = track.gain / 65536.0 * 2.0 ** ((track.vga - 128) / 16.0)
+            error = int(round(64 * (total / needed - 1.0)))
+            vga = track.vga
+            track.slot(config, False, True, False, False, False, error, None, None)
+            moves += track.vga != vga
+        assert moves == steps, needed
+        total = track.gain / 65536.0 * 2.0 ** ((track.vga - 128) / 16.0)
+        assert abs(total / needed - 1.0) < 0.03
+
+
+def test_gain_step_in_acquisition_settles_in_four_frames():
+    config = agc.GainLoopConfig(True, 8, 8, 5, 0, 0, False)
+    for acq, settle in ((True, 4), (False, 96)):
+        track = agc.GainTrack(gain=5 * 2 ** 15, vga=128)
+        track.slot(config, False, acq, False, False, False, None, None, None)
+        assert (track.vga, track.hold, track.short) == (144, 5 + settle, acq)
+        # the correction lands LAT frames after the step, in either mode,
+        # also when the mode changes meanwhile
+        for slot in range(1, 5 + settle + 1):
+            track.slot(config, False, not acq, False, False, False, 0, 0, None)
+            assert (track.direction == 0) == (slot >= 5), (acq, slot)
+        assert track.hold == 0 and track.gain == 5 * 2 ** 14
+
+
+SYNC = 0xB4D28E5A
+
+
+def qualifier_run(bits, flags, length=256, acq_len=32, pre_amp=60, blocks=2):
+    """Interpolants of value pre_amp times each bit (+1 or -1), as the
+    strobes at the 45-degree points give them. Returns the index of the
+    interpolant that carries FLAG_PRE, the errors by index and the states."""
+    config = pqual.PreambleConfig(True, length, blocks, acq_len, pre_amp)
+    track = pqual.QualifierTrack()
+    track.arm()
+    marked = None
+    mark_next = False
+    errors = {}
+    states = []
+    for index, (bit, flag) in enumerate(zip(bits, flags)):
+        if mark_next:
+            marked = index if marked is None else marked
+            mark_next = False
+        out = track.interpolant(pre_amp * bit, flag, config)
+        if out.terr is not None:
+            errors[index] = out.terr[0]
+        mark_next = mark_next or out.mark_after
+        states.append(track.state)
+    return marked, errors, states
+
+
+def sector_bits(lead, length, rng):
+    """lead random bits, the 1100 preamble, the sync mark (first bit sent
+    first) and random data, as +1 and -1."""
+    preamble = [1 if b % 4 in (0, 1) else -1 for b in range(length)]
+    sync = [1 if SYNC >> (31 - b) & 1 else -1 for b in range(32)]
+    return (list(2 * rng.integers(0, 2, lead) - 1) + preamble + sync
+            + list(2 * rng.integers(0, 2, 200) - 1))
+
+
+def test_flag_pre_lands_on_mark_bit_4_wherever_the_tone_starts():
+    rng = np.random.default_rng(21)
+    for lead in range(0, 24):
+        for length in (256, 254, 160):
+            bits = sector_bits(lead, length, rng)
+            marked, _, states = qualifier_run(bits, [0] * len(bits), length)
+            assert marked == lead + length + 4, (lead, length, marked)
+            assert states[lead + length + 1] == pqual.LOCK
+            assert states[lead + length - 1] == pqual.ACQ
+
+
+def test_flag_pre_after_a_late_detection():
+    """A dropout over the first 80 preamble bits, flagged, delays the tone's
+    detection, and a weak stretch inside it with no flag does too."""
+    rng = np.random.default_rng(22)
+    for lead in (3, 10):
+        bits = sector_bits(lead, 256, rng)
+        flags = [FLAG_FREEZE if lead <= index < lead + 80 else 0 for index in range(len(bits))]
+        marked, errors, _ = qualifier_run(bits, flags)
+        assert marked == lead + 256 + 4
+        assert min(errors) >= lead + 80
+
+
+def test_acquisition_ends_on_the_limit_when_the_tone_does_not():
+    """A preamble that runs on past LEN + 16 interpolants after the first
+    qualifying block: the interpolant n = LEN + 16 ends acquisition and the
+    next one is marked."""
+    bits = [1 if b % 4 in (0, 1) else -1 for b in range(600)]
+    marked, errors, states = qualifier_run(bits, [0] * len(bits), 256)
+    assert states.index(pqual.LOCK) == 256 + 16
+    assert max(errors) == 256 + 15
+    assert marked == 256 + 17
+
+
+def test_fine_gear_halves_the_timing_error():
+    """From n = 16 NBLK + 4 ACQ_LEN on, terr is the full error shifted
+    right by one."""
+    rng = np.random.default_rng(23)
+    bits = sector_bits(0, 256, rng)
+    values = [int(60 * bit + rng.integers(-9, 10)) for bit in bits]
+    config = pqual.PreambleConfig(True, 256, 2, 32, 60)
+    track = pqual.QualifierTrack()
+    track.arm()
+    for n, value in enumerate(values[:250]):
+        out = track.interpolant(value, 0, config)
+        if out.terr is None:
+            assert n < 36 or n >= 250
+            continue
+        full = pqual.preamble_value(n - 1, 0) * value - pqual.preamble_value(n, 0) * values[n - 1]
+        assert out.terr[0] == (full if n < 160 else full >> 1), n
+
+
+def test_dd_on_waits_for_the_marked_tentative_word():
+    """Set after reset, cleared while the qualifier searches or acquires,
+    set again by the first valid tentative word with FLAG_PRE."""
+    image = regmap.TrackRegisters(10)
+    lane = loops.LoopLane(1, 10, lambda slot: image, lambda slot: ([], []), lambda slot: [],
+                          lambda slot: [])
+    states = lane.qual_state[0]
+    states.set(100, pqual.SEARCH)
+    states.set(200, pqual.ACQ)
+    states.set(300, pqual.LOCK)
+    bits = {0: (True, -1)}
+
+    def word(cycle, flags=0, valid=True):
+        return lane._dd_on(bits, 0, cycle, tdet.TentativeWord(cycle, 0, valid, 1, 30, 20, flags))
+
+    assert word(50)
+    assert not word(320)
+    assert not word(330, loops.FLAG_PRE, valid=False)
+    assert word(340, loops.FLAG_PRE)
+    assert word(350)
+    # a search between two words clears it, even with no word inside
+    states.set(400, pqual.SEARCH)
+    states.set(404, pqual.LOCK)
+    assert not word(420)

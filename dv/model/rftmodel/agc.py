@@ -80,6 +80,9 @@ SEARCH_DWELL = (24, 8)
 STATE_DELAY = 2
 
 SETTLE = 96
+SETTLE_ACQ = 4
+WINDOW_HIGH = 5 << 15
+WINDOW_LOW = 3 << 13
 G_MAX = (1 << 18) - 1
 VGA_STEP = 16
 EVT_SAT = 0
@@ -117,6 +120,7 @@ class GainTrack:
     vga: int = 0
     hold: int = 0
     direction: int = 0
+    short: bool = False
     dwell: int = 0
     clip: bool = False
 
@@ -125,6 +129,7 @@ class GainTrack:
         self.vga = field(agc_cfg, 16, 8)
         self.hold = 0
         self.direction = 0
+        self.short = False
         self.dwell = 0
         self.clip = False
 
@@ -141,20 +146,23 @@ class GainTrack:
                 self.gain = _clamp(self.gain - ((derr << 16) >> config.trk_shift), 0, G_MAX)
 
         self.hold = self.hold - 1 if busy else 0
-        if self.direction and self.hold == SETTLE:
+        if self.direction and self.hold == (SETTLE_ACQ if self.short else SETTLE):
             self.gain = self.gain >> 1 if self.direction > 0 else min(self.gain << 1, G_MAX)
             self.direction = 0
 
+        # the window's edges lie outside 0.5 to 2.0, which is its hysteresis
         if adapt:
-            settle = max(config.latency, 1) + SETTLE
-            if self.gain >= 1 << 17 and self.vga <= 255 - VGA_STEP:
+            settle = max(config.latency, 1) + (SETTLE_ACQ if acq else SETTLE)
+            if self.gain >= WINDOW_HIGH and self.vga <= 255 - VGA_STEP:
                 self.vga += VGA_STEP
                 self.direction = 1
                 self.hold = settle
-            elif self.gain < 1 << 15 and self.vga >= VGA_STEP:
+                self.short = acq
+            elif self.gain < WINDOW_LOW and self.vga >= VGA_STEP:
                 self.vga -= VGA_STEP
                 self.direction = -1
                 self.hold = settle
+                self.short = acq
 
         if search and config.search_en:
             self.clip = self.clip or (saturated and self.dwell >= config.latency)

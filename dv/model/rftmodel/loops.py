@@ -5,8 +5,8 @@ from bisect import bisect_right
 from dataclasses import dataclass, field as dataclass_field
 
 from . import regmap
-from .agc import LATENCY as AGC_LATENCY, STATE_DELAY as GAIN_STATE_DELAY, ERR_MIN, AfeUpdate, GainLoopConfig, GainTrack, fine_gain, \
-    tentative_gain_error
+from .agc import LATENCY as AGC_LATENCY, STATE_DELAY as GAIN_STATE_DELAY, ERR_MIN, LOOP_EN, \
+    AfeUpdate, GainLoopConfig, GainTrack, fine_gain, tentative_gain_error
 from .eq import Equalizer
 from .fe import FLAG_FREEZE, Word
 from .fixed import field, sfield
@@ -44,6 +44,16 @@ class Timeline:
     def at(self, cycle):
         index = bisect_right(self.cycles, cycle)
         return self.values[index - 1] if index else self.initial
+
+    def any_in(self, low, high, values):
+        """Whether the value is one of values in some cycle low < c <= high."""
+        if high <= low:
+            return False
+        if self.at(low + 1) in values:
+            return True
+        begin = bisect_right(self.cycles, low + 1)
+        end = bisect_right(self.cycles, high)
+        return any(value in values for value in self.values[begin:end])
 
 
 @dataclass
@@ -92,6 +102,11 @@ class LoopLane:
         self.gain = {slot: GainTrack() for slot in slots}
         self.gain_pending = {slot: {"gerr": [], "derr": [], "load": []} for slot in slots}
         self.gain_state = {slot: Timeline((0, 0)) for slot in slots}
+        self.gain_words = {slot: [] for slot in slots}
+        # dd_on of the timing and the gain unit, and the cycle it was last
+        # brought up to; both are set after reset
+        self.itr_dd = {slot: (True, -1) for slot in slots}
+        self.gain_dd = {slot: (True, -1) for slot in slots}
         self.afe_record = {}
         self.afe_enabled_before = {}
         self.afe = []
@@ -147,13 +162,13 @@ class LoopLane:
     # gain
 
     def _tentative_gain_word(self, slot, tentative):
-        """Pending gain error of a valid tentative word, with ERR_MIN read in
-        the cycle the word arrives."""
+        """Gain error of a valid tentative word, with ERR_MIN read in the
+        cycle the word arrives. The word waits until the gain unit's dd_on
+        of its cycle is known."""
         agc_loop = self.image(slot).value(regmap.AGC_LOOP, tentative.cycle)
         error = tentative_gain_error(tentative.y, tentative.s, tentative.flags, FLAG_FREEZE,
                                      field(agc_loop, *ERR_MIN))
-        if error is not None:
-            self.gain_pending[slot]["derr"].append((tentative.cycle, error))
+        self.gain_words[slot].append((tentative.cycle, error, tentative))
 
     def _gain_word(self, word):
         """The gain word of one front-end word, and the track's slot of the
@@ -170,9 +185,12 @@ class LoopLane:
         enabled = (ctrl >> regmap.CTRL_ENABLE) & 1
         track = self.gain[slot]
 
-        # codes and gain of the word come from the state before the slot
+        # codes and gain of the word come from the state before the slot,
+        # and the fine gain is chosen in the cycle before it
         vga = track.vga if config.loop_en else field(agc_cfg, 16, 8)
-        gain = track.gain >> 8 if config.loop_en else field(agc_cfg, 0, 10)
+        chosen_on = (regs.value(regmap.TRK_CTRL, cycle - 1) >> regmap.CTRL_ENABLE) & 1 and \
+            field(regs.value(regmap.AGC_LOOP, cycle - 1), *LOOP_EN)
+        gain = track.gain >> 8 if chosen_on else field(regs.value(regmap.AGC_CFG, cycle - 1), 0, 10)
         codes = (vga, word.ofs_code)
         first = slot not in self.afe_record
         rising = enabled and not self.afe_enabled_before.get(slot, 1)
@@ -184,6 +202,11 @@ class LoopLane:
         out = Word(out_cycle, slot, word.valid, value, word.flags if word.valid else 0)
 
         pending = self.gain_pending[slot]
+        ready = [item for item in self.gain_words[slot] if item[0] < cycle]
+        self.gain_words[slot] = self.gain_words[slot][len(ready):]
+        for when, error, tentative in ready:
+            if self._dd_on(self.gain_dd, slot, when, tentative) and error is not None:
+                pending["derr"].append((when, error))
         taken = {}
         for source, items in pending.items():
             ready = [item for item in items if item[0] < cycle]
@@ -221,11 +244,25 @@ class LoopLane:
                 continue
             previous = self.previous_tentative[slot]
             self.previous_tentative[slot] = payload
-            if previous is None or state in (SEARCH, ACQ):
+            if not self._dd_on(self.itr_dd, slot, when, payload):
+                continue
+            if previous is None:
                 continue
             z = payload.y * previous.s - previous.y * payload.s
             frozen = bool((payload.flags | previous.flags) & FLAG_FREEZE)
             self.pending_error[slot] = (z, frozen, False)
+
+    def _dd_on(self, bits, slot, when, word):
+        """dd_on of a unit after a valid tentative word that arrives in
+        cycle when: cleared in every cycle with pqual_search or pqual_acq
+        high, set by a word that carries FLAG_PRE."""
+        on, checked = bits[slot]
+        if self.qual_state[slot].any_in(checked, when, (SEARCH, ACQ)):
+            on = False
+        elif word.valid and word.flags & FLAG_PRE:
+            on = True
+        bits[slot] = (on, when)
+        return on
 
     def _timing_word(self, word, commands):
         slot = word.slot
@@ -319,10 +356,7 @@ class LoopLane:
             qualifier.off()
         elif armed or not self.enabled_before[slot]:
             qualifier.arm()
-        arming = enabled and (armed or not self.enabled_before[slot])
         self.enabled_before[slot] = enabled
-        if enabled:
-            qualifier.watch_vga(self.gain_state[slot].at(cycle)[1], arming)
         if itr_word.valid and enabled:
             out = qualifier.interpolant(itr_word.value, itr_word.flags, config)
             when = cycle + QUAL_WORD_DELAY

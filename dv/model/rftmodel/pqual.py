@@ -12,6 +12,8 @@ LOCK = "lock"
 
 BLOCK = 16
 SKIP_AFTER_STEP = 4
+END_TEST_DELAY = 16
+END_LIMIT = 16
 RECIPROCAL = [(2 * 95846 + (32 + f)) // (2 * (32 + f)) for f in range(32)]
 GAIN_MAX = 1023
 
@@ -102,10 +104,8 @@ class QualifierTrack:
     m: int = 0
     previous: tuple = None
     detect_n: int = 0
-    mark_n: int = None
+    ended: bool = False
     marked: bool = False
-    vga_seen: int = None
-    moved: bool = False
 
     def arm(self):
         self.__init__()
@@ -113,15 +113,6 @@ class QualifierTrack:
 
     def off(self):
         self.__init__()
-
-    def watch_vga(self, vga, arming):
-        """VGA code of one visit in SEARCH; a change from the previous visit
-        marks the search as moved."""
-        if self.state != SEARCH:
-            return
-        if not arming and self.vga_seen is not None and vga != self.vga_seen:
-            self.moved = True
-        self.vga_seen = vga
 
     def interpolant(self, x, flags, config):
         """One valid interpolant of the track. Returns a QualifierOutput,
@@ -157,33 +148,38 @@ class QualifierTrack:
             self.state = ACQ
             self.n = BLOCK * config.blocks - 1
             self.detect_n = self.n
-            # after a VGA step in the search the tone may have started long
-            # before the first qualifying block, so the mark follows the step
-            if self.moved:
-                self.mark_n = BLOCK * config.blocks + SKIP_AFTER_STEP
-            else:
-                self.mark_n = max(config.length - 32, BLOCK * config.blocks + SKIP_AFTER_STEP)
             self.previous = (x, flags)
-            out.mark_after = self.n == self.mark_n - 1
             return out
 
         self.n += 1
         n = self.n
+        first_error = BLOCK * config.blocks + SKIP_AFTER_STEP
+        on_limit = False
         if self.state == ACQ:
-            lock_n = self.detect_n + 1 + 4 * config.acq_len
-            if n >= lock_n:
+            d_now = preamble_value(n, self.m)
+            # the tone's end: an unflagged sample far below the preamble
+            # level, or the limit after the longest possible preamble
+            gone = (n >= first_error + END_TEST_DELAY and not flags & FLAG_FREEZE
+                    and d_now * x < config.pre_amp >> 2)
+            on_limit = not gone and n >= config.length + END_LIMIT
+            if gone or on_limit:
                 self.state = LOCK
-            elif n >= self.detect_n + 1 + SKIP_AFTER_STEP:
-                d_now, d_before = preamble_value(n, self.m), preamble_value(n - 1, self.m)
+                self.ended = True
+            elif n >= first_error:
+                d_before = preamble_value(n - 1, self.m)
                 x_before, flags_before = self.previous
                 terr = d_before * x - d_now * x_before
+                if n >= BLOCK * config.blocks + 4 * config.acq_len:
+                    terr >>= 1
                 frozen = bool((flags | flags_before) & FLAG_FREEZE)
                 out.terr = (terr, frozen)
                 if not flags & FLAG_FREEZE:
                     out.gerr = d_now * x - config.pre_amp
         self.previous = (x, flags)
-        if self.mark_n is not None and not self.marked and n == self.mark_n - 1:
+
+        # FLAG_PRE on the interpolant after the fourth bit past the preamble
+        if self.ended and not self.marked and \
+                (on_limit or (n + self.m) % 4 == (config.length + 3) % 4):
             out.mark_after = True
-        if self.mark_n is not None and n >= self.mark_n:
             self.marked = True
         return out
