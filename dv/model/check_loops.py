@@ -3,10 +3,12 @@
 streams matched the model bit for bit.
 
 A track is locked at bit k of its preamble when the 16 interpolants ending
-at bit k, and every later window up to the preamble end, have a mean timing
-error within 0.05 bit of the cell centre, a loop period within 0.1% of the
-true bit period, and a mean sample magnitude within 5% of PRE_AMP (the lock
-rule of the timing recovery chapter). The test lists further checks in
+at bit k, and every later window up to the sync mark's last bit, have a mean
+timing error within 0.05 bit of the cell centre, a loop period within 0.1%
+of the true bit period, and a mean preamble sample magnitude within 5% of
+PRE_AMP (the lock rule of the timing recovery chapter). Past the preamble
+the magnitude is the one of the preamble's last 16 bits, scaled by the
+change of the total gain. The test lists further checks in
 loop_checks.txt: coefficient reads against the model, and the tentative
 detector's error rate of a detuned equalizer against the right one.
 """
@@ -24,6 +26,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ber  # noqa: E402
 from rftmodel import dumps, regmap  # noqa: E402
 from rftmodel.fixed import field  # noqa: E402
+from rftmodel.agc import LATENCY as AGC_LATENCY, VGA_LATENCY  # noqa: E402
+from rftmodel.itr import LATENCY as ITR_LATENCY  # noqa: E402
 from rftmodel.lane import RegisterTiming, run_lane_epochs  # noqa: E402
 
 WINDOW = 16
@@ -42,14 +46,18 @@ class TruthError(Exception):
 
 
 def read_truth(path):
-    """truth_t<G>.txt: '# run_frame preamble_len', then '<bit> <cell start>'."""
+    """truth_t<G>.txt: '# run_frame preamble_len [sync_end]', then '<bit> <cell
+    start>'. sync_end is the bit after the sync mark's last bit, and the
+    preamble's end when it is not given."""
     if not os.path.exists(path):
         raise TruthError(f"{os.path.basename(path)}: missing")
     with open(path, encoding="ascii") as handle:
         header = handle.readline().split()
-        if len(header) != 3 or header[0] != "#":
-            raise TruthError(f"{os.path.basename(path)}:1: expected '# run_frame preamble_len'")
+        if len(header) not in (3, 4) or header[0] != "#":
+            raise TruthError(f"{os.path.basename(path)}:1: expected "
+                             f"'# run_frame preamble_len [sync_end]'")
         run_frame, preamble = int(header[1]), int(header[2])
+        sync_end = int(header[3]) if len(header) == 4 else preamble
         starts = []
         for number, line in enumerate(handle, 2):
             parts = line.split()
@@ -57,24 +65,49 @@ def read_truth(path):
                 raise TruthError(f"{os.path.basename(path)}:{number}: expected '<bit> <start>' "
                                  f"for bit {len(starts)}")
             starts.append(float(parts[1]))
-    return run_frame, preamble, np.array(starts)
+    return run_frame, preamble, sync_end, np.array(starts)
 
 
-def track_lock(strobes, run_frame, preamble, starts, pre_amp):
-    """Lock bit of one track, or None, and the per-window errors at the end.
+def total_gain(gain_state, latency_frames):
+    """Gain of the samples at the gain unit's input in a cycle: the fine
+    gain times 2^(V/16), with V the code LAT frames earlier, which is the
+    code the AFE applied to those samples."""
+    def gain_at(cycle):
+        fine, _ = gain_state.at(cycle)
+        _, vga = gain_state.at(cycle - 4 * latency_frames)
+        return fine * 2.0 ** (vga / 16.0)
+    return gain_at
 
-    strobes are (cycle, strobe time in 2^-12 samples, T_f, interpolant)."""
+
+def track_lock(strobes, run_frame, preamble, sync_end, starts, pre_amp, gain_at):
+    """Lock bit of one track, or None, the per-window errors at the end and
+    the number of interpolants measured.
+
+    strobes are (cycle, strobe time in 2^-12 samples, T_f, interpolant). A
+    bit of the preamble has the gain error of its sample magnitude against
+    PRE_AMP. A later bit, up to the sync mark's last, has the magnitude that
+    the last 16 preamble bits had, scaled by the change of the total gain
+    since then."""
     periods = np.diff(starts)
+    centres = starts[:-1] + 0.5 * periods
     per_bit = {}
-    for _, strobe, period, value in strobes:
+    gains = {}
+    for cycle, strobe, period, value in strobes:
         time = run_frame + strobe / 4096.0
-        centres = starts[:-1] + 0.5 * periods
         k = int(np.argmin(np.abs(centres - time)))
-        if k >= preamble:
+        if k >= sync_end:
             continue
-        per_bit[k] = ((time - centres[k]) / periods[k],
+        per_bit[k] = [(time - centres[k]) / periods[k],
                       period / 2.0 ** 21 / periods[k] - 1.0,
-                      abs(value) / pre_amp - 1.0)
+                      abs(value) / pre_amp - 1.0]
+        gains[k] = gain_at(cycle - ITR_LATENCY - AGC_LATENCY)
+    reference = [bit for bit in sorted(per_bit) if preamble - WINDOW <= bit < preamble]
+    if reference:
+        level = float(np.mean([1.0 + per_bit[bit][2] for bit in reference]))
+        base = float(np.mean([gains[bit] for bit in reference]))
+        for bit in per_bit:
+            if bit >= preamble:
+                per_bit[bit][2] = level * gains[bit] / base - 1.0 if base else float("inf")
     bits = sorted(per_bit)
     good = []
     worst = None
@@ -92,7 +125,7 @@ def track_lock(strobes, run_frame, preamble, starts, pre_amp):
             lock = None
         elif lock is None:
             lock = bit
-    if not bits or bits[-1] < preamble - 2:
+    if not bits or bits[-1] < sync_end - 2 or not reference:
         return None, worst, len(bits)
     return lock, worst, len(bits)
 
@@ -368,7 +401,7 @@ def main():
             if not os.path.exists(path):
                 continue
             try:
-                run_frame, preamble, starts = read_truth(path)
+                run_frame, preamble, sync_end, starts = read_truth(path)
             except TruthError as error:
                 problems.append(str(error))
                 continue
@@ -378,13 +411,17 @@ def main():
             pre_amp = field(pre_cfg, PRE_AMP_LSB, PRE_AMP_W)
             if pre_amp == 0:
                 continue
+            latency = field(streams.loops.image(slot).value(regmap.AGC_LOOP, last_cycle),
+                            *VGA_LATENCY)
             lock, worst, count = track_lock(streams.loops.traces[slot].strobes, run_frame,
-                                            preamble, starts, pre_amp)
+                                            preamble, sync_end, starts, pre_amp,
+                                            total_gain(streams.loops.gain_state[slot],
+                                                       max(latency, 1)))
             results[gtrack] = lock
             rates_seen.append(round(SAMPLE_RATE * 2 ** 21 / period))
             text = "never" if lock is None else f"bit {lock}"
-            print(f"track {gtrack}: lock at {text} of a {preamble}-bit preamble "
-                  f"({count} preamble interpolants); at the end phase {worst[0]:+.3f} bit, "
+            print(f"track {gtrack}: lock at {text} of a {preamble}-bit preamble, held to bit "
+                  f"{sync_end - 1} ({count} interpolants); at the end phase {worst[0]:+.3f} bit, "
                   f"period {worst[1] * 100:.3f}%, gain {worst[2] * 100:+.1f}%"
                   if worst else f"track {gtrack}: no preamble interpolant")
     if results:
@@ -431,7 +468,7 @@ def main():
         elif words[0] == "drift":
             gtrack = int(words[1])
             lane, slot = divmod(gtrack, tracks_per_lane)
-            run_frame, preamble, starts = read_truth(
+            run_frame, preamble, _, starts = read_truth(
                 os.path.join(args.dir, f"truth_t{gtrack}.txt"))
             phases, amplitude = track_drift(streams_by_lane[lane], slot, run_frame, preamble,
                                             starts)

@@ -17,11 +17,14 @@ int fd_checks;
 localparam int LoopPreamble = 256;
 localparam int PlainPreamble = 64;
 localparam int QualBlocks = 2;
+// FLAG_PRE falls exactly on the sync mark's bit 4 (framing chapter), so a
+// flywheel from it has no tolerance
+localparam int PreMarkTolerance = 0;
 
 function automatic void default_loop_plan(int g);
   loops_on[g] = 1'b0;
   lms_step[g] = 2;
-  acq_bits[g] = 160;
+  acq_bits[g] = 128;
   slip_window[g] = 0;
   slip_bound[g] = 0;
   vga_start[g] = 128;
@@ -181,12 +184,13 @@ task automatic configure_loops(int g);
 endtask
 
 // The true start of every bit cell of the sector, in frames, for the lock
-// measurement of the model
+// measurement of the model, which runs to the sync mark's last bit
 task automatic write_truth(int g);
   int fd;
   if (!dump_on || !loops_on[g]) return;
   fd = $fopen($sformatf("%s/truth_t%0d.txt", case_dir, g), "w");
-  $fdisplay(fd, "# %0d %0d", run_frame[g], sector[g].preamble_len);
+  $fdisplay(fd, "# %0d %0d %0d", run_frame[g], sector[g].preamble_len,
+            sector[g].sync_start + sector[g].sync_len);
   foreach (chan[g].cell_start[i]) $fdisplay(fd, "%0d %.6f", i, chan[g].cell_start[i]);
   $fclose(fd);
 endtask
@@ -454,6 +458,88 @@ task automatic test_coef_access();
   finish_phase();
 endtask
 
+// Offset in bits by which a track's flywheeled rows sit ahead of the written
+// codewords, found by matching the rows' hard bits against the sector at
+// every shift within a row of the expected one. Returns the share of
+// matching bits at the best shift.
+function automatic real flywheel_offset(int g, int expected, output int offset);
+  bit [63:0] data[$];
+  bit [31:0] user[$];
+  int best = -1;
+  int compared = 0;
+  offset = 0;
+  sb.track_segments(g, data, user);
+  for (int shift = expected - 64; shift <= expected + 64; shift++) begin
+    int agree = 0;
+    int total = 0;
+    for (int s = 0; s < data.size() / 5; s++) begin
+      int row = int'(user[5*s][rft_tb_scoreboard::TuRowLsb+:12]);
+      for (int i = 0; i < 64; i++) begin
+        int position = sector[g].position(row, i) - shift;
+        if (position < 0 || position >= sector[g].bits.size()) continue;
+        total++;
+        if (data[5*s][i] == sector[g].bits[position]) agree++;
+      end
+    end
+    if (agree > best) begin
+      best = agree;
+      compared = total;
+      offset = shift;
+    end
+  end
+  return (compared > 0) ? real'(best) / real'(compared) : 0.0;
+endfunction
+
+// Every track misses its sync mark and flywheels from FLAG_PRE. With
+// SYNC_CFG.WINDOW = LEN_S (the default) its rows must sit exactly on the
+// written codewords. A wider window (+sync_window=N) counts from FLAG_PRE
+// too, as long as the window has not closed before the mark, and the rows
+// must then sit N - LEN_S bits late. Track 0 reads a clean preamble, track 1
+// starts with its VGA code 6 dB high and steps it in the search, track 2 has
+// a dropout over the first 80 bits of its preamble, and track 3 reads 10 dB
+// high, so that the zero-gain start lands below the gain window and the loop
+// steps its VGA code during acquisition.
+task automatic test_flywheel_pre(real bit_rate);
+  int window;
+  int late;
+  if (!$value$plusargs("sync_window=%d", window)) window = 32;
+  late = window - 32;
+  loop_tracks(bit_rate, 4 + (late + 63) / 64);
+  for (int g = 0; g < NT; g++) begin
+    chan[g].speed_offset = (g % 2 == 0) ? 0.01 : -0.01;
+    corrupt_sync[g] = 1'b1;
+    sync_window[g] = window;
+    dropout_count[g] = 16;
+  end
+  vga_start[1] = 128 + 16;
+  vga_search[1] = 1'b1;
+  chan[3].gain_error_db = 10.0;
+  // the dropout must be in place before the preamble reaches the ADC, so it
+  // is added as soon as the sector of track 2 is placed
+  fork
+    begin
+      wait (sectors_done[2] > 0);
+      chan[2].add_dropout(true_frame(2, 0) - 2.0, 80.0 * chan[2].bit_period, 0.97);
+    end
+  join_none
+  start_phase();
+  for (int g = 0; g < NT; g++) sb.expect_unsync(g, 0, codewords[g] - 1);
+  finish_phase();
+  for (int g = 0; g < NT; g++) begin
+    int  offset;
+    real agree = flywheel_offset(g, -late, offset);
+    apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SYNC_MISS)), 32'h1);
+    apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SYNC_FOUND)), 32'h0);
+    $display("flywheel: track %0d rows sit %0d bits ahead of the sector, %0d expected (%.3f of the bits agree)",
+             g, offset, -late, agree);
+    check(agree >= 0.95, $sformatf(
+          "track %0d: flywheeled rows match the sector at no shift (best %.3f)", g, agree));
+    check(offset >= -late - PreMarkTolerance && offset <= -late + PreMarkTolerance, $sformatf(
+          "track %0d: flywheeled rows %0d bits ahead, expected %0d with tolerance %0d", g, offset,
+          -late, PreMarkTolerance));
+  end
+endtask
+
 // dispatch of the loop tests, 1 when the name was one of them
 task automatic run_loop_test(string name, real plus_rate, output bit found);
   real gain_db;
@@ -469,6 +555,7 @@ task automatic run_loop_test(string name, real plus_rate, output bit found);
     "lms_converge": test_lms_converge();
     "asperity_loops": test_asperity_loops();
     "coef_access": test_coef_access();
+    "flywheel_pre": test_flywheel_pre(plus_rate);
     default: found = 1'b0;
   endcase
 endtask
