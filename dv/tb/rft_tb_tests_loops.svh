@@ -502,6 +502,9 @@ endfunction
 task automatic test_flywheel_pre(real bit_rate);
   int window;
   int late;
+  int search_track = 1;
+  int dip_track = 2;
+  int high_track = 3;
   if (!$value$plusargs("sync_window=%d", window)) window = 32;
   late = window - 32;
   loop_tracks(bit_rate, 4 + (late + 63) / 64);
@@ -511,15 +514,18 @@ task automatic test_flywheel_pre(real bit_rate);
     sync_window[g] = window;
     dropout_count[g] = 16;
   end
-  vga_start[1] = 128 + 16;
-  vga_search[1] = 1'b1;
-  chan[3].gain_error_db = 10.0;
+  check(NT >= 4, "flywheel_pre needs four tracks");
+  if (NT < 4) return;
+  vga_start[search_track] = 128 + 16;
+  vga_search[search_track] = 1'b1;
+  chan[high_track].gain_error_db = 10.0;
   // the dropout must be in place before the preamble reaches the ADC, so it
-  // is added as soon as the sector of track 2 is placed
+  // is added as soon as the track's sector is placed
   fork
     begin
-      wait (sectors_done[2] > 0);
-      chan[2].add_dropout(true_frame(2, 0) - 2.0, 80.0 * chan[2].bit_period, 0.97);
+      wait (sectors_done[dip_track] > 0);
+      chan[dip_track].add_dropout(true_frame(dip_track, 0) - 2.0,
+                                  80.0 * chan[dip_track].bit_period, 0.97);
     end
   join_none
   start_phase();
