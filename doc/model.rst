@@ -155,9 +155,10 @@ File                      Line
                           reset
 ``tdet_l<L>.txt``         ``cycle slot bit y s flags`` for every valid tentative
                           detector word
-``truth_t<G>.txt``        ``# run_frame preamble_len`` once, then ``bit start``
-                          with the true start of every bit cell of the sector in
-                          frames, for a track whose loops run
+``truth_t<G>.txt``        ``# run_frame preamble_len sync_end`` once, then ``bit
+                          start`` with the true start of every bit cell of the
+                          sector in frames, for a track whose loops run.
+                          sync_end is the bit after the sync mark's last bit
 ``loop_checks.txt``       One loop check a line (``lock``, ``acquire``, ``reads``,
                           ``lms_rate TRACK GROUP FROM_BIT``, ``drift TRACK``)
 ``reads.txt``             ``cycle paddr prdata`` for the FIR_COEF reads of a test,
@@ -229,10 +230,16 @@ because the model's loop trace stands for the design only where the streams
 match. It then measures the lock of every track that has a truth file, with
 the lock rule of :doc:`units/itr`: a track is locked at bit k of its
 preamble when the 16 interpolants ending at bit k, and every later window up
-to the preamble end, have a mean timing error within 0.05 bit of the cell
-centre, a loop period within 0.1% of the true bit period, and a mean sample
-magnitude within 5% of PRE_AMP. Each interpolant is taken at the cell whose
-centre is nearest to its strobe. The lock bits go to ``lock.json``, and a
+to the sync mark's last bit, have a mean timing error within 0.05 bit of the
+cell centre, a loop period within 0.1% of the true bit period, and a mean
+preamble sample magnitude within 5% of PRE_AMP. Each interpolant is taken at
+the cell whose centre is nearest to its strobe. The sync mark carries no
+preamble samples, so for its bits we take the mean magnitude of the last 16
+preamble bits and scale it by the change of the total gain since then. The
+total gain is the fine gain times 2^(V/16), with V the VGA code that the
+model's gain loop held VGA_LATENCY frames earlier, which is the code that
+the AFE applied to the sample. The lock bits and the track's rate go to
+``lock.json``, and a
 ``lock`` line fails the test for a lock after bit 150, an ``acquire`` line
 for a track that never locks. The other lines compare every FIR_COEF read
 with the coefficient that the model's equalizer used in the serving slot,
@@ -245,7 +252,10 @@ output over windows of 256 data bits against the first window, within the
 
 ``check_loops.py --summary OUT TEST ..`` reads the ``lock.json`` of the named
 tests, ignores one older than the test's simulation log, and prints the worst
-lock bit. ``make lock`` runs it on lock_20, lock_50 and lock_80.
+lock bit of each test and of each rate. It fails when a test has no fresh
+result, when a track never locks and when a lock comes after bit 150.
+``make lock`` runs it on lock_20, lock_50, lock_80, lock_default_80, gain_p6
+and gain_m6, each at three seeds.
 
 Statistics engine
 -----------------
