@@ -447,7 +447,7 @@ Loop tests
 
 The tests of ``dv/tests/loops.txt`` run the gain loop, the qualifier, the
 timing loop and the LMS together, with a 256-bit preamble, PRE_CFG at
-DET_BLOCKS = 1 and ACQ_LEN = 40, the loop gains that :doc:`units/itr`
+DET_BLOCKS = 1 and ACQ_LEN = 32, the loop gains that :doc:`units/itr`
 recommends for the track's rate, AGC_LOOP at ACQ_SHIFT = 10 and TRK_SHIFT =
 12, VGA_LATENCY from the AFE model's own latency, and EQ_CFG at STEP = 2.
 PRE_AMP is the preamble's sample magnitude at the cell centres, taken from
@@ -457,6 +457,10 @@ is placed off the strobes by a random fraction of a bit, so that every track
 acquires from a phase error. The POST step of every loop test is
 ``check_loops.py``, which compares all streams with the model and then runs
 the test's loop checks. ``+loops`` turns the loops on in the older tests.
+Every loop test runs at three seeds. The line without a suffix runs in
+``make test``, and the lines ``_s2`` and ``_s3`` run the same test at other
+seeds and are tagged ``@slow``, so they run in ``make test-all``, and
+``make lock`` runs those of the lock and gain tests.
 
 .. list-table::
    :header-rows: 1
@@ -464,13 +468,25 @@ the test's loop checks. ``+loops`` turns the loops on in the older tests.
 
    * - Test
      - Content
-   * - lock_20, lock_50, lock_80
-     - Four tracks at 20, 50 or 80 Mb/s, two at +1% and two at −1% tape
-       speed: lock by bit 150 of the preamble on every track, sync found,
-       LOCKED in TRK_STATUS, rows intact. ``make lock`` runs these three and
-       prints the worst lock bit
+   * - lock_20, lock_50, lock_80, lock_default_80
+     - Four tracks at 20, 50 or 80 Mb/s (32 in lock_default_80), two at +1%
+       and two at −1% tape speed: lock by bit 150 of the preamble on every
+       track and held to the sync mark's last bit, sync found, LOCKED in
+       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit of
+       each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
+   * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
+     - Every track's sync mark is corrupted, so the track flywheels from
+       FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
+       with the range search on, so the VGA code steps in the search, track
+       2 has a dropout over the first 80 bits of its preamble, and track 3
+       reads 10 dB high, so the gain loop steps the VGA code in acquisition.
+       The rows' hard bits are matched against the written sector at every
+       shift within a row, and the best shift must be the one that
+       :doc:`units/frm` gives: exactly on the codewords with WINDOW = LEN_S
+       (flywheel_pre_50), 288 bits late with WINDOW = 320
+       (flywheel_wide_*). One SYNC_MISS and no SYNC_FOUND on every track
    * - vga_range_high, vga_range_low
      - VGA code 16 codes (6 dB) too high, so that the peaks clip, or 80 codes
        too low, so that the preamble reads as a dropout, with the range
@@ -809,7 +825,6 @@ Not covered
   tagged known.
 * No engine test puts FREEZE on a training or data word, so the engine's
   freeze window is checked only by the engine's own testbench.
-* The loop tests run at one seed each.
 * The loop tests have not run in Verilator. Its one-lane build of the
   testbench with the loop units did not finish within the 3,600 s build
   time-out on this machine (``make test SIM=verilator TESTS="lock_50
