@@ -81,8 +81,8 @@ STATE_DELAY = 2
 
 SETTLE = 96
 SETTLE_ACQ = 4
-WINDOW_HIGH = 5 << 15
-WINDOW_LOW = 3 << 13
+WINDOW_HIGH = 1 << 17
+WINDOW_LOW = 5 << 13
 G_MAX = (1 << 18) - 1
 VGA_STEP = 16
 EVT_SAT = 0
@@ -150,7 +150,8 @@ class GainTrack:
             self.gain = self.gain >> 1 if self.direction > 0 else min(self.gain << 1, G_MAX)
             self.direction = 0
 
-        # the window's edges lie outside 0.5 to 2.0, which is its hysteresis
+        # a step leaves G at least 1.6 times inside the far edge, which is
+        # the window's hysteresis
         if adapt:
             settle = max(config.latency, 1) + (SETTLE_ACQ if acq else SETTLE)
             if self.gain >= WINDOW_HIGH and self.vga <= 255 - VGA_STEP:
