@@ -481,7 +481,8 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
        FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
        with the range search on, so the VGA code steps in the search, track
        2 has a dropout over the first 80 bits of its preamble, and track 3
-       reads 10 dB high, so the gain loop steps the VGA code in acquisition.
+       starts with its VGA code 9 dB low, so the gain loop steps the code
+       in acquisition.
        The rows' hard bits are matched against the written sector at every
        shift within a row, and the best shift must be the one that
        :doc:`units/frm` gives: exactly on the codewords with WINDOW = LEN_S

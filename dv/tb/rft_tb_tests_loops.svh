@@ -496,15 +496,15 @@ endfunction
 // too, as long as the window has not closed before the mark, and the rows
 // must then sit N - LEN_S bits late. Track 0 reads a clean preamble, track 1
 // starts with its VGA code 6 dB high and steps it in the search, track 2 has
-// a dropout over the first 80 bits of its preamble, and track 3 reads 10 dB
-// high, so that the zero-gain start lands below the gain window and the loop
-// steps its VGA code during acquisition.
+// a dropout over the first 80 bits of its preamble, and track 3 starts with
+// its VGA code 9 dB low, so that the zero-gain start lands above the gain
+// window and the loop steps the code during acquisition.
 task automatic test_flywheel_pre(real bit_rate);
   int window;
   int late;
   int search_track = 1;
   int dip_track = 2;
-  int high_track = 3;
+  int weak_track = 3;
   if (!$value$plusargs("sync_window=%d", window)) window = 32;
   late = window - 32;
   loop_tracks(bit_rate, 4 + (late + 63) / 64);
@@ -518,7 +518,7 @@ task automatic test_flywheel_pre(real bit_rate);
   if (NT < 4) return;
   vga_start[search_track] = 128 + 16;
   vga_search[search_track] = 1'b1;
-  chan[high_track].gain_error_db = 10.0;
+  vga_start[weak_track] = 128 - 24;
   // the dropout must be in place before the preamble reaches the ADC, so it
   // is added as soon as the track's sector is placed
   fork

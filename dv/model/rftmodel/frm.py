@@ -6,6 +6,9 @@ from . import regmap
 from .fe import FLAG_ERASE, FLAG_SLIP
 from .fixed import field
 
+FLAG_PRE = 8
+PRE_MARK_COUNT = 5
+
 LATENCY = 3
 ARM_STAGE = 2
 CW_BITS = 64
@@ -119,7 +122,11 @@ class FramingTrack:
         events = []
         words = []
         if self.mode == SEARCH:
-            self._search(regs, events)
+            # the preamble mark sits on mark bit 4, so the count restarts at
+            # 5 as if the last preamble bit had been decision 0
+            if flags & FLAG_PRE:
+                self.since_slip = 0 if flags & FLAG_SLIP else PRE_MARK_COUNT
+            self._search(regs, events, bool(flags & FLAG_PRE))
             return words, events
         self.position += 1
         num_cw = field(regs(regmap.SECTOR_CFG), 0, 12)
@@ -194,8 +201,8 @@ class FramingTrack:
                 self._enter_mark(resync_cfg)
         return words, events
 
-    def _search(self, regs, events):
-        self.count += 1
+    def _search(self, regs, events, preamble_end=False):
+        self.count = PRE_MARK_COUNT if preamble_end else self.count + 1
         sync_cfg = regs(regmap.SYNC_CFG)
         match, _ = mark_matches(self.history, self.since_slip, regs(regmap.SYNC_PATTERN),
                                 sync_cfg)
