@@ -473,16 +473,17 @@ def test_dd_on_waits_for_the_marked_tentative_word():
 
 # framing from the preamble mark
 
-def framing_run(bits, pre_index, window, corrupt=False):
-    """Decisions of a sector after arming, FLAG_PRE on decision pre_index;
-    returns the decision indices of SYNC_FOUND and SYNC_MISS."""
+def framing_run(bits, pre_index, window, corrupt=None):
+    """Decisions of a sector after arming, FLAG_PRE on decision pre_index and
+    every fourth bit of the mark inverted from decision corrupt on; returns
+    the decision indices of SYNC_FOUND and SYNC_MISS."""
     values = {regmap.SYNC_PATTERN: SYNC, regmap.SYNC_CFG: (window << 20) | (2 << 8) | 32,
               regmap.SECTOR_CFG: 4, regmap.RESYNC_CFG: 32}
     track = frm.FramingTrack()
     track.arm()
     found, missed = [], []
     for index, bit in enumerate(bits):
-        if corrupt and 0 <= index - (len(bits) - 32 - 8) < 32 and index % 4 == 0:
+        if corrupt is not None and 0 <= index - corrupt < 32 and index % 4 == 0:
             bit = 1 - bit
         flags = frm.FLAG_PRE if index == pre_index else 0
         _, events = track.slot((bit, 0, flags), lambda offset: values.get(offset, 0))
@@ -496,12 +497,12 @@ def framing_run(bits, pre_index, window, corrupt=False):
 def test_flag_pre_restarts_the_sync_count_at_five():
     preamble = [1 if b % 4 in (0, 1) else 0 for b in range(100)]
     sync = [SYNC >> (31 - b) & 1 for b in range(32)]
-    bits = preamble + sync + [0, 1] * 4
+    bits = preamble + sync + [0, 1] * 80
     last = len(preamble) + 31
     assert framing_run(bits, len(preamble) + 4, 0) == ([last], [])
     assert framing_run(bits, len(preamble) + 4, 140) == ([last], [])
     # a missed mark flywheels WINDOW - LEN_S after the mark's last bit
-    assert framing_run(bits, len(preamble) + 4, 140, corrupt=True) == ([], [last + 108])
+    assert framing_run(bits, len(preamble) + 4, 140, corrupt=len(preamble)) == ([], [last + 108])
     # a window that is counted from arming closes before a late FLAG_PRE:
     # WINDOW = LEN_S misses 32 decisions after arming, on the preamble
-    assert framing_run(bits, len(preamble) + 4, 32, corrupt=True) == ([], [31])
+    assert framing_run(bits, len(preamble) + 4, 32, corrupt=len(preamble)) == ([], [31])
