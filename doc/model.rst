@@ -234,8 +234,10 @@ to the sync mark's last bit, have a mean timing error within 0.05 bit of the
 cell centre, a loop period within 0.1% of the true bit period, and a mean
 preamble sample magnitude within 5% of PRE_AMP. Each interpolant is taken at
 the cell whose centre is nearest to its strobe. The sync mark carries no
-preamble samples, so for its bits we take the mean magnitude of the last 16
-preamble bits and scale it by the change of the total gain since then. The
+preamble samples, so for its bits we take the mean magnitude of the 16
+preamble bits before the last four, whose samples already carry the mark's
+intersymbol interference, and scale it by the change of the total gain
+since then. The
 total gain is the fine gain times 2^(V/16), with V the VGA code that the
 model's gain loop held VGA_LATENCY frames earlier, which is the code that
 the AFE applied to the sample. The lock bits and the track's rate go to

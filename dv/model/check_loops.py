@@ -7,8 +7,8 @@ at bit k, and every later window up to the sync mark's last bit, have a mean
 timing error within 0.05 bit of the cell centre, a loop period within 0.1%
 of the true bit period, and a mean preamble sample magnitude within 5% of
 PRE_AMP (the lock rule of the timing recovery chapter). Past the preamble
-the magnitude is the one of the preamble's last 16 bits, scaled by the
-change of the total gain. The test lists further checks in
+the magnitude is the one of the 16 preamble bits before the last four,
+scaled by the change of the total gain. The test lists further checks in
 loop_checks.txt: coefficient reads against the model, and the tentative
 detector's error rate of a detuned equalizer against the right one.
 """
@@ -35,6 +35,7 @@ PHASE_LIMIT = 0.05
 FREQUENCY_LIMIT = 0.001
 GAIN_LIMIT = 0.05
 LOCK_TARGET = 150
+REFERENCE_GAP = 4
 RATE_LIMIT = 1.3
 DRIFT_WINDOW = 256
 PRE_AMP_LSB, PRE_AMP_W = 24, 8
@@ -86,8 +87,8 @@ def track_lock(strobes, run_frame, preamble, sync_end, starts, pre_amp, gain_at)
     strobes are (cycle, strobe time in 2^-12 samples, T_f, interpolant). A
     bit of the preamble has the gain error of its sample magnitude against
     PRE_AMP. A later bit, up to the sync mark's last, has the magnitude that
-    the last 16 preamble bits had, scaled by the change of the total gain
-    since then."""
+    the 16 preamble bits before the last four had, scaled by the change of
+    the total gain since then."""
     periods = np.diff(starts)
     centres = starts[:-1] + 0.5 * periods
     per_bit = {}
@@ -101,7 +102,10 @@ def track_lock(strobes, run_frame, preamble, sync_end, starts, pre_amp, gain_at)
                       period / 2.0 ** 21 / periods[k] - 1.0,
                       abs(value) / pre_amp - 1.0]
         gains[k] = gain_at(cycle - ITR_LATENCY - AGC_LATENCY)
-    reference = [bit for bit in sorted(per_bit) if preamble - WINDOW <= bit < preamble]
+    # the reference window stops short of the last preamble bits, whose
+    # samples carry the sync mark's intersymbol interference
+    reference = [bit for bit in sorted(per_bit)
+                 if preamble - REFERENCE_GAP - WINDOW <= bit < preamble - REFERENCE_GAP]
     if reference:
         level = float(np.mean([1.0 + per_bit[bit][2] for bit in reference]))
         base = float(np.mean([gains[bit] for bit in reference]))

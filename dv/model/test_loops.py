@@ -361,10 +361,11 @@ def test_gain_step_in_acquisition_settles_in_four_frames():
 SYNC = 0xB4D28E5A
 
 
-def qualifier_run(bits, flags, length=256, acq_len=32, pre_amp=60, blocks=2):
+def qualifier_run(bits, flags, length=256, acq_len=32, pre_amp=60, blocks=2, gains=None):
     """Interpolants of value pre_amp times each bit (+1 or -1), as the
     strobes at the 45-degree points give them. Returns the index of the
-    interpolant that carries FLAG_PRE, the errors by index and the states."""
+    interpolant that carries FLAG_PRE, the errors by index and the states,
+    and fills gains with (index, gain error) of every gain error word."""
     config = pqual.PreambleConfig(True, length, blocks, acq_len, pre_amp)
     track = pqual.QualifierTrack()
     track.arm()
@@ -379,6 +380,9 @@ def qualifier_run(bits, flags, length=256, acq_len=32, pre_amp=60, blocks=2):
         out = track.interpolant(pre_amp * bit, flag, config)
         if out.terr is not None:
             errors[index] = out.terr[0]
+        if out.gerr is not None and gains is not None:
+            assert out.terr is not None
+            gains.append((index, out.gerr))
         mark_next = mark_next or out.mark_after
         states.append(track.state)
     return marked, errors, states
@@ -473,14 +477,14 @@ def test_dd_on_waits_for_the_marked_tentative_word():
 
 # framing from the preamble mark
 
-def framing_run(bits, pre_index, window, corrupt=None):
+def framing_run(bits, pre_index, window, corrupt=None, qualifier=True):
     """Decisions of a sector after arming, FLAG_PRE on decision pre_index and
     every fourth bit of the mark inverted from decision corrupt on; returns
     the decision indices of SYNC_FOUND and SYNC_MISS."""
     values = {regmap.SYNC_PATTERN: SYNC, regmap.SYNC_CFG: (window << 20) | (2 << 8) | 32,
               regmap.SECTOR_CFG: 4, regmap.RESYNC_CFG: 32}
     track = frm.FramingTrack()
-    track.arm()
+    track.arm(qualifier)
     found, missed = [], []
     for index, bit in enumerate(bits):
         if corrupt is not None and 0 <= index - corrupt < 32 and index % 4 == 0:
@@ -503,6 +507,37 @@ def test_flag_pre_restarts_the_sync_count_at_five():
     assert framing_run(bits, len(preamble) + 4, 140) == ([last], [])
     # a missed mark flywheels WINDOW - LEN_S after the mark's last bit
     assert framing_run(bits, len(preamble) + 4, 140, corrupt=len(preamble)) == ([], [last + 108])
-    # a window that is counted from arming closes before a late FLAG_PRE:
-    # WINDOW = LEN_S misses 32 decisions after arming, on the preamble
-    assert framing_run(bits, len(preamble) + 4, 32, corrupt=len(preamble)) == ([], [31])
+    # with the qualifier on, WINDOW = LEN_S flywheels from the mark's last
+    # bit; with it off the window counts from arming and closes on the
+    # preamble, 32 decisions after arming
+    assert framing_run(bits, len(preamble) + 4, 32) == ([last], [])
+    assert framing_run(bits, len(preamble) + 4, 32, corrupt=len(preamble)) == ([], [last])
+    assert framing_run(bits, len(preamble) + 4, 32, corrupt=len(preamble),
+                       qualifier=False) == ([], [31])
+    # a qualifier that never marks keeps the search open
+    assert framing_run(bits, None, 32, corrupt=len(preamble)) == ([], [])
+
+
+def test_gain_error_waits_three_interpolants_and_drops_the_last_three():
+    rng = np.random.default_rng(24)
+    lead = 5
+    bits = sector_bits(lead, 256, rng)
+    values = [bit * (60 + index % 7) for index, bit in enumerate(bits)]
+    config = pqual.PreambleConfig(True, 256, 2, 32, 60)
+    track = pqual.QualifierTrack()
+    track.arm()
+    sent = []
+    first = None
+    end = None
+    for index, value in enumerate(values):
+        out = track.interpolant(value, 0, config)
+        if out.terr is not None and first is None:
+            first = index
+        if out.gerr is not None:
+            sent.append((index, out.gerr))
+        if end is None and track.state == pqual.LOCK:
+            end = index
+    # gain error of interpolant i = d(i) x(i) - PRE_AMP, sent with i + 3
+    assert [index for index, _ in sent] == list(range(first + 3, end))
+    for index, error in sent:
+        assert error == abs(values[index - 3]) - 60

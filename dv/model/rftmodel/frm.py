@@ -8,6 +8,7 @@ from .fixed import field
 
 FLAG_PRE = 8
 PRE_MARK_COUNT = 5
+PRE_QUAL_EN = 1
 
 LATENCY = 3
 ARM_STAGE = 2
@@ -86,9 +87,13 @@ class FramingTrack:
     mark_row: int = None
     searching: bool = False
     tail_slots: int = 0
+    wait_pre: bool = False
 
-    def arm(self):
+    def arm(self, wait_pre=False):
+        """wait_pre: the qualifier is on, so the sync window cannot close
+        before the FLAG_PRE decision."""
         self.mode = SEARCH
+        self.wait_pre = wait_pre
         self.found = False
         self.loss = False
         self.count = 0
@@ -203,6 +208,8 @@ class FramingTrack:
 
     def _search(self, regs, events, preamble_end=False):
         self.count = PRE_MARK_COUNT if preamble_end else self.count + 1
+        if preamble_end:
+            self.wait_pre = False
         sync_cfg = regs(regmap.SYNC_CFG)
         match, _ = mark_matches(self.history, self.since_slip, regs(regmap.SYNC_PATTERN),
                                 sync_cfg)
@@ -210,7 +217,7 @@ class FramingTrack:
         if match:
             events.append(EVT_SYNC_FOUND)
             self.found = True
-        elif window and self.count == window:
+        elif window and self.count == window and not self.wait_pre:
             events.append(EVT_SYNC_MISS)
             self.found = False
         else:
@@ -328,7 +335,7 @@ class Framing:
                 self.decisions[slot].append((out_cycle, None, None, None))
                 continue
             if armed or not enabled_before[slot]:
-                tracks[slot].arm()
+                tracks[slot].arm(bool(regs.value(regmap.PRE_CFG, decide) & PRE_QUAL_EN))
                 enabled_before[slot] = True
                 continue
             decision = None

@@ -14,6 +14,7 @@ BLOCK = 16
 SKIP_AFTER_STEP = 4
 END_TEST_DELAY = 16
 END_LIMIT = 16
+GAIN_HOLD = 3
 RECIPROCAL = [(2 * 95846 + (32 + f)) // (2 * (32 + f)) for f in range(32)]
 GAIN_MAX = 1023
 
@@ -106,6 +107,7 @@ class QualifierTrack:
     detect_n: int = 0
     ended: bool = False
     marked: bool = False
+    held: list = dataclass_field(default_factory=list)
 
     def arm(self):
         self.__init__()
@@ -165,6 +167,9 @@ class QualifierTrack:
             if gone or on_limit:
                 self.state = LOCK
                 self.ended = True
+                # the last preamble samples carry the sync mark's
+                # intersymbol interference, so their gain errors go
+                self.held = []
             elif n >= first_error:
                 d_before = preamble_value(n - 1, self.m)
                 x_before, flags_before = self.previous
@@ -173,8 +178,12 @@ class QualifierTrack:
                     terr >>= 1
                 frozen = bool((flags | flags_before) & FLAG_FREEZE)
                 out.terr = (terr, frozen)
+                # the gain error of n leaves with interpolant n + 3
+                if self.held and self.held[0][0] == n - GAIN_HOLD:
+                    out.gerr = self.held.pop(0)[1]
                 if not flags & FLAG_FREEZE:
-                    out.gerr = d_now * x - config.pre_amp
+                    self.held.append((n, d_now * x - config.pre_amp))
+                self.held = [item for item in self.held if item[0] > n - GAIN_HOLD]
         self.previous = (x, flags)
 
         # FLAG_PRE on the interpolant after the fourth bit past the preamble
