@@ -848,30 +848,51 @@ Status and known issues
 Loop results
 ~~~~~~~~~~~~
 
-In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
-the segments, the loop period and the gain loop's codes matched the model.
-``make lock`` measured the worst lock bit per rate below (the target is bit
-150 of the 256-bit preamble).
+The figures below were measured on the acquisition that runs the
+data-aided loop over the whole preamble, with the gain errors of the tone's
+end held back and the sync window counted from FLAG_PRE. In every loop test
+the fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the
+loop period and the gain loop's codes matched the model. ``make lock``
+measured the worst lock bit of each test below, at three seeds each. The
+target is bit 150 of the 256-bit preamble, with the lock held to the last
+bit of the sync mark.
 
-================ ============ ===========================================
-Test             Worst lock   Result
-================ ============ ===========================================
-lock_20          bit 97       Met on all four tracks
-lock_50          bit 86       Met on all four tracks
-lock_80          bit 237      Missed on the two +1% tracks (237, 172)
-lock_default_80  none         Missed on 9 of 32 tracks, one of them never locked (``@slow``)
-gain_p6          bit 168      Missed on one track
-gain_m6          bit 201      Missed on one track
-vga_range_high   bit 103      Acquires and reads every row
-================ ============ ===========================================
+================== ============== ==============================================
+Test               Worst lock bit Result
+================== ============== ==============================================
+lock_20            106, 130, 97   Met on every track
+lock_50            106, 93, 100   Met on every track
+lock_80            131, 205, 90   Missed on one track of the second seed
+lock_default_80    185, 171, 263  Missed on 1, 1 and 3 of 32 tracks
+gain_p6            105, 114, 118  Met on every track
+gain_m6            133, 132, 131  Met on every track
+================== ============== ==============================================
 
-The late tracks had locked by bit 60 to 110 and then broke the rule again,
-mostly at the handover from acquisition to tracking near bit 192, where the
-loop period moves by about 0.1% and the timing by up to 0.07 bit. These
-tests fail and are tagged ``@known`` in ``dv/tests/loops.txt``. The slip
-tests, vga_range_low, lms_converge, the coefficient access, the asperity,
-both ramps (ramp_full over 77,000 bits from 20 to 80 Mb/s), the isolation and
-the sweeps with the loops pass.
+The worst track at 20 Mb/s locks at bit 130 and at 50 Mb/s at bit 133. At
+80 Mb/s six of 108 tracks lock after bit 150, all of them at +1% speed.
+Four of them are in lock by then but break the gain part of the rule once
+more, when the 16-bit mean preamble magnitude leaves ±5% for a few windows
+(−5.0% to −5.4% or +5.4% between bits 138 and 204). One (lock_default_80_s3,
+track 28) breaks the frequency part, 0.10% to 0.12% at bits 148 to 152. The
+sixth (lock_default_80_s3, track 22) holds the rule to the preamble end, but
+over the sync mark the total gain rises by 2.8% from a preamble level that
+is already 4.6% high. These tests stay tagged ``@known``. A copy of the testbench
+with AGC_LOOP.ACQ_SHIFT at 11 instead of 10 ran the 80 Mb/s and gain tests
+of ``make lock``. Its worst lock bits at 80 Mb/s were 122, 151, 90, 137,
+141 and 197, but gain_m6 then locked at bit 212 and 228 on two seeds, so a
+slower gain loop alone does not bring the target and the tests keep 10.
+
+vga_range_high locks by bit 91 to 120, and vga_range_low by bit 152 to 167,
+because its search first has to raise the code by 80. Both only ask that
+every track acquire. In the flywheel tests every track's flywheeled rows
+matched the written codewords at exactly the expected shift (0 with WINDOW
+= LEN_S, 288 bits late with WINDOW = 320), at 20, 50 and 80 Mb/s, also after
+the VGA step in the search, the dropout over the preamble's start and the
+VGA step in acquisition. The slip tests, the coefficient access, the
+asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
+and ramp_full at two. lms_converge passes at its first seed and
+ramp_full_s3, lms_converge_s2 and lms_converge_s3 fail, see the known
+issues.
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
