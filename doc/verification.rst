@@ -447,7 +447,7 @@ Loop tests
 
 The tests of ``dv/tests/loops.txt`` run the gain loop, the qualifier, the
 timing loop and the LMS together, with a 256-bit preamble, PRE_CFG at
-DET_BLOCKS = 1 and ACQ_LEN = 32, the loop gains that :doc:`units/itr`
+DET_BLOCKS = 1 and ACQ_LEN = 24, the loop gains that :doc:`units/itr`
 recommends for the track's rate, AGC_LOOP at ACQ_SHIFT = 10 and TRK_SHIFT =
 12, VGA_LATENCY from the AFE model's own latency, and EQ_CFG at STEP = 2.
 PRE_AMP is the preamble's sample magnitude at the cell centres, taken from

@@ -293,15 +293,15 @@ def test_loop_gains_scale_the_error_by_their_shifts():
 # gain loop
 
 def test_gain_chapter_example_of_a_vga_step():
-    """G = 0x1_FF80 with a tentative error of -3 at TRK_SHIFT = 10 goes to
-    0x2_0040, steps V by 16 and halves G LAT frames later."""
+    """G = 0x2_7F80 with a tentative error of -3 at TRK_SHIFT = 10 goes to
+    0x2_8040, steps V by 16 and halves G LAT frames later."""
     config = agc.GainLoopConfig(True, 8, 10, 3, 0, 0, False)
-    track = agc.GainTrack(gain=0x1FF80, vga=128)
+    track = agc.GainTrack(gain=0x27F80, vga=128)
     track.slot(config, False, False, False, False, False, None, -3, None)
-    assert (track.gain, track.vga, track.hold) == (0x20040, 144, 3 + 96)
+    assert (track.gain, track.vga, track.hold) == (0x28040, 144, 3 + 96)
     for _ in range(3):
         track.slot(config, False, False, False, False, False, None, None, None)
-    assert track.gain == 0x10020 and track.direction == 0
+    assert track.gain == 0x14020 and track.direction == 0
 
 
 def gain_steps(start, errors, acq, shift=8, latency=3):
@@ -318,9 +318,9 @@ def gain_steps(start, errors, acq, shift=8, latency=3):
     return moves, trace
 
 
-def test_gain_window_edges_are_2_0_and_0_625():
-    assert gain_steps(2 ** 17 - 1, [0] * 4, False)[0] == []
-    assert gain_steps(2 ** 17 - 256, [-1], False)[1][0] == (2 ** 17, 144)
+def test_gain_window_edges_are_2_5_and_0_625():
+    assert gain_steps(5 * 2 ** 15 - 1, [0] * 4, False)[0] == []
+    assert gain_steps(5 * 2 ** 15 - 256, [-1], False)[1][0] == (5 * 2 ** 15, 144)
     assert gain_steps(5 * 2 ** 13, [0] * 4, False)[0] == []
     assert gain_steps(5 * 2 ** 13 + 255, [1], False)[1][0] == (5 * 2 ** 13 - 1, 112)
 
@@ -329,7 +329,7 @@ def test_gain_window_hysteresis_steps_a_needed_gain_near_an_edge_once():
     """A loop that needs a gain near an edge or beyond it steps the code once
     and then stays, and one that needs a gain well inside never steps: the
     errors push the total gain to the needed one."""
-    for needed, steps in ((2.05, 1), (0.5, 1), (3.2, 1), (0.7, 0), (1.9, 0), (0.6, 1)):
+    for needed, steps in ((2.0, 0), (2.6, 1), (0.5, 1), (3.2, 1), (0.7, 0), (0.6, 1)):
         config = agc.GainLoopConfig(True, 10, 10, 3, 0, 0, False)
         track = agc.GainTrack(gain=1 << 16, vga=128)
         moves = 0
@@ -347,7 +347,7 @@ def test_gain_window_hysteresis_steps_a_needed_gain_near_an_edge_once():
 def test_gain_step_in_acquisition_settles_in_four_frames():
     config = agc.GainLoopConfig(True, 8, 8, 5, 0, 0, False)
     for acq, settle in ((True, 4), (False, 96)):
-        track = agc.GainTrack(gain=2 ** 17, vga=128)
+        track = agc.GainTrack(gain=5 * 2 ** 15, vga=128)
         track.slot(config, False, acq, False, False, False, None, None, None)
         assert (track.vga, track.hold, track.short) == (144, 5 + settle, acq)
         # the correction lands LAT frames after the step, in either mode,
@@ -355,7 +355,7 @@ def test_gain_step_in_acquisition_settles_in_four_frames():
         for slot in range(1, 5 + settle + 1):
             track.slot(config, False, not acq, False, False, False, 0, 0, None)
             assert (track.direction == 0) == (slot >= 5), (acq, slot)
-        assert track.hold == 0 and track.gain == 2 ** 16
+        assert track.hold == 0 and track.gain == 5 * 2 ** 14
 
 
 SYNC = 0xB4D28E5A

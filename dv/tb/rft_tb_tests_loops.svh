@@ -24,7 +24,7 @@ localparam int PreMarkTolerance = 0;
 function automatic void default_loop_plan(int g);
   loops_on[g] = 1'b0;
   lms_step[g] = 2;
-  acq_bits[g] = 128;
+  acq_bits[g] = 96;
   slip_window[g] = 0;
   slip_bound[g] = 0;
   vga_start[g] = 128;
