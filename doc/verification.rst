@@ -850,7 +850,8 @@ Loop results
 
 The figures below were measured on the acquisition that runs the
 data-aided loop over the whole preamble, with the gain errors of the tone's
-end held back and the sync window counted from FLAG_PRE. In every loop test
+end held back, the sync window counted from FLAG_PRE, the gain window from
+0.625 to 2.5 and ACQ_LEN = 24. In every loop test
 the fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the
 loop period and the gain loop's codes matched the model. ``make lock``
 measured the worst lock bit of each test below, at three seeds each. The
@@ -860,27 +861,34 @@ bit of the sync mark.
 ================== ============== ==============================================
 Test               Worst lock bit Result
 ================== ============== ==============================================
-lock_20            106, 130, 97   Met on every track
+lock_20            106, 89, 97    Met on every track
 lock_50            106, 93, 100   Met on every track
-lock_80            131, 205, 90   Missed on one track of the second seed
-lock_default_80    185, 171, 263  Missed on 1, 1 and 3 of 32 tracks
+lock_80            121, 107, 90   Met on every track
+lock_default_80    203, 171, 263  Missed on 3, 1 and 2 of 32 tracks
 gain_p6            105, 114, 118  Met on every track
-gain_m6            133, 132, 131  Met on every track
+gain_m6            100, 103, 101  Met on every track
 ================== ============== ==============================================
 
-The worst track at 20 Mb/s locks at bit 130 and at 50 Mb/s at bit 133. At
-80 Mb/s six of 108 tracks lock after bit 150, all of them at +1% speed.
-Four of them are in lock by then but break the gain part of the rule once
-more, when the 16-bit mean preamble magnitude leaves ±5% for a few windows
-(−5.0% to −5.4% or +5.4% between bits 138 and 204). One (lock_default_80_s3,
-track 28) breaks the frequency part, 0.10% to 0.12% at bits 148 to 152. The
-sixth (lock_default_80_s3, track 22) holds the rule to the preamble end, but
-over the sync mark the total gain rises by 2.8% from a preamble level that
-is already 4.6% high. These tests stay tagged ``@known``. A copy of the testbench
-with AGC_LOOP.ACQ_SHIFT at 11 instead of 10 ran the 80 Mb/s and gain tests
-of ``make lock``. Its worst lock bits at 80 Mb/s were 122, 151, 90, 137,
-141 and 197, but gain_m6 then locked at bit 212 and 228 on two seeds, so a
-slower gain loop alone does not bring the target and the tests keep 10.
+The worst track locks at bit 106 at 20 Mb/s, at bit 118 at 50 Mb/s and at
+bit 121 at 80 Mb/s on one lane. In the 32-track runs at 80 Mb/s six of 96
+tracks lock after bit 150, all of them at +1% speed. Five of them are in
+lock by then but break the gain part of the rule once more, when the 16-bit
+mean preamble magnitude leaves ±5% for a window or two (−5.0% to −5.4% or
++5.0% to +5.3% between bits 170 and 202). The timing recovery chapter gives
+the cause, a ripple of the interpolator's gain on the 80 Mb/s tone. The
+sixth (lock_default_80_s3, track 22) holds the rule to the preamble end,
+but over the sync mark the total gain rises by 3.6% from a preamble level
+that is already about 4% high. The three lock_default_80 runs stay tagged
+``@known``.
+
+Before the gain window's upper edge moved from 2.0 to 2.5 and ACQ_LEN from
+32 to 24, lock_80 missed at one seed (bit 205) and lock_default_80 at its
+third seed had one track that broke the frequency part (0.10% to 0.12% at
+bits 148 to 152). A copy of the testbench with AGC_LOOP.ACQ_SHIFT at 11
+instead of 10 then ran the 80 Mb/s and gain tests of ``make lock``. Its
+worst lock bits at 80 Mb/s were 122, 151, 90, 137, 141 and 197, but gain_m6
+locked at bit 212 and 228 on two seeds, so a slower gain loop alone did not
+bring the target and the tests keep 10.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 152 to 167,
 because its search first has to raise the code by 80. Both only ask that
