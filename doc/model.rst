@@ -338,7 +338,19 @@ chapter's worked example, noise-free ideal values and its freeze span, and
 the LMS against its rounding, range and constraint rules, and it must bring a
 least-squares equalizer for a PW50 of 1.4 bits on a channel of 2.0 bits to
 within 1.1 times the mean squared error of the best design with the same
-main tap and pair difference (``test_loops.py``). The post-processor's energies and metrics are
+main tap and pair difference (``test_loops.py``). The same file checks the
+qualifier's tone sector against the angle of I and Q, the zero-phase step
+against the 45° points and the zero-gain start against its float formula,
+and on an ideal preamble and sync mark it checks that FLAG_PRE lands on
+mark bit 4 for every start of the tone, after a flagged dropout over the
+preamble's start and on the end limit, that the fine gear halves the timing
+error and that each gain error leaves three interpolants late and the last
+three are dropped. It checks the timing loop's gain shifts and the hold
+test's slip after 497 words at BOUND = 66, the gain window's edges, a
+single step of a needed gain beyond an edge, the settle of 4 frames in
+acquisition and the chapter's example of a VGA step, ``dd_on`` of the
+marked tentative word, and the framing count from FLAG_PRE with and without
+the qualifier. The post-processor's energies and metrics are
 checked against the chapter's example (160 and 928 for the tribit at
 T = (40, 32, 8), 128 for the single error at (32, 0, −32)), the review case
 of a tribit decided as +++ and as +−+ against the written bits, a failing
