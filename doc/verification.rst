@@ -890,17 +890,21 @@ worst lock bits at 80 Mb/s were 122, 151, 90, 137, 141 and 197, but gain_m6
 locked at bit 212 and 228 on two seeds, so a slower gain loop alone did not
 bring the target and the tests keep 10.
 
-vga_range_high locks by bit 91 to 120, and vga_range_low by bit 152 to 167,
+vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
 because its search first has to raise the code by 80. Both only ask that
 every track acquire. In the flywheel tests every track's flywheeled rows
 matched the written codewords at exactly the expected shift (0 with WINDOW
-= LEN_S, 288 bits late with WINDOW = 320), at 20, 50 and 80 Mb/s, also after
-the VGA step in the search, the dropout over the preamble's start and the
-VGA step in acquisition. The slip tests, the coefficient access, the
+= LEN_S, 288 bits late with WINDOW = 320), at 20, 50 and 80 Mb/s and three
+seeds, also after the VGA step in the search, the dropout over the
+preamble's start and the VGA step in acquisition. On the framing that
+counted the window from arming, flywheel_pre_50 failed on every track, with
+rows cut from the preamble. The slip tests, the coefficient access, the
 asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
-and ramp_full at two. lms_converge passes at its first seed and
-ramp_full_s3, lms_converge_s2 and lms_converge_s3 fail, see the known
-issues.
+ramp_full at two and lms_converge at one. ramp_full_s3 reports two SLIPs
+on the postamble at its end, 82 bits before the last written bit, with
+every row intact, and the model reports the same two. lms_converge_s2 and
+lms_converge_s3 fail the amplitude drift limit (below). All three are
+tagged ``@known``.
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
@@ -917,8 +921,11 @@ says.
 
 In ``make test TESTS=lms_converge`` the detuned tracks made 19 wrong
 tentative decisions in 9,136 bits against 26 of the right ones, the timing
-moved by 0.029 to 0.039 bit and the amplitude by 2.7% to 3.6%, and the test
-passes. Two deliberate test bugs, each applied to a copy of the testbench
+moved by 0.026 to 0.044 bit and the amplitude by 2.6% to 4.0%, and the test
+passes. These figures are from the new acquisition. Before it the test
+measured 0.029 to 0.039 bit and 2.7% to 3.6%, and the deliberate test bugs
+below were run then. At the two other seeds (lms_converge_s2 and _s3) one
+track each moved by 5.6% and 6.8% in amplitude, so those fail. Two deliberate test bugs, each applied to a copy of the testbench
 and never to the product, show that the amplitude check can fail. Each copy
 ran ``make test TESTS=lms_converge``, its streams matched the model, and the
 drift check failed as below.
