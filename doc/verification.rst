@@ -901,7 +901,7 @@ counted the window from arming, flywheel_pre_50 failed on every track, with
 rows cut from the preamble. The slip tests, the coefficient access, the
 asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
 ramp_full at two and lms_converge at one. ramp_full_s3 reports two SLIPs
-on the postamble at its end, 82 bits before the last written bit, with
+on the postamble at its end, about 80 bits before the last written bit, with
 every row intact, and the model reports the same two. lms_converge_s2 and
 lms_converge_s3 fail the amplitude drift limit (below). All three are
 tagged ``@known``.
