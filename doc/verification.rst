@@ -447,7 +447,7 @@ Loop tests
 
 The tests of ``dv/tests/loops.txt`` run the gain loop, the qualifier, the
 timing loop and the LMS together, with a 256-bit preamble, PRE_CFG at
-DET_BLOCKS = 1 and ACQ_LEN = 40, the loop gains that :doc:`units/itr`
+DET_BLOCKS = 1 and ACQ_LEN = 24, the loop gains that :doc:`units/itr`
 recommends for the track's rate, AGC_LOOP at ACQ_SHIFT = 10 and TRK_SHIFT =
 12, VGA_LATENCY from the AFE model's own latency, and EQ_CFG at STEP = 2.
 PRE_AMP is the preamble's sample magnitude at the cell centres, taken from
@@ -457,6 +457,10 @@ is placed off the strobes by a random fraction of a bit, so that every track
 acquires from a phase error. The POST step of every loop test is
 ``check_loops.py``, which compares all streams with the model and then runs
 the test's loop checks. ``+loops`` turns the loops on in the older tests.
+Every loop test runs at three seeds. The line without a suffix runs in
+``make test``, and the lines ``_s2`` and ``_s3`` run the same test at other
+seeds and are tagged ``@slow``, so they run in ``make test-all``, and
+``make lock`` runs those of the lock and gain tests.
 
 .. list-table::
    :header-rows: 1
@@ -464,13 +468,26 @@ the test's loop checks. ``+loops`` turns the loops on in the older tests.
 
    * - Test
      - Content
-   * - lock_20, lock_50, lock_80
-     - Four tracks at 20, 50 or 80 Mb/s, two at +1% and two at −1% tape
-       speed: lock by bit 150 of the preamble on every track, sync found,
-       LOCKED in TRK_STATUS, rows intact. ``make lock`` runs these three and
-       prints the worst lock bit
+   * - lock_20, lock_50, lock_80, lock_default_80
+     - Four tracks at 20, 50 or 80 Mb/s (32 in lock_default_80), two at +1%
+       and two at −1% tape speed: lock by bit 150 of the preamble on every
+       track and held to the sync mark's last bit, sync found, LOCKED in
+       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit of
+       each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
+   * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
+     - Every track's sync mark is corrupted, so the track flywheels from
+       FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
+       with the range search on, so the VGA code steps in the search, track
+       2 has a dropout over the first 80 bits of its preamble, and track 3
+       starts with its VGA code 9 dB low, so the gain loop steps the code
+       in acquisition.
+       The rows' hard bits are matched against the written sector at every
+       shift within a row, and the best shift must be the one that
+       :doc:`units/frm` gives: exactly on the codewords with WINDOW = LEN_S
+       (flywheel_pre_50), 288 bits late with WINDOW = 320
+       (flywheel_wide_*). One SYNC_MISS and no SYNC_FOUND on every track
    * - vga_range_high, vga_range_low
      - VGA code 16 codes (6 dB) too high, so that the peaks clip, or 80 codes
        too low, so that the preamble reads as a dropout, with the range
@@ -822,7 +839,6 @@ Not covered
   tagged known.
 * No engine test puts FREEZE on a training or data word, so the engine's
   freeze window is checked only by the engine's own testbench.
-* The loop tests run at one seed each.
 * The loop tests have not run in Verilator. Its one-lane build of the
   testbench with the loop units did not finish within the 3,600 s build
   time-out on this machine (``make test SIM=verilator TESTS="lock_50
@@ -890,30 +906,63 @@ Status and known issues
 Loop results
 ~~~~~~~~~~~~
 
-In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
-the segments, the loop period and the gain loop's codes matched the model.
-``make lock`` measured the worst lock bit per rate below (the target is bit
-150 of the 256-bit preamble).
+The figures below were measured on the acquisition that runs the
+data-aided loop over the whole preamble, with the gain errors of the tone's
+end held back, the sync window counted from FLAG_PRE, the gain window from
+0.625 to 2.5 and ACQ_LEN = 24. In every loop test
+the fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the
+loop period and the gain loop's codes matched the model. ``make lock``
+measured the worst lock bit of each test below, at three seeds each. The
+target is bit 150 of the 256-bit preamble, with the lock held to the last
+bit of the sync mark.
 
-================ ============ ===========================================
-Test             Worst lock   Result
-================ ============ ===========================================
-lock_20          bit 97       Met on all four tracks
-lock_50          bit 86       Met on all four tracks
-lock_80          bit 237      Missed on the two +1% tracks (237, 172)
-lock_default_80  none         Missed on 9 of 32 tracks, one of them never locked (``@slow``)
-gain_p6          bit 168      Missed on one track
-gain_m6          bit 201      Missed on one track
-vga_range_high   bit 103      Acquires and reads every row
-================ ============ ===========================================
+================== ============== ==============================================
+Test               Worst lock bit Result
+================== ============== ==============================================
+lock_20            106, 89, 97    Met on every track
+lock_50            106, 93, 100   Met on every track
+lock_80            121, 107, 90   Met on every track
+lock_default_80    203, 171, 263  Missed on 3, 1 and 2 of 32 tracks
+gain_p6            105, 114, 118  Met on every track
+gain_m6            100, 103, 101  Met on every track
+================== ============== ==============================================
 
-The late tracks had locked by bit 60 to 110 and then broke the rule again,
-mostly at the handover from acquisition to tracking near bit 192, where the
-loop period moves by about 0.1% and the timing by up to 0.07 bit. These
-tests fail and are tagged ``@known`` in ``dv/tests/loops.txt``. The slip
-tests, vga_range_low, lms_converge, the coefficient access, the asperity,
-both ramps (ramp_full over 77,000 bits from 20 to 80 Mb/s), the isolation and
-the sweeps with the loops pass.
+The worst track locks at bit 106 at 20 Mb/s, at bit 118 at 50 Mb/s and at
+bit 121 at 80 Mb/s on one lane. In the 32-track runs at 80 Mb/s six of 96
+tracks lock after bit 150, all of them at +1% speed. Five of them are in
+lock by then but break the gain part of the rule once more, when the 16-bit
+mean preamble magnitude leaves ±5% for a window or two (−5.0% to −5.4% or
++5.0% to +5.3% between bits 170 and 202). The timing recovery chapter gives
+the cause, a ripple of the interpolator's gain on the 80 Mb/s tone. The
+sixth (lock_default_80_s3, track 22) holds the rule to the preamble end,
+but over the sync mark the total gain rises by 3.6% from a preamble level
+that is already about 4% high. The three lock_default_80 runs stay tagged
+``@known``.
+
+Before the gain window's upper edge moved from 2.0 to 2.5 and ACQ_LEN from
+32 to 24, lock_80 missed at one seed (bit 205) and lock_default_80 at its
+third seed had one track that broke the frequency part (0.10% to 0.12% at
+bits 148 to 152). A copy of the testbench with AGC_LOOP.ACQ_SHIFT at 11
+instead of 10 then ran the 80 Mb/s and gain tests of ``make lock``. Its
+worst lock bits at 80 Mb/s were 122, 151, 90, 137, 141 and 197, but gain_m6
+locked at bit 212 and 228 on two seeds, so a slower gain loop alone did not
+bring the target and the tests keep 10.
+
+vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
+because its search first has to raise the code by 80. Both only ask that
+every track acquire. In the flywheel tests every track's flywheeled rows
+matched the written codewords at exactly the expected shift (0 with WINDOW
+= LEN_S, 288 bits late with WINDOW = 320), at 20, 50 and 80 Mb/s and three
+seeds, also after the VGA step in the search, the dropout over the
+preamble's start and the VGA step in acquisition. On the framing that
+counted the window from arming, flywheel_pre_50 failed on every track, with
+rows cut from the preamble. The slip tests, the coefficient access, the
+asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
+ramp_full at two and lms_converge at one. ramp_full_s3 reports two SLIPs
+on the postamble at its end, about 80 bits before the last written bit, with
+every row intact, and the model reports the same two. lms_converge_s2 and
+lms_converge_s3 fail the amplitude drift limit (below). All three are
+tagged ``@known``.
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
@@ -930,8 +979,11 @@ says.
 
 In ``make test TESTS=lms_converge`` the detuned tracks made 19 wrong
 tentative decisions in 9,136 bits against 26 of the right ones, the timing
-moved by 0.029 to 0.039 bit and the amplitude by 2.7% to 3.6%, and the test
-passes. Two deliberate test bugs, each applied to a copy of the testbench
+moved by 0.026 to 0.044 bit and the amplitude by 2.6% to 4.0%, and the test
+passes. These figures are from the new acquisition. Before it the test
+measured 0.029 to 0.039 bit and 2.7% to 3.6%, and the deliberate test bugs
+below were run then. At the two other seeds (lms_converge_s2 and _s3) one
+track each moved by 5.6% and 6.8% in amplitude, so those fail. Two deliberate test bugs, each applied to a copy of the testbench
 and never to the product, show that the amplitude check can fail. Each copy
 ran ``make test TESTS=lms_converge``, its streams matched the model, and the
 drift check failed as below.
