@@ -13,10 +13,20 @@ module rft_chk_eq #(
     input logic [                   3:0] tdet_flags,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_eq_cfg,
+    input logic [       FIR_TAPS*10-1:0] eq_coef_s1,
     input logic [       FIR_TAPS*10-1:0] eq_coef_s2,
     input logic [       FIR_TAPS*10-1:0] eq_coef_next_s2,
+    input logic [       FIR_TAPS*10-1:0] eq_frac_s0,
+    input logic [       FIR_TAPS*10-1:0] eq_frac_s1,
     input logic [       FIR_TAPS*10-1:0] eq_frac_s2,
+    input logic [       FIR_TAPS*10-1:0] eq_frac_s3,
     input logic [       FIR_TAPS*10-1:0] eq_frac_next_s2,
+    input logic [                   1:0] eq_track_s1,
+    input logic                          eq_ureg_pend,
+    input logic                          eq_ureg_write,
+    input logic [                   1:0] eq_ureg_track,
+    input logic [                   3:0] eq_ureg_index,
+    input logic [                   9:0] eq_ureg_wdata,
     input logic                          lregs_ureg_req,
     input logic                          lregs_ureg_write,
     input logic [                   1:0] lregs_ureg_track,
@@ -47,6 +57,19 @@ module rft_chk_eq #(
   localparam int HIST = MAX_FIR_TAPS + TDET_DELAY + 1;
   localparam int PAIR_LOW = MAIN_TAP - 1;
   localparam int PAIR_HIGH = MAIN_TAP + 1;
+
+  function automatic logic [COEF_W-1:0] main_of(input logic [FIR_TAPS*COEF_W-1:0] set);
+    return set[MAIN_TAP*COEF_W+:COEF_W];
+  endfunction
+
+  function automatic logic [COEF_W:0] diff_of(input logic [FIR_TAPS*COEF_W-1:0] set);
+    return {set[PAIR_LOW*COEF_W+COEF_W-1], set[PAIR_LOW*COEF_W+:COEF_W]} -
+        {set[PAIR_HIGH*COEF_W+COEF_W-1], set[PAIR_HIGH*COEF_W+:COEF_W]};
+  endfunction
+
+  function automatic logic frac_shared(input logic [FIR_TAPS*COEF_W-1:0] set);
+    return set[MAIN_TAP*COEF_W+:COEF_W] == '0 && set[PAIR_HIGH*COEF_W+:COEF_W] == '0;
+  endfunction
 
   // coefficient access
   logic chk_hit;
@@ -257,8 +280,44 @@ module rft_chk_eq #(
   else $error("a frozen, disabled or missing error word moved a coefficient");
   a_pair_fraction_shared :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   eq_frac_s2[PAIR_HIGH*COEF_W+:COEF_W] == '0 &&
-                   eq_frac_s2[MAIN_TAP*COEF_W+:COEF_W] == '0)
+                   frac_shared(eq_frac_s0) && frac_shared(eq_frac_s1) &&
+                   frac_shared(eq_frac_s2) && frac_shared(eq_frac_s3))
   else $error("fraction stored at the main tap or the high pair tap");
+
+  // Coefficient store, the proved properties of dv/formal/eq_store.sby. The
+  // ring entry at stage 1 comes back four cycles later, and only a write of
+  // its own track to the main or a pair tap may have changed those taps.
+  logic chk_store_s1;
+  logic chk_store_main;
+  logic chk_store_pair;
+  assign chk_store_s1 = eq_reg_ack && chk_write && chk_track == eq_track_s1;
+  assign chk_store_main = chk_store_s1 && 32'(chk_index) == MAIN_TAP;
+  assign chk_store_pair = chk_store_s1 &&
+      (32'(chk_index) == PAIR_LOW || 32'(chk_index) == PAIR_HIGH);
+
+  a_store_main :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_since_reset >= FRAME_LEN && !chk_store_main |->
+                   main_of(eq_coef_s1) == $past(main_of(eq_coef_s1), FRAME_LEN))
+  else $error("main tap of the entry at stage 1 changed without a write");
+  a_store_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_since_reset >= FRAME_LEN && !chk_store_pair |->
+                   diff_of(eq_coef_s1) == $past(diff_of(eq_coef_s1), FRAME_LEN))
+  else $error("pair difference of the entry at stage 1 changed without a write");
+  a_write_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_store_s1 && 32'(chk_index) < FIR_TAPS |->
+                   eq_coef_s1[chk_index*COEF_W+:COEF_W] == chk_wdata)
+  else $error("coefficient write did not apply exactly");
+  a_ack_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_reg_ack |-> chk_track == eq_track_s1)
+  else $error("coefficient access served in slot %0d for track %0d", eq_track_s1, chk_track);
+  a_access_registers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_write == eq_ureg_write && chk_track == eq_ureg_track &&
+                   chk_index == eq_ureg_index && chk_wdata == eq_ureg_wdata &&
+                   chk_pend == (eq_ureg_pend || eq_reg_ack) && !(eq_ureg_pend && eq_reg_ack))
+  else $error("coefficient access registers differ from the request");
 
 endmodule

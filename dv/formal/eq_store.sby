@@ -1,0 +1,27 @@
+# The LMS never moves a main tap or the difference of the two taps beside
+# it, and only a register write of the track's own tap changes them in the
+# coefficient store, at 8, 10 and 14 taps with two tracks per lane.
+[tasks]
+taps8
+taps10
+taps14
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+taps8: read_slang -D FORMAL -I . -G TRACKS_PER_LANE=2 -G FIR_TAPS=8 rft_eq_lms.v rft_eq.v rft_fv_eq_store.sv --top rft_fv_eq_store
+taps10: read_slang -D FORMAL -I . -G TRACKS_PER_LANE=2 -G FIR_TAPS=10 rft_eq_lms.v rft_eq.v rft_fv_eq_store.sv --top rft_fv_eq_store
+taps14: read_slang -D FORMAL -I . -G TRACKS_PER_LANE=2 -G FIR_TAPS=14 rft_eq_lms.v rft_eq.v rft_fv_eq_store.sv --top rft_fv_eq_store
+prep -top rft_fv_eq_store
+
+[files]
+rtl/include/rft_defs.vh
+rtl/include/rft_regmap.vh
+rtl/lane/rft_eq_lms.v
+rtl/lane/rft_eq.v
+dv/formal/rft_fv_eq_store.sv
