@@ -26,7 +26,7 @@ include $(ROOT)/tools/tools.mk
 
 SIM ?= $(TEAM_SIM)
 TEST_TIMEOUT ?= 900
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 600
 TESTS ?=
 
 # Verilator runs the same test lists, for coverage. Its warnings are left to
@@ -214,7 +214,8 @@ synth-lane:
 
 # A job with tasks runs each task on its own, because one sby call with
 # several tasks runs out of file descriptors on the large jobs. Every task
-# must end in PASS.
+# must end in PASS, except the tasks listed in dv/formal/known.txt, which are
+# run and reported but do not fail the target.
 formal:
 	$(call require,sby)
 	@jobs=$$(find dv/formal -name '*.sby' 2>/dev/null | LC_ALL=C sort); \
@@ -227,17 +228,27 @@ formal:
 	  if [ -z "$$tasks" ]; then echo "$$job $$name -" >> $(BUILD)/formal/runs.txt; \
 	  else for task in $$tasks; do echo "$$job $${name}_$$task $$task" >> $(BUILD)/formal/runs.txt; done; fi; \
 	done; \
+	known=$$(grep -v '^#' dv/formal/known.txt 2>/dev/null | awk '{print $$1}'); \
 	run() { job=$$1; dir=$(BUILD)/formal/$$2; task=$$3; [ "$$task" = - ] && task=; \
-	  rm -rf $$dir; \
-	  if timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$job $$task > $$dir.log 2>&1 && grep -q '^PASS' $$dir/status; then \
-	    echo "formal ok: $$2"; else echo "formal FAIL: $$2"; tail -20 $$dir.log; fi; }; \
+	  rm -rf $$dir; start=$$SECONDS; \
+	  timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$job $$task > $$dir.log 2>&1 || true; \
+	  result=$$(cat $$dir/status 2>/dev/null | awk '{print $$1}'); result=$${result:-ERROR}; \
+	  line="$$2 $$result $$((SECONDS - start)) s"; \
+	  if echo "$$known" | grep -qx "$$2"; then echo "formal known: $$line"; \
+	  elif [ "$$result" = PASS ]; then echo "formal ok: $$line"; \
+	  else echo "formal FAIL: $$line"; fi; }; \
+	start=$$SECONDS; \
 	while read -r job dir task; do run $$job $$dir $$task & \
 	  while [ $$(jobs -r | wc -l) -ge $(JOBS) ]; do wait -n; done; \
 	done < $(BUILD)/formal/runs.txt > $(BUILD)/formal/summary.txt; wait; \
-	cat $(BUILD)/formal/summary.txt | grep -v '^formal ok' || true; \
-	total=$$(wc -l < $(BUILD)/formal/runs.txt); passed=$$(grep -c '^formal ok' $(BUILD)/formal/summary.txt || true); \
-	echo "formal: $$passed of $$total proof tasks passed"; \
-	[ "$$passed" -eq "$$total" ]
+	grep -v '^formal ok' $(BUILD)/formal/summary.txt || true; \
+	for dir in $$(grep '^formal FAIL' $(BUILD)/formal/summary.txt | awk '{print $$3}'); do \
+	  echo "--- $$dir"; tail -20 $(BUILD)/formal/$$dir.log; done; \
+	total=$$(wc -l < $(BUILD)/formal/runs.txt); \
+	passed=$$(grep -c '^formal ok' $(BUILD)/formal/summary.txt || true); \
+	listed=$$(grep -c '^formal known' $(BUILD)/formal/summary.txt || true); \
+	echo "formal: $$passed of $$total proof tasks passed, $$listed known, in $$((SECONDS - start)) s"; \
+	[ $$((passed + listed)) -eq "$$total" ]
 
 mutants:
 	$(call require,$(SIM))

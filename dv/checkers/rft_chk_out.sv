@@ -14,7 +14,9 @@ module rft_chk_out #(
     input logic [                   NUM_LANES-1:0] seg_rd_req,
     input logic [                 NUM_LANES*2-1:0] seg_rd_track,
     input logic [                 NUM_LANES*3-1:0] seg_rd_beat,
+    input logic [                NUM_LANES*64-1:0] seg_rd_data,
     input logic [                   NUM_LANES-1:0] seg_pop,
+    input logic [                 NUM_LANES*2-1:0] seg_pop_track,
     input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_pos_found,
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] frm_active,
@@ -221,6 +223,85 @@ module rft_chk_out #(
       else $error("lane %0d segment read but not popped", lane);
     end
   endgenerate
+  // Beats read, the proved properties of dv/formal/out_stream.sby: each beat
+  // read leaves the stream once, in read order, with its data, track and
+  // beat index, and a segment is read in consecutive cycles from one slot.
+  typedef struct packed {
+    logic [63:0] data;
+    logic [4:0] track;
+    logic [2:0] beat;
+  } chk_beat_t;
+
+  chk_beat_t chk_beats[$];
+  chk_beat_t chk_read_pipe[2][NL];
+  logic [NL-1:0] chk_read_valid[2];
+  logic [NL-1:0] chk_prev_req;
+  logic [NL*2-1:0] chk_prev_slot;
+  logic [NL*3-1:0] chk_prev_beat;
+  chk_beat_t chk_beat_expect;
+  logic chk_beat_any;
+  logic chk_sent_beat;
+
+  assign chk_sent_beat = chk_handshake && !chk_timeout;
+
+  always_comb begin
+    chk_beat_any = chk_beats.size() != 0;
+    chk_beat_expect = chk_beat_any ? chk_beats[0] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_beats.delete();
+      chk_read_valid[0] <= '0;
+      chk_read_valid[1] <= '0;
+      chk_prev_req <= '0;
+      chk_prev_slot <= '0;
+      chk_prev_beat <= '0;
+    end else begin
+      if (chk_sent_beat && chk_beat_any) void'(chk_beats.pop_front());
+      for (int l = 0; l < NL; l++) begin
+        chk_read_pipe[0][l] <= '{data: '0, track: 5'(l * TPL + int'(seg_rd_track[l*2+:2])),
+                                 beat: seg_rd_beat[l*3+:3]};
+        chk_read_pipe[1][l] <= chk_read_pipe[0][l];
+        if (chk_read_valid[1][l]) begin
+          chk_beats.push_back('{data: seg_rd_data[l*64+:64], track: chk_read_pipe[1][l].track,
+                                beat: chk_read_pipe[1][l].beat});
+        end
+      end
+      chk_read_valid[0] <= seg_rd_req;
+      chk_read_valid[1] <= chk_read_valid[0];
+      chk_prev_req <= seg_rd_req;
+      chk_prev_slot <= seg_rd_track;
+      chk_prev_beat <= seg_rd_beat;
+    end
+  end
+
+  a_beat_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_sent_beat |-> chk_beat_any &&
+      m_axis_tdata == chk_beat_expect.data && chk_track == chk_beat_expect.track &&
+      chk_beat == chk_beat_expect.beat)
+  else $error("stream beat %0d of track %0d is not the next beat read (beat %0d of track %0d)",
+              chk_beat, chk_track, chk_beat_expect.beat, chk_beat_expect.track);
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_beats.size() <= 3 + FIFO_DEPTH + 1)
+  else $error("%0d beats read and not sent", chk_beats.size());
+  for (genvar l = 0; l < NL; l++) begin : g_read
+    a_read_unfinished :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_prev_req[l] && chk_prev_beat[l*3+:3] != 3'd4 |->
+        seg_rd_req[l] && seg_rd_track[l*2+:2] == chk_prev_slot[l*2+:2])
+    else $error("lane %0d segment read stopped or changed slot", l);
+    a_pop_not_mid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seg_rd_req[l] && seg_rd_beat[l*3+:3] != 3'd4 && seg_pop[l] |->
+        seg_pop_track[l*2+:2] != seg_rd_track[l*2+:2])
+    else $error("lane %0d segment popped while it is read", l);
+    a_pop_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seg_rd_req[l] && seg_rd_beat[l*3+:3] == 3'd4 |-> seg_pop_track[l*2+:2] == seg_rd_track[l*2+:2])
+    else $error("lane %0d last beat read and another slot popped", l);
+  end
+
   a_segments_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_read_segs - chk_sent_segs >= 0 && chk_read_segs - chk_sent_segs <= SEGS_IN_FLIGHT)
@@ -378,7 +459,9 @@ bind rft_out rft_chk_out #(
     .seg_rd_req(seg_rd_req),
     .seg_rd_track(seg_rd_track),
     .seg_rd_beat(seg_rd_beat),
+    .seg_rd_data(seg_rd_data),
     .seg_pop(seg_pop),
+    .seg_pop_track(seg_pop_track),
     .seg_count(seg_count),
     .frm_pos_found(frm_pos_found),
     .frm_active(frm_active),

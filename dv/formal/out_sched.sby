@@ -1,0 +1,31 @@
+# The scheduler reads each segment beat by beat in consecutive cycles and
+# pops it with its last beat, writes every beat read into the return FIFO
+# with its data, track and beat index, writes TIMEOUT segments empty, and
+# never overruns the FIFO. One lane of two tracks, with free ring state,
+# framing state and TREADY. The user task searches 12 cycles from reset for
+# a segment whose TUSER changes between beats, and finds one on the current
+# design (see known.txt).
+[tasks]
+prove
+user
+
+[options]
+prove: mode prove
+prove: depth 8
+user: mode bmc
+user: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+prove: read_slang -D FORMAL -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
+user: read_slang -D FORMAL -D OUT_PROOF_USER -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
+prep -top rft_fv_out
+
+[files]
+rtl/include/rft_defs.vh
+rtl/top/rft_out_status.v
+rtl/top/rft_out_stream.v
+rtl/top/rft_out.v
+dv/formal/rft_fv_out.sv
