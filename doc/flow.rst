@@ -226,10 +226,13 @@ Proofs
 
 ``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys from the
 repository root, so the ``[files]`` of a job name paths from there, into
-``build/formal/NAME/``. It fails when there is no job, and
-when a job ends in anything but a pass, an undecided proof included. A job
-that runs longer than ``FORMAL_TIMEOUT`` (1,800 s by default) is stopped and
-fails.
+``build/formal/NAME/``, one task at a time and ``JOBS`` tasks at once. It
+fails when there is no job, and when a task ends in anything but a pass, an
+undecided proof included. A task that runs longer than ``FORMAL_TIMEOUT``
+(600 s by default) is stopped and fails. The tasks named in
+``dv/formal/known.txt`` fail on the current design. They are run and
+reported as known, with their result, and do not fail the target. The last
+line gives the passed and known tasks and the run time.
 
 Mutants
 -------

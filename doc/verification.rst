@@ -313,6 +313,196 @@ Two checkers belong to the top level.
        so the checker allows one row in between, and overflow_l1 checks the
        exact row from the track sets
 
+Proofs
+------
+
+``make formal`` proves with SymbiYosys what simulation reaches least often:
+that the segment buffer and the output scheduler lose, duplicate and reorder
+nothing, that the LMS keeps its two constraints, and that the path metrics
+stay inside half the modulo range. Each job in ``dv/formal`` has a harness
+(``rft_fv_*.sv``) that drives the unit from free inputs, resets it in the
+first cycle and again whenever the solver chooses, and states its
+properties as clocked assertions of one expression, which is the form the
+proof flow reads. The harnesses look into the unit by hierarchical names
+where an induction needs the unit's own state. Every property is also
+written as concurrent SVA in the unit's bound checker, so it runs in every
+simulation that binds the checker, over all tracks and all sizes.
+
+We prove at small sizes, because the properties are per track and per
+beat and do not depend on the number of lanes or tracks: two tracks per
+lane (so the empty slots 2 and 3 are exercised as well), one lane at the
+scheduler, and the full widths of words, rows and rings. A proof in prove
+mode is a k-induction and holds for every depth. The only bounded task is
+``out_sched_user``, which searches 12 cycles from reset.
+
+========================= ========================================================= ============== =========================
+Job (tasks)               Properties                                                Mode, depth    Size
+========================= ========================================================= ============== =========================
+``acs_spread`` (141)      Every pair of path metrics lies within 4·BM_MAX, and so   prove, 2       PM_W 16, BM_W 12
+                          inside half the modulo range. The ring registers are
+                          copies, and the best state is right.
+``eq_store`` (3)          The LMS never moves the main tap or the difference of     prove, 6       TPL 2, 8, 10 and 14 taps
+                          the pair taps, and the pair fraction is stored once.
+                          The main tap and the pair difference of a ring entry
+                          change only by a write of that track's own main or
+                          pair tap, which applies exactly. An access is served
+                          in its track's slot.
+``segbuf_track``          One watched segment of a symbolic track and bit is        prove, 10      TPL 2, six-segment rings
+                          counted once, five cycles after its last word. Its
+                          beats are written with the right bit and reliability
+                          into its own ring and are not overwritten until it is
+                          popped. Its row and side information are at the head
+                          once exactly the segments before it are popped, and a
+                          read takes its own addresses. A segment that finds six
+                          in the ring at its first beat is refused whole and
+                          writes nothing.
+``out_fifo``              Every beat written into the return FIFO leaves the        prove, 6       nine entries
+                          stream exactly once, in order and unchanged, and
+                          nothing else leaves. One credit goes back per entry,
+                          and the AXI4-Stream hold rule holds.
+``out_sched`` (prove)     A segment is read as beats 0 to 4 in consecutive cycles   prove, 8       one lane, TPL 2
+                          from one slot, popped with beat 4 and never earlier.
+                          Every beat read is written into the FIFO two cycles
+                          later with its data, track and beat index, and TIMEOUT
+                          segments are written empty. A segment's beats are
+                          written in consecutive cycles, with TLAST on beat 4
+                          and the same TUSER apart from beat and row. The FIFO
+                          never overruns.
+``out_sched`` (user)      TUSER, row included, stays constant within a segment.     bmc, 12        one lane, TPL 2
+========================= ========================================================= ============== =========================
+
+The two scheduler jobs together carry every beat from the ring read to the
+stream. ``out_sched`` proves the rule that ``out_fifo`` assumes, that a
+beat is written only when the FIFO has room for it.
+
+Environment rules
+~~~~~~~~~~~~~~~~~
+
+The harnesses assume only what the neighbouring units guarantee.
+
+=============== ==============================================================
+Job             Assumption
+=============== ==============================================================
+eq_store        The input slot advances by one every cycle. The register
+                block issues one access at a time to an existing track.
+segbuf_track    The word slot advances by one every cycle. The watched track's
+                codeword bits arrive in order from bit 0, and a new bit 0 may
+                come at any time.
+out_fifo        A beat is written only into an entry the writer holds a credit
+                for (proved by out_sched).
+=============== ==============================================================
+
+The scheduler's ring state, framing state, enables and TREADY are free, so
+``out_sched`` also covers rings and positions that the block never shows.
+
+Induction helpers
+~~~~~~~~~~~~~~~~~
+
+The induction needs the unit's state to agree with the harness. These
+helper assertions are proved together with the properties.
+
+* The equalizer's access registers match the request (``a_access_copy``).
+* The segment rings' slots stay in range, and the count, pending commit,
+  refusal flag, erase bits and accumulated hard bits and reliabilities of
+  the watched track match the model (``a_ring``, ``a_pointers``,
+  ``a_pending``, ``a_room``, ``a_fill_*``, ``a_sealed``, ``a_stored``).
+* The FIFO's pointers and fill match the count of beats, and the watched
+  beat sits at its entry or in the output register (``a_pointers``,
+  ``a_queued``, ``a_watched``).
+* The scheduler's credits, beats in flight and FIFO fill add up to nine
+  (``a_credits``), and its read pipeline and row state agree with each
+  other (``a_pipeline``, ``a_row_state``).
+
+Checker counterparts
+~~~~~~~~~~~~~~~~~~~~
+
+======================== =====================================================================
+Checker                  Concurrent assertions of the proved properties
+======================== =====================================================================
+``rft_chk_eq``           ``a_main_tap_fixed``, ``a_pair_difference``, ``a_pair_fraction_shared``
+                         (all four ring entries), ``a_store_main``, ``a_store_pair``,
+                         ``a_write_exact``, ``a_ack_in_slot``, ``a_access_registers``
+``rft_chk_segbuf``       A segment model per track (a queue of the sealed segments with
+                         their five beats): ``a_model_count``, ``a_head``, ``a_read_data``
+                         (the beat read from the RAM two cycles after the request),
+                         ``a_rel_written``, ``a_hard_written``, ``a_refused_silent``,
+                         ``a_bits_in_order`` (the assumption, checked), and the existing
+                         ``a_pointers`` and ``a_no_overwrite``
+``rft_chk_out``          A queue of the beats read: ``a_beat_delivered``, ``a_in_flight``,
+                         ``a_read_unfinished``, ``a_pop_not_mid``, ``a_pop_slot``, and the
+                         existing ``a_valid_held``, ``a_beat_order``, ``a_user_constant``,
+                         ``a_last_on_beat_4``, ``a_timeout_empty``, ``a_lane_beats``,
+                         ``a_pop_after_read`` and ``a_fifo_room``
+======================== =====================================================================
+
+The segment buffer's checker reads the data back through the real RAM and
+compares all five beats of every segment, where the proof follows one bit
+of one segment to its RAM addresses and leaves the RAM free. The RAM
+wrapper has its own checker.
+
+Results
+~~~~~~~
+
+``make formal JOBS=2`` gave the following on the current RTL. The times
+are wall-clock seconds per task from that run, on a machine that other jobs
+kept at a load of 21 to 30 on its eight cores, so they are upper bounds.
+
+==================== ======= ======================= ================
+Job or task          Tasks   Result                  Time per task
+==================== ======= ======================= ================
+acs_spread           141     all pass                46 s at most, 1,844 s in all
+eq_store             3       all pass                5 s (8 taps) to 11 s (14 taps)
+segbuf_track         1       pass                    13 s
+out_fifo             1       pass                    30 s
+out_sched_prove      1       pass                    9 s
+out_sched_user       1       fails (known)           7 s
+==================== ======= ======================= ================
+
+The whole target took 982 s with two tasks at a time, and the summary line
+read ``formal: 147 of 148 proof tasks passed, 1 known``. An earlier run of
+``make formal JOBS=2`` with acs_spread alone, on an idle machine, took
+250 s. From these two runs we expect about two minutes on eight free
+cores, which was not measured.
+
+``out_sched_user`` fails at cycle 9: a track that takes part in a row
+leaves its sector (enabled, inactive) and joins again (active) while the
+scheduler issues its segment. The track then becomes a member again and
+takes the next row as its new row base, so beat 0 carries row 0 and beats
+1 to 4 carry row 4095 (0 less the new base 1). With free framing inputs the
+track leaves and joins within three cycles. In the block it needs a track
+to start a new sector just as the scheduler sends an older segment of that
+track, which backpressure makes possible. The task is listed in
+``dv/formal/known.txt``.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The scheduler's choice of rows (which track sends, times out or is
+  dropped in which row, discards and cuts) is not proved. The stream
+  checkers and overflow_l1 cover it in simulation.
+* The LMS values are not proved, only the two constraints. eq_random and
+  eq_converge compare the values with the model.
+* No proof shows a trace of a refused segment, because a ring fills only
+  after six codewords (more than 1,500 cycles). The induction covers the
+  refusal, and the mutations below show that the properties see it.
+* ``segbuf_track`` leaves the ring RAM free, so a fault inside the RAM
+  wrapper is left to its checker and the simulation.
+
+Before the jobs were committed, they were run once against one-line faults
+in a copy of the RTL. None of the following passed. A pop of an empty ring
+(segment buffer), a load under a stalled stream and a dropped beat under
+backpressure (FIFO) gave a counterexample from reset. The others failed the
+induction step: in the segment buffer a write of a refused segment's beats,
+a read from the write slot, a full ring at five, swapped side-information
+bits and reversed reliabilities; in the equalizer a pair tap with its own
+fraction, a range check per pair tap, a write to the next index and an
+access served in any slot; in the FIFO a write pointer without wrap-around;
+in the scheduler a segment started with four credits and a pop with beat 3.
+A drop that does not wait for the lane's pop of a read segment passed
+``out_sched``, because the drop is decided again once the status settles,
+and the proof does not look at the LATE_DROP event that the lost drop
+raises.
+
 Tests
 -----
 
