@@ -279,9 +279,15 @@ module rft_chk_eq #(
                    ##2 eq_coef_next_s2 == eq_coef_s2 && eq_frac_next_s2 == eq_frac_s2)
   else $error("a frozen, disabled or missing error word moved a coefficient");
   a_pair_fraction_shared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   frac_shared(eq_frac_s0) && frac_shared(eq_frac_s1) &&
-                   frac_shared(eq_frac_s2) && frac_shared(eq_frac_s3))
+  assert property (@(posedge clk) disable iff (!rst_n) frac_shared(
+      eq_frac_s0
+  ) && frac_shared(
+      eq_frac_s1
+  ) && frac_shared(
+      eq_frac_s2
+  ) && frac_shared(
+      eq_frac_s3
+  ))
   else $error("fraction stored at the main tap or the high pair tap");
 
   // Coefficient store, the proved properties of dv/formal/eq_store.sby. The
@@ -298,12 +304,20 @@ module rft_chk_eq #(
   a_store_main :
   assert property (@(posedge clk) disable iff (!rst_n)
                    chk_since_reset >= FRAME_LEN && !chk_store_main |->
-                   main_of(eq_coef_s1) == $past(main_of(eq_coef_s1), FRAME_LEN))
+                   main_of(
+      eq_coef_s1
+  ) == $past(
+      main_of(eq_coef_s1), FRAME_LEN
+  ))
   else $error("main tap of the entry at stage 1 changed without a write");
   a_store_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
                    chk_since_reset >= FRAME_LEN && !chk_store_pair |->
-                   diff_of(eq_coef_s1) == $past(diff_of(eq_coef_s1), FRAME_LEN))
+                   diff_of(
+      eq_coef_s1
+  ) == $past(
+      diff_of(eq_coef_s1), FRAME_LEN
+  ))
   else $error("pair difference of the entry at stage 1 changed without a write");
   a_write_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -228,8 +228,8 @@ module rft_chk_out #(
   // beat index, and a segment is read in consecutive cycles from one slot.
   typedef struct packed {
     logic [63:0] data;
-    logic [4:0] track;
-    logic [2:0] beat;
+    logic [4:0]  track;
+    logic [2:0]  beat;
   } chk_beat_t;
 
   chk_beat_t chk_beats[$];
@@ -260,12 +260,15 @@ module rft_chk_out #(
     end else begin
       if (chk_sent_beat && chk_beat_any) void'(chk_beats.pop_front());
       for (int l = 0; l < NL; l++) begin
-        chk_read_pipe[0][l] <= '{data: '0, track: 5'(l * TPL + int'(seg_rd_track[l*2+:2])),
-                                 beat: seg_rd_beat[l*3+:3]};
+        chk_read_pipe[0][l] <= '{
+            data: '0,
+            track: 5'(l * TPL + int'(seg_rd_track[l*2+:2])),
+            beat: seg_rd_beat[l*3+:3]
+        };
         chk_read_pipe[1][l] <= chk_read_pipe[0][l];
         if (chk_read_valid[1][l]) begin
           chk_beats.push_back('{data: seg_rd_data[l*64+:64], track: chk_read_pipe[1][l].track,
-                                beat: chk_read_pipe[1][l].beat});
+                              beat: chk_read_pipe[1][l].beat});
         end
       end
       chk_read_valid[0] <= seg_rd_req;
@@ -280,8 +283,14 @@ module rft_chk_out #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_sent_beat |-> chk_beat_any &&
       m_axis_tdata == chk_beat_expect.data && chk_track == chk_beat_expect.track &&
       chk_beat == chk_beat_expect.beat)
-  else $error("stream beat %0d of track %0d is not the next beat read (beat %0d of track %0d)",
-              chk_beat, chk_track, chk_beat_expect.beat, chk_beat_expect.track);
+  else
+    $error(
+        "stream beat %0d of track %0d is not the next beat read (beat %0d of track %0d)",
+        chk_beat,
+        chk_track,
+        chk_beat_expect.beat,
+        chk_beat_expect.track
+    );
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) chk_beats.size() <= 3 + FIFO_DEPTH + 1)
   else $error("%0d beats read and not sent", chk_beats.size());

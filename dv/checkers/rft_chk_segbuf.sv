@@ -2,35 +2,35 @@
 module rft_chk_segbuf #(
     parameter int TRACKS_PER_LANE = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         ppp_valid,
-    input logic [                  1:0] ppp_track,
-    input logic [                  5:0] ppp_bitpos,
-    input logic                         ppp_bit,
-    input logic [                  3:0] ppp_rel,
-    input logic [                  3:0] ppp_flags,
-    input logic [                 11:0] ppp_row,
-    input logic [                  2:0] ppp_seg_flags,
-    input logic [                  1:0] ppp_parity,
-    input logic                         seg_rd_req,
-    input logic [                  1:0] seg_rd_track,
-    input logic [                  2:0] seg_rd_beat,
-    input logic                         seg_pop,
-    input logic [                  1:0] seg_pop_track,
-    input logic [                 63:0] seg_rd_data,
-    input logic [TRACKS_PER_LANE*3-1:0] seg_count,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ppp_valid,
+    input logic [                   1:0] ppp_track,
+    input logic [                   5:0] ppp_bitpos,
+    input logic                          ppp_bit,
+    input logic [                   3:0] ppp_rel,
+    input logic [                   3:0] ppp_flags,
+    input logic [                  11:0] ppp_row,
+    input logic [                   2:0] ppp_seg_flags,
+    input logic [                   1:0] ppp_parity,
+    input logic                          seg_rd_req,
+    input logic [                   1:0] seg_rd_track,
+    input logic [                   2:0] seg_rd_beat,
+    input logic                          seg_pop,
+    input logic [                   1:0] seg_pop_track,
+    input logic [                  63:0] seg_rd_data,
+    input logic [ TRACKS_PER_LANE*3-1:0] seg_count,
     input logic [TRACKS_PER_LANE*12-1:0] seg_head_row,
-    input logic [TRACKS_PER_LANE*9-1:0] seg_head_meta,
-    input logic [                 63:0] ram_wr_data,
-    input logic                         ram_wr_en,
-    input logic                         commit,
-    input logic                         beat_wr,
-    input logic                         seal,
-    input logic                         first_beat,
-    input logic [                  2:0] wr_slot_cur,
-    input logic [                  2:0] wr_slot      [4],
-    input logic [                  2:0] rd_slot      [4]
+    input logic [ TRACKS_PER_LANE*9-1:0] seg_head_meta,
+    input logic [                  63:0] ram_wr_data,
+    input logic                          ram_wr_en,
+    input logic                          commit,
+    input logic                          beat_wr,
+    input logic                          seal,
+    input logic                          first_beat,
+    input logic [                   2:0] wr_slot_cur,
+    input logic [                   2:0] wr_slot      [4],
+    input logic [                   2:0] rd_slot      [4]
 );
 
   `include "rft_defs.vh"
@@ -185,7 +185,8 @@ module rft_chk_segbuf #(
       chk_acc_next.meta = {ppp_seg_flags, ppp_parity, ppp_seg_flags[2] ? 4'hF : chk_erase_next};
       chk_wr_expect = chk_acc_next.beats[1+ppp_bitpos[5:4]];
     end
-    if (32'(ppp_track) < TPL && chk_pend[ppp_track]) chk_wr_expect = chk_pend_seg[ppp_track].beats[0];
+    if (32'(ppp_track) < TPL && chk_pend[ppp_track])
+      chk_wr_expect = chk_pend_seg[ppp_track].beats[0];
     chk_rd_expect = '0;
     if (32'(seg_rd_track) < TPL && chk_size[seg_rd_track] != 0 && seg_rd_beat < SEG_BEATS) begin
       chk_rd_expect = chk_ring[seg_rd_track][0].beats[seg_rd_beat];
@@ -206,12 +207,16 @@ module rft_chk_segbuf #(
       end
       chk_rd_check <= '0;
     end else begin
-      chk_rd_check <= {chk_rd_check[0], seg_rd_req && 32'(seg_rd_track) < TPL &&
-                       chk_size[seg_rd_track] != 0 && seg_rd_beat < SEG_BEATS};
+      chk_rd_check <= {
+        chk_rd_check[0],
+        seg_rd_req && 32'(seg_rd_track) < TPL &&
+                       chk_size[seg_rd_track] != 0 && seg_rd_beat < SEG_BEATS
+      };
       chk_rd_pipe[0] <= chk_rd_expect;
       chk_rd_pipe[1] <= chk_rd_pipe[0];
       for (int t = 0; t < TPL; t++) begin
-        if (seg_pop && 32'(seg_pop_track) == t && chk_ring[t].size() != 0) void'(chk_ring[t].pop_front());
+        if (seg_pop && 32'(seg_pop_track) == t && chk_ring[t].size() != 0)
+          void'(chk_ring[t].pop_front());
         if (chk_pend[t]) begin
           if (chk_pend_wait[t] == 2'd3) begin
             chk_ring[t].push_back(chk_pend_seg[t]);
@@ -245,8 +250,7 @@ module rft_chk_segbuf #(
       chk_word && ppp_bitpos[3:0] == 4'hF && !chk_refused_next |-> ram_wr_en && ram_wr_data == chk_wr_expect)
   else $error("track %0d beat %0d written wrongly", ppp_track, ppp_bitpos[5:4] + 1);
   a_hard_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> ram_wr_data == chk_wr_expect)
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> ram_wr_data == chk_wr_expect)
   else $error("track %0d hard bits written wrongly", ppp_track);
   a_refused_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,17 +261,29 @@ module rft_chk_segbuf #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_rd_check[1] |-> seg_rd_data == chk_rd_pipe[1])
   else $error("read returned %h, expected %h", seg_rd_data, chk_rd_pipe[1]);
 
-  for (genvar track = 0; track < TPL; track++) begin : g_model
+  for (genvar model_track = 0; model_track < TPL; model_track++) begin : g_model
     a_model_count :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(count_of[track]) == chk_size[track])
-    else $error("track %0d holds %0d segments, expected %0d", track, count_of[track], chk_size[track]);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(count_of[model_track]) == chk_size[model_track])
+    else
+      $error(
+          "model_track %0d holds %0d segments, expected %0d",
+          model_track,
+          count_of[model_track],
+          chk_size[model_track]
+      );
     a_head :
-    assert property (@(posedge clk) disable iff (!rst_n) chk_size[track] != 0 |->
-        seg_head_row[track*12+:12] == chk_head_row[track] &&
-        seg_head_meta[track*9+:9] == chk_head_meta[track])
-    else $error("track %0d head row %0d meta %h, expected row %0d meta %h", track,
-                seg_head_row[track*12+:12], seg_head_meta[track*9+:9], chk_head_row[track],
-                chk_head_meta[track]);
+    assert property (@(posedge clk) disable iff (!rst_n) chk_size[model_track] != 0 |->
+        seg_head_row[model_track*12+:12] == chk_head_row[model_track] &&
+        seg_head_meta[model_track*9+:9] == chk_head_meta[model_track])
+    else
+      $error(
+          "model_track %0d head row %0d meta %h, expected row %0d meta %h",
+          model_track,
+          seg_head_row[model_track*12+:12],
+          seg_head_meta[model_track*9+:9],
+          chk_head_row[model_track],
+          chk_head_meta[model_track]
+      );
   end
 
   c_full :

@@ -136,9 +136,9 @@ module rft_fv_eq_store_props #(
   assume property (@(posedge clk) !lregs_ureg_req || 32'(lregs_ureg_track) < TPL);
 
   // the access as the register block issued it
-  logic             fv_write;
-  logic [      1:0] fv_track;
-  logic [      3:0] fv_index;
+  logic              fv_write;
+  logic [       1:0] fv_track;
+  logic [       3:0] fv_index;
   logic [COEF_W-1:0] fv_wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,7 +162,7 @@ module rft_fv_eq_store_props #(
   // main tap and pair difference of the entry at stage 1, four cycles back
   logic [HISTORY-1:0][COEF_W-1:0] fv_main_history;
   logic [HISTORY-1:0][  COEF_W:0] fv_diff_history;
-  logic [       2:0] fv_age;
+  logic [        2:0]             fv_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,7 +181,7 @@ module rft_fv_eq_store_props #(
   logic fv_store_main;
   logic fv_store_pair;
 
-  assign fv_store_s1 = eq_reg_ack && fv_write && fv_track == eq_track_s1;
+  assign fv_store_s1   = eq_reg_ack && fv_write && fv_track == eq_track_s1;
   assign fv_store_main = fv_store_s1 && 32'(fv_index) == MAIN_TAP;
   assign fv_store_pair = fv_store_s1 && (32'(fv_index) == PAIR_LOW || 32'(fv_index) == PAIR_HIGH);
 
@@ -191,16 +191,25 @@ module rft_fv_eq_store_props #(
   a_lms_pair :
   assert property (@(posedge clk) !rst_n || diff_of(eq_coef_next_s2) == diff_of(eq_coef_s2));
   a_frac_shared :
-  assert property (@(posedge clk) !rst_n || (frac_shared(eq_frac_s0) && frac_shared(eq_frac_s1) &&
-                                             frac_shared(eq_frac_s2) && frac_shared(eq_frac_s3)));
+  assert property (@(posedge clk) !rst_n || (frac_shared(
+      eq_frac_s0
+  ) && frac_shared(
+      eq_frac_s1
+  ) && frac_shared(
+      eq_frac_s2
+  ) && frac_shared(
+      eq_frac_s3
+  )));
 
   // store, per track over one frame
   a_store_main :
-  assert property (@(posedge clk) !rst_n || fv_age != 3'(HISTORY) || fv_store_main ||
-                   main_of(eq_coef_s1) == fv_main_history[HISTORY-1]);
+  assert property (@(posedge clk) !rst_n || fv_age != 3'(HISTORY) || fv_store_main || main_of(
+      eq_coef_s1
+  ) == fv_main_history[HISTORY-1]);
   a_store_pair :
-  assert property (@(posedge clk) !rst_n || fv_age != 3'(HISTORY) || fv_store_pair ||
-                   diff_of(eq_coef_s1) == fv_diff_history[HISTORY-1]);
+  assert property (@(posedge clk) !rst_n || fv_age != 3'(HISTORY) || fv_store_pair || diff_of(
+      eq_coef_s1
+  ) == fv_diff_history[HISTORY-1]);
   a_write_exact :
   assert property (@(posedge clk) !rst_n || !fv_store_s1 || 32'(fv_index) >= FIR_TAPS ||
                    eq_coef_s1[fv_index*COEF_W+:COEF_W] == fv_wdata);

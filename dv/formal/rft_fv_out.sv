@@ -6,7 +6,7 @@ module rft_fv_out #(
     input logic                                    clk,
     input logic                                    reset_request,
     input logic [                            31:0] ctrl_out_cfg,
-    input logic [                 NUM_LANES*64-1:0] seg_rd_data,
+    input logic [                NUM_LANES*64-1:0] seg_rd_data,
     input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] seg_count,
     input logic [NUM_LANES*TRACKS_PER_LANE*12-1:0] seg_head_row,
     input logic [ NUM_LANES*TRACKS_PER_LANE*9-1:0] seg_head_meta,
@@ -29,20 +29,20 @@ module rft_fv_out #(
   localparam int TU_TIMEOUT = 29;
   localparam int TU_UNSYNC = 30;
 
-  logic                 started = 1'b0;
-  logic                 rst_n;
-  logic [       NL-1:0] seg_rd_req;
-  logic [     NL*2-1:0] seg_rd_track;
-  logic [     NL*3-1:0] seg_rd_beat;
-  logic [       NL-1:0] seg_pop;
-  logic [     NL*2-1:0] seg_pop_track;
-  logic [    NL*16-1:0] out_event;
-  logic [     NL*2-1:0] out_event_track;
-  logic                 out_overflow;
-  logic [         63:0] m_axis_tdata;
-  logic                 m_axis_tvalid;
-  logic                 m_axis_tlast;
-  logic [         31:0] m_axis_tuser;
+  logic             started = 1'b0;
+  logic             rst_n;
+  logic [   NL-1:0] seg_rd_req;
+  logic [ NL*2-1:0] seg_rd_track;
+  logic [ NL*3-1:0] seg_rd_beat;
+  logic [   NL-1:0] seg_pop;
+  logic [ NL*2-1:0] seg_pop_track;
+  logic [NL*16-1:0] out_event;
+  logic [ NL*2-1:0] out_event_track;
+  logic             out_overflow;
+  logic [     63:0] m_axis_tdata;
+  logic             m_axis_tvalid;
+  logic             m_axis_tlast;
+  logic [     31:0] m_axis_tuser;
 
   // reset in the first cycle, then whenever the solver likes
   always_ff @(posedge clk) started <= 1'b1;
@@ -102,18 +102,18 @@ module rft_fv_out #(
   assign fv_wr_track = fv_wr_user[TU_TRACK_LSB+:5];
 
   logic [1:0] fv_rd_valid;
-  logic [1:0] fv_rd_slot[2];
-  logic [2:0] fv_rd_beat[2];
+  logic [1:0] fv_rd_slot  [2];
+  logic [2:0] fv_rd_beat  [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_rd_valid <= '0;
+      fv_rd_valid   <= '0;
       fv_rd_slot[0] <= '0;
       fv_rd_slot[1] <= '0;
       fv_rd_beat[0] <= '0;
       fv_rd_beat[1] <= '0;
     end else begin
-      fv_rd_valid <= {fv_rd_valid[0], seg_rd_req[0]};
+      fv_rd_valid   <= {fv_rd_valid[0], seg_rd_req[0]};
       fv_rd_slot[0] <= seg_rd_track[1:0];
       fv_rd_slot[1] <= fv_rd_slot[0];
       fv_rd_beat[0] <= seg_rd_beat[2:0];
@@ -151,11 +151,11 @@ module rft_fv_out #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_prev_wr <= 1'b0;
+      fv_prev_wr   <= 1'b0;
       fv_prev_user <= '0;
       fv_prev_fill <= 1'b0;
     end else begin
-      fv_prev_wr <= fv_wr;
+      fv_prev_wr   <= fv_wr;
       fv_prev_user <= fv_wr_user;
       fv_prev_fill <= fv_wr_fill;
     end
@@ -247,10 +247,21 @@ module rft_fv_out #(
                    (!u_out.out_valid_p1 || u_out.out_user_p1[TU_BEAT_LSB+:3] <= 3'd4) &&
                    (!u_out.out_valid_p2 || u_out.out_user_p2[TU_BEAT_LSB+:3] <= 3'd4) &&
                    (!u_out.out_valid_p3 || u_out.out_user_p3[TU_BEAT_LSB+:3] <= 3'd4) &&
-                   stage_follows(u_out.out_valid_p2, u_out.out_fill_p2, u_out.out_user_p2,
-                                 u_out.out_valid_p1, u_out.out_fill_p1, u_out.out_user_p1) &&
-                   stage_follows(u_out.out_valid_p3, u_out.out_fill_p3, u_out.out_user_p3,
-                                 u_out.out_valid_p2, u_out.out_fill_p2, u_out.out_user_p2)));
+                   stage_follows(
+      u_out.out_valid_p2,
+      u_out.out_fill_p2,
+      u_out.out_user_p2,
+      u_out.out_valid_p1,
+      u_out.out_fill_p1,
+      u_out.out_user_p1
+  ) && stage_follows(
+      u_out.out_valid_p3,
+      u_out.out_fill_p3,
+      u_out.out_user_p3,
+      u_out.out_valid_p2,
+      u_out.out_fill_p2,
+      u_out.out_user_p2
+  )));
 
   // row state: the track being read holds its segment until its last beat
   logic [NT-1:0] fv_reading;

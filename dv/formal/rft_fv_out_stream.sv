@@ -66,7 +66,7 @@ module rft_fv_out_stream (
       fv_entry <= '0;
     end else begin
       fv_entries <= fv_entries + {3'b000, out_wr_valid} - {3'b000, out_credit};
-      fv_queued <= fv_queued + {4'b0000, out_wr_valid} - {4'b0000, fv_transfer};
+      fv_queued  <= fv_queued + {4'b0000, out_wr_valid} - {4'b0000, fv_transfer};
       if (!fv_watching && out_wr_valid && watch) begin
         fv_watching <= 1'b1;
         fv_ahead <= fv_queued - {4'b0000, fv_transfer};

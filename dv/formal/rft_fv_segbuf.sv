@@ -2,25 +2,25 @@
 module rft_fv_segbuf #(
     parameter int TRACKS_PER_LANE = 2
 ) (
-    input logic                         clk,
-    input logic                         reset_request,
-    input logic                         ppp_valid,
-    input logic [                  1:0] ppp_track,
-    input logic                         ppp_bit,
-    input logic [                  3:0] ppp_rel,
-    input logic [                  3:0] ppp_flags,
-    input logic [                  5:0] ppp_bitpos,
-    input logic [                 11:0] ppp_row,
-    input logic [                  2:0] ppp_seg_flags,
-    input logic [                  1:0] ppp_parity,
-    input logic                         seg_rd_req,
-    input logic [                  1:0] seg_rd_track,
-    input logic [                  2:0] seg_rd_beat,
-    input logic                         seg_pop,
-    input logic [                  1:0] seg_pop_track,
-    input logic [                  1:0] watch_track,
-    input logic [                  5:0] watch_pos,
-    input logic                         watch_start
+    input logic        clk,
+    input logic        reset_request,
+    input logic        ppp_valid,
+    input logic [ 1:0] ppp_track,
+    input logic        ppp_bit,
+    input logic [ 3:0] ppp_rel,
+    input logic [ 3:0] ppp_flags,
+    input logic [ 5:0] ppp_bitpos,
+    input logic [11:0] ppp_row,
+    input logic [ 2:0] ppp_seg_flags,
+    input logic [ 1:0] ppp_parity,
+    input logic        seg_rd_req,
+    input logic [ 1:0] seg_rd_track,
+    input logic [ 2:0] seg_rd_beat,
+    input logic        seg_pop,
+    input logic [ 1:0] seg_pop_track,
+    input logic [ 1:0] watch_track,
+    input logic [ 5:0] watch_pos,
+    input logic        watch_start
 );
 
   localparam int TPL = TRACKS_PER_LANE;
@@ -28,12 +28,12 @@ module rft_fv_segbuf #(
   localparam int SEG_BEATS = 5;
   localparam int ADDR_W = $clog2(TPL * RING_SEGS * SEG_BEATS);
 
-  logic                 started = 1'b0;
-  logic                 rst_n;
-  logic [         63:0] seg_rd_data;
-  logic [  TPL*3-1:0]   seg_count;
-  logic [ TPL*12-1:0]   seg_head_row;
-  logic [  TPL*9-1:0]   seg_head_meta;
+  logic              started = 1'b0;
+  logic              rst_n;
+  logic [      63:0] seg_rd_data;
+  logic [ TPL*3-1:0] seg_count;
+  logic [TPL*12-1:0] seg_head_row;
+  logic [ TPL*9-1:0] seg_head_meta;
 
   // reset in the first cycle, then whenever the solver likes
   always_ff @(posedge clk) started <= 1'b1;
@@ -170,16 +170,16 @@ module rft_fv_segbuf #(
   logic              fv_rd_en;
   logic [ADDR_W-1:0] fv_rd_addr;
 
-  assign fv_wr_en = u_segbuf.segbuf_ram_wr_en;
+  assign fv_wr_en   = u_segbuf.segbuf_ram_wr_en;
   assign fv_wr_addr = u_segbuf.segbuf_ram_wr_addr;
   assign fv_wr_data = u_segbuf.segbuf_ram_wr_data;
-  assign fv_rd_en = u_segbuf.segbuf_rd_en_q;
+  assign fv_rd_en   = u_segbuf.segbuf_rd_en_q;
   assign fv_rd_addr = u_segbuf.segbuf_rd_addr_q;
 
   logic fv_rel_write;
   logic fv_hard_write;
 
-  assign fv_rel_write = fv_state == FILL && fv_word && ppp_bitpos == fv_rel_end && !fv_refused_now;
+  assign fv_rel_write  = fv_state == FILL && fv_word && ppp_bitpos == fv_rel_end && !fv_refused_now;
   assign fv_hard_write = fv_state == SEALED && fv_wait == 3'd3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,17 +211,17 @@ module rft_fv_segbuf #(
         FILL: begin
           if (fv_word) begin
             fv_erase <= fv_erase_next;
-            fv_bit <= fv_bit_now;
-            fv_rel <= fv_rel_now;
+            fv_bit   <= fv_bit_now;
+            fv_rel   <= fv_rel_now;
             if (ppp_bitpos == 6'd0) begin
               fv_state <= IDLE;
             end else if (ppp_bitpos == 6'd15 && fv_count == 3'(RING_SEGS)) begin
               fv_state <= REFUSED;
             end else if (ppp_bitpos == 6'd63) begin
               fv_state <= SEALED;
-              fv_wait <= '0;
-              fv_row <= ppp_row;
-              fv_meta <= {ppp_seg_flags, ppp_parity, ppp_seg_flags[2] ? 4'hF : fv_erase_next};
+              fv_wait  <= '0;
+              fv_row   <= ppp_row;
+              fv_meta  <= {ppp_seg_flags, ppp_parity, ppp_seg_flags[2] ? 4'hF : fv_erase_next};
             end
             if (fv_rel_write) begin
               fv_rel_done <= 1'b1;
@@ -283,13 +283,13 @@ module rft_fv_segbuf #(
 
   // the watched beats are written once, with the right data, in the track's ring
   a_rel_written :
-  assert property (@(posedge clk) !rst_n || !fv_rel_write || (fv_wr_en &&
-                   fv_wr_addr == ring_addr(fv_track, u_segbuf.segbuf_wr_slot[fv_track], fv_rel_beat) &&
-                   fv_wr_data[4*fv_pos[3:0]+:4] == fv_rel_now));
+  assert property (@(posedge clk) !rst_n || !fv_rel_write || (fv_wr_en && fv_wr_addr == ring_addr(
+      fv_track, u_segbuf.segbuf_wr_slot[fv_track], fv_rel_beat
+  ) && fv_wr_data[4*fv_pos[3:0]+:4] == fv_rel_now));
   a_hard_written :
-  assert property (@(posedge clk) !rst_n || !fv_hard_write || (fv_wr_en &&
-                   fv_wr_addr == ring_addr(fv_track, u_segbuf.segbuf_wr_slot[fv_track], 3'd0) &&
-                   fv_wr_data[fv_pos] == fv_bit));
+  assert property (@(posedge clk) !rst_n || !fv_hard_write || (fv_wr_en && fv_wr_addr == ring_addr(
+      fv_track, u_segbuf.segbuf_wr_slot[fv_track], 3'd0
+  ) && fv_wr_data[fv_pos] == fv_bit));
 
   // never overwritten until popped
   a_rel_kept :
@@ -313,36 +313,36 @@ module rft_fv_segbuf #(
 
   // Induction helpers: the unit's pointers, pending flags and accumulators
   // hold what the model says.
-  logic [1:0] fv_entry;
+  logic [ 1:0] fv_entry;
   logic [20:0] fv_info;
 
   assign fv_info = u_segbuf.segbuf_info[fv_track*RING_SEGS+fv_watch_slot];
   logic [63:0] fv_hard_entry;
   logic [59:0] fv_rel_entry;
-  logic [3:0] fv_erase_entry;
+  logic [ 3:0] fv_erase_entry;
 
   assign fv_entry = fv_track - ppp_track;
 
   always_comb begin
     case (fv_entry)
       2'd0: begin
-        fv_hard_entry = u_segbuf.segbuf_hard_s0;
-        fv_rel_entry = u_segbuf.segbuf_rel_s0;
+        fv_hard_entry  = u_segbuf.segbuf_hard_s0;
+        fv_rel_entry   = u_segbuf.segbuf_rel_s0;
         fv_erase_entry = u_segbuf.segbuf_erase_s0;
       end
       2'd1: begin
-        fv_hard_entry = u_segbuf.segbuf_hard_s1;
-        fv_rel_entry = u_segbuf.segbuf_rel_s1;
+        fv_hard_entry  = u_segbuf.segbuf_hard_s1;
+        fv_rel_entry   = u_segbuf.segbuf_rel_s1;
         fv_erase_entry = u_segbuf.segbuf_erase_s1;
       end
       2'd2: begin
-        fv_hard_entry = u_segbuf.segbuf_hard_s2;
-        fv_rel_entry = u_segbuf.segbuf_rel_s2;
+        fv_hard_entry  = u_segbuf.segbuf_hard_s2;
+        fv_rel_entry   = u_segbuf.segbuf_rel_s2;
         fv_erase_entry = u_segbuf.segbuf_erase_s2;
       end
       default: begin
-        fv_hard_entry = u_segbuf.segbuf_hard_s3;
-        fv_rel_entry = u_segbuf.segbuf_rel_s3;
+        fv_hard_entry  = u_segbuf.segbuf_hard_s3;
+        fv_rel_entry   = u_segbuf.segbuf_rel_s3;
         fv_erase_entry = u_segbuf.segbuf_erase_s3;
       end
     endcase
@@ -352,8 +352,7 @@ module rft_fv_segbuf #(
   assign fv_behind = fv_last - fv_pos;
 
   a_pointers :
-  assert property (@(posedge clk) !rst_n ||
-                   u_segbuf.segbuf_wr_slot[fv_track] == slot_after(
+  assert property (@(posedge clk) !rst_n || u_segbuf.segbuf_wr_slot[fv_track] == slot_after(
       u_segbuf.segbuf_rd_slot[fv_track], fv_count
   ) && u_segbuf.segbuf_rd_slot[fv_track] < 3'(RING_SEGS));
   a_pending :
@@ -389,7 +388,9 @@ module rft_fv_segbuf #(
                    fv_last < 6'd15 || fv_count < 3'(RING_SEGS));
   a_fill_slot :
   assert property (@(posedge clk) !rst_n || !(fv_state == FILL || fv_state == SEALED) ||
-                   !fv_rel_done || fv_addr_rel == ring_addr(fv_track, fv_watch_slot, fv_rel_beat));
+                   !fv_rel_done || fv_addr_rel == ring_addr(
+      fv_track, fv_watch_slot, fv_rel_beat
+  ));
   a_fill_done :
   assert property (@(posedge clk) !rst_n || fv_state != FILL || fv_rel_done == (fv_last >= fv_rel_end));
   a_sealed :
@@ -398,9 +399,11 @@ module rft_fv_segbuf #(
                    fv_info == {fv_meta, fv_row}));
   a_stored :
   assert property (@(posedge clk) !rst_n || fv_state != STORED || (fv_ahead < fv_count &&
-                   fv_addr_rel == ring_addr(fv_track, fv_watch_slot, fv_rel_beat) &&
-                   fv_addr_hard == ring_addr(fv_track, fv_watch_slot, 3'd0) &&
-                   fv_info == {fv_meta, fv_row}));
+                   fv_addr_rel == ring_addr(
+      fv_track, fv_watch_slot, fv_rel_beat
+  ) && fv_addr_hard == ring_addr(
+      fv_track, fv_watch_slot, 3'd0
+  ) && fv_info == {fv_meta, fv_row}));
   a_refused_state :
   assert property (@(posedge clk) !rst_n || fv_state != REFUSED || fv_refused);
   a_refused_flag :
