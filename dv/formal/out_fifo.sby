@@ -1,9 +1,16 @@
 # Every beat written into the scheduler's return FIFO leaves the stream
 # exactly once, in order and unchanged, one credit goes back per entry, and
 # the output register keeps the AXI4-Stream hold rule under any TREADY.
+# The cover task shows a beat delivered after a stall.
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 6
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc yices

@@ -4,22 +4,26 @@
 # never overruns the FIFO. One lane of two tracks, with free ring state,
 # framing state and TREADY. The user task searches 12 cycles from reset for
 # a segment whose TUSER changes between beats, and finds one on the current
-# design (see known.txt).
+# design (see known.txt). The cover task shows a sent and a TIMEOUT segment
+# written whole.
 [tasks]
-prove
+prove base
 user
+cover base
 
 [options]
 prove: mode prove
 prove: depth 8
 user: mode bmc
 user: depth 12
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
+base: read_slang -D FORMAL -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
 user: read_slang -D FORMAL -D OUT_PROOF_USER -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
 prep -top rft_fv_out
 

@@ -224,6 +224,16 @@ module rft_fv_eq_store_props #(
                    fv_wdata == eq_ureg_wdata && fv_pend == (eq_ureg_pend || eq_reg_ack) &&
                    !(eq_ureg_pend && eq_reg_ack)));
 
+
+  // reachability: an LMS step moves a pair tap, and a write of the main tap lands
+  c_lms_step :
+  cover property (@(posedge clk) rst_n &&
+                  eq_coef_next_s2[PAIR_LOW*COEF_W+:COEF_W] != eq_coef_s2[PAIR_LOW*COEF_W+:COEF_W]);
+  c_main_written :
+  cover property (@(posedge clk) rst_n && fv_store_main && main_of(
+      eq_coef_s1
+  ) != fv_main_history[HISTORY-1]);
+
 endmodule
 
 bind rft_eq rft_fv_eq_store_props #(

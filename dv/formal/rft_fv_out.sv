@@ -288,4 +288,11 @@ module rft_fv_out #(
   assert property (@(posedge clk) !rst_n || !u_out.out_cur_busy || (u_out.out_cur_beat != 3'd0 &&
                    u_out.out_cur_beat <= 3'd4 && {1'b0, fv_credits} >= 5'd5 - 5'(u_out.out_cur_beat)));
 
+
+  // reachability: a sent segment and a TIMEOUT segment are written whole
+  c_segment_sent :
+  cover property (@(posedge clk) rst_n && fv_wr && !fv_wr_fill && fv_wr_beat == 3'd4);
+  c_segment_timeout :
+  cover property (@(posedge clk) rst_n && fv_wr && fv_wr_fill && fv_wr_beat == 3'd4);
+
 endmodule

@@ -139,4 +139,10 @@ module rft_fv_out_stream (
                    ((m_axis_tvalid && fv_ahead == 5'd0) ?
                     {m_axis_tlast, m_axis_tuser, m_axis_tdata} == fv_entry : fv_stored == fv_entry)));
 
+
+  // reachability: the watched beat leaves after a stall, behind another beat
+  c_delivered :
+  cover property (@(posedge clk) rst_n && fv_watching && fv_ahead == 5'd0 && fv_transfer &&
+                  fv_stall && fv_queued > 5'd1);
+
 endmodule
