@@ -333,7 +333,12 @@ beat and do not depend on the number of lanes or tracks: two tracks per
 lane (so the empty slots 2 and 3 are exercised as well), one lane at the
 scheduler, and the full widths of words, rows and rings. A proof in prove
 mode is a k-induction and holds for every depth. The only bounded task is
-``out_sched_user``, which searches 12 cycles from reset.
+``out_sched_user``, which searches 12 cycles from reset. The cover tasks of
+``eq_store``, ``out_fifo`` and ``out_sched`` show from reset that the
+harness reaches what it checks: an LMS step that moves a pair tap and a
+write of a main tap (64 cycles), a watched beat that leaves the stream after
+a stall behind another beat (12 cycles), and a sent and a TIMEOUT segment
+written whole (16 cycles).
 
 ========================= ========================================================= ============== =========================
 Job (tasks)               Properties                                                Mode, depth    Size
@@ -445,24 +450,25 @@ Results
 
 ``make formal JOBS=2`` gave the following on the current RTL. The times
 are wall-clock seconds per task from that run, on a machine that other jobs
-kept at a load of 21 to 30 on its eight cores, so they are upper bounds.
+kept at a load of 18 to 25 on its eight cores, so they are upper bounds.
 
 ==================== ======= ======================= ================
 Job or task          Tasks   Result                  Time per task
 ==================== ======= ======================= ================
-acs_spread           141     all pass                46 s at most, 1,844 s in all
-eq_store             3       all pass                5 s (8 taps) to 11 s (14 taps)
-segbuf_track         1       pass                    13 s
-out_fifo             1       pass                    30 s
-out_sched_prove      1       pass                    9 s
-out_sched_user       1       fails (known)           7 s
+acs_spread           141     all pass                41 s at most, 1,646 s in all
+eq_store             4       all pass                6 s (8 taps) to 13 s (14 taps), cover 37 s
+segbuf_track         1       pass                    9 s
+out_fifo             2       both pass               16 s, cover 2 s
+out_sched_prove      1       pass                    7 s
+out_sched_cover      1       pass                    7 s
+out_sched_user       1       fails (known)           6 s
 ==================== ======= ======================= ================
 
-The whole target took 982 s with two tasks at a time, and the summary line
-read ``formal: 147 of 148 proof tasks passed, 1 known``. An earlier run of
+The whole target took 893 s with two tasks at a time, and the summary line
+read ``formal: 150 of 151 proof tasks passed, 1 known``. An earlier run of
 ``make formal JOBS=2`` with acs_spread alone, on an idle machine, took
-250 s. From these two runs we expect about two minutes on eight free
-cores, which was not measured.
+250 s. From these runs we expect about two minutes on eight free cores,
+which was not measured.
 
 ``out_sched_user`` fails at cycle 9: a track that takes part in a row
 leaves its sector (enabled, inactive) and joins again (active) while the
@@ -482,9 +488,12 @@ What the proofs leave out
   checkers and overflow_l1 cover it in simulation.
 * The LMS values are not proved, only the two constraints. eq_random and
   eq_converge compare the values with the model.
-* No proof shows a trace of a refused segment, because a ring fills only
-  after six codewords (more than 1,500 cycles). The induction covers the
-  refusal, and the mutations below show that the properties see it.
+* ``segbuf_track`` has no cover task, because a watched segment needs 64
+  words of its track, about 260 cycles, before it can be read. A cover run
+  to 280 cycles had reached cycle 177 after 14 minutes and was stopped. No
+  trace shows a refused segment either, since a ring fills only after six
+  codewords. The induction covers both, and the faults below show that the
+  properties see them.
 * ``segbuf_track`` leaves the ring RAM free, so a fault inside the RAM
   wrapper is left to its checker and the simulation.
 
