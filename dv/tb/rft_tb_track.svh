@@ -237,11 +237,12 @@ class rft_tb_track;
       void'(tr_width.pop_front());
     end
     sum = 0.0;
+    // A narrow transition can leave the window behind a wider, older one
+    // that is still in reach, so it is skipped, never taken as the end.
     foreach (tr_time[i]) begin
       w = tr_width[i];
       x = 2.0 * (t - tr_time[i]) / w;
-      if (x > 2.0 * Window) break;
-      sum += tr_sign[i] / (1.0 + x * x);
+      if (x <= 2.0 * Window) sum += tr_sign[i] / (1.0 + x * x);
     end
     return amp * sum;
   endfunction
