@@ -94,8 +94,26 @@ def test_singular_and_either_way_cases():
 def test_turns_give_every_track_one_job_per_round():
     starts = sorted((offset, slot) for slot in range(4) for offset in stat.job_offsets(slot))
     assert [slot for _, slot in starts] == [1, 2, 3, 0]
-    gaps = [b[0] - a[0] for a, b in zip(starts, starts[1:])] + [starts[0][0] + 16 - starts[-1][0]]
-    assert sorted(gaps) == [1, 5, 5, 5]
+    assert stat.ROUND == 112
+    gaps = [b[0] - a[0] for a, b in zip(starts, starts[1:])] + [starts[0][0] + 112 - starts[-1][0]]
+    assert sorted(gaps) == [25, 29, 29, 29]
+    # every start lies in the track's own slot, on a frame counter of zero
+    for offset, slot in starts:
+        assert (offset + 3) % 4 == slot and ((offset + 3) // 4) % 7 == 0
+
+
+def test_add_euclid_follows_the_weight():
+    # weight 1/4 stands for a variance of 64, and 16 ln 1024 = 110.9
+    assert stat.add_euclid(8, 5) == 111
+    assert stat.add_euclid(15, 0) == 45
+    assert stat.add_euclid(0, 5) == 0
+    assert stat.add_euclid(1, 15) == 255
+    for mantissa in range(8, 16):
+        for shift in range(0, 8):
+            exact = 16.0 * np.log(16.0 * 16.0 * 2.0 ** shift / mantissa)
+            assert abs(stat.add_euclid(mantissa, shift) - exact) <= 1.0
+    entry = stat.euclid_entry(0x582, TARGET, 5)
+    assert entry["add"] == 111 and entry["weight"] == 0x58
 
 
 def words_of(bits, y, start=100, step=4, **flags):
@@ -173,14 +191,33 @@ def test_negative_covariance_of_floored_moments_keeps_the_weight_check():
     assert stat.entry_matches((0, 0, 0, 0x08, *ideal), entries[0]) is not None
 
 
-def test_refresh_takes_taps_from_its_first_read_and_the_rest_from_the_second():
-    early = [{"kind": "exact", "p1": 10, "p2": -5, "add": 1, "weight": 2, "tb": [3, 4]}]
-    late = [{"kind": "exact", "p1": 20, "p2": 7, "add": 9, "weight": 15, "tb": [30, 40]}]
-    both = stat.combined_entries(early, late)
-    assert both == [{"kind": "exact", "p1": 10, "p2": -5, "add": 9, "weight": 15,
-                     "tb": [30, 40]}]
-    assert stat.combined_entries(late, late) == late
+def refresh_run(commit_between):
+    """A track whose store holds a solved entry in context 0 when a refresh
+    turn starts at cycle 1000, optionally with a store write between the
+    refresh's two reads."""
+    track = stat.StatTrack(registers(cfg()), 0)
+    solved = {"kind": "exact", "p1": 10, "p2": -5, "add": 90, "weight": 0x4C, "tb": [30, 40]}
+    track.store[0] = [solved]
+    track.refresh_left, track.refresh_next, track.refresh_delta = 16, 0, (1, 0)
+    events = []
+    track.job(1000, lambda cycle, priority, kind, data: events.append((cycle, kind, data)))
+    assert [(cycle, kind) for cycle, kind, _ in events] == [
+        (1000, "refresh_taps"), (1004, "refresh"), (1008, "refresh_taps"), (1012, "refresh"),
+        (1016, "refresh_taps"), (1020, "refresh")]
+    track.refresh_read_taps(events[0][2])
+    if commit_between:
+        track.store[0] = [dict(solved, p1=20, tb=[25, 35])]
+    track.refresh_read(1004, events[1][2])
+    return track
+
+
+def test_refresh_moves_the_entry_unless_the_store_changed_between_its_reads():
+    moved = refresh_run(False)
     # a change of one in T1 moves TB0 of context 0 (bits all -1) by
     # a_k-1*dT1 - p1*(a_k-2*dT1) = -1 + 10/64, which rounds to -1
-    moved = stat.refresh_entry(both[0], 0, (1, 0))
-    assert moved["tb"][0] == 29 and moved["p1"] == 10
+    assert moved.store[0][0]["tb"] == [29, 39] and moved.store[0][0]["p1"] == 10
+    assert moved.writes and moved.writes[-1][0] == 1004
+    kept = refresh_run(True)
+    assert kept.store[0][0]["tb"] == [25, 35] and kept.store[0][0]["p1"] == 20
+    assert not kept.writes
+    assert moved.refresh_left == kept.refresh_left == 13

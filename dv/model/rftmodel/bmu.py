@@ -30,6 +30,16 @@ def ideal(branch, newest, target):
             + branch_sign(branch, newest - 2) * t2)
 
 
+def add_euclid(mantissa, shift):
+    """ADD_E of the Euclidean weight M*2^-S, 16 ln(16 sigma_E^2) with
+    sigma_E^2 = 16*2^S/M, from the detector chapter's tables."""
+    if mantissa == 0:
+        return 0
+    lne = round(128.0 * math.log(2.0) * (8 + shift))
+    lnm = round(128.0 * math.log(mantissa))
+    return min(255, max(0, (lne - lnm + 4) // 8))
+
+
 @dataclass
 class Store:
     """One track's parameter store, every value as its register field."""
@@ -52,13 +62,13 @@ class Store:
     def load_euclidean(self, det_cfg, det_target):
         """Euclidean-equivalent values in every context, as a context reset loads them.
 
-        P1 = P2 = ADD = 0, WEIGHT = EUCLID_WSHIFT:EUCLID_WMANT of DET_CFG, and
-        T_b = the ideal sample of branch b from DET_TARGET.
+        P1 = P2 = 0, ADD = ADD_E, WEIGHT = EUCLID_WSHIFT:EUCLID_WMANT of
+        DET_CFG, and T_b = the ideal sample of branch b from DET_TARGET.
         """
         taps = target_fields(det_target)
         self.p1 = [0] * NUM_CTX
         self.p2 = [0] * NUM_CTX
-        self.add = [0] * NUM_CTX
+        self.add = [add_euclid(field(det_cfg, 4, 4), field(det_cfg, 8, 4))] * NUM_CTX
         self.weight = [field(det_cfg, 4, 8)] * NUM_CTX
         self.tb = [ideal(branch, 4, taps) for branch in range(NUM_BRANCH)]
 

@@ -14,6 +14,11 @@ NUM_BRANCHES = 32
 CHUNK = 4096
 GUARD = 96
 
+# An unsolved context weighs its error as the Euclidean weight of 1/4 does,
+# which stands for this variance, and takes its log term on the same scale
+# as the solved contexts (ADD_E of the detector chapter)
+EUCLID_VARIANCE = 64.0
+
 
 def bipolar(bits):
     return 2.0 * np.asarray(bits, dtype=float) - 1.0
@@ -70,7 +75,7 @@ class ContextStatistics:
         self.counts = np.zeros(NUM_STATES, int) if counts is None else np.asarray(counts)
 
     @classmethod
-    def euclidean(cls, variance=1.0):
+    def euclidean(cls, variance=EUCLID_VARIANCE):
         zeros = np.zeros(NUM_STATES)
         return cls(zeros, zeros, zeros, np.full(NUM_STATES, variance))
 
@@ -145,7 +150,7 @@ class ForgettingTracker:
         self.second[context] += weight * (np.outer(vector, vector) - self.second[context])
         self.count[context] = n + 1
 
-    def statistics(self, min_count=8, variance=1.0):
+    def statistics(self, min_count=8, variance=EUCLID_VARIANCE):
         result = ContextStatistics.euclidean(variance)
         for context in range(NUM_STATES):
             if self.count[context] < min_count:

@@ -21,6 +21,7 @@ if __name__ == "__main__":
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from rftmodel import dumps, regmap  # noqa: E402
+from rftmodel.bmu import add_euclid  # noqa: E402
 from rftmodel.fixed import field, sfield  # noqa: E402
 
 NUM_CONTEXTS = 16
@@ -37,11 +38,14 @@ FILL_FULL = 4
 PENDING_DELAY = 5
 COMMIT_DELAY = 4
 JOB_WRITE = 24
-REFRESH_READ_TAPS = 16
-REFRESH_READ = 20
 JOB_TARGET = 0
 FRAME = 4
-ROUND = 16
+TURN_FRAMES = 7
+ROUND = 4 * TURN_FRAMES * FRAME
+# a refresh turn reads context j's taps in phase 8j and writes it in 8j + 4
+REFRESH_PER_TURN = 3
+REFRESH_SPACING = 8
+REFRESH_WRITE = 4
 
 # singular threshold D <= c11*c22/64, and the band in which a solve may go
 # either way
@@ -131,10 +135,12 @@ def clip(value, low, high):
 
 
 def euclid_entry(det_cfg, target, context):
-    """Euclidean-equivalent store entry of a context: register values."""
-    weight = (field(det_cfg, 8, 4) << 4) | field(det_cfg, 4, 4)
+    """Euclidean-equivalent store entry of a context after a context reset:
+    register values, with ADD_E on the scale of the solved contexts."""
+    mantissa, shift = field(det_cfg, 4, 4), field(det_cfg, 8, 4)
     tb = [ideal_triplet(2 * context + d, target)[0] for d in range(2)]
-    return {"kind": "exact", "p1": 0, "p2": 0, "add": 0, "weight": weight,
+    return {"kind": "exact", "p1": 0, "p2": 0, "add": add_euclid(mantissa, shift),
+            "weight": (shift << 4) | mantissa,
             "tb": [clip(value, -512, 511) for value in tb]}
 
 
@@ -192,26 +198,6 @@ def refresh_entry(entry, context, delta):
             moved = clip(int(math.floor(moved + 0.5)), -512, 511)
         tb.append(moved)
     out["tb"] = tb
-    return out
-
-
-def combined_entries(early, late):
-    """Candidates of a refresh that read P1 and P2 from the store entries early
-    and the other four values from the entries late."""
-    if early is late:
-        return list(late)
-    out = []
-    for tap_entry in early:
-        for entry in late:
-            both = dict(entry)
-            if entry["kind"] == tap_entry["kind"]:
-                both["p1"], both["p2"] = tap_entry["p1"], tap_entry["p2"]
-            elif entry["kind"] == "exact":
-                both["p1"] = int(round(64.0 * tap_entry["p1"]))
-                both["p2"] = int(round(64.0 * tap_entry["p2"]))
-            else:
-                both["p1"], both["p2"] = tap_entry["p1"] / 64.0, tap_entry["p2"] / 64.0
-            out.append(both)
     return out
 
 
@@ -356,13 +342,14 @@ class StatTrack:
         if not cfg["ctx_en"]:
             return
         if self.refresh_left > 0 and cycle >= self.refresh_from:
-            context = self.refresh_next
-            self.refresh_next += 1
-            self.refresh_left -= 1
-            # a solve written after the job started is what the refresh moves
-            schedule(cycle + REFRESH_READ_TAPS, 1, "refresh_taps", (self.epoch, context))
-            schedule(cycle + REFRESH_READ, 1, "refresh",
-                     (self.epoch, context, self.refresh_delta, cycle + JOB_WRITE))
+            for index in range(min(REFRESH_PER_TURN, self.refresh_left)):
+                context = self.refresh_next
+                self.refresh_next += 1
+                self.refresh_left -= 1
+                read = cycle + REFRESH_SPACING * index
+                schedule(read, 1, "refresh_taps", (self.epoch, context))
+                schedule(read + REFRESH_WRITE, 1, "refresh", (self.epoch, context,
+                                                              self.refresh_delta))
             return
         if self.pending is None:
             return
@@ -377,14 +364,17 @@ class StatTrack:
         if epoch == self.epoch:
             self.refresh_taps[context] = self.store[context]
 
-    def refresh_read(self, data, schedule):
-        epoch, context, delta, write_cycle = data
+    def refresh_read(self, cycle, data):
+        """Write phase of a refresh: the entry moves by the change, unless the
+        store was written since the taps were read, when nothing is written."""
+        epoch, context, delta = data
         if epoch != self.epoch:
             return
-        early = self.refresh_taps.pop(context, self.store[context])
-        entries = [refresh_entry(entry, context, delta)
-                   for entry in combined_entries(early, self.store[context])]
-        schedule(write_cycle, 1, "write", (epoch, context, entries, False))
+        early = self.refresh_taps.pop(context, None)
+        if early is not self.store[context]:
+            return
+        entries = [refresh_entry(entry, context, delta) for entry in self.store[context]]
+        self.apply_write(cycle, (epoch, context, entries, False))
 
     def apply_write(self, cycle, data):
         epoch, context, entries, singular = data
@@ -418,12 +408,18 @@ class StatTrack:
 
 
 def job_offsets(slot):
-    """Cycles after a reset release, modulo 16, in which the track's jobs start.
+    """Cycles after a reset release, modulo ROUND, in which the track's jobs start.
 
-    The detector input carries slot (d + 3) mod 4 in cycle d after the release,
-    and the turn counter advances after every cycle with slot 3.
+    The detector input carries slot (d + 3) mod 4 in cycle d after the release.
+    The frame counter advances after every cycle with slot 3 and wraps after
+    TURN_FRAMES frames, and the turn counter advances when it wraps.
     """
-    return [d for d in range(ROUND) if (d + 3) % 4 == slot and ((d + 3) // 4) % 4 == slot]
+    offsets = []
+    for d in range(ROUND):
+        frames = (d + 3) // 4
+        if (d + 3) % 4 == slot and frames % TURN_FRAMES == 0 and (frames // TURN_FRAMES) % 4 == slot:
+            offsets.append(d)
+    return offsets
 
 
 def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments=False):
@@ -473,7 +469,7 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
         elif kind == "refresh_taps":
             track.refresh_read_taps(data)
         elif kind == "refresh":
-            track.refresh_read(data, schedule)
+            track.refresh_read(cycle, data)
         elif kind == "word":
             _, _, bit, y, flags, train, train_bit, hold = data
             track.word(cycle, bit, y, flags, train, train_bit, hold, last, schedule)
