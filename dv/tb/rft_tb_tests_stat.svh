@@ -479,14 +479,29 @@ endtask
 // +ber_jitter bits rms, until +ber_bits bits per track are written. The
 // detector uses the engine's contexts, or the Euclidean metric with
 // +ber_euclid=1. Bit errors are counted, and ber.py compares the rates.
+// +ber_setting=FILE takes the jitter from FILE in the test folder, where
+// the calibration of make ber puts it.
 task automatic test_stat_ber();
   int total_bits;
   int cw;
   int written;
   bit euclid_run;
+  string setting;
   if (!$value$plusargs("ber_bits=%d", total_bits)) total_bits = 60000;
   if (!$value$plusargs("ber_cw=%d", cw)) cw = 1000;
-  if (!$value$plusargs("ber_jitter=%f", stat_jitter)) stat_jitter = 0.06;
+  if ($value$plusargs("ber_setting=%s", setting)) begin
+    int fd = $fopen({case_dir, "/", setting}, "r");
+    int found = 0;
+    if (fd != 0) begin
+      found = $fscanf(fd, "%f", stat_jitter);
+      $fclose(fd);
+    end
+    check(found == 1 && stat_jitter > 0.0, $sformatf(
+          "no jitter setting in %s of the test folder (make ber-cal writes it)", setting));
+    if (found != 1 || stat_jitter <= 0.0) return;
+  end else if (!$value$plusargs("ber_jitter=%f", stat_jitter)) begin
+    stat_jitter = 0.06;
+  end
   euclid_run   = $test$plusargs("ber_euclid");
   stat_dumping = 1'b0;
   if (dump_on) begin

@@ -170,12 +170,13 @@ def solve(mean, second, target, context):
     outside = any(t < TAP_LIMITS[0] or t > TAP_LIMITS[1] for t in taps)
     near = any(t < TAP_LIMITS[0] + TAP_BORDER or t > TAP_LIMITS[1] - TAP_BORDER for t in taps)
     tb = []
-    for d in range(2):
-        s0, s1, s2 = ideal_triplet(2 * context + d, target)
+    ideal = [ideal_triplet(2 * context + d, target) for d in range(2)]
+    for s0, s1, s2 in ideal:
         tb.append(s0 - taps[0] * s1 - taps[1] * s2 + bias)
     entry = {"kind": "float", "p1": float(taps[0]), "p2": float(taps[1]),
              "variance": float(max(variance, 1e-6)), "tb": tb,
-             "gain": float(max(cov[0, 0], 0.0) / max(variance, 1e-6))}
+             "gain": float(max(cov[0, 0], 0.0) / max(variance, 1e-6)),
+             "ideal": ideal, "mean": [float(value) for value in mean]}
     if border or near or outside or rho2 >= SINGULAR_RHO2:
         return [entry, None], False
     return [entry], False
@@ -197,7 +198,15 @@ def refresh_entry(entry, context, delta):
         if entry["kind"] == "exact":
             moved = clip(int(math.floor(moved + 0.5)), -512, 511)
         tb.append(moved)
+        if "ideal" in entry:
+            ideal = out.setdefault("moved_ideal", [list(triplet) for triplet in entry["ideal"]])
+            ideal[d] = [value + step for value, step in zip(entry["ideal"][d], change)]
     out["tb"] = tb
+    if entry["kind"] == "float":
+        # the design rounds each move of a solved entry once more
+        out["slack"] = entry.get("slack", 0.0) + 0.5
+    if "moved_ideal" in out:
+        out["ideal"] = out.pop("moved_ideal")
     return out
 
 
@@ -485,6 +494,18 @@ def weight_value(code):
     return (code & 0xF) * 2.0 ** -(code >> 4 & 0xF)
 
 
+def rounded_tap_tb(entry, branch, p1, p2):
+    """T_b of a float solve evaluated with the taps P1/64 and P2/64 that the
+    store holds, as the solver forms it. An entry made by a refresh keeps its
+    own T_b."""
+    if "ideal" not in entry:
+        return entry["tb"][branch]
+    s0, s1, s2 = entry["ideal"][branch]
+    m0, m1, m2 = entry["mean"]
+    tap1, tap2 = p1 / 64.0, p2 / 64.0
+    return s0 - tap1 * s1 - tap2 * s2 + m0 - tap1 * m1 - tap2 * m2
+
+
 def entry_matches(seen, entry):
     """Why a read entry differs from a model candidate, or None when it matches."""
     p1, p2, add, weight, tb0, tb1 = seen
@@ -495,8 +516,9 @@ def entry_matches(seen, entry):
     for name, value, tap in (("P1", p1, entry["p1"]), ("P2", p2, entry["p2"])):
         if abs(value - clip(64.0 * tap, -128.0, 127.0)) > TOL_TAP:
             problems.append(f"{name} {value} for 64p = {64.0 * tap:.2f}")
-    for name, value, float_tb in (("TB0", tb0, entry["tb"][0]), ("TB1", tb1, entry["tb"][1])):
-        if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB:
+    for name, value, float_tb in (("TB0", tb0, rounded_tap_tb(entry, 0, p1, p2)),
+                                  ("TB1", tb1, rounded_tap_tb(entry, 1, p1, p2))):
+        if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB + entry.get("slack", 0.0):
             problems.append(f"{name} {value} for {float_tb:.2f}")
     variance = entry["variance"]
     gain = entry["gain"]
