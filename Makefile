@@ -172,15 +172,35 @@ lock:
 	-$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(LOCK_TESTS)
 	$(PYTHON) dv/model/check_loops.py --summary $(TEST_OUT) $(LOCK_TESTS)
 
-# Error rate: the two full runs of dv/tests/stat_top.txt (the engine run
-# checks the target in its POST step), then the report with the
-# Euclidean-mode run alongside
+# Error rate. ber-cal searches the jitter (the other impairments fixed) at
+# which the floating-point model of the learned detector reads 1e-3 within
+# 15%, from fixed seeds, and writes it to the build folder. ber runs the two
+# full lists at that setting, then the report with the Euclidean mode, the
+# data-dependent gain and the rate per reliability value.
 BER_RUNS := ber_full_l1 ber_full_euclid_l1
+BER_SETTING := $(BUILD)/ber_setting.txt
 
-ber:
+.PHONY: ber-cal
+ber-cal:
 	$(call require,$(SIM))
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/model/ber_cal.py --out $(TEST_OUT) --setting $(BER_SETTING) --timeout $(TEST_TIMEOUT)
+
+$(BER_SETTING):
+	$(MAKE) --no-print-directory ber-cal
+
+ber: $(BER_SETTING)
+	$(call require,$(SIM))
+	@for run in $(BER_RUNS); do mkdir -p $(TEST_OUT)/$$run; cp $(BER_SETTING) $(TEST_OUT)/$$run/ber_setting.txt; done
 	-$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(BER_RUNS)
-	$(PYTHON) dv/model/ber.py --dir $(TEST_OUT)/ber_full_l1 --euclid-dir $(TEST_OUT)/ber_full_euclid_l1
+	$(PYTHON) dv/model/ber.py --dir $(TEST_OUT)/ber_full_l1 --euclid-dir $(TEST_OUT)/ber_full_euclid_l1 \
+	  --setting $(BER_SETTING) --reliability --gain
+
+ber-cal: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
+ber-cal: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
+ber-cal: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
+ber-cal: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
+ber-cal: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
 
 test test-all lock ber mutants: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
 test test-all lock ber mutants: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)

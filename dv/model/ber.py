@@ -20,6 +20,9 @@ BITS_NEEDED = 500000
 GOAL_BER = 1e-3
 ALIGN_BITS = 4096
 TRAIN_PERIOD = 127
+RELIABILITIES = 16
+# a reliability bin is judged when it holds this many counted bits
+BIN_BITS = 2000
 
 
 def align(decided, sector, start):
@@ -119,9 +122,14 @@ def measure_track(testdir, replay, lane, slot, gtrack, train_bits, settle):
     batch = floatdet.detect(y, target, stats)
     euclid = floatdet.detect(y, target, euclid=True)
     scored = slice(train_bits, None)
+    rel = np.array([row[3] for row in rows], dtype=int)
+    wrong = decided[index][scored] != truth[scored]
+    counted = rel[index][scored]
     result = {
         "bits": len(truth) - train_bits,
-        "rtl": int(np.count_nonzero(decided[index][scored] != truth[scored])),
+        "rtl": int(np.count_nonzero(wrong)),
+        "rel_bits": np.bincount(counted, minlength=RELIABILITIES)[:RELIABILITIES],
+        "rel_errors": np.bincount(counted[wrong], minlength=RELIABILITIES)[:RELIABILITIES],
         "batch": int(np.count_nonzero(batch[index][scored] != truth[scored])),
         "euclid": int(np.count_nonzero(euclid[index][scored] != truth[scored])),
         "engine": False,
@@ -149,6 +157,50 @@ def measure_track(testdir, replay, lane, slot, gtrack, train_bits, settle):
     else:
         result["model"] = result["batch"]
     return result
+
+
+def reliability_report(bits, errors, min_bits=BIN_BITS):
+    """Rate of every reliability value and the check that it falls as the
+    reliability rises. Returns (lines, failures).
+
+    A bin with fewer than min_bits bits is reported and not judged. Between
+    two judged bins, a rise of the rate by more than two standard errors
+    fails, and so does a highest judged bin whose rate is not below the
+    lowest one's.
+    """
+    lines, failures = [], []
+    judged = []
+    for value in range(RELIABILITIES):
+        count, wrong = int(bits[value]), int(errors[value])
+        if count < min_bits:
+            lines.append(f"  rel {value:2d}: {count:8d} bits {wrong:6d} errors  too few bits to judge")
+            continue
+        rate = wrong / count
+        judged.append((value, count, rate))
+        lines.append(f"  rel {value:2d}: {count:8d} bits {wrong:6d} errors  {rate:.3e}")
+    if len(judged) < 2:
+        failures.append(f"{len(judged)} reliability values hold {min_bits} bits or more, "
+                        "so the fall of the rate cannot be judged")
+        return lines, failures
+    for (low, low_bits, low_rate), (high, high_bits, high_rate) in zip(judged, judged[1:]):
+        spread = np.sqrt(low_rate * (1 - low_rate) / low_bits + high_rate * (1 - high_rate) / high_bits)
+        if high_rate > low_rate + 2.0 * spread:
+            failures.append(f"error rate rises from {low_rate:.3e} at reliability {low} to "
+                            f"{high_rate:.3e} at {high}")
+    if judged[-1][2] >= judged[0][2]:
+        failures.append(f"error rate at reliability {judged[-1][0]} ({judged[-1][2]:.3e}) is not "
+                        f"below that at {judged[0][0]} ({judged[0][2]:.3e})")
+    return lines, failures
+
+
+def calibrated_setting(testdir):
+    """Jitter of the run from ber_plan.txt, or None."""
+    path = os.path.join(testdir, "ber_plan.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path, encoding="ascii") as handle:
+        words = handle.read().split()
+    return float(words[1]) if len(words) > 1 else None
 
 
 def planned_bits(testdir, train_bits):
@@ -200,6 +252,12 @@ def main():
     parser.add_argument("--goal", type=float, default=GOAL_BER)
     parser.add_argument("--goal-band", type=float, default=2.0,
                         help="the model's rate must lie within goal/band and goal*band")
+    parser.add_argument("--setting", help="calibrated setting file, which the run must have used")
+    parser.add_argument("--reliability", action="store_true",
+                        help="report the rate per reliability value and check that it falls")
+    parser.add_argument("--gain", action="store_true",
+                        help="the data-dependent rate must be below the Euclidean one, in the "
+                             "model and, with --euclid-dir, in the design")
     args = parser.parse_args()
 
     failures = []
@@ -216,6 +274,14 @@ def main():
     gtracks = sorted(int(re.search(r"written_t(\d+)\.txt$", name).group(1)) for name in names)
     if len(gtracks) < args.min_tracks:
         failures.append(f"{len(gtracks)} tracks written, {args.min_tracks} needed")
+
+    if args.setting:
+        with open(args.setting, encoding="ascii") as handle:
+            wanted = float(handle.read().split()[0])
+        used = [calibrated_setting(folder) for folder in (args.dir, args.euclid_dir) if folder]
+        print(f"plant setting: jitter {wanted:.4f} bits rms from {os.path.basename(args.setting)}")
+        if any(value is None or abs(value - wanted) > 5e-5 for value in used):
+            failures.append(f"the runs used jitter {used}, the calibration found {wanted:.4f}")
 
     results = {}
     print(f"{'track':>5} {'bits':>8} {'rtl':>10} {'model':>10} {'ratio':>6} {'batch':>10} "
@@ -243,7 +309,22 @@ def main():
         if model == 0 or ratio > RATIO_LIMIT:
             failures.append(f"track {gtrack}: rate ratio {ratio:.2f} above {RATIO_LIMIT}")
 
+    # the float detectors on the same samples: learned contexts against the
+    # Euclidean metric
+    if results:
+        model_errors = sum(result["model"] for result in results.values())
+        euclid_errors = sum(result["euclid"] for result in results.values())
+        counted = sum(result["bits"] for result in results.values())
+        gain = euclid_errors / model_errors if model_errors else float("inf")
+        print(f"model: data-dependent {model_errors / counted:.3e}, Euclidean "
+              f"{euclid_errors / counted:.3e}, gain {gain:.2f} over {counted} bits")
+        if args.gain and gain <= 1.0:
+            failures.append(f"model: the data-dependent rate is not below the Euclidean rate "
+                            f"(gain {gain:.2f})")
+
     if args.euclid_dir:
+        euclid_rtl = 0
+        euclid_bits = 0
         for gtrack in gtracks:
             lane, slot = divmod(gtrack, tracks_per_lane)
             try:
@@ -252,8 +333,28 @@ def main():
             except (dumps.DumpError, ValueError) as error:
                 failures.append(f"Euclidean run, track {gtrack}: {error}")
                 continue
+            euclid_rtl += result["rtl"]
+            euclid_bits += result["bits"]
             print(f"{gtrack:5d} Euclidean mode: rtl {result['rtl'] / result['bits']:.3e} "
                   f"over {result['bits']} bits")
+        rtl_errors = sum(result["rtl"] for result in results.values())
+        rtl_bits = sum(result["bits"] for result in results.values())
+        if euclid_bits and rtl_bits:
+            gain = (euclid_rtl / euclid_bits) / (rtl_errors / rtl_bits) if rtl_errors else float("inf")
+            print(f"design: data-dependent {rtl_errors / rtl_bits:.3e}, Euclidean mode "
+                  f"{euclid_rtl / euclid_bits:.3e}, gain {gain:.2f}")
+            if args.gain and gain <= 1.0:
+                failures.append(f"design: the data-dependent rate is not below the Euclidean "
+                                f"mode's (gain {gain:.2f})")
+
+    if args.reliability and results:
+        bits = sum(result["rel_bits"] for result in results.values())
+        errors = sum(result["rel_errors"] for result in results.values())
+        lines, problems = reliability_report(bits, errors)
+        print("design: error rate per reliability value of the detector's decisions")
+        for line in lines:
+            print(line)
+        failures += [f"reliability: {problem}" for problem in problems]
 
     for failure in failures:
         print(f"BER FAILED: {failure}")
