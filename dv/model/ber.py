@@ -219,25 +219,6 @@ def planned_bits(testdir, train_bits):
     return needed
 
 
-def find_setting(error_rate, low, high, goal=GOAL_BER, steps=12):
-    """Plant setting at which error_rate(setting) reaches goal.
-
-    error_rate must rise with the setting (a noise level, say). We bisect on
-    the log of the rate and return (setting, rate) of the closest probe.
-    """
-    best = None
-    for _ in range(steps):
-        middle = 0.5 * (low + high)
-        rate = error_rate(middle)
-        if best is None or abs(np.log(max(rate, 1e-12) / goal)) < abs(np.log(max(best[1], 1e-12) / goal)):
-            best = (middle, rate)
-        if rate > goal:
-            high = middle
-        else:
-            low = middle
-    return best
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="test folder with the dumps")

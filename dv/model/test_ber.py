@@ -75,12 +75,34 @@ def test_missing_track_and_short_run_fail(tmp_path):
     assert run_ber(tmp_path).returncode == 1
 
 
-def test_find_setting_brackets_goal():
+def test_reliability_check_judges_only_full_bins():
     import ber
 
-    setting, rate = ber.find_setting(lambda noise: 10 ** (-4 + 20 * (noise - 0.1)), 0.0, 0.5)
-    assert abs(np.log10(rate) + 3) < 0.05
-    assert abs(setting - 0.15) < 0.01
+    bits = np.zeros(16, dtype=int)
+    errors = np.zeros(16, dtype=int)
+    bits[[3, 8, 15]] = [5000, 20000, 400000]
+    errors[[3, 8, 15]] = [400, 200, 40]
+    bits[1], errors[1] = 10, 9
+    lines, failures = ber.reliability_report(bits, errors)
+    assert not failures
+    assert "too few bits to judge" in lines[1] and "too few" not in lines[3]
+    # a rise beyond two standard errors fails, and so does a flat top
+    errors[15] = 8000
+    assert any("rises" in failure for failure in ber.reliability_report(bits, errors)[1])
+    only = np.zeros(16, dtype=int)
+    only[15] = 100000
+    assert ber.reliability_report(only, np.zeros(16, dtype=int))[1]
+
+
+def test_setting_of_the_run_must_match_the_calibration(tmp_path):
+    make_case(tmp_path)
+    (tmp_path / "ber_plan.txt").write_text("600000 0.0500\n")
+    setting = tmp_path / "setting.txt"
+    setting.write_text("0.0500\n")
+    assert "the runs used" not in run_ber(tmp_path, "--setting", str(setting)).stdout
+    setting.write_text("0.0530\n")
+    result = run_ber(tmp_path, "--setting", str(setting))
+    assert result.returncode == 1 and "the runs used" in result.stdout
 
 
 def test_engine_model_runs_when_the_engine_is_on(tmp_path):
