@@ -360,3 +360,30 @@ def test_tribit_wins_over_a_correct_bit_with_a_small_gain():
     assert [word.bit for word in rows[0]] == written[lead:lead + 64]
     assert rows[0][spot - lead].rel == 9
     assert raised == [ppp.EVT_PARITY_FAIL, ppp.EVT_CORRECTED]
+
+
+def test_erased_or_frozen_codeword_is_never_corrected():
+    """The chapter's example: bit 50 of a codeword carries ERASE and a single
+    error sits at bit 20, so it leaves with PAR_FAIL and the error in place.
+    FREEZE does the same, and SLIP does not stop the correction."""
+    taps = (40, 32, 8)
+    rng = np.random.default_rng(7)
+    lead = 40
+    written = [int(bit) for bit in rng.integers(0, 2, lead + 64 + TAIL)]
+    written[lead + 63] = sum(written[lead:lead + 63]) % 2
+    wrong = lead + 20
+    decided, y = noise_free_case(taps, written, [wrong])
+    events = [event_register(0x01, 0x01), event_register(0x01, 0x00)]
+    cfg = (1 << 16) | (2 << 8) | 100
+    for flag, corrected in ((ppp.FLAG_ERASE, False), (ppp.FLAG_FREEZE, False), (4, True)):
+        items = make_decisions(decided, y, lead, 1)
+        items[lead + 50][2].flags = flag
+        out = ppp.post_track(items, target_register(*taps), cfg, events)
+        rows, raised = codewords(out, 1)
+        if corrected:
+            assert [word.bit for word in rows[0]] == written[lead:lead + 64]
+            assert raised == [ppp.EVT_PARITY_FAIL, ppp.EVT_CORRECTED]
+        else:
+            assert rows[0][20].bit == decided[wrong] != written[wrong]
+            assert rows[0][63].parity == PAR_FAIL
+            assert raised == [ppp.EVT_PARITY_FAIL]

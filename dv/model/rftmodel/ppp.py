@@ -5,6 +5,7 @@ from dataclasses import dataclass, replace
 
 from . import regmap
 from .fixed import field, sfield
+from .fe import FLAG_ERASE, FLAG_FREEZE
 from .frm import PAR_CORRECTED, PAR_FAIL
 
 LATENCY = 4
@@ -90,6 +91,7 @@ class PostTrack:
         self.words = {}
         self.raised = {}
         self.kept = None
+        self.flagged = False
 
     def _bit(self, k):
         return self.bits.get(k, -1)
@@ -130,6 +132,11 @@ class PostTrack:
             return
         if word.bitpos == 0:
             self.kept = None
+            self.flagged = False
+        # an erased or frozen decision anywhere in the codeword rules out
+        # every correction of it
+        if word.flags & (FLAG_ERASE | FLAG_FREEZE):
+            self.flagged = True
         best = None
         for index, event in enumerate(events):
             if not event.usable or word.bitpos < event.span:
@@ -150,7 +157,7 @@ class PostTrack:
             return
         raised = [EVT_PARITY_FAIL]
         threshold = field(cfg, 0, 8)
-        if self.kept is not None and self.kept.metric > -threshold:
+        if not self.flagged and self.kept is not None and self.kept.metric > -threshold:
             event = events[self.kept.index]
             for n, _ in event.flips():
                 flipped = self.words[self.kept.decision - n]
