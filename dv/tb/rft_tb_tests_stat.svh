@@ -14,33 +14,48 @@ real stat_jitter;
 localparam int StatMinCount = 8;
 localparam int StatTargetMu = 10;
 
+// Lane whose engine the tests watch, 0 unless the test line defines
+// STAT_LANE, and its first global track
+`ifdef STAT_LANE
+localparam int StatLane = `STAT_LANE;
+`else
+localparam int StatLane = 0;
+`endif
+localparam int StatBase = StatLane * TRACKS_PER_LANE;
+
+int stat_freeze_train[NT];
+int stat_freeze_data[NT];
+
 // Decision words out of framing, the words at the engine's port, store
-// writes and SINGULAR events of lane 0, where every engine test runs
+// writes and SINGULAR events of the watched lane, with tracks as slots
 task automatic stat_monitor();
   forever begin
     @(posedge clk);
     if (rst_n && !in_reset) begin
-      if (u_dut.g_lane[0].u_lane.frm_dec_valid) begin
-        automatic int g = int'(u_dut.g_lane[0].u_lane.frm_track);
-        automatic bit train = u_dut.g_lane[0].u_lane.frm_train;
-        automatic bit known = u_dut.g_lane[0].u_lane.frm_train_bit;
-        automatic bit hold = u_dut.g_lane[0].u_lane.frm_hold;
+      if (u_dut.g_lane[StatLane].u_lane.frm_dec_valid) begin
+        automatic int g = int'(u_dut.g_lane[StatLane].u_lane.frm_track);
+        automatic bit train = u_dut.g_lane[StatLane].u_lane.frm_train;
+        automatic bit known = u_dut.g_lane[StatLane].u_lane.frm_train_bit;
+        automatic bit hold = u_dut.g_lane[StatLane].u_lane.frm_hold;
         stat_line($sformatf(
                   "w %0d %0d %0d %0d %0d %0d %0d %0d",
                   cycle,
                   g,
-                  u_dut.g_lane[0].u_lane.frm_bit,
+                  u_dut.g_lane[StatLane].u_lane.frm_bit,
                   $signed(
-                      u_dut.g_lane[0].u_lane.frm_y
+                      u_dut.g_lane[StatLane].u_lane.frm_y
                   ),
-                  u_dut.g_lane[0].u_lane.frm_flags,
+                  u_dut.g_lane[StatLane].u_lane.frm_flags,
                   train,
                   known,
                   hold
                   ));
         if (g < TRACKS_PER_LANE) begin
+          automatic bit frozen = u_dut.g_lane[StatLane].u_lane.frm_flags[FLAG_FREEZE];
           if (train) stat_train_words[g]++;
           if (hold) stat_hold_words[g]++;
+          if (frozen && train) stat_freeze_train[g]++;
+          if (frozen && !train && !hold) stat_freeze_data[g]++;
           // the burst restarts its sequence after every word outside it
           if (train || hold) begin
             bit [6:0] lfsr = 7'(stat_lfsr[g]);
@@ -52,47 +67,47 @@ task automatic stat_monitor();
         end
       end
       // the words that the engine's own port takes, for a diagnosis
-      if (u_dut.g_lane[0].u_lane.u_stat.frm_valid) begin
-        automatic bit engine_train = u_dut.g_lane[0].u_lane.u_stat.frm_train;
+      if (u_dut.g_lane[StatLane].u_lane.u_stat.frm_valid) begin
+        automatic bit engine_train = u_dut.g_lane[StatLane].u_lane.u_stat.frm_train;
         stat_line($sformatf(
                   "p %0d %0d %0d %0d %0d %0d %0d %0d",
                   cycle,
-                  u_dut.g_lane[0].u_lane.u_stat.frm_track,
-                  u_dut.g_lane[0].u_lane.u_stat.frm_bit,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.frm_track,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.frm_bit,
                   $signed(
-                      u_dut.g_lane[0].u_lane.u_stat.frm_y
+                      u_dut.g_lane[StatLane].u_lane.u_stat.frm_y
                   ),
-                  u_dut.g_lane[0].u_lane.u_stat.frm_flags,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.frm_flags,
                   engine_train,
-                  u_dut.g_lane[0].u_lane.u_stat.frm_train_bit,
-                  u_dut.g_lane[0].u_lane.u_stat.frm_hold
+                  u_dut.g_lane[StatLane].u_lane.u_stat.frm_train_bit,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.frm_hold
                   ));
         if (engine_train) stat_port_train++;
       end
-      if (u_dut.g_lane[0].u_lane.u_stat.stat_event[EVT_SINGULAR]) begin
-        automatic int g = int'(u_dut.g_lane[0].u_lane.u_stat.stat_event_track);
+      if (u_dut.g_lane[StatLane].u_lane.u_stat.stat_event[EVT_SINGULAR]) begin
+        automatic int g = int'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_event_track);
         stat_line($sformatf("e %0d %0d", cycle, g));
         if (g < TRACKS_PER_LANE) stat_singular[g]++;
       end
-      if (u_dut.g_lane[0].u_lane.u_stat.stat_ps_we) begin
+      if (u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_we) begin
         stat_line($sformatf(
                   "s %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                   cycle,
-                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_track,
-                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_ctx,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_track,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_ctx,
                   $signed(
-                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_p1
+                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p1
                   ),
                   $signed(
-                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_p2
+                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p2
                   ),
-                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_add,
-                  u_dut.g_lane[0].u_lane.u_stat.stat_ps_weight,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_add,
+                  u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_weight,
                   $signed(
-                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_tb0
+                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb0
                   ),
                   $signed(
-                      u_dut.g_lane[0].u_lane.u_stat.stat_ps_tb1
+                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb1
                   )
                   ));
       end
@@ -104,7 +119,7 @@ endtask
 // leaves no file behind
 function automatic void stat_line(string text);
   if (!dump_on || !stat_dumping) return;
-  if (stat_fd == 0) stat_fd = $fopen({case_dir, "/stat_l0.txt"}, "w");
+  if (stat_fd == 0) stat_fd = $fopen({case_dir, $sformatf("/stat_l%0d.txt", StatLane)}, "w");
   $fdisplay(stat_fd, "%s", text);
 endfunction
 
@@ -115,6 +130,8 @@ function automatic void stat_clear_counts();
     stat_train_errors[g] = 0;
     stat_lfsr[g] = 7'h7F;
     stat_singular[g] = 0;
+    stat_freeze_train[g] = 0;
+    stat_freeze_data[g] = 0;
   end
   stat_port_train = 0;
 endfunction
@@ -160,16 +177,17 @@ task automatic stat_read_store(int g);
     for (int field = 0; field < 4; field++) begin
       apb_read(track_addr(g, R_DET_CTX_BASE + 12'(16 * c + 4 * field)), value);
       if (stat_fd_reads != 0)
-        $fdisplay(stat_fd_reads, "%0d %0d ctx %0d %0d %0d", cycle, g, c, field, value);
+        $fdisplay(stat_fd_reads, "%0d %0d ctx %0d %0d %0d", cycle, g - StatBase, c, field, value);
     end
   end
   for (int b = 0; b < 2 * NUM_CTX; b++) begin
     apb_read(track_addr(g, R_DET_TB_BASE + 12'(4 * b)), value);
-    if (stat_fd_reads != 0) $fdisplay(stat_fd_reads, "%0d %0d tb %0d 0 %0d", cycle, g, b, value);
+    if (stat_fd_reads != 0)
+      $fdisplay(stat_fd_reads, "%0d %0d tb %0d 0 %0d", cycle, g - StatBase, b, value);
   end
   apb_read(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SINGULAR)), value);
   if (stat_fd_reads != 0)
-    $fdisplay(stat_fd_reads, "%0d %0d count %0d 0 %0d", cycle, g, EVT_SINGULAR, value);
+    $fdisplay(stat_fd_reads, "%0d %0d count %0d 0 %0d", cycle, g - StatBase, EVT_SINGULAR, value);
   checks++;
 endtask
 
@@ -248,7 +266,7 @@ task automatic test_stat_learn(int k);
   clear_plan();
   stat_clear_counts();
   stat_dumping = 1'b1;
-  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+  for (int g = StatBase; g < StatBase + TRACKS_PER_LANE; g++) begin
     role[g] = RoleData;
     rate[g] = 50.0;
     euclid[g] = 1'b0;
@@ -258,21 +276,72 @@ task automatic test_stat_learn(int k);
   end
   stat_start_phase(1'b1, 1'b1, k, StatMinCount);
   finish_phase();
-  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
-    check(stat_train_words[g] == train_len[g], $sformatf(
+  for (int g = StatBase; g < StatBase + TRACKS_PER_LANE; g++) begin
+    int slot = g - StatBase;
+    check(stat_train_words[slot] == train_len[g], $sformatf(
           "track %0d: %0d training words at a found position, %0d expected",
           g,
-          stat_train_words[g],
+          stat_train_words[slot],
           train_len[g]
           ));
-    check(stat_train_errors[g] == 0, $sformatf(
-          "track %0d: %0d training bits differ from the burst", g, stat_train_errors[g]));
+    check(stat_train_errors[slot] == 0, $sformatf(
+          "track %0d: %0d training bits differ from the burst", g, stat_train_errors[slot]));
     stat_hold(g);
   end
   stat_check_port();
   idle(400);
-  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_read_store(g);
+  for (int g = StatBase; g < StatBase + TRACKS_PER_LANE; g++) stat_read_store(g);
   check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
+endtask
+
+// FREEZE in the training burst and in data: an asperity inside track 0's
+// burst and a dropout inside track 1's data, with the engine and target
+// adaptation on every track. The frozen words must reach the engine, and
+// the model, which adapts on no word with FREEZE on y_k, y_k-1 or y_k-2,
+// must give the store read back at the end. The scoreboard does not judge
+// the two hit tracks, whose bits the events may spoil.
+task automatic test_stat_freeze();
+  int asperity = StatBase;
+  int faded = StatBase + 1;
+  int frame;
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  for (int g = StatBase; g < StatBase + TRACKS_PER_LANE; g++) begin
+    role[g] = RoleData;
+    rate[g] = 50.0;
+    euclid[g] = 1'b0;
+    train_len[g] = 1024;
+    codewords[g] = 24;
+    start_reg[g] = (g * 6151 + seed) % 65536;
+  end
+  dropout_count[faded] = 64;
+  stat_start_phase(1'b1, 1'b1, 6, StatMinCount);
+  sb.expect_lenient(asperity);
+  sb.expect_lenient(faded);
+  frame = int'($floor(cell_time(asperity, sector[asperity].train_start + 400)));
+  chan[asperity].add_asperity(real'(frame), 70.0, 120.0);
+  chan[faded].add_dropout(real'(frame_at_bit(faded, 8, 8)), 220.0, 0.97);
+  finish_phase();
+  check(stat_freeze_train[0] > 0, $sformatf(
+        "track %0d: no training word with FREEZE from the asperity in its burst", asperity));
+  check(stat_freeze_data[1] > 0, $sformatf(
+        "track %0d: no data word with FREEZE from the dropout", faded));
+  for (int slot = 2; slot < TRACKS_PER_LANE; slot++)
+    check(stat_freeze_train[slot] == 0 && stat_freeze_data[slot] == 0, $sformatf(
+          "track %0d: FREEZE without an event", StatBase + slot));
+  for (int g = StatBase; g < StatBase + TRACKS_PER_LANE; g++) begin
+    check(
+        stat_train_words[g-StatBase] == train_len[g], $sformatf(
+        "track %0d: %0d training words, %0d expected", g, stat_train_words[g-StatBase], train_len[g]
+        ));
+    stat_hold(g);
+  end
+  stat_check_port();
+  idle(400);
+  for (int g = StatBase; g < StatBase + TRACKS_PER_LANE; g++) stat_read_store(g);
+  $display("freeze: %0d frozen training words on track %0d, %0d frozen data words on track %0d",
+           stat_freeze_train[0], asperity, stat_freeze_data[1], faded);
 endtask
 
 // Empty contexts: a short burst is all the engine learns from, so every
@@ -530,6 +599,80 @@ task automatic test_stat_ber();
   $display("ber: %0d codeword bits per track, %0d bit errors in all", written, sb.bit_errors);
 endtask
 
+// Post-processor words of lane 0: a codeword that holds an ERASE or FREEZE
+// decision must never leave corrected
+int ppp_flagged_failed;
+int ppp_flagged_kept;
+int ppp_corrected;
+bit ppp_flagged[NT];
+
+task automatic ppp_erase_monitor();
+  forever begin
+    @(posedge clk);
+    if (rst_n && !in_reset && u_dut.g_lane[0].u_lane.ppp_valid) begin
+      automatic int slot = int'(u_dut.g_lane[0].u_lane.ppp_track);
+      automatic logic [3:0] flags = u_dut.g_lane[0].u_lane.ppp_flags;
+      automatic logic [1:0] parity = u_dut.g_lane[0].u_lane.ppp_parity;
+      if (u_dut.g_lane[0].u_lane.ppp_bitpos == 6'd0) ppp_flagged[slot] = 1'b0;
+      if (flags[FLAG_ERASE] || flags[FLAG_FREEZE]) ppp_flagged[slot] = 1'b1;
+      if (u_dut.g_lane[0].u_lane.ppp_bitpos == 6'd63) begin
+        if (ppp_flagged[slot]) begin
+          check(parity != PAR_CORRECTED, $sformatf(
+                "track %0d row %0d: a codeword with an erased or frozen decision left corrected",
+                slot,
+                u_dut.g_lane[0].u_lane.ppp_row
+                ));
+          if (parity == PAR_FAIL) ppp_flagged_failed++;
+          else ppp_flagged_kept++;
+        end else if (parity == PAR_CORRECTED) begin
+          ppp_corrected++;
+        end
+      end
+    end
+  end
+endtask
+
+// Asperities inside codewords of every track of lane 0 at a noise level
+// where parity often fails, with the post-processor correcting any kept
+// event (THRESH 255). Codewords with an erased or frozen decision must leave
+// uncorrected, at least one of them with failed parity, and the others must
+// still be corrected. The stream comparison checks every word against the
+// model.
+task automatic test_ppp_erase();
+  logic [31:0] events[4] = '{32'h1_01_01, 32'h1_00_01, 32'h1_05_07, 32'h1_02_07};
+  foreach (events[i]) apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'(4 * i)), events[i]);
+  apb_write(global_addr(R_GLB_PPP_CFG), (1 << 16) | (3 << 8) | 255);
+  ppp_flagged_failed = 0;
+  ppp_flagged_kept = 0;
+  ppp_corrected = 0;
+  fork
+    ppp_erase_monitor();
+  join_none
+  clear_plan();
+  sb.count_bit_errors = 1'b1;
+  sb.corrections_ok   = 1'b1;
+  for (int t = 0; t < TRACKS_PER_LANE; t++) begin
+    role[t] = RoleData;
+    rate[t] = 80.0;
+    codewords[t] = 16;
+    euclid[t] = 1'b1;
+    start_reg[t] = (t * 6151 + seed) % 65536;
+  end
+  start_phase();
+  for (int t = 0; t < TRACKS_PER_LANE; t++) begin
+    chan[t].noise = 10.0;
+    for (int row = 0; row < codewords[t]; row++) sb.allow_erasure(t, row, 4'hF);
+    for (int row = 3; row < 16; row += 4)
+    chan[t].add_asperity(real'(frame_at_bit(t, row, 20 + 8 * t)), 70.0, 120.0);
+  end
+  finish_phase();
+  apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
+  $display("ppp_erase: %0d flagged codewords failed, %0d flagged passed, %0d others corrected",
+           ppp_flagged_failed, ppp_flagged_kept, ppp_corrected);
+  check(ppp_flagged_failed > 0, "no codeword with an erased decision failed its parity");
+  check(ppp_corrected > 0, "no codeword without erasures was corrected");
+endtask
+
 task automatic run_stat_test(string name, output bit found);
   int k;
   if (!$value$plusargs("stat_k=%d", k)) k = 10;
@@ -539,6 +682,8 @@ task automatic run_stat_test(string name, output bit found);
   join_none
   case (name)
     "stat_learn": test_stat_learn(k);
+    "stat_freeze": test_stat_freeze();
+    "ppp_erase": test_ppp_erase();
     "stat_empty": test_stat_empty();
     "stat_hold": test_stat_hold();
     "stat_singular": test_stat_singular();

@@ -13,6 +13,7 @@ import argparse
 import heapq
 import math
 import os
+import re
 import sys
 
 import numpy as np
@@ -210,6 +211,28 @@ def refresh_entry(entry, context, delta):
     return out
 
 
+def taps_of(entries):
+    """P1 and P2 of a store's candidate entries, as the store would hold them."""
+    return [(entry["kind"], entry["p1"], entry["p2"]) for entry in entries if entry is not None]
+
+
+def register_commits(registers, slot, release):
+    """(landing cycle, context, P1, P2, ADD, WEIGHT, TB0, TB1) of every
+    DET_COMMIT request: it reaches the store in the track's next slot after
+    the request, with the stage registers of the request's cycle."""
+    offsets = (regmap.DET_STAGE_P1, regmap.DET_STAGE_P2, regmap.DET_STAGE_ADD,
+               regmap.DET_STAGE_WEIGHT, regmap.DET_STAGE_TB0, regmap.DET_STAGE_TB1)
+    out = []
+    for cycle, data in registers.command_writes(regmap.DET_COMMIT):
+        p1, p2, add, weight, tb0, tb1 = (registers.value(offset, cycle) for offset in offsets)
+        landing = cycle + 1
+        while (landing - release + 3) % 4 != slot:
+            landing += 1
+        out.append((landing, (data & 0xF, sfield(p1, 0, 8), sfield(p2, 0, 8), field(add, 0, 8),
+                              field(weight, 0, 8), sfield(tb0, 0, 10), sfield(tb1, 0, 10))))
+    return out
+
+
 class StatTrack:
     """One track of the engine. Feed it events in cycle order."""
 
@@ -218,6 +241,8 @@ class StatTrack:
         self.slot = slot
         self.fixed_moments = fixed_moments
         self.writes = []
+        self.commit_points = []
+        self.races = {"moved": 0, "kept": 0}
         self.singular_cycles = []
         self.updates = 0
         self.adapting = 0
@@ -380,10 +405,26 @@ class StatTrack:
         if epoch != self.epoch:
             return
         early = self.refresh_taps.pop(context, None)
-        if early is not self.store[context]:
+        raced = (cycle - REFRESH_WRITE, context) in self.commit_points
+        if early is None or taps_of(early) != taps_of(self.store[context]):
+            if raced:
+                self.races["kept"] += 1
             return
+        if raced:
+            self.races["moved"] += 1
         entries = [refresh_entry(entry, context, delta) for entry in self.store[context]]
         self.apply_write(cycle, (epoch, context, entries, False))
+
+    def register_commit(self, cycle, data, schedule):
+        """A DET_COMMIT that reaches the store in the track's slot, behind an
+        engine write of the same cycle."""
+        if self.writes and self.writes[-1][0] == cycle and self.writes[-1][2] is not None:
+            schedule(cycle + FRAME, 5, "regcommit", data)
+            return
+        context, p1, p2, add, weight, tb0, tb1 = data
+        self.store[context] = [{"kind": "exact", "p1": p1, "p2": p2, "add": add,
+                                "weight": weight, "tb": [tb0, tb1]}]
+        self.commit_points.append((cycle, context))
 
     def apply_write(self, cycle, data):
         epoch, context, entries, singular = data
@@ -455,6 +496,8 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
                 schedule(start, 2, "job")
     for cycle, data in registers.command_writes(regmap.CTRL_CTX_RESET):
         schedule(cycle, 0, "ctx_reset")
+    for cycle, data in register_commits(registers, slot, releases[0]):
+        schedule(cycle, 5, "regcommit", data)
     for row in words:
         schedule(row[0], 4, "word", row)
     for cycle in reads:
@@ -479,6 +522,8 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
             track.refresh_read_taps(data)
         elif kind == "refresh":
             track.refresh_read(cycle, data)
+        elif kind == "regcommit":
+            track.register_commit(cycle, data, schedule)
         elif kind == "word":
             _, _, bit, y, flags, train, train_bit, hold = data
             track.word(cycle, bit, y, flags, train, train_bit, hold, last, schedule)
@@ -592,7 +637,12 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
         os.path.join(testdir, "regs.txt"))
     replay = regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
     resets = dumps.read_resets(os.path.join(testdir, "resets.txt"))
-    words, ports, store_writes, events = read_stat_dump(os.path.join(testdir, "stat_l0.txt"))
+    # one lane's engine is dumped, as stat_l<L>.txt
+    names = sorted(name for name in os.listdir(testdir) if re.match(r"^stat_l\d+\.txt$", name))
+    if len(names) != 1:
+        return 0, [f"expected one engine dump stat_l<L>.txt, found {names or 'none'}"]
+    lane = int(names[0][len("stat_l"):-len(".txt")])
+    words, ports, store_writes, events = read_stat_dump(os.path.join(testdir, names[0]))
     reads = read_store_reads(os.path.join(testdir, "stat_reads.txt"))
     stream = ports if use_port else words
     if not stream:
@@ -603,12 +653,13 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     end_cycle = max([end_cycle] + [cycle for cycle, _ in reads])
     problems = []
     checks = 0
+    races = {"moved": 0, "kept": 0}
     for slot in range(tracks_per_lane):
         track_words = [row for row in stream if row[1] == slot]
         read_cycles = sorted(cycle for cycle, track in reads if track == slot)
         if not track_words and not read_cycles:
             continue
-        model, snapshots = run_track(replay.track(0, slot), slot, track_words, resets,
+        model, snapshots = run_track(replay.track(lane, slot), slot, track_words, resets,
                                      end_cycle, read_cycles, fixed_moments)
         if verbose:
             print(f"track {slot}: {len(track_words)} words, {model.adapting} adapting, "
@@ -630,6 +681,19 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
                                 f"model {sure} certain and {maybe} either way")
         problems += compare_writes(model, slot, store_writes, events, verbose)
         checks += len(model.writes)
+        races["moved"] += model.races["moved"]
+        races["kept"] += model.races["kept"]
+    # a test that times register commits into refreshes names the outcomes
+    # that it must have produced
+    path = os.path.join(testdir, "stat_races.txt")
+    if os.path.exists(path):
+        print(f"stat: register commits in a refresh's read cycle: {races['moved']} moved by "
+              f"the refresh, {races['kept']} kept as committed")
+        with open(path, encoding="ascii") as handle:
+            for outcome in handle.read().split():
+                checks += 1
+                if races.get(outcome, 0) == 0:
+                    problems.append(f"no register commit met a refresh with the outcome '{outcome}'")
     return checks, problems
 
 
