@@ -82,6 +82,10 @@ Where the chapters leave a detail open, the models take the following reading.
 * A sector's first segment sent fixes the track's row base for the output
   comparison, as the base that the scheduler gave it, when the sector has
   no framing row of that number.
+* A codeword decision carries ERASE or FREEZE for the post-processor's
+  rule when the framing word that the post-processor receives carries it,
+  including flags that framing carries over from a mark into the first
+  codeword bit after it.
 * The loop, statistics, preamble and write registers reset to the
   ``RESET_<NAME>`` values of ``rtl/include/rft_regmap.vh``, which the model
   reads from the header.
@@ -264,25 +268,45 @@ in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and T_b with the commit
 target, ADD = 16·ln(16σ²) and the weight 16/σ².
 
 The model solves at the engine's solve points. A word at the engine input in
-cycle t writes the pending register in cycle t + 5, the track's job starts in
-the cycles in which the detector input and the turn counter both carry its
-slot (5, 5, 5 and 1 cycles apart after every reset), a refresh after a
-commit goes ahead of the pending solve and moves the values that the store
-holds in its cycle 16, and the job writes the store 24 cycles after its
-start. A context reset clears the counts, drops the track's jobs and updates
-in flight and loads the Euclidean-equivalent values of the committed target,
-which the detector sees in place of DET_TARGET. Where
-a solve lies in the band in which the chapter lets the singular decision go
-either way, the model keeps both outcomes as candidates.
+cycle t writes the pending register in cycle t + 5. The solver's turns are 7
+frames long, so the track's job starts in the cycle in which the detector
+input carries its slot, the frame counter is zero and the turn counter
+equals the slot, once every 112 cycles after each reset (starts 29, 29, 29
+and 25 cycles apart across the four slots). A solve takes the pending
+moments and the committed target at its start and writes the store 24
+cycles later. After a target commit the track's turns are refresh turns of
+three contexts each, in order. A refresh reads a context's taps in phase 8j
+of the turn and writes it in phase 8j + 4, moved by the change of the
+target, unless P1 or P2 of the store changed in between, when it writes
+nothing. A context reset clears the counts, drops the track's job and
+updates in flight and loads the Euclidean-equivalent values of the
+committed target, with ADD = ADD_E of DET_CFG (111 for the weight of 1/4),
+which the detector sees in place of DET_TARGET. Where a solve lies in the
+band in which the chapter lets the singular decision go either way, the
+model keeps both outcomes as candidates.
+
+Register commits (DET_COMMIT) of a track with the engine running reach the
+model's store in the track's first slot after the logged request, with the
+stage registers of that cycle, and one frame later when the engine writes
+the track in that slot. A commit that lands in a refresh's read cycle of its
+context is seen after the read, so the refresh moves it when it keeps the
+taps and leaves it when it changes them.
 
 ``python3 dv/model/rftmodel/stat.py --dir TESTDIR`` is the POST step of the
 engine tests (:doc:`verification`). It replays the register writes and
-resets, runs the model on the decision words of ``stat_l0.txt``, and
-compares the store read back over the register port, every store write and
-every SINGULAR event with it. By default each write is compared with a
-solve of the moments as the engine's pending register holds them, floored
-to 1/256 as the chapter gives, and ``--real-moments`` solves the model's
-real moments instead.
+resets, runs the model on the decision words of the one engine dump
+``stat_l<L>.txt`` of the test, and compares the store read back over the
+register port, every store write and every SINGULAR event with it. By
+default each write is compared with a solve of the moments as the engine's
+pending register holds them, floored to 1/256 as the chapter gives, and
+``--real-moments`` solves the model's real moments instead. The branch
+constants of a solve are compared with T_b evaluated at the taps P1/64 and
+P2/64 that the store holds, which is how the solver forms them, because a
+tap that is 2 off in 64·p moves T_b by up to 4 at the largest ideal samples.
+A solved entry that a refresh has moved may be half a unit further off per
+refresh, which rounds once more. When the test folder holds
+``stat_races.txt``, each outcome that it names (``moved``, ``kept``) must
+have come from at least one register commit in a refresh's read cycle.
 
 Error rate
 ----------
@@ -307,8 +331,35 @@ design's rate is at most 1.3 times the model's. A test that writes
 planned, less the training bits, and is reported as a short run. The batch
 detector's and the float Euclidean rates are printed alongside, and
 ``--euclid-dir`` adds the design's Euclidean-mode rate from a second run of
-the same plant. ``ber.find_setting`` bisects a plant setting until the float
-rate reaches 1e-3.
+the same plant. ``--gain`` prints the data-dependent gain (the Euclidean
+rate over the data-dependent one) of the float detectors and of the design
+and fails when either is not above 1. ``--setting`` fails when the runs did
+not use the jitter of the calibration file. ``--reliability`` counts the
+design's errors per 4-bit reliability value of the detector's decisions. A
+value with fewer than 2,000 counted bits is reported as too few to judge,
+and the check fails when fewer than two values can be judged, when the rate
+rises from one judged value to the next by more than two standard errors,
+or when the highest judged value does not have a lower rate than the lowest.
+
+``dv/model/ber_cal.py`` is the calibration of ``make ber-cal``. It runs
+``ber_cal_l1`` (four tracks, 120,000 bits each, fixed seed) at a jitter that
+it writes into the test folder, measures the learned float detector's rate
+with ``ber.py``'s own functions, and takes secant steps on the log of the
+rate, inside any bracket found, until the rate lies within 15% of 1e-3. The
+jitter, which also sets the width noise (and half of each for transitions
+that follow a transition), goes to ``build/ber_setting.txt``. Nothing else
+of the plant changes.
+
+Unsolved contexts
+~~~~~~~~~~~~~~~~~
+
+A context that has not been solved weighs its error with the Euclidean
+weight, which stands for the variance σ_E² = 16·2^S/M (64 for the weight of
+1/4). The float detectors give it the log term of that variance, and the
+engine model gives a reset context ADD_E = 16·ln(16σ_E²), so a track whose
+contexts are partly solved has one scale for all of them. Before this rule
+an unsolved context had ADD = 0 next to about 100 for a solved one, a head
+start of several nats per step for every path through it.
 
 Tests of the model
 ------------------
@@ -341,8 +392,12 @@ precompensation examples, the payload order, the tick frames f(n), every
 The statistics engine model is checked against the chapter's moment example
 (integer and real), its white-residual solve example, a least-squares fit of
 coloured residuals, the singular and either-way cases, the turn spacing,
-the commit points of the target, held and training words, and a Euclidean
-store that must give the float Euclidean decisions (``test_stat.py``).
+the commit points of the target, held and training words, ADD_E against
+16·ln(16σ_E²) for every weight, a refresh turn with and without a store
+write between its reads, and a Euclidean store that must give the float
+Euclidean decisions (``test_stat.py``). The post-processor model must leave
+a failing codeword with an ERASE or FREEZE decision uncorrected, as the
+chapter's example has it, and correct it when the flag is SLIP.
 ``check_streams.py`` and ``ber.py`` run on dumps
 that the model writes itself, unchanged and with planted faults, and must
 pass the first and fail the second.

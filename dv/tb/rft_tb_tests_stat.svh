@@ -599,6 +599,87 @@ task automatic test_stat_ber();
   $display("ber: %0d codeword bits per track, %0d bit errors in all", written, sb.bit_errors);
 endtask
 
+// Register commits raced against target refreshes. Track 0 adapts its
+// target with a large LMS step, so that commits come about every 256 bits.
+// After each commit, which starts a refresh, one context (3 to 15, read in a
+// later refresh turn) gets DET_COMMIT requests back to back for 800 cycles,
+// so that some reach the store in the refresh's read cycle of that context.
+// Episodes alternate between commits that keep P1 and P2, which the refresh
+// must move, and commits that change P1, which it must leave alone. The
+// model decides every store write and the final store, and it must have seen
+// both outcomes.
+bit stat_race_stop;
+bit stat_race_busy;
+int stat_race_episodes;
+
+task automatic stat_race_commits(int g);
+  logic [$bits(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target)-1:0] last;
+  last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
+  while (!stat_race_stop) begin
+    @(posedge clk);
+    if (u_dut.g_lane[StatLane].u_lane.u_stat.stat_target !== last) begin
+      int context_index = 3 + (stat_race_episodes * 5) % 13;
+      bit keep_taps = (stat_race_episodes % 2) == 0;
+      longint burst_end = cycle + 800;
+      last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
+      stat_race_busy = 1'b1;
+      apb_write(track_addr(g, R_DET_STAGE_P1), 32'h0);
+      apb_write(track_addr(g, R_DET_STAGE_P2), 32'h0);
+      apb_write(track_addr(g, R_DET_STAGE_ADD), 32'd100);
+      apb_write(track_addr(g, R_DET_STAGE_WEIGHT), 32'h4C);
+      apb_write(track_addr(g, R_DET_STAGE_TB0), 32'd20);
+      apb_write(track_addr(g, R_DET_STAGE_TB1), 32'h3EC);
+      for (int n = 0; cycle < burst_end && !stat_race_stop; n++) begin
+        if (!keep_taps) apb_write(track_addr(g, R_DET_STAGE_P1), (n % 2) ? 32'd6 : 32'hFA);
+        apb_write(track_addr(g, R_DET_COMMIT), context_index);
+      end
+      stat_race_episodes++;
+      stat_race_busy = 1'b0;
+      last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
+    end
+  end
+endtask
+
+task automatic test_stat_race();
+  int g = StatBase;
+  logic [31:0] cfg;
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  role[g] = RoleData;
+  rate[g] = 50.0;
+  euclid[g] = 1'b0;
+  train_len[g] = 1024;
+  codewords[g] = 64;
+  start_reg[g] = (g * 4099 + seed) % 65536;
+  stat_start_phase(1'b1, 1'b1, 6, StatMinCount);
+  cfg = stat_cfg_value(1'b1, 1'b1, 6, StatMinCount);
+  cfg[F_STAT_TGT_MU+:4] = 4'd4;
+  apb_write(track_addr(g, R_STAT_CFG), cfg);
+  stat_race_stop = 1'b0;
+  stat_race_busy = 1'b0;
+  stat_race_episodes = 0;
+  fork
+    stat_race_commits(g);
+  join_none
+  finish_phase();
+  stat_race_stop = 1'b1;
+  while (stat_race_busy) @(posedge clk);
+  check(
+      stat_race_episodes >= 4, $sformatf(
+      "track %0d: %0d target commits with a register commit burst, 4 wanted", g, stat_race_episodes
+      ));
+  if (dump_on) begin
+    int fd = $fopen({case_dir, "/stat_races.txt"}, "w");
+    $fdisplay(fd, "moved kept");
+    $fclose(fd);
+  end
+  stat_hold(g);
+  idle(400);
+  stat_read_store(g);
+  $display("race: %0d commit bursts", stat_race_episodes);
+endtask
+
 // Post-processor words of lane 0: a codeword that holds an ERASE or FREEZE
 // decision must never leave corrected
 int ppp_flagged_failed;
@@ -683,6 +764,7 @@ task automatic run_stat_test(string name, output bit found);
   case (name)
     "stat_learn": test_stat_learn(k);
     "stat_freeze": test_stat_freeze();
+    "stat_race": test_stat_race();
     "ppp_erase": test_ppp_erase();
     "stat_empty": test_stat_empty();
     "stat_hold": test_stat_hold();
