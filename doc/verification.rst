@@ -600,13 +600,15 @@ Statistics engine tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of ``dv/tests/stat_top.txt`` run the statistics engine in a
-one-lane build with the detector in predictor mode. Each track gets a context
+one-lane build with the detector in predictor mode, and two of them watch
+lane 1 of a two-lane build (the test line defines STAT_LANE). Each track gets a context
 reset and then STAT_CFG (CTX_EN, and TGT_EN where the table says so, TGT_MU =
 10, MIN_COUNT = 8 unless given) before it is enabled, because the parameter
 store resets to zero. At the end every track is held (ADAPT_HOLD), and after
 400 cycles its 16 contexts (DET_CTX), its 32 branch constants (DET_TB) and
 its SINGULAR counter are read over the register port into
-``stat_reads.txt``. The testbench also dumps, into ``stat_l0.txt``, every
+``stat_reads.txt``. The testbench also dumps, into ``stat_l<L>.txt`` of the
+watched lane, every
 decision word that leaves framing (``frm_dec_valid`` with bit, y, flags,
 training bit and hold), the words that reach the engine's own port, every
 store write of the engine and every SINGULAR event.
@@ -661,8 +663,39 @@ fault and a precision limit apart from a solver fault.
      - Track 1 with the engine on, three times, its lane-mates carrying data,
        noise and nothing, each with the engine on. Its decisions must match
        exactly, and its store the model
+   * - stat_freeze_l1, stat_freeze_lane1_l2
+     - Four tracks with the engine and target adaptation. An asperity lies
+       400 bits into the training burst of the first track and a dropout in
+       row 8 of the second. Training words and data words with FREEZE must
+       reach the engine on those tracks and on no other, and every store
+       against the model, which adapts on no word with FREEZE on y_k, y_k−1
+       or y_k−2. A model that ignores FREEZE gives 291 differences on the
+       dumps of stat_freeze_l1
+   * - stat_learn_lane1_l2
+     - stat_learn_k10_l1 on the four tracks of lane 1 of a two-lane build
+   * - stat_race_l1
+     - One track with target adaptation (TGT_MU = 10), whose target commits
+       about every 400 bits as its rounding flips. After each commit, which
+       starts a refresh, one context (3 to 15) gets
+       DET_COMMIT requests back to back for 800 cycles with its
+       Euclidean-equivalent values, keeping P1 and P2 in one burst and
+       changing P1 on every request in the next. The model must give every
+       store write and the final store, and register commits must have met
+       the refresh's read cycle of their context with both outcomes (moved
+       by the refresh, and kept as committed)
+   * - ppp_erase_l1
+     - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
+       the post-processor on with THRESH = 255, and asperities in rows 3, 7,
+       11 and 15 of every track. No codeword with an ERASE or FREEZE decision
+       may leave corrected, at least one of them must fail its parity, other
+       codewords must still be corrected, and the stream comparison checks
+       every word against the model
    * - ber_short_l1
-     - The error-rate run below with 60,000 bits per track
+     - The error-rate run below with 60,000 bits per track at a fixed jitter
+       of 0.05 bits rms
+
+Every test of the table also runs on two more seeds, as the lines with the
+suffixes ``_s2`` and ``_s3``, which are tagged slow.
 
 In the last run of these seven tests and ber_short_l1 with ``make test``
 all eight passed, and none is tagged known. stat_learn_k4_l1 had one early
@@ -807,8 +840,8 @@ Not covered
 * ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and stat_ctx_reset_l1 with the statistics engine, which is
   tagged known.
-* No engine test puts FREEZE on a training or data word, so the engine's
-  freeze window is checked only by the engine's own testbench.
+* The engine tests put FREEZE on training and data words from an asperity
+  and a dropout (stat_freeze_l1), not from a saturated sample or a slip.
 * The loop tests run at one seed each.
 * The loop tests have not run in Verilator. Its one-lane build of the
   testbench with the loop units did not finish within the 3,600 s build

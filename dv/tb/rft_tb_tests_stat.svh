@@ -599,8 +599,8 @@ task automatic test_stat_ber();
   $display("ber: %0d codeword bits per track, %0d bit errors in all", written, sb.bit_errors);
 endtask
 
-// Register commits raced against target refreshes. Track 0 adapts its
-// target with a large LMS step, so that commits come about every 256 bits.
+// Register commits raced against target refreshes. With TGT_MU = 10 the
+// target of track 0 commits about every 400 bits, as its rounding flips.
 // After each commit, which starts a refresh, one context (3 to 15, read in a
 // later refresh turn) gets DET_COMMIT requests back to back for 800 cycles,
 // so that some reach the store in the refresh's read cycle of that context.
@@ -623,14 +623,21 @@ task automatic stat_race_commits(int g);
       longint burst_end = cycle + 800;
       last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
       stat_race_busy = 1'b1;
+      int ideal[2];
+      // the context's Euclidean-equivalent values, so that decoding stays sane
+      for (int d = 0; d < 2; d++) begin
+        int b = 2 * context_index + d;
+        ideal[d] = (b[4] ? target[g][0] : -target[g][0]) + (b[3] ? target[g][1] : -target[g][1])
+            + (b[2] ? target[g][2] : -target[g][2]);
+      end
       apb_write(track_addr(g, R_DET_STAGE_P1), 32'h0);
       apb_write(track_addr(g, R_DET_STAGE_P2), 32'h0);
-      apb_write(track_addr(g, R_DET_STAGE_ADD), 32'd100);
-      apb_write(track_addr(g, R_DET_STAGE_WEIGHT), 32'h4C);
-      apb_write(track_addr(g, R_DET_STAGE_TB0), 32'd20);
-      apb_write(track_addr(g, R_DET_STAGE_TB1), 32'h3EC);
+      apb_write(track_addr(g, R_DET_STAGE_ADD), 32'd111);
+      apb_write(track_addr(g, R_DET_STAGE_WEIGHT), 32'h58);
+      apb_write(track_addr(g, R_DET_STAGE_TB0), ideal[0] & 32'h3FF);
+      apb_write(track_addr(g, R_DET_STAGE_TB1), ideal[1] & 32'h3FF);
       for (int n = 0; cycle < burst_end && !stat_race_stop; n++) begin
-        if (!keep_taps) apb_write(track_addr(g, R_DET_STAGE_P1), (n % 2) ? 32'd6 : 32'hFA);
+        if (!keep_taps) apb_write(track_addr(g, R_DET_STAGE_P1), (n % 2) ? 32'd1 : 32'hFF);
         apb_write(track_addr(g, R_DET_COMMIT), context_index);
       end
       stat_race_episodes++;
@@ -642,7 +649,6 @@ endtask
 
 task automatic test_stat_race();
   int g = StatBase;
-  logic [31:0] cfg;
   clear_plan();
   stat_clear_counts();
   stat_dumping = 1'b1;
@@ -653,12 +659,10 @@ task automatic test_stat_race();
   codewords[g] = 64;
   start_reg[g] = (g * 4099 + seed) % 65536;
   stat_start_phase(1'b1, 1'b1, 6, StatMinCount);
-  cfg = stat_cfg_value(1'b1, 1'b1, 6, StatMinCount);
-  cfg[F_STAT_TGT_MU+:4] = 4'd4;
-  apb_write(track_addr(g, R_STAT_CFG), cfg);
   stat_race_stop = 1'b0;
   stat_race_busy = 1'b0;
   stat_race_episodes = 0;
+  sb.count_bit_errors = 1'b1;
   fork
     stat_race_commits(g);
   join_none
