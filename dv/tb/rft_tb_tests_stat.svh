@@ -613,17 +613,18 @@ bit stat_race_busy;
 int stat_race_episodes;
 
 task automatic stat_race_commits(int g);
-  logic [$bits(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target)-1:0] last;
-  last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
+  logic [255:0] last;
+  last = 256'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target);
   while (!stat_race_stop) begin
     @(posedge clk);
-    if (u_dut.g_lane[StatLane].u_lane.u_stat.stat_target !== last) begin
+    if (256'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target) !== last) begin
       int context_index = 3 + (stat_race_episodes * 5) % 13;
       bit keep_taps = (stat_race_episodes % 2) == 0;
       longint burst_end = cycle + 800;
-      last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
-      stat_race_busy = 1'b1;
       int ideal[2];
+      int requests = 0;
+      last = 256'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target);
+      stat_race_busy = 1'b1;
       // the context's Euclidean-equivalent values, so that decoding stays sane
       for (int d = 0; d < 2; d++) begin
         int b = 2 * context_index + d;
@@ -636,13 +637,15 @@ task automatic stat_race_commits(int g);
       apb_write(track_addr(g, R_DET_STAGE_WEIGHT), 32'h58);
       apb_write(track_addr(g, R_DET_STAGE_TB0), ideal[0] & 32'h3FF);
       apb_write(track_addr(g, R_DET_STAGE_TB1), ideal[1] & 32'h3FF);
-      for (int n = 0; cycle < burst_end && !stat_race_stop; n++) begin
-        if (!keep_taps) apb_write(track_addr(g, R_DET_STAGE_P1), (n % 2) ? 32'd1 : 32'hFF);
+      while (cycle < burst_end && !stat_race_stop) begin
+        if (!keep_taps)
+          apb_write(track_addr(g, R_DET_STAGE_P1), (requests % 2 != 0) ? 32'd1 : 32'hFF);
         apb_write(track_addr(g, R_DET_COMMIT), context_index);
+        requests++;
       end
       stat_race_episodes++;
       stat_race_busy = 1'b0;
-      last = u_dut.g_lane[StatLane].u_lane.u_stat.stat_target;
+      last = 256'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target);
     end
   end
 endtask
