@@ -697,8 +697,19 @@ fault and a precision limit apart from a solver fault.
 Every test of the table also runs on two more seeds, as the lines with the
 suffixes ``_s2`` and ``_s3``, which are tagged slow.
 
-In the last run of these seven tests and ber_short_l1 with ``make test``
-all eight passed, and none is tagged known. stat_learn_k4_l1 had one early
+In the last run with ``make test``, on the engine with the solver turns of 7
+frames and ADD_E, stat_learn_k10_l1, stat_learn_k4_l1, stat_empty_l1,
+stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1, stat_isolation_l1,
+stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2 and ber_short_l1
+passed. The lines of the extra seeds have not been run. stat_race_l1 is
+tagged known: its store comparison passes (14 bursts, 7 commits moved by a
+refresh and 3 kept), but the store checker's bound of 5 cycles from a
+register request to its acknowledge fires 16 times, where a commit that
+waits a frame behind an engine write is acknowledged up to 9 cycles after
+the request, as :doc:`units/sova` allows. ppp_erase_l1 is tagged known until
+the post-processor takes the erasure rule: on the present one it corrects
+codewords with erased decisions, which both its own check and the stream
+comparison report. stat_learn_k4_l1 had one early
 solve of context 0 on track 1 (cycle 5338) outside the tolerance against a
 solve of the real moments, with P2 = −57 where 64·p2 was −59.9. Against the
 moments of the pending register it lies within the tolerance.
@@ -724,42 +735,70 @@ Error rate
 ~~~~~~~~~~
 
 The error-rate runs read four tracks of one lane at 65 Mb/s with transition
-jitter and width noise of 0.052 bits rms (half as much again after a
-transition one bit earlier) and 1 code rms of additive noise. Each sector
-has a 1,024-bit training burst and up to 4,095 codewords, and the engine runs
-with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on. The testbench
-counts bit errors instead of failing them. ``dv/model/ber.py`` aligns each
-written sector with the decisions, runs the floating-point engine and
-detector on the same samples y, and checks that the model's rate lies within
-a factor of two of 1e-3 and that the design's is at most 1.3 times the
-model's. The jitter of 0.052 was interpolated between shorter runs at other
-settings, and the model's rate in each run shows whether it still sits at
-1e-3.
+jitter and width noise of the same rms value in bits (half as much again
+after a transition one bit earlier) and 1 code rms of additive noise. Each
+sector has a 1,024-bit training burst and up to 4,095 codewords, and the
+engine runs with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on,
+without target adaptation. The testbench counts bit errors instead of
+failing them. ``dv/model/ber.py`` aligns each written sector with the
+decisions, runs the floating-point engine and detector on the same samples
+y, and checks that the model's rate lies within a factor of two of 1e-3 and
+that the design's is at most 1.3 times the model's.
 
-``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
-with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
-mode), both tagged ``@slow``, and prints the report with the Euclidean rate
-alongside. The runs take about 35 minutes each in the team simulator. ``make
-test`` runs ber_short_l1, which counts about 41,000 bits per track and says
-that it is short of the target's 500,000.
+``make ber-cal`` finds the jitter (:doc:`model`). From seed 62 and 120,000
+bits per track it measured the learned float detector at 6.64e-4 for a
+jitter of 0.0450, 1.92e-3 for 0.0550 and 1.058e-3 for 0.0489, so the
+setting is 0.0489 bits rms. ``make ber`` then runs ber_full_l1 (two sectors
+of 4,095 codewords per track, with the engine) and ber_full_euclid_l1 (the
+same plant in the Euclidean mode) at that setting, both tagged ``@slow``,
+and reports the design against the model, the Euclidean rates, the
+data-dependent gain and the rate per reliability value. ``make test`` runs
+ber_short_l1 at a fixed jitter of 0.05, which counts 41,376 bits per track
+and says that it is short of the target's 500,000. In its last run the
+design was 1.02 to 1.06 times the model on the four tracks, with the model
+at 1.27e-3 and the float Euclidean detector at 0.86e-3.
 
-In the last run of ``make ber``, on the released design, the target was met
-on all four tracks, with 506,592 counted bits each.
+Data-dependent detector against the Euclidean one
++++++++++++++++++++++++++++++++++++++++++++++++++
 
-===== ============ ============ ===== ============ ==================
-Track Design       Float engine Ratio Float batch  Euclidean (design)
-===== ============ ============ ===== ============ ==================
-0     1.587e-3     1.526e-3     1.04  1.413e-3     1.019e-3
-1     1.540e-3     1.494e-3     1.03  1.321e-3     0.910e-3
-2     1.565e-3     1.540e-3     1.02  1.386e-3     0.981e-3
-3     1.540e-3     1.486e-3     1.04  1.291e-3     1.021e-3
-===== ============ ============ ===== ============ ==================
+At the plant of these runs the data-dependent detector does worse than the
+Euclidean metric, in floating point as in the design. We looked for the
+cause in the floating-point model first, outside the make targets.
 
-Note that at this plant the Euclidean metric does better than the
-data-dependent detector, in floating point as in the design, so the run
-shows that the design matches its floating-point model and not that the
-contexts gain anything. The float Euclidean rates equal the design's
-Euclidean-mode rates above.
+* With genie statistics (per-context mean, predictor and variance from the
+  true bits over the first half of the ber_short_l1 samples, the detector
+  run on the second half) the data-dependent detector still lost, 1.14e-3
+  against 0.69e-3 on track 1 and likewise on the other three. Variance and
+  bias alone, predictor alone, a noise sample one bit older in the branch
+  and a 32-state trellis with the older sample and two taps all lost too.
+  The learned float engine reads about what the genie detector reads, so
+  training, forgetting and the solve points are not the cause.
+* The per-context residuals of the design's y on track 1 have a kurtosis of
+  up to 33 where a Gaussian has 3. The tails come in clusters of two to four samples
+  of up to 80 codes against a context deviation of about 4, and they are
+  already in the ADC stream: the front end's output is exactly twice the
+  ADC code, a least-squares equalizer of 15 taps on the interpolator's
+  output keeps them, and 211 of 30,000 ADC samples of track 1 lie more than
+  12 codes from a jitter-free rendering of the channel model's formula,
+  some of them alone between neighbours that fit (cycle 8,981: 1 where the
+  formula gives 50). Transition jitter of 0.05 bits moves a sample by a few
+  codes, so these are not media noise of the stated kind.
+* The same channel formulas in Python (Lorentzian transitions with the same
+  PW50, jitter, width noise and AFE width, 1 code of noise, rounding to
+  codes, the bit-exact interpolator, a least-squares equalizer to the same
+  target) give residuals of kurtosis 2.8 to 3.9, no error at a jitter of
+  0.052, and at 0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3
+  for the Euclidean metric. A Lorentzian float plant equalized to a target
+  of its own gave 0.86e-3 against 2.6e-3. The metric, its units and the
+  context and branch mapping therefore work where the noise is what they
+  model.
+
+The design's errors at this plant are therefore dominated by large,
+isolated deviations that the testbench's channel adds beyond its stated
+impairments, which the variance-weighted metric trusts least in the quiet
+contexts where they do the most harm. They also explain why every error of
+ber_short_l1 carries reliability 15: a wrong path that wins through such a
+sample wins by far.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
