@@ -774,31 +774,40 @@ cause in the floating-point model first, outside the make targets.
   The learned float engine reads about what the genie detector reads, so
   training, forgetting and the solve points are not the cause.
 * The per-context residuals of the design's y on track 1 have a kurtosis of
-  up to 33 where a Gaussian has 3. The tails come in clusters of two to four samples
-  of up to 80 codes against a context deviation of about 4, and they are
-  already in the ADC stream: the front end's output is exactly twice the
-  ADC code, a least-squares equalizer of 15 taps on the interpolator's
-  output keeps them, and 211 of 30,000 ADC samples of track 1 lie more than
-  12 codes from a jitter-free rendering of the channel model's formula,
-  some of them alone between neighbours that fit (cycle 8,981: 1 where the
-  formula gives 50). Transition jitter of 0.05 bits moves a sample by a few
-  codes, so these are not media noise of the stated kind.
-* The same channel formulas in Python (Lorentzian transitions with the same
-  PW50, jitter, width noise and AFE width, 1 code of noise, rounding to
-  codes, the bit-exact interpolator, a least-squares equalizer to the same
-  target) give residuals of kurtosis 2.8 to 3.9, no error at a jitter of
-  0.052, and at 0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3
-  for the Euclidean metric. A Lorentzian float plant equalized to a target
-  of its own gave 0.86e-3 against 2.6e-3. The metric, its units and the
-  context and branch mapping therefore work where the noise is what they
-  model.
+  up to 33 where a Gaussian has 3. The tails come in clusters of two to four
+  samples of up to 80 codes against a context deviation of about 4, and
+  they are already in the ADC stream: the front end's output is exactly
+  twice the ADC code, and a least-squares equalizer of 15 taps on the
+  interpolator's output keeps them.
+* The channel model was rendered in Python with the testbench's own random
+  sequence (same seed, one jitter and one width draw per transition), and
+  it reproduces track 1's ADC codes of ber_short_l1 to within the 1 code of
+  additive noise, except at isolated samples where the testbench gives
+  about 0 (frame 3,079: 1 where the formula gives −16.6, frame 3,377: −1
+  for −32.7). Over 7,477 frames, 10 samples lie more than 6 codes from the
+  formula. With the early exit of the testbench's readback loop (it stops
+  at the first transition more than 12 of its own widths in the past) the
+  rendering gives all of them, and no sample lies more than 6 codes off.
+  The loop meets such a transition behind the oldest one when that one sits
+  at the edge of the window and the next is narrower, and it then leaves
+  out every newer transition, so the sample loses its signal.
+* The same channel formulas without the early exit (the same PW50, jitter,
+  width noise, AFE width, 1 code of noise, rounding to codes, the bit-exact
+  interpolator and a least-squares equalizer to the same target) give
+  residuals of kurtosis 2.8 to 3.9, no error at a jitter of 0.052, and at
+  0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3 for the
+  Euclidean metric. A Lorentzian float plant equalized to a target of its
+  own gave 0.86e-3 against 2.6e-3. The metric, its units and the context
+  and branch mapping therefore work where the noise is what they model.
 
-The design's errors at this plant are therefore dominated by large,
-isolated deviations that the testbench's channel adds beyond its stated
-impairments, which the variance-weighted metric trusts least in the quiet
-contexts where they do the most harm. They also explain why every error of
-ber_short_l1 carries reliability 15: a wrong path that wins through such a
-sample wins by far.
+At the plant of these runs the errors are thus dominated by samples that
+lost their signal in the testbench, about one in 750, which the
+variance-weighted metric trusts least in the quiet contexts where they do
+the most harm. They also explain why every error of ber_short_l1 carries
+reliability 15: a wrong path that wins through such a sample wins by far.
+The readback loop belongs to the testbench's channel model and is listed as
+a known issue, with the error-rate figures, until it is fixed and the plant
+is calibrated again.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
