@@ -701,7 +701,14 @@ In the last run with ``make test``, on the engine with the solver turns of 7
 frames and ADD_E, stat_learn_k10_l1, stat_learn_k4_l1, stat_empty_l1,
 stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1, stat_isolation_l1,
 stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2 and ber_short_l1
-passed. The lines of the extra seeds have not been run. stat_race_l1 is
+passed. Of the lines of the extra seeds, all but stat_ctx_reset_l1_s2 passed
+(the known ones were not run). stat_ctx_reset_l1_s2 is tagged known: the
+solve of context 0 of track 2 in cycle 5,343 wrote P1 = 64 where the float
+solve gives 64·p1 = 74.2. The chapter's integer solve of the same pending
+moments, computed outside the test, gives P1 = 64 too, because N1 >> (e −
+12) is 9,461 and N'1 clips at 8,191. The tap is 1.16 and its residual has
+twice the scale of r_k (δ1 = −1), so the clip bites well inside the tap
+range that the chapter allows. stat_race_l1 is
 tagged known: its store comparison passes (14 bursts, 7 commits moved by a
 refresh and 3 kept), but the store checker's bound of 5 cycles from a
 register request to its acknowledge fires 16 times, where a commit that
@@ -758,6 +765,27 @@ and says that it is short of the target's 500,000. In its last run the
 design was 1.02 to 1.06 times the model on the four tracks, with the model
 at 1.27e-3 and the float Euclidean detector at 0.86e-3.
 
+In the last run of ``make ber``, at the calibrated jitter of 0.0489 on the
+engine with the solver turns of 7 frames and ADD_E, the design was within
+1.3 times the model on all four tracks, with 506,592 counted bits each, and
+the data-dependent detector lost to the Euclidean one in both.
+
+===== ============ ============ ===== ============ ================ ==================
+Track Design       Float engine Ratio Float batch  Float Euclidean  Euclidean (design)
+===== ============ ============ ===== ============ ================ ==================
+0     1.149e-3     1.143e-3     1.01  1.034e-3     0.738e-3         0.738e-3
+1     1.131e-3     1.103e-3     1.03  1.030e-3     0.695e-3         0.695e-3
+2     1.048e-3     1.042e-3     1.01  0.938e-3     0.663e-3         0.663e-3
+3     1.096e-3     1.074e-3     1.02  0.955e-3     0.740e-3         0.740e-3
+===== ============ ============ ===== ============ ================ ==================
+
+The data-dependent gain (Euclidean rate over data-dependent rate) was 0.65 in
+the model and 0.64 in the design, so the gain check failed, and so did the
+reliability check: 2,026,245 of the 2,026,368 counted decisions carry
+reliability 15, with 2,178 of the 2,301 errors, and no other value holds the
+2,000 bits that a judgement needs. ``make ber`` therefore exits with an
+error. Both failures are known issues, for the reason below.
+
 Data-dependent detector against the Euclidean one
 +++++++++++++++++++++++++++++++++++++++++++++++++
 
@@ -807,7 +835,16 @@ the most harm. They also explain why every error of ber_short_l1 carries
 reliability 15: a wrong path that wins through such a sample wins by far.
 The readback loop belongs to the testbench's channel model and is listed as
 a known issue, with the error-rate figures, until it is fixed and the plant
-is calibrated again.
+is calibrated again. In a copy of the testbench whose loop skips such a
+transition instead of stopping, ber_short_l1's plant at jitters of 0.10 and
+0.12 (seed 61, 41,376 counted bits per track, not a make target) gave the
+learned float detector 1.27e-4 and 1.05e-3 against 2.12e-3 and 6.16e-3 for
+the float Euclidean detector, gains of 16.7 and 5.9, and the design 1.00 to
+1.05 times the model on every track at 0.12 (one track at 0.83 at 0.10).
+There the decisions below reliability 15 were wrong about half the time
+(54 errors in 111 decisions at 0.12), but 99.9% of the decisions still
+carry 15 with DELTA_SHIFT = 2, so the reliability check will need the long
+runs or a larger DELTA_SHIFT to judge more than one value.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
