@@ -829,13 +829,15 @@ Statistics engine tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of ``dv/tests/stat_top.txt`` run the statistics engine in a
-one-lane build with the detector in predictor mode. Each track gets a context
+one-lane build with the detector in predictor mode, and two of them watch
+lane 1 of a two-lane build (the test line defines STAT_LANE). Each track gets a context
 reset and then STAT_CFG (CTX_EN, and TGT_EN where the table says so, TGT_MU =
 10, MIN_COUNT = 8 unless given) before it is enabled, because the parameter
 store resets to zero. At the end every track is held (ADAPT_HOLD), and after
 400 cycles its 16 contexts (DET_CTX), its 32 branch constants (DET_TB) and
 its SINGULAR counter are read over the register port into
-``stat_reads.txt``. The testbench also dumps, into ``stat_l0.txt``, every
+``stat_reads.txt``. The testbench also dumps, into ``stat_l<L>.txt`` of the
+watched lane, every
 decision word that leaves framing (``frm_dec_valid`` with bit, y, flags,
 training bit and hold), the words that reach the engine's own port, every
 store write of the engine and every SINGULAR event.
@@ -890,11 +892,60 @@ fault and a precision limit apart from a solver fault.
      - Track 1 with the engine on, three times, its lane-mates carrying data,
        noise and nothing, each with the engine on. Its decisions must match
        exactly, and its store the model
+   * - stat_freeze_l1, stat_freeze_lane1_l2
+     - Four tracks with the engine and target adaptation. An asperity lies
+       400 bits into the training burst of the first track and a dropout in
+       row 8 of the second. Training words and data words with FREEZE must
+       reach the engine on those tracks and on no other, and every store
+       against the model, which adapts on no word with FREEZE on y_k, y_k−1
+       or y_k−2. A model that ignores FREEZE gives 291 differences on the
+       dumps of stat_freeze_l1
+   * - stat_learn_lane1_l2
+     - stat_learn_k10_l1 on the four tracks of lane 1 of a two-lane build
+   * - stat_race_l1
+     - One track with target adaptation (TGT_MU = 10), whose target commits
+       about every 400 bits as its rounding flips. After each commit, which
+       starts a refresh, one context (3 to 15) gets
+       DET_COMMIT requests back to back for 800 cycles with its
+       Euclidean-equivalent values, keeping P1 and P2 in one burst and
+       changing P1 on every request in the next. The model must give every
+       store write and the final store, and register commits must have met
+       the refresh's read cycle of their context with both outcomes (moved
+       by the refresh, and kept as committed)
+   * - ppp_erase_l1
+     - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
+       the post-processor on with THRESH = 255, and asperities in rows 3, 7,
+       11 and 15 of every track. No codeword with an ERASE or FREEZE decision
+       may leave corrected, at least one of them must fail its parity, other
+       codewords must still be corrected, and the stream comparison checks
+       every word against the model
    * - ber_short_l1
-     - The error-rate run below with 60,000 bits per track
+     - The error-rate run below with 60,000 bits per track at a fixed jitter
+       of 0.05 bits rms
 
-In the last run of these seven tests and ber_short_l1 with ``make test``
-all eight passed, and none is tagged known. stat_learn_k4_l1 had one early
+Every test of the table also runs on two more seeds, as the lines with the
+suffixes ``_s2`` and ``_s3``, which are tagged slow.
+
+In the last run with ``make test``, on the engine with the solver turns of 7
+frames and ADD_E, stat_learn_k10_l1, stat_learn_k4_l1, stat_empty_l1,
+stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1, stat_isolation_l1,
+stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2 and ber_short_l1
+passed. Of the lines of the extra seeds, all but stat_ctx_reset_l1_s2 passed
+(the known ones were not run). stat_ctx_reset_l1_s2 is tagged known: the
+solve of context 0 of track 2 in cycle 5,343 wrote P1 = 64 where the float
+solve gives 64·p1 = 74.2. The chapter's integer solve of the same pending
+moments, computed outside the test, gives P1 = 64 too, because N1 >> (e −
+12) is 9,461 and N'1 clips at 8,191. The tap is 1.16 and its residual has
+twice the scale of r_k (δ1 = −1), so the clip bites well inside the tap
+range that the chapter allows. stat_race_l1 is
+tagged known: its store comparison passes (14 bursts, 7 commits moved by a
+refresh and 3 kept), but the store checker's bound of 5 cycles from a
+register request to its acknowledge fires 16 times, where a commit that
+waits a frame behind an engine write is acknowledged up to 9 cycles after
+the request, as :doc:`units/sova` allows. ppp_erase_l1 is tagged known until
+the post-processor takes the erasure rule: on the present one it corrects
+codewords with erased decisions, which both its own check and the stream
+comparison report. stat_learn_k4_l1 had one early
 solve of context 0 on track 1 (cycle 5338) outside the tolerance against a
 solve of the real moments, with P2 = −57 where 64·p2 was −59.9. Against the
 moments of the pending register it lies within the tolerance.
@@ -920,42 +971,109 @@ Error rate
 ~~~~~~~~~~
 
 The error-rate runs read four tracks of one lane at 65 Mb/s with transition
-jitter and width noise of 0.052 bits rms (half as much again after a
-transition one bit earlier) and 1 code rms of additive noise. Each sector
-has a 1,024-bit training burst and up to 4,095 codewords, and the engine runs
-with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on. The testbench
-counts bit errors instead of failing them. ``dv/model/ber.py`` aligns each
-written sector with the decisions, runs the floating-point engine and
-detector on the same samples y, and checks that the model's rate lies within
-a factor of two of 1e-3 and that the design's is at most 1.3 times the
-model's. The jitter of 0.052 was interpolated between shorter runs at other
-settings, and the model's rate in each run shows whether it still sits at
-1e-3.
+jitter and width noise of the same rms value in bits (half as much again
+after a transition one bit earlier) and 1 code rms of additive noise. Each
+sector has a 1,024-bit training burst and up to 4,095 codewords, and the
+engine runs with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on,
+without target adaptation. The testbench counts bit errors instead of
+failing them. ``dv/model/ber.py`` aligns each written sector with the
+decisions, runs the floating-point engine and detector on the same samples
+y, and checks that the model's rate lies within a factor of two of 1e-3 and
+that the design's is at most 1.3 times the model's.
 
-``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
-with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
-mode), both tagged ``@slow``, and prints the report with the Euclidean rate
-alongside. The runs take about 35 minutes each in the team simulator. ``make
-test`` runs ber_short_l1, which counts about 41,000 bits per track and says
-that it is short of the target's 500,000.
+``make ber-cal`` finds the jitter (:doc:`model`). From seed 62 and 120,000
+bits per track it measured the learned float detector at 6.64e-4 for a
+jitter of 0.0450, 1.92e-3 for 0.0550 and 1.058e-3 for 0.0489, so the
+setting is 0.0489 bits rms. ``make ber`` then runs ber_full_l1 (two sectors
+of 4,095 codewords per track, with the engine) and ber_full_euclid_l1 (the
+same plant in the Euclidean mode) at that setting, both tagged ``@slow``,
+and reports the design against the model, the Euclidean rates, the
+data-dependent gain and the rate per reliability value. ``make test`` runs
+ber_short_l1 at a fixed jitter of 0.05, which counts 41,376 bits per track
+and says that it is short of the target's 500,000. In its last run the
+design was 1.02 to 1.06 times the model on the four tracks, with the model
+at 1.27e-3 and the float Euclidean detector at 0.86e-3.
 
-In the last run of ``make ber``, on the released design, the target was met
-on all four tracks, with 506,592 counted bits each.
+In the last run of ``make ber``, at the calibrated jitter of 0.0489 on the
+engine with the solver turns of 7 frames and ADD_E, the design was within
+1.3 times the model on all four tracks, with 506,592 counted bits each, and
+the data-dependent detector lost to the Euclidean one in both.
 
-===== ============ ============ ===== ============ ==================
-Track Design       Float engine Ratio Float batch  Euclidean (design)
-===== ============ ============ ===== ============ ==================
-0     1.587e-3     1.526e-3     1.04  1.413e-3     1.019e-3
-1     1.540e-3     1.494e-3     1.03  1.321e-3     0.910e-3
-2     1.565e-3     1.540e-3     1.02  1.386e-3     0.981e-3
-3     1.540e-3     1.486e-3     1.04  1.291e-3     1.021e-3
-===== ============ ============ ===== ============ ==================
+===== ============ ============ ===== ============ ================ ==================
+Track Design       Float engine Ratio Float batch  Float Euclidean  Euclidean (design)
+===== ============ ============ ===== ============ ================ ==================
+0     1.149e-3     1.143e-3     1.01  1.034e-3     0.738e-3         0.738e-3
+1     1.131e-3     1.103e-3     1.03  1.030e-3     0.695e-3         0.695e-3
+2     1.048e-3     1.042e-3     1.01  0.938e-3     0.663e-3         0.663e-3
+3     1.096e-3     1.074e-3     1.02  0.955e-3     0.740e-3         0.740e-3
+===== ============ ============ ===== ============ ================ ==================
 
-Note that at this plant the Euclidean metric does better than the
-data-dependent detector, in floating point as in the design, so the run
-shows that the design matches its floating-point model and not that the
-contexts gain anything. The float Euclidean rates equal the design's
-Euclidean-mode rates above.
+The data-dependent gain (Euclidean rate over data-dependent rate) was 0.65 in
+the model and 0.64 in the design, so the gain check failed, and so did the
+reliability check: 2,026,245 of the 2,026,368 counted decisions carry
+reliability 15, with 2,178 of the 2,301 errors, and no other value holds the
+2,000 bits that a judgement needs. ``make ber`` therefore exits with an
+error. Both failures are known issues, for the reason below.
+
+Data-dependent detector against the Euclidean one
++++++++++++++++++++++++++++++++++++++++++++++++++
+
+At the plant of these runs the data-dependent detector does worse than the
+Euclidean metric, in floating point as in the design. We looked for the
+cause in the floating-point model first, outside the make targets.
+
+* With genie statistics (per-context mean, predictor and variance from the
+  true bits over the first half of the ber_short_l1 samples, the detector
+  run on the second half) the data-dependent detector still lost, 1.14e-3
+  against 0.69e-3 on track 1 and likewise on the other three. Variance and
+  bias alone, predictor alone, a noise sample one bit older in the branch
+  and a 32-state trellis with the older sample and two taps all lost too.
+  The learned float engine reads about what the genie detector reads, so
+  training, forgetting and the solve points are not the cause.
+* The per-context residuals of the design's y on track 1 have a kurtosis of
+  up to 33 where a Gaussian has 3. The tails come in clusters of two to four
+  samples of up to 80 codes against a context deviation of about 4, and
+  they are already in the ADC stream: the front end's output is exactly
+  twice the ADC code, and a least-squares equalizer of 15 taps on the
+  interpolator's output keeps them.
+* The channel model was rendered in Python with the testbench's own random
+  sequence (same seed, one jitter and one width draw per transition), and
+  it reproduces track 1's ADC codes of ber_short_l1 to within the 1 code of
+  additive noise, except at isolated samples where the testbench gives
+  about 0 (frame 3,079: 1 where the formula gives −16.6, frame 3,377: −1
+  for −32.7). Over 7,477 frames, 10 samples lie more than 6 codes from the
+  formula. With the early exit of the testbench's readback loop (it stops
+  at the first transition more than 12 of its own widths in the past) the
+  rendering gives all of them, and no sample lies more than 6 codes off.
+  The loop meets such a transition behind the oldest one when that one sits
+  at the edge of the window and the next is narrower, and it then leaves
+  out every newer transition, so the sample loses its signal.
+* The same channel formulas without the early exit (the same PW50, jitter,
+  width noise, AFE width, 1 code of noise, rounding to codes, the bit-exact
+  interpolator and a least-squares equalizer to the same target) give
+  residuals of kurtosis 2.8 to 3.9, no error at a jitter of 0.052, and at
+  0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3 for the
+  Euclidean metric. A Lorentzian float plant equalized to a target of its
+  own gave 0.86e-3 against 2.6e-3. The metric, its units and the context
+  and branch mapping therefore work where the noise is what they model.
+
+At the plant of these runs the errors are thus dominated by samples that
+lost their signal in the testbench, about one in 750, which the
+variance-weighted metric trusts least in the quiet contexts where they do
+the most harm. They also explain why every error of ber_short_l1 carries
+reliability 15: a wrong path that wins through such a sample wins by far.
+The readback loop belongs to the testbench's channel model and is listed as
+a known issue, with the error-rate figures, until it is fixed and the plant
+is calibrated again. In a copy of the testbench whose loop skips such a
+transition instead of stopping, ber_short_l1's plant at jitters of 0.10 and
+0.12 (seed 61, 41,376 counted bits per track, not a make target) gave the
+learned float detector 1.27e-4 and 1.05e-3 against 2.12e-3 and 6.16e-3 for
+the float Euclidean detector, gains of 16.7 and 5.9, and the design 1.00 to
+1.05 times the model on every track at 0.12 (one track at 0.83 at 0.10).
+There the decisions below reliability 15 were wrong about half the time
+(54 errors in 111 decisions at 0.12), but 99.9% of the decisions still
+carry 15 with DELTA_SHIFT = 2, so the reliability check will need the long
+runs or a larger DELTA_SHIFT to judge more than one value.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -1036,8 +1154,8 @@ Not covered
 * ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and stat_ctx_reset_l1 with the statistics engine, which is
   tagged known.
-* No engine test puts FREEZE on a training or data word, so the engine's
-  freeze window is checked only by the engine's own testbench.
+* The engine tests put FREEZE on training and data words from an asperity
+  and a dropout (stat_freeze_l1), not from a saturated sample or a slip.
 * The loop tests have not run in Verilator. Its one-lane build of the
   testbench with the loop units did not finish within the 3,600 s build
   time-out on this machine (``make test SIM=verilator TESTS="lock_50

@@ -13,6 +13,7 @@ import argparse
 import heapq
 import math
 import os
+import re
 import sys
 
 import numpy as np
@@ -21,6 +22,7 @@ if __name__ == "__main__":
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from rftmodel import dumps, regmap  # noqa: E402
+from rftmodel.bmu import add_euclid  # noqa: E402
 from rftmodel.fixed import field, sfield  # noqa: E402
 
 NUM_CONTEXTS = 16
@@ -37,11 +39,14 @@ FILL_FULL = 4
 PENDING_DELAY = 5
 COMMIT_DELAY = 4
 JOB_WRITE = 24
-REFRESH_READ_TAPS = 16
-REFRESH_READ = 20
 JOB_TARGET = 0
 FRAME = 4
-ROUND = 16
+TURN_FRAMES = 7
+ROUND = 4 * TURN_FRAMES * FRAME
+# a refresh turn reads context j's taps in phase 8j and writes it in 8j + 4
+REFRESH_PER_TURN = 3
+REFRESH_SPACING = 8
+REFRESH_WRITE = 4
 
 # singular threshold D <= c11*c22/64, and the band in which a solve may go
 # either way
@@ -131,10 +136,12 @@ def clip(value, low, high):
 
 
 def euclid_entry(det_cfg, target, context):
-    """Euclidean-equivalent store entry of a context: register values."""
-    weight = (field(det_cfg, 8, 4) << 4) | field(det_cfg, 4, 4)
+    """Euclidean-equivalent store entry of a context after a context reset:
+    register values, with ADD_E on the scale of the solved contexts."""
+    mantissa, shift = field(det_cfg, 4, 4), field(det_cfg, 8, 4)
     tb = [ideal_triplet(2 * context + d, target)[0] for d in range(2)]
-    return {"kind": "exact", "p1": 0, "p2": 0, "add": 0, "weight": weight,
+    return {"kind": "exact", "p1": 0, "p2": 0, "add": add_euclid(mantissa, shift),
+            "weight": (shift << 4) | mantissa,
             "tb": [clip(value, -512, 511) for value in tb]}
 
 
@@ -164,12 +171,13 @@ def solve(mean, second, target, context):
     outside = any(t < TAP_LIMITS[0] or t > TAP_LIMITS[1] for t in taps)
     near = any(t < TAP_LIMITS[0] + TAP_BORDER or t > TAP_LIMITS[1] - TAP_BORDER for t in taps)
     tb = []
-    for d in range(2):
-        s0, s1, s2 = ideal_triplet(2 * context + d, target)
+    ideal = [ideal_triplet(2 * context + d, target) for d in range(2)]
+    for s0, s1, s2 in ideal:
         tb.append(s0 - taps[0] * s1 - taps[1] * s2 + bias)
     entry = {"kind": "float", "p1": float(taps[0]), "p2": float(taps[1]),
              "variance": float(max(variance, 1e-6)), "tb": tb,
-             "gain": float(max(cov[0, 0], 0.0) / max(variance, 1e-6))}
+             "gain": float(max(cov[0, 0], 0.0) / max(variance, 1e-6)),
+             "ideal": ideal, "mean": [float(value) for value in mean]}
     if border or near or outside or rho2 >= SINGULAR_RHO2:
         return [entry, None], False
     return [entry], False
@@ -191,27 +199,37 @@ def refresh_entry(entry, context, delta):
         if entry["kind"] == "exact":
             moved = clip(int(math.floor(moved + 0.5)), -512, 511)
         tb.append(moved)
+        if "ideal" in entry:
+            ideal = out.setdefault("moved_ideal", [list(triplet) for triplet in entry["ideal"]])
+            ideal[d] = [value + step for value, step in zip(entry["ideal"][d], change)]
     out["tb"] = tb
+    if entry["kind"] == "float":
+        # the design rounds each move of a solved entry once more
+        out["slack"] = entry.get("slack", 0.0) + 0.5
+    if "moved_ideal" in out:
+        out["ideal"] = out.pop("moved_ideal")
     return out
 
 
-def combined_entries(early, late):
-    """Candidates of a refresh that read P1 and P2 from the store entries early
-    and the other four values from the entries late."""
-    if early is late:
-        return list(late)
+def taps_of(entries):
+    """P1 and P2 of a store's candidate entries, as the store would hold them."""
+    return [(entry["kind"], entry["p1"], entry["p2"]) for entry in entries if entry is not None]
+
+
+def register_commits(registers, slot, release):
+    """(landing cycle, context, P1, P2, ADD, WEIGHT, TB0, TB1) of every
+    DET_COMMIT request: it reaches the store in the track's next slot after
+    the request, with the stage registers of the request's cycle."""
+    offsets = (regmap.DET_STAGE_P1, regmap.DET_STAGE_P2, regmap.DET_STAGE_ADD,
+               regmap.DET_STAGE_WEIGHT, regmap.DET_STAGE_TB0, regmap.DET_STAGE_TB1)
     out = []
-    for tap_entry in early:
-        for entry in late:
-            both = dict(entry)
-            if entry["kind"] == tap_entry["kind"]:
-                both["p1"], both["p2"] = tap_entry["p1"], tap_entry["p2"]
-            elif entry["kind"] == "exact":
-                both["p1"] = int(round(64.0 * tap_entry["p1"]))
-                both["p2"] = int(round(64.0 * tap_entry["p2"]))
-            else:
-                both["p1"], both["p2"] = tap_entry["p1"] / 64.0, tap_entry["p2"] / 64.0
-            out.append(both)
+    for cycle, data in registers.command_writes(regmap.DET_COMMIT):
+        p1, p2, add, weight, tb0, tb1 = (registers.value(offset, cycle) for offset in offsets)
+        landing = cycle + 1
+        while (landing - release + 3) % 4 != slot:
+            landing += 1
+        out.append((landing, (data & 0xF, sfield(p1, 0, 8), sfield(p2, 0, 8), field(add, 0, 8),
+                              field(weight, 0, 8), sfield(tb0, 0, 10), sfield(tb1, 0, 10))))
     return out
 
 
@@ -223,6 +241,8 @@ class StatTrack:
         self.slot = slot
         self.fixed_moments = fixed_moments
         self.writes = []
+        self.commit_points = []
+        self.races = {"moved": 0, "kept": 0}
         self.singular_cycles = []
         self.updates = 0
         self.adapting = 0
@@ -356,13 +376,14 @@ class StatTrack:
         if not cfg["ctx_en"]:
             return
         if self.refresh_left > 0 and cycle >= self.refresh_from:
-            context = self.refresh_next
-            self.refresh_next += 1
-            self.refresh_left -= 1
-            # a solve written after the job started is what the refresh moves
-            schedule(cycle + REFRESH_READ_TAPS, 1, "refresh_taps", (self.epoch, context))
-            schedule(cycle + REFRESH_READ, 1, "refresh",
-                     (self.epoch, context, self.refresh_delta, cycle + JOB_WRITE))
+            for index in range(min(REFRESH_PER_TURN, self.refresh_left)):
+                context = self.refresh_next
+                self.refresh_next += 1
+                self.refresh_left -= 1
+                read = cycle + REFRESH_SPACING * index
+                schedule(read, 1, "refresh_taps", (self.epoch, context))
+                schedule(read + REFRESH_WRITE, 1, "refresh", (self.epoch, context,
+                                                              self.refresh_delta))
             return
         if self.pending is None:
             return
@@ -377,14 +398,33 @@ class StatTrack:
         if epoch == self.epoch:
             self.refresh_taps[context] = self.store[context]
 
-    def refresh_read(self, data, schedule):
-        epoch, context, delta, write_cycle = data
+    def refresh_read(self, cycle, data):
+        """Write phase of a refresh: the entry moves by the change, unless the
+        store was written since the taps were read, when nothing is written."""
+        epoch, context, delta = data
         if epoch != self.epoch:
             return
-        early = self.refresh_taps.pop(context, self.store[context])
-        entries = [refresh_entry(entry, context, delta)
-                   for entry in combined_entries(early, self.store[context])]
-        schedule(write_cycle, 1, "write", (epoch, context, entries, False))
+        early = self.refresh_taps.pop(context, None)
+        raced = (cycle - REFRESH_WRITE, context) in self.commit_points
+        if early is None or taps_of(early) != taps_of(self.store[context]):
+            if raced:
+                self.races["kept"] += 1
+            return
+        if raced:
+            self.races["moved"] += 1
+        entries = [refresh_entry(entry, context, delta) for entry in self.store[context]]
+        self.apply_write(cycle, (epoch, context, entries, False))
+
+    def register_commit(self, cycle, data, schedule):
+        """A DET_COMMIT that reaches the store in the track's slot, behind an
+        engine write of the same cycle."""
+        if self.writes and self.writes[-1][0] == cycle and self.writes[-1][2] is not None:
+            schedule(cycle + FRAME, 5, "regcommit", data)
+            return
+        context, p1, p2, add, weight, tb0, tb1 = data
+        self.store[context] = [{"kind": "exact", "p1": p1, "p2": p2, "add": add,
+                                "weight": weight, "tb": [tb0, tb1]}]
+        self.commit_points.append((cycle, context))
 
     def apply_write(self, cycle, data):
         epoch, context, entries, singular = data
@@ -418,12 +458,18 @@ class StatTrack:
 
 
 def job_offsets(slot):
-    """Cycles after a reset release, modulo 16, in which the track's jobs start.
+    """Cycles after a reset release, modulo ROUND, in which the track's jobs start.
 
-    The detector input carries slot (d + 3) mod 4 in cycle d after the release,
-    and the turn counter advances after every cycle with slot 3.
+    The detector input carries slot (d + 3) mod 4 in cycle d after the release.
+    The frame counter advances after every cycle with slot 3 and wraps after
+    TURN_FRAMES frames, and the turn counter advances when it wraps.
     """
-    return [d for d in range(ROUND) if (d + 3) % 4 == slot and ((d + 3) // 4) % 4 == slot]
+    offsets = []
+    for d in range(ROUND):
+        frames = (d + 3) // 4
+        if (d + 3) % 4 == slot and frames % TURN_FRAMES == 0 and (frames // TURN_FRAMES) % 4 == slot:
+            offsets.append(d)
+    return offsets
 
 
 def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments=False):
@@ -450,6 +496,8 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
                 schedule(start, 2, "job")
     for cycle, data in registers.command_writes(regmap.CTRL_CTX_RESET):
         schedule(cycle, 0, "ctx_reset")
+    for cycle, data in register_commits(registers, slot, releases[0]):
+        schedule(cycle, 5, "regcommit", data)
     for row in words:
         schedule(row[0], 4, "word", row)
     for cycle in reads:
@@ -473,7 +521,9 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
         elif kind == "refresh_taps":
             track.refresh_read_taps(data)
         elif kind == "refresh":
-            track.refresh_read(data, schedule)
+            track.refresh_read(cycle, data)
+        elif kind == "regcommit":
+            track.register_commit(cycle, data, schedule)
         elif kind == "word":
             _, _, bit, y, flags, train, train_bit, hold = data
             track.word(cycle, bit, y, flags, train, train_bit, hold, last, schedule)
@@ -489,6 +539,18 @@ def weight_value(code):
     return (code & 0xF) * 2.0 ** -(code >> 4 & 0xF)
 
 
+def rounded_tap_tb(entry, branch, p1, p2):
+    """T_b of a float solve evaluated with the taps P1/64 and P2/64 that the
+    store holds, as the solver forms it. An entry made by a refresh keeps its
+    own T_b."""
+    if "ideal" not in entry:
+        return entry["tb"][branch]
+    s0, s1, s2 = entry["ideal"][branch]
+    m0, m1, m2 = entry["mean"]
+    tap1, tap2 = p1 / 64.0, p2 / 64.0
+    return s0 - tap1 * s1 - tap2 * s2 + m0 - tap1 * m1 - tap2 * m2
+
+
 def entry_matches(seen, entry):
     """Why a read entry differs from a model candidate, or None when it matches."""
     p1, p2, add, weight, tb0, tb1 = seen
@@ -499,8 +561,9 @@ def entry_matches(seen, entry):
     for name, value, tap in (("P1", p1, entry["p1"]), ("P2", p2, entry["p2"])):
         if abs(value - clip(64.0 * tap, -128.0, 127.0)) > TOL_TAP:
             problems.append(f"{name} {value} for 64p = {64.0 * tap:.2f}")
-    for name, value, float_tb in (("TB0", tb0, entry["tb"][0]), ("TB1", tb1, entry["tb"][1])):
-        if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB:
+    for name, value, float_tb in (("TB0", tb0, rounded_tap_tb(entry, 0, p1, p2)),
+                                  ("TB1", tb1, rounded_tap_tb(entry, 1, p1, p2))):
+        if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB + entry.get("slack", 0.0):
             problems.append(f"{name} {value} for {float_tb:.2f}")
     variance = entry["variance"]
     gain = entry["gain"]
@@ -574,7 +637,12 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
         os.path.join(testdir, "regs.txt"))
     replay = regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
     resets = dumps.read_resets(os.path.join(testdir, "resets.txt"))
-    words, ports, store_writes, events = read_stat_dump(os.path.join(testdir, "stat_l0.txt"))
+    # one lane's engine is dumped, as stat_l<L>.txt
+    names = sorted(name for name in os.listdir(testdir) if re.match(r"^stat_l\d+\.txt$", name))
+    if len(names) != 1:
+        return 0, [f"expected one engine dump stat_l<L>.txt, found {names or 'none'}"]
+    lane = int(names[0][len("stat_l"):-len(".txt")])
+    words, ports, store_writes, events = read_stat_dump(os.path.join(testdir, names[0]))
     reads = read_store_reads(os.path.join(testdir, "stat_reads.txt"))
     stream = ports if use_port else words
     if not stream:
@@ -585,12 +653,13 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     end_cycle = max([end_cycle] + [cycle for cycle, _ in reads])
     problems = []
     checks = 0
+    races = {"moved": 0, "kept": 0}
     for slot in range(tracks_per_lane):
         track_words = [row for row in stream if row[1] == slot]
         read_cycles = sorted(cycle for cycle, track in reads if track == slot)
         if not track_words and not read_cycles:
             continue
-        model, snapshots = run_track(replay.track(0, slot), slot, track_words, resets,
+        model, snapshots = run_track(replay.track(lane, slot), slot, track_words, resets,
                                      end_cycle, read_cycles, fixed_moments)
         if verbose:
             print(f"track {slot}: {len(track_words)} words, {model.adapting} adapting, "
@@ -612,6 +681,19 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
                                 f"model {sure} certain and {maybe} either way")
         problems += compare_writes(model, slot, store_writes, events, verbose)
         checks += len(model.writes)
+        races["moved"] += model.races["moved"]
+        races["kept"] += model.races["kept"]
+    # a test that times register commits into refreshes names the outcomes
+    # that it must have produced
+    path = os.path.join(testdir, "stat_races.txt")
+    if os.path.exists(path):
+        print(f"stat: register commits in a refresh's read cycle: {races['moved']} moved by "
+              f"the refresh, {races['kept']} kept as committed")
+        with open(path, encoding="ascii") as handle:
+            for outcome in handle.read().split():
+                checks += 1
+                if races.get(outcome, 0) == 0:
+                    problems.append(f"no register commit met a refresh with the outcome '{outcome}'")
     return checks, problems
 
 
