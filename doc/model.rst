@@ -82,6 +82,10 @@ Where the chapters leave a detail open, the models take the following reading.
 * A sector's first segment sent fixes the track's row base for the output
   comparison, as the base that the scheduler gave it, when the sector has
   no framing row of that number.
+* A codeword decision carries ERASE or FREEZE for the post-processor's
+  rule when the framing word that the post-processor receives carries it,
+  including flags that framing carries over from a mark into the first
+  codeword bit after it.
 * The loop, statistics, preamble and write registers reset to the
   ``RESET_<NAME>`` values of ``rtl/include/rft_regmap.vh``, which the model
   reads from the header.
@@ -155,9 +159,10 @@ File                      Line
                           reset
 ``tdet_l<L>.txt``         ``cycle slot bit y s flags`` for every valid tentative
                           detector word
-``truth_t<G>.txt``        ``# run_frame preamble_len`` once, then ``bit start``
-                          with the true start of every bit cell of the sector in
-                          frames, for a track whose loops run
+``truth_t<G>.txt``        ``# run_frame preamble_len sync_end`` once, then ``bit
+                          start`` with the true start of every bit cell of the
+                          sector in frames, for a track whose loops run.
+                          sync_end is the bit after the sync mark's last bit
 ``loop_checks.txt``       One loop check a line (``lock``, ``acquire``, ``reads``,
                           ``lms_rate TRACK GROUP FROM_BIT``, ``drift TRACK``)
 ``reads.txt``             ``cycle paddr prdata`` for the FIR_COEF reads of a test,
@@ -229,10 +234,18 @@ because the model's loop trace stands for the design only where the streams
 match. It then measures the lock of every track that has a truth file, with
 the lock rule of :doc:`units/itr`: a track is locked at bit k of its
 preamble when the 16 interpolants ending at bit k, and every later window up
-to the preamble end, have a mean timing error within 0.05 bit of the cell
-centre, a loop period within 0.1% of the true bit period, and a mean sample
-magnitude within 5% of PRE_AMP. Each interpolant is taken at the cell whose
-centre is nearest to its strobe. The lock bits go to ``lock.json``, and a
+to the sync mark's last bit, have a mean timing error within 0.05 bit of the
+cell centre, a loop period within 0.1% of the true bit period, and a mean
+preamble sample magnitude within 5% of PRE_AMP. Each interpolant is taken at
+the cell whose centre is nearest to its strobe. The sync mark carries no
+preamble samples, so for its bits we take the mean magnitude of the 16
+preamble bits before the last four, whose samples already carry the mark's
+intersymbol interference, and scale it by the change of the total gain
+since then. The
+total gain is the fine gain times 2^(V/16), with V the VGA code that the
+model's gain loop held VGA_LATENCY frames earlier, which is the code that
+the AFE applied to the sample. The lock bits and the track's rate go to
+``lock.json``, and a
 ``lock`` line fails the test for a lock after bit 150, an ``acquire`` line
 for a track that never locks. The other lines compare every FIR_COEF read
 with the coefficient that the model's equalizer used in the serving slot,
@@ -245,7 +258,10 @@ output over windows of 256 data bits against the first window, within the
 
 ``check_loops.py --summary OUT TEST ..`` reads the ``lock.json`` of the named
 tests, ignores one older than the test's simulation log, and prints the worst
-lock bit. ``make lock`` runs it on lock_20, lock_50 and lock_80.
+lock bit of each test and of each rate. It fails when a test has no fresh
+result, when a track never locks and when a lock comes after bit 150.
+``make lock`` runs it on lock_20, lock_50, lock_80, lock_default_80, gain_p6
+and gain_m6, each at three seeds.
 
 Statistics engine
 -----------------
@@ -264,25 +280,45 @@ in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and T_b with the commit
 target, ADD = 16·ln(16σ²) and the weight 16/σ².
 
 The model solves at the engine's solve points. A word at the engine input in
-cycle t writes the pending register in cycle t + 5, the track's job starts in
-the cycles in which the detector input and the turn counter both carry its
-slot (5, 5, 5 and 1 cycles apart after every reset), a refresh after a
-commit goes ahead of the pending solve and moves the values that the store
-holds in its cycle 16, and the job writes the store 24 cycles after its
-start. A context reset clears the counts, drops the track's jobs and updates
-in flight and loads the Euclidean-equivalent values of the committed target,
-which the detector sees in place of DET_TARGET. Where
-a solve lies in the band in which the chapter lets the singular decision go
-either way, the model keeps both outcomes as candidates.
+cycle t writes the pending register in cycle t + 5. The solver's turns are 7
+frames long, so the track's job starts in the cycle in which the detector
+input carries its slot, the frame counter is zero and the turn counter
+equals the slot, once every 112 cycles after each reset (starts 29, 29, 29
+and 25 cycles apart across the four slots). A solve takes the pending
+moments and the committed target at its start and writes the store 24
+cycles later. After a target commit the track's turns are refresh turns of
+three contexts each, in order. A refresh reads a context's taps in phase 8j
+of the turn and writes it in phase 8j + 4, moved by the change of the
+target, unless P1 or P2 of the store changed in between, when it writes
+nothing. A context reset clears the counts, drops the track's job and
+updates in flight and loads the Euclidean-equivalent values of the
+committed target, with ADD = ADD_E of DET_CFG (111 for the weight of 1/4),
+which the detector sees in place of DET_TARGET. Where a solve lies in the
+band in which the chapter lets the singular decision go either way, the
+model keeps both outcomes as candidates.
+
+Register commits (DET_COMMIT) of a track with the engine running reach the
+model's store in the track's first slot after the logged request, with the
+stage registers of that cycle, and one frame later when the engine writes
+the track in that slot. A commit that lands in a refresh's read cycle of its
+context is seen after the read, so the refresh moves it when it keeps the
+taps and leaves it when it changes them.
 
 ``python3 dv/model/rftmodel/stat.py --dir TESTDIR`` is the POST step of the
 engine tests (:doc:`verification`). It replays the register writes and
-resets, runs the model on the decision words of ``stat_l0.txt``, and
-compares the store read back over the register port, every store write and
-every SINGULAR event with it. By default each write is compared with a
-solve of the moments as the engine's pending register holds them, floored
-to 1/256 as the chapter gives, and ``--real-moments`` solves the model's
-real moments instead.
+resets, runs the model on the decision words of the one engine dump
+``stat_l<L>.txt`` of the test, and compares the store read back over the
+register port, every store write and every SINGULAR event with it. By
+default each write is compared with a solve of the moments as the engine's
+pending register holds them, floored to 1/256 as the chapter gives, and
+``--real-moments`` solves the model's real moments instead. The branch
+constants of a solve are compared with T_b evaluated at the taps P1/64 and
+P2/64 that the store holds, which is how the solver forms them, because a
+tap that is 2 off in 64·p moves T_b by up to 4 at the largest ideal samples.
+A solved entry that a refresh has moved may be half a unit further off per
+refresh, which rounds once more. When the test folder holds
+``stat_races.txt``, each outcome that it names (``moved``, ``kept``) must
+have come from at least one register commit in a refresh's read cycle.
 
 Error rate
 ----------
@@ -307,8 +343,35 @@ design's rate is at most 1.3 times the model's. A test that writes
 planned, less the training bits, and is reported as a short run. The batch
 detector's and the float Euclidean rates are printed alongside, and
 ``--euclid-dir`` adds the design's Euclidean-mode rate from a second run of
-the same plant. ``ber.find_setting`` bisects a plant setting until the float
-rate reaches 1e-3.
+the same plant. ``--gain`` prints the data-dependent gain (the Euclidean
+rate over the data-dependent one) of the float detectors and of the design
+and fails when either is not above 1. ``--setting`` fails when the runs did
+not use the jitter of the calibration file. ``--reliability`` counts the
+design's errors per 4-bit reliability value of the detector's decisions. A
+value with fewer than 2,000 counted bits is reported as too few to judge,
+and the check fails when fewer than two values can be judged, when the rate
+rises from one judged value to the next by more than two standard errors,
+or when the highest judged value does not have a lower rate than the lowest.
+
+``dv/model/ber_cal.py`` is the calibration of ``make ber-cal``. It runs
+``ber_cal_l1`` (four tracks, 120,000 bits each, fixed seed) at a jitter that
+it writes into the test folder, measures the learned float detector's rate
+with ``ber.py``'s own functions, and takes secant steps on the log of the
+rate, inside any bracket found, until the rate lies within 15% of 1e-3. The
+jitter, which also sets the width noise (and half of each for transitions
+that follow a transition), goes to ``build/ber_setting.txt``. Nothing else
+of the plant changes.
+
+Unsolved contexts
+~~~~~~~~~~~~~~~~~
+
+A context that has not been solved weighs its error with the Euclidean
+weight, which stands for the variance σ_E² = 16·2^S/M (64 for the weight of
+1/4). The float detectors give it the log term of that variance, and the
+engine model gives a reset context ADD_E = 16·ln(16σ_E²), so a track whose
+contexts are partly solved has one scale for all of them. Before this rule
+an unsolved context had ADD = 0 next to about 100 for a solved one, a head
+start of several nats per step for every path through it.
 
 Tests of the model
 ------------------
@@ -326,7 +389,19 @@ chapter's worked example, noise-free ideal values and its freeze span, and
 the LMS against its rounding, range and constraint rules, and it must bring a
 least-squares equalizer for a PW50 of 1.4 bits on a channel of 2.0 bits to
 within 1.1 times the mean squared error of the best design with the same
-main tap and pair difference (``test_loops.py``). The post-processor's energies and metrics are
+main tap and pair difference (``test_loops.py``). The same file checks the
+qualifier's tone sector against the angle of I and Q, the zero-phase step
+against the 45° points and the zero-gain start against its float formula,
+and on an ideal preamble and sync mark it checks that FLAG_PRE lands on
+mark bit 4 for every start of the tone, after a flagged dropout over the
+preamble's start and on the end limit, that the fine gear halves the timing
+error and that each gain error leaves three interpolants late and the last
+three are dropped. It checks the timing loop's gain shifts and the hold
+test's slip after 497 words at BOUND = 66, the gain window's edges, a
+single step of a needed gain beyond an edge, the settle of 4 frames in
+acquisition and the chapter's example of a VGA step, ``dd_on`` of the
+marked tentative word, and the framing count from FLAG_PRE with and without
+the qualifier. The post-processor's energies and metrics are
 checked against the chapter's example (160 and 928 for the tribit at
 T = (40, 32, 8), 128 for the single error at (32, 0, −32)), the review case
 of a tribit decided as +++ and as +−+ against the written bits, a failing
@@ -341,8 +416,12 @@ precompensation examples, the payload order, the tick frames f(n), every
 The statistics engine model is checked against the chapter's moment example
 (integer and real), its white-residual solve example, a least-squares fit of
 coloured residuals, the singular and either-way cases, the turn spacing,
-the commit points of the target, held and training words, and a Euclidean
-store that must give the float Euclidean decisions (``test_stat.py``).
+the commit points of the target, held and training words, ADD_E against
+16·ln(16σ_E²) for every weight, a refresh turn with and without a store
+write between its reads, and a Euclidean store that must give the float
+Euclidean decisions (``test_stat.py``). The post-processor model must leave
+a failing codeword with an ERASE or FREEZE decision uncorrected, as the
+chapter's example has it, and correct it when the flag is SLIP.
 ``check_streams.py`` and ``ber.py`` run on dumps
 that the model writes itself, unchanged and with planted faults, and must
 pass the first and fail the second.

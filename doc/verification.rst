@@ -313,6 +313,205 @@ Two checkers belong to the top level.
        so the checker allows one row in between, and overflow_l1 checks the
        exact row from the track sets
 
+Proofs
+------
+
+``make formal`` proves with SymbiYosys what simulation reaches least often:
+that the segment buffer and the output scheduler lose, duplicate and reorder
+nothing, that the LMS keeps its two constraints, and that the path metrics
+stay inside half the modulo range. Each job in ``dv/formal`` has a harness
+(``rft_fv_*.sv``) that drives the unit from free inputs, resets it in the
+first cycle and again whenever the solver chooses, and states its
+properties as clocked assertions of one expression, which is the form the
+proof flow reads. The harnesses look into the unit by hierarchical names
+where an induction needs the unit's own state. Every property is also
+written as concurrent SVA in the unit's bound checker, so it runs in every
+simulation that binds the checker, over all tracks and all sizes.
+
+We prove at small sizes, because the properties are per track and per
+beat and do not depend on the number of lanes or tracks: two tracks per
+lane (so the empty slots 2 and 3 are exercised as well), one lane at the
+scheduler, and the full widths of words, rows and rings. A proof in prove
+mode is a k-induction and holds for every depth. The only bounded task is
+``out_sched_user``, which searches 12 cycles from reset. The cover tasks of
+``eq_store``, ``out_fifo`` and ``out_sched`` show from reset that the
+harness reaches what it checks: an LMS step that moves a pair tap and a
+write of a main tap (64 cycles), a watched beat that leaves the stream after
+a stall behind another beat (12 cycles), and a sent and a TIMEOUT segment
+written whole (16 cycles).
+
+========================= ========================================================= ============== =========================
+Job (tasks)               Properties                                                Mode, depth    Size
+========================= ========================================================= ============== =========================
+``acs_spread`` (141)      Every pair of path metrics lies within 4·BM_MAX, and so   prove, 2       PM_W 16, BM_W 12
+                          inside half the modulo range. The ring registers are
+                          copies, and the best state is right.
+``eq_store`` (3)          The LMS never moves the main tap or the difference of     prove, 6       TPL 2, 8, 10 and 14 taps
+                          the pair taps, and the pair fraction is stored once.
+                          The main tap and the pair difference of a ring entry
+                          change only by a write of that track's own main or
+                          pair tap, which applies exactly. An access is served
+                          in its track's slot.
+``segbuf_track``          One watched segment of a symbolic track and bit is        prove, 10      TPL 2, six-segment rings
+                          counted once, five cycles after its last word. Its
+                          beats are written with the right bit and reliability
+                          into its own ring and are not overwritten until it is
+                          popped. Its row and side information are at the head
+                          once exactly the segments before it are popped, and a
+                          read takes its own addresses. A segment that finds six
+                          in the ring at its first beat is refused whole and
+                          writes nothing.
+``out_fifo``              Every beat written into the return FIFO leaves the        prove, 6       nine entries
+                          stream exactly once, in order and unchanged, and
+                          nothing else leaves. One credit goes back per entry,
+                          and the AXI4-Stream hold rule holds.
+``out_sched`` (prove)     A segment is read as beats 0 to 4 in consecutive cycles   prove, 8       one lane, TPL 2
+                          from one slot, popped with beat 4 and never earlier.
+                          Every beat read is written into the FIFO two cycles
+                          later with its data, track and beat index, and TIMEOUT
+                          segments are written empty. A segment's beats are
+                          written in consecutive cycles, with TLAST on beat 4
+                          and the same TUSER apart from beat and row. The FIFO
+                          never overruns.
+``out_sched`` (user)      TUSER, row included, stays constant within a segment.     bmc, 12        one lane, TPL 2
+========================= ========================================================= ============== =========================
+
+The two scheduler jobs together carry every beat from the ring read to the
+stream. ``out_sched`` proves the rule that ``out_fifo`` assumes, that a
+beat is written only when the FIFO has room for it.
+
+Environment rules
+~~~~~~~~~~~~~~~~~
+
+The harnesses assume only what the neighbouring units guarantee.
+
+=============== ==============================================================
+Job             Assumption
+=============== ==============================================================
+eq_store        The input slot advances by one every cycle. The register
+                block issues one access at a time to an existing track.
+segbuf_track    The word slot advances by one every cycle. The watched track's
+                codeword bits arrive in order from bit 0, and a new bit 0 may
+                come at any time.
+out_fifo        A beat is written only into an entry the writer holds a credit
+                for (proved by out_sched).
+=============== ==============================================================
+
+The scheduler's ring state, framing state, enables and TREADY are free, so
+``out_sched`` also covers rings and positions that the block never shows.
+
+Induction helpers
+~~~~~~~~~~~~~~~~~
+
+The induction needs the unit's state to agree with the harness. These
+helper assertions are proved together with the properties.
+
+* The equalizer's access registers match the request (``a_access_copy``).
+* The segment rings' slots stay in range, and the count, pending commit,
+  refusal flag, erase bits and accumulated hard bits and reliabilities of
+  the watched track match the model (``a_ring``, ``a_pointers``,
+  ``a_pending``, ``a_room``, ``a_fill_*``, ``a_sealed``, ``a_stored``).
+* The FIFO's pointers and fill match the count of beats, and the watched
+  beat sits at its entry or in the output register (``a_pointers``,
+  ``a_queued``, ``a_watched``).
+* The scheduler's credits, beats in flight and FIFO fill add up to nine
+  (``a_credits``), and its read pipeline and row state agree with each
+  other (``a_pipeline``, ``a_row_state``).
+
+Checker counterparts
+~~~~~~~~~~~~~~~~~~~~
+
+======================== =====================================================================
+Checker                  Concurrent assertions of the proved properties
+======================== =====================================================================
+``rft_chk_eq``           ``a_main_tap_fixed``, ``a_pair_difference``, ``a_pair_fraction_shared``
+                         (all four ring entries), ``a_store_main``, ``a_store_pair``,
+                         ``a_write_exact``, ``a_ack_in_slot``, ``a_access_registers``
+``rft_chk_segbuf``       A segment model per track (a queue of the sealed segments with
+                         their five beats): ``a_model_count``, ``a_head``, ``a_read_data``
+                         (the beat read from the RAM two cycles after the request),
+                         ``a_rel_written``, ``a_hard_written``, ``a_refused_silent``,
+                         ``a_bits_in_order`` (the assumption, checked), and the existing
+                         ``a_pointers`` and ``a_no_overwrite``
+``rft_chk_out``          A queue of the beats read: ``a_beat_delivered``, ``a_in_flight``,
+                         ``a_read_unfinished``, ``a_pop_not_mid``, ``a_pop_slot``, and the
+                         existing ``a_valid_held``, ``a_beat_order``, ``a_user_constant``,
+                         ``a_last_on_beat_4``, ``a_timeout_empty``, ``a_lane_beats``,
+                         ``a_pop_after_read`` and ``a_fifo_room``
+======================== =====================================================================
+
+The segment buffer's checker reads the data back through the real RAM and
+compares all five beats of every segment, where the proof follows one bit
+of one segment to its RAM addresses and leaves the RAM free. The RAM
+wrapper has its own checker.
+
+Results
+~~~~~~~
+
+``make formal JOBS=2`` gave the following on the current RTL. The times
+are wall-clock seconds per task from that run, on a machine that other jobs
+kept at a load of 18 to 25 on its eight cores, so they are upper bounds.
+
+==================== ======= ======================= ================
+Job or task          Tasks   Result                  Time per task
+==================== ======= ======================= ================
+acs_spread           141     all pass                41 s at most, 1,646 s in all
+eq_store             4       all pass                6 s (8 taps) to 13 s (14 taps), cover 37 s
+segbuf_track         1       pass                    9 s
+out_fifo             2       both pass               16 s, cover 2 s
+out_sched_prove      1       pass                    7 s
+out_sched_cover      1       pass                    7 s
+out_sched_user       1       fails (known)           6 s
+==================== ======= ======================= ================
+
+The whole target took 893 s with two tasks at a time, and the summary line
+read ``formal: 150 of 151 proof tasks passed, 1 known``. An earlier run of
+``make formal JOBS=2`` with acs_spread alone, on an idle machine, took
+250 s. From these runs we expect about two minutes on eight free cores,
+which was not measured.
+
+``out_sched_user`` fails at cycle 9: a track that takes part in a row
+leaves its sector (enabled, inactive) and joins again (active) while the
+scheduler issues its segment. The track then becomes a member again and
+takes the next row as its new row base, so beat 0 carries row 0 and beats
+1 to 4 carry row 4095 (0 less the new base 1). With free framing inputs the
+track leaves and joins within three cycles. In the block it needs a track
+to start a new sector just as the scheduler sends an older segment of that
+track, which backpressure makes possible. The task is listed in
+``dv/formal/known.txt``.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The scheduler's choice of rows (which track sends, times out or is
+  dropped in which row, discards and cuts) is not proved. The stream
+  checkers and overflow_l1 cover it in simulation.
+* The LMS values are not proved, only the two constraints. eq_random and
+  eq_converge compare the values with the model.
+* ``segbuf_track`` has no cover task, because a watched segment needs 64
+  words of its track, about 260 cycles, before it can be read. A cover run
+  to 280 cycles had reached cycle 177 after 14 minutes and was stopped. No
+  trace shows a refused segment either, since a ring fills only after six
+  codewords. The induction covers both, and the faults below show that the
+  properties see them.
+* ``segbuf_track`` leaves the ring RAM free, so a fault inside the RAM
+  wrapper is left to its checker and the simulation.
+
+Before the jobs were committed, they were run once against one-line faults
+in a copy of the RTL. None of the following passed. A pop of an empty ring
+(segment buffer), a load under a stalled stream and a dropped beat under
+backpressure (FIFO) gave a counterexample from reset. The others failed the
+induction step: in the segment buffer a write of a refused segment's beats,
+a read from the write slot, a full ring at five, swapped side-information
+bits and reversed reliabilities; in the equalizer a pair tap with its own
+fraction, a range check per pair tap, a write to the next index and an
+access served in any slot; in the FIFO a write pointer without wrap-around;
+in the scheduler a segment started with four credits and a pop with beat 3.
+A drop that does not wait for the lane's pop of a read segment passed
+``out_sched``, because the drop is decided again once the status settles,
+and the proof does not look at the LATE_DROP event that the lost drop
+raises.
+
 Tests
 -----
 
@@ -447,7 +646,7 @@ Loop tests
 
 The tests of ``dv/tests/loops.txt`` run the gain loop, the qualifier, the
 timing loop and the LMS together, with a 256-bit preamble, PRE_CFG at
-DET_BLOCKS = 1 and ACQ_LEN = 40, the loop gains that :doc:`units/itr`
+DET_BLOCKS = 1 and ACQ_LEN = 24, the loop gains that :doc:`units/itr`
 recommends for the track's rate, AGC_LOOP at ACQ_SHIFT = 10 and TRK_SHIFT =
 12, VGA_LATENCY from the AFE model's own latency, and EQ_CFG at STEP = 2.
 PRE_AMP is the preamble's sample magnitude at the cell centres, taken from
@@ -457,6 +656,10 @@ is placed off the strobes by a random fraction of a bit, so that every track
 acquires from a phase error. The POST step of every loop test is
 ``check_loops.py``, which compares all streams with the model and then runs
 the test's loop checks. ``+loops`` turns the loops on in the older tests.
+Every loop test runs at three seeds. The line without a suffix runs in
+``make test``, and the lines ``_s2`` and ``_s3`` run the same test at other
+seeds and are tagged ``@slow``, so they run in ``make test-all``, and
+``make lock`` runs those of the lock and gain tests.
 
 .. list-table::
    :header-rows: 1
@@ -464,13 +667,26 @@ the test's loop checks. ``+loops`` turns the loops on in the older tests.
 
    * - Test
      - Content
-   * - lock_20, lock_50, lock_80
-     - Four tracks at 20, 50 or 80 Mb/s, two at +1% and two at −1% tape
-       speed: lock by bit 150 of the preamble on every track, sync found,
-       LOCKED in TRK_STATUS, rows intact. ``make lock`` runs these three and
-       prints the worst lock bit
+   * - lock_20, lock_50, lock_80, lock_default_80
+     - Four tracks at 20, 50 or 80 Mb/s (32 in lock_default_80), two at +1%
+       and two at −1% tape speed: lock by bit 150 of the preamble on every
+       track and held to the sync mark's last bit, sync found, LOCKED in
+       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit of
+       each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
+   * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
+     - Every track's sync mark is corrupted, so the track flywheels from
+       FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
+       with the range search on, so the VGA code steps in the search, track
+       2 has a dropout over the first 80 bits of its preamble, and track 3
+       starts with its VGA code 9 dB low, so the gain loop steps the code
+       in acquisition.
+       The rows' hard bits are matched against the written sector at every
+       shift within a row, and the best shift must be the one that
+       :doc:`units/frm` gives: exactly on the codewords with WINDOW = LEN_S
+       (flywheel_pre_50), 288 bits late with WINDOW = 320
+       (flywheel_wide_*). One SYNC_MISS and no SYNC_FOUND on every track
    * - vga_range_high, vga_range_low
      - VGA code 16 codes (6 dB) too high, so that the peaks clip, or 80 codes
        too low, so that the preamble reads as a dropout, with the range
@@ -613,13 +829,15 @@ Statistics engine tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of ``dv/tests/stat_top.txt`` run the statistics engine in a
-one-lane build with the detector in predictor mode. Each track gets a context
+one-lane build with the detector in predictor mode, and two of them watch
+lane 1 of a two-lane build (the test line defines STAT_LANE). Each track gets a context
 reset and then STAT_CFG (CTX_EN, and TGT_EN where the table says so, TGT_MU =
 10, MIN_COUNT = 8 unless given) before it is enabled, because the parameter
 store resets to zero. At the end every track is held (ADAPT_HOLD), and after
 400 cycles its 16 contexts (DET_CTX), its 32 branch constants (DET_TB) and
 its SINGULAR counter are read over the register port into
-``stat_reads.txt``. The testbench also dumps, into ``stat_l0.txt``, every
+``stat_reads.txt``. The testbench also dumps, into ``stat_l<L>.txt`` of the
+watched lane, every
 decision word that leaves framing (``frm_dec_valid`` with bit, y, flags,
 training bit and hold), the words that reach the engine's own port, every
 store write of the engine and every SINGULAR event.
@@ -674,11 +892,60 @@ fault and a precision limit apart from a solver fault.
      - Track 1 with the engine on, three times, its lane-mates carrying data,
        noise and nothing, each with the engine on. Its decisions must match
        exactly, and its store the model
+   * - stat_freeze_l1, stat_freeze_lane1_l2
+     - Four tracks with the engine and target adaptation. An asperity lies
+       400 bits into the training burst of the first track and a dropout in
+       row 8 of the second. Training words and data words with FREEZE must
+       reach the engine on those tracks and on no other, and every store
+       against the model, which adapts on no word with FREEZE on y_k, y_k−1
+       or y_k−2. A model that ignores FREEZE gives 291 differences on the
+       dumps of stat_freeze_l1
+   * - stat_learn_lane1_l2
+     - stat_learn_k10_l1 on the four tracks of lane 1 of a two-lane build
+   * - stat_race_l1
+     - One track with target adaptation (TGT_MU = 10), whose target commits
+       about every 400 bits as its rounding flips. After each commit, which
+       starts a refresh, one context (3 to 15) gets
+       DET_COMMIT requests back to back for 800 cycles with its
+       Euclidean-equivalent values, keeping P1 and P2 in one burst and
+       changing P1 on every request in the next. The model must give every
+       store write and the final store, and register commits must have met
+       the refresh's read cycle of their context with both outcomes (moved
+       by the refresh, and kept as committed)
+   * - ppp_erase_l1
+     - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
+       the post-processor on with THRESH = 255, and asperities in rows 3, 7,
+       11 and 15 of every track. No codeword with an ERASE or FREEZE decision
+       may leave corrected, at least one of them must fail its parity, other
+       codewords must still be corrected, and the stream comparison checks
+       every word against the model
    * - ber_short_l1
-     - The error-rate run below with 60,000 bits per track
+     - The error-rate run below with 60,000 bits per track at a fixed jitter
+       of 0.05 bits rms
 
-In the last run of these seven tests and ber_short_l1 with ``make test``
-all eight passed, and none is tagged known. stat_learn_k4_l1 had one early
+Every test of the table also runs on two more seeds, as the lines with the
+suffixes ``_s2`` and ``_s3``, which are tagged slow.
+
+In the last run with ``make test``, on the engine with the solver turns of 7
+frames and ADD_E, stat_learn_k10_l1, stat_learn_k4_l1, stat_empty_l1,
+stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1, stat_isolation_l1,
+stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2 and ber_short_l1
+passed. Of the lines of the extra seeds, all but stat_ctx_reset_l1_s2 passed
+(the known ones were not run). stat_ctx_reset_l1_s2 is tagged known: the
+solve of context 0 of track 2 in cycle 5,343 wrote P1 = 64 where the float
+solve gives 64·p1 = 74.2. The chapter's integer solve of the same pending
+moments, computed outside the test, gives P1 = 64 too, because N1 >> (e −
+12) is 9,461 and N'1 clips at 8,191. The tap is 1.16 and its residual has
+twice the scale of r_k (δ1 = −1), so the clip bites well inside the tap
+range that the chapter allows. stat_race_l1 is
+tagged known: its store comparison passes (14 bursts, 7 commits moved by a
+refresh and 3 kept), but the store checker's bound of 5 cycles from a
+register request to its acknowledge fires 16 times, where a commit that
+waits a frame behind an engine write is acknowledged up to 9 cycles after
+the request, as :doc:`units/sova` allows. ppp_erase_l1 is tagged known until
+the post-processor takes the erasure rule: on the present one it corrects
+codewords with erased decisions, which both its own check and the stream
+comparison report. stat_learn_k4_l1 had one early
 solve of context 0 on track 1 (cycle 5338) outside the tolerance against a
 solve of the real moments, with P2 = −57 where 64·p2 was −59.9. Against the
 moments of the pending register it lies within the tolerance.
@@ -704,42 +971,109 @@ Error rate
 ~~~~~~~~~~
 
 The error-rate runs read four tracks of one lane at 65 Mb/s with transition
-jitter and width noise of 0.052 bits rms (half as much again after a
-transition one bit earlier) and 1 code rms of additive noise. Each sector
-has a 1,024-bit training burst and up to 4,095 codewords, and the engine runs
-with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on. The testbench
-counts bit errors instead of failing them. ``dv/model/ber.py`` aligns each
-written sector with the decisions, runs the floating-point engine and
-detector on the same samples y, and checks that the model's rate lies within
-a factor of two of 1e-3 and that the design's is at most 1.3 times the
-model's. The jitter of 0.052 was interpolated between shorter runs at other
-settings, and the model's rate in each run shows whether it still sits at
-1e-3.
+jitter and width noise of the same rms value in bits (half as much again
+after a transition one bit earlier) and 1 code rms of additive noise. Each
+sector has a 1,024-bit training burst and up to 4,095 codewords, and the
+engine runs with CTX_EN, K = 8 and MIN_COUNT = 8 from the first sector on,
+without target adaptation. The testbench counts bit errors instead of
+failing them. ``dv/model/ber.py`` aligns each written sector with the
+decisions, runs the floating-point engine and detector on the same samples
+y, and checks that the model's rate lies within a factor of two of 1e-3 and
+that the design's is at most 1.3 times the model's.
 
-``make ber`` runs ber_full_l1 (two sectors of 4,095 codewords per track,
-with the engine) and ber_full_euclid_l1 (the same plant in the Euclidean
-mode), both tagged ``@slow``, and prints the report with the Euclidean rate
-alongside. The runs take about 35 minutes each in the team simulator. ``make
-test`` runs ber_short_l1, which counts about 41,000 bits per track and says
-that it is short of the target's 500,000.
+``make ber-cal`` finds the jitter (:doc:`model`). From seed 62 and 120,000
+bits per track it measured the learned float detector at 6.64e-4 for a
+jitter of 0.0450, 1.92e-3 for 0.0550 and 1.058e-3 for 0.0489, so the
+setting is 0.0489 bits rms. ``make ber`` then runs ber_full_l1 (two sectors
+of 4,095 codewords per track, with the engine) and ber_full_euclid_l1 (the
+same plant in the Euclidean mode) at that setting, both tagged ``@slow``,
+and reports the design against the model, the Euclidean rates, the
+data-dependent gain and the rate per reliability value. ``make test`` runs
+ber_short_l1 at a fixed jitter of 0.05, which counts 41,376 bits per track
+and says that it is short of the target's 500,000. In its last run the
+design was 1.02 to 1.06 times the model on the four tracks, with the model
+at 1.27e-3 and the float Euclidean detector at 0.86e-3.
 
-In the last run of ``make ber``, on the released design, the target was met
-on all four tracks, with 506,592 counted bits each.
+In the last run of ``make ber``, at the calibrated jitter of 0.0489 on the
+engine with the solver turns of 7 frames and ADD_E, the design was within
+1.3 times the model on all four tracks, with 506,592 counted bits each, and
+the data-dependent detector lost to the Euclidean one in both.
 
-===== ============ ============ ===== ============ ==================
-Track Design       Float engine Ratio Float batch  Euclidean (design)
-===== ============ ============ ===== ============ ==================
-0     1.587e-3     1.526e-3     1.04  1.413e-3     1.019e-3
-1     1.540e-3     1.494e-3     1.03  1.321e-3     0.910e-3
-2     1.565e-3     1.540e-3     1.02  1.386e-3     0.981e-3
-3     1.540e-3     1.486e-3     1.04  1.291e-3     1.021e-3
-===== ============ ============ ===== ============ ==================
+===== ============ ============ ===== ============ ================ ==================
+Track Design       Float engine Ratio Float batch  Float Euclidean  Euclidean (design)
+===== ============ ============ ===== ============ ================ ==================
+0     1.149e-3     1.143e-3     1.01  1.034e-3     0.738e-3         0.738e-3
+1     1.131e-3     1.103e-3     1.03  1.030e-3     0.695e-3         0.695e-3
+2     1.048e-3     1.042e-3     1.01  0.938e-3     0.663e-3         0.663e-3
+3     1.096e-3     1.074e-3     1.02  0.955e-3     0.740e-3         0.740e-3
+===== ============ ============ ===== ============ ================ ==================
 
-Note that at this plant the Euclidean metric does better than the
-data-dependent detector, in floating point as in the design, so the run
-shows that the design matches its floating-point model and not that the
-contexts gain anything. The float Euclidean rates equal the design's
-Euclidean-mode rates above.
+The data-dependent gain (Euclidean rate over data-dependent rate) was 0.65 in
+the model and 0.64 in the design, so the gain check failed, and so did the
+reliability check: 2,026,245 of the 2,026,368 counted decisions carry
+reliability 15, with 2,178 of the 2,301 errors, and no other value holds the
+2,000 bits that a judgement needs. ``make ber`` therefore exits with an
+error. Both failures are known issues, for the reason below.
+
+Data-dependent detector against the Euclidean one
++++++++++++++++++++++++++++++++++++++++++++++++++
+
+At the plant of these runs the data-dependent detector does worse than the
+Euclidean metric, in floating point as in the design. We looked for the
+cause in the floating-point model first, outside the make targets.
+
+* With genie statistics (per-context mean, predictor and variance from the
+  true bits over the first half of the ber_short_l1 samples, the detector
+  run on the second half) the data-dependent detector still lost, 1.14e-3
+  against 0.69e-3 on track 1 and likewise on the other three. Variance and
+  bias alone, predictor alone, a noise sample one bit older in the branch
+  and a 32-state trellis with the older sample and two taps all lost too.
+  The learned float engine reads about what the genie detector reads, so
+  training, forgetting and the solve points are not the cause.
+* The per-context residuals of the design's y on track 1 have a kurtosis of
+  up to 33 where a Gaussian has 3. The tails come in clusters of two to four
+  samples of up to 80 codes against a context deviation of about 4, and
+  they are already in the ADC stream: the front end's output is exactly
+  twice the ADC code, and a least-squares equalizer of 15 taps on the
+  interpolator's output keeps them.
+* The channel model was rendered in Python with the testbench's own random
+  sequence (same seed, one jitter and one width draw per transition), and
+  it reproduces track 1's ADC codes of ber_short_l1 to within the 1 code of
+  additive noise, except at isolated samples where the testbench gives
+  about 0 (frame 3,079: 1 where the formula gives −16.6, frame 3,377: −1
+  for −32.7). Over 7,477 frames, 10 samples lie more than 6 codes from the
+  formula. With the early exit of the testbench's readback loop (it stops
+  at the first transition more than 12 of its own widths in the past) the
+  rendering gives all of them, and no sample lies more than 6 codes off.
+  The loop meets such a transition behind the oldest one when that one sits
+  at the edge of the window and the next is narrower, and it then leaves
+  out every newer transition, so the sample loses its signal.
+* The same channel formulas without the early exit (the same PW50, jitter,
+  width noise, AFE width, 1 code of noise, rounding to codes, the bit-exact
+  interpolator and a least-squares equalizer to the same target) give
+  residuals of kurtosis 2.8 to 3.9, no error at a jitter of 0.052, and at
+  0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3 for the
+  Euclidean metric. A Lorentzian float plant equalized to a target of its
+  own gave 0.86e-3 against 2.6e-3. The metric, its units and the context
+  and branch mapping therefore work where the noise is what they model.
+
+At the plant of these runs the errors are thus dominated by samples that
+lost their signal in the testbench, about one in 750, which the
+variance-weighted metric trusts least in the quiet contexts where they do
+the most harm. They also explain why every error of ber_short_l1 carries
+reliability 15: a wrong path that wins through such a sample wins by far.
+The readback loop belongs to the testbench's channel model and is listed as
+a known issue, with the error-rate figures, until it is fixed and the plant
+is calibrated again. In a copy of the testbench whose loop skips such a
+transition instead of stopping, ber_short_l1's plant at jitters of 0.10 and
+0.12 (seed 61, 41,376 counted bits per track, not a make target) gave the
+learned float detector 1.27e-4 and 1.05e-3 against 2.12e-3 and 6.16e-3 for
+the float Euclidean detector, gains of 16.7 and 5.9, and the design 1.00 to
+1.05 times the model on every track at 0.12 (one track at 0.83 at 0.10).
+There the decisions below reliability 15 were wrong about half the time
+(54 errors in 111 decisions at 0.12), but 99.9% of the decisions still
+carry 15 with DELTA_SHIFT = 2, so the reliability check will need the long
+runs or a larger DELTA_SHIFT to judge more than one value.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -820,9 +1154,8 @@ Not covered
 * ctx_reset_l1 resets a context under traffic with the store loaded by
   registers, and stat_ctx_reset_l1 with the statistics engine, which is
   tagged known.
-* No engine test puts FREEZE on a training or data word, so the engine's
-  freeze window is checked only by the engine's own testbench.
-* The loop tests run at one seed each.
+* The engine tests put FREEZE on training and data words from an asperity
+  and a dropout (stat_freeze_l1), not from a saturated sample or a slip.
 * The loop tests have not run in Verilator. Its one-lane build of the
   testbench with the loop units did not finish within the 3,600 s build
   time-out on this machine (``make test SIM=verilator TESTS="lock_50
@@ -926,30 +1259,63 @@ Status and known issues
 Loop results
 ~~~~~~~~~~~~
 
-In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
-the segments, the loop period and the gain loop's codes matched the model.
-``make lock`` measured the worst lock bit per rate below (the target is bit
-150 of the 256-bit preamble).
+The figures below were measured on the acquisition that runs the
+data-aided loop over the whole preamble, with the gain errors of the tone's
+end held back, the sync window counted from FLAG_PRE, the gain window from
+0.625 to 2.5 and ACQ_LEN = 24. In every loop test
+the fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the
+loop period and the gain loop's codes matched the model. ``make lock``
+measured the worst lock bit of each test below, at three seeds each. The
+target is bit 150 of the 256-bit preamble, with the lock held to the last
+bit of the sync mark.
 
-================ ============ ===========================================
-Test             Worst lock   Result
-================ ============ ===========================================
-lock_20          bit 97       Met on all four tracks
-lock_50          bit 86       Met on all four tracks
-lock_80          bit 237      Missed on the two +1% tracks (237, 172)
-lock_default_80  none         Missed on 9 of 32 tracks, one of them never locked (``@slow``)
-gain_p6          bit 168      Missed on one track
-gain_m6          bit 201      Missed on one track
-vga_range_high   bit 103      Acquires and reads every row
-================ ============ ===========================================
+================== ============== ==============================================
+Test               Worst lock bit Result
+================== ============== ==============================================
+lock_20            106, 89, 97    Met on every track
+lock_50            106, 93, 100   Met on every track
+lock_80            121, 107, 90   Met on every track
+lock_default_80    203, 171, 263  Missed on 3, 1 and 2 of 32 tracks
+gain_p6            105, 114, 118  Met on every track
+gain_m6            100, 103, 101  Met on every track
+================== ============== ==============================================
 
-The late tracks had locked by bit 60 to 110 and then broke the rule again,
-mostly at the handover from acquisition to tracking near bit 192, where the
-loop period moves by about 0.1% and the timing by up to 0.07 bit. These
-tests fail and are tagged ``@known`` in ``dv/tests/loops.txt``. The slip
-tests, vga_range_low, lms_converge, the coefficient access, the asperity,
-both ramps (ramp_full over 77,000 bits from 20 to 80 Mb/s), the isolation and
-the sweeps with the loops pass.
+The worst track locks at bit 106 at 20 Mb/s, at bit 118 at 50 Mb/s and at
+bit 121 at 80 Mb/s on one lane. In the 32-track runs at 80 Mb/s six of 96
+tracks lock after bit 150, all of them at +1% speed. Five of them are in
+lock by then but break the gain part of the rule once more, when the 16-bit
+mean preamble magnitude leaves ±5% for a window or two (−5.0% to −5.4% or
++5.0% to +5.3% between bits 170 and 202). The timing recovery chapter gives
+the cause, a ripple of the interpolator's gain on the 80 Mb/s tone. The
+sixth (lock_default_80_s3, track 22) holds the rule to the preamble end,
+but over the sync mark the total gain rises by 3.6% from a preamble level
+that is already about 4% high. The three lock_default_80 runs stay tagged
+``@known``.
+
+Before the gain window's upper edge moved from 2.0 to 2.5 and ACQ_LEN from
+32 to 24, lock_80 missed at one seed (bit 205) and lock_default_80 at its
+third seed had one track that broke the frequency part (0.10% to 0.12% at
+bits 148 to 152). A copy of the testbench with AGC_LOOP.ACQ_SHIFT at 11
+instead of 10 then ran the 80 Mb/s and gain tests of ``make lock``. Its
+worst lock bits at 80 Mb/s were 122, 151, 90, 137, 141 and 197, but gain_m6
+locked at bit 212 and 228 on two seeds, so a slower gain loop alone did not
+bring the target and the tests keep 10.
+
+vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
+because its search first has to raise the code by 80. Both only ask that
+every track acquire. In the flywheel tests every track's flywheeled rows
+matched the written codewords at exactly the expected shift (0 with WINDOW
+= LEN_S, 288 bits late with WINDOW = 320), at 20, 50 and 80 Mb/s and three
+seeds, also after the VGA step in the search, the dropout over the
+preamble's start and the VGA step in acquisition. On the framing that
+counted the window from arming, flywheel_pre_50 failed on every track, with
+rows cut from the preamble. The slip tests, the coefficient access, the
+asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
+ramp_full at two and lms_converge at one. ramp_full_s3 reports two SLIPs
+on the postamble at its end, about 80 bits before the last written bit, with
+every row intact, and the model reports the same two. lms_converge_s2 and
+lms_converge_s3 fail the amplitude drift limit (below). All three are
+tagged ``@known``.
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
@@ -966,8 +1332,11 @@ says.
 
 In ``make test TESTS=lms_converge`` the detuned tracks made 19 wrong
 tentative decisions in 9,136 bits against 26 of the right ones, the timing
-moved by 0.029 to 0.039 bit and the amplitude by 2.7% to 3.6%, and the test
-passes. Two deliberate test bugs, each applied to a copy of the testbench
+moved by 0.026 to 0.044 bit and the amplitude by 2.6% to 4.0%, and the test
+passes. These figures are from the new acquisition. Before it the test
+measured 0.029 to 0.039 bit and 2.7% to 3.6%, and the deliberate test bugs
+below were run then. At the two other seeds (lms_converge_s2 and _s3) one
+track each moved by 5.6% and 6.8% in amplitude, so those fail. Two deliberate test bugs, each applied to a copy of the testbench
 and never to the product, show that the amplitude check can fail. Each copy
 ran ``make test TESTS=lms_converge``, its streams matched the model, and the
 drift check failed as below.

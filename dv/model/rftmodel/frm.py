@@ -6,6 +6,10 @@ from . import regmap
 from .fe import FLAG_ERASE, FLAG_SLIP
 from .fixed import field
 
+FLAG_PRE = 8
+PRE_MARK_COUNT = 5
+PRE_QUAL_EN = 1
+
 LATENCY = 3
 ARM_STAGE = 2
 CW_BITS = 64
@@ -83,9 +87,13 @@ class FramingTrack:
     mark_row: int = None
     searching: bool = False
     tail_slots: int = 0
+    wait_pre: bool = False
 
-    def arm(self):
+    def arm(self, wait_pre=False):
+        """wait_pre: the qualifier is on, so the sync window cannot close
+        before the FLAG_PRE decision."""
         self.mode = SEARCH
+        self.wait_pre = wait_pre
         self.found = False
         self.loss = False
         self.count = 0
@@ -119,7 +127,11 @@ class FramingTrack:
         events = []
         words = []
         if self.mode == SEARCH:
-            self._search(regs, events)
+            # the preamble mark sits on mark bit 4, so the count restarts at
+            # 5 as if the last preamble bit had been decision 0
+            if flags & FLAG_PRE:
+                self.since_slip = 0 if flags & FLAG_SLIP else PRE_MARK_COUNT
+            self._search(regs, events, bool(flags & FLAG_PRE))
             return words, events
         self.position += 1
         num_cw = field(regs(regmap.SECTOR_CFG), 0, 12)
@@ -194,8 +206,10 @@ class FramingTrack:
                 self._enter_mark(resync_cfg)
         return words, events
 
-    def _search(self, regs, events):
-        self.count += 1
+    def _search(self, regs, events, preamble_end=False):
+        self.count = PRE_MARK_COUNT if preamble_end else self.count + 1
+        if preamble_end:
+            self.wait_pre = False
         sync_cfg = regs(regmap.SYNC_CFG)
         match, _ = mark_matches(self.history, self.since_slip, regs(regmap.SYNC_PATTERN),
                                 sync_cfg)
@@ -203,7 +217,7 @@ class FramingTrack:
         if match:
             events.append(EVT_SYNC_FOUND)
             self.found = True
-        elif window and self.count == window:
+        elif window and self.count == window and not self.wait_pre:
             events.append(EVT_SYNC_MISS)
             self.found = False
         else:
@@ -321,7 +335,7 @@ class Framing:
                 self.decisions[slot].append((out_cycle, None, None, None))
                 continue
             if armed or not enabled_before[slot]:
-                tracks[slot].arm()
+                tracks[slot].arm(bool(regs.value(regmap.PRE_CFG, decide) & PRE_QUAL_EN))
                 enabled_before[slot] = True
                 continue
             decision = None
