@@ -1238,20 +1238,18 @@ M108   pqual  data    killed by ``itr_acq_1``
 M109   agc    data    killed by ``agc_loop_1``
 M110   sova   control killed by ``sova_bmu_predict``
 M111   stat   control killed by ``stat_empty_start``
-M112   sova   data    not killed, because every test that makes a context reset
-                      fails without the fault
+M112   sova   data    killed by ``sova_bmu_ctxreset``
 M113   stat   data    killed by ``stat_target``
 ====== ====== ======= ============================================================
 
-M112 changes ADD_E, which only a context reset loads. ``sova_bmu_ctxreset``,
-``ctx_reset_l1`` and ``stat_ctx_reset_l1`` all fail on the unchanged tree,
-and the detector model still loads ADD = 0 on a context reset where the
-detector chapter gives ADD_E, so the row waits for the model. M028 is in the
-same position, since its test is ``sova_bmu_ctxreset``. With the ten new
-rows, ``make mutants`` ran 39 rows in 2 min 9 s with ``JOBS=2`` and killed
-37. The other two are M028, whose test fails without the fault, and M052,
-whose line moved with the framing change to the sync window and whose text
-now stands on three lines of ``rft_frm_track.v``.
+M112 changes ADD_E, which only a context reset loads, so its test is
+``sova_bmu_ctxreset``. That test passes now that the detector model loads
+ADD_E, although ``dv/tests/sova_bmu.txt`` still tags it as known.
+With the 11 new rows in CI, ``make mutants`` ran 40 rows in 4 min 53 s with
+``JOBS=2`` on a machine shared with other jobs, and killed 39. The other one
+is M052. Its line moved with the framing change to the sync window, and its
+text now stands on three lines of ``rft_frm_track.v``, so run.py cannot find
+it.
 
 Status and known issues
 -----------------------
