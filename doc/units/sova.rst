@@ -243,7 +243,10 @@ content as a commit. The detector takes it as ``stat_ps_we``,
 in the cycle in which its track's slot is at the detector input, and the write
 takes effect for the step of that slot. When both sources write one track in
 the same cycle, the engine's write goes first and the register commit waits
-for the track's next frame.
+for the track's next frame. Its acknowledge then comes one frame later than
+usual, which is the longest wait in the table under Register access. The
+engine writes a track at most once in any three frames, so a commit never
+waits twice.
 
 A register commit and a target refresh of the engine meet on one context
 only if the commit lands between the refresh's two reads of it. The later
@@ -334,7 +337,7 @@ outstanding, as the lane register block issues them.
 Offsets           Access                               Acknowledged
 ================= ==================================== ====================
 0x200 to 0x214    Stage registers, read and write      Next cycle
-0x218             Commit, reads return zero            2 to 5 cycles later
+0x218             Commit, reads return zero            2 to 9 cycles later
 0x300 to 0x3FC    DET_CTX[c] at 0x300 + 16c: P1, P2,   2 to 5 cycles later
                   ADD and WEIGHT at +0, +4, +8, +12
 0x400 to 0x47C    DET_TB[b] at 0x400 + 4b              2 to 5 cycles later

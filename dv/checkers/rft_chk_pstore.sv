@@ -4,7 +4,7 @@ module rft_chk_pstore #(
     parameter int NUM_CTX = 16,
     parameter int CTX_W = 32,
     parameter int PAIR_W = 20,
-    parameter int ACK_BOUND = 5
+    parameter int ACK_BOUND = 9
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -62,6 +62,7 @@ module rft_chk_pstore #(
   assert property (@(posedge clk) disable iff (!rst_n) pstore_req |-> !pstore_busy);
   a_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) pstore_reg_ack |-> pstore_busy);
+  // A commit that meets an engine write of its track waits a frame more
   a_ack_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) pstore_req |-> ##[1:ACK_BOUND] pstore_reg_ack);
   a_pending_exclusive :
