@@ -466,7 +466,9 @@ Test                   Stimulus
                        either side, and a reset of a Euclidean track that then
                        leaves the Euclidean mode. Track 3 is never reset, and
                        the model must give it the same words without the
-                       resets
+                       resets. The weight is random, and the Euclidean track
+                       must then give its Euclidean metrics plus the ADD_E
+                       of that weight
 ====================== ======================================================
 
 The bound checkers ``rft_chk_pstore`` and ``rft_chk_acs`` run in these tests

@@ -410,11 +410,12 @@ def scenario_ctxreset(rng):
     targets = [random_target(rng) for _ in range(TRACKS)]
     euclid_slot = 2
     ctrl = {}
+    weights = {}
     for slot in range(TRACKS):
         ctrl[slot] = CTRL_ENABLE | (CTRL_EUCLID if slot == euclid_slot else 0)
         sc.image(0, slot, regmap.TRK_CTRL, ctrl[slot])
-        sc.image(0, slot, regmap.DET_CFG, det_cfg(rng.randint(0, 6), rng.randint(8, 15),
-                                                  rng.randint(4, 6)))
+        weights[slot] = (rng.randint(8, 15), rng.randint(4, 6))
+        sc.image(0, slot, regmap.DET_CFG, det_cfg(rng.randint(0, 6), *weights[slot]))
         sc.image(0, slot, regmap.DET_TARGET, det_target(*targets[slot]))
         if slot != euclid_slot:
             load_store(sc, slot, statistics_store_values(rng, targets[slot]))
@@ -520,17 +521,34 @@ def scenario_ctxreset(rng):
                 raise SystemExit(f"ctxreset: the resets of track {slot} change no {name} word")
     euclidean = rerun([write for write in sc.image_writes
                        if (write[0], write[1]) != (leave, euclid_slot)], True)
-    # Reset contexts give the Euclidean metrics plus one additive term per
-    # step, up to the saturation at BM_MAX.
+    # Once the track leaves the Euclidean mode, its reset contexts give the
+    # Euclidean metrics plus ADD_E, up to the saturation at BM_MAX. The
+    # weight of this test is random, so ADD_E is rarely the usual 111.
+    add_e = chapter_add_e(*weights[euclid_slot])
     mine = [word for word in sc.bmu_words if word[1] == euclid_slot]
     theirs = [word for word in euclidean.bmu_words if word[1] == euclid_slot]
     if [word[:2] for word in mine] != [word[:2] for word in theirs]:
         raise SystemExit("ctxreset: Euclidean-equivalent parameters change the steps")
-    for (_, _, got), (_, _, want) in zip(mine, theirs):
-        offset = max(g - w for g, w in zip(got, want))
+    offsets = []
+    for (cycle, _, got), (_, _, want) in zip(mine, theirs):
+        offset = 0 if list(got) == list(want) else add_e
         if list(got) != [min(BM_MAX, w + offset) for w in want]:
-            raise SystemExit("ctxreset: Euclidean-equivalent parameters change the metrics")
+            raise SystemExit(f"ctxreset: the metrics of track {euclid_slot} in cycle {cycle} are "
+                             f"neither the Euclidean ones nor those plus ADD_E = {add_e}")
+        offsets.append(offset)
+    if add_e not in offsets or offsets != sorted(offsets):
+        raise SystemExit(f"ctxreset: track {euclid_slot} does not move to ADD_E = {add_e} once "
+                         "it leaves the Euclidean mode")
     return sc
+
+
+def chapter_add_e(mantissa, shift):
+    """ADD_E as the detector chapter writes it, apart from the model."""
+    if mantissa == 0:
+        return 0
+    lne = round(128 * math.log(2) * (8 + shift))
+    lnm = round(128 * math.log(mantissa))
+    return min(255, max(0, (lne - lnm + 4) // 8))
 
 
 SCENARIOS = {
