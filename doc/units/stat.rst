@@ -306,7 +306,8 @@ in 1/256) a solve computes:
    e    = bitlen(D)
    d    = D >> (e - 8)           (D << (8 - e) when e < 8), 128 to 255
    R    = RECIP[d]  = round(2^15 / (d + 0.5)), 128 to 255
-   N'_i = clip(N_i >> (e - 12), -8191, 8191)       (<< (12 - e) when e < 12)
+   N'_i = N_i >> (e - 12)                          (<< (12 - e) when e < 12)
+   singular when N'1 or N'2 lies outside -8191 to 8191
    δ_i  = a_0 - a_i
    P_i  = rnd(N'_i*R, 13 - δ_i)                    taps, p_i = P_i/64
    singular when P1 or P2 lies outside -128 to 127
@@ -325,8 +326,8 @@ rnd(x, s) = floor((floor(x/2^(s−1)) + 1)/2), which gives the same value. The s
 H_i are those of residuals whose variances lie within a factor of 4, which
 stay within ±16 for any system that is not singular. A system is singular when the correlation of
 r_k−1 and r_k−2 in the context reaches about 0.992 (D·64 ≤ c11·c22), which
-also covers an empty variance, or when a tap does not fit its 8 bits, which
-happens only for a badly conditioned context with few updates. A singular
+also covers an empty variance, when a scaled numerator N'_i does not fit 14
+bits, or when a tap does not fit its 8 bits. A singular
 job writes nothing, so the context keeps its old parameters, and raises
 EVT_SINGULAR for the track in the cycle in which it would have written. The
 variance uses the taps in 1/1024, because c00 − p·b is exact only at the
@@ -348,6 +349,20 @@ for σ² from 1/16 to the largest variance, so the offset keeps it non-negative
 without a per-track minimum. The weight M·2^−S stands for 16/σ² = 4096/V,
 and M lies in 8 to 15. A context with σ² below one unit gets the largest
 weight, 15.
+
+The numerator limit needs a word of its own. N'_i is the tap of the scaled
+residuals, p_i·2^−δ_i, times D·2^(12−e), which lies in 2^11 to 2^12, so N'_i
+fits its 14 bits only while that tap stays below 2 to 4, depending on D. A
+tap that fits its own 8 bits can pass this when its residual has the larger
+scale. For example, a tap of 1.16 with δ1 = −1 is 2.32 on the scaled
+residuals, and with D just below 2^e it gives N1 >> (e−12) = 9,461. Clipping
+that to 8,191 would write P1 = 64 where 64·p1 is 74, so such a solve is
+singular instead and the context keeps its old parameters. A wider N'
+would cover every tap up to 127/64 only at 18 bits, which the solver's
+16-bit multiplier does not take, so we chose the singular rule as the
+smaller design. A context with strongly predictable noise (a tap above 1 on a
+residual of larger scale) therefore stays at its last parameters, as a
+Euclidean-equivalent context does after a reset.
 
 The reciprocal is good to about 2^−8, and p·b inherits that error. When the
 taps predict most of the residual, the variance is a small difference of two
@@ -568,6 +583,12 @@ Test                      Stimulus and check
 ``stat_commit_race``      Target refreshes with register commits landing on
                           the refreshed context before, between and at the
                           two reads, with and without a change of the taps
+``stat_clip``             Noise of an AR(2) process (taps 1.8 and −0.9) with
+                          a larger scale after a transition, so that some
+                          scaled numerators clip for taps that fit: those
+                          solves must be singular. Prediction gains reach 120
+``stat_clip_mild``        The same with AR taps 1.4 and −0.6, at prediction
+                          gains below about 20
 ========================= =====================================================
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
@@ -575,7 +596,9 @@ TB0 and TB1 within 2 of the float T_b, ADD within 2 + g/16 of 16·ln(16σ²)
 and M·2^−S within a relative 1/8 + g/256 of 16/σ², with g = C00/σ² the
 prediction gain. Below σ² = 1/4 ADD need only stay below its value there plus
 2. Where the float solve lies within 0.97 to 0.995 of correlation or within 3
-of a tap limit, the singular decision may go either way. A refresh must
+of a tap limit, the singular decision may go either way. The numerator
+limit has no such border, because the model decides it with the integer
+steps of the solve up to N'_i. A refresh must
 match exactly the change of the values that the store held when the job read
 them, and the pending moments of every solve must equal the model's.
 

@@ -226,6 +226,14 @@ module rft_stat_solve #(
     end
   endfunction
 
+  function op_outside;
+    input signed [SUM_W-1:0] value;
+    begin
+      op_outside = (value > $signed({{(SUM_W - OP_W) {1'b0}}, OP_MAX})) ||
+          (value < $signed({{(SUM_W - OP_W) {1'b1}}, OP_MIN}));
+    end
+  endfunction
+
   // Round half up at 2^(13 - delta). The scaled system gives the tap times
   // 2^-delta, with delta the exponent of r_k less that of the tap's residual.
   // The shift comes first and the half is added after it, as
@@ -323,17 +331,6 @@ module rft_stat_solve #(
           wide = -$signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}});
         normalize_cov = clip_op(wide <<< (-scale));
       end
-    end
-  endfunction
-
-
-  // numerator scaled to the normalized determinant
-  function signed [OP_W-1:0] normalize_num;
-    input signed [SUM_W-1:0] value;
-    input [EXP_W-1:0] exponent;
-    begin
-      if (exponent >= NORM_MSB) normalize_num = clip_op(value >>> (exponent - NORM_MSB));
-      else normalize_num = clip_op(value <<< (NORM_MSB - exponent));
     end
   endfunction
 
@@ -749,6 +746,16 @@ module rft_stat_solve #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RECIP_W-1:0] table_recip;
 
+  // N1 in phase 12 and N2 in phase 14, scaled to the normalized determinant
+  wire signed [EQ_W:0] num_source = job_hot[PH_TAP1] ? job_det : job_num1;
+  wire signed [SUM_W-1:0] num_wide = {{(SUM_W - EQ_W - 1) {num_source[EQ_W]}}, num_source};
+  wire signed [SUM_W-1:0] num_shifted = (job_exp >= NORM_MSB) ? num_wide >>> (job_exp - NORM_MSB) :
+      num_wide <<< (NORM_MSB - job_exp);
+  wire signed [OP_W-1:0] num_value = clip_op(num_shifted);
+  // A clipped numerator would give a wrong tap that may still fit, so the
+  // solve is singular instead.
+  wire num_outside = op_outside(num_shifted);
+
   // taps in the scale of each residual
   wire signed [SCALE_W-1:0] tap_delta = job_hot[PH_TAP1] ? (job_a0 - job_a1) : (job_a0 - job_a2);
   // 14 - delta lies in 0 to 28, so the sign bit drops out
@@ -877,7 +884,8 @@ module rft_stat_solve #(
       if (job_hot[PH_NUM2]) begin
         job_det   <= prod_eq;
         job_recip <= table_recip;
-        job_numn  <= normalize_num({{(SUM_W - EQ_W - 1) {job_num1[EQ_W]}}, job_num1}, job_exp);
+        job_numn  <= num_value;
+        job_sing  <= job_sing || num_outside;
       end
       if (job_hot[PH_NUM2_DONE]) job_det <= job_det - prod_eq;
 
@@ -885,8 +893,8 @@ module rft_stat_solve #(
       if (job_hot[PH_TAP1]) begin
         job_p1 <= round_tap(tap_value);
         job_h <= round_tap_hi(tap_raw_wide);
-        job_sing <= job_sing || tap_outside(tap_value);
-        job_numn <= normalize_num({{(SUM_W - EQ_W - 1) {job_det[EQ_W]}}, job_det}, job_exp);
+        job_sing <= job_sing || tap_outside(tap_value) || num_outside;
+        job_numn <= num_value;
       end
       if (job_hot[PH_TAP2]) begin
         job_p2 <= round_tap(tap_value);

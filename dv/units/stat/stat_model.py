@@ -140,6 +140,30 @@ class TrackState:
     store: list = field(default_factory=lambda: [[0] * 6 for _ in range(NUM_CTX)])
 
 
+def shift_right(value, shift):
+    return value >> shift if shift >= 0 else value << -shift
+
+
+def numerator_clips(fields):
+    """True when N'1 or N'2 of the chapter's integer solve lies outside
+    -8191 to 8191, which makes the solve singular. Only the front of the
+    integer solve is needed for this, up to the scaled numerators."""
+    means = fields[:3]
+    second = dict(zip(["00", "01", "02", "11", "12", "22"], fields[3:]))
+    cov = {key: 16 * value - rnd(means[int(key[0])] * means[int(key[1])], 4) for key, value in second.items()}
+    for key in ("00", "11", "22"):
+        cov[key] = max(cov[key], 0)
+    scale = [(cov[f"{i}{i}"].bit_length() - 12) >> 1 for i in range(3)]
+    c = {key: clip(shift_right(value, scale[int(key[0])] + scale[int(key[1])]), -8191, 8191)
+         for key, value in cov.items()}
+    det = c["11"] * c["22"] - c["12"] * c["12"]
+    if det <= (c["11"] * c["22"]) >> 6:
+        return False
+    exponent = det.bit_length()
+    numerators = (c["22"] * c["01"] - c["12"] * c["02"], c["11"] * c["02"] - c["12"] * c["01"])
+    return any(abs(shift_right(value, exponent - 12)) > 8191 for value in numerators)
+
+
 def float_solve(fields, target, ctx):
     """Real-valued solve of one context from the solver's view of its moments."""
     mean = [value / 2**JOB_F for value in fields[:3]]
@@ -156,6 +180,9 @@ def float_solve(fields, target, ctx):
         return {"singular": True, "rho2": rho2, "margin": 0.0}
     p1 = (c22 * cov["01"] - c12 * cov["02"]) / det
     p2 = (c11 * cov["02"] - c12 * cov["01"]) / det
+    # the integer solve is singular when a scaled numerator clips, exactly
+    if numerator_clips(fields):
+        return {"singular": True, "rho2": rho2, "margin": math.inf, "clipped": True, "P1": 64 * p1, "P2": 64 * p2}
     # taps outside the 8-bit range count as a near-singular system
     margin = min(min(64 * tap + 128.5, 127.5 - 64 * tap) for tap in (p1, p2))
     if margin < 0:

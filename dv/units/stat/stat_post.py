@@ -38,6 +38,8 @@ MINIMUM = {
     "solve": {"W": 5000, "J": 200, "P": 200},
     "target": {"W": 5000, "J": 200, "P": 200, "T": 8, "refresh": 32},
     "ctx_reset": {"W": 5000, "J": 200, "P": 200},
+    "clip": {"W": 5000, "J": 200, "P": 200, "E": 20, "clipped_fit": 10},
+    "clip_mild": {"W": 5000, "J": 200, "P": 200, "E": 20, "clipped_fit": 10},
     "off": {},
     "target_race": {"W": 1000, "J": 50, "P": 32, "T": 2, "refresh": 32, "race_moved": 2, "race_kept": 2,
                     "race_after": 2},
@@ -158,7 +160,7 @@ def compare(folder):
     got_writes = {(rec[0], rec[1]): rec for rec in records["P"]}
     got_events = {(rec[0], rec[1]): rec for rec in records["E"]}
     used_writes, used_events = set(), set()
-    solves = refreshes = singulars = 0
+    solves = refreshes = singulars = clipped_fit = 0
     for result in model.results:
         key = (result["cycle"], result["track"])
         write = got_writes.get(key)
@@ -174,10 +176,16 @@ def compare(folder):
             continue
         solved = result["solve"]
         border = RHO2_BORDER[0] <= solved["rho2"] <= RHO2_BORDER[1] or abs(solved["margin"]) < TAP_BORDER
+        if solved.get("clipped"):
+            # the integer rule is exact, so there is no border
+            border = False
+            if all(-128 <= round(solved[tap]) <= 127 for tap in ("P1", "P2")):
+                clipped_fit += 1
         if solved["singular"]:
             singulars += 1
             if write is not None and not border:
-                errors.append(f"solve {key}: model singular (rho2 {solved['rho2']:.4f}), RTL wrote")
+                why = "a numerator clips" if solved.get("clipped") else f"rho2 {solved['rho2']:.4f}"
+                errors.append(f"solve {key}: model singular ({why}), RTL wrote")
             if write is None and event is None:
                 errors.append(f"solve {key}: singular without EVT_SINGULAR")
         else:
@@ -210,6 +218,7 @@ def compare(folder):
 
     counts = {key: len(value) for key, value in records.items()}
     counts["refresh"] = refreshes
+    counts["clipped_fit"] = clipped_fit
     # register commits that met a refresh of their context, by outcome
     reads = {(cycle, trk): ctx for cycle, trk, kind, ctx, _ in model.jobs if kind == 1}
     outcomes = {(res["cycle"], res["track"]): res["kept"] for res in model.results if res["kind"] == "refresh"}
@@ -229,7 +238,8 @@ def compare(folder):
     if scenario == "off" and got_targets:
         errors.append("engine off, yet the target moved")
     summary = (f"{scenario}: {counts['W']} updates, {counts['J']} solver starts, {solves} solves, "
-               f"{singulars} singular, {refreshes} refreshes, {len(want_targets)} target commits, "
+               f"{singulars} singular ({clipped_fit} with a clipped numerator and taps that fit), "
+               f"{refreshes} refreshes, {len(want_targets)} target commits, "
                f"register commits at a refresh: {counts['race_moved']} moved, {counts['race_kept']} kept, "
                f"{counts['race_after']} after")
     return summary, errors

@@ -34,21 +34,28 @@ def train_bits():
 class Channel:
     """Bits, target and data-dependent coloured noise of one track."""
 
-    def __init__(self, rng, amp, g1, g2, sigma, color, quiet=False):
+    def __init__(self, rng, amp, g1, g2, sigma, color, quiet=False, ar=None):
         self.rng = rng
         self.taps = (amp, amp * g1, amp * g2)
         self.sigma = sigma
         self.color = color
         self.quiet = quiet
+        self.ar = ar
         self.bits = [0, 0, 0]
         self.white = 0.0
+        self.past = [0.0, 0.0]
 
     def sample(self, bit):
         a = [1 if b else -1 for b in [bit] + self.bits[:2]]
         clean = sum(tap * value for tap, value in zip(self.taps, a))
         transition = bit != self.bits[0]
         white = self.rng.gauss(0.0, 1.0)
-        noise = self.sigma * (1.5 if transition else 1.0) * (white + self.color * self.white)
+        coloured = white + self.color * self.white
+        if self.ar:
+            # strongly predictable noise, whose taps on scaled residuals pass 2
+            coloured = white + self.ar[0] * self.past[0] + self.ar[1] * self.past[1]
+            self.past = [coloured, self.past[0]]
+        noise = self.sigma * (1.5 if transition else 1.0) * coloured
         self.white = white
         self.bits = [bit] + self.bits[:2]
         if self.quiet:
@@ -66,11 +73,20 @@ SCENARIOS = {
     "solve": dict(cycles=32000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, small=True),
     "target": dict(cycles=40000, k=6, mu=9, min_count=8, train=256, ctx=True, tgt=True, drift=True),
     "ctx_reset": dict(cycles=20000, k=6, mu=10, min_count=8, train=0, ctx=True, tgt=False, resets=True),
+    # scaled numerators that clip for taps that fit, so those solves are singular,
+    # with prediction gains up to about 120 and up to about 20
+    "clip": dict(cycles=24000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, ar=(1.8, -0.9)),
+    "clip_mild": dict(cycles=24000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, ar=(1.4, -0.6)),
     "off": dict(cycles=4000, k=6, mu=10, min_count=8, train=0, ctx=False, tgt=False),
     # few solves, so that the refreshed contexts mostly hold the reset taps of zero
     "target_race": dict(cycles=9000, k=6, mu=9, min_count=63, train=256, ctx=True, tgt=True, drift=True,
                         race=True),
 }
+
+# Each scenario's random stream follows from its place here. New scenarios
+# go at the end, so that the others keep their stimulus.
+SEED_ORDER = ("ctx_reset", "empty_start", "forget_k10", "forget_k4", "off", "singular", "solve", "target",
+              "target_race", "clip", "clip_mild")
 
 # where a register commit lands against a refresh read in cycle r, and whether it keeps the taps
 RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("between", 4, True),
@@ -104,7 +120,7 @@ def race_commits(rng, regs, words, resets, tracks):
 
 def write_scenario(out, name, seed):
     spec = SCENARIOS[name]
-    rng = random.Random(seed * 7919 + sorted(SCENARIOS).index(name))
+    rng = random.Random(seed * 7919 + SEED_ORDER.index(name))
     out.mkdir(parents=True, exist_ok=True)
     tracks = FRAME
 
@@ -120,7 +136,8 @@ def write_scenario(out, name, seed):
             reg = (32, round(32 * g1), round(32 * g2))
         quiet = trk in spec.get("quiet", ())
         sigma = 2.0 + trk
-        channels.append(Channel(rng, amp, g1, g2, sigma, 0.6 if spec.get("small") else 0.3 * (trk % 2), quiet))
+        channels.append(Channel(rng, amp, g1, g2, sigma, 0.6 if spec.get("small") else 0.3 * (trk % 2), quiet,
+                                spec.get("ar")))
         ctrl = 0 if trk in spec.get("disabled", ()) else 1
         cfg = stat_cfg(spec["ctx"], spec["tgt"], spec["k"], spec["mu"], spec["min_count"])
         det_cfg = 2 | 8 << 4 | 5 << 8
