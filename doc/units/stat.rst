@@ -585,8 +585,9 @@ Test                      Stimulus and check
                           two reads, with and without a change of the taps
 ``stat_clip``             Noise of an AR(2) process (taps 1.8 and −0.9) with
                           a larger scale after a transition, so that some
-                          scaled numerators clip for taps that fit: those
-                          solves must be singular. Prediction gains reach 120
+                          scaled numerators clip for taps that fit, and
+                          those solves must be singular. Prediction gains
+                          reach 120
 ``stat_clip_mild``        The same with AR taps 1.4 and −0.6, at prediction
                           gains below about 20
 ========================= =====================================================
