@@ -524,8 +524,8 @@ task automatic test_flywheel_pre(real bit_rate);
   fork
     begin
       wait (sectors_done[dip_track] > 0);
-      chan[dip_track].add_dropout(true_frame(dip_track, 0) - 2.0,
-                                  80.0 * chan[dip_track].bit_period, 0.97);
+      chan[dip_track].add_dropout(true_frame(dip_track, 0) - 2.0, 80.0 * chan[dip_track].bit_period,
+                                  0.97);
     end
   join_none
   start_phase();
@@ -536,13 +536,18 @@ task automatic test_flywheel_pre(real bit_rate);
     real agree = flywheel_offset(g, -late, offset);
     apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SYNC_MISS)), 32'h1);
     apb_read_check(track_addr(g, R_COUNT_BASE + 12'(4 * EVT_SYNC_FOUND)), 32'h0);
-    $display("flywheel: track %0d rows sit %0d bits ahead of the sector, %0d expected (%.3f of the bits agree)",
-             g, offset, -late, agree);
+    $display(
+        "flywheel: track %0d rows sit %0d bits ahead of the sector, %0d expected (%.3f of the bits agree)",
+        g, offset, -late, agree);
     check(agree >= 0.95, $sformatf(
           "track %0d: flywheeled rows match the sector at no shift (best %.3f)", g, agree));
     check(offset >= -late - PreMarkTolerance && offset <= -late + PreMarkTolerance, $sformatf(
-          "track %0d: flywheeled rows %0d bits ahead, expected %0d with tolerance %0d", g, offset,
-          -late, PreMarkTolerance));
+          "track %0d: flywheeled rows %0d bits ahead, expected %0d with tolerance %0d",
+          g,
+          offset,
+          -late,
+          PreMarkTolerance
+          ));
   end
 endtask
 
