@@ -89,17 +89,25 @@ set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREAD
 read_liberty -dont_use $dont_use {*}$std_libs
 read_liberty {*}$macro_libs
 read_lef $lef_dir/asap7_tech_1x_201209.lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef {*}$macro_lefs
+# The layout build keeps every register's polarity and writes the inner
+# stages, both of which the equivalence checker needs.
+set synth_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set_design_rules -same_polarity
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+
 read_rtl {*}$read_options {*}$sources
 set_keep_hierarchy rft_*
 set_reset_inputs rst_n
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 read_sdc $sdc_file
 
-synthesize
+synthesize {*}$synth_options
 
 file mkdir $out_dir
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
-report_checks -path_count 10 > $out_dir/paths.txt
+report_checks -path_count 200 > $out_dir/paths.txt
 report_memories > $out_dir/memories.txt
 write_netlist $out_dir/netlist.v

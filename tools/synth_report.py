@@ -85,6 +85,20 @@ def parse_paths(path):
     return paths
 
 
+def worst_paths(paths, count):
+    """The worst paths with the lane index masked, so that one path of
+    every lane takes one row: (slack, lanes, start, end)."""
+    merged = {}
+    for slack, start, end in sorted(paths):
+        key = tuple(re.sub(r"g_lane\[\d+\]", "g_lane[*]", name) for name in (start, end))
+        if key in merged:
+            merged[key][1] += 1
+        else:
+            merged[key] = [slack, 1]
+    rows = sorted((slack, lanes, start, end) for (start, end), (slack, lanes) in merged.items())
+    return rows[:count]
+
+
 def parse_estimate(path):
     """Slack of the note that times the netlist by an estimate of the layout."""
     match = re.search(r"the clock of (\d+) ps is (?:met with (\S+) ps to spare|missed by (\S+) ps)", path.read_text())
@@ -252,9 +266,10 @@ def main():
     if not macros:
         rows.append("%-48s %10s" % ("(none)", "-"))
     rows.append("")
-    rows.append("worst paths, ideal clock and wires by fan-out (slack ps, start, end)")
-    for slack, start, end in paths[:10]:
-        rows.append("  %9.1f  %s -> %s" % (slack, start, end))
+    rows.append("five worst paths, ideal clock and wires by fan-out, lanes merged")
+    rows.append("%9s %6s  %s" % ("slack ps", "lanes", "startpoint -> endpoint"))
+    for slack, count, start, end in worst_paths(paths, 5):
+        rows.append("%9.1f %6d  %s -> %s" % (slack, count, start, end))
     rows.append("")
 
     missed = []

@@ -26,3 +26,26 @@ SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 
 # versions, for tools/README.rst
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Layout build: the same synthesis script with its inner stages (SYNTH_STAGES)
+# for the equivalence checker, then the router under the stock flow of
+# $(FLOW_HOME), which takes the netlist as it is
+LAYOUT_TOOLS := gatesyn laypnr yosys klayout
+LAYOUT_SYNTH_CMD = TMPDIR=/tmp SYNTH_THREADS=$(JOBS) SYNTH_STAGES=$(1) gatesyn tools/synth.tcl
+LAYOUT_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS)
+
+# Equivalence of the routed netlist: the RTL written as a reference with the
+# macros as boxes, and a job that names the stages of the synthesis as hints.
+# Only exit 0 passes.
+EQ_TOOLS := gatesyn eqcheck
+EQ_REF_CMD = gatesyn ref --top $(1) $(foreach lib,$(2),--lib $(lib)) \
+  $(foreach macro,$(MACROS),--blackbox $(macro)) --findings $(3).findings -o $(3) \
+  $(foreach parameter,$(4),-G $(parameter)) -F $(RTL_LIST)
+EQ_CMD = eqcheck --config
+
+# Gate-level simulation: the netlist with the platform's cell models, without
+# their timing
+NETLIST_SIM_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_SIM_OPTIONS = -nospecify
