@@ -42,10 +42,37 @@ EQ_TOOLS := gatesyn eqcheck
 EQ_REF_CMD = gatesyn ref --top $(1) $(foreach lib,$(2),--lib $(lib)) \
   $(foreach macro,$(MACROS),--blackbox $(macro)) --findings $(3).findings -o $(3) \
   $(foreach parameter,$(4),-G $(parameter)) -F $(RTL_LIST)
+EQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+EQ_LIBS = $(EQ_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(EQ_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(EQ_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(EQ_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(EQ_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(foreach macro,$(filter fakeregfile%,$(MACROS)),$(EQ_LIB_DIR)/$(macro).lib)
+# job in folder $(1): the reference and netlist in in/, the stages as hints.
+# The reference reads x where a select passes the end of a vector (the
+# findings list each), so x is a don't-care.
+EQ_JOB = { \
+  echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(TOP)'"; \
+  echo "verilog_design2_top: '$(TOP)'"; \
+  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]"; \
+  echo "mode: replace"; \
+  echo "golden_x: dont_care"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "report_json: 'report.json'"; \
+  echo "budget_wall_s: $(EQ_WALL_S)"; \
+  } > $(1)/job.yaml
+EQ_WALL_S ?= 3600
 EQ_CMD = eqcheck --config
+comma := ,
 
 # Gate-level simulation: the netlist with the platform's cell models, without
 # their timing
 NETLIST_SIM_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-NETLIST_SIM_OPTIONS = -nospecify
+NETLIST_SIM_CMD = poppy sim --threads 1 -nospecify --top rft_tb_top
