@@ -243,6 +243,85 @@ mutants:
 	$(call require,$(SIM))
 	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --in-ci
 
+# -------------------------------------------------------------------- layout
+
+# One lane with its shared control, the reduced size that the layout, its
+# equivalence check and the gate-level simulation take
+LAYOUT_PARAMS := NUM_LANES=1 TRACKS_PER_LANE=4 FIR_TAPS=10
+LAYOUT_DIR := $(BUILD)/pnr
+LAYOUT_NETLIST := $(LAYOUT_DIR)/synth/netlist.v
+LAYOUT_DESIGN := asap7/rft_rdc_l1/base
+LAYOUT_RESULTS := $(LAYOUT_DIR)/flow/results/$(LAYOUT_DESIGN)
+LAYOUT_DONE := $(LAYOUT_DIR)/flow.done
+RTL_SOURCES := $(shell find rtl -name '*.v' -not -path 'rtl/sim/*') $(wildcard rtl/include/*.vh)
+
+.PHONY: pnr eqcheck netlist-sim
+
+$(LAYOUT_NETLIST): $(RTL_SOURCES) $(RTL_LIST) syn/constraints.sdc tools/synth.tcl
+	$(call require,$(LAYOUT_TOOLS))
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	$(call LAYOUT_SYNTH_CMD,$(@D)/stages) $(@D) $(TOP) $(RTL_LIST) syn/constraints.sdc $(LAYOUT_PARAMS) \
+	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
+
+$(LAYOUT_DONE): $(LAYOUT_NETLIST) syn/layout.mk syn/constraints.sdc syn/time_resets.tcl syn/layout_checks.tcl
+	rm -rf $(LAYOUT_DIR)/flow $@
+	mkdir -p $(LAYOUT_DIR)/flow
+	cd $(LAYOUT_DIR)/flow && $(LAYOUT_FLOW_CMD) DESIGN_CONFIG=$(ROOT)/syn/layout.mk WORK_HOME=$(LAYOUT_DIR)/flow \
+	  SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) > $(LAYOUT_DIR)/flow.log 2>&1 || { tail -30 $(LAYOUT_DIR)/flow.log; exit 1; }
+	touch $@
+
+pnr: $(LAYOUT_DONE)
+	$(PYTHON) syn/layout_report.py --flow $(LAYOUT_DIR)/flow --design $(LAYOUT_DESIGN) --out $(LAYOUT_DIR)/summary.txt
+
+# The equivalence checker refuses inputs in its own folder and paths through
+# links, so the netlist, the reference and the stages are copied one folder
+# below it. Only its exit code 0 passes.
+EQ_DIR := $(LAYOUT_DIR)/eqcheck
+
+eqcheck: $(LAYOUT_DONE)
+	$(call require,$(EQ_TOOLS))
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	cp $(LAYOUT_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(LAYOUT_DIR)/synth/stages $(EQ_DIR)/in/stages
+	$(call EQ_REF_CMD,$(TOP),$(EQ_LIBS),$(EQ_DIR)/in/ref.v,$(LAYOUT_PARAMS)) > $(EQ_DIR)/ref.log 2>&1 \
+	  || { tail -30 $(EQ_DIR)/ref.log; exit 1; }
+	$(call EQ_JOB,$(EQ_DIR))
+	@cd $(EQ_DIR) && if $(EQ_CMD) job.yaml > eqcheck.log 2>&1; then \
+	  tail -5 eqcheck.log; echo "eqcheck ok: the routed netlist of $(TOP) ($(LAYOUT_PARAMS)) equals its RTL"; \
+	else status=$$?; tail -30 eqcheck.log; echo "eqcheck FAIL: exit $$status (only 0 passes)"; exit 1; fi
+
+# The synthesized netlist of the layout build runs the top-level test
+# basic_l1 from unknown register values, with the testbench's probes of
+# internal streams left out, so the model checks the output stream. The
+# stand-in rft_rdc of dv/tb/gate also fails the run if a control output is
+# unknown in any cycle after reset.
+NETLIST_SIM_DIR := $(BUILD)/netlist-sim
+NETLIST_SIM_TEST := basic_l1
+NETLIST_SIM_ARGS := -GNUM_LANES=1 +test=basic +seed=1
+
+netlist-sim: $(LAYOUT_NETLIST)
+	$(call require,$(TEAM_SIM) $(PYTHON))
+	rm -rf $(NETLIST_SIM_DIR)
+	mkdir -p $(NETLIST_SIM_DIR)/$(NETLIST_SIM_TEST)
+	sed -E 's/^module rft_rdc\b/module rft_rdc_gates/' $(LAYOUT_NETLIST) > $(NETLIST_SIM_DIR)/netlist.v
+	{ printf '%s\n' $(NETLIST_SIM_CELLS) $(NETLIST_SIM_DIR)/netlist.v; echo "-F $(ROOT)/dv/tb/gate/tb.f"; } \
+	  > $(NETLIST_SIM_DIR)/files.f
+	@dir=$(NETLIST_SIM_DIR)/$(NETLIST_SIM_TEST); cd $$dir; \
+	status=0; $(NETLIST_SIM_CMD) -f $(NETLIST_SIM_DIR)/files.f $(NETLIST_SIM_ARGS) +casedir=$$dir > sim.log 2>&1 || status=$$?; \
+	problems=""; \
+	[ $$status -eq 0 ] || problems="$$problems simulator exit $$status;"; \
+	grep -q '^TEST PASSED' sim.log || problems="$$problems no TEST PASSED line;"; \
+	! grep -q 'TEST FAILED' sim.log || problems="$$problems TEST FAILED;"; \
+	! grep -Eq '$(SIM_poppy_FAIL)' sim.log || problems="$$problems errors in sim.log;"; \
+	grep -q '^GATE-LEVEL: control outputs known' sim.log || problems="$$problems no reset check;"; \
+	$(PYTHON) $(ROOT)/dv/model/check_streams.py --dir $$dir > post.log 2>&1 || problems="$$problems model check failed (post.log);"; \
+	grep -E '^(TEST PASSED|GATE-LEVEL)' sim.log || true; \
+	if [ -z "$$problems" ]; then echo "netlist-sim ok: $(NETLIST_SIM_TEST) on the netlist ($(LAYOUT_PARAMS))"; \
+	else grep -E '$(SIM_poppy_FAIL)|TEST FAILED' sim.log | head -20; tail -5 post.log; \
+	  echo "netlist-sim FAIL: $(NETLIST_SIM_TEST):$$problems see $$dir"; exit 1; fi
+
 # --------------------------------------------------------------------- other
 
 versions:

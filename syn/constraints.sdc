@@ -5,7 +5,10 @@ set clock_port clk
 set reset_port rst_n
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Jitter shortens a cycle but moves no edge against itself, so hold checks
+# keep only a small margin for the extraction.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # Every data port is registered on both sides of the interface, so it gets a
 # fifth of the period outside the block for setup and none for hold.
@@ -21,6 +24,11 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# The reset tree is buffered only at placement, so the reset input and the
-# asynchronous reset pins are not timed before it.
+# The reset input reaches only the synchronizer, which asserts at once and
+# releases through two flops, so the input itself is never timed.
 set_false_path -from [get_ports $reset_port]
+
+# The synchronized reset net is buffered only at placement, so the
+# asynchronous pins are not timed before it. The layout drops this exception
+# after placement (syn/time_resets.tcl).
+set_false_path -to [all_registers -async_pins]
