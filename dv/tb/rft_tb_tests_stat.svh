@@ -17,6 +17,9 @@ localparam int StatTargetMu = 10;
 // Decision words out of framing, the words at the engine's port, store
 // writes and SINGULAR events of lane 0, where every engine test runs
 task automatic stat_monitor();
+`ifdef RFT_TB_PORTS_ONLY
+  $fatal(1, "the statistics tests read internal streams, which a gate-level run lacks");
+`else
   forever begin
     @(posedge clk);
     if (rst_n && !in_reset) begin
@@ -98,6 +101,7 @@ task automatic stat_monitor();
       end
     end
   end
+`endif
 endtask
 
 // The dumps of the engine are opened on first use, so that every other test

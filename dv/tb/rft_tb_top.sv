@@ -244,6 +244,9 @@ module rft_tb_top #(
   `include "rft_tb_tests_data.svh"
   `include "rft_tb_tests_stat.svh"
 
+  // The gate-level run sees the ports alone, so the probes of internal
+  // streams are left out there.
+`ifndef RFT_TB_PORTS_ONLY
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives
   generate
@@ -415,6 +418,7 @@ module rft_tb_top #(
       );
     end
   endgenerate
+`endif
 
   initial begin
     string dump_text;
