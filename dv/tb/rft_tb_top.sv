@@ -418,6 +418,14 @@ module rft_tb_top #(
       );
     end
   endgenerate
+`else
+  // Without the probes, a started track's run counts as begun in the cycle
+  // that the specification gives for its first front-end word.
+  always @(posedge clk) begin
+    for (int g = 0; g < NT; g++) begin
+      if (run_watch[g] && !run_seen[g] && cycle >= run_fe_cycle[g]) run_seen[g] = 1'b1;
+    end
+  end
 `endif
 
   initial begin
