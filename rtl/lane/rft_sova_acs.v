@@ -1,9 +1,9 @@
 // Path-metric ring of the 16-state detector with 16 ACS units.
 // The ring has four registers of 16 modulo path metrics, one per slot, so a
 // track's metrics come back to the ACS units exactly when its next branch
-// metrics arrive. The ACS units write a1 in one cycle. The two later stages
-// turn the candidate differences into saturated deltas and find the best
-// state with a tree of modulo comparisons.
+// metrics arrive. The ACS units write a1 in one cycle, and the saturated
+// deltas of their candidate differences are registered beside it. The two
+// later stages find the best state with a tree of modulo comparisons.
 module rft_sova_acs #(
     parameter integer PM_W = 16,
     parameter integer BM_W = 12,
@@ -109,22 +109,21 @@ module rft_sova_acs #(
   end
 
   // control word a1 to a3
-  reg                     acs_valid_a1;
-  reg [       SLOT_W-1:0] acs_track_a1;
-  reg [          Y_W-1:0] acs_y_a1;
-  reg [       FLAG_W-1:0] acs_flags_a1;
-  reg [SOVA_DSHIFT_W-1:0] acs_dshift_a1;
-  reg                     acs_restart_a1;
-  reg                     acs_valid_a2;
-  reg [       SLOT_W-1:0] acs_track_a2;
-  reg [          Y_W-1:0] acs_y_a2;
-  reg [       FLAG_W-1:0] acs_flags_a2;
-  reg                     acs_restart_a2;
-  reg                     acs_valid_a3;
-  reg [       SLOT_W-1:0] acs_track_a3;
-  reg [          Y_W-1:0] acs_y_a3;
-  reg [       FLAG_W-1:0] acs_flags_a3;
-  reg                     acs_restart_a3;
+  reg              acs_valid_a1;
+  reg [SLOT_W-1:0] acs_track_a1;
+  reg [   Y_W-1:0] acs_y_a1;
+  reg [FLAG_W-1:0] acs_flags_a1;
+  reg              acs_restart_a1;
+  reg              acs_valid_a2;
+  reg [SLOT_W-1:0] acs_track_a2;
+  reg [   Y_W-1:0] acs_y_a2;
+  reg [FLAG_W-1:0] acs_flags_a2;
+  reg              acs_restart_a2;
+  reg              acs_valid_a3;
+  reg [SLOT_W-1:0] acs_track_a3;
+  reg [   Y_W-1:0] acs_y_a3;
+  reg [FLAG_W-1:0] acs_flags_a3;
+  reg              acs_restart_a3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,7 +131,6 @@ module rft_sova_acs #(
       acs_track_a1   <= SLOT_A1[SLOT_W-1:0];
       acs_y_a1       <= {Y_W{1'b0}};
       acs_flags_a1   <= {FLAG_W{1'b0}};
-      acs_dshift_a1  <= {SOVA_DSHIFT_W{1'b0}};
       acs_restart_a1 <= 1'b1;
       acs_valid_a2   <= 1'b0;
       acs_track_a2   <= SLOT_A2[SLOT_W-1:0];
@@ -149,7 +147,6 @@ module rft_sova_acs #(
       acs_track_a1   <= bmu_track;
       acs_y_a1       <= bmu_y;
       acs_flags_a1   <= bmu_flags;
-      acs_dshift_a1  <= bmu_delta_shift;
       acs_restart_a1 <= bmu_restart;
       acs_valid_a2   <= acs_valid_a1;
       acs_track_a2   <= acs_track_a1;
@@ -164,37 +161,42 @@ module rft_sova_acs #(
     end
   end
 
-  // decisions and differences
-  reg [SOVA_STATES-1:0] acs_dec_a1;
-  reg [SOVA_STATES-1:0] acs_dec_a2;
-  reg [SOVA_STATES-1:0] acs_dec_a3;
-  reg [PM_VEC_W-1:0] acs_diff_a1;
-
-  always @(posedge clk) begin
-    acs_dec_a1  <= acs_dec_new;
-    acs_diff_a1 <= acs_diff_new;
-    acs_dec_a2  <= acs_dec_a1;
-    acs_dec_a3  <= acs_dec_a2;
-  end
-
-  // a2: shifted and saturated deltas
+  // a1: decisions, and the candidate differences as saturated deltas
   wire [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_new;
-  reg  [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a2;
-  reg  [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a3;
 
   generate
     for (st = 0; st < SOVA_STATES; st = st + 1) begin : g_delta
-      wire [PM_W-1:0] diff = acs_diff_a1[st*PM_W+:PM_W];
-      wire [PM_W-1:0] mag = diff[PM_W-1] ? -diff : diff;
-      wire [PM_W-1:0] shifted = mag >> acs_dshift_a1;
+      // A negative difference is inverted rather than negated. The missing
+      // one reaches the shifted value only where every bit shifted out is
+      // zero, so it is added to the four kept bits alone.
+      wire [PM_W-1:0] diff = acs_diff_new[st*PM_W+:PM_W];
+      wire negative = diff[PM_W-1];
+      wire [PM_W-1:0] ones = negative ? ~diff : diff;
+      wire [PM_W-1:0] shifted = ones >> bmu_delta_shift;
+      wire [PM_W-1:0] low_mask = ~({PM_W{1'b1}} << bmu_delta_shift);
+      wire carry = negative && ~|(diff & low_mask);
+      wire [SOVA_DELTA_W:0] rounded = {1'b0, shifted[SOVA_DELTA_W-1:0]} +
+          {{SOVA_DELTA_W{1'b0}}, carry};
 
-      assign acs_delta_new[st*SOVA_DELTA_W+:SOVA_DELTA_W] = (|shifted[PM_W-1:SOVA_DELTA_W]) ? DELTA_MAX :
-          shifted[SOVA_DELTA_W-1:0];
+      assign acs_delta_new[st*SOVA_DELTA_W+:SOVA_DELTA_W] =
+          (|shifted[PM_W-1:SOVA_DELTA_W] || rounded[SOVA_DELTA_W]) ? DELTA_MAX :
+          rounded[SOVA_DELTA_W-1:0];
     end
   endgenerate
 
+  reg [SOVA_STATES-1:0] acs_dec_a1;
+  reg [SOVA_STATES-1:0] acs_dec_a2;
+  reg [SOVA_STATES-1:0] acs_dec_a3;
+  reg [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a1;
+  reg [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a2;
+  reg [SOVA_STATES*SOVA_DELTA_W-1:0] acs_delta_a3;
+
   always @(posedge clk) begin
-    acs_delta_a2 <= acs_delta_new;
+    acs_dec_a1   <= acs_dec_new;
+    acs_dec_a2   <= acs_dec_a1;
+    acs_dec_a3   <= acs_dec_a2;
+    acs_delta_a1 <= acs_delta_new;
+    acs_delta_a2 <= acs_delta_a1;
     acs_delta_a3 <= acs_delta_a2;
   end
 

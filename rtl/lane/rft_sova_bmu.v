@@ -43,6 +43,7 @@ module rft_sova_bmu #(
   localparam integer YC_W = 11;
   localparam integer DIFF_W = 12;
   localparam integer MAG_W = 7;
+  localparam integer ERR_W = MAG_W + 1;
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer WSQ_W = SQ_W + WMANT_W;
   localparam integer ADDSUM_W = SOVA_BM_W + 1;
@@ -50,8 +51,12 @@ module rft_sova_bmu #(
   localparam integer HIST_W = 2 * Y_W;
   localparam integer NUM_EUCLID = 8;
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
+  localparam signed [DIFF_W-1:0] DIFF_MAX = {{(DIFF_W - MAG_W) {1'b0}}, MAG_MAX};
+  localparam signed [ERR_W-1:0] ERR_MAX = {1'b0, MAG_MAX};
   localparam [SOVA_BM_W-1:0] BM_MAX = {SOVA_BM_W{1'b1}};
   localparam signed [YSUM_W-1:0] Y_ROUND = 1 <<< (PRED_FRAC - 1);
+  localparam integer WSQ_SAT_SHIFT_MAX = WSQ_W - SOVA_BM_W - 1;
+  localparam [WSQ_W-1:0] WSQ_LIMIT = 1 << SOVA_BM_W;
 
   // slot of every stage in the first cycle after reset
   localparam integer SLOT_S0 = (FRAME_LEN - (IN_STAGE + 1) % FRAME_LEN) % FRAME_LEN;
@@ -236,30 +241,33 @@ module rft_sova_bmu #(
     end
   endgenerate
 
-  // s1: Euclidean branch constants of the three newest bits
+  // s1: Euclidean branch constants of the three newest bits. A pattern and
+  // its complement have opposite constants, so only those with a_k = +1 are
+  // summed and registered.
+  wire signed [TB_W-1:0] bmu_t0_s0 = {
+    {(TB_W - TGT_W) {bmu_target_s0[F_TGT_T0+TGT_W-1]}}, bmu_target_s0[F_TGT_T0+:TGT_W]
+  };
+  wire signed [TB_W-1:0] bmu_t1_s0 = {
+    {(TB_W - TGT_W) {bmu_target_s0[F_TGT_T1+TGT_W-1]}}, bmu_target_s0[F_TGT_T1+:TGT_W]
+  };
+  wire signed [TB_W-1:0] bmu_t2_s0 = {
+    {(TB_W - TGT_W) {bmu_target_s0[F_TGT_T2+TGT_W-1]}}, bmu_target_s0[F_TGT_T2+:TGT_W]
+  };
   wire [NUM_EUCLID*TB_W-1:0] bmu_euclid_tb_s1;
 
   generate
-    for (pat = 0; pat < NUM_EUCLID; pat = pat + 1) begin : g_euclid
-      wire signed [TB_W-1:0] t0 = {
-        {(TB_W - TGT_W) {bmu_target_s0[F_TGT_T0+TGT_W-1]}}, bmu_target_s0[F_TGT_T0+:TGT_W]
-      };
-      wire signed [TB_W-1:0] t1 = {
-        {(TB_W - TGT_W) {bmu_target_s0[F_TGT_T1+TGT_W-1]}}, bmu_target_s0[F_TGT_T1+:TGT_W]
-      };
-      wire signed [TB_W-1:0] t2 = {
-        {(TB_W - TGT_W) {bmu_target_s0[F_TGT_T2+TGT_W-1]}}, bmu_target_s0[F_TGT_T2+:TGT_W]
-      };
-      wire signed [TB_W-1:0] ideal = (pat[2] ? t0 : -t0) + (pat[1] ? t1 : -t1) +
-          (pat[0] ? t2 : -t2);
+    for (pat = NUM_EUCLID / 2; pat < NUM_EUCLID; pat = pat + 1) begin : g_euclid
+      wire signed [TB_W-1:0] ideal = bmu_t0_s0 + (pat[1] ? bmu_t1_s0 : -bmu_t1_s0) +
+          (pat[0] ? bmu_t2_s0 : -bmu_t2_s0);
 
-      reg [TB_W-1:0] bmu_pat_tb_s1;
+      reg signed [TB_W-1:0] bmu_pat_tb_s1;
 
       always @(posedge clk) begin
         bmu_pat_tb_s1 <= ideal;
       end
 
       assign bmu_euclid_tb_s1[pat*TB_W+:TB_W] = bmu_pat_tb_s1;
+      assign bmu_euclid_tb_s1[(NUM_EUCLID-1-pat)*TB_W+:TB_W] = -bmu_pat_tb_s1;
     end
   endgenerate
 
@@ -366,20 +374,19 @@ module rft_sova_bmu #(
       localparam integer CTX = br / 2;
       localparam integer PAT = br / 4;
 
-      // s2: |Y_c - T_b| saturated to the error range
+      // s2: Y_c - T_b saturated to the error range
       wire signed [YC_W-1:0] yc = bmu_yc_s1[CTX*YC_W+:YC_W];
       wire signed [  TB_W-1:0] tb = bmu_euclid_s1 ? bmu_euclid_tb_s1[PAT*TB_W+:TB_W] :
           pstore_tb_s1[br*TB_W+:TB_W];
       wire signed [DIFF_W-1:0] diff = {{(DIFF_W - YC_W) {yc[YC_W-1]}}, yc} -
           {{(DIFF_W - TB_W) {tb[TB_W-1]}}, tb};
-      wire [DIFF_W-1:0] diff_abs = diff[DIFF_W-1] ? -diff : diff;
-      wire        [ MAG_W-1:0] mag = (diff_abs > {{(DIFF_W - MAG_W) {1'b0}}, MAG_MAX}) ? MAG_MAX :
-          diff_abs[MAG_W-1:0];
+      wire signed [ERR_W-1:0] err = (diff > DIFF_MAX) ? ERR_MAX : (diff < -DIFF_MAX) ? -ERR_MAX :
+          diff[ERR_W-1:0];
 
-      reg [MAG_W-1:0] bmu_br_mag_s2;
+      reg signed [ERR_W-1:0] bmu_br_err_s2;
 
       always @(posedge clk) begin
-        bmu_br_mag_s2 <= mag;
+        bmu_br_err_s2 <= err;
       end
 
       // s3: weighted square, shifted and saturated
@@ -387,15 +394,24 @@ module rft_sova_bmu #(
           pstore_weight_s2[CTX*WEIGHT_W+:WEIGHT_W];
       wire [WMANT_W-1:0] wmant = weight[WMANT_W-1:0];
       wire [WSHIFT_W-1:0] wshift = weight[WMANT_W+:WSHIFT_W];
-      wire [SQ_W-1:0] sq = {{(SQ_W - MAG_W) {1'b0}}, bmu_br_mag_s2} *
-          {{(SQ_W - MAG_W) {1'b0}}, bmu_br_mag_s2};
+      wire signed [SQ_W-1:0] err_wide = {{(SQ_W - ERR_W) {bmu_br_err_s2[ERR_W-1]}}, bmu_br_err_s2};
+      wire [SQ_W-1:0] sq = err_wide * err_wide;
       wire [WSQ_W-1:0] wsq = {{(WSQ_W - WMANT_W) {1'b0}}, wmant} * {{(WSQ_W - SQ_W) {1'b0}}, sq};
+      // Bits above BM_W only matter through the compare below.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [WSQ_W-1:0] wsq_shifted = wsq >> wshift;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // The quotient saturates once the product reaches 2^(BM_W+S). A
+      // product stays below 2^18, so only shifts up to 5 can saturate, and
+      // the compare is cheaper than testing the shifted-out bits.
+      wire [WSQ_W-1:0] wsq_limit = WSQ_LIMIT << wshift;
+      wire wsq_saturated = (wshift <= WSQ_SAT_SHIFT_MAX[WSHIFT_W-1:0]) && (wsq >= wsq_limit);
 
       reg [SOVA_BM_W-1:0] bmu_br_wsq_s3;
 
       always @(posedge clk) begin
-        bmu_br_wsq_s3 <= (|wsq_shifted[WSQ_W-1:SOVA_BM_W]) ? BM_MAX : wsq_shifted[SOVA_BM_W-1:0];
+        bmu_br_wsq_s3 <= wsq_saturated ? BM_MAX : wsq_shifted[SOVA_BM_W-1:0];
       end
 
       // s4: additive term, saturation
