@@ -128,20 +128,26 @@ Pipeline
 ~~~~~~~~
 
 The unit has five registers per word, s0 to s4. The logic in front of s1
-forms two 8 × 8 products and their sum, and the one in front of s2 the
-saturated magnitude of e_b. In front of s3 the magnitude is squared,
-multiplied by M, shifted by S and saturated to BM_MAX, and in front of s4 ADD
-is added with a second saturation. The result equals the formula above,
-because saturating q_b before the add changes no sum that stays below
-BM_MAX. The weight and the additive term are each selected between the store
-and the Euclidean values in the stage that uses them.
+forms two 8 × 8 products and their sum, and the one in front of s2 clamps
+e_b to ±127. In front of s3 the signed e_b is squared, multiplied by M,
+shifted by S and saturated to BM_MAX, and in front of s4 ADD is added with a
+second saturation. The result equals the formula above, because saturating
+q_b before the add changes no sum that stays below BM_MAX. The product M·e_b²
+stays below 2^18, so q_b can only saturate for S of 5 or less, and the
+saturation is found by comparing the product with 2^(12+S) rather than from
+the bits shifted out. The weight and the additive term are each selected
+between the store and the Euclidean values in the stage that uses them.
+
+Of the eight Euclidean constants only the four with a_k = +1 are summed and
+registered. The constant of the complementary pattern (all three bits
+inverted) is exactly the negative, so the other four are their negations.
 
 ===== ===================================================== ==========
 Stage Contents                                              Data bits
 ===== ===================================================== ==========
 s0    Input word, y_k−1 and y_k−2, sampled register fields  8 + 16 + 37
-s1    Y_c of 16 contexts, the 8 Euclidean constants         16 × 11
-s2    Magnitude of e_b of 32 branches                       32 × 7
+s1    Y_c of 16 contexts, 4 Euclidean constants             16 × 11 + 4 × 10
+s2    e_b of 32 branches, clamped to ±127                   32 × 8
 s3    min(BM_MAX, q_b) of 32 branches                       32 × 12
 s4    BM_b of 32 branches, the ``bmu_*`` word               32 × 12
 ===== ===================================================== ==========
@@ -382,7 +388,12 @@ The ring has four registers a1, a2, a3 and a0 of 16 path metrics each. The 16
 ACS units read a0 and the ``bmu_*`` word, and write a1 in one cycle, which is
 two 16-bit additions and a select. The metrics then go around through a2, a3
 and back to a0, so a track's recursion closes within its frame. Δ is formed in
-stage a2 and the best state in a2 and a3 with a tree of 15 modulo comparisons.
+the same cycle as the new metrics and registered beside a1, so only 4 bits per
+state are kept instead of the 16-bit difference. A negative difference is inverted
+rather than negated, and the one that the negation would add is added to the
+four kept bits only when every bit that DELTA_SHIFT shifts out is zero, which
+gives exactly ``min(15, |D| >> DELTA_SHIFT)``. The best state is found in a2 and
+a3 with a tree of 15 modulo comparisons.
 
 =============== ===== =====================================================
 Field           Bits  Meaning
