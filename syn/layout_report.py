@@ -73,7 +73,7 @@ def main():
     drc_errors = int(route["detailedroute__route__drc_errors"])
     rows = ["Layout of %s, ASAP7, 3.0 ns clock" % args.design.split("/")[1], ""]
     rows.append("%-44s %12s" % ("measure", "value"))
-    rows.append("%-44s %12d" % ("standard cells, fill and taps included", final["finish__design__instance__count__stdcell"]))
+    rows.append("%-44s %12d" % ("standard cells with taps, without fill", final["finish__design__instance__count__stdcell"]))
     rows.append("%-44s %12d" % ("macros", final["finish__design__instance__count__macros"]))
     rows.append("%-44s %12.1f" % ("standard-cell area, um^2", final["finish__design__instance__area__stdcell"]))
     rows.append("%-44s %12.1f" % ("cell area with macros, um^2", final["finish__design__instance__area"]))
