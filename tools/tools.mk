@@ -66,6 +66,7 @@ EQ_JOB = { \
   echo "hints: ['in/stages']"; \
   echo "report_json: 'report.json'"; \
   echo "budget_wall_s: $(EQ_WALL_S)"; \
+  echo "threads: $(JOBS)"; \
   } > $(1)/job.yaml
 EQ_WALL_S ?= 3600
 EQ_CMD = eqcheck --config
