@@ -55,6 +55,14 @@ Targets
        taps)
    * - ``make synth-lane``
      - synthesis of one ``rft_lane``, for quick turns on a unit
+   * - ``make pnr``
+     - synthesis and layout of one lane with its shared control at both
+       corners, and the layout summary
+   * - ``make eqcheck``
+     - proves the routed netlist of ``make pnr`` equal to its RTL
+   * - ``make netlist-sim``
+     - runs ``basic_l1`` on the synthesized netlist of the layout build,
+       from unknown register values
    * - ``make formal``
      - every proof job ``dv/formal/*.sby``
    * - ``make mutants``
@@ -64,8 +72,8 @@ Targets
    * - ``make clean``
      - removes ``build/``
 
-Coverage (``make coverage``) and place and route (``make pnr``) are not
-provided yet.
+Coverage (``make coverage``) is not provided yet. ``make pnr``,
+``make eqcheck`` and ``make netlist-sim`` run outside ``make ci``.
 
 File lists
 ----------
@@ -203,9 +211,14 @@ Synthesis
 ``make synth`` synthesizes the default build to the ASAP7 regular-Vt cells at
 the slow corner, with the macros as black boxes with their Liberty timing, and
 keeps every ``rft_*`` module apart so that cells can be counted per unit.
-``syn/constraints.sdc`` holds one clock of 3,000 ps, separate minimum and
-maximum delays on every port, and no timing on the reset input before
-placement, because the reset net is not buffered before then.
+``syn/constraints.sdc`` holds one clock of 3,000 ps with 50 ps of setup
+uncertainty and 10 ps of hold uncertainty, and separate minimum and maximum
+delays on every port. The reset input reaches only the reset synchronizer,
+which asserts at once and releases through two flops, so that input is never
+timed. The synchronized reset net is not buffered before placement, so the
+asynchronous pins of the registers are not timed before then either. Jitter
+shortens a cycle but does not move an edge against itself, which is why the
+hold checks carry only a small margin.
 
 The summary (``build/synth/summary.txt``, also printed) gives the cells, the
 standard cells per track (all standard cells over 32 tracks, against the
@@ -214,12 +227,93 @@ lanes) against its line in ``syn/budget.tsv``, the cells of the shared control
 per lane, the cells of every module of the first lane and the macros with
 their counts. It gives the setup slack twice.
 The first figure is synthesis' own estimate of the laid-out netlist, with its
-wires, clock tree and port buffers. The second, with the ten worst paths, is a
+wires, clock tree and port buffers. The second, with the five worst paths, is a
 timing of the netlist with an ideal clock and wires estimated by fan-out, which
-is more pessimistic on nets that layout will buffer. The target fails when the
+is more pessimistic on nets that layout will buffer. In the list of paths the
+lane index is masked, so a path that every lane repeats takes one row, and the
+``lanes`` column counts its copies among the 200 worst endpoints. A missing
+report or report section fails the target. The target fails when the
 cells per track exceed 30,000 or the first figure is negative. A unit over its
 budget line is shown, but does not fail the target. ``make synth-lane`` does
 the same for one lane alone, into ``build/synth-lane/``.
+
+Layout
+------
+
+The layout takes one lane with its shared control, that is ``rft_rdc`` with
+``NUM_LANES=1``, ``TRACKS_PER_LANE=4`` and ``FIR_TAPS=10``, because the full
+block is far past the 40,000 cells up to which a block is laid out whole. The
+full size is synthesized and timed by ``make synth``.
+
+``make pnr`` synthesizes that build into ``build/pnr/synth/`` with the inner
+stages that the equivalence checker uses as hints, and with every register
+keeping the polarity of its RTL value. The router then runs the stock
+OpenROAD-flow-scripts on the netlist, with ``syn/layout.mk`` as the design
+config and the flow's work folder in ``build/pnr/flow/``. The config names the
+ASAP7 platform and the three register-file macros of the lane, the slow (WC)
+and fast (BC) corners, and the same ``syn/constraints.sdc`` as synthesis.
+Two hooks of the flow stand beside it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Step
+     - What it does
+   * - ``syn/time_resets.tcl``
+     - before the clock tree
+     - drops the exception on the asynchronous pins, because the placement
+       steps have buffered the reset net by then
+   * - ``syn/layout_checks.tcl``
+     - after the final report
+     - writes the setup and hold slack at each corner, on the extracted
+       parasitics, and the signal and clock nets that have no wires
+
+``syn/layout_report.py`` reads the flow's final metrics, the detailed router's
+DRC count and the file of ``layout_checks.tcl``, prints the summary below and
+writes it to ``build/pnr/summary.txt``. A missing report or section fails it.
+The target fails unless every net is routed, the router leaves no DRC
+violation, and no setup or hold slack is negative at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Source
+   * - Standard cells (fill and taps included), macros, areas, utilization
+     - the flow's final metrics
+   * - Setup and hold slack at WC and BC
+     - ``layout_checks.tcl``
+   * - Nets without wires
+     - ``layout_checks.tcl``
+   * - DRC violations after routing
+     - the detailed router's metrics and ``5_route_drc.rpt``
+
+Equivalence
+~~~~~~~~~~~
+
+``make eqcheck`` proves the routed netlist of ``make pnr`` (the flow's
+``6_final.v``, without fill and tap cells) equal to the RTL of the same build,
+with the macros compared at their pins and the synthesis stages as hints. The
+reference is written from the RTL with every out-of-range select read as x,
+and such an x is a don't-care of the proof. The target passes only when the
+checker ends with a proof of equality, so a difference, an undecided proof or
+a time-out (an hour) fails it. Its files are in ``build/pnr/eqcheck/``.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make netlist-sim`` runs the top-level test ``basic_l1`` on the synthesized
+netlist of the layout build with the ASAP7 cell models and without their
+timing. Every register starts unknown. The testbench is built with
+``RFT_TB_PORTS_ONLY``, which leaves out its probes of the internal streams and
+the bound checkers, so the test's POST step compares the output stream with
+the model. The stand-in ``dv/tb/gate/rft_rdc.sv`` wraps the netlist (renamed
+``rft_rdc_gates``) and fails the run when any control output (``afe_valid``,
+``wr_tready``, ``wb_strobe``, ``wb_gate``, ``pready``, ``pslverr``,
+``m_axis_tvalid``, ``m_axis_tlast``, ``irq``) is unknown at a clock edge after
+the reset was released. The test passes on the same rules as in ``make test``,
+and the run is in ``build/netlist-sim/``.
 
 Proofs
 ------
