@@ -43,7 +43,6 @@ module rft_sova_bmu #(
   localparam integer YC_W = 11;
   localparam integer DIFF_W = 12;
   localparam integer MAG_W = 7;
-  localparam integer ERR_W = MAG_W + 1;
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer WSQ_W = SQ_W + WMANT_W;
   localparam integer ADDSUM_W = SOVA_BM_W + 1;
@@ -51,12 +50,8 @@ module rft_sova_bmu #(
   localparam integer HIST_W = 2 * Y_W;
   localparam integer NUM_EUCLID = 8;
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
-  localparam signed [DIFF_W-1:0] DIFF_MAX = {{(DIFF_W - MAG_W) {1'b0}}, MAG_MAX};
-  localparam signed [ERR_W-1:0] ERR_MAX = {1'b0, MAG_MAX};
   localparam [SOVA_BM_W-1:0] BM_MAX = {SOVA_BM_W{1'b1}};
   localparam signed [YSUM_W-1:0] Y_ROUND = 1 <<< (PRED_FRAC - 1);
-  localparam integer WSQ_SAT_SHIFT_MAX = WSQ_W - SOVA_BM_W - 1;
-  localparam [WSQ_W-1:0] WSQ_LIMIT = 1 << SOVA_BM_W;
 
   // slot of every stage in the first cycle after reset
   localparam integer SLOT_S0 = (FRAME_LEN - (IN_STAGE + 1) % FRAME_LEN) % FRAME_LEN;
@@ -373,6 +368,11 @@ module rft_sova_bmu #(
     for (br = 0; br < NUM_BRANCH; br = br + 1) begin : g_branch
       localparam integer CTX = br / 2;
       localparam integer PAT = br / 4;
+      localparam integer ERR_W = MAG_W + 1;
+      localparam signed [DIFF_W-1:0] DIFF_MAX = {{(DIFF_W - MAG_W) {1'b0}}, MAG_MAX};
+      localparam signed [ERR_W-1:0] ERR_MAX = {1'b0, MAG_MAX};
+      localparam integer WSQ_SAT_SHIFT_MAX = WSQ_W - SOVA_BM_W - 1;
+      localparam [WSQ_W-1:0] WSQ_LIMIT = 1 << SOVA_BM_W;
 
       // s2: Y_c - T_b saturated to the error range
       wire signed [YC_W-1:0] yc = bmu_yc_s1[CTX*YC_W+:YC_W];
