@@ -296,7 +296,9 @@ Equivalence
 ``6_final.v``, without fill and tap cells) equal to the RTL of the same build,
 with the macros compared at their pins and the synthesis stages as hints. The
 reference is written from the RTL with every out-of-range select read as x,
-and such an x is a don't-care of the proof. The target passes only when the
+and such an x is a don't-care of the proof. The proof does not look for
+glitches on clocks and clears, because the checker's rule for them cannot be
+met on the reset synchronizer (``tools/README.rst`` gives the details). The target passes only when the
 checker ends with a proof of equality, so a difference, an undecided proof or
 a time-out (an hour) fails it. Its files are in ``build/pnr/eqcheck/``.
 
