@@ -277,7 +277,7 @@ pnr: $(LAYOUT_DONE)
 # The equivalence checker refuses inputs in its own folder and paths through
 # links, so the netlist, the reference and the stages are copied one folder
 # below it. Only its exit code 0 passes.
-EQ_DIR := $(LAYOUT_DIR)/eqcheck
+EQ_DIR := $(LAYOUT_DIR)/equivalence
 
 eqcheck: $(LAYOUT_DONE)
 	$(call require,$(EQ_TOOLS))
@@ -288,9 +288,9 @@ eqcheck: $(LAYOUT_DONE)
 	$(call EQ_REF_CMD,$(TOP),$(EQ_LIBS),$(EQ_DIR)/in/ref.v,$(LAYOUT_PARAMS)) > $(EQ_DIR)/ref.log 2>&1 \
 	  || { tail -30 $(EQ_DIR)/ref.log; exit 1; }
 	$(call EQ_JOB,$(EQ_DIR))
-	@cd $(EQ_DIR) && if $(EQ_CMD) job.yaml > eqcheck.log 2>&1; then \
-	  tail -5 eqcheck.log; echo "eqcheck ok: the routed netlist of $(TOP) ($(LAYOUT_PARAMS)) equals its RTL"; \
-	else status=$$?; tail -30 eqcheck.log; echo "eqcheck FAIL: exit $$status (only 0 passes)"; exit 1; fi
+	@cd $(EQ_DIR) && if $(EQ_CMD) job.yaml > equivalence.log 2>&1; then \
+	  tail -5 equivalence.log; echo "equivalence ok: the routed netlist of $(TOP) ($(LAYOUT_PARAMS)) equals its RTL"; \
+	else status=$$?; tail -30 equivalence.log; echo "equivalence FAIL: exit $$status (only 0 passes)"; exit 1; fi
 
 # The synthesized netlist of the layout build runs the top-level test
 # basic_l1 from unknown register values, with the testbench's probes of
@@ -314,12 +314,12 @@ netlist-sim: $(LAYOUT_NETLIST)
 	[ $$status -eq 0 ] || problems="$$problems simulator exit $$status;"; \
 	grep -q '^TEST PASSED' sim.log || problems="$$problems no TEST PASSED line;"; \
 	! grep -q 'TEST FAILED' sim.log || problems="$$problems TEST FAILED;"; \
-	! grep -Eq '$(SIM_poppy_FAIL)' sim.log || problems="$$problems errors in sim.log;"; \
+	! grep -Eq '$(SIM_$(TEAM_SIM)_FAIL)' sim.log || problems="$$problems errors in sim.log;"; \
 	grep -q '^GATE-LEVEL: control outputs known' sim.log || problems="$$problems no reset check;"; \
 	$(PYTHON) $(ROOT)/dv/model/check_streams.py --dir $$dir > post.log 2>&1 || problems="$$problems model check failed (post.log);"; \
 	grep -E '^(TEST PASSED|GATE-LEVEL)' sim.log || true; \
 	if [ -z "$$problems" ]; then echo "netlist-sim ok: $(NETLIST_SIM_TEST) on the netlist ($(LAYOUT_PARAMS))"; \
-	else grep -E '$(SIM_poppy_FAIL)|TEST FAILED' sim.log | head -20; tail -5 post.log; \
+	else grep -E '$(SIM_$(TEAM_SIM)_FAIL)|TEST FAILED' sim.log | head -20; tail -5 post.log; \
 	  echo "netlist-sim FAIL: $(NETLIST_SIM_TEST):$$problems see $$dir"; exit 1; fi
 
 # --------------------------------------------------------------------- other

@@ -300,7 +300,7 @@ and such an x is a don't-care of the proof. The proof does not look for
 glitches on clocks and clears, because the checker's rule for them cannot be
 met on the reset synchronizer (``tools/README.rst`` gives the details). The target passes only when the
 checker ends with a proof of equality, so a difference, an undecided proof or
-a time-out (an hour) fails it. Its files are in ``build/pnr/eqcheck/``.
+a time-out (an hour) fails it. Its files are in ``build/pnr/equivalence/``.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
