@@ -128,20 +128,26 @@ Pipeline
 ~~~~~~~~
 
 The unit has five registers per word, s0 to s4. The logic in front of s1
-forms two 8 × 8 products and their sum, and the one in front of s2 the
-saturated magnitude of e_b. In front of s3 the magnitude is squared,
-multiplied by M, shifted by S and saturated to BM_MAX, and in front of s4 ADD
-is added with a second saturation. The result equals the formula above,
-because saturating q_b before the add changes no sum that stays below
-BM_MAX. The weight and the additive term are each selected between the store
-and the Euclidean values in the stage that uses them.
+forms two 8 × 8 products and their sum, and the one in front of s2 clamps
+e_b to ±127. In front of s3 the signed e_b is squared, multiplied by M,
+shifted by S and saturated to BM_MAX, and in front of s4 ADD is added with a
+second saturation. The result equals the formula above, because saturating
+q_b before the add changes no sum that stays below BM_MAX. The product M·e_b²
+stays below 2^18, so q_b can only saturate for S of 5 or less, and the
+saturation is found by comparing the product with 2^(12+S) rather than from
+the bits shifted out. The weight and the additive term are each selected
+between the store and the Euclidean values in the stage that uses them.
+
+Of the eight Euclidean constants only the four with a_k = +1 are summed and
+registered. The constant of the complementary pattern (all three bits
+inverted) is exactly the negative, so the other four are their negations.
 
 ===== ===================================================== ==========
 Stage Contents                                              Data bits
 ===== ===================================================== ==========
 s0    Input word, y_k−1 and y_k−2, sampled register fields  8 + 16 + 37
-s1    Y_c of 16 contexts, the 8 Euclidean constants         16 × 11
-s2    Magnitude of e_b of 32 branches                       32 × 7
+s1    Y_c of 16 contexts, 4 Euclidean constants             16 × 11 + 4 × 10
+s2    e_b of 32 branches, clamped to ±127                   32 × 8
 s3    min(BM_MAX, q_b) of 32 branches                       32 × 12
 s4    BM_b of 32 branches, the ``bmu_*`` word               32 × 12
 ===== ===================================================== ==========
@@ -243,7 +249,10 @@ content as a commit. The detector takes it as ``stat_ps_we``,
 in the cycle in which its track's slot is at the detector input, and the write
 takes effect for the step of that slot. When both sources write one track in
 the same cycle, the engine's write goes first and the register commit waits
-for the track's next frame.
+for the track's next frame. Its acknowledge then comes one frame later than
+usual, which is the longest wait in the table under Register access. The
+engine writes a track at most once in any three frames, so a commit never
+waits twice.
 
 A register commit and a target refresh of the engine meet on one context
 only if the commit lands between the refresh's two reads of it. The later
@@ -334,7 +343,7 @@ outstanding, as the lane register block issues them.
 Offsets           Access                               Acknowledged
 ================= ==================================== ====================
 0x200 to 0x214    Stage registers, read and write      Next cycle
-0x218             Commit, reads return zero            2 to 5 cycles later
+0x218             Commit, reads return zero            2 to 9 cycles later
 0x300 to 0x3FC    DET_CTX[c] at 0x300 + 16c: P1, P2,   2 to 5 cycles later
                   ADD and WEIGHT at +0, +4, +8, +12
 0x400 to 0x47C    DET_TB[b] at 0x400 + 4b              2 to 5 cycles later
@@ -413,7 +422,12 @@ The ring has four registers a1, a2, a3 and a0 of 16 path metrics each. The 16
 ACS units read a0 and the ``bmu_*`` word, and write a1 in one cycle, which is
 two 16-bit additions and a select. The metrics then go around through a2, a3
 and back to a0, so a track's recursion closes within its frame. Δ is formed in
-stage a2 and the best state in a2 and a3 with a tree of 15 modulo comparisons.
+the same cycle as the new metrics and registered beside a1, so only 4 bits per
+state are kept instead of the 16-bit difference. A negative difference is inverted
+rather than negated, and the one that the negation would add is added to the
+four kept bits only when every bit that DELTA_SHIFT shifts out is zero, which
+gives exactly ``min(15, |D| >> DELTA_SHIFT)``. The best state is found in a2 and
+a3 with a tree of 15 modulo comparisons.
 
 =============== ===== =====================================================
 Field           Bits  Meaning
@@ -463,7 +477,9 @@ Test                   Stimulus
                        either side, and a reset of a Euclidean track that then
                        leaves the Euclidean mode. Track 3 is never reset, and
                        the model must give it the same words without the
-                       resets
+                       resets. The weight is random, and the Euclidean track
+                       must then give its Euclidean metrics plus the ADD_E
+                       of that weight
 ====================== ======================================================
 
 The bound checkers ``rft_chk_pstore`` and ``rft_chk_acs`` run in these tests
