@@ -1218,10 +1218,11 @@ timed on eight cores.
 ``flow.rst`` describes the three kinds of proof.
 
 The rewritten qualifier, timing and gain units got ten rows (M100 to M109,
-seed 100, five control and five data), and the statistics engine and
-parameter store four more once they had landed (M110 to M113, seed 101, two
-control and two data, without the generated table ``rft_stat_tables.v``).
-Both draws were committed before any of their rows ran. M107 left the table
+seed 100, five control and five data). Once they had landed, the statistics
+engine and parameter store got four more (M110 to M113, seed 101, two control
+and two data, without the generated table ``rft_stat_tables.v``), and the
+branch metric and ACS units four (M114 to M117, seed 102, two control and two
+data). Each draw was committed before any of its rows ran. M107 left the table
 because its narrower ring word does not build.
 
 ====== ====== ======= ============================================================
@@ -1240,13 +1241,17 @@ M110   sova   control killed by ``sova_bmu_predict``
 M111   stat   control killed by ``stat_empty_start``
 M112   sova   data    killed by ``sova_bmu_ctxreset``
 M113   stat   data    killed by ``stat_target``
+M114   sova   control killed by ``sova_bmu_mixed`` (the ACS checker's restart word)
+M115   sova   control killed by ``sova_bmu_mixed`` (the ACS checker's restart word)
+M116   sova   data    killed by ``sova_bmu_predict``
+M117   sova   data    killed by ``sova_bmu_maxmetric``
 ====== ====== ======= ============================================================
 
 M112 changes ADD_E, which only a context reset loads, so its test is
 ``sova_bmu_ctxreset``. That test passes now that the detector model loads
 ADD_E, although ``dv/tests/sova_bmu.txt`` still tags it as known.
-With the 11 new rows in CI, ``make mutants`` ran 40 rows in 4 min 53 s with
-``JOBS=2`` on a machine shared with other jobs, and killed 39. The other one
+With the 15 new rows in CI, ``make mutants`` ran 44 rows in 3 min 54 s with
+``JOBS=2`` on a machine shared with other jobs, and killed 43. The other one
 is M052. Its line moved with the framing change to the sync window, and its
 text now stands on three lines of ``rft_frm_track.v``, so run.py cannot find
 it.
