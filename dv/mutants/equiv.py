@@ -140,7 +140,8 @@ PREPARE = "hierarchy -top {top}\nproc\nflatten\nmemory -nomap\nmemory_map\nopt_c
 def free_selection(free):
     if not free:
         return ""
-    picked = "".join(f" reset_check/w:u_{design}.{name} %ci1:+[Q] %d" for name in free for design in ("gold", "gate"))
+    picked = "".join(f" reset_check/w:u_{design}.{name} %ci1:+[Q] %d"
+                     for name in free for design in ("gold", "gate"))
     return " reset_check/*" + picked
 
 
