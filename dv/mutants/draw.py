@@ -330,6 +330,8 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--dry-run", action="store_true", help="print the rows instead of adding them")
+    parser.add_argument("--first-id", type=int, default=0,
+                        help="lowest id of the new rows, so that two draws made apart take separate ranges")
     args = parser.parse_args()
     root = args.root.resolve()
     if args.relocate:
@@ -362,6 +364,7 @@ def main():
         print(f"draw: only {len(drawn)} candidate lines for {args.count} rows", file=sys.stderr)
 
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = max(next_id, args.first_id)
     added = []
     for key in drawn:
         relative, number, kind, old, mutants = details[key]
