@@ -23,12 +23,14 @@ task automatic open_dumps();
     return;
   end
   $fdisplay(fd_regs, "# %0d %0d %0d", NUM_LANES, TRACKS_PER_LANE, FIR_TAPS);
+  apb.fd_regs = fd_regs;
   for (int lane = 0; lane < NUM_LANES; lane++)
     fd_adc[lane] = $fopen($sformatf("%s/adc_l%0d.txt", case_dir, lane), "w");
 endtask
 
 task automatic close_dumps();
   if (!dump_on) return;
+  apb.fd_regs = 0;
   if (fd_regs != 0) $fclose(fd_regs);
   if (fd_out != 0) $fclose(fd_out);
   if (fd_resets != 0) $fclose(fd_resets);
@@ -55,8 +57,8 @@ endtask
 task automatic apply_reset(int hold_cycles);
   #(ClockPeriod * 0.3);
   assert_reset();
-  psel = 1'b0;
-  penable = 1'b0;
+  apb_bus.psel = 1'b0;
+  apb_bus.penable = 1'b0;
   repeat (hold_cycles) @(posedge clk);
   #(ClockPeriod * 0.2);
   release_reset();
@@ -83,87 +85,40 @@ task automatic release_reset();
     $fdisplay(fd_resets, "%0d %0d", reset_asserted, reset_release);
 endtask
 
-// APB3 requester. Inputs change a tenth of a cycle after the edge, so that
-// no drive races the design's sampling of the same edge.
+// APB3 requester, a class (see rft_tb_apb.svh). Inputs change a tenth of a
+// cycle after the edge.
 localparam real DriveDelay = ClockPeriod * 0.1;
 
 task automatic apb_access(input logic [17:0] addr, input bit write, input logic [31:0] wdata,
                           output logic [31:0] rdata, output bit error);
-  int wait_cycles = 0;
-  #(DriveDelay);
-  apb_setup_cycle = cycle;
-  psel = 1'b1;
-  penable = 1'b0;
-  pwrite = write;
-  paddr = addr;
-  pwdata = write ? wdata : 32'hDEAD_BEEF;
-  @(posedge clk);
-  #(DriveDelay);
-  penable = 1'b1;
-  do begin
-    @(posedge clk);
-    wait_cycles++;
-  end while (!pready && wait_cycles < apb_max_wait);
-  rdata = prdata;
-  error = pslverr;
-  check(pready, $sformatf(
-        "APB %s of %05h not answered in %0d cycles", write ? "write" : "read", addr, apb_max_wait));
-  // The units see an accepted write from the second cycle after its setup
-  // phase on, and the dump gives that cycle
-  if (write && pready && !pslverr && dump_on && fd_regs != 0)
-    $fdisplay(fd_regs, "%0d %05h %08h", write_effect_cycle(), addr, wdata);
-  #(DriveDelay);
-  psel = 1'b0;
-  penable = 1'b0;
-  @(posedge clk);
+  apb.access(addr, write, wdata, rdata, error);
 endtask
 
 // cycle from which the last write is seen by the units, and in which its
 // command pulses and unit register bus request happen
 function automatic longint write_effect_cycle();
-  return apb_setup_cycle + 2;
+  return apb.setup_cycle + 2;
 endfunction
 
 task automatic apb_write(input logic [17:0] addr, input logic [31:0] data);
-  logic [31:0] rdata;
-  bit          error;
-  apb_access(addr, 1'b1, data, rdata, error);
-  check(!error, $sformatf("APB write of %08h to %05h refused", data, addr));
+  apb.write(addr, data);
 endtask
 
 task automatic apb_write_refused(input logic [17:0] addr, input logic [31:0] data);
-  logic [31:0] rdata;
-  bit          error;
-  apb_access(addr, 1'b1, data, rdata, error);
-  check(error, $sformatf("APB write of %08h to %05h not refused", data, addr));
+  apb.write_refused(addr, data);
 endtask
 
 task automatic apb_read(input logic [17:0] addr, output logic [31:0] data);
-  bit error;
-  apb_access(addr, 1'b0, 32'h0, data, error);
-  check(!error, $sformatf("APB read of %05h refused", addr));
+  apb.read(addr, data);
 endtask
 
 task automatic apb_read_check(input logic [17:0] addr, input logic [31:0] expected,
                               input logic [31:0] mask = 32'hFFFF_FFFF);
-  logic [31:0] data;
-  bit          error;
-  apb_access(addr, 1'b0, 32'h0, data, error);
-  check(!error && ((data ^ expected) & mask) == 0, $sformatf(
-        "APB read of %05h: %08h%s, expected %08h under mask %08h",
-        addr,
-        data,
-        error ? " with PSLVERR" : "",
-        expected,
-        mask
-        ));
+  apb.read_check(addr, expected, mask);
 endtask
 
 task automatic apb_read_refused(input logic [17:0] addr);
-  logic [31:0] data;
-  bit          error;
-  apb_access(addr, 1'b0, 32'h0, data, error);
-  check(error, $sformatf("APB read of %05h not refused", addr));
+  apb.read_refused(addr);
 endtask
 
 task automatic idle(int cycles);
@@ -175,8 +130,8 @@ task automatic finish_test();
   longint total_checks;
   int     total_errors;
   close_dumps();
-  total_checks = checks + sb.checks;
-  total_errors = errors + sb.errors;
+  total_checks = checks + sb.checks + apb.checks;
+  total_errors = errors + sb.errors + apb.errors;
   $display("checks %0d, errors %0d, scoreboard: %0d segments, %0d bit errors, %0d erased groups",
            total_checks, total_errors, sb.segments, sb.bit_errors, sb.erased_groups);
   if (total_errors == 0 && total_checks > 0) $display("TEST PASSED");

@@ -1,5 +1,7 @@
 // Testbench models: random source, channel, sector formatter, scoreboard
 package rft_tb_pkg;
+  timeunit 1ns; timeprecision 1ps;
+
   // detector decisions per global track, {bit, rel, y, flags}
   int unsigned decision_log[32][$];
 
@@ -15,4 +17,5 @@ package rft_tb_pkg;
   `include "rft_tb_sector.svh"
   `include "rft_tb_eqdesign.svh"
   `include "rft_tb_scoreboard.svh"
+  `include "rft_tb_apb.svh"
 endpackage

@@ -96,6 +96,7 @@ module rft_tb_top #(
   // test state
   rft_tb_track      chan               [       NT];
   rft_tb_scoreboard sb;
+  rft_tb_apb        apb;
   rft_tb_rng        ready_rng;
   longint           edges;
   longint           origin;
@@ -108,13 +109,11 @@ module rft_tb_top #(
   int               ready_low_permille;
   int               ready_period;
   int               ready_low_cycles;
-  int               apb_max_wait;
   int               fd_regs;
   int               fd_out;
   int               fd_resets;
   int               fd_adc             [NUM_LANES];
   int               last_adc_code      [NUM_LANES];
-  longint           apb_setup_cycle;
   longint           reset_asserted;
   longint           reset_release;
   longint           shift_from;
@@ -127,6 +126,19 @@ module rft_tb_top #(
   localparam int ReadyAlways = 0;
   localparam int ReadyRandom = 1;
   localparam int ReadyPeriodic = 2;
+
+  // register port requester
+  rft_tb_apb_if apb_bus (.clk(clk));
+
+  assign psel = apb_bus.psel;
+  assign penable = apb_bus.penable;
+  assign pwrite = apb_bus.pwrite;
+  assign paddr = apb_bus.paddr;
+  assign pwdata = apb_bus.pwdata;
+  assign apb_bus.prdata = prdata;
+  assign apb_bus.pready = pready;
+  assign apb_bus.pslverr = pslverr;
+  assign apb_bus.cycle = cycle;
 
   // clock and cycle count
   initial begin
@@ -243,6 +255,7 @@ module rft_tb_top #(
   `include "rft_tb_write.svh"
   `include "rft_tb_tests_data.svh"
   `include "rft_tb_tests_stat.svh"
+  `include "rft_tb_tests_random.svh"
 
   // The first valid front-end word of a started track must be the sample
   // that the specification makes sample 0 of its run, in the cycle it gives

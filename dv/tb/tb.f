@@ -26,6 +26,7 @@
 ../checkers/rft_chk_sova_back.sv
 ../checkers/rft_chk_top_dec.sv
 ../checkers/rft_chk_top_stream.sv
+rft_tb_apb_if.sv
 rft_tb_pkg.sv
 rft_tb_mon.sv
 rft_tb_ppp_mon.sv
