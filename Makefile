@@ -30,9 +30,15 @@ FORMAL_TIMEOUT ?= 1800
 TESTS ?=
 
 # Verilator runs the same test lists, for coverage. Its warnings are left to
-# make lint, but an elaboration $error still stops the build.
-SIM_verilator_BUILD := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR \
-  --x-assign unique --x-initial unique -j {jobs} --top-module {top} -F {filelist} \
+# make lint, but an elaboration $error still stops the build. Verilator
+# inlines every task of the testbench module into its one initial block, and
+# two settings keep that block cheap to build: gate deduplication is off
+# (-fno-dedup), because it compares that block's statements pairwise and
+# took a quarter of an hour on it, and the C++ is compiled at -O0, where gcc
+# took minutes at -Os for the block's 20 MB file.
+VERILATOR_OPTS := --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique --x-initial unique \
+  -fno-dedup -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+SIM_verilator_BUILD := verilator --binary $(VERILATOR_OPTS) -j {jobs} --top-module {top} -F {filelist} \
   {params} {defines} -Mdir {build}/obj -o sim
 SIM_verilator_RUN := {build}/obj/sim +verilator+seed+{seed} {plusargs}
 SIM_verilator_RANDINIT_BUILD :=
@@ -162,6 +168,19 @@ test:
 test-all:
 	$(call require,$(SIM))
 	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --all
+
+# Every top-level test that is not tagged slow, in Verilator, into
+# build/tests-verilator. Tests with the same parameters share one build.
+VLT_BUILD_JOBS ?= 2
+VLT_ENV = RFT_SIM_BUILD='$(SIM_verilator_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
+  RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
+  RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
+
+.PHONY: test-verilator
+test-verilator:
+	$(call require,verilator)
+	$(VLT_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/tests-verilator --jobs $(JOBS) \
+	  --build-jobs $(VLT_BUILD_JOBS) --timeout $(TEST_TIMEOUT) --top rft_tb_top $(TESTS)
 
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock tests, and the worst figure

@@ -162,8 +162,9 @@ class Runner:
         }
 
     def build_key(self, test):
+        """A random start state shares the build unless the simulator builds it in."""
         words = [test.filelist, test.top, " ".join(test.params), " ".join(test.defines)]
-        words.append(test.randinit if test.randinit else "")
+        words.append(test.randinit if test.randinit and self.randinit_build else "")
         return hashlib.sha256("\n".join(words).encode()).hexdigest()[:16]
 
     def timeout(self, test):
@@ -327,6 +328,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build" / "tests"), help="folder of the test folders")
     parser.add_argument("--lists", nargs="*", default=[], help="test lists in dv/tests/ (default: all)")
     parser.add_argument("--all", action="store_true", help="include @slow tests")
+    parser.add_argument("--top", default="", help="only the tests of this testbench top")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=2, help="jobs of one simulator build")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per step, four times for @slow")
@@ -355,6 +357,8 @@ def main():
         selected = [by_name[name] for name in args.names]
     else:
         selected = [test for test in tests if args.all or not test.slow]
+    if args.top:
+        selected = [test for test in selected if test.top == args.top]
 
     if args.list:
         for test in selected:
