@@ -373,6 +373,15 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # The first test of every build goes first, so that different builds run
+    # side by side instead of every worker waiting on the same one.
+    firsts, rest, keys = [], [], set()
+    for test in selected:
+        key = runner.build_key(test)
+        (rest if key in keys else firsts).append(test)
+        keys.add(key)
+    selected = firsts + rest
+
     results = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(runner.run_test, test): test for test in selected}

@@ -360,6 +360,7 @@ task automatic start_phase();
     if (role[g] == RoleData) place_sector(g, FirstCell + skew_bits[g]);
   end
 
+  cover_phase();
   limit = cycle + 400;
   for (int g = 0; g < NT; g++) begin
     if (role[g] == RoleOff) continue;

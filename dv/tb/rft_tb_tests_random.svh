@@ -145,3 +145,10 @@ task automatic test_random();
   ready_mode = ReadyAlways;
   check(sb.bit_errors == 0, $sformatf("%0d bit errors outside the impaired rows", sb.bit_errors));
 endtask
+
+// every track's plan of a phase, for the cover points
+function automatic void cover_phase();
+  for (int g = 0; g < NT; g++)
+  u_cov.sample_track(role[g], rate[g], chan[g].speed_offset, skew_bits[g], ready_mode, loops_on[g],
+                     euclid[g]);
+endfunction

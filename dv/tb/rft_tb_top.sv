@@ -86,6 +86,27 @@ module rft_tb_top #(
       .irq(irq)
   );
 
+  // cover points of the test plan
+  rft_tb_cov #(
+      .NUM_LANES(NUM_LANES),
+      .TRACKS_PER_LANE(TRACKS_PER_LANE)
+  ) u_cov (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tuser(m_axis_tuser),
+      .irq(irq)
+  );
+
   // run settings
   string            test_name;
   string            case_dir;
