@@ -182,6 +182,36 @@ test-verilator:
 	$(VLT_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/tests-verilator --jobs $(JOBS) \
 	  --build-jobs $(VLT_BUILD_JOBS) --timeout $(TEST_TIMEOUT) --top rft_tb_top $(TESTS)
 
+# Line and branch coverage of the shipped RTL and the cover points, over every
+# top-level test that is not tagged slow, from a build with coverage on. The
+# tests' own results are printed and do not stop the report, but a test that
+# fails leaves no coverage data. dv/cov_report.py prints the table per unit and
+# fails below 90% of lines or branches of the whole design.
+COV_OUT := $(BUILD)/coverage
+# shipped files left out of the figures, each for its reason in
+# doc/verification.rst: a wrapper that no build instantiates, the generated
+# constant table, whose lines are table entries, and the RAM tiling
+# functions, which run only during elaboration
+COV_EXCLUDE := rtl/ram/rft_ram_1rw.v rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
+SIM_coverage_BUILD := $(SIM_verilator_BUILD) --coverage-line --coverage-user $(ROOT)/dv/lint/verilator.vlt
+COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
+  RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
+  RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
+
+.PHONY: coverage
+coverage:
+	$(call require,verilator verilator_coverage $(PYTHON))
+	@rm -rf $(COV_OUT) && mkdir -p $(COV_OUT)
+	-$(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
+	  --build-jobs $(VLT_BUILD_JOBS) --timeout $(TEST_TIMEOUT) --top rft_tb_top $(TESTS)
+	@data=$$(find $(COV_OUT)/tests -name coverage.dat -not -path '*/_build/*' | LC_ALL=C sort); \
+	if [ -z "$$data" ]; then echo "coverage FAIL: no test left coverage data"; exit 1; fi; \
+	echo "coverage: merging the data of $$(echo "$$data" | wc -l) tests"; \
+	verilator_coverage --write $(COV_OUT)/merged.dat $$data
+	verilator_coverage --write-info $(COV_OUT)/merged.info $(COV_OUT)/merged.dat
+	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat > /dev/null
+	$(PYTHON) dv/cov_report.py --dat $(COV_OUT)/merged.dat --exclude $(COV_EXCLUDE) --out $(COV_OUT)/report.txt
+
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock tests, and the worst figure
 LOCK_TESTS := lock_20 lock_50 lock_80

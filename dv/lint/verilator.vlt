@@ -12,3 +12,10 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/rft_reset_sync.v"
 
 // Bits of the last macro column above WIDTH are padding and never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/rft_ram_*.v" -match "*tile_rd*data*"
+
+// Coverage counts the shipped RTL only. The testbench, the checkers and the
+// macro models are not measured.
+coverage_off -file "*/rft_tb_*"
+coverage_off -file "*/checkers/*"
+coverage_off -file "*/units/*"
+coverage_off -file "*/rtl/sim/*"
