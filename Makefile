@@ -172,6 +172,7 @@ test-all:
 # Every top-level test that is not tagged slow, in Verilator, into
 # build/tests-verilator. Tests with the same parameters share one build.
 VLT_BUILD_JOBS ?= 2
+VLT_BUILD_TIMEOUT ?= 1800
 VLT_ENV = RFT_SIM_BUILD='$(SIM_verilator_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
   RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
   RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
@@ -180,7 +181,8 @@ VLT_ENV = RFT_SIM_BUILD='$(SIM_verilator_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RU
 test-verilator:
 	$(call require,verilator)
 	$(VLT_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/tests-verilator --jobs $(JOBS) \
-	  --build-jobs $(VLT_BUILD_JOBS) --timeout $(TEST_TIMEOUT) --top rft_tb_top $(TESTS)
+	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(TEST_TIMEOUT) \
+	  --top rft_tb_top $(TESTS)
 
 # Line and branch coverage of the shipped RTL and the cover points, over every
 # top-level test that is not tagged slow, from a build with coverage on. The
@@ -194,6 +196,11 @@ COV_OUT := $(BUILD)/coverage
 # functions, which run only during elaboration
 COV_EXCLUDE := rtl/ram/rft_ram_1rw.v rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
 SIM_coverage_BUILD := $(SIM_verilator_BUILD) --coverage-line --coverage-user $(ROOT)/dv/lint/verilator.vlt
+# To stay inside the CI budget, coverage runs only the tests of the one-lane
+# build, unless TESTS names others. The default, two-lane and sweep builds
+# run in make test-verilator.
+COV_PARAMS := -GNUM_LANES=1
+COV_SELECT = $(if $(TESTS),,--params=$(COV_PARAMS))
 COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
   RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
   RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
@@ -202,8 +209,12 @@ COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN
 coverage:
 	$(call require,verilator verilator_coverage $(PYTHON))
 	@rm -rf $(COV_OUT) && mkdir -p $(COV_OUT)
+	@$(if $(TESTS),echo "coverage: the tests named",echo "coverage: rule: only the top-level tests of the build $(COV_PARAMS)," \
+	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top $(COV_SELECT) | wc -l) of" \
+	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top | wc -l) that are not tagged slow")
 	-$(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
-	  --build-jobs $(VLT_BUILD_JOBS) --timeout $(TEST_TIMEOUT) --top rft_tb_top $(TESTS)
+	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(TEST_TIMEOUT) \
+	  --top rft_tb_top $(COV_SELECT) $(TESTS)
 	@data=$$(find $(COV_OUT)/tests -name coverage.dat -not -path '*/_build/*' | LC_ALL=C sort); \
 	if [ -z "$$data" ]; then echo "coverage FAIL: no test left coverage data"; exit 1; fi; \
 	echo "coverage: merging the data of $$(echo "$$data" | wc -l) tests"; \

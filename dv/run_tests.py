@@ -215,8 +215,9 @@ class Runner:
             if test.randinit and self.randinit_build:
                 template += " " + self.randinit_build
             command = fill(template, values)
+            limit = self.args.build_timeout or self.timeout(test)
             with open(build_dir / "build.log", "w") as log:
-                code, output = self.execute(command, build_dir, log, self.timeout(test))
+                code, output = self.execute(command, build_dir, log, limit)
             if code is None:
                 result = ("timeout", f"build time-out, see {build_dir / 'build.log'}")
             elif code != 0 or self.fail_re.search(output):
@@ -329,9 +330,11 @@ def main():
     parser.add_argument("--lists", nargs="*", default=[], help="test lists in dv/tests/ (default: all)")
     parser.add_argument("--all", action="store_true", help="include @slow tests")
     parser.add_argument("--top", default="", help="only the tests of this testbench top")
+    parser.add_argument("--params", default=None, help="only the tests with exactly these -G parameters")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=2, help="jobs of one simulator build")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per step, four times for @slow")
+    parser.add_argument("--build-timeout", type=int, default=0, help="seconds per build (default: as a step)")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     parser.add_argument("--lint", action="store_true", help="check every testbench build with slang")
     args = parser.parse_args()
@@ -359,6 +362,8 @@ def main():
         selected = [test for test in tests if args.all or not test.slow]
     if args.top:
         selected = [test for test in selected if test.top == args.top]
+    if args.params is not None:
+        selected = [test for test in selected if " ".join(test.params) == args.params]
 
     if args.list:
         for test in selected:
