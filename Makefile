@@ -173,6 +173,9 @@ test-all:
 # build/tests-verilator. Tests with the same parameters share one build.
 VLT_BUILD_JOBS ?= 2
 VLT_BUILD_TIMEOUT ?= 1800
+# The -O0 build runs the long tests (ber_short_l1) slower than the team
+# simulator, so each step gets twice the time of TEST_TIMEOUT.
+VLT_TEST_TIMEOUT ?= 1800
 VLT_ENV = RFT_SIM_BUILD='$(SIM_verilator_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
   RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
   RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
@@ -181,7 +184,7 @@ VLT_ENV = RFT_SIM_BUILD='$(SIM_verilator_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RU
 test-verilator:
 	$(call require,verilator)
 	$(VLT_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/tests-verilator --jobs $(JOBS) \
-	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(TEST_TIMEOUT) \
+	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(VLT_TEST_TIMEOUT) \
 	  --top rft_tb_top $(TESTS)
 
 # Line and branch coverage of the shipped RTL and the cover points, over every
@@ -213,7 +216,7 @@ coverage:
 	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top $(COV_SELECT) | wc -l) of" \
 	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top | wc -l) that are not tagged slow")
 	-$(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
-	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(TEST_TIMEOUT) \
+	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(VLT_TEST_TIMEOUT) \
 	  --top rft_tb_top $(COV_SELECT) $(TESTS)
 	@data=$$(find $(COV_OUT)/tests -name coverage.dat -not -path '*/_build/*' | LC_ALL=C sort); \
 	if [ -z "$$data" ]; then echo "coverage FAIL: no test left coverage data"; exit 1; fi; \
