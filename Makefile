@@ -189,9 +189,10 @@ test-verilator:
 
 # Line and branch coverage of the shipped RTL and the cover points, over every
 # top-level test that is not tagged slow, from a build with coverage on. The
-# tests' own results are printed and do not stop the report, but a test that
-# fails leaves no coverage data. dv/cov_report.py prints the table per unit and
-# fails below 90% of lines or branches of the whole design.
+# report is printed even when a test fails, and the target then fails, because
+# a test that stops on an error leaves no coverage data. dv/cov_report.py
+# prints the table per unit and fails below 90% of lines or branches of the
+# whole design.
 COV_OUT := $(BUILD)/coverage
 # shipped files left out of the figures, each for its reason in
 # doc/verification.rst: a wrapper that no build instantiates, the generated
@@ -215,9 +216,9 @@ coverage:
 	@$(if $(TESTS),echo "coverage: the tests named",echo "coverage: rule: only the top-level tests of the build $(COV_PARAMS)," \
 	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top $(COV_SELECT) | wc -l) of" \
 	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top | wc -l) that are not tagged slow")
-	-$(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
+	@status=0; $(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
 	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(VLT_TEST_TIMEOUT) \
-	  --top rft_tb_top $(COV_SELECT) $(TESTS)
+	  --top rft_tb_top $(COV_SELECT) $(TESTS) || status=$$?; echo $$status > $(COV_OUT)/tests.status
 	@data=$$(find $(COV_OUT)/tests -name coverage.dat -not -path '*/_build/*' | LC_ALL=C sort); \
 	if [ -z "$$data" ]; then echo "coverage FAIL: no test left coverage data"; exit 1; fi; \
 	echo "coverage: merging the data of $$(echo "$$data" | wc -l) tests"; \
@@ -225,6 +226,8 @@ coverage:
 	verilator_coverage --write-info $(COV_OUT)/merged.info $(COV_OUT)/merged.dat
 	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat > /dev/null
 	$(PYTHON) dv/cov_report.py --dat $(COV_OUT)/merged.dat --exclude $(COV_EXCLUDE) --out $(COV_OUT)/report.txt
+	@if [ "$$(cat $(COV_OUT)/tests.status)" != 0 ]; then \
+	  echo "coverage FAIL: a test failed above, so the figures lack its data"; exit 1; fi
 
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock tests, and the worst figure

@@ -47,6 +47,11 @@ Targets
      - the tests named, slow or not
    * - ``make test SIM=verilator``
      - the same tests in Verilator
+   * - ``make test-verilator``
+     - every top-level test that is not tagged ``@slow``, in Verilator
+   * - ``make coverage``
+     - line and branch coverage of the shipped RTL per unit, and every cover
+       point, over the top-level tests in Verilator
    * - ``make elab``
      - the synthesis tool reads ``rft_rdc`` and refuses latches, combinational
        loops, undriven and multiply driven nets
@@ -64,8 +69,7 @@ Targets
    * - ``make clean``
      - removes ``build/``
 
-Coverage (``make coverage``) and place and route (``make pnr``) are not
-provided yet.
+Place and route (``make pnr``) is not provided yet.
 
 File lists
 ----------
@@ -184,10 +188,48 @@ that is not a known issue failed, or when no test ran. Each test folder holds
 ``test.log`` (every step with its command), ``sim.log`` and ``result.json``.
 
 ``make test SIM=verilator`` runs the same lists in Verilator (``--binary
---timing --assert``) with the same plusargs, into ``build/tests-verilator/``.
-Warnings do not stop that build, because ``make lint`` covers them, but an
-elaboration ``$error`` does. ``@randinit`` there starts every variable from a
-random value.
+--timing --assert``) with the same plusargs, into ``build/tests-verilator/``,
+and ``make test-verilator`` runs only the top-level tests there. Tests with
+the same file list, top, parameters and defines share one build, and
+``@randinit`` shares it too, because Verilator takes the random start state
+as a run option (every variable starts from a random value). The runner
+starts the first test of every build first, so that different builds go
+side by side. Warnings do not stop that build, because ``make lint`` covers
+them, but an elaboration ``$error`` does. Verilator stops at the first
+failed assertion unless the run gets ``+verilator+error+limit+N``.
+
+Verilator inlines every task and function of a module at each call, and the
+tests are tasks of ``rft_tb_top``, so the whole test library ends up in one
+initial block. Two settings keep its build short. Gate deduplication is off
+(``-fno-dedup``), because it compares the block's statements pairwise, and
+the C++ is compiled at ``-O0`` (``OPT_FAST`` and ``OPT_SLOW``), because gcc
+spends minutes optimizing the block's one function of about 20 MB of C++.
+The register port requester is a class behind a virtual interface
+(``dv/tb/rft_tb_apb.svh``), which Verilator does not inline, and that halved
+the block. Keep new shared test helpers small, or put them in a class, for
+the same reason. ``VLT_BUILD_JOBS`` (2 by default) sets the make jobs of one
+build.
+
+Coverage
+--------
+
+``make coverage`` builds the testbench in Verilator with ``--coverage-line
+--coverage-user`` and ``dv/lint/verilator.vlt``, whose ``coverage_off`` lines
+leave the testbench, the checkers and the macro models out, and runs every
+top-level test that is not tagged ``@slow`` into ``build/coverage/tests/``
+(``TESTS`` narrows it). A failing test is reported but does not stop the
+target. A test that fails in the simulation leaves no coverage data, because
+Verilator stops at its first error without writing it, while a test that
+fails only in its POST step keeps its data. ``verilator_coverage`` merges the data of
+every test into ``build/coverage/merged.dat`` and writes ``merged.info``
+(lcov) and annotated sources (``annotated/``). ``dv/cov_report.py`` then
+prints, and writes into ``report.txt``, the lines and branches hit per RTL
+file, counting each point once over all its instances, and every covergroup
+bin with its count. It fails on an unparsed line of the data, on a shipped
+file that has procedural code but no coverage point, when the data holds no
+covergroup bin, and when the whole design is below 90% of lines or of
+branches. Files left out (``COV_EXCLUDE``) are named in the report, and
+:doc:`verification` gives the reason for each.
 
 Elaboration check
 -----------------

@@ -33,6 +33,12 @@ Testbench
        and interrupts, the post-processor and the write path
    * - ``dv/tb/rft_tb_write.svh``
      - Write data source per track, writer-bus capture and its checks
+   * - ``dv/tb/rft_tb_tests_random.svh``
+     - Constrained-random test
+   * - ``dv/tb/rft_tb_apb.svh``, ``dv/tb/rft_tb_apb_if.sv``
+     - Register port requester, a class behind a virtual interface
+   * - ``dv/tb/rft_tb_cov.sv``
+     - Covergroups of the test plan
    * - ``dv/tb/rft_tb_pkg.sv``
      - Random source, channel, formatter, equalizer design, scoreboard
    * - ``dv/tb/rft_tb_mon.sv``
@@ -439,6 +445,12 @@ as a check of nothing.
      - 32 tracks at 80 Mb/s, 24-row sectors, TREADY low 20% of the time at
        random: no loss, no OVERFLOW. Wrong bits are counted, not failed,
        and the comparison with the model covers them
+   * - random_s101_l1 to random_s103_l1, random_s104_l2
+     - 1 lane, 2 lanes
+     - Three phases of random rate, sector layout, backpressure, and per
+       track role, skew, start phase, metric, DC loop and interrupt enables,
+       with the loops and a speed offset or with a clip or an asperity
+       (below)
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
 
@@ -687,6 +699,39 @@ The context reset loads T_b from the target that the engine has committed,
 which the detector sees in place of DET_TARGET, and the model does the
 same.
 
+Constrained-random test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``+test=random`` (``dv/tb/rft_tb_tests_random.svh``) reads three phases of
+sectors, each with a fresh plan drawn from the testbench's splitmix64
+generator, so a seed gives the same stimulus in both simulators. We do not
+use ``randomize()``, which is slow in Verilator. A phase draws one bit rate
+for the whole tape (20, 35, 50, 65, 78 or 80 Mb/s, or any tenth of a Mb/s
+between 20 and 80), one sector layout (4 to 6 codewords, a resync mark
+before none, every or every second codeword, no training burst or 64 bits
+of it), and one of three sink modes: TREADY always high, low at random for
+up to 25% of the cycles, or low for up to a quarter of a period of 4 to 32
+cycles. Rates and layouts are shared because the tracks of a tape move
+together and the scheduler lines their rows up within 64 bits of skew. Per
+track it draws the role (data 70%, noise 20%, off 10%), the skew (0 to 60
+bits), the start phase, the metric (Euclidean on three tracks in four) and
+the DC loop.
+
+A seed also decides whether the acquisition and adaptive loops run for the
+whole run. With them, every track gets a speed offset of up to ±0.5% and a
+random phase against the preamble. Without them, a data track may get a
+clipped sample in row 1 (one in five), whose erasure must land within three
+bits of the main tap as in clip_l1, or, in sectors of at least five rows, a
+thermal asperity in row 2 (one in five), whose rows may carry errors and
+erasures and whose TA counter must rise. In mid-traffic every running
+track gets a random TRK_IRQ_ENABLE, read back, and its ENABLED status bit is
+read. After a phase the SYNC_FOUND counter of each track must equal the
+number of its data phases.
+
+The scoreboard checks every segment, and ``check_streams.py`` compares the
+streams, events and segments with the model. ``dv/tests/tests.txt`` runs
+seeds 101 to 103 at one lane and 104 at two lanes.
+
 Error rate
 ~~~~~~~~~~
 
@@ -794,12 +839,46 @@ Cover points
 
 The top-level checkers cover a released decision (``c_release``), a beat held
 by backpressure (``c_backpressure``) and an accepted OVERFLOW beat
-(``c_overflow``). The tests together reach the bit rates 20, 35, 50, 65, 78 and
-80 Mb/s, each TUSER flag (SYNC, RESYNC, UNSYNC, TIMEOUT, OVERFLOW, ERASE in
-part), both metric modes, each build parameter value, and the events SAT, TA,
-DROPOUT, FRAME_ERR, SLIP, SYNC_FOUND, SYNC_MISS, RESYNC_FOUND, RESYNC_MISS,
-LOSS_OF_SYNC, PARITY_FAIL and OVERFLOW. Line and branch coverage comes from
-the Verilator run, which is not yet a make target.
+(``c_overflow``). The cover points of the test plan are covergroups of
+``dv/tb/rft_tb_cov.sv``, which ``rft_tb_top`` instantiates and binds into
+every lane's counter block. They use plain coverpoints and crosses only,
+and ``make coverage`` reads their bins from Verilator's coverage data,
+because ``get_coverage()`` returns 0 there.
+
+================ ============================================================
+Covergroup       Bins
+================ ============================================================
+cg_plan          Each track's plan at the start of every phase: bit rate
+                 (20, 21 to 34, 35, 36 to 49, 50, 51 to 64, 65, 66 to 77,
+                 78, 79 and 80 Mb/s), speed offset (−1%, slower, none,
+                 faster, +1%), skew (0, up to 20, 40, 60 and 64 bits), role,
+                 sink mode, loops on or off and metric, with the crosses of
+                 rate with loops and with metric
+cg_event         Each of the 16 event codes as it reaches a lane's counters
+cg_sync          A loss of sync, and a found sync or resync mark on the same
+                 track after it
+cg_saturate      A counter read at 0xFF, per event code
+cg_reset         Block reset with a track running, ENABLE and WRITE_EN
+                 falling, CTX_RESET, PHASE_LOAD and SECTOR_ARM
+cg_track_write   An accepted write of every writable track register (each
+                 array as one bin)
+cg_global_write  The same for the global registers
+cg_stream        SYNC, RESYNC, UNSYNC, TIMEOUT, OVERFLOW, an erased group,
+                 PARITY corrected and failed on an accepted beat, a beat held
+                 by backpressure, and ``irq`` high
+================ ============================================================
+
+In the last ``make coverage`` 133 of the 167 bins were hit. Every event
+code, every reset, every register, every stream flag, loss and regain of
+sync, every speed offset bin, all three sink modes and both metrics were
+hit. These were not:
+
+* a saturated counter of every event but SAT (count_saturate_l1 saturates
+  SAT only),
+* a rate between 36 and 49 Mb/s and of 79 Mb/s, and a skew above 60 bits,
+* the crosses with those rates, the loops at 35, 65 and 78 Mb/s, no loops
+  at 21 to 34 and 66 to 77 Mb/s, and the store-based metric at 21 to 34, 66
+  to 77 and 78 Mb/s.
 
 Not covered
 ~~~~~~~~~~~
@@ -810,10 +889,11 @@ Not covered
 * No engine test puts FREEZE on a training or data word, so the engine's
   freeze window is checked only by the engine's own testbench.
 * The loop tests run at one seed each.
-* The loop tests have not run in Verilator. Its one-lane build of the
-  testbench with the loop units did not finish within the 3,600 s build
-  time-out on this machine (``make test SIM=verilator TESTS="lock_50
-  slip_hold_offset" TEST_TIMEOUT=3600``), so that run failed.
+* Counters other than SAT are never driven to saturation, and the random
+  test has not drawn a rate between 36 and 49 Mb/s or a skew above 60 bits
+  (see the cover points above).
+* ``make coverage`` runs the one-lane build only, so the generate branches
+  of the other builds are not measured.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
@@ -922,15 +1002,137 @@ streams, events, writer bus and segments equal to the model's.
    * - ppp_toggle_l1
      - Passes. GLB_PPP_CFG.ENABLE set and cleared with no track enabled
 
-Before the loops, the statistics engine, the post-processor and the write
-formatter were built, ``make test SIM=verilator`` was run on the sixteen
-one-lane top-level tests, which share one build, and all of them passed with
-their POST comparisons. With the write formatter, the register block and the
-timing loop in, ``basic_l1`` built in about 18 minutes and passed in
-Verilator. Under load the later builds did not finish within an hour, so the
-loop, statistics and data-path tests have not run in Verilator. The first
-build took about 19 minutes on a loaded machine, longer than
-the default ``TEST_TIMEOUT`` of 900 s, so that run used ``TEST_TIMEOUT=5400``.
-The builds of the default, two-lane and sweep tests were not run in
-Verilator. Verilator stops at the first failed assertion unless the run gets
-``+verilator+error+limit+N``.
+Verilator
+~~~~~~~~~
+
+``make test-verilator`` runs every top-level test that is not tagged
+``@slow`` in Verilator, one build per parameter set (five builds for the 65
+tests). Before this release the one-lane testbench took 1,015 s in
+Verilator alone, 957 s of them in gate deduplication (``--stats``), and its
+48 MB of C++ then took far longer at ``-Os``. The cause is that Verilator
+inlines every testbench task at each call, so the test library became one
+initial block of about 1.8 million tree nodes, whose statements the
+deduplication compares pairwise. With the register port requester in a
+class the block has about 0.9 million nodes, Verilator takes 14 to 30 s
+with ``-fno-dedup``, and the largest C++ file (20 MB) compiles in about two
+minutes at ``-O0``, where ``-O1`` had not finished after four. The build
+options are in :doc:`flow`. In the last run, on a machine that other jobs
+kept at a load average of 20 to 35, the builds with 2 make jobs took:
+
+=============================== ============ ===============
+Build                           Verilator    Total
+=============================== ============ ===============
+1 lane                          14 s         263 s
+1 lane, 2 tracks, 14 taps       28 s         289 s
+2 lanes, 3 tracks, 8 taps       42 s         456 s
+2 lanes                         60 s         525 s
+8 lanes (default)               120 s        743 s
+=============================== ============ ===============
+
+In the last run of ``make test-verilator`` (``JOBS=2``, 46 minutes under
+that load) 61 tests passed with their POST comparisons, among them every
+loop, statistics, post-processor, write and random test. lock_80, gain_p6
+and gain_m6 failed their lock checks as in the team simulator, and
+ber_short_l1 was stopped at the 900 s step time-out of that run. The
+simulators agree on every other test, so no difference between them is
+left open. The longest runs were sweep_loops_default (1,004 s with its
+build), skew60_l2 (559 s with its build), sweep_loops_l2_t3_f8 (486 s with
+its build), the two one-lane tests that waited for the first build (276 s),
+throughput (248 s), traffic_default (205 s) and lms_converge (123 s).
+
+
+Coverage
+~~~~~~~~
+
+``make coverage`` measures the shipped RTL over the 55 top-level tests of
+the one-lane build, which are all the tests that are not tagged ``@slow``
+but the ten of the default, two-lane and sweep builds. That rule keeps the
+target to one build, and the target prints it. A line or branch that only
+another build elaborates has no point in the data, so it counts neither
+way. Three shipped files are left out of the figures:
+
+* ``rtl/ram/rft_ram_1rw.v``: no build instantiates the single-port wrapper,
+  so it has no coverage data at all.
+* ``rtl/lane/rft_stat_tables.v``: the generated constant table. Its lines
+  are table entries, and which of them a run reads depends on the data.
+* ``rtl/include/rft_ram_tiling.vh``: constant functions that choose the
+  macro tiling, which run only during elaboration.
+
+``rft_sova.v`` and ``rft_rdc.v`` hold only instances and assignments and
+have no point. The three constant functions at the top of
+``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
+21 lines, which is why that file shows 14%. They are not excluded.
+
+The figures of the last run (``make coverage``, 54 of the 55 tests, see
+below) are per file of ``rtl/``, each point counted once however many
+instances it has.
+
+================ ============ ======== ============ ========
+File             Lines        %        Branches     %
+================ ============ ======== ============ ========
+agc              217/218      99.5     91/96        94.8
+eq               144/144      100.0    42/42        100.0
+eq_lms           68/68        100.0    18/18        100.0
+fe               193/202      95.5     36/42        85.7
+frm              158/158      100.0    44/44        100.0
+frm_track        158/161      98.1     41/44        93.2
+itr              180/182      98.9     34/34        100.0
+itr_farrow       20/20        100.0    6/6          100.0
+itr_loop         73/78        93.6     16/16        100.0
+itr_nco          108/108      100.0    43/44        97.7
+lane             1/1          100.0    2/2          100.0
+lregs            96/96        100.0    32/32        100.0
+lregs_count      53/53        100.0    16/16        100.0
+lregs_track      111/111      100.0    118/118      100.0
+ppp              160/160      100.0    40/40        100.0
+ppp_corr         184/184      100.0    41/42        97.6
+ppp_energy       84/84        100.0    12/12        100.0
+pqual            315/317      99.4     108/108      100.0
+pqual_recip      34/34        100.0    0/0          100.0
+segbuf           78/78        100.0    38/38        100.0
+sova_acs         78/78        100.0    34/34        100.0
+sova_acs_unit    1/1          100.0    2/2          100.0
+sova_back        24/24        100.0    12/12        100.0
+sova_bmu         139/139      100.0    36/36        100.0
+sova_pstore      113/114      99.1     44/44        100.0
+sova_retime      32/32        100.0    6/6          100.0
+sova_surv        7/7          100.0    2/2          100.0
+sova_tbk         140/140      100.0    28/28        100.0
+stat             307/312      98.4     96/98        98.0
+stat_solve       335/339      98.8     76/76        100.0
+tdet             153/153      100.0    46/46        100.0
+wfmt             253/253      100.0    60/64        93.8
+reset_sync       5/5          100.0    2/2          100.0
+ram_1r1w         3/21         14.3     2/2          100.0
+ctrl             106/107      99.1     26/26        100.0
+out              210/216      97.2     57/60        95.0
+out_status       55/55        100.0    22/22        100.0
+out_stream       31/31        100.0    16/16        100.0
+whole design     4427/4484    98.7     1345/1370    98.2
+================ ============ ======== ============ ========
+
+ber_short_l1 reached the 900 s step time-out of that run, so its data is
+missing; the step time-out of the Verilator targets is now 1,800 s
+(``VLT_TEST_TIMEOUT``). Every other test of the run passed, lock_80, gain_p6
+and gain_m6 failed their lock checks as known, and the report found
+98.7% of the lines and 98.2% of the branches hit. The misses are single
+lines and branches spread over the front end's flag paths, the framing
+unit's window ends, the loops' hold paths, the engine's and solver's
+corner branches and the scheduler's cut paths. The annotated sources
+(``build/coverage/annotated/``) mark each one.
+
+CI stages
+~~~~~~~~~
+
+Measured with ``JOBS=2`` and 2 make jobs a build, on a machine that other
+jobs kept at a load average of 20 to 35:
+
+=========================== ============ ====================================
+Stage                       Time         Content
+=========================== ============ ====================================
+``make coverage``           33 min       One build with coverage, 55 tests
+``make test-verilator``     46 min       Five builds, 65 tests
+=========================== ============ ====================================
+
+The test runs scale with ``JOBS``, and the builds with ``VLT_BUILD_JOBS``
+and the free cores. Neither target is a stage of ``make ci`` yet.
