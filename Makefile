@@ -34,10 +34,12 @@ TESTS ?=
 # inlines every task of the testbench module into its one initial block, and
 # two settings keep that block cheap to build: gate deduplication is off
 # (-fno-dedup), because it compares that block's statements pairwise and
-# took a quarter of an hour on it, and the C++ is compiled at -O0, where gcc
-# took minutes at -Os for the block's 20 MB file.
+# took a quarter of an hour on it, and dv/tb/verilator.mk compiles the
+# block's 20 MB file at -O0, where gcc took minutes at -O1. The rest is
+# compiled at -O1, which ran a loop test eight times faster than -O0.
 VERILATOR_OPTS := --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique --x-initial unique \
-  -fno-dedup -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+  -fno-dedup -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS -f -MAKEFLAGS $(ROOT)/dv/tb/verilator.mk
 SIM_verilator_BUILD := verilator --binary $(VERILATOR_OPTS) -j {jobs} --top-module {top} -F {filelist} \
   {params} {defines} -Mdir {build}/obj -o sim
 SIM_verilator_RUN := {build}/obj/sim +verilator+seed+{seed} {plusargs}
