@@ -202,8 +202,13 @@ Verilator inlines every task and function of a module at each call, and the
 tests are tasks of ``rft_tb_top``, so the whole test library ends up in one
 initial block. Two settings keep its build short. Gate deduplication is off
 (``-fno-dedup``), because it compares the block's statements pairwise, and
-the C++ is compiled at ``-O0`` (``OPT_FAST`` and ``OPT_SLOW``), because gcc
-spends minutes optimizing the block's one function of about 20 MB of C++.
+``dv/tb/verilator.mk``, which Verilator's make reads after its own
+makefile, compiles the file that holds the block's one function of about
+20 MB of C++ at ``-O0``, because gcc spends minutes optimizing it. That file
+is the first of the root module's (``V<top>___024root__0.cpp``). The rest
+of the design is compiled at ``-O1``, which ran lms_converge in 7 s where
+``-O0`` took 55 s, and the precompiled header is not used, because it
+would have to match each file's optimization level.
 The register port requester is a class behind a virtual interface
 (``dv/tb/rft_tb_apb.svh``), which Verilator does not inline, and that halved
 the block. Keep new shared test helpers small, or put them in a class, for

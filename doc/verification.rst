@@ -1015,8 +1015,9 @@ initial block of about 1.8 million tree nodes, whose statements the
 deduplication compares pairwise. With the register port requester in a
 class the block has about 0.9 million nodes, Verilator takes 14 to 30 s
 with ``-fno-dedup``, and the largest C++ file (20 MB) compiles in about two
-minutes at ``-O0``, where ``-O1`` had not finished after four. The build
-options are in :doc:`flow`. In the last run, on a machine that other jobs
+minutes at ``-O0``, where ``-O1`` had not finished after four. That file
+alone is compiled at ``-O0`` and the design at ``-O1`` (:doc:`flow`). In the
+first run below, with every file at ``-O0``, on a machine that other jobs
 kept at a load average of 20 to 35, the builds with 2 make jobs took:
 
 =============================== ============ ===============
@@ -1112,7 +1113,7 @@ whole design     4427/4484    98.7     1345/1370    98.2
 ================ ============ ======== ============ ========
 
 ber_short_l1 reached the 900 s step time-out of that run, so its data is
-missing; the step time-out of the Verilator targets is now 1,800 s
+missing. The step time-out of the Verilator targets is now 1,800 s
 (``VLT_TEST_TIMEOUT``). Every other test of the run passed, lock_80, gain_p6
 and gain_m6 failed their lock checks as known, and the report found
 98.7% of the lines and 98.2% of the branches hit. The misses are single
