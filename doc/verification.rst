@@ -1008,8 +1008,9 @@ Verilator
 ``make test-verilator`` runs every top-level test that is not tagged
 ``@slow`` in Verilator, one build per parameter set (five builds for the 65
 tests). Before this release the one-lane testbench took 1,015 s in
-Verilator alone, 957 s of them in gate deduplication (``--stats``), and its
-48 MB of C++ then took far longer at ``-Os``. The cause is that Verilator
+Verilator alone, 957 s of them in gate deduplication (``--stats``), before
+its 48 MB of C++ went to the compiler at ``-Os``, and whole builds took 18
+minutes to over an hour. The cause is that Verilator
 inlines every testbench task at each call, so the test library became one
 initial block of about 1.8 million tree nodes, whose statements the
 deduplication compares pairwise. With the register port requester in a
@@ -1017,30 +1018,33 @@ class the block has about 0.9 million nodes, Verilator takes 14 to 30 s
 with ``-fno-dedup``, and the largest C++ file (20 MB) compiles in about two
 minutes at ``-O0``, where ``-O1`` had not finished after four. That file
 alone is compiled at ``-O0`` and the design at ``-O1`` (:doc:`flow`). In the
-first run below, with every file at ``-O0``, on a machine that other jobs
-kept at a load average of 20 to 35, the builds with 2 make jobs took:
+last run (``make test-verilator JOBS=2``, 2 make jobs a build, load average
+8 to 16 from other jobs) the builds took:
 
 =============================== ============ ===============
 Build                           Verilator    Total
 =============================== ============ ===============
-1 lane                          14 s         263 s
-1 lane, 2 tracks, 14 taps       28 s         289 s
-2 lanes, 3 tracks, 8 taps       42 s         456 s
-2 lanes                         60 s         525 s
-8 lanes (default)               120 s        743 s
+1 lane                          17 s         218 s
+1 lane, 2 tracks, 14 taps       16 s         142 s
+2 lanes                         25 s         192 s
+2 lanes, 3 tracks, 8 taps       26 s         271 s
+8 lanes (default)               66 s         480 s
 =============================== ============ ===============
 
-In the last run of ``make test-verilator`` (``JOBS=2``, 46 minutes under
-that load) 61 tests passed with their POST comparisons, among them every
-loop, statistics, post-processor, write and random test. lock_80, gain_p6
-and gain_m6 failed their lock checks as in the team simulator, and
-ber_short_l1 was stopped at the 900 s step time-out of that run. The
-simulators agree on every other test, so no difference between them is
-left open. The longest runs were sweep_loops_default (1,004 s with its
-build), skew60_l2 (559 s with its build), sweep_loops_l2_t3_f8 (486 s with
-its build), the two one-lane tests that waited for the first build (276 s),
-throughput (248 s), traffic_default (205 s) and lms_converge (123 s).
+The whole run took 21 minutes. 62 tests passed with their POST
+comparisons, among them every loop, statistics, post-processor, write and
+random test and ber_short_l1, and lock_80, gain_p6 and gain_m6 failed their
+lock checks as in the team simulator. The two simulators agree on every
+test, so no difference between them is left open. The longest tests, each
+with the build it waited for, were sweep_loops_default (562 s),
+ber_short_l1 (408 s, of which 219 s simulation and the rest the POST
+step), sweep_loops_l2_t3_f8 (282 s), loss_of_sync_l1 (223 s) and skew60_l2
+(200 s).
 
+An earlier run with every file at ``-O0``, under a load average of 20 to
+35, took 46 minutes (one-lane build 263 s, eight-lane build 743 s), and
+ber_short_l1 reached its 900 s step time-out there. A rerun of it at
+``-O0`` was stopped after 27 minutes, when the design went to ``-O1``.
 
 Coverage
 ~~~~~~~~
@@ -1132,7 +1136,7 @@ jobs kept at a load average of 20 to 35:
 Stage                       Time         Content
 =========================== ============ ====================================
 ``make coverage``           33 min       One build with coverage, 55 tests
-``make test-verilator``     46 min       Five builds, 65 tests
+``make test-verilator``     21 min       Five builds, 65 tests
 =========================== ============ ====================================
 
 The test runs scale with ``JOBS``, and the builds with ``VLT_BUILD_JOBS``
