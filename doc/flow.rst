@@ -222,10 +222,11 @@ Coverage
 --coverage-user`` and ``dv/lint/verilator.vlt``, whose ``coverage_off`` lines
 leave the testbench, the checkers and the macro models out, and runs every
 top-level test that is not tagged ``@slow`` into ``build/coverage/tests/``
-(``TESTS`` narrows it). A failing test is reported but does not stop the
-target. A test that fails in the simulation leaves no coverage data, because
-Verilator stops at its first error without writing it, while a test that
-fails only in its POST step keeps its data. ``verilator_coverage`` merges the data of
+(``TESTS`` narrows it). A test that fails in the simulation leaves no
+coverage data, because Verilator stops at its first error without writing
+it, while a test that fails only in its POST step keeps its data. The
+report is still printed, and the target then fails if a test that is not
+tagged ``@known`` failed. ``verilator_coverage`` merges the data of
 every test into ``build/coverage/merged.dat`` and writes ``merged.info``
 (lcov) and annotated sources (``annotated/``). ``dv/cov_report.py`` then
 prints, and writes into ``report.txt``, the lines and branches hit per RTL

@@ -1068,9 +1068,9 @@ have no point. The three constant functions at the top of
 ``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
 21 lines, which is why that file shows 14%. They are not excluded.
 
-The figures of the last run (``make coverage``, 54 of the 55 tests, see
-below) are per file of ``rtl/``, each point counted once however many
-instances it has.
+The figures of the last run (``make coverage``, every one of the 55 tests
+with its data) are per file of ``rtl/``, each point counted once however
+many instances it has.
 
 ================ ============ ======== ============ ========
 File             Lines        %        Branches     %
@@ -1103,7 +1103,7 @@ sova_pstore      113/114      99.1     44/44        100.0
 sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
-stat             307/312      98.4     96/98        98.0
+stat             307/312      98.4     97/98        99.0
 stat_solve       335/339      98.8     76/76        100.0
 tdet             153/153      100.0    46/46        100.0
 wfmt             253/253      100.0    60/64        93.8
@@ -1113,29 +1113,29 @@ ctrl             106/107      99.1     26/26        100.0
 out              210/216      97.2     57/60        95.0
 out_status       55/55        100.0    22/22        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     4427/4484    98.7     1345/1370    98.2
+whole design     4427/4484    98.7     1346/1370    98.2
 ================ ============ ======== ============ ========
 
-ber_short_l1 reached the 900 s step time-out of that run, so its data is
-missing. The step time-out of the Verilator targets is now 1,800 s
-(``VLT_TEST_TIMEOUT``). Every other test of the run passed, lock_80, gain_p6
-and gain_m6 failed their lock checks as known, and the report found
-98.7% of the lines and 98.2% of the branches hit. The misses are single
-lines and branches spread over the front end's flag paths, the framing
-unit's window ends, the loops' hold paths, the engine's and solver's
-corner branches and the scheduler's cut paths. The annotated sources
-(``build/coverage/annotated/``) mark each one.
+In that run 52 tests passed, lock_80, gain_p6 and gain_m6 failed their
+lock checks as known (they fail only in their POST step, so their data
+counts), and the report found 98.7% of the lines and 98.2% of the branches
+hit. Besides the constant functions of ``rft_ram_1r1w.v``, the 39 missed
+lines and 24 missed branches lie in 14 files. The front end has the most
+(9 lines, 6 branches), then the scheduler (6 and 3), the gain unit (1 and
+5), the statistics engine (5 and 1) and the timing loop (5 lines). The
+annotated sources (``build/coverage/annotated/``) mark each one, and they
+have not been gone through to write tests for them.
 
 CI stages
 ~~~~~~~~~
 
 Measured with ``JOBS=2`` and 2 make jobs a build, on a machine that other
-jobs kept at a load average of 20 to 35:
+jobs kept at a load average of about 8 to 16:
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make coverage``           33 min       One build with coverage, 55 tests
+``make coverage``           15 min       One build with coverage, 55 tests
 ``make test-verilator``     21 min       Five builds, 65 tests
 =========================== ============ ====================================
 
