@@ -30,9 +30,17 @@ FORMAL_TIMEOUT ?= 600
 TESTS ?=
 
 # Verilator runs the same test lists, for coverage. Its warnings are left to
-# make lint, but an elaboration $error still stops the build.
-SIM_verilator_BUILD := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR \
-  --x-assign unique --x-initial unique -j {jobs} --top-module {top} -F {filelist} \
+# make lint, but an elaboration $error still stops the build. Verilator
+# inlines every task of the testbench module into its one initial block, and
+# two settings keep that block cheap to build: gate deduplication is off
+# (-fno-dedup), because it compares that block's statements pairwise and
+# took a quarter of an hour on it, and dv/tb/verilator.mk compiles the
+# block's 20 MB file at -O0, where gcc took minutes at -O1. The rest is
+# compiled at -O1, which ran a loop test eight times faster than -O0.
+VERILATOR_OPTS := --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique --x-initial unique \
+  -fno-dedup -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS -f -MAKEFLAGS $(ROOT)/dv/tb/verilator.mk
+SIM_verilator_BUILD := verilator --binary $(VERILATOR_OPTS) -j {jobs} --top-module {top} -F {filelist} \
   {params} {defines} -Mdir {build}/obj -o sim
 SIM_verilator_RUN := {build}/obj/sim +verilator+seed+{seed} {plusargs}
 SIM_verilator_RANDINIT_BUILD :=
@@ -162,6 +170,66 @@ test:
 test-all:
 	$(call require,$(SIM))
 	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --all
+
+# Every top-level test that is not tagged slow, in Verilator, into
+# build/tests-verilator. Tests with the same parameters share one build.
+VLT_BUILD_JOBS ?= 2
+VLT_BUILD_TIMEOUT ?= 1800
+# The -O0 build runs the long tests (ber_short_l1) slower than the team
+# simulator, so each step gets twice the time of TEST_TIMEOUT.
+VLT_TEST_TIMEOUT ?= 1800
+VLT_ENV = RFT_SIM_BUILD='$(SIM_verilator_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
+  RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
+  RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
+
+.PHONY: test-verilator
+test-verilator:
+	$(call require,verilator)
+	$(VLT_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/tests-verilator --jobs $(JOBS) \
+	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(VLT_TEST_TIMEOUT) \
+	  --top rft_tb_top $(TESTS)
+
+# Line and branch coverage of the shipped RTL and the cover points, over every
+# top-level test that is not tagged slow, from a build with coverage on. The
+# report is printed even when a test fails, and the target then fails, because
+# a test that stops on an error leaves no coverage data. dv/cov_report.py
+# prints the table per unit and fails below 90% of lines or branches of the
+# whole design.
+COV_OUT := $(BUILD)/coverage
+# shipped files left out of the figures, each for its reason in
+# doc/verification.rst: a wrapper that no build instantiates, the generated
+# constant table, whose lines are table entries, and the RAM tiling
+# functions, which run only during elaboration
+COV_EXCLUDE := rtl/ram/rft_ram_1rw.v rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
+SIM_coverage_BUILD := $(SIM_verilator_BUILD) --coverage-line --coverage-user $(ROOT)/dv/lint/verilator.vlt
+# To stay inside the CI budget, coverage runs only the tests of the one-lane
+# build, unless TESTS names others. The default, two-lane and sweep builds
+# run in make test-verilator.
+COV_PARAMS := -GNUM_LANES=1
+COV_SELECT = $(if $(TESTS),,--params=$(COV_PARAMS))
+COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
+  RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
+  RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
+
+.PHONY: coverage
+coverage:
+	$(call require,verilator verilator_coverage $(PYTHON))
+	@rm -rf $(COV_OUT) && mkdir -p $(COV_OUT)
+	@$(if $(TESTS),echo "coverage: the tests named",echo "coverage: rule: only the top-level tests of the build $(COV_PARAMS)," \
+	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top $(COV_SELECT) | wc -l) of" \
+	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top | wc -l) that are not tagged slow")
+	@status=0; $(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
+	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(VLT_TEST_TIMEOUT) \
+	  --top rft_tb_top $(COV_SELECT) $(TESTS) || status=$$?; echo $$status > $(COV_OUT)/tests.status
+	@data=$$(find $(COV_OUT)/tests -name coverage.dat -not -path '*/_build/*' | LC_ALL=C sort); \
+	if [ -z "$$data" ]; then echo "coverage FAIL: no test left coverage data"; exit 1; fi; \
+	echo "coverage: merging the data of $$(echo "$$data" | wc -l) tests"; \
+	verilator_coverage --write $(COV_OUT)/merged.dat $$data
+	verilator_coverage --write-info $(COV_OUT)/merged.info $(COV_OUT)/merged.dat
+	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat > /dev/null
+	$(PYTHON) dv/cov_report.py --dat $(COV_OUT)/merged.dat --exclude $(COV_EXCLUDE) --out $(COV_OUT)/report.txt
+	@if [ "$$(cat $(COV_OUT)/tests.status)" != 0 ]; then \
+	  echo "coverage FAIL: a test failed above, so the figures lack its data"; exit 1; fi
 
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock and gain tests at three seeds each, and

@@ -93,17 +93,12 @@ task automatic init_test();
   ready_low_permille = 0;
   ready_period = 10;
   ready_low_cycles = 0;
-  apb_max_wait = 64;
   errors = 0;
   checks = 0;
   out_beats = 0;
   rst_n = 1'b0;
   in_reset = 1'b1;
-  psel = 1'b0;
-  penable = 1'b0;
-  pwrite = 1'b0;
-  paddr = '0;
-  pwdata = '0;
+  apb = new(apb_bus, DriveDelay);
   m_axis_tready = 1'b1;
   wr_tdata = '0;
   wr_tvalid = '0;
@@ -365,6 +360,7 @@ task automatic start_phase();
     if (role[g] == RoleData) place_sector(g, FirstCell + skew_bits[g]);
   end
 
+  cover_phase();
   limit = cycle + 400;
   for (int g = 0; g < NT; g++) begin
     if (role[g] == RoleOff) continue;
@@ -930,13 +926,13 @@ task automatic test_reset();
 
   // an access in flight when reset hits
   #(DriveDelay);
-  psel = 1'b1;
-  penable = 1'b0;
-  pwrite = 1'b0;
-  paddr = global_addr(R_GLB_ID);
+  apb_bus.psel = 1'b1;
+  apb_bus.penable = 1'b0;
+  apb_bus.pwrite = 1'b0;
+  apb_bus.paddr = global_addr(R_GLB_ID);
   @(posedge clk);
   #(DriveDelay);
-  penable   = 1'b1;
+  apb_bus.penable = 1'b1;
   wr_tvalid = '1;
   #(ClockPeriod * 0.2);
   assert_reset();
@@ -944,8 +940,8 @@ task automatic test_reset();
   sb.restart_stream();
   repeat (5) @(posedge clk);
   #(DriveDelay);
-  psel = 1'b0;
-  penable = 1'b0;
+  apb_bus.psel = 1'b0;
+  apb_bus.penable = 1'b0;
   #(ClockPeriod * 0.1);
   release_reset();
 
@@ -1126,6 +1122,7 @@ task automatic run_test();
     "reset": test_reset();
     "throughput": test_throughput();
     "overflow": test_overflow();
+    "random": test_random();
     default: begin
       bit found;
       run_loop_test(test_name, plus_rate, found);

@@ -26,8 +26,10 @@
 ../checkers/rft_chk_sova_back.sv
 ../checkers/rft_chk_top_dec.sv
 ../checkers/rft_chk_top_stream.sv
+rft_tb_apb_if.sv
 rft_tb_pkg.sv
 rft_tb_mon.sv
 rft_tb_ppp_mon.sv
 rft_tb_bind.sv
+rft_tb_cov.sv
 rft_tb_top.sv
