@@ -63,7 +63,7 @@ require = $(foreach tool,$(1),$(if $(shell command -v $(tool)),,$(error $(tool) 
 ci:
 	@mkdir -p $(BUILD)/ci
 	@status=0; times=""; \
-	for target in lint elab test mutants; do \
+	for target in lint elab test coverage formal mutants; do \
 	  start=$$SECONDS; \
 	  if $(MAKE) --no-print-directory -k $$target 2>&1 | tee $(BUILD)/ci/$$target.log; then result=ok; else result=FAILED; status=1; fi; \
 	  times="$$times$$(printf '%-6s %5d s  %s' $$target $$((SECONDS - start)) $$result)\n"; \

@@ -218,12 +218,23 @@ endtask
 
 // Context values of a track's store, from DET_CFG and DET_TARGET as the
 // detector chapter gives them for a context reset
+// Additive term that a Euclidean weight M*2^-S stands for, from the
+// detector chapter's tables
+function automatic int euclid_add(int mantissa, int shift);
+  real table_e = 128.0 * $ln(2.0) * (8 + shift);
+  real table_m = 128.0 * $ln(real'(mantissa));
+  int  value;
+  if (mantissa == 0) return 0;
+  value = ($rtoi($floor(table_e + 0.5)) - $rtoi($floor(table_m + 0.5)) + 4) / 8;
+  return value < 0 ? 0 : (value > 255 ? 255 : value);
+endfunction
+
 task automatic check_euclidean_store(int g);
   logic [31:0] weight = 32'h58;
   for (int c = 0; c < NUM_CTX; c++) begin
     apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * c)), 32'h0);
     apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * c + 4)), 32'h0);
-    apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * c + 8)), 32'h0);
+    apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * c + 8)), euclid_add(8, 5));
     apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * c + 12)), weight);
   end
   for (int b = 0; b < NUM_BRANCH; b++) begin
@@ -299,7 +310,7 @@ task automatic test_ctx_reset();
       wait_until(codeword_cycle(g, 2, 10));
       ctrl[F_CTRL_CTX_RESET] = 1'b1;
       apb_write(track_addr(g, R_TRK_CTRL), ctrl);
-      apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * 3 + 8)), 32'h0);
+      apb_read_check(track_addr(g, R_DET_CTX_BASE + 12'(16 * 3 + 8)), euclid_add(8, 5));
       check_euclidean_store(g);
       apb_read_check(track_addr(g, R_TRK_CTRL), run_ctrl(g));
     end
