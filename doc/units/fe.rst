@@ -99,9 +99,9 @@ order. Register fields are those of the word's track.
              n'  = min(n + 1, 255) if low else 0
              do' = low and (do or n' >= DO_COUNT)
              a   = (ALPHA * q + 2^15) >> 16
+             xq  = sat(xd - a, 10)
 
-   stage 4   xq  = sat(xd - a, 10)
-             s   = DC_FAST_SHIFT if ta' else DC_SHIFT
+   stage 4   s   = DC_FAST_SHIFT if ta' else DC_SHIFT
              E'  = sat(E + xq * 2^(15 - s), 24)         # when the loop updates
              H   = OFS_HYST * 2^12
              c'  = c if c*2^16 - H <= E' < (c+1)*2^16 + H else E' >> 16

@@ -358,14 +358,25 @@ module rft_fe #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [ASYM_W-1:0] fe_asym_s3 = fe_asym_round_s3[ASYM_FRAC+:ASYM_W];
 
+  // The corrected sample is formed here, a stage before the loop uses it,
+  // to keep the subtract and its clip off the DC loop's carry chain.
+  wire signed [XQ_DIFF_W-1:0] fe_xq_diff_s3 = $signed(
+      {{(XQ_DIFF_W - X_W) {fe_xd_s3[X_W-1]}}, fe_xd_s3}
+  ) - $signed(
+      {{(XQ_DIFF_W - ASYM_W) {fe_asym_s3[ASYM_W-1]}}, fe_asym_s3}
+  );
+  wire fe_xq_over_s3 = (fe_xq_diff_s3[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b0}}) &
+      (fe_xq_diff_s3[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b1}});
+  wire signed [X_W-1:0] fe_xq_s3 = !fe_xq_over_s3 ? fe_xq_diff_s3[X_W-1:0] :
+      fe_xq_diff_s3[XQ_DIFF_W-1] ? XQ_MIN : XQ_MAX;
+
   reg fe_en_s4;
   reg fe_valid_s4;
   reg fe_sat_s4;
   reg fe_ferr_s4;
   reg fe_ta_start_s4;
   reg fe_do_start_s4;
-  reg signed [X_W-1:0] fe_xd_s4;
-  reg signed [ASYM_W-1:0] fe_asym_s4;
+  reg signed [X_W-1:0] fe_xq_s4;
   reg signed [DC_W-1:0] fe_dc_s4;
   reg [OFS_W-1:0] fe_code_s4;
   reg signed [BASE_W-1:0] fe_base_s4;
@@ -382,8 +393,7 @@ module rft_fe #(
       fe_ferr_s4 <= 1'b0;
       fe_ta_start_s4 <= 1'b0;
       fe_do_start_s4 <= 1'b0;
-      fe_xd_s4 <= {X_W{1'b0}};
-      fe_asym_s4 <= {ASYM_W{1'b0}};
+      fe_xq_s4 <= {X_W{1'b0}};
       fe_dc_s4 <= {DC_W{1'b0}};
       fe_code_s4 <= {OFS_W{1'b0}};
       fe_base_s4 <= {BASE_W{1'b0}};
@@ -398,8 +408,7 @@ module rft_fe #(
       fe_ferr_s4 <= fe_ferr_s3;
       fe_ta_start_s4 <= fe_valid_s3 & fe_ta_next_s3 & ~fe_ta_s3;
       fe_do_start_s4 <= fe_valid_s3 & fe_do_next_s3 & ~fe_do_s3;
-      fe_xd_s4 <= fe_xd_s3;
-      fe_asym_s4 <= fe_asym_s3;
+      fe_xq_s4 <= fe_xq_s3;
       fe_dc_s4 <= fe_dc_s3;
       fe_code_s4 <= fe_code_s3;
       fe_base_s4 <= fe_base_s3;
@@ -426,16 +435,6 @@ module rft_fe #(
   wire [OFS_W-1:0] fe_ofs_init_s4 = fe_dc_cfg_s4[DC_OFS_INIT_LSB+:OFS_W];
   wire [SHIFT_W-1:0] fe_dc_shift_s4 = fe_ta_s4 ? fe_dc_cfg_s4[DC_FAST_SHIFT_LSB+:SHIFT_W] :
       fe_dc_cfg_s4[DC_SHIFT_LSB+:SHIFT_W];
-
-  wire signed [XQ_DIFF_W-1:0] fe_xq_diff_s4 = $signed(
-      {{(XQ_DIFF_W - X_W) {fe_xd_s4[X_W-1]}}, fe_xd_s4}
-  ) - $signed(
-      {{(XQ_DIFF_W - ASYM_W) {fe_asym_s4[ASYM_W-1]}}, fe_asym_s4}
-  );
-  wire fe_xq_over_s4 = (fe_xq_diff_s4[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b0}}) &
-      (fe_xq_diff_s4[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b1}});
-  wire signed [X_W-1:0] fe_xq_s4 = !fe_xq_over_s4 ? fe_xq_diff_s4[X_W-1:0] :
-      fe_xq_diff_s4[XQ_DIFF_W-1] ? XQ_MIN : XQ_MAX;
 
   // The update gain 2^-shift on a half-code sample is a left shift by
   // 15 - shift into the 16 fractional bits, and 15 - shift is ~shift.
