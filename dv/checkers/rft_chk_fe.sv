@@ -13,6 +13,7 @@ module rft_chk_fe #(
     input logic        [TRACKS_PER_LANE-1:0] fe_ta_active,
     input logic        [TRACKS_PER_LANE-1:0] fe_dropout_active,
     input logic        [                1:0] fe_slot_s4,
+    input logic        [                3:0] fe_sel_s4,
     input logic                              fe_en_s4,
     input logic                              fe_dc_loop_en_s4,
     input logic signed [               23:0] fe_dc_next_s4,
@@ -129,6 +130,11 @@ module rft_chk_fe #(
                    chk_loop_runs && fe_code_next_s4 != fe_code_s4 |->
                    !chk_in_old_band && chk_code_new == chk_estimate >>> 16)
   else $error("offset code moved while the estimate was inside its band");
+
+  // stage 4 selects by a one-hot slot
+  a_sel_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_sel_s4 == 4'(1 << fe_slot_s4))
+  else $error("stage 4 selects %b in slot %0d", fe_sel_s4, fe_slot_s4);
 
   // status changes only in the track's own slot
   for (genvar t = 0; t < TPL; t++) begin : g_status

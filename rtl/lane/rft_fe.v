@@ -83,6 +83,7 @@ module rft_fe #(
   localparam signed [ADC_W-1:0] ADC_FULL_NEG = {1'b1, {(ADC_W - 1) {1'b0}}};
   localparam [WEAK_W-1:0] WEAK_MAX = {WEAK_W{1'b1}};
   localparam [WINDOW_W-1:0] WINDOW_REST = FRAME_LEN[WINDOW_W-1:0] - 1'b1;
+  localparam [FRAME_LEN-1:0] SEL_S4_RESET = {{(FRAME_LEN - 1) {1'b0}}, 1'b1} << (FRAME_LEN - 3);
 
   input wire clk;
   input wire rst_n;
@@ -117,11 +118,30 @@ module rft_fe #(
     end
   endfunction
 
+  // The same, with the slot given one-hot
+  function [REG_W-1:0] track_reg_hot;
+    input [TPL*REG_W-1:0] image;
+    input [FRAME_LEN-1:0] select;
+    integer k;
+    begin
+      track_reg_hot = {REG_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        track_reg_hot = track_reg_hot | (image[k*REG_W+:REG_W] & {REG_W{select[k]}});
+      end
+    end
+  endfunction
+
   // slot counter and stage slots
   reg [SLOT_W-1:0] fe_slot_s1;
   wire [SLOT_W-1:0] fe_slot_s2 = fe_slot_s1 - 2'd1;
   wire [SLOT_W-1:0] fe_slot_s3 = fe_slot_s1 - 2'd2;
+  // Stage 4 selects its track's fields by a one-hot copy of its slot, which
+  // rotates with the counter, to keep the slot decode off the DC loop path.
+  // The binary slot is left for the bound checkers.
+  reg [FRAME_LEN-1:0] fe_sel_s4;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] fe_slot_s4 = fe_slot_s1 - 2'd3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Only a few fields of each register image are read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,9 +151,9 @@ module rft_fe #(
   wire [REG_W-1:0] fe_asym_cfg_s3 = track_reg(lregs_fe_asym, fe_slot_s3);
   wire [REG_W-1:0] fe_ta_cfg_s3 = track_reg(lregs_fe_ta, fe_slot_s3);
   wire [REG_W-1:0] fe_do_cfg_s3 = track_reg(lregs_fe_dropout, fe_slot_s3);
-  wire [REG_W-1:0] fe_ctrl_s4 = track_reg(lregs_trk_ctrl, fe_slot_s4);
-  wire [REG_W-1:0] fe_dc_cfg_s4 = track_reg(lregs_fe_dc, fe_slot_s4);
-  wire [REG_W-1:0] fe_loop_cfg_s4 = track_reg(lregs_agc_loop, fe_slot_s4);
+  wire [REG_W-1:0] fe_ctrl_s4 = track_reg_hot(lregs_trk_ctrl, fe_sel_s4);
+  wire [REG_W-1:0] fe_dc_cfg_s4 = track_reg_hot(lregs_fe_dc, fe_sel_s4);
+  wire [REG_W-1:0] fe_loop_cfg_s4 = track_reg_hot(lregs_agc_loop, fe_sel_s4);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADC port and alignment delay
@@ -167,6 +187,7 @@ module rft_fe #(
       fe_locked <= 1'b0;
       fe_window_left <= {WINDOW_W{1'b0}};
       fe_slot_s1 <= {SLOT_W{1'b0}};
+      fe_sel_s4 <= SEL_S4_RESET;
     end else begin
       fe_adc_q <= adc_sample;
       fe_frame_q <= adc_frame;
@@ -178,6 +199,7 @@ module rft_fe #(
       if (fe_realign) fe_window_left <= WINDOW_REST;
       else if (fe_window_left != {WINDOW_W{1'b0}}) fe_window_left <= fe_window_left - 1'b1;
       fe_slot_s1 <= fe_slot_s1 + 1'b1;
+      fe_sel_s4  <= {fe_sel_s4[FRAME_LEN-2:0], fe_sel_s4[FRAME_LEN-1]};
     end
   end
 
@@ -550,12 +572,11 @@ module rft_fe #(
   genvar t;
   generate
     for (t = 0; t < TPL; t = t + 1) begin : g_status
-      localparam [SLOT_W-1:0] SLOT = t;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fe_ta_active[t] <= 1'b0;
           fe_dropout_active[t] <= 1'b0;
-        end else if (fe_slot_s4 == SLOT) begin
+        end else if (fe_sel_s4[t]) begin
           fe_ta_active[t] <= fe_ta_s4;
           fe_dropout_active[t] <= fe_do_s4;
         end
