@@ -83,7 +83,7 @@ module rft_fe #(
   localparam signed [ADC_W-1:0] ADC_FULL_NEG = {1'b1, {(ADC_W - 1) {1'b0}}};
   localparam [WEAK_W-1:0] WEAK_MAX = {WEAK_W{1'b1}};
   localparam [WINDOW_W-1:0] WINDOW_REST = FRAME_LEN[WINDOW_W-1:0] - 1'b1;
-  localparam [FRAME_LEN-1:0] SEL_S4_RESET = {{(FRAME_LEN - 1) {1'b0}}, 1'b1} << (FRAME_LEN - 3);
+  localparam [FRAME_LEN-1:0] SEL_RESET = {{(FRAME_LEN - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -133,12 +133,14 @@ module rft_fe #(
 
   // slot counter and stage slots
   reg [SLOT_W-1:0] fe_slot_s1;
-  wire [SLOT_W-1:0] fe_slot_s2 = fe_slot_s1 - 2'd1;
-  wire [SLOT_W-1:0] fe_slot_s3 = fe_slot_s1 - 2'd2;
-  // Stage 4 selects its track's fields by a one-hot copy of its slot, which
-  // rotates with the counter, to keep the slot decode off the DC loop path.
-  // The binary slot is left for the bound checkers.
-  reg [FRAME_LEN-1:0] fe_sel_s4;
+  // Stages 2 to 4 select their track's fields by a one-hot copy of the
+  // counter, rotated by the stage, to keep the slot decode off the paths into
+  // the asymmetry multiply and the DC loop. The binary slot of stage 4 is left
+  // for the bound checkers.
+  reg [FRAME_LEN-1:0] fe_sel_s1;
+  wire [FRAME_LEN-1:0] fe_sel_s2 = {fe_sel_s1[0], fe_sel_s1[FRAME_LEN-1:1]};
+  wire [FRAME_LEN-1:0] fe_sel_s3 = {fe_sel_s2[0], fe_sel_s2[FRAME_LEN-1:1]};
+  wire [FRAME_LEN-1:0] fe_sel_s4 = {fe_sel_s3[0], fe_sel_s3[FRAME_LEN-1:1]};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] fe_slot_s4 = fe_slot_s1 - 2'd3;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -146,11 +148,11 @@ module rft_fe #(
   // Only a few fields of each register image are read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] fe_ctrl_s1 = track_reg(lregs_trk_ctrl, fe_slot_s1);
-  wire [REG_W-1:0] fe_ta_cfg_s2 = track_reg(lregs_fe_ta, fe_slot_s2);
-  wire [REG_W-1:0] fe_do_cfg_s2 = track_reg(lregs_fe_dropout, fe_slot_s2);
-  wire [REG_W-1:0] fe_asym_cfg_s3 = track_reg(lregs_fe_asym, fe_slot_s3);
-  wire [REG_W-1:0] fe_ta_cfg_s3 = track_reg(lregs_fe_ta, fe_slot_s3);
-  wire [REG_W-1:0] fe_do_cfg_s3 = track_reg(lregs_fe_dropout, fe_slot_s3);
+  wire [REG_W-1:0] fe_ta_cfg_s2 = track_reg_hot(lregs_fe_ta, fe_sel_s2);
+  wire [REG_W-1:0] fe_do_cfg_s2 = track_reg_hot(lregs_fe_dropout, fe_sel_s2);
+  wire [REG_W-1:0] fe_asym_cfg_s3 = track_reg_hot(lregs_fe_asym, fe_sel_s3);
+  wire [REG_W-1:0] fe_ta_cfg_s3 = track_reg_hot(lregs_fe_ta, fe_sel_s3);
+  wire [REG_W-1:0] fe_do_cfg_s3 = track_reg_hot(lregs_fe_dropout, fe_sel_s3);
   wire [REG_W-1:0] fe_ctrl_s4 = track_reg_hot(lregs_trk_ctrl, fe_sel_s4);
   wire [REG_W-1:0] fe_dc_cfg_s4 = track_reg_hot(lregs_fe_dc, fe_sel_s4);
   wire [REG_W-1:0] fe_loop_cfg_s4 = track_reg_hot(lregs_agc_loop, fe_sel_s4);
@@ -187,7 +189,7 @@ module rft_fe #(
       fe_locked <= 1'b0;
       fe_window_left <= {WINDOW_W{1'b0}};
       fe_slot_s1 <= {SLOT_W{1'b0}};
-      fe_sel_s4 <= SEL_S4_RESET;
+      fe_sel_s1 <= SEL_RESET;
     end else begin
       fe_adc_q <= adc_sample;
       fe_frame_q <= adc_frame;
@@ -199,7 +201,7 @@ module rft_fe #(
       if (fe_realign) fe_window_left <= WINDOW_REST;
       else if (fe_window_left != {WINDOW_W{1'b0}}) fe_window_left <= fe_window_left - 1'b1;
       fe_slot_s1 <= fe_slot_s1 + 1'b1;
-      fe_sel_s4  <= {fe_sel_s4[FRAME_LEN-2:0], fe_sel_s4[FRAME_LEN-1]};
+      fe_sel_s1  <= {fe_sel_s1[FRAME_LEN-2:0], fe_sel_s1[FRAME_LEN-1]};
     end
   end
 
