@@ -83,6 +83,7 @@ module rft_fe #(
   localparam signed [ADC_W-1:0] ADC_FULL_NEG = {1'b1, {(ADC_W - 1) {1'b0}}};
   localparam [WEAK_W-1:0] WEAK_MAX = {WEAK_W{1'b1}};
   localparam [WINDOW_W-1:0] WINDOW_REST = FRAME_LEN[WINDOW_W-1:0] - 1'b1;
+  localparam [FRAME_LEN-1:0] SEL_RESET = {{(FRAME_LEN - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -117,23 +118,44 @@ module rft_fe #(
     end
   endfunction
 
+  // The same, with the slot given one-hot
+  function [REG_W-1:0] track_reg_hot;
+    input [TPL*REG_W-1:0] image;
+    input [FRAME_LEN-1:0] select;
+    integer k;
+    begin
+      track_reg_hot = {REG_W{1'b0}};
+      for (k = 0; k < TPL; k = k + 1) begin
+        track_reg_hot = track_reg_hot | (image[k*REG_W+:REG_W] & {REG_W{select[k]}});
+      end
+    end
+  endfunction
+
   // slot counter and stage slots
   reg [SLOT_W-1:0] fe_slot_s1;
-  wire [SLOT_W-1:0] fe_slot_s2 = fe_slot_s1 - 2'd1;
-  wire [SLOT_W-1:0] fe_slot_s3 = fe_slot_s1 - 2'd2;
+  // Stages 2 to 4 select their track's fields by a one-hot copy of the
+  // counter, rotated by the stage, to keep the slot decode off the paths into
+  // the asymmetry multiply and the DC loop. The binary slot of stage 4 is left
+  // for the bound checkers.
+  reg [FRAME_LEN-1:0] fe_sel_s1;
+  wire [FRAME_LEN-1:0] fe_sel_s2 = {fe_sel_s1[0], fe_sel_s1[FRAME_LEN-1:1]};
+  wire [FRAME_LEN-1:0] fe_sel_s3 = {fe_sel_s2[0], fe_sel_s2[FRAME_LEN-1:1]};
+  wire [FRAME_LEN-1:0] fe_sel_s4 = {fe_sel_s3[0], fe_sel_s3[FRAME_LEN-1:1]};
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] fe_slot_s4 = fe_slot_s1 - 2'd3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Only a few fields of each register image are read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] fe_ctrl_s1 = track_reg(lregs_trk_ctrl, fe_slot_s1);
-  wire [REG_W-1:0] fe_ta_cfg_s2 = track_reg(lregs_fe_ta, fe_slot_s2);
-  wire [REG_W-1:0] fe_do_cfg_s2 = track_reg(lregs_fe_dropout, fe_slot_s2);
-  wire [REG_W-1:0] fe_asym_cfg_s3 = track_reg(lregs_fe_asym, fe_slot_s3);
-  wire [REG_W-1:0] fe_ta_cfg_s3 = track_reg(lregs_fe_ta, fe_slot_s3);
-  wire [REG_W-1:0] fe_do_cfg_s3 = track_reg(lregs_fe_dropout, fe_slot_s3);
-  wire [REG_W-1:0] fe_ctrl_s4 = track_reg(lregs_trk_ctrl, fe_slot_s4);
-  wire [REG_W-1:0] fe_dc_cfg_s4 = track_reg(lregs_fe_dc, fe_slot_s4);
-  wire [REG_W-1:0] fe_loop_cfg_s4 = track_reg(lregs_agc_loop, fe_slot_s4);
+  wire [REG_W-1:0] fe_ta_cfg_s2 = track_reg_hot(lregs_fe_ta, fe_sel_s2);
+  wire [REG_W-1:0] fe_do_cfg_s2 = track_reg_hot(lregs_fe_dropout, fe_sel_s2);
+  wire [REG_W-1:0] fe_asym_cfg_s3 = track_reg_hot(lregs_fe_asym, fe_sel_s3);
+  wire [REG_W-1:0] fe_ta_cfg_s3 = track_reg_hot(lregs_fe_ta, fe_sel_s3);
+  wire [REG_W-1:0] fe_do_cfg_s3 = track_reg_hot(lregs_fe_dropout, fe_sel_s3);
+  wire [REG_W-1:0] fe_ctrl_s4 = track_reg_hot(lregs_trk_ctrl, fe_sel_s4);
+  wire [REG_W-1:0] fe_dc_cfg_s4 = track_reg_hot(lregs_fe_dc, fe_sel_s4);
+  wire [REG_W-1:0] fe_loop_cfg_s4 = track_reg_hot(lregs_agc_loop, fe_sel_s4);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADC port and alignment delay
@@ -167,6 +189,7 @@ module rft_fe #(
       fe_locked <= 1'b0;
       fe_window_left <= {WINDOW_W{1'b0}};
       fe_slot_s1 <= {SLOT_W{1'b0}};
+      fe_sel_s1 <= SEL_RESET;
     end else begin
       fe_adc_q <= adc_sample;
       fe_frame_q <= adc_frame;
@@ -178,6 +201,7 @@ module rft_fe #(
       if (fe_realign) fe_window_left <= WINDOW_REST;
       else if (fe_window_left != {WINDOW_W{1'b0}}) fe_window_left <= fe_window_left - 1'b1;
       fe_slot_s1 <= fe_slot_s1 + 1'b1;
+      fe_sel_s1  <= {fe_sel_s1[FRAME_LEN-2:0], fe_sel_s1[FRAME_LEN-1]};
     end
   end
 
@@ -358,14 +382,25 @@ module rft_fe #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [ASYM_W-1:0] fe_asym_s3 = fe_asym_round_s3[ASYM_FRAC+:ASYM_W];
 
+  // The corrected sample is formed here, a stage before the loop uses it,
+  // to keep the subtract and its clip off the DC loop's carry chain.
+  wire signed [XQ_DIFF_W-1:0] fe_xq_diff_s3 = $signed(
+      {{(XQ_DIFF_W - X_W) {fe_xd_s3[X_W-1]}}, fe_xd_s3}
+  ) - $signed(
+      {{(XQ_DIFF_W - ASYM_W) {fe_asym_s3[ASYM_W-1]}}, fe_asym_s3}
+  );
+  wire fe_xq_over_s3 = (fe_xq_diff_s3[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b0}}) &
+      (fe_xq_diff_s3[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b1}});
+  wire signed [X_W-1:0] fe_xq_s3 = !fe_xq_over_s3 ? fe_xq_diff_s3[X_W-1:0] :
+      fe_xq_diff_s3[XQ_DIFF_W-1] ? XQ_MIN : XQ_MAX;
+
   reg fe_en_s4;
   reg fe_valid_s4;
   reg fe_sat_s4;
   reg fe_ferr_s4;
   reg fe_ta_start_s4;
   reg fe_do_start_s4;
-  reg signed [X_W-1:0] fe_xd_s4;
-  reg signed [ASYM_W-1:0] fe_asym_s4;
+  reg signed [X_W-1:0] fe_xq_s4;
   reg signed [DC_W-1:0] fe_dc_s4;
   reg [OFS_W-1:0] fe_code_s4;
   reg signed [BASE_W-1:0] fe_base_s4;
@@ -382,8 +417,7 @@ module rft_fe #(
       fe_ferr_s4 <= 1'b0;
       fe_ta_start_s4 <= 1'b0;
       fe_do_start_s4 <= 1'b0;
-      fe_xd_s4 <= {X_W{1'b0}};
-      fe_asym_s4 <= {ASYM_W{1'b0}};
+      fe_xq_s4 <= {X_W{1'b0}};
       fe_dc_s4 <= {DC_W{1'b0}};
       fe_code_s4 <= {OFS_W{1'b0}};
       fe_base_s4 <= {BASE_W{1'b0}};
@@ -398,8 +432,7 @@ module rft_fe #(
       fe_ferr_s4 <= fe_ferr_s3;
       fe_ta_start_s4 <= fe_valid_s3 & fe_ta_next_s3 & ~fe_ta_s3;
       fe_do_start_s4 <= fe_valid_s3 & fe_do_next_s3 & ~fe_do_s3;
-      fe_xd_s4 <= fe_xd_s3;
-      fe_asym_s4 <= fe_asym_s3;
+      fe_xq_s4 <= fe_xq_s3;
       fe_dc_s4 <= fe_dc_s3;
       fe_code_s4 <= fe_code_s3;
       fe_base_s4 <= fe_base_s3;
@@ -426,16 +459,6 @@ module rft_fe #(
   wire [OFS_W-1:0] fe_ofs_init_s4 = fe_dc_cfg_s4[DC_OFS_INIT_LSB+:OFS_W];
   wire [SHIFT_W-1:0] fe_dc_shift_s4 = fe_ta_s4 ? fe_dc_cfg_s4[DC_FAST_SHIFT_LSB+:SHIFT_W] :
       fe_dc_cfg_s4[DC_SHIFT_LSB+:SHIFT_W];
-
-  wire signed [XQ_DIFF_W-1:0] fe_xq_diff_s4 = $signed(
-      {{(XQ_DIFF_W - X_W) {fe_xd_s4[X_W-1]}}, fe_xd_s4}
-  ) - $signed(
-      {{(XQ_DIFF_W - ASYM_W) {fe_asym_s4[ASYM_W-1]}}, fe_asym_s4}
-  );
-  wire fe_xq_over_s4 = (fe_xq_diff_s4[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b0}}) &
-      (fe_xq_diff_s4[XQ_DIFF_W-1:X_W-1] != {(XQ_DIFF_W - X_W + 1) {1'b1}});
-  wire signed [X_W-1:0] fe_xq_s4 = !fe_xq_over_s4 ? fe_xq_diff_s4[X_W-1:0] :
-      fe_xq_diff_s4[XQ_DIFF_W-1] ? XQ_MIN : XQ_MAX;
 
   // The update gain 2^-shift on a half-code sample is a left shift by
   // 15 - shift into the 16 fractional bits, and 15 - shift is ~shift.
@@ -551,12 +574,11 @@ module rft_fe #(
   genvar t;
   generate
     for (t = 0; t < TPL; t = t + 1) begin : g_status
-      localparam [SLOT_W-1:0] SLOT = t;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fe_ta_active[t] <= 1'b0;
           fe_dropout_active[t] <= 1'b0;
-        end else if (fe_slot_s4 == SLOT) begin
+        end else if (fe_sel_s4[t]) begin
           fe_ta_active[t] <= fe_ta_s4;
           fe_dropout_active[t] <= fe_do_s4;
         end
