@@ -32,8 +32,10 @@ module rft_chk_out #(
     input logic                                    cut_detect,
     input logic                                    cut,
     input logic                                    seg_start,
-    input logic [                             3:0] fifo_fill,
+    input logic [                            11:0] seg_start_base,
     input logic [NUM_LANES*TRACKS_PER_LANE*12-1:0] row_base,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_keep,
+    input logic [                             3:0] fifo_fill,
     input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] late_queue,
     input logic [ NUM_LANES*TRACKS_PER_LANE*2-1:0] overflow_queue,
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] late_add,
@@ -63,9 +65,18 @@ module rft_chk_out #(
 
   assign chk_handshake = m_axis_tvalid && m_axis_tready;
   assign chk_track = m_axis_tuser[TU_TRACK_LSB+:GTRK_W];
-  // TUSER counts rows from the track's base, the checks below in scheduler rows
-  assign chk_row = m_axis_tuser[TU_ROW_LSB+:ROW_W] +
-      (chk_track < NT ? row_base[int'(chk_track)*ROW_W+:ROW_W] : 12'd0);
+  // TUSER counts rows from the base the track had when the segment was
+  // started, the checks below in scheduler rows. The base can change while
+  // the segment waits in the FIFO, so it is queued with the segment.
+  logic [11:0] chk_bases[$];
+  logic [11:0] chk_base;
+  logic chk_base_any;
+
+  always_comb begin
+    chk_base_any = chk_bases.size() != 0;
+    chk_base = chk_base_any ? chk_bases[0] : 12'd0;
+  end
+  assign chk_row = m_axis_tuser[TU_ROW_LSB+:ROW_W] + chk_base;
   assign chk_beat = m_axis_tuser[TU_BEAT_LSB+:BEAT_W];
   assign chk_erase = m_axis_tuser[TU_ERASE_LSB+:4];
   assign chk_parity = m_axis_tuser[TU_PARITY_LSB+:PAR_W];
@@ -108,6 +119,7 @@ module rft_chk_out #(
       chk_read_segs <= 0;
       chk_sent_segs <= 0;
       for (int l = 0; l < NL; l++) chk_lane_beat[l] <= 0;
+      chk_bases.delete();
     end else begin
       if (chk_handshake) begin
         chk_last_beat <= chk_beat;
@@ -133,6 +145,8 @@ module rft_chk_out #(
         end
       end
       chk_read_segs <= chk_read_segs + $countones(seg_rd_req & seg_pop);
+      if (seg_start) chk_bases.push_back(seg_start_base);
+      if (chk_handshake && m_axis_tlast && chk_base_any) void'(chk_bases.pop_front());
     end
   end
 
@@ -182,6 +196,20 @@ module rft_chk_out #(
   a_track_exists :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> chk_track < NT)
   else $error("segment of a track that does not exist");
+
+  // every beat on the stream belongs to a started segment
+  a_beat_started :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_handshake |-> chk_base_any)
+  else $error("beat of track %0d on the stream without a started segment", chk_track);
+
+  // a track with a segment in the row being sent keeps its row base
+  for (genvar track = 0; track < NT; track++) begin : g_base
+    a_base_steady :
+    assert property (@(posedge clk) disable iff (!rst_n) row_keep[track] |=> $stable(
+        row_base[track*ROW_W+:ROW_W]
+    ))
+    else $error("track %0d took a new row base with a segment in the row", track);
+  end
 
   // rows in order, tracks in order within a row
   a_track_order :
@@ -514,8 +542,10 @@ bind rft_out rft_chk_out #(
     .cut_detect(out_cut_detect),
     .cut(out_abort),
     .seg_start(out_start),
-    .fifo_fill(u_stream.out_fill),
+    .seg_start_base(out_issue_base),
     .row_base(out_base),
+    .row_keep(out_remain[NT-1:0] | out_hold),
+    .fifo_fill(u_stream.out_fill),
     .late_queue(out_late_q),
     .overflow_queue(out_ovf_q),
     .late_add(out_late_add),

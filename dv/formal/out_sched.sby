@@ -1,21 +1,17 @@
 # The scheduler reads each segment beat by beat in consecutive cycles and
 # pops it with its last beat, writes every beat read into the return FIFO
 # with its data, track and beat index, writes TIMEOUT segments empty, and
-# never overruns the FIFO. One lane of two tracks, with free ring state,
-# framing state and TREADY. The user task searches 12 cycles from reset for
-# a segment whose TUSER changes between beats, and finds one on the current
-# design (see known.txt). The cover task shows a sent and a TIMEOUT segment
-# written whole.
+# never overruns the FIFO. Every beat of a segment carries the same TUSER,
+# and a track keeps its row base while it has a segment in the row being
+# sent. One lane of two tracks, with free ring state, framing state and
+# TREADY. The cover task shows a sent and a TIMEOUT segment written whole.
 [tasks]
 prove base
-user
 cover base
 
 [options]
 prove: mode prove
 prove: depth 8
-user: mode bmc
-user: depth 12
 cover: mode cover
 cover: depth 16
 
@@ -24,7 +20,6 @@ smtbmc yices
 
 [script]
 base: read_slang -D FORMAL -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
-user: read_slang -D FORMAL -D OUT_PROOF_USER -I . -G NUM_LANES=1 -G TRACKS_PER_LANE=2 rft_out_status.v rft_out_stream.v rft_out.v rft_fv_out.sv --top rft_fv_out
 prep -top rft_fv_out
 
 [files]

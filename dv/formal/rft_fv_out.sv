@@ -169,19 +169,31 @@ module rft_fv_out #(
   a_write_unfinished :
   assert property (@(posedge clk) !rst_n || !fv_prev_wr || fv_prev_user[TU_BEAT_LSB+:3] == 3'd4 ||
                    fv_wr);
-`ifdef OUT_PROOF_USER
-  // A track that rejoins while its segment is being sent takes a new row
-  // base, and the row field of the remaining beats follows it. This task
-  // fails on the current design and is listed in known.txt.
+  // every beat of a segment carries the TUSER of its first beat, row included
   a_write_user :
   assert property (@(posedge clk) !rst_n || !fv_wr || fv_wr_beat == 3'd0 ||
                    (fv_wr_user & fv_same_fields) == (fv_prev_user & fv_same_fields));
-`else
-  a_write_user_but_row :
-  assert property (@(posedge clk) !rst_n || !fv_wr || fv_wr_beat == 3'd0 ||
-                   (fv_wr_user & fv_same_fields & ~(32'hFFF << TU_ROW_LSB)) ==
-                   (fv_prev_user & fv_same_fields & ~(32'hFFF << TU_ROW_LSB)));
-`endif
+
+  // A track takes a new row base only while it has no segment in the row
+  // being sent, so a rejoining track never moves the row of such a segment.
+  logic [NT*12-1:0] fv_prev_base;
+  logic [NT-1:0] fv_prev_in_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_prev_base   <= '0;
+      fv_prev_in_row <= '0;
+    end else begin
+      fv_prev_base   <= u_out.out_base;
+      fv_prev_in_row <= u_out.out_remain[NT-1:0] | u_out.out_hold;
+    end
+  end
+
+  for (genvar track = 0; track < NT; track++) begin : g_base
+    a_base_steady :
+    assert property (@(posedge clk) !rst_n || !fv_prev_in_row[track] ||
+                     u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
+  end
 
   // a segment is read beat by beat in consecutive cycles and popped with its last beat
   logic       fv_prev_req;

@@ -191,6 +191,7 @@ module rft_out #(
   reg out_cur_busy;
   reg out_cur_fill;
   reg [META_W-1:0] out_cur_meta;
+  reg [ROW_W-1:0] out_cur_row;
   reg [CREDIT_W-1:0] out_credits;
   wire out_credit_back;
 
@@ -213,11 +214,14 @@ module rft_out #(
   // taken to start a new sector and its rows count from the next row.
   // Otherwise it is a skewed track of the same sector and counts from 0.
   reg [NT*ROW_W-1:0] out_base;
+  reg [NT-1:0] out_rebase;
   wire [ROW_W+CW_BIT_W-1:0] out_started_bits = {out_next_row, {CW_BIT_W{1'b0}}};
   wire [ROW_W+CW_BIT_W-1:0] out_join_bits = {
     {(ROW_W + CW_BIT_W - SKEW_LIMIT_W) {1'b0}}, ctrl_out_cfg[SKEW_LIMIT_W-1:0]
   };
   wire out_new_sector = out_started_bits > out_join_bits;
+  wire [NT-1:0] out_rebase_want;
+  wire [NT-1:0] out_rebase_take;
 
   // registered track status
   wire [NT-1:0] out_st_enable;
@@ -288,6 +292,14 @@ module rft_out #(
   wire out_do_idle = out_eval_ok && !out_any_drop && !out_any_full && !out_any_wait &&
       !out_any_go && (out_row != {ROW_W{1'b0}} || out_disc_valid);
 
+  // A joining track takes its new base only once its ring is empty and it has
+  // no segment left in the row being sent. Older segments of the track then
+  // keep the rows of its old base, and a segment already in the row keeps its
+  // TUSER row.
+  assign out_rebase_want = out_rebase | (out_live & ~out_member);
+  assign out_rebase_take = out_rebase_want & ~out_st_has & ~out_remain[NT-1:0] & ~out_hold &
+      {NT{!out_do_latch && !out_do_idle}};
+
   // full rings that caused this cycle's cut or discard
   wire [NT-1:0] out_ovf_cause = out_cut_detect ? out_full_unread : out_full_free;
 
@@ -351,12 +363,13 @@ module rft_out #(
   // side information of the beat, with the row counted from the track's base
   wire [NT_PAD*ROW_W-1:0] out_base_pad = {{((NT_PAD - NT) * ROW_W) {1'b0}}, out_base};
   wire [ROW_W-1:0] out_issue_base = out_base_pad[out_issue_idx*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] out_issue_row = out_start ? out_row - out_issue_base : out_cur_row;
   reg [TUSER_W-1:0] out_issue_user;
 
   always @(*) begin
     out_issue_user = {TUSER_W{1'b0}};
     out_issue_user[TU_TRACK_LSB+:GTRK_W] = out_issue_idx;
-    out_issue_user[TU_ROW_LSB+:ROW_W] = out_row - out_issue_base;
+    out_issue_user[TU_ROW_LSB+:ROW_W] = out_issue_row;
     out_issue_user[TU_BEAT_LSB+:BEAT_W] = out_issue_beat;
     out_issue_user[TU_OVERFLOW] = out_row_ovf;
     if (out_issue_fill) begin
@@ -388,6 +401,7 @@ module rft_out #(
       out_settle <= 2'd0;
       out_member <= {NT{1'b0}};
       out_base <= {(NT * ROW_W) {1'b0}};
+      out_rebase <= {NT{1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
       out_remain <= {NT_PAD{1'b0}};
       out_hold <= {NT{1'b0}};
@@ -402,7 +416,7 @@ module rft_out #(
     end else begin
       // status settles after every pop and row change
       if (out_do_drop || out_disc_now || out_do_idle || out_do_latch || out_row_end ||
-          out_issue_pop) begin
+          out_issue_pop || (|out_rebase_take)) begin
         out_settle <= SETTLE_CYCLES;
       end else if (!out_settled) begin
         out_settle <= out_settle - 1'b1;
@@ -413,10 +427,12 @@ module rft_out #(
       out_member <= out_do_latch ? out_live :
           (out_member & ~(out_st_enable & ~out_st_active)) | out_live;
       {out_next_any, out_next_idx} <= out_first;
+      out_rebase <= out_do_idle ? {NT{1'b0}} :
+          out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active);
       for (track = 0; track < NT; track = track + 1) begin
         if (out_do_idle) begin
           out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
-        end else if (out_live[track] && !out_member[track]) begin
+        end else if (out_rebase_take[track]) begin
           out_base[track*ROW_W+:ROW_W] <= out_new_sector ? out_next_row : {ROW_W{1'b0}};
         end
       end
@@ -493,12 +509,14 @@ module rft_out #(
       out_cur_busy <= 1'b0;
       out_cur_fill <= 1'b0;
       out_cur_meta <= {META_W{1'b0}};
+      out_cur_row  <= {ROW_W{1'b0}};
       out_credits  <= CREDITS_FULL;
     end else begin
       if (out_start) begin
         out_cur_idx  <= out_next_idx;
         out_cur_fill <= out_issue_fill;
         out_cur_meta <= out_issue_meta;
+        out_cur_row  <= out_issue_row;
         out_cur_beat <= out_issue_beat + 1'b1;
         out_cur_busy <= 1'b1;
       end else if (out_cont) begin
