@@ -179,7 +179,10 @@ global track order. A track that starts its sector while the others are more
 than the skew limit into theirs joins with a row base: its row 0 goes out in
 the scheduler's next row, and its ROW field counts from 0 in its own sector
 while its neighbours' segments in the same scheduler rows carry their own
-rows (:doc:`units/out`). The output never drops a beat under backpressure. When a
+rows (:doc:`units/out`). A track that starts a new sector while segments of
+its previous sector are still waiting takes its new base only once they have
+left, so they keep the ROW values of their own sector. The output never drops
+a beat under backpressure. When a
 track's segment ring would overflow, the oldest row that has not started is
 discarded on every track, the next row sent carries OVERFLOW, and the
 overflow counter and interrupt record it. A ring frees only its oldest

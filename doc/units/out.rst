@@ -117,6 +117,19 @@ row 41 and nothing of it is dropped as late. TUSER carries the row of the
 track's own sector, the scheduler row less B, so that track's segments show
 rows 0, 1, 2 and so on while its neighbours in the same rows show 41, 42, 43.
 
+A track that joins while it still has segments takes its base later. We
+wait until its ring is empty and no segment of it is left in the row being
+sent, either held for reading or as a TIMEOUT segment still to go. This
+matters for a track that ends its sector and starts the next one under
+backpressure. The segments of its old sector then keep the rows of the old
+base and go out, or are dropped as late, as before the join. A segment of
+the new sector that reaches the ring before the last old segment has left
+is still judged against the old base and is normally dropped as late
+(LATE_DROP). That needs the old segments to wait in the ring through the
+new sector's preamble and its first codeword. Every base change restarts
+the settling of the status, like a pop, so no row is decided on a stale
+base.
+
 The scheduler also keeps a next row, which is R while R is being decided and
 R + 1 once R has started, or further on when later rows were discarded. The
 ring state is compared with the next row, so drops go on while R is being
@@ -203,7 +216,9 @@ The scheduler reads a segment's five beats from its lane back to back, one
 read per cycle, and pops the segment together with the read of beat 4. A
 TIMEOUT segment takes the same path without a read. Read data comes back two
 cycles after the read and passes through a nine-entry FIFO and a final
-register that drives the stream. A segment is only started when the FIFO has
+register that drives the stream. The TUSER row of a segment is taken when its
+beat 0 is issued and kept for beats 1 to 4, so it does not move if the
+track's base changes while the segment is issued. A segment is only started when the FIFO has
 room for its five beats on top of every beat still in flight, so a started
 segment always finishes and nothing is ever dropped under backpressure.
 
