@@ -332,8 +332,7 @@ We prove at small sizes, because the properties are per track and per
 beat and do not depend on the number of lanes or tracks: two tracks per
 lane (so the empty slots 2 and 3 are exercised as well), one lane at the
 scheduler, and the full widths of words, rows and rings. A proof in prove
-mode is a k-induction and holds for every depth. The only bounded task is
-``out_sched_user``, which searches 12 cycles from reset. The cover tasks of
+mode is a k-induction and holds for every depth. The cover tasks of
 ``eq_store``, ``out_fifo`` and ``out_sched`` show from reset that the
 harness reaches what it checks: an LMS step that moves a pair tap and a
 write of a main tap (64 cycles), a watched beat that leaves the stream after
@@ -371,9 +370,10 @@ Job (tasks)               Properties                                            
                           later with its data, track and beat index, and TIMEOUT
                           segments are written empty. A segment's beats are
                           written in consecutive cycles, with TLAST on beat 4
-                          and the same TUSER apart from beat and row. The FIFO
-                          never overruns.
-``out_sched`` (user)      TUSER, row included, stays constant within a segment.     bmc, 12        one lane, TPL 2
+                          and the same TUSER, row included, apart from the beat
+                          index. A track keeps its row base while it has a
+                          segment in the row being sent. The FIFO never
+                          overruns.
 ========================= ========================================================= ============== =========================
 
 The two scheduler jobs together carry every beat from the ring read to the
@@ -437,7 +437,7 @@ Checker                  Concurrent assertions of the proved properties
                          ``a_read_unfinished``, ``a_pop_not_mid``, ``a_pop_slot``, and the
                          existing ``a_valid_held``, ``a_beat_order``, ``a_user_constant``,
                          ``a_last_on_beat_4``, ``a_timeout_empty``, ``a_lane_beats``,
-                         ``a_pop_after_read`` and ``a_fifo_room``
+                         ``a_pop_after_read``, ``a_fifo_room`` and ``a_base_steady``
 ======================== =====================================================================
 
 The segment buffer's checker reads the data back through the real RAM and
@@ -459,26 +459,21 @@ acs_spread           141     all pass                41 s at most, 1,646 s in al
 eq_store             4       all pass                6 s (8 taps) to 13 s (14 taps), cover 37 s
 segbuf_track         1       pass                    9 s
 out_fifo             2       both pass               16 s, cover 2 s
-out_sched_prove      1       pass                    7 s
-out_sched_cover      1       pass                    7 s
-out_sched_user       1       fails (known)           6 s
+out_sched_prove      1       pass                    4 s
+out_sched_cover      1       pass                    3 s
 ==================== ======= ======================= ================
+
+The two out_sched tasks were run again on their own (``sby -f -d
+build/formal/out_sched_TASK dv/formal/out_sched.sby TASK``) after the
+scheduler change that holds a segment's TUSER row, and the table gives
+those times. The other rows and the totals below come from the earlier run
+of the whole target, which still held a third, bounded out_sched task.
 
 The whole target took 893 s with two tasks at a time, and the summary line
 read ``formal: 150 of 151 proof tasks passed, 1 known``. An earlier run of
 ``make formal JOBS=2`` with acs_spread alone, on an idle machine, took
 250 s. From these runs we expect about two minutes on eight free cores,
 which was not measured.
-
-``out_sched_user`` fails at cycle 9: a track that takes part in a row
-leaves its sector (enabled, inactive) and joins again (active) while the
-scheduler issues its segment. The track then becomes a member again and
-takes the next row as its new row base, so beat 0 carries row 0 and beats
-1 to 4 carry row 4095 (0 less the new base 1). With free framing inputs the
-track leaves and joins within three cycles. In the block it needs a track
-to start a new sector just as the scheduler sends an older segment of that
-track, which backpressure makes possible. The task is listed in
-``dv/formal/known.txt``.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
