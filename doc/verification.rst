@@ -337,7 +337,7 @@ mode is a k-induction and holds for every depth. The cover tasks of
 harness reaches what it checks: an LMS step that moves a pair tap and a
 write of a main tap (64 cycles), a watched beat that leaves the stream after
 a stall behind another beat (12 cycles), and a sent and a TIMEOUT segment
-written whole (16 cycles).
+written whole and a rejoining track that waits for its row base (16 cycles).
 
 ========================= ========================================================= ============== =========================
 Job (tasks)               Properties                                                Mode, depth    Size

@@ -4,7 +4,8 @@
 # never overruns the FIFO. Every beat of a segment carries the same TUSER,
 # and a track keeps its row base while it has a segment in the row being
 # sent. One lane of two tracks, with free ring state, framing state and
-# TREADY. The cover task shows a sent and a TIMEOUT segment written whole.
+# TREADY. The cover task shows a sent and a TIMEOUT segment written whole,
+# and a rejoining track that waits for its base.
 [tasks]
 prove base
 cover base

@@ -307,4 +307,9 @@ module rft_fv_out #(
   c_segment_timeout :
   cover property (@(posedge clk) rst_n && fv_wr && fv_wr_fill && fv_wr_beat == 3'd4);
 
+  // a rejoining track waits for its base while it has a segment in the row
+  c_rebase_waits :
+  cover property (@(posedge clk) rst_n && (u_out.out_rebase & (u_out.out_remain[NT-1:0] |
+                  u_out.out_hold)) != '0);
+
 endmodule
