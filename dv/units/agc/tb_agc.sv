@@ -101,7 +101,7 @@ module tb_agc;
 
   logic [31:0] stim[STIM_FIELDS];
 
-  `include "../rft_unit_case.svh"
+  `include "rft_unit_case.svh"
 
   task automatic drive_line();
     int fields;

@@ -1,4 +1,5 @@
 // Unit testbench of the equalizer
++incdir+..
 -F ../../../rtl/rft_rdc.f
 -F ../../../rtl/sim.f
 ../../checkers/rft_chk_eq.sv

@@ -89,7 +89,7 @@ module tb_eq #(
 
   logic [31:0] stim[STIM_FIELDS];
 
-  `include "../rft_unit_case.svh"
+  `include "rft_unit_case.svh"
 
   // reads the line of cycle `cycle` and drives it
   task automatic drive_line();

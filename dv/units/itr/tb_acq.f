@@ -1,4 +1,5 @@
 // Acquisition testbench: preamble qualifier and timing recovery together
++incdir+..
 -F ../../../rtl/rft_rdc.f
 -F ../../../rtl/sim.f
 ../../checkers/rft_chk_itr.sv

@@ -151,7 +151,7 @@ module tb_acq #(
 
   logic [31:0] stim[STIM_FIELDS];
 
-  `include "../rft_unit_case.svh"
+  `include "rft_unit_case.svh"
 
   task automatic drive_line();
     int fields;

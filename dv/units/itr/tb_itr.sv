@@ -115,7 +115,7 @@ module tb_itr #(
   // one stimulus line
   logic [31:0] stim[STIM_FIELDS];
 
-  `include "../rft_unit_case.svh"
+  `include "rft_unit_case.svh"
 
   // reads the line of cycle `cycle` and drives it
   task automatic drive_line();

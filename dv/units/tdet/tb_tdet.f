@@ -1,4 +1,5 @@
 // Unit testbench of the tentative detector
++incdir+..
 -F ../../../rtl/rft_rdc.f
 -F ../../../rtl/sim.f
 ../../checkers/rft_chk_slot.sv

@@ -66,7 +66,7 @@ module tb_tdet #(
 
   logic [31:0] stim[STIM_FIELDS];
 
-  `include "../rft_unit_case.svh"
+  `include "rft_unit_case.svh"
 
   task automatic drive_line();
     int fields;
