@@ -397,7 +397,7 @@ module rft_stat_solve #(
   // step of the refresh context in flight, counted from its read
   wire refresh_read_phase = job_hot[RF_READ_A] || job_hot[RF_READ_B];
   wire refresh_read = job_refreshing && refresh_read_phase && job_has_refresh && !job_dead;
-  wire refresh_write = job_refreshing && (job_hot[RF_READ_A+RF_WRITE] || job_hot[RF_READ_B+RF_WRITE]) &&
+  wire refresh_write = job_active && job_refresh && (job_hot[RF_READ_A+RF_WRITE] || job_hot[RF_READ_B+RF_WRITE]) &&
       job_read_valid && !job_dead;
   // Context of the next refresh read, taken from the count a cycle ahead. The
   // count moves only at a read, a commit, a context reset or with CTX_EN, and
@@ -947,10 +947,14 @@ module rft_stat_solve #(
 
   // store write: a solve in phase 24, a refresh in phase 4 + 12j + 8
   wire refresh_taps_held = (pstore_stat_p1 == job_p1) && (pstore_stat_p2 == job_p2);
-  wire solve_end = job_solving && job_hot[PH_LAST] && !job_dead;
-  wire signed [TBNEW_W-1:0] tb_base0 = job_is_refresh ?
+  // The store port decodes the job's own registered kind, not the kind of a
+  // job starting this cycle, which keeps the turn counter and its track
+  // lookup off the store's write and read-back paths. A write comes only
+  // from an active job, so the port carries the same values.
+  wire solve_end = job_active && !job_refresh && job_hot[PH_LAST] && !job_dead;
+  wire signed [TBNEW_W-1:0] tb_base0 = job_refresh ?
       {{(TBNEW_W - TB_W) {pstore_stat_tb0[TB_W-1]}}, pstore_stat_tb0} : {TBNEW_W{1'b0}};
-  wire signed [TBNEW_W-1:0] tb_base1 = job_is_refresh ?
+  wire signed [TBNEW_W-1:0] tb_base1 = job_refresh ?
       {{(TBNEW_W - TB_W) {pstore_stat_tb1[TB_W-1]}}, pstore_stat_tb1} : {TBNEW_W{1'b0}};
 
   assign stat_ps_track = job_track;
@@ -958,13 +962,13 @@ module rft_stat_solve #(
   // A refresh whose taps changed writes the stored values back unchanged, which
   // keeps the comparison out of the store's write enable.
   assign stat_ps_we = (solve_end && !job_sing) || refresh_write;
-  assign stat_ps_p1 = job_is_refresh ? pstore_stat_p1 : job_p1;
-  assign stat_ps_p2 = job_is_refresh ? pstore_stat_p2 : job_p2;
-  assign stat_ps_add = job_is_refresh ? pstore_stat_add : job_add;
-  assign stat_ps_weight = job_is_refresh ? pstore_stat_weight : job_weight;
+  assign stat_ps_p1 = job_refresh ? pstore_stat_p1 : job_p1;
+  assign stat_ps_p2 = job_refresh ? pstore_stat_p2 : job_p2;
+  assign stat_ps_add = job_refresh ? pstore_stat_add : job_add;
+  assign stat_ps_weight = job_refresh ? pstore_stat_weight : job_weight;
   wire [TB_W-1:0] tb_moved0 = clip_tb(tb_base0 + {job_sum0[TBSUM_W-1], job_sum0});
   wire [TB_W-1:0] tb_moved1 = clip_tb(tb_base1 + {job_sum1[TBSUM_W-1], job_sum1});
-  wire tb_kept = job_is_refresh && !refresh_taps_held;
+  wire tb_kept = job_refresh && !refresh_taps_held;
   assign stat_ps_tb0 = tb_kept ? pstore_stat_tb0 : tb_moved0;
   assign stat_ps_tb1 = tb_kept ? pstore_stat_tb1 : tb_moved1;
   assign stat_singular = solve_end && job_sing;
