@@ -50,6 +50,12 @@ The store write port carries ``stat_ps_we``, ``stat_ps_track``,
 port returns the same six values of context ``stat_rd_ctx`` of the track whose
 slot is at the detector input.
 
+The write port is decoded from the running job's own registers (its track,
+its context and whether it is a refresh), never from the turn counter or from
+a job that starts in the same cycle. Because a write only comes from a
+running job, this gives the same writes, and it keeps the turn lookup off the
+store's next entry and its register read-back, which settle in one cycle.
+
 Configuration
 -------------
 
