@@ -318,7 +318,7 @@ formal:
 	  if [ -z "$$tasks" ]; then echo "$$job $$name -" >> $(BUILD)/formal/runs.txt; \
 	  else for task in $$tasks; do echo "$$job $${name}_$$task $$task" >> $(BUILD)/formal/runs.txt; done; fi; \
 	done; \
-	known=$$(grep -v '^#' dv/formal/known.txt 2>/dev/null | awk '{print $$1}'); \
+	known=$$(grep -v '^#' dv/formal/known.txt 2>/dev/null | awk '{print $$1}' || true); \
 	run() { job=$$1; dir=$(BUILD)/formal/$$2; task=$$3; [ "$$task" = - ] && task=; \
 	  rm -rf $$dir; start=$$SECONDS; \
 	  timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$job $$task > $$dir.log 2>&1 || true; \
