@@ -231,13 +231,22 @@ def prove_reset(row, root, proof, work, timeout):
         for (design, signal), wire in sorted(signals.items(), key=lambda item: -len(item[0][1])):
             condition = condition.replace(f"{design}__{signal}", wire)
         lines.append(f"    if (started && ({condition})) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
+    # With shared on, the registers and the relation are also compared in
+    # step 0, where both designs sit in reset. The equalities then hold
+    # without a condition, so the solver can merge the two copies of the
+    # unchanged logic instead of comparing them. Without it, the induction
+    # of rft_agc and of rft_pqual had no answer after five minutes.
+    shared = spec.getboolean("shared", fallback=False)
+    if shared and mode != "prove":
+        return False, "shared needs mode prove"
+    always = "1'b1" if shared else "started"
     for name in sorted(registers["gold"]):
         if name in exclude and relation:
             continue
-        check = "started" if name in exclude or mode == "prove" else f"started && step >= {settle}"
+        check = always if name in exclude or mode == "prove" else f"started && step >= {settle}"
         lines.append(f"    if ({check}) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
     if relation:
-        lines.append(f"    if (started) assert ({relation});")
+        lines.append(f"    if ({always}) assert ({relation});")
     if mode == "prove":
         # Induction starts in any state. The counter can only be 0 before
         # the first step, and the designs leave a reset in their reset state.
