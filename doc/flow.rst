@@ -440,6 +440,12 @@ of the row on the pair, and each must pass:
   With ``mode = prove`` the registers must agree in every step, or match by
   ``relation`` where ``exclude`` names them, and k-induction proves it for
   every step after reset.
+* ``shared = 1`` (with ``mode = prove``) also compares the registers and the
+  relation in the reset step. The equalities then hold with no condition, so
+  the solver merges the two copies of the unchanged logic. Without it, the
+  induction of ``rft_agc`` and ``rft_pqual`` had no answer after five
+  minutes, and with it and ``engine = smtbmc bitwuzla`` M041 takes a few
+  seconds.
 * A register listed in ``free`` of an ``ID.reset`` file starts at any value
   in both designs instead of zero. We use it for a row that replaces a reset
   value by a hold of the register, because a zero start would give the held

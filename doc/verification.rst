@@ -1256,8 +1256,8 @@ Fault table
 -----------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
-faults, each applied to a copy of the tree. The table holds 51 rows: the 42
-of the first two draws less the nine that left (eight whose line is gone and
+faults, each applied to a copy of the tree. The table holds 48 rows: the 42
+of the first two draws less the twelve that left (eleven whose line is gone and
 one that does not build), and 18 added by a third draw (M045 to M062, seed
 3, 16 rows across the front end, equalizer, framing, post-processor,
 segment buffer, lane registers, write formatter, control block, output
@@ -1271,11 +1271,11 @@ Status                        Rows    Note
 ============================= ======= ========================================
 Killed, in ``make mutants``   29      M001, M021, M027 and M028 lie in files
                                       being rewritten
-Equivalent                    16      eqy, Yosys's equiv passes, or a check
+Equivalent                    17      eqy, Yosys's equiv passes, or a check
                                       from reset (``dv/mutants/equiv.py``)
 Waived                        1       M009, reason in the table
-Surviving                     5       M013, M033, M036, M037 and M041, all in
-                                      files being rewritten
+Surviving                     1       M013, not observable, proof without
+                                      an answer
 ============================= ======= ========================================
 
 The 39 rows outside the files being rewritten are 21 control and 18 data
@@ -1295,6 +1295,16 @@ two and three. ``make mutants`` ran the 29 rows in CI, all killed, in 2 min 9 s 
 ``JOBS=2`` on a machine shared with other jobs (an earlier run of 28 rows
 took 3 min 23 s with ``JOBS=2`` and 10 min 21 s with ``JOBS=1``). It was not
 timed on eight cores.
+M041 widens the qualifier's state field by a bit that stays 0 and moves
+every later field of the ring word up by one. ``M041.reset`` proves it by
+k-induction with each 119-bit ring entry of the changed design mapped onto the
+118-bit entry of the original and the new bit held at 0 (``shared = 1``,
+bitwuzla, 3 s). M013 resets the gain unit's code last sent of ring stage 3 to
+all ones. That code is compared only while the slot's fresh flag is low, and a
+used fresh slot always sends and stores its codes, so no test can see it.
+``M013.reset`` states this as a relation over the ring (fresh flags equal, and
+codes equal where the flag is low), and its k-induction had no answer after
+several minutes with yices, bitwuzla and abc pdr, so the row stays surviving.
 ``flow.rst`` describes the three kinds of proof.
 
 The rewritten qualifier, timing and gain units got ten rows (M100 to M109,
