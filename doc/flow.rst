@@ -446,6 +446,11 @@ of the row on the pair, and each must pass:
   induction of ``rft_agc`` and ``rft_pqual`` had no answer after five
   minutes, and with it and ``engine = smtbmc bitwuzla`` M041 takes a few
   seconds.
+* ``engine = abc dprove`` skips SymbiYosys. The script prepares the wrapper
+  as SymbiYosys prepares a model for ABC, writes it as AIGER and runs ABC's
+  dprove, which merges the registers that agree in both designs and proves
+  every assertion from reset. Only "Networks are equivalent" passes. M013
+  needs it, because the smtbmc induction of ``rft_agc`` had no answer.
 * A register listed in ``free`` of an ``ID.reset`` file starts at any value
   in both designs instead of zero. We use it for a row that replaces a reset
   value by a hold of the register, because a zero start would give the held

@@ -1271,11 +1271,10 @@ Status                        Rows    Note
 ============================= ======= ========================================
 Killed, in ``make mutants``   29      M001, M021, M027 and M028 lie in files
                                       being rewritten
-Equivalent                    17      eqy, Yosys's equiv passes, or a check
+Equivalent                    18      eqy, Yosys's equiv passes, or a check
                                       from reset (``dv/mutants/equiv.py``)
 Waived                        1       M009, reason in the table
-Surviving                     1       M013, not observable, proof without
-                                      an answer
+Surviving                     0
 ============================= ======= ========================================
 
 The 39 rows outside the files being rewritten are 21 control and 18 data
@@ -1303,8 +1302,10 @@ bitwuzla, 3 s). M013 resets the gain unit's code last sent of ring stage 3 to
 all ones. That code is compared only while the slot's fresh flag is low, and a
 used fresh slot always sends and stores its codes, so no test can see it.
 ``M013.reset`` states this as a relation over the ring (fresh flags equal, and
-codes equal where the flag is low), and its k-induction had no answer after
-several minutes with yices, bitwuzla and abc pdr, so the row stays surviving.
+codes equal where the flag is low) with every other register equal, and ABC's
+dprove proves it from reset in about 12 s. The k-induction of the same
+wrapper had no answer after five minutes with yices or bitwuzla, and abc pdr
+timed out on one assertion.
 ``flow.rst`` describes the three kinds of proof.
 
 The rewritten qualifier, timing and gain units got ten rows (M100 to M109,

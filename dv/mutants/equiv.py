@@ -261,6 +261,8 @@ def prove_reset(row, root, proof, work, timeout):
               "read_verilog -formal reset_check.v", "hierarchy -top reset_check", "proc", "flatten",
               "setundef -zero -init -undriven" + free_selection(free)]
     engine = spec.get("engine", "smtbmc yices")
+    if engine == "abc dprove":
+        return prove_dprove(steps, work, timeout)
     sby = ["[options]", f"mode {mode}", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
     sby += steps + ["", "[files]", "gold", "gate", "reset_check.v", ""]
     (work / "reset.sby").write_text("\n".join(sby))
@@ -277,6 +279,61 @@ def prove_reset(row, root, proof, work, timeout):
     if result.returncode == 0 and text.startswith("PASS"):
         return True, ""
     return False, f"sby exit {result.returncode} {text}, see {work / 'sby.log'}"
+
+
+# ABC's dprove on the same wrapper, prepared as SymbiYosys prepares a model
+# for its abc engines. It finds the registers that agree in both designs and
+# merges them (signal correspondence) before it proves every assertion from
+# the initial state, which is the reset step. SymbiYosys has no dprove engine,
+# so the script runs Yosys and ABC itself. This is a complete proof, and the
+# induction of rft_agc that took smtbmc more than five minutes takes seconds.
+DPROVE_PREP = """async2sync
+chformal -assume -early
+opt_clean
+formalff -setundef -clk2ff -ff2anyinit -hierarchy
+chformal -live -fair -cover -remove
+opt_clean
+setundef -undriven -anyseq
+opt -fast
+opt_clean
+delete */t:$print
+formalff -assume
+flatten
+setundef -undriven -anyseq
+setattr -unset keep
+delete -output
+opt -full
+techmap
+opt -fast
+memory_map -formal
+formalff -clk2ff -ff2anyinit
+simplemap
+dffunmap
+aigmap
+opt_clean
+write_aiger -I -B -zinit -no-startoffset design.aig
+"""
+
+
+def prove_dprove(steps, work, timeout):
+    (work / "dprove.ys").write_text("\n".join(steps) + "\n" + DPROVE_PREP)
+    try:
+        with open(work / "dprove.log", "w") as log:
+            result = subprocess.run(["yosys", "-q", "dprove.ys"], cwd=work, stdin=subprocess.DEVNULL, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            if result.returncode != 0:
+                return False, f"yosys exit {result.returncode}, see {work / 'dprove.log'}"
+            result = subprocess.run(["yosys-abc", "-c", "read_aiger design.aig; fold; strash; dprove"], cwd=work,
+                                    stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except FileNotFoundError as error:
+        return False, f"{error.filename} is not installed"
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    text = (work / "dprove.log").read_text()
+    if result.returncode == 0 and "Networks are equivalent" in text:
+        return True, ""
+    return False, f"yosys-abc exit {result.returncode}, see {work / 'dprove.log'}"
 
 
 def main():
