@@ -1304,8 +1304,8 @@ used fresh slot always sends and stores its codes, so no test can see it.
 ``M013.reset`` states this as a relation over the ring (fresh flags equal, and
 codes equal where the flag is low) with every other register equal, and ABC's
 dprove proves it from reset in about 12 s. The k-induction of the same
-wrapper had no answer after five minutes with yices or bitwuzla, and abc pdr
-timed out on one assertion.
+wrapper was stopped without an answer after 9 min with yices and 4 min with
+bitwuzla, and abc pdr kept timing out on one assertion.
 ``flow.rst`` describes the three kinds of proof.
 
 The rewritten qualifier, timing and gain units got ten rows (M100 to M109,

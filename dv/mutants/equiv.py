@@ -235,7 +235,7 @@ def prove_reset(row, root, proof, work, timeout):
     # step 0, where both designs sit in reset. The equalities then hold
     # without a condition, so the solver can merge the two copies of the
     # unchanged logic instead of comparing them. Without it, the induction
-    # of rft_agc and of rft_pqual had no answer after five minutes.
+    # of rft_pqual had no answer after five minutes.
     shared = spec.getboolean("shared", fallback=False)
     if shared and mode != "prove":
         return False, "shared needs mode prove"
@@ -285,8 +285,8 @@ def prove_reset(row, root, proof, work, timeout):
 # for its abc engines. It finds the registers that agree in both designs and
 # merges them (signal correspondence) before it proves every assertion from
 # the initial state, which is the reset step. SymbiYosys has no dprove engine,
-# so the script runs Yosys and ABC itself. This is a complete proof, and the
-# induction of rft_agc that took smtbmc more than five minutes takes seconds.
+# so the script runs Yosys and ABC itself. This is a complete proof, and it
+# takes seconds on rft_agc, where the smtbmc induction had no answer.
 DPROVE_PREP = """async2sync
 chformal -assume -early
 opt_clean
