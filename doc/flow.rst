@@ -443,8 +443,8 @@ of the row on the pair, and each must pass:
 * ``shared = 1`` (with ``mode = prove``) also compares the registers and the
   relation in the reset step. The equalities then hold with no condition, so
   the solver merges the two copies of the unchanged logic. Without it, the
-  induction of ``rft_pqual`` had no answer after five minutes, and with it and ``engine = smtbmc bitwuzla`` M041 takes a few
-  seconds.
+  induction of ``rft_pqual`` had no answer after five minutes, and with it
+  and ``engine = smtbmc bitwuzla`` M041 takes a few seconds.
 * ``engine = abc dprove`` skips SymbiYosys. The script prepares the wrapper
   as SymbiYosys prepares a model for ABC, writes it as AIGER and runs ABC's
   dprove, which merges the registers that agree in both designs and proves
