@@ -231,13 +231,22 @@ def prove_reset(row, root, proof, work, timeout):
         for (design, signal), wire in sorted(signals.items(), key=lambda item: -len(item[0][1])):
             condition = condition.replace(f"{design}__{signal}", wire)
         lines.append(f"    if (started && ({condition})) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
+    # With shared on, the registers and the relation are also compared in
+    # step 0, where both designs sit in reset. The equalities then hold
+    # without a condition, so the solver can merge the two copies of the
+    # unchanged logic instead of comparing them. Without it, the induction
+    # of rft_pqual had no answer after five minutes.
+    shared = spec.getboolean("shared", fallback=False)
+    if shared and mode != "prove":
+        return False, "shared needs mode prove"
+    always = "1'b1" if shared else "started"
     for name in sorted(registers["gold"]):
         if name in exclude and relation:
             continue
-        check = "started" if name in exclude or mode == "prove" else f"started && step >= {settle}"
+        check = always if name in exclude or mode == "prove" else f"started && step >= {settle}"
         lines.append(f"    if ({check}) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
     if relation:
-        lines.append(f"    if (started) assert ({relation});")
+        lines.append(f"    if ({always}) assert ({relation});")
     if mode == "prove":
         # Induction starts in any state. The counter can only be 0 before
         # the first step, and the designs leave a reset in their reset state.
@@ -252,6 +261,8 @@ def prove_reset(row, root, proof, work, timeout):
               "read_verilog -formal reset_check.v", "hierarchy -top reset_check", "proc", "flatten",
               "setundef -zero -init -undriven" + free_selection(free)]
     engine = spec.get("engine", "smtbmc yices")
+    if engine == "abc dprove":
+        return prove_dprove(steps, work, timeout)
     sby = ["[options]", f"mode {mode}", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
     sby += steps + ["", "[files]", "gold", "gate", "reset_check.v", ""]
     (work / "reset.sby").write_text("\n".join(sby))
@@ -268,6 +279,61 @@ def prove_reset(row, root, proof, work, timeout):
     if result.returncode == 0 and text.startswith("PASS"):
         return True, ""
     return False, f"sby exit {result.returncode} {text}, see {work / 'sby.log'}"
+
+
+# ABC's dprove on the same wrapper, prepared as SymbiYosys prepares a model
+# for its abc engines. It finds the registers that agree in both designs and
+# merges them (signal correspondence) before it proves every assertion from
+# the initial state, which is the reset step. SymbiYosys has no dprove engine,
+# so the script runs Yosys and ABC itself. This is a complete proof, and it
+# takes seconds on rft_agc, where the smtbmc induction had no answer.
+DPROVE_PREP = """async2sync
+chformal -assume -early
+opt_clean
+formalff -setundef -clk2ff -ff2anyinit -hierarchy
+chformal -live -fair -cover -remove
+opt_clean
+setundef -undriven -anyseq
+opt -fast
+opt_clean
+delete */t:$print
+formalff -assume
+flatten
+setundef -undriven -anyseq
+setattr -unset keep
+delete -output
+opt -full
+techmap
+opt -fast
+memory_map -formal
+formalff -clk2ff -ff2anyinit
+simplemap
+dffunmap
+aigmap
+opt_clean
+write_aiger -I -B -zinit -no-startoffset design.aig
+"""
+
+
+def prove_dprove(steps, work, timeout):
+    (work / "dprove.ys").write_text("\n".join(steps) + "\n" + DPROVE_PREP)
+    try:
+        with open(work / "dprove.log", "w") as log:
+            result = subprocess.run(["yosys", "-q", "dprove.ys"], cwd=work, stdin=subprocess.DEVNULL, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            if result.returncode != 0:
+                return False, f"yosys exit {result.returncode}, see {work / 'dprove.log'}"
+            result = subprocess.run(["yosys-abc", "-c", "read_aiger design.aig; fold; strash; dprove"], cwd=work,
+                                    stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except FileNotFoundError as error:
+        return False, f"{error.filename} is not installed"
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    text = (work / "dprove.log").read_text()
+    if result.returncode == 0 and "Networks are equivalent" in text:
+        return True, ""
+    return False, f"yosys-abc exit {result.returncode}, see {work / 'dprove.log'}"
 
 
 def main():
