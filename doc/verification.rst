@@ -1251,22 +1251,21 @@ Fault table
 -----------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
-faults, each applied to a copy of the tree. The table holds 48 rows: the 42
-of the first two draws less the twelve that left (eleven whose line is gone and
-one that does not build), and 18 added by a third draw (M045 to M062, seed
-3, 16 rows across the front end, equalizer, framing, post-processor,
-segment buffer, lane registers, write formatter, control block, output
-scheduler and detector back end, and 2 more in the write formatter). That
-draw left out the files that were being rewritten (preamble qualifier,
-timing loop, gain loop, statistics engine, parameter store, branch metric
-and ACS units), and the table was committed before any of its rows ran.
+faults, each applied to a copy of the tree. The table holds 65 rows, 33 in
+control logic and 32 in data logic. The first two draws gave 42 rows, of
+which twelve left (eleven whose line is gone and one that does not build). A
+third draw (M045 to M062, seed 3) added 18 rows across the front end,
+equalizer, framing, post-processor, segment buffer, lane registers, write
+formatter, control block, output scheduler and detector back end, and left
+out the files that were then being rewritten. Three later draws (M100 to
+M117) covered those files once they had landed, as described below. Every
+draw was committed before any of its rows ran.
 
 ============================= ======= ========================================
 Status                        Rows    Note
 ============================= ======= ========================================
-Killed, in ``make mutants``   29      M001, M021, M027 and M028 lie in files
-                                      being rewritten
-Equivalent                    18      eqy, Yosys's equiv passes, or a check
+Killed, in ``make mutants``   44
+Equivalent                    20      eqy, Yosys's equiv passes, or a check
                                       from reset (``dv/mutants/equiv.py``)
 Waived                        1       M009, reason in the table
 Surviving                     0
@@ -1334,13 +1333,11 @@ M117   sova   data    killed by ``sova_bmu_maxmetric``
 ====== ====== ======= ============================================================
 
 M112 changes ADD_E, which only a context reset loads, so its test is
-``sova_bmu_ctxreset``. That test passes now that the detector model loads
-ADD_E, although ``dv/tests/sova_bmu.txt`` still tags it as known.
-With the 15 new rows in CI, ``make mutants`` ran 44 rows in 3 min 54 s with
-``JOBS=2`` on a machine shared with other jobs, and killed 43. The other one
-is M052. Its line moved with the framing change to the sync window, and its
-text now stands on three lines of ``rft_frm_track.v``, so run.py cannot find
-it.
+``sova_bmu_ctxreset``. With the 15 new rows in CI, ``make mutants`` ran 44
+rows in 3 min 54 s with ``JOBS=2`` on a machine shared with other jobs. M052,
+whose text stands on three lines of ``rft_frm_track.v`` since the framing
+change, carries its line number by hand, because run.py finds a moved row by
+its text only where that text is unique.
 
 Status and known issues
 -----------------------
