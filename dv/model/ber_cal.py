@@ -60,9 +60,9 @@ def main():
     parser.add_argument("--goal", type=float, default=ber.GOAL_BER)
     parser.add_argument("--band", type=float, default=0.15,
                         help="relative distance from the goal that ends the search")
-    parser.add_argument("--start", type=float, nargs=2, default=(0.045, 0.055),
+    parser.add_argument("--start", type=float, nargs=2, default=(0.12, 0.13),
                         help="first two jitters, bits rms")
-    parser.add_argument("--limits", type=float, nargs=2, default=(0.02, 0.10))
+    parser.add_argument("--limits", type=float, nargs=2, default=(0.02, 0.20))
     parser.add_argument("--probes", type=int, default=7)
     parser.add_argument("--train-bits", type=int, default=20000)
     parser.add_argument("--settle", type=int, default=64)

@@ -193,31 +193,52 @@ def test_negative_covariance_of_floored_moments_keeps_the_weight_check():
 
 def refresh_run(commit_between):
     """A track whose store holds a solved entry in context 0 when a refresh
-    turn starts at cycle 1000, optionally with a store write between the
-    refresh's two reads."""
+    turn starts at cycle 1000, optionally with a commit that changes its taps
+    between the refresh's two reads."""
     track = stat.StatTrack(registers(cfg()), 0)
     solved = {"kind": "exact", "p1": 10, "p2": -5, "add": 90, "weight": 0x4C, "tb": [30, 40]}
     track.store[0] = [solved]
     track.refresh_left, track.refresh_next, track.refresh_delta = 16, 0, (1, 0)
     events = []
     track.job(1000, lambda cycle, priority, kind, data: events.append((cycle, kind, data)))
+    # two contexts per turn, read in phases 4 and 16, written in 12 and 24
     assert [(cycle, kind) for cycle, kind, _ in events] == [
-        (1000, "refresh_taps"), (1004, "refresh"), (1008, "refresh_taps"), (1012, "refresh"),
-        (1016, "refresh_taps"), (1020, "refresh")]
+        (1004, "refresh_taps"), (1012, "refresh"), (1016, "refresh_taps"), (1024, "refresh")]
     track.refresh_read_taps(events[0][2])
     if commit_between:
         track.store[0] = [dict(solved, p1=20, tb=[25, 35])]
-    track.refresh_read(1004, events[1][2])
+    track.refresh_read(1012, events[1][2])
     return track
 
 
-def test_refresh_moves_the_entry_unless_the_store_changed_between_its_reads():
+def test_refresh_moves_the_entry_or_writes_back_a_commit_that_changed_the_taps():
     moved = refresh_run(False)
     # a change of one in T1 moves TB0 of context 0 (bits all -1) by
     # a_k-1*dT1 - p1*(a_k-2*dT1) = -1 + 10/64, which rounds to -1
     assert moved.store[0][0]["tb"] == [29, 39] and moved.store[0][0]["p1"] == 10
-    assert moved.writes and moved.writes[-1][0] == 1004
+    assert moved.writes and moved.writes[-1][0] == 1012
     kept = refresh_run(True)
     assert kept.store[0][0]["tb"] == [25, 35] and kept.store[0][0]["p1"] == 20
-    assert not kept.writes
-    assert moved.refresh_left == kept.refresh_left == 13
+    assert kept.writes[-1][0] == 1012 and kept.writes[-1][2][0]["tb"] == [25, 35]
+    assert moved.refresh_left == kept.refresh_left == 14
+
+
+def test_chapter_refresh_example_moves_tb0_by_three():
+    # context 12, dT1 = 2, P1 = 26, P2 = -8: TB0 = 40 committed ends as 43
+    entry = {"kind": "exact", "p1": 26, "p2": -8, "add": 90, "weight": 0x4C, "tb": [40, 40]}
+    assert stat.refresh_entry(entry, 12, (2, 0))["tb"][0] == 43
+
+
+def test_solve_locks_the_pending_register_in_phases_0_to_7():
+    track = stat.StatTrack(registers(cfg()), 0)
+    moments = (np.zeros(3), np.eye(3) * 25.0)
+    track.set_pending(990, (track.epoch, 3, *moments))
+    events = []
+    track.job(1000, lambda cycle, priority, kind, data: events.append((cycle, kind, data)))
+    assert [(cycle, kind) for cycle, kind, _ in events] == [(1024, "write")]
+    for cycle in (1000, 1007):
+        track.set_pending(cycle, (track.epoch, 5, *moments))
+        assert track.pending is None
+    track.set_pending(1008, (track.epoch, 5, *moments))
+    assert track.pending is not None and track.pending[0] == 5
+    assert track.lost_pending == 2

@@ -43,10 +43,14 @@ JOB_TARGET = 0
 FRAME = 4
 TURN_FRAMES = 7
 ROUND = 4 * TURN_FRAMES * FRAME
-# a refresh turn reads context j's taps in phase 8j and writes it in 8j + 4
-REFRESH_PER_TURN = 3
-REFRESH_SPACING = 8
-REFRESH_WRITE = 4
+# a refresh turn reads its first context in phase 4 and writes it in phase
+# 12, and its second in phases 16 and 24
+REFRESH_PER_TURN = 2
+REFRESH_READ = 4
+REFRESH_SPACING = 12
+REFRESH_WRITE = 8
+# a solve holds the pending register in phases 0 to 7
+PENDING_LOCK = 7
 
 # singular threshold D <= c11*c22/64, and the band in which a solve may go
 # either way
@@ -246,6 +250,7 @@ class StatTrack:
         self.singular_cycles = []
         self.updates = 0
         self.adapting = 0
+        self.lost_pending = 0
         self.block_reset(first_release)
 
     # state
@@ -264,6 +269,7 @@ class StatTrack:
         self.count = np.zeros(NUM_CONTEXTS, dtype=int)
         self.fixed = np.zeros((NUM_CONTEXTS, len(FIELDS)), dtype=np.int64)
         self.pending = None
+        self.pending_lock = None
         self.refresh_left = 0
         self.refresh_next = 0
         self.refresh_delta = (0, 0)
@@ -366,10 +372,14 @@ class StatTrack:
         self.residuals = [r_k, self.residuals[0]]
         self.freezes = [freeze, self.freezes[0]]
 
-    def set_pending(self, data):
+    def set_pending(self, cycle, data):
         epoch, context, mean, second = data
-        if epoch == self.epoch:
-            self.pending = (context, mean, second)
+        if epoch != self.epoch:
+            return
+        if self.pending_lock is not None and self.pending_lock <= cycle <= self.pending_lock + PENDING_LOCK:
+            self.lost_pending += 1
+            return
+        self.pending = (context, mean, second)
 
     def job(self, cycle, schedule):
         cfg = stat_config(self.value(regmap.STAT_CFG, cycle))
@@ -380,7 +390,7 @@ class StatTrack:
                 context = self.refresh_next
                 self.refresh_next += 1
                 self.refresh_left -= 1
-                read = cycle + REFRESH_SPACING * index
+                read = cycle + REFRESH_READ + REFRESH_SPACING * index
                 schedule(read, 1, "refresh_taps", (self.epoch, context))
                 schedule(read + REFRESH_WRITE, 1, "refresh", (self.epoch, context,
                                                               self.refresh_delta))
@@ -389,6 +399,7 @@ class StatTrack:
             return
         context, mean, second = self.pending
         self.pending = None
+        self.pending_lock = cycle
         target = self.committed_at(cycle + JOB_TARGET)
         entries, singular = solve(mean, second, target, context)
         schedule(cycle + JOB_WRITE, 1, "write", (self.epoch, context, entries, singular))
@@ -399,16 +410,20 @@ class StatTrack:
             self.refresh_taps[context] = self.store[context]
 
     def refresh_read(self, cycle, data):
-        """Write phase of a refresh: the entry moves by the change, unless the
-        store was written since the taps were read, when nothing is written."""
+        """Write phase of a refresh: the entry moves by the change, unless a
+        commit changed its taps since the read, when the store's values are
+        written back as they are."""
         epoch, context, delta = data
         if epoch != self.epoch:
             return
         early = self.refresh_taps.pop(context, None)
-        raced = (cycle - REFRESH_WRITE, context) in self.commit_points
+        read = cycle - REFRESH_WRITE
+        raced = any((when, context) in self.commit_points for when in (read, read + FRAME))
         if early is None or taps_of(early) != taps_of(self.store[context]):
             if raced:
                 self.races["kept"] += 1
+            entries = [dict(entry) for entry in self.store[context]]
+            self.apply_write(cycle, (epoch, context, entries, False))
             return
         if raced:
             self.races["moved"] += 1
@@ -515,7 +530,7 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
         elif kind == "job":
             track.job(cycle, schedule)
         elif kind == "pending":
-            track.set_pending(data)
+            track.set_pending(cycle, data)
         elif kind == "write":
             track.apply_write(cycle, data)
         elif kind == "refresh_taps":
