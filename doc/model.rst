@@ -286,11 +286,14 @@ input carries its slot, the frame counter is zero and the turn counter
 equals the slot, once every 112 cycles after each reset (starts 29, 29, 29
 and 25 cycles apart across the four slots). A solve takes the pending
 moments and the committed target at its start and writes the store 24
-cycles later. After a target commit the track's turns are refresh turns of
-three contexts each, in order. A refresh reads a context's taps in phase 8j
-of the turn and writes it in phase 8j + 4, moved by the change of the
-target, unless P1 or P2 of the store changed in between, when it writes
-nothing. A context reset clears the counts, drops the track's job and
+cycles later. It holds the pending register in phases 0 to 7, so an update
+whose pending write falls there is lost and the register stays empty until
+the next update. After a target commit the track's turns are refresh turns
+of two contexts each, in order. The first context of a turn is read in
+phase 4 and written in phase 12, the second read in phase 16 and written in
+phase 24. The write moves T_b of the entry that the store holds then by the
+change of the target. When a commit changed P1 or P2 since the read, the
+refresh writes the store's values back unchanged instead. A context reset clears the counts, drops the track's job and
 updates in flight and loads the Euclidean-equivalent values of the
 committed target, with ADD = ADD_E of DET_CFG (111 for the weight of 1/4),
 which the detector sees in place of DET_TARGET. Where a solve lies in the
@@ -300,9 +303,9 @@ model keeps both outcomes as candidates.
 Register commits (DET_COMMIT) of a track with the engine running reach the
 model's store in the track's first slot after the logged request, with the
 stage registers of that cycle, and one frame later when the engine writes
-the track in that slot. A commit that lands in a refresh's read cycle of its
-context is seen after the read, so the refresh moves it when it keeps the
-taps and leaves it when it changes them.
+the track in that slot. A commit that lands in a refresh's read phase of its
+context, or four cycles later, is seen after the read, so the refresh moves it
+when it keeps the taps and writes it back as committed when it changes them.
 
 ``python3 dv/model/rftmodel/stat.py --dir TESTDIR`` is the POST step of the
 engine tests (:doc:`verification`). It replays the register writes and
@@ -318,7 +321,7 @@ tap that is 2 off in 64·p moves T_b by up to 4 at the largest ideal samples.
 A solved entry that a refresh has moved may be half a unit further off per
 refresh, which rounds once more. When the test folder holds
 ``stat_races.txt``, each outcome that it names (``moved``, ``kept``) must
-have come from at least one register commit in a refresh's read cycle.
+have come from at least one register commit between a refresh's two reads.
 
 Error rate
 ----------
@@ -417,8 +420,9 @@ The statistics engine model is checked against the chapter's moment example
 (integer and real), its white-residual solve example, a least-squares fit of
 coloured residuals, the singular and either-way cases, the turn spacing,
 the commit points of the target, held and training words, ADD_E against
-16·ln(16σ_E²) for every weight, a refresh turn with and without a store
-write between its reads, and a Euclidean store that must give the float
+16·ln(16σ_E²) for every weight, a refresh turn with and without a commit
+that changes the taps between its reads, the chapter's refresh example, the
+pending lock of a solve, and a Euclidean store that must give the float
 Euclidean decisions (``test_stat.py``). The post-processor model must leave
 a failing codeword with an ERASE or FREEZE decision uncorrected, as the
 chapter's example has it, and correct it when the flag is SLIP.

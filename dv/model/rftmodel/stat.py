@@ -702,7 +702,7 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     # that it must have produced
     path = os.path.join(testdir, "stat_races.txt")
     if os.path.exists(path):
-        print(f"stat: register commits in a refresh's read cycle: {races['moved']} moved by "
+        print(f"stat: register commits between a refresh's reads: {races['moved']} moved by "
               f"the refresh, {races['kept']} kept as committed")
         with open(path, encoding="ascii") as handle:
             for outcome in handle.read().split():
