@@ -665,6 +665,7 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     if not reads:
         return 0, ["no store was read back"]
     end_cycle = max(row[0] for row in stream)
+    dump_end = max([end_cycle] + [row[0] for row in words + ports + store_writes + events])
     end_cycle = max([end_cycle] + [cycle for cycle, _ in reads])
     problems = []
     checks = 0
@@ -694,8 +695,10 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
             if not min(sure, 255) <= count <= min(sure + maybe, 255):
                 problems.append(f"track {slot} read at cycle {cycle}: SINGULAR count {count}, "
                                 f"model {sure} certain and {maybe} either way")
-        problems += compare_writes(model, slot, store_writes, events, verbose)
-        checks += len(model.writes)
+        # the dump ends with the store read-back, and a refresh may still write after it
+        dumped = [row for row in model.writes if row[0] <= dump_end]
+        problems += compare_writes(dumped, slot, store_writes, events, verbose)
+        checks += len(dumped)
         races["moved"] += model.races["moved"]
         races["kept"] += model.races["kept"]
     # a test that times register commits into refreshes names the outcomes
@@ -712,11 +715,11 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     return checks, problems
 
 
-def compare_writes(model, slot, store_writes, events, verbose):
+def compare_writes(model_writes, slot, store_writes, events, verbose):
     """Every store write and SINGULAR event of the track against the model's
     jobs, in cycle and context."""
     problems = []
-    expected = {cycle: (context, entries) for cycle, context, entries in model.writes}
+    expected = {cycle: (context, entries) for cycle, context, entries in model_writes}
     seen_writes = {row[0]: row for row in store_writes if row[1] == slot}
     seen_events = {row[0] for row in events if row[1] == slot}
     for cycle in sorted(set(expected) | set(seen_writes) | seen_events):
