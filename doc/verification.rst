@@ -909,9 +909,9 @@ fault and a precision limit apart from a solver fault.
        DET_COMMIT requests back to back for 800 cycles with its
        Euclidean-equivalent values, keeping P1 and P2 in one burst and
        changing P1 on every request in the next. The model must give every
-       store write and the final store, and register commits must have met
-       the refresh's read cycle of their context with both outcomes (moved
-       by the refresh, and kept as committed)
+       store write and the final store, and register commits must have
+       landed between the refresh's two reads of their context with both
+       outcomes (moved by the refresh, and kept as committed)
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -926,29 +926,37 @@ fault and a precision limit apart from a solver fault.
 Every test of the table also runs on two more seeds, as the lines with the
 suffixes ``_s2`` and ``_s3``, which are tagged slow.
 
-In the last run with ``make test``, on the engine with the solver turns of 7
-frames and ADD_E, stat_learn_k10_l1, stat_learn_k4_l1, stat_empty_l1,
-stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1, stat_isolation_l1,
-stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2 and ber_short_l1
-passed. Of the lines of the extra seeds, all but stat_ctx_reset_l1_s2 passed
-(the known ones were not run). stat_ctx_reset_l1_s2 is tagged known: the
-solve of context 0 of track 2 in cycle 5,343 wrote P1 = 64 where the float
-solve gives 64·p1 = 74.2. The chapter's integer solve of the same pending
-moments, computed outside the test, gives P1 = 64 too, because N1 >> (e −
-12) is 9,461 and N'1 clips at 8,191. The tap is 1.16 and its residual has
-twice the scale of r_k (δ1 = −1), so the clip bites well inside the tap
-range that the chapter allows. stat_race_l1 is
-tagged known: its store comparison passes (14 bursts, 7 commits moved by a
-refresh and 3 kept), but the store checker's bound of 5 cycles from a
-register request to its acknowledge fires 16 times, where a commit that
-waits a frame behind an engine write is acknowledged up to 9 cycles after
-the request, as :doc:`units/sova` allows. ppp_erase_l1 is tagged known until
-the post-processor takes the erasure rule: on the present one it corrects
-codewords with erased decisions, which both its own check and the stream
-comparison report. stat_learn_k4_l1 had one early
-solve of context 0 on track 1 (cycle 5338) outside the tolerance against a
-solve of the real moments, with P2 = −57 where 64·p2 was −59.9. Against the
-moments of the pending register it lies within the tolerance.
+The model follows the chapter's refresh turns of two contexts (read in
+phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
+that changed the taps) and the pending lock of a solve. An earlier model
+refreshed three contexts per turn, read in phase 8j and written in 8j + 4,
+and every test whose target commits failed its comparison on the cycle and
+context of the refresh writes. The comparison expects no store write after
+the last cycle of the engine dump, because a refresh can still write after
+the store is read back at the end of a test.
+
+In the last run with ``make test``, stat_learn_k10_l1, stat_learn_k4_l1,
+stat_empty_l1, stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1,
+stat_isolation_l1, stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2
+and ppp_erase_l1 passed, and so did every extra seed of them except
+stat_ctx_reset_l1_s2 and ppp_erase_l1_s2, which are tagged known.
+stat_ctx_reset_l1_s2 fails on one solve only: context 0 of track 2 in cycle
+5,343 wrote P1 = 64 where the float solve gives 64·p1 = 74.2. The chapter's
+integer solve of the same pending moments, computed outside the test, gives
+P1 = 64 too, because N1 >> (e − 12) is 9,461 and N'1 clips at 8,191. The tap
+is 1.16 and its residual has twice the scale of r_k (δ1 = −1), so the clip
+bites well inside the tap range that the chapter allows. In
+ppp_erase_l1_s2, track 3 sends no row of its sector and the testbench
+reports the output incomplete at cycle 10,479, which is not the erasure
+rule's check. stat_race_l1 is tagged known: its store comparison passes
+(14 bursts, 6 commits moved by a refresh and 3 kept as committed), but the
+store checker's bound of 5 cycles from a register request to its
+acknowledge fires, where a commit that waits a frame behind an engine write
+is acknowledged up to 9 cycles after the request, as :doc:`units/sova`
+allows. stat_learn_k4_l1 had one early solve of context 0 on track 1 (cycle
+5338) outside the tolerance against a solve of the real moments, with P2 =
+−57 where 64·p2 was −59.9. Against the moments of the pending register it
+lies within the tolerance.
 
 stat_singular_l1 first used DET_TARGET = (127, 127, 127), which leaves many
 residuals at ±127 minus the media noise. Those contexts have means near the
