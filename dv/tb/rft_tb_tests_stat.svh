@@ -198,6 +198,9 @@ task automatic stat_close();
   stat_fd_reads = 0;
 endtask
 
+// DELTA_SHIFT of DET_CFG for the next phases, or the set-up's own when negative
+int stat_delta_shift = -1;
+
 // The phase start of the other tests, with the media settings and the
 // engine's start placed between the track set-up and the enables
 task automatic stat_start_phase(bit engine, bit tgt_en, int k, int min_count);
@@ -211,6 +214,8 @@ task automatic stat_start_phase(bit engine, bit tgt_en, int k, int min_count);
     if (role[g] == RoleData) configure_track(g);
     else if (role[g] == RoleNoise) configure_noise(g);
     if (role[g] == RoleOff) continue;
+    if (role[g] == RoleData && stat_delta_shift >= 0)
+      apb_write(track_addr(g, R_DET_CFG), 32'h0000_0580 | 32'(stat_delta_shift));
     if (stat_jitter > 0.0) begin
       chan[g].jitter = stat_jitter;
       chan[g].jitter_close = stat_jitter / 2.0;
@@ -550,6 +555,11 @@ endtask
 // +ber_euclid=1. Bit errors are counted, and ber.py compares the rates.
 // +ber_setting=FILE takes the jitter from FILE in the test folder, where
 // the calibration of make ber puts it.
+//
+// The metric counts 32 units per nat of log-likelihood, so DELTA_SHIFT = 5
+// gives one reliability step per nat and saturates at 15 nats. At the set-up's
+// shift of 2 nearly every decision at a rate near 1e-3 carries 15, and the
+// rate per reliability value could not be judged.
 task automatic test_stat_ber();
   int total_bits;
   int cw;
@@ -572,6 +582,7 @@ task automatic test_stat_ber();
     stat_jitter = 0.06;
   end
   euclid_run   = $test$plusargs("ber_euclid");
+  if (!$value$plusargs("ber_delta_shift=%d", stat_delta_shift)) stat_delta_shift = 5;
   stat_dumping = 1'b0;
   if (dump_on) begin
     int fd = $fopen({case_dir, "/ber_plan.txt"}, "w");
