@@ -196,7 +196,7 @@ ber: $(BER_SETTING)
 	@for run in $(BER_RUNS); do mkdir -p $(TEST_OUT)/$$run; cp $(BER_SETTING) $(TEST_OUT)/$$run/ber_setting.txt; done
 	-$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(BER_RUNS)
 	$(PYTHON) dv/model/ber.py --dir $(TEST_OUT)/ber_full_l1 --euclid-dir $(TEST_OUT)/ber_full_euclid_l1 \
-	  --setting $(BER_SETTING) --reliability --gain
+	  --setting $(BER_SETTING) --reliability --gain --jobs $(JOBS)
 
 ber-cal: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
 ber-cal: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)

@@ -2,6 +2,7 @@
 """Bit error rate of the detector against the floating-point model."""
 
 import argparse
+import concurrent.futures
 import glob
 import os
 import re
@@ -219,6 +220,18 @@ def planned_bits(testdir, train_bits):
     return needed
 
 
+def measure_job(job):
+    """measure_track of one (folder, global track), for a process pool.
+    Returns (result, error message)."""
+    folder, gtrack, train_bits, settle = job
+    try:
+        replay = load_replay(folder)
+        lane, slot = divmod(gtrack, replay.tracks_per_lane)
+        return measure_track(folder, replay, lane, slot, gtrack, train_bits, settle), None
+    except (dumps.DumpError, ValueError) as error:
+        return None, str(error)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="test folder with the dumps")
@@ -236,6 +249,7 @@ def main():
     parser.add_argument("--setting", help="calibrated setting file, which the run must have used")
     parser.add_argument("--reliability", action="store_true",
                         help="report the rate per reliability value and check that it falls")
+    parser.add_argument("--jobs", type=int, default=1, help="tracks measured at once")
     parser.add_argument("--gain", action="store_true",
                         help="the data-dependent rate must be below the Euclidean one, in the "
                              "model and, with --euclid-dir, in the design")
@@ -246,11 +260,11 @@ def main():
         args.min_bits = planned_bits(args.dir, args.train_bits)
     try:
         replay = load_replay(args.dir)
-        euclid_replay = load_replay(args.euclid_dir) if args.euclid_dir else None
+        if args.euclid_dir:
+            load_replay(args.euclid_dir)
     except dumps.DumpError as error:
         print(f"BER FAILED: {error}")
         return 1
-    tracks_per_lane = replay.tracks_per_lane
     names = glob.glob(os.path.join(args.dir, "written_t*.txt"))
     gtracks = sorted(int(re.search(r"written_t(\d+)\.txt$", name).group(1)) for name in names)
     if len(gtracks) < args.min_tracks:
@@ -264,15 +278,20 @@ def main():
         if any(value is None or abs(value - wanted) > 5e-5 for value in used):
             failures.append(f"the runs used jitter {used}, the calibration found {wanted:.4f}")
 
+    jobs = [(folder, gtrack, args.train_bits, args.settle)
+            for folder in (args.dir, args.euclid_dir) if folder for gtrack in gtracks]
+    if args.jobs > 1:
+        with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+            measured = dict(zip(jobs, pool.map(measure_job, jobs)))
+    else:
+        measured = {job: measure_job(job) for job in jobs}
+
     results = {}
     print(f"{'track':>5} {'bits':>8} {'rtl':>10} {'model':>10} {'ratio':>6} {'batch':>10} "
-          f"{'euclid':>10}")
+          f"{'euclid':>10} {'gain':>6}")
     for gtrack in gtracks:
-        lane, slot = divmod(gtrack, tracks_per_lane)
-        try:
-            result = measure_track(args.dir, replay, lane, slot, gtrack,
-                                   args.train_bits, args.settle)
-        except (dumps.DumpError, ValueError) as error:
+        result, error = measured[(args.dir, gtrack, args.train_bits, args.settle)]
+        if error is not None:
             failures.append(f"track {gtrack}: {error}")
             continue
         results[gtrack] = result
@@ -280,8 +299,9 @@ def main():
         rtl, model, batch, euclid = (result[key] / bits
                                      for key in ("rtl", "model", "batch", "euclid"))
         ratio = rtl / model if model else float("inf")
+        float_gain = euclid / model if model else float("inf")
         print(f"{gtrack:5d} {bits:8d} {rtl:10.3e} {model:10.3e} {ratio:6.2f} {batch:10.3e} "
-              f"{euclid:10.3e}")
+              f"{euclid:10.3e} {float_gain:6.2f}")
         if bits < args.min_bits:
             failures.append(f"track {gtrack}: {bits} bits counted, {args.min_bits} needed")
         if not args.goal / args.goal_band <= model <= args.goal * args.goal_band:
@@ -307,17 +327,18 @@ def main():
         euclid_rtl = 0
         euclid_bits = 0
         for gtrack in gtracks:
-            lane, slot = divmod(gtrack, tracks_per_lane)
-            try:
-                result = measure_track(args.euclid_dir, euclid_replay, lane, slot, gtrack,
-                                       args.train_bits, args.settle)
-            except (dumps.DumpError, ValueError) as error:
+            result, error = measured[(args.euclid_dir, gtrack, args.train_bits, args.settle)]
+            if error is not None:
                 failures.append(f"Euclidean run, track {gtrack}: {error}")
                 continue
             euclid_rtl += result["rtl"]
             euclid_bits += result["bits"]
-            print(f"{gtrack:5d} Euclidean mode: rtl {result['rtl'] / result['bits']:.3e} "
-                  f"over {result['bits']} bits")
+            rate = result["rtl"] / result["bits"]
+            line = f"{gtrack:5d} Euclidean mode: rtl {rate:.3e} over {result['bits']} bits"
+            if gtrack in results and results[gtrack]["rtl"]:
+                own = results[gtrack]
+                line += f", design gain {rate / (own['rtl'] / own['bits']):.2f}"
+            print(line)
         rtl_errors = sum(result["rtl"] for result in results.values())
         rtl_bits = sum(result["bits"] for result in results.values())
         if euclid_bits and rtl_bits:
