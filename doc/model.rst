@@ -347,20 +347,23 @@ planned, less the training bits, and is reported as a short run. The batch
 detector's and the float Euclidean rates are printed alongside, and
 ``--euclid-dir`` adds the design's Euclidean-mode rate from a second run of
 the same plant. ``--gain`` prints the data-dependent gain (the Euclidean
-rate over the data-dependent one) of the float detectors and of the design
-and fails when either is not above 1. ``--setting`` fails when the runs did
+rate over the data-dependent one) of the float detectors and of the design,
+per track and pooled, and fails when either pooled gain is not above 1. ``--setting`` fails when the runs did
 not use the jitter of the calibration file. ``--reliability`` counts the
 design's errors per 4-bit reliability value of the detector's decisions. A
 value with fewer than 2,000 counted bits is reported as too few to judge,
 and the check fails when fewer than two values can be judged, when the rate
 rises from one judged value to the next by more than two standard errors,
 or when the highest judged value does not have a lower rate than the lowest.
+``--jobs`` measures that many tracks at once, and ``make ber`` passes its
+JOBS.
 
 ``dv/model/ber_cal.py`` is the calibration of ``make ber-cal``. It runs
 ``ber_cal_l1`` (four tracks, 120,000 bits each, fixed seed) at a jitter that
 it writes into the test folder, measures the learned float detector's rate
 with ``ber.py``'s own functions, and takes secant steps on the log of the
-rate, inside any bracket found, until the rate lies within 15% of 1e-3. The
+rate, inside any bracket found, until the rate lies within 15% of 1e-3. It
+starts at 0.12 and 0.13 bits rms and stays within 0.02 to 0.20. The
 jitter, which also sets the width noise (and half of each for transitions
 that follow a transition), goes to ``build/ber_setting.txt``. Nothing else
 of the plant changes.
