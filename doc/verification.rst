@@ -989,99 +989,38 @@ decisions, runs the floating-point engine and detector on the same samples
 y, and checks that the model's rate lies within a factor of two of 1e-3 and
 that the design's is at most 1.3 times the model's.
 
+The error-rate test sets DELTA_SHIFT = 5 in DET_CFG, where the other tests
+keep 2. The metric counts 32 units per nat of log-likelihood
+(:doc:`units/sova`), so a shift of 5 gives one reliability step per nat and
+saturates at 15 nats. With a shift of 2 the reliability saturates at about
+1.9 nats, and at a rate near 1e-3 nearly every decision carried 15, so the
+rate per reliability value could not be judged.
+
 ``make ber-cal`` finds the jitter (:doc:`model`). From seed 62 and 120,000
-bits per track it measured the learned float detector at 6.64e-4 for a
-jitter of 0.0450, 1.92e-3 for 0.0550 and 1.058e-3 for 0.0489, so the
-setting is 0.0489 bits rms. ``make ber`` then runs ber_full_l1 (two sectors
-of 4,095 codewords per track, with the engine) and ber_full_euclid_l1 (the
-same plant in the Euclidean mode) at that setting, both tagged ``@slow``,
-and reports the design against the model, the Euclidean rates, the
-data-dependent gain and the rate per reliability value. ``make test`` runs
-ber_short_l1 at a fixed jitter of 0.05, which counts 41,376 bits per track
-and says that it is short of the target's 500,000. In its last run the
-design was 1.02 to 1.06 times the model on the four tracks, with the model
-at 1.27e-3 and the float Euclidean detector at 0.86e-3.
+bits per track it measured the learned float detector at 1.075e-3 (442
+errors in 411,008 bits) for its first probe at 0.1200, so the setting is
+0.12 bits rms. ``make ber`` then runs ber_full_l1 (two sectors of 4,095
+codewords per track, with the engine) and ber_full_euclid_l1 (the same plant
+in the Euclidean mode) at that setting, both tagged ``@slow``, and reports
+the design against the model, the Euclidean rates, the data-dependent gain
+and the rate per reliability value. ``make test`` runs ber_short_l1 at the
+same jitter of 0.12, which counts 41,376 bits per track and says that it is
+short of the target's 500,000. In its last run the design was 0.98 to 1.04
+times the model on the four tracks, with the model at 1.039e-3 and the float
+Euclidean detector at 6.157e-3, a gain of 5.92.
 
-In the last run of ``make ber``, at the calibrated jitter of 0.0489 on the
-engine with the solver turns of 7 frames and ADD_E, the design was within
-1.3 times the model on all four tracks, with 506,592 counted bits each, and
-the data-dependent detector lost to the Euclidean one in both.
+``make ber`` has not completed at this setting yet, so its full-length
+figures and the verdict of the reliability check are not given here. In
+ber_short_l1 the decisions below reliability 15 were wrong in 164 of 3,305
+cases, falling from about 40% at reliabilities 0 to 2 to under 1% at 12 to
+14, but no value other than 15 held the 2,000 bits that a judgement needs.
 
-===== ============ ============ ===== ============ ================ ==================
-Track Design       Float engine Ratio Float batch  Float Euclidean  Euclidean (design)
-===== ============ ============ ===== ============ ================ ==================
-0     1.149e-3     1.143e-3     1.01  1.034e-3     0.738e-3         0.738e-3
-1     1.131e-3     1.103e-3     1.03  1.030e-3     0.695e-3         0.695e-3
-2     1.048e-3     1.042e-3     1.01  0.938e-3     0.663e-3         0.663e-3
-3     1.096e-3     1.074e-3     1.02  0.955e-3     0.740e-3         0.740e-3
-===== ============ ============ ===== ============ ================ ==================
-
-The data-dependent gain (Euclidean rate over data-dependent rate) was 0.65 in
-the model and 0.64 in the design, so the gain check failed, and so did the
-reliability check: 2,026,245 of the 2,026,368 counted decisions carry
-reliability 15, with 2,178 of the 2,301 errors, and no other value holds the
-2,000 bits that a judgement needs. ``make ber`` therefore exits with an
-error. Both failures are known issues, for the reason below.
-
-Data-dependent detector against the Euclidean one
-+++++++++++++++++++++++++++++++++++++++++++++++++
-
-At the plant of these runs the data-dependent detector does worse than the
-Euclidean metric, in floating point as in the design. We looked for the
-cause in the floating-point model first, outside the make targets.
-
-* With genie statistics (per-context mean, predictor and variance from the
-  true bits over the first half of the ber_short_l1 samples, the detector
-  run on the second half) the data-dependent detector still lost, 1.14e-3
-  against 0.69e-3 on track 1 and likewise on the other three. Variance and
-  bias alone, predictor alone, a noise sample one bit older in the branch
-  and a 32-state trellis with the older sample and two taps all lost too.
-  The learned float engine reads about what the genie detector reads, so
-  training, forgetting and the solve points are not the cause.
-* The per-context residuals of the design's y on track 1 have a kurtosis of
-  up to 33 where a Gaussian has 3. The tails come in clusters of two to four
-  samples of up to 80 codes against a context deviation of about 4, and
-  they are already in the ADC stream: the front end's output is exactly
-  twice the ADC code, and a least-squares equalizer of 15 taps on the
-  interpolator's output keeps them.
-* The channel model was rendered in Python with the testbench's own random
-  sequence (same seed, one jitter and one width draw per transition), and
-  it reproduces track 1's ADC codes of ber_short_l1 to within the 1 code of
-  additive noise, except at isolated samples where the testbench gives
-  about 0 (frame 3,079: 1 where the formula gives −16.6, frame 3,377: −1
-  for −32.7). Over 7,477 frames, 10 samples lie more than 6 codes from the
-  formula. With the early exit of the testbench's readback loop (it stops
-  at the first transition more than 12 of its own widths in the past) the
-  rendering gives all of them, and no sample lies more than 6 codes off.
-  The loop meets such a transition behind the oldest one when that one sits
-  at the edge of the window and the next is narrower, and it then leaves
-  out every newer transition, so the sample loses its signal.
-* The same channel formulas without the early exit (the same PW50, jitter,
-  width noise, AFE width, 1 code of noise, rounding to codes, the bit-exact
-  interpolator and a least-squares equalizer to the same target) give
-  residuals of kurtosis 2.8 to 3.9, no error at a jitter of 0.052, and at
-  0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3 for the
-  Euclidean metric. A Lorentzian float plant equalized to a target of its
-  own gave 0.86e-3 against 2.6e-3. The metric, its units and the context
-  and branch mapping therefore work where the noise is what they model.
-
-At the plant of these runs the errors are thus dominated by samples that
-lost their signal in the testbench, about one in 750, which the
-variance-weighted metric trusts least in the quiet contexts where they do
-the most harm. They also explain why every error of ber_short_l1 carries
-reliability 15: a wrong path that wins through such a sample wins by far.
-The readback loop belongs to the testbench's channel model and is listed as
-a known issue, with the error-rate figures, until it is fixed and the plant
-is calibrated again. In a copy of the testbench whose loop skips such a
-transition instead of stopping, ber_short_l1's plant at jitters of 0.10 and
-0.12 (seed 61, 41,376 counted bits per track, not a make target) gave the
-learned float detector 1.27e-4 and 1.05e-3 against 2.12e-3 and 6.16e-3 for
-the float Euclidean detector, gains of 16.7 and 5.9, and the design 1.00 to
-1.05 times the model on every track at 0.12 (one track at 0.83 at 0.10).
-There the decisions below reliability 15 were wrong about half the time
-(54 errors in 111 decisions at 0.12), but 99.9% of the decisions still
-carry 15 with DELTA_SHIFT = 2, so the reliability check will need the long
-runs or a larger DELTA_SHIFT to judge more than one value.
+An earlier plant lost the signal of about one sample in 750, because the
+testbench's readback loop stopped at the first transition more than 12
+widths in the past and left out every newer one. That loop now skips such a
+transition, and with it the data-dependent detector went from losing to the
+Euclidean metric (gain 0.65 at a jitter of 0.0489) to the gains above, at a
+calibrated jitter of 0.12.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
