@@ -1009,11 +1009,44 @@ short of the target's 500,000. In its last run the design was 0.98 to 1.04
 times the model on the four tracks, with the model at 1.039e-3 and the float
 Euclidean detector at 6.157e-3, a gain of 5.92.
 
-``make ber`` has not completed at this setting yet, so its full-length
-figures and the verdict of the reliability check are not given here. In
-ber_short_l1 the decisions below reliability 15 were wrong in 164 of 3,305
-cases, falling from about 40% at reliabilities 0 to 2 to under 1% at 12 to
-14, but no value other than 15 held the 2,000 bits that a judgement needs.
+In the last run of ``make ber``, at the calibrated jitter of 0.12, the
+design was within 1.3 times the model on all four tracks, with 506,592
+counted bits each, and the data-dependent detector beat the Euclidean one on
+every track, in the float model and in the design. The report step of that
+run was started by hand on its two test folders, with ``--jobs 2``, because
+the running make had read the recipe before ``--jobs`` was added to it.
+
+===== ======== ============ ===== ============ =============== ========== ===========
+Track Design   Float engine Ratio Float batch  Float Euclidean Float gain Design gain
+===== ======== ============ ===== ============ =============== ========== ===========
+0     1.101e-3 1.064e-3     1.04  1.030e-3     6.238e-3        5.86       5.66
+1     1.127e-3 1.113e-3     1.01  1.088e-3     5.991e-3        5.38       5.32
+2     1.023e-3 1.019e-3     1.00  1.023e-3     6.042e-3        5.93       5.91
+3     0.963e-3 0.967e-3     1.00  0.916e-3     6.133e-3        6.34       6.37
+===== ======== ============ ===== ============ =============== ========== ===========
+
+The design's Euclidean mode read exactly the float Euclidean rates. Pooled,
+the design read 1.054e-3 against 6.101e-3 in the Euclidean mode (gain 5.79)
+and the model 1.041e-3 against 6.101e-3 (gain 5.86). The reliability check
+passed. Values 9 to 15 held enough bits to be judged, and the rate fell
+from each to the next, apart from 10 to 11 and 13 to 14, where it stayed
+about the same:
+
+=========== ========= ====== ==========
+Reliability Bits      Errors Rate
+=========== ========= ====== ==========
+0 to 8      9,205     1,621  not judged
+9           2,113     65     3.08e-2
+10          2,701     52     1.93e-2
+11          3,639     71     1.95e-2
+12          4,913     42     0.85e-2
+13          6,737     40     0.59e-2
+14          9,476     55     0.58e-2
+15          1,987,584 189    0.95e-4
+=========== ========= ====== ==========
+
+Values 0 to 8 held 692 to 1,716 bits each, with rates falling from 45% to
+4.7%.
 
 An earlier plant lost the signal of about one sample in 750, because the
 testbench's readback loop stopped at the first transition more than 12
