@@ -916,9 +916,9 @@ fault and a precision limit apart from a solver fault.
        DET_COMMIT requests back to back for 800 cycles with its
        Euclidean-equivalent values, keeping P1 and P2 in one burst and
        changing P1 on every request in the next. The model must give every
-       store write and the final store, and register commits must have met
-       the refresh's read cycle of their context with both outcomes (moved
-       by the refresh, and kept as committed)
+       store write and the final store, and register commits must have
+       landed between the refresh's two reads of their context with both
+       outcomes (moved by the refresh, and kept as committed)
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -933,29 +933,37 @@ fault and a precision limit apart from a solver fault.
 Every test of the table also runs on two more seeds, as the lines with the
 suffixes ``_s2`` and ``_s3``, which are tagged slow.
 
-In the last run with ``make test``, on the engine with the solver turns of 7
-frames and ADD_E, stat_learn_k10_l1, stat_learn_k4_l1, stat_empty_l1,
-stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1, stat_isolation_l1,
-stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2 and ber_short_l1
-passed. Of the lines of the extra seeds, all but stat_ctx_reset_l1_s2 passed
-(the known ones were not run). stat_ctx_reset_l1_s2 is tagged known: the
-solve of context 0 of track 2 in cycle 5,343 wrote P1 = 64 where the float
-solve gives 64·p1 = 74.2. The chapter's integer solve of the same pending
-moments, computed outside the test, gives P1 = 64 too, because N1 >> (e −
-12) is 9,461 and N'1 clips at 8,191. The tap is 1.16 and its residual has
-twice the scale of r_k (δ1 = −1), so the clip bites well inside the tap
-range that the chapter allows. stat_race_l1 is
-tagged known: its store comparison passes (14 bursts, 7 commits moved by a
-refresh and 3 kept), but the store checker's bound of 5 cycles from a
-register request to its acknowledge fires 16 times, where a commit that
-waits a frame behind an engine write is acknowledged up to 9 cycles after
-the request, as :doc:`units/sova` allows. ppp_erase_l1 is tagged known until
-the post-processor takes the erasure rule: on the present one it corrects
-codewords with erased decisions, which both its own check and the stream
-comparison report. stat_learn_k4_l1 had one early
-solve of context 0 on track 1 (cycle 5338) outside the tolerance against a
-solve of the real moments, with P2 = −57 where 64·p2 was −59.9. Against the
-moments of the pending register it lies within the tolerance.
+The model follows the chapter's refresh turns of two contexts (read in
+phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
+that changed the taps) and the pending lock of a solve. An earlier model
+refreshed three contexts per turn, read in phase 8j and written in 8j + 4,
+and every test whose target commits failed its comparison on the cycle and
+context of the refresh writes. The comparison expects no store write after
+the last cycle of the engine dump, because a refresh can still write after
+the store is read back at the end of a test.
+
+In the last run with ``make test``, stat_learn_k10_l1, stat_learn_k4_l1,
+stat_empty_l1, stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1,
+stat_isolation_l1, stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2
+and ppp_erase_l1 passed, and so did every extra seed of them except
+stat_ctx_reset_l1_s2 and ppp_erase_l1_s2, which are tagged known.
+stat_ctx_reset_l1_s2 fails on one solve only: context 0 of track 2 in cycle
+5,343 wrote P1 = 64 where the float solve gives 64·p1 = 74.2. The chapter's
+integer solve of the same pending moments, computed outside the test, gives
+P1 = 64 too, because N1 >> (e − 12) is 9,461 and N'1 clips at 8,191. The tap
+is 1.16 and its residual has twice the scale of r_k (δ1 = −1), so the clip
+bites well inside the tap range that the chapter allows. In
+ppp_erase_l1_s2, track 3 sends no row of its sector and the testbench
+reports the output incomplete at cycle 10,479, which is not the erasure
+rule's check. stat_race_l1 is tagged known: its store comparison passes
+(14 bursts, 6 commits moved by a refresh and 3 kept as committed), but the
+store checker's bound of 5 cycles from a register request to its
+acknowledge fires, where a commit that waits a frame behind an engine write
+is acknowledged up to 9 cycles after the request, as :doc:`units/sova`
+allows. stat_learn_k4_l1 had one early solve of context 0 on track 1 (cycle
+5338) outside the tolerance against a solve of the real moments, with P2 =
+−57 where 64·p2 was −59.9. Against the moments of the pending register it
+lies within the tolerance.
 
 stat_singular_l1 first used DET_TARGET = (127, 127, 127), which leaves many
 residuals at ±127 minus the media noise. Those contexts have means near the
@@ -1021,99 +1029,71 @@ decisions, runs the floating-point engine and detector on the same samples
 y, and checks that the model's rate lies within a factor of two of 1e-3 and
 that the design's is at most 1.3 times the model's.
 
+The error-rate test sets DELTA_SHIFT = 5 in DET_CFG, where the other tests
+keep 2. The metric counts 32 units per nat of log-likelihood
+(:doc:`units/sova`), so a shift of 5 gives one reliability step per nat and
+saturates at 15 nats. With a shift of 2 the reliability saturates at about
+1.9 nats, and at a rate near 1e-3 nearly every decision carried 15, so the
+rate per reliability value could not be judged.
+
 ``make ber-cal`` finds the jitter (:doc:`model`). From seed 62 and 120,000
-bits per track it measured the learned float detector at 6.64e-4 for a
-jitter of 0.0450, 1.92e-3 for 0.0550 and 1.058e-3 for 0.0489, so the
-setting is 0.0489 bits rms. ``make ber`` then runs ber_full_l1 (two sectors
-of 4,095 codewords per track, with the engine) and ber_full_euclid_l1 (the
-same plant in the Euclidean mode) at that setting, both tagged ``@slow``,
-and reports the design against the model, the Euclidean rates, the
-data-dependent gain and the rate per reliability value. ``make test`` runs
-ber_short_l1 at a fixed jitter of 0.05, which counts 41,376 bits per track
-and says that it is short of the target's 500,000. In its last run the
-design was 1.02 to 1.06 times the model on the four tracks, with the model
-at 1.27e-3 and the float Euclidean detector at 0.86e-3.
+bits per track it measured the learned float detector at 1.075e-3 (442
+errors in 411,008 bits) for its first probe at 0.1200, so the setting is
+0.12 bits rms. ``make ber`` then runs ber_full_l1 (two sectors of 4,095
+codewords per track, with the engine) and ber_full_euclid_l1 (the same plant
+in the Euclidean mode) at that setting, both tagged ``@slow``, and reports
+the design against the model, the Euclidean rates, the data-dependent gain
+and the rate per reliability value. ``make test`` runs ber_short_l1 at the
+same jitter of 0.12, which counts 41,376 bits per track and says that it is
+short of the target's 500,000. In its last run the design was 0.98 to 1.04
+times the model on the four tracks, with the model at 1.039e-3 and the float
+Euclidean detector at 6.157e-3, a gain of 5.92.
 
-In the last run of ``make ber``, at the calibrated jitter of 0.0489 on the
-engine with the solver turns of 7 frames and ADD_E, the design was within
-1.3 times the model on all four tracks, with 506,592 counted bits each, and
-the data-dependent detector lost to the Euclidean one in both.
+In the last run of ``make ber``, at the calibrated jitter of 0.12, the
+design was within 1.3 times the model on all four tracks, with 506,592
+counted bits each, and the data-dependent detector beat the Euclidean one on
+every track, in the float model and in the design. The report step of that
+run was started by hand on its two test folders, with ``--jobs 2``, because
+the running make had read the recipe before ``--jobs`` was added to it.
 
-===== ============ ============ ===== ============ ================ ==================
-Track Design       Float engine Ratio Float batch  Float Euclidean  Euclidean (design)
-===== ============ ============ ===== ============ ================ ==================
-0     1.149e-3     1.143e-3     1.01  1.034e-3     0.738e-3         0.738e-3
-1     1.131e-3     1.103e-3     1.03  1.030e-3     0.695e-3         0.695e-3
-2     1.048e-3     1.042e-3     1.01  0.938e-3     0.663e-3         0.663e-3
-3     1.096e-3     1.074e-3     1.02  0.955e-3     0.740e-3         0.740e-3
-===== ============ ============ ===== ============ ================ ==================
+===== ======== ============ ===== ============ =============== ========== ===========
+Track Design   Float engine Ratio Float batch  Float Euclidean Float gain Design gain
+===== ======== ============ ===== ============ =============== ========== ===========
+0     1.101e-3 1.064e-3     1.04  1.030e-3     6.238e-3        5.86       5.66
+1     1.127e-3 1.113e-3     1.01  1.088e-3     5.991e-3        5.38       5.32
+2     1.023e-3 1.019e-3     1.00  1.023e-3     6.042e-3        5.93       5.91
+3     0.963e-3 0.967e-3     1.00  0.916e-3     6.133e-3        6.34       6.37
+===== ======== ============ ===== ============ =============== ========== ===========
 
-The data-dependent gain (Euclidean rate over data-dependent rate) was 0.65 in
-the model and 0.64 in the design, so the gain check failed, and so did the
-reliability check: 2,026,245 of the 2,026,368 counted decisions carry
-reliability 15, with 2,178 of the 2,301 errors, and no other value holds the
-2,000 bits that a judgement needs. ``make ber`` therefore exits with an
-error. Both failures are known issues, for the reason below.
+The design's Euclidean mode read exactly the float Euclidean rates. Pooled,
+the design read 1.054e-3 against 6.101e-3 in the Euclidean mode (gain 5.79)
+and the model 1.041e-3 against 6.101e-3 (gain 5.86). The reliability check
+passed. Values 9 to 15 held enough bits to be judged, and the rate fell
+from each to the next, apart from 10 to 11 and 13 to 14, where it stayed
+about the same:
 
-Data-dependent detector against the Euclidean one
-+++++++++++++++++++++++++++++++++++++++++++++++++
+=========== ========= ====== ==========
+Reliability Bits      Errors Rate
+=========== ========= ====== ==========
+0 to 8      9,205     1,621  not judged
+9           2,113     65     3.08e-2
+10          2,701     52     1.93e-2
+11          3,639     71     1.95e-2
+12          4,913     42     0.85e-2
+13          6,737     40     0.59e-2
+14          9,476     55     0.58e-2
+15          1,987,584 189    0.95e-4
+=========== ========= ====== ==========
 
-At the plant of these runs the data-dependent detector does worse than the
-Euclidean metric, in floating point as in the design. We looked for the
-cause in the floating-point model first, outside the make targets.
+Values 0 to 8 held 692 to 1,716 bits each, with rates falling from 45% to
+4.7%.
 
-* With genie statistics (per-context mean, predictor and variance from the
-  true bits over the first half of the ber_short_l1 samples, the detector
-  run on the second half) the data-dependent detector still lost, 1.14e-3
-  against 0.69e-3 on track 1 and likewise on the other three. Variance and
-  bias alone, predictor alone, a noise sample one bit older in the branch
-  and a 32-state trellis with the older sample and two taps all lost too.
-  The learned float engine reads about what the genie detector reads, so
-  training, forgetting and the solve points are not the cause.
-* The per-context residuals of the design's y on track 1 have a kurtosis of
-  up to 33 where a Gaussian has 3. The tails come in clusters of two to four
-  samples of up to 80 codes against a context deviation of about 4, and
-  they are already in the ADC stream: the front end's output is exactly
-  twice the ADC code, and a least-squares equalizer of 15 taps on the
-  interpolator's output keeps them.
-* The channel model was rendered in Python with the testbench's own random
-  sequence (same seed, one jitter and one width draw per transition), and
-  it reproduces track 1's ADC codes of ber_short_l1 to within the 1 code of
-  additive noise, except at isolated samples where the testbench gives
-  about 0 (frame 3,079: 1 where the formula gives −16.6, frame 3,377: −1
-  for −32.7). Over 7,477 frames, 10 samples lie more than 6 codes from the
-  formula. With the early exit of the testbench's readback loop (it stops
-  at the first transition more than 12 of its own widths in the past) the
-  rendering gives all of them, and no sample lies more than 6 codes off.
-  The loop meets such a transition behind the oldest one when that one sits
-  at the edge of the window and the next is narrower, and it then leaves
-  out every newer transition, so the sample loses its signal.
-* The same channel formulas without the early exit (the same PW50, jitter,
-  width noise, AFE width, 1 code of noise, rounding to codes, the bit-exact
-  interpolator and a least-squares equalizer to the same target) give
-  residuals of kurtosis 2.8 to 3.9, no error at a jitter of 0.052, and at
-  0.12 a genie data-dependent rate of 1.0e-3 against 6.3e-3 for the
-  Euclidean metric. A Lorentzian float plant equalized to a target of its
-  own gave 0.86e-3 against 2.6e-3. The metric, its units and the context
-  and branch mapping therefore work where the noise is what they model.
-
-At the plant of these runs the errors are thus dominated by samples that
-lost their signal in the testbench, about one in 750, which the
-variance-weighted metric trusts least in the quiet contexts where they do
-the most harm. They also explain why every error of ber_short_l1 carries
-reliability 15: a wrong path that wins through such a sample wins by far.
-The readback loop belongs to the testbench's channel model and is listed as
-a known issue, with the error-rate figures, until it is fixed and the plant
-is calibrated again. In a copy of the testbench whose loop skips such a
-transition instead of stopping, ber_short_l1's plant at jitters of 0.10 and
-0.12 (seed 61, 41,376 counted bits per track, not a make target) gave the
-learned float detector 1.27e-4 and 1.05e-3 against 2.12e-3 and 6.16e-3 for
-the float Euclidean detector, gains of 16.7 and 5.9, and the design 1.00 to
-1.05 times the model on every track at 0.12 (one track at 0.83 at 0.10).
-There the decisions below reliability 15 were wrong about half the time
-(54 errors in 111 decisions at 0.12), but 99.9% of the decisions still
-carry 15 with DELTA_SHIFT = 2, so the reliability check will need the long
-runs or a larger DELTA_SHIFT to judge more than one value.
+An earlier plant lost the signal of about one sample in 750, because the
+testbench's readback loop stopped at the first transition more than 12
+widths in the past and left out every newer one. That loop now skips such a
+transition, and with it the data-dependent detector went from losing to the
+Euclidean metric (gain 0.65 at a jitter of 0.0489) to the gains above, at a
+calibrated jitter of 0.12.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
