@@ -6,8 +6,10 @@ and had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
 plan added rows 15 to 19. Rows 20 to 23 came from reading the built units
 against their tests, where a fault lay in the specification rather than in
-one line of RTL. Each row gives the failing case, its severity, the fix now in
-the specification, and the test or run that covers it. A test named with a
+one line of RTL. Rows 24 to 41 came from the closure of the acquisition, the
+detector, the proofs, the error-rate plant and synthesis. Each row gives the
+failing case, its severity, the fix now in the specification, and the test or
+run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
 
 .. list-table::
@@ -208,3 +210,157 @@ unit prefix runs in that unit's own testbench.
      - The timing chapter derives the tracking gains from the lane's own
        slope for the target.
      - ``lock_20``, ``lock_50``, ``ramp_short``, ``ramp_full``
+   * - 24
+     - At 80 Mb/s the hand-over from data-aided acquisition to
+       decision-directed tracking fell inside the preamble, where the
+       decision-directed error on the tone is not centred on the data-aided
+       point, so the strobes and the frequency walked and 9 of 32 tracks of
+       ``lock_default_80`` locked late.
+     - high
+     - The data-aided loop runs until the tone ends, with a fine gear inside
+       it, and tracking takes over from the word that carries FLAG_PRE, with
+       no step in phase or period.
+     - ``itr_acq_*``, ``lock_20``, ``lock_50``, ``lock_80``,
+       ``lock_default_80`` at three seeds (``make lock``)
+   * - 25
+     - FLAG_PRE was counted from the tone's start, so it came 17 to 32 bits
+       before the preamble's end, earlier after a VGA step and late after a
+       dropout over the preamble's start, and a sync flywheel counted from
+       it landed early by that amount.
+     - high
+     - The mark is placed from the tone's end and the pattern's position, on
+       bit 4 of the sync mark, and framing restarts its count there.
+     - ``itr_acq_2``, ``itr_acq_nodata``, ``flywheel_pre_50`` and ``flywheel_wide_20`` (clean, VGA
+       step in the search and in acquisition, dropout over the preamble's
+       start)
+   * - 26
+     - With the qualifier on, a sync window of LEN_S counted from arming
+       closed before FLAG_PRE, so a missed mark flywheeled from the wrong
+       point.
+     - high
+     - While QUAL_EN is set the sync window waits for FLAG_PRE.
+     - ``flywheel_pre_50`` at three seeds
+   * - 27
+     - The sync mark's effect on the last preamble samples moved the
+       data-aided gain by about 5 to 7% just at the hand-over.
+     - medium
+     - Each data-aided gain error waits three interpolants and is dropped
+       when the tone ends within them.
+     - ``lock_50``, ``gain_p6``, ``gain_m6`` at three seeds
+   * - 28
+     - A track 6 dB off needs a fine gain on the window edge of 2.0, so the
+       VGA stepped in mid-acquisition and its 96-frame hold froze the loops
+       for about 60 bits.
+     - medium
+     - The fine-gain window is 0.625 to 2.5, and in acquisition the hold
+       after a VGA step is the AFE latency plus four frames.
+     - ``gain_p6``, ``gain_m6``, ``agc_lane_1``
+   * - 29
+     - The fine-gain multiply sat behind a one-hot slot select that fans
+       out to every per-track field, and missed 3.0 ns by 179 ps with an
+       ideal clock.
+     - medium
+     - The next word's slot is known a cycle ahead, so its gain is selected
+       then and registered.
+     - ``make synth``, ``agc_loop_*``
+   * - 30
+     - A context reset and every context not yet solved carried ADD = 0,
+       while a solved context carries 16·ln(16σ²), about 90 to 110 units,
+       so the metrics favoured unsolved contexts by about three nats.
+     - medium
+     - Euclidean-equivalent contexts carry ADD_E, the term that the
+       Euclidean weight stands for in the same units.
+     - ``stat_*`` of the engine's testbench, ``sova_bmu_ctxreset``,
+       ``stat_ctx_reset_l1``
+   * - 31
+     - A DET_COMMIT that reached the store between a target refresh's read
+       and its write was overwritten by the refresh and lost.
+     - high
+     - The refresh reads the store again in its write phase. It moves the
+       T_b held then when the taps are unchanged, and writes the stored
+       values back when a commit changed them, so the later write wins.
+     - ``stat_commit_race``, ``stat_race_l1``
+   * - 32
+     - The shared solver kept a deep pipeline of six multipliers and missed
+       its budget line of 15,000 cells by about 7,500.
+     - medium
+     - One multiplier, used by each track in a turn of seven frames in its
+       own slot, so each track is solved every 112 cycles.
+     - ``make synth``, the solver-turn checker and ``stat_solve`` proof
+   * - 33
+     - The post-processor corrected codewords that carried ERASE or FREEZE,
+       whose y and decisions it cannot trust.
+     - high
+     - A codeword with either flag on any of its 64 decisions is never
+       corrected, and a failing one leaves as uncorrected.
+     - ``ppp_erase``, ``ppp_erase_l1``, the post-processor checker
+   * - 34
+     - A write stream whose TLAST did not fall on the sector's last byte was
+       neither flagged nor counted.
+     - medium
+     - The formatter raises UNDERRUN once when the sector's last payload bit
+       does not come from the TLAST byte, and the sector keeps its length.
+     - ``wfmt_tlast_missing``, ``write_tlast_l1``
+   * - 35
+     - A late drop and a discard of different tracks in one cycle shared one
+       event track field, so one event could be merged or counted on the
+       wrong track.
+     - medium
+     - LATE_DROP and OVERFLOW wait in per-track queues and leave in the
+       track's own turn.
+     - ``late_drop_l1``, ``overflow_lead_l1``, the scheduler checker's queue
+       assertions
+   * - 36
+     - A track that left its sector and joined again while one of its
+       segments was being sent under backpressure took its new row base at
+       once, so beat 0 carried row 0 and beats 1 to 4 row 4095. Found by the
+       scheduler proof, not seen in simulation.
+     - high
+     - The row is taken when beat 0 is issued, and a joining track takes its
+       new base only with an empty ring and no segment in the row being sent.
+     - ``out_sched`` proof (``a_write_user``, ``a_base_steady``), the
+       scheduler checker's ``a_user_constant`` and ``a_base_steady``
+   * - 37
+     - The error-rate plant lost the signal of about one sample in 750,
+       because the channel model's readback loop stopped at the first
+       transition past its window, and every newer transition behind it
+       was left out. The residuals became heavy-tailed, and the
+       data-dependent detector, which trusts quiet contexts most, lost to the
+       Euclidean one, in the model and in the design alike.
+     - high
+     - The loop skips a transition past the window and sums the rest. The
+       plant is calibrated by ``make ber-cal``, not set by hand.
+     - A rendering of the channel in Python with the testbench's own random
+       sequence (found the fault), ``make ber-cal``, ``make ber``
+   * - 38
+     - After a commit waits a frame behind an engine write of the same
+       track, the store acknowledges it up to 9 cycles after the request,
+       and the checker's bound of 5 fired.
+     - low
+     - The chapter gives the bound of 9 cycles and the checker follows it.
+     - ``stat_race_l1``
+   * - 39
+     - A tap of 1.16 at a scaling of δ = −1 clipped its scaled numerator at
+       8,191, so the solver wrote P1 = 64 for a tap that fits its 8 bits.
+     - medium
+     - A solve whose scaled numerator clips is singular and keeps the old
+       parameters.
+     - ``stat_clip_mild``, ``stat_clip``
+   * - 40
+     - With a hold uncertainty of 50 ps the clock-tree step inserted 27,642
+       hold buffers and stopped at its limit. A macro halo of 2 µm left
+       1,081 router violations at facing register-file pins.
+     - high
+     - Hold uncertainty of 10 ps and a macro halo of 5 µm in the layout
+       configuration.
+     - ``make pnr``
+   * - 41
+     - In the full build the solver's turn counter selected the kind of a
+       starting job for the store's write port, and through the store's next
+       entry it reached the register read-back, missing 3.0 ns by 189.7 ps
+       with an ideal clock in all eight lanes.
+     - medium
+     - The write port decodes the running job's registered kind. A store
+       write comes only from a running job, so the writes keep their values
+       and cycles.
+     - ``make synth``, the engine's unit tests, ``stat_learn_k10_l1``

@@ -9,17 +9,7 @@ release has all its features and no known data corruption or hang.
 Features not built
 ------------------
 
-Every unit of the block is built. These flows are not provided yet.
-
-=================================== ==========================================================
-Item                                Reason and effect
-=================================== ==========================================================
-``make coverage``                   Not provided, so line and branch coverage are not
-                                    measured. The top-level testbench takes 18 minutes to
-                                    over an hour to compile in Verilator.
-``make pnr``                        Not provided, so the routed layout, its equivalence
-                                    check and the gate-level reset test are not run.
-=================================== ==========================================================
+Every unit of the block and every flow of :doc:`flow` is built.
 
 Targets
 -------
@@ -27,52 +17,77 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (29,040)
-Every path at 3.0 ns at the slow corner         Met by synthesis' layout estimate (+85 ps), which
-                                                is the target of ``make synth``. The timing with
-                                                an ideal clock and fan-out wires misses by
-                                                179.1 ps on the gain unit's fine-gain multiply,
-                                                whose one-hot slot select fans out to every
-                                                per-track field
-Error rate at most 1.3 times the float model's  Met in ``make ber`` (1.02 to 1.04 times on the
-                                                four tracks, 506,592 bits each). At that plant
-                                                the Euclidean mode reads about 1.0e-3 against
-                                                1.55e-3, so the contexts show no gain there
-Gain, phase and frequency lock within 150 bits  Met at 20 and 50 Mb/s (worst bits 97 and 86),
-                                                missed at 80 Mb/s (worst bit 237 in
-                                                ``make lock``), after two attempts
+At most 30,000 standard cells per track         Met in ``make synth`` (27,174)
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: +159.0 ps by
+                                                synthesis' layout estimate and +11.4 ps
+                                                with an ideal clock and fan-out wires
+Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
+                                                router violation, setup +693.2 ps (slow) and
+                                                +1,790.4 ps (fast), hold +37.7 ps and +9.2 ps
+Error rate at most 1.3 times the float model's  Met in ``make ber``: 1.00 to 1.04 times on the
+                                                four tracks, 506,592 bits each, at the jitter
+                                                of 0.12 bit that ``make ber-cal`` found
+Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclidean rate over
+                                                the data-dependent rate is 5.32 to 6.37 per
+                                                track in the design (5.79 pooled) and 5.86
+                                                pooled in the model
+Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
+                                                0 to 8 hold too few bits to judge
+Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one lane at three
+                                                seeds (worst bits 106, 118 and 121), and in
+                                                the gain tests at ±6 dB. Missed in the 32-track
+                                                runs at 80 Mb/s (``lock_default_80``), where 6
+                                                of 96 tracks lock late, the worst at bit 263
+                                                (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
+Line and branch coverage at least 90%           Met in ``make coverage`` (98.7% of lines and
+                                                98.2% of branches, one-lane build)
 =============================================== ==============================================
 
-Lock misses the 150-bit target at 80 Mb/s because the acquisition loop leaves
-a frequency error near the 0.1% limit and the hand-over to tracking inside
-the preamble moves the period by about 0.1% and the timing by up to 0.07 bit.
-The tracks lock by bit 60 to 110 and break the rule again near the hand-over.
-A gear shift tried on the model brought every track to bit 140 or earlier,
-but a nearly identical variant did not, so it was not built.
+Lock at 80 Mb/s is now missed only in the 32-track runs, on the gain part of
+the lock rule. At 80 Mb/s the preamble tone lies at 0.24 cycles per sample,
+where the cubic interpolator's gain swings between 0.90 and 1.0 about every
+25 bits as the phase drifts at ±1%, and that ripple uses most of the rule's
+5% margin. Each miss is one 16-bit window at 5.0 to 5.4% gain error. This is
+the third design of the acquisition. The second moved the hand-over to the
+preamble's end, which fixed every one-lane case and the ±6 dB gain tests. A
+larger acquisition shift (ACQ_SHIFT 11) brought the 32-track worst to bit 197
+but broke ``gain_m6``, so it was not kept.
 
 Failing tests
 -------------
 
 Each test below is tagged ``@known`` in its list and runs in ``make test``
-(``lock_default_80``, also tagged ``@slow``, in ``make test-all``), and none
-fails the suite.
+or, where it is also tagged ``@slow``, in ``make test-all``. None fails the
+suite.
 
-========================== =========================================================
-Test                       Reason
-========================== =========================================================
-``lock_80``                Lock by bit 150 missed on two of four tracks (worst bit
-                           237), see Targets
-``lock_default_80``        The lock test on all 32 tracks (``@slow``): 9 of 32
-                           tracks lock late and one never, see Targets
-``gain_p6``, ``gain_m6``   The gain locks on every track by bit 56 to 138, but one
-                           track each breaks the timing loop's frequency rule
-                           until bit 167 (p6) or 199 (m6). In p6 the zero-gain
-                           start loaded a fine gain below 0.5, the VGA stepped and
-                           its 96-frame hold froze acquisition for about 60 bits.
-                           In m6 the needed fine gain sits on the window edge of
-                           2.0, which has no hysteresis
-========================== =========================================================
+=============================== ======================================================
+Test                            Reason
+=============================== ======================================================
+``lock_default_80``, ``_s2``,   Lock by bit 150 missed on 3, 1 and 2 of 32 tracks,
+``_s3``                         see Targets
+``ramp_full_s3``                Two SLIP events on track 0 near bit 77,614 of 77,696,
+                                on the postamble tone at 80 Mb/s. The rows are intact
+                                and the model predicts the same slips. Which slip test
+                                fires was not found
+``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
+                                6.8% against the tests' 5% limit. The timing is within
+                                its limit
+``stat_clip``                   At prediction gains of 55 to 120, ADD comes out up to
+                                12 below the float value and the weight up to 1.8
+                                times too high. The design follows the chapter's
+                                integer solve exactly, so the error is the chapter's
+                                8-bit reciprocal, which here costs about twice the
+                                g·2^−8 that the chapter states
+``stat_ctx_reset_l1_s2``        The model does not know the rule that a solve whose
+                                scaled numerator clips is singular. At cycle 5,343
+                                track 2 raises SINGULAR for context 0, where the
+                                model's float solve writes a tap of 74/64
+``ppp_erase_l1_s2``             Track 3 never finds its preamble tone at this seed
+                                (10 codes of noise and asperities), so framing stays
+                                in its search, the track sends no row and the output
+                                is incomplete at cycle 10,479. The cause was not found
+=============================== ======================================================
 
 Budget lines
 ------------
@@ -83,48 +98,25 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Statistics engine                  22,483     15,000     Two attempts. The shared solver keeps
-                                                         a deep pipeline with six multipliers
-                                                         (about 13,000 cells). A solver that
-                                                         holds each stage for a frame is the
-                                                         next step
-Branch metrics and parameter store 28,055     26,000     The store's write port from the engine
-                                                         and its read-back add about 900 to a
-                                                         line that was already over
-ACS ring                           7,003      6,000      Over since the first synthesis
+Branch metrics and parameter store 27,587     26,000     Two attempts. Most of it is the 32
+                                                         filter products (about 5,500), the 32
+                                                         weight products (about 4,100), the
+                                                         shifters (about 2,400) and the
+                                                         store's 832 bits of flops per track
+ACS ring                           6,754      6,000      Two attempts. The path-metric ring
+                                                         of 1,024 flops and the 16 ACS units
+                                                         remain
 ================================== ========== ========== ======================================
 
 Fault table
 -----------
 
-``dv/mutants/mutants.tsv`` holds 33 rows. 42 were drawn in all: 30 in the
-first draw across the units built then, and 12 in one later draw across the
-new units (the statistics engine was left out because it was still changing).
-Eight rows left because their line is gone after the units were rewritten, and
-one (M043) because it does not build. Of the 33, 14 are killed and run in
-``make mutants``, 8 are proved equivalent with eqy
-(``dv/mutants/equiv.py``), one is waived and 10 survive. None of the 10 is
-waived, so the table is over the rule of at most two waived survivors until
-each gets a test or a proof.
-
-=================== ===========================================================
-Rows                Status and reason
-=================== ===========================================================
-M009                Waived: the fault makes a loop run about 2^31 passes per
-                    clock edge, so no simulation reaches its cycle watchdog,
-                    and a wall-clock time-out is no kill
-M002, M006, M013,   Survive. A reset value that is overwritten or refreshed
-M033, M035, M036,   before use. They look equivalent from reset, but eqy
-M037                compares partitions from any state, so they need a proof
-                    that starts from reset
-M016                Survives. A state encoding moved to the unused code 3;
-                    eqy's recode left partitions unproved
-M030                Survives. The filter rounding of the asperity and dropout
-                    detectors changes, but no test reaches a threshold edge
-M041                Survives. A state register gains an upper bit that is
-                    always zero, which eqy's induction cannot see
-M038, M042          Proved equivalent at four tracks per lane only
-=================== ===========================================================
+``dv/mutants/mutants.tsv`` holds 65 rows: 44 killed and run in
+``make mutants``, 20 proved equivalent (``dv/mutants/equiv.py``) and M009
+waived, because the fault makes a loop run about 2^31 passes per clock edge,
+so no simulation reaches its cycle watchdog, and a wall-clock time-out is no
+kill. None survives. The equivalence proofs run outside CI. M013 and M041
+are proved at four tracks per lane only.
 
 Weaknesses
 ----------
@@ -156,15 +148,10 @@ Weaknesses
   arrive frozen, so no drift is counted while the detector sends no words.
 * The qualifier steps forward only. Below a baud-to-sample ratio of 0.219 a
   3/4-bit step reaches the NCO's position limit.
-* FLAG_PRE comes 17 to 32 bits before the preamble's end, or earlier after a
-  VGA step, so a sync flywheel counted from it lands early by that amount. A
-  dropout over the start of the preamble delays the detection without a VGA
-  step and puts the mark after the preamble's end.
 * The VGA law (16 codes per doubling) is an assumption of the gain chapter,
   which the testbench's AFE model follows. VGA_LATENCY must equal the AFE's
-  latency plus about two frames, or the gain is off by a factor of two for a
-  few frames while adaptation is held. The 96-frame hold after a VGA step
-  comes from an estimate, not a measurement.
+  latency as the gain chapter derives it, or the gain is off by a factor of
+  two for a few frames while adaptation is held.
 * The gain loop's tracking error skips words whose ideal value is 0, so such
   targets adapt more slowly. Targets whose taps sum past 127 clip at the
   equalizer's 8-bit output.
@@ -172,53 +159,79 @@ Weaknesses
   front end checker's band rule.
 * The LMS error is clamped to ±31 codes, which slows adaptation from a very
   distant start. A FIR_COEF write to one pair tap clears the other pair tap's
-  fraction (specified). The LMS constraints are checked by assertions in
-  simulation and have no formal proof.
-* The post-processor's correlator ignores ERASE and FREEZE, so it can correct
-  inside an erased codeword. A track disabled while codewords are held loses
-  up to 68 decisions. GLB_PPP changes are defined only between sectors.
-* A sync match that completes before FLAG_PRE still counts. No directed test
-  covers the wider loss-of-sync window with M > 1.
+  fraction (specified).
+* No directed test covers the wider loss-of-sync window with M > 1.
 * The row base of a track that joins mid-sector far beyond the skew limit
   shifts it by whole rows.
-* The lane's event counters lag their events by up to four cycles, which
-  relies on each unit raising a given code of a track at most once per frame.
-  This is asserted in simulation only, and the output scheduler's events are
-  not slot-locked.
 * The write formatter samples its layout registers when it enters each field,
-  so a change in mid-sector is not supported. TLAST on a sector's last byte is
-  not checked.
-* The statistics engine: unsolved contexts keep ADD = 0 while solved ones
-  carry a positive offset, so the metrics favour unsolved contexts until all
-  16 are solved. A DET_COMMIT between a refresh's store read and its write is
-  lost. The store resets to zero, so software must write CTX_RESET before
-  CTX_EN. T_b is formed from the rounded taps. After a target commit the
-  means hold residuals against the old target for about 2^K updates of each
-  context. A context whose mean is near ±127 with a variance below about 1 has
-  covariances that are mostly rounding. No engine test puts FREEZE on a
-  training or data word at the top level, and the engine's tests use lane 0
-  only. ``stat_singular_l1`` checks the singular path and the kept values
-  only, because every job of its run is singular. The solver's arithmetic is
-  checked within the chapter's float tolerance, with no bit-exact reference.
-  At the error-rate plant the contexts show no gain over the Euclidean
-  metric, and the plant setting (0.052 bit of jitter) was interpolated from
-  calibration runs that no make target reproduces.
+  so a change in mid-sector is not supported. A misplaced TLAST shares the
+  UNDERRUN counter, because all 16 event codes are taken, so software cannot
+  tell it from an underrun. After a missing or late TLAST the following
+  sectors stay shifted until WRITE_EN is cleared. The checker's
+  ``a_no_byte_after_tlast`` clears only when the gate falls or WRITE_EN is
+  cleared, so a SECTOR_ARM restart before cell 0 after TLAST was taken would
+  fire it falsely. No test does this.
 * The gain error's ERR_MIN (AGC_LOOP) is a fixed value, not derived from the
   adapted target, so software must reprogram it when the target's small and
-  large ideal values stop straddling the 16-code step. The 96-frame hold after
-  a VGA step also applies during acquisition, and the fine-gain window (0.5 to
-  2.0) has no hysteresis.
+  large ideal values stop straddling the 16-code step.
 * The stream checker cannot see the skew limit, so it accepts any row-0
   segment as a new sector with a new row base. When no lower-numbered track
   sends in a late track's first row, the stream cannot show whether that
   segment joined the current row or started the next one, and the checks take
   the earlier.
-* Every loop and statistics test uses one seed. The loop tests' drift limits
-  (0.05 bit and 5%) follow the lock rule of the timing chapter, because the
-  requirements give no drift figure, and the margin is narrow (3.6% measured
-  in ``lms_converge``). The gain loop shifts (10 and 12) are the tests' own
-  choices.
-* No top-level loop, statistics, post-processor or write-formatter test has
-  run in Verilator, because under load the top-level testbench did not finish
-  compiling within an hour (``basic_l1`` built in about 18 minutes once and
-  passed). Their unit testbenches run in both simulators.
+* Statistics engine. The store resets to zero, so software must write
+  CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
+  target commit the means hold residuals against the old target for about
+  2^K updates of each context. A context whose mean is near ±127 with a
+  variance below about 1 has covariances that are mostly rounding. Each
+  track is solved once every 112 cycles, so a context's parameters lag its
+  statistics by up to 28 frames and 24 cycles. A pending update that lands
+  in phases 0 to 7 of its track's solve is dropped, and that context waits
+  for its next update. A context whose noise is strongly predictable (a tap
+  above about 1 on a residual of larger scale) clips its scaled numerator and
+  keeps its last parameters, and the error-rate cost of that rule is not
+  measured. The solve bound is asserted in simulation, and the proof covers
+  the turn counter only, at two frames per turn and a depth of 72
+  (``make formal``). No assertion states that a store write comes only from
+  a running job, on which the solver's write port relies.
+* ``stat_singular_l1`` checks the singular path and the kept values only,
+  because every job of its run is singular.
+* Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four
+  bits are 1100. A dropout inside the preamble whose first samples arrive
+  unflagged can end acquisition early and put FLAG_PRE inside the preamble.
+  With QUAL_EN on and no tone found, framing stays in its search (no
+  SYNC_MISS) until the track is armed again. The frequency estimate from the
+  tone's phase drift was not built, because the data-aided loop with its
+  gear met the one-lane lock targets without it. The lock rule's gain check
+  over the sync mark is an estimate from the total gain, because the mark
+  has no preamble samples.
+* The loop tests' drift limits (0.05 bit and 5%) follow the lock rule of the
+  timing chapter, because the requirements give no drift figure. The gain
+  loop shifts (10 and 12) are the tests' own choices.
+* A track that starts a new sector while segments of its old sector are still
+  in its ring keeps its old row base until the ring is empty, so a
+  new-sector segment that arrives before the last old one has left is judged
+  against the old base and normally dropped as late. This needs the old
+  segments to wait through the new sector's preamble and first codeword
+  under backpressure. No test reaches it.
+* The scheduler proof does not cover which track is sent, timed out or
+  dropped in which row, nor discards. The segment buffer proof has no cover
+  trace, because one needs about 260 cycles.
+* Line and branch coverage is measured on the one-lane build only, so the
+  generate branches of the other builds are not counted. The cover points
+  not hit are listed in :doc:`verification`. The missed lines and branches
+  have not been gone through to write tests for them.
+* ``rtl/ram/rft_ram_1rw.v`` is shipped as part of the RAM wrappers, but no
+  build instantiates it.
+* At one lane, three reads in the shared control (``rft_ctrl.v`` line 199,
+  ``rft_out.v`` near lines 338 and 587) can index past the end of their
+  vector, which gives x in simulation and any value in the netlist. The
+  equivalence proof treats x as a free value there.
+* The layout's equivalence proof runs with the checker's control rule off,
+  because the synchronizer's second flop has no single-flop counterpart in
+  the reference, so glitches on clocks and clears are not checked. The fast
+  corner's library lacks the timing of XOR2x2 and XNOR2x2 from A to Y, so
+  those arcs are not timed there. The gate-level test checks the ports only.
+  The layout needs a macro halo of 5 µm, not 2 µm.
+* Synthesis results move by tens of picoseconds with any change to the
+  source text, so the ideal-clock margin of the full build is thin.
