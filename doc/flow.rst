@@ -21,7 +21,8 @@ Targets
    * - Target
      - What it does
    * - ``make ci``
-     - ``lint``, ``elab``, ``test`` and ``mutants``, as CI runs them
+     - ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and ``mutants``,
+       as CI runs them
    * - ``make lint``
      - ``filelist-check``, ``lint-format``, ``lint-rtl``, ``lint-tb`` and
        ``lint-sw``
@@ -52,6 +53,17 @@ Targets
    * - ``make coverage``
      - line and branch coverage of the shipped RTL per unit, and every cover
        point, over the top-level tests in Verilator
+   * - ``make lock``
+     - the lock and gain tests at three seeds each, and the worst lock bit of
+       each test and rate
+   * - ``make ber-cal``
+     - searches the jitter at which the floating-point model of the learned
+       detector reads 1e-3 within 15%, and writes it to
+       ``build/ber_setting.txt``
+   * - ``make ber``
+     - the two error-rate runs at that jitter (learned and Euclidean), the
+       rate against the model, the data-dependent gain and the rate per
+       reliability value
    * - ``make elab``
      - the synthesis tool reads ``rft_rdc`` and refuses latches, combinational
        loops, undriven and multiply driven nets
