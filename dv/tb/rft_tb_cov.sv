@@ -322,6 +322,8 @@ module rft_tb_cov_events #(
   end
 endmodule
 
+// The gate-level netlist has no counter block to bind into.
+`ifndef RFT_TB_PORTS_ONLY
 bind rft_lregs_count rft_tb_cov_events #(
     .TRACKS_PER_LANE(TRACKS_PER_LANE)
 ) u_cov_events (
@@ -329,3 +331,4 @@ bind rft_lregs_count rft_tb_cov_events #(
     .rst_n    (rst_n),
     .cnt_event(cnt_event)
 );
+`endif

@@ -585,7 +585,7 @@ task automatic test_stat_ber();
   end else if (!$value$plusargs("ber_jitter=%f", stat_jitter)) begin
     stat_jitter = 0.06;
   end
-  euclid_run   = $test$plusargs("ber_euclid");
+  euclid_run = $test$plusargs("ber_euclid");
   if (!$value$plusargs("ber_delta_shift=%d", stat_delta_shift)) stat_delta_shift = 5;
   stat_dumping = 1'b0;
   if (dump_on) begin
@@ -629,6 +629,9 @@ int stat_race_episodes;
 
 task automatic stat_race_commits(int g);
   logic [255:0] last;
+`ifdef RFT_TB_PORTS_ONLY
+  $fatal(1, "the race test reads the engine's target, which a gate-level run lacks");
+`else
   last = 256'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target);
   while (!stat_race_stop) begin
     @(posedge clk);
@@ -663,6 +666,7 @@ task automatic stat_race_commits(int g);
       last = 256'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_target);
     end
   end
+`endif
 endtask
 
 task automatic test_stat_race();
@@ -710,6 +714,9 @@ int ppp_corrected;
 bit ppp_flagged[NT];
 
 task automatic ppp_erase_monitor();
+`ifdef RFT_TB_PORTS_ONLY
+  $fatal(1, "the erasure test reads the post-processor's words, which a gate-level run lacks");
+`else
   forever begin
     @(posedge clk);
     if (rst_n && !in_reset && u_dut.g_lane[0].u_lane.ppp_valid) begin
@@ -733,6 +740,7 @@ task automatic ppp_erase_monitor();
       end
     end
   end
+`endif
 endtask
 
 // Asperities inside codewords of every track of lane 0 at a noise level

@@ -5,7 +5,9 @@
 +incdir+..
 +define+RFT_TB_PORTS_ONLY
 rft_rdc.sv
+../rft_tb_apb_if.sv
 ../rft_tb_pkg.sv
 ../rft_tb_mon.sv
 ../rft_tb_ppp_mon.sv
+../rft_tb_cov.sv
 ../rft_tb_top.sv
