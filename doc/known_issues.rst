@@ -21,9 +21,15 @@ At most 30,000 standard cells per track         Met in ``make synth`` (27,174)
 Every path at 3.0 ns at the slow corner         Met in ``make synth``: +159.0 ps by
                                                 synthesis' layout estimate and +11.4 ps
                                                 with an ideal clock and fan-out wires
-Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-                                                router violation, setup +693.2 ps (slow) and
-                                                +1,790.4 ps (fast), hold +37.7 ps and +9.2 ps
+Layout of one lane with its shared control      Missed in ``make pnr`` on this tree: the
+                                                router leaves 108 violations beside the
+                                                survivor-memory macros, after attempts at
+                                                utilizations of 40 and 50% and a halo of
+                                                7 µm left 400, 646 and 1,514. An earlier
+                                                tree of this release closed with none, setup
+                                                +693.2 ps (slow) and +1,790.4 ps (fast) and
+                                                hold +37.7 ps and +9.2 ps, and its routed
+                                                netlist passed ``make eqcheck``
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 1.00 to 1.04 times on the
                                                 four tracks, 506,592 bits each, at the jitter
                                                 of 0.12 bit that ``make ber-cal`` found

@@ -519,11 +519,13 @@ task automatic test_flywheel_pre(real bit_rate);
   vga_start[search_track] = 128 + 16;
   vga_search[search_track] = 1'b1;
   vga_start[weak_track] = 128 - 24;
-  // the dropout must be in place before the preamble reaches the ADC, so it
-  // is added as soon as the track's sector is placed
+  // The dropout must be in place before the preamble reaches the ADC, so it
+  // is added as soon as the track's sector is placed. A clocked poll stands
+  // in for a wait statement, whose trigger Verilator evaluates without the
+  // task's frame and stops on a null pointer.
   fork
     begin
-      wait (sectors_done[dip_track] > 0);
+      while (sectors_done[dip_track] == 0) @(posedge clk);
       chan[dip_track].add_dropout(true_frame(dip_track, 0) - 2.0, 80.0 * chan[dip_track].bit_period,
                                   0.97);
     end

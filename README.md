@@ -31,12 +31,13 @@ area as the goal.
 - Per-track front end with a DC offset loop (with hysteresis on the offset-DAC
   code), quadratic asymmetry correction, and saturation, thermal-asperity and
   dropout flags that erase the affected bits and freeze every adaptive loop.
-- Gain loop with acquisition and tracking gains, digital fine gain, coarse VGA
-  steps on the AFE control bus with latency compensation, and a VGA range
-  search before acquisition.
+- Gain loop with acquisition and tracking gains, digital fine gain in a
+  window of 0.625 to 2.5, coarse VGA steps on the AFE control bus with
+  latency compensation, and a VGA range search before acquisition.
 - Preamble qualifier: tone search, zero-phase and zero-gain start, data-aided
-  timing and gain errors, hand-over to decision-directed tracking, and the
-  preamble-end mark for framing.
+  timing and gain errors over the whole preamble with a gear shift, the
+  preamble-end mark (FLAG_PRE) on a fixed bit of the sync mark, and
+  hand-over to decision-directed tracking from that word without a step.
 - Timing recovery with a per-track NCO, a bit-exact cubic Farrow interpolator,
   a second-order Mueller-Muller loop for baud-to-sample ratios of 0.20 to
   0.995, and cycle-slip tests on stuffs, on the corrections of a window and on
@@ -51,10 +52,12 @@ area as the goal.
 - Statistics engine: target adaptation, 16 contexts per track with mean bias,
   2-tap predictor and log variance, training from the shared training burst,
   forgetting factors 1 − 2^−k with k from 4 to 10, and one shared solver per
-  lane.
+  lane around a single multiplier, which serves each track in a turn of seven
+  frames.
 - Framing with sync and resync mark search at a programmable Hamming
   tolerance, loss-of-sync recovery and slip handling.
-- Parity post-processor with a correlator for eight signed error events.
+- Parity post-processor with a correlator for eight signed error events. It
+  never corrects a codeword that carries an erased or frozen decision.
 - Per-track segment rings and a row scheduler that deskews up to 64 bits of
   track skew, with erasure, timeout and overflow flags in TUSER.
 - Write formatter: sector format with preamble, sync, training burst, parity,
@@ -86,11 +89,18 @@ The test command is
 make ci
 ```
 
-which runs lint, the elaboration check, every test that is not tagged slow
-and the fault table's CI rows, and ends with a line `N passed, N failed`.
+which runs lint, the elaboration check, every test that is not tagged slow,
+line and branch coverage in Verilator over the one-lane tests, the proofs and
+the fault table's CI rows, and ends with a line `N passed, N failed`.
 `.ci/run` installs the Python packages of the reference model and then runs
-`make ci`. `doc/flow.rst` describes every target, and `tools/README.rst` says
-which tool runs each step.
+`make ci`. Outside CI, `make test-all` adds the extra seeds, `make
+test-verilator` runs the top-level tests in Verilator, `make lock`, `make
+ber-cal` and `make ber` measure the targets, and `make synth` times all 32
+tracks. `make pnr` lays out one lane with its shared control (one lane, four
+tracks, ten taps), the reduced size that the requirements allow for a block
+past 40,000 cells, and `make eqcheck` and `make netlist-sim` check its
+netlists. `doc/flow.rst` describes every target, and `tools/README.rst` gives
+the tool versions and says which tool runs each step.
 
 ## Measured results
 
@@ -100,19 +110,29 @@ corner and a 3.0 ns clock, before placement.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 29,040 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +85 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | −179.1 ps, in the gain unit's fine-gain multiply (see known issues) | `make synth` |
+| Standard cells per track, excluding macros | at most 30,000 | 27,174 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +159.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +11.4 ps, total negative slack 0 | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 80 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Missed on the released tree: 108 router violations left (Metal Spacing, corner spacing and pin access beside the survivor-memory macros). An earlier tree of this release, before the last statistics and scheduler changes, routed every net with no violation, setup +693.2 ps (slow) and +1,790.4 ps (fast), hold +37.7 ps and +9.2 ps | `make pnr` |
+| Routed netlist against the RTL | equal | Not run on the released tree, because its layout did not close. On the earlier tree above the routed netlist was proved equal (checker's control rule off) | `make eqcheck` |
+| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,204 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1%, worst track | bit 150 | 97 at 20 Mb/s, 86 at 50 Mb/s, 237 at 80 Mb/s (missed) | `make lock` |
-| Error rate against the floating-point model, 4 tracks of 506,592 bits | at most 1.3 times | 1.02 to 1.04 times (1.54e-3 to 1.59e-3); Euclidean mode 0.91e-3 to 1.02e-3 | `make ber` |
+| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 106 at 20 Mb/s, 118 at 50 Mb/s, 121 at 80 Mb/s on one lane, and 263 on 32 tracks at 80 Mb/s (missed on 6 of 96 tracks) | `make lock` |
+| Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant | at most 1.3 times | 1.00 to 1.04 times (0.963e-3 to 1.127e-3) | `make ber-cal`, `make ber` |
+| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.99e-3 to 6.24e-3, gain 5.32 to 6.37 per track | `make ber` |
+| Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (3.1e-2 to 9.5e-5); values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
-| Path-metric spread inside half the modulo range | proved | 141 of 141 proof tasks before this release's restyling of the detector's ports; since then one task (`copy`) was rerun and passed | `make formal` |
+| Line and branch coverage of the shipped RTL | at least 90% | 98.7% of lines, 98.2% of branches (one-lane build) | `make coverage` |
+| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns | proved | 151 of 151 proof tasks | `make formal` |
+| Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent, 1 waived | `make mutants` |
+
+The error-rate report of `make ber` was last taken by running its report step
+by hand on the two runs that `make ber` had made, with the same command.
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
-prints every unit against its line. Three units are over their lines: the
-statistics engine (22,483 cells against 15,000), branch metrics and parameter
-store (28,055 against 26,000) and the ACS ring (7,003 against 6,000). The
-total stays under the per-track target. `doc/known_issues.rst` lists every missed target, failing
+prints every unit against its line. Two units are over their lines after two
+attempts each: branch metrics and parameter store (27,587 cells against
+26,000) and the ACS ring (6,754 against 6,000). The total stays under the
+per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
