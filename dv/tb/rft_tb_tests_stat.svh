@@ -219,7 +219,7 @@ task automatic stat_start_phase(bit engine, bit tgt_en, int k, int min_count);
     else if (role[g] == RoleNoise) configure_noise(g);
     if (role[g] == RoleOff) continue;
     if (role[g] == RoleData && stat_delta_shift >= 0)
-      apb_write(track_addr(g, R_DET_CFG), 32'h0000_0580 | 32'(stat_delta_shift));
+      apb_write(track_addr(g, R_DET_CFG), 32'h0000_0580 | stat_delta_shift);
     if (stat_jitter > 0.0) begin
       chan[g].jitter = stat_jitter;
       chan[g].jitter_close = stat_jitter / 2.0;
