@@ -46,8 +46,8 @@ Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one
                                                 of 96 tracks lock late, the worst at bit 263
                                                 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
-Line and branch coverage at least 90%           Met in ``make coverage`` (98.7% of lines and
-                                                98.2% of branches, one-lane build)
+Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
+                                                97.9% of branches, one-lane build)
 =============================================== ==============================================
 
 Lock at 80 Mb/s is now missed only in the 32-track runs, on the gain part of

@@ -1498,9 +1498,9 @@ ber_short_l1 reached its 900 s step time-out there. A rerun of it at
 Coverage
 ~~~~~~~~
 
-``make coverage`` measures the shipped RTL over the 55 top-level tests of
+``make coverage`` measures the shipped RTL over the 63 top-level tests of
 the one-lane build, which are all the tests that are not tagged ``@slow``
-but the ten of the default, two-lane and sweep builds. That rule keeps the
+but the twelve of the default, two-lane and sweep builds. That rule keeps the
 target to one build, and the target prints it. A line or branch that only
 another build elaborates has no point in the data, so it counts neither
 way. Three shipped files are left out of the figures:
@@ -1517,76 +1517,85 @@ have no point. The three constant functions at the top of
 ``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
 21 lines, which is why that file shows 14%. They are not excluded.
 
-The figures of the last run (``make coverage``, every one of the 55 tests
+The figures of the last run (``make coverage``, every one of the 63 tests
 with its data) are per file of ``rtl/``, each point counted once however
 many instances it has.
 
 ================ ============ ======== ============ ========
 File             Lines        %        Branches     %
 ================ ============ ======== ============ ========
-agc              217/218      99.5     91/96        94.8
+agc              191/192      99.5     87/92        94.6
 eq               144/144      100.0    42/42        100.0
 eq_lms           68/68        100.0    18/18        100.0
-fe               193/202      95.5     36/42        85.7
-frm              158/158      100.0    44/44        100.0
-frm_track        158/161      98.1     41/44        93.2
-itr              180/182      98.9     34/34        100.0
-itr_farrow       20/20        100.0    6/6          100.0
+fe               199/208      95.7     36/42        85.7
+frm              158/158      100.0    46/46        100.0
+frm_track        160/163      98.2     41/44        93.2
+itr              183/184      99.5     34/34        100.0
+itr_farrow       20/20        100.0    5/6          83.3
 itr_loop         73/78        93.6     16/16        100.0
-itr_nco          108/108      100.0    43/44        97.7
+itr_nco          108/108      100.0    42/44        95.5
 lane             1/1          100.0    2/2          100.0
 lregs            96/96        100.0    32/32        100.0
 lregs_count      53/53        100.0    16/16        100.0
 lregs_track      111/111      100.0    118/118      100.0
-ppp              160/160      100.0    40/40        100.0
-ppp_corr         184/184      100.0    41/42        97.6
-ppp_energy       84/84        100.0    12/12        100.0
-pqual            315/317      99.4     108/108      100.0
+ppp              167/167      100.0    42/42        100.0
+ppp_corr         184/184      100.0    40/42        95.2
+ppp_energy       83/84        98.8     11/12        91.7
+pqual            214/216      99.1     104/104      100.0
 pqual_recip      34/34        100.0    0/0          100.0
 segbuf           78/78        100.0    38/38        100.0
-sova_acs         78/78        100.0    34/34        100.0
+sova_acs         75/75        100.0    34/34        100.0
 sova_acs_unit    1/1          100.0    2/2          100.0
 sova_back        24/24        100.0    12/12        100.0
-sova_bmu         139/139      100.0    36/36        100.0
-sova_pstore      113/114      99.1     44/44        100.0
+sova_bmu         138/138      100.0    36/36        100.0
+sova_pstore      126/152      82.9     46/46        100.0
 sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
-stat             307/312      98.4     97/98        99.0
-stat_solve       335/339      98.8     76/76        100.0
+stat             301/306      98.4     92/94        97.9
+stat_solve       298/304      98.0     161/166      97.0
+stat_turn        10/10        100.0    4/4          100.0
 tdet             153/153      100.0    46/46        100.0
-wfmt             253/253      100.0    60/64        93.8
+wfmt             262/262      100.0    60/64        93.8
 reset_sync       5/5          100.0    2/2          100.0
 ram_1r1w         3/21         14.3     2/2          100.0
 ctrl             106/107      99.1     26/26        100.0
-out              210/216      97.2     57/60        95.0
+out              245/247      99.2     66/66        100.0
 out_status       55/55        100.0    22/22        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     4427/4484    98.7     1346/1370    98.2
+whole design     4337/4417    98.2     1433/1464    97.9
 ================ ============ ======== ============ ========
 
-In that run 52 tests passed, lock_80, gain_p6 and gain_m6 failed their
-lock checks as known (they fail only in their POST step, so their data
-counts), and the report found 98.7% of the lines and 98.2% of the branches
-hit. Besides the constant functions of ``rft_ram_1r1w.v``, the 39 missed
-lines and 24 missed branches lie in 14 files. The front end has the most
-(9 lines, 6 branches), then the scheduler (6 and 3), the gain unit (1 and
-5), the statistics engine (5 and 1) and the timing loop (5 lines). The
+In the last run, that of ``make ci`` on the final tree, all 63 tests of the
+one-lane build passed, and the report found 98.2% of the lines and 97.9% of
+the branches hit. Besides the constant functions of ``rft_ram_1r1w.v``, the
+missed lines and branches lie mostly in the parameter store's register
+read-back (26 lines), the front end (9 lines, 6 branches), the timing loop
+(5 lines), the statistics engine and solver, and the gain unit. The
 annotated sources (``build/coverage/annotated/``) mark each one, and they
 have not been gone through to write tests for them.
 
 CI stages
 ~~~~~~~~~
 
-Measured with ``JOBS=2`` and 2 make jobs a build, on a machine that other
-jobs kept at a load average of about 8 to 16:
+``make ci`` runs six stages. The times below are those of the last
+``.ci/run`` in a clean clone on an eight-core machine with no other load,
+17 minutes in all.
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make coverage``           15 min       One build with coverage, 55 tests
-``make test-verilator``     21 min       Five builds, 65 tests
+``make lint``               39 s         Four sizes in Verilator and slang, 30
+                                         testbench builds, the C header
+``make elab``               1 s          The elaboration check
+``make test``               288 s        164 tests that are not tagged
+                                         ``@slow``
+``make coverage``           495 s        One Verilator build with coverage,
+                                         the 63 tests of the one-lane build
+``make formal``             124 s        151 proof tasks
+``make mutants``            79 s         The 44 killed rows of the fault table
 =========================== ============ ====================================
 
-The test runs scale with ``JOBS``, and the builds with ``VLT_BUILD_JOBS``
-and the free cores. Neither target is a stage of ``make ci`` yet.
+``make test-verilator`` (five builds, every top-level test that is not tagged
+``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine
+that other jobs kept at a load average of about 8 to 16.

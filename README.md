@@ -123,7 +123,7 @@ corner and a 3.0 ns clock, before placement.
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.99e-3 to 6.24e-3, gain 5.32 to 6.37 per track | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (3.1e-2 to 9.5e-5); values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
-| Line and branch coverage of the shipped RTL | at least 90% | 98.7% of lines, 98.2% of branches (one-lane build) | `make coverage` |
+| Line and branch coverage of the shipped RTL | at least 90% | 98.2% of lines, 97.9% of branches (one-lane build) | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns | proved | 151 of 151 proof tasks | `make formal` |
 | Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent, 1 waived | `make mutants` |
 
