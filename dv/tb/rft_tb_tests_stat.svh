@@ -93,25 +93,23 @@ task automatic stat_monitor();
         if (g < TRACKS_PER_LANE) stat_singular[g]++;
       end
       if (u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_we) begin
+        // Copied into variables of the port widths first, because Verilator
+        // leaves stale upper bits in $signed of a hierarchical port here.
+        automatic logic signed [PRED_W-1:0] p1 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p1;
+        automatic logic signed [PRED_W-1:0] p2 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p2;
+        automatic logic signed [  TB_W-1:0] tb0 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb0;
+        automatic logic signed [  TB_W-1:0] tb1 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb1;
         stat_line($sformatf(
                   "s %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                   cycle,
                   u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_track,
                   u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_ctx,
-                  $signed(
-                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p1
-                  ),
-                  $signed(
-                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p2
-                  ),
+                  p1,
+                  p2,
                   u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_add,
                   u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_weight,
-                  $signed(
-                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb0
-                  ),
-                  $signed(
-                      u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb1
-                  )
+                  tb0,
+                  tb1
                   ));
       end
     end
