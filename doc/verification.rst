@@ -1480,11 +1480,16 @@ Build                           Verilator    Total
 8 lanes (default)               66 s         480 s
 =============================== ============ ===============
 
-The whole run took 21 minutes. 62 tests passed with their POST
-comparisons, among them every loop, statistics, post-processor, write and
-random test and ber_short_l1, and lock_80, gain_p6 and gain_m6 failed their
-lock checks as in the team simulator. The two simulators agree on every
-test, so no difference between them is left open. The longest tests, each
+On the final tree ``make test-verilator`` (``JOBS=3``) ran 75 tests: 67
+passed with their POST comparisons, among them every loop, lock, gain,
+post-processor, write and random test and ber_short_l1, and eight statistics
+tests failed their POST step on the store writes that the monitor prints.
+Verilator left stale upper bits in ``$signed`` of the hierarchical 8-bit
+ports there, so P1 read as 137825044 where the team simulator printed 20.
+The monitor now copies the fields into variables of their widths first, and
+those eight tests then passed in Verilator, each rerun on its own. No other
+difference between the two simulators is left open. An earlier run of the
+same target took 21 minutes with ``JOBS=2``, and its longest tests, each
 with the build it waited for, were sweep_loops_default (562 s),
 ber_short_l1 (408 s, of which 219 s simulation and the rest the POST
 step), sweep_loops_l2_t3_f8 (282 s), loss_of_sync_l1 (223 s) and skew60_l2
