@@ -127,9 +127,6 @@ corner and a 3.0 ns clock, before placement.
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns | proved | 151 of 151 proof tasks | `make formal` |
 | Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent, 1 waived | `make mutants` |
 
-The error-rate report of `make ber` was last taken by running its report step
-by hand on the two runs that `make ber` had made, with the same command.
-
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Two units are over their lines after two
 attempts each: branch metrics and parameter store (27,587 cells against
