@@ -649,7 +649,7 @@ task automatic stat_race_commits(int g);
       end
       apb_write(track_addr(g, R_DET_STAGE_P1), 32'h0);
       apb_write(track_addr(g, R_DET_STAGE_P2), 32'h0);
-      apb_write(track_addr(g, R_DET_STAGE_ADD), 32'd111);
+      apb_write(track_addr(g, R_DET_STAGE_ADD), euclid_add(8, 5));
       apb_write(track_addr(g, R_DET_STAGE_WEIGHT), 32'h58);
       apb_write(track_addr(g, R_DET_STAGE_TB0), ideal[0] & 32'h3FF);
       apb_write(track_addr(g, R_DET_STAGE_TB1), ideal[1] & 32'h3FF);
