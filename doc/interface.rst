@@ -131,7 +131,9 @@ register. A transfer is refused when
 * the offset is not a register of the tables below, or
 * a write to ``TRK_BIT_PERIOD`` is outside its legal range.
 
-A write to a read-only register is ignored and not refused. Reads of reserved
+A refused read returns zero in ``prdata``. In a build of one lane, for
+example, blocks 1 to 7 are refused like blocks 9 to 15, with ``pready`` in
+cycle S + 2, and no lane sees the transfer. A write to a read-only register is ignored and not refused. Reads of reserved
 bits return zero.
 
 Call the cycle of a transfer's setup phase S. A write to a track register or
@@ -179,9 +181,11 @@ global track order. A track that starts its sector while the others are more
 than the skew limit into theirs joins with a row base: its row 0 goes out in
 the scheduler's next row, and its ROW field counts from 0 in its own sector
 while its neighbours' segments in the same scheduler rows carry their own
-rows (:doc:`units/out`). A track that starts a new sector while segments of
-its previous sector are still waiting takes its new base only once they have
-left, so they keep the ROW values of their own sector. The output never drops
+rows (:doc:`units/out`). A track that starts a new sector while segments of its previous
+sector are still waiting keeps both: the old segments leave first, in order
+and with the ROW values of their own sector, and the new sector's segments
+are placed by their own base, so none of them is judged late against the old
+sector's rows. The output never drops
 a beat under backpressure. When a
 track's segment ring would overflow, the oldest row that has not started is
 discarded on every track, the next row sent carries OVERFLOW, and the
@@ -336,6 +340,7 @@ Offset       Name                 Type Reset        Content
 0x070        WR_PERIOD            RW   0x400000     Write bit period
 0x074        TRK_LOOP_FREQ        RO   —            Timing loop's bit period
 0x078        TRK_LOOP_GAIN        RO   —            Gain loop's codes
+0x07C        PRE_SEARCH           RW   0x0          Tone search window
 0x080–0x0BC  COUNT[0..15]         RC   0x0          Event counters
 0x100–0x134  FIR_COEF[0..13]      RW   see below    Equalizer taps
 0x200        DET_STAGE_P1         RW   0x0          Staged predictor tap 1
@@ -433,15 +438,20 @@ Bit    Field          Meaning
 7      ACQUIRING      The preamble qualifier is in acquisition
 8      LOCKED         The preamble qualifier has handed the loops to
                       tracking
+9      TONE_MISS      The tone search window has closed at least once
+                      since the track was armed, and no tone has been
+                      found since
 27:16  ROW            Row being framed
 ====== ============== ===================================================
 
 **TRK_IRQ_STATUS**, **TRK_IRQ_ENABLE** and **COUNT[e]** use the event codes
 below. An event sets its status bit and increments its 8-bit counter, which
-saturates at 0xFF and keeps that value until it is cleared. A status bit
-that is written with 1 in the same cycle as its event stays set. An event
+saturates at 0xFF and keeps that value until it is cleared. An event
 that a unit raises in cycle e sets the status bit from cycle e + 1 on, and
-with the bit enabled ``irq`` is high from cycle e + 3 on.
+with the bit enabled ``irq`` is high from cycle e + 3 on. A TRK_IRQ_STATUS
+write of 1 clears its bit at the edge that ends cycle S + 1. When the bit's
+event is raised in that same cycle the event wins: the bit stays set and
+``irq`` stays high, so an event is never lost to a clear that meets it.
 
 The counters of a lane's tracks share one set of incrementers, which serves
 each track once per frame. An event waits for its track's turn, so it
@@ -449,8 +459,9 @@ reaches the counter within four cycles. A COUNT read is answered in the
 track's next turn, in cycle S + 1 to S + 4, and ``pready`` follows three
 cycles later, in cycle S + 4 to S + 7. The value includes every event raised
 up to cycle S + 1 and may include events of the next three cycles. A COUNT
-write clears the counter in the same turn, and an event that is still
-waiting then counts after the clear, so the counter reads 1. Every unit
+write clears the counter in the same turn. An event that is still waiting,
+or that reaches the counter in that very turn, counts after the clear, so the
+counter reads 1. Every unit
 raises a given event of a track at most once per frame, which the design
 relies on and a bound checker asserts. The output scheduler, whose drops
 are not slot-locked, keeps this by queueing its LATE_DROP and OVERFLOW events
@@ -472,7 +483,9 @@ Code  Event            Raised when
 3     FRAME_ERR        A frame marker arrives in the wrong slot
 4     SLIP             A cycle slip is reported
 5     SYNC_FOUND       The sync mark is found
-6     SYNC_MISS        The sync window closes without a mark
+6     SYNC_MISS        The sync window closes without a mark, or the
+                       tone search window (PRE_SEARCH) closes without a
+                       tone
 7     RESYNC_FOUND     A resync mark is found
 8     RESYNC_MISS      An expected resync mark is not found
 9     LOSS_OF_SYNC     Loss of sync is declared
@@ -640,6 +653,19 @@ Bits   Field          Meaning
 ====== ============== ===================================================
 
 Every field of PRE_CFG resets to 0, so the qualifier is off after reset.
+
+**PRE_SEARCH** bits 11:0 hold WINDOW, the tone search window in blocks of
+16 interpolants (0 for no limit, the reset value). The window opens when the
+track is armed with PRE_CFG.QUAL_EN set (a rising ENABLE or SECTOR_ARM) and
+counts every interpolant of the track while the qualifier searches. When it
+closes without a tone, the track raises SYNC_MISS, sets TRK_STATUS.TONE_MISS,
+opens the next window and goes on searching, so SYNC_MISS repeats once per
+window until a tone is found. TONE_MISS clears when a tone is found and at
+the next arming. A track that has found no tone has no position, so it sends
+no segment and takes part in no row, and the rows leave without it, as for a
+track with no preamble. A track that is disabled inside the window raises no
+event. With WINDOW at 0 a track whose preamble never comes stays silent in
+its search, so software should set it for every read.
 
 **SYNC_CFG** and **RESYNC_CFG**
 

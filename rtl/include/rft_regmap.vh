@@ -37,6 +37,7 @@ localparam [11:0] R_WR_CFG = 12'h06C;
 localparam [11:0] R_WR_PERIOD = 12'h070;
 localparam [11:0] R_TRK_LOOP_FREQ = 12'h074;
 localparam [11:0] R_TRK_LOOP_GAIN = 12'h078;
+localparam [11:0] R_PRE_SEARCH = 12'h07C;
 localparam [11:0] R_COUNT_BASE = 12'h080;
 localparam [11:0] R_FIR_COEF_BASE = 12'h100;
 localparam [11:0] R_DET_STAGE_P1 = 12'h200;
@@ -93,6 +94,8 @@ localparam [31:0] MASK_STAT_CFG = 32'h0003_FFF3;
 localparam [31:0] RESET_STAT_CFG = 32'h0000_0000;
 localparam [31:0] MASK_PRE_CFG = 32'hFFFF_FFF1;
 localparam [31:0] RESET_PRE_CFG = 32'h0000_0000;
+localparam [31:0] MASK_PRE_SEARCH = 32'h0000_0FFF;
+localparam [31:0] RESET_PRE_SEARCH = 32'h0000_0000;
 localparam [31:0] MASK_WR_CFG = 32'h3FFF_0FFF;
 localparam [31:0] RESET_WR_CFG = 32'h2840_0000;
 localparam [31:0] MASK_WR_PERIOD = 32'h00FF_FF00;
@@ -111,6 +114,7 @@ localparam integer WR_POST_LEN_W = 6;
 // TRK_STATUS bits of the preamble qualifier
 localparam integer F_STATUS_ACQUIRING = 7;
 localparam integer F_STATUS_LOCKED = 8;
+localparam integer F_STATUS_TONE_MISS = 9;
 
 // One-hot register selects, decoded once per lane and shared by the tracks
 localparam integer SEL_CTRL = 0;
@@ -144,7 +148,8 @@ localparam integer SEL_WR_PERIOD = 27;
 localparam integer SEL_LOOP_FREQ = 28;
 localparam integer SEL_LOOP_GAIN = 29;
 localparam integer SEL_COUNT = 30;
-localparam integer NUM_SEL = 31;
+localparam integer SEL_PRE_SEARCH = 31;
+localparam integer NUM_SEL = 32;
 
 // post-processor registers
 localparam [31:0] MASK_GLB_PPP_CFG = 32'h0001_0FFF;
@@ -195,3 +200,5 @@ localparam integer F_PRE_ACQ_LEN = 16;
 localparam integer PRE_ACQ_LEN_W = 8;
 localparam integer F_PRE_AMP = 24;
 localparam integer PRE_AMP_W = 8;
+localparam integer F_PRE_SEARCH_WIN = 0;
+localparam integer PRE_SEARCH_WIN_W = 12;

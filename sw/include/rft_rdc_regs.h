@@ -44,6 +44,7 @@
 #define RFT_WR_PERIOD 0x070u
 #define RFT_TRK_LOOP_FREQ 0x074u
 #define RFT_TRK_LOOP_GAIN 0x078u
+#define RFT_PRE_SEARCH 0x07Cu
 #define RFT_COUNT_BASE 0x080u
 #define RFT_COUNT(event) (RFT_COUNT_BASE + 4u * (uint32_t)(event))
 #define RFT_FIR_COEF_BASE 0x100u
@@ -85,6 +86,7 @@
 #define RFT_STATUS_DROPOUT_ACTIVE (1u << 6)
 #define RFT_STATUS_ACQUIRING (1u << 7)
 #define RFT_STATUS_LOCKED (1u << 8)
+#define RFT_STATUS_TONE_MISS (1u << 9)
 #define RFT_STATUS_ROW(value) (((value) >> 16) & 0xFFFu)
 
 /* event codes: TRK_IRQ_STATUS bit, TRK_IRQ_ENABLE bit and COUNT index */
@@ -172,6 +174,8 @@ enum rft_event {
 #define RFT_STAT_CFG_RESET 0x00000000u
 #define RFT_PRE_CFG_MASK 0xFFFFFFF1u
 #define RFT_PRE_CFG_RESET 0x00000000u
+#define RFT_PRE_SEARCH_MASK 0x00000FFFu
+#define RFT_PRE_SEARCH_RESET 0x00000000u
 #define RFT_WR_CFG_MASK 0x3FFF0FFFu
 #define RFT_WR_CFG_RESET 0x28400000u
 #define RFT_WR_PERIOD_MASK 0x00FFFF00u
