@@ -229,10 +229,10 @@ Weaknesses
   have not been gone through to write tests for them.
 * ``rtl/ram/rft_ram_1rw.v`` is shipped as part of the RAM wrappers, but no
   build instantiates it.
-* At one lane, three reads in the shared control (``rft_ctrl.v`` line 199,
-  ``rft_out.v`` near lines 338 and 587) can index past the end of their
-  vector, which gives x in simulation and any value in the netlist. The
-  equivalence proof treats x as a free value there.
+* At one lane, two reads in the output scheduler (``rft_out.v`` near lines
+  338 and 587) can index past the end of their vector, which gives x in
+  simulation and any value in the netlist. The equivalence proof treats x as
+  a free value there.
 * The layout's equivalence proof runs with the checker's control rule off,
   because the synchronizer's second flop has no single-flop counterpart in
   the reference, so glitches on clocks and clears are not checked. The fast

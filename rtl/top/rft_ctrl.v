@@ -41,7 +41,6 @@ module rft_ctrl #(
 
   localparam integer NL = NUM_LANES;
   localparam integer REG_W = APB_DATA_W;
-  localparam integer LANE_SEL_W = 3;
   localparam integer MAX_LANES = 8;
   localparam integer PPP_EVENT_REG_W = 17;
   localparam integer PPP_INDEX_LSB = 2;
@@ -52,7 +51,6 @@ module rft_ctrl #(
   localparam integer CONFIG_TPL_LSB = 4;
   localparam integer SUMMARY_W = SUMMARY_GLOBAL + 1;
   localparam integer CONFIG_TAPS_LSB = 8;
-  localparam [ADDR_BLOCK_W-1:0] LANE_COUNT = NL[ADDR_BLOCK_W-1:0];
   localparam [ADDR_BLOCK_W-1:0] GLOBAL_BLOCK = BLOCK_GLOBAL[ADDR_BLOCK_W-1:0];
   localparam [SLOT_W:0] TPL_COUNT = TRACKS_PER_LANE[SLOT_W:0];
 
@@ -87,7 +85,6 @@ module rft_ctrl #(
   output reg irq;
 
   reg     [                1:0] ctrl_state;
-  reg     [     LANE_SEL_W-1:0] ctrl_lane_s1;
   reg     [      REG_OFS_W-1:0] ctrl_offset_s1;
   reg                           ctrl_write_s1;
   reg     [PPP_EVENT_REG_W-1:0] ctrl_wdata_s1;
@@ -104,6 +101,7 @@ module rft_ctrl #(
   wire                          ctrl_setup;
   wire    [   ADDR_BLOCK_W-1:0] ctrl_block;
   wire    [         SLOT_W-1:0] ctrl_track;
+  wire                          ctrl_lane_hit;
   wire                          ctrl_lane_ok;
   wire                          ctrl_global_ok;
   wire                          ctrl_global_wr;
@@ -111,33 +109,36 @@ module rft_ctrl #(
   reg     [          REG_W-1:0] ctrl_global_rdata;
   reg                           ctrl_global_hit;
   wire                          ctrl_lane_ack;
-  wire    [          REG_W-1:0] ctrl_lane_rdata;
+  reg     [          REG_W-1:0] ctrl_lane_rdata;
   wire                          ctrl_lane_err;
   wire    [      SUMMARY_W-1:0] ctrl_summary;
   reg     [             NL-1:0] ctrl_lane_sel;
   reg     [      MAX_LANES-1:0] ctrl_lane_irq_all;
   wire    [    PPP_INDEX_W-1:0] ctrl_ppp_index;
   integer                       lane;
+  integer                       source;
   integer                       evt;
 
   // request decode in the setup phase
   assign ctrl_setup = psel && !penable && (ctrl_state == ST_IDLE);
   assign ctrl_block = paddr[ADDR_BLOCK_LSB+:ADDR_BLOCK_W];
   assign ctrl_track = paddr[ADDR_TRACK_LSB+:SLOT_W];
-  assign ctrl_lane_ok = (ctrl_block < LANE_COUNT) && ({1'b0, ctrl_track} < TPL_COUNT) &&
-      (paddr[1:0] == 2'b00);
   assign ctrl_global_ok = (ctrl_block == GLOBAL_BLOCK) && (ctrl_track == 2'd0) &&
       (paddr[1:0] == 2'b00);
 
+  // A block number at or above NUM_LANES matches no lane select and is
+  // refused here, so no lane sees it and the answer carries zero read data.
   always @(*) begin
     for (lane = 0; lane < NL; lane = lane + 1)
     ctrl_lane_sel[lane] = (ctrl_block == lane[ADDR_BLOCK_W-1:0]);
   end
 
+  assign ctrl_lane_hit = |ctrl_lane_sel;
+  assign ctrl_lane_ok  = ctrl_lane_hit && ({1'b0, ctrl_track} < TPL_COUNT) && (paddr[1:0] == 2'b00);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_state <= ST_IDLE;
-      ctrl_lane_s1 <= {LANE_SEL_W{1'b0}};
       ctrl_offset_s1 <= {REG_OFS_W{1'b0}};
       ctrl_write_s1 <= 1'b0;
       ctrl_wdata_s1 <= {PPP_EVENT_REG_W{1'b0}};
@@ -157,7 +158,6 @@ module rft_ctrl #(
       case (ctrl_state)
         ST_IDLE: begin
           if (ctrl_setup) begin
-            ctrl_lane_s1   <= ctrl_block[LANE_SEL_W-1:0];
             ctrl_offset_s1 <= paddr[REG_OFS_W-1:0];
             ctrl_write_s1  <= pwrite;
             ctrl_wdata_s1  <= pwdata[PPP_EVENT_REG_W-1:0];
@@ -193,10 +193,16 @@ module rft_ctrl #(
     end
   end
 
-  // lane response, one lane answers at a time
+  // lane response, one lane answers at a time and its ack selects its data
   assign ctrl_lane_ack = |lane_lreg_ack;
   assign ctrl_lane_err = |(lane_lreg_err & lane_lreg_ack);
-  assign ctrl_lane_rdata = lane_lreg_rdata[ctrl_lane_s1*REG_W+:REG_W];
+
+  always @(*) begin
+    ctrl_lane_rdata = {REG_W{1'b0}};
+    for (source = 0; source < NL; source = source + 1)
+    ctrl_lane_rdata = ctrl_lane_rdata |
+        (lane_lreg_rdata[source*REG_W+:REG_W] & {REG_W{lane_lreg_ack[source]}});
+  end
 
   // global registers, written in the cycle after the setup phase
   assign ctrl_global_wr = (ctrl_state == ST_DONE) && ctrl_global_s1 && ctrl_write_s1 &&
@@ -235,8 +241,8 @@ module rft_ctrl #(
     end
   end
 
-  // Overflow status and counter: an overflow in the same cycle as the clear
-  // keeps the status bit and counts one.
+  // A row discard in the cycle of a clear wins, so the status bit stays set
+  // and the counter restarts at one, as for the track events.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_irq_status <= 1'b0;
