@@ -74,8 +74,11 @@ bind rft_frm rft_chk_slot #(
 );
 
 // unit checkers, connected by name inside their unit
-bind rft_ctrl rft_chk_ctrl #(.NUM_LANES(NUM_LANES)) u_chk_ctrl (.*);
-bind rft_lregs rft_chk_lregs u_chk_lregs (.*);
+bind rft_ctrl rft_chk_ctrl #(
+    .NUM_LANES(NUM_LANES),
+    .TRACKS_PER_LANE(TRACKS_PER_LANE)
+) u_chk_ctrl (.*);
+bind rft_lregs rft_chk_lregs #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_lregs (.*);
 bind rft_lregs_count rft_chk_lregs_count #(
     .TRACKS_PER_LANE(TRACKS_PER_LANE)
 ) u_chk_lregs_count (
@@ -84,9 +87,16 @@ bind rft_lregs_count rft_chk_lregs_count #(
     .cnt_event(cnt_event),
     .cnt_slot_q(cnt_slot_q),
     .cnt_pend_q(cnt_pend_q),
+    .cnt_ring_q(cnt_ring_q),
     .cnt_rd_req(cnt_rd_req),
+    .cnt_rd_track(cnt_rd_track),
+    .cnt_rd_code(cnt_rd_code),
     .cnt_rd_valid_q(cnt_rd_valid_q),
+    .cnt_rd_ack(cnt_rd_ack),
+    .cnt_rdata(cnt_rdata),
     .cnt_clear(cnt_clear),
+    .cnt_clear_track(cnt_clear_track),
+    .cnt_clear_code(cnt_clear_code),
     .cnt_clr_valid_q(cnt_clr_valid_q)
 );
 bind rft_wfmt rft_chk_wfmt #(
