@@ -751,7 +751,12 @@ GLB_CONFIG holds ``NUM_LANES`` in bits 3:0, ``TRACKS_PER_LANE`` in bits 7:4
 and ``FIR_TAPS`` in bits 12:8. GLB_OUT_CFG bits 7:0 hold the skew limit in
 bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
-GLB_IRQ_STATUS bit 0 is set by every row discard.
+GLB_IRQ_STATUS bit 0 is set by every row discard, and GLB_OVERFLOW_COUNT
+counts the discards in 16 bits and saturates at 0xFFFF. A discard in cycle e
+sets the bit from cycle e + 1 on, and with GLB_IRQ_ENABLE bit 0 set ``irq`` is
+high from cycle e + 2 on. A write that clears either register meets a discard
+in cycle S + 1 as a track clear meets its event, so the discard wins, the bit
+stays set with ``irq`` high, and the counter reads 1.
 
 GLB_PPP_CFG holds the post-processor's correction threshold in bits 7:0
 (metric units), the reliability of corrected bits in bits 11:8 and its enable
