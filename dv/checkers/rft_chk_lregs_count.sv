@@ -106,9 +106,9 @@ module rft_chk_lregs_count #(
     end
   end
 
-  // Expectations of each turn, compared after its edge. Registered here
-  // rather than taken with $past, which Verilator does not sample right for
-  // an element of an unpacked port.
+  // Expectations of each turn, compared after its edge. They are registered
+  // here rather than taken with $past, because Verilator failed a $past of an
+  // entry of the unpacked ring port on a run that the team's simulator passed.
   logic [127:0] chk_next_q;
   logic [127:0] chk_moved_q [SLOTS];
   logic         chk_met_q;
