@@ -8,6 +8,7 @@ class rft_tb_apb;
   int                   max_wait;
   int                   fd_regs;
   longint               setup_cycle;
+  int                   last_wait;
   longint               checks;
   int                   errors;
 
@@ -17,6 +18,7 @@ class rft_tb_apb;
     max_wait    = 64;
     fd_regs     = 0;
     setup_cycle = 0;
+    last_wait   = 0;
     checks      = 0;
     errors      = 0;
     release_bus();
@@ -59,6 +61,7 @@ class rft_tb_apb;
       @(posedge bus.clk);
       wait_cycles++;
     end while (!bus.pready && wait_cycles < max_wait);
+    last_wait = wait_cycles;
     rdata = bus.prdata;
     error = bus.pslverr;
     check(bus.pready, $sformatf(
@@ -111,5 +114,6 @@ class rft_tb_apb;
     bit          error;
     access (addr, 1'b0, 32'h0, data, error);
     check(error, $sformatf("APB read of %05h not refused", addr));
+    check(data == 32'h0, $sformatf("refused APB read of %05h returned %08h", addr, data));
   endtask
 endclass

@@ -37,6 +37,10 @@ class rft_tb_scoreboard;
   int            row_limit[int];
   bit            rebased[int];
   int            base[int];
+  // tracks that read two sectors in a phase, with the rows of the first
+  int            sector_rows[int];
+  int            last_user_row[int];
+  bit            in_second[int];
   bit            overflow_ok;
   bit            missing_ok;
   bit            count_bit_errors;
@@ -51,8 +55,8 @@ class rft_tb_scoreboard;
 
   // segment being assembled
   int            beat_count;
-  bit     [63:0] beat_data        [5];
-  bit     [31:0] beat_user        [5];
+  bit     [63:0] beat_data          [5];
+  bit     [31:0] beat_user          [5];
   int            last_row;
   int            last_track;
   bit            last_overflow;
@@ -110,6 +114,9 @@ class rft_tb_scoreboard;
     row_limit.delete();
     rebased.delete();
     base.delete();
+    sector_rows.delete();
+    last_user_row.delete();
+    in_second.delete();
     corrected.delete();
     failed.delete();
     seen.delete();
@@ -221,6 +228,20 @@ class rft_tb_scoreboard;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
+    // A track that reads two sectors starts the second when its row goes
+    // back, and that sector takes a row base of its own
+    if (sector_rows.exists(track)) begin
+      if (last_user_row.exists(
+              track
+          ) && row <= last_user_row[track] && !in_second.exists(
+              track
+          )) begin
+        in_second[track] = 1'b1;
+        base.delete(track);
+        rebased[track] = 1'b1;
+      end
+      last_user_row[track] = row;
+    end
     // A late-starting track sends its row r in scheduler row B + r and shows
     // r in TUSER. B is fixed by its first segment, which joins the current
     // row if the track order and OVERFLOW allow it and opens the next one
@@ -250,6 +271,7 @@ class rft_tb_scoreboard;
     last_row = scheduler_row;
     last_track = track;
     last_overflow = user[TuOverflow];
+    if (in_second.exists(track)) row += sector_rows[track];
     k = key(track, row);
 
     check(!seen.exists(k), $sformatf("track %0d row %0d sent twice", track, row));
