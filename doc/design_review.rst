@@ -7,7 +7,8 @@ through it and reported the faults they could show. A second reading of the
 plan added rows 15 to 19. Rows 20 to 23 came from reading the built units
 against their tests, where a fault lay in the specification rather than in
 one line of RTL. Rows 24 to 41 came from the closure of the acquisition, the
-detector, the proofs, the error-rate plant and synthesis. Each row gives the
+detector, the proofs, the error-rate plant and synthesis. Rows 42 to 45 are
+cases that the interface chapter's latest revision settles. Each row gives the
 failing case, its severity, the fix now in the specification, and the test or
 run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
@@ -364,3 +365,38 @@ unit prefix runs in that unit's own testbench.
        write comes only from a running job, so the writes keep their values
        and cycles.
      - ``make synth``, the engine's unit tests, ``stat_learn_k10_l1``
+   * - 42
+     - With QUAL_EN set, a track whose tone never comes stayed in its search
+       without an event until it was armed again, so software could not
+       tell a missing preamble from a late one.
+     - medium
+     - PRE_SEARCH gives the tone search a window. Each window that closes
+       without a tone raises SYNC_MISS and sets TRK_STATUS.TONE_MISS, and
+       the track sends nothing while the rows leave without it.
+     - ``tone_search_l1``
+   * - 43
+     - At one lane, an access to blocks 1 to 7 reached the shared control's
+       lane vectors past their end, which gave x in simulation and any value
+       in the netlist.
+     - medium
+     - Blocks 1 to 7 of a one-lane build are refused like blocks 9 to 15,
+       in cycle S + 2, and no lane sees the transfer. A refused read returns
+       zero.
+     - ``lane_range_l1``, the refusals of ``regs_l1`` and ``regs_default``
+   * - 44
+     - The chapter did not say in which cycle a W1C meets its event, nor
+       whether an event that reaches its counter in the turn of a COUNT
+       clear is counted, and no test aimed a write at that cycle.
+     - low
+     - A W1C acts at the edge that ends S + 1, and an event raised in that
+       cycle wins. An event that reaches the counter in the clearing turn
+       counts after the clear.
+     - ``reg_race_l1``
+   * - 45
+     - A track that started a new sector while old segments were still in
+       its ring kept its old row base until the ring was empty, so a
+       new-sector segment that arrived first was judged late and dropped.
+     - high
+     - The old segments leave first with their own rows, and the new
+       sector's segments are placed by their own base.
+     - ``deskew_epoch_l1``

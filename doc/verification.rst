@@ -518,11 +518,13 @@ Tests
 
 The tests are lines of ``dv/tests/tests.txt``, and ``make test`` runs them
 all, with the unit tests, in about a minute and a half on eight cores. Every
-test but the two register tests has ``dv/model/check_streams.py`` as its
+test but the register tests (regs_l1, regs_default, lane_range_l1 and
+reg_race_l1) has ``dv/model/check_streams.py`` as its
 POST step, which compares the fe, itr, eq, bmu and dec streams, the events
 and the output segments of every lane with the model. The register tests
 leave the detector without a single decision, which the comparison refuses
-as a check of nothing.
+as a check of nothing. reg_race_l1 runs one track on quiet media, sends no
+segment and writes no dumps.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +649,78 @@ as a check of nothing.
        (below)
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
+
+Review tests
+~~~~~~~~~~~~
+
+The tests below cover rows 42 to 45 of :doc:`design_review`. They use the
+one-lane build and the tasks of ``dv/tb/rft_tb_tests_review.svh``. Each runs
+at three seeds, like the loop tests: the line without a suffix runs in
+``make test``, and ``_s2`` and ``_s3`` are tagged ``@slow``. In
+lane_range_l1 the seed draws the probed slots, offsets and data, and in the
+others it draws the media noise and the payloads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and check
+   * - tone_search_l1
+     - Track 3 carries noise of 12 codes rms and no tone, with QUAL_EN,
+       PRE_SEARCH.WINDOW = 4 and a bit period of 1.5 samples, so a window of
+       64 interpolants lasts exactly 96 frames (384 cycles). Tracks 0 to 2
+       read a six-row sector without the qualifier and with PRE_SEARCH set,
+       which opens no window. With SYNC_MISS enabled on track 3 alone,
+       ``irq`` must first rise 376 to 432 cycles after the track's first
+       front-end word and then exactly every 384 cycles. Each rise shows
+       TONE_MISS, the testbench clears the status bit, and COUNT[SYNC_MISS]
+       equals the rises. The lane-mates count one SYNC_FOUND and no
+       SYNC_MISS and show no TONE_MISS, and their rows leave whole, without
+       TIMEOUT and without a segment of track 3. A SECTOR_ARM in
+       mid-window clears TONE_MISS and gives three closures counted from
+       it. A rising ENABLE clears TONE_MISS, and a disable in the middle of
+       that window gives no SYNC_MISS, no count and no ``irq`` over three
+       window lengths. POST is ``check_streams.py``
+   * - lane_range_l1
+     - Lane 0 is moved off its reset values, track 0 gets a SAT count and
+       status bit with its enable set, and every register of lane 0 and of
+       the global block is read. Then every block from 1 to 15 but 8 gets a
+       read and a write of 19 offsets (TRK_CTRL with ENABLE and the
+       commands, a W1C of every status bit, COUNT, DET_COMMIT, FIR_COEF
+       and others) and of one random offset, each with a random slot. Every
+       one must be refused with ``pready`` in cycle S + 2 and, for a read,
+       zero read data. Every register read again must equal its first read,
+       and ``irq`` must stay high
+   * - reg_race_l1
+     - Track 1 runs on quiet media, and a forced code of +127 raises SAT in
+       cycle e = p + 5 + d for a sample at the port in cycle p
+       (:doc:`units/fe`). ``irq`` must rise in cycle e + 3. A W1C of the SAT
+       bit is applied at S + 1 = e − 3 to e + 3 with the bit set before: the
+       bit must end set for S + 1 ≤ e and clear after, ``irq`` must not drop
+       for S + 1 = e and must drop once for an earlier clear. The counter
+       turn is taken from the ports (a COUNT read's ``pready`` lies three
+       cycles after the turn that answers it). A COUNT write with S = e − 9
+       to e + 7, from a count of at least one and then from 0xFF, must read
+       1 when the event is raised in the clearing turn's cycle c or up to
+       three cycles before it, or after it, and 0 when it is raised in
+       c − 5 or earlier. An event raised in c − 4 may reach the counter in
+       that cycle's turn or in the clearing one, so 0 and 1 are both
+       accepted there
+   * - deskew_epoch_l1
+     - Two phases at 80 Mb/s with ``m_axis_tready`` high one cycle in forty
+       until the second sectors' row 0 has been decided. First track 2
+       reads two sectors of two rows back to back (a 16-bit postamble,
+       SECTOR_ARM 24 bits after the first sector's last codeword) while its
+       lane-mates read six rows, then every track does so. The testbench
+       records whether the first sector's last row was still unsent when
+       the second sector's row 0 was decided, which must hold for track 2
+       and for at least one track of the second phase. Every row of every
+       sector must be sent once with the written bits, without TIMEOUT or
+       OVERFLOW, and every track counts no LATE_DROP, no OVERFLOW and one
+       SYNC_FOUND per sector. The scoreboard starts a track's second sector
+       when its ROW goes back, with a row base of its own. POST is
+       ``check_streams.py``
 
 Loop tests
 ~~~~~~~~~~
@@ -1146,6 +1220,19 @@ The rows are those of :doc:`design_review`.
    * - 19
      - VGA code far from its range
      - vga_range_high passes. vga_range_low fails (known, see below)
+   * - 42
+     - Track whose tone never comes
+     - tone_search_l1
+   * - 43
+     - Access to a block of a lane that is not built
+     - lane_range_l1, and regs_l1 and regs_default for zero read data on
+       every refused read
+   * - 44
+     - W1C and COUNT clear that meet their event
+     - reg_race_l1
+   * - 45
+     - New sector behind a queued sector
+     - deskew_epoch_l1
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
@@ -1214,8 +1301,10 @@ Not covered
   (see the cover points above).
 * ``make coverage`` runs the one-lane build only, so the generate branches
   of the other builds are not measured.
-* A status bit or counter written in the same cycle as its event. No test
-  aims a write at the cycle in which an event reaches the register block.
+* reg_race_l1 aims its writes at SAT events of one track only. Every event
+  of a track reaches the counters in the track's own slot, so the sweep
+  meets the turn phase of one event source, and no other event code is
+  raced.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
   APB transfer after it has its setup phase in cycle S + 4, so the access
   "in the first cycle after the reset" is that one. The output stream is
