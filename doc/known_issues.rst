@@ -89,10 +89,6 @@ Test                            Reason
                                 scaled numerator clips is singular. At cycle 5,343
                                 track 2 raises SINGULAR for context 0, where the
                                 model's float solve writes a tap of 74/64
-``ppp_erase_l1_s2``             Track 3 never finds its preamble tone at this seed
-                                (10 codes of noise and asperities), so framing stays
-                                in its search, the track sends no row and the output
-                                is incomplete at cycle 10,479. The cause was not found
 =============================== ======================================================
 
 Budget lines

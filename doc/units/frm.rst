@@ -199,6 +199,22 @@ Without it, a track that is armed a known number of bits before its sync mark
 lands on the right position when WINDOW is set to the number of decisions from
 arming to the mark's last bit.
 
+A mark is found only when at most TOL of its decisions are wrong, so the
+tolerance must suit the raw error rate of the channel. Most error events of
+the detector flip two decisions two bits apart, and they fall in the
+alternating stretches of a mark (the 1010 of 0xB4D28E5A), so each event takes
+two of the tolerance. A larger TOL costs false matches: the chance per
+searched position is the number of LEN-bit words within TOL of the pattern
+divided by 2^LEN, for a 32-bit mark 1.2·10^−7 at a tolerance of 2 and
+9.7·10^−6 at 4. Where parity fails often, a 32-bit mark with TOL 2 is
+missed now and then. In ``ppp_erase_l1_s2`` (10 codes of noise at 80 Mb/s
+with asperities, 4.8 to 6.5% wrong decisions per track) track 3 had three
+error events, five wrong decisions, in its mark. Such a channel needs the
+flywheel. When software knows the number of decisions from arming to the
+mark's last bit, it sets WINDOW to that number, and a missed mark still
+gives the track its position, with SYNC_MISS and unsynchronized rows. The
+``ppp_erase`` tests read their tracks this way.
+
 Either way, the next decision is bit 0 of the training burst, or bit 0 of row
 0 when TRAIN_LEN is 0. When NUM_CW is 0 the track goes from the end of the
 training burst straight to TAIL.

@@ -766,11 +766,15 @@ task automatic test_ppp_erase();
     codewords[t] = 16;
     euclid[t] = 1'b1;
     start_reg[t] = (t * 6151 + seed) % 65536;
+    // At this noise the mark often holds more wrong decisions than its
+    // tolerance, so a missed mark flywheels onto its own last bit.
+    window_auto[t] = 1'b1;
   end
   start_phase();
   for (int t = 0; t < TRACKS_PER_LANE; t++) begin
     chan[t].noise = 10.0;
     for (int row = 0; row < codewords[t]; row++) sb.allow_erasure(t, row, 4'hF);
+    sb.allow_unsync(t, 0, codewords[t] - 1);
     for (int row = 3; row < 16; row += 4)
     chan[t].add_asperity(real'(frame_at_bit(t, row, 20 + 8 * t)), 70.0, 120.0);
   end
