@@ -665,7 +665,8 @@ the next arming. A track that has found no tone has no position, so it sends
 no segment and takes part in no row, and the rows leave without it, as for a
 track with no preamble. A track that is disabled inside the window raises no
 event. With WINDOW at 0 a track whose preamble never comes stays silent in
-its search, so software should set it for every read.
+its search, so software should set it for every read. The preamble
+qualifier chapter gives the count and the cycle in which WINDOW is read.
 
 **SYNC_CFG** and **RESYNC_CFG**
 

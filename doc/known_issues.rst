@@ -201,8 +201,12 @@ Weaknesses
 * Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four
   bits are 1100. A dropout inside the preamble whose first samples arrive
   unflagged can end acquisition early and put FLAG_PRE inside the preamble.
-  With QUAL_EN on and no tone found, framing stays in its search (no
-  SYNC_MISS) until the track is armed again. The frequency estimate from the
+  With QUAL_EN on, no tone found and PRE_SEARCH.WINDOW at 0, the track stays
+  silent in its search (no SYNC_MISS) until it is armed again. The tone miss
+  of the search window is checked at the unit level only (``itr_acq``
+  tests), and the framing checker's rule that it leaves as SYNC_MISS within
+  three frames cannot tell it from a SYNC_MISS of framing's own in the same
+  word. The frequency estimate from the
   tone's phase drift was not built, because the data-aided loop with its
   gear met the one-lane lock targets without it. The lock rule's gain check
   over the sync mark is an estimate from the total gain, because the mark

@@ -33,6 +33,7 @@ Port                      Dir  Width      Description
 ``lregs_sector_cfg2``     in   32·TPL     SECTOR_CFG2 per track
 ``lregs_sector_arm``      in   TPL        One-cycle SECTOR_ARM pulse per track
 ``lregs_pre_cfg``         in   32·TPL     PRE_CFG per track, only QUAL_EN is read
+``pqual_miss``            in   TPL        Tone search window closed, one pulse per close
 ``frm_dec_valid``         out  1          Word carries a decision of any kind
 ``frm_y``                 out  8          Equalized sample of the decision
 ``frm_train``             out  1          Training decision at a found position
@@ -189,7 +190,13 @@ window only counts from FLAG_PRE, because the preamble alone is longer than
 any useful window: arming with QUAL_EN high sets a wait bit of the track,
 the FLAG_PRE decision clears it, and the window cannot close while it is
 set. A track whose qualifier never finds its tone therefore stays in SEARCH
-until it is armed again. QUAL_EN is read in the slot in which the arming
+until it is armed again, and the qualifier's own window (PRE_SEARCH) reports
+it. Each ``pqual_miss`` of a track waits in a pending bit for the track's next
+slot at the third stage and leaves there as SYNC_MISS, while the track goes
+on searching. A word that raises SYNC_FOUND or SYNC_MISS itself keeps the
+pending bit for one more frame, so the code leaves this unit at most once per
+frame and no miss is merged, and a track that is disabled meanwhile drops
+it. QUAL_EN is read in the slot in which the arming
 takes effect. When decision n = WINDOW does not match, the
 track raises SYNC_MISS and leaves SEARCH with found low. It then flywheels
 from the end of the window, which means that it takes decision WINDOW as the
@@ -388,5 +395,7 @@ Events
 The unit raises SYNC_FOUND, SYNC_MISS, RESYNC_FOUND, RESYNC_MISS,
 LOSS_OF_SYNC and PARITY_FAIL in ``frm_event`` together with the word of the
 decision that caused them, with ``frm_event_track`` set to that word's slot.
+A SYNC_MISS of the qualifier's search window rides on any word of its track
+(see Sync search).
 Several events of one decision are raised together. The timing recovery
 counts the slips themselves.

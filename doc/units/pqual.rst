@@ -30,6 +30,7 @@ Port                   Dir    Width            Description
 ``agc_gain_state``     in     TPL·32           Fine gain (9:0) and VGA code (23:16) per track
 ``lregs_trk_ctrl``     in     TPL·32           TRK_CTRL per track (ENABLE)
 ``lregs_pre_cfg``      in     TPL·32           PRE_CFG per track
+``lregs_pre_search``   in     TPL·32           PRE_SEARCH per track (WINDOW)
 ``lregs_sector_arm``   in     TPL              SECTOR_ARM pulse per track
 ``pqual_search``       out    TPL              Armed, no preamble found yet
 ``pqual_acq``          out    TPL              Acquisition
@@ -46,6 +47,9 @@ Port                   Dir    Width            Description
 ``pqual_step_valid``   out    TPL              One-cycle pulse, zero-phase step
 ``pqual_step``         out    ADJ_W            Step in units of 2^−21 samples, signed
 ``pqual_pre_mark``     out    TPL              Set FLAG_PRE on the next interpolant
+``pqual_miss``         out    TPL              One-cycle pulse, the tone search window
+                                               closed without a tone
+``pqual_tone_miss``    out    TPL              TRK_STATUS.TONE_MISS
 ====================== ====== ================ ===========================================
 
 GERR_W is 11 and TERR_W is 12. Every output is a register and is zero in
@@ -109,6 +113,32 @@ Every interpolant of the track in SEARCH and ACQ gets an index n. The first
 interpolant of the first block in the qualifying row has n = 0, so the
 detection happens at n = 16·NBLK − 1 and the next interpolant has
 n = 16·NBLK.
+
+Search window
+~~~~~~~~~~~~~
+
+PRE_SEARCH.WINDOW bounds the search in blocks. Each block that ends in
+SEARCH without finding the tone counts, and the block whose count reaches
+WINDOW closes the window: the qualifier sends ``pqual_miss`` for the track,
+sets its TONE_MISS, clears the count and goes on searching, so the next
+window starts with the next interpolant. A window therefore closes after
+exactly 16·WINDOW interpolants of the search, counted from the arming or
+from the last close. The block that finds the tone never closes a window,
+even when it is the WINDOW-th. Detection clears the count and TONE_MISS,
+and arming clears both. TONE_MISS is kept while the track is in OFF, so
+software can still read it after it has disabled the track, but the count
+is cleared there, and a track in OFF raises no miss. WINDOW = 0 never closes
+a window. A window that is lowered below the count closes at the next block.
+
+For example, with WINDOW = 2 at 80 Mb/s (about one interpolant per frame)
+the first miss comes 32 interpolants, about 33 frames, after arming and
+repeats every 32 bits while no tone is found.
+
+Framing raises SYNC_MISS for each ``pqual_miss`` (see :doc:`frm`). The lane
+routes ``pqual_tone_miss`` to TRK_STATUS bit 9. The acquisition tests
+(``make test TESTS=itr_acq_nodata``) set a window on three tracks and check
+every close against the count of interpolants, two of them on silent tracks,
+one of which is disabled for 100 frames.
 
 Zero-phase and zero-gain start
 ------------------------------
@@ -290,6 +320,7 @@ Error words of the interpolant   c + 1, with ``itr_track`` of cycle c
 ``pqual_pre_mark`` of the slot   c + 1
 State levels of the slot         c + 4
 ``pqual_step_valid``, step       c + 4, with T read in cycle c + 3
+``pqual_miss``, TONE_MISS        c + 4, with WINDOW read in cycle c + 3
 ``pqual_gain_load``, gain        c + 6, with g0 read in cycle c + 3
 ================================ =========================================
 
@@ -302,8 +333,9 @@ a step pulse.
 Implementation
 --------------
 
-The per-track counters, the pattern position, the last interpolant and the
-end and mark bits sit in one packed state word per track, and four copies of
+The per-track counters, the pattern position, the last interpolant, the
+window count and the end, mark and TONE_MISS bits sit in one packed state
+word per track, and four copies of
 it form a ring aligned with the interpolant's slot. The block sums
 are closed over the three cycles after the 16th interpolant, and the sector,
 step and gain are formed in the cycles after that, which the next

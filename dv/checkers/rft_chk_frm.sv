@@ -9,6 +9,8 @@ module rft_chk_frm #(
     input logic [                   3:0] sova_flags,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_sync_cfg,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_resync_cfg,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
+    input logic [   TRACKS_PER_LANE-1:0] pqual_miss,
     input logic                          frm_dec_valid,
     input logic [                   7:0] frm_y,
     input logic                          frm_train,
@@ -228,10 +230,45 @@ module rft_chk_frm #(
       frm_event[EVT_LOSS_OF_SYNC] |-> frm_event[EVT_RESYNC_MISS])
   else $error("loss of sync without a missed mark");
 
+  // A tone search miss of the qualifier leaves as SYNC_MISS of its track
+  // within three frames (a word with its own sync event holds it for one),
+  // unless the track is disabled first.
+  localparam int TONE_MISS_LIMIT = 3 * FRAME_LEN;
+  logic [TPL-1:0] chk_tone_pend;
+  int chk_tone_age[TPL];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_tone_pend <= '0;
+      for (int t = 0; t < TPL; t++) chk_tone_age[t] <= 0;
+    end else begin
+      for (int t = 0; t < TPL; t++) begin
+        if (pqual_miss[t]) begin
+          chk_tone_pend[t] <= 1'b1;
+          chk_tone_age[t]  <= 0;
+        end else if ((frm_event[EVT_SYNC_MISS] && frm_event_track == 2'(t)) ||
+                     !lregs_trk_ctrl[t*32]) begin
+          chk_tone_pend[t] <= 1'b0;
+        end else if (chk_tone_pend[t]) begin
+          chk_tone_age[t] <= chk_tone_age[t] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TPL; t++) begin : g_tone_miss
+    a_tone_miss_raised :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_tone_pend[t] |-> chk_tone_age[t] < TONE_MISS_LIMIT)
+    else $error("track %0d tone search miss not raised as SYNC_MISS", t);
+  end
+
   c_sync_found :
   cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_SYNC_FOUND]);
   c_sync_miss :
   cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_SYNC_MISS]);
+  c_tone_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) |pqual_miss);
   c_resync_realign :
   cover property (@(posedge clk) disable iff (!rst_n) frm_valid && frm_seg_flags[1]);
   c_loss_of_sync :
@@ -294,6 +331,8 @@ bind rft_frm rft_chk_frm #(
     .sova_flags(sova_flags),
     .lregs_sync_cfg(lregs_sync_cfg),
     .lregs_resync_cfg(lregs_resync_cfg),
+    .lregs_trk_ctrl(lregs_trk_ctrl),
+    .pqual_miss(pqual_miss),
     .frm_dec_valid(frm_dec_valid),
     .frm_y(frm_y),
     .frm_train(frm_train),

@@ -20,11 +20,28 @@ module rft_chk_pqual #(
     input logic                       pqual_terr_valid,
     input logic [                1:0] pqual_terr_track,
     input logic [TRACKS_PER_LANE-1:0] pqual_step_valid,
-    input logic [TRACKS_PER_LANE-1:0] pqual_pre_mark
+    input logic [TRACKS_PER_LANE-1:0] pqual_pre_mark,
+    input logic [TRACKS_PER_LANE-1:0] pqual_miss,
+    input logic [TRACKS_PER_LANE-1:0] pqual_tone_miss
 );
 
   localparam int FLAG_PRE = 3;
   localparam int STEP_TO_GAIN = 2;
+  // a block takes 16 interpolants, at most one a frame
+  localparam int MISS_GAP = 16 * 4;
+
+  int chk_since_miss[TRACKS_PER_LANE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TRACKS_PER_LANE; t++) chk_since_miss[t] <= MISS_GAP;
+    end else begin
+      for (int t = 0; t < TRACKS_PER_LANE; t++) begin
+        if (pqual_miss[t]) chk_since_miss[t] <= 1;
+        else if (chk_since_miss[t] < MISS_GAP) chk_since_miss[t] <= chk_since_miss[t] + 1;
+      end
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -51,7 +68,28 @@ module rft_chk_pqual #(
     a_step_on_detect :
     assert property (pqual_step_valid[track] |-> pqual_acq[track])
     else $error("track %0d zero-phase step outside acquisition", track);
+
+    // tone search window
+    a_miss_in_search :
+    assert property (pqual_miss[track] |-> pqual_search[track] && pqual_tone_miss[track])
+    else $error("track %0d tone miss outside the search or without TONE_MISS", track);
+
+    a_tone_miss_set_by_miss :
+    assert property ($rose(pqual_tone_miss[track]) |-> pqual_miss[track])
+    else $error("track %0d TONE_MISS rose without a closed window", track);
+
+    a_tone_miss_no_tone :
+    assert property (pqual_tone_miss[track] |-> !pqual_acq[track] && !pqual_lock[track])
+    else $error("track %0d TONE_MISS up while a tone is held", track);
+
+    a_miss_gap :
+    assert property (pqual_miss[track] |-> chk_since_miss[track] >= MISS_GAP)
+    else $error("track %0d tone misses closer than one block", track);
   end
+
+  a_one_miss :
+  assert property ($onehot0(pqual_miss))
+  else $error("two tone misses in one cycle");
 
   // one zero-phase step per cycle, error words only in acquisition
   a_one_step :
@@ -84,5 +122,9 @@ module rft_chk_pqual #(
   cover property (itr_valid && itr_flags[FLAG_PRE]);
   c_frozen_error :
   cover property (pqual_terr_valid && !pqual_gerr_valid);
+  c_tone_miss :
+  cover property (|pqual_miss);
+  c_tone_after_miss :
+  cover property (|(pqual_step_valid & $past(pqual_tone_miss)));
 
 endmodule

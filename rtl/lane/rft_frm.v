@@ -23,6 +23,7 @@ module rft_frm #(
     lregs_sector_cfg2,
     lregs_sector_arm,
     lregs_pre_cfg,
+    pqual_miss,
     frm_dec_valid,
     frm_y,
     frm_train,
@@ -82,6 +83,7 @@ module rft_frm #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TPL*REG_W-1:0] lregs_pre_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TPL-1:0] pqual_miss;
 
   // every decision, with training bits
   output reg frm_dec_valid;
@@ -134,21 +136,22 @@ module rft_frm #(
   genvar pair;
 
   // per-slot configuration, zero for slots without a track
-  wire [      REG_W-1:0] sync_pattern  [0:FRAME_LEN-1];
-  wire [      REG_W-1:0] resync_pattern[0:FRAME_LEN-1];
-  wire [      LEN_W-1:0] sync_len      [0:FRAME_LEN-1];
-  wire [      LEN_W-1:0] resync_len    [0:FRAME_LEN-1];
-  wire [      TOL_W-1:0] sync_tol      [0:FRAME_LEN-1];
-  wire [      TOL_W-1:0] resync_tol    [0:FRAME_LEN-1];
-  wire [      WIN_W-1:0] sync_window   [0:FRAME_LEN-1];
-  wire [      WIN_W-1:0] resync_window [0:FRAME_LEN-1];
-  wire [        M_W-1:0] resync_m      [0:FRAME_LEN-1];
-  wire [      ROW_W-1:0] num_cw        [0:FRAME_LEN-1];
-  wire [CNT_FIELD_W-1:0] train_len     [0:FRAME_LEN-1];
-  wire [     MISS_W-1:0] los_misses    [0:FRAME_LEN-1];
+  wire [      REG_W-1:0] sync_pattern   [0:FRAME_LEN-1];
+  wire [      REG_W-1:0] resync_pattern [0:FRAME_LEN-1];
+  wire [      LEN_W-1:0] sync_len       [0:FRAME_LEN-1];
+  wire [      LEN_W-1:0] resync_len     [0:FRAME_LEN-1];
+  wire [      TOL_W-1:0] sync_tol       [0:FRAME_LEN-1];
+  wire [      TOL_W-1:0] resync_tol     [0:FRAME_LEN-1];
+  wire [      WIN_W-1:0] sync_window    [0:FRAME_LEN-1];
+  wire [      WIN_W-1:0] resync_window  [0:FRAME_LEN-1];
+  wire [        M_W-1:0] resync_m       [0:FRAME_LEN-1];
+  wire [      ROW_W-1:0] num_cw         [0:FRAME_LEN-1];
+  wire [CNT_FIELD_W-1:0] train_len      [0:FRAME_LEN-1];
+  wire [     MISS_W-1:0] los_misses     [0:FRAME_LEN-1];
   wire [  FRAME_LEN-1:0] slot_enable;
   wire [  FRAME_LEN-1:0] slot_arm;
   wire [  FRAME_LEN-1:0] slot_qual;
+  wire [  FRAME_LEN-1:0] slot_tone_miss;
 
   generate
     for (slot = 0; slot < FRAME_LEN; slot = slot + 1) begin : g_cfg
@@ -168,6 +171,7 @@ module rft_frm #(
         assign slot_enable[slot] = lregs_trk_ctrl[slot*REG_W+F_CTRL_ENABLE];
         assign slot_arm[slot] = lregs_sector_arm[slot];
         assign slot_qual[slot] = lregs_pre_cfg[slot*REG_W+F_PRE_QUAL_EN];
+        assign slot_tone_miss[slot] = pqual_miss[slot];
       end else begin : g_empty
         assign sync_pattern[slot] = {REG_W{1'b0}};
         assign resync_pattern[slot] = {REG_W{1'b0}};
@@ -184,6 +188,7 @@ module rft_frm #(
         assign slot_enable[slot] = 1'b0;
         assign slot_arm[slot] = 1'b0;
         assign slot_qual[slot] = 1'b0;
+        assign slot_tone_miss[slot] = 1'b0;
       end
     end
   endgenerate
@@ -392,6 +397,14 @@ module rft_frm #(
 
   assign frm_state_next_s3 = frm_next_s3;
 
+  // The qualifier's tone search miss waits for the track's slot at stage 3 and
+  // leaves there as SYNC_MISS, so one point raises the code once per frame. A
+  // word that raises SYNC_FOUND or SYNC_MISS itself holds it for a frame.
+  reg [FRAME_LEN-1:0] frm_tone_miss_pend;
+  wire frm_tone_miss_s3 = frm_tone_miss_pend[frm_track_s3];
+  wire frm_tone_miss_hold_s3 = frm_out_event_s3[EVT_SYNC_MISS] | frm_out_event_s3[EVT_SYNC_FOUND];
+  wire frm_tone_miss_out_s3 = frm_tone_miss_s3 & ~frm_tone_miss_hold_s3 & frm_enable_s3;
+
   wire [MODE_W-1:0] frm_mode_next_s3 = frm_next_s3[F_MODE+:MODE_W];
   wire frm_active_next_s3 = frm_mode_next_s3 == MODE_TRAIN || frm_mode_next_s3 == MODE_DATA ||
       frm_mode_next_s3 == MODE_MARK || frm_mode_next_s3 == MODE_TAIL;
@@ -506,6 +519,21 @@ module rft_frm #(
     end
   end
 
+  // pending tone search misses, dropped when the track is disabled
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frm_tone_miss_pend <= {FRAME_LEN{1'b0}};
+    end else begin
+      for (t = 0; t < FRAME_LEN; t = t + 1) begin
+        if (slot_tone_miss[t]) begin
+          frm_tone_miss_pend[t] <= 1'b1;
+        end else if (frm_track_s3 == t[SLOT_W-1:0] && !(frm_enable_s3 && frm_tone_miss_hold_s3)) begin
+          frm_tone_miss_pend[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // output word and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,7 +569,7 @@ module rft_frm #(
       frm_seg_flags <= frm_out_valid_s3 ?
           {!frm_found_next_s3, frm_next_s3[F_RESYNC_CUR], frm_found_next_s3} : 3'b000;
       frm_parity <= frm_out_valid_s3 ? frm_out_parity_s3 : {PAR_W{1'b0}};
-      frm_event <= frm_out_event_s3;
+      frm_event <= frm_out_event_s3 | ({{(EVT_W - 1) {1'b0}}, frm_tone_miss_out_s3} << EVT_SYNC_MISS);
       frm_event_track <= frm_track_s3;
     end
   end

@@ -142,6 +142,7 @@ module rft_lane #(
   wire [   TPL*REG_W-1:0] lregs_sector_cfg2;
   wire [   TPL*REG_W-1:0] lregs_stat_cfg;
   wire [   TPL*REG_W-1:0] lregs_pre_cfg;
+  wire [   TPL*REG_W-1:0] lregs_pre_search;
   wire [   TPL*REG_W-1:0] lregs_wr_cfg;
   wire [   TPL*REG_W-1:0] lregs_wr_period;
 
@@ -164,6 +165,8 @@ module rft_lane #(
   wire [      SLOT_W-1:0] wfmt_event_track;
   wire [         TPL-1:0] pqual_acq;
   wire [         TPL-1:0] pqual_lock;
+  wire [         TPL-1:0] pqual_miss;
+  wire [         TPL-1:0] pqual_tone_miss;
   wire [TPL*PERIOD_W-1:0] itr_freq_state;
   wire [   TPL*REG_W-1:0] agc_gain_state;
 
@@ -345,6 +348,7 @@ module rft_lane #(
       .lregs_sector_cfg2(lregs_sector_cfg2),
       .lregs_stat_cfg(lregs_stat_cfg),
       .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_pre_search(lregs_pre_search),
       .lregs_wr_cfg(lregs_wr_cfg),
       .lregs_wr_period(lregs_wr_period),
       .lregs_enable(lregs_enable),
@@ -372,6 +376,7 @@ module rft_lane #(
       .wfmt_event_track(wfmt_event_track),
       .pqual_acq(pqual_acq),
       .pqual_lock(pqual_lock),
+      .pqual_tone_miss(pqual_tone_miss),
       .itr_freq_state(itr_freq_state),
       .agc_gain_state(agc_gain_state)
   );
@@ -557,6 +562,7 @@ module rft_lane #(
       .agc_gain_state(agc_gain_state),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_pre_search(lregs_pre_search),
       .lregs_sector_arm(lregs_sector_arm),
       .pqual_search(pqual_search),
       .pqual_acq(pqual_acq),
@@ -572,7 +578,9 @@ module rft_lane #(
       .pqual_terr_freeze(pqual_terr_freeze),
       .pqual_step_valid(pqual_step_valid),
       .pqual_step(pqual_step),
-      .pqual_pre_mark(pqual_pre_mark)
+      .pqual_pre_mark(pqual_pre_mark),
+      .pqual_miss(pqual_miss),
+      .pqual_tone_miss(pqual_tone_miss)
   );
 
   rft_eq #(
@@ -688,6 +696,7 @@ module rft_lane #(
       .lregs_sector_cfg2(lregs_sector_cfg2),
       .lregs_sector_arm(lregs_sector_arm),
       .lregs_pre_cfg(lregs_pre_cfg),
+      .pqual_miss(pqual_miss),
       .frm_dec_valid(frm_dec_valid),
       .frm_y(frm_y),
       .frm_train(frm_train),

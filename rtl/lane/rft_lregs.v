@@ -50,6 +50,7 @@ module rft_lregs #(
     lregs_sector_cfg,
     lregs_sector_cfg2,
     lregs_pre_cfg,
+    lregs_pre_search,
     lregs_wr_cfg,
     lregs_wr_period,
     lregs_enable,
@@ -77,6 +78,7 @@ module rft_lregs #(
     wfmt_event_track,
     pqual_acq,
     pqual_lock,
+    pqual_tone_miss,
     itr_freq_state,
     agc_gain_state
 );
@@ -154,6 +156,7 @@ module rft_lregs #(
   output wire [TPL*REG_W-1:0] lregs_sector_cfg;
   output wire [TPL*REG_W-1:0] lregs_sector_cfg2;
   output wire [TPL*REG_W-1:0] lregs_pre_cfg;
+  output wire [TPL*REG_W-1:0] lregs_pre_search;
   output wire [TPL*REG_W-1:0] lregs_wr_cfg;
   output wire [TPL*REG_W-1:0] lregs_wr_period;
   output wire [TPL-1:0] lregs_enable;
@@ -181,6 +184,7 @@ module rft_lregs #(
   input wire [SLOT_W-1:0] wfmt_event_track;
   input wire [TPL-1:0] pqual_acq;
   input wire [TPL-1:0] pqual_lock;
+  input wire [TPL-1:0] pqual_tone_miss;
   input wire [TPL*PERIOD_W-1:0] itr_freq_state;
   input wire [TPL*REG_W-1:0] agc_gain_state;
 
@@ -240,6 +244,7 @@ module rft_lregs #(
     lregs_sel_s0[SEL_WR_PERIOD] = (lreg_addr == R_WR_PERIOD);
     lregs_sel_s0[SEL_LOOP_FREQ] = (lreg_addr == R_TRK_LOOP_FREQ);
     lregs_sel_s0[SEL_LOOP_GAIN] = (lreg_addr == R_TRK_LOOP_GAIN);
+    lregs_sel_s0[SEL_PRE_SEARCH] = (lreg_addr == R_PRE_SEARCH);
     lregs_sel_s0[SEL_COUNT] = (lreg_addr[REG_OFS_W-1:COUNT_BLOCK_LSB] ==
                                R_COUNT_BASE[REG_OFS_W-1:COUNT_BLOCK_LSB]);
   end
@@ -376,7 +381,8 @@ module rft_lregs #(
           ({{(REG_W - 1) {1'b0}}, fe_ta_active[trk]} << ST_TA_ACTIVE) |
           ({{(REG_W - 1) {1'b0}}, fe_dropout_active[trk]} << ST_DROPOUT_ACTIVE) |
           ({{(REG_W - 1) {1'b0}}, pqual_acq[trk]} << F_STATUS_ACQUIRING) |
-          ({{(REG_W - 1) {1'b0}}, pqual_lock[trk]} << F_STATUS_LOCKED);
+          ({{(REG_W - 1) {1'b0}}, pqual_lock[trk]} << F_STATUS_LOCKED) |
+          ({{(REG_W - 1) {1'b0}}, pqual_tone_miss[trk]} << F_STATUS_TONE_MISS);
 
       rft_lregs_track u_track (
           .clk(clk),
@@ -408,6 +414,7 @@ module rft_lregs #(
           .trk_sector_cfg(lregs_sector_cfg[trk*REG_W+:REG_W]),
           .trk_sector_cfg2(lregs_sector_cfg2[trk*REG_W+:REG_W]),
           .trk_pre_cfg(lregs_pre_cfg[trk*REG_W+:REG_W]),
+          .trk_pre_search(lregs_pre_search[trk*REG_W+:REG_W]),
           .trk_wr_cfg(lregs_wr_cfg[trk*REG_W+:REG_W]),
           .trk_wr_period(lregs_wr_period[trk*REG_W+:REG_W]),
           .trk_phase_load(lregs_phase_load[trk]),

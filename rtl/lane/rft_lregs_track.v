@@ -32,6 +32,7 @@ module rft_lregs_track (
     trk_sector_cfg,
     trk_sector_cfg2,
     trk_pre_cfg,
+    trk_pre_search,
     trk_wr_cfg,
     trk_wr_period,
     trk_phase_load,
@@ -106,6 +107,7 @@ module rft_lregs_track (
   output wire [REG_W-1:0] trk_sector_cfg;
   output wire [REG_W-1:0] trk_sector_cfg2;
   output wire [REG_W-1:0] trk_pre_cfg;
+  output wire [REG_W-1:0] trk_pre_search;
   output wire [REG_W-1:0] trk_wr_cfg;
   output wire [REG_W-1:0] trk_wr_period;
   output reg trk_phase_load;
@@ -146,6 +148,7 @@ module rft_lregs_track (
   reg  [    REG_W-1:0] trk_eq_cfg_q;
   reg  [    REG_W-1:0] trk_stat_cfg_q;
   reg  [    REG_W-1:0] trk_pre_cfg_q;
+  reg  [    REG_W-1:0] trk_pre_search_q;
   reg  [    REG_W-1:0] trk_wr_cfg_q;
   reg  [    REG_W-1:0] trk_wr_period_q;
 
@@ -214,6 +217,7 @@ module rft_lregs_track (
       trk_eq_cfg_q    <= RESET_EQ_CFG & MASK_EQ_CFG;
       trk_stat_cfg_q  <= RESET_STAT_CFG & MASK_STAT_CFG;
       trk_pre_cfg_q   <= RESET_PRE_CFG & MASK_PRE_CFG;
+      trk_pre_search_q <= RESET_PRE_SEARCH & MASK_PRE_SEARCH;
       trk_wr_cfg_q    <= RESET_WR_CFG & MASK_WR_CFG;
       trk_wr_period_q <= RESET_WR_PERIOD & MASK_WR_PERIOD;
     end else begin
@@ -223,6 +227,7 @@ module rft_lregs_track (
       if (trk_wr[SEL_EQ_CFG]) trk_eq_cfg_q <= trk_wdata & MASK_EQ_CFG;
       if (trk_wr[SEL_STAT_CFG]) trk_stat_cfg_q <= trk_wdata & MASK_STAT_CFG;
       if (trk_wr[SEL_PRE_CFG]) trk_pre_cfg_q <= trk_wdata & MASK_PRE_CFG;
+      if (trk_wr[SEL_PRE_SEARCH]) trk_pre_search_q <= trk_wdata & MASK_PRE_SEARCH;
       if (trk_wr[SEL_WR_CFG]) trk_wr_cfg_q <= trk_wdata & MASK_WR_CFG;
       if (trk_wr[SEL_WR_PERIOD]) trk_wr_period_q <= trk_wdata & MASK_WR_PERIOD;
     end
@@ -283,6 +288,7 @@ module rft_lregs_track (
     if (trk_rd_sel[SEL_SECTOR_CFG]) trk_rdata = trk_rdata | trk_sector_cfg;
     if (trk_rd_sel[SEL_SECTOR_CFG2]) trk_rdata = trk_rdata | trk_sector_cfg2;
     if (trk_rd_sel[SEL_PRE_CFG]) trk_rdata = trk_rdata | trk_pre_cfg;
+    if (trk_rd_sel[SEL_PRE_SEARCH]) trk_rdata = trk_rdata | trk_pre_search;
     if (trk_rd_sel[SEL_WR_CFG]) trk_rdata = trk_rdata | trk_wr_cfg;
     if (trk_rd_sel[SEL_WR_PERIOD]) trk_rdata = trk_rdata | trk_wr_period;
     if (trk_rd_sel[SEL_LOOP_FREQ])
@@ -323,6 +329,7 @@ module rft_lregs_track (
   };
   assign trk_sector_cfg2 = {{(REG_W - MISS_W) {1'b0}}, trk_miss_limit_q};
   assign trk_pre_cfg = trk_pre_cfg_q;
+  assign trk_pre_search = trk_pre_search_q;
   assign trk_wr_cfg = trk_wr_cfg_q;
   assign trk_wr_period = trk_wr_period_q;
 

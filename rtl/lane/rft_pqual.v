@@ -1,5 +1,6 @@
 // Preamble qualifier of one lane. It watches each track's interpolants for the
-// quarter-rate preamble tone in blocks of 16, and after enough qualifying
+// quarter-rate preamble tone in blocks of 16, reporting a miss whenever the
+// search window (PRE_SEARCH) runs out, and after enough qualifying
 // blocks it steps the NCO onto the tone's 45-degree points, loads the fine
 // gain, and feeds the timing and gain loops data-aided errors until the tone
 // ends, where it marks the fifth bit after the preamble. Per-track state is
@@ -18,6 +19,7 @@ module rft_pqual #(
     agc_gain_state,
     lregs_trk_ctrl,
     lregs_pre_cfg,
+    lregs_pre_search,
     lregs_sector_arm,
     pqual_search,
     pqual_acq,
@@ -33,7 +35,9 @@ module rft_pqual #(
     pqual_terr_freeze,
     pqual_step_valid,
     pqual_step,
-    pqual_pre_mark
+    pqual_pre_mark,
+    pqual_miss,
+    pqual_tone_miss
 );
 
   `include "rft_defs.vh"
@@ -98,6 +102,10 @@ module rft_pqual #(
   input wire [TPL*REG_W-1:0] lregs_trk_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [TPL*REG_W-1:0] lregs_pre_cfg;
+  // only WINDOW of PRE_SEARCH is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TPL*REG_W-1:0] lregs_pre_search;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TPL-1:0] lregs_sector_arm;
 
   // state levels
@@ -123,6 +131,10 @@ module rft_pqual #(
   output reg [ADJ_W-1:0] pqual_step;
   output reg [TPL-1:0] pqual_pre_mark;
 
+  // tone search window
+  output reg [TPL-1:0] pqual_miss;
+  output reg [TPL-1:0] pqual_tone_miss;
+
   integer trk;
   genvar slot;
 
@@ -143,7 +155,9 @@ module rft_pqual #(
   localparam integer S_ENDED = S_MDONE + 1;
   localparam integer S_SECTOR = S_ENDED + 1;
   localparam integer S_GQ = S_SECTOR + 4;
-  localparam integer STATE_W = S_GQ + GQ_N * GQ_W;
+  localparam integer S_WIN = S_GQ + GQ_N * GQ_W;
+  localparam integer S_TMISS = S_WIN + PRE_SEARCH_WIN_W;
+  localparam integer STATE_W = S_TMISS + 1;
 
   // ------------------------------------------------------- stage A: images
   wire [TPL-1:0] pqual_sel_a;
@@ -207,6 +221,8 @@ module rft_pqual #(
   wire pqual_ended_ra = pqual_state_a[S_ENDED];
   wire [3:0] pqual_sector_ra = pqual_state_a[S_SECTOR+:4];
   wire [GQ_N*GQ_W-1:0] pqual_gq_ra = pqual_state_a[S_GQ+:GQ_N*GQ_W];
+  wire [PRE_SEARCH_WIN_W-1:0] pqual_win_ra = pqual_state_a[S_WIN+:PRE_SEARCH_WIN_W];
+  wire pqual_tmiss_ra = pqual_state_a[S_TMISS];
 
   // ---------------------------------------------------- stage A: the word
   wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
@@ -223,6 +239,11 @@ module rft_pqual #(
   wire pqual_mdone0_a = ~pqual_clear_a & pqual_mdone_ra;
   wire pqual_ended0_a = ~pqual_clear_a & pqual_ended_ra;
   wire pqual_mark0_a = ~pqual_clear_a & pqual_mark_a;
+  wire [PRE_SEARCH_WIN_W-1:0] pqual_win0_a = pqual_clear_a ? {PRE_SEARCH_WIN_W{1'b0}} :
+      pqual_win_ra;
+
+  // TONE_MISS outlives OFF and only an arming clears it.
+  wire pqual_tmiss0_a = ~pqual_arm_a & pqual_tmiss_ra;
 
   wire pqual_frz_a = itr_flags[FLAG_FREEZE];
   wire signed [SUM_W-1:0] pqual_x_a = {{(SUM_W - X_W) {itr_sample[X_W-1]}}, itr_sample};
@@ -361,6 +382,8 @@ module rft_pqual #(
     pqual_state_next_a[S_ENDED] = pqual_ended0_a | (pqual_count_a & pqual_to_lock_a);
     pqual_state_next_a[S_SECTOR+:4] = pqual_sector_ra;
     pqual_state_next_a[S_GQ+:GQ_N*GQ_W] = pqual_gq_next_a;
+    pqual_state_next_a[S_WIN+:PRE_SEARCH_WIN_W] = pqual_win0_a;
+    pqual_state_next_a[S_TMISS] = pqual_tmiss0_a;
   end
 
   // OFF with every field zero
@@ -524,6 +547,8 @@ module rft_pqual #(
   wire [ST_W-1:0] pqual_st_rd = pqual_state_d[S_ST+:ST_W];
   wire [PRE_DET_BLOCKS_W-1:0] pqual_nq_rd = pqual_state_d[S_NQ+:PRE_DET_BLOCKS_W];
   wire [3:0] pqual_sector_rd = pqual_state_d[S_SECTOR+:4];
+  wire [PRE_SEARCH_WIN_W-1:0] pqual_win_rd = pqual_state_d[S_WIN+:PRE_SEARCH_WIN_W];
+  wire pqual_tmiss_rd = pqual_state_d[S_TMISS];
 
   // A row of blocks must keep its phase: a tone drifts by less than a
   // sector per block at 1% offset, while random data jumps about.
@@ -535,6 +560,27 @@ module rft_pqual #(
   wire [IDX_W-1:0] pqual_nblk16_d = {
     {(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_d, 4'h0
   } + {{(IDX_W - 5) {1'b0}}, 5'd16};
+
+  // Tone search window: a block that ends in SEARCH without the tone counts,
+  // and the block that reaches WINDOW closes the window and opens the next.
+  wire [TPL-1:0] pqual_sel_d;
+  reg [PRE_SEARCH_WIN_W-1:0] pqual_window_d;
+  always @* begin
+    pqual_window_d = {PRE_SEARCH_WIN_W{1'b0}};
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      pqual_window_d = pqual_window_d | ({PRE_SEARCH_WIN_W{pqual_sel_d[trk]}} &
+          lregs_pre_search[trk*REG_W+F_PRE_SEARCH_WIN+:PRE_SEARCH_WIN_W]);
+    end
+  end
+
+  wire [PRE_SEARCH_WIN_W:0] pqual_win_inc_d = {1'b0, pqual_win_rd} + 1'b1;
+  wire pqual_win_count_d = pqual_blk_d & ~pqual_detect_d;
+  wire pqual_miss_d = pqual_win_count_d & (|pqual_window_d) &
+      (pqual_win_inc_d >= {1'b0, pqual_window_d});
+  wire [PRE_SEARCH_WIN_W-1:0] pqual_win_next_d = (pqual_detect_d | pqual_miss_d) ?
+      {PRE_SEARCH_WIN_W{1'b0}} : (pqual_win_count_d ? pqual_win_inc_d[PRE_SEARCH_WIN_W-1:0] :
+      pqual_win_rd);
+  wire pqual_tmiss_next_d = ~pqual_detect_d & (pqual_tmiss_rd | pqual_miss_d);
 
   reg [ST_W-1:0] pqual_st_next_d;
   reg [PRE_DET_BLOCKS_W-1:0] pqual_nq_next_d;
@@ -564,13 +610,13 @@ module rft_pqual #(
       pqual_state_next_d[S_M+:2] = pqual_m_d;
     end
     if (pqual_qual_blk_d) pqual_state_next_d[S_SECTOR+:4] = pqual_sector_d;
+    pqual_state_next_d[S_WIN+:PRE_SEARCH_WIN_W] = pqual_win_next_d;
+    pqual_state_next_d[S_TMISS] = pqual_tmiss_next_d;
   end
 
   assign pqual_ring_next[0+:STATE_W] = pqual_state_next_d;
 
   // state levels of the slot
-  wire [TPL-1:0] pqual_sel_d;
-
   generate
     for (slot = 0; slot < TPL; slot = slot + 1) begin : g_level
       localparam [SLOT_W-1:0] SLOT_ID = slot;
@@ -580,10 +626,16 @@ module rft_pqual #(
           pqual_search[slot] <= 1'b0;
           pqual_acq[slot] <= 1'b0;
           pqual_lock[slot] <= 1'b0;
-        end else if (pqual_sel_d[slot]) begin
-          pqual_search[slot] <= pqual_st_next_d == ST_SEARCH;
-          pqual_acq[slot] <= pqual_st_next_d == ST_ACQ;
-          pqual_lock[slot] <= pqual_st_next_d == ST_LOCK;
+          pqual_miss[slot] <= 1'b0;
+          pqual_tone_miss[slot] <= 1'b0;
+        end else begin
+          pqual_miss[slot] <= pqual_sel_d[slot] & pqual_miss_d;
+          if (pqual_sel_d[slot]) begin
+            pqual_search[slot] <= pqual_st_next_d == ST_SEARCH;
+            pqual_acq[slot] <= pqual_st_next_d == ST_ACQ;
+            pqual_lock[slot] <= pqual_st_next_d == ST_LOCK;
+            pqual_tone_miss[slot] <= pqual_tmiss_next_d;
+          end
         end
       end
     end

@@ -16,5 +16,7 @@ bind rft_pqual rft_chk_pqual #(
     .pqual_terr_valid(pqual_terr_valid),
     .pqual_terr_track(pqual_terr_track),
     .pqual_step_valid(pqual_step_valid),
-    .pqual_pre_mark(pqual_pre_mark)
+    .pqual_pre_mark(pqual_pre_mark),
+    .pqual_miss(pqual_miss),
+    .pqual_tone_miss(pqual_tone_miss)
 );
