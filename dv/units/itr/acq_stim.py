@@ -36,6 +36,7 @@ class AcqStimulus(Stimulus):
         super().__init__(cycles, rng, tracks_per_lane)
         n = self.cycles
         self.pre_cfg = np.zeros((SLOTS, n), dtype=np.int64)
+        self.pre_search = np.zeros((SLOTS, n), dtype=np.int64)
         self.gain_state = np.full((SLOTS, n), 0x800100, dtype=np.int64)
         self.sector_arm = np.zeros(n, dtype=int)
         self.scenes = {}
@@ -180,18 +181,19 @@ def write_acq_case(stim, directory):
                   stim.sector_arm[cycle], *(stim.ctrl[:, cycle] & 0xFFFFFFFF), *stim.period[:, cycle],
                   *stim.start[:, cycle], *(stim.loop[:, cycle] & 0xFFFFFFFF),
                   *(stim.slip[:, cycle] & 0xFFFFFFFF), *(stim.pre_cfg[:, cycle] & 0xFFFFFFFF),
-                  *(stim.gain_state[:, cycle] & 0xFFFFFFFF)]
+                  *(stim.gain_state[:, cycle] & 0xFFFFFFFF),
+                  *(stim.pre_search[:, cycle] & 0xFFFFFFFF)]
         lines.append(" ".join(f"{int(v):x}" for v in fields))
     (directory / "stim.txt").write_text("\n".join(lines) + "\n")
     (directory / "config.txt").write_text(f"{n:x}\n")
 
     lines = []
     stats = {"words": 0, "pre_flags": 0, "steps": 0, "gain_loads": 0, "terr_words": 0,
-             "gerr_words": 0, "lock_cycles": 0}
+             "gerr_words": 0, "lock_cycles": 0, "tone_misses": 0}
     for cycle in range(n):
         entry = expect[cycle]
         if entry is None:
-            lines.append("0" + " 0" * 27)
+            lines.append("0" + " 0" * 29)
             continue
         valid, track, value, flags, slip = entry["itr"]
         q = entry["pqual"]
@@ -201,7 +203,8 @@ def write_acq_case(stim, directory):
         fields = [1, valid, track, value & 0x3FF, flags, slip, *entry["freq"],
                   q["search"], q["acq"], q["lock"], q["gain_load"], *q["gain"],
                   gerr_valid, gerr_track, gerr & 0x7FF, terr_valid, terr_track, terr & 0xFFF,
-                  terr_freeze, step_bits, step_value & 0xFFFFFF, q["mark"]]
+                  terr_freeze, step_bits, step_value & 0xFFFFFF, q["mark"], q["miss"],
+                  q["tone_miss"]]
         lines.append(" ".join(f"{int(v):x}" for v in fields))
         stats["words"] += valid
         stats["pre_flags"] += bool(flags & FLAG_PRE)
@@ -210,6 +213,7 @@ def write_acq_case(stim, directory):
         stats["terr_words"] += terr_valid
         stats["gerr_words"] += gerr_valid
         stats["lock_cycles"] += bool(q["lock"])
+        stats["tone_misses"] += bin(q["miss"]).count("1")
     (directory / "expect.txt").write_text("\n".join(lines) + "\n")
     summary = ", ".join(f"{key} {value}" for key, value in stats.items())
     print(f"{n} cycles, {summary}")

@@ -20,6 +20,7 @@ PRE_LEN = 4
 PRE_DET_BLOCKS = 14
 PRE_ACQ_LEN = 16
 PRE_AMP = 24
+PRE_SEARCH_WIN = 0
 
 
 def recip(index):
@@ -62,6 +63,9 @@ class Position:
         self.sector = 0
         # gain errors of the last three interpolants, oldest first
         self.gq = [None, None, None]
+        # tone search window: blocks counted and TONE_MISS
+        self.win = 0
+        self.tmiss = False
 
 
 class Qualifier:
@@ -73,7 +77,8 @@ class Qualifier:
         self.freq_at = freq_at
         self.ring = [Position() for _ in range(SLOTS)]
         self.regs = {"search": 0, "acq": 0, "lock": 0, "gain_load": 0, "gain": [0] * SLOTS,
-                     "gerr": (0, 0, 0), "terr": (0, 0, 0, 0), "step": (0, 0), "mark": 0}
+                     "gerr": (0, 0, 0), "terr": (0, 0, 0, 0), "step": (0, 0), "mark": 0,
+                     "miss": 0, "tone_miss": 0}
         self.arm_pend = 0
         self.writes = {}
         self.trace = {}
@@ -85,17 +90,20 @@ class Qualifier:
         """Register values seen in this cycle."""
         regs = self.regs
         regs["gain_load"] = 0
+        regs["miss"] = 0
         pulses = {"gain_load", "step"}
         seen = set()
         for name, value in self.writes.pop(cycle, []):
             seen.add(name)
-            if name in ("search", "acq", "lock", "mark"):
+            if name in ("search", "acq", "lock", "mark", "tone_miss"):
                 slot, bit = value
                 regs[name] = (regs[name] & ~(1 << slot)) | (int(bit) << slot)
             elif name == "gain":
                 slot, gain = value
                 regs["gain"][slot] = gain
                 regs["gain_load"] |= 1 << slot
+            elif name == "miss":
+                regs["miss"] |= value
             else:
                 regs[name] = value
         for name in pulses - seen:
@@ -146,6 +154,8 @@ class Qualifier:
         ended0 = False if clear else p.ended
         gq0 = [None, None, None] if clear else list(p.gq)
         mark0 = False if clear else mark_a
+        win0 = 0 if clear else p.win
+        tmiss0 = False if arm else p.tmiss
 
         x = wrap(sample, 10)
         frz = bool(flags & FLAG_FREEZE)
@@ -207,6 +217,8 @@ class Qualifier:
         p.mdone = mdone0 or mark_clear
         p.ended = ended_now
         p.gq = gq0
+        p.win = win0
+        p.tmiss = tmiss0
 
         # block decision in stage D
         detect = False
@@ -233,9 +245,19 @@ class Qualifier:
                 p.nq = 1
             else:
                 p.nq = 0
+        # tone search window, with WINDOW read in stage D
+        if blk_end:
+            window = field(int(stim.pre_search[slot, cycle + 3]), PRE_SEARCH_WIN, 12) if sel else 0
+            counted = not detect
+            miss = counted and window != 0 and p.win + 1 >= window
+            p.win = 0 if detect or miss else p.win + 1
+            p.tmiss = not detect and (p.tmiss or miss)
+            if miss:
+                self._schedule(cycle + 4, "miss", 1 << slot)
         if sel:
             for name, state in (("search", SEARCH), ("acq", ACQ), ("lock", LOCK)):
                 self._schedule(cycle + 4, name, (slot, p.st == state))
+            self._schedule(cycle + 4, "tone_miss", (slot, p.tmiss))
         if detect:
             period = self.freq_at(slot, cycle + 3)
             self._schedule(cycle + 4, "step", (1 << slot, (k * period) >> 2))

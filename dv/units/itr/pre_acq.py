@@ -3,8 +3,10 @@
 lock bit of every track measured on the model against the 150-bit target, and the preamble mark
 checked on the fifth bit after the preamble. Odd seeds take scene 1, even seeds scene 2, seeds
 from 40 on scene 3, where two tracks read random data only and one starts with a dropout over the
-preamble's first bits. The zero-gain start error is printed as a figure; the gain loop that
-removes it is not part of this testbench."""
+preamble's first bits. Every scene also sets tone search windows (PRE_SEARCH): a window closes
+after exactly 16 * WINDOW interpolants of the search, and scene 3 disables a silent track for a
+while. The zero-gain start error is printed as a figure; the gain loop that removes it is not part
+of this testbench."""
 
 import argparse
 
@@ -27,6 +29,10 @@ NO_PREAMBLE = {3: (0, 3)}
 # the lock target.
 VGA_STEP = {2: {3: 25}}
 DROPOUT = {3: {1: 48}}
+# PRE_SEARCH.WINDOW per slot, and a silent track disabled between two frames
+WINDOWS = (1, 3, 0, 2)
+DISABLED = {3: {3: (1000, 1100)}}
+BLOCK = 16
 MARK_BIT = 4
 LOCK_TARGET = 150
 PRE_LEN = 256
@@ -58,6 +64,7 @@ def main(tracks_per_lane=SLOTS):
         stim.set_loop(slot, itr_loop(*GAINS[rate]))
         stim.set_slip(slot, 6 | 66 << 16)
         stim.pre_cfg[slot, :] = pre_cfg(PRE_LEN, 1, ACQ_LEN, PRE_AMP)
+        stim.pre_search[slot, :] = WINDOWS[slot]
         amplitude = float(rng.uniform(110, 150))
         amplitudes[slot] = amplitude
         start = float(rng.uniform(4, 12))
@@ -74,6 +81,10 @@ def main(tracks_per_lane=SLOTS):
                if slot < tracks_per_lane}
     for slot, frame in stepped.items():
         stim.gain_state[slot, frame * SLOTS:] -= 1 << 16
+    disabled = {slot: frames for slot, frames in DISABLED.get(scene, {}).items()
+                if slot < tracks_per_lane}
+    for slot, (first, last) in disabled.items():
+        stim.enable(slot, first, last, on=False)
 
     stats, expect, words = write_acq_case(stim, args.dir)
     for slot in range(SLOTS):
@@ -122,8 +133,45 @@ def main(tracks_per_lane=SLOTS):
     expected_marks = sum(1 for slot in range(tracks_per_lane) if slot not in silent)
     if stats["pre_flags"] != expected_marks:
         failures.append(f"{stats['pre_flags']} preamble marks, one per track with a preamble expected")
+    failures += window_failures(stim, expect, words, tracks_per_lane, disabled)
     if failures:
         raise SystemExit("; ".join(failures))
+
+
+def window_failures(stim, expect, words, tracks_per_lane, disabled):
+    """A window closes after exactly 16 * WINDOW interpolants of the search, counted from the
+    arming or from the last close, and never while the track is disabled. TONE_MISS is up from
+    the first close to the detection."""
+    failures = []
+    for slot in range(tracks_per_lane):
+        window = WINDOWS[slot]
+        misses = [c for c in range(stim.cycles)
+                  if expect[c] is not None and expect[c]["pqual"]["miss"] >> slot & 1]
+        detects = [c for c in range(stim.cycles)
+                   if expect[c] is not None and expect[c]["pqual"]["step"][0] >> slot & 1]
+        off = [stim.cycle(slot, f) for f in disabled.get(slot, ())]
+        arms = [stim.cycle(slot, 2)] + ([off[1]] if off else [])
+        stops = (detects[:1] + ([off[0]] if off else [])) or [stim.cycles]
+        times = [c for c, *_ in words.get(slot, [])]
+        expected = []
+        for arm in arms:
+            stop = min([s for s in stops if s > arm] + [stim.cycles])
+            inside = [c for c in times if arm <= c < stop - 4]
+            if window:
+                expected += [inside[k] + 4 for k in range(BLOCK * window - 1, len(inside),
+                                                          BLOCK * window)]
+        expected = [c for c in expected if c < stim.cycles]
+        levels = [expect[c]["pqual"]["tone_miss"] >> slot & 1 for c in range(stim.cycles)
+                  if expect[c] is not None]
+        print(f"slot {slot}: WINDOW {window}, {len(misses)} tone misses, TONE_MISS at the end "
+              f"{levels[-1]}")
+        if misses != expected:
+            failures.append(f"slot {slot}: tone misses at {misses[:6]}, expected {expected[:6]}")
+        if detects and levels[-1]:
+            failures.append(f"slot {slot}: TONE_MISS still up after the tone was found")
+        if misses and not detects and not levels[-1]:
+            failures.append(f"slot {slot}: TONE_MISS down without a tone")
+    return failures
 
 
 if __name__ == "__main__":

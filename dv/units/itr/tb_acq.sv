@@ -15,8 +15,8 @@ module tb_acq #(
   localparam int EVT_SLIP = 4;
   localparam int WATCHDOG_MARGIN = 1000;
   localparam int MAX_REPORTS = 20;
-  localparam int STIM_FIELDS = 33;
-  localparam int EXPECT_FIELDS = 28;
+  localparam int STIM_FIELDS = 37;
+  localparam int EXPECT_FIELDS = 30;
   localparam real HALF_PERIOD = 1.5;
 
   // timing recovery ports
@@ -32,6 +32,7 @@ module tb_acq #(
   logic [   TPL*REG_W-1:0] lregs_itr_loop;
   logic [   TPL*REG_W-1:0] lregs_itr_slip;
   logic [   TPL*REG_W-1:0] lregs_pre_cfg;
+  logic [   TPL*REG_W-1:0] lregs_pre_search;
   logic [   TPL*REG_W-1:0] agc_gain_state;
   logic [         TPL-1:0] lregs_sector_arm;
   logic                    itr_valid;
@@ -58,6 +59,8 @@ module tb_acq #(
   logic [         TPL-1:0] pqual_step_valid;
   logic [       ADJ_W-1:0] pqual_step;
   logic [         TPL-1:0] pqual_pre_mark;
+  logic [         TPL-1:0] pqual_miss;
+  logic [         TPL-1:0] pqual_tone_miss;
 
   rft_itr #(
       .TRACKS_PER_LANE(TPL)
@@ -112,6 +115,7 @@ module tb_acq #(
       .agc_gain_state(agc_gain_state),
       .lregs_trk_ctrl(lregs_trk_ctrl),
       .lregs_pre_cfg(lregs_pre_cfg),
+      .lregs_pre_search(lregs_pre_search),
       .lregs_sector_arm(lregs_sector_arm),
       .pqual_search(pqual_search),
       .pqual_acq(pqual_acq),
@@ -127,7 +131,9 @@ module tb_acq #(
       .pqual_terr_freeze(pqual_terr_freeze),
       .pqual_step_valid(pqual_step_valid),
       .pqual_step(pqual_step),
-      .pqual_pre_mark(pqual_pre_mark)
+      .pqual_pre_mark(pqual_pre_mark),
+      .pqual_miss(pqual_miss),
+      .pqual_tone_miss(pqual_tone_miss)
   );
 
   initial clk = 1'b0;
@@ -147,6 +153,7 @@ module tb_acq #(
   int gains_checked;
   int errors_checked;
   int marks_checked;
+  int misses_checked;
   int mismatches;
 
   logic [31:0] stim[STIM_FIELDS];
@@ -172,6 +179,7 @@ module tb_acq #(
       lregs_itr_slip[t*REG_W+:REG_W] <= stim[21+t];
       lregs_pre_cfg[t*REG_W+:REG_W] <= stim[25+t];
       agc_gain_state[t*REG_W+:REG_W] <= stim[29+t];
+      lregs_pre_search[t*REG_W+:REG_W] <= stim[33+t];
     end
   endtask
 
@@ -203,12 +211,14 @@ module tb_acq #(
     if (pqual_step_valid !== e[25][TPL-1:0] || (e[25] != 0 && pqual_step !== e[26][ADJ_W-1:0]))
       bad = 1'b1;
     if (pqual_pre_mark !== e[27][TPL-1:0]) bad = 1'b1;
+    if (pqual_miss !== e[28][TPL-1:0] || pqual_tone_miss !== e[29][TPL-1:0]) bad = 1'b1;
     cycles_checked++;
     if (e[1][0]) words_checked++;
     if (e[25] != 0) steps_checked++;
     if (e[13] != 0) gains_checked++;
     if (e[21][0]) errors_checked++;
     if (e[4][3]) marks_checked++;
+    misses_checked += $countones(e[28]);
     if (bad) begin
       mismatches++;
       if (mismatches <= MAX_REPORTS) begin
@@ -226,6 +236,8 @@ module tb_acq #(
                  pqual_gerr_valid, pqual_gerr_track, pqual_gerr);
         $display("  step expected %h %h, seen %h %h; mark expected %h seen %h", e[25], e[26],
                  pqual_step_valid, pqual_step, e[27], pqual_pre_mark);
+        $display("  tone miss expected %h level %h, seen %h level %h", e[28], e[29], pqual_miss,
+                 pqual_tone_miss);
         for (int t = 0; t < TPL; t++) begin
           $display("  track %0d period expected %h seen %h gain expected %h seen %h", t, e[6+t],
                    itr_freq_state[t*PERIOD_W+:PERIOD_W], e[14+t], pqual_gain[t*FGAIN_W+:FGAIN_W]);
@@ -246,6 +258,7 @@ module tb_acq #(
     lregs_itr_loop = '0;
     lregs_itr_slip = '0;
     lregs_pre_cfg = '0;
+    lregs_pre_search = '0;
     agc_gain_state = '0;
     lregs_sector_arm = '0;
     cycle = 0;
@@ -255,6 +268,7 @@ module tb_acq #(
     gains_checked = 0;
     errors_checked = 0;
     marks_checked = 0;
+    misses_checked = 0;
     mismatches = 0;
     open_case();
 
@@ -272,12 +286,13 @@ module tb_acq #(
     if ($fscanf(expect_fd, "%h", stim[0]) == 1)
       fail("expect.txt holds more lines than config.txt says");
     $display(
-        "checks: %0d cycles, %0d words, %0d steps, %0d gain loads, %0d timing errors, %0d preamble marks, %0d mismatches",
+        "checks: %0d cycles, %0d words, %0d steps, %0d gain loads, %0d timing errors, %0d preamble marks, %0d tone misses, %0d mismatches",
         cycles_checked, words_checked, steps_checked, gains_checked, errors_checked, marks_checked,
-        mismatches);
+        misses_checked, mismatches);
     if (mismatches != 0) fail($sformatf("%0d cycles differ from the model", mismatches));
     if (steps_checked == 0 || gains_checked == 0 || errors_checked == 0 || marks_checked == 0)
       fail("the case exercised no acquisition");
+    if (misses_checked == 0) fail("the case closed no tone search window");
     $display("TEST PASSED");
     $finish;
   end
