@@ -1140,7 +1140,7 @@ task automatic test_regs();
   logic [31:0] value;
   int last = NT - 1;
   logic [11:0] loop_state[2] = '{R_TRK_LOOP_FREQ, R_TRK_LOOP_GAIN};
-  register_row_t trk[25] = '{
+  register_row_t trk[26] = '{
       '{R_TRK_CTRL, 32'h0, 32'h0000_001F},
       '{R_TRK_BIT_PERIOD, 32'h0040_0000, 32'h00FF_FFFF},
       '{R_TRK_START_PHASE, 32'h0, 32'h0000_FFFF},
@@ -1164,6 +1164,7 @@ task automatic test_regs();
       '{R_SECTOR_CFG, 32'h0, 32'h0FFF_0FFF},
       '{R_SECTOR_CFG2, 32'h0000_0004, 32'h0000_000F},
       '{R_PRE_CFG, RESET_PRE_CFG, MASK_PRE_CFG},
+      '{R_PRE_SEARCH, RESET_PRE_SEARCH, MASK_PRE_SEARCH},
       '{R_WR_CFG, RESET_WR_CFG, MASK_WR_CFG},
       '{R_WR_PERIOD, RESET_WR_PERIOD, MASK_WR_PERIOD}
   };
@@ -1243,7 +1244,6 @@ task automatic test_regs();
   apb_write_refused(track_addr(0, R_TRK_START_PHASE) | 18'h2, 32'h1234);
   apb_read_check(track_addr(0, R_TRK_START_PHASE), 32'h0);
   apb_read_refused(track_addr(0, 12'h01C));
-  apb_read_refused(track_addr(0, 12'h07C));
   apb_read_refused(track_addr(0, 12'h0C0));
   apb_read_refused(track_addr(0, 12'h21C));
   apb_read_refused(track_addr(0, 12'h480));
