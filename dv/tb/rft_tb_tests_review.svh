@@ -115,22 +115,24 @@ function automatic void check_window_spacing(longint rises[$], string what);
         ));
 endfunction
 
-// The window opens at the arming visit and closes with its 16 * WINDOW-th
-// interpolant, which leaves the timing recovery some 24 * WINDOW frames and
-// nine cycles after the arming's first sample left the front end. The event
-// and irq take their own few cycles.
-function automatic void check_first_closure(longint rises[$], longint armed, string what);
-  longint earliest = armed + WindowCycles - 2 * FRAME_LEN;
-  longint latest = armed + WindowCycles + 48;
+// The window closes with the 16 * WINDOW-th interpolant of the search,
+// counted from the arming visit. The qualifier sends the miss four cycles
+// after that interpolant is at its input, framing raises SYNC_MISS in the
+// track's next slot, and irq follows three cycles later. The interpolant's
+// own cycle depends on the strobes, so the first close is held to a span
+// that holds every strobe phase: after a rising ENABLE it is counted from
+// the run's first front-end word, whose first interpolant comes two to five
+// frames later, and after a SECTOR_ARM from cycle S + 2.
+function automatic void check_first_closure(longint rises[$], longint armed, int earliest,
+                                            int latest, string what);
   check(rises.size() > 0, $sformatf("%s: no SYNC_MISS", what));
   if (rises.size() == 0) return;
-  check(rises[0] >= earliest && rises[0] <= latest, $sformatf(
-        "%s: first SYNC_MISS raised irq in cycle %0d, %0d cycles after the arming, expected %0d to %0d",
+  check(rises[0] >= armed + earliest && rises[0] <= armed + latest, $sformatf(
+        "%s: first SYNC_MISS raised irq %0d cycles after the arming, expected %0d to %0d",
         what,
-        rises[0],
         rises[0] - armed,
-        earliest - armed,
-        latest - armed
+        earliest,
+        latest
         ));
 endfunction
 
@@ -170,7 +172,7 @@ task automatic test_tone_search();
   sb.finish_phase();
   check(sb.timeouts == 0, $sformatf("%0d segments timed out beside the silent track", sb.timeouts));
   check(rises.size() >= 8, $sformatf("only %0d windows closed during the sector", rises.size()));
-  check_first_closure(rises, armed, "after ENABLE");
+  check_first_closure(rises, armed, WindowCycles + 8, WindowCycles + 40, "after ENABLE");
   check_window_spacing(rises, "after ENABLE");
 
   // the counter between two closures, and the lane-mates
@@ -189,22 +191,29 @@ task automatic test_tone_search();
   wait_until(rises[$] + WindowCycles / 2);
   apb_write(track_addr(quiet, R_TRK_CTRL), noise_ctrl(1'b1, 1'b1));
   armed = write_effect_cycle();
+  // the arming visit comes within a frame, and the qualifier's state four
+  // cycles after it
+  idle(12);
   apb_read_check(track_addr(quiet, R_TRK_STATUS), 32'h1, (1 << F_STATUS_TONE_MISS) | 32'h1);
   rises.delete();
   serve_tone_misses(quiet, armed + 3 * WindowCycles + WindowCycles / 2, rises);
   check(rises.size() == 3, $sformatf("%0d SYNC_MISS in three windows after SECTOR_ARM", rises.size()
         ));
-  check_first_closure(rises, armed, "after SECTOR_ARM");
+  check_first_closure(rises, armed, WindowCycles - 4, WindowCycles + 24, "after SECTOR_ARM");
   check_window_spacing(rises, "after SECTOR_ARM");
   misses += rises.size();
   apb_read_check(count_addr(quiet, EVT_SYNC_MISS), misses);
 
-  // disabled inside the window that a rising ENABLE opened
+  // TONE_MISS is kept while the track is off, and a rising ENABLE clears
+  // it. Then the track is disabled inside the window that ENABLE opened.
+  wait_until(rises[$] + WindowCycles / 2);
   apb_write(track_addr(quiet, R_TRK_CTRL), noise_ctrl(1'b0, 1'b0));
   idle(20);
-  serve_tone_misses(quiet, cycle + 8, rises);
+  apb_read_check(track_addr(quiet, R_TRK_STATUS), 1 << F_STATUS_TONE_MISS,
+                 (1 << F_STATUS_TONE_MISS) | 32'h1F);
   apb_write(track_addr(quiet, R_TRK_CTRL), noise_ctrl(1'b1, 1'b0));
   armed = write_effect_cycle();
+  idle(12);
   apb_read_check(track_addr(quiet, R_TRK_STATUS), 32'h1, (1 << F_STATUS_TONE_MISS) | 32'h1);
   wait_until(armed + WindowCycles / 2);
   apb_write(track_addr(quiet, R_TRK_CTRL), noise_ctrl(1'b0, 1'b0));
