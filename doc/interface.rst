@@ -185,7 +185,9 @@ rows (:doc:`units/out`). A track that starts a new sector while segments of its 
 sector are still waiting keeps both: the old segments leave first, in order
 and with the ROW values of their own sector, and the new sector's segments
 are placed by their own base, so none of them is judged late against the old
-sector's rows. The output never drops
+sector's rows. That base is fixed when the last old segment has left, and
+the new sector's row 0 goes out no earlier than the row after the one that
+carried that segment. The output never drops
 a beat under backpressure. When a
 track's segment ring would overflow, the oldest row that has not started is
 discarded on every track, the next row sent carries OVERFLOW, and the

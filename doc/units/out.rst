@@ -79,10 +79,11 @@ Decisions for row R
 The scheduler applies the following rules to every track, in this order of
 precedence.
 
-===================================================== =============================
+===================================================== ===============================
 Track state                                           Action
-===================================================== =============================
+===================================================== ===============================
 Disabled, ring not empty                              Drop the oldest segment
+Fresh (new base due, no old segment left)             Wait for the base
 Enabled, oldest segment has a row below R             Drop it (late or discarded)
 Enabled, oldest segment has row R                     Send it in row R
 Enabled, oldest segment has a row above R             Send TIMEOUT in row R
@@ -90,7 +91,7 @@ Disabled, ring empty, member                          Send TIMEOUT in row R
 Enabled, active, ring empty, lagging                  Send TIMEOUT in row R
 Enabled, active, ring empty, not lagging              Wait
 Anything else                                         Not in row R
-===================================================== =============================
+===================================================== ===============================
 
 Drops are made first, one per lane and cycle, and the decisions are taken
 again afterwards. Row R starts when no track waits and at least one track is
@@ -117,18 +118,46 @@ row 41 and nothing of it is dropped as late. TUSER carries the row of the
 track's own sector, the scheduler row less B, so that track's segments show
 rows 0, 1, 2 and so on while its neighbours in the same rows show 41, 42, 43.
 
-A track that joins while it still has segments takes its base later. We
-wait until its ring is empty and no segment of it is left in the row being
-sent, either held for reading or as a TIMEOUT segment still to go. This
-matters for a track that ends its sector and starts the next one under
-backpressure. The segments of its old sector then keep the rows of the old
-base and go out, or are dropped as late, as before the join. A segment of
-the new sector that reaches the ring before the last old segment has left
-is still judged against the old base and is normally dropped as late
-(LATE_DROP). That needs the old segments to wait in the ring through the
-new sector's preamble and its first codeword. Every base change restarts
-the settling of the status, like a pop, so no row is decided on a stale
-base.
+A track that joins while its ring still holds segments takes its base
+later. This is the case of a track that ends its sector and starts the next
+one under backpressure. At the join the ring holds only segments of the old
+sector, because the framing unit keeps the track active until its last
+segment is counted, and the new sector's first segment follows at least a
+codeword after the join. The scheduler counts them at the join (the ring's
+count, less a pop of the track in that cycle) and lowers the count with every
+pop of the track. While the count is above zero the head of the ring is an
+old segment. It is judged against the old base and goes out, or is dropped
+as late, with the ROW of its own sector, as if the track had not joined.
+
+The new base is taken in the first cycle in which the count is zero and the
+track has no segment in the row being sent, either held for reading or as a
+TIMEOUT segment still to go. B is then N, the next row of that cycle,
+whatever the skew limit, because the new sector must follow the old one. A
+track that joins with an empty ring takes its base by the rule above, from
+the cycle after the join on. Until then we call the track fresh. Its head, if any, is a
+segment of the new sector, which is neither sent nor dropped, and the track
+counts as waiting, so no row is decided without it. The new sector's
+segments are thus only ever judged against their own base, and none of them
+is dropped as late for the old sector's rows. Every base change restarts the
+settling of the status, like a pop, so no row is decided on a stale base.
+
+When the last old segment is sent in row R, the pop comes while R is being
+sent and the next row is R + 1, so B = R + 1 unless rows after R were
+discarded before the pop, in which case B is the next row that was not
+discarded.
+For example, a track whose old sector ends with its row 9 in scheduler row 30
+and whose new rows 0 and 1 already wait behind it takes B = 31, and rows 31
+and 32 carry its new rows 0 and 1 in TUSER. When the last old segment is
+dropped instead, N is the next row after the drop.
+
+A track that ends the new sector before the old one has drained keeps its
+pending base, so a short sector behind a backlog is placed as well. The count
+covers one old sector, though. A track that joins a third time while segments
+of the first sector still wait counts the segments of both earlier sectors
+as old, and the middle sector's segments are judged against the first
+sector's base and normally dropped as late. That needs a whole sector to pass
+behind a backlog of at most six segments, so the middle sector must be
+shorter than the ring.
 
 The scheduler also keeps a next row, which is R while R is being decided and
 R + 1 once R has started, or further on when later rows were discarded. The
@@ -179,7 +208,10 @@ segment belongs to the discarded row is freed at once.
 
 A ring frees only its oldest segment, so a discard cannot free a ring whose
 oldest segment is the unread segment of row R, the row being sent. Only
-when such a ring is full is row R cut. The segment being read is finished
+when such a ring is full is row R cut. A fresh track that still owes row R
+its TIMEOUT segment cannot take its base, and its head is not dropped, so
+its full ring cuts row R as well. A fresh track that is not in row R takes
+its base at once and is never the cause of a discard. The segment being read is finished
 first, and the part of row R that has not been read yet is treated like a
 discarded row. The stream then shows row R with fewer tracks, followed by the
 next row with OVERFLOW. A row that was started during a stall and cut before

@@ -111,8 +111,9 @@ Reading segments
 A request with ``seg_rd_req`` reads beat ``seg_rd_beat`` of the oldest
 segment of track ``seg_rd_track``, and ``seg_rd_data`` holds that beat in the
 second cycle after the request. One request per cycle is taken, and requests
-can follow back to back. A request for an empty ring or a beat above 4
-returns an undefined word and is never made by the scheduler.
+can follow back to back. A request for an empty ring returns an undefined
+word, and a request for a beat above 4 or a slot at or above
+``TRACKS_PER_LANE`` does not read the RAM. The scheduler makes neither.
 
 A ``seg_pop`` frees the oldest segment of track ``seg_pop_track``. The count
 and the head outputs change from the next cycle on. A read in the same cycle
@@ -120,3 +121,10 @@ as the pop still reads the segment being freed, so the scheduler pops a
 segment together with the read of its beat 4. A pop of an empty ring is
 ignored. Reads and pops use the read slot only, and the write side uses the
 write slot only, so the two sides never meet on one RAM word.
+
+A ring is strictly first in, first out. Segments leave in the order in which
+they were committed, and only the oldest can leave. The scheduler relies on
+this when a track starts a new sector while segments of its old one still
+wait. It counts the segments in the ring at that moment, and the old sector's
+segments are then exactly that many at the head (:doc:`out`, Row base), so
+the segments carry no sector tag of their own.

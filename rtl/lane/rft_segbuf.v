@@ -47,15 +47,14 @@ module rft_segbuf #(
   localparam [CW_BIT_W-1:0] BIT_FIRST_BEAT = 6'd15;
   localparam [CW_BIT_W-1:0] BIT_LAST = 6'd63;
   localparam [3:0] QUARTER_LAST = 4'hF;
-  localparam integer INFO_IDX_W = $clog2(TPL * RING_SEGS);
   localparam integer SLOT_LAST_INT = RING_SEGS - 1;
   localparam [SEG_SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[SEG_SLOT_W-1:0];
   localparam [CNT_W3-1:0] COUNT_FULL = RING_SEGS[CNT_W3-1:0];
   localparam [ADDR_W-1:0] TRACK_STRIDE = TRACK_WORDS[ADDR_W-1:0];
   localparam [ADDR_W-1:0] SLOT_STRIDE = SEG_BEATS[ADDR_W-1:0];
-  localparam [INFO_IDX_W-1:0] INFO_STRIDE = RING_SEGS[INFO_IDX_W-1:0];
   localparam [SLOT_W:0] TRACKS = TPL[SLOT_W:0];
   localparam [BEAT_W-1:0] BEAT_HARD = 3'd0;
+  localparam [BEAT_W-1:0] SEG_BEATS_LIMIT = SEG_BEATS[BEAT_W-1:0];
 
   // segment side information, {UNSYNC, RESYNC, SYNC, PARITY, ERASE}
   localparam integer META_ERASE_LSB = 0;
@@ -96,6 +95,8 @@ module rft_segbuf #(
 
   integer t;
   integer s;
+  integer info_track;
+  integer info_slot;
 
   // accumulator ring, entry s0 meets the incoming word
   reg [AXIS_W-1:0] segbuf_hard_s0;
@@ -161,15 +162,6 @@ module rft_segbuf #(
     end
   endfunction
 
-  function [INFO_IDX_W-1:0] info_index;
-    input [SLOT_W-1:0] track;
-    input [SEG_SLOT_W-1:0] slot;
-    begin
-      info_index = {{(INFO_IDX_W - SLOT_W) {1'b0}}, track} * INFO_STRIDE +
-          {{(INFO_IDX_W - SEG_SLOT_W) {1'b0}}, slot};
-    end
-  endfunction
-
   wire [SEG_SLOT_W-1:0] segbuf_wr_slot_cur = segbuf_wr_slot[segbuf_trk];
   wire [BEAT_W-1:0] segbuf_wr_beat = segbuf_commit ? BEAT_HARD : {1'b0, segbuf_quarter} + 1'b1;
   wire segbuf_ram_wr_en = segbuf_commit || (segbuf_beat_wr && segbuf_track_ok);
@@ -179,7 +171,7 @@ module rft_segbuf #(
   // read side
   reg segbuf_rd_en_q;
   reg [ADDR_W-1:0] segbuf_rd_addr_q;
-  wire segbuf_rd_ok = {1'b0, seg_rd_track} < TRACKS;
+  wire segbuf_rd_ok = {1'b0, seg_rd_track} < TRACKS && seg_rd_beat < SEG_BEATS_LIMIT;
 
   rft_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -227,8 +219,13 @@ module rft_segbuf #(
 
   // side information of a sealed segment, visible once committed
   always @(posedge clk) begin
-    if (segbuf_seal) begin
-      segbuf_info[info_index(segbuf_trk, segbuf_wr_slot_cur)] <= {segbuf_meta, ppp_row};
+    for (info_track = 0; info_track < TPL; info_track = info_track + 1) begin
+      for (info_slot = 0; info_slot < RING_SEGS; info_slot = info_slot + 1) begin
+        if (segbuf_seal && segbuf_trk == info_track[SLOT_W-1:0] &&
+            segbuf_wr_slot_cur == info_slot[SEG_SLOT_W-1:0]) begin
+          segbuf_info[info_track*RING_SEGS+info_slot] <= {segbuf_meta, ppp_row};
+        end
+      end
     end
   end
 

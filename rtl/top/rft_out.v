@@ -256,24 +256,48 @@ module rft_out #(
       .out_st_lag(out_st_lag)
   );
 
+  // Segments of the sector that a track has left. A track joins only after
+  // its framing went inactive, which waits until the last segment is counted,
+  // and the next sector's first segment is a codeword away, so at the join
+  // the ring holds exactly the old sector's segments. They stay at the head
+  // of the ring and keep the old base until the last of them is popped.
+  wire [NT-1:0] out_live = out_st_enable & out_st_active;
+  wire [NT-1:0] out_join = out_live & ~out_member;
+  reg [NT*SEG_COUNT_W-1:0] out_old_left;
+  reg [NT*SEG_COUNT_W-1:0] out_old_next;
+  reg [NT-1:0] out_old_any;
+  reg [NT-1:0] out_old_keep;
+  reg [NT-1:0] out_pop_now;
+
+  // The new sector of a track that joined behind old segments must follow
+  // them, so its base is the next row whatever the skew limit.
+  reg [NT-1:0] out_behind_old;
+
+  // A track whose base is due and whose old segments are gone is fresh. Its
+  // head belongs to the new sector, so it is neither sent nor dropped before
+  // the new base is taken, and it holds back the next row until then.
+  wire [NT-1:0] out_fresh = out_rebase_want & ~out_old_any;
+
   // Segments of the row being sent stay in their rings until read, and every
-  // other segment below the next row is dropped.
-  wire [NT-1:0] out_unread = out_hold & out_remain[NT-1:0];
+  // other segment below the next row is dropped. A fresh track that still
+  // owes the row its TIMEOUT segment is stuck in the row as well.
+  wire [NT-1:0] out_stuck = out_remain[NT-1:0] & (out_hold | out_fresh);
 
   // what each track gives to the row
-  wire [NT-1:0] out_live = out_st_enable & out_st_active;
-  wire [NT-1:0] out_drop = out_st_has & (~out_st_enable | out_st_below) & ~out_hold;
+  wire [NT-1:0] out_drop = out_st_has & (~out_st_enable | out_st_below) & ~out_hold &
+      ~(out_fresh & out_st_enable);
   wire [NT-1:0] out_send = out_st_enable & out_st_has & out_st_equal;
   wire [NT-1:0] out_fill = (out_st_enable & out_st_has & ~out_st_equal & ~out_st_below) |
       (~out_st_enable & ~out_st_has & out_member) | (out_live & ~out_st_has & out_st_lag);
-  wire [NT-1:0] out_wait = out_live & ~out_st_has & ~out_st_lag;
+  wire [NT-1:0] out_wait = (out_live & ~out_st_has & ~out_st_lag) | out_fresh;
   wire [NT-1:0] out_full = out_live & out_st_full;
 
-  // A full ring that still holds its unread segment of the row being sent can
-  // only be freed by cutting that row. Any other full ring is freed by
-  // discarding the next row, whose segments are then dropped.
-  wire [NT-1:0] out_full_unread = out_full & out_unread;
-  wire [NT-1:0] out_full_free = out_full & ~out_hold;
+  // A full ring that is stuck in the row being sent can only be freed by
+  // cutting that row. Any other full ring is freed by discarding the next
+  // row, whose segments are then dropped, except a fresh one, which takes
+  // its base first.
+  wire [NT-1:0] out_full_unread = out_full & out_stuck;
+  wire [NT-1:0] out_full_free = out_full & ~out_hold & ~out_fresh;
 
   wire out_settled = out_settle == 2'd0;
   wire out_eval_ok = out_mode == MODE_EVAL && out_settled;
@@ -292,13 +316,41 @@ module rft_out #(
   wire out_do_idle = out_eval_ok && !out_any_drop && !out_any_full && !out_any_wait &&
       !out_any_go && (out_row != {ROW_W{1'b0}} || out_disc_valid);
 
-  // A joining track takes its new base only once its ring is empty and it has
-  // no segment left in the row being sent. Older segments of the track then
-  // keep the rows of its old base, and a segment already in the row keeps its
-  // TUSER row.
-  assign out_rebase_want = out_rebase | (out_live & ~out_member);
-  assign out_rebase_take = out_rebase_want & ~out_st_has & ~out_remain[NT-1:0] & ~out_hold &
-      {NT{!out_do_latch && !out_do_idle}};
+  // A joining track takes its new base once its old segments have left and
+  // it has no segment in the row being sent, so a segment already in the row
+  // keeps its TUSER row. The join cycle itself never takes, because the old
+  // count is only registered then.
+  assign out_rebase_want = out_rebase | out_join;
+  assign out_rebase_take = out_rebase & ~out_old_any & ~out_remain[NT-1:0] & ~out_hold;
+
+  // old segments, counted at the join less a pop in flight
+  integer old_lane;
+  integer old_slot;
+  integer old_track;
+
+  always @(*) begin
+    for (old_lane = 0; old_lane < NL; old_lane = old_lane + 1) begin
+      for (old_slot = 0; old_slot < TPL; old_slot = old_slot + 1) begin
+        old_track = old_lane * TPL + old_slot;
+        out_pop_now[old_track] = seg_pop[old_lane] &&
+            seg_pop_track[old_lane*SLOT_W+:SLOT_W] == old_slot[SLOT_W-1:0] &&
+            seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] != {SEG_COUNT_W{1'b0}};
+        out_old_any[old_track] = out_old_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] !=
+            {SEG_COUNT_W{1'b0}};
+        out_old_keep[old_track] = seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] !=
+            {{(SEG_COUNT_W - 1) {1'b0}}, out_pop_now[old_track]};
+        if (out_join[old_track]) begin
+          out_old_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
+              seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
+              {{(SEG_COUNT_W - 1) {1'b0}}, out_pop_now[old_track]};
+        end else begin
+          out_old_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
+              out_old_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
+              {{(SEG_COUNT_W - 1) {1'b0}}, out_old_any[old_track] && out_pop_now[old_track]};
+        end
+      end
+    end
+  end
 
   // full rings that caused this cycle's cut or discard
   wire [NT-1:0] out_ovf_cause = out_cut_detect ? out_full_unread : out_full_free;
@@ -340,6 +392,19 @@ module rft_out #(
     end
   end
 
+  // side information at the head of the next track, zero past the last track
+  reg [META_W-1:0] out_head_meta;
+  integer meta_track;
+
+  always @(*) begin
+    out_head_meta = {META_W{1'b0}};
+    for (meta_track = 0; meta_track < NT; meta_track = meta_track + 1) begin
+      if (out_next_idx == meta_track[IDX_W-1:0]) begin
+        out_head_meta = seg_head_meta[meta_track*META_W+:META_W];
+      end
+    end
+  end
+
   // issue of one beat per cycle, a segment only with room for all its beats
   wire out_credit_ok = out_credits >= CREDITS_SEG;
   wire out_sending = out_mode == MODE_SEND;
@@ -352,8 +417,7 @@ module rft_out #(
   wire [IDX_W-1:0] out_issue_idx = out_start ? out_next_idx : out_cur_idx;
   wire [BEAT_W-1:0] out_issue_beat = out_start ? BEAT_FIRST : out_cur_beat;
   wire out_issue_fill = out_start ? !out_send_mask[out_next_idx] : out_cur_fill;
-  wire [META_W-1:0] out_issue_meta = out_start ? seg_head_meta[out_next_idx*META_W+:META_W] :
-      out_cur_meta;
+  wire [META_W-1:0] out_issue_meta = out_start ? out_head_meta : out_cur_meta;
   wire [LANE_W-1:0] out_issue_lane = out_idx_lane[out_issue_idx];
   wire [SLOT_W-1:0] out_issue_slot = out_idx_slot[out_issue_idx];
   wire out_issue_last = out_issue_beat == BEAT_LAST;
@@ -402,6 +466,8 @@ module rft_out #(
       out_member <= {NT{1'b0}};
       out_base <= {(NT * ROW_W) {1'b0}};
       out_rebase <= {NT{1'b0}};
+      out_old_left <= {(NT * SEG_COUNT_W) {1'b0}};
+      out_behind_old <= {NT{1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
       out_remain <= {NT_PAD{1'b0}};
       out_hold <= {NT{1'b0}};
@@ -428,12 +494,16 @@ module rft_out #(
           (out_member & ~(out_st_enable & ~out_st_active)) | out_live;
       {out_next_any, out_next_idx} <= out_first;
       out_rebase <= out_do_idle ? {NT{1'b0}} :
-          out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active);
+          out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active & ~out_old_any);
+      out_old_left <= out_old_next;
+      out_behind_old <= out_do_idle ? {NT{1'b0}} :
+          (out_behind_old & ~out_rebase_take) | (out_join & out_old_keep);
       for (track = 0; track < NT; track = track + 1) begin
         if (out_do_idle) begin
           out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
         end else if (out_rebase_take[track]) begin
-          out_base[track*ROW_W+:ROW_W] <= out_new_sector ? out_next_row : {ROW_W{1'b0}};
+          out_base[track*ROW_W+:ROW_W] <= out_new_sector || out_behind_old[track] ?
+              out_next_row : {ROW_W{1'b0}};
         end
       end
 
@@ -662,8 +732,20 @@ module rft_out #(
     end
   end
 
-  wire [AXIS_W-1:0] out_data_p3 = out_fill_p3 ? {AXIS_W{1'b0}} :
-      seg_rd_data[out_lane_p3*AXIS_W+:AXIS_W];
+  // read data of the lane, zero for a lane that is not built
+  reg [AXIS_W-1:0] out_lane_data_p3;
+  integer data_lane;
+
+  always @(*) begin
+    out_lane_data_p3 = {AXIS_W{1'b0}};
+    for (data_lane = 0; data_lane < NL; data_lane = data_lane + 1) begin
+      if (out_lane_p3 == data_lane[LANE_W-1:0]) begin
+        out_lane_data_p3 = seg_rd_data[data_lane*AXIS_W+:AXIS_W];
+      end
+    end
+  end
+
+  wire [AXIS_W-1:0] out_data_p3 = out_fill_p3 ? {AXIS_W{1'b0}} : out_lane_data_p3;
 
   rft_out_stream #(
       .DEPTH(FIFO_DEPTH)
