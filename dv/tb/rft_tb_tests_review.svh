@@ -666,13 +666,17 @@ endfunction
 // 0 has been decided, so the old rows are still queued when it arrives.
 // Every row of every sector must then leave, none as TIMEOUT or late.
 task automatic deskew_phase(bit twice[NT], int rows_twice, int rows_once, output int queued);
-  longint arm_at         [NT];
+  longint arm_at           [NT];
   longint release_at = 0;
-  bit     armed          [NT];
+  bit     armed            [NT];
   int     pending;
+  int     timeouts_before;
+  int     overflows_before;
   longint limit;
   clear_plan();
   queued = 0;
+  timeouts_before = sb.timeouts;
+  overflows_before = sb.overflow_rows;
   for (int t = 0; t < NT; t++) begin
     apb_write(count_addr(t, EVT_SYNC_FOUND), 32'h0);
     apb_write(count_addr(t, EVT_LATE_DROP), 32'h0);
@@ -732,8 +736,10 @@ task automatic deskew_phase(bit twice[NT], int rows_twice, int rows_once, output
   ready_mode = ReadyAlways;
   finish_phase();
 
-  check(sb.timeouts == 0, $sformatf("%0d segments sent as TIMEOUT", sb.timeouts));
-  check(sb.overflow_rows == 0, $sformatf("%0d rows flagged OVERFLOW", sb.overflow_rows));
+  check(sb.timeouts == timeouts_before, $sformatf(
+        "%0d segments sent as TIMEOUT", sb.timeouts - timeouts_before));
+  check(sb.overflow_rows == overflows_before, $sformatf(
+        "%0d rows flagged OVERFLOW", sb.overflow_rows - overflows_before));
   check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
   apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), 32'h0);
   for (int t = 0; t < NT; t++) begin
