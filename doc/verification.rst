@@ -706,7 +706,12 @@ others it draws the media noise and the payloads.
        three cycles before it, or after it, and 0 when it is raised in
        c − 5 or earlier. An event raised in c − 4 may reach the counter in
        that cycle's turn or in the clearing one, so 0 and 1 are both
-       accepted there
+       accepted there. SAT leaves the front end in the cycle of its
+       track's turn. The same W1C and COUNT sweeps then run against the
+       SYNC_MISS of a silent track's tone search window (track 2), which
+       framing raises two cycles before the turn. Its windows close exactly
+       384 cycles apart, so the first ``irq`` gives the cycle of every later
+       close
    * - deskew_epoch_l1
      - Two phases at 80 Mb/s with ``m_axis_tready`` high one cycle in forty
        until the second sectors' row 0 has been decided. First track 2
@@ -1301,10 +1306,9 @@ Not covered
   (see the cover points above).
 * ``make coverage`` runs the one-lane build only, so the generate branches
   of the other builds are not measured.
-* reg_race_l1 aims its writes at SAT events of one track only. Every event
-  of a track reaches the counters in the track's own slot, so the sweep
-  meets the turn phase of one event source, and no other event code is
-  raced.
+* reg_race_l1 aims its writes at SAT and at the tone window's SYNC_MISS,
+  which reach the counter turn in two of its four phases. No other event
+  code is raced.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
   APB transfer after it has its setup phase in cycle S + 4, so the access
   "in the first cycle after the reset" is that one. The output stream is

@@ -614,6 +614,89 @@ task automatic test_reg_race();
   end
   apb_write(track_addr(g, R_TRK_CTRL), 32'h0);
   enabled_now[g] = 1'b0;
+  apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 32'h0);
+  apb_write(track_addr(g, R_TRK_IRQ_STATUS), 32'hFFFF);
+  race_window_miss(2);
+endtask
+
+// The same races against the SYNC_MISS of a tone search window, which
+// framing raises in a later stage than the front end's SAT, so it meets the
+// counter turn in another phase. The silent track's windows close exactly
+// WindowCycles apart, so the first close gives the cycle of every later one.
+task automatic race_window_miss(int g);
+  int            turn_phase;
+  longint        first;
+  longint        e;
+  int            close_index = 1;
+  logic   [31:0] rdata;
+  bit            error;
+  apb_write(track_addr(g, R_TRK_BIT_PERIOD), ToneFreePeriod);
+  apb_write(track_addr(g, R_PRE_CFG), tone_free_pre_cfg());
+  apb_write(track_addr(g, R_PRE_SEARCH), ToneWindow);
+  apb_write(track_addr(g, R_FE_DROPOUT), {12'h0, 4'h4, 8'hFF, 8'h08});
+  apb_write(track_addr(g, R_TRK_IRQ_ENABLE), 1 << EVT_SYNC_MISS);
+  apb_write(track_addr(g, R_TRK_CTRL), noise_ctrl(1'b1, 1'b0));
+  enabled_now[g] = 1'b1;
+  first = cycle;
+  while (irq_rises.size() == 0 || irq_rises[$] < first) begin
+    @(posedge clk);
+    check(cycle < first + 3 * WindowCycles, "no SYNC_MISS of the silent track");
+    if (cycle >= first + 3 * WindowCycles) return;
+  end
+  first = irq_rises[$] - 3;
+  count_turn_phase(g, turn_phase);
+  $display("race: window SYNC_MISS in cycle %0d, phase %0d of the frame, counter turn phase %0d",
+           first, first % FRAME_LEN, turn_phase);
+
+  for (int offset = -2; offset <= 2; offset++) begin
+    longint setup;
+    bit     kept;
+    int     falls;
+    e = first + close_index * WindowCycles;
+    close_index++;
+    check(irq, "irq low before the W1C race with SYNC_MISS");
+    setup = e - 1 + offset;
+    access_at(setup, track_addr(g, R_TRK_IRQ_STATUS), 1'b1, 1 << EVT_SYNC_MISS, rdata, error);
+    wait_until(e + 16);
+    falls = edges_between(irq_falls, setup, e + 12);
+    kept  = setup + 1 <= e;
+    $display("race: W1C of SYNC_MISS applied at S + 1 = e %s %0d, status %0d, irq drops %0d",
+             offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, kept, falls);
+    apb_read_check(track_addr(g, R_TRK_IRQ_STATUS), kept ? 1 << EVT_SYNC_MISS : 0,
+                   1 << EVT_SYNC_MISS);
+    check(irq == kept, $sformatf("W1C applied %0d cycles from SYNC_MISS: irq %0d", offset, irq));
+    if (offset == 0) check(falls == 0, "irq dropped for a W1C that met SYNC_MISS");
+    // the next close sets the bit again before the next race
+    if (!kept) begin
+      e = first + close_index * WindowCycles;
+      close_index++;
+      wait_until(e + 8);
+    end
+  end
+
+  for (int offset = -9; offset <= 7; offset++) begin
+    longint        setup;
+    int            expected;
+    logic   [31:0] value;
+    e = first + close_index * WindowCycles;
+    close_index++;
+    setup = e + offset;
+    expected = count_after_clear(setup, e, turn_phase);
+    access_at(setup, count_addr(g, EVT_SYNC_MISS), 1'b1, 32'h0, rdata, error);
+    wait_until(e + 12);
+    apb_read(count_addr(g, EVT_SYNC_MISS), value);
+    $display("race: COUNT of SYNC_MISS set up in e %s %0d, expected %0d, read %0d",
+             offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, expected, value);
+    check(expected < 0 ? value <= 1 : value == expected, $sformatf(
+          "COUNT cleared in setup cycle %0d, SYNC_MISS in cycle %0d: %0d, expected %0d",
+          setup,
+          e,
+          value,
+          expected
+          ));
+  end
+  apb_write(track_addr(g, R_TRK_CTRL), 32'h0);
+  enabled_now[g] = 1'b0;
 endtask
 
 //---------------------------------------------------------------------------
