@@ -35,6 +35,17 @@ module rft_chk_out #(
     input logic [                            11:0] seg_start_base,
     input logic [NUM_LANES*TRACKS_PER_LANE*12-1:0] row_base,
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_keep,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_join,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_take,
+    input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] old_left,
+    input logic                                    next_any,
+    input logic [                             4:0] next_idx,
+    input logic                                    issue,
+    input logic [                             4:0] issue_idx,
+    input logic                                    read_p3,
+    input logic [                             2:0] lane_p3,
+    input logic [                             3:0] fifo_wr_ptr,
+    input logic [                             3:0] fifo_rd_ptr,
     input logic [                             3:0] fifo_fill,
     input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] late_queue,
     input logic [ NUM_LANES*TRACKS_PER_LANE*2-1:0] overflow_queue,
@@ -502,6 +513,99 @@ module rft_chk_out #(
     else $error("track %0d: two OVERFLOW events within a frame", g);
   end
 
+  // Sectors in a ring. The segments in a track's ring when it joins belong
+  // to its old sector, and the commits after the join to the new one, which
+  // queue behind them. Commits are read off the ring count, so the old count
+  // here does not use the scheduler's own. A new sector's segment is never
+  // sent or dropped as late before the track has taken its new base, and the
+  // base never moves while old segments are left.
+  logic [NT-1:0] chk_pop_now;
+  logic [NT-1:0] chk_pop_prev;
+  logic [NT-1:0] chk_join_prev;
+  logic [NT-1:0] chk_taken;
+  int chk_count_prev[NT];
+  int chk_new_prev[NT];
+  int chk_new[NT];
+  int chk_old[NT];
+
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      int count;
+      int commit;
+      int new_kept;
+      count = int'(seg_count[t*3+:3]);
+      chk_pop_now[t] = seg_pop[t/TPL] && int'(seg_pop_track[(t/TPL)*2+:2]) == t % TPL && count != 0;
+      commit = count - chk_count_prev[t] + int'(chk_pop_prev[t]);
+      new_kept = chk_join_prev[t] ? 0 : chk_new_prev[t];
+      chk_new[t] = new_kept + commit - ((chk_pop_prev[t] && chk_count_prev[t] == new_kept) ? 1 : 0);
+      chk_old[t] = count - chk_new[t];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pop_prev <= '0;
+      chk_join_prev <= '0;
+      chk_taken <= '1;
+      for (int t = 0; t < NT; t++) begin
+        chk_count_prev[t] <= 0;
+        chk_new_prev[t]   <= 0;
+      end
+    end else begin
+      chk_pop_prev <= chk_pop_now;
+      chk_join_prev <= row_join;
+      chk_taken <= (chk_taken & ~row_join) | row_take;
+      for (int t = 0; t < NT; t++) begin
+        chk_count_prev[t] <= int'(seg_count[t*3+:3]);
+        chk_new_prev[t]   <= chk_new[t];
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NT; g++) begin : g_sector
+    a_old_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(old_left[g*3+:3]) == chk_old[g] && chk_new[g] >= 0)
+    else
+      $error(
+          "track %0d: %0d old segments counted, %0d in the ring before the join",
+          g,
+          old_left[g*3+:3],
+          chk_old[g]
+      );
+    a_new_not_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late_add[g] |-> chk_old[g] != 0 || chk_taken[g])
+    else $error("track %0d: new sector's segment dropped as late before its base", g);
+    a_new_not_sent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_latch && row_send[g] |-> chk_old[g] != 0 || chk_taken[g])
+    else $error("track %0d: new sector's segment sent before its base", g);
+    a_old_base_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_old[g] != 0 |=> $stable(
+        row_base[g*ROW_W+:ROW_W]
+    ))
+    else $error("track %0d took a new row base with old segments left", g);
+  end
+
+  c_old_then_new :
+  cover property (@(posedge clk) disable iff (!rst_n) |(row_take & chk_pop_prev));
+
+  // every index stays inside the built tracks and lanes
+  a_next_idx_range :
+  assert property (@(posedge clk) disable iff (!rst_n) next_any |-> int'(next_idx) < NT)
+  else $error("next track %0d is not built", next_idx);
+  a_issue_idx_range :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> int'(issue_idx) < NT)
+  else $error("issued track %0d is not built", issue_idx);
+  a_lane_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_p3 |-> int'(lane_p3) < NL)
+  else $error("read data taken from lane %0d, which is not built", lane_p3);
+  a_fifo_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(fifo_wr_ptr) < FIFO_DEPTH && int'(fifo_rd_ptr) < FIFO_DEPTH)
+  else $error("return FIFO pointer %0d or %0d past the last entry", fifo_wr_ptr, fifo_rd_ptr);
+
   c_late_queued :
   cover property (@(posedge clk) disable iff (!rst_n) |(late_add & ~late_send));
   c_back_to_back :
@@ -545,6 +649,17 @@ bind rft_out rft_chk_out #(
     .seg_start_base(out_issue_base),
     .row_base(out_base),
     .row_keep(out_remain[NT-1:0] | out_hold),
+    .row_join(out_join),
+    .row_take(out_rebase_take),
+    .old_left(out_old_left),
+    .next_any(out_next_any),
+    .next_idx(out_next_idx),
+    .issue(out_issue),
+    .issue_idx(out_issue_idx),
+    .read_p3(out_valid_p3 && !out_fill_p3),
+    .lane_p3(out_lane_p3),
+    .fifo_wr_ptr(u_stream.out_wr_ptr),
+    .fifo_rd_ptr(u_stream.out_rd_ptr),
     .fifo_fill(u_stream.out_fill),
     .late_queue(out_late_q),
     .overflow_queue(out_ovf_q),

@@ -2,35 +2,38 @@
 module rft_chk_segbuf #(
     parameter int TRACKS_PER_LANE = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          ppp_valid,
-    input logic [                   1:0] ppp_track,
-    input logic [                   5:0] ppp_bitpos,
-    input logic                          ppp_bit,
-    input logic [                   3:0] ppp_rel,
-    input logic [                   3:0] ppp_flags,
-    input logic [                  11:0] ppp_row,
-    input logic [                   2:0] ppp_seg_flags,
-    input logic [                   1:0] ppp_parity,
-    input logic                          seg_rd_req,
-    input logic [                   1:0] seg_rd_track,
-    input logic [                   2:0] seg_rd_beat,
-    input logic                          seg_pop,
-    input logic [                   1:0] seg_pop_track,
-    input logic [                  63:0] seg_rd_data,
-    input logic [ TRACKS_PER_LANE*3-1:0] seg_count,
-    input logic [TRACKS_PER_LANE*12-1:0] seg_head_row,
-    input logic [ TRACKS_PER_LANE*9-1:0] seg_head_meta,
-    input logic [                  63:0] ram_wr_data,
-    input logic                          ram_wr_en,
-    input logic                          commit,
-    input logic                          beat_wr,
-    input logic                          seal,
-    input logic                          first_beat,
-    input logic [                   2:0] wr_slot_cur,
-    input logic [                   2:0] wr_slot      [4],
-    input logic [                   2:0] rd_slot      [4]
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  ppp_valid,
+    input logic [                           1:0] ppp_track,
+    input logic [                           5:0] ppp_bitpos,
+    input logic                                  ppp_bit,
+    input logic [                           3:0] ppp_rel,
+    input logic [                           3:0] ppp_flags,
+    input logic [                          11:0] ppp_row,
+    input logic [                           2:0] ppp_seg_flags,
+    input logic [                           1:0] ppp_parity,
+    input logic                                  seg_rd_req,
+    input logic [                           1:0] seg_rd_track,
+    input logic [                           2:0] seg_rd_beat,
+    input logic                                  seg_pop,
+    input logic [                           1:0] seg_pop_track,
+    input logic [                          63:0] seg_rd_data,
+    input logic [         TRACKS_PER_LANE*3-1:0] seg_count,
+    input logic [        TRACKS_PER_LANE*12-1:0] seg_head_row,
+    input logic [         TRACKS_PER_LANE*9-1:0] seg_head_meta,
+    input logic [                          63:0] ram_wr_data,
+    input logic                                  ram_wr_en,
+    input logic [$clog2(TRACKS_PER_LANE*30)-1:0] ram_wr_addr,
+    input logic                                  ram_rd_en,
+    input logic [$clog2(TRACKS_PER_LANE*30)-1:0] ram_rd_addr,
+    input logic                                  commit,
+    input logic                                  beat_wr,
+    input logic                                  seal,
+    input logic                                  first_beat,
+    input logic [                           2:0] wr_slot_cur,
+    input logic [                           2:0] wr_slot      [4],
+    input logic [                           2:0] rd_slot      [4]
 );
 
   `include "rft_defs.vh"
@@ -92,6 +95,20 @@ module rft_chk_segbuf #(
   a_commit_has_seal :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> $past(seal, FRAME_LEN))
   else $error("commit without a sealed segment");
+
+  // every RAM access and side information write inside the built tracks
+  a_wr_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en |-> int'(ram_wr_addr) < TPL * RING_SEGS * SEG_BEATS)
+  else $error("RAM write at %0d past the last word", ram_wr_addr);
+  a_rd_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_rd_en |-> int'(ram_rd_addr) < TPL * RING_SEGS * SEG_BEATS)
+  else $error("RAM read at %0d past the last word", ram_rd_addr);
+  a_seal_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seal |-> int'(ppp_track) < TPL && int'(wr_slot_cur) < RING_SEGS)
+  else $error("segment sealed into track %0d slot %0d", ppp_track, wr_slot_cur);
 
   // ring bookkeeping, nothing lost or duplicated
   genvar track;
@@ -325,6 +342,9 @@ bind rft_segbuf rft_chk_segbuf #(
     .seg_head_meta(seg_head_meta),
     .ram_wr_data(segbuf_ram_wr_data),
     .ram_wr_en(segbuf_ram_wr_en),
+    .ram_wr_addr(segbuf_ram_wr_addr),
+    .ram_rd_en(segbuf_rd_en_q),
+    .ram_rd_addr(segbuf_rd_addr_q),
     .commit(segbuf_commit),
     .beat_wr(segbuf_beat_wr),
     .seal(segbuf_seal),

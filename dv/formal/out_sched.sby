@@ -3,9 +3,11 @@
 # with its data, track and beat index, writes TIMEOUT segments empty, and
 # never overruns the FIFO. Every beat of a segment carries the same TUSER,
 # and a track keeps its row base while it has a segment in the row being
-# sent. One lane of two tracks, with free ring state, framing state and
-# TREADY. The cover task shows a sent and a TIMEOUT segment written whole,
-# and a rejoining track that waits for its base.
+# sent or segments of its old sector in its ring. No track or lane index
+# leaves the built range. One lane of two tracks, with free ring state,
+# framing state and TREADY. The cover task shows a sent and a TIMEOUT
+# segment written whole, a rejoining track that waits for its base, and one
+# that takes it after its old sector's last segment.
 [tasks]
 prove base
 cover base

@@ -189,11 +189,50 @@ module rft_fv_out #(
     end
   end
 
+  // and while segments of its old sector are left in its ring
+  logic [NT-1:0] fv_prev_old;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_prev_old <= '0;
+    else fv_prev_old <= u_out.out_old_any;
+  end
+
+  // Ring rule: out of reset a ring loses segments only by pops, so the old
+  // segments counted at a join never exceed the ring's count.
+  logic [NT*3-1:0] fv_prev_count;
+  logic [NT-1:0] fv_prev_pop;
+  logic fv_prev_run;
+
+  always_ff @(posedge clk) begin
+    fv_prev_count <= seg_count;
+    fv_prev_pop   <= u_out.out_pop_now;
+    fv_prev_run   <= rst_n;
+  end
+
+  for (genvar track = 0; track < NT; track++) begin : g_ring
+    assume property (@(posedge clk) !rst_n || !fv_prev_run ||
+                     {1'b0, seg_count[track*3+:3]} + {3'b000, fv_prev_pop[track]} >=
+                     {1'b0, fv_prev_count[track*3+:3]});
+    a_old_within :
+    assert property (@(posedge clk) !rst_n || u_out.out_old_left[track*3+:3] <=
+                     seg_count[track*3+:3]);
+  end
+
   for (genvar track = 0; track < NT; track++) begin : g_base
     a_base_steady :
     assert property (@(posedge clk) !rst_n || !fv_prev_in_row[track] ||
                      u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
+    a_base_old :
+    assert property (@(posedge clk) !rst_n || !fv_prev_old[track] ||
+                     u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
   end
+
+  // no select leaves the built tracks or lanes
+  a_index_range :
+  assert property (@(posedge clk) !rst_n || ((!u_out.out_next_any ||
+                   32'(u_out.out_next_idx) < NT) && (!u_out.out_issue ||
+                   32'(u_out.out_issue_idx) < NT) && (!u_out.out_valid_p3 ||
+                   32'(u_out.out_lane_p3) < NL)));
 
   // a segment is read beat by beat in consecutive cycles and popped with its last beat
   logic       fv_prev_req;
@@ -311,5 +350,9 @@ module rft_fv_out #(
   c_rebase_waits :
   cover property (@(posedge clk) rst_n && (u_out.out_rebase & (u_out.out_remain[NT-1:0] |
                   u_out.out_hold)) != '0);
+
+  // a track takes its base after the last segment of its old sector
+  c_rebase_after_old :
+  cover property (@(posedge clk) rst_n && (u_out.out_rebase_take & u_out.out_behind_old) != '0);
 
 endmodule
