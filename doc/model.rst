@@ -92,7 +92,11 @@ Where the chapters leave a detail open, the models take the following reading.
 
 The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
-``check_loops.py`` checks.
+``check_loops.py`` checks. The register replay takes PRE_SEARCH writes, and
+``regmap`` names the TRK_STATUS fields up to TONE_MISS (bit 9), but the
+qualifier model searches for the tone without a window. A test that sets
+PRE_SEARCH.WINDOW and lets the window close will therefore see SYNC_MISS
+events that the model does not predict.
 
 Floating-point detector
 -----------------------
