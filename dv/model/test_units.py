@@ -44,6 +44,22 @@ def test_register_offsets_match_header():
         assert getattr(regmap, name) == int(value, 16), name
 
 
+def test_status_fields_and_search_window_match_header():
+    header = os.path.join(REPO, "rtl", "include", "rft_regmap.vh")
+    with open(header, encoding="ascii") as handle:
+        text = handle.read()
+    fields = dict(re.findall(r"localparam integer F_STATUS_(\w+) = (\d+);", text))
+    assert {"ACQUIRING", "LOCKED", "TONE_MISS"} <= set(fields)
+    for name, value in fields.items():
+        assert getattr(regmap, "STATUS_" + name) == int(value), name
+    mask = int(re.search(r"MASK_PRE_SEARCH = 32'h([0-9A-Fa-f_]+);", text).group(1).replace("_", ""), 16)
+    assert mask == (1 << regmap.PRE_SEARCH_WINDOW_W) - 1 << regmap.PRE_SEARCH_WINDOW_LSB
+    assert regmap.track_reset_values(10)[regmap.PRE_SEARCH] == 0
+    replay = regmap.RegisterReplay(1, 4, 10)
+    assert replay.write(7, (2 << 12) | regmap.PRE_SEARCH, 40)
+    assert replay.track(0, 2).value(regmap.PRE_SEARCH, 7) == 40
+
+
 def test_refused_writes_change_nothing():
     replay = regmap.RegisterReplay(2, 3, 10)
     assert not replay.write(5, (0 << 14) | regmap.TRK_BIT_PERIOD, 0x100000)
