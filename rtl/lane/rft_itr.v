@@ -55,7 +55,7 @@ module rft_itr #(
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
   localparam integer MU_W = 12;
-  localparam integer HIST_W = 5 * X_W;
+  localparam integer HIST_W = 7 * X_W;
   localparam integer STEP_FRAC = 14;
   localparam integer STEP_SHIFT = PERIOD_FRAC - STEP_FRAC;
   localparam [EVT_W-1:0] EVT_SLIP_BIT = {{(EVT_W - 1) {1'b0}}, 1'b1} << EVT_SLIP;

@@ -1,8 +1,10 @@
-// Cubic Farrow interpolator of the timing recovery. The four taps come from
-// the track's five-sample history, the older or the newer four, and the
-// Lagrange cubic is evaluated in Horner form with one multiplication by mu
-// per stage. Its coefficients scaled by 6 are exact integers, and the last
-// multiplication uses g = round(8 * mu / 3), which carries the 1/6.
+// Cubic Farrow interpolator of the timing recovery. The six taps come from
+// the track's seven-sample history, the older or the newer six, and four
+// sub-filters designed for a flat response up to 0.3 cycles per sample give
+// the coefficients of a cubic in d = mu - 1/2. The sub-filters are symmetric
+// or antisymmetric, so each takes the three pair sums or differences, and
+// the cubic is evaluated in Horner form with one multiplication by d per
+// stage.
 module rft_itr_farrow (
     clk,
     itr_hist_s4,
@@ -12,143 +14,154 @@ module rft_itr_farrow (
 );
 
   `include "rft_defs.vh"
+  `include "rft_itr_coef.vh"
 
+  localparam integer TAPS = 6;
+  localparam integer HIST_LEN = TAPS + 1;
   localparam integer MU_W = 12;
-  localparam integer TAP_W = 4 * X_W;
-  localparam integer V3_W = X_W + 3;
-  localparam integer V_W = X_W + 4;
-  localparam integer G_W = 14;
-  localparam integer Y_W_WIDE = X_W + 2;
+  localparam integer TAP_W = TAPS * X_W;
+  localparam integer PAIR_W = X_W + 1;
 
-  // products and their rounding
-  localparam integer HORNER_SHIFT = MU_W;
-  localparam integer LAST_SHIFT = 16;
-  localparam integer P2_W = V_W + HORNER_SHIFT;
-  localparam integer P3_W = Y_W_WIDE + LAST_SHIFT;
-  localparam [P2_W-1:0] HORNER_ROUND = {
-    {(P2_W - HORNER_SHIFT) {1'b0}}, 1'b1, {(HORNER_SHIFT - 1) {1'b0}}
-  };
-  localparam [P3_W-1:0] LAST_ROUND = {
-    {(P3_W - LAST_SHIFT) {1'b0}}, 1'b1, {(LAST_SHIFT - 1) {1'b0}}
-  };
+  // sub-filter outputs carry V_FRAC bits below the sample LSB
+  localparam integer V_FRAC = 3;
+  localparam integer V_SHIFT = ITR_COEF_FRAC - V_FRAC;
+  localparam integer V0_W = 14;
+  localparam integer V_W = 15;
+  localparam integer T_W = 15;
+  localparam integer Y_W_WIDE = X_W + 1;
 
-  // g = floor((8 * mu + 1) / 3), exact for every 12-bit mu
-  localparam integer THIRD_SHIFT = 17;
-  localparam [15:0] THIRD_RECIP = 16'd43691;
+  localparam integer V0_SUM_W = V0_W + V_SHIFT;
+  localparam integer V_SUM_W = V_W + V_SHIFT;
+  localparam integer T_SUM_W = T_W + MU_W;
+  localparam integer Y_SHIFT = MU_W + V_FRAC;
+  localparam integer Y_SUM_W = Y_W_WIDE + Y_SHIFT;
+
+  localparam [V0_SUM_W-1:0] V0_ROUND = {{V0_W{1'b0}}, 1'b1, {(V_SHIFT - 1) {1'b0}}};
+  localparam [V_SUM_W-1:0] V_ROUND = {{V_W{1'b0}}, 1'b1, {(V_SHIFT - 1) {1'b0}}};
+  localparam [T_SUM_W-1:0] T_ROUND = {{T_W{1'b0}}, 1'b1, {(MU_W - 1) {1'b0}}};
+  localparam [Y_SUM_W-1:0] Y_ROUND = {{Y_W_WIDE{1'b0}}, 1'b1, {(Y_SHIFT - 1) {1'b0}}};
 
   localparam signed [X_W-1:0] Y_MAX = {1'b0, {(X_W - 1) {1'b1}}};
   localparam signed [X_W-1:0] Y_MIN = {1'b1, {(X_W - 1) {1'b0}}};
 
   input wire clk;
-  input wire [5*X_W-1:0] itr_hist_s4;
+  input wire [HIST_LEN*X_W-1:0] itr_hist_s4;
   input wire itr_older_s4;
   input wire [MU_W-1:0] itr_mu_s4;
   output wire [X_W-1:0] itr_interp_s7;
 
-  // stage 4: taps and the scaled coefficients
+  // stage 4: taps x[-2..3], pairs and sub-filters
   wire [TAP_W-1:0] itr_taps_s4 = itr_older_s4 ?
       itr_hist_s4[TAP_W-1:0] : itr_hist_s4[TAP_W+X_W-1:X_W];
 
-  wire signed [V_W-1:0] itr_xm1_s4 = {{(V_W - X_W) {itr_taps_s4[X_W-1]}}, itr_taps_s4[X_W-1:0]};
-  wire signed [V_W-1:0] itr_x0_s4 = {
-    {(V_W - X_W) {itr_taps_s4[2*X_W-1]}}, itr_taps_s4[2*X_W-1:X_W]
-  };
-  wire signed [V_W-1:0] itr_x1_s4 = {
-    {(V_W - X_W) {itr_taps_s4[3*X_W-1]}}, itr_taps_s4[3*X_W-1:2*X_W]
-  };
-  wire signed [V_W-1:0] itr_x2_s4 = {
-    {(V_W - X_W) {itr_taps_s4[4*X_W-1]}}, itr_taps_s4[4*X_W-1:3*X_W]
-  };
+  wire signed [X_W-1:0] itr_xm2_s4 = itr_taps_s4[X_W-1:0];
+  wire signed [X_W-1:0] itr_xm1_s4 = itr_taps_s4[2*X_W-1:X_W];
+  wire signed [X_W-1:0] itr_x0_s4 = itr_taps_s4[3*X_W-1:2*X_W];
+  wire signed [X_W-1:0] itr_x1_s4 = itr_taps_s4[4*X_W-1:3*X_W];
+  wire signed [X_W-1:0] itr_x2_s4 = itr_taps_s4[5*X_W-1:4*X_W];
+  wire signed [X_W-1:0] itr_x3_s4 = itr_taps_s4[6*X_W-1:5*X_W];
 
-  // v3 = -x[-1] + 3 x[0] - 3 x[1] + x[2]
-  wire signed [V3_W-1:0] itr_diff01_s4 = itr_x0_s4[V3_W-1:0] - itr_x1_s4[V3_W-1:0];
-  wire signed [V3_W-1:0] itr_v3_s4 = itr_x2_s4[V3_W-1:0] - itr_xm1_s4[V3_W-1:0] +
-      itr_diff01_s4 + (itr_diff01_s4 <<< 1);
+  wire signed [PAIR_W-1:0] itr_even0_s4 = itr_x1_s4 + itr_x0_s4;
+  wire signed [PAIR_W-1:0] itr_even1_s4 = itr_x2_s4 + itr_xm1_s4;
+  wire signed [PAIR_W-1:0] itr_even2_s4 = itr_x3_s4 + itr_xm2_s4;
+  wire signed [PAIR_W-1:0] itr_odd0_s4 = itr_x1_s4 - itr_x0_s4;
+  wire signed [PAIR_W-1:0] itr_odd1_s4 = itr_x2_s4 - itr_xm1_s4;
+  wire signed [PAIR_W-1:0] itr_odd2_s4 = itr_x3_s4 - itr_xm2_s4;
 
-  // v2 = 3 (x[-1] - 2 x[0] + x[1])
-  wire signed [V_W-1:0] itr_curve_s4 = itr_xm1_s4 + itr_x1_s4 - (itr_x0_s4 <<< 1);
-  wire signed [V_W-1:0] itr_v2_s4 = itr_curve_s4 + (itr_curve_s4 <<< 1);
+  wire signed [V0_W-1:0] itr_v0_s4;
+  wire signed [V_W-1:0] itr_v1_s4;
+  wire signed [V_W-1:0] itr_v2_s4;
+  wire signed [V_W-1:0] itr_v3_s4;
+  wire [V_SHIFT-1:0] itr_v0_unused_s4;
+  wire [V_SHIFT-1:0] itr_v1_unused_s4;
+  wire [V_SHIFT-1:0] itr_v2_unused_s4;
+  wire [V_SHIFT-1:0] itr_v3_unused_s4;
 
-  // v1 = 3 (2 x[1] - x[0]) - (2 x[-1] + x[2])
-  wire signed [V_W-1:0] itr_lead_s4 = (itr_x1_s4 <<< 1) - itr_x0_s4;
-  wire signed [V_W-1:0] itr_v1_s4 = itr_lead_s4 + (itr_lead_s4 <<< 1) -
-      ((itr_xm1_s4 <<< 1) + itr_x2_s4);
+  assign {itr_v0_s4, itr_v0_unused_s4} = ITR_C0_0 * itr_even0_s4 + ITR_C0_1 * itr_even1_s4 +
+      ITR_C0_2 * itr_even2_s4 + $signed(
+      V0_ROUND
+  );
+  assign {itr_v1_s4, itr_v1_unused_s4} = ITR_C1_0 * itr_odd0_s4 + ITR_C1_1 * itr_odd1_s4 +
+      ITR_C1_2 * itr_odd2_s4 + $signed(
+      V_ROUND
+  );
+  assign {itr_v2_s4, itr_v2_unused_s4} = ITR_C2_0 * itr_even0_s4 + ITR_C2_1 * itr_even1_s4 +
+      ITR_C2_2 * itr_even2_s4 + $signed(
+      V_ROUND
+  );
+  assign {itr_v3_s4, itr_v3_unused_s4} = ITR_C3_0 * itr_odd0_s4 + ITR_C3_1 * itr_odd1_s4 +
+      ITR_C3_2 * itr_odd2_s4 + $signed(
+      V_ROUND
+  );
 
-  wire [G_W-1:0] itr_g_s4;
-  wire [THIRD_SHIFT-1:0] itr_g_unused_s4;
-  assign {itr_g_s4, itr_g_unused_s4} = {itr_mu_s4, 3'b001} * THIRD_RECIP;
+  // d = m - 2048 in two's complement
+  wire signed [MU_W-1:0] itr_d_s4 = {~itr_mu_s4[MU_W-1], itr_mu_s4[MU_W-2:0]};
 
-  reg signed [V3_W-1:0] itr_v3_s5;
-  reg signed [ V_W-1:0] itr_v2_s5;
-  reg signed [ V_W-1:0] itr_v1_s5;
-  reg signed [ X_W-1:0] itr_x0_s5;
-  reg        [MU_W-1:0] itr_mu_s5;
-  reg        [ G_W-1:0] itr_g_s5;
+  reg signed  [V0_W-1:0] itr_v0_s5;
+  reg signed  [ V_W-1:0] itr_v1_s5;
+  reg signed  [ V_W-1:0] itr_v2_s5;
+  reg signed  [ V_W-1:0] itr_v3_s5;
+  reg signed  [MU_W-1:0] itr_d_s5;
 
   always @(posedge clk) begin
-    itr_v3_s5 <= itr_v3_s4;
-    itr_v2_s5 <= itr_v2_s4;
+    itr_v0_s5 <= itr_v0_s4;
     itr_v1_s5 <= itr_v1_s4;
-    itr_x0_s5 <= itr_x0_s4[X_W-1:0];
-    itr_mu_s5 <= itr_mu_s4;
-    itr_g_s5  <= itr_g_s4;
+    itr_v2_s5 <= itr_v2_s4;
+    itr_v3_s5 <= itr_v3_s4;
+    itr_d_s5  <= itr_d_s4;
   end
 
-  // stage 5: t2 = v2 + round(mu * v3)
-  wire signed [V_W-1:0] itr_mv3_s5;
-  wire [HORNER_SHIFT-1:0] itr_mv3_unused_s5;
-  assign {itr_mv3_s5, itr_mv3_unused_s5} = $signed(
-      {1'b0, itr_mu_s5}
-  ) * itr_v3_s5 + $signed(
-      HORNER_ROUND
+  // stage 5: t2 = v2 + round(d * v3)
+  wire signed [T_W-1:0] itr_t2_s5;
+  wire [MU_W-1:0] itr_t2_unused_s5;
+  assign {itr_t2_s5, itr_t2_unused_s5} = $signed(
+      {itr_v2_s5, {MU_W{1'b0}}}
+  ) + itr_d_s5 * itr_v3_s5 + $signed(
+      T_ROUND
   );
 
-  reg signed [ V_W-1:0] itr_t2_s6;
+  reg signed [ T_W-1:0] itr_t2_s6;
   reg signed [ V_W-1:0] itr_v1_s6;
-  reg signed [ X_W-1:0] itr_x0_s6;
-  reg        [MU_W-1:0] itr_mu_s6;
-  reg        [ G_W-1:0] itr_g_s6;
+  reg signed [V0_W-1:0] itr_v0_s6;
+  reg signed [MU_W-1:0] itr_d_s6;
 
   always @(posedge clk) begin
-    itr_t2_s6 <= itr_v2_s5 + itr_mv3_s5;
+    itr_t2_s6 <= itr_t2_s5;
     itr_v1_s6 <= itr_v1_s5;
-    itr_x0_s6 <= itr_x0_s5;
-    itr_mu_s6 <= itr_mu_s5;
-    itr_g_s6  <= itr_g_s5;
+    itr_v0_s6 <= itr_v0_s5;
+    itr_d_s6  <= itr_d_s5;
   end
 
-  // stage 6: t1 = v1 + round(mu * t2)
-  wire signed [V_W-1:0] itr_mt2_s6;
-  wire [HORNER_SHIFT-1:0] itr_mt2_unused_s6;
-  assign {itr_mt2_s6, itr_mt2_unused_s6} = $signed(
-      {1'b0, itr_mu_s6}
-  ) * itr_t2_s6 + $signed(
-      HORNER_ROUND
+  // stage 6: t1 = v1 + round(d * t2)
+  wire signed [T_W-1:0] itr_t1_s6;
+  wire [MU_W-1:0] itr_t1_unused_s6;
+  assign {itr_t1_s6, itr_t1_unused_s6} = $signed(
+      {itr_v1_s6, {MU_W{1'b0}}}
+  ) + itr_d_s6 * itr_t2_s6 + $signed(
+      T_ROUND
   );
 
-  reg signed [V_W-1:0] itr_t1_s7;
-  reg signed [X_W-1:0] itr_x0_s7;
-  reg        [G_W-1:0] itr_g_s7;
+  reg signed [ T_W-1:0] itr_t1_s7;
+  reg signed [V0_W-1:0] itr_v0_s7;
+  reg signed [MU_W-1:0] itr_d_s7;
 
   always @(posedge clk) begin
-    itr_t1_s7 <= itr_v1_s6 + itr_mt2_s6;
-    itr_x0_s7 <= itr_x0_s6;
-    itr_g_s7  <= itr_g_s6;
+    itr_t1_s7 <= itr_t1_s6;
+    itr_v0_s7 <= itr_v0_s6;
+    itr_d_s7  <= itr_d_s6;
   end
 
-  // stage 7: y = x[0] + round(g * t1 / 2^16), saturated
-  wire signed [Y_W_WIDE-1:0] itr_gt1_s7;
-  wire [LAST_SHIFT-1:0] itr_gt1_unused_s7;
-  assign {itr_gt1_s7, itr_gt1_unused_s7} = $signed(
-      {1'b0, itr_g_s7}
-  ) * itr_t1_s7 + $signed(
-      LAST_ROUND
+  // stage 7: y = round((v0 + d * t1) / 8), saturated
+  wire signed [Y_W_WIDE-1:0] itr_y_s7;
+  wire [Y_SHIFT-1:0] itr_y_unused_s7;
+  assign {itr_y_s7, itr_y_unused_s7} = $signed(
+      {itr_v0_s7, {MU_W{1'b0}}}
+  ) + itr_d_s7 * itr_t1_s7 + $signed(
+      Y_ROUND
   );
 
-  wire signed [Y_W_WIDE-1:0] itr_x0_ext_s7 = {{(Y_W_WIDE - X_W) {itr_x0_s7[X_W-1]}}, itr_x0_s7};
-  wire signed [Y_W_WIDE-1:0] itr_y_s7 = itr_x0_ext_s7 + itr_gt1_s7;
-  wire itr_y_high_s7 = ~itr_y_s7[Y_W_WIDE-1] & (|itr_y_s7[Y_W_WIDE-2:X_W-1]);
-  wire itr_y_low_s7 = itr_y_s7[Y_W_WIDE-1] & ~(&itr_y_s7[Y_W_WIDE-2:X_W-1]);
+  wire itr_y_high_s7 = ~itr_y_s7[Y_W_WIDE-1] & itr_y_s7[X_W-1];
+  wire itr_y_low_s7 = itr_y_s7[Y_W_WIDE-1] & ~itr_y_s7[X_W-1];
 
   assign itr_interp_s7 = itr_y_high_s7 ? Y_MAX : (itr_y_low_s7 ? Y_MIN : itr_y_s7[X_W-1:0]);
 
