@@ -7,9 +7,12 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from rftmodel.fixed import field, sfield, wrap  # noqa: E402
-from rftmodel.itr import farrow  # noqa: E402
+from design_farrow import farrow, include_table  # noqa: E402
 
 SLOTS = 4
+TAPS = 6
+HIST_LEN = TAPS + 1
+TABLE = include_table()
 ONE = 1 << 21
 FRAC_MASK = ONE - 1
 ACC_HIGH = 8 * ONE - 1
@@ -49,8 +52,8 @@ class Track:
 
     def __init__(self):
         self.run = False
-        self.hist = [0] * 5
-        self.hflags = [0] * 5
+        self.hist = [0] * HIST_LEN
+        self.hflags = [0] * HIST_LEN
         self.acc = 0
         self.backlog = None
         self.carry = 0
@@ -193,9 +196,9 @@ class Unit:
 
         restart = not track.run or track.load
         if restart:
-            track.hist = [0] * 5
-            track.hflags = [0] * 5
-            track.acc = 3 * ONE + start * 32
+            track.hist = [0] * HIST_LEN
+            track.hflags = [0] * HIST_LEN
+            track.acc = 5 * ONE + start * 32
             track.backlog = None
             track.carry = 0
         track.run = True
@@ -272,10 +275,10 @@ class Unit:
         if word is not None:
             kind, mu = word
             low = 0 if kind == "previous" else 1
-            result["time"] = cycle // SLOTS - 3 + low + mu / 4096
-            value = farrow(track.hist[low:low + 4], mu)
+            result["time"] = cycle // SLOTS - 4 + low + mu / 4096
+            value, _ = farrow(track.hist[low:low + TAPS], mu, TABLE)
             word_flags = track.carry
-            for tap_flags in track.hflags[low:low + 4]:
+            for tap_flags in track.hflags[low:low + TAPS]:
                 word_flags |= tap_flags
             track.carry = 0
             result["word"] = (value, word_flags)
