@@ -4,7 +4,7 @@ Timing recovery
 The timing recovery unit (``rft_itr``) turns each track's samples, taken at
 the fixed sample rate, into one interpolated sample per channel bit. Every
 track has its own numerically controlled oscillator (NCO) that keeps the time
-of the next strobe in sample periods, a history of its last five samples and
+of the next strobe in sample periods, a history of its last seven samples and
 a backlog of at most one interpolant. A shared cubic Farrow interpolator
 computes the interpolants. The unit is slot-locked like the rest of the lane,
 so it takes one word per cycle and sends at most one word per track and frame.
@@ -92,12 +92,12 @@ at sample time
 
 .. code-block:: text
 
-   t_k = 1 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
+   t_k = 2 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
 
 where time 0 is the first sample of the run. The interpolant of a strobe at
-time t lies between samples ⌊t⌋ and ⌊t⌋ + 1, uses the four samples ⌊t⌋ − 1 to
-⌊t⌋ + 2 as its taps, and has μ = frac(t). The first strobe falls between
-samples 1 and 2, so it uses samples 0 to 3 of the run and never a sample from
+time t lies between samples ⌊t⌋ and ⌊t⌋ + 1, uses the six samples ⌊t⌋ − 2 to
+⌊t⌋ + 3 as its taps, and has μ = frac(t). The first strobe falls between
+samples 2 and 3, so it uses samples 0 to 5 of the run and never a sample from
 before the restart.
 
 We keep the accumulator in sample units and add T at every strobe, so μ is
@@ -107,7 +107,7 @@ fraction equals μ only at a ratio of exactly 1. The sample-unit accumulator
 needs no divide.
 
 For example, at T = 0x300000 (1.5 samples, ratio 0.667) and START = 0x8000 the
-strobes fall at 1.5, 3.0, 4.5, 6.0 and so on. From the run's frame 3 on, the
+strobes fall at 2.5, 4.0, 5.5, 7.0 and so on. From the run's frame 5 on, the
 track's frames then repeat the pattern μ = 0.5, empty (a skip), μ = 0.
 
 Frame algorithm
@@ -118,8 +118,8 @@ Each track keeps the following state.
 ============ ==================================================================
 State        Content
 ============ ==================================================================
-h[0..4]      The last five samples, h[4] newest, and their flags hf[0..4]
-acc          Time of the next strobe relative to sample n − 2, where n is the
+h[0..6]      The last seven samples, h[6] newest, and their flags hf[0..6]
+acc          Time of the next strobe relative to sample n − 3, where n is the
              newest sample
 backlog      Empty, or the μ of one interpolant that is still to be sent
 carry        Flags that are still to be sent, three bits
@@ -127,9 +127,9 @@ run          The track has started since it was last disabled
 ============ ==================================================================
 
 A track's *frame* is its input word. When the newest sample is x[n] (n counts
-the valid words of the run), the *current interval* lies between x[n − 2] and
-x[n − 1] (taps h[1..4]) and the *previous interval* lies between x[n − 3] and
-x[n − 2] (taps h[0..3]). Each valid word of an enabled track runs the steps
+the valid words of the run), the *current interval* lies between x[n − 3] and
+x[n − 2] (taps h[1..6]) and the *previous interval* lies between x[n − 4] and
+x[n − 3] (taps h[0..5]). Each valid word of an enabled track runs the steps
 below. STEP is the pending step, or 0 if there is none, and the pending step
 is cleared. The conditions for a restart are given under Commands, enable
 and restart.
@@ -138,13 +138,13 @@ and restart.
 
    # restart
    if restart:
-       h = [0, 0, 0, 0, 0];  hf = [0, 0, 0, 0, 0]
-       acc = 3 * 2^21 + START * 2^5
+       h = [0, 0, 0, 0, 0, 0, 0];  hf = [0, 0, 0, 0, 0, 0, 0]
+       acc = 5 * 2^21 + START * 2^5
        backlog = empty;  carry = 0
    run = 1
 
    # history
-   h = h[1..4] + [x];  hf = hf[1..4] + [f]
+   h = h[1..6] + [x];  hf = hf[1..6] + [f]
    carry = carry | f
 
    # strobes due in this frame
@@ -168,11 +168,11 @@ and restart.
              the backlog
    if dropped > 0:  carry = carry | SLIP;  raise EVT_SLIP
    if out:
-       taps = h[0..3] for a previous-interval entry, h[1..4] otherwise
+       taps = h[0..5] for a previous-interval entry, h[1..6] otherwise
        send y = farrow(taps, mu) with flags OR(hf of taps) | carry
        carry = 0
 
-Here q[k] + 2^21 is the position of due strobe k measured from x[n − 2], so a
+Here q[k] + 2^21 is the position of due strobe k measured from x[n − 3], so a
 current strobe lies in the current interval, a previous strobe lies one
 interval back (it is late, because a negative step moved it into the past),
 and a lost strobe lies two or more intervals back, beyond the history. The
@@ -183,9 +183,9 @@ so it fits 24 bits.
 
 The queue order is the order of sending. A backlog entry always comes from
 the previous frame's current interval, which is this frame's previous
-interval, so it uses taps h[0..3] and its own μ. This is why the history holds
-five samples: the backlog of frame n − 1 is sent in frame n from the older
-four.
+interval, so it uses taps h[0..5] and its own μ. This is why the history holds
+seven samples: the backlog of frame n − 1 is sent in frame n from the older
+six.
 
 Skips, stuffs and slips
 -----------------------
@@ -198,8 +198,8 @@ no word (valid low), which is a *skip*. At T = 1.005 a skip comes about every
 Two strobes can be due in one frame only after a negative step, because the
 step moves the next strobe into the previous interval while the strobe after
 it still falls into the current one. The late strobe is sent at once from the
-older four taps, and the second one (a *stuff*) becomes the backlog and is sent
-in the next frame, again from the older four taps. The backlog drains at the
+older six taps, and the second one (a *stuff*) becomes the backlog and is sent
+in the next frame, again from the older six taps. The backlog drains at the
 next frame that has no strobe of its own, so at a ratio near 1 it can stay
 occupied for many frames.
 
@@ -217,7 +217,7 @@ raises EVT_SLIP.
 Flags
 -----
 
-The flags of an interpolant are the OR of the flags of its four taps and of
+The flags of an interpolant are the OR of the flags of its six taps and of
 ``carry``. The carry collects the flags of every input word of the track since
 the track's previous output word, including the word of the frame itself,
 and the SLIP bit of a dropping frame. A flagged sample that falls between two
@@ -230,41 +230,110 @@ discarded with them.
 Farrow interpolator
 -------------------
 
-The interpolator evaluates the cubic Lagrange polynomial through the taps
-(x_−1, x_0, x_1, x_2) at μ in Horner form, as y = x_0 + μ·(c1 + μ·(c2 + μ·c3)).
-The coefficients scaled by 6 are integers, so we compute them exactly and
-fold the remaining 1/6 into the last multiplication by μ.
+The interpolator is a cubic Farrow filter over six taps, x_−2 to x_3, with
+the strobe between x_0 and x_1. Its coefficients are not those of a
+Lagrange polynomial. They are designed for a flat response over the band
+the channel uses, 0 to 0.3 cycles per sample, so the interpolant's gain and
+delay hardly depend on μ. We write the cubic in d = μ − 1/2 rather than in
+μ, which makes the four sub-filters symmetric (orders 0 and 2) or
+antisymmetric (orders 1 and 3) about the middle of the window. Each
+sub-filter then needs only three constant multiplications, on the sums or
+the differences of the tap pairs.
 
 .. code-block:: text
 
-   v3 = -x_-1 + 3*x_0 - 3*x_1 + x_2
-   v2 = 3*x_-1 - 6*x_0 + 3*x_1
-   v1 = -2*x_-1 - 3*x_0 + 6*x_1 - x_2
-   t2 = v2 + ((m * v3 + 2^11) >> 12)
-   t1 = v1 + ((m * t2 + 2^11) >> 12)
-   g  = round(8 * m / 3)                 # μ/6 in units of 2^-16
-   y  = sat(x_0 + ((g * t1 + 2^15) >> 16), 10)
+   e_p = x_(1+p) + x_(-p)                   for p = 0, 1, 2
+   o_p = x_(1+p) - x_(-p)
+   v0 = (C0_0*e_0 + C0_1*e_1 + C0_2*e_2 + 2^8) >> 9
+   v1 = (C1_0*o_0 + C1_1*o_1 + C1_2*o_2 + 2^8) >> 9
+   v2 = (C2_0*e_0 + C2_1*e_1 + C2_2*e_2 + 2^8) >> 9
+   v3 = (C3_0*o_0 + C3_1*o_1 + C3_2*o_2 + 2^8) >> 9
+   d  = m - 2048
+   t2 = (v2 * 2^12 + d * v3 + 2^11) >> 12
+   t1 = (v1 * 2^12 + d * t2 + 2^11) >> 12
+   y  = sat((v0 * 2^12 + d * t1 + 2^14) >> 15, 10)
 
-``sat(a, 10)`` clamps to −512 to 511. The value 8·m/3 is never a half, so
-g is the nearest integer, which equals (8·m + 1) // 3. The hardware forms it
-as ((8·m + 1)·43691) >> 17, which is exact for every m. At μ = 0 the
-interpolant is x_0 exactly. The intermediate values stay within the widths
-below for every 10-bit input, so only y is saturated (a full-scale input
-can overshoot to −640 and +639).
+All values are signed integers, ``>>`` is an arithmetic shift (floor) and
+``sat(a, 10)`` clamps to −512 to 511. The coefficients are in units of
+2^−12, so v0 to v3, t2 and t1 carry three bits below the sample LSB, and
+the last step drops them with rounding (halves up). In hardware, d is m
+with its top bit inverted, read as a 12-bit signed number.
 
-====== ======== ==================
+============ ====== ====== ======
+Coefficient  p = 0  p = 1  p = 2
+============ ====== ====== ======
+C0_p         2490   −586   144
+C1_p         4877   −319   105
+C2_p         −1845  2409   −564
+C3_p         −3547  1487   −656
+============ ====== ====== ======
+
+The table is ``rtl/include/rft_itr_coef.vh``, which
+``dv/model/design_farrow.py`` writes (``python3 dv/model/design_farrow.py``,
+or ``--check`` to compare the committed file with the design). The script
+minimizes the largest complex error of the interpolant against the ideal
+delay e^(j2πfμ) over 0 ≤ f ≤ 0.3 and every μ, with scipy's linear program,
+under the constraint that the DC gain is exactly 1 for every μ. It then
+rounds to 2^−12 and puts the rounding residue of orders 0 and 2 on the
+centre pair (C0_0 and C2_0), so that C0_0 + C0_1 + C0_2 = 2048 and
+C2_0 + C2_1 + C2_2 = 0 hold exactly.
+
+Because the filter does not interpolate, the interpolant at μ = 0 is close
+to x_0 but not equal to it. For example, the taps (0, 0, 100, 100, 0, 0) give
+v0 = 973, v2 = −721 and v1 = v3 = 0, so at m = 0 (d = −2048) t2 = −721,
+t1 = 361 and y = (973·4096 − 2048·361 + 2^14) >> 15 = 99.
+
+The intermediate values stay within the widths below for every 10-bit
+input, so only y is saturated. The bounds are those of the tap weights at
+the worst μ, which the script prints.
+
+====== ======== ===================
 Value  Width    Range
-====== ======== ==================
-v3     13 bits  −4092 to 4092
-v2, v1 14 bits  −6138 to 6138
-t2     14 bits  −6138 to 6138
-t1     14 bits  −6906 to 6906
-g      14 bits  0 to 10920
-y      11 bits  −640 to 639, then
+====== ======== ===================
+e_p    11 bits  −1024 to 1022
+o_p    11 bits  −1023 to 1023
+v0     14 bits  −6440 to 6440
+v1     15 bits  −10602 to 10602
+v2     15 bits  −9636 to 9636
+v3     15 bits  −11380 to 11380
+d      12 bits  −2048 to 2047
+t2     15 bits  −9638 to 9638
+t1     15 bits  −11002 to 11002
+y      11 bits  −806 to 806, then
                 saturated to 10 bits
-====== ======== ==================
+====== ======== ===================
 
-Truncating μ to 12 bits adds at most 2^−12 of a sample of timing error.
+Each of t2, t1 and y needs one 12 × 15-bit multiplication and one
+addition, which fits a pipeline stage at 333 MHz. The sub-filters are
+constant multiplications and take the stage before them.
+
+The response of the table, with the gain and the delay errors in samples,
+is as follows. The preamble tone lies at a quarter of the bit rate, so at
+20 to 80 Mb/s it lies at 0.06 to 0.24 cycles per sample (83.33 MS/s). The
+Lagrange columns give the interpolator that this one replaced (four taps)
+for comparison.
+
+============= ======= =============== ============ ============ ===============
+Where         f       Gain over μ     Phase delay  Group delay  Lagrange gain
+                                      error        error        over μ
+============= ======= =============== ============ ============ ===============
+20 Mb/s tone  0.060   0.9940 – 0.9968 0.024        0.014        0.9995 – 1.0000
+35 Mb/s tone  0.105   0.9877 – 0.9926 0.015        0.009        0.9957 – 1.0000
+50 Mb/s tone  0.150   0.9886 – 0.9915 0.005        0.027        0.9828 – 1.0000
+65 Mb/s tone  0.195   0.9888 – 1.0001 0.003        0.028        0.9534 – 1.0000
+80 Mb/s tone  0.240   0.9910 – 1.0118 0.006        0.022        0.8998 – 1.0000
+Band edge     0.300   0.9868 – 0.9903 0.005        0.044        0.7801 – 1.0000
+============= ======= =============== ============ ============ ===============
+
+The delay errors are the largest absolute values over μ. Over the whole
+band the gain stays within 1.3% of 1 and the group delay within 0.044
+samples of μ. The largest complex error, 1.3%, is spread evenly over the
+band, so the gain at low frequencies sits about 0.5% below 1, which the
+gain loop takes up. The phase delay error at 0.06 cycles per sample is
+0.024 samples, which is 0.006 bit at 20 Mb/s. The script also runs the
+integer arithmetic above on tones of amplitude 400 and prints the worst gain
+error over μ, which agrees with the table within 0.001. Truncating μ to 12
+bits adds at most 2^−12 of a sample of timing error.
 
 Commands, enable and restart
 ----------------------------
@@ -290,7 +359,7 @@ pulse or later.
   words in flight are lost.
 
 A restart therefore starts from an empty (zero) history, and its first
-interpolant comes in the run's frame 3 unless a step moves it.
+interpolant comes in the run's frame 5 unless a step moves it.
 TRK_BIT_PERIOD may change at any time and is used from the first word that
 sees it. Values outside the legal range, which the register block refuses,
 give undefined interpolants but cannot disturb other tracks.
@@ -606,11 +675,13 @@ with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
 with ACQ_LEN = 24. We use ACQ_LEN = 24.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
-cubic interpolator's gain is 1.0 at μ = 0 and 0.90 at μ = 0.5 (0.98 at
-50 Mb/s and 1.0 at 20 Mb/s). At a ratio near 0.96, μ runs through its range
-about every 25 bits, so the 16-bit mean sample magnitude of the tone ripples
-by a few percent around its mean. The gain loop is too slow to follow it,
-and the ripple takes most of the lock rule's 5% gain margin at 80 Mb/s.
+interpolator's gain stays between 0.991 and 1.012 over μ (see Farrow
+interpolator). At a ratio near 0.96, μ runs through its range about every
+25 bits, so the 16-bit mean sample magnitude of the tone ripples by about
+1% around its mean. The gain loop is too slow to follow it, and the ripple
+takes about a fifth of the lock rule's 5% gain margin. With the cubic
+Lagrange interpolator the gain there fell from 1.0 at μ = 0 to 0.90 at
+μ = 0.5, and the ripple took most of the margin.
 
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too
@@ -707,8 +778,8 @@ c      Input word, register images selected by track, the error the word
 c + 1  Pending commands taken, restart, history shift, a = acc + ADJ + p,
        T_f, F updated, slip window and hold sums
 c + 2  q[0..3] and the class and μ of each due strobe, slip tests
-c + 3  Queue, backlog, carry and flags, tap select
-c + 4  Taps to v3, v2, v1, and g from m
+c + 3  Queue, backlog, carry and flags
+c + 4  Tap select, pair sums and differences, v0 to v3, and d from m
 c + 5  t2
 c + 6  t1
 c + 7  y, saturated, into the output register (seen in cycle c + 8)
@@ -729,7 +800,9 @@ The unit has its own testbench (``dv/units/itr/tb_itr.sv``), which drives
 ``rft_itr`` with four tracks of stimulus from a PRE script and compares the
 outputs of every cycle (valid, slot, sample, flags, EVT_SLIP and
 ``itr_freq_state``) with the testbench's own cycle model of this chapter
-(``dv/units/itr/itr_unit_model.py``). When a case leaves the loop, the
+(``dv/units/itr/itr_unit_model.py``). The unit model takes its interpolants
+from the integer arithmetic in ``dv/model/design_farrow.py`` and the table
+of the committed include. When a case leaves the loop, the
 tentative detector and the qualifier inputs alone, the PRE script also
 checks that the reference model's ``rftmodel.itr.itr_track`` and
 ``TimingRecovery`` give the same words and slips as the unit model. A second
