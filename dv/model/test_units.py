@@ -6,7 +6,6 @@ import os
 import re
 
 import numpy as np
-from scipy.interpolate import lagrange
 
 from rftmodel import bmu, eq, fe, itr, regmap, sova
 from rftmodel.fixed import sat
@@ -14,20 +13,26 @@ from rftmodel.fixed import sat
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 
-def lagrange_value(taps, mu):
-    """Cubic Lagrange interpolant through (-1, 0, 1, 2) from its basis polynomials."""
-    xm1, x0, x1, x2 = taps
-    return (-xm1 * mu * (mu - 1) * (mu - 2) / 6 + x0 * (mu + 1) * (mu - 1) * (mu - 2) / 2
-            - x1 * (mu + 1) * mu * (mu - 2) / 2 + x2 * (mu + 1) * mu * (mu - 1) / 6)
+def chapter_table():
+    """The Farrow coefficients C[k][p] as the timing recovery chapter lists them."""
+    with open(os.path.join(REPO, "doc", "units", "itr.rst"), encoding="utf-8") as handle:
+        text = handle.read().replace("\u2212", "-")
+    rows = dict(re.findall(r"^C(\d)_p\s+(-?\d+\s+-?\d+\s+-?\d+)\s*$", text, re.MULTILINE))
+    assert sorted(rows) == ["0", "1", "2", "3"]
+    return [[int(value) for value in rows[str(order)].split()] for order in range(4)]
 
 
-def test_lagrange_reference_matches_scipy():
-    rng = np.random.default_rng(4)
-    for _ in range(50):
-        taps = rng.integers(-512, 512, 4).astype(float)
-        mu = float(rng.random())
-        expected = float(lagrange(np.array([-1.0, 0.0, 1.0, 2.0]), taps)(mu))
-        assert abs(lagrange_value(taps, mu) - expected) < 1e-6
+def farrow_float(taps, mu, table=None):
+    """The Farrow cubic in d = mu - 1/2 in real arithmetic, from the chapter's table."""
+    table = table or chapter_table()
+    x = {index - 2: value for index, value in enumerate(taps)}
+    d = mu - 0.5
+    total = 0.0
+    for order in range(4):
+        sign = 1 if order % 2 == 0 else -1
+        sub = sum(table[order][p] * (x[1 + p] + sign * x[-p]) for p in range(3)) / 4096
+        total += sub * d ** order
+    return total
 
 
 # register map
@@ -161,48 +166,75 @@ def test_frame_marker_realignment_flags_one_window():
 
 # timing recovery
 
-def test_farrow_matches_lagrange():
+def test_farrow_table_is_the_chapters():
+    assert itr.COEF == chapter_table()
+
+
+def test_farrow_matches_the_float_cubic():
+    # the roundings of v, t2, t1 and y add up to at most 0.67 LSB
+    table = chapter_table()
     rng = np.random.default_rng(5)
     worst = 0.0
     for _ in range(3000):
-        taps = [int(value) for value in rng.integers(-512, 512, 4)]
+        taps = [int(value) for value in rng.integers(-512, 512, 6)]
         mu = int(rng.integers(0, 4096))
-        exact = lagrange_value(taps, mu / 4096)
+        exact = farrow_float(taps, mu / 4096, table)
         if abs(exact) > 511:
             assert itr.farrow(taps, mu) == (511 if exact > 0 else -512)
             continue
         worst = max(worst, abs(itr.farrow(taps, mu) - exact))
-    assert worst <= 0.65
-    assert all(itr.farrow([3, -7, 100, 2], 0) == -7 for _ in range(1))
+    assert 0.3 < worst <= 0.67
+
+
+def test_farrow_chapter_example_and_design_script():
+    import design_farrow
+    assert itr.farrow([0, 0, 100, 100, 0, 0], 0) == 99
+    table = design_farrow.include_table()
+    rng = np.random.default_rng(8)
+    cases = [[511, -512] * 3, [-512, 511] * 3, [511] * 6, [-512] * 6]
+    cases += [[int(value) for value in rng.integers(-512, 512, 6)] for _ in range(60)]
+    for taps in cases:
+        for mu in range(0, 4096, 7):
+            assert itr.farrow(taps, mu) == design_farrow.farrow(taps, mu, table)[0], (taps, mu)
 
 
 def strobe_times(start, period, count):
-    return [1 + start / 2 ** 16 + k * period / 2 ** 21 for k in range(count)]
+    return [2 + start / 2 ** 16 + k * period / 2 ** 21 for k in range(count)]
+
+
+def window(x, cell):
+    """Taps x_-2 .. x_3 of a strobe in cell, zeros before the run."""
+    return [x[index] if index >= 0 else 0 for index in range(cell - 2, cell + 4)]
 
 
 def test_strobes_follow_period_and_start():
     rng = np.random.default_rng(6)
     frames = 3000
     x = [int(v) for v in np.round(300 * np.sin(0.31 * np.arange(frames) + 0.2))]
+    table = chapter_table()
     for period, start in ((0x300000, 0x8000), (0x2028F6, 0x1234), (0xA00000, 0xFFFF),
                           (int(rng.integers(0x2028F6, 0xA00000)), int(rng.integers(0, 1 << 16)))):
         out = itr.itr_track(x, [0] * frames, period, start)
-        times = [t for t in strobe_times(start, period, frames) if math.floor(t) + 2 < frames]
+        times = [t for t in strobe_times(start, period, frames) if math.floor(t) + 3 < frames]
         assert len(out) == len(times)
         for (frame, value, flags), t in zip(out, times):
             base = math.floor(t)
             mu = math.floor((t - base) * 4096) / 4096
-            assert frame == base + 4
-            assert abs(value - lagrange_value(x[base - 1:base + 3] if base >= 1 else
-                                              [0] * (1 - base) + x[:base + 3], mu)) <= 0.65
+            assert frame == base + 5
+            assert abs(value - farrow_float(window(x, base), mu, table)) <= 0.67
             assert flags == 0
 
 
 def test_chapter_example_pattern():
-    out = itr.itr_track([10 * k for k in range(30)], [0] * 30, 0x300000, 0x8000)
+    x = [10 * k for k in range(30)]
+    out = itr.itr_track(x, [0] * 30, 0x300000, 0x8000)
     frames = [frame for frame, _, _ in out]
-    assert frames[:6] == [5, 7, 8, 10, 11, 13]
-    assert [value for _, value, _ in out[:4]] == [15, 30, 45, 60]
+    # strobes at 2.5, 4.0, 5.5 and 7.0, the first one in frame 5
+    assert frames[:6] == [7, 9, 10, 12, 13, 15]
+    table = chapter_table()
+    for (_, value, _), t in zip(out[:4], (2.5, 4.0, 5.5, 7.0)):
+        cell = math.floor(t)
+        assert abs(value - farrow_float(window(x, cell), t - cell, table)) <= 0.67
 
 
 def test_negative_step_stuffs_and_drops():
@@ -212,26 +244,26 @@ def test_negative_step_stuffs_and_drops():
     base = itr.itr_track(x, [0] * frames, period, 0)
     stepped = itr.itr_track(x, [0] * frames, period, 0, {100: -(1 << 13)})
     times = strobe_times(0, period, frames)
-    shifted = [t if math.floor(t) + 2 < 100 else t - 0.5 for t in times]
+    shifted = [t if math.floor(t) + 3 < 100 else t - 0.5 for t in times]
     expected = []
     for t in shifted:
         cell = math.floor(t)
-        if cell + 2 >= frames:
+        if cell + 3 >= frames:
             break
         mu = math.floor((t - cell) * 4096) / 4096
-        expected.append(lagrange_value(x[cell - 1:cell + 3], mu))
+        expected.append(farrow_float(window(x, cell), mu))
     values = [value for _, value, _ in stepped]
     assert len(values) >= len(base)
     assert len(expected) - 1 <= len(values) <= len(expected)
-    assert max(abs(values[i] - expected[i]) for i in range(len(values))) <= 0.65
+    assert max(abs(values[i] - expected[i]) for i in range(len(values))) <= 0.67
     assert not any(flags & fe.FLAG_SLIP for _, _, flags in stepped)
 
     # a second, larger step while the stuff waits drops one strobe
     dropped = itr.itr_track(x, [0] * frames, period, 0, {100: -(1 << 13), 101: -(1 << 14)})
     slipped = [index for index, (_, _, flags) in enumerate(dropped) if flags & fe.FLAG_SLIP]
     assert len(slipped) == 1
-    again = [t if math.floor(t) + 2 < 101 else t - 1.0 for t in shifted]
-    sent = sum(1 for t in again if math.floor(t) + 2 < frames)
+    again = [t if math.floor(t) + 3 < 101 else t - 1.0 for t in shifted]
+    sent = sum(1 for t in again if math.floor(t) + 3 < frames)
     assert sent - 2 <= len(dropped) <= sent - 1
 
 

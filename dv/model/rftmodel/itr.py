@@ -1,6 +1,8 @@
-"""Timing recovery: NCO, skip and stuff handling and the cubic Farrow
+"""Timing recovery: NCO, skip and stuff handling and the six-tap Farrow
 interpolator, bit-exact per the timing recovery chapter."""
 
+import os
+import re
 from dataclasses import dataclass, field as dataclass_field
 
 from . import regmap
@@ -16,21 +18,63 @@ LATENCY_FRAMES = 2
 LATENCY = 8
 SAMPLE_W = 10
 
+# six taps x_-2 .. x_3 with the strobe between x_0 and x_1, and one more
+# sample of history for a backlog entry
+TAPS = 6
+HISTORY = TAPS + 1
+RESTART_ACC = 5 * ONE
+# strobe time of a current-interval entry, in samples before the newest one
+CURRENT_LAG = 3
+
+PAIRS = 3
+ORDERS = 4
+COEF_FRAC = 12
+V_SHIFT = 9
+MU_FRAC = 12
+
 CURRENT = "current"
 PREVIOUS = "previous"
 LOST = "lost"
 
+# The coefficient table is the generated include of the chapter, read here
+# like the register resets.
+COEF_HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl",
+                           "include", "rft_itr_coef.vh")
 
-def farrow(taps, mu):
-    """Cubic Lagrange interpolant of taps (x_-1, x_0, x_1, x_2) at m / 4096."""
-    xm1, x0, x1, x2 = taps
-    v3 = -xm1 + 3 * x0 - 3 * x1 + x2
-    v2 = 3 * xm1 - 6 * x0 + 3 * x1
-    v1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2
-    t2 = v2 + ((mu * v3 + (1 << 11)) >> 12)
-    t1 = v1 + ((mu * t2 + (1 << 11)) >> 12)
-    g = (8 * mu + 1) // 3
-    return sat(x0 + ((g * t1 + (1 << 15)) >> 16), SAMPLE_W)
+
+def read_coefficients(path=COEF_HEADER):
+    """C[k][p] of the include, as integers in units of 2^-12."""
+    table = [[None] * PAIRS for _ in range(ORDERS)]
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            match = re.match(r"\s*localparam\s+signed\s*\[[^]]*\]\s*ITR_C(\d)_(\d)\s*=\s*"
+                             r"(-?)\s*\d+'sd(\d+)\s*;", line)
+            if match:
+                order, pair = int(match.group(1)), int(match.group(2))
+                value = int(match.group(4))
+                table[order][pair] = -value if match.group(3) else value
+    if any(value is None for row in table for value in row):
+        raise ValueError(f"{path}: the Farrow table is incomplete")
+    return table
+
+
+COEF = read_coefficients()
+
+
+def farrow(taps, mu, coef=COEF):
+    """Interpolant of taps (x_-2, .., x_3) at mu = m / 4096."""
+    x = {index - 2: value for index, value in enumerate(taps)}
+    even = [x[1 + p] + x[-p] for p in range(PAIRS)]
+    odd = [x[1 + p] - x[-p] for p in range(PAIRS)]
+    v = []
+    for order in range(ORDERS):
+        pairs = even if order % 2 == 0 else odd
+        total = sum(coef[order][p] * pairs[p] for p in range(PAIRS))
+        v.append((total + (1 << (V_SHIFT - 1))) >> V_SHIFT)
+    d = mu - (1 << (MU_FRAC - 1))
+    t2 = ((v[2] << MU_FRAC) + d * v[3] + (1 << (MU_FRAC - 1))) >> MU_FRAC
+    t1 = ((v[1] << MU_FRAC) + d * t2 + (1 << (MU_FRAC - 1))) >> MU_FRAC
+    return sat(((v[0] << MU_FRAC) + d * t1 + (1 << 14)) >> 15, SAMPLE_W)
 
 
 def classify(q):
@@ -46,8 +90,8 @@ def classify(q):
 class TrackTiming:
     """Per-track state of the frame algorithm."""
 
-    history: list = dataclass_field(default_factory=lambda: [0] * 5)
-    history_flags: list = dataclass_field(default_factory=lambda: [0] * 5)
+    history: list = dataclass_field(default_factory=lambda: [0] * HISTORY)
+    history_flags: list = dataclass_field(default_factory=lambda: [0] * HISTORY)
     acc: int = 0
     backlog: object = None
     carry: int = 0
@@ -56,9 +100,9 @@ class TrackTiming:
     strobe: int = None
 
     def restart(self, start):
-        self.history = [0] * 5
-        self.history_flags = [0] * 5
-        self.acc = 3 * ONE + start * 32
+        self.history = [0] * HISTORY
+        self.history_flags = [0] * HISTORY
+        self.acc = RESTART_ACC + start * 32
         self.backlog = None
         self.carry = 0
         self.samples = 0
@@ -114,10 +158,10 @@ class TrackTiming:
         kind, mu = out
         lo = 0 if kind == PREVIOUS else 1
         # strobe time in units of 2^-12 samples from the run's sample 0
-        self.strobe = (self.samples - 4 + lo) * 4096 + mu
-        taps = self.history[lo:lo + 4]
+        self.strobe = (self.samples - CURRENT_LAG - 2 + lo) * 4096 + mu
+        taps = self.history[lo:lo + TAPS]
         word_flags = self.carry
-        for tap_flags in self.history_flags[lo:lo + 4]:
+        for tap_flags in self.history_flags[lo:lo + TAPS]:
             word_flags |= tap_flags
         self.carry = 0
         return (farrow(taps, mu), word_flags), slip

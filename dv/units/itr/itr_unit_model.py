@@ -7,12 +7,9 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from rftmodel.fixed import field, sfield, wrap  # noqa: E402
-from design_farrow import farrow, include_table  # noqa: E402
+from rftmodel.itr import HISTORY as HIST_LEN, TAPS, farrow  # noqa: E402
 
 SLOTS = 4
-TAPS = 6
-HIST_LEN = TAPS + 1
-TABLE = include_table()
 ONE = 1 << 21
 FRAC_MASK = ONE - 1
 ACC_HIGH = 8 * ONE - 1
@@ -276,7 +273,7 @@ class Unit:
             kind, mu = word
             low = 0 if kind == "previous" else 1
             result["time"] = cycle // SLOTS - 4 + low + mu / 4096
-            value, _ = farrow(track.hist[low:low + TAPS], mu, TABLE)
+            value = farrow(track.hist[low:low + TAPS], mu)
             word_flags = track.carry
             for tap_flags in track.hflags[low:low + TAPS]:
                 word_flags |= tap_flags
