@@ -88,7 +88,9 @@ Where the chapters leave a detail open, the models take the following reading.
   codeword bit after it.
 * The loop, statistics, preamble and write registers reset to the
   ``RESET_<NAME>`` values of ``rtl/include/rft_regmap.vh``, which the model
-  reads from the header.
+  reads from the header. In the same way the interpolator takes its Farrow
+  coefficients from ``rtl/include/rft_itr_coef.vh``, and a model test
+  checks them against the table of :doc:`units/itr`.
 
 The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
@@ -383,14 +385,45 @@ contexts are partly solved has one scale for all of them. Before this rule
 an unsolved context had ADD = 0 next to about 100 for a solved one, a head
 start of several nats per step for every path through it.
 
+Interpolator response
+---------------------
+
+``dv/units/itr/itr_gain.py`` is the POST step of ``itr_ratios``. It runs the
+model's integer interpolator on tones of amplitude 400 at every row of the
+response table of :doc:`units/itr` (the preamble tones of 20, 35, 50, 65 and
+80 Mb/s and the band edge at 0.3 cycles per sample) and at 64 values of μ.
+For each μ it fits the gain and phase of 16 tones of random phase together,
+because at a rational frequency a single tone repeats its rounding pattern
+and biases the fit. The lowest and highest gain over μ must lie within 0.001
+of the chapter's figures, which is the agreement the chapter states, and the
+largest phase delay error within 0.0015 samples of its figure, which is
+given to three places. The step fails when the table is missing, has other
+rows, or places a tone anywhere but a quarter of its bit rate. The measured
+figures go to ``gain.txt`` in the test folder.
+
+======== ====== ================ ================ =====================
+Where    f      Gain min, model  Gain max, model  Phase delay error
+======== ====== ================ ================ =====================
+20 Mb/s  0.060  0.9939           0.9969           0.0245
+35 Mb/s  0.105  0.9877           0.9927           0.0150
+50 Mb/s  0.150  0.9883           0.9917           0.0057
+65 Mb/s  0.195  0.9886           1.0002           0.0030
+80 Mb/s  0.240  0.9910           1.0119           0.0063
+Edge     0.300  0.9865           0.9904           0.0050
+======== ====== ================ ================ =====================
+
+These are the figures of ``make test TESTS=itr_ratios``.
+
 Tests of the model
 ------------------
 
 ``python3 -m pytest dv/model`` checks the model against independent
 computations and against the worked examples of the chapters. The Farrow
-interpolator is compared with SciPy's Lagrange polynomial within 0.65 LSB,
-the strobe times with their closed form, and the FIR with
-``numpy.convolve``. The modulo ACS is compared with an unbounded-integer
+interpolator is compared with the chapter's cubic in real arithmetic within
+0.67 LSB, which is what the roundings of v, t2, t1 and y can add up to, with
+the chapter's example (99 at m = 0), and bit for bit with the integer
+arithmetic of ``dv/model/design_farrow.py``. The strobe times are compared
+with their closed form and the FIR with ``numpy.convolve``. The modulo ACS is compared with an unbounded-integer
 Viterbi, the traceback's decisions with the float Viterbi, and the float
 Viterbi with a brute-force search over all paths. The DC loop, dropout
 detection, frame-marker realignment, stuffs and slips are checked against
