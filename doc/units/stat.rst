@@ -303,41 +303,67 @@ in 1/256) a solve computes:
 
    C_ij = 16*S_ij - rnd(M_i*M_j, 4)                covariance in 1/4096
    C_ii = max(C_ii, 0)
-   a_i  = floor((bitlen(C_ii) - 12) / 2)           -6 to 8, one per residual
-   c_ij = clip(C_ij >> (a_i + a_j), -8191, 8191)   (<< when a_i + a_j < 0)
+   a_i  = floor((bitlen(C_ii) - 14) / 2)           -7 to 6, one per residual
+   c_ij = clip(rnd(C_ij, a_i + a_j), -32767, 32767) (C_ij << -(a_i + a_j) when
+                                                   a_i + a_j <= 0)
    D    = c11*c22 - c12*c12
    singular when D <= (c11*c22) >> 6
    N1   = c22*c01 - c12*c02
    N2   = c11*c02 - c12*c01
-   e    = bitlen(D)
-   d    = D >> (e - 8)           (D << (8 - e) when e < 8), 128 to 255
-   R    = RECIP[d]  = round(2^15 / (d + 0.5)), 128 to 255
-   N'_i = N_i >> (e - 12)                          (<< (12 - e) when e < 12)
-   singular when N'1 or N'2 lies outside -8191 to 8191
+   e    = bitlen(D)                                21 to 30 when not singular
+   R0   = RECIP[D >> (e - 8)]                      128 to 255
+   T    = ((D >> (e - 15)) * R0) >> 8
+   R    = (R0 * (2^15 - T)) >> 7                   16385 to 32767
+   s_i  = least of 0 to 4 with N_i >> (e - 14 + s_i) in -32767 to 32767
+   singular when N1 or N2 fits at none of them
+   N'_i = N_i >> (e - 14 + s_i)
    δ_i  = a_0 - a_i
-   P_i  = rnd(N'_i*R, 13 - δ_i)                    taps, p_i = P_i/64
+   P_i  = rnd(N'_i*R, 22 - δ_i - s_i)              taps, p_i = P_i/64
    singular when P1 or P2 lies outside -128 to 127
-   H_i  = clip(rnd(N'_i*R, 9), -16384, 16383)      scaled taps in 1/1024
-   v    = c00 - rnd(H1*c01 + H2*c02, 10)
+   H_i  = rnd(N'_i*R, 16)                          scaled taps in 2^(s_i - 12)
+   v    = c00 - rnd((H1*c01 << s1) + (H2*c02 << s2), 12)
    V    = max(1, v << (2*a_0 - 4))                 variance in 1/256
                                                    (v >> (4 - 2*a_0) when a_0 < 2)
 
+with the reciprocal table, indexed by the seven bits of d = D >> (e − 8)
+below its leading one,
+
+.. code-block:: text
+
+   RECIP[d] = round(2^15 / (d + 0.5))
+
 Each residual gets its own power-of-two scale 2^a_i, which puts every
-diagonal term c_ii in 2^11 to 2^13 (an empty variance stays zero), so the
-2 × 2 system works on 13-bit operands whatever the size of each variance. It
+diagonal term c_ii in 2^13 to 2^15 (an empty variance stays zero), so the
+2 × 2 system works on 16-bit operands whatever the size of each variance. It
 solves for the taps of the scaled residuals, p_i·2^−δ_i, and the rounding
-shift 13 − δ_i (−1 to 27) turns them back into the taps of the residuals
+shift 22 − δ_i − s_i (5 to 35) turns them back into the taps of the residuals
 themselves. The hardware shifts first and rounds after, as
-rnd(x, s) = floor((floor(x/2^(s−1)) + 1)/2), which gives the same value. The scaled taps
-H_i are those of residuals whose variances lie within a factor of 4, which
-stay within ±16 for any system that is not singular. A system is singular when the correlation of
-r_k−1 and r_k−2 in the context reaches about 0.992 (D·64 ≤ c11·c22), which
-also covers an empty variance, when a scaled numerator N'_i does not fit 14
-bits, or when a tap does not fit its 8 bits. A singular
-job writes nothing, so the context keeps its old parameters, and raises
-EVT_SINGULAR for the track in the cycle in which it would have written. The
-variance uses the taps in 1/1024, because c00 − p·b is exact only at the
-optimal taps and the rounding of P to 1/64 would show in it to first order.
+rnd(x, s) = floor((floor(x/2^(s−1)) + 1)/2), which gives the same value, and it
+limits s − 1 to 31, which changes nothing because \|N'_i·R\| < 2^30. A system
+is singular when the correlation of r_k−1 and r_k−2 in the context reaches
+about 0.992 (D·64 ≤ c11·c22), which also covers an empty variance, when a
+scaled numerator does not fit 16 bits at any s_i, or when a tap does not fit
+its 8 bits. A singular job writes nothing, so the context keeps its old
+parameters, and raises EVT_SINGULAR for the track in the cycle in which it
+would have written. Because c11 and c22 are at least 2^13 in a system that is
+not singular, D exceeds 2^20 there, so e is at least 21 and every shift by
+e − 8, e − 14 and e − 15 is a right shift.
+
+The reciprocal takes one Newton-Raphson step from the table. With
+d = D·2^−e in 1/2 to 1, the table gives R0 ≈ 2^7/d to about 2^−8, T is
+d·R0·2^7, which is 2^14 to that error, and R0·(2^15 − T) squares the error
+away. R stands for 2^14/d and lies within 2^−13 of it for every D, which
+``solve_sweep.py`` (below) confirms over all 2^14 values of D >> (e − 15),
+each with the lowest and the highest remainder below it. The step uses the
+solver's multiplier twice, for (D >> (e − 15))·R0 and R0·T, and the subtraction
+R0·2^15 − R0·T follows the second product.
+
+The variance uses the scaled taps H_i, not the rounded P_i, because
+c00 − p·b is exact only at the optimal taps and the rounding of P to 1/64
+would show in it to first order. N'_i and R each have 16 bits, so
+\|H_i\| ≤ 16384 and H_i fits the multiplier as it is. In hardware the first
+product of v starts from 4096·c00 + 2047, which folds the rounding into the
+two subtractions.
 
 The variance terms come from V = 2^E·f with 1 ≤ f < 2 and the five bits w of
 V below its leading one (zeros fill in below bit 0):
@@ -356,24 +382,33 @@ without a per-track minimum. The weight M·2^−S stands for 16/σ² = 4096/V,
 and M lies in 8 to 15. A context with σ² below one unit gets the largest
 weight, 15.
 
-The numerator limit needs a word of its own. N'_i is the tap of the scaled
-residuals, p_i·2^−δ_i, times D·2^(12−e), which lies in 2^11 to 2^12, so N'_i
-fits its 14 bits only while that tap stays below 2 to 4, depending on D. A
-tap that fits its own 8 bits can pass this when its residual has the larger
-scale. For example, a tap of 1.16 with δ1 = −1 is 2.32 on the scaled
-residuals, and with D just below 2^e it gives N1 >> (e−12) = 9,461. Clipping
-that to 8,191 would write P1 = 64 where 64·p1 is 74, so such a solve is
-singular instead and the context keeps its old parameters. A wider N'
-would cover every tap up to 127/64 only at 18 bits, which the solver's
-16-bit multiplier does not take, so we chose the singular rule as the
-smaller design. A context with strongly predictable noise (a tap above 1 on a
-residual of larger scale) therefore stays at its last parameters, as a
-Euclidean-equivalent context does after a reset.
+The numerator exponent s_i is there for contexts with strongly predictable
+noise. N'_i at s_i = 0 is the tap of the scaled residuals, p_i·2^−δ_i, times
+D·2^(14−e), which lies in 2^13 to 2^14, so it fits 16 bits only while that
+tap stays below 2 to 4. A tap that fits its own 8 bits can pass this when its
+residual has the larger scale. For example, a tap of 1.16 with δ1 = −1 is 2.32
+on the scaled residuals, and with D just below 2^e, N1 >> (e − 14) is about
+38,000. The solve then takes s1 = 1, N'1 is about 19,000 and
+P1 = rnd(N'1·R, 22) = 74, the nearest tap. Four steps always suffice for a
+system whose c_ij form a positive semi-definite matrix: its smallest
+eigenvalue exceeds D/(c11 + c22) > 64, so a scaled tap stays below
+(2^15/64)^0.5 < 23 and N_i >> (e − 14) below 23·2^14 < 32767·2^4. The
+singular rule for a numerator that fits at no s_i is a guard for matrices
+that the rounding of c_ij has made indefinite, and such a system has taps
+far outside −2 to 2. A larger s_i makes H_i coarser, 2^(s_i − 12) instead of
+2^−12.
 
-The reciprocal is good to about 2^−8, and p·b inherits that error. When the
-taps predict most of the residual, the variance is a small difference of two
-large terms and its relative error grows with the prediction gain
-g = C00/σ², to about g·2^−8.
+Two errors remain in the variance when the taps predict most of the
+residual, because σ² is then a small difference of two terms about g times
+larger, with g = C00/σ² the prediction gain. The reciprocal adds at most
+g·2^−13 to the relative error of σ², less than one unit of ADD up to
+g = 500. The larger part is the rounding of c_ij to 16 bits, 2^−14 to 2^−16
+of the diagonal, which the taps multiply, and it grows to about g/40 units of
+ADD in the worst contexts. ``python3 dv/units/stat/solve_sweep.py`` runs the
+integer solve above against a float solve of the same pending moments for
+random contexts (residual scales 0.3 to 60, taps to ±2, gains to 2,000). It
+finds ADD within 1 unit of 16·ln(16σ²) below g = 32 and within 1 + g/16
+everywhere, and the weight within 1/8 + g/256 of 16/σ² everywhere.
 
 A covariance is the difference of a second moment and a product of means,
 and with both floored to 1/256 it is only good to about (\|m_i\| + \|m_j\| + 1)/256.
@@ -475,7 +510,7 @@ Multiplier and job steps
 
 Every product of the job goes through the one 16 × 16 signed multiplier,
 whose operands are picked from the job's registers and whose product is
-registered. A solve issues 19 products, one per cycle where their operands
+registered. A solve issues 21 products, one per cycle where their operands
 are ready. A step that consumes a product adds at most a rounding or a
 subtraction to it, and each normalization (bit length, shift and clip) has a
 cycle of its own.
@@ -487,12 +522,15 @@ Phase Multiplier operands                          Result formed from the produc
                                                    and B with the means in phase 1
 1–6   M0·M0, M1·M1, M2·M2, M0·M1, M0·M2, M1·M2     C_ij in the next phase, c_ij
                                                    and a_i one phase later
-7–12  c11·c22, c22·c01, c12·c12, c12·c02,          D, singular test, N1 and N2
-      c11·c02, c12·c01
-11–14 (none)                                       e, R, N'1 and N'2
-13,15 N'1·R, N'2·R                                 P_i and H_i
-16,17 H1·c01, H2·c02                               v, V, then ADD and the weight
-18–20 P2·x3, P1·x1, P2·x2                          Z, then TB0 and TB1
+7–12  c11·c22, c22·c01, c12·c12, c12·c02,          D and the singular test in 10,
+      c11·c02, c12·c01                             e and N1 in 11, R0, D >> (e − 15)
+                                                   and N'1 in 12, N2 in 13
+13,14 (D >> (e − 15))·R0, R0·T                     T in 14, R in 15
+16,17 N'1·R, N'2·R                                 N'2 in 16, P_i and H_i in 17
+                                                   and 18
+18,19 H1·c01, H2·c02                               v in 19 and 20, V, then ADD
+                                                   and the weight in 21 to 23
+20–22 P2·x3, P1·x1, P2·x2                          Z, then TB0 and TB1 in 23
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
@@ -549,9 +587,10 @@ from the same count, the same K, the same adapting words), the same target
 LMS and commit points, and solves a context at the same points, which are
 the turns and phases of the solver above. For a solve
 it computes the covariances, p = C⁻¹b, σ² = C00 − p·b, μ and T_b in real
-arithmetic, ADD = 16·ln(16σ²) and weight 16/σ², and it treats a context as
-singular where the correlation of r_k−1 and r_k−2 reaches 0.992 or a tap lies
-outside −2 to 127/64.
+arithmetic, ADD = 16·ln(16σ²) and weight 16/σ². It treats a context as
+singular where the correlation of r_k−1 and r_k−2 reaches 0.992, where a tap
+lies outside −2 to 127/64, and where the integer steps of the solve up to N'_i
+find a numerator that fits at no exponent s_i.
 
 Verification
 ------------
@@ -563,7 +602,9 @@ commit and every event. ``stat_post.py`` compares them with
 ``dv/units/stat/stat_model.py``, a separate Python implementation of this
 chapter: the moments and counts bit for bit, the target commits bit for bit,
 and each store write against a floating-point solve of the model's own
-moments of that context as the pending register holds them. A twin of the engine and store in the same
+moments of that context as the pending register holds them, and also bit for
+bit against the model's integer solve of this chapter on the same moments.
+A twin of the engine and store in the same
 testbench gets only track 0's words, and in every test each cycle's track-0
 store write, target and event must be the same in both, so that no traffic
 or context reset of the other tracks can reach track 0.
@@ -591,26 +632,27 @@ Test                      Stimulus and check
                           two reads, with and without a change of the taps
 ``stat_clip``             Noise of an AR(2) process (taps 1.8 and −0.9) with
                           a larger scale after a transition, so that some
-                          scaled numerators clip for taps that fit, and
-                          those solves must be singular. Prediction gains
-                          reach 120
+                          scaled numerators need an exponent s_i above 0 for
+                          taps that fit, and those solves must write the
+                          float taps. Prediction gains reach 120
 ``stat_clip_mild``        The same with AR taps 1.4 and −0.6, at prediction
                           gains below about 20
 ========================= =====================================================
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
-TB0 and TB1 within 2 of the float T_b, ADD within 2 + g/16 of 16·ln(16σ²)
+TB0 and TB1 within 2 of the float T_b, ADD within 1 + g/16 of 16·ln(16σ²)
 and M·2^−S within a relative 1/8 + g/256 of 16/σ², with g = C00/σ² the
 prediction gain. Below σ² = 1/4 ADD need only stay below its value there plus
 2. Where the float solve lies within 0.97 to 0.995 of correlation or within 3
 of a tap limit, the singular decision may go either way. The numerator
-limit has no such border, because the model decides it with the integer
+guard has no such border, because the model decides it with the integer
 steps of the solve up to N'_i. A refresh must
 match exactly the change of the values that the store held when the job read
 them, and the pending moments of every solve must equal the model's.
 
 The checker ``rft_chk_stat`` asserts in every test that store writes fall
-in the written track's slot, that each track's turns come exactly 112 cycles
+in the written track's slot, that a store write comes only from a running
+job of the solver, that each track's turns come exactly 112 cycles
 apart and a pending solve starts at the track's next turn when no refresh
 runs, that a solve writes or raises EVT_SINGULAR exactly 24 cycles after its
 start unless a context reset drops it, that a context reset clears the used

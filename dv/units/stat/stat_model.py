@@ -144,24 +144,86 @@ def shift_right(value, shift):
     return value >> shift if shift >= 0 else value << -shift
 
 
-def numerator_clips(fields):
-    """True when N'1 or N'2 of the chapter's integer solve lies outside
-    -8191 to 8191, which makes the solve singular. Only the front of the
-    integer solve is needed for this, up to the scaled numerators."""
+def round_shift(value, shift):
+    return rnd(value, shift) if shift > 0 else value << -shift
+
+
+def recip_table(index):
+    return round(2**15 / (128 + index + 0.5))
+
+
+def reciprocal(det):
+    """R of the chapter, about 2^14 * 2^e / D, from the table and one Newton step."""
+    exponent = det.bit_length()
+    first = recip_table((det >> (exponent - 8)) & 127)
+    product = ((det >> (exponent - 15)) * first) >> 8
+    return (first * ((1 << 15) - product)) >> 7
+
+
+LN_EXP = [round(128 * math.log(2) * x) for x in range(25)]
+LN_FRAC = [round(128 * math.log(1 + (w + 0.5) / 32)) for w in range(32)]
+WEIGHT_MANT = [min(15, round(16 / (1 + (w + 0.5) / 32))) for w in range(32)]
+KEYS = ["00", "01", "02", "11", "12", "22"]
+
+
+def variance_terms(var):
+    """ADD and the weight code {S, M} of a variance V in 1/256."""
+    exponent = var.bit_length() - 1
+    frac = shift_right(var, exponent - 5) & 31
+    add = 0 if exponent < 4 else min(255, (LN_EXP[exponent - 4] + LN_FRAC[frac] + 4) >> 3)
+    if exponent < 8:
+        return add, 15
+    return add, min(15, exponent - 8) << 4 | WEIGHT_MANT[frac]
+
+
+def int_solve(fields, target, ctx):
+    """The chapter's integer solve of one context from the solver's view of its
+    moments: the six store values, or the reason it is singular."""
     means = fields[:3]
-    second = dict(zip(["00", "01", "02", "11", "12", "22"], fields[3:]))
+    second = dict(zip(KEYS, fields[3:]))
     cov = {key: 16 * value - rnd(means[int(key[0])] * means[int(key[1])], 4) for key, value in second.items()}
     for key in ("00", "11", "22"):
         cov[key] = max(cov[key], 0)
-    scale = [(cov[f"{i}{i}"].bit_length() - 12) >> 1 for i in range(3)]
-    c = {key: clip(shift_right(value, scale[int(key[0])] + scale[int(key[1])]), -8191, 8191)
+    scale = [(cov[f"{i}{i}"].bit_length() - 14) >> 1 for i in range(3)]
+    c = {key: clip(round_shift(value, scale[int(key[0])] + scale[int(key[1])]), -32767, 32767)
          for key, value in cov.items()}
     det = c["11"] * c["22"] - c["12"] * c["12"]
     if det <= (c["11"] * c["22"]) >> 6:
-        return False
+        return {"singular": True, "why": "correlation"}
     exponent = det.bit_length()
+    recip = reciprocal(det)
     numerators = (c["22"] * c["01"] - c["12"] * c["02"], c["11"] * c["02"] - c["12"] * c["01"])
-    return any(abs(shift_right(value, exponent - 12)) > 8191 for value in numerators)
+    taps, scaled, shifts = [], [], []
+    for index, numerator in enumerate(numerators):
+        for shift in range(5):
+            value = numerator >> (exponent - 14 + shift)
+            if -32767 <= value <= 32767:
+                break
+        else:
+            return {"singular": True, "why": "numerator"}
+        delta = scale[0] - scale[index + 1]
+        taps.append(rnd(value * recip, 22 - delta - shift))
+        scaled.append(rnd(value * recip, 16))
+        shifts.append(shift)
+    if any(tap < -128 or tap > 127 for tap in taps):
+        return {"singular": True, "why": "tap"}
+    dot = (scaled[0] * c["01"] << shifts[0]) + (scaled[1] * c["02"] << shifts[1])
+    var = max(1, shift_right(c["00"] - rnd(dot, 12), 4 - 2 * scale[0]))
+    add, weight = variance_terms(var)
+
+    t0, t1, t2 = target
+    a = [pm(ctx >> 3 & 1), pm(ctx >> 2 & 1), pm(ctx >> 1 & 1), pm(ctx & 1)]
+    s_k = a[0] * t0 + a[1] * t1 + a[2] * t2
+    s_k1 = a[1] * t0 + a[2] * t1 + a[3] * t2
+    u = a[2] * t0 + a[3] * t1
+    m = [rnd(value, 2) for value in means]
+    x1 = 64 * s_k1 + m[1]
+    x2 = 64 * u + m[2]
+    x3 = 64 * t2
+    base = 64 * (64 * s_k + m[0])
+    z = base - taps[0] * x1 - taps[1] * x2
+    tb = [clip(rnd(z + taps[1] * x3, 12), -512, 511), clip(rnd(z - taps[1] * x3, 12), -512, 511)]
+    return {"singular": False, "values": [taps[0], taps[1], add, weight, tb[0], tb[1]], "shifts": shifts}
 
 
 def float_solve(fields, target, ctx):
@@ -180,8 +242,8 @@ def float_solve(fields, target, ctx):
         return {"singular": True, "rho2": rho2, "margin": 0.0}
     p1 = (c22 * cov["01"] - c12 * cov["02"]) / det
     p2 = (c11 * cov["02"] - c12 * cov["01"]) / det
-    # the integer solve is singular when a scaled numerator clips, exactly
-    if numerator_clips(fields):
+    # the integer solve's numerator guard is exact, so it has no border
+    if int_solve(fields, target, ctx).get("why") == "numerator":
         return {"singular": True, "rho2": rho2, "margin": math.inf, "clipped": True, "P1": 64 * p1, "P2": 64 * p2}
     # taps outside the 8-bit range count as a near-singular system
     margin = min(min(64 * tap + 128.5, 127.5 - 64 * tap) for tap in (p1, p2))
