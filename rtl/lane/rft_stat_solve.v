@@ -1,8 +1,8 @@
 // Shared solver of the statistics engine, built around one 16x16 multiplier.
 // A job runs in its track's turn: a solve takes the pending moments and the
-// committed target in phase 0, issues its 19 products one per cycle and
+// committed target in phase 0, issues its 21 products one per cycle and
 // writes the store in phase 24, and a refresh turn moves the branch constants
-// of up to three contexts by a target change. Store reads and writes fall in
+// of up to two contexts by a target change. Store reads and writes fall in
 // phases that are multiples of 4, which are the track's slot.
 module rft_stat_solve #(
     parameter integer TRACKS_PER_LANE = 4
@@ -69,19 +69,25 @@ module rft_stat_solve #(
   localparam integer F_S22 = F_S12 + SQ_W;
 
   // solver widths
-  localparam integer OP_W = 14;
+  localparam integer OP_W = 16;
   localparam integer MUL_W = 16;
   localparam integer PROD_W = 2 * MUL_W;
   localparam integer COV_W = 29;
   localparam integer SCALE_W = 6;
   localparam signed [SCALE_W-1:0] VAR_SCALE = 6'sd4;
-  localparam integer LIMIT_W = 15;
+  localparam integer LIMIT_W = 16;
   localparam integer EXP_W = 5;
   localparam integer RECIP_W = 8;
+  localparam integer RFULL_W = 16;
+  localparam integer DNORM_W = 15;
+  localparam integer NSHIFT_W = 3;
+  localparam [NSHIFT_W-1:0] NSHIFT_MAX = 3'd4;
+  localparam integer DOT_W = 34;
+  localparam integer NEWTON_T_LSB = 8;
   localparam integer VAR_W = 28;
-  localparam integer TAPHI_W = 15;
-  localparam integer TAPHI_FRAC = 9;
-  localparam integer VAR_FRAC = 10;
+  localparam integer TAPHI_W = 16;
+  localparam integer TAPHI_FRAC = 16;
+  localparam integer VAR_FRAC = 12;
   localparam integer SUM_W = 32;
   localparam integer SVAL_W = 11;
   localparam integer MANT_W = 5;
@@ -90,18 +96,21 @@ module rft_stat_solve #(
   localparam integer LN_SUM_W = LN_EXP_W + 1;
   localparam [LN_SUM_W-1:0] LN_ROUND = 4;
   localparam [LN_SUM_W-4:0] ADD_MAX = 255;
-  localparam [EXP_W-1:0] DIAG_OFFSET = 5'd12;
-  localparam [EXP_W-1:0] NORM_MSB = 5'd12;
+  localparam [EXP_W-1:0] DIAG_OFFSET = 5'd14;
+  localparam [EXP_W-1:0] NORM_MSB = 5'd14;
   localparam [EXP_W-1:0] RECIP_MSB = 5'd8;
+  localparam [EXP_W-1:0] DNORM_MSB = 5'd15;
   localparam [EXP_W-1:0] MANT_MSB = 5'd5;
   localparam [EXP_W-1:0] WEIGHT_EXP = 5'd8;
   localparam [EXP_W-1:0] ADD_EXP = 5'd4;
   localparam [EXP_W-1:0] WSHIFT_MAX = 5'd15;
   localparam integer TB_FRAC = 12;
   localparam integer EQ_W = 2 * OP_W - 1;
-  localparam integer RAW_W = OP_W + RECIP_W;
-  localparam integer TAP_WIDE_W = RAW_W + 2;
-  localparam signed [SCALE_W-1:0] TAP_SHIFT = 6'sd14;
+  localparam integer RAW_W = 2 * OP_W;
+  localparam integer TAP_WIDE_W = 28;
+  localparam integer TSHIFT_W = 7;
+  localparam signed [TSHIFT_W-1:0] TAP_SHIFT = 7'sd21;
+  localparam signed [TSHIFT_W-1:0] TAP_SHIFT_MAX = 7'sd31;
   localparam integer ROUND_W = MEAN_W - 2;
   localparam integer TERM_W = 16;
   localparam integer Z_W = 26;
@@ -128,17 +137,18 @@ module rft_stat_solve #(
   localparam [STEP_W-1:0] PH_NUM1_DONE = 5'd11;
   localparam [STEP_W-1:0] PH_NUM2 = 5'd12;
   localparam [STEP_W-1:0] PH_NUM2_DONE = 5'd13;
-  localparam [STEP_W-1:0] PH_TAP1 = 5'd14;
-  localparam [STEP_W-1:0] PH_TAP2 = 5'd16;
-  localparam [STEP_W-1:0] PH_DOT = 5'd17;
-  localparam [STEP_W-1:0] PH_DOT_DONE = 5'd18;
-  localparam [STEP_W-1:0] PH_VAR = 5'd19;
-  localparam [STEP_W-1:0] PH_VAR_SCALED = 5'd20;
-  localparam [STEP_W-1:0] PH_VAR_SPLIT = 5'd21;
-  localparam [STEP_W-1:0] PH_TERMS = 5'd22;
-  localparam [STEP_W-1:0] PH_Z_INIT = 5'd19;
-  localparam [STEP_W-1:0] PH_Z_SUB = 5'd20;
-  localparam [STEP_W-1:0] PH_Z_DONE = 5'd21;
+  localparam [STEP_W-1:0] PH_RECIP = 5'd15;
+  localparam [STEP_W-1:0] PH_NUM2_NORM = 5'd16;
+  localparam [STEP_W-1:0] PH_TAP1 = 5'd17;
+  localparam [STEP_W-1:0] PH_TAP2 = 5'd18;
+  localparam [STEP_W-1:0] PH_DOT = 5'd19;
+  localparam [STEP_W-1:0] PH_DOT_DONE = 5'd20;
+  localparam [STEP_W-1:0] PH_VAR_SCALED = 5'd21;
+  localparam [STEP_W-1:0] PH_VAR_SPLIT = 5'd22;
+  localparam [STEP_W-1:0] PH_TERMS = 5'd23;
+  localparam [STEP_W-1:0] PH_Z_INIT = 5'd21;
+  localparam [STEP_W-1:0] PH_Z_SUB = 5'd22;
+  localparam [STEP_W-1:0] PH_Z_DONE = 5'd23;
   localparam [STEP_W-1:0] PH_LAST = 5'd24;
   localparam [STEP_W-1:0] PH_LOCK_END = 5'd7;
   // refresh of two contexts, read in phases 4 and 16 and written 8 later
@@ -149,8 +159,8 @@ module rft_stat_solve #(
   localparam [STEP_W-1:0] RF_Z_DONE = 5'd4;
   localparam [STEP_W-1:0] RF_WRITE = 5'd8;
 
-  localparam signed [OP_W-1:0] OP_MAX = 14'sd8191;
-  localparam signed [OP_W-1:0] OP_MIN = -14'sd8191;
+  localparam signed [OP_W-1:0] OP_MAX = 16'sd32767;
+  localparam signed [OP_W-1:0] OP_MIN = -16'sd32767;
   localparam signed [PRED_W-1:0] PRED_MAX = 8'sd127;
   localparam signed [PRED_W-1:0] PRED_MIN = -8'sd128;
   localparam signed [TB_W-1:0] TB_MAX = 10'sd511;
@@ -234,18 +244,21 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // Round half up at 2^(13 - delta). The scaled system gives the tap times
-  // 2^-delta, with delta the exponent of r_k less that of the tap's residual.
-  // The shift comes first and the half is added after it, as
-  // rnd(x, s) = floor((floor(x / 2^(s-1)) + 1) / 2), which keeps the adder short.
+  // Round half up at 2^(22 - delta - s). The scaled system gives the tap times
+  // 2^-delta, with delta the exponent of r_k less that of the tap's residual,
+  // and s is the numerator's own exponent. The shift comes first and the half
+  // is added after it, as rnd(x, s) = floor((floor(x / 2^(s-1)) + 1) / 2),
+  // which keeps the adder short. The shift is at least 4, so the value fits.
   function signed [TAP_WIDE_W-1:0] tap_rounded;
     input signed [RAW_W-1:0] raw;
     input [EXP_W-1:0] shift;
-    reg signed [TAP_WIDE_W-1:0] value;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [RAW_W-1:0] value;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg signed [TAP_WIDE_W-1:0] sum;
     begin
-      value = $signed({raw, 2'b00}) >>> shift;
-      sum = value + {{(TAP_WIDE_W - 1) {1'b0}}, 1'b1};
+      value = raw >>> shift;
+      sum = value[TAP_WIDE_W-1:0] + {{(TAP_WIDE_W - 1) {1'b0}}, 1'b1};
       tap_rounded = sum >>> 1;
     end
   endfunction
@@ -260,17 +273,16 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // the same tap in 1/1024 for the variance
+  // The scaled tap for the variance. N' and R have 16 bits each, so the
+  // rounded value stays within 16384 and needs no clip.
   function signed [TAPHI_W-1:0] round_tap_hi;
     input signed [PROD_W-1:0] value;
+    /* verilator lint_off UNUSEDSIGNAL */
     reg signed [PROD_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       rounded = (value + (1 <<< (TAPHI_FRAC - 1))) >>> TAPHI_FRAC;
-      if (rounded > $signed({{(PROD_W - TAPHI_W + 1) {1'b0}}, {(TAPHI_W - 1) {1'b1}}}))
-        round_tap_hi = {1'b0, {(TAPHI_W - 1) {1'b1}}};
-      else if (rounded < $signed({{(PROD_W - TAPHI_W + 1) {1'b1}}, {(TAPHI_W - 1) {1'b0}}}))
-        round_tap_hi = {1'b1, {(TAPHI_W - 1) {1'b0}}};
-      else round_tap_hi = rounded[TAPHI_W-1:0];
+      round_tap_hi = rounded[TAPHI_W-1:0];
     end
   endfunction
 
@@ -283,7 +295,7 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // exponent a with C >> 2a in 2^11 to 2^13, from the bit length of C
+  // exponent a with C >> 2a in 2^13 to 2^15, from the bit length of C
   function signed [SCALE_W-1:0] half_exponent;
     input [EXP_W-1:0] length;
     reg signed [SCALE_W-1:0] excess;
@@ -322,7 +334,11 @@ module rft_stat_solve #(
     reg signed [SUM_W-1:0] wide;
     begin
       wide = {{(SUM_W - COV_W) {value[COV_W-1]}}, value};
-      if (scale >= 0) normalize_cov = clip_op(wide >>> scale);
+      if (scale > 0) begin
+        wide = wide >>> (scale - 1'b1);
+        wide = wide + 32'sd1;
+        normalize_cov = clip_op(wide >>> 1);
+      end else if (scale == 0) normalize_cov = clip_op(wide);
       else begin
         // Only a value that saturates anyway is limited before the left shift.
         if (wide > $signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}}))
@@ -456,15 +472,17 @@ module rft_stat_solve #(
   reg signed [EQ_W:0] job_det;
   reg signed [EQ_W:0] job_num1;
   reg [EXP_W-1:0] job_exp;
-  reg [RECIP_W-1:0] job_recip;
-  // N'1, then N'2 from phase 14
+  // R0 from the table, then R from phase 16
+  reg [RFULL_W-1:0] job_recip;
+  // N'1, then N'2 from phase 17, each with its exponent
   reg signed [OP_W-1:0] job_numn;
+  reg [NSHIFT_W-1:0] job_nshift1, job_nshift2;
   reg job_sing;
   reg signed [PRED_W-1:0] job_p1, job_p2;
-  // H1, then H2 from phase 16
+  // D >> (e - 15) for the Newton step, then H1 from phase 18 and H2 from 19
   reg signed [TAPHI_W-1:0] job_h;
-  // the dot product, then v in phase 19 and V in phase 20
-  reg signed [SUM_W-1:0] job_dot;
+  // 4096*c00 less the dot product, then V from phase 22
+  reg signed [DOT_W-1:0] job_dot;
   reg [EXP_W-1:0] job_vexp;
   reg [MANT_W-1:0] job_vmant;
   reg [ADD_W-1:0] job_add;
@@ -556,13 +574,6 @@ module rft_stat_solve #(
   wire signed [SQ_W-1:0] job_s22 = turn_moments[F_S22+:SQ_W];
 
   // multiplier operands by phase
-  function signed [MUL_W-1:0] widen_op;
-    input signed [OP_W-1:0] value;
-    begin
-      widen_op = {{(MUL_W - OP_W) {value[OP_W-1]}}, value};
-    end
-  endfunction
-
   function signed [MUL_W-1:0] widen_pred;
     input signed [PRED_W-1:0] value;
     begin
@@ -572,8 +583,8 @@ module rft_stat_solve #(
 
   // Operand selects, registered from the next phase's one-hot bit so that
   // only a flop stands in front of the multiplier. A refresh uses phases 5 to
-  // 7 and 17 to 19 for its two contexts; no product is formed in phase 0.
-  // phases 14 and 21 to 24 issue no product
+  // 7 and 17 to 19 for its two contexts. A solve issues no product in phases
+  // 0, 15, 23 and 24.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PH_LAST:1] hot_next = job_start ? {{(PH_LAST - 1) {1'b0}}, 1'b1} : {job_hot[PH_LAST-1:1], 1'b0};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -585,22 +596,23 @@ module rft_stat_solve #(
   wire a_c11_next = sel_sv && (hot_next[7] || hot_next[11]);
   wire a_c22_next = sel_sv && hot_next[8];
   wire a_c12_next = sel_sv && (hot_next[9] || hot_next[10] || hot_next[12]);
-  wire a_numn_next = sel_sv && (hot_next[13] || hot_next[15]);
-  wire a_h_next = sel_sv && (hot_next[16] || hot_next[17]);
-  wire a_p1_next = (sel_sv && hot_next[19]) || (sel_rf && (hot_next[6] || hot_next[18]));
-  wire a_p2_next = (sel_sv && (hot_next[18] || hot_next[20])) ||
+  wire a_numn_next = sel_sv && (hot_next[16] || hot_next[17]);
+  wire a_h_next = sel_sv && (hot_next[13] || hot_next[18] || hot_next[19]);
+  wire a_t_next = sel_sv && hot_next[14];
+  wire a_p1_next = (sel_sv && hot_next[21]) || (sel_rf && (hot_next[6] || hot_next[18]));
+  wire a_p2_next = (sel_sv && (hot_next[20] || hot_next[22])) ||
       (sel_rf && (hot_next[5] || hot_next[7] || hot_next[17] || hot_next[19]));
   wire b_m0_next = sel_sv && hot_next[1];
   wire b_m1_next = sel_sv && (hot_next[2] || hot_next[4]);
   wire b_m2_next = sel_sv && (hot_next[3] || hot_next[5] || hot_next[6]);
   wire b_c22_next = sel_sv && hot_next[7];
-  wire b_c01_next = sel_sv && (hot_next[8] || hot_next[12] || hot_next[16]);
+  wire b_c01_next = sel_sv && (hot_next[8] || hot_next[12] || hot_next[18]);
   wire b_c12_next = sel_sv && hot_next[9];
-  wire b_c02_next = sel_sv && (hot_next[10] || hot_next[11] || hot_next[17]);
-  wire b_recip_next = sel_sv && (hot_next[13] || hot_next[15]);
-  wire b_x3_next = (sel_sv && hot_next[18]) || (sel_rf && (hot_next[5] || hot_next[17]));
-  wire b_x1_next = (sel_sv && hot_next[19]) || (sel_rf && (hot_next[6] || hot_next[18]));
-  wire b_x2_next = (sel_sv && hot_next[20]) || (sel_rf && (hot_next[7] || hot_next[19]));
+  wire b_c02_next = sel_sv && (hot_next[10] || hot_next[11] || hot_next[19]);
+  wire b_recip_next = sel_sv && (hot_next[13] || hot_next[14] || hot_next[16] || hot_next[17]);
+  wire b_x3_next = (sel_sv && hot_next[20]) || (sel_rf && (hot_next[5] || hot_next[17]));
+  wire b_x1_next = (sel_sv && hot_next[21]) || (sel_rf && (hot_next[6] || hot_next[18]));
+  wire b_x2_next = (sel_sv && hot_next[22]) || (sel_rf && (hot_next[7] || hot_next[19]));
   reg
       a_m0,
       a_m1,
@@ -610,6 +622,7 @@ module rft_stat_solve #(
       a_c12,
       a_numn,
       a_h,
+      a_t,
       a_p1,
       a_p2,
       b_m0,
@@ -634,6 +647,7 @@ module rft_stat_solve #(
       a_c12 <= 1'b0;
       a_numn <= 1'b0;
       a_h <= 1'b0;
+      a_t <= 1'b0;
       a_p1 <= 1'b0;
       a_p2 <= 1'b0;
       b_m0 <= 1'b0;
@@ -656,6 +670,7 @@ module rft_stat_solve #(
       a_c12 <= job_on && a_c12_next;
       a_numn <= job_on && a_numn_next;
       a_h <= job_on && a_h_next;
+      a_t <= job_on && a_t_next;
       a_p1 <= job_on && a_p1_next;
       a_p2 <= job_on && a_p2_next;
       b_m0 <= job_on && b_m0_next;
@@ -672,31 +687,21 @@ module rft_stat_solve #(
     end
   end
 
+  // T of the Newton step comes straight from the product register
+  wire [MUL_W-1:0] newton_t = {1'b0, job_prod[NEWTON_T_LSB+DNORM_W-1:NEWTON_T_LSB]};
+
   wire signed [MUL_W-1:0] mul_a = ({MUL_W{a_m0}} & job_m0) | ({MUL_W{a_m1}} & job_m1) |
-      ({MUL_W{a_m2}} & job_m2) | ({MUL_W{a_c11}} & widen_op(
-      job_c11
-  )) | ({MUL_W{a_c22}} & widen_op(
-      job_c22
-  )) | ({MUL_W{a_c12}} & widen_op(
-      job_c12
-  )) | ({MUL_W{a_numn}} & widen_op(
-      job_numn
-  )) | ({MUL_W{a_h}} & {job_h[TAPHI_W-1], job_h}) | ({MUL_W{a_p1}} & widen_pred(
+      ({MUL_W{a_m2}} & job_m2) | ({MUL_W{a_c11}} & job_c11) | ({MUL_W{a_c22}} & job_c22) |
+      ({MUL_W{a_c12}} & job_c12) | ({MUL_W{a_numn}} & job_numn) | ({MUL_W{a_h}} & job_h) |
+      ({MUL_W{a_t}} & newton_t) | ({MUL_W{a_p1}} & widen_pred(
       job_p1
   )) | ({MUL_W{a_p2}} & widen_pred(
       job_p2
   ));
   wire signed [MUL_W-1:0] mul_b = ({MUL_W{b_m0}} & job_m0) | ({MUL_W{b_m1}} & job_m1) |
-      ({MUL_W{b_m2}} & job_m2) | ({MUL_W{b_c22}} & widen_op(
-      job_c22
-  )) | ({MUL_W{b_c01}} & widen_op(
-      job_c01
-  )) | ({MUL_W{b_c12}} & widen_op(
-      job_c12
-  )) | ({MUL_W{b_c02}} & widen_op(
-      job_c02
-  )) | ({MUL_W{b_recip}} & {{(MUL_W - RECIP_W) {1'b0}}, job_recip}) | ({MUL_W{b_x3}} & job_x3) |
-      ({MUL_W{b_x1}} & job_x1) | ({MUL_W{b_x2}} & job_x2);
+      ({MUL_W{b_m2}} & job_m2) | ({MUL_W{b_c22}} & job_c22) | ({MUL_W{b_c01}} & job_c01) |
+      ({MUL_W{b_c12}} & job_c12) | ({MUL_W{b_c02}} & job_c02) | ({MUL_W{b_recip}} & job_recip) |
+      ({MUL_W{b_x3}} & job_x3) | ({MUL_W{b_x1}} & job_x1) | ({MUL_W{b_x2}} & job_x2);
 
   always @(posedge clk) begin
     if (job_on) job_prod <= mul_a * mul_b;
@@ -738,42 +743,63 @@ module rft_stat_solve #(
   wire signed [EQ_W:0] prod_eq = {job_prod[EQ_W-1], job_prod[EQ_W-1:0]};
   wire signed [EQ_W:0] det_final = job_det - prod_eq;
   wire det_singular = det_final <= (job_det >>> 6);
-  wire signed [SUM_W-1:0] det_wide = {{(SUM_W - EQ_W - 1) {job_det[EQ_W]}}, job_det};
-  // the table takes the seven bits below the leading one
+  // A solve that is not singular has e of at least 21, so every
+  // normalization below is a right shift.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_W-1:0] det_norm = (job_exp >= RECIP_MSB) ? det_wide >> (job_exp - RECIP_MSB) :
-      det_wide << (RECIP_MSB - job_exp);
+  wire [EQ_W:0] det_norm = job_det >> (job_exp - RECIP_MSB);
+  wire [EQ_W:0] det_newton = job_det >> (job_exp - DNORM_MSB);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RECIP_W-1:0] table_recip;
+  // R = (R0 * 2^15 - R0 * T) >> 7, which lies in 16385 to 32767
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RECIP_W+DNORM_W-1:0] newton_sum = {job_recip[RECIP_W-1:0], {DNORM_W{1'b0}}} -
+      job_prod[RECIP_W+DNORM_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // N1 in phase 12 and N2 in phase 14, scaled to the normalized determinant
-  wire signed [EQ_W:0] num_source = job_hot[PH_TAP1] ? job_det : job_num1;
-  wire signed [SUM_W-1:0] num_wide = {{(SUM_W - EQ_W - 1) {num_source[EQ_W]}}, num_source};
-  wire signed [SUM_W-1:0] num_shifted = (job_exp >= NORM_MSB) ? num_wide >>> (job_exp - NORM_MSB) :
-      num_wide <<< (NORM_MSB - job_exp);
-  wire signed [OP_W-1:0] num_value = clip_op(num_shifted);
-  // A clipped numerator would give a wrong tap that may still fit, so the
-  // solve is singular instead.
-  wire num_outside = op_outside(num_shifted);
+  // N1 in phase 12 and N2 in phase 16, scaled to the normalized determinant
+  // with the least exponent s of 0 to 4 that fits
+  wire signed [EQ_W:0] num_source = job_hot[PH_NUM2_NORM] ? job_det : job_num1;
+  wire signed [SUM_W-1:0] num_base = num_source >>> (job_exp - NORM_MSB);
+  wire num_fit0 = !op_outside(num_base);
+  wire num_fit1 = !op_outside(num_base >>> 1);
+  wire num_fit2 = !op_outside(num_base >>> 2);
+  wire num_fit3 = !op_outside(num_base >>> 3);
+  wire num_fit4 = !op_outside(num_base >>> 4);
+  wire [NSHIFT_W-1:0] num_shift = num_fit0 ? 3'd0 : num_fit1 ? 3'd1 : num_fit2 ? 3'd2 :
+      num_fit3 ? 3'd3 : NSHIFT_MAX;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] num_shifted = num_base >>> num_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [OP_W-1:0] num_value = num_shifted[OP_W-1:0];
+  wire num_outside = !num_fit4;
 
   // taps in the scale of each residual
   wire signed [SCALE_W-1:0] tap_delta = job_hot[PH_TAP1] ? (job_a0 - job_a1) : (job_a0 - job_a2);
-  // 14 - delta lies in 0 to 28, so the sign bit drops out
+  wire [NSHIFT_W-1:0] tap_nshift = job_hot[PH_TAP1] ? job_nshift1 : job_nshift2;
+  // 21 - delta - s lies in 4 to 34, and a shift past 31 leaves only the sign
+  wire signed [TSHIFT_W-1:0] tap_shift_full = TAP_SHIFT - {tap_delta[SCALE_W-1], tap_delta} -
+      $signed(
+      {{(TSHIFT_W - NSHIFT_W) {1'b0}}, tap_nshift}
+  );
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SCALE_W-1:0] tap_shift = TAP_SHIFT - tap_delta;
+  wire signed [TSHIFT_W-1:0] tap_shift = (tap_shift_full > TAP_SHIFT_MAX) ? TAP_SHIFT_MAX :
+      tap_shift_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod[RAW_W-1:0], tap_shift[EXP_W-1:0]);
-  wire signed [PROD_W-1:0] tap_raw_wide = {
-    {(PROD_W - RAW_W) {job_prod[RAW_W-1]}}, job_prod[RAW_W-1:0]
-  };
+  wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod, tap_shift[EXP_W-1:0]);
 
-  // variance
-  wire signed [SUM_W-1:0] var_value = $signed(
-      {{(SUM_W - OP_W) {job_c00[OP_W-1]}}, job_c00}
-  ) - (job_dot >>> VAR_FRAC);
+  // variance: v = (4096*c00 + 2047 - the two products) >> 12
+  wire signed [DOT_W-1:0] dot_base = {
+    {(DOT_W - OP_W - VAR_FRAC) {job_c00[OP_W-1]}}, job_c00, 1'b0, {(VAR_FRAC - 1) {1'b1}}
+  };
+  wire signed [DOT_W-1:0] prod_dot = {{(DOT_W - PROD_W) {job_prod[PROD_W-1]}}, job_prod};
+  wire signed [DOT_W-1:0] dot_term = prod_dot <<< (job_hot[PH_DOT] ? job_nshift1 : job_nshift2);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DOT_W-1:0] var_value = job_dot >>> VAR_FRAC;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] var_wide = var_value[SUM_W-1:0];
   wire signed [SCALE_W-1:0] var_scale = job_a0 + job_a0 - VAR_SCALE;
-  wire signed [SUM_W-1:0] var_shifted = (var_scale >= 0) ? job_dot <<< var_scale :
-      job_dot >>> (-var_scale);
+  wire signed [SUM_W-1:0] var_shifted = (var_scale >= 0) ? var_wide <<< var_scale :
+      var_wide >>> (-var_scale);
   wire var_low = var_shifted <= 0;
   wire [VAR_W-1:0] job_vpos = job_dot[VAR_W-1:0];
   wire [EXP_W-1:0] var_len = bit_length({{(SUM_W - VAR_W) {1'b0}}, job_vpos});
@@ -879,36 +905,44 @@ module rft_stat_solve #(
       if (job_hot[PH_NUM1]) job_num1 <= prod_eq;
       if (job_hot[PH_NUM1_DONE]) begin
         job_num1 <= job_num1 - prod_eq;
-        job_exp  <= job_det[EQ_W] ? {EXP_W{1'b0}} : bit_length(det_wide);
+        job_exp  <= job_det[EQ_W] ? {EXP_W{1'b0}} : bit_length(job_det);
       end
       if (job_hot[PH_NUM2]) begin
-        job_det   <= prod_eq;
-        job_recip <= table_recip;
-        job_numn  <= num_value;
-        job_sing  <= job_sing || num_outside;
+        job_det <= prod_eq;
+        job_recip <= {{(RFULL_W - RECIP_W) {1'b0}}, table_recip};
+        job_h <= {1'b0, det_newton[DNORM_W-1:0]};
+        job_numn <= num_value;
+        job_nshift1 <= num_shift;
+        job_sing <= job_sing || num_outside;
       end
       if (job_hot[PH_NUM2_DONE]) job_det <= job_det - prod_eq;
+
+      // one Newton step on the reciprocal
+      if (job_hot[PH_RECIP]) job_recip <= newton_sum[RECIP_W+DNORM_W-1:RECIP_W-1];
+      if (job_hot[PH_NUM2_NORM]) begin
+        job_numn <= num_value;
+        job_nshift2 <= num_shift;
+        job_sing <= job_sing || num_outside;
+      end
 
       // taps
       if (job_hot[PH_TAP1]) begin
         job_p1 <= round_tap(tap_value);
-        job_h <= round_tap_hi(tap_raw_wide);
-        job_sing <= job_sing || tap_outside(tap_value) || num_outside;
-        job_numn <= num_value;
+        job_h <= round_tap_hi(job_prod);
+        job_sing <= job_sing || tap_outside(tap_value);
       end
       if (job_hot[PH_TAP2]) begin
         job_p2 <= round_tap(tap_value);
-        job_h <= round_tap_hi(tap_raw_wide);
+        job_h <= round_tap_hi(job_prod);
         job_sing <= job_sing || tap_outside(tap_value);
       end
 
       // variance terms
-      if (job_hot[PH_DOT]) job_dot <= job_prod + (1 <<< (VAR_FRAC - 1));
-      if (job_hot[PH_DOT_DONE]) job_dot <= job_dot + job_prod;
-      if (job_hot[PH_VAR]) job_dot <= var_value;
+      if (job_hot[PH_DOT]) job_dot <= dot_base - dot_term;
+      if (job_hot[PH_DOT_DONE]) job_dot <= job_dot - dot_term;
       if (job_hot[PH_VAR_SCALED])
-        job_dot <= var_low ? {{(SUM_W - 1) {1'b0}}, 1'b1} :
-            {{(SUM_W - VAR_W) {1'b0}}, var_shifted[VAR_W-1:0]};
+        job_dot <= var_low ? {{(DOT_W - 1) {1'b0}}, 1'b1} :
+            {{(DOT_W - VAR_W) {1'b0}}, var_shifted[VAR_W-1:0]};
       if (job_hot[PH_VAR_SPLIT]) begin
         job_vexp  <= var_exp;
         job_vmant <= var_frac[MANT_W-1:0];

@@ -1,8 +1,9 @@
 """Statistics engine model, written from doc/units/stat.rst.
 
 The moments, counts, target LMS, commits, pending registers and solver turns
-are exact. Solves are done in floating point from the model's own moments; a
-refresh is exact arithmetic on the values the store holds.
+are exact. Solves are done in floating point and in the chapter's integer
+arithmetic from the model's own moments, and a refresh is exact arithmetic on
+the values the store holds.
 """
 
 import math
@@ -483,7 +484,9 @@ class Engine:
             self.later(cycle + 1, 2, ("store", trk, ctx, values))
         else:
             solved = float_solve(job["fields"], job["target"], ctx)
-            self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "solve", "solve": solved})
+            exact = int_solve(job["fields"], job["target"], ctx)
+            self.results.append({"cycle": cycle, "track": trk, "ctx": ctx, "kind": "solve", "solve": solved,
+                                 "exact": exact})
             written = self.rtl_writes.get((cycle, trk))
             if written is not None:
                 self.engine_writes.add((cycle, trk))

@@ -2,8 +2,9 @@
 """Compares the records of tb_stat with the statistics engine model.
 
 Moments, counts, solver starts, target commits and refreshes must match
-exactly. A solve must match a floating-point solve of the model's own moments
-within the tolerances of doc/units/stat.rst.
+exactly. A solve must match the chapter's integer solve of the model's own
+moments exactly, and a floating-point solve of them within the tolerances of
+doc/units/stat.rst.
 """
 
 import argparse
@@ -18,12 +19,12 @@ from stat_model import Config, Engine, pack_moments  # noqa: E402
 
 DRAIN = 40
 TAP_TOL = 2
-ADD_TOL = 2
+ADD_TOL = 1
 TB_TOL = 2
 WEIGHT_TOL = 1 / 8
 ADD_FLOOR_VAR = 0.25
-# The 8-bit reciprocal leaves about 2^-8 of relative error in p.b, which a
-# prediction gain g = C00/sigma^2 raises to g/256 in sigma^2, or g/16 in ADD.
+# The error of the variance grows with the prediction gain g = C00/sigma^2,
+# by g/16 in ADD and g/256 in the weight.
 GAIN_TOL = 1 / 16
 RHO2_BORDER = (0.97, 0.995)
 TAP_BORDER = 3
@@ -38,8 +39,8 @@ MINIMUM = {
     "solve": {"W": 5000, "J": 200, "P": 200},
     "target": {"W": 5000, "J": 200, "P": 200, "T": 8, "refresh": 32},
     "ctx_reset": {"W": 5000, "J": 200, "P": 200},
-    "clip": {"W": 5000, "J": 200, "P": 200, "E": 20, "clipped_fit": 10},
-    "clip_mild": {"W": 5000, "J": 200, "P": 200, "E": 20, "clipped_fit": 10},
+    "clip": {"W": 5000, "J": 200, "P": 200, "widened": 10},
+    "clip_mild": {"W": 5000, "J": 200, "P": 200, "widened": 10},
     "off": {},
     "target_race": {"W": 1000, "J": 50, "P": 32, "T": 2, "refresh": 32, "race_moved": 2, "race_kept": 2,
                     "race_after": 2},
@@ -160,7 +161,7 @@ def compare(folder):
     got_writes = {(rec[0], rec[1]): rec for rec in records["P"]}
     got_events = {(rec[0], rec[1]): rec for rec in records["E"]}
     used_writes, used_events = set(), set()
-    solves = refreshes = singulars = clipped_fit = 0
+    solves = refreshes = singulars = clipped_fit = widened = exact_checked = 0
     for result in model.results:
         key = (result["cycle"], result["track"])
         write = got_writes.get(key)
@@ -175,6 +176,15 @@ def compare(folder):
                 errors.append(f"refresh {key} ctx {result['ctx']}: RTL {write}, model {result['values']}")
             continue
         solved = result["solve"]
+        exact = result["exact"]
+        exact_checked += 1
+        if exact["singular"] and write is not None:
+            errors.append(f"solve {key} ctx {result['ctx']}: integer solve singular ({exact['why']}), RTL wrote")
+        elif not exact["singular"] and (write is None or list(write[3:]) != exact["values"]):
+            errors.append(f"solve {key} ctx {result['ctx']}: RTL {None if write is None else list(write[3:])}, "
+                          f"integer solve {exact['values']}")
+        if not exact["singular"] and write is not None and max(exact["shifts"]) > 0:
+            widened += 1
         border = RHO2_BORDER[0] <= solved["rho2"] <= RHO2_BORDER[1] or abs(solved["margin"]) < TAP_BORDER
         if solved.get("clipped"):
             # the integer rule is exact, so there is no border
@@ -219,6 +229,7 @@ def compare(folder):
     counts = {key: len(value) for key, value in records.items()}
     counts["refresh"] = refreshes
     counts["clipped_fit"] = clipped_fit
+    counts["widened"] = widened
     # register commits that met a refresh of their context, by outcome
     reads = {(cycle, trk): ctx for cycle, trk, kind, ctx, _ in model.jobs if kind == 1}
     outcomes = {(res["cycle"], res["track"]): res["kept"] for res in model.results if res["kind"] == "refresh"}
@@ -239,6 +250,7 @@ def compare(folder):
         errors.append("engine off, yet the target moved")
     summary = (f"{scenario}: {counts['W']} updates, {counts['J']} solver starts, {solves} solves, "
                f"{singulars} singular ({clipped_fit} with a clipped numerator and taps that fit), "
+               f"{widened} written with a numerator exponent above 0, {exact_checked} against the integer solve, "
                f"{refreshes} refreshes, {len(want_targets)} target commits, "
                f"register commits at a refresh: {counts['race_moved']} moved, {counts['race_kept']} kept, "
                f"{counts['race_after']} after")

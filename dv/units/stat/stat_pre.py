@@ -73,8 +73,8 @@ SCENARIOS = {
     "solve": dict(cycles=32000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, small=True),
     "target": dict(cycles=40000, k=6, mu=9, min_count=8, train=256, ctx=True, tgt=True, drift=True),
     "ctx_reset": dict(cycles=20000, k=6, mu=10, min_count=8, train=0, ctx=True, tgt=False, resets=True),
-    # scaled numerators that clip for taps that fit, so those solves are singular,
-    # with prediction gains up to about 120 and up to about 20
+    # scaled numerators that need an exponent above 0 for taps that fit, with
+    # prediction gains up to about 120 and up to about 20
     "clip": dict(cycles=24000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, ar=(1.8, -0.9)),
     "clip_mild": dict(cycles=24000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, ar=(1.4, -0.6)),
     "off": dict(cycles=4000, k=6, mu=10, min_count=8, train=0, ctx=False, tgt=False),
