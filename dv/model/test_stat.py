@@ -2,6 +2,7 @@
 independent computations."""
 
 import math
+import os
 
 import numpy as np
 
@@ -89,6 +90,85 @@ def test_singular_and_either_way_cases():
     near = np.array([[4.0, 0.5, 0.5], [0.5, 1.0, rho], [0.5, rho, 1.0]])
     entries, singular = stat.solve(np.zeros(3), near, TARGET, 0)
     assert not singular and None in entries
+
+
+def fields_of(mean, cov):
+    """Pending fields in 1/256 of real means and covariances."""
+    second = {key: cov[key] + mean[int(key[0])] * mean[int(key[1])] for key in cov}
+    return [math.floor(value * 256) for value in list(mean) + [second[key] for key in
+                                                               ("00", "01", "02", "11", "12", "22")]]
+
+
+def predictable_context(rng):
+    """Moments of a residual predicted from r_k-1 and r_k-2 with taps up to 2 in size.
+
+    The spread of r_k-1 and r_k-2 stays at 0.5 or more. Below that, with means
+    of 20, the rounding of M_i*M_j to 1/4096 alone moves a tap by 2/64."""
+    while True:
+        sigma1 = math.exp(rng.uniform(math.log(0.5), math.log(50)))
+        sigma2 = max(0.5, sigma1 * math.exp(rng.uniform(-1.5, 1.5)))
+        rho = rng.uniform(-0.97, 0.97)
+        p1, p2 = rng.uniform(-2, 2, 2)
+        c11, c22, c12 = sigma1 ** 2, sigma2 ** 2, rho * sigma1 * sigma2
+        predicted = p1 * p1 * c11 + 2 * p1 * p2 * c12 + p2 * p2 * c22
+        cov = {"00": predicted + math.exp(rng.uniform(math.log(0.1), math.log(50))),
+               "01": p1 * c11 + p2 * c12, "02": p1 * c12 + p2 * c22,
+               "11": c11, "12": c12, "22": c22}
+        mean = [0.0] * 3 if rng.random() < 0.5 else list(rng.uniform(-20, 20, 3))
+        fields = fields_of(mean, cov)
+        if max(abs(value) for value in fields[3:]) < 16000 * 256:
+            return fields
+
+
+def test_integer_solve_follows_the_chapter_example():
+    # white residuals of variance 25: ADD 96, M = 10 and S = 4, taps 0
+    fields = fields_of([0.0] * 3, {"00": 25.0, "01": 0.0, "02": 0.0, "11": 25.0, "12": 0.0, "22": 25.0})
+    done = stat.integer_solve(fields, TARGET, 12)
+    ideal = [stat.ideal_triplet(24 + d, TARGET)[0] for d in range(2)]
+    assert done["singular"] is None and done["values"] == (0, 0, 96, 0x4A, *ideal)
+
+
+def test_integer_solve_matches_the_unit_model_and_the_float_solve():
+    """The unit testbench's integer solve is a second implementation of the
+    chapter, so the two must agree bit for bit. Where the float solve is clear
+    of every border, the integer taps must be within 1 of 64p and a numerator
+    that needs an exponent above 0 must still give the float taps."""
+    import sys
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "stat"))
+    import stat_model
+
+    rng = np.random.default_rng(12)
+    widened = 0
+    for _ in range(10000):
+        fields = predictable_context(rng)
+        context = int(rng.integers(0, 16))
+        target = tuple(int(value) for value in rng.integers(-40, 41, 3))
+        done = stat.integer_solve(fields, target, context)
+        other = stat_model.int_solve(fields, target, context)
+        assert done["singular"] == (other["why"] if other["singular"] else None), fields
+        if done["singular"]:
+            continue
+        assert list(done["values"]) == list(other["values"]), fields
+        mean, second = stat.fixed_to_real([value << 4 for value in fields[:3]]
+                                          + [value << 2 for value in fields[3:]])
+        entries, singular = stat.solve(mean, second, target, context)
+        if singular or None in entries:
+            continue
+        taps = [64.0 * entries[0]["p1"], 64.0 * entries[0]["p2"]]
+        assert all(abs(got - want) <= 1.0 for got, want in zip(done["values"][:2], taps)), fields
+        widened += max(done["shifts"]) > 0
+    assert widened >= 10
+
+
+def test_numerator_that_fits_no_exponent_is_singular_without_a_border():
+    # r_k-1 and r_k-2 correlated at 0.99, and r_k far too large a projection
+    # on both for the variance of r_k, which no covariance matrix allows
+    fields = fields_of([0.0] * 3, {"00": 1.0, "01": 20.0, "02": -20.0, "11": 100.0, "12": 99.0,
+                                   "22": 100.0})
+    assert stat.integer_solve(fields, TARGET, 3)["singular"] == "numerator"
+    mean, second = stat.fixed_to_real([value << 4 for value in fields[:3]]
+                                      + [value << 2 for value in fields[3:]])
+    assert stat.solve(mean, second, TARGET, 3) == ([], True)
 
 
 def test_turns_give_every_track_one_job_per_round():

@@ -62,10 +62,15 @@ TAP_BORDER = 3.0 / 64.0
 # store tolerances of the statistics chapter
 TOL_TAP = 2.0
 TOL_TB = 2.0
-TOL_ADD = 2.0
+TOL_ADD = 1.0
 TOL_WEIGHT = 1.0 / 8.0
 WEIGHT_MAX = 15.0
 SMALL_VARIANCE = 0.25
+SMALL_VARIANCE_ADD = 2.0
+
+# integer solve
+COV_LIMIT = 32767
+NUMERATOR_SHIFTS = 5
 
 
 def bitlen(value):
@@ -153,6 +158,102 @@ def zero_entry():
     return {"kind": "exact", "p1": 0, "p2": 0, "add": 0, "weight": 0, "tb": [0, 0]}
 
 
+def rnd(value, shift):
+    """floor((value + 2^(shift-1)) / 2^shift), a left shift for shift <= 0."""
+    if shift <= 0:
+        return value << -shift
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def shift_down(value, shift):
+    return value >> shift if shift >= 0 else value << -shift
+
+
+RECIP = [round(2 ** 15 / (d + 0.5)) for d in range(128, 256)]
+LNE = [round(128 * math.log(2) * x) for x in range(32)]
+LNF = [round(128 * math.log(1 + (w + 0.5) / 32)) for w in range(32)]
+MANTISSA = [min(15, round(16 / (1 + (w + 0.5) / 32))) for w in range(32)]
+
+
+def variance_codes(variance):
+    """ADD and the weight code (S << 4 | M) of a variance V in 1/256."""
+    exponent = variance.bit_length() - 1
+    w = shift_down(variance, exponent - 5) & 31
+    add = 0 if exponent < 4 else min(255, (LNE[exponent - 4] + LNF[w] + 4) // 8)
+    if exponent < 8:
+        return add, 15
+    return add, (min(15, exponent - 8) << 4) | MANTISSA[w]
+
+
+def integer_solve(fields, target, context):
+    """The chapter's integer solve of one context.
+
+    fields are the pending moments M0, M1, M2, S00, S01, S02, S11, S12 and
+    S22 in 1/256. Returns {"singular": None or "correlation", "numerator" or
+    "tap", "values": (P1, P2, ADD, WEIGHT, TB0, TB1), "shifts": (s1, s2)}.
+    """
+    means = [int(value) for value in fields[:3]]
+    second = {(i, j): int(value) for (i, j, _), value in zip(FIELDS[3:], fields[3:])}
+    cov = {}
+    for (i, j), value in second.items():
+        cov[(i, j)] = 16 * value - rnd(means[i] * means[j], 4)
+    for i in range(3):
+        cov[(i, i)] = max(cov[(i, i)], 0)
+    scale = [(cov[(i, i)].bit_length() - 14) >> 1 for i in range(3)]
+    c = {key: clip(rnd(value, scale[key[0]] + scale[key[1]]), -COV_LIMIT, COV_LIMIT)
+         for key, value in cov.items()}
+    c11, c22, c12, c01, c02 = c[(1, 1)], c[(2, 2)], c[(1, 2)], c[(0, 1)], c[(0, 2)]
+
+    det = c11 * c22 - c12 * c12
+    if det <= (c11 * c22) >> 6:
+        return {"singular": "correlation"}
+    numerators = (c22 * c01 - c12 * c02, c11 * c02 - c12 * c01)
+    e = det.bit_length()
+    first = RECIP[(det >> (e - 8)) - 128]
+    half = ((det >> (e - 15)) * first) >> 8
+    recip = (first * ((1 << 15) - half)) >> 7
+
+    taps, scaled, shifts = [], [], []
+    for index, numerator in enumerate(numerators):
+        fits = [shift for shift in range(NUMERATOR_SHIFTS)
+                if -COV_LIMIT <= numerator >> (e - 14 + shift) <= COV_LIMIT]
+        if not fits:
+            return {"singular": "numerator"}
+        shift = fits[0]
+        reduced = numerator >> (e - 14 + shift)
+        delta = scale[0] - scale[index + 1]
+        taps.append(rnd(reduced * recip, 22 - delta - shift))
+        scaled.append(rnd(reduced * recip, 16))
+        shifts.append(shift)
+    if any(not -128 <= tap <= 127 for tap in taps):
+        return {"singular": "tap", "shifts": tuple(shifts)}
+
+    v = c[(0, 0)] - rnd((scaled[0] * c01 << shifts[0]) + (scaled[1] * c02 << shifts[1]), 12)
+    variance = max(1, shift_down(v, 4 - 2 * scale[0]))
+    add, weight = variance_codes(variance)
+
+    t0, t1, t2 = target
+    a = [1 if context >> bit & 1 else -1 for bit in (3, 2, 1, 0)]
+    s_k = a[0] * t0 + a[1] * t1 + a[2] * t2
+    s_k1 = a[1] * t0 + a[2] * t1 + a[3] * t2
+    u = a[2] * t0 + a[3] * t1
+    m = [rnd(value, 2) for value in means]
+    x1 = 64 * s_k1 + m[1]
+    x2 = 64 * u + m[2]
+    x3 = 64 * t2
+    z = 64 * (64 * s_k + m[0]) - taps[0] * x1 - taps[1] * x2
+    tb = [clip(rnd(z + taps[1] * x3, 12), -512, 511), clip(rnd(z - taps[1] * x3, 12), -512, 511)]
+    return {"singular": None, "values": (taps[0], taps[1], add, weight, tb[0], tb[1]),
+            "shifts": tuple(shifts)}
+
+
+def pending_fields(mean, second):
+    """The pending register's fields in 1/256 of real moments."""
+    fields = [int(round(value * 2 ** PENDING_FRACTION)) for value in mean]
+    fields += [int(round(second[i, j] * 2 ** PENDING_FRACTION)) for i, j, _ in FIELDS[3:]]
+    return fields
+
+
 def solve(mean, second, target, context):
     """Float solve of one context's moments.
 
@@ -160,6 +261,9 @@ def solve(mean, second, target, context):
     engine may write (none for a certain singular case, one for a clear
     case, and an entry next to None where the decision may go either way).
     """
+    # the numerator guard is decided by the integer steps, so it has no border
+    if integer_solve(pending_fields(mean, second), target, context)["singular"] == "numerator":
+        return [], True
     cov = second - np.outer(mean, mean)
     c11, c22, c12 = cov[1, 1], cov[2, 2], cov[1, 2]
     if c11 <= 0.0 or c22 <= 0.0:
@@ -584,7 +688,7 @@ def entry_matches(seen, entry):
     gain = entry["gain"]
     add_float = clip(16.0 * math.log(16.0 * variance), 0.0, 255.0)
     if variance < SMALL_VARIANCE:
-        add_ok = add <= 16.0 * math.log(16.0 * SMALL_VARIANCE) + TOL_ADD
+        add_ok = add <= 16.0 * math.log(16.0 * SMALL_VARIANCE) + SMALL_VARIANCE_ADD
     else:
         add_ok = abs(add - add_float) <= TOL_ADD + gain / 16.0
     if not add_ok:
