@@ -281,9 +281,15 @@ ADAPT_HOLD and ``frm_hold`` low), the same weight 2^−j with j = min(K,
 bitlen(n)) and a first update at weight 1, the known bit in place of the
 detected one on training words, and the same target LMS with its commits on
 every 256th word. The accumulators of the target are exact, because the
-residual is an integer and the step a power of two. Only the solve is done
-in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and T_b with the committed
-target, ADD = 16·ln(16σ²) and the weight 16/σ².
+residual is an integer and the step a power of two. The solve that the store
+is compared with is done in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and
+T_b with the committed target, ADD = 16·ln(16σ²) and the weight 16/σ².
+``stat.integer_solve`` is the chapter's integer solve of the pending
+moments, bit for bit. The model uses it for the numerator guard only: a
+solve whose numerator fits at none of the exponents 0 to 4 is singular,
+with no border around the decision, because the integer steps decide it
+exactly. Such a solve needs a covariance matrix that rounding has made
+indefinite, so it is rare.
 
 The model solves at the engine's solve points. A word at the engine input in
 cycle t writes the pending register in cycle t + 5. The solver's turns are 7
@@ -304,7 +310,11 @@ updates in flight and loads the Euclidean-equivalent values of the
 committed target, with ADD = ADD_E of DET_CFG (111 for the weight of 1/4),
 which the detector sees in place of DET_TARGET. Where a solve lies in the
 band in which the chapter lets the singular decision go either way, the
-model keeps both outcomes as candidates.
+model keeps both outcomes as candidates. A write matches a float solve with
+the chapter's tolerances: P1 and P2 within 2 of 64·p, ADD within 1 + g/16
+of 16·ln(16σ²) and the weight within a relative 1/8 + g/256 of 16/σ², where
+g = C00/σ² is the prediction gain. Below σ² = 1/4, ADD need only stay below
+its value there plus 2.
 
 Register commits (DET_COMMIT) of a track with the engine running reach the
 model's store in the track's first slot after the logged request, with the
@@ -457,13 +467,22 @@ write formatter is checked against the chapter's sector length and
 precompensation examples, the payload order, the tick frames f(n), every
 9-bit NRZ pattern through the per-frame path, and an underrun.
 The statistics engine model is checked against the chapter's moment example
-(integer and real), its white-residual solve example, a least-squares fit of
-coloured residuals, the singular and either-way cases, the turn spacing,
+(integer and real), its white-residual solve example (also through the
+integer solve), a least-squares fit of coloured residuals, the singular and
+either-way cases, the turn spacing,
 the commit points of the target, held and training words, ADD_E against
 16·ln(16σ_E²) for every weight, a refresh turn with and without a commit
 that changes the taps between its reads, the chapter's refresh example, the
 pending lock of a solve, and a Euclidean store that must give the float
-Euclidean decisions (``test_stat.py``). The post-processor model must leave
+Euclidean decisions (``test_stat.py``). The integer solve is compared bit for
+bit with the separate implementation of ``dv/units/stat/stat_model.py`` on
+10,000 random contexts (taps up to 2 in size, residual spreads of 0.5 to 50,
+means up to 20), and where the float solve is clear of every border its taps
+must lie within 1 of 64·p, also for the contexts whose numerator needs an
+exponent above 0. With spreads below 0.5 and means near 20, the rounding of
+M_i·M_j to 1/4096 alone moves a tap by 2/64, so those contexts are left out.
+A numerator that fits no exponent must make the float solve certainly
+singular. The post-processor model must leave
 a failing codeword with an ERASE or FREEZE decision uncorrected, as the
 chapter's example has it, and correct it when the flag is SLIP.
 ``check_streams.py`` and ``ber.py`` run on dumps
