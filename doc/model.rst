@@ -82,6 +82,14 @@ Where the chapters leave a detail open, the models take the following reading.
 * A sector's first segment sent fixes the track's row base for the output
   comparison, as the base that the scheduler gave it, when the sector has
   no framing row of that number.
+* A track that starts a new sector while its old one is queued sends the
+  old rows first and then the new ones, each with the rows of its own
+  sector (:doc:`units/out`, Row base). The comparison walks the model's
+  segments of both sectors in that order, and it charges a TIMEOUT to the
+  first model segment of its row from the next one not yet matched, looking
+  no further than the next sector. A TIMEOUT of the new sector's row 1 is
+  therefore never blamed on the old sector's row 1, which finished long
+  before.
 * A codeword decision carries ERASE or FREEZE for the post-processor's
   rule when the framing word that the post-processor receives carries it,
   including flags that framing carries over from a mark into the first
@@ -454,7 +462,10 @@ test's slip after 497 words at BOUND = 66, the gain window's edges, a
 single step of a needed gain beyond an edge, the settle of 4 frames in
 acquisition and the chapter's example of a VGA step, ``dd_on`` of the
 marked tentative word, and the framing count from FLAG_PRE with and without
-the qualifier. The post-processor's energies and metrics are
+the qualifier. The output comparison is checked on a track whose new sector waits behind
+its old one (``test_out.py``): both sectors must be in row order and compared
+in order, and a TIMEOUT of the new sector's row must be judged against that
+row alone. The post-processor's energies and metrics are
 checked against the chapter's example (160 and 928 for the tribit at
 T = (40, 32, 8), 128 for the single error at (32, 0, −32)), the review case
 of a tribit decided as +++ and as +−+ against the written bits, a failing

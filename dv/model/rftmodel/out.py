@@ -140,6 +140,26 @@ def check_order(segments):
     return problems
 
 
+def timeout_owner(model, position, row):
+    """Index of the model segment that a TIMEOUT of row owes, or None.
+
+    A TIMEOUT belongs to the sector whose segments the track is sending, so
+    we look from the next unmatched segment on, into at most the next sector.
+    A new sector takes its base only after the old one has left, and before
+    that it sends no TIMEOUT.
+    """
+    sectors = 0
+    for index in range(position, len(model)):
+        item = model[index][1]
+        if index > position and item.row <= model[index - 1][1].row:
+            sectors += 1
+            if sectors > 1:
+                return None
+        if item.row == row:
+            return index
+    return None
+
+
 def compare_segments(sent, expected, settle_cycle):
     """Compare the sent segments of each global track with the model's.
 
@@ -159,10 +179,10 @@ def compare_segments(sent, expected, settle_cycle):
         if index == 0 or segment.row != sent[index - 1].row:
             start = segment.cycle
         row_start[id(segment)] = start
+    overflow_seen = any(segment.overflow for segment in sent)
     for track in sorted(set(by_track) | set(expected)):
         model = list(expected.get(track, []))
         timeouts = {segment.row for segment in by_track.get(track, []) if segment.timeout}
-        overflow_seen = any(segment.overflow for segment in sent)
         position = 0
         # A track that joins while the others are far into their sector
         # sends its framing row r as scheduler row B + r. The model does not
@@ -171,6 +191,15 @@ def compare_segments(sent, expected, settle_cycle):
         base = 0
         for segment in by_track.get(track, []):
             if segment.timeout:
+                owner = timeout_owner(model, position, segment.row)
+                if owner is None:
+                    continue
+                finished = model[owner][0]
+                decided = row_start[id(segment)]
+                if finished + COMMIT_DELAY + DECIDE_MARGIN < decided and decided - finished < STALE:
+                    problems.append(f"track {track} row {segment.row}: TIMEOUT in the row sent "
+                                    f"from cycle {decided}, although the model finished the "
+                                    f"segment at cycle {finished}")
                 continue
             if position < len(model) and model[position][1].row == 0:
                 rows = {item.row for _, item in model[position:]}
@@ -201,17 +230,6 @@ def compare_segments(sent, expected, settle_cycle):
             if differences:
                 problems.append(f"track {track} row {segment.row} at cycle {segment.cycle}: "
                                 + ", ".join(differences))
-        for segment in by_track.get(track, []):
-            if not segment.timeout:
-                continue
-            decided = row_start[id(segment)]
-            ready = [cycle for cycle, item in model
-                     if item.row == segment.row and cycle + COMMIT_DELAY + DECIDE_MARGIN
-                     < decided and decided - cycle < STALE]
-            if ready:
-                problems.append(f"track {track} row {segment.row}: TIMEOUT in the row sent "
-                                f"from cycle {decided}, although the model finished the "
-                                f"segment at cycle {ready[-1]}")
         for cycle, skipped in model[position:]:
             if cycle <= settle_cycle and skipped.row not in timeouts:
                 problems.append(f"track {track} row {skipped.row}: model segment finished at "
