@@ -778,8 +778,9 @@ c      Input word, register images selected by track, the error the word
 c + 1  Pending commands taken, restart, history shift, a = acc + ADJ + p,
        T_f, F updated, slip window and hold sums
 c + 2  q[0..3] and the class and μ of each due strobe, slip tests
-c + 3  Queue, backlog, carry and flags
-c + 4  Tap select, pair sums and differences, v0 to v3, and d from m
+c + 3  Queue, backlog, carry and flags, tap select, pair sums and
+       differences
+c + 4  v0 to v3, and d from m
 c + 5  t2
 c + 6  t1
 c + 7  y, saturated, into the output register (seen in cycle c + 8)

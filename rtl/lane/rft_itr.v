@@ -55,7 +55,7 @@ module rft_itr #(
   localparam integer TPL = TRACKS_PER_LANE;
   localparam integer REG_W = 32;
   localparam integer MU_W = 12;
-  localparam integer HIST_W = 7 * X_W;
+  localparam integer TAP_W = 6 * X_W;
   localparam integer STEP_FRAC = 14;
   localparam integer STEP_SHIFT = PERIOD_FRAC - STEP_FRAC;
   localparam [EVT_W-1:0] EVT_SLIP_BIT = {{(EVT_W - 1) {1'b0}}, 1'b1} << EVT_SLIP;
@@ -492,11 +492,10 @@ module rft_itr #(
 
   // NCO, history and backlog
   wire itr_req_s4;
-  wire itr_older_s4;
   wire [MU_W-1:0] itr_mu_s4;
   wire [FLAG_W-1:0] itr_flags_s4;
   wire itr_slip_s4;
-  wire [HIST_W-1:0] itr_hist_s4;
+  wire [TAP_W-1:0] itr_taps_s3;
 
   rft_itr_nco u_nco (
       .clk(clk),
@@ -513,11 +512,10 @@ module rft_itr #(
       .itr_restart_s1(itr_restart_s1),
       .itr_loop_slip_s3(itr_loop_slip_s3),
       .itr_req_s4(itr_req_s4),
-      .itr_older_s4(itr_older_s4),
       .itr_mu_s4(itr_mu_s4),
       .itr_flags_s4(itr_flags_s4),
       .itr_slip_s4(itr_slip_s4),
-      .itr_hist_s4(itr_hist_s4)
+      .itr_taps_s3(itr_taps_s3)
   );
 
   // interpolator
@@ -525,8 +523,7 @@ module rft_itr #(
 
   rft_itr_farrow u_farrow (
       .clk(clk),
-      .itr_hist_s4(itr_hist_s4),
-      .itr_older_s4(itr_older_s4),
+      .itr_taps_s3(itr_taps_s3),
       .itr_mu_s4(itr_mu_s4),
       .itr_interp_s7(itr_interp_s7)
   );

@@ -1,14 +1,13 @@
 // Cubic Farrow interpolator of the timing recovery. The six taps come from
-// the track's seven-sample history, the older or the newer six, and four
-// sub-filters designed for a flat response up to 0.3 cycles per sample give
+// the NCO's stage 3, the older or the newer six of the track's history, and
+// four sub-filters designed for a flat response up to 0.3 cycles per sample give
 // the coefficients of a cubic in d = mu - 1/2. The sub-filters are symmetric
 // or antisymmetric, so each takes the three pair sums or differences, and
 // the cubic is evaluated in Horner form with one multiplication by d per
 // stage.
 module rft_itr_farrow (
     clk,
-    itr_hist_s4,
-    itr_older_s4,
+    itr_taps_s3,
     itr_mu_s4,
     itr_interp_s7
 );
@@ -17,7 +16,6 @@ module rft_itr_farrow (
   `include "rft_itr_coef.vh"
 
   localparam integer TAPS = 6;
-  localparam integer HIST_LEN = TAPS + 1;
   localparam integer MU_W = 12;
   localparam integer TAP_W = TAPS * X_W;
   localparam integer PAIR_W = X_W + 1;
@@ -45,29 +43,35 @@ module rft_itr_farrow (
   localparam signed [X_W-1:0] Y_MIN = {1'b1, {(X_W - 1) {1'b0}}};
 
   input wire clk;
-  input wire [HIST_LEN*X_W-1:0] itr_hist_s4;
-  input wire itr_older_s4;
+  input wire [TAP_W-1:0] itr_taps_s3;
   input wire [MU_W-1:0] itr_mu_s4;
   output wire [X_W-1:0] itr_interp_s7;
 
-  // stage 4: taps x[-2..3], pairs and sub-filters
-  wire [TAP_W-1:0] itr_taps_s4 = itr_older_s4 ?
-      itr_hist_s4[TAP_W-1:0] : itr_hist_s4[TAP_W+X_W-1:X_W];
+  // stage 3: taps x[-2..3] to pair sums and differences
+  wire signed [X_W-1:0] itr_xm2_s3 = itr_taps_s3[X_W-1:0];
+  wire signed [X_W-1:0] itr_xm1_s3 = itr_taps_s3[2*X_W-1:X_W];
+  wire signed [X_W-1:0] itr_x0_s3 = itr_taps_s3[3*X_W-1:2*X_W];
+  wire signed [X_W-1:0] itr_x1_s3 = itr_taps_s3[4*X_W-1:3*X_W];
+  wire signed [X_W-1:0] itr_x2_s3 = itr_taps_s3[5*X_W-1:4*X_W];
+  wire signed [X_W-1:0] itr_x3_s3 = itr_taps_s3[6*X_W-1:5*X_W];
 
-  wire signed [X_W-1:0] itr_xm2_s4 = itr_taps_s4[X_W-1:0];
-  wire signed [X_W-1:0] itr_xm1_s4 = itr_taps_s4[2*X_W-1:X_W];
-  wire signed [X_W-1:0] itr_x0_s4 = itr_taps_s4[3*X_W-1:2*X_W];
-  wire signed [X_W-1:0] itr_x1_s4 = itr_taps_s4[4*X_W-1:3*X_W];
-  wire signed [X_W-1:0] itr_x2_s4 = itr_taps_s4[5*X_W-1:4*X_W];
-  wire signed [X_W-1:0] itr_x3_s4 = itr_taps_s4[6*X_W-1:5*X_W];
+  reg signed [PAIR_W-1:0] itr_even0_s4;
+  reg signed [PAIR_W-1:0] itr_even1_s4;
+  reg signed [PAIR_W-1:0] itr_even2_s4;
+  reg signed [PAIR_W-1:0] itr_odd0_s4;
+  reg signed [PAIR_W-1:0] itr_odd1_s4;
+  reg signed [PAIR_W-1:0] itr_odd2_s4;
 
-  wire signed [PAIR_W-1:0] itr_even0_s4 = itr_x1_s4 + itr_x0_s4;
-  wire signed [PAIR_W-1:0] itr_even1_s4 = itr_x2_s4 + itr_xm1_s4;
-  wire signed [PAIR_W-1:0] itr_even2_s4 = itr_x3_s4 + itr_xm2_s4;
-  wire signed [PAIR_W-1:0] itr_odd0_s4 = itr_x1_s4 - itr_x0_s4;
-  wire signed [PAIR_W-1:0] itr_odd1_s4 = itr_x2_s4 - itr_xm1_s4;
-  wire signed [PAIR_W-1:0] itr_odd2_s4 = itr_x3_s4 - itr_xm2_s4;
+  always @(posedge clk) begin
+    itr_even0_s4 <= itr_x1_s3 + itr_x0_s3;
+    itr_even1_s4 <= itr_x2_s3 + itr_xm1_s3;
+    itr_even2_s4 <= itr_x3_s3 + itr_xm2_s3;
+    itr_odd0_s4  <= itr_x1_s3 - itr_x0_s3;
+    itr_odd1_s4  <= itr_x2_s3 - itr_xm1_s3;
+    itr_odd2_s4  <= itr_x3_s3 - itr_xm2_s3;
+  end
 
+  // stage 4: sub-filters
   wire signed [V0_W-1:0] itr_v0_s4;
   wire signed [V_W-1:0] itr_v1_s4;
   wire signed [V_W-1:0] itr_v2_s4;

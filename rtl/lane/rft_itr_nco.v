@@ -19,11 +19,10 @@ module rft_itr_nco (
     itr_restart_s1,
     itr_loop_slip_s3,
     itr_req_s4,
-    itr_older_s4,
     itr_mu_s4,
     itr_flags_s4,
     itr_slip_s4,
-    itr_hist_s4
+    itr_taps_s3
 );
 
   `include "rft_defs.vh"
@@ -74,11 +73,12 @@ module rft_itr_nco (
 
   // interpolant request in stage 4
   output reg itr_req_s4;
-  output reg itr_older_s4;
   output reg [MU_W-1:0] itr_mu_s4;
   output reg [FLAG_W-1:0] itr_flags_s4;
   output reg itr_slip_s4;
-  output wire [HIST_W-1:0] itr_hist_s4;
+
+  // taps of the interpolant, to the interpolator's stage 3
+  output wire [TAP_W-1:0] itr_taps_s3;
 
   // ring stage 1
   reg  [   ACC_W-1:0] itr_acc_r1;
@@ -273,6 +273,8 @@ module rft_itr_nco (
   wire [FLAG_W-1:0] itr_slip_flag_s3 = {{(FLAG_W - 1) {1'b0}}, itr_slip_s3} << FLAG_SLIP;
   wire [FLAG_W-1:0] itr_carry_s3 = itr_carry_r3 | itr_slip_flag_s3;
 
+  assign itr_taps_s3 = itr_older_s3 ? itr_hist_r3[TAP_W-1:0] : itr_hist_r3[HIST_W-1:X_W];
+
   wire [TFLAG_W-1:0] itr_tap_flags_s3 = itr_older_s3 ?
       itr_hflags_r3[TFLAG_W-1:0] : itr_hflags_r3[HFLAG_W-1:FLAG_W];
 
@@ -291,7 +293,6 @@ module rft_itr_nco (
       itr_backlog_r4 <= 1'b0;
       itr_carry_r4 <= {FLAG_W{1'b0}};
       itr_req_s4 <= 1'b0;
-      itr_older_s4 <= 1'b0;
       itr_flags_s4 <= {FLAG_W{1'b0}};
       itr_slip_s4 <= 1'b0;
     end else begin
@@ -299,7 +300,6 @@ module rft_itr_nco (
       itr_backlog_r4 <= itr_backlog_s3;
       itr_carry_r4 <= itr_send_s3 ? {FLAG_W{1'b0}} : itr_carry_s3;
       itr_req_s4 <= itr_send_s3;
-      itr_older_s4 <= itr_older_s3;
       itr_flags_s4 <= itr_send_s3 ? (itr_tap_or_s3 | itr_carry_s3) : {FLAG_W{1'b0}};
       itr_slip_s4 <= itr_slip_s3;
     end
@@ -312,8 +312,6 @@ module rft_itr_nco (
     itr_hflags_r4 <= itr_hflags_r3;
     itr_mu_s4 <= itr_mu_s3;
   end
-
-  assign itr_hist_s4 = itr_hist_r4;
 
   // stage 4 closes the ring
   always @(posedge clk or negedge rst_n) begin
