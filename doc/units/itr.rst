@@ -92,13 +92,14 @@ at sample time
 
 .. code-block:: text
 
-   t_k = 2 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
+   t_k = 1 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
 
 where time 0 is the first sample of the run. The interpolant of a strobe at
 time t lies between samples ⌊t⌋ and ⌊t⌋ + 1, uses the six samples ⌊t⌋ − 2 to
 ⌊t⌋ + 3 as its taps, and has μ = frac(t). The first strobe falls between
-samples 2 and 3, so it uses samples 0 to 5 of the run and never a sample from
-before the restart.
+samples 1 and 2, so its taps are the run's samples 0 to 4 and, as the oldest,
+the zero that the restart left in the history. A restarted track therefore
+sees silence before its run.
 
 We keep the accumulator in sample units and add T at every strobe, so μ is
 just the fraction of the accumulator. An oscillator that counted bit phase
@@ -107,7 +108,7 @@ fraction equals μ only at a ratio of exactly 1. The sample-unit accumulator
 needs no divide.
 
 For example, at T = 0x300000 (1.5 samples, ratio 0.667) and START = 0x8000 the
-strobes fall at 2.5, 4.0, 5.5, 7.0 and so on. From the run's frame 5 on, the
+strobes fall at 1.5, 3.0, 4.5, 6.0 and so on. From the run's frame 4 on, the
 track's frames then repeat the pattern μ = 0.5, empty (a skip), μ = 0.
 
 Frame algorithm
@@ -139,7 +140,7 @@ and restart.
    # restart
    if restart:
        h = [0, 0, 0, 0, 0, 0, 0];  hf = [0, 0, 0, 0, 0, 0, 0]
-       acc = 5 * 2^21 + START * 2^5
+       acc = 4 * 2^21 + START * 2^5
        backlog = empty;  carry = 0
    run = 1
 
@@ -352,14 +353,14 @@ pulse or later.
 * A valid word of an enabled track restarts the track when run is 0 (the
   first valid word after ENABLE rose) or when a PHASE_LOAD is pending. It then
   applies the pending step, if any, so a step taken together with a restart
-  adds to 3 + START.
+  adds to 4 + START.
 * A second TRK_PHASE_STEP write before the first is taken replaces it.
 * A slot at or above TPL behaves as a disabled track.
 * A reset clears every track's state and every pending command, and the
   words in flight are lost.
 
 A restart therefore starts from an empty (zero) history, and its first
-interpolant comes in the run's frame 5 unless a step moves it.
+interpolant comes in the run's frame 4 unless a step moves it.
 TRK_BIT_PERIOD may change at any time and is used from the first word that
 sees it. Values outside the legal range, which the register block refuses,
 give undefined interpolants but cannot disturb other tracks.
@@ -801,9 +802,7 @@ The unit has its own testbench (``dv/units/itr/tb_itr.sv``), which drives
 ``rft_itr`` with four tracks of stimulus from a PRE script and compares the
 outputs of every cycle (valid, slot, sample, flags, EVT_SLIP and
 ``itr_freq_state``) with the testbench's own cycle model of this chapter
-(``dv/units/itr/itr_unit_model.py``). The unit model takes its interpolants
-from the integer arithmetic in ``dv/model/design_farrow.py`` and the table
-of the committed include. When a case leaves the loop, the
+(``dv/units/itr/itr_unit_model.py``). When a case leaves the loop, the
 tentative detector and the qualifier inputs alone, the PRE script also
 checks that the reference model's ``rftmodel.itr.itr_track`` and
 ``TimingRecovery`` give the same words and slips as the unit model. A second

@@ -46,7 +46,7 @@ module rft_itr_nco (
   localparam integer TIME_INT_W = TIME_W - 1 - PERIOD_FRAC;
 
   // integer parts of the time values
-  localparam [ACC_INT_W:0] RESTART_INT = 4;
+  localparam [ACC_INT_W:0] RESTART_INT = 3;
   localparam [TIME_INT_W-1:0] TIME_INT_MAX = 7;
   localparam [TIME_W-1:0] TIME_SAT = {1'b0, TIME_INT_MAX - 1'b1, {PERIOD_FRAC{1'b1}}};
   // Lower limit of a - 1, which is -3 samples (two's complement).
@@ -132,8 +132,8 @@ module rft_itr_nco (
 
   // We work one sample below acc, so the integer part of a due strobe is -1
   // in the current interval and -2 in the previous one. After a restart the
-  // first strobe lies 2 + START after the run's first sample, so its six taps
-  // are the run's first six samples.
+  // first strobe lies 1 + START after the run's first sample, so its oldest
+  // tap is the cleared history.
   wire [TIME_W-1:0] itr_base_s1;
   assign itr_base_s1 = itr_restart_s1 ?
       {1'b0, RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}} :

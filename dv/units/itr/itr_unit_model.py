@@ -198,7 +198,7 @@ class Unit:
         if restart:
             track.hist = [0] * HIST_LEN
             track.hflags = [0] * HIST_LEN
-            track.acc = 5 * ONE + start * 32
+            track.acc = 4 * ONE + start * 32
             track.backlog = None
             track.carry = 0
         track.run = True
