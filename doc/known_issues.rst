@@ -143,9 +143,16 @@ Weaknesses
   independent soft-output computation.
 * The memories are not cleared at reset or restart. The checkers assert that
   no location is read before it is written.
-* The zero-gain start comes out 2 to 14% high on the test channel, because the
-  folded third harmonic of the 1100 pattern adds to the samples. The gain loop
-  removes it during acquisition.
+* The zero-gain start comes out up to 8% high on the test channel, because the
+  folded third harmonic of the 1100 pattern adds to the samples and M is
+  biased. The gain loop removes it during acquisition.
+* At 80 Mb/s the alias of the preamble's third harmonic, which lies above half
+  the sample rate, moves the zero of the data-aided timing error by up to
+  ±0.009 bit with the period of the μ cycle, and the acquisition loop lets T_f
+  wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
+  lock at bits 57 to 133, and two tracks of the acquisition scene 3 at seeds
+  41 and 42, which no test runs, lock at bits 167 and 173, past the 150-bit
+  target. The timing recovery chapter gives the analysis.
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
   one target, computed from an ideal-equalization formula and not measured on
   the lane. Other targets need other gains.

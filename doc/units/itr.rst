@@ -652,17 +652,17 @@ loop after the preamble is not measured there.
 Rate     Speed   Timing lock bit  Test
 ======== ======= ================ ========================================
 20 Mb/s  +1%     103              itr_acq_1
-20 Mb/s  −1%     73               itr_acq_2
+20 Mb/s  −1%     72               itr_acq_2
 50 Mb/s  +1%     53               itr_acq_2
 50 Mb/s  −1%     99               itr_acq_1
-50 Mb/s  0       80               itr_acq_2
-80 Mb/s  +1%     94               itr_acq_1
-80 Mb/s  −1%     46               itr_acq_1
-80 Mb/s  0       34               itr_acq_2
-20 Mb/s  +1%     120              itr_acq_3
+50 Mb/s  0       81               itr_acq_2
+80 Mb/s  +1%     90               itr_acq_1
+80 Mb/s  −1%     121              itr_acq_1
+80 Mb/s  0       57               itr_acq_2
+20 Mb/s  +1%     121              itr_acq_3
 50 Mb/s  −1%     91               itr_acq_3
-80 Mb/s  +1%     78               itr_acq_3
-80 Mb/s  −1%     65               itr_acq_3
+80 Mb/s  +1%     133              itr_acq_3
+80 Mb/s  −1%     98               itr_acq_3
 ======== ======= ================ ========================================
 
 In every one of these runs FLAG_PRE fell on the fifth bit after the
@@ -683,6 +683,71 @@ interpolator). At a ratio near 0.96, μ runs through its range about every
 takes about a fifth of the lock rule's 5% gain margin. With the cubic
 Lagrange interpolator the gain there fell from 1.0 at μ = 0 to 0.90 at
 μ = 0.5, and the ripple took most of the margin.
+
+Interpolator and the preamble loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interpolator's response enters the zero-gain start, the slopes of both
+timing errors and the timing that the data-aided loop settles to.
+``python3 dv/model/farrow_loops.py`` works these out with NumPy on the
+noiseless preamble of the acquisition tests (the 1100 pattern through the
+step response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and
+for the cubic Lagrange interpolator used before. It gives the following,
+each as the range over the sample phase and μ.
+
+======== ============ =============== =============== ================ ===============
+Rate     Interpolator Zero-gain ratio Data-aided      Data-aided       Tracking
+                                      slope / (π·a)   timing, 16-bit   slope S
+                                                      mean (bit)
+======== ============ =============== =============== ================ ===============
+20 Mb/s  Table        0.998 to 1.054  0.887 to 0.894  ±0.0002          −7293 to −7270
+20 Mb/s  Lagrange     1.000 to 1.052  0.891 to 0.894  ±0.0001          −7321 to −7314
+50 Mb/s  Table        0.999 to 1.037  0.918 to 0.966  ±0.0008          −7286 to −7246
+50 Mb/s  Lagrange     0.997 to 1.032  0.937 to 0.943  ±0.0012          −7321 to −7071
+80 Mb/s  Table        0.985 to 1.015  0.995 to 1.007  ±0.0091          −7230 to −7045
+80 Mb/s  Lagrange     0.969 to 1.037  0.974 to 1.010  ±0.0012          −7321 to −5999
+======== ============ =============== =============== ================ ===============
+
+The zero-gain ratio is the mean sample magnitude at the 45° points over the
+magnitude that an exact I and Q of a 16-bit search block give, so it holds
+the third harmonic's share and the interpolator's gain ripple but not the
+±3.4% of M or the truncated mantissa. At 80 Mb/s the Lagrange ripple made
+the measured block and the later samples differ by up to 10%, and with the
+table the ratio stays within 1.5% of 1. In the acquisition tests (``make
+test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) the zero-gain start now comes
+out between 1% low and 8% high, where it was 2% to 14% high before. The
+remaining excess is mostly the bias of M and the harmonic at 20 and
+50 Mb/s.
+
+The data-aided slope stays within 1% of its value with the Lagrange
+interpolator at 20 and 80 Mb/s and within 3% at 50 Mb/s, so z = −π·a·τ and
+the acquisition shifts of the gains table stand. The tracking slope S is the
+formula of the decision-directed error above with h' taken through the
+interpolator's response at fixed μ. With the table it stays within 4% of the
+−7,300 that the tracking shifts rest on at every μ and rate, where the
+Lagrange interpolator lost up to 18% at 80 Mb/s and μ = 0.5. The tracking
+shifts therefore stay as they are, and the tracking loop's gain no longer
+dips with μ.
+
+The data-aided timing is where the mean error of four consecutive words is
+zero, averaged over 16 bits. At 80 Mb/s the preamble's third harmonic lies
+at 0.72 cycles per sample, above half the sample rate, and the samples carry
+it as an alias at 0.28 cycles per sample. The table passes the alias with a
+gain near 1, so the alias shifts the data-aided zero by up to ±0.009 bit,
+with the period of the μ cycle (20 to 25 bits at 80 Mb/s). With
+the Lagrange interpolator the alias and the interpolator's own phase error
+at the tone happened to cancel on this channel, to ±0.001 bit, although its
+phase error on the tone alone is three times that of the table (±0.006 and
+±0.002 bit). The acquisition loop follows the shift and moves T_f by up to
+about 0.1% with the same period, which postpones the point from which T_f
+stays within 0.1%. In the acquisition tests the 80 Mb/s tracks now lock at
+bits 57 to 133 (the table above), where they locked at bits 34 to 94 with
+the Lagrange interpolator. Over ten seeds of the acquisition scenes
+(``pre_acq.py`` with seeds 31 to 43, 14 tracks at 80 Mb/s) the latest
+80 Mb/s lock moved from bit 139 to bit 173, and two tracks of scene 3
+(seeds 41 and 42, which no test runs) miss the 150-bit target. The 20 and
+50 Mb/s tracks lock within four bits of where they did. This is listed in
+``doc/known_issues.rst``.
 
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too
