@@ -92,13 +92,14 @@ at sample time
 
 .. code-block:: text
 
-   t_k = 2 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
+   t_k = 1 + START / 2^16 + k * T / 2^21 + (steps applied before strobe k)
 
 where time 0 is the first sample of the run. The interpolant of a strobe at
 time t lies between samples ⌊t⌋ and ⌊t⌋ + 1, uses the six samples ⌊t⌋ − 2 to
 ⌊t⌋ + 3 as its taps, and has μ = frac(t). The first strobe falls between
-samples 2 and 3, so it uses samples 0 to 5 of the run and never a sample from
-before the restart.
+samples 1 and 2, so its taps are the run's samples 0 to 4 and, as the oldest,
+the zero that the restart left in the history. A restarted track therefore
+sees silence before its run.
 
 We keep the accumulator in sample units and add T at every strobe, so μ is
 just the fraction of the accumulator. An oscillator that counted bit phase
@@ -107,7 +108,7 @@ fraction equals μ only at a ratio of exactly 1. The sample-unit accumulator
 needs no divide.
 
 For example, at T = 0x300000 (1.5 samples, ratio 0.667) and START = 0x8000 the
-strobes fall at 2.5, 4.0, 5.5, 7.0 and so on. From the run's frame 5 on, the
+strobes fall at 1.5, 3.0, 4.5, 6.0 and so on. From the run's frame 4 on, the
 track's frames then repeat the pattern μ = 0.5, empty (a skip), μ = 0.
 
 Frame algorithm
@@ -139,7 +140,7 @@ and restart.
    # restart
    if restart:
        h = [0, 0, 0, 0, 0, 0, 0];  hf = [0, 0, 0, 0, 0, 0, 0]
-       acc = 5 * 2^21 + START * 2^5
+       acc = 4 * 2^21 + START * 2^5
        backlog = empty;  carry = 0
    run = 1
 
@@ -352,14 +353,14 @@ pulse or later.
 * A valid word of an enabled track restarts the track when run is 0 (the
   first valid word after ENABLE rose) or when a PHASE_LOAD is pending. It then
   applies the pending step, if any, so a step taken together with a restart
-  adds to 3 + START.
+  adds to 4 + START.
 * A second TRK_PHASE_STEP write before the first is taken replaces it.
 * A slot at or above TPL behaves as a disabled track.
 * A reset clears every track's state and every pending command, and the
   words in flight are lost.
 
 A restart therefore starts from an empty (zero) history, and its first
-interpolant comes in the run's frame 5 unless a step moves it.
+interpolant comes in the run's frame 4 unless a step moves it.
 TRK_BIT_PERIOD may change at any time and is used from the first word that
 sees it. Values outside the legal range, which the register block refuses,
 give undefined interpolants but cannot disturb other tracks.
@@ -651,17 +652,17 @@ loop after the preamble is not measured there.
 Rate     Speed   Timing lock bit  Test
 ======== ======= ================ ========================================
 20 Mb/s  +1%     103              itr_acq_1
-20 Mb/s  −1%     73               itr_acq_2
+20 Mb/s  −1%     72               itr_acq_2
 50 Mb/s  +1%     53               itr_acq_2
 50 Mb/s  −1%     99               itr_acq_1
-50 Mb/s  0       80               itr_acq_2
-80 Mb/s  +1%     94               itr_acq_1
-80 Mb/s  −1%     46               itr_acq_1
-80 Mb/s  0       34               itr_acq_2
-20 Mb/s  +1%     120              itr_acq_3
+50 Mb/s  0       81               itr_acq_2
+80 Mb/s  +1%     90               itr_acq_1
+80 Mb/s  −1%     121              itr_acq_1
+80 Mb/s  0       57               itr_acq_2
+20 Mb/s  +1%     121              itr_acq_3
 50 Mb/s  −1%     91               itr_acq_3
-80 Mb/s  +1%     78               itr_acq_3
-80 Mb/s  −1%     65               itr_acq_3
+80 Mb/s  +1%     133              itr_acq_3
+80 Mb/s  −1%     98               itr_acq_3
 ======== ======= ================ ========================================
 
 In every one of these runs FLAG_PRE fell on the fifth bit after the
@@ -682,6 +683,71 @@ interpolator). At a ratio near 0.96, μ runs through its range about every
 takes about a fifth of the lock rule's 5% gain margin. With the cubic
 Lagrange interpolator the gain there fell from 1.0 at μ = 0 to 0.90 at
 μ = 0.5, and the ripple took most of the margin.
+
+Interpolator and the preamble loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interpolator's response enters the zero-gain start, the slopes of both
+timing errors and the timing that the data-aided loop settles to.
+``python3 dv/model/farrow_loops.py`` works these out with NumPy on the
+noiseless preamble of the acquisition tests (the 1100 pattern through the
+step response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and
+for the cubic Lagrange interpolator used before. It gives the following,
+each as the range over the sample phase and μ.
+
+======== ============ =============== =============== ================ ===============
+Rate     Interpolator Zero-gain ratio Data-aided      Data-aided       Tracking
+                                      slope / (π·a)   timing, 16-bit   slope S
+                                                      mean (bit)
+======== ============ =============== =============== ================ ===============
+20 Mb/s  Table        0.998 to 1.054  0.887 to 0.894  ±0.0002          −7293 to −7270
+20 Mb/s  Lagrange     1.000 to 1.052  0.891 to 0.894  ±0.0001          −7321 to −7314
+50 Mb/s  Table        0.999 to 1.037  0.918 to 0.966  ±0.0008          −7286 to −7246
+50 Mb/s  Lagrange     0.997 to 1.032  0.937 to 0.943  ±0.0012          −7321 to −7071
+80 Mb/s  Table        0.985 to 1.015  0.995 to 1.007  ±0.0091          −7230 to −7045
+80 Mb/s  Lagrange     0.969 to 1.037  0.974 to 1.010  ±0.0012          −7321 to −5999
+======== ============ =============== =============== ================ ===============
+
+The zero-gain ratio is the mean sample magnitude at the 45° points over the
+magnitude that an exact I and Q of a 16-bit search block give, so it holds
+the third harmonic's share and the interpolator's gain ripple but not the
+±3.4% of M or the truncated mantissa. At 80 Mb/s the Lagrange ripple made
+the measured block and the later samples differ by up to 10%, and with the
+table the ratio stays within 1.5% of 1. In the acquisition tests (``make
+test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) the zero-gain start now comes
+out between 1% low and 8% high, where it was 2% to 14% high before. The
+remaining excess is mostly the bias of M and the harmonic at 20 and
+50 Mb/s.
+
+The data-aided slope stays within 1% of its value with the Lagrange
+interpolator at 20 and 80 Mb/s and within 3% at 50 Mb/s, so z = −π·a·τ and
+the acquisition shifts of the gains table stand. The tracking slope S is the
+formula of the decision-directed error above with h' taken through the
+interpolator's response at fixed μ. With the table it stays within 4% of the
+−7,300 that the tracking shifts rest on at every μ and rate, where the
+Lagrange interpolator lost up to 18% at 80 Mb/s and μ = 0.5. The tracking
+shifts therefore stay as they are, and the tracking loop's gain no longer
+dips with μ.
+
+The data-aided timing is where the mean error of four consecutive words is
+zero, averaged over 16 bits. At 80 Mb/s the preamble's third harmonic lies
+at 0.72 cycles per sample, above half the sample rate, and the samples carry
+it as an alias at 0.28 cycles per sample. The table passes the alias with a
+gain near 1, so the alias shifts the data-aided zero by up to ±0.009 bit,
+with the period of the μ cycle (20 to 25 bits at 80 Mb/s). With
+the Lagrange interpolator the alias and the interpolator's own phase error
+at the tone happened to cancel on this channel, to ±0.001 bit, although its
+phase error on the tone alone is three times that of the table (±0.006 and
+±0.002 bit). The acquisition loop follows the shift and moves T_f by up to
+about 0.1% with the same period, which postpones the point from which T_f
+stays within 0.1%. In the acquisition tests the 80 Mb/s tracks now lock at
+bits 57 to 133 (the table above), where they locked at bits 34 to 94 with
+the Lagrange interpolator. Over ten seeds of the acquisition scenes
+(``pre_acq.py`` with seeds 31 to 43, 14 tracks at 80 Mb/s) the latest
+80 Mb/s lock moved from bit 139 to bit 173, and two tracks of scene 3
+(seeds 41 and 42, which no test runs) miss the 150-bit target. The 20 and
+50 Mb/s tracks lock within four bits of where they did. This is listed in
+``doc/known_issues.rst``.
 
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too
@@ -778,8 +844,9 @@ c      Input word, register images selected by track, the error the word
 c + 1  Pending commands taken, restart, history shift, a = acc + ADJ + p,
        T_f, F updated, slip window and hold sums
 c + 2  q[0..3] and the class and μ of each due strobe, slip tests
-c + 3  Queue, backlog, carry and flags
-c + 4  Tap select, pair sums and differences, v0 to v3, and d from m
+c + 3  Queue, backlog, carry and flags, tap select, pair sums and
+       differences
+c + 4  v0 to v3, and d from m
 c + 5  t2
 c + 6  t1
 c + 7  y, saturated, into the output register (seen in cycle c + 8)
@@ -800,9 +867,7 @@ The unit has its own testbench (``dv/units/itr/tb_itr.sv``), which drives
 ``rft_itr`` with four tracks of stimulus from a PRE script and compares the
 outputs of every cycle (valid, slot, sample, flags, EVT_SLIP and
 ``itr_freq_state``) with the testbench's own cycle model of this chapter
-(``dv/units/itr/itr_unit_model.py``). The unit model takes its interpolants
-from the integer arithmetic in ``dv/model/design_farrow.py`` and the table
-of the committed include. When a case leaves the loop, the
+(``dv/units/itr/itr_unit_model.py``). When a case leaves the loop, the
 tentative detector and the qualifier inputs alone, the PRE script also
 checks that the reference model's ``rftmodel.itr.itr_track`` and
 ``TimingRecovery`` give the same words and slips as the unit model. A second
