@@ -199,7 +199,7 @@ def test_farrow_chapter_example_and_design_script():
 
 
 def strobe_times(start, period, count):
-    return [2 + start / 2 ** 16 + k * period / 2 ** 21 for k in range(count)]
+    return [1 + start / 2 ** 16 + k * period / 2 ** 21 for k in range(count)]
 
 
 def window(x, cell):
@@ -229,10 +229,11 @@ def test_chapter_example_pattern():
     x = [10 * k for k in range(30)]
     out = itr.itr_track(x, [0] * 30, 0x300000, 0x8000)
     frames = [frame for frame, _, _ in out]
-    # strobes at 2.5, 4.0, 5.5 and 7.0, the first one in frame 5
-    assert frames[:6] == [7, 9, 10, 12, 13, 15]
+    # strobes at 1.5, 3.0, 4.5 and 6.0, the first one in frame 4, whose
+    # oldest tap is the zero before the run
+    assert frames[:6] == [6, 8, 9, 11, 12, 14]
     table = chapter_table()
-    for (_, value, _), t in zip(out[:4], (2.5, 4.0, 5.5, 7.0)):
+    for (_, value, _), t in zip(out[:4], (1.5, 3.0, 4.5, 6.0)):
         cell = math.floor(t)
         assert abs(value - farrow_float(window(x, cell), t - cell, table)) <= 0.67
 

@@ -22,7 +22,7 @@ SAMPLE_W = 10
 # sample of history for a backlog entry
 TAPS = 6
 HISTORY = TAPS + 1
-RESTART_ACC = 5 * ONE
+RESTART_ACC = 4 * ONE
 # strobe time of a current-interval entry, in samples before the newest one
 CURRENT_LAG = 3
 
