@@ -1,4 +1,4 @@
-// Strobe timing of the timing recovery: per-track NCO, five-sample history,
+// Strobe timing of the timing recovery: per-track NCO, seven-sample history,
 // backlog and carried flags. All of it lives in rings of four registers, so a
 // track's state passes the update logic once per frame. Stage 1 restarts the
 // track, shifts the history and adds the phase adjustment and the loop's
@@ -19,18 +19,17 @@ module rft_itr_nco (
     itr_restart_s1,
     itr_loop_slip_s3,
     itr_req_s4,
-    itr_older_s4,
     itr_mu_s4,
     itr_flags_s4,
     itr_slip_s4,
-    itr_hist_s4
+    itr_taps_s3
 );
 
   `include "rft_defs.vh"
 
   localparam integer MU_W = 12;
   localparam integer LOOP_P_W = PERIOD_FRAC;
-  localparam integer HIST_LEN = 5;
+  localparam integer HIST_LEN = 7;
   localparam integer HIST_W = HIST_LEN * X_W;
   localparam integer HFLAG_W = HIST_LEN * FLAG_W;
   localparam integer TAP_W = (HIST_LEN - 1) * X_W;
@@ -47,7 +46,7 @@ module rft_itr_nco (
   localparam integer TIME_INT_W = TIME_W - 1 - PERIOD_FRAC;
 
   // integer parts of the time values
-  localparam [ACC_INT_W:0] RESTART_INT = 2;
+  localparam [ACC_INT_W:0] RESTART_INT = 3;
   localparam [TIME_INT_W-1:0] TIME_INT_MAX = 7;
   localparam [TIME_W-1:0] TIME_SAT = {1'b0, TIME_INT_MAX - 1'b1, {PERIOD_FRAC{1'b1}}};
   // Lower limit of a - 1, which is -3 samples (two's complement).
@@ -74,11 +73,12 @@ module rft_itr_nco (
 
   // interpolant request in stage 4
   output reg itr_req_s4;
-  output reg itr_older_s4;
   output reg [MU_W-1:0] itr_mu_s4;
   output reg [FLAG_W-1:0] itr_flags_s4;
   output reg itr_slip_s4;
-  output wire [HIST_W-1:0] itr_hist_s4;
+
+  // taps of the interpolant, to the interpolator's stage 3
+  output wire [TAP_W-1:0] itr_taps_s3;
 
   // ring stage 1
   reg  [   ACC_W-1:0] itr_acc_r1;
@@ -132,7 +132,8 @@ module rft_itr_nco (
 
   // We work one sample below acc, so the integer part of a due strobe is -1
   // in the current interval and -2 in the previous one. After a restart the
-  // first strobe lies 1 + START after the run's first sample.
+  // first strobe lies 1 + START after the run's first sample, so its oldest
+  // tap is the cleared history.
   wire [TIME_W-1:0] itr_base_s1;
   assign itr_base_s1 = itr_restart_s1 ?
       {1'b0, RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}} :
@@ -272,6 +273,8 @@ module rft_itr_nco (
   wire [FLAG_W-1:0] itr_slip_flag_s3 = {{(FLAG_W - 1) {1'b0}}, itr_slip_s3} << FLAG_SLIP;
   wire [FLAG_W-1:0] itr_carry_s3 = itr_carry_r3 | itr_slip_flag_s3;
 
+  assign itr_taps_s3 = itr_older_s3 ? itr_hist_r3[TAP_W-1:0] : itr_hist_r3[HIST_W-1:X_W];
+
   wire [TFLAG_W-1:0] itr_tap_flags_s3 = itr_older_s3 ?
       itr_hflags_r3[TFLAG_W-1:0] : itr_hflags_r3[HFLAG_W-1:FLAG_W];
 
@@ -290,7 +293,6 @@ module rft_itr_nco (
       itr_backlog_r4 <= 1'b0;
       itr_carry_r4 <= {FLAG_W{1'b0}};
       itr_req_s4 <= 1'b0;
-      itr_older_s4 <= 1'b0;
       itr_flags_s4 <= {FLAG_W{1'b0}};
       itr_slip_s4 <= 1'b0;
     end else begin
@@ -298,7 +300,6 @@ module rft_itr_nco (
       itr_backlog_r4 <= itr_backlog_s3;
       itr_carry_r4 <= itr_send_s3 ? {FLAG_W{1'b0}} : itr_carry_s3;
       itr_req_s4 <= itr_send_s3;
-      itr_older_s4 <= itr_older_s3;
       itr_flags_s4 <= itr_send_s3 ? (itr_tap_or_s3 | itr_carry_s3) : {FLAG_W{1'b0}};
       itr_slip_s4 <= itr_slip_s3;
     end
@@ -311,8 +312,6 @@ module rft_itr_nco (
     itr_hflags_r4 <= itr_hflags_r3;
     itr_mu_s4 <= itr_mu_s3;
   end
-
-  assign itr_hist_s4 = itr_hist_r4;
 
   // stage 4 closes the ring
   always @(posedge clk or negedge rst_n) begin
