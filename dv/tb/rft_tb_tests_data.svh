@@ -410,6 +410,8 @@ task automatic test_ppp_correct();
       euclid[t] = round == 0;
       start_reg[t] = (t * 6151 + round * 77) % 65536;
       for (int e = 0; e < EVT_W; e++) apb_write(count_addr(t, e), 32'h0);
+      // status bits of the sector before would stand against zero counts
+      apb_write(track_addr(t, R_TRK_IRQ_STATUS), 32'hFFFF);
     end
     start_phase();
     for (int t = 0; t < NT; t++) chan[t].noise = (round == 0) ? 10.0 : 3.0;
