@@ -112,6 +112,9 @@ limit beyond its row 0 (64·N greater than the limit), the track would only
 lag, so it is taken to start a sector of its own and B is set to N. In any
 other case, such as a track that finds its sync mark a little after the
 others, B is set to 0 and the track is deskewed against the others as before.
+A track that has already been in a row since R last returned to 0 joins
+again only with a new sector, which must follow its earlier rows, so it
+takes B = N whatever the skew limit.
 For example, with the skew limit at 64 a track that starts its sector while
 the others send row 40 joins with B = 41 (the next row), its row 0 goes out in
 row 41 and nothing of it is dropped as late. TUSER carries the row of the

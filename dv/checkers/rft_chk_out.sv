@@ -646,7 +646,7 @@ bind rft_out rft_chk_out #(
     .cut_detect(out_cut_detect),
     .cut(out_abort),
     .seg_start(out_start),
-    .seg_start_base(out_issue_base),
+    .seg_start_base(out_next_base),
     .row_base(out_base),
     .row_keep(out_remain[NT-1:0] | out_hold),
     .row_join(out_join),

@@ -269,8 +269,10 @@ module rft_out #(
   reg [NT-1:0] out_old_keep;
   reg [NT-1:0] out_pop_now;
 
-  // The new sector of a track that joined behind old segments must follow
-  // them, so its base is the next row whatever the skew limit.
+  // The new sector of a track that joined behind old segments, or that was
+  // in a row since R last returned to 0, must follow its own earlier rows, so
+  // its base is the next row whatever the skew limit.
+  reg [NT-1:0] out_in_pass;
   reg [NT-1:0] out_behind_old;
 
   // A track whose base is due and whose old segments are gone is fresh. Its
@@ -426,8 +428,11 @@ module rft_out #(
 
   // side information of the beat, with the row counted from the track's base
   wire [NT_PAD*ROW_W-1:0] out_base_pad = {{((NT_PAD - NT) * ROW_W) {1'b0}}, out_base};
-  wire [ROW_W-1:0] out_issue_base = out_base_pad[out_issue_idx*ROW_W+:ROW_W];
-  wire [ROW_W-1:0] out_issue_row = out_start ? out_row - out_issue_base : out_cur_row;
+  // The row is formed from the next track before the start is known, so the
+  // subtraction stays off the path through the row decisions into the start.
+  wire [ROW_W-1:0] out_next_base = out_base_pad[out_next_idx*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] out_next_user_row = out_row - out_next_base;
+  wire [ROW_W-1:0] out_issue_row = out_start ? out_next_user_row : out_cur_row;
   reg [TUSER_W-1:0] out_issue_user;
 
   always @(*) begin
@@ -468,6 +473,7 @@ module rft_out #(
       out_rebase <= {NT{1'b0}};
       out_old_left <= {(NT * SEG_COUNT_W) {1'b0}};
       out_behind_old <= {NT{1'b0}};
+      out_in_pass <= {NT{1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
       out_remain <= {NT_PAD{1'b0}};
       out_hold <= {NT{1'b0}};
@@ -497,7 +503,9 @@ module rft_out #(
           out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active & ~out_old_any);
       out_old_left <= out_old_next;
       out_behind_old <= out_do_idle ? {NT{1'b0}} :
-          (out_behind_old & ~out_rebase_take) | (out_join & out_old_keep);
+          (out_behind_old & ~out_rebase_take) | (out_join & (out_old_keep | out_in_pass));
+      out_in_pass <= out_do_idle ? {NT{1'b0}} :
+          out_in_pass | ({NT{out_do_latch}} & (out_send | out_fill));
       for (track = 0; track < NT; track = track + 1) begin
         if (out_do_idle) begin
           out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
