@@ -655,8 +655,8 @@ Review tests
 
 The tests below cover rows 42 to 45 of :doc:`design_review`. They use the
 one-lane build and the tasks of ``dv/tb/rft_tb_tests_review.svh``. Each runs
-at three seeds, like the loop tests: the line without a suffix runs in
-``make test``, and ``_s2`` and ``_s3`` are tagged ``@slow``. In
+at three seeds, as the lines without a suffix and with ``_s2`` and ``_s3``.
+None takes more than 20 s, so all twelve lines run in ``make test``. In
 lane_range_l1 the seed draws the probed slots, offsets and data, and in the
 others it draws the media noise and the payloads.
 
