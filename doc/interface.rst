@@ -179,7 +179,8 @@ A segment with TIMEOUT or UNSYNC set has ERASE = ``4'b1111`` and PARITY = 3.
 Rows are sent in order, and within a row the participating tracks are sent in
 global track order. A track that starts its sector while the others are more
 than the skew limit into theirs joins with a row base: its row 0 goes out in
-the scheduler's next row, and its ROW field counts from 0 in its own sector
+the scheduler's next row, or in the row that lines it up with the leading
+track when the tracks run ahead of the rows sent, and its ROW field counts from 0 in its own sector
 while its neighbours' segments in the same scheduler rows carry their own
 rows (:doc:`units/out`). A track that starts a new sector while segments of its previous
 sector are still waiting keeps both: the old segments leave first, in order

@@ -84,6 +84,7 @@ Track state                                           Action
 ===================================================== ===============================
 Disabled, ring not empty                              Drop the oldest segment
 Fresh (new base due, no old segment left)             Wait for the base
+Next row below the track's base B                     Not in row R
 Enabled, oldest segment has a row below R             Drop it (late or discarded)
 Enabled, oldest segment has row R                     Send it in row R
 Enabled, oldest segment has a row above R             Send TIMEOUT in row R
@@ -109,17 +110,32 @@ scheduler row B + r. Its position for the skew test is likewise
 64·(row + B) + bit. B is 0 after reset and whenever R returns to 0. When a
 track becomes a member while the next row N already lies more than the skew
 limit beyond its row 0 (64·N greater than the limit), the track would only
-lag, so it is taken to start a sector of its own and B is set to N. In any
-other case, such as a track that finds its sync mark a little after the
-others, B is set to 0 and the track is deskewed against the others as before.
-A track that has already been in a row since R last returned to 0 joins
-again only with a new sector, which must follow its earlier rows, so it
-takes B = N whatever the skew limit.
+lag, so it is taken to start a sector of its own. Its base then lines it up
+with the leader (see below), rounded to the nearest row, but is never below
+N, so nothing of it is judged late:
+
+   B = max(N, ⌊(L − p + 32) / 64⌋)
+
+where L is the leader's position and p the track's own framing position
+64·row + bit, both as bit counts when the base is taken. L is the leader of
+the lag test below and reaches the scheduler a few cycles late, like the
+positions there. The second term only counts while a leader exists and the
+difference is not negative. In any other
+case, such as a track that finds its sync mark a little after the others, B
+is set to 0 and the track is deskewed against the others as before. A track
+that has already been in a row since R last returned to 0 joins again only
+with a new sector, which must follow its earlier rows, so it takes its base
+by the formula whatever the skew limit.
+
 For example, with the skew limit at 64 a track that starts its sector while
-the others send row 40 joins with B = 41 (the next row), its row 0 goes out in
-row 41 and nothing of it is dropped as late. TUSER carries the row of the
+the others send row 40 and have just begun row 41 joins with B = 41, its row 0 goes out
+in row 41 and nothing of it is dropped as late. TUSER carries the row of the
 track's own sector, the scheduler row less B, so that track's segments show
 rows 0, 1, 2 and so on while its neighbours in the same rows show 41, 42, 43.
+When the others run ahead of the rows sent, for example under backpressure,
+the leader's term is larger than N. The rows from N to B − 1 then go out
+without the track, because its sector lines up with the leader's later rows,
+and the track does not lag the leader by the backlog.
 
 A track that joins while its ring still holds segments takes its base
 later. This is the case of a track that ends its sector and starts the next
@@ -134,24 +150,24 @@ as late, with the ROW of its own sector, as if the track had not joined.
 
 The new base is taken in the first cycle in which the count is zero and the
 track has no segment in the row being sent, either held for reading or as a
-TIMEOUT segment still to go. B is then N, the next row of that cycle,
-whatever the skew limit, because the new sector must follow the old one. A
-track that joins with an empty ring takes its base by the rule above, from
-the cycle after the join on. Until then we call the track fresh. Its head, if any, is a
-segment of the new sector, which is neither sent nor dropped, and the track
-counts as waiting, so no row is decided without it. The new sector's
+TIMEOUT segment still to go. B is then set by the formula above, with N, L
+and p of that cycle, whatever the skew limit, because the new sector must
+follow the old one. A track that joins with an empty ring takes its base by
+the rule above, from the cycle after the join on. One track takes its base
+per cycle, the lowest track first, and the others wait a cycle. Until then
+we call the track fresh. Its head, if any, is a segment of the new sector,
+which is neither sent nor dropped, and the track counts as waiting, so no
+row is decided without it. The new sector's
 segments are thus only ever judged against their own base, and none of them
 is dropped as late for the old sector's rows. Every base change restarts the
 settling of the status, like a pop, so no row is decided on a stale base.
 
 When the last old segment is sent in row R, the pop comes while R is being
-sent and the next row is R + 1, so B = R + 1 unless rows after R were
-discarded before the pop, in which case B is the next row that was not
-discarded.
-For example, a track whose old sector ends with its row 9 in scheduler row 30
-and whose new rows 0 and 1 already wait behind it takes B = 31, and rows 31
-and 32 carry its new rows 0 and 1 in TUSER. When the last old segment is
-dropped instead, N is the next row after the drop.
+sent and N is R + 1, or the next row that was not discarded. For example, a
+track whose old sector ends with its row 2 in scheduler row 2 pops that
+segment when its new sector is at bit 137 (p = 137) and the leader at bit
+380. It takes B = max(3, ⌊(380 − 137 + 32) / 64⌋) = 4. Row 3 goes out without
+it, and rows 4 and 5 carry its new rows 0 and 1 in TUSER.
 
 A track that ends the new sector before the old one has drained keeps its
 pending base, so a short sector behind a backlog is placed as well. The count

@@ -581,6 +581,10 @@ module rft_chk_out #(
     assert property (@(posedge clk) disable iff (!rst_n)
         row_latch && row_send[g] |-> chk_old[g] != 0 || chk_taken[g])
     else $error("track %0d: new sector's segment sent before its base", g);
+    a_row_after_base :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_latch && (row_send[g] || row_fill[g]) |-> row >= row_base[g*ROW_W+:ROW_W])
+    else $error("track %0d in row %0d, before its row base", g, row);
     a_old_base_kept :
     assert property (@(posedge clk) disable iff (!rst_n) chk_old[g] != 0 |=> $stable(
         row_base[g*ROW_W+:ROW_W]

@@ -227,6 +227,14 @@ module rft_fv_out #(
                      u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
   end
 
+  // a track is in no row before its base, so no TUSER row is negative
+  for (genvar track = 0; track < NT; track++) begin : g_after_base
+    a_row_after_base :
+    assert property (@(posedge clk) !rst_n || !u_out.out_do_latch ||
+                     !(u_out.out_send[track] || u_out.out_fill[track]) ||
+                     u_out.out_row >= u_out.out_base[track*12+:12]);
+  end
+
   // no select leaves the built tracks or lanes
   a_index_range :
   assert property (@(posedge clk) !rst_n || ((!u_out.out_next_any ||

@@ -55,6 +55,10 @@ module rft_out #(
   localparam [CREDIT_W-1:0] CREDITS_FULL = 4'd9;
   localparam [CREDIT_W-1:0] CREDITS_SEG = 4'd5;
 
+  // half a row, to round a position to the nearest row
+  localparam integer HALF_ROW_BITS = 32;
+  localparam [POS_W:0] HALF_ROW = HALF_ROW_BITS[POS_W:0];
+
   // status of a popped ring reaches the decisions two cycles after the pop
   localparam [1:0] SETTLE_CYCLES = 2'd2;
 
@@ -231,6 +235,9 @@ module rft_out #(
   wire [NT-1:0] out_st_equal;
   wire [NT-1:0] out_st_below;
   wire [NT-1:0] out_st_lag;
+  wire [NT-1:0] out_st_before;
+  wire [POS_W-1:0] out_st_lead_pos;
+  wire out_st_lead_live;
 
   rft_out_status #(
       .NUM_LANES(NUM_LANES),
@@ -253,7 +260,10 @@ module rft_out #(
       .out_st_full(out_st_full),
       .out_st_equal(out_st_equal),
       .out_st_below(out_st_below),
-      .out_st_lag(out_st_lag)
+      .out_st_lag(out_st_lag),
+      .out_st_before(out_st_before),
+      .out_st_lead_pos(out_st_lead_pos),
+      .out_st_lead_live(out_st_lead_live)
   );
 
   // Segments of the sector that a track has left. A track joins only after
@@ -285,13 +295,14 @@ module rft_out #(
   // owes the row its TIMEOUT segment is stuck in the row as well.
   wire [NT-1:0] out_stuck = out_remain[NT-1:0] & (out_hold | out_fresh);
 
-  // what each track gives to the row
+  // what each track gives to the row, nothing to a row before its base
   wire [NT-1:0] out_drop = out_st_has & (~out_st_enable | out_st_below) & ~out_hold &
       ~(out_fresh & out_st_enable);
-  wire [NT-1:0] out_send = out_st_enable & out_st_has & out_st_equal;
-  wire [NT-1:0] out_fill = (out_st_enable & out_st_has & ~out_st_equal & ~out_st_below) |
-      (~out_st_enable & ~out_st_has & out_member) | (out_live & ~out_st_has & out_st_lag);
-  wire [NT-1:0] out_wait = (out_live & ~out_st_has & ~out_st_lag) | out_fresh;
+  wire [NT-1:0] out_send = out_st_enable & out_st_has & out_st_equal & ~out_st_before;
+  wire [NT-1:0] out_fill = ((out_st_enable & out_st_has & ~out_st_equal & ~out_st_below) |
+      (~out_st_enable & ~out_st_has & out_member) | (out_live & ~out_st_has & out_st_lag)) &
+      ~out_st_before;
+  wire [NT-1:0] out_wait = (out_live & ~out_st_has & ~out_st_lag & ~out_st_before) | out_fresh;
   wire [NT-1:0] out_full = out_live & out_st_full;
 
   // A full ring that is stuck in the row being sent can only be freed by
@@ -323,7 +334,30 @@ module rft_out #(
   // keeps its TUSER row. The join cycle itself never takes, because the old
   // count is only registered then.
   assign out_rebase_want = out_rebase | out_join;
-  assign out_rebase_take = out_rebase & ~out_old_any & ~out_remain[NT-1:0] & ~out_hold;
+
+  // one track takes its base per cycle, the lowest one due
+  wire [NT-1:0] out_take_due = out_rebase & ~out_old_any & ~out_remain[NT-1:0] & ~out_hold;
+  assign out_rebase_take = out_take_due & ~(out_take_due - 1'b1);
+
+  // The base of a new sector lines the track up with the leader, rounded to
+  // the nearest row, so that a track that starts behind a backlog of rows
+  // does not lag. It is never below the next row, so nothing of it is late.
+  reg [POS_W-1:0] out_take_pos;
+  integer take_track;
+
+  always @(*) begin
+    out_take_pos = {POS_W{1'b0}};
+    for (take_track = 0; take_track < NT; take_track = take_track + 1) begin
+      if (out_rebase_take[take_track]) begin
+        out_take_pos = frm_pos[take_track*POS_W+:POS_W];
+      end
+    end
+  end
+
+  wire [POS_W:0] out_lead_gap = {1'b0, out_st_lead_pos} - {1'b0, out_take_pos} + HALF_ROW;
+  wire [ROW_W-1:0] out_lead_base = out_lead_gap[POS_W-1:CW_BIT_W];
+  wire out_lead_later = out_st_lead_live && !out_lead_gap[POS_W] && out_lead_base > out_next_row;
+  wire [ROW_W-1:0] out_new_base = out_lead_later ? out_lead_base : out_next_row;
 
   // old segments, counted at the join less a pop in flight
   integer old_lane;
@@ -511,7 +545,7 @@ module rft_out #(
           out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
         end else if (out_rebase_take[track]) begin
           out_base[track*ROW_W+:ROW_W] <= out_new_sector || out_behind_old[track] ?
-              out_next_row : {ROW_W{1'b0}};
+              out_new_base : {ROW_W{1'b0}};
         end
       end
 

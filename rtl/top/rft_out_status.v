@@ -23,7 +23,10 @@ module rft_out_status #(
     out_st_full,
     out_st_equal,
     out_st_below,
-    out_st_lag
+    out_st_lag,
+    out_st_before,
+    out_st_lead_pos,
+    out_st_lead_live
 );
 
   // The shared include holds every constant of the block.
@@ -64,6 +67,9 @@ module rft_out_status #(
   output reg [NT-1:0] out_st_equal;
   output reg [NT-1:0] out_st_below;
   output reg [NT-1:0] out_st_lag;
+  output reg [NT-1:0] out_st_before;
+  output wire [POS_W-1:0] out_st_lead_pos;
+  output wire out_st_lead_live;
 
   integer t;
   genvar lane;
@@ -162,6 +168,9 @@ module rft_out_status #(
   wire [ POS_W:0]   out_thresh_s3 = {1'b0, out_lead_s3[POS_W-1:0]} -
       {{(POS_W + 1 - SKEW_LIMIT_W) {1'b0}}, out_skew_limit} - 1'b1;
 
+  assign out_st_lead_pos  = out_lead_s3[POS_W-1:0];
+  assign out_st_lead_live = out_lead_s3[POS_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_lead_s3 <= {LEAD_W{1'b0}};
@@ -184,15 +193,17 @@ module rft_out_status #(
       out_st_equal <= {NT{1'b0}};
       out_st_below <= {NT{1'b0}};
       out_st_lag <= {NT{1'b0}};
+      out_st_before <= {NT{1'b0}};
     end else begin
       out_st_enable <= lregs_enable;
       out_st_active <= frm_active;
       for (t = 0; t < NT; t = t + 1) begin
-        out_st_has[t]   <= seg_count[t*CNT_W3+:CNT_W3] != {CNT_W3{1'b0}};
-        out_st_full[t]  <= seg_count[t*CNT_W3+:CNT_W3] == COUNT_FULL;
+        out_st_has[t] <= seg_count[t*CNT_W3+:CNT_W3] != {CNT_W3{1'b0}};
+        out_st_full[t] <= seg_count[t*CNT_W3+:CNT_W3] == COUNT_FULL;
         out_st_equal[t] <= out_head_s0[t] == out_next_row;
         out_st_below[t] <= out_head_s0[t] < out_next_row;
-        out_st_lag[t]   <= out_lead_ok_s4 && out_pos_s0[t] <= out_thresh_s4[POS_W-1:0];
+        out_st_lag[t] <= out_lead_ok_s4 && out_pos_s0[t] <= out_thresh_s4[POS_W-1:0];
+        out_st_before[t] <= out_next_row < out_base[t*ROW_W+:ROW_W];
       end
     end
   end
