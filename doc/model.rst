@@ -102,11 +102,16 @@ Where the chapters leave a detail open, the models take the following reading.
 
 The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
-``check_loops.py`` checks. The register replay takes PRE_SEARCH writes, and
-``regmap`` names the TRK_STATUS fields up to TONE_MISS (bit 9), but the
-qualifier model searches for the tone without a window. A test that sets
-PRE_SEARCH.WINDOW and lets the window close will therefore see SYNC_MISS
-events that the model does not predict.
+``check_loops.py`` checks. ``regmap`` names the TRK_STATUS fields up to
+TONE_MISS (bit 9), but the model does not predict the status itself.
+
+The qualifier counts the blocks of its tone search against
+PRE_SEARCH.WINDOW, read three cycles after the interpolant, and a block whose
+count reaches WINDOW sends ``pqual_miss`` four cycles after its last
+interpolant. Framing keeps the miss pending for the track's next slot at
+its third stage, under the same timing as a SECTOR_ARM pulse, and raises
+SYNC_MISS with that word. A word that raises SYNC_FOUND or SYNC_MISS of its
+own keeps the miss for one more frame, and a disabled track drops it.
 
 Floating-point detector
 -----------------------
@@ -457,7 +462,11 @@ and on an ideal preamble and sync mark it checks that FLAG_PRE lands on
 mark bit 4 for every start of the tone, after a flagged dropout over the
 preamble's start and on the end limit, that the fine gear halves the timing
 error and that each gain error leaves three interpolants late and the last
-three are dropped. It checks the timing loop's gain shifts and the hold
+three are dropped. The tone search window must close every 16·WINDOW
+interpolants of a silent search, at the next block when it is lowered below
+the count, never at WINDOW = 0, and restart its count at a detection and an
+arming, and framing must send each miss with the track's next word and drop
+one that meets a disabled track. It checks the timing loop's gain shifts and the hold
 test's slip after 497 words at BOUND = 66, the gain window's edges, a
 single step of a needed gain beyond an edge, the settle of 4 frames in
 acquisition and the chapter's example of a VGA step, ``dd_on`` of the

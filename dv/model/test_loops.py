@@ -541,3 +541,49 @@ def test_gain_error_waits_three_interpolants_and_drops_the_last_three():
     assert [index for index, _ in sent] == list(range(first + 3, end))
     for index, error in sent:
         assert error == abs(values[index - 3]) - 60
+
+
+def test_search_window_closes_every_16_window_interpolants():
+    config = pqual.PreambleConfig(True, 256, 1, 24, 60)
+    track = pqual.QualifierTrack()
+    track.arm()
+    rng = np.random.default_rng(9)
+    misses = [index for index in range(200)
+              if track.interpolant(int(rng.integers(-3, 4)), 0, config, window=2).miss]
+    assert misses == [31, 63, 95, 127, 159, 191]
+
+    # a window lowered below the count closes at the next block, and 0 never closes
+    track.arm()
+    closes = [track.interpolant(0, 0, config, window=5 if index < 64 else 2).miss
+              for index in range(96)]
+    assert [index for index, miss in enumerate(closes) if miss] == [79]
+    track.arm()
+    assert not any(track.interpolant(0, 0, config, window=0).miss for _ in range(400))
+
+
+def test_search_window_count_restarts_at_detection_and_at_arming():
+    config = pqual.PreambleConfig(True, 256, 1, 24, 60)
+    track = pqual.QualifierTrack()
+    track.arm()
+    tone = [60 if index % 4 in (0, 1) else -60 for index in range(16)]
+    quiet = [0] * 16
+    outs = [track.interpolant(x, 0, config, window=2) for x in quiet + tone]
+    assert not any(out.miss for out in outs) and outs[-1].detection is not None
+    assert track.window_count == 0
+    track.arm()
+    outs = [track.interpolant(x, 0, config, window=2) for x in quiet * 2]
+    assert [index for index, out in enumerate(outs) if out.miss] == [31]
+
+
+def test_framing_sends_a_window_miss_on_the_next_word_of_the_track():
+    registers = regmap.TrackRegisters(10)
+    registers.write(0, regmap.PRE_CFG, 1)
+    registers.write(0, regmap.TRK_CTRL, 1)
+    registers.write(600, regmap.TRK_CTRL, 0)
+    words = [loops.Word(cycle, 0, cycle % 8 == 0, (1, 7, 0), 0) for cycle in range(0, 800, 4)]
+    misses = [101, 102 + 4 * 10, 598]
+    framing = frm.Framing(1, lambda slot: registers, lambda slot: [], lambda slot: misses)
+    _, events = framing.run(words)
+    # the third stage of a word from cycle t acts in t + 2 on pulses before
+    # it, and the word leaves in t + 3; a miss that meets a disabled track is lost
+    assert events[0] == [(103, frm.EVT_SYNC_MISS), (147, frm.EVT_SYNC_MISS)]

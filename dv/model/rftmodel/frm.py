@@ -298,20 +298,24 @@ def segments(words):
 class Framing:
     """Cycle model of rft_frm for one lane, fed with the detector's words.
 
-    arm_cycles(slot) lists the cycles of the track's SECTOR_ARM pulses.
-    Returns, per slot, the framing words as (cycle, CodewordBit) and the
-    events as (cycle, code).
+    arm_cycles(slot) lists the cycles of the track's SECTOR_ARM pulses and
+    miss_cycles(slot) those of the qualifier's ``pqual_miss``. Returns, per
+    slot, the framing words as (cycle, CodewordBit) and the events as
+    (cycle, code).
     """
 
-    def __init__(self, tracks_per_lane, track_regs, arm_cycles):
+    def __init__(self, tracks_per_lane, track_regs, arm_cycles, miss_cycles=None):
         self.tracks_per_lane = tracks_per_lane
         self.track_regs = track_regs
         self.arm_cycles = arm_cycles
+        self.miss_cycles = miss_cycles or (lambda slot: [])
         self.decisions = {}
 
     def run(self, sova_words):
         tracks = {slot: FramingTrack() for slot in range(self.tracks_per_lane)}
         arms = {slot: sorted(self.arm_cycles(slot)) for slot in range(self.tracks_per_lane)}
+        misses = {slot: sorted(self.miss_cycles(slot)) for slot in range(self.tracks_per_lane)}
+        miss_pending = {slot: False for slot in range(self.tracks_per_lane)}
         enabled_before = {slot: False for slot in range(self.tracks_per_lane)}
         words = {slot: [] for slot in range(self.tracks_per_lane)}
         events = {slot: [] for slot in range(self.tracks_per_lane)}
@@ -329,24 +333,35 @@ class Framing:
             while arms[slot] and arms[slot][0] < decide:
                 arms[slot].pop(0)
                 armed = True
+            while misses[slot] and misses[slot][0] < decide:
+                misses[slot].pop(0)
+                miss_pending[slot] = True
             if not enabled:
                 tracks[slot].idle()
                 enabled_before[slot] = False
+                miss_pending[slot] = False
                 self.decisions[slot].append((out_cycle, None, None, None))
                 continue
+            found, raised = [], []
             if armed or not enabled_before[slot]:
                 tracks[slot].arm(bool(regs.value(regmap.PRE_CFG, decide) & PRE_QUAL_EN))
                 enabled_before[slot] = True
-                continue
-            decision = None
-            if word.valid:
-                bit, rel, _ = word.value
-                decision = (bit, rel, word.flags)
-            found, raised = tracks[slot].slot(
-                decision, lambda offset, at=word.cycle: regs.value(offset, at))
-            if word.valid:
-                self.decisions[slot].append((out_cycle, word.value[0], word.value[2],
-                                             found[0] if found else None))
+            else:
+                decision = None
+                if word.valid:
+                    bit, rel, _ = word.value
+                    decision = (bit, rel, word.flags)
+                found, raised = tracks[slot].slot(
+                    decision, lambda offset, at=word.cycle: regs.value(offset, at))
+                if word.valid:
+                    self.decisions[slot].append((out_cycle, word.value[0], word.value[2],
+                                                 found[0] if found else None))
+
+            # a search window's miss leaves with any word of the track, except
+            # one that raises a sync event of its own, which keeps it a frame
+            if miss_pending[slot] and EVT_SYNC_FOUND not in raised and EVT_SYNC_MISS not in raised:
+                raised = raised + [EVT_SYNC_MISS]
+                miss_pending[slot] = False
             words[slot].extend((out_cycle, item) for item in found)
             events[slot].extend((out_cycle, code) for code in raised)
         return words, events

@@ -130,7 +130,8 @@ def run_lane(adc, replay, lane, timing=None, slot_phase=0, post=False):
         lambda slot: context_resets(replay.track(lane, slot), timing)).run(eq_words)
     framing_unit = Framing(
         tracks_per_lane, image,
-        lambda slot: sector_arms(replay.track(lane, slot), timing))
+        lambda slot: sector_arms(replay.track(lane, slot), timing),
+        lambda slot: loops.misses[slot])
     framing, framing_events = framing_unit.run(sova)
     streams = LaneStreams(fe_words, afe, agc_words, itr_words, eq_words, bmu, acs, sova,
                           framing, framing_events, loops.slips, tdet_words, loops)

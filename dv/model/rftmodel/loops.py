@@ -22,6 +22,7 @@ QUAL_STATE_DELAY = 4
 QUAL_STEP_DELAY = 4
 QUAL_GAIN_DELAY = 6
 QUAL_READ_DELAY = 3
+QUAL_MISS_DELAY = 4
 
 
 @dataclass
@@ -133,6 +134,7 @@ class LoopLane:
         self.pending_error = {slot: None for slot in range(4)}
         self.previous_tentative = {slot: None for slot in range(4)}
         self.marks = {slot: [] for slot in range(4)}
+        self.misses = {slot: [] for slot in range(4)}
 
         self.detections = []
         for fe_word in fe_words:
@@ -358,8 +360,12 @@ class LoopLane:
             qualifier.arm()
         self.enabled_before[slot] = enabled
         if itr_word.valid and enabled:
-            out = qualifier.interpolant(itr_word.value, itr_word.flags, config)
+            window = field(regs.value(regmap.PRE_SEARCH, cycle + QUAL_READ_DELAY),
+                           regmap.PRE_SEARCH_WINDOW_LSB, regmap.PRE_SEARCH_WINDOW_W)
+            out = qualifier.interpolant(itr_word.value, itr_word.flags, config, window)
             when = cycle + QUAL_WORD_DELAY
+            if out.miss:
+                self.misses[slot].append(cycle + QUAL_MISS_DELAY)
             if out.detection is not None:
                 self.detections.append((cycle, slot, out.detection, config.pre_amp))
             if out.terr is not None:

@@ -92,6 +92,7 @@ class QualifierOutput:
     terr: tuple = None
     gerr: int = None
     mark_after: bool = False
+    miss: bool = False
 
 
 @dataclass
@@ -108,6 +109,7 @@ class QualifierTrack:
     ended: bool = False
     marked: bool = False
     held: list = dataclass_field(default_factory=list)
+    window_count: int = 0
 
     def arm(self):
         self.__init__()
@@ -116,10 +118,20 @@ class QualifierTrack:
     def off(self):
         self.__init__()
 
-    def interpolant(self, x, flags, config):
+    def close_block(self, out, window):
+        """A search block that did not find the tone: it counts towards the
+        search window, and the block whose count reaches WINDOW closes it."""
+        self.window_count += 1
+        if window and self.window_count >= window:
+            out.miss = True
+            self.window_count = 0
+        return out
+
+    def interpolant(self, x, flags, config, window=0):
         """One valid interpolant of the track. Returns a QualifierOutput,
         whose detection (I, Q, M) the caller turns into the step and the
-        gain with T and g0 of the cycle in which they are read."""
+        gain with T and g0 of the cycle in which they are read. window is
+        PRE_SEARCH.WINDOW as the qualifier reads it for this interpolant."""
         out = QualifierOutput()
         if self.state == OFF:
             return out
@@ -135,7 +147,7 @@ class QualifierTrack:
             self.block_flags = 0
             if not qualifies:
                 self.row = 0
-                return out
+                return self.close_block(out, window)
             # a row keeps its phase: a jump of more than one sector starts a
             # new row with this block
             sector = tone_sector(i, q)
@@ -144,7 +156,8 @@ class QualifierTrack:
             self.sector = sector
             self.row += 1
             if self.row < config.blocks:
-                return out
+                return self.close_block(out, window)
+            self.window_count = 0
             _, self.m = zero_phase(i, q, 0)
             out.detection = (i, q, magnitude)
             self.state = ACQ
