@@ -269,10 +269,12 @@ def track_drift(streams, slot, run_frame, preamble, starts):
 
 
 def summary(out, tests):
-    """Worst lock bit of each named test and of each rate, from the tests'
-    lock.json files. Fails on a test without a fresh result, a track that
-    never locks and a lock after LOCK_TARGET."""
+    """Worst lock bit and the number of late tracks of each named test and of
+    each rate, from the tests' lock.json files. A late track locks after
+    LOCK_TARGET or never. Fails on a test without a fresh result, on a test
+    that failed its own checks and on any late track."""
     missing = []
+    failed = []
     by_rate = {}
     for test in tests:
         path = os.path.join(out, test, "lock.json")
@@ -289,27 +291,44 @@ def summary(out, tests):
             missing.append(test)
             continue
         rate = result["rate"]
+        verdict_path = os.path.join(out, test, "result.json")
+        if os.path.exists(verdict_path):
+            with open(verdict_path, encoding="ascii") as handle:
+                verdict = json.load(handle).get("status")
+        else:
+            verdict = None
+        if verdict != "pass":
+            # the sync mark, the streams and the status reads are the test's own checks
+            failed.append(test)
         never = sorted(int(track) for track, lock in locks.items() if lock is None)
-        late = max((lock for lock in locks.values() if lock is not None), default=None)
-        worst = float("inf") if never else late
-        print(f"{test}: {rate} Mb/s, {len(locks)} tracks, "
-              + (f"never locked: tracks {never}" if never else f"worst lock at bit {late}"))
-        entry = by_rate.setdefault(rate, [None, 0, []])
+        late = sorted(int(track) for track, lock in locks.items()
+                      if lock is not None and lock > LOCK_TARGET)
+        last = max((lock for lock in locks.values() if lock is not None), default=None)
+        worst = float("inf") if never else last
+        text = f"never locked: tracks {never}" if never else f"worst lock at bit {last}"
+        print(f"{test}: {rate} Mb/s, {len(locks)} tracks, {text}, "
+              f"{len(never) + len(late)} late")
+        entry = by_rate.setdefault(rate, [None, 0, 0, []])
         if entry[0] is None or worst > entry[0]:
             entry[0] = worst
         entry[1] += len(locks)
-        entry[2].append(test)
+        entry[2] += len(never) + len(late)
+        entry[3].append(test)
     status = 0
     for rate in sorted(by_rate):
-        worst, tracks, names = by_rate[rate]
+        worst, tracks, late, names = by_rate[rate]
         text = "never" if worst == float("inf") else f"bit {worst}"
-        verdict = "met" if worst <= LOCK_TARGET else "missed"
-        print(f"lock at {rate} Mb/s: worst track locks at {text} of the preamble over "
-              f"{tracks} tracks of {len(names)} tests, target bit {LOCK_TARGET}, {verdict}")
-        if worst > LOCK_TARGET:
+        verdict = "met" if late == 0 else "missed"
+        print(f"lock at {rate} Mb/s: worst track locks at {text} of the preamble, {late} of "
+              f"{tracks} tracks late, over {len(names)} tests, target bit {LOCK_TARGET}, "
+              f"{verdict}")
+        if late:
             status = 1
     for test in missing:
         print(f"LOCK FAILED: {test} measured no lock (test failed or did not run)")
+        status = 1
+    for test in failed:
+        print(f"LOCK FAILED: {test} did not pass its own checks (sync mark, streams)")
         status = 1
     if not by_rate:
         print("LOCK FAILED: no lock was measured")
