@@ -2,8 +2,9 @@
 // backlog and carried flags. All of it lives in rings of four registers, so a
 // track's state passes the update logic once per frame. Stage 1 restarts the
 // track, shifts the history and adds the phase adjustment and the loop's
-// proportional term, stage 2 finds the strobes due in the frame, and stage 3
-// picks the one interpolant the frame sends and keeps a stuff as the backlog.
+// proportional term, stage 2 finds the strobes due in the frame and clears a
+// restarted track's history, and stage 3 picks the one interpolant the frame
+// sends and keeps a stuff as the backlog.
 module rft_itr_nco (
     clk,
     rst_n,
@@ -98,6 +99,7 @@ module rft_itr_nco (
   reg  [  FLAG_W-1:0] itr_carry_r2;
   reg  [  HIST_W-1:0] itr_hist_r2;
   reg  [ HFLAG_W-1:0] itr_hflags_r2;
+  reg                 itr_clear_r2;
   reg  [PERIOD_W-1:0] itr_period_r2;
   reg  [PERIOD_W-1:0] itr_period3_r2;
 
@@ -166,8 +168,10 @@ module rft_itr_nco (
       itr_run_r2 <= 1'b0;
       itr_backlog_r2 <= 1'b0;
       itr_carry_r2 <= {FLAG_W{1'b0}};
+      itr_clear_r2 <= 1'b0;
     end else begin
       itr_go_r2 <= itr_go_s1;
+      itr_clear_r2 <= itr_restart_s1;
       itr_run_r2 <= itr_run_s1;
       itr_backlog_r2 <= itr_backlog_r1 & ~itr_restart_s1;
       if (itr_restart_s1) itr_carry_r2 <= itr_flags_s1;
@@ -181,10 +185,7 @@ module rft_itr_nco (
     itr_backlog_mu_r2 <= itr_backlog_mu_r1;
     itr_period_r2 <= itr_period_s1;
     itr_period3_r2 <= itr_period3_s1;
-    if (itr_restart_s1) begin
-      itr_hist_r2   <= {itr_sample_s1, {TAP_W{1'b0}}};
-      itr_hflags_r2 <= {itr_flags_s1, {TFLAG_W{1'b0}}};
-    end else if (itr_go_s1) begin
+    if (itr_go_s1) begin
       itr_hist_r2   <= {itr_sample_s1, itr_hist_r1[HIST_W-1:X_W]};
       itr_hflags_r2 <= {itr_flags_s1, itr_hflags_r1[HFLAG_W-1:FLAG_W]};
     end else begin
@@ -192,6 +193,9 @@ module rft_itr_nco (
       itr_hflags_r2 <= itr_hflags_r1;
     end
   end
+
+  // Stage 2 clears the history of a restarted track, which keeps the wide
+  // history muxes off the restart decision in stage 1.
 
   // stage 2: strobes due in the frame
   wire [Q_W-1:0] itr_q0_s2 = {{(Q_W - TIME_W) {itr_pos_r2[TIME_W-1]}}, itr_pos_r2};
@@ -252,10 +256,15 @@ module rft_itr_nco (
   always @(posedge clk) begin
     itr_acc_r3 <= itr_go_r2 ? itr_next_s2 : itr_pos_r2[ACC_W-1:0];
     itr_backlog_mu_r3 <= itr_backlog_mu_r2;
-    itr_hist_r3 <= itr_hist_r2;
-    itr_hflags_r3 <= itr_hflags_r2;
+    if (itr_clear_r2) begin
+      itr_hist_r3   <= {itr_hist_r2[HIST_W-1:TAP_W], {TAP_W{1'b0}}};
+      itr_hflags_r3 <= {itr_hflags_r2[HFLAG_W-1:TFLAG_W], {TFLAG_W{1'b0}}};
+    end else begin
+      itr_hist_r3   <= itr_hist_r2;
+      itr_hflags_r3 <= itr_hflags_r2;
+    end
     itr_late_mu_r3 <= itr_late_mu_s2;
-    itr_cur_mu_r3 <= itr_cur_mu_s2;
+    itr_cur_mu_r3  <= itr_cur_mu_s2;
   end
 
   // stage 3: one interpolant per frame, in the order backlog, late, current
