@@ -82,17 +82,31 @@ Where the chapters leave a detail open, the models take the following reading.
 * A sector's first segment sent fixes the track's row base for the output
   comparison, as the base that the scheduler gave it, when the sector has
   no framing row of that number.
+* A track that starts a new sector while its old one is queued sends the
+  old rows first and then the new ones, each with the rows of its own
+  sector (:doc:`units/out`, Row base). The comparison walks the model's
+  segments of both sectors in that order, and it charges a TIMEOUT to the
+  first model segment of its row from the next one not yet matched, looking
+  no further than the next sector. A TIMEOUT of the new sector's row 1 is
+  therefore never blamed on the old sector's row 1, which finished long
+  before.
 * A codeword decision carries ERASE or FREEZE for the post-processor's
   rule when the framing word that the post-processor receives carries it,
   including flags that framing carries over from a mark into the first
   codeword bit after it.
 * The loop, statistics, preamble and write registers reset to the
   ``RESET_<NAME>`` values of ``rtl/include/rft_regmap.vh``, which the model
-  reads from the header.
+  reads from the header. In the same way the interpolator takes its Farrow
+  coefficients from ``rtl/include/rft_itr_coef.vh``, and a model test
+  checks them against the table of :doc:`units/itr`.
 
 The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
-``check_loops.py`` checks.
+``check_loops.py`` checks. The register replay takes PRE_SEARCH writes, and
+``regmap`` names the TRK_STATUS fields up to TONE_MISS (bit 9), but the
+qualifier model searches for the tone without a window. A test that sets
+PRE_SEARCH.WINDOW and lets the window close will therefore see SYNC_MISS
+events that the model does not predict.
 
 Floating-point detector
 -----------------------
@@ -275,9 +289,15 @@ ADAPT_HOLD and ``frm_hold`` low), the same weight 2^−j with j = min(K,
 bitlen(n)) and a first update at weight 1, the known bit in place of the
 detected one on training words, and the same target LMS with its commits on
 every 256th word. The accumulators of the target are exact, because the
-residual is an integer and the step a power of two. Only the solve is done
-in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and T_b with the committed
-target, ADD = 16·ln(16σ²) and the weight 16/σ².
+residual is an integer and the step a power of two. The solve that the store
+is compared with is done in real arithmetic: p = C⁻¹b, σ² = C00 − p·b, μ and
+T_b with the committed target, ADD = 16·ln(16σ²) and the weight 16/σ².
+``stat.integer_solve`` is the chapter's integer solve of the pending
+moments, bit for bit. The model uses it for the numerator guard only: a
+solve whose numerator fits at none of the exponents 0 to 4 is singular,
+with no border around the decision, because the integer steps decide it
+exactly. Such a solve needs a covariance matrix that rounding has made
+indefinite, so it is rare.
 
 The model solves at the engine's solve points. A word at the engine input in
 cycle t writes the pending register in cycle t + 5. The solver's turns are 7
@@ -298,7 +318,11 @@ updates in flight and loads the Euclidean-equivalent values of the
 committed target, with ADD = ADD_E of DET_CFG (111 for the weight of 1/4),
 which the detector sees in place of DET_TARGET. Where a solve lies in the
 band in which the chapter lets the singular decision go either way, the
-model keeps both outcomes as candidates.
+model keeps both outcomes as candidates. A write matches a float solve with
+the chapter's tolerances: P1 and P2 within 2 of 64·p, ADD within 1 + g/16
+of 16·ln(16σ²) and the weight within a relative 1/8 + g/256 of 16/σ², where
+g = C00/σ² is the prediction gain. Below σ² = 1/4, ADD need only stay below
+its value there plus 2.
 
 Register commits (DET_COMMIT) of a track with the engine running reach the
 model's store in the track's first slot after the logged request, with the
@@ -379,14 +403,45 @@ contexts are partly solved has one scale for all of them. Before this rule
 an unsolved context had ADD = 0 next to about 100 for a solved one, a head
 start of several nats per step for every path through it.
 
+Interpolator response
+---------------------
+
+``dv/units/itr/itr_gain.py`` is the POST step of ``itr_ratios``. It runs the
+model's integer interpolator on tones of amplitude 400 at every row of the
+response table of :doc:`units/itr` (the preamble tones of 20, 35, 50, 65 and
+80 Mb/s and the band edge at 0.3 cycles per sample) and at 64 values of μ.
+For each μ it fits the gain and phase of 16 tones of random phase together,
+because at a rational frequency a single tone repeats its rounding pattern
+and biases the fit. The lowest and highest gain over μ must lie within 0.001
+of the chapter's figures, which is the agreement the chapter states, and the
+largest phase delay error within 0.0015 samples of its figure, which is
+given to three places. The step fails when the table is missing, has other
+rows, or places a tone anywhere but a quarter of its bit rate. The measured
+figures go to ``gain.txt`` in the test folder.
+
+======== ====== ================ ================ =====================
+Where    f      Gain min, model  Gain max, model  Phase delay error
+======== ====== ================ ================ =====================
+20 Mb/s  0.060  0.9939           0.9969           0.0245
+35 Mb/s  0.105  0.9877           0.9927           0.0150
+50 Mb/s  0.150  0.9883           0.9917           0.0057
+65 Mb/s  0.195  0.9886           1.0002           0.0030
+80 Mb/s  0.240  0.9910           1.0119           0.0063
+Edge     0.300  0.9865           0.9904           0.0050
+======== ====== ================ ================ =====================
+
+These are the figures of ``make test TESTS=itr_ratios``.
+
 Tests of the model
 ------------------
 
 ``python3 -m pytest dv/model`` checks the model against independent
 computations and against the worked examples of the chapters. The Farrow
-interpolator is compared with SciPy's Lagrange polynomial within 0.65 LSB,
-the strobe times with their closed form, and the FIR with
-``numpy.convolve``. The modulo ACS is compared with an unbounded-integer
+interpolator is compared with the chapter's cubic in real arithmetic within
+0.67 LSB, which is what the roundings of v, t2, t1 and y can add up to, with
+the chapter's example (99 at m = 0), and bit for bit with the integer
+arithmetic of ``dv/model/design_farrow.py``. The strobe times are compared
+with their closed form and the FIR with ``numpy.convolve``. The modulo ACS is compared with an unbounded-integer
 Viterbi, the traceback's decisions with the float Viterbi, and the float
 Viterbi with a brute-force search over all paths. The DC loop, dropout
 detection, frame-marker realignment, stuffs and slips are checked against
@@ -407,7 +462,10 @@ test's slip after 497 words at BOUND = 66, the gain window's edges, a
 single step of a needed gain beyond an edge, the settle of 4 frames in
 acquisition and the chapter's example of a VGA step, ``dd_on`` of the
 marked tentative word, and the framing count from FLAG_PRE with and without
-the qualifier. The post-processor's energies and metrics are
+the qualifier. The output comparison is checked on a track whose new sector waits behind
+its old one (``test_out.py``): both sectors must be in row order and compared
+in order, and a TIMEOUT of the new sector's row must be judged against that
+row alone. The post-processor's energies and metrics are
 checked against the chapter's example (160 and 928 for the tribit at
 T = (40, 32, 8), 128 for the single error at (32, 0, −32)), the review case
 of a tribit decided as +++ and as +−+ against the written bits, a failing
@@ -420,13 +478,22 @@ write formatter is checked against the chapter's sector length and
 precompensation examples, the payload order, the tick frames f(n), every
 9-bit NRZ pattern through the per-frame path, and an underrun.
 The statistics engine model is checked against the chapter's moment example
-(integer and real), its white-residual solve example, a least-squares fit of
-coloured residuals, the singular and either-way cases, the turn spacing,
+(integer and real), its white-residual solve example (also through the
+integer solve), a least-squares fit of coloured residuals, the singular and
+either-way cases, the turn spacing,
 the commit points of the target, held and training words, ADD_E against
 16·ln(16σ_E²) for every weight, a refresh turn with and without a commit
 that changes the taps between its reads, the chapter's refresh example, the
 pending lock of a solve, and a Euclidean store that must give the float
-Euclidean decisions (``test_stat.py``). The post-processor model must leave
+Euclidean decisions (``test_stat.py``). The integer solve is compared bit for
+bit with the separate implementation of ``dv/units/stat/stat_model.py`` on
+10,000 random contexts (taps up to 2 in size, residual spreads of 0.5 to 50,
+means up to 20), and where the float solve is clear of every border its taps
+must lie within 1 of 64·p, also for the contexts whose numerator needs an
+exponent above 0. With spreads below 0.5 and means near 20, the rounding of
+M_i·M_j to 1/4096 alone moves a tap by 2/64, so those contexts are left out.
+A numerator that fits no exponent must make the float solve certainly
+singular. The post-processor model must leave
 a failing codeword with an ERASE or FREEZE decision uncorrected, as the
 chapter's example has it, and correct it when the flag is SLIP.
 ``check_streams.py`` and ``ber.py`` run on dumps
