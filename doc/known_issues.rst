@@ -210,8 +210,8 @@ Weaknesses
   unflagged can end acquisition early and put FLAG_PRE inside the preamble.
   With QUAL_EN on, no tone found and PRE_SEARCH.WINDOW at 0, the track stays
   silent in its search (no SYNC_MISS) until it is armed again. The tone miss
-  of the search window is checked at the unit level only (``itr_acq``
-  tests), and the framing checker's rule that it leaves as SYNC_MISS within
+  of the search window is checked at the unit level (``itr_acq`` tests) and
+  from the ports in ``tone_search_l1``, and the framing checker's rule that it leaves as SYNC_MISS within
   three frames cannot tell it from a SYNC_MISS of framing's own in the same
   word. The frequency estimate from the
   tone's phase drift was not built, because the data-aided loop with its
@@ -221,12 +221,10 @@ Weaknesses
 * The loop tests' drift limits (0.05 bit and 5%) follow the lock rule of the
   timing chapter, because the requirements give no drift figure. The gain
   loop shifts (10 and 12) are the tests' own choices.
-* A track that starts a new sector while segments of its old sector are still
-  in its ring keeps its old row base until the ring is empty, so a
-  new-sector segment that arrives before the last old one has left is judged
-  against the old base and normally dropped as late. This needs the old
-  segments to wait through the new sector's preamble and first codeword
-  under backpressure. No test reaches it.
+* A new sector behind a queued one is tested at 80 Mb/s with sectors of two
+  rows (``deskew_epoch_l1``). A track that joins a third time while segments
+  of its first sector still wait has its middle sector judged against the
+  first sector's base (:doc:`units/out`), and no test reaches that case.
 * The scheduler proof does not cover which track is sent, timed out or
   dropped in which row, nor discards. The segment buffer proof has no cover
   trace, because one needs about 260 cycles.

@@ -727,6 +727,20 @@ others it draws the media noise and the payloads.
        when its ROW goes back, with a row base of its own. POST is
        ``check_streams.py``
 
+In the last run of ``make test`` on the current tree all twelve lines
+passed, with their POST comparisons where they have one, and so did the
+other 42 lines of ``tests.txt`` and ``data.txt`` that are not tagged
+``@slow``. In deskew_epoch_l1 the first sector's last row was still queued
+when the second sector's row 0 was decided on track 2 and on three of four
+tracks of the second phase, and track 2's new rows went out with the
+lane-mates' rows 4 and 5. An earlier scheduler took the new base as the next
+row when the old segments had left, which put track 2's row 0 into row 2
+behind the backlog. Its row 1 then lagged the lane-mates by about 150 bits,
+was timed out in row 3 and dropped as late, and a TIMEOUT with ROW 2 followed
+in row 4. Every probe of lane_range_l1 and the SAT races of reg_race_l1
+also passed in the team simulator on the tree before the register port was
+changed, which refused PRE_SEARCH.
+
 Loop tests
 ~~~~~~~~~~
 
