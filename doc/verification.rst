@@ -672,16 +672,19 @@ others it draws the media noise and the payloads.
        64 interpolants lasts exactly 96 frames (384 cycles). Tracks 0 to 2
        read a six-row sector without the qualifier and with PRE_SEARCH set,
        which opens no window. With SYNC_MISS enabled on track 3 alone,
-       ``irq`` must first rise 376 to 432 cycles after the track's first
-       front-end word and then exactly every 384 cycles. Each rise shows
-       TONE_MISS, the testbench clears the status bit, and COUNT[SYNC_MISS]
-       equals the rises. The lane-mates count one SYNC_FOUND and no
-       SYNC_MISS and show no TONE_MISS, and their rows leave whole, without
-       TIMEOUT and without a segment of track 3. A SECTOR_ARM in
-       mid-window clears TONE_MISS and gives three closures counted from
-       it. A rising ENABLE clears TONE_MISS, and a disable in the middle of
-       that window gives no SYNC_MISS, no count and no ``irq`` over three
-       window lengths. POST is ``check_streams.py``
+       ``irq`` must first rise 392 to 424 cycles after the track's first
+       front-end word and then exactly every 384 cycles. The span holds
+       every strobe phase of the window's last interpolant, the four cycles
+       to ``pqual_miss``, framing's next slot and the three cycles to
+       ``irq``. Each rise shows TONE_MISS, the testbench clears the status
+       bit, and COUNT[SYNC_MISS] equals the rises. The lane-mates count one
+       SYNC_FOUND and no SYNC_MISS and show no TONE_MISS, and their rows
+       leave whole, without TIMEOUT and without a segment of track 3. A
+       SECTOR_ARM in mid-window clears TONE_MISS and gives three closures,
+       the first 380 to 408 cycles after S + 2. TONE_MISS stays set while
+       the track is disabled, a rising ENABLE clears it, and a disable in
+       the middle of that window gives no SYNC_MISS, no count and no
+       ``irq`` over three window lengths. POST is ``check_streams.py``
    * - lane_range_l1
      - Lane 0 is moved off its reset values, track 0 gets a SAT count and
        status bit with its enable set, and every register of lane 0 and of
