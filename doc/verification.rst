@@ -733,7 +733,11 @@ others it draws the media noise and the payloads.
 In the last run of ``make test`` on the current tree all twelve lines
 passed, with their POST comparisons where they have one, and so did the
 other 42 lines of ``tests.txt`` and ``data.txt`` that are not tagged
-``@slow``. In deskew_epoch_l1 the first sector's last row was still queued
+``@slow``. ``make test SIM=verilator`` ran the twelve lines, and all
+passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
+the first front-end word, and 394 cycles after S + 2 of the SECTOR_ARM, at
+all three seeds, with 23 closes during the sector.
+In deskew_epoch_l1 the first sector's last row was still queued
 when the second sector's row 0 was decided on track 2 and on three of four
 tracks of the second phase, and track 2's new rows went out with the
 lane-mates' rows 4 and 5. An earlier scheduler took the new base as the next

@@ -127,6 +127,8 @@ function automatic void check_first_closure(longint rises[$], longint armed, int
                                             int latest, string what);
   check(rises.size() > 0, $sformatf("%s: no SYNC_MISS", what));
   if (rises.size() == 0) return;
+  $display("tone search %s: %0d closes, the first raised irq %0d cycles after the arming", what,
+           rises.size(), rises[0] - armed);
   check(rises[0] >= armed + earliest && rises[0] <= armed + latest, $sformatf(
         "%s: first SYNC_MISS raised irq %0d cycles after the arming, expected %0d to %0d",
         what,
