@@ -746,7 +746,10 @@ behind the backlog. Its row 1 then lagged the lane-mates by about 150 bits,
 was timed out in row 3 and dropped as late, and a TIMEOUT with ROW 2 followed
 in row 4. Every probe of lane_range_l1 and the SAT races of reg_race_l1
 also passed in the team simulator on the tree before the register port was
-changed, which refused PRE_SEARCH.
+changed, which refused PRE_SEARCH. A copy of the testbench whose probes went
+to block 0, a built lane, failed lane_range_l1 with 42 errors: accesses not
+refused, ``pready`` in cycle S + 3, and the SAT status bit of track 0 cleared
+by a probe's W1C.
 
 Loop tests
 ~~~~~~~~~~
