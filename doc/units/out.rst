@@ -135,7 +135,9 @@ rows 0, 1, 2 and so on while its neighbours in the same rows show 41, 42, 43.
 When the others run ahead of the rows sent, for example under backpressure,
 the leader's term is larger than N. The rows from N to B − 1 then go out
 without the track, because its sector lines up with the leader's later rows,
-and the track does not lag the leader by the backlog.
+and the track does not lag the leader by the backlog. When no other track
+takes part in those rows, R returns to 0 as for any finished pass, and B
+with it.
 
 A track that joins while its ring still holds segments takes its base
 later. This is the case of a track that ends its sector and starts the next

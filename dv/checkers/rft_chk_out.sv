@@ -586,7 +586,7 @@ module rft_chk_out #(
         row_latch && (row_send[g] || row_fill[g]) |-> row >= row_base[g*ROW_W+:ROW_W])
     else $error("track %0d in row %0d, before its row base", g, row);
     a_old_base_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) chk_old[g] != 0 |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) chk_old[g] != 0 && !row_idle |=> $stable(
         row_base[g*ROW_W+:ROW_W]
     ))
     else $error("track %0d took a new row base with old segments left", g);

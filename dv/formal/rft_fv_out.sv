@@ -189,12 +189,13 @@ module rft_fv_out #(
     end
   end
 
-  // and while segments of its old sector are left in its ring
+  // and while segments of its old sector are left in its ring, unless R
+  // returns to 0, which clears every base
   logic [NT-1:0] fv_prev_old;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fv_prev_old <= '0;
-    else fv_prev_old <= u_out.out_old_any;
+    else fv_prev_old <= u_out.out_old_any & ~{NT{u_out.out_do_idle}};
   end
 
   // Ring rule: out of reset a ring loses segments only by pops, so the old
@@ -227,8 +228,17 @@ module rft_fv_out #(
                      u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
   end
 
-  // a track is in no row before its base, so no TUSER row is negative
+  // A track is in no row before its base, so no TUSER row is negative. The
+  // helpers say that the row being decided is the next row, and that the
+  // settled status holds the comparison of the next row with each base.
+  a_decided_row :
+  assert property (@(posedge clk) !rst_n || u_out.out_mode != 2'd0 ||
+                   u_out.out_row == u_out.out_next_row);
   for (genvar track = 0; track < NT; track++) begin : g_after_base
+    a_before_settled :
+    assert property (@(posedge clk) !rst_n || u_out.out_mode != 2'd0 || u_out.out_settle != 2'd0 ||
+                     u_out.out_st_before[track] ==
+                     (u_out.out_next_row < u_out.out_base[track*12+:12]));
     a_row_after_base :
     assert property (@(posedge clk) !rst_n || !u_out.out_do_latch ||
                      !(u_out.out_send[track] || u_out.out_fill[track]) ||
