@@ -281,7 +281,7 @@ module rft_out #(
 
   // The new sector of a track that joined behind old segments, or that was
   // in a row since R last returned to 0, must follow its own earlier rows, so
-  // its base is the next row whatever the skew limit.
+  // it takes a new sector's base whatever the skew limit.
   reg [NT-1:0] out_in_pass;
   reg [NT-1:0] out_behind_old;
 
