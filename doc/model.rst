@@ -465,8 +465,9 @@ error and that each gain error leaves three interpolants late and the last
 three are dropped. The tone search window must close every 16·WINDOW
 interpolants of a silent search, at the next block when it is lowered below
 the count, never at WINDOW = 0, and restart its count at a detection and an
-arming, and framing must send each miss with the track's next word and drop
-one that meets a disabled track. It checks the timing loop's gain shifts and the hold
+arming. Framing must send each miss with the track's next word, one frame
+later behind a SYNC_FOUND of that word, and drop one that meets a disabled
+track. It checks the timing loop's gain shifts and the hold
 test's slip after 497 words at BOUND = 66, the gain window's edges, a
 single step of a needed gain beyond an edge, the settle of 4 frames in
 acquisition and the chapter's example of a VGA step, ``dd_on`` of the

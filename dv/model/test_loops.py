@@ -587,3 +587,19 @@ def test_framing_sends_a_window_miss_on_the_next_word_of_the_track():
     # the third stage of a word from cycle t acts in t + 2 on pulses before
     # it, and the word leaves in t + 3; a miss that meets a disabled track is lost
     assert events[0] == [(103, frm.EVT_SYNC_MISS), (147, frm.EVT_SYNC_MISS)]
+
+
+def test_framing_holds_a_window_miss_a_frame_behind_its_own_sync_event():
+    registers = regmap.TrackRegisters(10)
+    for offset, value in ((regmap.SYNC_PATTERN, SYNC), (regmap.SYNC_CFG, (2 << 8) | 32),
+                          (regmap.SECTOR_CFG, 4), (regmap.RESYNC_CFG, 32), (regmap.TRK_CTRL, 1)):
+        registers.write(0, offset, value)
+    bits = [0, 1] * 20 + [SYNC >> (31 - b) & 1 for b in range(32)] + [0, 1] * 20
+    # word 0 arms the track, word k carries decision k - 1
+    words = [loops.Word(0, 0, True, (0, 7, 0), 0)]
+    words += [loops.Word(4 * (k + 1), 0, True, (bit, 7, 0), 0) for k, bit in enumerate(bits)]
+    last = 4 * 72
+    framing = frm.Framing(1, lambda slot: registers, lambda slot: [],
+                          lambda slot: [last + 1])
+    _, events = framing.run(words)
+    assert events[0] == [(last + 3, frm.EVT_SYNC_FOUND), (last + 7, frm.EVT_SYNC_MISS)]
