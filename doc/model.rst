@@ -71,6 +71,14 @@ testbench's write streams as they were offered, predicts TREADY itself, and
 gives every strobe with its NRZ bit and precompensation code, the gate edges
 and the UNDERRUN events.
 
+The qualifier counts the blocks of its tone search against
+PRE_SEARCH.WINDOW, read three cycles after the interpolant, and a block whose
+count reaches WINDOW sends ``pqual_miss`` four cycles after that interpolant
+reached the qualifier. Framing raises SYNC_MISS for it with the track's next
+word at the third stage, taking the pulse under the same timing as a
+SECTOR_ARM pulse. A word that raises SYNC_FOUND or SYNC_MISS of its own
+keeps the miss for one more frame, and a disabled track drops it.
+
 Where the chapters leave a detail open, the models take the following reading.
 
 * Every valid decision of an enabled track reaches the post-processor as a
@@ -104,14 +112,6 @@ The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
 ``check_loops.py`` checks. ``regmap`` names the TRK_STATUS fields up to
 TONE_MISS (bit 9), but the model does not predict the status itself.
-
-The qualifier counts the blocks of its tone search against
-PRE_SEARCH.WINDOW, read three cycles after the interpolant, and a block whose
-count reaches WINDOW sends ``pqual_miss`` four cycles after its last
-interpolant. Framing keeps the miss pending for the track's next slot at
-its third stage, under the same timing as a SECTOR_ARM pulse, and raises
-SYNC_MISS with that word. A word that raises SYNC_FOUND or SYNC_MISS of its
-own keeps the miss for one more frame, and a disabled track drops it.
 
 Floating-point detector
 -----------------------
