@@ -340,7 +340,9 @@ when it keeps the taps and writes it back as committed when it changes them.
 engine tests (:doc:`verification`). It replays the register writes and
 resets, runs the model on the decision words of the one engine dump
 ``stat_l<L>.txt`` of the test, and compares the store read back over the
-register port, every store write and every SINGULAR event with it. By
+register port, every store write and every SINGULAR event with it. The
+engine may still write while the store is read back, so each field read is
+compared with the store as it stood in the cycle of that read. By
 default each write is compared with a solve of the moments as the engine's
 pending register holds them, floored to 1/256 as the chapter gives, and
 ``--real-moments`` solves the model's real moments instead. The branch

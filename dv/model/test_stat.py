@@ -322,3 +322,15 @@ def test_solve_locks_the_pending_register_in_phases_0_to_7():
     track.set_pending(1008, (track.epoch, 5, *moments))
     assert track.pending is not None and track.pending[0] == 5
     assert track.lost_pending == 2
+
+
+def test_read_back_judges_each_field_at_its_own_read():
+    def exact(tb):
+        return [{"kind": "exact", "p1": 1, "p2": 0, "add": 111, "weight": 88, "tb": [tb, tb]}]
+
+    before, after = exact(53), exact(54)
+    # a refresh writes T_b between the reads of P1 and of TB0
+    assert stat.read_back_problem((1, 0, 111, 88, 53, 53), [before] * 6) is None
+    assert stat.read_back_problem((1, 0, 111, 88, 54, 54), [before] * 4 + [after] * 2) is None
+    assert stat.read_back_problem((1, 0, 111, 88, 53, 53), [before] * 4 + [after] * 2)
+    assert stat.read_back_problem((1, 0, 111, 88, 54, 54), [before] * 6)

@@ -670,20 +670,25 @@ def rounded_tap_tb(entry, branch, p1, p2):
     return s0 - tap1 * s1 - tap2 * s2 + m0 - tap1 * m1 - tap2 * m2
 
 
-def entry_matches(seen, entry):
-    """Why a read entry differs from a model candidate, or None when it matches."""
+FIELD_NAMES = ("P1", "P2", "ADD", "WEIGHT", "TB0", "TB1")
+
+
+def field_problems(seen, entry):
+    """{field index: reason} of the fields of a read entry that differ from a
+    model candidate."""
     p1, p2, add, weight, tb0, tb1 = seen
     if entry["kind"] == "exact":
         expected = (entry["p1"], entry["p2"], entry["add"], entry["weight"], *entry["tb"])
-        return None if tuple(seen) == expected else f"expected exactly {expected}"
-    problems = []
-    for name, value, tap in (("P1", p1, entry["p1"]), ("P2", p2, entry["p2"])):
+        return {index: f"{FIELD_NAMES[index]} {value} for exactly {want}"
+                for index, (value, want) in enumerate(zip(seen, expected)) if value != want}
+    problems = {}
+    for index, value, tap in ((0, p1, entry["p1"]), (1, p2, entry["p2"])):
         if abs(value - clip(64.0 * tap, -128.0, 127.0)) > TOL_TAP:
-            problems.append(f"{name} {value} for 64p = {64.0 * tap:.2f}")
-    for name, value, float_tb in (("TB0", tb0, rounded_tap_tb(entry, 0, p1, p2)),
-                                  ("TB1", tb1, rounded_tap_tb(entry, 1, p1, p2))):
+            problems[index] = f"{FIELD_NAMES[index]} {value} for 64p = {64.0 * tap:.2f}"
+    for index, value, float_tb in ((4, tb0, rounded_tap_tb(entry, 0, p1, p2)),
+                                   (5, tb1, rounded_tap_tb(entry, 1, p1, p2))):
         if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB + entry.get("slack", 0.0):
-            problems.append(f"{name} {value} for {float_tb:.2f}")
+            problems[index] = f"{FIELD_NAMES[index]} {value} for {float_tb:.2f}"
     variance = entry["variance"]
     gain = entry["gain"]
     add_float = clip(16.0 * math.log(16.0 * variance), 0.0, 255.0)
@@ -692,11 +697,32 @@ def entry_matches(seen, entry):
     else:
         add_ok = abs(add - add_float) <= TOL_ADD + gain / 16.0
     if not add_ok:
-        problems.append(f"ADD {add} for {add_float:.2f}")
+        problems[2] = f"ADD {add} for {add_float:.2f}"
     weight_float = min(WEIGHT_MAX, 16.0 / variance)
     if abs(weight_value(weight) - weight_float) > (TOL_WEIGHT + gain / 256.0) * weight_float:
-        problems.append(f"weight {weight_value(weight):.4f} for {weight_float:.4f}")
-    return "; ".join(problems) if problems else None
+        problems[3] = f"weight {weight_value(weight):.4f} for {weight_float:.4f}"
+    return problems
+
+
+def entry_matches(seen, entry):
+    """Why a read entry differs from a model candidate, or None when it matches."""
+    problems = field_problems(seen, entry)
+    return "; ".join(problems[index] for index in sorted(problems)) if problems else None
+
+
+def read_back_problem(seen, stores):
+    """Why the six fields of one context, each read at its own cycle, differ
+    from the store. stores holds the model's candidates at each field's read.
+    When a write lands between the reads, each field is judged against the
+    candidates of its own read."""
+    if all(store == stores[0] for store in stores):
+        reasons = [entry_matches(seen, entry) for entry in stores[0]]
+        return None if any(reason is None for reason in reasons) else reasons[-1]
+    for index, candidates in enumerate(stores):
+        found = [field_problems(seen, entry).get(index) for entry in candidates]
+        if all(reason is not None for reason in found):
+            return found[-1]
+    return None
 
 
 def read_stat_dump(path):
@@ -720,7 +746,8 @@ def read_stat_dump(path):
 
 
 def read_store_reads(path):
-    """stat_reads.txt: {(cycle of the last read, track): (contexts, tbs, singular count)}."""
+    """stat_reads.txt: {(cycle of the count read, track): (contexts, tbs, singular
+    count)}, with each context field and T_b as (cycle of its read, value)."""
     reads = {}
     current = {}
     for number, text in dumps._lines(path):
@@ -731,9 +758,9 @@ def read_store_reads(path):
                                             int(parts[4]), int(parts[5]))
         entry = current.setdefault(track, {"ctx": {}, "tb": {}})
         if parts[2] == "ctx":
-            entry["ctx"][(index, part)] = value
+            entry["ctx"][(index, part)] = (cycle, value)
         elif parts[2] == "tb":
-            entry["tb"][index] = value
+            entry["tb"][index] = (cycle, value)
         else:
             reads[(cycle, track)] = (entry["ctx"], entry["tb"], value)
             del current[track]
@@ -743,9 +770,12 @@ def read_store_reads(path):
 
 
 def seen_entry(ctx, tb, context):
-    return (sfield(ctx[(context, 0)], 0, 8), sfield(ctx[(context, 1)], 0, 8),
-            field(ctx[(context, 2)], 0, 8), field(ctx[(context, 3)], 0, 8),
-            sfield(tb[2 * context], 0, 10), sfield(tb[2 * context + 1], 0, 10))
+    """The six fields of a context as read, and the cycle of each read."""
+    reads = [ctx[(context, part)] for part in range(4)] + [tb[2 * context], tb[2 * context + 1]]
+    values = [value for _, value in reads]
+    seen = (sfield(values[0], 0, 8), sfield(values[1], 0, 8), field(values[2], 0, 8),
+            field(values[3], 0, 8), sfield(values[4], 0, 10), sfield(values[5], 0, 10))
+    return seen, [cycle for cycle, _ in reads]
 
 
 def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
@@ -779,22 +809,26 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
         read_cycles = sorted(cycle for cycle, track in reads if track == slot)
         if not track_words and not read_cycles:
             continue
+        field_cycles = {cycle for key, (ctx, tb, _) in reads.items() if key[1] == slot
+                        for cycle, _ in list(ctx.values()) + list(tb.values())}
         model, snapshots = run_track(replay.track(lane, slot), slot, track_words, resets,
-                                     end_cycle, read_cycles, fixed_moments)
+                                     end_cycle, sorted(field_cycles | set(read_cycles)),
+                                     fixed_moments)
         if verbose:
             print(f"track {slot}: {len(track_words)} words, {model.adapting} adapting, "
                   f"{model.updates} context updates, {len(model.writes)} jobs written or "
                   f"singular, {model.singular_sure} singular, {model.singular_maybe} either way")
         for cycle in read_cycles:
             ctx, tb, count = reads[(cycle, slot)]
-            store, sure, maybe = snapshots[cycle]
+            _, sure, maybe = snapshots[cycle]
             for context in range(NUM_CONTEXTS):
-                seen = seen_entry(ctx, tb, context)
-                reasons = [entry_matches(seen, entry) for entry in store[context]]
+                seen, cycles = seen_entry(ctx, tb, context)
+                reason = read_back_problem(seen, [snapshots[at][0][context] for at in cycles])
                 checks += 1
-                if all(reason is not None for reason in reasons):
-                    problems.append(f"track {slot} read at cycle {cycle}, context {context}: "
-                                    f"P1 P2 ADD WEIGHT TB0 TB1 = {seen}: {reasons[-1]}")
+                if reason is not None:
+                    problems.append(f"track {slot} read at cycles {cycles[0]} to {cycles[-1]}, "
+                                    f"context {context}: P1 P2 ADD WEIGHT TB0 TB1 = {seen}: "
+                                    f"{reason}")
             checks += 1
             if not min(sure, 255) <= count <= min(sure + maybe, 255):
                 problems.append(f"track {slot} read at cycle {cycle}: SINGULAR count {count}, "
