@@ -71,6 +71,14 @@ testbench's write streams as they were offered, predicts TREADY itself, and
 gives every strobe with its NRZ bit and precompensation code, the gate edges
 and the UNDERRUN events.
 
+The qualifier counts the blocks of its tone search against
+PRE_SEARCH.WINDOW, read three cycles after the interpolant, and a block whose
+count reaches WINDOW sends ``pqual_miss`` four cycles after that interpolant
+reached the qualifier. Framing raises SYNC_MISS for it with the track's next
+word at the third stage, taking the pulse under the same timing as a
+SECTOR_ARM pulse. A word that raises SYNC_FOUND or SYNC_MISS of its own
+keeps the miss for one more frame, and a disabled track drops it.
+
 Where the chapters leave a detail open, the models take the following reading.
 
 * Every valid decision of an enabled track reaches the post-processor as a
@@ -104,14 +112,6 @@ The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
 ``check_loops.py`` checks. ``regmap`` names the TRK_STATUS fields up to
 TONE_MISS (bit 9), but the model does not predict the status itself.
-
-The qualifier counts the blocks of its tone search against
-PRE_SEARCH.WINDOW, read three cycles after the interpolant, and a block whose
-count reaches WINDOW sends ``pqual_miss`` four cycles after its last
-interpolant. Framing keeps the miss pending for the track's next slot at
-its third stage, under the same timing as a SECTOR_ARM pulse, and raises
-SYNC_MISS with that word. A word that raises SYNC_FOUND or SYNC_MISS of its
-own keeps the miss for one more frame, and a disabled track drops it.
 
 Floating-point detector
 -----------------------
@@ -340,7 +340,9 @@ when it keeps the taps and writes it back as committed when it changes them.
 engine tests (:doc:`verification`). It replays the register writes and
 resets, runs the model on the decision words of the one engine dump
 ``stat_l<L>.txt`` of the test, and compares the store read back over the
-register port, every store write and every SINGULAR event with it. By
+register port, every store write and every SINGULAR event with it. The
+engine may still write while the store is read back, so each field read is
+compared with the store as it stood in the cycle of that read. By
 default each write is compared with a solve of the moments as the engine's
 pending register holds them, floored to 1/256 as the chapter gives, and
 ``--real-moments`` solves the model's real moments instead. The branch
@@ -465,8 +467,9 @@ error and that each gain error leaves three interpolants late and the last
 three are dropped. The tone search window must close every 16·WINDOW
 interpolants of a silent search, at the next block when it is lowered below
 the count, never at WINDOW = 0, and restart its count at a detection and an
-arming, and framing must send each miss with the track's next word and drop
-one that meets a disabled track. It checks the timing loop's gain shifts and the hold
+arming. Framing must send each miss with the track's next word, one frame
+later behind a SYNC_FOUND of that word, and drop one that meets a disabled
+track. It checks the timing loop's gain shifts and the hold
 test's slip after 497 words at BOUND = 66, the gain window's edges, a
 single step of a needed gain beyond an edge, the settle of 4 frames in
 acquisition and the chapter's example of a VGA step, ``dd_on`` of the
