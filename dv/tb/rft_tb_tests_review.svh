@@ -97,7 +97,6 @@ task automatic serve_tone_misses(int g, longint last_cycle, ref longint rises[$]
       apb_read_check(track_addr(g, R_TRK_STATUS), (1 << F_STATUS_TONE_MISS) | 1,
                      (1 << F_STATUS_TONE_MISS) | 32'h1F);
       apb_write(track_addr(g, R_TRK_IRQ_STATUS), 1 << EVT_SYNC_MISS);
-      served = irq_rises.size();
     end
   end
 endtask
