@@ -149,7 +149,10 @@ A word that arrives in cycle a is used by the first slot of its track after
 cycle a, so a word that arrives during the track's own slot waits a frame.
 Every slot of the track empties all three pending registers, whether or not
 it used them. A newer word of the same source replaces an older one. Both
-error words are positive when the signal is too large.
+error words are positive when the signal is too large. The qualifier
+divides its error by four once its fine gear starts (:doc:`pqual`), so
+ACQ_SHIFT sets the gain of the coarse part of acquisition and the fine part
+runs two steps slower.
 
 Slot algorithm
 --------------
@@ -208,7 +211,7 @@ near either edge steps once and then stays. This is the window's
 hysteresis. Neither edge lies on the gain that a track 6 dB off the
 nominal level needs. A track at +6 dB needs 0.5, which means that the ADC
 runs at twice the nominal level, and it steps down at the zero-gain start,
-whose gain comes out 2% to 14% high (0.51 to 0.57). In acquisition that
+whose gain comes out up to 9% high (0.49 to 0.55). In acquisition that
 step holds the loop for LAT + 4 frames only. A track at −6 dB needs 2.0 and
 never steps. With an edge at 2.0, such a track stepped whenever the
 data-aided loop carried G across the edge, in one of the top-level runs at

@@ -197,8 +197,10 @@ carry the third harmonic of the 1100 pattern, which bit-rate sampling folds
 onto the fundamental. The zero-gain start therefore differs from PRE_AMP by
 the harmonic's share as well as by the ±3.4% of M and the up to 3% of the
 truncated mantissa. On the Lorentzian channel of the acquisition tests
-(PW50 of 1.6 bits) it came out 2% to 14% high (``make test TESTS="itr_acq_1
-itr_acq_2"``), and the data-aided gain error removes the rest.
+(PW50 of 1.6 bits) it came out between 1.9% low and 8.8% high with the
+six-tap interpolator (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3
+itr_acq_nodata itr_acq_tracks3"``), where the cubic one gave 2% to 14% high,
+and the data-aided gain error removes the rest.
 
 The detection puts the track in ACQ and sends both loads, the step first
 and the gain two cycles later (see Timing).
@@ -219,7 +221,10 @@ the tone.
    terr = terr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
           terr_full >> 1    otherwise                           # fine gear
    terr_freeze = FREEZE of x(n) or of x(n-1)
-   gerr = d(n) * x(n) - PRE_AMP                   # GERR_W bits, not sent if x(n) has FREEZE
+   gerr_full = d(n) * x(n) - PRE_AMP
+   gerr = gerr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
+          gerr_full / 4     otherwise, rounded half to even     # fine gear
+                                                  # GERR_W bits, not sent if x(n) has FREEZE
 
 ``terr`` is positive when the strobes are early and ``gerr`` is positive when
 the signal is too large. Both fit their widths (TERR_W = 12, GERR_W = 11)
@@ -239,11 +244,28 @@ timing errors are not held back, because three more frames of delay would
 slow the timing loop, and their effect at the end stayed within 0.02 bit.
 A held gain error therefore always leaves together with a timing error
 word of the same track. ``>>`` is an arithmetic shift. The fine gear
-halves the data-aided error, which halves both the proportional and the
-integral gain of the timing loop once the loops have pulled in, so the
+halves the data-aided timing error, which halves both the proportional and
+the integral gain of the timing loop once the loops have pulled in, so the
 frequency register carries half the noise into the rest of the preamble.
 ACQ_LEN therefore sets the length of the coarse gear in units of 4 bits
 from the detection, and the timing recovery chapter gives the value we use.
+
+The fine gear divides the gain error by four. At 80 Mb/s the sample
+magnitude of the tone ripples with the interpolator's phase μ, by about
+±3% on the channel of the loop tests: the alias of the tone's third
+harmonic (at 0.72 cycles per sample, above half the sample rate) gives
+about ±2% and the interpolator's gain over μ the rest. The ripple repeats
+every 20 to 33 bits at ±1% offset. At the coarse gain (ACQ_SHIFT = 10 and a
+PRE_AMP near 60, about 6% of the error per word) the gain loop, with the
+three held words and the pipeline in its path, is about six bits late and
+amplifies a ripple of that period by 1.2 to 1.4, and its noise moved the
+total gain by 1.3% rms. Divided by four the loop's time constant is about
+70 bits, the gain follows the ripple hardly at all and its noise falls to
+0.3% rms. The division rounds half to even, because a floor would
+leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps the full
+error, so the zero-gain start and a ±6 dB step still pull in at full
+speed. In ``make lock`` the 80 Mb/s tracks late on the gain rule went from
+9 of 108 with the full error to 1 with a quarter (1 with a half).
 
 The interpolant that ends acquisition yields no error word. The track then
 goes to LOCK.

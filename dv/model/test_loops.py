@@ -537,7 +537,14 @@ def test_gain_error_waits_three_interpolants_and_drops_the_last_three():
             sent.append((index, out.gerr))
         if end is None and track.state == pqual.LOCK:
             end = index
-    # gain error of interpolant i = d(i) x(i) - PRE_AMP, sent with i + 3
+    # gain error of interpolant i = d(i) x(i) - PRE_AMP, sent with i + 3, and
+    # a quarter of it, rounded half to even, from the fine gear on
     assert [index for index, _ in sent] == list(range(first + 3, end))
+    first_n = 16 * 2 + 4
+    fine_n = 16 * 2 + 4 * 32
     for index, error in sent:
-        assert error == abs(values[index - 3]) - 60
+        full = abs(values[index - 3]) - 60
+        if first_n + index - 3 - first >= fine_n:
+            # Python's round() also takes halves to even
+            full = round(full / 4)
+        assert error == full

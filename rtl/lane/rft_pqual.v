@@ -303,9 +303,17 @@ module rft_pqual #(
   wire pqual_to_lock_a = pqual_gone_a | pqual_limit_a;
   wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) & ~pqual_to_lock_a;
 
+  // The fine gear divides the gain error by four, rounded half to even,
+  // because a floor would leave the gain loop 1.5 LSBs of PRE_AMP high.
+  wire [GERR_W-1:0] pqual_gerr_quarter_a = {pqual_gerr_wide_a[GERR_W], pqual_gerr_wide_a[GERR_W:2]};
+  wire pqual_gerr_up_a = pqual_gerr_wide_a[1] & (pqual_gerr_wide_a[0] | pqual_gerr_wide_a[2]);
+  wire [GERR_W-1:0] pqual_gerr_gear_a = pqual_fine_a ?
+      pqual_gerr_quarter_a + {{(GERR_W - 1) {1'b0}}, pqual_gerr_up_a} :
+      pqual_gerr_wide_a[GERR_W-1:0];
+
   // gain errors of the last three interpolants, the oldest on top
   wire [GQ_N*GQ_W-1:0] pqual_gq0_a = pqual_clear_a ? {(GQ_N * GQ_W) {1'b0}} : pqual_gq_ra;
-  wire [GQ_W-1:0] pqual_gq_new_a = {pqual_err_a & ~pqual_frz_a, pqual_gerr_wide_a[GERR_W-1:0]};
+  wire [GQ_W-1:0] pqual_gq_new_a = {pqual_err_a & ~pqual_frz_a, pqual_gerr_gear_a};
   wire [GQ_W-1:0] pqual_gq_old_a = pqual_gq0_a[(GQ_N-1)*GQ_W+:GQ_W];
   wire pqual_gq_send_a = pqual_in_acq_a & ~pqual_to_lock_a & pqual_gq_old_a[GERR_W];
   reg [GQ_N*GQ_W-1:0] pqual_gq_next_a;

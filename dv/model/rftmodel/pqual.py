@@ -174,7 +174,8 @@ class QualifierTrack:
                 d_before = preamble_value(n - 1, self.m)
                 x_before, flags_before = self.previous
                 terr = d_before * x - d_now * x_before
-                if n >= BLOCK * config.blocks + 4 * config.acq_len:
+                fine = n >= BLOCK * config.blocks + 4 * config.acq_len
+                if fine:
                     terr >>= 1
                 frozen = bool((flags | flags_before) & FLAG_FREEZE)
                 out.terr = (terr, frozen)
@@ -182,7 +183,11 @@ class QualifierTrack:
                 if self.held and self.held[0][0] == n - GAIN_HOLD:
                     out.gerr = self.held.pop(0)[1]
                 if not flags & FLAG_FREEZE:
-                    self.held.append((n, d_now * x - config.pre_amp))
+                    gerr = d_now * x - config.pre_amp
+                    if fine:
+                        # a quarter in the fine gear, rounded half to even
+                        gerr = (gerr >> 2) + ((gerr >> 1) & 1 & (gerr | (gerr >> 2)))
+                    self.held.append((n, gerr))
                 self.held = [item for item in self.held if item[0] > n - GAIN_HOLD]
         self.previous = (x, flags)
 

@@ -181,7 +181,11 @@ class Qualifier:
         terr_full = (x if dold else -x) - (p.xprev if dnew else -p.xprev)
         terr = wrap(terr_full >> 1 if n0 >= gear_n else terr_full, 12)
         dx = x if dnew else -x
-        gerr = wrap(dx - amp, 11)
+        gerr = dx - amp
+        if n0 >= gear_n:
+            # a quarter in the fine gear, rounded half to even
+            gerr = (gerr >> 2) + ((gerr >> 1) & 1 & (gerr | (gerr >> 2)))
+        gerr = wrap(gerr, 11)
         in_acq = count and st0 == ACQ
         gone = in_acq and n0 >= test_first and not frz and dx < (amp >> 2)
         limit = in_acq and n0 >= limit_n
