@@ -841,9 +841,10 @@ Cycle  Work
 ====== ==================================================================
 c      Input word, register images selected by track, the error the word
        will take and its p and integral terms
-c + 1  Pending commands taken, restart, history shift, a = acc + ADJ + p,
-       T_f, F updated, slip window and hold sums
-c + 2  q[0..3] and the class and μ of each due strobe, slip tests
+c + 1  Pending commands taken, restart, a = acc + ADJ + p, T_f, F
+       updated, slip window and hold sums
+c + 2  q[0..3] and the class and μ of each due strobe, slip tests,
+       history shift (cleared on a restart)
 c + 3  Queue, backlog, carry and flags, tap select, pair sums and
        differences
 c + 4  v0 to v3, and d from m

@@ -1,10 +1,10 @@
 // Strobe timing of the timing recovery: per-track NCO, seven-sample history,
 // backlog and carried flags. All of it lives in rings of four registers, so a
 // track's state passes the update logic once per frame. Stage 1 restarts the
-// track, shifts the history and adds the phase adjustment and the loop's
-// proportional term, stage 2 finds the strobes due in the frame and clears a
-// restarted track's history, and stage 3 picks the one interpolant the frame
-// sends and keeps a stuff as the backlog.
+// track and adds the phase adjustment and the loop's proportional term,
+// stage 2 finds the strobes due in the frame and shifts or clears the
+// history, and stage 3 picks the one interpolant the frame sends and keeps a
+// stuff as the backlog.
 module rft_itr_nco (
     clk,
     rst_n,
@@ -99,6 +99,8 @@ module rft_itr_nco (
   reg  [  FLAG_W-1:0] itr_carry_r2;
   reg  [  HIST_W-1:0] itr_hist_r2;
   reg  [ HFLAG_W-1:0] itr_hflags_r2;
+  reg  [     X_W-1:0] itr_sample_r2;
+  reg  [  FLAG_W-1:0] itr_sflags_r2;
   reg                 itr_clear_r2;
   reg  [PERIOD_W-1:0] itr_period_r2;
   reg  [PERIOD_W-1:0] itr_period3_r2;
@@ -185,17 +187,15 @@ module rft_itr_nco (
     itr_backlog_mu_r2 <= itr_backlog_mu_r1;
     itr_period_r2 <= itr_period_s1;
     itr_period3_r2 <= itr_period3_s1;
-    if (itr_go_s1) begin
-      itr_hist_r2   <= {itr_sample_s1, itr_hist_r1[HIST_W-1:X_W]};
-      itr_hflags_r2 <= {itr_flags_s1, itr_hflags_r1[HFLAG_W-1:FLAG_W]};
-    end else begin
-      itr_hist_r2   <= itr_hist_r1;
-      itr_hflags_r2 <= itr_hflags_r1;
-    end
+    itr_hist_r2 <= itr_hist_r1;
+    itr_hflags_r2 <= itr_hflags_r1;
+    itr_sample_r2 <= itr_sample_s1;
+    itr_sflags_r2 <= itr_flags_s1;
   end
 
-  // Stage 2 clears the history of a restarted track, which keeps the wide
-  // history muxes off the restart decision in stage 1.
+  // The history shifts and clears in stage 2, from registered controls, so
+  // that its wide muxes do not load the valid and restart decisions of
+  // stage 1, which lie on the path into the position adder.
 
   // stage 2: strobes due in the frame
   wire [Q_W-1:0] itr_q0_s2 = {{(Q_W - TIME_W) {itr_pos_r2[TIME_W-1]}}, itr_pos_r2};
@@ -257,8 +257,11 @@ module rft_itr_nco (
     itr_acc_r3 <= itr_go_r2 ? itr_next_s2 : itr_pos_r2[ACC_W-1:0];
     itr_backlog_mu_r3 <= itr_backlog_mu_r2;
     if (itr_clear_r2) begin
-      itr_hist_r3   <= {itr_hist_r2[HIST_W-1:TAP_W], {TAP_W{1'b0}}};
-      itr_hflags_r3 <= {itr_hflags_r2[HFLAG_W-1:TFLAG_W], {TFLAG_W{1'b0}}};
+      itr_hist_r3   <= {itr_sample_r2, {TAP_W{1'b0}}};
+      itr_hflags_r3 <= {itr_sflags_r2, {TFLAG_W{1'b0}}};
+    end else if (itr_go_r2) begin
+      itr_hist_r3   <= {itr_sample_r2, itr_hist_r2[HIST_W-1:X_W]};
+      itr_hflags_r3 <= {itr_sflags_r2, itr_hflags_r2[HFLAG_W-1:FLAG_W]};
     end else begin
       itr_hist_r3   <= itr_hist_r2;
       itr_hflags_r3 <= itr_hflags_r2;
