@@ -677,12 +677,18 @@ with ACQ_LEN = 24. We use ACQ_LEN = 24.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
 interpolator's gain stays between 0.991 and 1.012 over μ (see Farrow
-interpolator). At a ratio near 0.96, μ runs through its range about every
-25 bits, so the 16-bit mean sample magnitude of the tone ripples by about
-1% around its mean. The gain loop is too slow to follow it, and the ripple
-takes about a fifth of the lock rule's 5% gain margin. With the cubic
-Lagrange interpolator the gain there fell from 1.0 at μ = 0 to 0.90 at
-μ = 0.5, and the ripple took most of the margin.
+interpolator). With the cubic Lagrange interpolator it fell from 1.0 at
+μ = 0 to 0.90 at μ = 0.5. At ±1% speed μ runs through its range every 20 to
+30 bits, so the 16-bit window of the lock rule keeps most of any ripple
+with μ, and the gain loop is too slow to follow it. The flat interpolator
+did not clear the 80 Mb/s misses of ``make lock``, because the sample
+magnitude of the tone in those runs still varies with μ by several percent,
+more than the interpolator's own ripple and more than the alias of the
+third harmonic explains (about 1% on that channel, see the table below).
+Where that variation comes from is not known. At 80 Mb/s 9 of 108 tracks
+of ``make lock`` miss the 150-bit target, each on gain windows of 5.0 to
+6.3%, with phase and frequency within their limits (see
+``doc/known_issues.rst``).
 
 Interpolator and the preamble loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -693,22 +699,26 @@ timing errors and the timing that the data-aided loop settles to.
 noiseless preamble of the acquisition tests (the 1100 pattern through the
 step response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and
 for the cubic Lagrange interpolator used before. It gives the following,
-each as the range over the sample phase and μ.
+each as the range over the sample phase and μ except for the ripple.
 
-======== ============ =============== =============== ================ ===============
-Rate     Interpolator Zero-gain ratio Data-aided      Data-aided       Tracking
-                                      slope / (π·a)   timing, 16-bit   slope S
-                                                      mean (bit)
-======== ============ =============== =============== ================ ===============
-20 Mb/s  Table        0.998 to 1.054  0.887 to 0.894  ±0.0002          −7293 to −7270
-20 Mb/s  Lagrange     1.000 to 1.052  0.891 to 0.894  ±0.0001          −7321 to −7314
-50 Mb/s  Table        0.999 to 1.037  0.918 to 0.966  ±0.0008          −7286 to −7246
-50 Mb/s  Lagrange     0.997 to 1.032  0.937 to 0.943  ±0.0012          −7321 to −7071
-80 Mb/s  Table        0.985 to 1.015  0.995 to 1.007  ±0.0091          −7230 to −7045
-80 Mb/s  Lagrange     0.969 to 1.037  0.974 to 1.010  ±0.0012          −7321 to −5999
-======== ============ =============== =============== ================ ===============
+======== ============ =============== =============== ================ =============== ======= =======
+Rate     Interpolator Zero-gain ratio Data-aided      Data-aided       Tracking        Ripple  Ripple,
+                                      slope / (π·a)   timing, 16-bit   slope S                 lock
+                                                      mean (bit)                               tests
+======== ============ =============== =============== ================ =============== ======= =======
+20 Mb/s  Table        0.998 to 1.054  0.887 to 0.894  ±0.0002          −7293 to −7270  0.3%    0.3%
+20 Mb/s  Lagrange     1.000 to 1.052  0.891 to 0.894  ±0.0001          −7321 to −7314  0.0%    0.1%
+50 Mb/s  Table        0.999 to 1.037  0.918 to 0.966  ±0.0008          −7286 to −7246  0.3%    1.1%
+50 Mb/s  Lagrange     0.997 to 1.032  0.937 to 0.943  ±0.0012          −7321 to −7071  0.8%    1.8%
+80 Mb/s  Table        0.985 to 1.015  0.995 to 1.007  ±0.0091          −7230 to −7045  1.3%    1.0%
+80 Mb/s  Lagrange     0.969 to 1.037  0.974 to 1.010  ±0.0012          −7321 to −5999  6.9%    6.6%
+======== ============ =============== =============== ================ =============== ======= =======
 
-The zero-gain ratio is the mean sample magnitude at the 45° points over the
+The ripple is half the peak-to-peak change over the sample phase of the mean
+magnitude of one preamble period at the 45° points, on this channel and on
+the channel of the top-level lock tests (Lorentzian pulses 0.5 bit plus two
+samples wide). The zero-gain ratio is the mean sample magnitude at the 45°
+points over the
 magnitude that an exact I and Q of a 16-bit search block give, so it holds
 the third harmonic's share and the interpolator's gain ripple but not the
 ±3.4% of M or the truncated mantissa. At 80 Mb/s the Lagrange ripple made

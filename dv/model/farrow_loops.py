@@ -1,6 +1,8 @@
 """Effect of the interpolator's response on the preamble loops and the
 tracking slope, for the table of rft_itr_coef.vh and the cubic Lagrange
-interpolator, on the Lorentzian channel of the acquisition tests."""
+interpolator, on the channel of the acquisition tests (steps through a
+Lorentzian of PW50 1.6 bits) and, for the sample magnitude, on the channel
+of the top-level lock tests (Lorentzian pulses 0.5 bit plus 2 samples wide)."""
 
 import numpy as np
 from scipy.optimize import brentq
@@ -28,11 +30,18 @@ def lagrange_weights(mu):
     return weights
 
 
+CHANNEL = {"width": PW50, "steps": True}
+
+
 def tone(t):
-    """The 1100 preamble in bits t: a square wave through the step response of the tests."""
+    """The 1100 preamble in bits t, through the channel: steps through a
+    Lorentzian (acquisition tests) or Lorentzian pulses (lock tests)."""
     k = np.arange(1, 40, 2)
-    terms = np.exp(-np.pi * PW50 * k / 4) / k * np.sin(np.pi * np.outer(t, k) / 2)
-    return 4 / np.pi * terms.sum(axis=1)
+    weight = np.exp(-np.pi * CHANNEL["width"] * k / 4)
+    if CHANNEL["steps"]:
+        weight = weight / k
+    terms = weight * np.sin(np.pi * np.outer(t, k) / 2)
+    return terms.sum(axis=1) / weight[0]
 
 
 def interpolants(weights, period, phase, t):
@@ -74,6 +83,15 @@ def preamble(weights, period, rng, trials=200):
     return [(min(v), max(v)) for v in (ratio, slope, wobble)]
 
 
+def magnitude_ripple(weights, period):
+    """Half the peak-to-peak change over the sample phase of the mean sample
+    magnitude of one preamble period at the 45-degree points, relative."""
+    t = np.arange(4) + 0.5
+    means = [np.abs(interpolants(weights, period, phase, t)).mean()
+             for phase in np.linspace(0, 1, 64, endpoint=False)]
+    return (max(means) - min(means)) / (max(means) + min(means))
+
+
 def tracking_slope(weights, period):
     """Decision-directed slope S over mu for ideally equalized random bits."""
     f = np.linspace(-0.5, 0.5, 4001)[1:-1]
@@ -93,15 +111,19 @@ def tracking_slope(weights, period):
 
 def main():
     print("rate     interpolator  zero-gain ratio  DA slope/(pi a)  DA timing, 16-bit mean  "
-          "DD slope S")
+          "DD slope S      ripple  ripple, lock channel")
     for rate in (20e6, 50e6, 80e6):
         period = SAMPLE_RATE / rate
         for name, weights in (("table", farrow_weights), ("Lagrange", lagrange_weights)):
+            CHANNEL.update(width=PW50, steps=True)
             ratio, slope, wobble = preamble(weights, period, np.random.default_rng(5))
             low, high = tracking_slope(weights, period)
+            ripple = magnitude_ripple(weights, period)
+            CHANNEL.update(width=0.5 + 2.0 / period, steps=False)
+            lock_ripple = magnitude_ripple(weights, period)
             print(f"{rate / 1e6:.0f} Mb/s  {name:12s}  {ratio[0]:.3f} to {ratio[1]:.3f}   "
                   f"{slope[0]:.3f} to {slope[1]:.3f}   {wobble[0]:+.4f} to {wobble[1]:+.4f} bit   "
-                  f"{low:.0f} to {high:.0f}")
+                  f"{low:.0f} to {high:.0f}  {100 * ripple:.1f}%    {100 * lock_ripple:.1f}%")
 
 
 if __name__ == "__main__":
