@@ -32,6 +32,33 @@ module rft_chk_stat #(
   a_write_slot :
   assert property (@(posedge clk) disable iff (!rst_n) stat_ps_we |-> stat_ps_track == eq_track);
 
+  // The checker's own view of the running job of either kind, counted from
+  // its start. A store write must come from it, in its track, in phases 1 to
+  // 24, and never once a context reset of its track has dropped it.
+  int unsigned chk_job_age;
+  logic [1:0] chk_job_track;
+  logic chk_job_dropped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_job_age <= 0;
+      chk_job_track <= '0;
+      chk_job_dropped <= 1'b0;
+    end else if (job_start) begin
+      chk_job_age <= 1;
+      chk_job_track <= turn_track;
+      chk_job_dropped <= 1'b0;
+    end else if (chk_job_age != 0) begin
+      chk_job_age <= chk_job_age == SOLVE_WRITE ? 0 : chk_job_age + 1;
+      if (lregs_ctx_reset[chk_job_track]) chk_job_dropped <= 1'b1;
+    end
+  end
+
+  a_write_from_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_ps_we |-> chk_job_age != 0 && job_active && stat_ps_track == chk_job_track &&
+      !chk_job_dropped && !lregs_ctx_reset[chk_job_track]);
+
   // turns fall in their own slot, and a job never starts over another
   a_turn_slot :
   assert property (@(posedge clk) disable iff (!rst_n) turn_start |-> eq_track == turn_track);

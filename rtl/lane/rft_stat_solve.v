@@ -75,7 +75,12 @@ module rft_stat_solve #(
   localparam integer COV_W = 29;
   localparam integer SCALE_W = 6;
   localparam signed [SCALE_W-1:0] VAR_SCALE = 6'sd4;
-  localparam integer LIMIT_W = 16;
+  localparam integer PAIR_W = COV_W + 15;
+  localparam integer PAIR_SHIFT_W = 5;
+  localparam signed [SCALE_W-1:0] PAIR_OFFSET = 6'sd14;
+  localparam integer DIAG_CENTER = 14;
+  localparam integer DIAG_UP = 6;
+  localparam integer DIAG_DOWN = 7;
   localparam integer EXP_W = 5;
   localparam integer RECIP_W = 8;
   localparam integer RFULL_W = 16;
@@ -84,6 +89,7 @@ module rft_stat_solve #(
   localparam [NSHIFT_W-1:0] NSHIFT_MAX = 3'd4;
   localparam integer DOT_W = 34;
   localparam integer NEWTON_T_LSB = 8;
+  localparam integer RECIP_LSB = DNORM_W - RECIP_W;
   localparam integer VAR_W = 28;
   localparam integer TAPHI_W = 16;
   localparam integer TAPHI_FRAC = 16;
@@ -96,9 +102,7 @@ module rft_stat_solve #(
   localparam integer LN_SUM_W = LN_EXP_W + 1;
   localparam [LN_SUM_W-1:0] LN_ROUND = 4;
   localparam [LN_SUM_W-4:0] ADD_MAX = 255;
-  localparam [EXP_W-1:0] DIAG_OFFSET = 5'd14;
   localparam [EXP_W-1:0] NORM_MSB = 5'd14;
-  localparam [EXP_W-1:0] RECIP_MSB = 5'd8;
   localparam [EXP_W-1:0] DNORM_MSB = 5'd15;
   localparam [EXP_W-1:0] MANT_MSB = 5'd5;
   localparam [EXP_W-1:0] WEIGHT_EXP = 5'd8;
@@ -295,17 +299,6 @@ module rft_stat_solve #(
     end
   endfunction
 
-  // exponent a with C >> 2a in 2^13 to 2^15, from the bit length of C
-  function signed [SCALE_W-1:0] half_exponent;
-    input [EXP_W-1:0] length;
-    reg signed [SCALE_W-1:0] excess;
-    begin
-      excess = $signed({1'b0, length}) - $signed({1'b0, DIAG_OFFSET});
-      half_exponent = excess >>> 1;
-    end
-  endfunction
-
-
   // covariance in 1/4096 from a second moment and the product of two means
   function signed [COV_W-1:0] covariance;
     input signed [SQ_W-1:0] moment;
@@ -328,25 +321,28 @@ module rft_stat_solve #(
     end
   endfunction
 
-  function signed [OP_W-1:0] normalize_cov;
-    input signed [COV_W-1:0] value;
-    input signed [SCALE_W-1:0] scale;
-    reg signed [SUM_W-1:0] wide;
+  // Adds the rounding half to a floored value and clips it. The half goes
+  // to the low 16 bits only while the clip is decided on the whole value,
+  // which keeps the carry chain short.
+  function signed [OP_W-1:0] round_clip;
+    input signed [PAIR_W-2:0] value;
+    input round_up;
+    reg [OP_W-1:0] sum;
     begin
-      wide = {{(SUM_W - COV_W) {value[COV_W-1]}}, value};
-      if (scale > 0) begin
-        wide = wide >>> (scale - 1'b1);
-        wide = wide + 32'sd1;
-        normalize_cov = clip_op(wide >>> 1);
-      end else if (scale == 0) normalize_cov = clip_op(wide);
-      else begin
-        // Only a value that saturates anyway is limited before the left shift.
-        if (wide > $signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}}))
-          wide = {{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}};
-        if (wide < -$signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}}))
-          wide = -$signed({{(SUM_W - LIMIT_W) {1'b0}}, {LIMIT_W{1'b1}}});
-        normalize_cov = clip_op(wide <<< (-scale));
-      end
+      sum = value[OP_W-1:0] + {{(OP_W - 1) {1'b0}}, round_up};
+      if (value > $signed(
+              {{(PAIR_W - 1 - OP_W) {1'b0}}, OP_MAX}
+          ) || (value == $signed(
+              {{(PAIR_W - 1 - OP_W) {1'b0}}, OP_MAX}
+          ) && round_up))
+        round_clip = OP_MAX;
+      else if (value < $signed(
+              {{(PAIR_W - 1 - OP_W) {1'b1}}, OP_MIN}
+          ) && !(value == $signed(
+              {{(PAIR_W - 1 - OP_W) {1'b1}}, OP_MIN - 1'b1}
+          ) && round_up))
+        round_clip = OP_MIN;
+      else round_clip = sum;
     end
   endfunction
 
@@ -724,20 +720,59 @@ module rft_stat_solve #(
 
   wire signed [COV_W-1:0] cov_value = covariance(cov_moment, job_prod);
 
-  // normalization: a diagonal term sets its own exponent
-  wire signed [SCALE_W-1:0] norm_own = half_exponent(
-      bit_length({{(SUM_W - COV_W) {1'b0}}, job_cov})
-  );
-  reg signed [SCALE_W-1:0] norm_scale;
+  // Diagonal terms set their own exponent a from range tests on C (C of at
+  // least 2^(13 + 2k), or below 2^(15 - 2k)) rather than from a bit length,
+  // which keeps a priority chain off the shifter's select.
+  reg [DIAG_UP:1] diag_up;
+  reg [DIAG_DOWN:1] diag_down;
+  reg signed [SCALE_W-1:0] norm_own;
+  reg [PAIR_SHIFT_W-1:0] diag_shift;
+  reg diag_pick;
+  integer step;
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer step_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
-    if (job_hot[PH_NORM01]) norm_scale = job_a0 + job_a1;
-    else if (job_hot[PH_NORM02]) norm_scale = job_a0 + job_a2;
-    else if (job_hot[PH_NORM12]) norm_scale = job_a1 + job_a2;
-    else norm_scale = norm_own + norm_own;
+    for (step = 1; step <= DIAG_UP; step = step + 1) begin
+      diag_up[step] = |(job_cov >> (13 + 2 * step));
+    end
+    for (step = 1; step <= DIAG_DOWN; step = step + 1) begin
+      diag_down[step] = ~|(job_cov >> (15 - 2 * step));
+    end
+    diag_pick  = !diag_up[1] && !diag_down[1];
+    norm_own   = {SCALE_W{1'b0}};
+    diag_shift = {PAIR_SHIFT_W{diag_pick}} & PAIR_OFFSET[PAIR_SHIFT_W-1:0];
+    for (step = 1; step <= DIAG_UP; step = step + 1) begin
+      diag_pick  = diag_up[step] && (step == DIAG_UP || !diag_up[step+1]);
+      norm_own   = norm_own | ({SCALE_W{diag_pick}} & step[SCALE_W-1:0]);
+      step_shift = DIAG_CENTER + 2 * step;
+      diag_shift = diag_shift | ({PAIR_SHIFT_W{diag_pick}} & step_shift[PAIR_SHIFT_W-1:0]);
+    end
+    for (step = 1; step <= DIAG_DOWN; step = step + 1) begin
+      diag_pick  = diag_down[step] && (step == DIAG_DOWN || !diag_down[step+1]);
+      norm_own   = norm_own | ({SCALE_W{diag_pick}} & -step[SCALE_W-1:0]);
+      step_shift = DIAG_CENTER - 2 * step;
+      diag_shift = diag_shift | ({PAIR_SHIFT_W{diag_pick}} & step_shift[PAIR_SHIFT_W-1:0]);
+    end
   end
 
-  wire signed [OP_W-1:0] norm_value = normalize_cov(job_cov, norm_scale);
+  // A term is shifted right by 2a + 14, or a + a' + 14 summed a phase ahead
+  // for an off-diagonal one, from C * 2^15, so that the bit below the result
+  // is the rounding half.
+  reg [PAIR_SHIFT_W-1:0] job_pair;
+  wire norm_pair = job_hot[PH_NORM01] || job_hot[PH_NORM02] || job_hot[PH_NORM12];
+  wire [PAIR_SHIFT_W-1:0] norm_shift = norm_pair ? job_pair : diag_shift;
+  wire signed [PAIR_W-1:0] pair_wide = {job_cov, 15'd0};
+  wire signed [PAIR_W-1:0] pair_shifted = pair_wide >>> norm_shift;
+  wire signed [OP_W-1:0] norm_value = round_clip(pair_shifted[PAIR_W-1:1], pair_shifted[0]);
+
+  // next pair shift
+  wire signed [SCALE_W-1:0] pair_first = job_hot[PH_NORM12-1] ? job_a1 : job_a0;
+  wire signed [SCALE_W-1:0] pair_second = job_hot[PH_NORM01-1] ? job_a1 : job_a2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SCALE_W-1:0] pair_next = pair_first + pair_second + PAIR_OFFSET;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // determinant, numerators, reciprocal
   wire signed [EQ_W:0] prod_eq = {job_prod[EQ_W-1], job_prod[EQ_W-1:0]};
@@ -746,9 +781,9 @@ module rft_stat_solve #(
   // A solve that is not singular has e of at least 21, so every
   // normalization below is a right shift.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [EQ_W:0] det_norm = job_det >> (job_exp - RECIP_MSB);
   wire [EQ_W:0] det_newton = job_det >> (job_exp - DNORM_MSB);
   /* verilator lint_on UNUSEDSIGNAL */
+  // the table takes the seven bits of D >> (e - 8) below its leading one
   wire [RECIP_W-1:0] table_recip;
   // R = (R0 * 2^15 - R0 * T) >> 7, which lies in 16385 to 32767
   /* verilator lint_off UNUSEDSIGNAL */
@@ -829,7 +864,7 @@ module rft_stat_solve #(
       (ln_add > ADD_MAX) ? {ADD_W{1'b1}} : ln_add[ADD_W-1:0];
 
   rft_stat_tables u_tables (
-      .recip_index(det_norm[6:0]),
+      .recip_index(det_newton[DNORM_W-2:RECIP_LSB]),
       .ln_exp(job_vexp - ADD_EXP),
       .ln_mant(job_vmant),
       .tbl_recip(table_recip),
@@ -892,6 +927,7 @@ module rft_stat_solve #(
         job_c22 <= norm_value;
         job_a2  <= norm_own;
       end
+      if (|job_hot[PH_NORM12-1:PH_NORM01-1]) job_pair <= pair_next[PAIR_SHIFT_W-1:0];
       if (job_hot[PH_NORM01]) job_c01 <= norm_value;
       if (job_hot[PH_NORM02]) job_c02 <= norm_value;
       if (job_hot[PH_NORM12]) job_c12 <= norm_value;
