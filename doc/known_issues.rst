@@ -79,12 +79,6 @@ Test                            Reason
 ``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
                                 6.8% against the tests' 5% limit. The timing is within
                                 its limit
-``stat_clip``                   At prediction gains of 55 to 120, ADD comes out up to
-                                12 below the float value and the weight up to 1.8
-                                times too high. The design follows the chapter's
-                                integer solve exactly, so the error is the chapter's
-                                8-bit reciprocal, which here costs about twice the
-                                g·2^−8 that the chapter states
 ``stat_ctx_reset_l1_s2``        The model does not know the rule that a solve whose
                                 scaled numerator clips is singular. At cycle 5,343
                                 track 2 raises SINGULAR for context 0, where the
@@ -193,13 +187,15 @@ Weaknesses
   track is solved once every 112 cycles, so a context's parameters lag its
   statistics by up to 28 frames and 24 cycles. A pending update that lands
   in phases 0 to 7 of its track's solve is dropped, and that context waits
-  for its next update. A context whose noise is strongly predictable (a tap
-  above about 1 on a residual of larger scale) clips its scaled numerator and
-  keeps its last parameters, and the error-rate cost of that rule is not
-  measured. The solve bound is asserted in simulation, and the proof covers
-  the turn counter only, at two frames per turn and a depth of 72
-  (``make formal``). No assertion states that a store write comes only from
-  a running job, on which the solver's write port relies.
+  for its next update. At a high prediction gain g the variance is a small
+  difference of two terms about g times larger, so the rounding of the 16-bit
+  covariances puts up to about g/40 units of error into ADD. The sweep
+  ``dv/units/stat/solve_sweep.py`` finds ADD within 1 unit below g = 32 and
+  within 1 + g/16 above, and no make target runs it. Four steps of the
+  numerator exponent are shown to suffice only for a positive semi-definite
+  system, and no test reaches the singular guard beyond them. The solve bound
+  is asserted in simulation, and the turn proof covers the turn counter only,
+  at two frames per turn and a depth of 72 (``make formal``).
 * ``stat_singular_l1`` checks the singular path and the kept values only,
   because every job of its run is singular.
 * Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four

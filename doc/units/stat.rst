@@ -534,8 +534,9 @@ Phase Multiplier operands                          Result formed from the produc
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
-The engine, solver included, is about 14,500 cells per lane in make
-synth-lane, against its budget line of 15,000.
+The engine, solver included, is 14,840 cells per lane in ``make
+synth-lane``, against its budget line of 15,000, and its worst path has
+120.5 ps of slack at 3.0 ns with an ideal clock.
 
 A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
 uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases r + 1 to r + 3
@@ -659,13 +660,17 @@ start unless a context reset drops it, that a context reset clears the used
 flags of its track in the next cycle, and that ``stat_target`` equals
 DET_TARGET while TGT_EN is low.
 
-The proof job ``stat_solve`` (make formal) takes the solver's turn counter
-alone, with ``eq_track`` advancing by one every cycle from any start, and
-proves that each slot's turn comes only in that slot's cycle, first within
-16·F + 4 cycles of reset and then exactly every 16·F cycles, with F frames
-per turn. It runs at F = 2, the smallest size at which turns of different
-tracks differ in length, as a bounded proof of depth 72 from reset, which
-covers the first turn of every slot and a full round after it. The same
-properties are concurrent assertions in ``rft_chk_stat`` at F = 7, where
-they run in every engine test. The solve bound itself (phase 24 after the
-start) is asserted in simulation only.
+The proof job ``stat_solve`` (make formal) has two tasks. The turn task
+takes the solver's turn counter alone, with ``eq_track`` advancing by one
+every cycle from any start, and proves that each slot's turn comes only in
+that slot's cycle, first within 16·F + 4 cycles of reset and then exactly
+every 16·F cycles, with F frames per turn. It runs at F = 2, the smallest
+size at which turns of different tracks differ in length, as a bounded proof
+of depth 72 from reset, which covers the first turn of every slot and a full
+round after it. The same properties are concurrent assertions in
+``rft_chk_stat`` at F = 7, where they run in every engine test. The write
+task takes the whole solver with every input free and proves by induction
+that ``stat_ps_we`` is high only while a job is active and no context reset
+has dropped it. The checker states the same rule from its own count of the
+job's phases. The solve bound itself (phase 24 after the start) is asserted
+in simulation only.
