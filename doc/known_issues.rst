@@ -79,10 +79,6 @@ Test                            Reason
 ``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
                                 6.8% against the tests' 5% limit. The timing is within
                                 its limit
-``stat_ctx_reset_l1_s2``        The model does not know the rule that a solve whose
-                                scaled numerator clips is singular. At cycle 5,343
-                                track 2 raises SINGULAR for context 0, where the
-                                model's float solve writes a tap of 74/64
 ``ppp_erase_l1_s2``             Track 3 never finds its preamble tone at this seed
                                 (10 codes of noise and asperities), so framing stays
                                 in its search, the track sends no row and the output
@@ -190,7 +186,10 @@ Weaknesses
   CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
   target commit the means hold residuals against the old target for about
   2^K updates of each context. A context whose mean is near ±127 with a
-  variance below about 1 has covariances that are mostly rounding. Each
+  variance below about 1 has covariances that are mostly rounding, and with
+  a spread below about 0.5 and means near 20 its integer taps can differ from
+  the float solve of the same moments by a little more than the tests'
+  tolerance of 2/64. Each
   track is solved once every 112 cycles, so a context's parameters lag its
   statistics by up to 28 frames and 24 cycles. A pending update that lands
   in phases 0 to 7 of its track's solve is dropped, and that context waits

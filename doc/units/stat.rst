@@ -415,7 +415,13 @@ and with both floored to 1/256 it is only good to about (\|m_i\| + \|m_j\| + 1)/
 A context whose residuals sit far from zero with little spread, such as one
 pinned near the residual clip (m ≈ 127, σ² below about 1), therefore has
 covariances that are mostly rounding, and its taps and singular decision can
-differ from a solve of exact moments.
+differ from a solve of exact moments. The rounding of M_i·M_j to 1/4096 in
+C_ij also separates the integer solve from a float solve of the same floored
+moments when a residual's spread is small against its mean. With a spread
+below about 0.5 and means near 20, the taps can differ by a little more than
+the tests' tolerance of 2/64. No simulation test has met such a context, and
+the model's own test (``dv/model/test_stat.py``) keeps every spread at 0.5 or
+more.
 
 The branch constants use the track's committed target in phase 0 of the
 job, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 + a_k−3·T1 with the
