@@ -540,9 +540,10 @@ Phase Multiplier operands                          Result formed from the produc
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
-The engine, solver included, is 14,840 cells per lane in ``make
-synth-lane``, against its budget line of 15,000, and its worst path has
-120.5 ps of slack at 3.0 ns with an ideal clock.
+The engine, solver included, is 14,894 cells per lane in ``make
+synth-lane``, against its budget line of 15,000, and its worst path (the
+variance accumulation in phases 19 and 20) has 98.7 ps of slack at 3.0 ns
+with an ideal clock.
 
 A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
 uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases r + 1 to r + 3
