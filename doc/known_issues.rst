@@ -79,6 +79,13 @@ Test                            Reason
 ``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
                                 6.8% against the tests' 5% limit. The timing is within
                                 its limit
+``stat_race_l1_s3``             The end-of-test store read-back of track 0 reads the
+                                branch constants of context 13 at cycles 38,281 and
+                                38,289, and a target refresh moves them at 38,325,
+                                before the read-back ends at 38,328. The comparison
+                                takes every field at the end of the read-back, so it
+                                expects the later value. The store holds what the
+                                chapter asks at each read
 ``ppp_erase_l1_s2``             Track 3 never finds its preamble tone at this seed
                                 (10 codes of noise and asperities), so framing stays
                                 in its search, the track sends no row and the output
