@@ -406,9 +406,11 @@ g = 500. The larger part is the rounding of c_ij to 16 bits, 2^−14 to 2^−16
 of the diagonal, which the taps multiply, and it grows to about g/40 units of
 ADD in the worst contexts. ``python3 dv/units/stat/solve_sweep.py`` runs the
 integer solve above against a float solve of the same pending moments for
-random contexts (residual scales 0.3 to 60, taps to ±2, gains to 2,000). It
-finds ADD within 1 unit of 16·ln(16σ²) below g = 32 and within 1 + g/16
-everywhere, and the weight within 1/8 + g/256 of 16/σ² everywhere.
+random contexts (residual scales 0.3 to 60, taps to ±2, gains to 2,000),
+leaving out the borders and small variances that the tests below leave out.
+In 200,000 contexts it found ADD within 1 unit of 16·ln(16σ²) below g = 32
+and within 1 + g/16 everywhere, and the weight within 1/8 + g/256 of 16/σ²
+everywhere.
 
 A covariance is the difference of a second moment and a product of means,
 and with both floored to 1/256 it is only good to about (\|m_i\| + \|m_j\| + 1)/256.
@@ -419,9 +421,9 @@ differ from a solve of exact moments. The rounding of M_i·M_j to 1/4096 in
 C_ij also separates the integer solve from a float solve of the same floored
 moments when a residual's spread is small against its mean. With a spread
 below about 0.5 and means near 20, the taps can differ by a little more than
-the tests' tolerance of 2/64. No simulation test has met such a context, and
-the model's own test (``dv/model/test_stat.py``) keeps every spread at 0.5 or
-more.
+the tests' tolerance of 2/64. No simulation test run so far has flagged such
+a context, and the model's own test (``dv/model/test_stat.py``) keeps every
+spread at 0.5 or more.
 
 The branch constants use the track's committed target in phase 0 of the
 job, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 + a_k−3·T1 with the
