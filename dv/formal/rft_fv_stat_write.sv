@@ -1,4 +1,4 @@
-// Proof harness of the solver's store port: every input is free after reset
+// Proof harness of the solver's store port, with every input free after reset
 module rft_fv_stat_write #(
     parameter int TRACKS_PER_LANE = 4
 ) (

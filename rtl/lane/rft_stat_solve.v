@@ -822,7 +822,7 @@ module rft_stat_solve #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod, tap_shift[EXP_W-1:0]);
 
-  // variance: v = (4096*c00 + 2047 - the two products) >> 12
+  // variance from v = (4096*c00 + 2047 - the two products) >> 12
   wire signed [DOT_W-1:0] dot_base = {
     {(DOT_W - OP_W - VAR_FRAC) {job_c00[OP_W-1]}}, job_c00, 1'b0, {(VAR_FRAC - 1) {1'b1}}
   };
