@@ -196,11 +196,10 @@ Weaknesses
   variance below about 1 has covariances that are mostly rounding, and with
   a spread below about 0.5 and means near 20 its integer taps can differ from
   the float solve of the same moments by a little more than the tests'
-  tolerance of 2/64. Each
-  track is solved once every 112 cycles, so a context's parameters lag its
-  statistics by up to 28 frames and 24 cycles. A pending update that lands
-  in phases 0 to 7 of its track's solve is dropped, and that context waits
-  for its next update. At a high prediction gain g the variance is a small
+  tolerance of 2/64. Each track is solved once every 112 cycles, so a
+  context's parameters lag its statistics by up to 28 frames and 24 cycles.
+  A pending update that lands in phases 0 to 7 of its track's solve is
+  dropped, and that context waits for its next update. At a high prediction gain g the variance is a small
   difference of two terms about g times larger, so the rounding of the 16-bit
   covariances puts up to about g/40 units of error into ADD. The sweep
   ``dv/units/stat/solve_sweep.py`` finds ADD within 1 unit below g = 32 and
