@@ -406,16 +406,24 @@ g = 500. The larger part is the rounding of c_ij to 16 bits, 2^−14 to 2^−16
 of the diagonal, which the taps multiply, and it grows to about g/40 units of
 ADD in the worst contexts. ``python3 dv/units/stat/solve_sweep.py`` runs the
 integer solve above against a float solve of the same pending moments for
-random contexts (residual scales 0.3 to 60, taps to ±2, gains to 2,000). It
-finds ADD within 1 unit of 16·ln(16σ²) below g = 32 and within 1 + g/16
-everywhere, and the weight within 1/8 + g/256 of 16/σ² everywhere.
+random contexts (residual scales 0.3 to 60, taps to ±2, gains to 2,000),
+leaving out the borders and small variances that the tests below leave out.
+In 200,000 contexts it found ADD within 1 unit of 16·ln(16σ²) below g = 32
+and within 1 + g/16 everywhere, and the weight within 1/8 + g/256 of 16/σ²
+everywhere.
 
 A covariance is the difference of a second moment and a product of means,
 and with both floored to 1/256 it is only good to about (\|m_i\| + \|m_j\| + 1)/256.
 A context whose residuals sit far from zero with little spread, such as one
 pinned near the residual clip (m ≈ 127, σ² below about 1), therefore has
 covariances that are mostly rounding, and its taps and singular decision can
-differ from a solve of exact moments.
+differ from a solve of exact moments. The rounding of M_i·M_j to 1/4096 in
+C_ij also separates the integer solve from a float solve of the same floored
+moments when a residual's spread is small against its mean. With a spread
+below about 0.5 and means near 20, the taps can differ by a little more than
+the tests' tolerance of 2/64. No simulation test run so far has flagged such
+a context, and the model's own test (``dv/model/test_stat.py``) keeps every
+spread at 0.5 or more.
 
 The branch constants use the track's committed target in phase 0 of the
 job, m_i = rnd(M_i, 2) (means in 1/64) and u = a_k−2·T0 + a_k−3·T1 with the
@@ -534,8 +542,10 @@ Phase Multiplier operands                          Result formed from the produc
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
-The engine, solver included, is about 14,500 cells per lane in make
-synth-lane, against its budget line of 15,000.
+The engine, solver included, is 14,894 cells per lane in ``make
+synth-lane``, against its budget line of 15,000, and its worst path (the
+variance accumulation in phases 19 and 20) has 98.7 ps of slack at 3.0 ns
+with an ideal clock.
 
 A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
 uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases r + 1 to r + 3
@@ -659,13 +669,17 @@ start unless a context reset drops it, that a context reset clears the used
 flags of its track in the next cycle, and that ``stat_target`` equals
 DET_TARGET while TGT_EN is low.
 
-The proof job ``stat_solve`` (make formal) takes the solver's turn counter
-alone, with ``eq_track`` advancing by one every cycle from any start, and
-proves that each slot's turn comes only in that slot's cycle, first within
-16·F + 4 cycles of reset and then exactly every 16·F cycles, with F frames
-per turn. It runs at F = 2, the smallest size at which turns of different
-tracks differ in length, as a bounded proof of depth 72 from reset, which
-covers the first turn of every slot and a full round after it. The same
-properties are concurrent assertions in ``rft_chk_stat`` at F = 7, where
-they run in every engine test. The solve bound itself (phase 24 after the
-start) is asserted in simulation only.
+The proof job ``stat_solve`` (make formal) has two tasks. The turn task
+takes the solver's turn counter alone, with ``eq_track`` advancing by one
+every cycle from any start, and proves that each slot's turn comes only in
+that slot's cycle, first within 16·F + 4 cycles of reset and then exactly
+every 16·F cycles, with F frames per turn. It runs at F = 2, the smallest
+size at which turns of different tracks differ in length, as a bounded proof
+of depth 72 from reset, which covers the first turn of every slot and a full
+round after it. The same properties are concurrent assertions in
+``rft_chk_stat`` at F = 7, where they run in every engine test. The write
+task takes the whole solver with every input free and proves by induction
+that ``stat_ps_we`` is high only while a job is active and no context reset
+has dropped it. The checker states the same rule from its own count of the
+job's phases. The solve bound itself (phase 24 after the start) is asserted
+in simulation only.
