@@ -14,6 +14,10 @@ INCLUDE = ROOT / "rtl" / "include" / "rft_itr_coef.vh"
 PAIRS = 3
 ORDERS = 4
 BAND_EDGE = 0.3
+# The preamble tones (0.06 to 0.24 cycles per sample) weigh three times as
+# much, which keeps the gain's change over mu below 1% at every tone.
+TONE_BAND = (0.05, 0.26)
+TONE_WEIGHT = 3.0
 COEF_FRAC = 12
 V_FRAC = 3
 MU_FRAC = 12
@@ -42,8 +46,9 @@ def impulse(coef, d, first=0):
     return weights
 
 
-def minimax(grid_f=61, grid_mu=65, directions=24):
-    """Coefficients that minimize the worst complex error over 0..BAND_EDGE and every mu."""
+def minimax(grid_f=121, grid_mu=65, directions=24):
+    """Coefficients that minimize the worst weighted complex error over
+    0..BAND_EDGE and every mu."""
     f = np.linspace(0.0, BAND_EDGE, grid_f)
     mu = np.linspace(0.0, 1.0, grid_mu)
     ff, mm = [a.ravel() for a in np.meshgrid(f, mu, indexing="ij")]
@@ -55,7 +60,8 @@ def minimax(grid_f=61, grid_mu=65, directions=24):
             low = np.exp(2j * np.pi * ff * (-p - mm))
             pair = high + low if k % 2 == 0 else high - low
             columns.append(dd ** k * pair)
-    basis = np.array(columns).T
+    weight = np.where((ff >= TONE_BAND[0]) & (ff <= TONE_BAND[1]), TONE_WEIGHT, 1.0)
+    basis = np.array(columns).T * weight[:, None]
     unknowns = basis.shape[1]
 
     # |E| <= delta, as the projections of E on a set of directions
@@ -63,7 +69,7 @@ def minimax(grid_f=61, grid_mu=65, directions=24):
     for angle in np.linspace(0.0, 2 * np.pi, directions, endpoint=False):
         turn = np.exp(-1j * angle)
         rows.append(np.hstack([(basis * turn).real, -np.ones((len(ff), 1))]))
-        bounds.append((1.0 * turn).real * np.ones(len(ff)))
+        bounds.append((weight * turn).real)
     cost = np.zeros(unknowns + 1)
     cost[-1] = 1.0
 
@@ -201,16 +207,18 @@ def main():
 
     mu = np.arange(0, 4096, 16) / 4096
     print("worst over mu of the quantized table")
-    print("  where              f       gain min  gain max  phase delay  group delay")
+    print("  where              f       gain min  gain max  phase delay  group delay  change")
     for name, f in TONES:
         gain, phase, group = response(scaled, f, mu)
         print(f"  {name:16s} {f:6.4f}   {gain.min():.4f}    {gain.max():.4f}    "
-              f"{np.abs(phase).max():.4f}       {np.abs(group).max():.4f}")
+              f"{np.abs(phase).max():.4f}       {np.abs(group).max():.4f}       "
+              f"{gain.max() - gain.min():.4f}")
     band = np.linspace(0.005, BAND_EDGE, 60)
     worst_gain = max(np.abs(response(scaled, f, mu)[0] - 1).max() for f in band)
+    worst_change = max(np.ptp(response(scaled, f, mu)[0]) for f in band)
     worst_group = max(np.abs(response(scaled, f, mu)[2]).max() for f in band)
-    print(f"  0 to {BAND_EDGE}: gain error {worst_gain:.4f}, group delay error "
-          f"{worst_group:.4f} samples")
+    print(f"  0 to {BAND_EDGE}: gain error {worst_gain:.4f}, gain change over mu "
+          f"{worst_change:.4f}, group delay error {worst_group:.4f} samples")
     print("integer arithmetic, worst gain error on a tone of amplitude 400")
     for name, f in TONES:
         print(f"  {name:16s} {tone_check(table, f):.4f}")

@@ -5,21 +5,21 @@ localparam integer ITR_COEF_W = 14;
 localparam integer ITR_COEF_FRAC = 12;
 
 // order 0
-localparam signed [ITR_COEF_W-1:0] ITR_C0_0 = 14'sd2490;
-localparam signed [ITR_COEF_W-1:0] ITR_C0_1 = -14'sd586;
-localparam signed [ITR_COEF_W-1:0] ITR_C0_2 = 14'sd144;
+localparam signed [ITR_COEF_W-1:0] ITR_C0_0 = 14'sd2483;
+localparam signed [ITR_COEF_W-1:0] ITR_C0_1 = -14'sd562;
+localparam signed [ITR_COEF_W-1:0] ITR_C0_2 = 14'sd127;
 
 // order 1
-localparam signed [ITR_COEF_W-1:0] ITR_C1_0 = 14'sd4877;
-localparam signed [ITR_COEF_W-1:0] ITR_C1_1 = -14'sd319;
-localparam signed [ITR_COEF_W-1:0] ITR_C1_2 = 14'sd105;
+localparam signed [ITR_COEF_W-1:0] ITR_C1_0 = 14'sd4566;
+localparam signed [ITR_COEF_W-1:0] ITR_C1_1 = -14'sd89;
+localparam signed [ITR_COEF_W-1:0] ITR_C1_2 = 14'sd3;
 
 // order 2
-localparam signed [ITR_COEF_W-1:0] ITR_C2_0 = -14'sd1845;
-localparam signed [ITR_COEF_W-1:0] ITR_C2_1 = 14'sd2409;
-localparam signed [ITR_COEF_W-1:0] ITR_C2_2 = -14'sd564;
+localparam signed [ITR_COEF_W-1:0] ITR_C2_0 = -14'sd1784;
+localparam signed [ITR_COEF_W-1:0] ITR_C2_1 = 14'sd2339;
+localparam signed [ITR_COEF_W-1:0] ITR_C2_2 = -14'sd555;
 
 // order 3
-localparam signed [ITR_COEF_W-1:0] ITR_C3_0 = -14'sd3547;
-localparam signed [ITR_COEF_W-1:0] ITR_C3_1 = 14'sd1487;
-localparam signed [ITR_COEF_W-1:0] ITR_C3_2 = -14'sd656;
+localparam signed [ITR_COEF_W-1:0] ITR_C3_0 = -14'sd3248;
+localparam signed [ITR_COEF_W-1:0] ITR_C3_1 = 14'sd1325;
+localparam signed [ITR_COEF_W-1:0] ITR_C3_2 = -14'sd499;
