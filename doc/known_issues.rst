@@ -39,32 +39,31 @@ Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclide
                                                 pooled in the model
 Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
                                                 0 to 8 hold too few bits to judge
-Gain, phase and frequency lock within 150 bits  Met at 20 and 50 Mb/s on one lane at three
-                                                seeds (worst bits 107 and 107), and in the
-                                                gain tests at ±6 dB (worst bit 124). Missed at
-                                                80 Mb/s in ``lock_80_s2``, where 2 of 4 tracks
-                                                lock late (worst bit 257), and in the 32-track
-                                                runs (``lock_default_80``), where 7 of 96
-                                                tracks lock late, the worst at bit 255
+Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one lane at three
+                                                seeds (worst bits 106, 107 and 88), and in the
+                                                gain tests at ±6 dB (worst bit 124). Missed in
+                                                the 32-track runs at 80 Mb/s
+                                                (``lock_default_80``), where 3 of 96 tracks
+                                                lock late, the worst at bit 255
                                                 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
                                                 97.9% of branches, one-lane build)
 =============================================== ==============================================
 
-Lock at 80 Mb/s is missed on the gain part of the lock rule. Each miss comes
-from 16-bit windows at 5.0 to 6.3% gain error, with the phase and the
-frequency within their limits. The interpolator's gain at the tone now stays within
-0.991 to 1.012 over μ, but the sample magnitude of the tone in these runs
-still varies with μ by several percent, more than the interpolator's ripple
-and the alias of the tone's third harmonic explain, and the cause is not known
-(see the timing recovery chapter, Lock). The μ cycle is 20 to 30 bits long at
-±1%, so the 16-bit window keeps much of the variation. With the cubic Lagrange
-interpolator 6 of 96 tracks of the 32-track runs locked late and
-``lock_80_s2`` passed. This is the third design of the acquisition. The second
-moved the hand-over to the preamble's end, which fixed every one-lane case and
-the ±6 dB gain tests. A larger acquisition shift (ACQ_SHIFT 11) brought the
-32-track worst to bit 197 but broke ``gain_m6``, so it was not kept.
+Lock at 80 Mb/s is missed only in the 32-track runs, on the gain part of the
+lock rule. Each miss comes from 16-bit windows at 5.1 to 5.5% gain error, with
+phase and frequency within their limits. The interpolator's gain at the 80
+Mb/s tone now stays within 0.999 to 1.009 over μ, but the tone's third
+harmonic lies above half the sample rate, and its alias makes the sample
+magnitude change with μ by a few percent on the test channel for any
+interpolator (see the timing recovery chapter, Lock). The μ cycle is 20 to 30
+bits long at ±1%, so the 16-bit window keeps much of that change. With the
+cubic Lagrange interpolator 6 of 96 tracks of the 32-track runs locked late.
+This is the third design of the acquisition. The second moved the hand-over to
+the preamble's end, which fixed every one-lane case and the ±6 dB gain tests.
+A larger acquisition shift (ACQ_SHIFT 11) brought the 32-track worst to bit
+197 but broke ``gain_m6``, so it was not kept.
 
 Failing tests
 -------------
@@ -76,12 +75,8 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``lock_default_80``, ``_s2``,   Lock by bit 150 missed on 4, 2 and 1 of 32 tracks,
-``_s3``                         see Targets
-``lock_80_s2``                  Lock by bit 150 missed on tracks 0 and 2 (bits 257
-                                and 206), each on gain windows of 5.0 to 5.4%, see
-                                Targets. It passed with the cubic Lagrange
-                                interpolator
+``lock_default_80``, ``_s2``    Lock by bit 150 missed on 2 and 1 of 32 tracks, see
+                                Targets
 ``ramp_full_s3``                Two SLIP events on track 0 near bit 77,614 of 77,696,
                                 on the postamble tone at 80 Mb/s. The rows are intact
                                 and the model predicts the same slips. Which slip test
@@ -153,14 +148,14 @@ Weaknesses
   independent soft-output computation.
 * The memories are not cleared at reset or restart. The checkers assert that
   no location is read before it is written.
-* The zero-gain start comes out up to 8% high on the test channel, because the
+* The zero-gain start comes out up to 6% high on the test channel, because the
   folded third harmonic of the 1100 pattern adds to the samples and M is
   biased. The gain loop removes it during acquisition.
 * At 80 Mb/s the alias of the preamble's third harmonic, which lies above half
   the sample rate, moves the zero of the data-aided timing error by up to
-  ±0.009 bit with the period of the μ cycle, and the acquisition loop lets T_f
+  ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
   wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
-  lock at bits 57 to 133, and two tracks of the acquisition scene 3 at seeds
+  lock at bits 33 to 132, and two tracks of the acquisition scene 3 at seeds
   41 and 42, which no test runs, lock at bits 167 and 173, past the 150-bit
   target. The timing recovery chapter gives the analysis.
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of

@@ -263,10 +263,10 @@ with its top bit inverted, read as a 12-bit signed number.
 ============ ====== ====== ======
 Coefficient  p = 0  p = 1  p = 2
 ============ ====== ====== ======
-C0_p         2490   −586   144
-C1_p         4877   −319   105
-C2_p         −1845  2409   −564
-C3_p         −3547  1487   −656
+C0_p         2483   −562   127
+C1_p         4566   −89    3
+C2_p         −1784  2339   −555
+C3_p         −3248  1325   −499
 ============ ====== ====== ======
 
 The table is ``rtl/include/rft_itr_coef.vh``, which
@@ -274,15 +274,20 @@ The table is ``rtl/include/rft_itr_coef.vh``, which
 or ``--check`` to compare the committed file with the design). The script
 minimizes the largest complex error of the interpolant against the ideal
 delay e^(j2πfμ) over 0 ≤ f ≤ 0.3 and every μ, with scipy's linear program,
-under the constraint that the DC gain is exactly 1 for every μ. It then
+under the constraint that the DC gain is exactly 1 for every μ. The error
+between 0.05 and 0.26 cycles per sample, where the preamble tones lie,
+weighs three times as much. Without that weight the error spreads evenly
+at 1.3%, and the gain at the 80 Mb/s tone changes by 2.1% over μ, which
+adds to the change that the alias of the tone's third harmonic brings on
+the channel of the lock tests (see Lock). The script then
 rounds to 2^−12 and puts the rounding residue of orders 0 and 2 on the
 centre pair (C0_0 and C2_0), so that C0_0 + C0_1 + C0_2 = 2048 and
 C2_0 + C2_1 + C2_2 = 0 hold exactly.
 
 Because the filter does not interpolate, the interpolant at μ = 0 is close
 to x_0 but not equal to it. For example, the taps (0, 0, 100, 100, 0, 0) give
-v0 = 973, v2 = −721 and v1 = v3 = 0, so at m = 0 (d = −2048) t2 = −721,
-t1 = 361 and y = (973·4096 − 2048·361 + 2^14) >> 15 = 99.
+v0 = 970, v2 = −697 and v1 = v3 = 0, so at m = 0 (d = −2048) t2 = −697,
+t1 = 349 and y = (970·4096 − 2048·349 + 2^14) >> 15 = 99.
 
 The intermediate values stay within the widths below for every 10-bit
 input, so only y is saturated. The bounds are those of the tap weights at
@@ -293,14 +298,14 @@ Value  Width    Range
 ====== ======== ===================
 e_p    11 bits  −1024 to 1022
 o_p    11 bits  −1023 to 1023
-v0     14 bits  −6440 to 6440
-v1     15 bits  −10602 to 10602
-v2     15 bits  −9636 to 9636
-v3     15 bits  −11380 to 11380
+v0     14 bits  −6344 to 6344
+v1     15 bits  −9316 to 9316
+v2     15 bits  −9356 to 9356
+v3     15 bits  −10144 to 10144
 d      12 bits  −2048 to 2047
-t2     15 bits  −9638 to 9638
-t1     15 bits  −11002 to 11002
-y      11 bits  −806 to 806, then
+t2     15 bits  −9358 to 9358
+t1     15 bits  −10424 to 10424
+y      11 bits  −794 to 794, then
                 saturated to 10 bits
 ====== ======== ===================
 
@@ -318,20 +323,21 @@ for comparison.
 Where         f       Gain over μ     Phase delay  Group delay  Lagrange gain
                                       error        error        over μ
 ============= ======= =============== ============ ============ ===============
-20 Mb/s tone  0.060   0.9940 – 0.9968 0.024        0.014        0.9995 – 1.0000
-35 Mb/s tone  0.105   0.9877 – 0.9926 0.015        0.009        0.9957 – 1.0000
-50 Mb/s tone  0.150   0.9886 – 0.9915 0.005        0.027        0.9828 – 1.0000
-65 Mb/s tone  0.195   0.9888 – 1.0001 0.003        0.028        0.9534 – 1.0000
-80 Mb/s tone  0.240   0.9910 – 1.0118 0.006        0.022        0.8998 – 1.0000
-Band edge     0.300   0.9868 – 0.9903 0.005        0.044        0.7801 – 1.0000
+20 Mb/s tone  0.060   0.9957 – 0.9993 0.021        0.010        0.9995 – 1.0000
+35 Mb/s tone  0.105   0.9915 – 0.9991 0.011        0.014        0.9957 – 1.0000
+50 Mb/s tone  0.150   0.9935 – 1.0008 0.007        0.028        0.9828 – 1.0000
+65 Mb/s tone  0.195   1.0025 – 1.0039 0.005        0.020        0.9534 – 1.0000
+80 Mb/s tone  0.240   0.9994 – 1.0086 0.006        0.030        0.8998 – 1.0000
+Band edge     0.300   0.9736 – 0.9764 0.006        0.039        0.7801 – 1.0000
 ============= ======= =============== ============ ============ ===============
 
-The delay errors are the largest absolute values over μ. Over the whole
-band the gain stays within 1.3% of 1 and the group delay within 0.044
-samples of μ. The largest complex error, 1.3%, is spread evenly over the
-band, so the gain at low frequencies sits about 0.5% below 1, which the
-gain loop takes up. The phase delay error at 0.06 cycles per sample is
-0.024 samples, which is 0.006 bit at 20 Mb/s. The script also runs the
+The delay errors are the largest absolute values over μ. Over μ the gain
+changes by at most 1.0% anywhere from 0 to 0.3 cycles per sample and by at
+most 0.9% at the preamble tones, and the group delay stays within 0.039
+samples of μ. Toward the band edge the gain falls to 0.975, nearly the same
+for every μ, which the equalizer takes up like any other static response.
+The phase delay error at 0.06 cycles per sample is 0.021 samples, which is
+0.005 bit at 20 Mb/s. The script also runs the
 integer arithmetic above on tones of amplitude 400 and prints the worst gain
 error over μ, which agrees with the table within 0.001. Truncating μ to 12
 bits adds at most 2^−12 of a sample of timing error.
@@ -652,16 +658,16 @@ loop after the preamble is not measured there.
 Rate     Speed   Timing lock bit  Test
 ======== ======= ================ ========================================
 20 Mb/s  +1%     103              itr_acq_1
-20 Mb/s  −1%     72               itr_acq_2
+20 Mb/s  −1%     73               itr_acq_2
 50 Mb/s  +1%     53               itr_acq_2
 50 Mb/s  −1%     99               itr_acq_1
 50 Mb/s  0       81               itr_acq_2
 80 Mb/s  +1%     90               itr_acq_1
-80 Mb/s  −1%     121              itr_acq_1
-80 Mb/s  0       57               itr_acq_2
-20 Mb/s  +1%     121              itr_acq_3
+80 Mb/s  −1%     120              itr_acq_1
+80 Mb/s  0       33               itr_acq_2
+20 Mb/s  +1%     120              itr_acq_3
 50 Mb/s  −1%     91               itr_acq_3
-80 Mb/s  +1%     133              itr_acq_3
+80 Mb/s  +1%     132              itr_acq_3
 80 Mb/s  −1%     98               itr_acq_3
 ======== ======= ================ ========================================
 
@@ -676,88 +682,95 @@ with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
 with ACQ_LEN = 24. We use ACQ_LEN = 24.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
-interpolator's gain stays between 0.991 and 1.012 over μ (see Farrow
+interpolator's gain stays between 0.999 and 1.009 over μ (see Farrow
 interpolator). With the cubic Lagrange interpolator it fell from 1.0 at
 μ = 0 to 0.90 at μ = 0.5. At ±1% speed μ runs through its range every 20 to
-30 bits, so the 16-bit window of the lock rule keeps most of any ripple
-with μ, and the gain loop is too slow to follow it. The flat interpolator
-did not clear the 80 Mb/s misses of ``make lock``, because the sample
-magnitude of the tone in those runs still varies with μ by several percent,
-more than the interpolator's own ripple and more than the alias of the
-third harmonic explains (about 1% on that channel, see the table below).
-Where that variation comes from is not known. At 80 Mb/s 9 of 108 tracks
-of ``make lock`` miss the 150-bit target, each on gain windows of 5.0 to
-6.3%, with phase and frequency within their limits (see
-``doc/known_issues.rst``).
+30 bits, so the 16-bit window of the lock rule keeps most of any change
+with μ, and the gain loop is too slow to follow it. The sample magnitude of
+the tone still changes with μ by a few percent, because of the alias of its
+third harmonic (see Interpolator and the preamble loops below), and together
+with the noise this takes most of the lock rule's 5% gain margin. In ``make
+lock`` 3 of 108 tracks at 80 Mb/s miss the 150-bit target, each on a gain
+window of 5.1 to 5.5% with phase and frequency within their limits (see
+``doc/known_issues.rst``). With the Lagrange interpolator 6 of 108 did, and
+with an unweighted version of the table, whose gain at 0.24 changed by
+2.1% over μ in the same sense as the alias, 9 of 108.
 
 Interpolator and the preamble loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The interpolator's response enters the zero-gain start, the slopes of both
-timing errors and the timing that the data-aided loop settles to.
-``python3 dv/model/farrow_loops.py`` works these out with NumPy on the
-noiseless preamble of the acquisition tests (the 1100 pattern through the
-step response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and
-for the cubic Lagrange interpolator used before. It gives the following,
-each as the range over the sample phase and μ except for the ripple.
+timing errors, the timing that the data-aided loop settles to and the
+sample magnitude that the lock rule measures. ``python3
+dv/model/farrow_loops.py`` works these out with NumPy on the noiseless
+preamble of the acquisition tests (the 1100 pattern through the step
+response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and for
+the cubic Lagrange interpolator used before. It gives the following, each
+as the range over the sample phase and μ except for the ripple.
 
 ======== ============ =============== =============== ================ =============== ======= =======
 Rate     Interpolator Zero-gain ratio Data-aided      Data-aided       Tracking        Ripple  Ripple,
                                       slope / (π·a)   timing, 16-bit   slope S                 lock
                                                       mean (bit)                               tests
 ======== ============ =============== =============== ================ =============== ======= =======
-20 Mb/s  Table        0.998 to 1.054  0.887 to 0.894  ±0.0002          −7293 to −7270  0.3%    0.3%
+20 Mb/s  Table        0.998 to 1.055  0.887 to 0.892  ±0.0001          −7315 to −7285  0.3%    0.2%
 20 Mb/s  Lagrange     1.000 to 1.052  0.891 to 0.894  ±0.0001          −7321 to −7314  0.0%    0.1%
-50 Mb/s  Table        0.999 to 1.037  0.918 to 0.966  ±0.0008          −7286 to −7246  0.3%    1.1%
-50 Mb/s  Lagrange     0.997 to 1.032  0.937 to 0.943  ±0.0012          −7321 to −7071  0.8%    1.8%
-80 Mb/s  Table        0.985 to 1.015  0.995 to 1.007  ±0.0091          −7230 to −7045  1.3%    1.0%
-80 Mb/s  Lagrange     0.969 to 1.037  0.974 to 1.010  ±0.0012          −7321 to −5999  6.9%    6.6%
+50 Mb/s  Table        0.999 to 1.032  0.933 to 0.941  ±0.0006          −7330 to −7306  0.2%    0.2%
+50 Mb/s  Lagrange     0.997 to 1.032  0.937 to 0.943  ±0.0012          −7321 to −7071  0.8%    0.2%
+80 Mb/s  Table        0.987 to 1.014  0.997 to 1.005  ±0.0083          −7159 to −6991  1.8%    2.9%
+80 Mb/s  Lagrange     0.969 to 1.037  0.974 to 1.010  ±0.0012          −7321 to −5999  6.9%    1.9%
 ======== ============ =============== =============== ================ =============== ======= =======
 
 The ripple is half the peak-to-peak change over the sample phase of the mean
 magnitude of one preamble period at the 45° points, on this channel and on
 the channel of the top-level lock tests (Lorentzian pulses 0.5 bit plus two
 samples wide). The zero-gain ratio is the mean sample magnitude at the 45°
-points over the
-magnitude that an exact I and Q of a 16-bit search block give, so it holds
-the third harmonic's share and the interpolator's gain ripple but not the
-±3.4% of M or the truncated mantissa. At 80 Mb/s the Lagrange ripple made
-the measured block and the later samples differ by up to 10%, and with the
-table the ratio stays within 1.5% of 1. In the acquisition tests (``make
-test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) the zero-gain start now comes
-out between 1% low and 8% high, where it was 2% to 14% high before. The
-remaining excess is mostly the bias of M and the harmonic at 20 and
-50 Mb/s.
+points over the magnitude that an exact I and Q of a 16-bit search block
+give, so it holds the third harmonic's share and the interpolator's gain
+ripple but not the ±3.4% of M or the truncated mantissa. At 80 Mb/s the
+Lagrange ripple made the measured block and the later samples differ by up
+to 10%, and with the table the ratio stays within 1.4% of 1. In the
+acquisition tests (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) the
+zero-gain start now comes out between 1% low and 6% high, where it was 2%
+to 14% high before. What remains is mostly the bias of M and the harmonic
+at 20 and 50 Mb/s.
 
-The data-aided slope stays within 1% of its value with the Lagrange
-interpolator at 20 and 80 Mb/s and within 3% at 50 Mb/s, so z = −π·a·τ and
-the acquisition shifts of the gains table stand. The tracking slope S is the
-formula of the decision-directed error above with h' taken through the
-interpolator's response at fixed μ. With the table it stays within 4% of the
-−7,300 that the tracking shifts rest on at every μ and rate, where the
-Lagrange interpolator lost up to 18% at 80 Mb/s and μ = 0.5. The tracking
-shifts therefore stay as they are, and the tracking loop's gain no longer
-dips with μ.
+The data-aided slope stays within 3% of its value with the Lagrange
+interpolator at every rate, so z = −π·a·τ and the acquisition shifts of the
+gains table stand. The tracking slope S is the formula of the
+decision-directed error above with h' taken through the interpolator's
+response at fixed μ. With the table it stays within 5% of the −7,300 that
+the tracking shifts rest on at every μ and rate, where the Lagrange
+interpolator lost up to 18% at 80 Mb/s and μ = 0.5. The tracking shifts
+therefore stay as they are, and the tracking loop's gain no longer dips
+with μ.
 
-The data-aided timing is where the mean error of four consecutive words is
-zero, averaged over 16 bits. At 80 Mb/s the preamble's third harmonic lies
-at 0.72 cycles per sample, above half the sample rate, and the samples carry
-it as an alias at 0.28 cycles per sample. The table passes the alias with a
-gain near 1, so the alias shifts the data-aided zero by up to ±0.009 bit,
-with the period of the μ cycle (20 to 25 bits at 80 Mb/s). With
-the Lagrange interpolator the alias and the interpolator's own phase error
-at the tone happened to cancel on this channel, to ±0.001 bit, although its
-phase error on the tone alone is three times that of the table (±0.006 and
-±0.002 bit). The acquisition loop follows the shift and moves T_f by up to
-about 0.1% with the same period, which postpones the point from which T_f
-stays within 0.1%. In the acquisition tests the 80 Mb/s tracks now lock at
-bits 57 to 133 (the table above), where they locked at bits 34 to 94 with
-the Lagrange interpolator. Over ten seeds of the acquisition scenes
-(``pre_acq.py`` with seeds 31 to 43, 14 tracks at 80 Mb/s) the latest
-80 Mb/s lock moved from bit 139 to bit 173, and two tracks of scene 3
-(seeds 41 and 42, which no test runs) miss the 150-bit target. The 20 and
-50 Mb/s tracks lock within four bits of where they did. This is listed in
-``doc/known_issues.rst``.
+At 80 Mb/s the preamble's third harmonic lies at 0.72 cycles per sample,
+above half the sample rate, and the samples carry it as an alias at 0.28
+cycles per sample, which no interpolator can tell from a signal there. The
+alias makes the sample magnitude at the 45° points change with μ. On the
+channel of the lock tests an ideal interpolator (a 32-tap windowed sinc)
+shows a ripple of 2.6% (the script prints it), the table 2.9% and the
+Lagrange interpolator 1.9%, because its own dip at μ = 0.5 happens to oppose
+the alias there, while on the channel of the acquisition tests it adds to
+it (6.9%).
+
+The alias also moves the zero of the data-aided error. The data-aided timing
+in the table is where the mean error of four consecutive words is zero,
+averaged over 16 bits. The alias shifts it by up to ±0.008 bit with the
+period of the μ cycle (20 to 25 bits at 80 Mb/s). With the Lagrange
+interpolator the alias and the interpolator's own phase error at the tone
+happened to cancel on this channel, to ±0.001 bit, although its phase error
+on the tone alone is six times that of the table (±0.006 and ±0.001 bit).
+The acquisition loop follows the shift and moves T_f by up to about 0.1%
+with the same period, which postpones the point from which T_f stays within
+0.1%. In the acquisition tests the 80 Mb/s tracks now lock at bits 33 to 132
+(the table above), where they locked at bits 34 to 94 with the Lagrange
+interpolator. Over ten seeds of the acquisition scenes (``pre_acq.py`` with
+seeds 31 to 43, 14 tracks at 80 Mb/s) the latest 80 Mb/s lock moved from
+bit 139 to bit 173, and two tracks of scene 3 (seeds 41 and 42, which no
+test runs) miss the 150-bit target. The 20 and 50 Mb/s tracks lock within
+four bits of where they did. This is listed in ``doc/known_issues.rst``.
 
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too

@@ -39,16 +39,29 @@ def tone(t):
     k = np.arange(1, 40, 2)
     weight = np.exp(-np.pi * CHANNEL["width"] * k / 4)
     if CHANNEL["steps"]:
-        weight = weight / k
-    terms = weight * np.sin(np.pi * np.outer(t, k) / 2)
+        terms = weight / k * np.sin(np.pi * np.outer(t, k) / 2)
+        return terms.sum(axis=1) * k[0] / weight[0]
+    # pulses of alternating sign at the transitions, t = 0, 2, 4, ...
+    terms = weight * np.cos(np.pi * np.outer(t, k) / 2)
     return terms.sum(axis=1) / weight[0]
+
+
+def sinc_weights(mu):
+    """A 32-tap Kaiser-windowed sinc, close to an ideal interpolator."""
+    mu = np.atleast_1d(mu)
+    offsets = SINC_TAPS[None, :] - mu[:, None]
+    return np.sinc(offsets) * np.kaiser(len(SINC_TAPS), 6.0)[None, :]
+
+
+SINC_TAPS = np.arange(-15, 17)
 
 
 def interpolants(weights, period, phase, t):
     """Interpolants at bit times t from samples at (n + phase) / period bits."""
+    taps = SINC_TAPS if weights is sinc_weights else TAPS
     position = t * period - phase
     base = np.floor(position).astype(int)
-    times = (base[:, None] + TAPS[None, :] + phase) / period
+    times = (base[:, None] + taps[None, :] + phase) / period
     samples = tone(times.ravel()).reshape(times.shape)
     return (weights(position - base) * samples).sum(axis=1)
 
@@ -124,6 +137,12 @@ def main():
             print(f"{rate / 1e6:.0f} Mb/s  {name:12s}  {ratio[0]:.3f} to {ratio[1]:.3f}   "
                   f"{slope[0]:.3f} to {slope[1]:.3f}   {wobble[0]:+.4f} to {wobble[1]:+.4f} bit   "
                   f"{low:.0f} to {high:.0f}  {100 * ripple:.1f}%    {100 * lock_ripple:.1f}%")
+        CHANNEL.update(width=PW50, steps=True)
+        ripple = magnitude_ripple(sinc_weights, period)
+        CHANNEL.update(width=0.5 + 2.0 / period, steps=False)
+        lock_ripple = magnitude_ripple(sinc_weights, period)
+        print(f"{rate / 1e6:.0f} Mb/s  32-tap sinc   ripple {100 * ripple:.1f}%, "
+              f"on the lock channel {100 * lock_ripple:.1f}%")
 
 
 if __name__ == "__main__":
