@@ -429,12 +429,12 @@ figures go to ``gain.txt`` in the test folder.
 ======== ====== ================ ================ =====================
 Where    f      Gain min, model  Gain max, model  Phase delay error
 ======== ====== ================ ================ =====================
-20 Mb/s  0.060  0.9939           0.9969           0.0245
-35 Mb/s  0.105  0.9877           0.9927           0.0150
-50 Mb/s  0.150  0.9883           0.9917           0.0057
-65 Mb/s  0.195  0.9886           1.0002           0.0030
-80 Mb/s  0.240  0.9910           1.0119           0.0063
-Edge     0.300  0.9865           0.9904           0.0050
+20 Mb/s  0.060  0.9956           0.9993           0.0209
+35 Mb/s  0.105  0.9915           0.9991           0.0114
+50 Mb/s  0.150  0.9933           1.0010           0.0067
+65 Mb/s  0.195  1.0025           1.0040           0.0054
+80 Mb/s  0.240  0.9994           1.0086           0.0055
+Edge     0.300  0.9733           0.9768           0.0059
 ======== ====== ================ ================ =====================
 
 These are the figures of ``make test TESTS=itr_ratios``.
