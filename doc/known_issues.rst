@@ -40,25 +40,30 @@ Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclide
 Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
                                                 0 to 8 hold too few bits to judge
 Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one lane at three
-                                                seeds (worst bits 106, 118 and 121), and in
-                                                the gain tests at ±6 dB. Missed in the 32-track
-                                                runs at 80 Mb/s (``lock_default_80``), where 6
-                                                of 96 tracks lock late, the worst at bit 263
+                                                seeds (worst bits 106, 107 and 88), and in the
+                                                gain tests at ±6 dB (worst bit 124). Missed in
+                                                the 32-track runs at 80 Mb/s
+                                                (``lock_default_80``), where 3 of 96 tracks
+                                                lock late, the worst at bit 255
                                                 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
                                                 97.9% of branches, one-lane build)
 =============================================== ==============================================
 
-Lock at 80 Mb/s is now missed only in the 32-track runs, on the gain part of
-the lock rule. At 80 Mb/s the preamble tone lies at 0.24 cycles per sample,
-where the cubic interpolator's gain swings between 0.90 and 1.0 about every
-25 bits as the phase drifts at ±1%, and that ripple uses most of the rule's
-5% margin. Each miss is one 16-bit window at 5.0 to 5.4% gain error. This is
-the third design of the acquisition. The second moved the hand-over to the
-preamble's end, which fixed every one-lane case and the ±6 dB gain tests. A
-larger acquisition shift (ACQ_SHIFT 11) brought the 32-track worst to bit 197
-but broke ``gain_m6``, so it was not kept.
+Lock at 80 Mb/s is missed only in the 32-track runs, on the gain part of the
+lock rule. Each miss comes from 16-bit windows at 5.1 to 5.5% gain error, with
+phase and frequency within their limits. The interpolator's gain at the 80
+Mb/s tone now stays within 0.999 to 1.009 over μ, but the tone's third
+harmonic lies above half the sample rate, and its alias makes the sample
+magnitude change with μ by a few percent on the test channel for any
+interpolator (see the timing recovery chapter, Lock). The μ cycle is 20 to 30
+bits long at ±1%, so the 16-bit window keeps much of that change. With the
+cubic Lagrange interpolator 6 of 96 tracks of the 32-track runs locked late.
+This is the third design of the acquisition. The second moved the hand-over to
+the preamble's end, which fixed every one-lane case and the ±6 dB gain tests.
+A larger acquisition shift (ACQ_SHIFT 11) brought the 32-track worst to bit
+197 but broke ``gain_m6``, so it was not kept.
 
 Failing tests
 -------------
@@ -70,8 +75,8 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``lock_default_80``, ``_s2``,   Lock by bit 150 missed on 3, 1 and 2 of 32 tracks,
-``_s3``                         see Targets
+``lock_default_80``, ``_s2``    Lock by bit 150 missed on 2 and 1 of 32 tracks, see
+                                Targets
 ``ramp_full_s3``                Two SLIP events on track 0 near bit 77,614 of 77,696,
                                 on the postamble tone at 80 Mb/s. The rows are intact
                                 and the model predicts the same slips. Which slip test
@@ -79,16 +84,13 @@ Test                            Reason
 ``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
                                 6.8% against the tests' 5% limit. The timing is within
                                 its limit
-``stat_clip``                   At prediction gains of 55 to 120, ADD comes out up to
-                                12 below the float value and the weight up to 1.8
-                                times too high. The design follows the chapter's
-                                integer solve exactly, so the error is the chapter's
-                                8-bit reciprocal, which here costs about twice the
-                                g·2^−8 that the chapter states
-``stat_ctx_reset_l1_s2``        The model does not know the rule that a solve whose
-                                scaled numerator clips is singular. At cycle 5,343
-                                track 2 raises SINGULAR for context 0, where the
-                                model's float solve writes a tap of 74/64
+``stat_race_l1_s3``             The end-of-test store read-back of track 0 reads the
+                                branch constants of context 13 at cycles 38,281 and
+                                38,289, and a target refresh moves them at 38,325,
+                                before the read-back ends at 38,328. The comparison
+                                takes every field at the end of the read-back, so it
+                                expects the later value. The store holds what the
+                                chapter asks at each read
 =============================== ======================================================
 
 Budget lines
@@ -139,14 +141,14 @@ Weaknesses
   independent soft-output computation.
 * The memories are not cleared at reset or restart. The checkers assert that
   no location is read before it is written.
-* The zero-gain start comes out up to 8% high on the test channel, because the
+* The zero-gain start comes out up to 6% high on the test channel, because the
   folded third harmonic of the 1100 pattern adds to the samples and M is
   biased. The gain loop removes it during acquisition.
 * At 80 Mb/s the alias of the preamble's third harmonic, which lies above half
   the sample rate, moves the zero of the data-aided timing error by up to
-  ±0.009 bit with the period of the μ cycle, and the acquisition loop lets T_f
+  ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
   wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
-  lock at bits 57 to 133, and two tracks of the acquisition scene 3 at seeds
+  lock at bits 33 to 132, and two tracks of the acquisition scene 3 at seeds
   41 and 42, which no test runs, lock at bits 167 and 173, past the 150-bit
   target. The timing recovery chapter gives the analysis.
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
@@ -192,17 +194,21 @@ Weaknesses
   CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
   target commit the means hold residuals against the old target for about
   2^K updates of each context. A context whose mean is near ±127 with a
-  variance below about 1 has covariances that are mostly rounding. Each
-  track is solved once every 112 cycles, so a context's parameters lag its
-  statistics by up to 28 frames and 24 cycles. A pending update that lands
-  in phases 0 to 7 of its track's solve is dropped, and that context waits
-  for its next update. A context whose noise is strongly predictable (a tap
-  above about 1 on a residual of larger scale) clips its scaled numerator and
-  keeps its last parameters, and the error-rate cost of that rule is not
-  measured. The solve bound is asserted in simulation, and the proof covers
-  the turn counter only, at two frames per turn and a depth of 72
-  (``make formal``). No assertion states that a store write comes only from
-  a running job, on which the solver's write port relies.
+  variance below about 1 has covariances that are mostly rounding, and with
+  a spread below about 0.5 and means near 20 its integer taps can differ from
+  the float solve of the same moments by a little more than the tests'
+  tolerance of 2/64. Each track is solved once every 112 cycles, so a
+  context's parameters lag its statistics by up to 28 frames and 24 cycles.
+  A pending update that lands in phases 0 to 7 of its track's solve is
+  dropped, and that context waits for its next update. At a high prediction gain g the variance is a small
+  difference of two terms about g times larger, so the rounding of the 16-bit
+  covariances puts up to about g/40 units of error into ADD. The sweep
+  ``dv/units/stat/solve_sweep.py`` finds ADD within 1 unit below g = 32 and
+  within 1 + g/16 above, and no make target runs it. Four steps of the
+  numerator exponent are shown to suffice only for a positive semi-definite
+  system, and no test reaches the singular guard beyond them. The solve bound
+  is asserted in simulation, and the turn proof covers the turn counter only,
+  at two frames per turn and a depth of 72 (``make formal``).
 * ``stat_singular_l1`` checks the singular path and the kept values only,
   because every job of its run is singular.
 * Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four

@@ -1,6 +1,8 @@
 """Effect of the interpolator's response on the preamble loops and the
 tracking slope, for the table of rft_itr_coef.vh and the cubic Lagrange
-interpolator, on the Lorentzian channel of the acquisition tests."""
+interpolator, on the channel of the acquisition tests (steps through a
+Lorentzian of PW50 1.6 bits) and, for the sample magnitude, on the channel
+of the top-level lock tests (Lorentzian pulses 0.5 bit plus 2 samples wide)."""
 
 import numpy as np
 from scipy.optimize import brentq
@@ -28,18 +30,38 @@ def lagrange_weights(mu):
     return weights
 
 
+CHANNEL = {"width": PW50, "steps": True}
+
+
 def tone(t):
-    """The 1100 preamble in bits t: a square wave through the step response of the tests."""
+    """The 1100 preamble in bits t, through the channel: steps through a
+    Lorentzian (acquisition tests) or Lorentzian pulses (lock tests)."""
     k = np.arange(1, 40, 2)
-    terms = np.exp(-np.pi * PW50 * k / 4) / k * np.sin(np.pi * np.outer(t, k) / 2)
-    return 4 / np.pi * terms.sum(axis=1)
+    weight = np.exp(-np.pi * CHANNEL["width"] * k / 4)
+    if CHANNEL["steps"]:
+        terms = weight / k * np.sin(np.pi * np.outer(t, k) / 2)
+        return terms.sum(axis=1) * k[0] / weight[0]
+    # pulses of alternating sign at the transitions, t = 0, 2, 4, ...
+    terms = weight * np.cos(np.pi * np.outer(t, k) / 2)
+    return terms.sum(axis=1) / weight[0]
+
+
+def sinc_weights(mu):
+    """A 32-tap Kaiser-windowed sinc, close to an ideal interpolator."""
+    mu = np.atleast_1d(mu)
+    offsets = SINC_TAPS[None, :] - mu[:, None]
+    return np.sinc(offsets) * np.kaiser(len(SINC_TAPS), 6.0)[None, :]
+
+
+SINC_TAPS = np.arange(-15, 17)
 
 
 def interpolants(weights, period, phase, t):
     """Interpolants at bit times t from samples at (n + phase) / period bits."""
+    taps = SINC_TAPS if weights is sinc_weights else TAPS
     position = t * period - phase
     base = np.floor(position).astype(int)
-    times = (base[:, None] + TAPS[None, :] + phase) / period
+    times = (base[:, None] + taps[None, :] + phase) / period
     samples = tone(times.ravel()).reshape(times.shape)
     return (weights(position - base) * samples).sum(axis=1)
 
@@ -74,6 +96,15 @@ def preamble(weights, period, rng, trials=200):
     return [(min(v), max(v)) for v in (ratio, slope, wobble)]
 
 
+def magnitude_ripple(weights, period):
+    """Half the peak-to-peak change over the sample phase of the mean sample
+    magnitude of one preamble period at the 45-degree points, relative."""
+    t = np.arange(4) + 0.5
+    means = [np.abs(interpolants(weights, period, phase, t)).mean()
+             for phase in np.linspace(0, 1, 64, endpoint=False)]
+    return (max(means) - min(means)) / (max(means) + min(means))
+
+
 def tracking_slope(weights, period):
     """Decision-directed slope S over mu for ideally equalized random bits."""
     f = np.linspace(-0.5, 0.5, 4001)[1:-1]
@@ -93,15 +124,25 @@ def tracking_slope(weights, period):
 
 def main():
     print("rate     interpolator  zero-gain ratio  DA slope/(pi a)  DA timing, 16-bit mean  "
-          "DD slope S")
+          "DD slope S      ripple  ripple, lock channel")
     for rate in (20e6, 50e6, 80e6):
         period = SAMPLE_RATE / rate
         for name, weights in (("table", farrow_weights), ("Lagrange", lagrange_weights)):
+            CHANNEL.update(width=PW50, steps=True)
             ratio, slope, wobble = preamble(weights, period, np.random.default_rng(5))
             low, high = tracking_slope(weights, period)
+            ripple = magnitude_ripple(weights, period)
+            CHANNEL.update(width=0.5 + 2.0 / period, steps=False)
+            lock_ripple = magnitude_ripple(weights, period)
             print(f"{rate / 1e6:.0f} Mb/s  {name:12s}  {ratio[0]:.3f} to {ratio[1]:.3f}   "
                   f"{slope[0]:.3f} to {slope[1]:.3f}   {wobble[0]:+.4f} to {wobble[1]:+.4f} bit   "
-                  f"{low:.0f} to {high:.0f}")
+                  f"{low:.0f} to {high:.0f}  {100 * ripple:.1f}%    {100 * lock_ripple:.1f}%")
+        CHANNEL.update(width=PW50, steps=True)
+        ripple = magnitude_ripple(sinc_weights, period)
+        CHANNEL.update(width=0.5 + 2.0 / period, steps=False)
+        lock_ripple = magnitude_ripple(sinc_weights, period)
+        print(f"{rate / 1e6:.0f} Mb/s  32-tap sinc   ripple {100 * ripple:.1f}%, "
+              f"on the lock channel {100 * lock_ripple:.1f}%")
 
 
 if __name__ == "__main__":
