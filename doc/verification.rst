@@ -35,6 +35,9 @@ Testbench
      - Write data source per track, writer-bus capture and its checks
    * - ``dv/tb/rft_tb_tests_random.svh``
      - Constrained-random test
+   * - ``dv/tb/rft_tb_tests_review.svh``
+     - Tone search window, blocks of lanes that are not built, register writes
+       that meet their event, and a new sector behind a queued one
    * - ``dv/tb/rft_tb_apb.svh``, ``dv/tb/rft_tb_apb_if.sv``
      - Register port requester, a class behind a virtual interface
    * - ``dv/tb/rft_tb_cov.sv``
