@@ -231,11 +231,8 @@ class rft_tb_scoreboard;
     // A track that reads two sectors starts the second when its row goes
     // back, and that sector takes a row base of its own
     if (sector_rows.exists(track)) begin
-      if (last_user_row.exists(
-              track
-          ) && row <= last_user_row[track] && !in_second.exists(
-              track
-          )) begin
+      bit went_back = last_user_row.exists(track) && row <= last_user_row[track];
+      if (went_back && !in_second.exists(track)) begin
         in_second[track] = 1'b1;
         base.delete(track);
         rebased[track] = 1'b1;
