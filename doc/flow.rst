@@ -54,8 +54,8 @@ Targets
      - line and branch coverage of the shipped RTL per unit, and every cover
        point, over the top-level tests in Verilator
    * - ``make lock``
-     - the lock and gain tests at three seeds each, and the worst lock bit of
-       each test and rate
+     - the lock and gain tests at three seeds each, and the worst lock bit and
+       the late tracks of each test and rate
    * - ``make ber-cal``
      - searches the jitter at which the floating-point model of the learned
        detector reads 1e-3 within 15%, and writes it to

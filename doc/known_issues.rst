@@ -39,26 +39,31 @@ Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclide
                                                 pooled in the model
 Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
                                                 0 to 8 hold too few bits to judge
-Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one lane at three
-                                                seeds (worst bits 106, 118 and 121), and in
-                                                the gain tests at ±6 dB. Missed in the 32-track
-                                                runs at 80 Mb/s (``lock_default_80``), where 6
-                                                of 96 tracks lock late, the worst at bit 263
+Gain, phase and frequency lock within 150 bits  Met at 20 and 50 Mb/s on 32 tracks and on
+                                                one lane at three seeds each, with the gain
+                                                tests at ±6 dB at 50 Mb/s: worst bits 114
+                                                and 124, no late track of 108 and 132.
+                                                Missed at 80 Mb/s on 1 of 108 tracks
+                                                (``lock_default_80``, track 0 at bit 236),
+                                                the worst of the others at bit 134
                                                 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
                                                 97.9% of branches, one-lane build)
 =============================================== ==============================================
 
-Lock at 80 Mb/s is now missed only in the 32-track runs, on the gain part of
-the lock rule. At 80 Mb/s the preamble tone lies at 0.24 cycles per sample,
-where the cubic interpolator's gain swings between 0.90 and 1.0 about every
-25 bits as the phase drifts at ±1%, and that ripple uses most of the rule's
-5% margin. Each miss is one 16-bit window at 5.0 to 5.4% gain error. This is
-the third design of the acquisition. The second moved the hand-over to the
-preamble's end, which fixed every one-lane case and the ±6 dB gain tests. A
-larger acquisition shift (ACQ_SHIFT 11) brought the 32-track worst to bit 197
-but broke ``gain_m6``, so it was not kept.
+Lock at 80 Mb/s is missed on one track of 108, on the gain part of the
+lock rule. On the loop tests' channel the tone's sample magnitude ripples by
+about ±3% with the interpolator phase μ, which runs through its range every
+20 to 33 bits at ±1% offset. About ±2% of it is the alias of the tone's
+third harmonic (0.72 cycles per sample, above half the sample rate) and the
+rest the six-tap interpolator's gain over μ. The samples also carry about 5%
+rms of noise each, 1.3% rms in a 16-bit mean, so a window reaches 5% now and
+then. The late track has windows at −5.1% and −5.2% ending at bits 233 and
+235. The acquisition cannot remove a ripple that sits in the samples. What
+it can do is not follow it: with the full data-aided gain error in the fine
+gear the gain loop amplified the ripple, and 9 of 108 tracks locked late.
+The fine gear now divides the gain error by four (:doc:`units/pqual`).
 
 Failing tests
 -------------
@@ -70,15 +75,28 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``lock_default_80``, ``_s2``,   Lock by bit 150 missed on 3, 1 and 2 of 32 tracks,
-``_s3``                         see Targets
-``ramp_full_s3``                Two SLIP events on track 0 near bit 77,614 of 77,696,
-                                on the postamble tone at 80 Mb/s. The rows are intact
-                                and the model predicts the same slips. Which slip test
-                                fires was not found
-``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
-                                6.8% against the tests' 5% limit. The timing is within
-                                its limit
+``lock_default_80``             Lock by bit 150 missed on track 0 (bit 236), see
+                                Targets
+``ramp_full_s3``                Two SLIP events on track 0, at bit 77,670 of the
+                                postamble and right after the sector's last bit
+                                (77,696 bits). The window slip test (WIN = 8) fires:
+                                the decision-directed timing errors on the postamble
+                                tone reach ±4,000 and move the strobes by half a bit
+                                within 47 words, with the tracking shifts of 20 Mb/s
+                                (KP_TRK = 12) that the test keeps over its ramp to
+                                80 Mb/s. The rows are intact and the model predicts
+                                the same slips. Holding the loops once framing has
+                                closed the sector would avoid it, and is not built
+``lms_converge_s3``             The detuned tracks make 48 wrong tentative decisions
+                                from bit 1,000 against 33 of the right ones, past the
+                                limit of 1.3 times. 18 of the 48 fall in two long
+                                error events (bits 1,606 to 1,620 of track 3 and
+                                1,811 to 1,824 of track 1), and after bit 2,000 the
+                                detuned tracks make 22 against 33. The testbench
+                                designs its equalizers and PRE_AMP from the cubic
+                                interpolator's response, not the six-tap one, which
+                                was not checked as a cause. Amplitude and timing stay
+                                within the lock rule over the data
 ``stat_clip``                   At prediction gains of 55 to 120, ADD comes out up to
                                 12 below the float value and the weight up to 1.8
                                 times too high. The design follows the chapter's
@@ -218,9 +236,14 @@ Weaknesses
   gear met the one-lane lock targets without it. The lock rule's gain check
   over the sync mark is an estimate from the total gain, because the mark
   has no preamble samples.
-* The loop tests' drift limits (0.05 bit and 5%) follow the lock rule of the
-  timing chapter, because the requirements give no drift figure. The gain
-  loop shifts (10 and 12) are the tests' own choices.
+* The loop tests' drift limits are the lock rule applied to every 256-bit
+  window of the data (0.05 bit and 5%, see :doc:`units/eq`), because the
+  requirements give no drift figure. The gain loop shifts (10 and 12) are
+  the tests' own choices.
+* The lock rule's gain windows include the last preamble bits, whose
+  samples carry the sync mark's intersymbol interference (up to 13% high
+  and 27% low on the loop tests), while the reference of the mark's bits
+  leaves them out. On the current runs no late track depends on them.
 * A track that starts a new sector while segments of its old sector are still
   in its ring keeps its old row base until the ring is empty, so a
   new-sector segment that arrives before the last old one has left is judged

@@ -266,16 +266,19 @@ with the coefficient that the model's equalizer used in the serving slot,
 count the tentative detector's wrong decisions of a detuned and a right
 equalizer from a given bit on (the detuned group may be at most 1.3 times
 worse, and the right one must make errors, or nothing was measured), and
-measure the drift of the timing error and of the amplitude at the equalizer
-output over windows of 256 data bits against the first window, within the
-0.05 bit and 5% of the lock rule.
+hold the data to the lock rule (the drift limits of :doc:`units/eq`): in
+every window of 256 data bits the mean timing error within 0.05 bit of the
+cell centre and the least-squares ratio of the equalizer output to the
+ideal values of the tentative decisions within 5% of 1. The change from the
+first window is printed too.
 
 ``check_loops.py --summary OUT TEST ..`` reads the ``lock.json`` of the named
 tests, ignores one older than the test's simulation log, and prints the worst
-lock bit of each test and of each rate. It fails when a test has no fresh
-result, when a track never locks and when a lock comes after bit 150.
-``make lock`` runs it on lock_20, lock_50, lock_80, lock_default_80, gain_p6
-and gain_m6, each at three seeds.
+lock bit and the number of late tracks of each test and of each rate. It
+fails when a test has no fresh result, when a test failed any of its own
+checks, when a track never locks and when a lock comes after bit 150.
+``make lock`` runs it on lock_20, lock_50, lock_80, lock_default_20,
+lock_default_50, lock_default_80, gain_p6 and gain_m6, each at three seeds.
 
 Statistics engine
 -----------------

@@ -674,12 +674,13 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
 
    * - Test
      - Content
-   * - lock_20, lock_50, lock_80, lock_default_80
-     - Four tracks at 20, 50 or 80 Mb/s (32 in lock_default_80), two at +1%
-       and two at −1% tape speed: lock by bit 150 of the preamble on every
+   * - lock_20, lock_50, lock_80, lock_default_20, lock_default_50,
+       lock_default_80
+     - Four tracks at 20, 50 or 80 Mb/s (32 in the lock_default tests), two at
+       +1% and two at −1% tape speed: lock by bit 150 of the preamble on every
        track and held to the sync mark's last bit, sync found, LOCKED in
-       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit of
-       each test and rate
+       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit and
+       the late tracks of each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
@@ -719,8 +720,9 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
        detuned tracks must be within 1.3 times that of the right ones (the
        1,000 bits of :doc:`units/eq`), and the main tap and the pair
        difference must read back as written. In every 256-bit window of the
-       data the mean timing error must stay within 0.05 bit, and the
-       amplitude at the equalizer output within 5%, of the first window
+       data the mean timing error must stay within 0.05 bit of the cell
+       centre, and the amplitude at the equalizer output within 5% of the
+       target (the drift limits of :doc:`units/eq`)
    * - asperity_loops
      - A 70-code asperity in row 3 of track 1 with every loop on.
        TRK_LOOP_FREQ, TRK_LOOP_GAIN and FIR_COEF[0] are read while

@@ -217,6 +217,37 @@ about 130 steps on this channel. Three to four time constants take 400 to
 holds little of the excess error, and the loop delay of D steps plus one
 frame is small against both. Each step of STEP doubles every time constant.
 
+Drift against the other loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LMS loop shares the amplitude with the gain loop and the phase with the
+timing loop, and over a long read neither may drift against the others. The
+requirements give no figure for this, so we take it from the lock rule of
+:doc:`itr`: the mean timing error within 0.05 bit of the cell centre and the
+preamble sample magnitude within 5% of PRE_AMP. A track that keeps that rule
+over its data stays locked, and one that leaves it has drifted too far.
+
+On data the rule's gain part compares the equalizer output y with the ideal
+value s of the tentative decisions, which are in the units of the target
+just as PRE_AMP is the tone's value in those units. The least-squares ratio
+Σ y·s / Σ s² over a window is 1 when the amplitude at the equalizer output
+matches the target, and, unlike the mean of \|y\|, it does not move with the
+mix of strong and weak ideal values in the window. The drift limits are
+therefore that in every 256-bit window of the data the ratio lies within 5%
+of 1 and the mean timing error within 0.05 bit of the cell centre.
+
+The limits bound the state of the loops in each window, not the change
+from the first window. A ratio that reads 0.976 in the first window and
+1.032 in a later one has stayed locked throughout, while a change of 5% from
+a first window at 1.04 has already left the rule. On the loop tests the
+ratio of a 256-bit window scatters by about 1.5% rms around its mean, from
+the gain loop's jitter at TRK_SHIFT = 12 and the noise of the estimate, so
+the change between two windows alone reaches 5% now and then without any
+drift. In ``make test TESTS="lms_converge lms_converge_s2 lms_converge_s3"``
+the ratio stayed between 0.966 and 1.036 and the mean timing error within
+0.031 bit on every track, while the change from the first window reached
+5.8% (lms_converge_s2, track 0) and 6.2% (lms_converge_s3, track 3).
+
 Per-track state, reset and enable
 ---------------------------------
 

@@ -9,8 +9,9 @@ of the true bit period, and a mean preamble sample magnitude within 5% of
 PRE_AMP (the lock rule of the timing recovery chapter). Past the preamble
 the magnitude is the one of the 16 preamble bits before the last four,
 scaled by the change of the total gain. The test lists further checks in
-loop_checks.txt: coefficient reads against the model, and the tentative
-detector's error rate of a detuned equalizer against the right one.
+loop_checks.txt: coefficient reads against the model, the tentative
+detector's error rate of a detuned equalizer against the right one, and the
+lock rule over the data (the equalizer chapter's drift limits).
 """
 
 import argparse
@@ -235,9 +236,10 @@ def tentative_errors(streams, slot, written, start_bit):
 
 
 def track_drift(streams, slot, run_frame, preamble, starts):
-    """Change of the timing error and of the amplitude at the equalizer
-    output over the data of a sector, in windows of DRIFT_WINDOW bits,
-    against the first window after the preamble."""
+    """Mean timing error and amplitude at the equalizer output over the
+    data of a sector, in windows of DRIFT_WINDOW bits. The amplitude is the
+    least-squares ratio of y to the ideal value s of the tentative
+    decisions, 1 where the output matches the target."""
     periods = np.diff(starts)
     centres = starts[:-1] + 0.5 * periods
     timing = {}
@@ -328,7 +330,8 @@ def summary(out, tests):
         print(f"LOCK FAILED: {test} measured no lock (test failed or did not run)")
         status = 1
     for test in failed:
-        print(f"LOCK FAILED: {test} did not pass its own checks (sync mark, streams)")
+        print(f"LOCK FAILED: {test} failed a check of its own (its log names it), for "
+              f"example the lock, the sync mark or the streams")
         status = 1
     if not by_rate:
         print("LOCK FAILED: no lock was measured")
@@ -498,14 +501,19 @@ def main():
             if len(phases) < 3 or len(amplitude) < 3:
                 problems.append(f"track {gtrack}: too few windows to measure drift")
                 continue
-            phase_drift = max(abs(value - phases[0]) for value in phases)
-            gain_drift = max(abs(value / amplitude[0] - 1.0) for value in amplitude)
-            print(f"track {gtrack}: over {len(phases)} windows the timing moved by "
-                  f"{phase_drift:.3f} bit and the amplitude at the equalizer output by "
-                  f"{gain_drift * 100:.1f}%")
-            if phase_drift > PHASE_LIMIT or gain_drift > GAIN_LIMIT:
-                problems.append(f"track {gtrack}: drift of {phase_drift:.3f} bit and "
-                                f"{gain_drift * 100:.1f}% in amplitude")
+            # the lock rule over the data: every window's state, not its
+            # change from the first window
+            phase_error = max(abs(value) for value in phases)
+            gain_error = max(abs(value - 1.0) for value in amplitude)
+            moved = max(abs(value / amplitude[0] - 1.0) for value in amplitude)
+            print(f"track {gtrack}: over {len(phases)} windows the mean timing error reached "
+                  f"{phase_error:.3f} bit and the amplitude at the equalizer output "
+                  f"{gain_error * 100:.1f}% off the target (it moved by {moved * 100:.1f}% "
+                  f"from the first window)")
+            if phase_error > PHASE_LIMIT or gain_error > GAIN_LIMIT:
+                problems.append(f"track {gtrack}: out of lock over the data, timing "
+                                f"{phase_error:.3f} bit and amplitude "
+                                f"{gain_error * 100:.1f}%")
         elif words[0] not in ("lock", "acquire"):
             problems.append(f"loop_checks.txt: unknown check {' '.join(words)}")
     if rates:
