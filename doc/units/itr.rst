@@ -856,7 +856,7 @@ Implementation
 The per-track state sits in rings of four registers that advance every cycle,
 so a track's state passes the update logic once per frame and no track can
 reach another track's state. The NCO update is spread over three of the four
-ring stages, and the Farrow interpolator is a four-stage pipeline whose last
+ring stages, and the Farrow interpolator is a five-stage pipeline whose last
 three stages hold one multiplication each.
 
 ====== ==================================================================
