@@ -97,16 +97,13 @@ Test                            Reason
                                 interpolator's response, not the six-tap one, which
                                 was not checked as a cause. Amplitude and timing stay
                                 within the lock rule over the data
-``stat_clip``                   At prediction gains of 55 to 120, ADD comes out up to
-                                12 below the float value and the weight up to 1.8
-                                times too high. The design follows the chapter's
-                                integer solve exactly, so the error is the chapter's
-                                8-bit reciprocal, which here costs about twice the
-                                g·2^−8 that the chapter states
-``stat_ctx_reset_l1_s2``        The model does not know the rule that a solve whose
-                                scaled numerator clips is singular. At cycle 5,343
-                                track 2 raises SINGULAR for context 0, where the
-                                model's float solve writes a tap of 74/64
+``stat_race_l1_s3``             The end-of-test store read-back of track 0 reads the
+                                branch constants of context 13 at cycles 38,281 and
+                                38,289, and a target refresh moves them at 38,325,
+                                before the read-back ends at 38,328. The comparison
+                                takes every field at the end of the read-back, so it
+                                expects the later value. The store holds what the
+                                chapter asks at each read
 =============================== ======================================================
 
 Budget lines
@@ -210,17 +207,21 @@ Weaknesses
   CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
   target commit the means hold residuals against the old target for about
   2^K updates of each context. A context whose mean is near ±127 with a
-  variance below about 1 has covariances that are mostly rounding. Each
-  track is solved once every 112 cycles, so a context's parameters lag its
-  statistics by up to 28 frames and 24 cycles. A pending update that lands
-  in phases 0 to 7 of its track's solve is dropped, and that context waits
-  for its next update. A context whose noise is strongly predictable (a tap
-  above about 1 on a residual of larger scale) clips its scaled numerator and
-  keeps its last parameters, and the error-rate cost of that rule is not
-  measured. The solve bound is asserted in simulation, and the proof covers
-  the turn counter only, at two frames per turn and a depth of 72
-  (``make formal``). No assertion states that a store write comes only from
-  a running job, on which the solver's write port relies.
+  variance below about 1 has covariances that are mostly rounding, and with
+  a spread below about 0.5 and means near 20 its integer taps can differ from
+  the float solve of the same moments by a little more than the tests'
+  tolerance of 2/64. Each track is solved once every 112 cycles, so a
+  context's parameters lag its statistics by up to 28 frames and 24 cycles.
+  A pending update that lands in phases 0 to 7 of its track's solve is
+  dropped, and that context waits for its next update. At a high prediction gain g the variance is a small
+  difference of two terms about g times larger, so the rounding of the 16-bit
+  covariances puts up to about g/40 units of error into ADD. The sweep
+  ``dv/units/stat/solve_sweep.py`` finds ADD within 1 unit below g = 32 and
+  within 1 + g/16 above, and no make target runs it. Four steps of the
+  numerator exponent are shown to suffice only for a positive semi-definite
+  system, and no test reaches the singular guard beyond them. The solve bound
+  is asserted in simulation, and the turn proof covers the turn counter only,
+  at two frames per turn and a depth of 72 (``make formal``).
 * ``stat_singular_l1`` checks the singular path and the kept values only,
   because every job of its run is singular.
 * Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four

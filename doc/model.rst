@@ -71,6 +71,14 @@ testbench's write streams as they were offered, predicts TREADY itself, and
 gives every strobe with its NRZ bit and precompensation code, the gate edges
 and the UNDERRUN events.
 
+The qualifier counts the blocks of its tone search against
+PRE_SEARCH.WINDOW, read three cycles after the interpolant, and a block whose
+count reaches WINDOW sends ``pqual_miss`` four cycles after that interpolant
+reached the qualifier. Framing raises SYNC_MISS for it with the track's next
+word at the third stage, taking the pulse under the same timing as a
+SECTOR_ARM pulse. A word that raises SYNC_FOUND or SYNC_MISS of its own
+keeps the miss for one more frame, and a disabled track drops it.
+
 Where the chapters leave a detail open, the models take the following reading.
 
 * Every valid decision of an enabled track reaches the post-processor as a
@@ -102,11 +110,8 @@ Where the chapters leave a detail open, the models take the following reading.
 
 The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
-``check_loops.py`` checks. The register replay takes PRE_SEARCH writes, and
-``regmap`` names the TRK_STATUS fields up to TONE_MISS (bit 9), but the
-qualifier model searches for the tone without a window. A test that sets
-PRE_SEARCH.WINDOW and lets the window close will therefore see SYNC_MISS
-events that the model does not predict.
+``check_loops.py`` checks. ``regmap`` names the TRK_STATUS fields up to
+TONE_MISS (bit 9), but the model does not predict the status itself.
 
 Floating-point detector
 -----------------------
@@ -338,7 +343,9 @@ when it keeps the taps and writes it back as committed when it changes them.
 engine tests (:doc:`verification`). It replays the register writes and
 resets, runs the model on the decision words of the one engine dump
 ``stat_l<L>.txt`` of the test, and compares the store read back over the
-register port, every store write and every SINGULAR event with it. By
+register port, every store write and every SINGULAR event with it. The
+engine may still write while the store is read back, so each field read is
+compared with the store as it stood in the cycle of that read. By
 default each write is compared with a solve of the moments as the engine's
 pending register holds them, floored to 1/256 as the chapter gives, and
 ``--real-moments`` solves the model's real moments instead. The branch
@@ -425,12 +432,12 @@ figures go to ``gain.txt`` in the test folder.
 ======== ====== ================ ================ =====================
 Where    f      Gain min, model  Gain max, model  Phase delay error
 ======== ====== ================ ================ =====================
-20 Mb/s  0.060  0.9939           0.9969           0.0245
-35 Mb/s  0.105  0.9877           0.9927           0.0150
-50 Mb/s  0.150  0.9883           0.9917           0.0057
-65 Mb/s  0.195  0.9886           1.0002           0.0030
-80 Mb/s  0.240  0.9910           1.0119           0.0063
-Edge     0.300  0.9865           0.9904           0.0050
+20 Mb/s  0.060  0.9956           0.9993           0.0209
+35 Mb/s  0.105  0.9915           0.9991           0.0114
+50 Mb/s  0.150  0.9933           1.0010           0.0067
+65 Mb/s  0.195  1.0025           1.0040           0.0054
+80 Mb/s  0.240  0.9994           1.0086           0.0055
+Edge     0.300  0.9733           0.9768           0.0059
 ======== ====== ================ ================ =====================
 
 These are the figures of ``make test TESTS=itr_ratios``.
@@ -460,7 +467,12 @@ and on an ideal preamble and sync mark it checks that FLAG_PRE lands on
 mark bit 4 for every start of the tone, after a flagged dropout over the
 preamble's start and on the end limit, that the fine gear halves the timing
 error and that each gain error leaves three interpolants late and the last
-three are dropped. It checks the timing loop's gain shifts and the hold
+three are dropped. The tone search window must close every 16·WINDOW
+interpolants of a silent search, at the next block when it is lowered below
+the count, never at WINDOW = 0, and restart its count at a detection and an
+arming. Framing must send each miss with the track's next word, one frame
+later behind a SYNC_FOUND of that word, and drop one that meets a disabled
+track. It checks the timing loop's gain shifts and the hold
 test's slip after 497 words at BOUND = 66, the gain window's edges, a
 single step of a needed gain beyond an edge, the settle of 4 frames in
 acquisition and the chapter's example of a VGA step, ``dd_on`` of the
