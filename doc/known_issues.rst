@@ -39,31 +39,25 @@ Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclide
                                                 pooled in the model
 Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
                                                 0 to 8 hold too few bits to judge
-Gain, phase and frequency lock within 150 bits  Met at 20 and 50 Mb/s on 32 tracks and on
-                                                one lane at three seeds each, with the gain
-                                                tests at ±6 dB at 50 Mb/s: worst bits 114
-                                                and 124, no late track of 108 and 132.
-                                                Missed at 80 Mb/s on 1 of 108 tracks
-                                                (``lock_default_80``, track 0 at bit 236),
-                                                the worst of the others at bit 134
-                                                (``make lock``)
+Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
+                                                on one lane at three seeds each, with the
+                                                gain tests at ±6 dB at 50 Mb/s: worst bits
+                                                114, 124 and 122, no late track of 108, 132
+                                                and 108 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
                                                 97.9% of branches, one-lane build)
 =============================================== ==============================================
 
-Lock at 80 Mb/s is missed on one track of 108, on the gain part of the
-lock rule. On the loop tests' channel the tone's sample magnitude ripples by
-about ±3% with the interpolator phase μ, which runs through its range every
-20 to 33 bits at ±1% offset. About ±2% of it is the alias of the tone's
-third harmonic (0.72 cycles per sample, above half the sample rate) and the
-rest the six-tap interpolator's gain over μ. The samples also carry about 5%
-rms of noise each, 1.3% rms in a 16-bit mean, so a window reaches 5% now and
-then. The late track has windows at −5.1% and −5.2% ending at bits 233 and
-235. The acquisition cannot remove a ripple that sits in the samples. What
-it can do is not follow it: with the full data-aided gain error in the fine
-gear the gain loop amplified the ripple, and 9 of 108 tracks locked late.
-The fine gear now divides the gain error by four (:doc:`units/pqual`).
+The margin of the gain rule at 80 Mb/s is thin. On the loop tests' channel
+the tone's sample magnitude ripples by about ±2.6% with the interpolator
+phase μ, mostly from the alias of the tone's third harmonic (0.72 cycles per
+sample, above half the sample rate), and the samples carry 4 to 5% rms of
+noise each, 1.3% rms in a 16-bit mean. The acquisition cannot remove a
+ripple that sits in the samples, only keep the gain loop from following it,
+which the fine gear's quarter gain error does (:doc:`units/pqual`). With
+the full gain error and the first six-tap table 9 of 108 tracks at 80 Mb/s
+locked late.
 
 Failing tests
 -------------
@@ -75,8 +69,6 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``lock_default_80``             Lock by bit 150 missed on track 0 (bit 236), see
-                                Targets
 ``ramp_full_s3``                Two SLIP events on track 0, at bit 77,670 of the
                                 postamble and right after the sector's last bit
                                 (77,696 bits). The window slip test (WIN = 8) fires:

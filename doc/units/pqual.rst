@@ -197,7 +197,7 @@ carry the third harmonic of the 1100 pattern, which bit-rate sampling folds
 onto the fundamental. The zero-gain start therefore differs from PRE_AMP by
 the harmonic's share as well as by the ±3.4% of M and the up to 3% of the
 truncated mantissa. On the Lorentzian channel of the acquisition tests
-(PW50 of 1.6 bits) it came out between 1.9% low and 8.8% high with the
+(PW50 of 1.6 bits) it came out between 1.9% low and 8.6% high with the
 six-tap interpolator (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3
 itr_acq_nodata itr_acq_tracks3"``), where the cubic one gave 2% to 14% high,
 and the data-aided gain error removes the rest.
@@ -252,10 +252,9 @@ from the detection, and the timing recovery chapter gives the value we use.
 
 The fine gear divides the gain error by four. At 80 Mb/s the sample
 magnitude of the tone ripples with the interpolator's phase μ, by about
-±3% on the channel of the loop tests: the alias of the tone's third
-harmonic (at 0.72 cycles per sample, above half the sample rate) gives
-about ±2% and the interpolator's gain over μ the rest. The ripple repeats
-every 20 to 33 bits at ±1% offset. At the coarse gain (ACQ_SHIFT = 10 and a
+±2.6% on the channel of the loop tests, mostly from the alias of the tone's
+third harmonic (at 0.72 cycles per sample, above half the sample rate). The
+ripple repeats every 20 to 33 bits at ±1% offset. At the coarse gain (ACQ_SHIFT = 10 and a
 PRE_AMP near 60, about 6% of the error per word) the gain loop, with the
 three held words and the pipeline in its path, is about six bits late and
 amplifies a ripple of that period by 1.2 to 1.4, and its noise moved the
@@ -264,8 +263,10 @@ total gain by 1.3% rms. Divided by four the loop's time constant is about
 0.3% rms. The division rounds half to even, because a floor would
 leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps the full
 error, so the zero-gain start and a ±6 dB step still pull in at full
-speed. In ``make lock`` the 80 Mb/s tracks late on the gain rule went from
-9 of 108 with the full error to 1 with a quarter (1 with a half).
+speed. With the first six-tap table the 80 Mb/s tests of ``make lock``
+had 9 of 108 tracks late on the gain rule with the full error, and 1 with a
+half or a quarter. With the final table and a quarter none is late, the
+worst at bit 122.
 
 The interpolant that ends acquisition yields no error word. The track then
 goes to LOCK.

@@ -118,7 +118,7 @@ corner and a 3.0 ns clock, before placement.
 | Routed netlist against the RTL | equal | Not run on the released tree, because its layout did not close. On the earlier tree above the routed netlist was proved equal (checker's control rule off) | `make eqcheck` |
 | Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,204 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 106 at 20 Mb/s, 118 at 50 Mb/s, 121 at 80 Mb/s on one lane, and 263 on 32 tracks at 80 Mb/s (missed on 6 of 96 tracks) | `make lock` |
+| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant | at most 1.3 times | 1.00 to 1.04 times (0.963e-3 to 1.127e-3) | `make ber-cal`, `make ber` |
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.99e-3 to 6.24e-3, gain 5.32 to 6.37 per track | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (3.1e-2 to 9.5e-5); values 0 to 8 hold too few bits to judge | `make ber` |
