@@ -79,12 +79,14 @@ Test                            Reason
                                 80 Mb/s. The rows are intact and the model predicts
                                 the same slips. Holding the loops once framing has
                                 closed the sector would avoid it, and is not built
-``lms_converge_s3``             The detuned tracks make 48 wrong tentative decisions
-                                from bit 1,000 against 33 of the right ones, past the
-                                limit of 1.3 times. 18 of the 48 fall in two long
-                                error events (bits 1,606 to 1,620 of track 3 and
-                                1,811 to 1,824 of track 1), and after bit 2,000 the
-                                detuned tracks make 22 against 33. The testbench
+``lms_converge_s3``             The detuned tracks make 45 wrong tentative decisions
+                                from bit 1,000 against 25 of the right ones, past the
+                                limit of 1.3 times. 18 of the 45 fall in two long
+                                error events on alternating bits (1,606 to 1,620 of
+                                track 3 and 1,811 to 1,824 of track 1), and after
+                                bit 2,000 the detuned tracks make 20 against 25, so
+                                their equalizers had not settled by bit 1,800 at this
+                                seed. The testbench
                                 designs its equalizers and PRE_AMP from the cubic
                                 interpolator's response, not the six-tap one, which
                                 was not checked as a cause. Amplitude and timing stay

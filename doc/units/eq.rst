@@ -244,9 +244,9 @@ ratio of a 256-bit window scatters by about 1.5% rms around its mean, from
 the gain loop's jitter at TRK_SHIFT = 12 and the noise of the estimate, so
 the change between two windows alone reaches 5% now and then without any
 drift. In ``make test TESTS="lms_converge lms_converge_s2 lms_converge_s3"``
-the ratio stayed between 0.966 and 1.036 and the mean timing error within
-0.031 bit on every track, while the change from the first window reached
-5.8% (lms_converge_s2, track 0) and 6.2% (lms_converge_s3, track 3).
+the ratio stayed within 4.1% of 1 and the mean timing error within
+0.036 bit on every track, while the change from the first window reached
+5.7% (lms_converge_s2, track 0) and 6.2% (lms_converge_s3, track 3).
 
 Per-track state, reset and enable
 ---------------------------------
