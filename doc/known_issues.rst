@@ -69,7 +69,7 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``ramp_full_s3``                Two SLIP events on track 0, at bit 77,670 of the
+``ramp_full_s3``                Two SLIP events on track 0, near bit 77,670 of the
                                 postamble and right after the sector's last bit
                                 (77,696 bits). The window slip test (WIN = 8) fires:
                                 the decision-directed timing errors on the postamble
