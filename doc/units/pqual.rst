@@ -254,19 +254,21 @@ The fine gear divides the gain error by four. At 80 Mb/s the sample
 magnitude of the tone ripples with the interpolator's phase μ, by about
 ±2.6% on the channel of the loop tests, mostly from the alias of the tone's
 third harmonic (at 0.72 cycles per sample, above half the sample rate). The
-ripple repeats every 20 to 33 bits at ±1% offset. At the coarse gain (ACQ_SHIFT = 10 and a
-PRE_AMP near 60, about 6% of the error per word) the gain loop, with the
-three held words and the pipeline in its path, is about six bits late and
-amplifies a ripple of that period by 1.2 to 1.4, and its noise moved the
-total gain by 1.3% rms. Divided by four the loop's time constant is about
-70 bits, the gain follows the ripple hardly at all and its noise falls to
-0.3% rms. The division rounds half to even, because a floor would
-leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps the full
-error, so the zero-gain start and a ±6 dB step still pull in at full
-speed. With the first six-tap table the 80 Mb/s tests of ``make lock``
-had 9 of 108 tracks late on the gain rule with the full error, and 1 with a
-half or a quarter. With the final table and a quarter none is late, the
-worst at bit 122.
+ripple repeats every 20 to 33 bits at ±1% offset. At the coarse gain
+(ACQ_SHIFT = 10 and a PRE_AMP near 60, about 6% of the error per word) the
+gain loop, with the three held words and the pipeline in its path, is
+about six bits late and so amplifies a ripple of that period. On track 0 of
+``lock_80_s2`` with the first six-tap table the samples swung by ±3.8%
+while the samples scaled back by the total gain swung by ±2.6%, and the
+loop's noise moved the total gain by 1.3% rms. Divided by four, the loop's
+time constant is about 70 bits, the gain hardly follows the ripple and its
+noise falls to 0.3% rms. The division rounds half to even, because a floor
+would leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps the
+full error, so the zero-gain start and a ±6 dB step still pull in at full
+speed. With the first six-tap table the 80 Mb/s tests of ``make lock`` had
+9 of 108 tracks late on the gain rule with the full error, and 1 with a
+half or a quarter. With the final table and a quarter none is late, and
+the worst locks at bit 122.
 
 The interpolant that ends acquisition yields no error word. The track then
 goes to LOCK.
