@@ -224,10 +224,10 @@ Weaknesses
   With QUAL_EN on, no tone found and PRE_SEARCH.WINDOW at 0, the track stays
   silent in its search (no SYNC_MISS) until it is armed again. The tone miss
   of the search window is checked at the unit level (``itr_acq`` tests) and
-  from the ports in ``tone_search_l1``, and the framing checker's rule that it leaves as SYNC_MISS within
-  three frames cannot tell it from a SYNC_MISS of framing's own in the same
-  word. The frequency estimate from the
-  tone's phase drift was not built, because the data-aided loop with its
+  from the ports in ``tone_search_l1``, and the framing checker's rule that
+  it leaves as SYNC_MISS within three frames cannot tell it from a SYNC_MISS
+  of framing's own in the same word. The frequency estimate from the tone's
+  phase drift was not built, because the data-aided loop with its
   gear met the one-lane lock targets without it. The lock rule's gain check
   over the sync mark is an estimate from the total gain, because the mark
   has no preamble samples.
