@@ -179,13 +179,16 @@ A segment with TIMEOUT or UNSYNC set has ERASE = ``4'b1111`` and PARITY = 3.
 Rows are sent in order, and within a row the participating tracks are sent in
 global track order. A track that starts its sector while the others are more
 than the skew limit into theirs joins with a row base: its row 0 goes out in
-the scheduler's next row, and its ROW field counts from 0 in its own sector
+the scheduler's next row, or in the row that lines it up with the leading
+track when the tracks run ahead of the rows sent, and its ROW field counts from 0 in its own sector
 while its neighbours' segments in the same scheduler rows carry their own
 rows (:doc:`units/out`). A track that starts a new sector while segments of its previous
 sector are still waiting keeps both: the old segments leave first, in order
 and with the ROW values of their own sector, and the new sector's segments
 are placed by their own base, so none of them is judged late against the old
-sector's rows. The output never drops
+sector's rows. That base is fixed when the last old segment has left, and
+the new sector's row 0 goes out no earlier than the row after the one that
+carried that segment. The output never drops
 a beat under backpressure. When a
 track's segment ring would overflow, the oldest row that has not started is
 discarded on every track, the next row sent carries OVERFLOW, and the
@@ -665,7 +668,8 @@ the next arming. A track that has found no tone has no position, so it sends
 no segment and takes part in no row, and the rows leave without it, as for a
 track with no preamble. A track that is disabled inside the window raises no
 event. With WINDOW at 0 a track whose preamble never comes stays silent in
-its search, so software should set it for every read.
+its search, so software should set it for every read. The preamble
+qualifier chapter gives the count and the cycle in which WINDOW is read.
 
 **SYNC_CFG** and **RESYNC_CFG**
 

@@ -39,26 +39,25 @@ Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclide
                                                 pooled in the model
 Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
                                                 0 to 8 hold too few bits to judge
-Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one lane at three
-                                                seeds (worst bits 106, 118 and 121), and in
-                                                the gain tests at ±6 dB. Missed in the 32-track
-                                                runs at 80 Mb/s (``lock_default_80``), where 6
-                                                of 96 tracks lock late, the worst at bit 263
-                                                (``make lock``)
+Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
+                                                on one lane at three seeds each, with the
+                                                gain tests at ±6 dB at 50 Mb/s: worst bits
+                                                114, 124 and 122, no late track of 108, 132
+                                                and 108 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
                                                 97.9% of branches, one-lane build)
 =============================================== ==============================================
 
-Lock at 80 Mb/s is now missed only in the 32-track runs, on the gain part of
-the lock rule. At 80 Mb/s the preamble tone lies at 0.24 cycles per sample,
-where the cubic interpolator's gain swings between 0.90 and 1.0 about every
-25 bits as the phase drifts at ±1%, and that ripple uses most of the rule's
-5% margin. Each miss is one 16-bit window at 5.0 to 5.4% gain error. This is
-the third design of the acquisition. The second moved the hand-over to the
-preamble's end, which fixed every one-lane case and the ±6 dB gain tests. A
-larger acquisition shift (ACQ_SHIFT 11) brought the 32-track worst to bit 197
-but broke ``gain_m6``, so it was not kept.
+The margin of the gain rule at 80 Mb/s is thin. On the loop tests' channel
+the tone's sample magnitude ripples by about ±2.6% with the interpolator
+phase μ, mostly from the alias of the tone's third harmonic (0.72 cycles per
+sample, above half the sample rate), and the samples carry 4 to 5% rms of
+noise each, 1.3% rms in a 16-bit mean. The acquisition cannot remove a
+ripple that sits in the samples, only keep the gain loop from following it,
+which the fine gear's quarter gain error does (:doc:`units/pqual`). With
+the full gain error and the first six-tap table 9 of 108 tracks at 80 Mb/s
+locked late.
 
 Failing tests
 -------------
@@ -70,29 +69,35 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``lock_default_80``, ``_s2``,   Lock by bit 150 missed on 3, 1 and 2 of 32 tracks,
-``_s3``                         see Targets
-``ramp_full_s3``                Two SLIP events on track 0 near bit 77,614 of 77,696,
-                                on the postamble tone at 80 Mb/s. The rows are intact
-                                and the model predicts the same slips. Which slip test
-                                fires was not found
-``lms_converge_s2``, ``_s3``    The amplitude at the equalizer output drifts 5.6% and
-                                6.8% against the tests' 5% limit. The timing is within
-                                its limit
-``stat_clip``                   At prediction gains of 55 to 120, ADD comes out up to
-                                12 below the float value and the weight up to 1.8
-                                times too high. The design follows the chapter's
-                                integer solve exactly, so the error is the chapter's
-                                8-bit reciprocal, which here costs about twice the
-                                g·2^−8 that the chapter states
-``stat_ctx_reset_l1_s2``        The model does not know the rule that a solve whose
-                                scaled numerator clips is singular. At cycle 5,343
-                                track 2 raises SINGULAR for context 0, where the
-                                model's float solve writes a tap of 74/64
-``ppp_erase_l1_s2``             Track 3 never finds its preamble tone at this seed
-                                (10 codes of noise and asperities), so framing stays
-                                in its search, the track sends no row and the output
-                                is incomplete at cycle 10,479. The cause was not found
+``ramp_full_s3``                Two SLIP events on track 0, near bit 77,670 of the
+                                postamble and right after the sector's last bit
+                                (77,696 bits). The window slip test (WIN = 8) fires:
+                                the decision-directed timing errors on the postamble
+                                tone reach ±4,000 and move the strobes by half a bit
+                                within 47 words, with the tracking shifts of 20 Mb/s
+                                (KP_TRK = 12) that the test keeps over its ramp to
+                                80 Mb/s. The rows are intact and the model predicts
+                                the same slips. Holding the loops once framing has
+                                closed the sector would avoid it, and is not built
+``lms_converge_s3``             The detuned tracks make 45 wrong tentative decisions
+                                from bit 1,000 against 25 of the right ones, past the
+                                limit of 1.3 times. 18 of the 45 fall in two long
+                                error events on alternating bits (1,606 to 1,620 of
+                                track 3 and 1,811 to 1,824 of track 1), and after
+                                bit 2,000 the detuned tracks make 20 against 25, so
+                                their equalizers had not settled by bit 1,800 at this
+                                seed. The testbench
+                                designs its equalizers and PRE_AMP from the cubic
+                                interpolator's response, not the six-tap one, which
+                                was not checked as a cause. Amplitude and timing stay
+                                within the lock rule over the data
+``stat_race_l1_s3``             The end-of-test store read-back of track 0 reads the
+                                branch constants of context 13 at cycles 38,281 and
+                                38,289, and a target refresh moves them at 38,325,
+                                before the read-back ends at 38,328. The comparison
+                                takes every field at the end of the read-back, so it
+                                expects the later value. The store holds what the
+                                chapter asks at each read
 =============================== ======================================================
 
 Budget lines
@@ -143,9 +148,16 @@ Weaknesses
   independent soft-output computation.
 * The memories are not cleared at reset or restart. The checkers assert that
   no location is read before it is written.
-* The zero-gain start comes out 2 to 14% high on the test channel, because the
-  folded third harmonic of the 1100 pattern adds to the samples. The gain loop
-  removes it during acquisition.
+* The zero-gain start comes out up to 6% high on the test channel, because the
+  folded third harmonic of the 1100 pattern adds to the samples and M is
+  biased. The gain loop removes it during acquisition.
+* At 80 Mb/s the alias of the preamble's third harmonic, which lies above half
+  the sample rate, moves the zero of the data-aided timing error by up to
+  ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
+  wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
+  lock at bits 33 to 132, and two tracks of the acquisition scene 3 at seeds
+  41 and 42, which no test runs, lock at bits 167 and 173, past the 150-bit
+  target. The timing recovery chapter gives the analysis.
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
   one target, computed from an ideal-equalization formula and not measured on
   the lane. Other targets need other gains.
@@ -189,37 +201,48 @@ Weaknesses
   CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
   target commit the means hold residuals against the old target for about
   2^K updates of each context. A context whose mean is near ±127 with a
-  variance below about 1 has covariances that are mostly rounding. Each
-  track is solved once every 112 cycles, so a context's parameters lag its
-  statistics by up to 28 frames and 24 cycles. A pending update that lands
-  in phases 0 to 7 of its track's solve is dropped, and that context waits
-  for its next update. A context whose noise is strongly predictable (a tap
-  above about 1 on a residual of larger scale) clips its scaled numerator and
-  keeps its last parameters, and the error-rate cost of that rule is not
-  measured. The solve bound is asserted in simulation, and the proof covers
-  the turn counter only, at two frames per turn and a depth of 72
-  (``make formal``). No assertion states that a store write comes only from
-  a running job, on which the solver's write port relies.
+  variance below about 1 has covariances that are mostly rounding, and with
+  a spread below about 0.5 and means near 20 its integer taps can differ from
+  the float solve of the same moments by a little more than the tests'
+  tolerance of 2/64. Each track is solved once every 112 cycles, so a
+  context's parameters lag its statistics by up to 28 frames and 24 cycles.
+  A pending update that lands in phases 0 to 7 of its track's solve is
+  dropped, and that context waits for its next update. At a high prediction gain g the variance is a small
+  difference of two terms about g times larger, so the rounding of the 16-bit
+  covariances puts up to about g/40 units of error into ADD. The sweep
+  ``dv/units/stat/solve_sweep.py`` finds ADD within 1 unit below g = 32 and
+  within 1 + g/16 above, and no make target runs it. Four steps of the
+  numerator exponent are shown to suffice only for a positive semi-definite
+  system, and no test reaches the singular guard beyond them. The solve bound
+  is asserted in simulation, and the turn proof covers the turn counter only,
+  at two frames per turn and a depth of 72 (``make formal``).
 * ``stat_singular_l1`` checks the singular path and the kept values only,
   because every job of its run is singular.
 * Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four
   bits are 1100. A dropout inside the preamble whose first samples arrive
   unflagged can end acquisition early and put FLAG_PRE inside the preamble.
-  With QUAL_EN on and no tone found, framing stays in its search (no
-  SYNC_MISS) until the track is armed again. The frequency estimate from the
-  tone's phase drift was not built, because the data-aided loop with its
+  With QUAL_EN on, no tone found and PRE_SEARCH.WINDOW at 0, the track stays
+  silent in its search (no SYNC_MISS) until it is armed again. The tone miss
+  of the search window is checked at the unit level (``itr_acq`` tests) and
+  from the ports in ``tone_search_l1``, and the framing checker's rule that
+  it leaves as SYNC_MISS within three frames cannot tell it from a SYNC_MISS
+  of framing's own in the same word. The frequency estimate from the tone's
+  phase drift was not built, because the data-aided loop with its
   gear met the one-lane lock targets without it. The lock rule's gain check
   over the sync mark is an estimate from the total gain, because the mark
   has no preamble samples.
-* The loop tests' drift limits (0.05 bit and 5%) follow the lock rule of the
-  timing chapter, because the requirements give no drift figure. The gain
-  loop shifts (10 and 12) are the tests' own choices.
-* A track that starts a new sector while segments of its old sector are still
-  in its ring keeps its old row base until the ring is empty, so a
-  new-sector segment that arrives before the last old one has left is judged
-  against the old base and normally dropped as late. This needs the old
-  segments to wait through the new sector's preamble and first codeword
-  under backpressure. No test reaches it.
+* The loop tests' drift limits are the lock rule applied to every 256-bit
+  window of the data (0.05 bit and 5%, see :doc:`units/eq`), because the
+  requirements give no drift figure. The gain loop shifts (10 and 12) are
+  the tests' own choices.
+* The lock rule's gain windows include the last preamble bits, whose
+  samples carry the sync mark's intersymbol interference (up to 13% high
+  and 27% low on the loop tests), while the reference of the mark's bits
+  leaves them out. On the current runs no late track depends on them.
+* A new sector behind a queued one is tested at 80 Mb/s with sectors of two
+  rows (``deskew_epoch_l1``). A track that joins a third time while segments
+  of its first sector still wait has its middle sector judged against the
+  first sector's base (:doc:`units/out`), and no test reaches that case.
 * The scheduler proof does not cover which track is sent, timed out or
   dropped in which row, nor discards. The segment buffer proof has no cover
   trace, because one needs about 260 cycles.

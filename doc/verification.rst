@@ -35,6 +35,9 @@ Testbench
      - Write data source per track, writer-bus capture and its checks
    * - ``dv/tb/rft_tb_tests_random.svh``
      - Constrained-random test
+   * - ``dv/tb/rft_tb_tests_review.svh``
+     - Tone search window, blocks of lanes that are not built, register writes
+       that meet their event, and a new sector behind a queued one
    * - ``dv/tb/rft_tb_apb.svh``, ``dv/tb/rft_tb_apb_if.sv``
      - Register port requester, a class behind a virtual interface
    * - ``dv/tb/rft_tb_cov.sv``
@@ -518,11 +521,13 @@ Tests
 
 The tests are lines of ``dv/tests/tests.txt``, and ``make test`` runs them
 all, with the unit tests, in about a minute and a half on eight cores. Every
-test but the two register tests has ``dv/model/check_streams.py`` as its
+test but the register tests (regs_l1, regs_default, lane_range_l1 and
+reg_race_l1) has ``dv/model/check_streams.py`` as its
 POST step, which compares the fe, itr, eq, bmu and dec streams, the events
 and the output segments of every lane with the model. The register tests
 leave the detector without a single decision, which the comparison refuses
-as a check of nothing.
+as a check of nothing. reg_race_l1 runs one track on quiet media, sends no
+segment and writes no dumps.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +653,107 @@ as a check of nothing.
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
 
+Review tests
+~~~~~~~~~~~~
+
+The tests below cover rows 42 to 45 of :doc:`design_review`. They use the
+one-lane build and the tasks of ``dv/tb/rft_tb_tests_review.svh``. Each runs
+at three seeds, as the lines without a suffix and with ``_s2`` and ``_s3``.
+None takes more than 20 s, so all twelve lines run in ``make test``. In
+lane_range_l1 the seed draws the probed slots, offsets and data, and in the
+others it draws the media noise and the payloads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and check
+   * - tone_search_l1
+     - Track 3 carries noise of 12 codes rms and no tone, with QUAL_EN,
+       PRE_SEARCH.WINDOW = 4 and a bit period of 1.5 samples, so a window of
+       64 interpolants lasts exactly 96 frames (384 cycles). Tracks 0 to 2
+       read a six-row sector without the qualifier and with PRE_SEARCH set,
+       which opens no window. With SYNC_MISS enabled on track 3 alone,
+       ``irq`` must first rise 392 to 424 cycles after the track's first
+       front-end word and then exactly every 384 cycles. The span holds
+       every strobe phase of the window's last interpolant, the four cycles
+       to ``pqual_miss``, framing's next slot and the three cycles to
+       ``irq``. Each rise shows TONE_MISS, the testbench clears the status
+       bit, and COUNT[SYNC_MISS] equals the rises. The lane-mates count one
+       SYNC_FOUND and no SYNC_MISS and show no TONE_MISS, and their rows
+       leave whole, without TIMEOUT and without a segment of track 3. A
+       SECTOR_ARM in mid-window clears TONE_MISS and gives three closures,
+       the first 380 to 408 cycles after S + 2. TONE_MISS stays set while
+       the track is disabled, a rising ENABLE clears it, and a disable in
+       the middle of that window gives no SYNC_MISS, no count and no
+       ``irq`` over three window lengths. POST is ``check_streams.py``
+   * - lane_range_l1
+     - Lane 0 is moved off its reset values, track 0 gets a SAT count and
+       status bit with its enable set, and every register of lane 0 and of
+       the global block is read. Then every block from 1 to 15 but 8 gets a
+       read and a write of 19 offsets (TRK_CTRL with ENABLE and the
+       commands, a W1C of every status bit, COUNT, DET_COMMIT, FIR_COEF
+       and others) and of one random offset, each with a random slot. Every
+       one must be refused with ``pready`` in cycle S + 2 and, for a read,
+       zero read data. Every register read again must equal its first read,
+       and ``irq`` must stay high
+   * - reg_race_l1
+     - Track 1 runs on quiet media, and a forced code of +127 raises SAT in
+       cycle e = p + 5 + d for a sample at the port in cycle p
+       (:doc:`units/fe`). ``irq`` must rise in cycle e + 3. A W1C of the SAT
+       bit is applied at S + 1 = e − 3 to e + 3 with the bit set before: the
+       bit must end set for S + 1 ≤ e and clear after, ``irq`` must not drop
+       for S + 1 = e and must drop once for an earlier clear. The counter
+       turn is taken from the ports (a COUNT read's ``pready`` lies three
+       cycles after the turn that answers it). A COUNT write with S = e − 9
+       to e + 7, from a count of at least one and then from 0xFF, must read
+       1 when the event is raised in the clearing turn's cycle c or up to
+       three cycles before it, or after it, and 0 when it is raised in
+       c − 5 or earlier. An event raised in c − 4 may reach the counter in
+       that cycle's turn or in the clearing one, so 0 and 1 are both
+       accepted there. SAT leaves the front end in the cycle of its
+       track's turn. The same W1C and COUNT sweeps then run against the
+       SYNC_MISS of a silent track's tone search window (track 2), which
+       framing raises two cycles before the turn. Its windows close exactly
+       384 cycles apart, so the first ``irq`` gives the cycle of every later
+       close
+   * - deskew_epoch_l1
+     - Two phases at 80 Mb/s with ``m_axis_tready`` high one cycle in forty
+       until the second sectors' row 0 has been decided. First track 2
+       reads two sectors of two rows back to back (a 16-bit postamble,
+       SECTOR_ARM 24 bits after the first sector's last codeword) while its
+       lane-mates read six rows, then every track does so. The testbench
+       records whether the first sector's last row was still unsent when
+       the second sector's row 0 was decided, which must hold for track 2
+       and for at least one track of the second phase. Every row of every
+       sector must be sent once with the written bits, without TIMEOUT or
+       OVERFLOW, and every track counts no LATE_DROP, no OVERFLOW and one
+       SYNC_FOUND per sector. The scoreboard starts a track's second sector
+       when its ROW goes back, with a row base of its own. POST is
+       ``check_streams.py``
+
+In the last run of ``make test`` on the current tree all twelve lines
+passed, with their POST comparisons where they have one, and so did the
+other 42 lines of ``tests.txt`` and ``data.txt`` that are not tagged
+``@slow``. ``make test SIM=verilator`` ran the twelve lines, and all
+passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
+the first front-end word, and 394 cycles after S + 2 of the SECTOR_ARM, at
+all three seeds, with 23 closes during the sector.
+In deskew_epoch_l1 the first sector's last row was still queued
+when the second sector's row 0 was decided on track 2 and on three of four
+tracks of the second phase, and track 2's new rows went out with the
+lane-mates' rows 4 and 5. An earlier scheduler took the new base as the next
+row when the old segments had left, which put track 2's row 0 into row 2
+behind the backlog. Its row 1 then lagged the lane-mates by about 150 bits,
+was timed out in row 3 and dropped as late, and a TIMEOUT with ROW 2 followed
+in row 4. Every probe of lane_range_l1 and the SAT races of reg_race_l1
+also passed in the team simulator on the tree before the register port was
+changed, which refused PRE_SEARCH. A copy of the testbench whose probes went
+to block 0, a built lane, failed lane_range_l1 with 42 errors: accesses not
+refused, ``pready`` in cycle S + 3, and the SAT status bit of track 0 cleared
+by a probe's W1C.
+
 Loop tests
 ~~~~~~~~~~
 
@@ -674,12 +780,13 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
 
    * - Test
      - Content
-   * - lock_20, lock_50, lock_80, lock_default_80
-     - Four tracks at 20, 50 or 80 Mb/s (32 in lock_default_80), two at +1%
-       and two at −1% tape speed: lock by bit 150 of the preamble on every
+   * - lock_20, lock_50, lock_80, lock_default_20, lock_default_50,
+       lock_default_80
+     - Four tracks at 20, 50 or 80 Mb/s (32 in the lock_default tests), two at
+       +1% and two at −1% tape speed: lock by bit 150 of the preamble on every
        track and held to the sync mark's last bit, sync found, LOCKED in
-       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit of
-       each test and rate
+       TRK_STATUS, rows intact. ``make lock`` prints the worst lock bit and
+       the late tracks of each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
@@ -719,8 +826,9 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
        detuned tracks must be within 1.3 times that of the right ones (the
        1,000 bits of :doc:`units/eq`), and the main tap and the pair
        difference must read back as written. In every 256-bit window of the
-       data the mean timing error must stay within 0.05 bit, and the
-       amplitude at the equalizer output within 5%, of the first window
+       data the mean timing error must stay within 0.05 bit of the cell
+       centre, and the amplitude at the equalizer output within 5% of the
+       target (the drift limits of :doc:`units/eq`)
    * - asperity_loops
      - A 70-code asperity in row 3 of track 1 with every loop on.
        TRK_LOOP_FREQ, TRK_LOOP_GAIN and FIR_COEF[0] are read while
@@ -1146,6 +1254,19 @@ The rows are those of :doc:`design_review`.
    * - 19
      - VGA code far from its range
      - vga_range_high passes. vga_range_low fails (known, see below)
+   * - 42
+     - Track whose tone never comes
+     - tone_search_l1
+   * - 43
+     - Access to a block of a lane that is not built
+     - lane_range_l1, and regs_l1 and regs_default for zero read data on
+       every refused read
+   * - 44
+     - W1C and COUNT clear that meet their event
+     - reg_race_l1
+   * - 45
+     - New sector behind a queued sector
+     - deskew_epoch_l1
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
@@ -1214,8 +1335,9 @@ Not covered
   (see the cover points above).
 * ``make coverage`` runs the one-lane build only, so the generate branches
   of the other builds are not measured.
-* A status bit or counter written in the same cycle as its event. No test
-  aims a write at the cycle in which an event reaches the register block.
+* reg_race_l1 aims its writes at SAT and at the tone window's SYNC_MISS,
+  which reach the counter turn in two of its four phases. No other event
+  code is raced.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
   APB transfer after it has its setup phase in cycle S + 4, so the access
   "in the first cycle after the reset" is that one. The output stream is

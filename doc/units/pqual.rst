@@ -30,6 +30,7 @@ Port                   Dir    Width            Description
 ``agc_gain_state``     in     TPL·32           Fine gain (9:0) and VGA code (23:16) per track
 ``lregs_trk_ctrl``     in     TPL·32           TRK_CTRL per track (ENABLE)
 ``lregs_pre_cfg``      in     TPL·32           PRE_CFG per track
+``lregs_pre_search``   in     TPL·32           PRE_SEARCH per track (WINDOW)
 ``lregs_sector_arm``   in     TPL              SECTOR_ARM pulse per track
 ``pqual_search``       out    TPL              Armed, no preamble found yet
 ``pqual_acq``          out    TPL              Acquisition
@@ -46,6 +47,9 @@ Port                   Dir    Width            Description
 ``pqual_step_valid``   out    TPL              One-cycle pulse, zero-phase step
 ``pqual_step``         out    ADJ_W            Step in units of 2^−21 samples, signed
 ``pqual_pre_mark``     out    TPL              Set FLAG_PRE on the next interpolant
+``pqual_miss``         out    TPL              One-cycle pulse, the tone search window
+                                               closed without a tone
+``pqual_tone_miss``    out    TPL              TRK_STATUS.TONE_MISS
 ====================== ====== ================ ===========================================
 
 GERR_W is 11 and TERR_W is 12. Every output is a register and is zero in
@@ -110,6 +114,32 @@ interpolant of the first block in the qualifying row has n = 0, so the
 detection happens at n = 16·NBLK − 1 and the next interpolant has
 n = 16·NBLK.
 
+Search window
+~~~~~~~~~~~~~
+
+PRE_SEARCH.WINDOW bounds the search in blocks. Each block that ends in
+SEARCH without finding the tone counts, and the block whose count reaches
+WINDOW closes the window: the qualifier sends ``pqual_miss`` for the track,
+sets its TONE_MISS, clears the count and goes on searching, so the next
+window starts with the next interpolant. A window therefore closes after
+exactly 16·WINDOW interpolants of the search, counted from the arming or
+from the last close. The block that finds the tone never closes a window,
+even when it is the WINDOW-th. Detection clears the count and TONE_MISS,
+and arming clears both. TONE_MISS is kept while the track is in OFF, so
+software can still read it after it has disabled the track, but the count
+is cleared there, and a track in OFF raises no miss. WINDOW = 0 never closes
+a window. A window that is lowered below the count closes at the next block.
+
+For example, with WINDOW = 2 at 80 Mb/s (about one interpolant per frame)
+the first miss comes 32 interpolants, about 33 frames, after arming and
+repeats every 32 bits while no tone is found.
+
+Framing raises SYNC_MISS for each ``pqual_miss`` (see :doc:`frm`). The lane
+routes ``pqual_tone_miss`` to TRK_STATUS bit 9. The acquisition tests
+(``make test TESTS=itr_acq_nodata``) set a window on three tracks and check
+every close against the count of interpolants, two of them on silent tracks,
+one of which is disabled for 100 frames.
+
 Zero-phase and zero-gain start
 ------------------------------
 
@@ -167,8 +197,10 @@ carry the third harmonic of the 1100 pattern, which bit-rate sampling folds
 onto the fundamental. The zero-gain start therefore differs from PRE_AMP by
 the harmonic's share as well as by the ±3.4% of M and the up to 3% of the
 truncated mantissa. On the Lorentzian channel of the acquisition tests
-(PW50 of 1.6 bits) it came out 2% to 14% high (``make test TESTS="itr_acq_1
-itr_acq_2"``), and the data-aided gain error removes the rest.
+(PW50 of 1.6 bits) it came out between 1.9% low and 8.6% high with the
+six-tap interpolator (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3
+itr_acq_nodata itr_acq_tracks3"``), where the cubic one gave 2% to 14% high,
+and the data-aided gain error removes the rest.
 
 The detection puts the track in ACQ and sends both loads, the step first
 and the gain two cycles later (see Timing).
@@ -189,7 +221,10 @@ the tone.
    terr = terr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
           terr_full >> 1    otherwise                           # fine gear
    terr_freeze = FREEZE of x(n) or of x(n-1)
-   gerr = d(n) * x(n) - PRE_AMP                   # GERR_W bits, not sent if x(n) has FREEZE
+   gerr_full = d(n) * x(n) - PRE_AMP
+   gerr = gerr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
+          gerr_full / 4     otherwise, rounded half to even     # fine gear
+                                                  # GERR_W bits, not sent if x(n) has FREEZE
 
 ``terr`` is positive when the strobes are early and ``gerr`` is positive when
 the signal is too large. Both fit their widths (TERR_W = 12, GERR_W = 11)
@@ -209,11 +244,31 @@ timing errors are not held back, because three more frames of delay would
 slow the timing loop, and their effect at the end stayed within 0.02 bit.
 A held gain error therefore always leaves together with a timing error
 word of the same track. ``>>`` is an arithmetic shift. The fine gear
-halves the data-aided error, which halves both the proportional and the
-integral gain of the timing loop once the loops have pulled in, so the
+halves the data-aided timing error, which halves both the proportional and
+the integral gain of the timing loop once the loops have pulled in, so the
 frequency register carries half the noise into the rest of the preamble.
 ACQ_LEN therefore sets the length of the coarse gear in units of 4 bits
 from the detection, and the timing recovery chapter gives the value we use.
+
+The fine gear divides the gain error by four. At 80 Mb/s the sample
+magnitude of the tone ripples with the interpolator's phase μ, by about
+±2.6% on the channel of the loop tests, mostly from the alias of the tone's
+third harmonic (at 0.72 cycles per sample, above half the sample rate). The
+ripple repeats every 20 to 33 bits at ±1% offset. At the coarse gain
+(ACQ_SHIFT = 10 and a PRE_AMP near 60, about 6% of the error per word) the
+gain loop, with the three held words and the pipeline in its path, is
+about six bits late and so amplifies a ripple of that period. On track 0 of
+``lock_80_s2`` with the first six-tap table the samples swung by ±3.8%
+while the samples scaled back by the total gain swung by ±2.6%, and the
+loop's noise moved the total gain by 1.3% rms. Divided by four, the loop's
+time constant is about 70 bits, the gain hardly follows the ripple and its
+noise falls to 0.3% rms. The division rounds half to even, because a floor
+would leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps the
+full error, so the zero-gain start and a ±6 dB step still pull in at full
+speed. With the first six-tap table the 80 Mb/s tests of ``make lock`` had
+9 of 108 tracks late on the gain rule with the full error, and 1 with a
+half or a quarter. With the final table and a quarter none is late, and
+the worst locks at bit 122.
 
 The interpolant that ends acquisition yields no error word. The track then
 goes to LOCK.
@@ -290,6 +345,7 @@ Error words of the interpolant   c + 1, with ``itr_track`` of cycle c
 ``pqual_pre_mark`` of the slot   c + 1
 State levels of the slot         c + 4
 ``pqual_step_valid``, step       c + 4, with T read in cycle c + 3
+``pqual_miss``, TONE_MISS        c + 4, with WINDOW read in cycle c + 3
 ``pqual_gain_load``, gain        c + 6, with g0 read in cycle c + 3
 ================================ =========================================
 
@@ -302,8 +358,9 @@ a step pulse.
 Implementation
 --------------
 
-The per-track counters, the pattern position, the last interpolant and the
-end and mark bits sit in one packed state word per track, and four copies of
+The per-track counters, the pattern position, the last interpolant, the
+window count and the end, mark and TONE_MISS bits sit in one packed state
+word per track, and four copies of
 it form a ring aligned with the interpolant's slot. The block sums
 are closed over the three cycles after the 16th interpolant, and the sector,
 step and gain are formed in the cycles after that, which the next

@@ -62,10 +62,15 @@ TAP_BORDER = 3.0 / 64.0
 # store tolerances of the statistics chapter
 TOL_TAP = 2.0
 TOL_TB = 2.0
-TOL_ADD = 2.0
+TOL_ADD = 1.0
 TOL_WEIGHT = 1.0 / 8.0
 WEIGHT_MAX = 15.0
 SMALL_VARIANCE = 0.25
+SMALL_VARIANCE_ADD = 2.0
+
+# integer solve
+COV_LIMIT = 32767
+NUMERATOR_SHIFTS = 5
 
 
 def bitlen(value):
@@ -153,6 +158,102 @@ def zero_entry():
     return {"kind": "exact", "p1": 0, "p2": 0, "add": 0, "weight": 0, "tb": [0, 0]}
 
 
+def rnd(value, shift):
+    """floor((value + 2^(shift-1)) / 2^shift), a left shift for shift <= 0."""
+    if shift <= 0:
+        return value << -shift
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def shift_down(value, shift):
+    return value >> shift if shift >= 0 else value << -shift
+
+
+RECIP = [round(2 ** 15 / (d + 0.5)) for d in range(128, 256)]
+LNE = [round(128 * math.log(2) * x) for x in range(32)]
+LNF = [round(128 * math.log(1 + (w + 0.5) / 32)) for w in range(32)]
+MANTISSA = [min(15, round(16 / (1 + (w + 0.5) / 32))) for w in range(32)]
+
+
+def variance_codes(variance):
+    """ADD and the weight code (S << 4 | M) of a variance V in 1/256."""
+    exponent = variance.bit_length() - 1
+    w = shift_down(variance, exponent - 5) & 31
+    add = 0 if exponent < 4 else min(255, (LNE[exponent - 4] + LNF[w] + 4) // 8)
+    if exponent < 8:
+        return add, 15
+    return add, (min(15, exponent - 8) << 4) | MANTISSA[w]
+
+
+def integer_solve(fields, target, context):
+    """The chapter's integer solve of one context.
+
+    fields are the pending moments M0, M1, M2, S00, S01, S02, S11, S12 and
+    S22 in 1/256. Returns {"singular": None or "correlation", "numerator" or
+    "tap", "values": (P1, P2, ADD, WEIGHT, TB0, TB1), "shifts": (s1, s2)}.
+    """
+    means = [int(value) for value in fields[:3]]
+    second = {(i, j): int(value) for (i, j, _), value in zip(FIELDS[3:], fields[3:])}
+    cov = {}
+    for (i, j), value in second.items():
+        cov[(i, j)] = 16 * value - rnd(means[i] * means[j], 4)
+    for i in range(3):
+        cov[(i, i)] = max(cov[(i, i)], 0)
+    scale = [(cov[(i, i)].bit_length() - 14) >> 1 for i in range(3)]
+    c = {key: clip(rnd(value, scale[key[0]] + scale[key[1]]), -COV_LIMIT, COV_LIMIT)
+         for key, value in cov.items()}
+    c11, c22, c12, c01, c02 = c[(1, 1)], c[(2, 2)], c[(1, 2)], c[(0, 1)], c[(0, 2)]
+
+    det = c11 * c22 - c12 * c12
+    if det <= (c11 * c22) >> 6:
+        return {"singular": "correlation"}
+    numerators = (c22 * c01 - c12 * c02, c11 * c02 - c12 * c01)
+    e = det.bit_length()
+    first = RECIP[(det >> (e - 8)) - 128]
+    half = ((det >> (e - 15)) * first) >> 8
+    recip = (first * ((1 << 15) - half)) >> 7
+
+    taps, scaled, shifts = [], [], []
+    for index, numerator in enumerate(numerators):
+        fits = [shift for shift in range(NUMERATOR_SHIFTS)
+                if -COV_LIMIT <= numerator >> (e - 14 + shift) <= COV_LIMIT]
+        if not fits:
+            return {"singular": "numerator"}
+        shift = fits[0]
+        reduced = numerator >> (e - 14 + shift)
+        delta = scale[0] - scale[index + 1]
+        taps.append(rnd(reduced * recip, 22 - delta - shift))
+        scaled.append(rnd(reduced * recip, 16))
+        shifts.append(shift)
+    if any(not -128 <= tap <= 127 for tap in taps):
+        return {"singular": "tap", "shifts": tuple(shifts)}
+
+    v = c[(0, 0)] - rnd((scaled[0] * c01 << shifts[0]) + (scaled[1] * c02 << shifts[1]), 12)
+    variance = max(1, shift_down(v, 4 - 2 * scale[0]))
+    add, weight = variance_codes(variance)
+
+    t0, t1, t2 = target
+    a = [1 if context >> bit & 1 else -1 for bit in (3, 2, 1, 0)]
+    s_k = a[0] * t0 + a[1] * t1 + a[2] * t2
+    s_k1 = a[1] * t0 + a[2] * t1 + a[3] * t2
+    u = a[2] * t0 + a[3] * t1
+    m = [rnd(value, 2) for value in means]
+    x1 = 64 * s_k1 + m[1]
+    x2 = 64 * u + m[2]
+    x3 = 64 * t2
+    z = 64 * (64 * s_k + m[0]) - taps[0] * x1 - taps[1] * x2
+    tb = [clip(rnd(z + taps[1] * x3, 12), -512, 511), clip(rnd(z - taps[1] * x3, 12), -512, 511)]
+    return {"singular": None, "values": (taps[0], taps[1], add, weight, tb[0], tb[1]),
+            "shifts": tuple(shifts)}
+
+
+def pending_fields(mean, second):
+    """The pending register's fields in 1/256 of real moments."""
+    fields = [int(round(value * 2 ** PENDING_FRACTION)) for value in mean]
+    fields += [int(round(second[i, j] * 2 ** PENDING_FRACTION)) for i, j, _ in FIELDS[3:]]
+    return fields
+
+
 def solve(mean, second, target, context):
     """Float solve of one context's moments.
 
@@ -160,6 +261,9 @@ def solve(mean, second, target, context):
     engine may write (none for a certain singular case, one for a clear
     case, and an entry next to None where the decision may go either way).
     """
+    # the numerator guard is decided by the integer steps, so it has no border
+    if integer_solve(pending_fields(mean, second), target, context)["singular"] == "numerator":
+        return [], True
     cov = second - np.outer(mean, mean)
     c11, c22, c12 = cov[1, 1], cov[2, 2], cov[1, 2]
     if c11 <= 0.0 or c22 <= 0.0:
@@ -566,33 +670,59 @@ def rounded_tap_tb(entry, branch, p1, p2):
     return s0 - tap1 * s1 - tap2 * s2 + m0 - tap1 * m1 - tap2 * m2
 
 
-def entry_matches(seen, entry):
-    """Why a read entry differs from a model candidate, or None when it matches."""
+FIELD_NAMES = ("P1", "P2", "ADD", "WEIGHT", "TB0", "TB1")
+
+
+def field_problems(seen, entry):
+    """{field index: reason} of the fields of a read entry that differ from a
+    model candidate."""
     p1, p2, add, weight, tb0, tb1 = seen
     if entry["kind"] == "exact":
         expected = (entry["p1"], entry["p2"], entry["add"], entry["weight"], *entry["tb"])
-        return None if tuple(seen) == expected else f"expected exactly {expected}"
-    problems = []
-    for name, value, tap in (("P1", p1, entry["p1"]), ("P2", p2, entry["p2"])):
+        return {index: f"{FIELD_NAMES[index]} {value} for exactly {want}"
+                for index, (value, want) in enumerate(zip(seen, expected)) if value != want}
+    problems = {}
+    for index, value, tap in ((0, p1, entry["p1"]), (1, p2, entry["p2"])):
         if abs(value - clip(64.0 * tap, -128.0, 127.0)) > TOL_TAP:
-            problems.append(f"{name} {value} for 64p = {64.0 * tap:.2f}")
-    for name, value, float_tb in (("TB0", tb0, rounded_tap_tb(entry, 0, p1, p2)),
-                                  ("TB1", tb1, rounded_tap_tb(entry, 1, p1, p2))):
+            problems[index] = f"{FIELD_NAMES[index]} {value} for 64p = {64.0 * tap:.2f}"
+    for index, value, float_tb in ((4, tb0, rounded_tap_tb(entry, 0, p1, p2)),
+                                   (5, tb1, rounded_tap_tb(entry, 1, p1, p2))):
         if abs(value - clip(float_tb, -512.0, 511.0)) > TOL_TB + entry.get("slack", 0.0):
-            problems.append(f"{name} {value} for {float_tb:.2f}")
+            problems[index] = f"{FIELD_NAMES[index]} {value} for {float_tb:.2f}"
     variance = entry["variance"]
     gain = entry["gain"]
     add_float = clip(16.0 * math.log(16.0 * variance), 0.0, 255.0)
     if variance < SMALL_VARIANCE:
-        add_ok = add <= 16.0 * math.log(16.0 * SMALL_VARIANCE) + TOL_ADD
+        add_ok = add <= 16.0 * math.log(16.0 * SMALL_VARIANCE) + SMALL_VARIANCE_ADD
     else:
         add_ok = abs(add - add_float) <= TOL_ADD + gain / 16.0
     if not add_ok:
-        problems.append(f"ADD {add} for {add_float:.2f}")
+        problems[2] = f"ADD {add} for {add_float:.2f}"
     weight_float = min(WEIGHT_MAX, 16.0 / variance)
     if abs(weight_value(weight) - weight_float) > (TOL_WEIGHT + gain / 256.0) * weight_float:
-        problems.append(f"weight {weight_value(weight):.4f} for {weight_float:.4f}")
-    return "; ".join(problems) if problems else None
+        problems[3] = f"weight {weight_value(weight):.4f} for {weight_float:.4f}"
+    return problems
+
+
+def entry_matches(seen, entry):
+    """Why a read entry differs from a model candidate, or None when it matches."""
+    problems = field_problems(seen, entry)
+    return "; ".join(problems[index] for index in sorted(problems)) if problems else None
+
+
+def read_back_problem(seen, stores):
+    """Why the six fields of one context, each read at its own cycle, differ
+    from the store. stores holds the model's candidates at each field's read.
+    When a write lands between the reads, each field is judged against the
+    candidates of its own read."""
+    if all(store == stores[0] for store in stores):
+        reasons = [entry_matches(seen, entry) for entry in stores[0]]
+        return None if any(reason is None for reason in reasons) else reasons[-1]
+    for index, candidates in enumerate(stores):
+        found = [field_problems(seen, entry).get(index) for entry in candidates]
+        if all(reason is not None for reason in found):
+            return found[-1]
+    return None
 
 
 def read_stat_dump(path):
@@ -616,7 +746,8 @@ def read_stat_dump(path):
 
 
 def read_store_reads(path):
-    """stat_reads.txt: {(cycle of the last read, track): (contexts, tbs, singular count)}."""
+    """stat_reads.txt: {(cycle of the count read, track): (contexts, tbs, singular
+    count)}, with each context field and T_b as (cycle of its read, value)."""
     reads = {}
     current = {}
     for number, text in dumps._lines(path):
@@ -627,9 +758,9 @@ def read_store_reads(path):
                                             int(parts[4]), int(parts[5]))
         entry = current.setdefault(track, {"ctx": {}, "tb": {}})
         if parts[2] == "ctx":
-            entry["ctx"][(index, part)] = value
+            entry["ctx"][(index, part)] = (cycle, value)
         elif parts[2] == "tb":
-            entry["tb"][index] = value
+            entry["tb"][index] = (cycle, value)
         else:
             reads[(cycle, track)] = (entry["ctx"], entry["tb"], value)
             del current[track]
@@ -639,9 +770,12 @@ def read_store_reads(path):
 
 
 def seen_entry(ctx, tb, context):
-    return (sfield(ctx[(context, 0)], 0, 8), sfield(ctx[(context, 1)], 0, 8),
-            field(ctx[(context, 2)], 0, 8), field(ctx[(context, 3)], 0, 8),
-            sfield(tb[2 * context], 0, 10), sfield(tb[2 * context + 1], 0, 10))
+    """The six fields of a context as read, and the cycle of each read."""
+    reads = [ctx[(context, part)] for part in range(4)] + [tb[2 * context], tb[2 * context + 1]]
+    values = [value for _, value in reads]
+    seen = (sfield(values[0], 0, 8), sfield(values[1], 0, 8), field(values[2], 0, 8),
+            field(values[3], 0, 8), sfield(values[4], 0, 10), sfield(values[5], 0, 10))
+    return seen, [cycle for cycle, _ in reads]
 
 
 def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
@@ -675,22 +809,26 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
         read_cycles = sorted(cycle for cycle, track in reads if track == slot)
         if not track_words and not read_cycles:
             continue
+        field_cycles = {cycle for key, (ctx, tb, _) in reads.items() if key[1] == slot
+                        for cycle, _ in list(ctx.values()) + list(tb.values())}
         model, snapshots = run_track(replay.track(lane, slot), slot, track_words, resets,
-                                     end_cycle, read_cycles, fixed_moments)
+                                     end_cycle, sorted(field_cycles | set(read_cycles)),
+                                     fixed_moments)
         if verbose:
             print(f"track {slot}: {len(track_words)} words, {model.adapting} adapting, "
                   f"{model.updates} context updates, {len(model.writes)} jobs written or "
                   f"singular, {model.singular_sure} singular, {model.singular_maybe} either way")
         for cycle in read_cycles:
             ctx, tb, count = reads[(cycle, slot)]
-            store, sure, maybe = snapshots[cycle]
+            _, sure, maybe = snapshots[cycle]
             for context in range(NUM_CONTEXTS):
-                seen = seen_entry(ctx, tb, context)
-                reasons = [entry_matches(seen, entry) for entry in store[context]]
+                seen, cycles = seen_entry(ctx, tb, context)
+                reason = read_back_problem(seen, [snapshots[at][0][context] for at in cycles])
                 checks += 1
-                if all(reason is not None for reason in reasons):
-                    problems.append(f"track {slot} read at cycle {cycle}, context {context}: "
-                                    f"P1 P2 ADD WEIGHT TB0 TB1 = {seen}: {reasons[-1]}")
+                if reason is not None:
+                    problems.append(f"track {slot} read at cycles {cycles[0]} to {cycles[-1]}, "
+                                    f"context {context}: P1 P2 ADD WEIGHT TB0 TB1 = {seen}: "
+                                    f"{reason}")
             checks += 1
             if not min(sure, 255) <= count <= min(sure + maybe, 255):
                 problems.append(f"track {slot} read at cycle {cycle}: SINGULAR count {count}, "
