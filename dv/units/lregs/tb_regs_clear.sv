@@ -118,6 +118,7 @@ module tb_regs_clear #(
       .lregs_sector_cfg(),
       .lregs_sector_cfg2(),
       .lregs_pre_cfg(),
+      .lregs_pre_search(),
       .lregs_wr_cfg(),
       .lregs_wr_period(),
       .lregs_enable(),
@@ -145,6 +146,7 @@ module tb_regs_clear #(
       .wfmt_event_track(2'd0),
       .pqual_acq('0),
       .pqual_lock('0),
+      .pqual_tone_miss('0),
       .itr_freq_state('0),
       .agc_gain_state('0)
   );
