@@ -190,23 +190,20 @@ test-verilator:
 	  --top rft_tb_top $(TESTS)
 
 # Line and branch coverage of the shipped RTL and the cover points, over every
-# top-level test that is not tagged slow, from a build with coverage on. The
-# report is printed even when a test fails, and the target then fails, because
-# a test that stops on an error leaves no coverage data. dv/cov_report.py
-# prints the table per unit and fails below 90% of lines or branches of the
-# whole design.
+# top-level test that is not tagged slow, in every build that the lists use,
+# from builds with coverage on. The report is printed even when a test fails,
+# and the target then fails, because a test that stops on an error leaves no
+# coverage data. dv/cov_report.py prints the table per unit and fails below
+# 90% of lines or branches of the whole design, and on any cover bin that is
+# missed and not in the test plan's exclusion list.
 COV_OUT := $(BUILD)/coverage
+COV_BIN_EXCLUSIONS := dv/tests/cover_excluded.txt
 # shipped files left out of the figures, each for its reason in
 # doc/verification.rst: a wrapper that no build instantiates, the generated
 # constant table, whose lines are table entries, and the RAM tiling
 # functions, which run only during elaboration
 COV_EXCLUDE := rtl/ram/rft_ram_1rw.v rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
 SIM_coverage_BUILD := $(SIM_verilator_BUILD) --coverage-line --coverage-user $(ROOT)/dv/lint/verilator.vlt
-# To stay inside the CI budget, coverage runs only the tests of the one-lane
-# build, unless TESTS names others. The default, two-lane and sweep builds
-# run in make test-verilator.
-COV_PARAMS := -GNUM_LANES=1
-COV_SELECT = $(if $(TESTS),,--params=$(COV_PARAMS))
 COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
   RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
   RFT_SIM_FAIL='$(SIM_verilator_FAIL)'
@@ -215,19 +212,19 @@ COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN
 coverage:
 	$(call require,verilator verilator_coverage $(PYTHON))
 	@rm -rf $(COV_OUT) && mkdir -p $(COV_OUT)
-	@$(if $(TESTS),echo "coverage: the tests named",echo "coverage: rule: only the top-level tests of the build $(COV_PARAMS)," \
-	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top $(COV_SELECT) | wc -l) of" \
-	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top | wc -l) that are not tagged slow")
+	@$(if $(TESTS),echo "coverage: the tests named",echo "coverage: every top-level test that is not tagged slow," \
+	  "$$($(PYTHON) dv/run_tests.py --list --top rft_tb_top | wc -l) tests")
 	@status=0; $(COV_ENV) $(PYTHON) dv/run_tests.py --out $(COV_OUT)/tests --jobs $(JOBS) \
 	  --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) --timeout $(VLT_TEST_TIMEOUT) \
-	  --top rft_tb_top $(COV_SELECT) $(TESTS) || status=$$?; echo $$status > $(COV_OUT)/tests.status
+	  --top rft_tb_top $(TESTS) || status=$$?; echo $$status > $(COV_OUT)/tests.status
 	@data=$$(find $(COV_OUT)/tests -name coverage.dat -not -path '*/_build/*' | LC_ALL=C sort); \
 	if [ -z "$$data" ]; then echo "coverage FAIL: no test left coverage data"; exit 1; fi; \
 	echo "coverage: merging the data of $$(echo "$$data" | wc -l) tests"; \
 	verilator_coverage --write $(COV_OUT)/merged.dat $$data
 	verilator_coverage --write-info $(COV_OUT)/merged.info $(COV_OUT)/merged.dat
 	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat > /dev/null
-	$(PYTHON) dv/cov_report.py --dat $(COV_OUT)/merged.dat --exclude $(COV_EXCLUDE) --out $(COV_OUT)/report.txt
+	$(PYTHON) dv/cov_report.py --dat $(COV_OUT)/merged.dat --exclude $(COV_EXCLUDE) \
+	  --bin-exclusions $(COV_BIN_EXCLUSIONS) --out $(COV_OUT)/report.txt
 	@if [ "$$(cat $(COV_OUT)/tests.status)" != 0 ]; then \
 	  echo "coverage FAIL: a test failed above, so the figures lack its data"; exit 1; fi
 

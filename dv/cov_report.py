@@ -3,7 +3,8 @@
 bin, from the coverage data that verilator_coverage merged. A point counts once
 however many instances it has. Fails on an unparsed line, on a shipped file
 with procedural code but no point, on no covergroup bin, and when the whole
-design's line or branch coverage is below the limit."""
+design's line or branch coverage is below the limit, and on a missed bin that
+the test plan's exclusion list does not name."""
 
 import argparse
 import re
@@ -78,6 +79,20 @@ def read_data(path):
     return sections, bins
 
 
+def read_exclusions(path):
+    """Bin name and reason of each line of the test plan's exclusion list."""
+    excluded = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = text.partition(" ")
+        if not reason.strip():
+            raise ReportError(f"{path}:{number}: bin {name} is excluded without a reason")
+        excluded[name] = reason.strip()
+    return excluded
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -89,6 +104,7 @@ def main():
     parser.add_argument("--filelist", default=str(ROOT / "rtl" / "rft_rdc.f"))
     parser.add_argument("--limit", type=float, default=90.0, help="least line and branch coverage, percent")
     parser.add_argument("--out", help="also write the report here")
+    parser.add_argument("--bin-exclusions", help="cover bins left out, one a line with its reason")
     args = parser.parse_args()
 
     report = []
@@ -97,6 +113,7 @@ def main():
         if not Path(args.dat).is_file():
             raise ReportError(f"{args.dat} is missing")
         sections, bins = read_data(Path(args.dat))
+        bin_exclusions = read_exclusions(Path(args.bin_exclusions)) if args.bin_exclusions else {}
         excluded = [(ROOT / name).resolve() for name in args.exclude]
         for path in excluded:
             if not path.is_file() or (ROOT / "rtl" / "sim").resolve() in path.parents:
@@ -152,9 +169,16 @@ def main():
     if not bins:
         failures.append(f"{args.dat} holds no covergroup bin")
     missed = sorted(name for name, count in bins.items() if count == 0)
-    report.append(f"cover points: {len(bins) - len(missed)} of {len(bins)} bins hit")
+    report.append(f"cover points: {len(bins) - len(missed)} of {len(bins)} bins hit, "
+                  f"{len(bin_exclusions)} excluded")
     for name in sorted(bins):
-        report.append(f"  {'hit ' if bins[name] else 'MISS'} {bins[name]:9} {name}")
+        mark = "hit " if bins[name] else ("excl" if name in bin_exclusions else "MISS")
+        report.append(f"  {mark} {bins[name]:9} {name}")
+    for name in sorted(set(bin_exclusions) - set(bins)):
+        failures.append(f"excluded bin {name} is no bin of the coverage data")
+    for name in missed:
+        if name not in bin_exclusions:
+            failures.append(f"bin {name} was not hit and is not excluded")
 
     for failure in failures:
         report.append(f"coverage FAIL: {failure}")

@@ -88,6 +88,7 @@ module rft_tb_cov #(
       bins sector_cfg = {R_SECTOR_CFG};
       bins sector_cfg2 = {R_SECTOR_CFG2};
       bins pre_cfg = {R_PRE_CFG};
+      bins pre_search = {R_PRE_SEARCH};
       bins wr_cfg = {R_WR_CFG};
       bins wr_period = {R_WR_PERIOD};
       bins count = {[R_COUNT_BASE : R_COUNT_BASE + 12'h03C]};

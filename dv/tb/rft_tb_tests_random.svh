@@ -14,13 +14,29 @@ real random_amp[NT];
 // scheduler takes. Role, skew, start phase, metric, DC loop, speed offset
 // and impairment are drawn per track. The loops are on or off for the whole
 // run, because a phase writes the loop registers only when they are on.
-function automatic void random_plan(rft_tb_rng pick, bit with_loops, output int impair[NT]);
-  real rates[6] = '{20.0, 35.0, 50.0, 65.0, 78.0, 80.0};
-  real phase_rate = pick.coin() ? rates[pick.below(6)] : 20.0 + real'(pick.below(601)) / 10.0;
-  int phase_rows = 4 + int'(pick.below(3));
-  int phase_resync = int'(pick.below(3));
-  int phase_train = pick.coin() ? 0 : 64;
-  int data_tracks = 0;
+//
+// The phase's rate is drawn inside one of the eleven rate bins of the cover
+// plan, and the bin walks with the seed: run r = seed / 2 takes bins 3r to
+// 3r + 2 (mod 11), and odd seeds run the loops. Seeds 101 to 108 therefore
+// visit every rate bin with and without the loops. Track 0 always uses the
+// store's metric and track 1 the Euclidean one.
+localparam int NumRateBins = 11;
+
+function automatic real random_rate(rft_tb_rng pick, int rate_bin);
+  int low[NumRateBins] = '{20, 21, 35, 36, 50, 51, 65, 66, 78, 79, 80};
+  int high[NumRateBins] = '{20, 34, 35, 49, 50, 64, 65, 77, 78, 79, 80};
+  int span_tenths = (high[rate_bin] - low[rate_bin]) * 10;
+  return real'(low[rate_bin]) + real'(pick.below(span_tenths + 1)) / 10.0;
+endfunction
+
+function automatic void random_plan(rft_tb_rng pick, bit with_loops, int phase_index,
+                                    output int impair[NT]);
+  int  rate_bin = ((seed / 2) * RandomPhases + phase_index) % NumRateBins;
+  real phase_rate = random_rate(pick, rate_bin);
+  int  phase_rows = 4 + int'(pick.below(3));
+  int  phase_resync = int'(pick.below(3));
+  int  phase_train = pick.coin() ? 0 : 64;
+  int  data_tracks = 0;
   clear_plan();
   for (int g = 0; g < NT; g++) begin
     int draw = int'(pick.below(10));
@@ -30,8 +46,8 @@ function automatic void random_plan(rft_tb_rng pick, bit with_loops, output int 
     resync_every[g] = phase_resync;
     train_len[g] = phase_train;
     start_reg[g] = int'(pick.below(65536));
-    skew_bits[g] = int'(pick.below(61));
-    euclid[g] = pick.below(4) != 0;
+    skew_bits[g] = int'(pick.below(65));
+    euclid[g] = (g == 0) ? 1'b0 : (g == 1) ? 1'b1 : pick.below(4) != 0;
     dc_loop[g] = pick.coin();
     impair[g] = ImpairNone;
     loops_on[g] = with_loops;
@@ -103,7 +119,7 @@ task automatic test_random();
   int        impair                                                   [NT];
   int        phases;
   if (!$value$plusargs("phases=%d", phases)) phases = RandomPhases;
-  with_loops = pick.coin();
+  with_loops = seed % 2 == 1;
   clear_loop_plan();
   for (int g = 0; g < NT; g++) begin
     random_sync_found[g] = 0;
@@ -112,7 +128,7 @@ task automatic test_random();
   end
 
   for (int p = 0; p < phases; p++) begin
-    random_plan(pick, with_loops, impair);
+    random_plan(pick, with_loops, p, impair);
     random_backpressure(pick);
     start_phase();
     for (int g = 0; g < NT; g++) begin
