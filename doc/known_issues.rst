@@ -89,10 +89,6 @@ Test                            Reason
                                 scaled numerator clips is singular. At cycle 5,343
                                 track 2 raises SINGULAR for context 0, where the
                                 model's float solve writes a tap of 74/64
-``ppp_erase_l1_s2``             Track 3 never finds its preamble tone at this seed
-                                (10 codes of noise and asperities), so framing stays
-                                in its search, the track sends no row and the output
-                                is incomplete at cycle 10,479. The cause was not found
 =============================== ======================================================
 
 Budget lines
@@ -143,9 +139,16 @@ Weaknesses
   independent soft-output computation.
 * The memories are not cleared at reset or restart. The checkers assert that
   no location is read before it is written.
-* The zero-gain start comes out 2 to 14% high on the test channel, because the
-  folded third harmonic of the 1100 pattern adds to the samples. The gain loop
-  removes it during acquisition.
+* The zero-gain start comes out up to 8% high on the test channel, because the
+  folded third harmonic of the 1100 pattern adds to the samples and M is
+  biased. The gain loop removes it during acquisition.
+* At 80 Mb/s the alias of the preamble's third harmonic, which lies above half
+  the sample rate, moves the zero of the data-aided timing error by up to
+  ±0.009 bit with the period of the μ cycle, and the acquisition loop lets T_f
+  wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
+  lock at bits 57 to 133, and two tracks of the acquisition scene 3 at seeds
+  41 and 42, which no test runs, lock at bits 167 and 173, past the 150-bit
+  target. The timing recovery chapter gives the analysis.
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
   one target, computed from an ideal-equalization formula and not measured on
   the lane. Other targets need other gains.
@@ -205,8 +208,12 @@ Weaknesses
 * Acquisition. FLAG_PRE comes 4 bits late for a sync mark whose first four
   bits are 1100. A dropout inside the preamble whose first samples arrive
   unflagged can end acquisition early and put FLAG_PRE inside the preamble.
-  With QUAL_EN on and no tone found, framing stays in its search (no
-  SYNC_MISS) until the track is armed again. The frequency estimate from the
+  With QUAL_EN on, no tone found and PRE_SEARCH.WINDOW at 0, the track stays
+  silent in its search (no SYNC_MISS) until it is armed again. The tone miss
+  of the search window is checked at the unit level only (``itr_acq``
+  tests), and the framing checker's rule that it leaves as SYNC_MISS within
+  three frames cannot tell it from a SYNC_MISS of framing's own in the same
+  word. The frequency estimate from the
   tone's phase drift was not built, because the data-aided loop with its
   gear met the one-lane lock targets without it. The lock rule's gain check
   over the sync mark is an estimate from the total gain, because the mark

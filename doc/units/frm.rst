@@ -33,6 +33,7 @@ Port                      Dir  Width      Description
 ``lregs_sector_cfg2``     in   32·TPL     SECTOR_CFG2 per track
 ``lregs_sector_arm``      in   TPL        One-cycle SECTOR_ARM pulse per track
 ``lregs_pre_cfg``         in   32·TPL     PRE_CFG per track, only QUAL_EN is read
+``pqual_miss``            in   TPL        Tone search window closed, one pulse per close
 ``frm_dec_valid``         out  1          Word carries a decision of any kind
 ``frm_y``                 out  8          Equalized sample of the decision
 ``frm_train``             out  1          Training decision at a found position
@@ -189,7 +190,13 @@ window only counts from FLAG_PRE, because the preamble alone is longer than
 any useful window: arming with QUAL_EN high sets a wait bit of the track,
 the FLAG_PRE decision clears it, and the window cannot close while it is
 set. A track whose qualifier never finds its tone therefore stays in SEARCH
-until it is armed again. QUAL_EN is read in the slot in which the arming
+until it is armed again, and the qualifier's own window (PRE_SEARCH) reports
+it. Each ``pqual_miss`` of a track waits in a pending bit for the track's next
+slot at the third stage and leaves there as SYNC_MISS, while the track goes
+on searching. A word that raises SYNC_FOUND or SYNC_MISS itself keeps the
+pending bit for one more frame, so the code leaves this unit at most once per
+frame and no miss is merged, and a track that is disabled meanwhile drops
+it. QUAL_EN is read in the slot in which the arming
 takes effect. When decision n = WINDOW does not match, the
 track raises SYNC_MISS and leaves SEARCH with found low. It then flywheels
 from the end of the window, which means that it takes decision WINDOW as the
@@ -198,6 +205,22 @@ exactly where a sync mark that follows the preamble directly would end.
 Without it, a track that is armed a known number of bits before its sync mark
 lands on the right position when WINDOW is set to the number of decisions from
 arming to the mark's last bit.
+
+A mark is found only when at most TOL of its decisions are wrong, so the
+tolerance must suit the raw error rate of the channel. Most error events of
+the detector flip two decisions two bits apart, and they fall in the
+alternating stretches of a mark (the 1010 of 0xB4D28E5A), so each event takes
+two of the tolerance. A larger TOL costs false matches: the chance per
+searched position is the number of LEN-bit words within TOL of the pattern
+divided by 2^LEN, for a 32-bit mark 1.2·10^−7 at a tolerance of 2 and
+9.7·10^−6 at 4. Where parity fails often, a 32-bit mark with TOL 2 is
+missed now and then. In ``ppp_erase_l1_s2`` (10 codes of noise at 80 Mb/s
+with asperities, 4.8 to 6.5% wrong decisions per track) track 3 had three
+error events, five wrong decisions, in its mark. Such a channel needs the
+flywheel. When software knows the number of decisions from arming to the
+mark's last bit, it sets WINDOW to that number, and a missed mark still
+gives the track its position, with SYNC_MISS and unsynchronized rows. The
+``ppp_erase`` tests read their tracks this way.
 
 Either way, the next decision is bit 0 of the training burst, or bit 0 of row
 0 when TRAIN_LEN is 0. When NUM_CW is 0 the track goes from the end of the
@@ -372,5 +395,7 @@ Events
 The unit raises SYNC_FOUND, SYNC_MISS, RESYNC_FOUND, RESYNC_MISS,
 LOSS_OF_SYNC and PARITY_FAIL in ``frm_event`` together with the word of the
 decision that caused them, with ``frm_event_track`` set to that word's slot.
+A SYNC_MISS of the qualifier's search window rides on any word of its track
+(see Sync search).
 Several events of one decision are raised together. The timing recovery
 counts the slips themselves.
