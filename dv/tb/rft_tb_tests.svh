@@ -1127,6 +1127,7 @@ task automatic run_test();
       bit found;
       run_loop_test(test_name, plus_rate, found);
       if (!found) run_data_test(found);
+      if (!found) run_saturate_test(found);
       if (!found) run_stat_test(test_name, found);
       if (!found) fail($sformatf("unknown test %s", test_name));
     end

@@ -277,6 +277,7 @@ module rft_tb_top #(
   `include "rft_tb_tests_data.svh"
   `include "rft_tb_tests_stat.svh"
   `include "rft_tb_tests_random.svh"
+  `include "rft_tb_tests_saturate.svh"
 
   // The gate-level run sees the ports alone, so the probes of internal
   // streams are left out there.
