@@ -373,7 +373,7 @@ task automatic test_saturate_sync();
   check(sb.segments == 0, $sformatf("%0d segments from sectors without codewords", sb.segments));
 endtask
 
-// A sector of 270 codewords under a stall of the whole stream. Track 0 runs
+// A sector of 270 codewords at 60 Mb/s under a stall of the whole stream. Track 0 runs
 // 60 bits ahead of the others, so its ring is the one that fills, and each
 // row that it adds forces a discard. Rows are whole, cut after a prefix or
 // discarded, and OVERFLOW flags the next row sent after each.
@@ -387,7 +387,7 @@ task automatic test_saturate_overflow();
   clear_plan();
   for (int g = 0; g < NT; g++) begin
     role[g] = RoleData;
-    rate[g] = 80.0;
+    rate[g] = 60.0;
     codewords[g] = StallRows;
     skew_bits[g] = (g == 0) ? 0 : 60;
     start_reg[g] = (g * 2713) % 65536;
@@ -473,7 +473,7 @@ task automatic test_saturate_underrun();
   end
 endtask
 
-// A sector of 240 codewords at 80 Mb/s on tracks that decide with the
+// A sector of 240 codewords at 70 Mb/s on tracks that decide with the
 // parameter store, and the engine on. Once row 1 has begun, DET_TARGET
 // becomes (127, 127, 0), as in stat_singular_l1, so that every residual
 // whose ideal sample is +-254 is clipped, and the media goes quiet, as in
@@ -494,7 +494,7 @@ task automatic test_saturate_singular();
   join_none
   for (int g = 0; g < TRACKS_PER_LANE; g++) begin
     role[g] = RoleData;
-    rate[g] = 80.0;
+    rate[g] = 70.0;
     euclid[g] = 1'b0;
     codewords[g] = SingularRows;
     start_reg[g] = (g * 4093) % 65536;
