@@ -84,10 +84,17 @@ def parse_line(text, source):
     return test
 
 
+# dv/tests holds the cover plan's bin exclusions next to the test lists
+NOT_TEST_LISTS = ("cover_excluded.txt",)
+
+
 def read_lists(root, names):
     """Every test of dv/tests/*.txt, or of the lists named."""
     test_dir = root / "dv" / "tests"
-    paths = sorted(test_dir.glob("*.txt")) if not names else [test_dir / name for name in names]
+    if names:
+        paths = [test_dir / name for name in names]
+    else:
+        paths = sorted(path for path in test_dir.glob("*.txt") if path.name not in NOT_TEST_LISTS)
     tests = []
     seen = {}
     for path in paths:
