@@ -46,8 +46,9 @@ Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on one
                                                 of 96 tracks lock late, the worst at bit 263
                                                 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
-Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
-                                                97.9% of branches, one-lane build)
+Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
+                                                98.0% of branches, six builds, 168 of 168
+                                                cover bins)
 =============================================== ==============================================
 
 Lock at 80 Mb/s is now missed only in the 32-track runs, on the gain part of
@@ -91,6 +92,10 @@ Test                            Reason
                                 model's float solve writes a tap of 74/64
 =============================== ======================================================
 
+ppp_correct_l1 and random_s106_l1 fail on this tree in both simulators and
+are not tagged ``@known`` yet. :doc:`verification` (Coverage) gives what each
+reports.
+
 Budget lines
 ------------
 
@@ -123,6 +128,10 @@ are proved at four tracks per lane only.
 Weaknesses
 ----------
 
+* On quiet media with DET_TARGET at (127, 127, 0), saturate_singular_l1 sees
+  about 650 SINGULAR events on three tracks and 3 on the fourth, and at
+  80 Mb/s it saw 568 on one track and 2 or 3 on the others. The cause has not
+  been looked into.
 * The thermal-asperity detector looks at the DC-corrected sample, so an
   asperity ends once the fast DC loop has absorbed the step. The DC loop is
   deliberately not held on asperity samples, because it must follow the

@@ -35,6 +35,8 @@ Testbench
      - Write data source per track, writer-bus capture and its checks
    * - ``dv/tb/rft_tb_tests_random.svh``
      - Constrained-random test
+   * - ``dv/tb/rft_tb_tests_saturate.svh``
+     - Event counters driven to saturation
    * - ``dv/tb/rft_tb_apb.svh``, ``dv/tb/rft_tb_apb_if.sv``
      - Register port requester, a class behind a virtual interface
    * - ``dv/tb/rft_tb_cov.sv``
@@ -832,6 +834,85 @@ Every one of them ends with no wrong bit on a strict track.
        post-processor's words and events against the model. Tagged known,
        see below
 
+Saturation tests
+~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/saturate.txt`` drive every event counter of a track
+to 0xFF on the one-lane build, next to count_saturate_l1, which does it for
+SAT. A unit raises a given event of a track at most once per frame, and most
+events come far less often (a resync mark once per codeword, an overflow once
+per row), so these are long runs of 65,000 to 210,000 cycles. Each test
+counts its events from the stimulus, except saturate_singular_l1, which
+watches the engine's event port. Where the stimulus fixes the count, it reads the
+counter exactly before saturation, then reads 0xFF after more than 255 events
+and again after more of them, checks the status bit, clears the counter with
+a write and reads 0. The runs dump nothing and have no POST step. A long
+sector goes onto the media model about 64 samples ahead of its bits, because
+the model sums over every transition that it holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Test
+     - Events
+     - Content
+   * - saturate_front_l1
+     - TA, DROPOUT, SLIP, SYNC_MISS, FRAME_ERR
+     - Four quiet tracks at 80 Mb/s for 282 periods of 48 frames. Track 0
+       gets an 80-code baseline step for the first half of each period
+       (TA_SHIFT = 2), track 1 a 60-code sine of 16 samples for the first
+       half only (ENV_SHIFT = 2, DO_COUNT = 8), track 2 a forced slip in each
+       period, and track 3 a tone search window of one block (PRE_SEARCH = 1)
+       with no tone, which closes every 16 interpolants. Counts of 100 after
+       100 periods, SYNC_MISS within two of the windows closed after 20, then
+       0xFF, cleared, and 2 after two more periods. Then the AFE stream moves
+       one cycle later every 8 frames, 300 times, with FRAME_ERR at 100 after
+       100 steps and at 0xFF on every track
+   * - saturate_frame_l1
+     - RESYNC_FOUND, RESYNC_MISS, LOSS_OF_SYNC, PARITY_FAIL, CORRECTED,
+       LATE_DROP
+     - One sector of 514 codewords at 80 Mb/s, every one of odd parity and
+       all but row 0 after a 32-bit resync mark, which is searched with
+       RESYNC_CFG.WINDOW = 0. The
+       post-processor runs with the two single-error events at THRESH = 255.
+       Track 0 finds every mark. Track 1 searches for the inverted pattern
+       with N = 0, so it misses every mark and stays synchronized. Track 2
+       misses every second mark with N = 1, so it loses sync 256 times and
+       finds it again each time, with the rows after a miss UNSYNC and the
+       next ones RESYNC. Track 3 starts 40 bits late with a skew limit of 8,
+       so every segment of it times out and is dropped late. Exact counts in
+       row 100, the counters equal to the segments with PARITY 1 and 2, and
+       exactly one wrong bit in every corrected codeword
+   * - saturate_sync_l1
+     - SYNC_FOUND
+     - 262 sync marks 48 bits apart on every track, in sectors of no
+       codeword, with a SECTOR_ARM after each mark. SYNC_FOUND is 100 after
+       100 marks, and no segment reaches the stream
+   * - saturate_overflow_l1
+     - OVERFLOW
+     - A sector of 270 codewords at 60 Mb/s with TREADY low until its last
+       row, track 0 60 bits ahead of the others so that its ring fills. The
+       count is between 1 and 254 halfway. 264 rows are discarded and one is
+       cut, each checked as in overflow_l1
+   * - saturate_underrun_l1
+     - UNDERRUN
+     - Write streams of one byte with TLAST, in a sector of 5 codewords
+       (UNDERRUN exactly 5) and then of 262, every written cell checked
+   * - saturate_singular_l1
+     - SINGULAR
+     - The statistics engine on four tracks in a sector of 240 codewords at
+       70 Mb/s. From row 1 on DET_TARGET is (127, 127, 0) and the media is
+       quiet, as in stat_singular_l1, so residuals of ideal value ±254 clip
+       and their contexts are singular. Each counter must follow the
+       engine's event port, watched on its own, and at least one track must
+       pass 255 events
+
+In saturate_singular_l1 three tracks raise about 650 SINGULAR events and
+track 2 only 3, and at 80 Mb/s it was track 3 alone with 568 and the others
+2 or 3. We have not looked into what makes the rate differ so much between
+tracks of the same quiet media.
+
 Statistics engine tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1189,17 +1270,20 @@ cg_stream        SYNC, RESYNC, UNSYNC, TIMEOUT, OVERFLOW, an erased group,
                  by backpressure, and ``irq`` high
 ================ ============================================================
 
-In the last ``make coverage`` 133 of the 167 bins were hit. Every event
-code, every reset, every register, every stream flag, loss and regain of
-sync, every speed offset bin, all three sink modes and both metrics were
-hit. These were not:
+``make coverage`` fails on a bin that no test hits, unless the bin is named
+in ``dv/tests/cover_excluded.txt``. Each line of that list holds the bin's
+full name as the report prints it (for example
+``cg_saturate.cp_code.code[15]``) and the reason why no test can reach it in a
+reasonable run. The list is empty, because every bin is hit.
 
-* a saturated counter of every event but SAT (count_saturate_l1 saturates
-  SAT only),
-* a rate between 36 and 49 Mb/s and of 79 Mb/s, and a skew above 60 bits,
-* the crosses with those rates, the loops at 35, 65 and 78 Mb/s, no loops
-  at 21 to 34 and 66 to 77 Mb/s, and the store-based metric at 21 to 34, 66
-  to 77 and 78 Mb/s.
+In the last ``make coverage`` all 168 bins were hit, among them every event
+code at a lane's counters and every counter read at 0xFF. count_saturate_l1
+saturates SAT and the tests of ``dv/tests/saturate.txt`` the other fifteen
+(see Saturation tests). Seeds 101 to 108 of the random test visit every
+rate bin with and without the loops. In that run random_s106_l1 failed (see
+Coverage below), so its data is missing, and the two crosses of no loops
+with 51 to 64 and 66 to 77 Mb/s, which that seed draws, were hit by
+saturate_overflow_l1 (60 Mb/s) and saturate_singular_l1 (70 Mb/s) alone.
 
 Not covered
 ~~~~~~~~~~~
@@ -1209,11 +1293,6 @@ Not covered
   tagged known.
 * The engine tests put FREEZE on training and data words from an asperity
   and a dropout (stat_freeze_l1), not from a saturated sample or a slip.
-* Counters other than SAT are never driven to saturation, and the random
-  test has not drawn a rate between 36 and 49 Mb/s or a skew above 60 bits
-  (see the cover points above).
-* ``make coverage`` runs the one-lane build only, so the generate branches
-  of the other builds are not measured.
 * A status bit or counter written in the same cycle as its event. No test
   aims a write at the cycle in which an event reaches the register block.
 * The track resets take effect with a pulse in cycle S + 2, and the earliest
@@ -1221,8 +1300,6 @@ Not covered
   "in the first cycle after the reset" is that one. The output stream is
   not aimed at the first cycle after a track reset, it only keeps flowing
   through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
-* SINGULAR is not raised by any data-path test. It is left to the
-  statistics engine's tests.
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
 
@@ -1502,12 +1579,12 @@ ber_short_l1 reached its 900 s step time-out there. A rerun of it at
 Coverage
 ~~~~~~~~
 
-``make coverage`` measures the shipped RTL over the 63 top-level tests of
-the one-lane build, which are all the tests that are not tagged ``@slow``
-but the twelve of the default, two-lane and sweep builds. That rule keeps the
-target to one build, and the target prints it. A line or branch that only
-another build elaborates has no point in the data, so it counts neither
-way. Three shipped files are left out of the figures:
+``make coverage`` measures the shipped RTL over every top-level test that is
+not tagged ``@slow``, 85 tests in six Verilator builds with coverage on: one
+lane, the default eight lanes, two lanes (once with ``STAT_LANE`` defined),
+and the sweeps 1/2/14 and 2/3/8. ``verilator_coverage`` merges the data of
+every test, so a generate branch that only one build elaborates counts as
+hit once a test of that build hits it. Three shipped files are left out of the figures:
 
 * ``rtl/ram/rft_ram_1rw.v``: no build instantiates the single-port wrapper,
   so it has no coverage data at all.
@@ -1521,9 +1598,9 @@ have no point. The three constant functions at the top of
 ``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
 21 lines, which is why that file shows 14%. They are not excluded.
 
-The figures of the last run (``make coverage``, every one of the 63 tests
-with its data) are per file of ``rtl/``, each point counted once however
-many instances it has.
+The figures of the last run (``make coverage JOBS=3`` on this tree) are
+per file of ``rtl/``, each point counted once however many instances and
+builds have it.
 
 ================ ============ ======== ============ ========
 File             Lines        %        Branches     %
@@ -1532,22 +1609,22 @@ agc              191/192      99.5     87/92        94.6
 eq               144/144      100.0    42/42        100.0
 eq_lms           68/68        100.0    18/18        100.0
 fe               199/208      95.7     36/42        85.7
-frm              158/158      100.0    46/46        100.0
-frm_track        160/163      98.2     41/44        93.2
+frm              167/167      100.0    50/50        100.0
+frm_track        162/163      99.4     42/44        95.5
 itr              183/184      99.5     34/34        100.0
-itr_farrow       20/20        100.0    5/6          83.3
+itr_farrow       23/23        100.0    3/4          75.0
 itr_loop         73/78        93.6     16/16        100.0
-itr_nco          108/108      100.0    42/44        95.5
+itr_nco          110/110      100.0    48/50        96.0
 lane             1/1          100.0    2/2          100.0
-lregs            96/96        100.0    32/32        100.0
+lregs            97/97        100.0    32/32        100.0
 lregs_count      53/53        100.0    16/16        100.0
-lregs_track      111/111      100.0    118/118      100.0
+lregs_track      114/114      100.0    122/122      100.0
 ppp              167/167      100.0    42/42        100.0
 ppp_corr         184/184      100.0    40/42        95.2
 ppp_energy       83/84        98.8     11/12        91.7
-pqual            214/216      99.1     104/104      100.0
+pqual            232/234      99.1     112/112      100.0
 pqual_recip      34/34        100.0    0/0          100.0
-segbuf           78/78        100.0    38/38        100.0
+segbuf           77/77        100.0    38/38        100.0
 sova_acs         75/75        100.0    34/34        100.0
 sova_acs_unit    1/1          100.0    2/2          100.0
 sova_back        24/24        100.0    12/12        100.0
@@ -1557,27 +1634,45 @@ sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
 stat             301/306      98.4     92/94        97.9
-stat_solve       298/304      98.0     161/166      97.0
+stat_solve       306/309      99.0     169/174      97.1
 stat_turn        10/10        100.0    4/4          100.0
 tdet             153/153      100.0    46/46        100.0
 wfmt             262/262      100.0    60/64        93.8
 reset_sync       5/5          100.0    2/2          100.0
 ram_1r1w         3/21         14.3     2/2          100.0
 ctrl             106/107      99.1     26/26        100.0
-out              245/247      99.2     66/66        100.0
+out              277/279      99.3     74/74        100.0
 out_status       55/55        100.0    22/22        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     4337/4417    98.2     1433/1464    97.9
+whole design     4414/4489    98.3     1470/1500    98.0
 ================ ============ ======== ============ ========
 
-In the last run, that of ``make ci`` on the final tree, all 63 tests of the
-one-lane build passed, and the report found 98.2% of the lines and 97.9% of
-the branches hit. Besides the constant functions of ``rft_ram_1r1w.v``, the
-missed lines and branches lie mostly in the parameter store's register
-read-back (26 lines), the front end (9 lines, 6 branches), the timing loop
-(5 lines), the statistics engine and solver, and the gain unit. The
-annotated sources (``build/coverage/annotated/``) mark each one, and they
-have not been gone through to write tests for them.
+In that run 83 of the 85 tests passed with their data, and the report found
+98.3% of the lines, 98.0% of the branches and all 168 cover bins hit. The
+target still failed, because ppp_correct_l1 and random_s106_l1 failed, and a
+test that stops on an error leaves no coverage data. Both fail in the team
+simulator too. ppp_correct_l1 stops in its second sector, where the
+interrupt check finds track 0's CORRECTED status bit set from the first
+sector while its counter, cleared at the start of the sector, reads 0.
+random_s106_l1 reports one wrong bit outside the impaired rows. Neither
+cause has been followed further.
+
+Besides the constant functions of ``rft_ram_1r1w.v``, the missed lines and
+branches lie mostly in the parameter store's register read-back (26 lines),
+the front end (9 lines, 6 branches), the timing loop (5 lines), the gain
+unit (5 branches), the statistics engine and solver (8 lines, 7 branches)
+and the write formatter (4 branches). The annotated sources
+(``build/coverage/annotated/``) mark each one, and they have not been gone
+through to write tests for them.
+
+``make coverage`` took 1,405 s (23 minutes) of wall time in that run, with
+three jobs on an eight-core machine that other jobs kept at a load average
+of 13 to 19. A run the same day without the saturation tests took 1,620 s.
+The one-lane target of the last ``.ci/run`` took 495 s, so with the other
+stages at about 9 minutes, CI would take about 32 minutes at this load. The
+builds take much of it. The first test of the one-lane build finished 335 s
+into the run and that of the 2/3/8 sweep 414 s, each with its build, while
+the six saturation tests ran 6 to 23 s each.
 
 CI stages
 ~~~~~~~~~
@@ -1599,6 +1694,10 @@ Stage                       Time         Content
 ``make formal``             124 s        151 proof tasks
 ``make mutants``            79 s         The 44 killed rows of the fault table
 =========================== ============ ====================================
+
+That run's ``make coverage`` measured the one-lane build alone. The target
+now runs six builds and 85 tests, which took 1,405 s under load (see
+Coverage), and no ``.ci/run`` has timed it yet.
 
 ``make test-verilator`` (five builds, every top-level test that is not tagged
 ``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine
