@@ -45,8 +45,9 @@ Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 
                                                 114, 124 and 122, no late track of 108, 132
                                                 and 108 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
-Line and branch coverage at least 90%           Met in ``make coverage`` (98.2% of lines and
-                                                97.9% of branches, one-lane build)
+Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
+                                                98.0% of branches, six builds, 168 of 168
+                                                cover bins)
 =============================================== ==============================================
 
 The margin of the gain rule at 80 Mb/s is thin. On the loop tests' channel
@@ -100,6 +101,10 @@ Test                            Reason
                                 chapter asks at each read
 =============================== ======================================================
 
+ppp_correct_l1 and random_s106_l1 fail on this tree in both simulators and
+are not tagged ``@known`` yet. :doc:`verification` (Coverage) gives what each
+reports.
+
 Budget lines
 ------------
 
@@ -132,6 +137,10 @@ are proved at four tracks per lane only.
 Weaknesses
 ----------
 
+* On quiet media with DET_TARGET at (127, 127, 0), saturate_singular_l1 sees
+  about 650 SINGULAR events on three tracks and 3 on the fourth, and at
+  80 Mb/s it saw 568 on one track and 2 or 3 on the others. The cause has not
+  been looked into.
 * The thermal-asperity detector looks at the DC-corrected sample, so an
   asperity ends once the fast DC loop has absorbed the step. The DC loop is
   deliberately not held on asperity samples, because it must follow the
