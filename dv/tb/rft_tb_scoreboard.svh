@@ -64,6 +64,7 @@ class rft_tb_scoreboard;
   longint        checks;
   int            errors;
   int            bit_errors;
+  int            stray_bit_errors;
   int            erased_groups;
   int            segments;
   int            timeouts;
@@ -75,6 +76,7 @@ class rft_tb_scoreboard;
     checks = 0;
     errors = 0;
     bit_errors = 0;
+    stray_bit_errors = 0;
     erased_groups = 0;
     segments = 0;
     timeouts = 0;
@@ -335,7 +337,10 @@ class rft_tb_scoreboard;
       if (!erase[g]) begin
         for (int i = 16 * g; i < 16 * g + 16; i++) begin
           checks++;
-          if (hard[i] != want[i]) bit_errors++;
+          if (hard[i] != want[i]) begin
+            bit_errors++;
+            if (!errors_ok.exists(k)) stray_bit_errors++;
+          end
         end
       end
     end

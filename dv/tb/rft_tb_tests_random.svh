@@ -159,7 +159,8 @@ task automatic test_random();
     end
   end
   ready_mode = ReadyAlways;
-  check(sb.bit_errors == 0, $sformatf("%0d bit errors outside the impaired rows", sb.bit_errors));
+  check(sb.stray_bit_errors == 0, $sformatf(
+        "%0d bit errors outside the impaired rows", sb.stray_bit_errors));
 endtask
 
 // every track's plan of a phase, for the cover points
