@@ -1403,17 +1403,26 @@ moved by 0.026 to 0.044 bit and the amplitude by 2.6% to 4.0%, and the test
 passes. These figures are from the new acquisition. Before it the test
 measured 0.029 to 0.039 bit and 2.7% to 3.6%, and the deliberate test bugs
 below were run then. At the two other seeds (lms_converge_s2 and _s3) one
-track each moved by 5.6% and 6.8% in amplitude, so those fail. Two deliberate test bugs, each applied to a copy of the testbench
-and never to the product, show that the amplitude check can fail. Each copy
-ran ``make test TESTS=lms_converge``, its streams matched the model, and the
-drift check failed as below.
+track each moved by 5.6% and 6.8% in amplitude, so those failed.
+
+The check now holds every 256-bit window against the target instead of the
+first window, which :doc:`units/eq` derives from the lock rule, because
+the scatter of single windows alone made the change from the first window
+reach 5%. On the six-tap interpolator's final table the amplitude of every
+window of lms_converge, _s2 and _s3 stayed within 4.1% of the target and
+the timing within 0.036 bit, and lms_converge_s3 fails only its error-rate
+comparison (:doc:`known_issues`). Two deliberate test bugs, each applied to
+a copy of the testbench and never to the product, show that the check can
+fail. Each copy ran ``make test TESTS=lms_converge`` on that tree, its
+streams matched the model, and the check failed as below.
 
 ======================================== ==================================
 Deliberate test bug                      Result of lms_converge
 ======================================== ==================================
-ERR_MIN left at 0 on every track         Fails, track 0 moves by 6.2%
-TRK_SHIFT 15 instead of 12               Fails, tracks 1 to 3 move by 5.4%
-                                         to 6.9%
+ERR_MIN left at 0 on every track         Fails, tracks 0 and 1 at 6.4% and
+                                         7.0% off the target
+TRK_SHIFT 15 instead of 12               Fails, tracks 0 and 2 at 6.2% and
+                                         5.0% off the target
 ======================================== ==================================
 
 In the last run of ``make ci`` in the team simulator 142 tests passed and

@@ -246,7 +246,9 @@ the change between two windows alone reaches 5% now and then without any
 drift. In ``make test TESTS="lms_converge lms_converge_s2 lms_converge_s3"``
 the ratio stayed within 4.1% of 1 and the mean timing error within
 0.036 bit on every track, while the change from the first window reached
-5.7% (lms_converge_s2, track 0) and 6.2% (lms_converge_s3, track 3).
+5.7% (lms_converge_s2, track 0) and 6.2% (lms_converge_s3, track 3). With
+ERR_MIN left at 0, or TRK_SHIFT at 15 instead of 12, two of the four tracks
+of lms_converge leave the limits (see :doc:`../verification`).
 
 Per-track state, reset and enable
 ---------------------------------
