@@ -386,11 +386,15 @@ task automatic test_lms_converge();
   for (int g = 0; g < NT; g++) check_constrained_taps(g);
 endtask
 
-// The main tap and the difference of the pair taps never move under LMS
+// The main tap and the difference of the pair taps never move under LMS.
+// The LMS is stopped first, because a step between the reads of the two pair
+// taps can carry into one of them and not yet into the other.
 task automatic check_constrained_taps(int g);
   logic [31:0] main, lower, upper;
   int m = FIR_TAPS / 2;
   int seen, written;
+  apb_write(track_addr(g, R_EQ_CFG), 32'h0);
+  idle(4 * 16);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * m)), main);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * (m - 1))), lower);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * (m + 1))), upper);
