@@ -332,16 +332,16 @@ module rft_out #(
   // A joining track takes its new base once its old segments have left and
   // it has no segment in the row being sent, so a segment already in the row
   // keeps its TUSER row. The join cycle itself never takes, because the old
-  // count is only registered then.
+  // count is only registered then, and this holds for a track that joins
+  // again while its base is still due as well.
   assign out_rebase_want = out_rebase | out_join;
 
   // one track takes its base per cycle, the lowest one due
-  wire [NT-1:0] out_take_due = out_rebase & ~out_old_any & ~out_remain[NT-1:0] & ~out_hold;
+  wire [NT-1:0] out_take_due = out_rebase & ~out_join & ~out_old_any & ~out_remain[NT-1:0] &
+      ~out_hold;
   assign out_rebase_take = out_take_due & ~(out_take_due - 1'b1);
 
-  // The base of a new sector lines the track up with the leader, rounded to
-  // the nearest row, so that a track that starts behind a backlog of rows
-  // does not lag. It is never below the next row, so nothing of it is late.
+  // position of the track that takes its base
   reg [POS_W-1:0] out_take_pos;
   integer take_track;
 
@@ -354,10 +354,23 @@ module rft_out #(
     end
   end
 
-  wire [POS_W:0] out_lead_gap = {1'b0, out_st_lead_pos} - {1'b0, out_take_pos} + HALF_ROW;
+  // The base is written in the cycle after the take, from the position
+  // registered at the take, because the choice of the track and the base
+  // arithmetic do not fit one cycle. The take restarts the settling, and
+  // that covers the extra cycle.
+  reg [NT-1:0] out_take_s1;
+  reg [POS_W-1:0] out_take_pos_s1;
+  reg out_take_behind_s1;
+
+  // The base of a new sector lines the track up with the leader, rounded to
+  // the nearest row, so that a track that starts behind a backlog of rows
+  // does not lag. It is never below the next row, so nothing of it is late.
+  wire [POS_W:0] out_lead_gap = {1'b0, out_st_lead_pos} - {1'b0, out_take_pos_s1} + HALF_ROW;
   wire [ROW_W-1:0] out_lead_base = out_lead_gap[POS_W-1:CW_BIT_W];
   wire out_lead_later = out_st_lead_live && !out_lead_gap[POS_W] && out_lead_base > out_next_row;
   wire [ROW_W-1:0] out_new_base = out_lead_later ? out_lead_base : out_next_row;
+  wire [ROW_W-1:0] out_take_base = out_new_sector || out_take_behind_s1 ? out_new_base :
+      {ROW_W{1'b0}};
 
   // old segments, counted at the join less a pop in flight
   integer old_lane;
@@ -505,6 +518,9 @@ module rft_out #(
       out_member <= {NT{1'b0}};
       out_base <= {(NT * ROW_W) {1'b0}};
       out_rebase <= {NT{1'b0}};
+      out_take_s1 <= {NT{1'b0}};
+      out_take_pos_s1 <= {POS_W{1'b0}};
+      out_take_behind_s1 <= 1'b0;
       out_old_left <= {(NT * SEG_COUNT_W) {1'b0}};
       out_behind_old <= {NT{1'b0}};
       out_in_pass <= {NT{1'b0}};
@@ -536,6 +552,9 @@ module rft_out #(
       out_rebase <= out_do_idle ? {NT{1'b0}} :
           out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active & ~out_old_any);
       out_old_left <= out_old_next;
+      out_take_s1 <= out_rebase_take;
+      out_take_pos_s1 <= out_take_pos;
+      out_take_behind_s1 <= |(out_rebase_take & out_behind_old);
       out_behind_old <= out_do_idle ? {NT{1'b0}} :
           (out_behind_old & ~out_rebase_take) | (out_join & (out_old_keep | out_in_pass));
       out_in_pass <= out_do_idle ? {NT{1'b0}} :
@@ -543,9 +562,8 @@ module rft_out #(
       for (track = 0; track < NT; track = track + 1) begin
         if (out_do_idle) begin
           out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
-        end else if (out_rebase_take[track]) begin
-          out_base[track*ROW_W+:ROW_W] <= out_new_sector || out_behind_old[track] ?
-              out_new_base : {ROW_W{1'b0}};
+        end else if (out_take_s1[track]) begin
+          out_base[track*ROW_W+:ROW_W] <= out_take_base;
         end
       end
 

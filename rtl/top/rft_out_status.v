@@ -40,7 +40,7 @@ module rft_out_status #(
   localparam integer CNT_W3 = 3;
   localparam integer LEAD_W = POS_W + 2;
   localparam integer LANE_PAD = 4;
-  localparam integer TOP_PAD = 8;
+  localparam integer GROUPS = 4;
   localparam [CNT_W3-1:0] COUNT_FULL = RING_SEGS[CNT_W3-1:0];
 
   input wire clk;
@@ -70,6 +70,15 @@ module rft_out_status #(
   output reg [NT-1:0] out_st_before;
   output wire [POS_W-1:0] out_st_lead_pos;
   output wire out_st_lead_live;
+
+  // larger of two leader candidates
+  function [LEAD_W-1:0] later;
+    input [LEAD_W-1:0] first;
+    input [LEAD_W-1:0] second;
+    begin
+      later = first > second ? first : second;
+    end
+  endfunction
 
   integer t;
   genvar lane;
@@ -110,8 +119,8 @@ module rft_out_status #(
   endgenerate
 
   // pair maxima, registered so that the lane ports see one compare
-  reg [LEAD_W-1:0] out_pair_s1[0:NL*2-1];
-  reg [LEAD_W-1:0] out_lane_lead_s2[0:TOP_PAD-1];
+  reg [LEAD_W-1:0] out_pair_s1 [  0:NL*2-1];
+  reg [LEAD_W-1:0] out_group_s2[0:GROUPS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,45 +129,46 @@ module rft_out_status #(
       end
     end else begin
       for (t = 0; t < NL * 2; t = t + 1) begin
-        out_pair_s1[t] <= out_cand_s0[2*t] > out_cand_s0[2*t+1] ? out_cand_s0[2*t] :
-            out_cand_s0[2*t+1];
+        out_pair_s1[t] <= later(out_cand_s0[2*t], out_cand_s0[2*t+1]);
       end
     end
   end
 
-  // lane maxima
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (t = 0; t < TOP_PAD; t = t + 1) begin
-        out_lane_lead_s2[t] <= {LEAD_W{1'b0}};
-      end
-    end else begin
-      for (t = 0; t < TOP_PAD; t = t + 1) begin
-        if (t < NL) begin
-          out_lane_lead_s2[t] <= out_pair_s1[2*t] > out_pair_s1[2*t+1] ? out_pair_s1[2*t] :
-              out_pair_s1[2*t+1];
-        end else begin
-          out_lane_lead_s2[t] <= {LEAD_W{1'b0}};
-        end
-      end
-    end
-  end
-
-  // leader over the lanes, three levels
-  wire [LEAD_W-1:0] out_quad_s2[0:3];
+  // The leader takes two compares per stage, over two lanes here and over
+  // the groups next, because three in a row do not fit the cycle.
+  wire [LEAD_W-1:0] out_lane_lead_s1[0:GROUPS*2-1];
   wire [LEAD_W-1:0] out_half_s2[0:1];
-  wire [LEAD_W-1:0] out_lead_s2 = out_half_s2[0] > out_half_s2[1] ? out_half_s2[0] : out_half_s2[1];
 
   generate
-    for (node = 0; node < 4; node = node + 1) begin : g_quad
-      assign out_quad_s2[node] = out_lane_lead_s2[2*node] > out_lane_lead_s2[2*node+1] ?
-          out_lane_lead_s2[2*node] : out_lane_lead_s2[2*node+1];
-    end
-    for (node = 0; node < 2; node = node + 1) begin : g_half
-      assign out_half_s2[node] = out_quad_s2[2*node] > out_quad_s2[2*node+1] ?
-          out_quad_s2[2*node] : out_quad_s2[2*node+1];
+    for (node = 0; node < GROUPS * 2; node = node + 1) begin : g_lane_lead
+      if (node < NL) begin : g_built
+        assign out_lane_lead_s1[node] = later(out_pair_s1[2*node], out_pair_s1[2*node+1]);
+      end else begin : g_none
+        assign out_lane_lead_s1[node] = {LEAD_W{1'b0}};
+      end
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < GROUPS; t = t + 1) begin
+        out_group_s2[t] <= {LEAD_W{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < GROUPS; t = t + 1) begin
+        out_group_s2[t] <= later(out_lane_lead_s1[2*t], out_lane_lead_s1[2*t+1]);
+      end
+    end
+  end
+
+  // leader over the groups
+  generate
+    for (node = 0; node < 2; node = node + 1) begin : g_half
+      assign out_half_s2[node] = later(out_group_s2[2*node], out_group_s2[2*node+1]);
+    end
+  endgenerate
+
+  wire [LEAD_W-1:0] out_lead_s2 = later(out_half_s2[0], out_half_s2[1]);
 
   // A track lags when its position is at most the leader's minus the limit
   // minus one. A negative threshold lets no track lag.
