@@ -117,10 +117,11 @@ N, so nothing of it is judged late:
    B = max(N, ⌊(L − p + 32) / 64⌋)
 
 where L is the leader's position and p the track's own framing position
-64·row + bit, both as bit counts when the base is taken. L is the leader of
-the lag test below and reaches the scheduler a few cycles late, like the
-positions there. The second term only counts while a leader exists and the
-difference is not negative. In any other
+64·row + bit, both as bit counts. p is the position in the cycle in which the
+track takes its base, and B is written a cycle later with N and L of that
+cycle (see below). L is the leader of the lag test below and reaches the
+scheduler a few cycles late, like the positions there. The second term only
+counts while a leader exists and the difference is not negative. In any other
 case, such as a track that finds its sync mark a little after the others, B
 is set to 0 and the track is deskewed against the others as before. A track
 that has already been in a row since R last returned to 0 joins again only
@@ -150,19 +151,29 @@ pop of the track. While the count is above zero the head of the ring is an
 old segment. It is judged against the old base and goes out, or is dropped
 as late, with the ROW of its own sector, as if the track had not joined.
 
-The new base is taken in the first cycle in which the count is zero and the
-track has no segment in the row being sent, either held for reading or as a
-TIMEOUT segment still to go. B is then set by the formula above, with N, L
-and p of that cycle, whatever the skew limit, because the new sector must
-follow the old one. A track that joins with an empty ring takes its base by
-the rule above, from the cycle after the join on. One track takes its base
-per cycle, the lowest track first, and the others wait a cycle. Until then
+The new base is taken in the first cycle after the join in which the count
+is zero and the track has no segment in the row being sent, either held for
+reading or as a TIMEOUT segment still to go. A track that joins again while
+its base is still due does not take it in that join cycle either, and waits
+for the count of the new join. B is then set by the formula above whatever
+the skew limit, because the new sector must follow the old one. A track that
+joins with an empty ring takes its base by the rule above, from the cycle
+after the join on. One track takes its base per cycle, the lowest track
+first, and the others wait a cycle. Until then
 we call the track fresh. Its head, if any, is a segment of the new sector,
 which is neither sent nor dropped, and the track counts as waiting, so no
 row is decided without it. The new sector's
 segments are thus only ever judged against their own base, and none of them
-is dropped as late for the old sector's rows. Every base change restarts the
-settling of the status, like a pop, so no row is decided on a stale base.
+is dropped as late for the old sector's rows.
+
+A base is taken over two cycles, because choosing the lowest track, selecting
+its position and the arithmetic of the formula do not fit one clock cycle.
+In the take cycle the track is chosen, stops being fresh and its p is
+registered. In the next cycle B is computed with N and L of that cycle and
+written. A discard in the take cycle has then already moved N on, so B is
+never below the next row when it is written. The take restarts the settling
+of the status, like a pop, and the settling lasts until the status has seen
+the written base, so no row is decided on a stale base.
 
 When the last old segment is sent in row R, the pop comes while R is being
 sent and N is R + 1, or the next row that was not discarded. For example, a
