@@ -37,6 +37,8 @@ module rft_chk_out #(
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_keep,
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_join,
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_take,
+    input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_write,
+    input logic                                    row_settled,
     input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] old_left,
     input logic                                    next_any,
     input logic [                             4:0] next_idx,
@@ -592,6 +594,23 @@ module rft_chk_out #(
     else $error("track %0d took a new row base with old segments left", g);
   end
 
+  // A base is written in the cycle after its take and nowhere else, while
+  // the status still settles, so no decision sees it half done.
+  for (genvar g = 0; g < NT; g++) begin : g_write
+    a_base_written :
+    assert property (@(posedge clk) disable iff (!rst_n) !row_write[g] && !row_idle |=> $stable(
+        row_base[g*ROW_W+:ROW_W]
+    ))
+    else $error("track %0d: row base moved without a take", g);
+    a_write_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n) row_take[g] |=> row_write[g])
+    else $error("track %0d: base taken but not written", g);
+  end
+  a_write_unsettled :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write != '0 |-> !row_settled ##1
+      !row_settled)
+  else $error("row base written while the status counts as settled");
+
   c_old_then_new :
   cover property (@(posedge clk) disable iff (!rst_n) |(row_take & chk_pop_prev));
 
@@ -655,6 +674,8 @@ bind rft_out rft_chk_out #(
     .row_keep(out_remain[NT-1:0] | out_hold),
     .row_join(out_join),
     .row_take(out_rebase_take),
+    .row_write(out_take_s1),
+    .row_settled(out_settled),
     .old_left(out_old_left),
     .next_any(out_next_any),
     .next_idx(out_next_idx),

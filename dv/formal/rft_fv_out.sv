@@ -178,14 +178,17 @@ module rft_fv_out #(
   // being sent, so a rejoining track never moves the row of such a segment.
   logic [NT*12-1:0] fv_prev_base;
   logic [NT-1:0] fv_prev_in_row;
+  logic [NT-1:0] fv_prev_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fv_prev_base   <= '0;
       fv_prev_in_row <= '0;
+      fv_prev_write  <= '0;
     end else begin
       fv_prev_base   <= u_out.out_base;
       fv_prev_in_row <= u_out.out_remain[NT-1:0] | u_out.out_hold;
+      fv_prev_write  <= u_out.out_take_s1 | {NT{u_out.out_do_idle}};
     end
   end
 
@@ -225,6 +228,16 @@ module rft_fv_out #(
                      u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
     a_base_old :
     assert property (@(posedge clk) !rst_n || !fv_prev_old[track] ||
+                     u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
+  end
+
+  // The base is written in the cycle after its take, while the status still
+  // settles, and moves at no other time than that or R returning to 0.
+  a_take_settling :
+  assert property (@(posedge clk) !rst_n || u_out.out_take_s1 == '0 || u_out.out_settle == 2'd2);
+  for (genvar track = 0; track < NT; track++) begin : g_write
+    a_base_written :
+    assert property (@(posedge clk) !rst_n || fv_prev_write[track] ||
                      u_out.out_base[track*12+:12] == fv_prev_base[track*12+:12]);
   end
 
