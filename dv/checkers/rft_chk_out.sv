@@ -607,9 +607,11 @@ module rft_chk_out #(
     else $error("track %0d: base taken but not written", g);
   end
   a_write_unsettled :
-  assert property (@(posedge clk) disable iff (!rst_n) row_write != '0 |-> !row_settled ##1
-      !row_settled)
+  assert property (@(posedge clk) disable iff (!rst_n) row_write != '0 |-> !row_settled)
   else $error("row base written while the status counts as settled");
+  a_write_seen_unsettled :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write != '0 |=> !row_settled)
+  else $error("status counts as settled in the cycle after a row base write");
 
   c_old_then_new :
   cover property (@(posedge clk) disable iff (!rst_n) |(row_take & chk_pop_prev));
