@@ -341,31 +341,29 @@ module rft_out #(
       ~out_hold;
   assign out_rebase_take = out_take_due & ~(out_take_due - 1'b1);
 
-  // position of the track that takes its base
+  // The base is written in the cycle after the take, because the choice of
+  // the track and the base arithmetic do not fit one cycle. The take
+  // restarts the settling, and that covers the extra cycle.
+  reg [NT-1:0] out_take_s1;
+  reg out_take_behind_s1;
+
+  // position of the track that writes its base
   reg [POS_W-1:0] out_take_pos;
   integer take_track;
 
   always @(*) begin
     out_take_pos = {POS_W{1'b0}};
     for (take_track = 0; take_track < NT; take_track = take_track + 1) begin
-      if (out_rebase_take[take_track]) begin
+      if (out_take_s1[take_track]) begin
         out_take_pos = frm_pos[take_track*POS_W+:POS_W];
       end
     end
   end
 
-  // The base is written in the cycle after the take, from the position
-  // registered at the take, because the choice of the track and the base
-  // arithmetic do not fit one cycle. The take restarts the settling, and
-  // that covers the extra cycle.
-  reg [NT-1:0] out_take_s1;
-  reg [POS_W-1:0] out_take_pos_s1;
-  reg out_take_behind_s1;
-
   // The base of a new sector lines the track up with the leader, rounded to
   // the nearest row, so that a track that starts behind a backlog of rows
   // does not lag. It is never below the next row, so nothing of it is late.
-  wire [POS_W:0] out_lead_gap = {1'b0, out_st_lead_pos} - {1'b0, out_take_pos_s1} + HALF_ROW;
+  wire [POS_W:0] out_lead_gap = {1'b0, out_st_lead_pos} - {1'b0, out_take_pos} + HALF_ROW;
   wire [ROW_W-1:0] out_lead_base = out_lead_gap[POS_W-1:CW_BIT_W];
   wire out_lead_later = out_st_lead_live && !out_lead_gap[POS_W] && out_lead_base > out_next_row;
   wire [ROW_W-1:0] out_new_base = out_lead_later ? out_lead_base : out_next_row;
@@ -519,7 +517,6 @@ module rft_out #(
       out_base <= {(NT * ROW_W) {1'b0}};
       out_rebase <= {NT{1'b0}};
       out_take_s1 <= {NT{1'b0}};
-      out_take_pos_s1 <= {POS_W{1'b0}};
       out_take_behind_s1 <= 1'b0;
       out_old_left <= {(NT * SEG_COUNT_W) {1'b0}};
       out_behind_old <= {NT{1'b0}};
@@ -553,7 +550,6 @@ module rft_out #(
           out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active & ~out_old_any);
       out_old_left <= out_old_next;
       out_take_s1 <= out_rebase_take;
-      out_take_pos_s1 <= out_take_pos;
       out_take_behind_s1 <= |(out_rebase_take & out_behind_old);
       out_behind_old <= out_do_idle ? {NT{1'b0}} :
           (out_behind_old & ~out_rebase_take) | (out_join & (out_old_keep | out_in_pass));
