@@ -117,16 +117,15 @@ N, so nothing of it is judged late:
    B = max(N, ⌊(L − p + 32) / 64⌋)
 
 where L is the leader's position and p the track's own framing position
-64·row + bit, both as bit counts. p is the position in the cycle in which the
-track takes its base, and B is written a cycle later with N and L of that
-cycle (see below). L is the leader of the lag test below and reaches the
-scheduler a few cycles late, like the positions there. The second term only
-counts while a leader exists and the difference is not negative. In any other
-case, such as a track that finds its sync mark a little after the others, B
-is set to 0 and the track is deskewed against the others as before. A track
-that has already been in a row since R last returned to 0 joins again only
-with a new sector, which must follow its earlier rows, so it takes its base
-by the formula whatever the skew limit.
+64·row + bit, both as bit counts in the cycle in which B is written, which is
+the cycle after the track takes its base (see below). L is the leader of the
+lag test below and reaches the scheduler a few cycles late, like the positions
+there. The second term only counts while a leader exists and the difference is
+not negative. In any other case, such as a track that finds its sync mark a
+little after the others, B is set to 0 and the track is deskewed against the
+others as before. A track that has already been in a row since R last returned
+to 0 joins again only with a new sector, which must follow its earlier rows,
+so it takes its base by the formula whatever the skew limit.
 
 For example, with the skew limit at 64 a track that starts its sector while
 the others send row 40 and have just begun row 41 joins with B = 41, its row 0 goes out
@@ -167,13 +166,13 @@ segments are thus only ever judged against their own base, and none of them
 is dropped as late for the old sector's rows.
 
 A base is taken over two cycles, because choosing the lowest track, selecting
-its position and the arithmetic of the formula do not fit one clock cycle.
-In the take cycle the track is chosen, stops being fresh and its p is
-registered. In the next cycle B is computed with N and L of that cycle and
-written. A discard in the take cycle has then already moved N on, so B is
-never below the next row when it is written. The take restarts the settling
-of the status, like a pop, and the settling lasts until the status has seen
-the written base, so no row is decided on a stale base.
+its position and the arithmetic of the formula do not fit one clock cycle. In
+the take cycle the track is chosen and stops being fresh. In the next cycle B
+is computed with N, L and p of that cycle and written. A discard in the take
+cycle has then already moved N on, so B is never below the next row when it is
+written. The take restarts the settling of the status, like a pop, and the
+settling lasts until the status has seen the written base, so no row is
+decided on a stale base.
 
 When the last old segment is sent in row R, the pop comes while R is being
 sent and N is R + 1, or the next row that was not discarded. For example, a
