@@ -332,32 +332,43 @@ module rft_out #(
   // A joining track takes its new base once its old segments have left and
   // it has no segment in the row being sent, so a segment already in the row
   // keeps its TUSER row. The join cycle itself never takes, because the old
-  // count is only registered then.
+  // count is only registered then, and this holds for a track that joins
+  // again while its base is still due as well.
   assign out_rebase_want = out_rebase | out_join;
 
   // one track takes its base per cycle, the lowest one due
-  wire [NT-1:0] out_take_due = out_rebase & ~out_old_any & ~out_remain[NT-1:0] & ~out_hold;
+  wire [NT-1:0] out_take_due = out_rebase & ~out_join & ~out_old_any & ~out_remain[NT-1:0] &
+      ~out_hold;
   assign out_rebase_take = out_take_due & ~(out_take_due - 1'b1);
 
-  // The base of a new sector lines the track up with the leader, rounded to
-  // the nearest row, so that a track that starts behind a backlog of rows
-  // does not lag. It is never below the next row, so nothing of it is late.
+  // The base is written in the cycle after the take, because the choice of
+  // the track and the base arithmetic do not fit one cycle. The take
+  // restarts the settling, and that covers the extra cycle.
+  reg [NT-1:0] out_take_s1;
+  reg out_take_behind_s1;
+
+  // position of the track that writes its base
   reg [POS_W-1:0] out_take_pos;
   integer take_track;
 
   always @(*) begin
     out_take_pos = {POS_W{1'b0}};
     for (take_track = 0; take_track < NT; take_track = take_track + 1) begin
-      if (out_rebase_take[take_track]) begin
+      if (out_take_s1[take_track]) begin
         out_take_pos = frm_pos[take_track*POS_W+:POS_W];
       end
     end
   end
 
+  // The base of a new sector lines the track up with the leader, rounded to
+  // the nearest row, so that a track that starts behind a backlog of rows
+  // does not lag. It is never below the next row, so nothing of it is late.
   wire [POS_W:0] out_lead_gap = {1'b0, out_st_lead_pos} - {1'b0, out_take_pos} + HALF_ROW;
   wire [ROW_W-1:0] out_lead_base = out_lead_gap[POS_W-1:CW_BIT_W];
   wire out_lead_later = out_st_lead_live && !out_lead_gap[POS_W] && out_lead_base > out_next_row;
   wire [ROW_W-1:0] out_new_base = out_lead_later ? out_lead_base : out_next_row;
+  wire [ROW_W-1:0] out_take_base = out_new_sector || out_take_behind_s1 ? out_new_base :
+      {ROW_W{1'b0}};
 
   // old segments, counted at the join less a pop in flight
   integer old_lane;
@@ -505,6 +516,8 @@ module rft_out #(
       out_member <= {NT{1'b0}};
       out_base <= {(NT * ROW_W) {1'b0}};
       out_rebase <= {NT{1'b0}};
+      out_take_s1 <= {NT{1'b0}};
+      out_take_behind_s1 <= 1'b0;
       out_old_left <= {(NT * SEG_COUNT_W) {1'b0}};
       out_behind_old <= {NT{1'b0}};
       out_in_pass <= {NT{1'b0}};
@@ -536,6 +549,8 @@ module rft_out #(
       out_rebase <= out_do_idle ? {NT{1'b0}} :
           out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active & ~out_old_any);
       out_old_left <= out_old_next;
+      out_take_s1 <= out_rebase_take;
+      out_take_behind_s1 <= |(out_rebase_take & out_behind_old);
       out_behind_old <= out_do_idle ? {NT{1'b0}} :
           (out_behind_old & ~out_rebase_take) | (out_join & (out_old_keep | out_in_pass));
       out_in_pass <= out_do_idle ? {NT{1'b0}} :
@@ -543,9 +558,8 @@ module rft_out #(
       for (track = 0; track < NT; track = track + 1) begin
         if (out_do_idle) begin
           out_base[track*ROW_W+:ROW_W] <= {ROW_W{1'b0}};
-        end else if (out_rebase_take[track]) begin
-          out_base[track*ROW_W+:ROW_W] <= out_new_sector || out_behind_old[track] ?
-              out_new_base : {ROW_W{1'b0}};
+        end else if (out_take_s1[track]) begin
+          out_base[track*ROW_W+:ROW_W] <= out_take_base;
         end
       end
 
