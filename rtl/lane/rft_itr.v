@@ -412,18 +412,28 @@ module rft_itr #(
     end
   end
 
+  // next value of each slot's pending step
+  reg [TPL*ADJ_W-1:0] itr_step_next;
+
+  always @* begin
+    itr_step_next = itr_step_val;
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      if (pqual_step_valid[trk]) begin
+        itr_step_next[trk*ADJ_W+:ADJ_W] = pqual_step;
+      end else if (lregs_phase_step_valid[trk]) begin
+        itr_step_next[trk*ADJ_W+:ADJ_W] = {
+          {(ADJ_W - PHASE_W - STEP_SHIFT) {lregs_phase_step[trk*PHASE_W+PHASE_W-1]}},
+          lregs_phase_step[trk*PHASE_W+:PHASE_W],
+          {STEP_SHIFT{1'b0}}
+        };
+      end
+    end
+  end
+
   generate
     for (slot = 0; slot < TPL; slot = slot + 1) begin : g_pend
       always @(posedge clk) begin
-        if (pqual_step_valid[slot]) begin
-          itr_step_val[slot*ADJ_W+:ADJ_W] <= pqual_step;
-        end else if (lregs_phase_step_valid[slot]) begin
-          itr_step_val[slot*ADJ_W+:ADJ_W] <= {
-            {(ADJ_W - PHASE_W - STEP_SHIFT) {lregs_phase_step[slot*PHASE_W+PHASE_W-1]}},
-            lregs_phase_step[slot*PHASE_W+:PHASE_W],
-            {STEP_SHIFT{1'b0}}
-          };
-        end
+        itr_step_val[slot*ADJ_W+:ADJ_W] <= itr_step_next[slot*ADJ_W+:ADJ_W];
         if (itr_dd_hit_e2[slot]) begin
           itr_err_word[slot*PEND_W+:PEND_W] <= itr_dd_word_e2;
         end else if (itr_da_hit_e2[slot]) begin
@@ -433,20 +443,39 @@ module rft_itr #(
     end
   endgenerate
 
+  // The slot's commands are selected a cycle ahead, in stage 0, because
+  // they feed the restart and the position adder of stage 1. Stage 0 always
+  // holds another slot than stage 1, so a take in stage 1 never clears them.
+  reg             itr_load_s0;
+  reg             itr_step_on_s0;
+  reg [ADJ_W-1:0] itr_step_s0;
+
+  always @* begin
+    itr_load_s0 = 1'b0;
+    itr_step_on_s0 = 1'b0;
+    itr_step_s0 = {ADJ_W{1'b0}};
+    for (trk = 0; trk < TPL; trk = trk + 1) begin
+      itr_load_s0 = itr_load_s0 | (itr_sel_s0[trk] & (lregs_phase_load[trk] | itr_load_pend[trk]));
+      itr_step_on_s0 = itr_step_on_s0 | (itr_sel_s0[trk] & (itr_step_set[trk] | itr_step_pend[trk]));
+      itr_step_s0 = itr_step_s0 | ({ADJ_W{itr_sel_s0[trk]}} & itr_step_next[trk*ADJ_W+:ADJ_W]);
+    end
+  end
+
   reg             itr_load_s1;
   reg             itr_step_on_s1;
   reg [ADJ_W-1:0] itr_step_s1;
 
-  always @* begin
-    itr_load_s1 = 1'b0;
-    itr_step_on_s1 = 1'b0;
-    itr_step_s1 = {ADJ_W{1'b0}};
-    for (trk = 0; trk < TPL; trk = trk + 1) begin
-      itr_load_s1 = itr_load_s1 | (itr_sel_s1[trk] & itr_load_pend[trk]);
-      itr_step_on_s1 = itr_step_on_s1 | (itr_sel_s1[trk] & itr_step_pend[trk]);
-      itr_step_s1 = itr_step_s1 | ({ADJ_W{itr_sel_s1[trk]}} & itr_step_val[trk*ADJ_W+:ADJ_W]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itr_load_s1 <= 1'b0;
+      itr_step_on_s1 <= 1'b0;
+    end else begin
+      itr_load_s1 <= itr_load_s0;
+      itr_step_on_s1 <= itr_step_on_s0;
     end
   end
+
+  always @(posedge clk) itr_step_s1 <= itr_step_s0;
 
   // phase adjustment of the NCO in units of 2^-21 samples
   wire [ADJ_W-1:0] itr_adjust_s1 = itr_step_on_s1 ? itr_step_s1 : {ADJ_W{1'b0}};
@@ -455,7 +484,7 @@ module rft_itr #(
   wire itr_go_s1 = itr_valid_s1 & itr_enable_s1;
   wire itr_restart_s1;
   wire [PERIOD_W-1:0] itr_period_use_s1;
-  wire [LOOP_P_W-1:0] itr_loop_p_s1;
+  wire itr_loop_on_s1;
   wire itr_loop_slip_s3;
 
   rft_itr_loop u_loop (
@@ -473,7 +502,7 @@ module rft_itr #(
       .itr_err_p_s1(itr_err_p_s1),
       .itr_err_i_s1(itr_err_i_s1),
       .itr_period_use_s1(itr_period_use_s1),
-      .itr_loop_p_s1(itr_loop_p_s1),
+      .itr_loop_on_s1(itr_loop_on_s1),
       .itr_loop_slip_s3(itr_loop_slip_s3)
   );
 
@@ -508,7 +537,8 @@ module rft_itr #(
       .itr_period_s1(itr_period_use_s1),
       .itr_start_s1(itr_start_s1),
       .itr_adjust_s1(itr_adjust_s1),
-      .itr_loop_p_s1(itr_loop_p_s1),
+      .itr_err_p_s1(itr_err_p_s1),
+      .itr_loop_on_s1(itr_loop_on_s1),
       .itr_restart_s1(itr_restart_s1),
       .itr_loop_slip_s3(itr_loop_slip_s3),
       .itr_req_s4(itr_req_s4),

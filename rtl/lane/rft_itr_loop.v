@@ -18,7 +18,7 @@ module rft_itr_loop (
     itr_err_p_s1,
     itr_err_i_s1,
     itr_period_use_s1,
-    itr_loop_p_s1,
+    itr_loop_on_s1,
     itr_loop_slip_s3
 );
 
@@ -55,7 +55,7 @@ module rft_itr_loop (
   input wire [LOOP_P_W-1:0] itr_err_p_s1;
   input wire [LOOP_I_W-1:0] itr_err_i_s1;
   output wire [PERIOD_W-1:0] itr_period_use_s1;
-  output wire [LOOP_P_W-1:0] itr_loop_p_s1;
+  output wire itr_loop_on_s1;
   output reg itr_loop_slip_s3;
 
   // ring stages
@@ -92,7 +92,8 @@ module rft_itr_loop (
   wire itr_win_on_s1 = |itr_win_s1;
 
   assign itr_period_use_s1 = itr_use_loop_s1 ? itr_freq_r1[FREQ_W-1:FREQ_EXT] : itr_period_s1;
-  assign itr_loop_p_s1 = itr_track_s1 ? itr_err_p_s1 : {LOOP_P_W{1'b0}};
+  wire [LOOP_P_W-1:0] itr_loop_p_s1 = itr_track_s1 ? itr_err_p_s1 : {LOOP_P_W{1'b0}};
+  assign itr_loop_on_s1 = itr_track_s1;
 
   wire [FREQ_SUM_W-1:0] itr_freq_sum_s1 = {{(FREQ_SUM_W - FREQ_W) {1'b0}}, itr_freq_r1} +
       {itr_err_i_s1[LOOP_I_W-1], itr_err_i_s1};

@@ -16,7 +16,8 @@ module rft_itr_nco (
     itr_period_s1,
     itr_start_s1,
     itr_adjust_s1,
-    itr_loop_p_s1,
+    itr_err_p_s1,
+    itr_loop_on_s1,
     itr_restart_s1,
     itr_loop_slip_s3,
     itr_req_s4,
@@ -68,7 +69,8 @@ module rft_itr_nco (
   input wire [PERIOD_W-1:0] itr_period_s1;
   input wire [PHASE_W-1:0] itr_start_s1;
   input wire [ADJ_W-1:0] itr_adjust_s1;
-  input wire [LOOP_P_W-1:0] itr_loop_p_s1;
+  input wire [LOOP_P_W-1:0] itr_err_p_s1;
+  input wire itr_loop_on_s1;
   output wire itr_restart_s1;
   input wire itr_loop_slip_s3;
 
@@ -132,24 +134,32 @@ module rft_itr_nco (
   // stage 1: restart, history, phase adjustment
   wire                itr_go_s1 = itr_valid_s1 & itr_enable_s1;
   assign itr_restart_s1 = itr_go_s1 & (~itr_run_r1 | itr_load_s1);
-  wire              itr_run_s1 = itr_enable_s1 & (itr_run_r1 | itr_valid_s1);
+  wire itr_run_s1 = itr_enable_s1 & (itr_run_r1 | itr_valid_s1);
 
   // We work one sample below acc, so the integer part of a due strobe is -1
   // in the current interval and -2 in the previous one. After a restart the
   // first strobe lies 1 + START after the run's first sample, so its oldest
   // tap is the cleared history.
-  wire [TIME_W-1:0] itr_base_s1;
-  assign itr_base_s1 = itr_restart_s1 ?
-      {1'b0, RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}} :
-      {{2'b00, itr_acc_r1[ACC_W-1:PERIOD_FRAC]} - 1'b1, itr_acc_r1[PERIOD_FRAC-1:0]};
+
+  // The restart and the loop's gate arrive late, so the three candidate
+  // positions are summed first and selected after the adders. A restart
+  // never carries a proportional term.
+  wire [TIME_W-1:0] itr_base_restart_s1 = {1'b0, RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}};
+  wire [TIME_W-1:0] itr_base_run_s1 = {
+    {2'b00, itr_acc_r1[ACC_W-1:PERIOD_FRAC]} - 1'b1, itr_acc_r1[PERIOD_FRAC-1:0]
+  };
 
   wire [TIME_W-1:0] itr_adjust_ext_s1 = {
     {(TIME_W - ADJ_W) {itr_adjust_s1[ADJ_W-1]}}, itr_adjust_s1
   };
-  wire [TIME_W-1:0] itr_loop_p_ext_s1 = {
-    {(TIME_W - LOOP_P_W) {itr_loop_p_s1[LOOP_P_W-1]}}, itr_loop_p_s1
+  wire [TIME_W-1:0] itr_err_p_ext_s1 = {
+    {(TIME_W - LOOP_P_W) {itr_err_p_s1[LOOP_P_W-1]}}, itr_err_p_s1
   };
-  wire [TIME_W-1:0] itr_pos_sum_s1 = itr_base_s1 + itr_adjust_ext_s1 + itr_loop_p_ext_s1;
+  wire [TIME_W-1:0] itr_sum_restart_s1 = itr_base_restart_s1 + itr_adjust_ext_s1;
+  wire [TIME_W-1:0] itr_sum_run_s1 = itr_base_run_s1 + itr_adjust_ext_s1;
+  wire [TIME_W-1:0] itr_sum_loop_s1 = itr_base_run_s1 + itr_adjust_ext_s1 + itr_err_p_ext_s1;
+  wire [TIME_W-1:0] itr_pos_sum_s1 = itr_restart_s1 ? itr_sum_restart_s1 :
+      (itr_loop_on_s1 ? itr_sum_loop_s1 : itr_sum_run_s1);
   wire itr_pos_over_s1 = ~itr_pos_sum_s1[TIME_W-1] &
       (itr_pos_sum_s1[TIME_W-2:PERIOD_FRAC] >= TIME_INT_MAX);
   wire itr_pos_under_s1 = itr_pos_sum_s1[TIME_W-1] & ($signed(

@@ -35,7 +35,7 @@ bind rft_itr rft_chk_itr #(
     .itr_err_frozen_s1(itr_err_frz_s1),
     .itr_hold_s1(itr_hold_s1),
     .itr_period_use_s1(itr_period_use_s1),
-    .itr_loop_p_s1(itr_loop_p_s1),
+    .itr_loop_p_s1(u_loop.itr_loop_p_s1),
     .itr_loop_slip_s3(itr_loop_slip_s3),
     .itr_act_r2(u_loop.itr_act_r2),
     .itr_win_on_r2(u_loop.itr_win_on_r2),
