@@ -197,10 +197,9 @@ test-verilator:
 # whole design.
 COV_OUT := $(BUILD)/coverage
 # shipped files left out of the figures, each for its reason in
-# doc/verification.rst: a wrapper that no build instantiates, the generated
-# constant table, whose lines are table entries, and the RAM tiling
-# functions, which run only during elaboration
-COV_EXCLUDE := rtl/ram/rft_ram_1rw.v rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
+# doc/verification.rst: the generated constant table, whose lines are table
+# entries, and the RAM tiling functions, which run only during elaboration
+COV_EXCLUDE := rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
 SIM_coverage_BUILD := $(SIM_verilator_BUILD) --coverage-line --coverage-user $(ROOT)/dv/lint/verilator.vlt
 # To stay inside the CI budget, coverage runs only the tests of the one-lane
 # build, unless TESTS names others. The default, two-lane and sweep builds

@@ -227,8 +227,6 @@ Weaknesses
   generate branches of the other builds are not counted. The cover points
   not hit are listed in :doc:`verification`. The missed lines and branches
   have not been gone through to write tests for them.
-* ``rtl/ram/rft_ram_1rw.v`` is shipped as part of the RAM wrappers, but no
-  build instantiates it.
 * At one lane, three reads in the shared control (``rft_ctrl.v`` line 199,
   ``rft_out.v`` near lines 338 and 587) can index past the end of their
   vector, which gives x in simulation and any value in the netlist. The

@@ -1507,10 +1507,8 @@ the one-lane build, which are all the tests that are not tagged ``@slow``
 but the twelve of the default, two-lane and sweep builds. That rule keeps the
 target to one build, and the target prints it. A line or branch that only
 another build elaborates has no point in the data, so it counts neither
-way. Three shipped files are left out of the figures:
+way. Two shipped files are left out of the figures:
 
-* ``rtl/ram/rft_ram_1rw.v``: no build instantiates the single-port wrapper,
-  so it has no coverage data at all.
 * ``rtl/lane/rft_stat_tables.v``: the generated constant table. Its lines
   are table entries, and which of them a run reads depends on the data.
 * ``rtl/include/rft_ram_tiling.vh``: constant functions that choose the

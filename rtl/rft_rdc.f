@@ -37,7 +37,6 @@ lane/rft_tdet.v
 lane/rft_wfmt.v
 lib/rft_reset_sync.v
 ram/rft_ram_1r1w.v
-ram/rft_ram_1rw.v
 top/rft_ctrl.v
 top/rft_out.v
 top/rft_out_status.v

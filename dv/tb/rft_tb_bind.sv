@@ -149,17 +149,6 @@ bind rft_ram_1r1w rft_chk_ram_1r1w #(
     .rd_addr(rd_addr)
 );
 
-bind rft_ram_1rw rft_chk_ram_1rw #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH),
-    .TILING_OK(TILING_OK)
-) u_chk_ram (
-    .clk (clk),
-    .en  (en),
-    .we  (we),
-    .addr(addr)
-);
-
 // statistics engine
 bind rft_stat rft_chk_stat #(
     .TRACKS_PER_LANE(TRACKS_PER_LANE)

@@ -22,7 +22,6 @@
 ../checkers/rft_chk_segbuf.sv
 ../checkers/rft_chk_out.sv
 ../checkers/rft_chk_ram_1r1w.sv
-../checkers/rft_chk_ram_1rw.sv
 ../checkers/rft_chk_sova_back.sv
 ../checkers/rft_chk_top_dec.sv
 ../checkers/rft_chk_top_stream.sv
