@@ -1,18 +1,17 @@
 Memories
 ========
 
-Every RAM of the block is an instance of one of two wrappers in ``rtl/ram/``.
-A wrapper builds a small array from flops and a large one from ASAP7 SRAM
-macros, so the units never instantiate a macro themselves and the choice can
-change without touching them.
+Every RAM of the block is an instance of the wrapper ``rft_ram_1r1w`` in
+``rtl/ram/``. The wrapper builds a small array from flops and a large one from
+ASAP7 register-file macros, so the units never instantiate a macro themselves
+and the choice can change without touching them.
 
-Wrappers
---------
+Wrapper
+-------
 
-``rft_ram_1r1w`` has one write port and one read port. ``rft_ram_1rw`` has a
-single port that reads or writes in a cycle. Both run on one clock and take the
-parameters ``DEPTH``, ``WIDTH`` and ``FORCE_MACRO`` (default 0). Addresses are
-``$clog2(DEPTH)`` bits wide.
+``rft_ram_1r1w`` has one write port and one read port on one clock. It takes
+the parameters ``DEPTH``, ``WIDTH`` and ``FORCE_MACRO`` (default 0). Addresses
+are ``$clog2(DEPTH)`` bits wide.
 
 .. list-table:: Ports of ``rft_ram_1r1w``
    :header-rows: 1
@@ -50,53 +49,20 @@ parameters ``DEPTH``, ``WIDTH`` and ``FORCE_MACRO`` (default 0). Addresses are
      - ``WIDTH``
      - read data, one cycle after ``rd_en``
 
-.. list-table:: Ports of ``rft_ram_1rw``
-   :header-rows: 1
-
-   * - Port
-     - Direction
-     - Width
-     - Meaning
-   * - ``clk``
-     - in
-     - 1
-     - clock
-   * - ``en``
-     - in
-     - 1
-     - access at the clock edge
-   * - ``we``
-     - in
-     - 1
-     - with ``en``, write ``wdata`` to ``addr``; else read ``addr``
-   * - ``addr``
-     - in
-     - ``$clog2(DEPTH)``
-     - address
-   * - ``wdata``
-     - in
-     - ``WIDTH``
-     - write data
-   * - ``rdata``
-     - out
-     - ``WIDTH``
-     - read data, one cycle after a read
-
 Behaviour
 ---------
 
 A read returns its word in the cycle after the clock edge that samples
-``rd_en`` (or ``en`` with ``we`` low). The read data then holds until the next
-read. It does not change while the read enable is low, and in ``rft_ram_1rw``
-it does not change in a write cycle either.
+``rd_en``. The read data then holds until the next read, and it does not
+change while ``rd_en`` is low.
 
-When ``rft_ram_1r1w`` reads the word that it writes in the same cycle, the read
+When the wrapper reads the word that it writes in the same cycle, the read
 returns the old word. The flop build and the macro models behave alike here, so
 a unit may rely on it. For example, with ``mem[5] = A`` and a write of ``B`` to
 address 5 in the cycle that reads address 5, ``rd_data`` shows ``A`` in the
 next cycle, and a read of address 5 one cycle later returns ``B``.
 
-The wrappers have no reset. The array and the read data hold no defined value
+The wrapper has no reset. The array and the read data hold no defined value
 until they are written and read, in both builds, so a unit must not use
 ``rd_data`` before its first read, nor a word that it has not written. The
 macro models in ``rtl/sim/`` show an unknown value in these cases in a
@@ -114,112 +80,87 @@ flops, with a read data register in front of the read mux. Arrays of exactly
 4,096 bits stay in flops unless they set ``FORCE_MACRO``, which is why the
 detector's retiming buffer does.
 
-The wrapper tiles the array from one macro shape. It tries every shape of its
-kind, tiles the array in width and, where the array is deeper than the macro,
-in depth, and picks the shape whose tiles have the least total area (the first
-in the table on a tie). Unused bits of the last column are written as zeros and
-never read. With several rows of tiles the upper address bits select the row,
-only the row that an access addresses is enabled, and a registered row number
-selects the read data. The wrapper stops elaboration with an error for
-``DEPTH`` below 2 and for a tiling of more than 32 macros.
+The wrapper tiles the array from one macro shape. It tries the three
+register-file shapes, tiles the array in width and, where the array is deeper
+than the macro, in depth, and picks the shape whose tiles have the least total
+footprint (the first in the table on a tie). Unused bits of the last column are
+written as zeros and never read. With several rows of tiles the upper address
+bits select the row, only the row that an access addresses is enabled, and a
+registered row number selects the read data. The wrapper stops elaboration
+with an error for ``DEPTH`` below 2 and for a tiling of more than 32 macros.
+
+The footprint of a macro is its outline grown by 2 um on every side, which is
+the least keep-out that the layout leaves around a macro for its supply
+straps and the cut rows. We count it because every macro costs that ring of
+core area whatever its size, so a tiling of many small macros is dearer than
+its macro area shows. The moments memory of the statistics engine (64 words
+of 224 bits at four tracks) is the case where this decides. Ten
+``fakeregfile_32x46`` in two rows have 824 um2 of macro area and 2,097 um2 of
+footprint, while four ``fakeregfile_64x64`` in one row have 917 um2 and
+1,582 um2, so the wrapper takes the four. The single row also drops the read
+mux behind the macros, which had been the latest path of the layout build's
+synthesis. Every other memory of the block gets the same shape as by macro
+area alone.
 
 .. list-table:: Macro shapes
    :header-rows: 1
 
-   * - Wrapper
-     - Macro
+   * - Macro
      - Words x bits
+     - Outline (um)
      - Area (um2)
-   * - ``rft_ram_1r1w``
-     - ``fakeregfile_128x64``
+     - Footprint (um2)
+   * - ``fakeregfile_128x64``
      - 128 x 64
+     - 8.36 x 33.6
      - 275.188
-   * - ``rft_ram_1r1w``
-     - ``fakeregfile_64x64``
+     - 464.736
+   * - ``fakeregfile_64x64``
      - 64 x 64
+     - 8.36 x 28.0
      - 229.324
-   * - ``rft_ram_1r1w``
-     - ``fakeregfile_32x46``
+     - 395.520
+   * - ``fakeregfile_32x46``
      - 32 x 46
+     - 6.08 x 16.8
      - 82.413
-   * - ``rft_ram_1rw``
-     - ``fakeram7_128x64``
-     - 128 x 64
-     - 343.985
-   * - ``rft_ram_1rw``
-     - ``fakeram7_2048x39``
-     - 2048 x 39
-     - 3353.857
-   * - ``rft_ram_1rw``
-     - ``fakeram7_256x256``
-     - 256 x 256
-     - 2751.883
-   * - ``rft_ram_1rw``
-     - ``fakeram7_256x32``
-     - 256 x 32
-     - 343.985
-   * - ``rft_ram_1rw``
-     - ``fakeram7_256x34``
-     - 256 x 34
-     - 365.484
-   * - ``rft_ram_1rw``
-     - ``fakeram7_64x21``
-     - 64 x 21
-     - 56.435
-   * - ``rft_ram_1rw``
-     - ``fakeram7_64x25``
-     - 64 x 25
-     - 67.185
-   * - ``rft_ram_1rw``
-     - ``fakeram7_64x256``
-     - 64 x 256
-     - 1517.411
-   * - ``rft_ram_1rw``
-     - ``fakeram7_64x28``
-     - 64 x 28
-     - 75.247
-   * - ``rft_ram_1rw``
-     - ``fakeram_256x128``
-     - 256 x 128
-     - 1375.941
-   * - ``rft_ram_1rw``
-     - ``fakeram_256x64``
-     - 256 x 64
-     - 687.971
-   * - ``rft_ram_1rw``
-     - ``fakeram_32x46``
-     - 32 x 46
-     - 61.810
-   * - ``rft_ram_1rw``
-     - ``fakeram_512x8``
-     - 512 x 8
-     - 171.993
-   * - ``rft_ram_1rw``
-     - ``fakeram_64x20``
-     - 64 x 20
-     - 53.748
-   * - ``rft_ram_1rw``
-     - ``fakeram_64x22``
-     - 64 x 22
-     - 59.122
+     - 209.664
 
-The memories of the plan map as follows.
+The platform's single-port macros (``fakeram`` and ``fakeram7``) are not used.
+Every memory of the block takes one write and one read in the same cycle (the
+traceback, for example, reads a survivor bank in the cycle in which the ACS
+writes it), and a single-port macro of the same size is larger anyway
+(``fakeram7_128x64`` has 343.985 um2 against 275.188 um2).
+
+The memories of one lane map as follows.
 
 .. list-table:: Memories of one lane
    :header-rows: 1
 
    * - Memory
-     - Wrapper and shape
+     - Array
      - Macros
-   * - Survivor memory, four banks
-     - ``rft_ram_1r1w``, 128 x 91 each
-     - 8 x ``fakeregfile_128x64``
+   * - Survivor Δ, four banks
+     - 128 x 64 each
+     - 4 x ``fakeregfile_128x64``
+   * - Survivor decisions, y and flags
+     - 128 x 108
+     - 2 x ``fakeregfile_128x64``
    * - Segment ring
-     - ``rft_ram_1r1w``, 120 x 64
+     - 120 x 64
+     - 1 x ``fakeregfile_128x64``
+   * - Codeword delay
+     - 128 x 64
      - 1 x ``fakeregfile_128x64``
    * - Retiming buffer
-     - ``rft_ram_1r1w``, 64 x 64, ``FORCE_MACRO = 1``
+     - 64 x 64, ``FORCE_MACRO = 1``
      - 1 x ``fakeregfile_64x64``
+   * - Moments
+     - 64 x 224
+     - 4 x ``fakeregfile_64x64``
+
+A lane thus holds 13 macros, eight of 128 x 64 and five of 64 x 64. Their
+placement in the layout is described in :doc:`flow`.
 
 Macro models
 ------------
@@ -233,9 +174,9 @@ elaboration check reads the models as trusted black boxes.
 Each model has the macro's module and pin names. The register files have
 separate read and write clocks (``rclk``, ``wclk``), enables (``ren_in``,
 ``wen_in``), addresses and a write mask (``wmask_in``, a set bit is written),
-and the wrapper ties the clocks together and the mask high. The single-port
-macros have ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in`` and
-``rd_out``. All enables are active high. The models are cycle models without
+and the wrapper ties the clocks together and the mask high. The models of the
+single-port macros, which no build uses, have ``clk``, ``ce_in``, ``we_in``,
+``addr_in``, ``wd_in`` and ``rd_out``. All enables are active high. The models are cycle models without
 delays. An unknown enable or address corrupts the read data and every word it
 could have written.
 

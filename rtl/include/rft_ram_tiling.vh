@@ -1,5 +1,5 @@
 // Tiling of a RAM wrapper's array over macro shapes, included after the
-// wrapper's own shape table (shape_depth, shape_width, shape_area)
+// wrapper's own shape table (shape_depth, shape_width, shape_footprint)
 
 function integer shape_rows;
   input integer shape;
@@ -18,16 +18,16 @@ endfunction
 function integer best_shape;
   input integer count;
   integer shape;
-  integer area;
-  integer best_area;
+  integer footprint;
+  integer best_footprint;
   begin
     best_shape = 0;
-    best_area  = shape_rows(0) * shape_cols(0) * shape_area(0);
+    best_footprint = shape_rows(0) * shape_cols(0) * shape_footprint(0);
     for (shape = 1; shape < count; shape = shape + 1) begin
-      area = shape_rows(shape) * shape_cols(shape) * shape_area(shape);
-      if (area < best_area) begin
+      footprint = shape_rows(shape) * shape_cols(shape) * shape_footprint(shape);
+      if (footprint < best_footprint) begin
         best_shape = shape;
-        best_area  = area;
+        best_footprint = footprint;
       end
     end
   end

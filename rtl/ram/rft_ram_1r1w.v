@@ -1,7 +1,7 @@
 // Simple dual-port RAM with one write and one read port on one clock.
 // Arrays over MACRO_MIN_BITS, or any with FORCE_MACRO set, are tiled in width
-// and depth from the fakeregfile shape of least total area, and smaller ones
-// are built from flops. rd_data follows a read by one cycle and holds while
+// and depth from the fakeregfile shape of least total footprint, and smaller
+// ones are built from flops. rd_data follows a read by one cycle and holds while
 // rd_en is low, and a read of the word being written returns the old word.
 module rft_ram_1r1w #(
     parameter integer DEPTH = 64,
@@ -29,7 +29,10 @@ module rft_ram_1r1w #(
   input wire [ADDR_W-1:0] rd_addr;
   output wire [WIDTH-1:0] rd_data;
 
-  // fakeregfile shapes, area in thousandths of a square micron
+  // fakeregfile shapes. The footprint is the outline grown by the 2 um
+  // keep-out that the layout leaves around every macro, in thousandths of a
+  // square micron, so that a tiling of many small macros pays for its
+  // channels.
   localparam integer NUM_SHAPES = 3;
   localparam integer SHAPE_128X64 = 0;
   localparam integer SHAPE_64X64 = 1;
@@ -57,13 +60,13 @@ module rft_ram_1r1w #(
     end
   endfunction
 
-  function integer shape_area;
+  function integer shape_footprint;
     input integer shape;
     begin
       case (shape)
-        SHAPE_128X64: shape_area = 275188;
-        SHAPE_64X64: shape_area = 229324;
-        default: shape_area = 82413;
+        SHAPE_128X64: shape_footprint = 464736;
+        SHAPE_64X64: shape_footprint = 395520;
+        default: shape_footprint = 209664;
       endcase
     end
   endfunction
