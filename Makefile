@@ -369,7 +369,7 @@ $(LAYOUT_NETLIST): $(RTL_SOURCES) $(RTL_LIST) syn/constraints.sdc tools/synth.tc
 	$(call LAYOUT_SYNTH_CMD,$(@D)/stages) $(@D) $(TOP) $(RTL_LIST) syn/constraints.sdc $(LAYOUT_PARAMS) \
 	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
 
-$(LAYOUT_DONE): $(LAYOUT_NETLIST) syn/layout.mk syn/constraints.sdc syn/time_resets.tcl syn/layout_checks.tcl
+$(LAYOUT_DONE): $(LAYOUT_NETLIST) syn/layout.mk syn/constraints.sdc $(wildcard syn/*.tcl)
 	rm -rf $(LAYOUT_DIR)/flow $@
 	mkdir -p $(LAYOUT_DIR)/flow
 	cd $(LAYOUT_DIR)/flow && $(LAYOUT_FLOW_CMD) DESIGN_CONFIG=$(ROOT)/syn/layout.mk WORK_HOME=$(LAYOUT_DIR)/flow \

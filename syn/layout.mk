@@ -16,10 +16,19 @@ export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The register files have their pins in a narrow strip at one edge beside
-# their own power straps. At a halo of 2 um the router left 1,081 violations,
-# nearly all at pins that faced another macro, so the halo is 5 um.
-export MACRO_PLACE_HALO = 5 5
+# The register files stand in columns on the west and east core edges with
+# their pin edges facing the cells (macro_place.tcl), so the pins go on the
+# north and south edges. The macro placer finds every macro fixed and leaves
+# them.
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO = 2 2
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+
+# Rows keep 3 um off the pin edges, and the grid's halo on that side keeps
+# the M5 straps as far off (pdn.tcl).
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 2
+export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
 
 # slow corner for the steps, both corners for the reports
 export CORNER = WC
@@ -27,8 +36,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The core is taller than wide so that one column on each side holds every
+# register file with room to spare.
 export CORE_UTILIZATION = 45
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO = 1.25
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.65
 
