@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of a layout run of the stock flow: cells, area, slack at each corner, routing."""
+"""Summary of a layout run of the stock flow: cells, area, slack at each corner, routing, run time."""
 
 import argparse
 import json
@@ -43,6 +43,61 @@ def read_checks(path):
     return values
 
 
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
+ERROR = re.compile(r"^(\[ERROR [A-Z]+-\d+\]|Error:)")
+
+
+def read_logs(logs):
+    """Errors and wall-clock seconds of every stage log of the flow."""
+    paths = sorted(logs.glob("*.log"))
+    if not paths:
+        raise ReportError(f"{logs} holds no stage log")
+    errors = []
+    seconds = 0.0
+    for path in paths:
+        timed = False
+        for line in path.read_text(errors="replace").splitlines():
+            if ERROR.match(line):
+                errors.append(f"{path.name}: {line.strip()}")
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, secs = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                timed = True
+        if not timed:
+            raise ReportError(f"{path}: no elapsed time, so the stage did not finish")
+    return errors, seconds
+
+
+DRC_START = re.compile(r"^violation type: (.+)$")
+DRC_DETAIL = re.compile(r"^\s+(srcs:|congestion information:|comment:)")
+DRC_BOX = re.compile(r"^\s+bbox = \(\s*[-\d.]+,\s*[-\d.]+\s*\) - \(\s*[-\d.]+,\s*[-\d.]+\s*\) on Layer (\S+)$")
+
+
+def read_drc(path):
+    """Violations of the detailed router's report, counted by type and layer."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    counts = {}
+    kind = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        start = DRC_START.match(line)
+        box = DRC_BOX.match(line)
+        if start:
+            kind = start.group(1).strip()
+        elif box and kind is not None:
+            key = (kind, box.group(1))
+            counts[key] = counts.get(key, 0) + 1
+            kind = None
+        elif not line.strip() or (DRC_DETAIL.match(line) and kind is not None):
+            continue
+        else:
+            raise ReportError(f"{path}:{number}: line not understood: {line}")
+    if kind is not None:
+        raise ReportError(f"{path}: the last violation has no box")
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--flow", required=True, type=Path, help="work folder of the flow")
@@ -63,14 +118,22 @@ def main():
         ])
         route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
         checks = read_checks(reports / "6_layout_checks.rpt")
-        drc_report = reports / "5_route_drc.rpt"
-        if not drc_report.is_file():
-            raise ReportError(f"{drc_report} is missing")
+        drc_counts = read_drc(reports / "5_route_drc.rpt")
+        flow_errors, seconds = read_logs(logs)
     except (ReportError, OSError, ValueError) as error:
         print(f"layout_report: {error}", file=sys.stderr)
         return 2
+    if flow_errors:
+        print("layout_report: the flow reported errors:", file=sys.stderr)
+        for line in flow_errors[:20]:
+            print(f"  {line}", file=sys.stderr)
+        return 2
 
     drc_errors = int(route["detailedroute__route__drc_errors"])
+    if sum(drc_counts.values()) != drc_errors:
+        print(f"layout_report: the router's metrics give {drc_errors} violations and its report "
+              f"{sum(drc_counts.values())}", file=sys.stderr)
+        return 2
     rows = ["Layout of %s, ASAP7, 3.0 ns clock" % args.design.split("/")[1], ""]
     rows.append("%-44s %12s" % ("measure", "value"))
     rows.append("%-44s %12d" % ("standard cells with taps, without fill", final["finish__design__instance__count__stdcell"]))
@@ -85,6 +148,9 @@ def main():
     rows.append("%-44s %12d" % ("signal and clock nets", checks["signal_nets"]))
     rows.append("%-44s %12d" % ("nets without wires", checks["unrouted_nets"]))
     rows.append("%-44s %12d" % ("DRC violations after routing", drc_errors))
+    for (kind, layer), count in sorted(drc_counts.items()):
+        rows.append("%-44s %12d" % (f"  {kind} on {layer}", count))
+    rows.append("%-44s %12.1f" % ("run time of the flow's stages, min", seconds / 60.0))
     rows.append("")
 
     missed = []
