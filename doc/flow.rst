@@ -311,9 +311,9 @@ stages that the equivalence checker uses as hints, and with every register
 keeping the polarity of its RTL value. The router then runs the stock
 OpenROAD-flow-scripts on the netlist, with ``syn/layout.mk`` as the design
 config and the flow's work folder in ``build/pnr/flow/``. The config names the
-ASAP7 platform and the three register-file macros of the lane, the slow (WC)
-and fast (BC) corners, and the same ``syn/constraints.sdc`` as synthesis.
-Two hooks of the flow stand beside it:
+ASAP7 platform and the three register-file macros, the slow (WC) and fast (BC)
+corners, and the same ``syn/constraints.sdc`` as synthesis. Four scripts of
+the flow's steps stand beside it:
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +321,13 @@ Two hooks of the flow stand beside it:
    * - File
      - Step
      - What it does
+   * - ``syn/macro_place.tcl``
+     - macro placement (``MACRO_PLACEMENT_TCL``)
+     - places every register file, fixed, before the macro placer runs, which
+       then finds nothing left to place
+   * - ``syn/pdn.tcl``
+     - power grid (``PDN_TCL``)
+     - the grid of the standard cells and one grid per register file
    * - ``syn/time_resets.tcl``
      - before the clock tree
      - drops the exception on the asynchronous pins, because the placement
@@ -330,25 +337,135 @@ Two hooks of the flow stand beside it:
      - writes the setup and hold slack at each corner, on the extracted
        parasitics, and the signal and clock nets that have no wires
 
+Floorplan
+~~~~~~~~~
+
+The core is sized by ``CORE_UTILIZATION`` (45%) with a height of 1.25 times
+its width and a margin of 2 um. The lane has 13 register files
+(:doc:`memories`), each with every signal pin in one strip of M4 along a long
+edge, which is the west edge in R0. They stand in a column on the west core
+edge, mirrored (MY) so that the pins face east into the cells, and in a column
+on the east edge in R0, with the pins facing west. ``macro_place.tcl``
+computes the places from the core area of the run, so it does not depend on
+the cell count:
+
+* The macros are grouped by the module that holds their RAM wrappers (the
+  survivor memory, the moments memory and so on). The tallest group goes
+  first, and each group goes to the side with less height so far, so a
+  group is never split. At the current size the survivor memory's six
+  macros fill the west column, and the moments memory, the codeword delay,
+  the segment ring and the retiming buffer the east one.
+* A column is centred in the core height, with 1.44 um between macros. The
+  places snap to the M4 pitch (0.048 um) in y, so the pins lie on their M4
+  tracks. In x each macro moves by less than 0.144 um (the common pitch of
+  the M3 and M5 tracks) to the first place where no M3 or M5 track crosses
+  its pin strip and the first M5 track outside runs 4 nm beyond the pin
+  edge. The router then reaches each pin by a via just outside the macro.
+* A side whose column would run past the core starts another column 20 um
+  further in, and the script stops with an error if the columns would meet.
+* The I/O pins go on the north and south edges (``PLACE_PINS_ARGS``).
+
+The rows are cut 3 um off each macro's west and east edges
+(``MACRO_ROWS_HALO_X``) and 2 um off its top and bottom, so no cell stands in
+front of the pins.
+
+The power grid has rails on M1 and M2 along the rows and pairs of VDD and VSS
+straps on M5 (0.12 um wide, every 5.4 um) and M6. The register files have
+their supply pins on M4, beside the signal pins. With the stock grid the core's
+M5 straps cross the macros wherever their pitch puts them and drop vias onto
+those supply pins, also within a few tracks of the signal pins. Each register
+file therefore has a grid of its own in ``pdn.tcl``, with two pairs of M5
+straps 3 um or more from the pin edge, tied to the macro's M4 supply pins and
+to the M6 straps above. The halo of that grid on the pin side keeps the core's
+M5 straps 3 um off the pin edge, as far as the rows are cut (the grid refuses
+a halo that overlaps rows). No grid has straps on M4, so no strap or grid via
+stands within 3 um of the pins on M4 or M5.
+
 ``syn/layout_report.py`` reads the flow's final metrics, the detailed router's
-DRC count and the file of ``layout_checks.tcl``, prints the summary below and
-writes it to ``build/pnr/summary.txt``. A missing report or section fails it.
-The target fails unless every net is routed, the router leaves no DRC
-violation, and no setup or hold slack is negative at either corner.
+violation report and metrics, the file of ``layout_checks.tcl`` and every
+stage log, prints the summary below and writes it to
+``build/pnr/summary.txt``. It fails on a missing report or section, on a line
+of the check file or of the violation report that it does not understand, on
+a violation count that differs between the router's report and its metrics,
+on an error line in any stage log and on a stage log without its closing
+time, which is a stage that did not finish. The target fails unless every net
+is routed, the router leaves no violation, and no setup or hold slack is
+negative at either corner.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Source
-   * - Standard cells (fill and taps included), macros, areas, utilization
+   * - Standard cells (taps included, fill not), macros, areas, utilization
      - the flow's final metrics
    * - Setup and hold slack at WC and BC
      - ``layout_checks.tcl``
    * - Nets without wires
      - ``layout_checks.tcl``
-   * - DRC violations after routing
+   * - Violations after routing, by type and layer
      - the detailed router's metrics and ``5_route_drc.rpt``
+   * - Run time
+     - the closing line of every stage log, summed
+
+Results
+~~~~~~~
+
+The last run of ``make pnr`` on this tree closed. The figures are those of its
+summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Standard cells (taps included, fill not)
+     - 129,572
+   * - Macros
+     - 13
+   * - Standard-cell area
+     - 18,778.4 um2
+   * - Cell area with macros
+     - 22,196.0 um2
+   * - Core area
+     - 47,068.8 um2
+   * - Utilization
+     - 47.2%
+   * - Setup slack at WC and BC
+     - +713.2 ps and +1,672.0 ps
+   * - Hold slack at WC and BC
+     - +40.6 ps and +1.4 ps
+   * - Nets without wires
+     - 0 of 134,148
+   * - Violations after routing
+     - 0
+   * - Run time of the stages
+     - 5.2 min with ``JOBS=3``
+
+The floorplan took four runs of ``make pnr`` on this tree, each with the
+tiling of 13 macros. Before it, the macro placer's own placement with a 5 um
+halo and the stock grid had left 108 violations beside the survivor memory on
+this tree (with the tiling of 19 macros).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Macro x
+     - Violations
+   * - 1
+     - west pins off the M5 tracks, east pins on one
+     - 664, all at the east column, and the final report stopped on 161 shorts
+   * - 2
+     - pins midway between two M5 tracks
+     - over 700 in the fifth round, at both columns (stopped there)
+   * - 3
+     - first M5 track 4 nm outside, M3 tracks not checked
+     - 39, 36 of them at the west column, whose pins held an M3 track, and the
+       final report stopped on 2 shorts
+   * - 4
+     - no M3 or M5 track in the pins, first M5 track 4 nm outside
+     - 0
 
 Equivalence
 ~~~~~~~~~~~
@@ -362,6 +479,8 @@ glitches on clocks and clears, because the checker's rule for them cannot be
 met on the reset synchronizer (``tools/README.rst`` gives the details). The target passes only when the
 checker ends with a proof of equality, so a difference, an undecided proof or
 a time-out (an hour) fails it. Its files are in ``build/pnr/equivalence/``.
+On the routed netlist of the last ``make pnr`` the checker found no difference
+and ended with exit 0 after about 7 minutes with ``JOBS=3``.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -376,7 +495,8 @@ the model. The stand-in ``dv/tb/gate/rft_rdc.sv`` wraps the netlist (renamed
 ``wr_tready``, ``wb_strobe``, ``wb_gate``, ``pready``, ``pslverr``,
 ``m_axis_tvalid``, ``m_axis_tlast``, ``irq``) is unknown at a clock edge after
 the reset was released. The test passes on the same rules as in ``make test``,
-and the run is in ``build/netlist-sim/``.
+and the run is in ``build/netlist-sim/``. On this tree it passed, with the
+control outputs known in all 19,204 cycles after reset.
 
 Proofs
 ------

@@ -21,15 +21,11 @@ At most 30,000 standard cells per track         Met in ``make synth`` (27,174)
 Every path at 3.0 ns at the slow corner         Met in ``make synth``: +159.0 ps by
                                                 synthesis' layout estimate and +11.4 ps
                                                 with an ideal clock and fan-out wires
-Layout of one lane with its shared control      Missed in ``make pnr`` on this tree: the
-                                                router leaves 108 violations beside the
-                                                survivor-memory macros, after attempts at
-                                                utilizations of 40 and 50% and a halo of
-                                                7 µm left 400, 646 and 1,514. An earlier
-                                                tree of this release closed with none, setup
-                                                +693.2 ps (slow) and +1,790.4 ps (fast) and
-                                                hold +37.7 ps and +9.2 ps, and its routed
-                                                netlist passed ``make eqcheck``
+Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
+                                                router violation, setup +713.2 ps (slow)
+                                                and +1,672.0 ps (fast), hold +40.6 ps and
+                                                +1.4 ps, utilization 47.2%. The routed
+                                                netlist equals the RTL (``make eqcheck``)
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 1.00 to 1.04 times on the
                                                 four tracks, 506,592 bits each, at the jitter
                                                 of 0.12 bit that ``make ber-cal`` found
@@ -236,6 +232,10 @@ Weaknesses
   the reference, so glitches on clocks and clears are not checked. The fast
   corner's library lacks the timing of XOR2x2 and XNOR2x2 from A to Y, so
   those arcs are not timed there. The gate-level test checks the ports only.
-  The layout needs a macro halo of 5 µm, not 2 µm.
+* The layout's hold slack at the fast corner is +1.4 ps (``make pnr``), so a
+  small change to the netlist can turn it negative.
+* The rule that places each macro's pins clear of the M3 and M5 tracks comes
+  from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of
+  this router's pin access on these register files, not of the PDK.
 * Synthesis results move by tens of picoseconds with any change to the
   source text, so the ideal-clock margin of the full build is thin.
