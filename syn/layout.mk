@@ -37,9 +37,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The core is taller than wide so that one column on each side holds every
-# register file with room to spare.
-export CORE_UTILIZATION = 45
-export CORE_ASPECT_RATIO = 1.25
+# register file with room to spare. At 55% the layout closed with an aspect
+# of 1.25 and of 1.4, and at 1.4 the taller east column leaves 16 um (7%) of
+# the core height free, so a smaller netlist still fits one column.
+export CORE_UTILIZATION = 55
+export CORE_ASPECT_RATIO = 1.4
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.65
 
