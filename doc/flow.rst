@@ -340,7 +340,7 @@ the flow's steps stand beside it:
 Floorplan
 ~~~~~~~~~
 
-The core is sized by ``CORE_UTILIZATION`` (45%) with a height of 1.25 times
+The core is sized by ``CORE_UTILIZATION`` (55%) with a height of 1.4 times
 its width and a margin of 2 um. The lane has 13 register files
 (:doc:`memories`), each with every signal pin in one strip of M4 along a long
 edge, which is the west edge in R0. They stand in a column on the west core
@@ -420,52 +420,60 @@ summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 129,572
+     - 128,948
    * - Macros
      - 13
    * - Standard-cell area
-     - 18,778.4 um2
+     - 18,771.3 um2
    * - Cell area with macros
-     - 22,196.0 um2
+     - 22,188.9 um2
    * - Core area
-     - 47,068.8 um2
+     - 38,519.2 um2
    * - Utilization
-     - 47.2%
+     - 57.6%
    * - Setup slack at WC and BC
-     - +713.2 ps and +1,672.0 ps
+     - +698.0 ps and +1,669.3 ps
    * - Hold slack at WC and BC
-     - +40.6 ps and +1.4 ps
+     - +37.0 ps and +7.9 ps
    * - Nets without wires
-     - 0 of 134,148
+     - 0 of 134,167
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 5.2 min with ``JOBS=3``
+     - 11.5 min with ``JOBS=3`` on a loaded machine (7.9 min in an
+       earlier run of the same config)
 
 The floorplan took four runs of ``make pnr`` on this tree, each with the
-tiling of 13 macros. Before it, the macro placer's own placement with a 5 um
-halo and the stock grid had left 108 violations beside the survivor memory on
-this tree (with the tiling of 19 macros).
+tiling of 13 macros, at a utilization of 45% and an aspect of 1.25. Before it,
+the macro placer's own placement with a 5 um halo and the stock grid had left
+108 violations beside the survivor memory on this tree (with the tiling of 19
+macros).
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Macro x
-     - Violations
+     - Result
    * - 1
      - west pins off the M5 tracks, east pins on one
      - 664, all at the east column, and the final report stopped on 161 shorts
    * - 2
      - pins midway between two M5 tracks
-     - over 700 in the fifth round, at both columns (stopped there)
+     - over 700 in the fifth round, at both columns, where the run was stopped
    * - 3
      - first M5 track 4 nm outside, M3 tracks not checked
      - 39, 36 of them at the west column, whose pins held an M3 track, and the
        final report stopped on 2 shorts
    * - 4
      - no M3 or M5 track in the pins, first M5 track 4 nm outside
-     - 0
+     - 0, core 47,068.8 um2, setup +713.2 ps and +1,672.0 ps, hold +40.6 ps
+       and +1.4 ps
+
+With that floorplan the core was then shrunk to a utilization of 55%. At an
+aspect of 1.25 the layout closed with a core of 38,488.5 um2, but the east
+column filled all but 3 um of the core height. At 1.4 it closed with the
+figures above and 16 um to spare, which is the config.
 
 Equivalence
 ~~~~~~~~~~~
@@ -480,7 +488,7 @@ met on the reset synchronizer (``tools/README.rst`` gives the details). The targ
 checker ends with a proof of equality, so a difference, an undecided proof or
 a time-out (an hour) fails it. Its files are in ``build/pnr/equivalence/``.
 On the routed netlist of the last ``make pnr`` the checker found no difference
-and ended with exit 0 after about 7 minutes with ``JOBS=3``.
+and ended with exit 0 after about 4 minutes with ``JOBS=3``.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -22,10 +22,11 @@ Every path at 3.0 ns at the slow corner         Met in ``make synth``: +159.0 ps
                                                 synthesis' layout estimate and +11.4 ps
                                                 with an ideal clock and fan-out wires
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-                                                router violation, setup +713.2 ps (slow)
-                                                and +1,672.0 ps (fast), hold +40.6 ps and
-                                                +1.4 ps, utilization 47.2%. The routed
-                                                netlist equals the RTL (``make eqcheck``)
+                                                router violation, setup +698.0 ps (slow)
+                                                and +1,669.3 ps (fast), hold +37.0 ps and
+                                                +7.9 ps, core 38,519.2 µm², utilization
+                                                57.6%. The routed netlist equals the RTL
+                                                (``make eqcheck``)
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 1.00 to 1.04 times on the
                                                 four tracks, 506,592 bits each, at the jitter
                                                 of 0.12 bit that ``make ber-cal`` found
@@ -232,7 +233,7 @@ Weaknesses
   the reference, so glitches on clocks and clears are not checked. The fast
   corner's library lacks the timing of XOR2x2 and XNOR2x2 from A to Y, so
   those arcs are not timed there. The gate-level test checks the ports only.
-* The layout's hold slack at the fast corner is +1.4 ps (``make pnr``), so a
+* The layout's hold slack at the fast corner is +7.9 ps (``make pnr``), so a
   small change to the netlist can turn it negative.
 * The rule that places each macro's pins clear of the M3 and M5 tracks comes
   from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of
