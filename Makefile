@@ -199,10 +199,9 @@ test-verilator:
 COV_OUT := $(BUILD)/coverage
 COV_BIN_EXCLUSIONS := dv/tests/cover_excluded.txt
 # shipped files left out of the figures, each for its reason in
-# doc/verification.rst: a wrapper that no build instantiates, the generated
-# constant table, whose lines are table entries, and the RAM tiling
-# functions, which run only during elaboration
-COV_EXCLUDE := rtl/ram/rft_ram_1rw.v rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
+# doc/verification.rst: the generated constant table, whose lines are table
+# entries, and the RAM tiling functions, which run only during elaboration
+COV_EXCLUDE := rtl/lane/rft_stat_tables.v rtl/include/rft_ram_tiling.vh
 SIM_coverage_BUILD := $(SIM_verilator_BUILD) --coverage-line --coverage-user $(ROOT)/dv/lint/verilator.vlt
 COV_ENV = RFT_SIM_BUILD='$(SIM_coverage_BUILD)' RFT_SIM_RUN='$(SIM_verilator_RUN)' \
   RFT_SIM_RANDINIT_BUILD='$(SIM_verilator_RANDINIT_BUILD)' RFT_SIM_RANDINIT_RUN='$(SIM_verilator_RANDINIT_RUN)' \
@@ -367,7 +366,7 @@ $(LAYOUT_NETLIST): $(RTL_SOURCES) $(RTL_LIST) syn/constraints.sdc tools/synth.tc
 	$(call LAYOUT_SYNTH_CMD,$(@D)/stages) $(@D) $(TOP) $(RTL_LIST) syn/constraints.sdc $(LAYOUT_PARAMS) \
 	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
 
-$(LAYOUT_DONE): $(LAYOUT_NETLIST) syn/layout.mk syn/constraints.sdc syn/time_resets.tcl syn/layout_checks.tcl
+$(LAYOUT_DONE): $(LAYOUT_NETLIST) syn/layout.mk syn/constraints.sdc $(wildcard syn/*.tcl)
 	rm -rf $(LAYOUT_DIR)/flow $@
 	mkdir -p $(LAYOUT_DIR)/flow
 	cd $(LAYOUT_DIR)/flow && $(LAYOUT_FLOW_CMD) DESIGN_CONFIG=$(ROOT)/syn/layout.mk WORK_HOME=$(LAYOUT_DIR)/flow \

@@ -1714,10 +1714,8 @@ not tagged ``@slow``, 85 tests in six Verilator builds with coverage on: one
 lane, the default eight lanes, two lanes (once with ``STAT_LANE`` defined),
 and the sweeps 1/2/14 and 2/3/8. ``verilator_coverage`` merges the data of
 every test, so a generate branch that only one build elaborates counts as
-hit once a test of that build hits it. Three shipped files are left out of the figures:
+hit once a test of that build hits it. Two shipped files are left out of the figures:
 
-* ``rtl/ram/rft_ram_1rw.v``: no build instantiates the single-port wrapper,
-  so it has no coverage data at all.
 * ``rtl/lane/rft_stat_tables.v``: the generated constant table. Its lines
   are table entries, and which of them a run reads depends on the data.
 * ``rtl/include/rft_ram_tiling.vh``: constant functions that choose the
