@@ -8,7 +8,9 @@ plan added rows 15 to 19. Rows 20 to 23 came from reading the built units
 against their tests, where a fault lay in the specification rather than in
 one line of RTL. Rows 24 to 41 came from the closure of the acquisition, the
 detector, the proofs, the error-rate plant and synthesis. Rows 42 to 45 are
-cases that the interface chapter's latest revision settles. Each row gives the
+cases that the interface chapter's latest revision settles, and rows 46 to
+57 came from the work on the interpolator, the acquisition at 80 Mb/s, the
+solver's precision, the deskew of a new sector, the layout and the test plan. Each row gives the
 failing case, its severity, the fix now in the specification, and the test or
 run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
@@ -400,3 +402,107 @@ unit prefix runs in that unit's own testbench.
      - The old segments leave first with their own rows, and the new
        sector's segments are placed by their own base.
      - ``deskew_epoch_l1``
+   * - 46
+     - The cubic Lagrange interpolator is flat only near DC. At the 80 Mb/s
+       preamble tone (0.24 cycles per sample) its gain falls from 1.0 at
+       μ = 0 to 0.90 at μ = 0.5, so the tone's amplitude swings 10% as the
+       phase drifts and the gain part of the lock rule failed on 6 of 96
+       tracks.
+     - high
+     - A cubic Farrow interpolator over six taps whose sub-filters are a
+       minimax design over 0 to 0.3 cycles per sample, written in d = μ − ½.
+       Its gain changes by at most 1.0% over μ anywhere in that band.
+     - ``itr_ratios`` with its gain sweep against the chapter's table,
+       ``make lock`` (32 tracks at 20, 50 and 80 Mb/s, three seeds)
+   * - 47
+     - With the flat interpolator, 80 Mb/s tones still ripple about ±2.6%
+       with μ, from the alias of the tone's third harmonic, and at the
+       coarse gain the gain loop followed that ripple (±3.8%), so 1 to 9 of
+       108 tracks locked late.
+     - high
+     - The fine gear divides the data-aided gain error by four, rounded half
+       to even.
+     - ``make lock``, ``lock_default_80`` at three seeds
+   * - 48
+     - ``ppp_erase_l1_s2`` sent no row for track 3. Its 32-bit sync mark came
+       with five wrong decisions at a raw error rate near 5%, against a
+       tolerance of 2, and with no sync window the track searched forever.
+     - low
+     - The framing chapter states what a mark needs to be found and what a
+       wider tolerance costs in false matches. The test sets the sync window,
+       so a missed mark flywheels onto its position.
+     - ``ppp_erase_l1`` at three seeds
+   * - 49
+     - The LMS test's 5% drift limit compared each 256-bit window with the
+       first one, so the scatter of the windows (about 1.5% rms) failed two
+       seeds without any drift.
+     - low
+     - The equalizer chapter derives the limit from the lock rule and checks
+       each window against the ideal decision values.
+     - ``lms_converge``, ``_s2``
+   * - 50
+     - The solver's 8-bit reciprocal and its truncated 13-bit covariances put
+       ADD up to 12 units below the float solve and the weight up to 1.8
+       times too high at prediction gains of 55 to 120.
+     - medium
+     - 16-bit operands, rounded covariances and one Newton-Raphson step on
+       the shared multiplier. ADD is within 1 unit below a prediction gain of
+       32 and within 1 + g/16 everywhere.
+     - ``stat_clip``, the statistics unit tests bit for bit against the
+       chapter's integer solve, ``solve_sweep.py``
+   * - 51
+     - A context whose noise is strongly predictable clipped its scaled
+       numerator and kept stale parameters as singular, exactly where
+       prediction gains most.
+     - medium
+     - Each numerator takes the least exponent of 0 to 4 at which it fits,
+       so such a context gets its nearest taps. Singular remains a guard.
+     - ``stat_ctx_reset_l1_s2``, the statistics unit tests
+   * - 52
+     - Nothing asserted that a store write comes only from a running job of
+       the solver, on which its shared write port relies.
+     - low
+     - A checker assertion and a proof task state it.
+     - ``make formal`` (``stat_solve`` write task), every top-level test
+   * - 53
+     - The first epoch rule let a track that restarts behind a backlog take
+       the next row as its base, so it lagged the leader by about 150 bits
+       and its second row was timed out and dropped.
+     - high
+     - A new sector's base lines the track up with the leader and is never
+       below the next row.
+     - ``deskew_epoch_l1`` (phase 1)
+   * - 54
+     - The layout closed on one tree by chance and left 108 router
+       violations on the next. The register files' pins sat on the router's
+       M3 and M5 tracks beside the macros' blockages and supply pins.
+     - high
+     - Macros in mirrored columns with their pins facing the cells, placed
+       so no M3 or M5 track crosses a pin strip, a power grid with no strap
+       near a pin, and four 64x64 register files for the moments memory.
+     - ``make pnr``, ``make eqcheck``
+   * - 55
+     - The deskew change's leader tree and base write, and the interpolator's
+       restart into its position adder, missed 3.0 ns by 202 ps and 79 ps
+       with an ideal clock in the full build.
+     - medium
+     - The leader tree compares two lanes a stage, the base is written a
+       cycle after its take, the slot's pending phase commands are selected
+       in stage 0, and the NCO sums its candidate positions before it
+       selects one.
+     - ``make synth``
+   * - 56
+     - Coverage counted the one-lane build only, 133 of 167 cover bins were
+       hit, and a missed bin did not fail the target.
+     - low
+     - ``make coverage`` runs every build, the random test walks every rate
+       bin with and without the loops, six tests saturate every counter, and
+       a missed bin that the plan does not exclude fails the target.
+     - ``make coverage``
+   * - 57
+     - The LMS test read the two pair taps in two transfers while the LMS
+       ran, so a step between them could carry into one tap only and the
+       constrained difference looked off by one.
+     - low
+     - The test stops the LMS before it reads the taps.
+     - ``lms_converge``, ``lms_converge_s2``

@@ -89,18 +89,7 @@ Test                            Reason
                                 interpolator's response, not the six-tap one, which
                                 was not checked as a cause. Amplitude and timing stay
                                 within the lock rule over the data
-``stat_race_l1_s3``             The end-of-test store read-back of track 0 reads the
-                                branch constants of context 13 at cycles 38,281 and
-                                38,289, and a target refresh moves them at 38,325,
-                                before the read-back ends at 38,328. The comparison
-                                takes every field at the end of the read-back, so it
-                                expects the later value. The store holds what the
-                                chapter asks at each read
 =============================== ======================================================
-
-ppp_correct_l1 and random_s106_l1 fail on this tree in both simulators and
-are not tagged ``@known`` yet. :doc:`verification` (Coverage) gives what each
-reports.
 
 Budget lines
 ------------

@@ -34,12 +34,15 @@ area as the goal.
 - Gain loop with acquisition and tracking gains, digital fine gain in a
   window of 0.625 to 2.5, coarse VGA steps on the AFE control bus with
   latency compensation, and a VGA range search before acquisition.
-- Preamble qualifier: tone search, zero-phase and zero-gain start, data-aided
-  timing and gain errors over the whole preamble with a gear shift, the
-  preamble-end mark (FLAG_PRE) on a fixed bit of the sync mark, and
-  hand-over to decision-directed tracking from that word without a step.
-- Timing recovery with a per-track NCO, a bit-exact cubic Farrow interpolator,
-  a second-order Mueller-Muller loop for baud-to-sample ratios of 0.20 to
+- Preamble qualifier: tone search with a programmable window that raises
+  SYNC_MISS each time it closes without a tone, zero-phase and zero-gain
+  start, data-aided timing and gain errors over the whole preamble with a
+  gear shift, the preamble-end mark (FLAG_PRE) on a fixed bit of the sync
+  mark, and hand-over to decision-directed tracking from that word without
+  a step.
+- Timing recovery with a per-track NCO, a bit-exact six-tap cubic Farrow
+  interpolator whose coefficients are designed for a flat response up to
+  0.3 cycles per sample, a second-order Mueller-Muller loop for baud-to-sample ratios of 0.20 to
   0.995, and cycle-slip tests on stuffs, on the corrections of a window and on
   the predicted drift of a frozen loop.
 - 4-state tentative detector that gives the loops decisions eight bits back.
@@ -52,14 +55,15 @@ area as the goal.
 - Statistics engine: target adaptation, 16 contexts per track with mean bias,
   2-tap predictor and log variance, training from the shared training burst,
   forgetting factors 1 − 2^−k with k from 4 to 10, and one shared solver per
-  lane around a single multiplier, which serves each track in a turn of seven
-  frames.
+  lane around a single multiplier, with 16-bit operands and a Newton step on
+  its reciprocal, which serves each track in a turn of seven frames.
 - Framing with sync and resync mark search at a programmable Hamming
   tolerance, loss-of-sync recovery and slip handling.
 - Parity post-processor with a correlator for eight signed error events. It
   never corrects a codeword that carries an erased or frozen decision.
 - Per-track segment rings and a row scheduler that deskews up to 64 bits of
-  track skew, with erasure, timeout and overflow flags in TUSER.
+  track skew, with erasure, timeout and overflow flags in TUSER. A track
+  that starts a new sector while its old one is still queued keeps both.
 - Write formatter: sector format with preamble, sync, training burst, parity,
   resync marks and postamble, precompensation codes and one writer bus per
   lane.
@@ -90,8 +94,8 @@ make ci
 ```
 
 which runs lint, the elaboration check, every test that is not tagged slow,
-line and branch coverage in Verilator over the one-lane tests, the proofs and
-the fault table's CI rows, and ends with a line `N passed, N failed`.
+line and branch coverage and the cover points in Verilator over the
+top-level tests of every build, the proofs and the fault table's CI rows, and ends with a line `N passed, N failed`.
 `.ci/run` installs the Python packages of the reference model and then runs
 `make ci`. Outside CI, `make test-all` adds the extra seeds, `make
 test-verilator` runs the top-level tests in Verilator, `make lock`, `make
