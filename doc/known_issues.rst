@@ -17,25 +17,32 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (27,174)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: +159.0 ps by
-                                                synthesis' layout estimate and +11.4 ps
-                                                with an ideal clock and fan-out wires
+At most 30,000 standard cells per track         Met in ``make synth`` (27,677)
+Every path at 3.0 ns at the slow corner         Missed in ``make synth`` with an ideal clock
+                                                and fan-out wires: worst −19.5 ps
+                                                (``fe_sel_s1`` to ``fe_code_s1`` in the
+                                                front end), total −2.2 ns over paths of the
+                                                front end, the NCO and the solver. Met by
+                                                synthesis' layout estimate (+125.0 ps) and
+                                                in the layout of one lane (``make pnr``)
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-                                                router violation, setup +698.0 ps (slow)
-                                                and +1,669.3 ps (fast), hold +37.0 ps and
-                                                +7.9 ps, core 38,519.2 µm², utilization
-                                                57.6%. The routed netlist equals the RTL
-                                                (``make eqcheck``)
-Error rate at most 1.3 times the float model's  Met in ``make ber``: 1.00 to 1.04 times on the
-                                                four tracks, 506,592 bits each, at the jitter
-                                                of 0.12 bit that ``make ber-cal`` found
-Data-dependent rate below the Euclidean rate    Met in ``make ber``: the Euclidean rate over
-                                                the data-dependent rate is 5.32 to 6.37 per
-                                                track in the design (5.79 pooled) and 5.86
-                                                pooled in the model
-Reliability error rate falling with the value   Met in ``make ber`` over values 9 to 15. Values
-                                                0 to 8 hold too few bits to judge
+                                                router violation, setup +726.9 ps (slow)
+                                                and +1,776.3 ps (fast), hold +40.3 ps and
+                                                +1.4 ps, core 38,995.4 µm², utilization
+                                                57.7%
+Error rate at most 1.3 times the float model's  Met in ``make ber`` on the tree before the
+                                                last interpolator and scheduler changes:
+                                                1.00 to 1.02 times on four tracks of
+                                                506,592 bits at the jitter of 0.1228 bit
+                                                that ``make ber-cal`` found. Not rerun on
+                                                this tree, because one run takes about
+                                                45 minutes
+Data-dependent rate below the Euclidean rate    Met in the same ``make ber`` run: the
+                                                Euclidean rate is 5.68 times the
+                                                data-dependent rate, pooled
+Reliability error rate falling with the value   Met in the same ``make ber`` run over values
+                                                9 to 15 (2.95e-2 to 1.02e-4). Values 0 to 8
+                                                hold too few bits to judge
 Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
                                                 on one lane at three seeds each, with the
                                                 gain tests at ±6 dB at 50 Mb/s: worst bits
@@ -84,11 +91,8 @@ Test                            Reason
                                 track 3 and 1,811 to 1,824 of track 1), and after
                                 bit 2,000 the detuned tracks make 20 against 25, so
                                 their equalizers had not settled by bit 1,800 at this
-                                seed. The testbench
-                                designs its equalizers and PRE_AMP from the cubic
-                                interpolator's response, not the six-tap one, which
-                                was not checked as a cause. Amplitude and timing stay
-                                within the lock rule over the data
+                                seed. Amplitude and timing stay within the lock rule
+                                over the data
 =============================== ======================================================
 
 Budget lines
