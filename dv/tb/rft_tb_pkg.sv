@@ -12,9 +12,6 @@ package rft_tb_pkg;
     logic [31:0] mask;
   } register_row_t;
 
-  // interpolator coefficients, for the equalizer design of the channel
-  `include "rft_itr_coef.vh"
-
   `include "rft_tb_rng.svh"
   `include "rft_tb_track.svh"
   `include "rft_tb_sector.svh"

@@ -215,24 +215,16 @@ class rft_tb_track;
     return amp * (1.0 / (1.0 + x0 * x0) - 1.0 / (1.0 + x1 * x1)) / 2.0;
   endfunction
 
-  // The same pulse as the Farrow interpolator gives it for a strobe that
-  // falls mu samples after an ADC sample, from the six samples around it
+  // The same pulse as the cubic interpolator gives it for a strobe that
+  // falls mu samples after an ADC sample, from the four samples around it
   function real pulse_interpolated(real cells, real mu);
-    real d = mu - 0.5;
-    real scale = real'(1 << ITR_COEF_FRAC);
-    real even[3], odd[3];
+    real weight[4];
     real sum = 0.0;
-    even[0] = (real'(ITR_C0_0) + real'(ITR_C2_0) * d * d) / scale;
-    even[1] = (real'(ITR_C0_1) + real'(ITR_C2_1) * d * d) / scale;
-    even[2] = (real'(ITR_C0_2) + real'(ITR_C2_2) * d * d) / scale;
-    odd[0]  = (real'(ITR_C1_0) * d + real'(ITR_C3_0) * d * d * d) / scale;
-    odd[1]  = (real'(ITR_C1_1) * d + real'(ITR_C3_1) * d * d * d) / scale;
-    odd[2]  = (real'(ITR_C1_2) * d + real'(ITR_C3_2) * d * d * d) / scale;
-    // tap pair p is x[1+p] and x[-p], the strobe mu past x[0]
-    for (int p = 0; p < 3; p++) begin
-      sum += (even[p] + odd[p]) * pulse(cells + (real'(1 + p) - mu) / bit_period);
-      sum += (even[p] - odd[p]) * pulse(cells + (real'(-p) - mu) / bit_period);
-    end
+    weight[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+    weight[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+    weight[2] = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+    weight[3] = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+    for (int k = 0; k < 4; k++) sum += weight[k] * pulse(cells + (real'(k - 1) - mu) / bit_period);
     return sum;
   endfunction
 
