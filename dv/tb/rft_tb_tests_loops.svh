@@ -391,6 +391,9 @@ task automatic check_constrained_taps(int g);
   logic [31:0] main, lower, upper;
   int m = FIR_TAPS / 2;
   int seen, written;
+  // LMS off first: the pair taps are read in two accesses, and an update
+  // between them moves both taps and shows up as a changed difference
+  apb_write(track_addr(g, R_EQ_CFG), 32'h0);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * m)), main);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * (m - 1))), lower);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * (m + 1))), upper);
