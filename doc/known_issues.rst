@@ -70,16 +70,6 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``ramp_full_s3``                Two SLIP events on track 0, near bit 77,670 of the
-                                postamble and right after the sector's last bit
-                                (77,696 bits). The window slip test (WIN = 8) fires:
-                                the decision-directed timing errors on the postamble
-                                tone reach ±4,000 and move the strobes by half a bit
-                                within 47 words, with the tracking shifts of 20 Mb/s
-                                (KP_TRK = 12) that the test keeps over its ramp to
-                                80 Mb/s. The rows are intact and the model predicts
-                                the same slips. Holding the loops once framing has
-                                closed the sector would avoid it, and is not built
 ``lms_converge_s3``             The detuned tracks make 45 wrong tentative decisions
                                 from bit 1,000 against 25 of the right ones, past the
                                 limit of 1.3 times. 18 of the 45 fall in two long
@@ -170,6 +160,18 @@ Weaknesses
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
   one target, computed from an ideal-equalization formula and not measured on
   the lane. Other targets need other gains.
+* The tracking loop keeps taking decision-directed errors over the postamble
+  tone, where the error is not centred, until the qualifier is armed again.
+  With tracking shifts above the table's this swings the strobes. ramp_full_s3
+  keeps the 20 Mb/s shifts over its ramp to 80 Mb/s, and on this tree the
+  window sum of its track reaches 0.89 of the slip threshold on the
+  160-bit postamble against at most 0.70 over the rest of the sector (the
+  model's loop state). On
+  an earlier tree of this release the same test crossed the threshold twice
+  on the postamble, with every row intact. A hold from framing's sector end
+  would come late, because framing sees a bit about 110 bits after its
+  interpolant (the detector's L = 104 and the equalizer's main tap), which is
+  after the end of a postamble shorter than that.
 * The window slip test uses back-to-back windows, so a correction split
   across two windows can be missed. The hold test counts only error words that
   arrive frozen, so no drift is counted while the detector sends no words.

@@ -1574,11 +1574,12 @@ preamble's start and the VGA step in acquisition. On the framing that
 counted the window from arming, flywheel_pre_50 failed on every track, with
 rows cut from the preamble. The slip tests, the coefficient access, the
 asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
-ramp_full at two and lms_converge at one. ramp_full_s3 reports two SLIPs
+ramp_full at two and lms_converge at one. ramp_full_s3 reported two SLIPs
 on the postamble at its end, about 80 bits before the last written bit, with
-every row intact, and the model reports the same two. lms_converge_s2 and
-lms_converge_s3 fail the amplitude drift limit (below). All three are
-tagged ``@known``.
+every row intact, and the model reported the same two. On the current tree
+it passes, with the window sum at 0.89 of the slip threshold on the
+postamble (:doc:`known_issues`, Weaknesses). lms_converge_s2 and
+lms_converge_s3 failed the amplitude drift limit (below).
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
