@@ -70,18 +70,6 @@ suite.
 =============================== ======================================================
 Test                            Reason
 =============================== ======================================================
-``lms_converge_s3``             The detuned tracks make 45 wrong tentative decisions
-                                from bit 1,000 against 25 of the right ones, past the
-                                limit of 1.3 times. 18 of the 45 fall in two long
-                                error events on alternating bits (1,606 to 1,620 of
-                                track 3 and 1,811 to 1,824 of track 1), and after
-                                bit 2,000 the detuned tracks make 20 against 25, so
-                                their equalizers had not settled by bit 1,800 at this
-                                seed. The testbench
-                                designs its equalizers and PRE_AMP from the cubic
-                                interpolator's response, not the six-tap one, which
-                                was not checked as a cause. Amplitude and timing stay
-                                within the lock rule over the data
 ``stat_race_l1_s3``             The end-of-test store read-back of track 0 reads the
                                 branch constants of context 13 at cycles 38,281 and
                                 38,289, and a target refresh moves them at 38,325,
@@ -172,6 +160,10 @@ Weaknesses
   would come late, because framing sees a bit about 110 bits after its
   interpolant (the detector's L = 104 and the equalizer's main tap), which is
   after the end of a postamble shorter than that.
+* The detuned start of the lms_converge tests lies closer to the adapted taps
+  than the right design does, because the noise rises after the design, so
+  these tests show no convergence from a distant start at the top level.
+  eq_converge shows it at the unit level.
 * The window slip test uses back-to-back windows, so a correction split
   across two windows can be missed. The hold test counts only error words that
   arrive frozen, so no drift is counted while the detector sends no words.

@@ -823,8 +823,8 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
    * - lms_converge
      - Odd tracks start from a least-squares equalizer for a PW50 of 0.3 bit
        instead of 0.5, and AGC_LOOP.ERR_MIN is 2 as :doc:`units/agc`
-       recommends for their targets. After the sync mark the noise rises to
-       8 codes. From bit 1,000 on, the tentative detector's error rate of the
+       recommends for their targets. The sector holds 480 rows, and after
+       the sync mark the noise rises to 8 codes. From bit 1,000 on, the tentative detector's error rate of the
        detuned tracks must be within 1.3 times that of the right ones (the
        1,000 bits of :doc:`units/eq`), and the main tap and the pair
        difference must read back as written. In every 256-bit window of the
@@ -1594,23 +1594,43 @@ The check does not watch the gain loop's total gain, because the side taps
 change the equalizer's gain and the gain loop follows, as :doc:`units/agc`
 says.
 
-In ``make test TESTS=lms_converge`` the detuned tracks made 19 wrong
-tentative decisions in 9,136 bits against 26 of the right ones, the timing
-moved by 0.026 to 0.044 bit and the amplitude by 2.6% to 4.0%, and the test
-passes. These figures are from the new acquisition. Before it the test
-measured 0.029 to 0.039 bit and 2.7% to 3.6%, and the deliberate test bugs
-below were run then. At the two other seeds (lms_converge_s2 and _s3) one
-track each moved by 5.6% and 6.8% in amplitude, so those failed.
+The test first read 80 rows, 9,136 compared bits per group. In ``make test
+TESTS=lms_converge`` the detuned tracks then made 19 wrong tentative
+decisions against 26 of the right ones, the timing moved by 0.026 to
+0.044 bit and the amplitude by 2.6% to 4.0%, and the test passed. These
+figures are from the new acquisition. Before it the test measured 0.029 to
+0.039 bit and 2.7% to 3.6%, and the deliberate test bugs below were run
+then. At the two other seeds (lms_converge_s2 and _s3) one track each moved
+by 5.6% and 6.8% in amplitude, so those failed.
+
+After the testbench's equalizer design moved to the six-tap table,
+lms_converge_s3 made 43 wrong decisions against 24 and failed the 1.3 ratio,
+although both groups had settled. Filtering each track's own interpolants
+with its mean coefficients of bits 2,500 to 5,000 gave the squared error of
+the coefficients it used within 2% in every window from bit 300, and most
+of the excess came from two error events of about 15 bits on alternating
+bits.
+The detuned start even lies closer to the adapted taps than the right
+design, because the noise rises after the design. Counts of about 25 errors
+per group, mostly in bursts, scatter by more than the 30% the limit allows,
+so the test now reads 480 rows and compares 60,336 bits per group, as
+eq_converge compares 59,400. The figures of the current test follow.
+
+================ ================== ============= ===============
+Test             Wrong decisions,   Timing, worst Amplitude,
+                 detuned / right    window (bit)  worst window
+================ ================== ============= ===============
+lms_converge     177 / 173          0.044         4.1%
+lms_converge_s2  128 / 149          0.036         3.7%
+lms_converge_s3  144 / 135          0.036         4.0%
+================ ================== ============= ===============
 
 The check now holds every 256-bit window against the target instead of the
 first window, which :doc:`units/eq` derives from the lock rule, because
 the scatter of single windows alone made the change from the first window
-reach 5%. On the six-tap interpolator's final table the amplitude of every
-window of lms_converge, _s2 and _s3 stayed within 4.1% of the target and
-the timing within 0.036 bit, and lms_converge_s3 fails only its error-rate
-comparison (:doc:`known_issues`). Two deliberate test bugs, each applied to
-a copy of the testbench and never to the product, show that the check can
-fail. Each copy ran ``make test TESTS=lms_converge`` on that tree, its
+reach 5%. Two deliberate test bugs, each applied to a copy of the
+testbench and never to the product, show that the check can fail. Each
+copy ran ``make test TESTS=lms_converge`` with 80 rows on that tree, its
 streams matched the model, and the check failed as below.
 
 ======================================== ==================================

@@ -271,7 +271,8 @@ every track, ERR_MIN = 0) the total gain sampled once per 256-bit window
 moved by 13.9% to 19.5% from its value at the first data bit, while the
 amplitude at the equalizer output moved by 2.7% to 6.2%. The test now runs
 with ERR_MIN = 2 and checks the amplitude at the equalizer output, which
-moves by 2.7% to 3.6%.
+moved by 2.7% to 3.6% over the 80 rows the test then read and moves by
+3.6% to 4.5% over its 480 rows now.
 
 VGA law and code latency
 ------------------------

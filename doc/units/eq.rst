@@ -243,12 +243,13 @@ a first window at 1.04 has already left the rule. On the loop tests the
 ratio of a 256-bit window scatters by about 1.5% rms around its mean, from
 the gain loop's jitter at TRK_SHIFT = 12 and the noise of the estimate, so
 the change between two windows alone reaches 5% now and then without any
-drift. In ``make test TESTS="lms_converge lms_converge_s2 lms_converge_s3"``
-the ratio stayed within 4.1% of 1 and the mean timing error within
-0.036 bit on every track, while the change from the first window reached
-5.7% (lms_converge_s2, track 0) and 6.2% (lms_converge_s3, track 3). With
-ERR_MIN left at 0, or TRK_SHIFT at 15 instead of 12, two of the four tracks
-of lms_converge leave the limits (see :doc:`../verification`).
+drift. In ``make test TESTS="lms_converge lms_converge_s2 lms_converge_s3"``,
+over 480 rows each, the ratio stayed within 4.1% of 1 and the mean timing
+error within 0.044 bit on every track, while the change from the first
+window reached 6.5% (lms_converge_s2, track 1) and 6.1% (lms_converge_s3,
+track 3). With ERR_MIN left at 0, or TRK_SHIFT at 15 instead of 12, two of
+the four tracks of the 80-row lms_converge left the limits (see
+:doc:`../verification`).
 
 Per-track state, reset and enable
 ---------------------------------

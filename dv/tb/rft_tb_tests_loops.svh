@@ -367,9 +367,11 @@ endtask
 // LMS from a detuned start: tracks of odd slot start from a least-squares
 // design for a PW50 of 0.3 bit instead of 0.5. The POST step compares their
 // error rate after 1,000 bits with that of the even tracks, which start from
-// the right design.
+// the right design. Each group then compares about 60,000 bits, as
+// eq_converge does, because the error counts come in bursts and a shorter
+// read cannot resolve a ratio of 1.3.
 task automatic test_lms_converge();
-  int rows = 80;
+  int rows = 480;
   loop_tracks(50.0, rows);
   for (int g = 0; g < NT; g++) if (g % 2 == 1) design_pw50[g] = 0.3;
   sb.count_bit_errors = 1'b1;
