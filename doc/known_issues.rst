@@ -82,6 +82,10 @@ Test                            Reason
 ppp_correct_l1 and random_s106_l1 fail on this tree in both simulators and
 are not tagged ``@known`` yet. :doc:`verification` (Coverage) gives what each
 reports.
+lock_default_80 fails on this tree in the team simulator, because track 0
+locks at bit 234 of the preamble, past the 150-bit target. Its streams match
+the model. It is not tagged ``@known`` yet, and its cause has not been looked
+into. The lock target above was measured on an earlier tree.
 
 Budget lines
 ------------
