@@ -84,8 +84,13 @@ are not tagged ``@known`` yet. :doc:`verification` (Coverage) gives what each
 reports.
 lock_default_80 fails on this tree in the team simulator, because track 0
 locks at bit 234 of the preamble, past the 150-bit target. Its streams match
-the model. It is not tagged ``@known`` yet, and its cause has not been looked
-into. The lock target above was measured on an earlier tree.
+the model. Its one failing window ends at bit 233, with the 16-bit mean
+preamble magnitude 5.1% below PRE_AMP (65) and phase and frequency within
+their limits, which is the thin gain margin at 80 Mb/s described above. The
+test passed on the tree before the testbench's equalizer design moved to
+the six-tap table, which changes PRE_AMP and the tone's level. It is not
+tagged ``@known`` yet. The lock target above was measured on that earlier
+tree.
 
 Budget lines
 ------------
