@@ -67,33 +67,9 @@ locked late.
 Failing tests
 -------------
 
-Each test below is tagged ``@known`` in its list and runs in ``make test``
-or, where it is also tagged ``@slow``, in ``make test-all``. None fails the
-suite.
-
-=============================== ======================================================
-Test                            Reason
-=============================== ======================================================
-``ramp_full_s3``                Two SLIP events on track 0, near bit 77,670 of the
-                                postamble and right after the sector's last bit
-                                (77,696 bits). The window slip test (WIN = 8) fires:
-                                the decision-directed timing errors on the postamble
-                                tone reach ±4,000 and move the strobes by half a bit
-                                within 47 words, with the tracking shifts of 20 Mb/s
-                                (KP_TRK = 12) that the test keeps over its ramp to
-                                80 Mb/s. The rows are intact and the model predicts
-                                the same slips. Holding the loops once framing has
-                                closed the sector would avoid it, and is not built
-``lms_converge_s3``             The detuned tracks make 45 wrong tentative decisions
-                                from bit 1,000 against 25 of the right ones, past the
-                                limit of 1.3 times. 18 of the 45 fall in two long
-                                error events on alternating bits (1,606 to 1,620 of
-                                track 3 and 1,811 to 1,824 of track 1), and after
-                                bit 2,000 the detuned tracks make 20 against 25, so
-                                their equalizers had not settled by bit 1,800 at this
-                                seed. Amplitude and timing stay within the lock rule
-                                over the data
-=============================== ======================================================
+No test is tagged ``@known``. ``ramp_full_s3``, ``lms_converge_s3`` and
+``stat_race_l1_s3`` left the list in this release, each for the reason in
+:doc:`verification`.
 
 Budget lines
 ------------
@@ -127,6 +103,12 @@ are proved at four tracks per lane only.
 Weaknesses
 ----------
 
+* The testbench designs its equalizers, targets and PRE_AMP from the pulse
+  as a cubic Lagrange interpolator gives it, not the six-tap interpolator
+  of the design. Designing from the six-tap table raised PRE_AMP from 60 to
+  65 at 80 Mb/s, and ``lock_default_80`` then locked track 0 at bit 234 on
+  a gain window 5.1% low, so that change was not kept. The gain margin of
+  the lock rule at 80 Mb/s is thin either way (see Targets).
 * On quiet media with DET_TARGET at (127, 127, 0), saturate_singular_l1 sees
   about 650 SINGULAR events on three tracks and 3 on the fourth, and at
   80 Mb/s it saw 568 on one track and 2 or 3 on the others. The cause has not
@@ -160,6 +142,22 @@ Weaknesses
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
   one target, computed from an ideal-equalization formula and not measured on
   the lane. Other targets need other gains.
+* The tracking loop keeps taking decision-directed errors over the postamble
+  tone, where the error is not centred, until the qualifier is armed again.
+  With tracking shifts above the table's this swings the strobes. ramp_full_s3
+  keeps the 20 Mb/s shifts over its ramp to 80 Mb/s, and on this tree the
+  window sum of its track reaches 0.89 of the slip threshold on the
+  160-bit postamble against at most 0.70 over the rest of the sector (the
+  model's loop state). On
+  an earlier tree of this release the same test crossed the threshold twice
+  on the postamble, with every row intact. A hold from framing's sector end
+  would come late, because framing sees a bit about 110 bits after its
+  interpolant (the detector's L = 104 and the equalizer's main tap), which is
+  after the end of a postamble shorter than that.
+* The detuned start of the lms_converge tests lies closer to the adapted taps
+  than the right design does, because the noise rises after the design, so
+  these tests show no convergence from a distant start at the top level.
+  eq_converge shows it at the unit level.
 * The window slip test uses back-to-back windows, so a correction split
   across two windows can be missed. The hold test counts only error words that
   arrive frozen, so no drift is counted while the detector sends no words.

@@ -367,9 +367,11 @@ endtask
 // LMS from a detuned start: tracks of odd slot start from a least-squares
 // design for a PW50 of 0.3 bit instead of 0.5. The POST step compares their
 // error rate after 1,000 bits with that of the even tracks, which start from
-// the right design.
+// the right design. Each group then compares about 60,000 bits, as
+// eq_converge does, because the error counts come in bursts and a shorter
+// read cannot resolve a ratio of 1.3.
 task automatic test_lms_converge();
-  int rows = 80;
+  int rows = 480;
   loop_tracks(50.0, rows);
   for (int g = 0; g < NT; g++) if (g % 2 == 1) design_pw50[g] = 0.3;
   sb.count_bit_errors = 1'b1;
@@ -386,13 +388,13 @@ task automatic test_lms_converge();
   for (int g = 0; g < NT; g++) check_constrained_taps(g);
 endtask
 
-// The main tap and the difference of the pair taps never move under LMS.
-// The LMS is stopped first, because a step between the reads of the two pair
-// taps can carry into one of them and not yet into the other.
+// The main tap and the difference of the pair taps never move under LMS
 task automatic check_constrained_taps(int g);
   logic [31:0] main, lower, upper;
   int m = FIR_TAPS / 2;
   int seen, written;
+  // LMS off first: the pair taps are read in two accesses, and an update
+  // between them moves both taps and shows up as a changed difference
   apb_write(track_addr(g, R_EQ_CFG), 32'h0);
   idle(4 * 16);
   apb_read(track_addr(g, R_FIR_COEF_BASE + 12'(4 * m)), main);
