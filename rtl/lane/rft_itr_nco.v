@@ -57,6 +57,16 @@ module rft_itr_nco (
   localparam [Q_INT_W-1:0] INT_CURRENT = {Q_INT_W{1'b1}};
   localparam [Q_INT_W-1:0] INT_PREVIOUS = {{(Q_INT_W - 1) {1'b1}}, 1'b0};
 
+  // position limits of a strobe
+  function [TIME_W-1:0] clamp_time;
+    input [TIME_W-1:0] sum;
+    begin
+      if (!sum[TIME_W-1] && sum[TIME_W-2:PERIOD_FRAC] >= TIME_INT_MAX) clamp_time = TIME_SAT;
+      else if (sum[TIME_W-1] && $signed(sum) < $signed(TIME_FLOOR)) clamp_time = TIME_FLOOR;
+      else clamp_time = sum;
+    end
+  endfunction
+
   input wire clk;
   input wire rst_n;
 
@@ -142,7 +152,7 @@ module rft_itr_nco (
   // tap is the cleared history.
 
   // The restart and the loop's gate arrive late, so the three candidate
-  // positions are summed first and selected after the adders. A restart
+  // positions are summed and clamped first and selected last. A restart
   // never carries a proportional term.
   wire [TIME_W-1:0] itr_base_restart_s1 = {1'b0, RESTART_INT, itr_start_s1, {START_SHIFT{1'b0}}};
   wire [TIME_W-1:0] itr_base_run_s1 = {
@@ -158,17 +168,11 @@ module rft_itr_nco (
   wire [TIME_W-1:0] itr_sum_restart_s1 = itr_base_restart_s1 + itr_adjust_ext_s1;
   wire [TIME_W-1:0] itr_sum_run_s1 = itr_base_run_s1 + itr_adjust_ext_s1;
   wire [TIME_W-1:0] itr_sum_loop_s1 = itr_base_run_s1 + itr_adjust_ext_s1 + itr_err_p_ext_s1;
-  wire [TIME_W-1:0] itr_pos_sum_s1 = itr_restart_s1 ? itr_sum_restart_s1 :
-      (itr_loop_on_s1 ? itr_sum_loop_s1 : itr_sum_run_s1);
-  wire itr_pos_over_s1 = ~itr_pos_sum_s1[TIME_W-1] &
-      (itr_pos_sum_s1[TIME_W-2:PERIOD_FRAC] >= TIME_INT_MAX);
-  wire itr_pos_under_s1 = itr_pos_sum_s1[TIME_W-1] & ($signed(
-      itr_pos_sum_s1
-  ) < $signed(
-      TIME_FLOOR
-  ));
-  wire [TIME_W-1:0] itr_pos_s1 = itr_pos_over_s1 ? TIME_SAT :
-      (itr_pos_under_s1 ? TIME_FLOOR : itr_pos_sum_s1);
+  wire [TIME_W-1:0] itr_pos_restart_s1 = clamp_time(itr_sum_restart_s1);
+  wire [TIME_W-1:0] itr_pos_run_s1 = clamp_time(itr_sum_run_s1);
+  wire [TIME_W-1:0] itr_pos_loop_s1 = clamp_time(itr_sum_loop_s1);
+  wire [TIME_W-1:0] itr_pos_s1 = itr_restart_s1 ? itr_pos_restart_s1 :
+      (itr_loop_on_s1 ? itr_pos_loop_s1 : itr_pos_run_s1);
 
   // Three periods, for the fourth candidate of a frame. Only its low bits
   // are kept, because that candidate is only taken when it is below T.
