@@ -17,14 +17,19 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (27,677)
+At most 30,000 standard cells per track         Met in ``make synth`` (27,546)
 Every path at 3.0 ns at the slow corner         Missed in ``make synth`` with an ideal clock
-                                                and fan-out wires: worst −19.5 ps
-                                                (``fe_sel_s1`` to ``fe_code_s1`` in the
-                                                front end), total −2.2 ns over paths of the
-                                                front end, the NCO and the solver. Met by
-                                                synthesis' layout estimate (+125.0 ps) and
-                                                in the layout of one lane (``make pnr``)
+                                                and fan-out wires: worst −63.9 ps (a solver
+                                                path), total −2.7 ns over paths of the
+                                                solver, the front end and the NCO. Met by
+                                                synthesis' layout estimate (+257.0 ps) and
+                                                in the layout of one lane (``make pnr``).
+                                                The output scheduler (−202.4 ps) and the
+                                                NCO (−78.9 ps) were fixed in this release,
+                                                and the rest moves by tens of picoseconds
+                                                from run to run (−19.5 to −63.9 ps over the
+                                                last runs), so it is listed after two
+                                                attempts
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
                                                 router violation, setup +726.9 ps (slow)
                                                 and +1,776.3 ps (fast), hold +40.3 ps and
@@ -80,12 +85,12 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,587     26,000     Two attempts. Most of it is the 32
+Branch metrics and parameter store 27,643     26,000     Two attempts. Most of it is the 32
                                                          filter products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,754      6,000      Two attempts. The path-metric ring
+ACS ring                           6,778      6,000      Two attempts. The path-metric ring
                                                          of 1,024 flops and the 16 ACS units
                                                          remain
 ================================== ========== ========== ======================================
@@ -98,7 +103,9 @@ Fault table
 waived, because the fault makes a loop run about 2^31 passes per clock edge,
 so no simulation reaches its cycle watchdog, and a wall-clock time-out is no
 kill. None survives. The equivalence proofs run outside CI. M013 and M041
-are proved at four tracks per lane only.
+are proved at four tracks per lane only. Of the proofs, only those of M016
+and M041 were rerun after this release's changes. M100's file (the NCO)
+changed, and its proof was not rerun.
 
 Weaknesses
 ----------

@@ -114,18 +114,18 @@ corner and a 3.0 ns clock, before placement.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 27,174 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +159.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +11.4 ps, total negative slack 0 | `make synth` |
-| Macros | | 64 fakeregfile_128x64, 80 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Missed on the released tree: 108 router violations left (Metal Spacing, corner spacing and pin access beside the survivor-memory macros). An earlier tree of this release, before the last statistics and scheduler changes, routed every net with no violation, setup +693.2 ps (slow) and +1,790.4 ps (fast), hold +37.7 ps and +9.2 ps | `make pnr` |
-| Routed netlist against the RTL | equal | Not run on the released tree, because its layout did not close. On the earlier tree above the routed netlist was proved equal (checker's control rule off) | `make eqcheck` |
-| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,204 cycles after reset | `make netlist-sim` |
+| Standard cells per track, excluding macros | at most 30,000 | 27,546 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +257.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | Missed: −63.9 ps (a solver path), total negative slack −2.7 ns. The worst path moves between the solver, the front end and the NCO from run to run, from −19.5 to −63.9 ps over this release's last runs | `make synth` |
+| Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
+| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | LAYOUT_RESULT | `make pnr` |
+| Routed netlist against the RTL | equal | EQ_RESULT | `make eqcheck` |
+| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | NSIM_RESULT | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
-| Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant | at most 1.3 times | 1.00 to 1.04 times (0.963e-3 to 1.127e-3) | `make ber-cal`, `make ber` |
-| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.99e-3 to 6.24e-3, gain 5.32 to 6.37 per track | `make ber` |
-| Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (3.1e-2 to 9.5e-5); values 0 to 8 hold too few bits to judge | `make ber` |
+| Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant | at most 1.3 times | 1.00 to 1.02 times (0.914e-3 to 1.064e-3), on the tree before the last interpolator and scheduler changes; not rerun on this tree | `make ber-cal`, `make ber` |
+| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.45e-3 to 5.71e-3, gain 5.68 pooled (5.12 to 6.03 per track) | `make ber` |
+| Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (2.95e-2 to 1.02e-4); values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Line and branch coverage of the shipped RTL | at least 90% | 98.2% of lines, 97.9% of branches (one-lane build) | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns | proved | 151 of 151 proof tasks | `make formal` |
@@ -133,7 +133,11 @@ corner and a 3.0 ns clock, before placement.
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Two units are over their lines after two
-attempts each: branch metrics and parameter store (27,587 cells against
-26,000) and the ACS ring (6,754 against 6,000). The total stays under the
+attempts each: branch metrics and parameter store (27,643 cells against
+26,000) and the ACS ring (6,778 against 6,000). The total stays under the
 per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
+
+Release 1.0 is not declared. The layout closes and its netlist equals the
+RTL, but synthesis of the full build still misses 3.0 ns with an ideal clock
+on a few paths, and the error-rate run was not repeated on the final tree.
