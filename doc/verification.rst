@@ -1134,22 +1134,18 @@ the store is read back at the end of a test.
 In the last run with ``make test``, stat_learn_k10_l1, stat_learn_k4_l1,
 stat_empty_l1, stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1,
 stat_isolation_l1, stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2
-and ppp_erase_l1 passed, and so did every extra seed of them except
-stat_ctx_reset_l1_s2 and ppp_erase_l1_s2, which are tagged known.
-stat_ctx_reset_l1_s2 fails on one solve only: context 0 of track 2 in cycle
-5,343 wrote P1 = 64 where the float solve gives 64·p1 = 74.2. The chapter's
-integer solve of the same pending moments, computed outside the test, gives
-P1 = 64 too, because N1 >> (e − 12) is 9,461 and N'1 clips at 8,191. The tap
-is 1.16 and its residual has twice the scale of r_k (δ1 = −1), so the clip
-bites well inside the tap range that the chapter allows. In
-ppp_erase_l1_s2, track 3 sends no row of its sector and the testbench
-reports the output incomplete at cycle 10,479, which is not the erasure
-rule's check. stat_race_l1 is tagged known: its store comparison passes
-(14 bursts, 6 commits moved by a refresh and 3 kept as committed), but the
-store checker's bound of 5 cycles from a register request to its
-acknowledge fires, where a commit that waits a frame behind an engine write
-is acknowledged up to 9 cycles after the request, as :doc:`units/sova`
-allows. stat_learn_k4_l1 had one early solve of context 0 on track 1 (cycle
+and ppp_erase_l1 passed. Their extra seeds (tagged ``@slow``) passed in the
+last runs on the statistics engine's own tree, before the final merge, and
+were not rerun on the merged tree. stat_ctx_reset_l1_s2 failed before the solver took a numerator exponent of
+0 to 4: context 0 of track 2 clipped its scaled numerator (a tap of 1.16 on
+a residual of twice the scale of r_k) and kept its old parameters as
+singular, where the float solve writes 64·p1 = 74.2. It now gets P1 = 74.
+ppp_erase_l1_s2 sent no row for track 3, whose sync mark came with five
+wrong decisions against a tolerance of 2. The test now sets the sync
+window, so a missed mark flywheels onto its position. stat_race_l1 and its
+seeds check the store against the model, with the store checker's bound of
+9 cycles from a register request to its acknowledge, which a commit that
+waits a frame behind an engine write needs (:doc:`units/sova`). stat_learn_k4_l1 had one early solve of context 0 on track 1 (cycle
 5338) outside the tolerance against a solve of the real moments, with P2 =
 −57 where 64·p2 was −59.9. Against the moments of the pending register it
 lies within the tolerance.
