@@ -69,6 +69,15 @@ which the fine gear's quarter gain error does (:doc:`units/pqual`). With
 the full gain error and the first six-tap table 9 of 108 tracks at 80 Mb/s
 locked late.
 
+The solver's ADD is meant to stay within 1 unit of the float solve over
+the whole range of the statistics. It does below a prediction gain of 32
+(worst 0.92). Above that the rounding of the 16-bit covariances leaves up
+to 2.88 units at gains of 64 to 128, 3.37 at 128 to 256 and up to 34 above
+512, always within 1 + g/16 (``dv/units/stat/solve_sweep.py``, 200,000
+random contexts). The 8-bit reciprocal with its Newton step contributes
+less than 1 unit up to a gain of 500, so wider covariances, not the
+reciprocal, would be the next step. This is listed after two attempts.
+
 Failing tests
 -------------
 
