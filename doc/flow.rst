@@ -411,8 +411,8 @@ negative at either corner.
 Results
 ~~~~~~~
 
-The last run of ``make pnr`` on this tree closed. The figures are those of its
-summary.
+The last run of ``make pnr``, on the released tree, closed. The figures are
+those of its summary.
 
 .. list-table::
    :header-rows: 1
@@ -420,30 +420,31 @@ summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 128,948
+     - 131,372
    * - Macros
      - 13
    * - Standard-cell area
-     - 18,771.3 um2
+     - 19,099.0 um2
    * - Cell area with macros
-     - 22,188.9 um2
+     - 22,516.6 um2
    * - Core area
-     - 38,519.2 um2
+     - 39,065.7 um2
    * - Utilization
      - 57.6%
    * - Setup slack at WC and BC
-     - +698.0 ps and +1,669.3 ps
+     - +732.3 ps and +1,763.1 ps
    * - Hold slack at WC and BC
-     - +37.0 ps and +7.9 ps
+     - +38.9 ps and +6.8 ps
    * - Nets without wires
-     - 0 of 134,167
+     - 0 of 136,884
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 11.5 min with ``JOBS=3`` on a loaded machine (7.9 min in an
+     - 12.9 min with ``JOBS=3`` beside a CI run (6.6 min in an
        earlier run of the same config)
 
-The floorplan took four runs of ``make pnr`` on this tree, each with the
+The floorplan took four runs of ``make pnr`` on an earlier tree of this
+release, each with the
 tiling of 13 macros, at a utilization of 45% and an aspect of 1.25. Before it,
 the macro placer's own placement with a 5 um halo and the stock grid had left
 108 violations beside the survivor memory on this tree (with the tiling of 19
@@ -487,8 +488,8 @@ glitches on clocks and clears, because the checker's rule for them cannot be
 met on the reset synchronizer (``tools/README.rst`` gives the details). The target passes only when the
 checker ends with a proof of equality, so a difference, an undecided proof or
 a time-out (an hour) fails it. Its files are in ``build/pnr/equivalence/``.
-On the routed netlist of the last ``make pnr`` the checker found no difference
-and ended with exit 0 after about 4 minutes with ``JOBS=3``.
+On the routed netlist of the last ``make pnr``, on the released tree, the
+checker found no difference and ended with exit 0.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -503,8 +504,8 @@ the model. The stand-in ``dv/tb/gate/rft_rdc.sv`` wraps the netlist (renamed
 ``wr_tready``, ``wb_strobe``, ``wb_gate``, ``pready``, ``pslverr``,
 ``m_axis_tvalid``, ``m_axis_tlast``, ``irq``) is unknown at a clock edge after
 the reset was released. The test passes on the same rules as in ``make test``,
-and the run is in ``build/netlist-sim/``. On this tree it passed, with the
-control outputs known in all 19,204 cycles after reset.
+and the run is in ``build/netlist-sim/``. On the released tree it passed, with
+the control outputs known in all 19,216 cycles after reset.
 
 Proofs
 ------

@@ -31,10 +31,11 @@ Every path at 3.0 ns at the slow corner         Missed in ``make synth`` with an
                                                 last runs), so it is listed after two
                                                 attempts
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-                                                router violation, setup +726.9 ps (slow)
-                                                and +1,776.3 ps (fast), hold +40.3 ps and
-                                                +1.4 ps, core 38,995.4 µm², utilization
-                                                57.7%
+                                                router violation, setup +732.3 ps (slow)
+                                                and +1,763.1 ps (fast), hold +38.9 ps and
+                                                +6.8 ps, core 39,065.7 µm², utilization
+                                                57.6%. The routed netlist equals the RTL
+                                                (``make eqcheck``)
 Error rate at most 1.3 times the float model's  Met in ``make ber`` on the tree before the
                                                 last interpolator and scheduler changes:
                                                 1.00 to 1.02 times on four tracks of
@@ -266,7 +267,8 @@ Weaknesses
   the reference, so glitches on clocks and clears are not checked. The fast
   corner's library lacks the timing of XOR2x2 and XNOR2x2 from A to Y, so
   those arcs are not timed there. The gate-level test checks the ports only.
-* The layout's hold slack at the fast corner is +7.9 ps (``make pnr``), so a
+* The layout's hold slack at the fast corner is +6.8 ps (``make pnr``, +1.4 to
+  +7.9 ps over this release's runs), so a
   small change to the netlist can turn it negative.
 * The rule that places each macro's pins clear of the M3 and M5 tracks comes
   from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of

@@ -118,9 +118,9 @@ corner and a 3.0 ns clock, before placement.
 | Setup slack, synthesis' layout estimate | at least 0 ps | +257.0 ps | `make synth` |
 | Worst setup slack, ideal clock and fan-out wires | at least 0 ps | Missed: −63.9 ps (a solver path), total negative slack −2.7 ns. The worst path moves between the solver, the front end and the NCO from run to run, from −19.5 to −63.9 ps over this release's last runs | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
-| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | LAYOUT_RESULT | `make pnr` |
-| Routed netlist against the RTL | equal | EQ_RESULT | `make eqcheck` |
-| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | NSIM_RESULT | `make netlist-sim` |
+| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +732.3 ps (slow) and +1,763.1 ps (fast), hold +38.9 ps and +6.8 ps, 13 macros, utilization 57.6% of a 39,065.7 µm² core | `make pnr` |
+| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off) | `make eqcheck` |
+| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant | at most 1.3 times | 1.00 to 1.02 times (0.914e-3 to 1.064e-3), on the tree before the last interpolator and scheduler changes; not rerun on this tree | `make ber-cal`, `make ber` |
