@@ -16,7 +16,9 @@ sys.path.insert(0, str(HERE))
 from draw import COLUMNS, find_line, read_table  # noqa: E402
 
 MAX_WAIVED = 2
-COPIED = ("rtl", "dv", "syn", "tools", "Makefile")
+# doc is copied because the interpolator gain check reads its figures from
+# the timing recovery chapter
+COPIED = ("rtl", "dv", "doc", "syn", "tools", "Makefile")
 
 
 def copy_tree(root, destination):
