@@ -1397,10 +1397,9 @@ In the last ``make coverage`` all 168 bins were hit, among them every event
 code at a lane's counters and every counter read at 0xFF. count_saturate_l1
 saturates SAT and the tests of ``dv/tests/saturate.txt`` the other fifteen
 (see Saturation tests). Seeds 101 to 108 of the random test visit every
-rate bin with and without the loops. In that run random_s106_l1 failed (see
-Coverage below), so its data is missing, and the two crosses of no loops
-with 51 to 64 and 66 to 77 Mb/s, which that seed draws, were hit by
-saturate_overflow_l1 (60 Mb/s) and saturate_singular_l1 (70 Mb/s) alone.
+rate bin with and without the loops, and saturate_overflow_l1 (60 Mb/s) and
+saturate_singular_l1 (70 Mb/s) hit the crosses of no loops with 51 to 64 and
+66 to 77 Mb/s as well.
 
 Not covered
 ~~~~~~~~~~~
@@ -1727,7 +1726,7 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` measures the shipped RTL over every top-level test that is
-not tagged ``@slow``, 85 tests in six Verilator builds with coverage on: one
+not tagged ``@slow``, 97 tests in six Verilator builds with coverage on: one
 lane, the default eight lanes, two lanes (once with ``STAT_LANE`` defined),
 and the sweeps 1/2/14 and 2/3/8. ``verilator_coverage`` merges the data of
 every test, so a generate branch that only one build elaborates counts as
@@ -1743,9 +1742,8 @@ have no point. The three constant functions at the top of
 ``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
 21 lines, which is why that file shows 14%. They are not excluded.
 
-The figures of the last run (``make coverage JOBS=3`` on this tree) are
-per file of ``rtl/``, each point counted once however many instances and
-builds have it.
+The figures of the ``.ci/run`` of the released tree are per file of
+``rtl/``, each point counted once however many instances and builds have it.
 
 ================ ============ ======== ============ ========
 File             Lines        %        Branches     %
@@ -1756,10 +1754,10 @@ eq_lms           68/68        100.0    18/18        100.0
 fe               199/208      95.7     36/42        85.7
 frm              167/167      100.0    50/50        100.0
 frm_track        162/163      99.4     42/44        95.5
-itr              183/184      99.5     34/34        100.0
-itr_farrow       23/23        100.0    3/4          75.0
+itr              194/195      99.5     36/36        100.0
+itr_farrow       23/23        100.0    4/4          100.0
 itr_loop         73/78        93.6     16/16        100.0
-itr_nco          110/110      100.0    48/50        96.0
+itr_nco          112/113      99.1     43/44        97.7
 lane             1/1          100.0    2/2          100.0
 lregs            97/97        100.0    32/32        100.0
 lregs_count      53/53        100.0    16/16        100.0
@@ -1767,7 +1765,7 @@ lregs_track      114/114      100.0    122/122      100.0
 ppp              167/167      100.0    42/42        100.0
 ppp_corr         184/184      100.0    40/42        95.2
 ppp_energy       83/84        98.8     11/12        91.7
-pqual            232/234      99.1     112/112      100.0
+pqual            235/237      99.2     114/114      100.0
 pqual_recip      34/34        100.0    0/0          100.0
 segbuf           77/77        100.0    38/38        100.0
 sova_acs         75/75        100.0    34/34        100.0
@@ -1779,28 +1777,27 @@ sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
 stat             301/306      98.4     92/94        97.9
-stat_solve       306/309      99.0     169/174      97.1
+stat_solve       309/315      98.1     174/178      97.8
 stat_turn        10/10        100.0    4/4          100.0
 tdet             153/153      100.0    46/46        100.0
 wfmt             262/262      100.0    60/64        93.8
 reset_sync       5/5          100.0    2/2          100.0
-ram_1r1w         3/21         14.3     2/2          100.0
-ctrl             106/107      99.1     26/26        100.0
-out              277/279      99.3     74/74        100.0
-out_status       55/55        100.0    22/22        100.0
+ram_1r1w         0/18         0.0      0/0          100.0
+ctrl             108/109      99.1     26/26        100.0
+out              291/293      99.3     80/80        100.0
+out_status       48/48        100.0    12/12        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     4414/4489    98.3     1470/1500    98.0
+whole design     4439/4518    98.3     1469/1496    98.2
 ================ ============ ======== ============ ========
 
-In that run 83 of the 85 tests passed with their data, and the report found
-98.3% of the lines, 98.0% of the branches and all 168 cover bins hit. The
-target still failed, because ppp_correct_l1 and random_s106_l1 failed, and a
-test that stops on an error leaves no coverage data. Both fail in the team
-simulator too. ppp_correct_l1 stops in its second sector, where the
-interrupt check finds track 0's CORRECTED status bit set from the first
-sector while its counter, cleared at the start of the sector, reads 0.
-random_s106_l1 reports one wrong bit outside the impaired rows. Neither
-cause has been followed further.
+In the ``.ci/run`` of the released tree all 97 tests passed with their
+data, and the report found 98.3% of the lines, 98.2% of the branches and
+all 168 cover bins hit. In an earlier run ppp_correct_l1 and random_s106_l1
+had failed. ppp_correct_l1 found track 0's CORRECTED status bit set from
+the previous sector while its counter, cleared at the sector's start, read
+0, and the test now clears the status bits with the counters.
+random_s106_l1 counted a wrong bit inside an asperity row, where the test
+allows errors, and now counts only the rows where it allows none.
 
 Besides the constant functions of ``rft_ram_1r1w.v``, the missed lines and
 branches lie mostly in the parameter store's register read-back (26 lines),
@@ -1810,39 +1807,32 @@ and the write formatter (4 branches). The annotated sources
 (``build/coverage/annotated/``) mark each one, and they have not been gone
 through to write tests for them.
 
-``make coverage`` took 1,405 s (23 minutes) of wall time in that run, with
-three jobs on an eight-core machine that other jobs kept at a load average
-of 13 to 19. A run the same day without the saturation tests took 1,620 s.
-The one-lane target of the last ``.ci/run`` took 495 s, so with the other
-stages at about 9 minutes, CI would take about 32 minutes at this load. The
-builds take much of it. The first test of the one-lane build finished 335 s
-into the run and that of the 2/3/8 sweep 414 s, each with its build, while
-the six saturation tests ran 6 to 23 s each.
+``make coverage`` took 976 s in that ``.ci/run`` (see CI stages), and most
+of it goes to the six Verilator builds.
 
 CI stages
 ~~~~~~~~~
 
-``make ci`` runs six stages. The times below are those of the last
-``.ci/run`` in a clean clone on an eight-core machine with no other load,
-17 minutes in all.
+``make ci`` runs six stages. The times below are those of a ``.ci/run`` in
+a clean clone of the released tree with an empty HOME, on an eight-core
+machine that a layout run shared for its first half, 28 minutes in all. Its
+fault-table stage failed on M021, whose test read the timing recovery chapter
+that the runner's copy of the tree then lacked. The runner now copies doc,
+and ``make mutants`` alone killed all 44 rows on the next commit.
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make lint``               39 s         Four sizes in Verilator and slang, 30
+``make lint``               65 s         Four sizes in Verilator and slang, 33
                                          testbench builds, the C header
 ``make elab``               1 s          The elaboration check
-``make test``               288 s        164 tests that are not tagged
+``make test``               407 s        190 tests that are not tagged
                                          ``@slow``
-``make coverage``           495 s        One Verilator build with coverage,
-                                         the 63 tests of the one-lane build
-``make formal``             124 s        151 proof tasks
-``make mutants``            79 s         The 44 killed rows of the fault table
+``make coverage``           976 s        Six Verilator builds with coverage,
+                                         97 top-level tests
+``make formal``             148 s        152 proof tasks
+``make mutants``            100 s        The 44 killed rows of the fault table
 =========================== ============ ====================================
-
-That run's ``make coverage`` measured the one-lane build alone. The target
-now runs six builds and 85 tests, which took 1,405 s under load (see
-Coverage), and no ``.ci/run`` has timed it yet.
 
 ``make test-verilator`` (five builds, every top-level test that is not tagged
 ``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine

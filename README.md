@@ -127,8 +127,8 @@ corner and a 3.0 ns clock, before placement.
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.45e-3 to 5.71e-3, gain 5.68 pooled (5.12 to 6.03 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (2.95e-2 to 1.02e-4); values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
-| Line and branch coverage of the shipped RTL | at least 90% | 98.2% of lines, 97.9% of branches (one-lane build) | `make coverage` |
-| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns | proved | 151 of 151 proof tasks | `make formal` |
+| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins | `make coverage` |
+| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks | `make formal` |
 | Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent, 1 waived | `make mutants` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
