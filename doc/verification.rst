@@ -1517,38 +1517,31 @@ Status and known issues
 Loop results
 ~~~~~~~~~~~~
 
-The figures below were measured on the acquisition that runs the
-data-aided loop over the whole preamble, with the gain errors of the tone's
-end held back, the sync window counted from FLAG_PRE, the gain window from
-0.625 to 2.5 and ACQ_LEN = 24. In every loop test
-the fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the
-loop period and the gain loop's codes matched the model. ``make lock``
-measured the worst lock bit of each test below, at three seeds each. The
-target is bit 150 of the 256-bit preamble, with the lock held to the last
-bit of the sync mark.
+The figures below were measured on the released tree, with the six-tap
+interpolator and the fine gear's quarter gain error. In every loop test the
+fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the loop
+period and the gain loop's codes matched the model. ``make lock`` measured
+the worst lock bit of each test below, at three seeds each. The target is
+bit 150 of the 256-bit preamble, with the lock held to the last bit of the
+sync mark.
 
 ================== ============== ==============================================
 Test               Worst lock bit Result
 ================== ============== ==============================================
 lock_20            106, 89, 97    Met on every track
-lock_50            106, 93, 100   Met on every track
-lock_80            121, 107, 90   Met on every track
-lock_default_80    203, 171, 263  Missed on 3, 1 and 2 of 32 tracks
-gain_p6            105, 114, 118  Met on every track
+lock_50            107, 95, 100   Met on every track
+lock_80            80, 78, 88     Met on every track
+lock_default_20    107, 114, 108  Met on every track of 32
+lock_default_50    121, 115, 108  Met on every track of 32
+lock_default_80    122, 99, 92    Met on every track of 32
+gain_p6            124, 114, 113  Met on every track
 gain_m6            100, 103, 101  Met on every track
 ================== ============== ==============================================
 
-The worst track locks at bit 106 at 20 Mb/s, at bit 118 at 50 Mb/s and at
-bit 121 at 80 Mb/s on one lane. In the 32-track runs at 80 Mb/s six of 96
-tracks lock after bit 150, all of them at +1% speed. Five of them are in
-lock by then but break the gain part of the rule once more, when the 16-bit
-mean preamble magnitude leaves ±5% for a window or two (−5.0% to −5.4% or
-+5.0% to +5.3% between bits 170 and 202). The timing recovery chapter gives
-the cause, a ripple of the interpolator's gain on the 80 Mb/s tone. The
-sixth (lock_default_80_s3, track 22) holds the rule to the preamble end,
-but over the sync mark the total gain rises by 3.6% from a preamble level
-that is already about 4% high. The three lock_default_80 runs stay tagged
-``@known``.
+No track of 348 locks late. With the cubic Lagrange interpolator, six of 96
+tracks of the 32-track runs at 80 Mb/s locked after bit 150, the worst at
+bit 263, on the gain part of the rule, and with the first six-tap table and
+the full gain error in the fine gear nine of 108 did (:doc:`units/pqual`).
 
 Before the gain window's upper edge moved from 2.0 to 2.5 and ACQ_LEN from
 32 to 24, lock_80 missed at one seed (bit 205) and lock_default_80 at its
