@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import math
 import re
 import sys
 from pathlib import Path
@@ -277,6 +278,10 @@ def main():
         missed.append("cells per track over 30,000")
     if estimate_slack < 0:
         missed.append("negative setup slack by the layout estimate")
+    if math.isnan(worst_slack):
+        missed.append("no worst setup slack with an ideal clock")
+    elif worst_slack < 0:
+        missed.append("negative worst setup slack with an ideal clock")
     rows.append("targets: " + ("met" if not missed else "MISSED (" + ", ".join(missed) + ")"))
 
     text = "\n".join(rows) + "\n"
