@@ -14,6 +14,9 @@ module rft_chk_fe #(
     input logic        [TRACKS_PER_LANE-1:0] fe_dropout_active,
     input logic        [                1:0] fe_slot_s4,
     input logic        [                3:0] fe_sel_s4,
+    input logic        [                3:0] fe_fast_sel_s4,
+    input logic        [                3:0] fe_slow_sel_s4,
+    input logic                              fe_ta_s4,
     input logic                              fe_en_s4,
     input logic                              fe_dc_loop_en_s4,
     input logic signed [               23:0] fe_dc_next_s4,
@@ -135,6 +138,18 @@ module rft_chk_fe #(
   a_sel_s4 :
   assert property (@(posedge clk) disable iff (!rst_n) fe_sel_s4 == 4'(1 << fe_slot_s4))
   else $error("stage 4 selects %b in slot %0d", fe_sel_s4, fe_slot_s4);
+  a_shift_sel_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fe_fast_sel_s4 == (fe_sel_s4 & {4{fe_ta_s4}}) &&
+                   fe_slow_sel_s4 == (fe_sel_s4 & {4{!fe_ta_s4}}))
+  else
+    $error(
+        "DC shift selects %b and %b disagree with slot select %b and ta %b",
+        fe_fast_sel_s4,
+        fe_slow_sel_s4,
+        fe_sel_s4,
+        fe_ta_s4
+    );
 
   // status changes only in the track's own slot
   for (genvar t = 0; t < TPL; t++) begin : g_status

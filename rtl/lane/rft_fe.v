@@ -84,6 +84,7 @@ module rft_fe #(
   localparam [WEAK_W-1:0] WEAK_MAX = {WEAK_W{1'b1}};
   localparam [WINDOW_W-1:0] WINDOW_REST = FRAME_LEN[WINDOW_W-1:0] - 1'b1;
   localparam [FRAME_LEN-1:0] SEL_RESET = {{(FRAME_LEN - 1) {1'b0}}, 1'b1};
+  localparam [FRAME_LEN-1:0] SEL_RESET_S4 = {SEL_RESET[2:0], SEL_RESET[FRAME_LEN-1:3]};
 
   input wire clk;
   input wire rst_n;
@@ -408,6 +409,22 @@ module rft_fe #(
   reg [WEAK_W-1:0] fe_weak_s4;
   reg fe_ta_s4;
   reg fe_do_s4;
+  // Stage 4 takes its DC shift by these selects, which already hold ta, so
+  // that neither the counter's fan-out nor the ta multiplexer sits in front of
+  // the DC loop. The fields themselves are still read in stage 4.
+  reg [FRAME_LEN-1:0] fe_fast_sel_s4;
+  reg [FRAME_LEN-1:0] fe_slow_sel_s4;
+  wire fe_ta_load_s3 = fe_en_s3 & (fe_valid_s3 ? fe_ta_next_s3 : fe_ta_s3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_fast_sel_s4 <= {FRAME_LEN{1'b0}};
+      fe_slow_sel_s4 <= SEL_RESET_S4;
+    end else begin
+      fe_fast_sel_s4 <= fe_sel_s3 & {FRAME_LEN{fe_ta_load_s3}};
+      fe_slow_sel_s4 <= fe_sel_s3 & {FRAME_LEN{~fe_ta_load_s3}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,8 +474,12 @@ module rft_fe #(
   wire fe_dc_loop_en_s4 = fe_ctrl_s4[F_CTRL_DC_LOOP_EN];
   wire fe_adapt_hold_s4 = fe_ctrl_s4[F_CTRL_ADAPT_HOLD];
   wire [OFS_W-1:0] fe_ofs_init_s4 = fe_dc_cfg_s4[DC_OFS_INIT_LSB+:OFS_W];
-  wire [SHIFT_W-1:0] fe_dc_shift_s4 = fe_ta_s4 ? fe_dc_cfg_s4[DC_FAST_SHIFT_LSB+:SHIFT_W] :
-      fe_dc_cfg_s4[DC_SHIFT_LSB+:SHIFT_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REG_W-1:0] fe_dc_fast_cfg_s4 = track_reg_hot(lregs_fe_dc, fe_fast_sel_s4);
+  wire [REG_W-1:0] fe_dc_slow_cfg_s4 = track_reg_hot(lregs_fe_dc, fe_slow_sel_s4);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SHIFT_W-1:0] fe_dc_shift_s4 = fe_dc_fast_cfg_s4[DC_FAST_SHIFT_LSB+:SHIFT_W] |
+      fe_dc_slow_cfg_s4[DC_SHIFT_LSB+:SHIFT_W];
 
   // The update gain 2^-shift on a half-code sample is a left shift by
   // 15 - shift into the 16 fractional bits, and 15 - shift is ~shift.
