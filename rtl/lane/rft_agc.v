@@ -116,8 +116,8 @@ module rft_agc #(
   localparam integer W_DA_PEND = W_DD_PEND + 1;
   localparam integer W_LOAD_PEND = W_DA_PEND + 1;
   localparam integer W_LOAD = W_LOAD_PEND + 1;
-  localparam integer W_DELTA = W_LOAD + FGAIN_W;
-  localparam integer SLOT_WORD_W = W_DELTA + AGC_DELTA_W;
+  localparam integer W_CLAMPED = W_LOAD + FGAIN_W;
+  localparam integer SLOT_WORD_W = W_CLAMPED + G_W;
 
   // datapath widths
   localparam integer PROD_W = X_W + FGAIN_W + 1;
@@ -231,10 +231,11 @@ module rft_agc #(
   reg [TPL*FGAIN_W-1:0] agc_load_q;
   reg [TPL-1:0] agc_dd_allow;
 
-  // Each track's pending errors are shifted by its own AGC_LOOP fields, and
-  // the source is chosen by the track's own acquisition flag, before the
-  // slot's track is selected. This leaves only the one-hot track select in
-  // front of the adder, and one adder for both sources.
+  // Each track's pending errors are shifted by its own AGC_LOOP fields, the
+  // source is chosen by the track's own acquisition flag, and the loop update
+  // is added to the track's own gain, all before the slot's track is
+  // selected. The one-hot track select then follows the adder instead of
+  // feeding it, at the cost of one adder per track.
   wire [TPL*SLOT_WORD_W-1:0] agc_words;
 
   genvar d;
@@ -250,8 +251,9 @@ module rft_agc #(
           {agc_dd_err_q[d*ERR_W+:ERR_W], {G_FRAC{1'b0}}}
       ) >>> trk_shift;
       wire [AGC_DELTA_W-1:0] delta = pqual_acq[d] ? delta_da : delta_dd;
+      wire [G_W-1:0] clamped = gain_step(agc_g_q[d*G_W+:G_W], delta);
       assign agc_words[d*SLOT_WORD_W+:SLOT_WORD_W] = {
-        delta,
+        clamped,
         agc_load_q[d*FGAIN_W+:FGAIN_W],
         agc_load_pend_q[d],
         agc_da_pend_q[d],
@@ -311,7 +313,7 @@ module rft_agc #(
   wire agc_da_pend_s1 = agc_word_s1[W_DA_PEND];
   wire agc_load_pend_s1 = agc_word_s1[W_LOAD_PEND];
   wire [FGAIN_W-1:0] agc_load_s1 = agc_word_s1[W_LOAD+:FGAIN_W];
-  wire signed [AGC_DELTA_W-1:0] agc_delta_s1 = agc_word_s1[W_DELTA+:AGC_DELTA_W];
+  wire [G_W-1:0] agc_clamped_s1 = agc_word_s1[W_CLAMPED+:G_W];
 
   // Fine gain of the next slot, chosen a cycle ahead. Selecting it in the
   // word's own cycle put the one-hot select in front of the multiplier,
@@ -334,7 +336,6 @@ module rft_agc #(
   wire agc_adapt_s1 = ~agc_load_pend_s1 & ~agc_busy_s1 & ~agc_hold_hw_s1 & ~agc_search_s1;
   wire agc_use_s1 = agc_adapt_s1 & (agc_acq_s1 ? agc_da_pend_s1 : agc_dd_pend_s1);
 
-  wire [G_W-1:0] agc_clamped_s1 = gain_step(agc_g_old_s1, agc_delta_s1);
   wire [G_W-1:0] agc_g1_s1 = agc_load_pend_s1 ? {agc_load_s1, {GAIN_FRAC{1'b0}}} :
       agc_use_s1 ? agc_clamped_s1 : agc_g_old_s1;
 
