@@ -87,6 +87,7 @@ module rft_stat_solve #(
   localparam integer DNORM_W = 15;
   localparam integer NSHIFT_W = 3;
   localparam [NSHIFT_W-1:0] NSHIFT_MAX = 3'd4;
+  localparam integer NSHIFT_N = {{(32 - NSHIFT_W) {1'b0}}, NSHIFT_MAX} + 1;
   localparam integer DOT_W = 34;
   localparam integer NEWTON_T_LSB = 8;
   localparam integer RECIP_LSB = DNORM_W - RECIP_W;
@@ -479,6 +480,10 @@ module rft_stat_solve #(
   reg signed [TAPHI_W-1:0] job_h;
   // 4096*c00 less the dot product, then V from phase 22
   reg signed [DOT_W-1:0] job_dot;
+  // Shifts of the next tap and variance products, set a phase ahead. The
+  // variance shift is one-hot, so that its flops drive the shifter directly.
+  reg [EXP_W-1:0] job_tap_shift;
+  reg [NSHIFT_N-1:0] job_dot_shift;
   reg [EXP_W-1:0] job_vexp;
   reg [MANT_W-1:0] job_vmant;
   reg [ADD_W-1:0] job_add;
@@ -808,9 +813,10 @@ module rft_stat_solve #(
   wire signed [OP_W-1:0] num_value = num_shifted[OP_W-1:0];
   wire num_outside = !num_fit4;
 
-  // taps in the scale of each residual
-  wire signed [SCALE_W-1:0] tap_delta = job_hot[PH_TAP1] ? (job_a0 - job_a1) : (job_a0 - job_a2);
-  wire [NSHIFT_W-1:0] tap_nshift = job_hot[PH_TAP1] ? job_nshift1 : job_nshift2;
+  // Taps in the scale of each residual. The shift of each tap is formed a
+  // phase ahead, from N'1's exponent in phase 16 and N'2's in phase 17.
+  wire signed [SCALE_W-1:0] tap_delta = job_hot[PH_TAP1-1] ? (job_a0 - job_a1) : (job_a0 - job_a2);
+  wire [NSHIFT_W-1:0] tap_nshift = job_hot[PH_TAP1-1] ? job_nshift1 : job_nshift2;
   // 21 - delta - s lies in 4 to 34, and a shift past 31 leaves only the sign
   wire signed [TSHIFT_W-1:0] tap_shift_full = TAP_SHIFT - {tap_delta[SCALE_W-1], tap_delta} -
       $signed(
@@ -820,14 +826,21 @@ module rft_stat_solve #(
   wire signed [TSHIFT_W-1:0] tap_shift = (tap_shift_full > TAP_SHIFT_MAX) ? TAP_SHIFT_MAX :
       tap_shift_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod, tap_shift[EXP_W-1:0]);
+  wire signed [TAP_WIDE_W-1:0] tap_value = tap_rounded(job_prod, job_tap_shift);
 
   // variance from v = (4096*c00 + 2047 - the two products) >> 12
   wire signed [DOT_W-1:0] dot_base = {
     {(DOT_W - OP_W - VAR_FRAC) {job_c00[OP_W-1]}}, job_c00, 1'b0, {(VAR_FRAC - 1) {1'b1}}
   };
   wire signed [DOT_W-1:0] prod_dot = {{(DOT_W - PROD_W) {job_prod[PROD_W-1]}}, job_prod};
-  wire signed [DOT_W-1:0] dot_term = prod_dot <<< (job_hot[PH_DOT] ? job_nshift1 : job_nshift2);
+  reg signed [DOT_W-1:0] dot_term;
+  integer k;
+  always @* begin
+    dot_term = {DOT_W{1'b0}};
+    for (k = 0; k < NSHIFT_N; k = k + 1) begin
+      dot_term = dot_term | ((prod_dot <<< k) & {DOT_W{job_dot_shift[k]}});
+    end
+  end
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [DOT_W-1:0] var_value = job_dot >>> VAR_FRAC;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -962,6 +975,7 @@ module rft_stat_solve #(
       end
 
       // taps
+      if (job_hot[PH_TAP1-1] || job_hot[PH_TAP1]) job_tap_shift <= tap_shift[EXP_W-1:0];
       if (job_hot[PH_TAP1]) begin
         job_p1 <= round_tap(tap_value);
         job_h <= round_tap_hi(job_prod);
@@ -974,6 +988,8 @@ module rft_stat_solve #(
       end
 
       // variance terms
+      if (job_hot[PH_DOT-1]) job_dot_shift <= {{(NSHIFT_N - 1) {1'b0}}, 1'b1} << job_nshift1;
+      if (job_hot[PH_DOT]) job_dot_shift <= {{(NSHIFT_N - 1) {1'b0}}, 1'b1} << job_nshift2;
       if (job_hot[PH_DOT]) job_dot <= dot_base - dot_term;
       if (job_hot[PH_DOT_DONE]) job_dot <= job_dot - dot_term;
       if (job_hot[PH_VAR_SCALED])
