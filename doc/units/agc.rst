@@ -77,8 +77,11 @@ flagged error) it shows the held values.
 The front end's slot counts through the frame from 0 after reset, and the
 unit selects the track's state with a one-hot ring of its own that follows
 that count, because a select decoded from ``fe_track`` missed the clock on
-the path into the loop update. The checker ``rft_chk_agc`` asserts in every
-cycle that the ring matches ``fe_track``. The fine gain of the word is
+the path into the loop update. Each track also forms its own loop update
+(its pending error, shifted and added to its gain, then clamped) before the
+select, so the select follows the adder instead of feeding it. The checker
+``rft_chk_agc`` asserts in every cycle that the ring matches ``fe_track``.
+The fine gain of the word is
 selected one cycle ahead, in cycle c − 1, with the ring's select of the next
 slot, and registered, so the multiplier starts from a register (see Fine
 gain).

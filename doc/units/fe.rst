@@ -219,7 +219,10 @@ their offset code is zero.
 The other register fields are read in the stage that uses them (ENABLE in
 stage 1, TA_SHIFT and ENV_SHIFT in stage 2, ALPHA and the thresholds in stage
 3, the FE_DC fields, DC_LOOP_EN and ADAPT_HOLD in stage 4), so the words in
-flight while a register changes can see either value.
+flight while a register changes can see either value. Stage 4 picks the DC
+shift field by two select registers (fast and slow) that stage 3 loads with
+the word's slot and its new ta, which keeps the slot ring's fan-out and the
+ta multiplexer off the DC loop. The field itself is still read in stage 4.
 
 Slot counter and latency
 ------------------------

@@ -542,9 +542,12 @@ Phase Multiplier operands                          Result formed from the produc
 24    (none)                                       Store write or EVT_SINGULAR
 ===== ============================================ ==============================
 
-The engine, solver included, is 14,894 cells per lane in ``make
-synth-lane``, against its budget line of 15,000, and its worst path (the
-variance accumulation in phases 19 and 20) has 98.7 ps of slack at 3.0 ns
+The shifts that the taps (phases 17 and 18) and the variance (phases 19 and
+20) apply to the product are registered a phase ahead, the variance's as a
+one-hot code, so no phase bit and no shift decode stands in front of those
+adders. The engine, solver included, is 14,596 cells per lane in ``make
+synth-lane``, against its budget line of 15,000, and its worst path (from the
+turn counter into the covariance register) has 283.5 ps of slack at 3.0 ns
 with an ideal clock.
 
 A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
