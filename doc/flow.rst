@@ -294,9 +294,10 @@ is more pessimistic on nets that layout will buffer. In the list of paths the
 lane index is masked, so a path that every lane repeats takes one row, and the
 ``lanes`` column counts its copies among the 200 worst endpoints. A missing
 report or report section fails the target. The target fails when the
-cells per track exceed 30,000 or the first figure is negative. A unit over its
-budget line is shown, but does not fail the target. ``make synth-lane`` does
-the same for one lane alone, into ``build/synth-lane/``.
+cells per track exceed 30,000 or either figure of the setup slack is
+negative. A unit over its budget line is shown, but does not fail the
+target. ``make synth-lane`` does the same for one lane alone, into
+``build/synth-lane/``.
 
 Layout
 ------

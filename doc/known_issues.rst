@@ -17,25 +17,20 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (27,546)
-Every path at 3.0 ns at the slow corner         Missed in ``make synth`` with an ideal clock
-                                                and fan-out wires: worst −63.9 ps (a solver
-                                                path), total −2.7 ns over paths of the
-                                                solver, the front end and the NCO. Met by
-                                                synthesis' layout estimate (+257.0 ps) and
-                                                in the layout of one lane (``make pnr``).
-                                                The output scheduler (−202.4 ps) and the
-                                                NCO (−78.9 ps) were fixed in this release,
-                                                and the rest moves by tens of picoseconds
-                                                from run to run (−19.5 to −63.9 ps over the
-                                                last runs), so it is listed after two
-                                                attempts
-Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-                                                router violation, setup +732.3 ps (slow)
-                                                and +1,763.1 ps (fast), hold +38.9 ps and
-                                                +6.8 ps, core 39,065.7 µm², utilization
-                                                57.6%. The routed netlist equals the RTL
-                                                (``make eqcheck``)
+At most 30,000 standard cells per track         Met in ``make synth`` (27,554)
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +90.3 ps with an
+                                                ideal clock and fan-out wires (a write
+                                                formatter path), every other path at least
+                                                +100 ps, and +165.0 ps by synthesis' layout
+                                                estimate
+Layout of one lane with its shared control      Met in ``make pnr`` on the tree before the
+                                                timing changes to the solver, the front end
+                                                and the AGC, and not rerun since: every net
+                                                routed, no router violation, setup
+                                                +732.3 ps (slow) and +1,763.1 ps (fast),
+                                                hold +38.9 ps and +6.8 ps, core
+                                                39,065.7 µm², utilization 57.6%. The routed
+                                                netlist equals the RTL (``make eqcheck``)
 Error rate at most 1.3 times the float model's  Met in ``make ber`` on the tree before the
                                                 last interpolator and scheduler changes:
                                                 1.00 to 1.02 times on four tracks of
@@ -274,4 +269,6 @@ Weaknesses
   from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of
   this router's pin access on these register files, not of the PDK.
 * Synthesis results move by tens of picoseconds with any change to the
-  source text, so the ideal-clock margin of the full build is thin.
+  source text. The write formatter's path from its slot counter into the
+  field counter went from +125.4 ps to +90.3 ps over the last two runs
+  without a change to its own source, so it has the least margin.

@@ -114,9 +114,9 @@ corner and a 3.0 ns clock, before placement.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 27,546 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +257.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | Missed: −63.9 ps (a solver path), total negative slack −2.7 ns. The worst path moves between the solver, the front end and the NCO from run to run, from −19.5 to −63.9 ps over this release's last runs | `make synth` |
+| Standard cells per track, excluding macros | at most 30,000 | 27,554 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +165.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +90.3 ps (a write formatter path), no negative slack; every other path has at least +100 ps | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
 | Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +732.3 ps (slow) and +1,763.1 ps (fast), hold +38.9 ps and +6.8 ps, 13 macros, utilization 57.6% of a 39,065.7 µm² core | `make pnr` |
 | Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off) | `make eqcheck` |
@@ -138,6 +138,8 @@ attempts each: branch metrics and parameter store (27,643 cells against
 per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
 
-Release 1.0 is not declared. The layout closes and its netlist equals the
-RTL, but synthesis of the full build still misses 3.0 ns with an ideal clock
-on a few paths, and the error-rate run was not repeated on the final tree.
+Release 1.0 is not declared. Synthesis of the full build meets 3.0 ns with
+an ideal clock, but the layout, equivalence and gate-level rows above come
+from the tree before the timing changes to the solver, the front end and the
+AGC and were not rerun on this tree, and the error-rate run was not repeated
+on the final tree.
