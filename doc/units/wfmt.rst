@@ -268,7 +268,9 @@ The per-track state (mode, field counter, row and resync counters, training
 register, accumulator, two-byte buffer, the last three NRZ bits and a few
 flags, about 90 bits) rides in a four-deep ring. The head stage decodes the
 track's registers, runs the oscillator and the field sequence, and writes the
-updated state back to the ring's tail. The field counter counts down from
+updated state back to the ring's tail. The oscillator's ``sum − P`` is formed
+for every slot's WR_PERIOD in parallel and the head slot's result is then
+selected, so the slot decode is not in front of the subtract. The field counter counts down from
 the field length minus one, so it is directly the index of the mark pattern
 bit and of the tone bit (PRE_WORD[count mod 4]). The write gates, the pending
 SECTOR_ARM flags and the ready outputs are plain per-track flops.

@@ -154,7 +154,6 @@ module rft_wfmt #(
   wire                           wfmt_we_now;
   wire                           wfmt_start;
   wire                           wfmt_active;
-  wire    [     WFMT_STEP_W-1:0] wfmt_period;
   wire    [           ACC_W-1:0] wfmt_sum;
   wire    [           ACC_W-1:0] wfmt_rest;
   wire                           wfmt_tick;
@@ -238,6 +237,22 @@ module rft_wfmt #(
     wfmt_period_all[TPL*REG_W-1:0] = lregs_wr_period;
   end
 
+  // Every slot's oscillator remainder is formed before the head slot is
+  // selected, so that the slot decode does not sit in front of the subtract.
+  wire [FRAME_LEN*ACC_W-1:0] wfmt_rest_all;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < FRAME_LEN; slot = slot + 1) begin : g_rest
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [REG_W-1:0] period_reg = wfmt_period_all[slot*REG_W+:REG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [WFMT_STEP_W-1:0] period = period_reg[WR_PERIOD_LSB+:WFMT_STEP_W];
+      wire [WFMT_STEP_W-1:0] step = (period[WFMT_STEP_W-1:ONE_LSB] == 0) ? PERIOD_ONE : period;
+      assign wfmt_rest_all[slot*ACC_W+:ACC_W] = wfmt_sum - {1'b0, step};
+    end
+  endgenerate
+
   // registers of the head slot
   assign wfmt_sync_pattern = wfmt_sync_all[wfmt_slot_q*REG_W+:REG_W];
   assign wfmt_resync_pattern = wfmt_resync_all[wfmt_slot_q*REG_W+:REG_W];
@@ -249,7 +264,6 @@ module rft_wfmt #(
   assign wfmt_pre_len = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_PRE_LEN_LSB+:WR_PRE_LEN_W];
   assign wfmt_post_len = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_POST_LEN_LSB+:WR_POST_LEN_W];
   assign wfmt_table = wfmt_cfg_all[wfmt_slot_q*REG_W+F_WR_PRECOMP_LSB+:TABLE_W];
-  assign wfmt_period = wfmt_period_all[wfmt_slot_q*REG_W+WR_PERIOD_LSB+:WFMT_STEP_W];
 
   // A mark length of 0 or above 32 is a 32-bit mark, as in the framing unit.
   assign wfmt_sync_load = ((wfmt_sync_len == 0) || (wfmt_sync_len > MARK_MAX)) ? MARK_MAX_LOAD :
@@ -265,8 +279,7 @@ module rft_wfmt #(
                                       wfmt_pend_q[wfmt_slot_q]);
   assign wfmt_active = wfmt_we_now && (wfmt_mode_h != MODE_IDLE);
   assign wfmt_sum = {1'b0, wfmt_acc_h} + ACC_ONE;
-  assign wfmt_rest = wfmt_sum - {1'b0, (wfmt_period[WFMT_STEP_W-1:ONE_LSB] == 0) ? PERIOD_ONE :
-                                       wfmt_period};
+  assign wfmt_rest = wfmt_rest_all[wfmt_slot_q*ACC_W+:ACC_W];
   assign wfmt_tick = wfmt_active && !wfmt_start && !wfmt_rest[ACC_W-1];
 
   // write stream, taken in the head cycle after the tick's use of the buffer
