@@ -17,12 +17,12 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (27,554)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +90.3 ps with an
-                                                ideal clock and fan-out wires (a write
-                                                formatter path), every other path at least
-                                                +100 ps, and +165.0 ps by synthesis' layout
-                                                estimate
+At most 30,000 standard cells per track         Met in ``make synth`` (27,592)
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +109.0 ps with
+                                                an ideal clock and fan-out wires (the
+                                                solver's tap rounding into its singular
+                                                flag), every other path at least +160 ps,
+                                                and +254.0 ps by synthesis' layout estimate
 Layout of one lane with its shared control      Met in ``make pnr`` on the tree before the
                                                 timing changes to the solver, the front end
                                                 and the AGC, and not rerun since: every net
@@ -270,5 +270,6 @@ Weaknesses
   this router's pin access on these register files, not of the PDK.
 * Synthesis results move by tens of picoseconds with any change to the
   source text. The write formatter's path from its slot counter into the
-  field counter went from +125.4 ps to +90.3 ps over the last two runs
-  without a change to its own source, so it has the least margin.
+  field counter went from +125.4 ps to +90.3 ps between two runs without a
+  change to its own source, before it was restructured. The worst path of
+  ``make synth`` now has +109.0 ps.

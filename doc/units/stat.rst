@@ -548,7 +548,8 @@ one-hot code, so no phase bit and no shift decode stands in front of those
 adders. The engine, solver included, is 14,596 cells per lane in ``make
 synth-lane``, against its budget line of 15,000, and its worst path (from the
 turn counter into the covariance register) has 283.5 ps of slack at 3.0 ns
-with an ideal clock.
+with an ideal clock. In the full build of ``make synth`` its worst path, the
+tap rounding into the singular flag, has 109.0 ps.
 
 A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
 uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases r + 1 to r + 3

@@ -114,9 +114,9 @@ corner and a 3.0 ns clock, before placement.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 27,554 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +165.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +90.3 ps (a write formatter path), no negative slack; every other path has at least +100 ps | `make synth` |
+| Standard cells per track, excluding macros | at most 30,000 | 27,592 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +254.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +109.0 ps (the solver's tap rounding into its singular flag), no negative slack; every other path has at least +160 ps | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
 | Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +732.3 ps (slow) and +1,763.1 ps (fast), hold +38.9 ps and +6.8 ps, 13 macros, utilization 57.6% of a 39,065.7 µm² core | `make pnr` |
 | Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off) | `make eqcheck` |
