@@ -90,12 +90,12 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,643     26,000     Two attempts. Most of it is the 32
+Branch metrics and parameter store 27,637     26,000     Two attempts. Most of it is the 32
                                                          filter products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,778      6,000      Two attempts. The path-metric ring
+ACS ring                           6,779      6,000      Two attempts. The path-metric ring
                                                          of 1,024 flops and the 16 ACS units
                                                          remain
 ================================== ========== ========== ======================================

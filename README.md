@@ -133,8 +133,8 @@ corner and a 3.0 ns clock, before placement.
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Two units are over their lines after two
-attempts each: branch metrics and parameter store (27,643 cells against
-26,000) and the ACS ring (6,778 against 6,000). The total stays under the
+attempts each: branch metrics and parameter store (27,637 cells against
+26,000) and the ACS ring (6,779 against 6,000). The total stays under the
 per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
 
