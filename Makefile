@@ -56,7 +56,7 @@ endif
 # Every command that a target needs must be on PATH, or the target fails.
 require = $(foreach tool,$(1),$(if $(shell command -v $(tool)),,$(error $(tool) is not on PATH, so this target cannot run)))
 
-.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all lock ber elab synth synth-lane formal mutants clean versions
+.PHONY: ci check-tools lint lint-format lint-rtl lint-tb lint-sw filelist filelist-check test test-all lock ber elab synth synth-lane formal mutants mutants-equiv clean versions
 
 # Each stage runs whatever the ones before it gave, and the test summary is
 # repeated as the last line.
@@ -344,6 +344,15 @@ mutants:
 	$(call require,$(SIM))
 	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  $(if $(strip $(MUTANTS)),$(MUTANTS),--in-ci)
+
+# The proof of every equivalent row of the fault table on this tree, one row
+# per job, each in its own folder of build/mutants-equiv. Outside make ci.
+EQUIV_TIMEOUT ?= 1200
+
+mutants-equiv:
+	$(call require,yosys yosys-abc eqy sby)
+	TMPDIR=/tmp $(PYTHON) dv/mutants/equiv.py --all --out $(BUILD)/mutants-equiv --jobs $(JOBS) \
+	  --timeout $(EQUIV_TIMEOUT)
 
 # -------------------------------------------------------------------- layout
 

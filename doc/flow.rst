@@ -84,13 +84,16 @@ Targets
      - every proof job ``dv/formal/*.sby``
    * - ``make mutants``
      - the fault table rows that are in CI
+   * - ``make mutants-equiv``
+     - reruns the proof of every equivalent row of the fault table on the
+       tree, one row per job, and fails unless every row proves
    * - ``make versions``
      - the version of every tool
    * - ``make clean``
      - removes ``build/``
 
-``make pnr``, ``make eqcheck``, ``make netlist-sim`` and ``make test-verilator``
-run outside ``make ci``.
+``make pnr``, ``make eqcheck``, ``make netlist-sim``, ``make test-verilator``
+and ``make mutants-equiv`` run outside ``make ci``.
 
 File lists
 ----------
@@ -600,6 +603,25 @@ The outputs of the reset step itself are not compared, because every
 register of the block is in reset then and no memory is written. A missing
 proof file, an undecided partition or proof, or a time-out fails it. ``make
 mutants`` does not rerun the proofs.
+
+``make mutants-equiv`` runs ``equiv.py --all``, which takes every row whose
+status is ``equivalent``. It first checks that the row's old text is still at
+the row's line. A row whose text moved is reported with its new line, and
+``python3 dv/mutants/draw.py --relocate`` then updates the table. A row whose
+text is gone leaves the table. The status must name exactly the row's proof
+files in ``dv/mutants/eqy/``. Up to ``JOBS`` rows run at once, each on one
+core in its own folder ``build/mutants-equiv/ID/``, and eqy rows start first
+because they take longest. Each proof file has ``EQUIV_TIMEOUT`` seconds
+(1,200 by default). The target prints one line per row as it finishes:
+
+* ``proved`` when every proof file of the row passed,
+* ``NOT PROVED`` when a tool finished with a counterexample, a failed or
+  undecided partition, or an undecided proof,
+* ``ERROR`` with its reason for a moved or missing line, a missing tool or
+  proof file, a design that does not read, a crash or a time-out.
+
+The last line gives the rows proved, not proved and in error, and the time.
+The target fails unless every row is proved.
 
 CI
 --

@@ -8,13 +8,17 @@ import json
 import shutil
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.path.insert(0, str(HERE))
-from draw import read_table  # noqa: E402
+from draw import find_line, read_table  # noqa: E402
 from run import apply_row  # noqa: E402
+
+PROVED, NOT_PROVED, ERROR = "proved", "NOT PROVED", "ERROR"
 
 
 def proof_files(row):
@@ -27,24 +31,41 @@ def proof_files(row):
     return found
 
 
+def line_error(row, root):
+    """Why the row's old text is not at its line, or None when it is."""
+    path = root / row["file"]
+    number = find_line(path, row)
+    if number is None:
+        return f"{row['file']}:{row['line']} no longer reads the old text, so the row leaves the table"
+    if number != int(row["line"]):
+        return f"the old text moved to {row['file']}:{number}: run python3 dv/mutants/draw.py --relocate"
+    return None
+
+
 def prove(row, root, out, jobs, timeout):
     """Runs every proof file of the row, each in its own folder, and returns
-    (passed, reason). Every file must pass."""
+    (verdict, reason). Every file must pass."""
+    problem = line_error(row, root)
+    if problem:
+        return ERROR, problem
     files = proof_files(row)
     if not files:
-        return False, "no proof file in dv/mutants/eqy"
+        return ERROR, "no proof file in dv/mutants/eqy"
+    if row["status"].startswith("equivalent:"):
+        listed = {Path(item.strip()).name for item in row["status"].split(":", 1)[1].split(",")}
+        if listed != {proof.name for proof in files}:
+            return ERROR, "the status names other proof files than dv/mutants/eqy holds"
     for proof in files:
-        work = out / proof.stem
+        work = out / row["id"] / proof.stem
         if proof.suffix == ".eqy":
-            passed, reason = prove_eqy(row, root, proof, work, jobs, timeout)
+            verdict, reason = prove_eqy(row, root, proof, work, jobs, timeout)
         elif proof.suffix == ".equiv":
-            passed, reason = prove_equiv(row, root, proof, work, timeout)
+            verdict, reason = prove_equiv(row, root, proof, work, timeout)
         else:
-            passed, reason = prove_reset(row, root, proof, work, timeout)
-        print(f"  {proof.name}: {'proved' if passed else 'not proved'}" + (f" ({reason})" if reason else ""))
-        if not passed:
-            return False, f"{proof.name}: {reason}"
-    return True, ""
+            verdict, reason = prove_reset(row, root, proof, work, timeout)
+        if verdict != PROVED:
+            return verdict, f"{proof.name}: {reason}"
+    return PROVED, ", ".join(proof.name for proof in files)
 
 
 def trees(root, work, row):
@@ -60,7 +81,7 @@ def prove_eqy(row, root, proof, work, jobs, timeout):
         shutil.rmtree(work)
     work.mkdir(parents=True)
     if not trees(root, work, row):
-        return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+        return ERROR, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
 
     shutil.copy2(proof, work / "proof.eqy")
     command = ["eqy", "-f", "-j", str(jobs), "-d", "eqy", "proof.eqy"]
@@ -69,13 +90,14 @@ def prove_eqy(row, root, proof, work, jobs, timeout):
             result = subprocess.run(command, cwd=work, stdin=subprocess.DEVNULL, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout)
     except FileNotFoundError:
-        return False, "eqy is not installed"
+        return ERROR, "eqy is not installed"
     except subprocess.TimeoutExpired:
-        return False, f"no answer within {timeout} s"
+        return ERROR, f"no answer within {timeout} s"
     text = (work / "eqy.log").read_text()
     if result.returncode == 0 and "Successfully proved designs equivalent" in text:
-        return True, ""
-    return False, f"eqy exit {result.returncode}, see {work / 'eqy.log'}"
+        return PROVED, ""
+    verdict = NOT_PROVED if "* Failed to prove equivalence" in text else ERROR
+    return verdict, f"eqy exit {result.returncode}, see {work / 'eqy.log'}"
 
 
 # Yosys's own equivalence passes on the whole flattened module: registers are
@@ -93,7 +115,7 @@ def prove_equiv(row, root, proof, work, timeout):
         shutil.rmtree(work)
     work.mkdir(parents=True)
     if not trees(root, work, row):
-        return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+        return ERROR, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
     steps = []
     for name in ("gold", "gate"):
         steps += ["design -reset", READ.format(tree=name, files=" ".join(f"{name}/{item}" for item in files),
@@ -108,11 +130,12 @@ def prove_equiv(row, root, proof, work, timeout):
             result = subprocess.run(["yosys", "equiv.ys"], cwd=work, stdin=subprocess.DEVNULL, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return False, f"no answer within {timeout} s"
+        return ERROR, f"no answer within {timeout} s"
     text = (work / "yosys.log").read_text()
     if result.returncode == 0 and " and 0 are unproven." in text:
-        return True, ""
-    return False, f"yosys exit {result.returncode}, see {work / 'yosys.log'}"
+        return PROVED, ""
+    verdict = NOT_PROVED if "unproven $equiv cells" in text else ERROR
+    return verdict, f"yosys exit {result.returncode}, see {work / 'yosys.log'}"
 
 
 # Bounded check from reset. Both designs are in reset in step 0 and get the
@@ -158,12 +181,12 @@ def prove_reset(row, root, proof, work, timeout):
     exclude = spec.get("exclude", "").split()
     free = spec.get("free", "").split()
     if mode not in ("bmc", "prove"):
-        return False, f"mode {mode} is neither bmc nor prove"
+        return ERROR, f"mode {mode} is neither bmc nor prove"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     if not trees(root, work, row):
-        return False, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+        return ERROR, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
 
     def prepare(tree, name):
         """Commands that read one design, flatten it, make every register an
@@ -180,25 +203,25 @@ def prove_reset(row, root, proof, work, timeout):
         result = subprocess.run(["yosys", "-q", f"{name}_ports.ys"], cwd=work, stdin=subprocess.DEVNULL,
                                 capture_output=True, text=True)
         if result.returncode != 0:
-            return False, "yosys could not read the design: " + result.stderr.strip()[-300:]
+            return ERROR, "yosys could not read the design: " + result.stderr.strip()[-300:]
         ports[name] = json.loads((work / f"{name}_ports.json").read_text())["modules"][top]["ports"]
         exposed = json.loads((work / f"{name}.json").read_text())["modules"][name]["ports"]
         registers[name] = {port: len(value["bits"]) for port, value in exposed.items() if port not in ports[name]}
     if "clk" not in ports["gold"] or "rst_n" not in ports["gold"]:
-        return False, f"{top} has no clk and rst_n"
+        return ERROR, f"{top} has no clk and rst_n"
     if set(registers["gold"]) != set(registers["gate"]):
-        return False, "the two designs have different registers: " + ", ".join(
+        return ERROR, "the two designs have different registers: " + ", ".join(
             sorted(set(registers["gold"]) ^ set(registers["gate"])))
     missing = [item for item in exclude if item not in registers["gold"]]
     if missing:
-        return False, "exclude names no register: " + ", ".join(missing)
+        return ERROR, "exclude names no register: " + ", ".join(missing)
     inputs = [(name, len(port["bits"])) for name, port in ports["gold"].items()
               if port["direction"] == "input" and name not in ("clk", "rst_n")]
     outputs = [name for name, port in ports["gold"].items() if port["direction"] == "output"]
     care = dict(item.split("=", 1) for item in spec.get("care", "").split())
     unknown = sorted(set(care) - set(outputs))
     if unknown:
-        return False, "care names no output " + ", ".join(unknown)
+        return ERROR, "care names no output " + ", ".join(unknown)
 
     # Wires of the wrapper are numbered, because register names of a
     # flattened design hold dots. Narrower signals are zero-extended in the
@@ -238,7 +261,7 @@ def prove_reset(row, root, proof, work, timeout):
     # of rft_pqual had no answer after five minutes.
     shared = spec.getboolean("shared", fallback=False)
     if shared and mode != "prove":
-        return False, "shared needs mode prove"
+        return ERROR, "shared needs mode prove"
     always = "1'b1" if shared else "started"
     for name in sorted(registers["gold"]):
         if name in exclude and relation:
@@ -271,14 +294,15 @@ def prove_reset(row, root, proof, work, timeout):
             result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, stdin=subprocess.DEVNULL,
                                     stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
     except FileNotFoundError:
-        return False, "sby is not installed"
+        return ERROR, "sby is not installed"
     except subprocess.TimeoutExpired:
-        return False, f"no answer within {timeout} s"
+        return ERROR, f"no answer within {timeout} s"
     status = work / "reset" / "status"
     text = status.read_text().strip() if status.is_file() else ""
     if result.returncode == 0 and text.startswith("PASS"):
-        return True, ""
-    return False, f"sby exit {result.returncode} {text}, see {work / 'sby.log'}"
+        return PROVED, ""
+    verdict = NOT_PROVED if text.startswith(("FAIL", "UNKNOWN")) else ERROR
+    return verdict, f"sby exit {result.returncode} {text}, see {work / 'sby.log'}"
 
 
 # ABC's dprove on the same wrapper, prepared as SymbiYosys prepares a model
@@ -322,28 +346,30 @@ def prove_dprove(steps, work, timeout):
             result = subprocess.run(["yosys", "-q", "dprove.ys"], cwd=work, stdin=subprocess.DEVNULL, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout)
             if result.returncode != 0:
-                return False, f"yosys exit {result.returncode}, see {work / 'dprove.log'}"
+                return ERROR, f"yosys exit {result.returncode}, see {work / 'dprove.log'}"
             result = subprocess.run(["yosys-abc", "-c", "read_aiger design.aig; fold; strash; dprove"], cwd=work,
                                     stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=timeout)
     except FileNotFoundError as error:
-        return False, f"{error.filename} is not installed"
+        return ERROR, f"{error.filename} is not installed"
     except subprocess.TimeoutExpired:
-        return False, f"no answer within {timeout} s"
+        return ERROR, f"no answer within {timeout} s"
     text = (work / "dprove.log").read_text()
     if result.returncode == 0 and "Networks are equivalent" in text:
-        return True, ""
-    return False, f"yosys-abc exit {result.returncode}, see {work / 'dprove.log'}"
+        return PROVED, ""
+    verdict = NOT_PROVED if "NOT EQUIVALENT" in text or "UNDECIDED" in text else ERROR
+    return verdict, f"yosys-abc exit {result.returncode}, see {work / 'dprove.log'}"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("ids", nargs="+", help="rows to prove")
+    parser.add_argument("ids", nargs="*", help="rows to prove")
+    parser.add_argument("--all", action="store_true", help="every row whose status is equivalent")
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "equiv")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=4, help="rows proved at once, each on one core")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for each proof file")
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -353,14 +379,28 @@ def main():
     if missing:
         print("error: no row " + ", ".join(missing))
         return 1
+    names = list(args.ids)
+    if args.all:
+        names += [row["id"] for row in rows if row["status"].startswith("equivalent:") and row["id"] not in names]
+    if not names:
+        print("error: no row to prove")
+        return 1
 
-    failed = 0
-    for name in args.ids:
-        passed, reason = prove(known[name], root, args.out.resolve(), args.jobs, args.timeout)
-        print(f"{'equivalent' if passed else 'not proved':11} {name}" + (f": {reason}" if reason else ""))
-        failed += not passed
-    print(f"{len(args.ids) - failed} passed, {failed} failed")
-    return 1 if failed else 0
+    def run(name):
+        start = time.monotonic()
+        verdict, reason = prove(known[name], root, args.out.resolve(), 1, args.timeout)
+        print(f"{verdict:10} {name} {time.monotonic() - start:5.0f} s  {reason}", flush=True)
+        return verdict
+
+    # eqy rows take longest, so they start first
+    names.sort(key=lambda name: not any(proof.suffix == ".eqy" for proof in proof_files(known[name])))
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        verdicts = list(pool.map(run, names))
+    proved = verdicts.count(PROVED)
+    print(f"equiv: {proved} of {len(names)} rows proved, {verdicts.count(NOT_PROVED)} not proved, "
+          f"{verdicts.count(ERROR)} errors, in {time.monotonic() - start:.0f} s")
+    return 0 if proved == len(names) else 1
 
 
 if __name__ == "__main__":

@@ -103,7 +103,8 @@ ber-cal` and `make ber` measure the targets, and `make synth` times all 32
 tracks. `make pnr` lays out one lane with its shared control (one lane, four
 tracks, ten taps), the reduced size that the requirements allow for a block
 past 40,000 cells, and `make eqcheck` and `make netlist-sim` check its
-netlists. `doc/flow.rst` describes every target, and `tools/README.rst` gives
+netlists. `make mutants-equiv` reruns the proof of every equivalent row of
+the fault table on the tree. `doc/flow.rst` describes every target, and `tools/README.rst` gives
 the tool versions and says which tool runs each step.
 
 ## Measured results
