@@ -573,6 +573,14 @@ of the row on the pair, and each must pass:
 * ``dv/mutants/eqy/ID.eqy`` and ``ID_NAME.eqy`` run eqy, with induction of up
   to five steps per partition, from any state. A build with other parameters
   gets a file of its own (``M038_tpl2.eqy``).
+* ``dv/mutants/eqy/ID.equiv`` runs Yosys's own equivalence passes on the two
+  designs, flattened, for a row that changes logic but no register. Registers
+  are paired by name, and ``equiv_simple`` and ``equiv_induct`` prove every
+  output and register input equal from any state in which the paired
+  registers agree. ``reader = slang`` reads the RTL with read_slang instead of
+  Yosys's own reader, and the proof then also fails on a net with two
+  drivers. M059 needs it, because Yosys's reader spent over 20 minutes in
+  ``proc`` on the loops of the output scheduler.
 * ``dv/mutants/eqy/ID.reset`` runs SymbiYosys on a wrapper that holds both
   designs, flattened, with every register made an output. Both are in reset
   in step 0 and get the same inputs after it, and registers without a reset
@@ -609,10 +617,13 @@ status is ``equivalent``. It first checks that the row's old text is still at
 the row's line. A row whose text moved is reported with its new line, and
 ``python3 dv/mutants/draw.py --relocate`` then updates the table. A row whose
 text is gone leaves the table. The status must name exactly the row's proof
-files in ``dv/mutants/eqy/``. Up to ``JOBS`` rows run at once, each on one
-core in its own folder ``build/mutants-equiv/ID/``, and eqy rows start first
-because they take longest. Each proof file has ``EQUIV_TIMEOUT`` seconds
-(1,200 by default). The target prints one line per row as it finishes:
+files in ``dv/mutants/eqy/``. Each row runs in its own folder
+``build/mutants-equiv/ID/``. The rows without an eqy file run first, up to
+``JOBS`` at once and each on one core. The eqy rows follow one at a time, and
+eqy runs ``JOBS`` partitions at once. eqy splits a unit into a thousand or
+more small partitions, and on one core the equalizer's row (M020) alone took
+13 minutes. Each proof file has ``EQUIV_TIMEOUT`` seconds (1,200 by
+default). The target prints one line per row as it finishes:
 
 * ``proved`` when every proof file of the row passed,
 * ``NOT PROVED`` when a tool finished with a counterexample, a failed or

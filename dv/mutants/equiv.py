@@ -111,6 +111,9 @@ def prove_equiv(row, root, proof, work, timeout):
     top = spec["top"]
     files = spec["files"].split()
     params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
+    reader = spec.get("reader", "verilog")
+    if reader not in ("verilog", "slang") or (reader == "slang" and params):
+        return ERROR, f"reader {reader} is neither verilog nor slang without params"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -118,9 +121,12 @@ def prove_equiv(row, root, proof, work, timeout):
         return ERROR, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
     steps = []
     for name in ("gold", "gate"):
-        steps += ["design -reset", READ.format(tree=name, files=" ".join(f"{name}/{item}" for item in files),
-                                              top=top, params=params), PREPARE.format(top=top).strip(),
-                  f"rename {top} {name}", f"design -stash {name}_design"]
+        read = READ_SLANG if reader == "slang" else READ
+        steps += ["design -reset", read.format(tree=name, files=" ".join(f"{name}/{item}" for item in files),
+                                               top=top, params=params), PREPARE.format(top=top).strip()]
+        if reader == "slang":
+            steps.append("check -assert")
+        steps += [f"rename {top} {name}", f"design -stash {name}_design"]
     steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
               "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync", "equiv_simple -seq 2",
               "equiv_induct -seq 2", "equiv_status -assert"]
@@ -154,6 +160,11 @@ def prove_equiv(row, root, proof, work, timeout):
 # The RTL is Verilog-2005, so Yosys's own reader takes it. read_slang gives
 # the local variables of a function called in two places two drivers.
 READ = "read_verilog -I {tree}/rtl/include {files}\n{params}hierarchy -top {top}"
+# With reader = slang, an .equiv proof reads the RTL with read_slang. Yosys's
+# own reader spent more than 20 minutes in proc_dlatch on the loops of the
+# output scheduler's combinational blocks, where read_slang takes seconds.
+# check -assert then fails the proof on a net with two drivers.
+READ_SLANG = "read_slang -I {tree}/rtl/include {files} --top {top}\nhierarchy -top {top}"
 PREPARE = "hierarchy -top {top}\nproc\nflatten\nmemory -nomap\nmemory_map\nopt_clean\n"
 
 
@@ -368,7 +379,7 @@ def main():
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "equiv")
-    parser.add_argument("--jobs", type=int, default=4, help="rows proved at once, each on one core")
+    parser.add_argument("--jobs", type=int, default=4, help="rows proved at once, or eqy's jobs")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each proof file")
     args = parser.parse_args()
     root = args.root.resolve()
@@ -386,17 +397,20 @@ def main():
         print("error: no row to prove")
         return 1
 
-    def run(name):
+    def run(name, jobs):
         start = time.monotonic()
-        verdict, reason = prove(known[name], root, args.out.resolve(), 1, args.timeout)
+        verdict, reason = prove(known[name], root, args.out.resolve(), jobs, args.timeout)
         print(f"{verdict:10} {name} {time.monotonic() - start:5.0f} s  {reason}", flush=True)
         return verdict
 
-    # eqy rows take longest, so they start first
-    names.sort(key=lambda name: not any(proof.suffix == ".eqy" for proof in proof_files(known[name])))
+    # Rows without an eqy file run one per job. eqy rows then run one at a
+    # time with every job, because eqy splits a design into thousands of small
+    # partitions and one row alone would otherwise hold the run for minutes.
+    uses_eqy = {name: any(proof.suffix == ".eqy" for proof in proof_files(known[name])) for name in names}
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        verdicts = list(pool.map(run, names))
+        verdicts = list(pool.map(lambda name: run(name, 1), [name for name in names if not uses_eqy[name]]))
+    verdicts += [run(name, max(1, args.jobs)) for name in names if uses_eqy[name]]
     proved = verdicts.count(PROVED)
     print(f"equiv: {proved} of {len(names)} rows proved, {verdicts.count(NOT_PROVED)} not proved, "
           f"{verdicts.count(ERROR)} errors, in {time.monotonic() - start:.0f} s")
