@@ -112,10 +112,14 @@ Fault table
 ``make mutants``, 20 proved equivalent (``dv/mutants/equiv.py``) and M009
 waived, because the fault makes a loop run about 2^31 passes per clock edge,
 so no simulation reaches its cycle watchdog, and a wall-clock time-out is no
-kill. None survives. The equivalence proofs run outside CI. M013 and M041
-are proved at four tracks per lane only. Of the proofs, only those of M016
-and M041 were rerun after this release's changes. M100's file (the NCO)
-changed, and its proof was not rerun.
+kill. None survives. The equivalence proofs run outside CI, in ``make
+mutants-equiv``, and every one of the 20 was rerun on this tree and proved
+(see the verification chapter). The result holds for this tree only, so the
+target must be rerun once the solver, front end, NCO or output scheduler
+changes again. M013 and M041 are proved at four tracks per lane only. M059's
+proof reads the output scheduler with read_slang, because Yosys's own reader
+did not get through the scheduler's combinational loops within the proof's
+20-minute limit.
 
 Weaknesses
 ----------

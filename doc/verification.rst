@@ -1438,7 +1438,9 @@ Status                        Rows    Note
 ============================= ======= ========================================
 Killed, in ``make mutants``   44
 Equivalent                    20      eqy, Yosys's equiv passes, or a check
-                                      from reset (``dv/mutants/equiv.py``)
+                                      from reset (``dv/mutants/equiv.py``),
+                                      all rerun on this tree by
+                                      ``make mutants-equiv``
 Waived                        1       M009, reason in the table
 Surviving                     0
 ============================= ======= ========================================
@@ -1510,6 +1512,50 @@ rows in 3 min 54 s with ``JOBS=2`` on a machine shared with other jobs. M052,
 whose text stands on three lines of ``rft_frm_track.v`` since the framing
 change, carries its line number by hand, because run.py finds a moved row by
 its text only where that text is unique.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``make mutants-equiv`` reruns the proof of every equivalent row on the tree
+(``doc/flow.rst`` describes it). Every proof of the table was rerun on this
+tree, and all 20 rows are equivalent. M059, whose output scheduler had
+changed, was the only one that needed a change. Its proof is the same
+``equiv_simple`` and ``equiv_induct`` run over every register and output,
+but Yosys's own reader was still in ``proc`` on the scheduler's loops when
+the 1,200 s limit ended it, so ``M059.equiv`` now reads the RTL with
+read_slang. M100's NCO has changed since its first proof, and its proof from
+reset still holds with the same settle step. No row's line moved.
+
+Each row was first proved on its own on one core
+(``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), with
+the times below. The eqy rows take most of the time, because eqy splits the
+unit into 50 to 3,448 partitions (M040 and M020) and proves each in its own
+Yosys run.
+
+====== ====== ================================== =========
+Row    Unit   Proof files                        One core
+====== ====== ================================== =========
+M002   sova   ``M002.reset``                     11 s
+M006   eq     ``M006.reset``                     7 s
+M013   agc    ``M013.reset`` (dprove)            19 s
+M014   sova   ``M014.eqy``                       547 s
+M016   ctrl   ``M016.reset``                     4 s
+M019   itr    ``M019.eqy``                       233 s
+M020   eq     ``M020.eqy``                       785 s
+M035   wfmt   ``M035.reset``                     7 s
+M038   wfmt   ``M038.eqy`` and two ``.reset``    286 s
+M039   tdet   ``M039.eqy``                       251 s
+M040   itr    ``M040.eqy``                       12 s
+M041   pqual  ``M041.reset``                     9 s
+M042   wfmt   ``M042.eqy`` and two ``.reset``    362 s
+M044   ppp    ``M044.eqy``                       210 s
+M047   ppp    ``M047.reset``                     7 s
+M054   ppp    ``M054.reset``                     64 s
+M058   lregs  ``M058.equiv``                     9 s
+M059   out    ``M059.equiv`` (read_slang)        182 s
+M100   itr    ``M100.reset``                     6 s
+M104   agc    ``M104.reset``                     6 s
+====== ====== ================================== =========
 
 Status and known issues
 -----------------------
