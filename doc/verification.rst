@@ -1527,35 +1527,43 @@ read_slang. M100's NCO has changed since its first proof, and its proof from
 reset still holds with the same settle step. No row's line moved.
 
 Each row was first proved on its own on one core
-(``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), with
-the times below. The eqy rows take most of the time, because eqy splits the
-unit into 50 to 3,448 partitions (M040 and M020) and proves each in its own
-Yosys run.
+(``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), and
+then ``make mutants-equiv JOBS=3`` proved all 20 in one run. The table gives
+both times. The eqy rows take most of the time, because eqy splits the unit
+into 50 to 3,448 partitions (M040 and M020) and proves each in its own Yosys
+run. In the target the eqy rows run with three partitions at once.
 
-====== ====== ================================== =========
-Row    Unit   Proof files                        One core
-====== ====== ================================== =========
-M002   sova   ``M002.reset``                     11 s
-M006   eq     ``M006.reset``                     7 s
-M013   agc    ``M013.reset`` (dprove)            19 s
-M014   sova   ``M014.eqy``                       547 s
-M016   ctrl   ``M016.reset``                     4 s
-M019   itr    ``M019.eqy``                       233 s
-M020   eq     ``M020.eqy``                       785 s
-M035   wfmt   ``M035.reset``                     7 s
-M038   wfmt   ``M038.eqy`` and two ``.reset``    286 s
-M039   tdet   ``M039.eqy``                       251 s
-M040   itr    ``M040.eqy``                       12 s
-M041   pqual  ``M041.reset``                     9 s
-M042   wfmt   ``M042.eqy`` and two ``.reset``    362 s
-M044   ppp    ``M044.eqy``                       210 s
-M047   ppp    ``M047.reset``                     7 s
-M054   ppp    ``M054.reset``                     64 s
-M058   lregs  ``M058.equiv``                     9 s
-M059   out    ``M059.equiv`` (read_slang)        182 s
-M100   itr    ``M100.reset``                     6 s
-M104   agc    ``M104.reset``                     6 s
-====== ====== ================================== =========
+``make mutants-equiv JOBS=3`` took 38 min 56 s (2,335 s in the summary line)
+on a machine that other jobs kept at a load average of 12 to 63, and it used
+23.5 min of processor time (18.3 min user, 5.3 min system). It was not timed
+on eight idle cores. From the processor time we expect about 10 minutes
+there with ``JOBS=8``, where M059 (140 to 180 s on one core) bounds the first
+phase and the eqy rows share the eight cores.
+
+====== ====== ================================== ========= ==========
+Row    Unit   Proof files                        Alone     In target
+====== ====== ================================== ========= ==========
+M002   sova   ``M002.reset``                     11 s      43 s
+M006   eq     ``M006.reset``                     7 s       30 s
+M013   agc    ``M013.reset`` (dprove)            19 s      81 s
+M014   sova   ``M014.eqy``                       547 s     641 s
+M016   ctrl   ``M016.reset``                     4 s       21 s
+M019   itr    ``M019.eqy``                       233 s     444 s
+M020   eq     ``M020.eqy``                       785 s     775 s
+M035   wfmt   ``M035.reset``                     7 s       18 s
+M038   wfmt   ``M038.eqy`` and two ``.reset``    286 s     74 s
+M039   tdet   ``M039.eqy``                       251 s     67 s
+M040   itr    ``M040.eqy``                       12 s      4 s
+M041   pqual  ``M041.reset``                     9 s       19 s
+M042   wfmt   ``M042.eqy`` and two ``.reset``    362 s     71 s
+M044   ppp    ``M044.eqy``                       210 s     39 s
+M047   ppp    ``M047.reset``                     7 s       20 s
+M054   ppp    ``M054.reset``                     64 s      111 s
+M058   lregs  ``M058.equiv``                     9 s       8 s
+M059   out    ``M059.equiv`` (read_slang)        182 s     139 s
+M100   itr    ``M100.reset``                     6 s       9 s
+M104   agc    ``M104.reset``                     6 s       14 s
+====== ====== ================================== ========= ==========
 
 Status and known issues
 -----------------------
