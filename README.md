@@ -103,7 +103,8 @@ ber-cal` and `make ber` measure the targets, and `make synth` times all 32
 tracks. `make pnr` lays out one lane with its shared control (one lane, four
 tracks, ten taps), the reduced size that the requirements allow for a block
 past 40,000 cells, and `make eqcheck` and `make netlist-sim` check its
-netlists. `doc/flow.rst` describes every target, and `tools/README.rst` gives
+netlists. `make mutants-equiv` reruns the proof of every equivalent row of
+the fault table on the tree. `doc/flow.rst` describes every target, and `tools/README.rst` gives
 the tool versions and says which tool runs each step.
 
 ## Measured results
@@ -129,7 +130,7 @@ corner and a 3.0 ns clock, before placement.
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks | `make formal` |
-| Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent, 1 waived | `make mutants` |
+| Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent on this tree, 1 waived | `make mutants`, `make mutants-equiv` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Two units are over their lines after two
