@@ -256,7 +256,8 @@ Weaknesses
 * A new sector behind a queued one is tested at 80 Mb/s with sectors of two
   rows (``deskew_epoch_l1``). A track that joins a third time while segments
   of its first sector still wait has its middle sector judged against the
-  first sector's base (:doc:`units/out`), and no test reaches that case.
+  first sector's base (:doc:`units/out`). ``deskew_third_l1`` and its seeds
+  reach that case and fail: the middle sector's row is dropped as late.
 * The scheduler proof does not cover which track is sent, timed out or
   dropped in which row, nor discards. The segment buffer proof has no cover
   trace, because one needs about 260 cycles.

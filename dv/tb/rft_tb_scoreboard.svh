@@ -37,10 +37,11 @@ class rft_tb_scoreboard;
   int            row_limit[int];
   bit            rebased[int];
   int            base[int];
-  // tracks that read two sectors in a phase, with the rows of the first
+  // tracks that read several sectors in a phase, with the rows of each and
+  // the index of the sector being sent
   int            sector_rows[int];
   int            last_user_row[int];
-  bit            in_second[int];
+  int            sector_index[int];
   bit            overflow_ok;
   bit            missing_ok;
   bit            count_bit_errors;
@@ -118,7 +119,7 @@ class rft_tb_scoreboard;
     base.delete();
     sector_rows.delete();
     last_user_row.delete();
-    in_second.delete();
+    sector_index.delete();
     corrected.delete();
     failed.delete();
     seen.delete();
@@ -230,12 +231,12 @@ class rft_tb_scoreboard;
 
     check(track < num_tracks, $sformatf("segment of track %0d, which is not built", track));
     if (track >= num_tracks) return;
-    // A track that reads two sectors starts the second when its row goes
-    // back, and that sector takes a row base of its own
+    // A track that reads several sectors starts the next one when its row
+    // goes back, and that sector takes a row base of its own
     if (sector_rows.exists(track)) begin
       bit went_back = last_user_row.exists(track) && row <= last_user_row[track];
-      if (went_back && !in_second.exists(track)) begin
-        in_second[track] = 1'b1;
+      if (went_back) begin
+        sector_index[track] = sector_index.exists(track) ? sector_index[track] + 1 : 1;
         base.delete(track);
         rebased[track] = 1'b1;
       end
@@ -270,7 +271,7 @@ class rft_tb_scoreboard;
     last_row = scheduler_row;
     last_track = track;
     last_overflow = user[TuOverflow];
-    if (in_second.exists(track)) row += sector_rows[track];
+    if (sector_index.exists(track)) row += sector_index[track] * sector_rows[track];
     k = key(track, row);
 
     check(!seen.exists(k), $sformatf("track %0d row %0d sent twice", track, row));

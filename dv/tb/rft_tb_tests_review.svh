@@ -1,5 +1,5 @@
 // Tests of review findings: the tone search window, lanes that are not built,
-// register writes that meet their event, and a new sector behind a queued one
+// register writes that meet their event, and new sectors behind a queued one
 
 task automatic run_review_test(output bit known);
   known = 1'b1;
@@ -8,6 +8,7 @@ task automatic run_review_test(output bit known);
     "lane_range": test_lane_range();
     "reg_race": test_reg_race();
     "deskew_epoch": test_deskew_epoch();
+    "deskew_third": test_deskew_third();
     default: known = 1'b0;
   endcase
 endtask
@@ -701,62 +702,68 @@ task automatic race_window_miss(int g);
 endtask
 
 //---------------------------------------------------------------------------
-// New sector behind a queued one
+// New sectors behind a queued one
 //---------------------------------------------------------------------------
 
-int second_start[NT];
-rft_tb_sector second_sector[NT];
+localparam int MaxSectors = 3;
 
-// Two sectors back to back on one track's media, the first with a 16-bit
-// postamble. The scoreboard takes the second sector's rows after the first.
-task automatic place_two_sectors(int g);
+int later_start[NT][MaxSectors];
+rft_tb_sector later_sector[NT][MaxSectors];
+
+// Sectors back to back on one track's media, each but the last with a 16-bit
+// postamble. The scoreboard takes each sector's rows after the previous one's.
+task automatic place_sectors(int g, int count);
   rft_tb_rng              payload = new(64'(seed) * 31 + 64'(g) * 1009 + 64'(sectors_done[g]));
   real                    strobe0 = real'(run_frame[g]) + 1.0 + real'(start_reg[g]) / 65536.0;
   longint unsigned        media_seed = 64'(seed) * 7 + 64'(g) * 104729 + 64'(sectors_done[g]);
   bit              [63:0] words                                                                [$];
+  int                     offset = 0;
   first_cell[g] = FirstCell + skew_bits[g];
-  sector[g] = new();
-  sector[g].codewords = codewords[g];
-  sector[g].preamble_len = preamble_length(g);
-  sector[g].postamble_len = 16;
-  sector[g].build(payload);
-  second_sector[g] = new();
-  second_sector[g].codewords = codewords[g];
-  second_sector[g].preamble_len = preamble_length(g);
-  second_sector[g].build(payload);
-  second_start[g] = sector[g].bits.size();
+  for (int k = 0; k < count; k++) begin
+    later_sector[g][k] = new();
+    later_sector[g][k].codewords = codewords[g];
+    later_sector[g][k].preamble_len = preamble_length(g);
+    if (k < count - 1) later_sector[g][k].postamble_len = 16;
+    later_sector[g][k].build(payload);
+    later_start[g][k] = offset;
+    offset += later_sector[g][k].bits.size();
+  end
+  sector[g] = later_sector[g][0];
   chan[g].start_grid(run_frame[g], strobe0 + (real'(first_cell[g]) - phase[g]) * chan[g].bit_period,
                      media_seed);
-  foreach (sector[g].bits[i]) chan[g].push_bit(sector[g].bits[i]);
-  foreach (second_sector[g].bits[i]) chan[g].push_bit(second_sector[g].bits[i]);
-  words = sector[g].words;
-  foreach (second_sector[g].words[i]) words.push_back(second_sector[g].words[i]);
+  for (int k = 0; k < count; k++) begin
+    foreach (later_sector[g][k].bits[i]) chan[g].push_bit(later_sector[g][k].bits[i]);
+    foreach (later_sector[g][k].words[i]) words.push_back(later_sector[g][k].words[i]);
+    write_written(g, sectors_done[g] + k, later_sector[g][k]);
+  end
   sb.expect_sector(g, words);
   sb.sector_rows[g] = codewords[g];
-  write_written(g, sectors_done[g], sector[g]);
-  write_written(g, sectors_done[g] + 1, second_sector[g]);
-  sectors_done[g] += 2;
+  sectors_done[g] += count;
 endtask
 
-// cycle by which a track has decided a bit of its second sector's codewords
-function automatic longint second_cycle(int g, int row, int position);
-  return
-      decision_cycle(g, first_cell[g] + second_start[g] + second_sector[g].position(row, position));
+// cycle by which a track has decided a bit of one of its sectors' codewords
+function automatic longint sector_cycle(int g, int index, int row, int position);
+  return decision_cycle(
+      g, first_cell[g] + later_start[g][index] + later_sector[g][index].position(row, position));
 endfunction
 
-// One phase: the tracks flagged twice read two short sectors, armed again
-// 24 bits after the first one's last codeword, and the others one longer
-// sector. TREADY is high one cycle in forty until every second sector's row
-// 0 has been decided, so the old rows are still queued when it arrives.
-// Every row of every sector must then leave, none as TIMEOUT or late.
-task automatic deskew_phase(bit twice[NT], int rows_twice, int rows_once, output int queued);
-  longint arm_at           [NT];
+// One phase: the tracks flagged twice read a number of short sectors, each
+// armed 24 bits after the previous one's last codeword, and the others one
+// longer sector. TREADY is high one cycle in forty until every last sector's
+// row 0 has been decided and probe_delay cycles have passed, so the first
+// sector's rows are still queued when it arrives. A track counts as queued
+// when its first sector's last row has not left by then. Every row of every
+// sector must then leave, none as TIMEOUT or late.
+task automatic deskew_phase(bit twice[NT], int sectors, int rows_twice, int rows_once,
+                            int enable_delay, int probe_delay, output int queued);
+  longint arm_at           [NT][MaxSectors];
   longint release_at = 0;
-  bit     armed            [NT];
+  int     armed            [NT];
   int     pending;
   int     timeouts_before;
   int     overflows_before;
   longint limit;
+  longint probe;
   clear_plan();
   queued = 0;
   timeouts_before = sb.timeouts;
@@ -772,48 +779,52 @@ task automatic deskew_phase(bit twice[NT], int rows_twice, int rows_once, output
     rate[t] = 80.0;
     codewords[t] = twice[t] ? rows_twice : rows_once;
     start_reg[t] = (t * 2741 + rows_once * 97) % 65536;
-    armed[t] = 1'b0;
+    armed[t] = 1;
   end
   for (int t = 0; t < NT; t++) if (twice[t]) configure_track(t);
   ready_mode = ReadyPeriodic;
   ready_period = 40;
   ready_low_cycles = 39;
   start_phase();
+  wait_until(cycle + enable_delay);
   for (int t = 0; t < NT; t++) begin
     if (!twice[t]) continue;
     role[t] = RoleData;
     enable_track(t);
-    place_two_sectors(t);
+    place_sectors(t, sectors);
+    if (enable_delay > 0) sb.rebased[t] = 1'b1;
   end
   limit = cycle + 400;
   for (int t = 0; t < NT; t++) begin
     if (!twice[t]) continue;
     while (!run_seen[t] && cycle < limit) @(posedge clk);
     check(run_seen[t], $sformatf("track %0d sends no front-end word after it was enabled", t));
-    arm_at[t] = decision_cycle(t, first_cell[t] + sector[t].position(codewords[t] - 1, 63) + 24);
-    if (second_cycle(t, 0, 63) + 60 > release_at) release_at = second_cycle(t, 0, 63) + 60;
-    limit = second_cycle(t, codewords[t] - 1, 63) + 6000;
+    for (int k = 1; k < sectors; k++)
+      arm_at[t][k] = sector_cycle(t, k - 1, codewords[t] - 1, 63 + 24);
+    probe = sector_cycle(t, sectors - 1, 0, 63) + probe_delay;
+    if (probe + 30 > release_at) release_at = probe + 30;
+    limit = sector_cycle(t, sectors - 1, codewords[t] - 1, 63) + 6000;
     if (limit > deadline) deadline = limit;
   end
 
-  // SECTOR_ARM after each first sector, in the order the arms fall due
+  // SECTOR_ARM after each sector but the last, in the order the arms fall due
   pending = 0;
-  for (int t = 0; t < NT; t++) pending += twice[t];
+  for (int t = 0; t < NT; t++) if (twice[t]) pending += sectors - 1;
   while (pending > 0) begin
     for (int t = 0; t < NT; t++) begin
-      if (!twice[t] || armed[t] || cycle < arm_at[t]) continue;
+      if (!twice[t] || armed[t] >= sectors || cycle < arm_at[t][armed[t]]) continue;
       apb_write(track_addr(t, R_TRK_CTRL), run_ctrl(t) | (1 << F_CTRL_SECTOR_ARM));
-      armed[t] = 1'b1;
+      armed[t]++;
       pending--;
     end
     if (pending > 0) @(posedge clk);
   end
 
-  // the first sector's last row must still wait when the second's row 0
+  // the first sector's last row must still wait when the last sector's row 0
   // is decided, or the phase did not reach the case
   for (int t = 0; t < NT; t++) begin
     if (!twice[t]) continue;
-    wait_until(second_cycle(t, 0, 63) + 30);
+    wait_until(sector_cycle(t, sectors - 1, 0, 63) + probe_delay);
     if (!sb.seen.exists(rft_tb_scoreboard::key(t, codewords[t] - 1))) queued++;
   end
   wait_until(release_at);
@@ -829,7 +840,7 @@ task automatic deskew_phase(bit twice[NT], int rows_twice, int rows_once, output
   for (int t = 0; t < NT; t++) begin
     apb_read_check(count_addr(t, EVT_LATE_DROP), 32'h0);
     apb_read_check(count_addr(t, EVT_OVERFLOW), 32'h0);
-    apb_read_check(count_addr(t, EVT_SYNC_FOUND), twice[t] ? 2 : 1);
+    apb_read_check(count_addr(t, EVT_SYNC_FOUND), twice[t] ? sectors : 1);
   end
 endtask
 
@@ -841,11 +852,28 @@ task automatic test_deskew_epoch();
   check(NT >= 4, "the deskew test needs four tracks");
   if (NT < 4) return;
   for (int t = 0; t < NT; t++) twice[t] = (t == 2);
-  deskew_phase(twice, 2, 6, queued);
+  deskew_phase(twice, 2, 2, 6, 0, 30, queued);
   check(queued == 1, "track 2's first sector had left when its second sector's row 0 arrived");
   for (int t = 0; t < NT; t++) twice[t] = 1'b1;
-  deskew_phase(twice, 2, 2, queued);
+  deskew_phase(twice, 2, 2, 2, 0, 30, queued);
   check(queued > 0, "no first sector was still queued when its track's second row 0 arrived");
   $display("deskew: %0d of %0d tracks had their first sector queued in the second phase", queued,
            NT);
+endtask
+
+// Track 2 reads three sectors of one row, enabled 1,500 cycles after its
+// lane-mates, which read eight rows, so that its first sector lines up with
+// their row 6 behind a backlog. A popped segment leaves the stream within 14
+// beats, so a first sector that has not left 14 ready periods after the third
+// sector's row 0 was decided still sat in its ring at that time.
+task automatic test_deskew_third();
+  bit twice  [NT];
+  int queued;
+  check(NT >= 4, "the deskew test needs four tracks");
+  if (NT < 4) return;
+  for (int t = 0; t < NT; t++) twice[t] = (t == 2);
+  deskew_phase(twice, 3, 1, 8, 1500, 30 + 14 * 40, queued);
+  check(queued == 1, "track 2's first sector had left when its third sector's row 0 arrived");
+  $display("deskew: track 2's first sector %0s queued at its third sector's row 0",
+           queued == 1 ? "was" : "was not");
 endtask
