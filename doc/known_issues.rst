@@ -254,10 +254,11 @@ Weaknesses
   and 27% low on the loop tests), while the reference of the mark's bits
   leaves them out. On the current runs no late track depends on them.
 * A new sector behind a queued one is tested at 80 Mb/s with sectors of two
-  rows (``deskew_epoch_l1``). A track that joins a third time while segments
-  of its first sector still wait has its middle sector judged against the
-  first sector's base (:doc:`units/out`). ``deskew_third_l1`` and its seeds
-  reach that case and fail: the middle sector's row is dropped as late.
+  rows (``deskew_epoch_l1``), and a third sector behind a queued first one
+  with sectors of one row (``deskew_third_l1``). A fourth join while the
+  first sector still waits is not handled, because the scheduler keeps one
+  middle sector (:doc:`units/out`). The checker flags it, and no test
+  reaches it.
 * The scheduler proof does not cover which track is sent, timed out or
   dropped in which row, nor discards. The segment buffer proof has no cover
   trace, because one needs about 260 cycles.

@@ -182,13 +182,33 @@ segment when its new sector is at bit 137 (p = 137) and the leader at bit
 it, and rows 4 and 5 carry its new rows 0 and 1 in TUSER.
 
 A track that ends the new sector before the old one has drained keeps its
-pending base, so a short sector behind a backlog is placed as well. The count
-covers one old sector, though. A track that joins a third time while segments
-of the first sector still wait counts the segments of both earlier sectors
-as old, and the middle sector's segments are judged against the first
-sector's base and normally dropped as late. That needs a whole sector to pass
-behind a backlog of at most six segments, so the middle sector must be
-shorter than the ring.
+pending base, so a short sector behind a backlog is placed as well. Such a
+track can even join a third time while segments of its first sector still
+wait. The ring then holds three sectors, the old one, a middle one that has
+ended and the newest one. At that join the old count goes on, and a second
+count per track takes the middle sector's segments, the ring's count less
+the old count. When the old count reaches zero the middle sector takes its
+base like any fresh track, by the formula with the track's current position.
+In the cycle in which that base is written, the middle count moves into the
+old count and the newest sector's base becomes due again. The middle
+sector's segments are then judged against their own base, and the newest
+sector waits for its base until they have left, as in the two-sector case.
+When R returns to 0 while a middle sector waits, or in the cycle of a join
+behind old segments, every base goes to 0 as usual, but the track's next
+base stays due.
+
+For example, a track reads three sectors of one row behind a backlog, and its
+first row 0 waits for scheduler row 6. At its third join the ring holds that
+segment and the middle sector's row 0, so the old count stays 1 and the
+middle count becomes 1. When no other track is active, the track leads
+itself and the formula gives the next row. Once row 6 has popped the old
+segment, the middle sector takes B = 7, and once its row 0 has left in row 7
+the newest sector takes B = 8.
+
+The scheduler keeps only one middle sector. A fourth join while the first
+sector still waits would count both later sectors as middle ones, and the
+checker flags it. It needs two whole sectors to pass behind a backlog of at
+most six segments.
 
 The scheduler also keeps a next row, which is R while R is being decided and
 R + 1 once R has started, or further on when later rows were discarded. The

@@ -40,6 +40,7 @@ module rft_chk_out #(
     input logic [   NUM_LANES*TRACKS_PER_LANE-1:0] row_write,
     input logic                                    row_settled,
     input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] old_left,
+    input logic [ NUM_LANES*TRACKS_PER_LANE*3-1:0] mid_left,
     input logic                                    next_any,
     input logic [                             4:0] next_idx,
     input logic                                    issue,
@@ -517,30 +518,45 @@ module rft_chk_out #(
 
   // Sectors in a ring. The segments in a track's ring when it joins belong
   // to its old sector, and the commits after the join to the new one, which
-  // queue behind them. Commits are read off the ring count, so the old count
-  // here does not use the scheduler's own. A new sector's segment is never
-  // sent or dropped as late before the track has taken its new base, and the
-  // base never moves while old segments are left.
+  // queue behind them. A join while old segments are left turns the new
+  // sector into a middle one, which becomes the old sector when its own base
+  // is written. Commits are read off the ring count and pops leave from the
+  // oldest sector, so the counts here do not use the scheduler's own. A new
+  // sector's segment is never sent or dropped as late before the track has
+  // taken its new base, and the base never moves while old segments are left.
   logic [NT-1:0] chk_pop_now;
   logic [NT-1:0] chk_pop_prev;
   logic [NT-1:0] chk_join_prev;
+  logic [NT-1:0] chk_write_prev;
   logic [NT-1:0] chk_taken;
   int chk_count_prev[NT];
   int chk_new_prev[NT];
+  int chk_mid_prev[NT];
   int chk_new[NT];
+  int chk_mid[NT];
   int chk_old[NT];
 
   always_comb begin
     for (int t = 0; t < NT; t++) begin
       int count;
       int commit;
+      int old_prev;
       int new_kept;
+      int mid_kept;
+      bit pop_old;
+      bit pop_mid;
       count = int'(seg_count[t*3+:3]);
       chk_pop_now[t] = seg_pop[t/TPL] && int'(seg_pop_track[(t/TPL)*2+:2]) == t % TPL && count != 0;
       commit = count - chk_count_prev[t] + int'(chk_pop_prev[t]);
+      old_prev = chk_count_prev[t] - chk_mid_prev[t] - chk_new_prev[t];
       new_kept = chk_join_prev[t] ? 0 : chk_new_prev[t];
-      chk_new[t] = new_kept + commit - ((chk_pop_prev[t] && chk_count_prev[t] == new_kept) ? 1 : 0);
-      chk_old[t] = count - chk_new[t];
+      if (chk_join_prev[t]) mid_kept = old_prev != 0 ? chk_new_prev[t] : 0;
+      else mid_kept = chk_write_prev[t] ? 0 : chk_mid_prev[t];
+      pop_old = chk_pop_prev[t] && chk_count_prev[t] - mid_kept - new_kept > 0;
+      pop_mid = chk_pop_prev[t] && !pop_old && mid_kept > 0;
+      chk_mid[t] = mid_kept - (pop_mid ? 1 : 0);
+      chk_new[t] = new_kept + commit - ((chk_pop_prev[t] && !pop_old && !pop_mid) ? 1 : 0);
+      chk_old[t] = count - chk_mid[t] - chk_new[t];
     end
   end
 
@@ -548,18 +564,23 @@ module rft_chk_out #(
     if (!rst_n) begin
       chk_pop_prev <= '0;
       chk_join_prev <= '0;
+      chk_write_prev <= '0;
       chk_taken <= '1;
       for (int t = 0; t < NT; t++) begin
         chk_count_prev[t] <= 0;
         chk_new_prev[t]   <= 0;
+        chk_mid_prev[t]   <= 0;
       end
     end else begin
-      chk_pop_prev <= chk_pop_now;
-      chk_join_prev <= row_join;
-      chk_taken <= (chk_taken & ~row_join) | row_take;
+      chk_pop_prev   <= chk_pop_now;
+      chk_join_prev  <= row_join;
+      chk_write_prev <= row_write;
       for (int t = 0; t < NT; t++) begin
+        // the middle sector's take leaves the newest sector's base due
+        chk_taken[t] <= (chk_taken[t] && !row_join[t]) || (row_take[t] && chk_mid[t] == 0);
         chk_count_prev[t] <= int'(seg_count[t*3+:3]);
-        chk_new_prev[t]   <= chk_new[t];
+        chk_new_prev[t] <= chk_new[t];
+        chk_mid_prev[t] <= chk_mid[t];
       end
     end
   end
@@ -575,6 +596,19 @@ module rft_chk_out #(
           old_left[g*3+:3],
           chk_old[g]
       );
+    a_mid_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(mid_left[g*3+:3]) == chk_mid[g] && chk_mid[g] >= 0)
+    else
+      $error(
+          "track %0d: %0d middle segments counted, %0d in the ring", g, mid_left[g*3+:3], chk_mid[g]
+      );
+    // Only one sector can wait behind the old one. A fourth sector that
+    // joins while the first still waits would be counted with the middle one.
+    a_join_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) row_join[g] && chk_old[g] != 0 |->
+        chk_mid[g] == 0)
+    else $error("track %0d joined a fourth sector while its first still waits", g);
     a_new_not_late :
     assert property (@(posedge clk) disable iff (!rst_n)
         late_add[g] |-> chk_old[g] != 0 || chk_taken[g])
@@ -615,6 +649,12 @@ module rft_chk_out #(
 
   c_old_then_new :
   cover property (@(posedge clk) disable iff (!rst_n) |(row_take & chk_pop_prev));
+  logic [NT-1:0] chk_mid_left;
+  for (genvar g = 0; g < NT; g++) begin : g_mid_left
+    assign chk_mid_left[g] = mid_left[g*3+:3] != 3'd0;
+  end
+  c_middle_base :
+  cover property (@(posedge clk) disable iff (!rst_n) |(row_write & chk_mid_left));
 
   // every index stays inside the built tracks and lanes
   a_next_idx_range :
@@ -679,6 +719,7 @@ bind rft_out rft_chk_out #(
     .row_write(out_take_s1),
     .row_settled(out_settled),
     .old_left(out_old_left),
+    .mid_left(out_mid_left),
     .next_any(out_next_any),
     .next_idx(out_next_idx),
     .issue(out_issue),

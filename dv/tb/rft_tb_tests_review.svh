@@ -756,7 +756,7 @@ endfunction
 // sector must then leave, none as TIMEOUT or late.
 task automatic deskew_phase(bit twice[NT], int sectors, int rows_twice, int rows_once,
                             int enable_delay, int probe_delay, output int queued);
-  longint arm_at           [NT][MaxSectors];
+  longint arm_at           [NT] [MaxSectors];
   longint release_at = 0;
   int     armed            [NT];
   int     pending;
@@ -799,8 +799,9 @@ task automatic deskew_phase(bit twice[NT], int sectors, int rows_twice, int rows
     if (!twice[t]) continue;
     while (!run_seen[t] && cycle < limit) @(posedge clk);
     check(run_seen[t], $sformatf("track %0d sends no front-end word after it was enabled", t));
-    for (int k = 1; k < sectors; k++)
+    for (int k = 1; k < sectors; k++) begin
       arm_at[t][k] = sector_cycle(t, k - 1, codewords[t] - 1, 63 + 24);
+    end
     probe = sector_cycle(t, sectors - 1, 0, 63) + probe_delay;
     if (probe + 30 > release_at) release_at = probe + 30;
     limit = sector_cycle(t, sectors - 1, codewords[t] - 1, 63) + 6000;

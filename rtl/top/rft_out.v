@@ -276,6 +276,15 @@ module rft_out #(
   reg [NT*SEG_COUNT_W-1:0] out_old_left;
   reg [NT*SEG_COUNT_W-1:0] out_old_next;
   reg [NT-1:0] out_old_any;
+
+  // A track that joins again while old segments are left holds a middle
+  // sector behind them, which takes a base of its own once they are gone.
+  // Its segments then become the old ones and the base of the newest sector
+  // stays due.
+  reg [NT*SEG_COUNT_W-1:0] out_mid_left;
+  reg [NT*SEG_COUNT_W-1:0] out_mid_next;
+  reg [NT-1:0] out_mid_any;
+  wire [NT-1:0] out_mid_shift;
   reg [NT-1:0] out_old_keep;
   reg [NT-1:0] out_pop_now;
 
@@ -347,6 +356,12 @@ module rft_out #(
   reg [NT-1:0] out_take_s1;
   reg out_take_behind_s1;
 
+  // The middle sector's segments become old together with the write of its
+  // base, so the base never moves while old segments are counted. When R
+  // returns to 0 the middle sector's base stays due.
+  assign out_mid_shift = out_take_s1 & out_mid_any;
+  wire [NT-1:0] out_idle_due = out_mid_any | (out_join & out_old_any);
+
   // position of the track that writes its base
   reg [POS_W-1:0] out_take_pos;
   integer take_track;
@@ -384,16 +399,35 @@ module rft_out #(
             seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] != {SEG_COUNT_W{1'b0}};
         out_old_any[old_track] = out_old_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] !=
             {SEG_COUNT_W{1'b0}};
+        out_mid_any[old_track] = out_mid_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] !=
+            {SEG_COUNT_W{1'b0}};
         out_old_keep[old_track] = seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] !=
             {{(SEG_COUNT_W - 1) {1'b0}}, out_pop_now[old_track]};
-        if (out_join[old_track]) begin
+        if (out_join[old_track] && out_old_any[old_track]) begin
+          out_old_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
+              out_old_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
+              {{(SEG_COUNT_W - 1) {1'b0}}, out_pop_now[old_track]};
+          out_mid_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
+              seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
+              out_old_left[old_track*SEG_COUNT_W+:SEG_COUNT_W];
+        end else if (out_join[old_track]) begin
           out_old_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
               seg_count[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
               {{(SEG_COUNT_W - 1) {1'b0}}, out_pop_now[old_track]};
+          out_mid_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] = {SEG_COUNT_W{1'b0}};
+        end else if (out_mid_shift[old_track]) begin
+          out_old_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
+              out_mid_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
+              {{(SEG_COUNT_W - 1) {1'b0}}, out_pop_now[old_track]};
+          out_mid_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] = {SEG_COUNT_W{1'b0}};
         end else begin
           out_old_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
               out_old_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
               {{(SEG_COUNT_W - 1) {1'b0}}, out_old_any[old_track] && out_pop_now[old_track]};
+          out_mid_next[old_track*SEG_COUNT_W+:SEG_COUNT_W] =
+              out_mid_left[old_track*SEG_COUNT_W+:SEG_COUNT_W] -
+              {{(SEG_COUNT_W - 1) {1'b0}}, !out_old_any[old_track] && out_pop_now[old_track] &&
+              out_mid_any[old_track]};
         end
       end
     end
@@ -519,6 +553,7 @@ module rft_out #(
       out_take_s1 <= {NT{1'b0}};
       out_take_behind_s1 <= 1'b0;
       out_old_left <= {(NT * SEG_COUNT_W) {1'b0}};
+      out_mid_left <= {(NT * SEG_COUNT_W) {1'b0}};
       out_behind_old <= {NT{1'b0}};
       out_in_pass <= {NT{1'b0}};
       out_send_mask <= {NT_PAD{1'b0}};
@@ -546,13 +581,15 @@ module rft_out #(
       out_member <= out_do_latch ? out_live :
           (out_member & ~(out_st_enable & ~out_st_active)) | out_live;
       {out_next_any, out_next_idx} <= out_first;
-      out_rebase <= out_do_idle ? {NT{1'b0}} :
-          out_rebase_want & ~out_rebase_take & ~(out_st_enable & ~out_st_active & ~out_old_any);
+      out_rebase <= out_do_idle ? out_idle_due : (out_rebase_want & ~out_rebase_take &
+          ~(out_st_enable & ~out_st_active & ~out_old_any & ~out_mid_any)) | out_mid_shift;
       out_old_left <= out_old_next;
+      out_mid_left <= out_mid_next;
       out_take_s1 <= out_rebase_take;
       out_take_behind_s1 <= |(out_rebase_take & out_behind_old);
-      out_behind_old <= out_do_idle ? {NT{1'b0}} :
-          (out_behind_old & ~out_rebase_take) | (out_join & (out_old_keep | out_in_pass));
+      out_behind_old <= out_do_idle ? out_idle_due :
+          (out_behind_old & ~out_rebase_take) | (out_join & (out_old_keep | out_in_pass)) |
+          out_mid_shift;
       out_in_pass <= out_do_idle ? {NT{1'b0}} :
           out_in_pass | ({NT{out_do_latch}} & (out_send | out_fill));
       for (track = 0; track < NT; track = track + 1) begin
