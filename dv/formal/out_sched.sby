@@ -3,11 +3,13 @@
 # with its data, track and beat index, writes TIMEOUT segments empty, and
 # never overruns the FIFO. Every beat of a segment carries the same TUSER,
 # and a track keeps its row base while it has a segment in the row being
-# sent or segments of its old sector in its ring. No track or lane index
-# leaves the built range. One lane of two tracks, with free ring state,
-# framing state and TREADY. The cover task shows a sent and a TIMEOUT
-# segment written whole, a rejoining track that waits for its base, and one
-# that takes it after its old sector's last segment.
+# sent or segments of its old sector in its ring. The old and middle counts
+# stay within the ring, and a middle sector waits only behind old segments.
+# No track or lane index leaves the built range. One lane of two tracks, with
+# free ring state, framing state and TREADY. The cover task shows a sent and
+# a TIMEOUT segment written whole, a rejoining track that waits for its base,
+# one that takes it after its old sector's last segment, and a middle sector
+# that takes its base behind a third join.
 [tasks]
 prove base
 cover base

@@ -218,8 +218,12 @@ module rft_fv_out #(
                      {1'b0, seg_count[track*3+:3]} + {3'b000, fv_prev_pop[track]} >=
                      {1'b0, fv_prev_count[track*3+:3]});
     a_old_within :
-    assert property (@(posedge clk) !rst_n || u_out.out_old_left[track*3+:3] <=
-                     seg_count[track*3+:3]);
+    assert property (@(posedge clk) !rst_n || {1'b0, u_out.out_old_left[track*3+:3]} +
+                     {1'b0, u_out.out_mid_left[track*3+:3]} <= {1'b0, seg_count[track*3+:3]});
+    // a middle sector keeps its base due until the base is written
+    a_mid_due :
+    assert property (@(posedge clk) !rst_n || u_out.out_mid_left[track*3+:3] == 3'd0 ||
+                     u_out.out_rebase[track] || u_out.out_take_s1[track]);
   end
 
   for (genvar track = 0; track < NT; track++) begin : g_base
@@ -385,5 +389,9 @@ module rft_fv_out #(
   // a track takes its base after the last segment of its old sector
   c_rebase_after_old :
   cover property (@(posedge clk) rst_n && (u_out.out_rebase_take & u_out.out_behind_old) != '0);
+
+  // a middle sector's base is written and its segments become the old ones
+  c_middle_base :
+  cover property (@(posedge clk) rst_n && u_out.out_mid_shift != '0);
 
 endmodule
