@@ -10,7 +10,8 @@ one line of RTL. Rows 24 to 41 came from the closure of the acquisition, the
 detector, the proofs, the error-rate plant and synthesis. Rows 42 to 45 are
 cases that the interface chapter's latest revision settles, and rows 46 to
 57 came from the work on the interpolator, the acquisition at 80 Mb/s, the
-solver's precision, the deskew of a new sector, the layout and the test plan. Each row gives the
+solver's precision, the deskew of a new sector, the layout and the test plan.
+Row 58 came from a test of a third sector behind a queued one. Each row gives the
 failing case, its severity, the fix now in the specification, and the test or
 run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
@@ -506,3 +507,17 @@ unit prefix runs in that unit's own testbench.
      - low
      - The test stops the LMS before it reads the taps.
      - ``lms_converge``, ``lms_converge_s2``
+   * - 58
+     - A track read three sectors of one row behind a backlog at 80 Mb/s with
+       TREADY high one cycle in forty. At its third join its first sector's
+       row still waited, so the old count took both earlier sectors. The
+       middle sector's row was judged against the first sector's base and
+       dropped as late, with LATE_DROP, and the third sector's row went out
+       in its place.
+     - high
+     - A second count per track holds the middle sector's segments. The
+       middle sector takes its own base once the old segments have left, its
+       count becomes the old count when that base is written, and the newest
+       sector's base stays due.
+     - ``deskew_third_l1`` and its seeds; the checker's sector counts; the
+       scheduler proof's ``a_mid_due`` and ``c_middle_base``
