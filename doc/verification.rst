@@ -658,10 +658,10 @@ The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
 Review tests
 ~~~~~~~~~~~~
 
-The tests below cover rows 42 to 45 of :doc:`design_review`. They use the
+The tests below cover rows 42 to 45 and 58 of :doc:`design_review`. They use the
 one-lane build and the tasks of ``dv/tb/rft_tb_tests_review.svh``. Each runs
 at three seeds, as the lines without a suffix and with ``_s2`` and ``_s3``.
-None takes more than 20 s, so all twelve lines run in ``make test``. In
+None takes more than 20 s, so all fifteen lines run in ``make test``. In
 lane_range_l1 the seed draws the probed slots, offsets and data, and in the
 others it draws the media noise and the payloads.
 
@@ -734,14 +734,28 @@ others it draws the media noise and the payloads.
        SYNC_FOUND per sector. The scoreboard starts a track's second sector
        when its ROW goes back, with a row base of its own. POST is
        ``check_streams.py``
+   * - deskew_third_l1
+     - One phase like those of deskew_epoch_l1. Track 2 is enabled 1,500
+       cycles after its lane-mates, which read eight rows, and reads three
+       sectors of one row back to back. The testbench records whether the
+       first sector's row has not left the stream 590 cycles after the third
+       sector's row 0 was decided. A popped segment leaves within 14 beats,
+       one every 40 cycles, so the row was then still in its ring. That
+       must hold. The checks are those of deskew_epoch_l1, with three
+       SYNC_FOUND on track 2. POST is ``check_streams.py``
 
-In the last run of ``make test`` on the current tree all twelve lines
+In the last run of ``make test`` on the current tree all fifteen lines
 passed, with their POST comparisons where they have one, and so did the
 other 42 lines of ``tests.txt`` and ``data.txt`` that are not tagged
 ``@slow``. ``make test SIM=verilator`` ran the twelve lines, and all
 passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
 the first front-end word, and 394 cycles after S + 2 of the SECTOR_ARM, at
 all three seeds, with 23 closes during the sector.
+In deskew_third_l1 the first sector's row was still queued at all three
+seeds, and track 2's three rows went out with the lane-mates' rows 6 and 7
+and in a row of their own after them. The scheduler before the middle count
+dropped the middle sector's row as late at all three seeds (LATE_DROP 1 on
+track 2) and sent the third sector's row in its place.
 In deskew_epoch_l1 the first sector's last row was still queued
 when the second sector's row 0 was decided on track 2 and on three of four
 tracks of the second phase, and track 2's new rows went out with the
@@ -1344,6 +1358,9 @@ The rows are those of :doc:`design_review`.
    * - 45
      - New sector behind a queued sector
      - deskew_epoch_l1
+   * - 58
+     - Third sector behind a queued first one
+     - deskew_third_l1
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
