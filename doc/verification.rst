@@ -747,8 +747,8 @@ others it draws the media noise and the payloads.
 In the last run of ``make test`` on the current tree all fifteen lines
 passed, with their POST comparisons where they have one, and so did the
 other 42 lines of ``tests.txt`` and ``data.txt`` that are not tagged
-``@slow``. ``make test SIM=verilator`` ran the twelve lines, and all
-passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
+``@slow``. ``make test SIM=verilator`` ran the twelve earlier lines and
+then the three lines of deskew_third_l1, and all passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
 the first front-end word, and 394 cycles after S + 2 of the SECTOR_ARM, at
 all three seeds, with 23 closes during the sector.
 In deskew_third_l1 the first sector's row was still queued at all three
