@@ -415,8 +415,8 @@ negative at either corner.
 Results
 ~~~~~~~
 
-The last run of ``make pnr``, on the released tree, closed. The figures are
-those of its summary.
+The last run of ``make pnr``, on the tree of release 1.0, closed. The
+figures are those of its summary.
 
 .. list-table::
    :header-rows: 1
@@ -424,28 +424,28 @@ those of its summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 131,372
+     - 131,208
    * - Macros
      - 13
    * - Standard-cell area
-     - 19,099.0 um2
+     - 19,119.8 um2
    * - Cell area with macros
-     - 22,516.6 um2
+     - 22,537.4 um2
    * - Core area
-     - 39,065.7 um2
+     - 39,078.3 um2
    * - Utilization
-     - 57.6%
+     - 57.7%
    * - Setup slack at WC and BC
-     - +732.3 ps and +1,763.1 ps
+     - +725.6 ps and +1,738.1 ps
    * - Hold slack at WC and BC
-     - +38.9 ps and +6.8 ps
+     - +40.1 ps and +1.1 ps
    * - Nets without wires
-     - 0 of 136,884
+     - 0 of 136,735
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 12.9 min with ``JOBS=3`` beside a CI run (6.6 min in an
-       earlier run of the same config)
+     - 34.0 min with ``JOBS=4`` beside a CI run and the error-rate run
+       (6.6 min in an earlier run of the same config on a quiet machine)
 
 The floorplan took four runs of ``make pnr`` on an earlier tree of this
 release, each with the
@@ -492,8 +492,8 @@ glitches on clocks and clears, because the checker's rule for them cannot be
 met on the reset synchronizer (``tools/README.rst`` gives the details). The target passes only when the
 checker ends with a proof of equality, so a difference, an undecided proof or
 a time-out (an hour) fails it. Its files are in ``build/pnr/equivalence/``.
-On the routed netlist of the last ``make pnr``, on the released tree, the
-checker found no difference and ended with exit 0.
+On the routed netlist of the last ``make pnr``, on the tree of release 1.0,
+the checker found no difference and ended with exit 0.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -17,33 +17,34 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (27,592)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +109.0 ps with
+At most 30,000 standard cells per track         Met in ``make synth`` (27,641)
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +110.9 ps with
                                                 an ideal clock and fan-out wires (the
-                                                solver's tap rounding into its singular
-                                                flag), every other path at least +160 ps,
-                                                and +254.0 ps by synthesis' layout estimate
-Layout of one lane with its shared control      Met in ``make pnr`` on the tree before the
-                                                timing changes to the solver, the front end
-                                                and the AGC, and not rerun since: every net
-                                                routed, no router violation, setup
-                                                +732.3 ps (slow) and +1,763.1 ps (fast),
-                                                hold +38.9 ps and +6.8 ps, core
-                                                39,065.7 µm², utilization 57.6%. The routed
-                                                netlist equals the RTL (``make eqcheck``)
-Error rate at most 1.3 times the float model's  Met in ``make ber`` on the tree before the
-                                                last interpolator and scheduler changes:
-                                                1.00 to 1.02 times on four tracks of
-                                                506,592 bits at the jitter of 0.1228 bit
-                                                that ``make ber-cal`` found. Not rerun on
-                                                this tree, because one run takes about
-                                                45 minutes
+                                                solver's tap product into its singular
+                                                flag), every other path at least
+                                                +142.9 ps, and +293.0 ps by synthesis'
+                                                layout estimate
+Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
+                                                router violation, setup +725.6 ps (slow)
+                                                and +1,738.1 ps (fast), hold +40.1 ps and
+                                                +1.1 ps, core 39,078.3 µm², utilization
+                                                57.7%. The routed netlist equals the RTL
+                                                (``make eqcheck``), and ``basic_l1`` passes
+                                                on the synthesized netlist
+                                                (``make netlist-sim``)
+Error rate at most 1.3 times the float model's  Met in ``make ber``: 0.99 to 1.02 times on
+                                                four tracks of 506,592 bits at the jitter
+                                                of 0.1225 bit that ``make ber-cal`` found
+                                                (the model read 1.024e-3 there)
 Data-dependent rate below the Euclidean rate    Met in the same ``make ber`` run: the
-                                                Euclidean rate is 5.68 times the
+                                                Euclidean rate is 5.86 times the
                                                 data-dependent rate, pooled
-Reliability error rate falling with the value   Met in the same ``make ber`` run over values
-                                                9 to 15 (2.95e-2 to 1.02e-4). Values 0 to 8
-                                                hold too few bits to judge
+Reliability error rate falling with the value   Met in the same ``make ber`` run from value
+                                                9 (3.07e-2) to value 15 (1.04e-4). Values
+                                                13 and 14 read 3.7e-3 and 4.1e-3 from 28
+                                                and 43 errors, which do not differ at that
+                                                count. Values 0 to 8 hold too few bits to
+                                                judge
 Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
                                                 on one lane at three seeds each, with the
                                                 gain tests at ±6 dB at 50 Mb/s: worst bits
@@ -51,7 +52,7 @@ Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 
                                                 and 108 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
-                                                98.0% of branches, six builds, 168 of 168
+                                                98.2% of branches, six builds, 168 of 168
                                                 cover bins)
 =============================================== ==============================================
 
@@ -90,14 +91,19 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,637     26,000     Two attempts. Most of it is the 32
+Branch metrics and parameter store 27,557     26,000     Two attempts. Most of it is the 32
                                                          filter products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,779      6,000      Two attempts. The path-metric ring
+ACS ring                           6,775      6,000      Two attempts. The path-metric ring
                                                          of 1,024 flops and the 16 ACS units
                                                          remain
+Framing and post-processor         12,506     12,500     Six cells over. The unit read 12,442
+                                                         to 12,506 cells over this release's
+                                                         runs without a change to its source,
+                                                         so the line sits inside synthesis'
+                                                         run-to-run spread
 ================================== ========== ========== ======================================
 
 Fault table
@@ -108,13 +114,16 @@ Fault table
 waived, because the fault makes a loop run about 2^31 passes per clock edge,
 so no simulation reaches its cycle watchdog, and a wall-clock time-out is no
 kill. None survives. The equivalence proofs run outside CI, in ``make
-mutants-equiv``, and every one of the 20 was rerun on this tree and proved
-(see the verification chapter). The result holds for this tree only, so the
-target must be rerun once the solver, front end, NCO or output scheduler
-changes again. M013 and M041 are proved at four tracks per lane only. M059's
-proof reads the output scheduler with read_slang, because Yosys's own reader
-did not get through the scheduler's combinational loops within the proof's
-20-minute limit.
+mutants-equiv``, and every one of the 20 was rerun on the tree of release
+1.0 and proved (see the verification chapter). In that run 19 proved within
+the target, and M014's proof ran past its 20-minute limit while the machine
+was loaded, which the target counts as a failure. M014 was then proved alone
+by the same script with a one-hour limit, in 879 s. The result holds for this
+tree only, so the target must be rerun once a file with an equivalent row
+changes. M013 and M041 are proved at four tracks per lane only. M059's proof
+reads the output scheduler with read_slang, because Yosys's own reader did
+not get through the scheduler's loop statements within the proof's 20-minute
+limit.
 
 Weaknesses
 ----------
@@ -256,8 +265,15 @@ Weaknesses
   rows (``deskew_epoch_l1``), and a third sector behind a queued first one
   with sectors of one row (``deskew_third_l1``). A fourth join while the
   first sector still waits is not handled, because the scheduler keeps one
-  middle sector (:doc:`units/out`). The checker flags it, and no test
-  reaches it.
+  middle sector (:doc:`units/out`). The newest sector would then be judged
+  against the middle sector's base. The checker flags the case, and no test
+  reaches it. By our reckoning the specification's output bandwidth cannot
+  produce it: two whole sectors (each with a preamble of 256 bits) would have
+  to pass, about 2,500 cycles at 80 Mb/s, while one segment waits, and with
+  TREADY high 80% of the time a row of 160 beats leaves in about 200 cycles
+  against about 270 cycles per row. Only a stream far slower than the
+  specification's, with few active tracks so that no ring overflows, reaches
+  it, as ``deskew_third_l1`` does for the third join.
 * The scheduler proof does not cover which track is sent, timed out or
   dropped in which row, nor discards. The segment buffer proof has no cover
   trace, because one needs about 260 cycles.
@@ -268,8 +284,8 @@ Weaknesses
   the reference, so glitches on clocks and clears are not checked. The fast
   corner's library lacks the timing of XOR2x2 and XNOR2x2 from A to Y, so
   those arcs are not timed there. The gate-level test checks the ports only.
-* The layout's hold slack at the fast corner is +6.8 ps (``make pnr``, +1.4 to
-  +7.9 ps over this release's runs), so a
+* The layout's hold slack at the fast corner is +1.1 ps (``make pnr`` on the
+  tree of release 1.0, +1.1 to +7.9 ps over this release's runs), so a
   small change to the netlist can turn it negative.
 * The rule that places each macro's pins clear of the M3 and M5 tracks comes
   from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of

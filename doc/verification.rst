@@ -1550,7 +1550,15 @@ both times. The eqy rows take most of the time, because eqy splits the unit
 into 50 to 3,448 partitions (M040 and M020) and proves each in its own Yosys
 run. In the target the eqy rows run with three partitions at once.
 
-``make mutants-equiv JOBS=3`` took 38 min 56 s (2,335 s in the summary line)
+On the tree of release 1.0, after the timing and scheduler changes, ``make
+mutants-equiv JOBS=2`` proved 19 rows and gave ERROR for M014, whose eqy
+proof had no answer within the 1,200 s limit on a machine at a load average
+of 20 to 60 (it took 547 s alone before). The same script then proved M014
+alone with a one-hour limit in 879 s (``python3 dv/mutants/equiv.py M014
+--timeout 3600``), so every row of the table is proved on that tree, one of
+them outside the target's run. That run took 4,973 s in all.
+
+On the earlier tree, ``make mutants-equiv JOBS=3`` took 38 min 56 s (2,335 s in the summary line)
 on a machine that other jobs kept at a load average of 12 to 63, and it used
 23.5 min of processor time (18.3 min user, 5.3 min system). It was not timed
 on eight idle cores. From the processor time we expect about 10 minutes
@@ -1871,31 +1879,34 @@ and the write formatter (4 branches). The annotated sources
 (``build/coverage/annotated/``) mark each one, and they have not been gone
 through to write tests for them.
 
-``make coverage`` took 976 s in that ``.ci/run`` (see CI stages), and most
-of it goes to the six Verilator builds.
+``make coverage`` took 1,447 s in the ``.ci/run`` of release 1.0 (see CI
+stages), and most of it goes to the six Verilator builds.
 
 CI stages
 ~~~~~~~~~
 
 ``make ci`` runs six stages. The times below are those of a ``.ci/run`` in
-a clean clone of the released tree with an empty HOME, on an eight-core
-machine that a layout run shared for its first half, 28 minutes in all. Its
-fault-table stage failed on M021, whose test read the timing recovery chapter
-that the runner's copy of the tree then lacked. The runner now copies doc,
-and ``make mutants`` alone killed all 44 rows on the next commit.
+a clean clone of the tree of release 1.0 with an empty HOME, on an eight-core
+machine that the error-rate run, a layout run and other jobs kept at a load
+average of 20 to 40, 38 minutes in all. It ended with exit 0. An earlier
+``.ci/run`` of the same tree, at a load average of up to 60, failed in its
+coverage stage, because the Verilator build of the default size ran past its
+1,800 s build limit, and was stopped.
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make lint``               65 s         Four sizes in Verilator and slang, 33
+``make lint``               53 s         Four sizes in Verilator and slang, 33
                                          testbench builds, the C header
-``make elab``               1 s          The elaboration check
-``make test``               407 s        190 tests that are not tagged
+``make elab``               2 s          The elaboration check
+``make test``               441 s        193 tests that are not tagged
                                          ``@slow``
-``make coverage``           976 s        Six Verilator builds with coverage,
-                                         97 top-level tests
-``make formal``             148 s        152 proof tasks
-``make mutants``            100 s        The 44 killed rows of the fault table
+``make coverage``           1,447 s      Six Verilator builds with coverage,
+                                         100 top-level tests, 98.3% of lines
+                                         and 98.2% of branches, 168 of 168
+                                         bins
+``make formal``             265 s        152 proof tasks
+``make mutants``            80 s         The 44 killed rows of the fault table
 =========================== ============ ====================================
 
 ``make test-verilator`` (five builds, every top-level test that is not tagged

@@ -115,32 +115,34 @@ corner and a 3.0 ns clock, before placement.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 27,592 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +254.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +109.0 ps (the solver's tap rounding into its singular flag), no negative slack; every other path has at least +160 ps | `make synth` |
+| Standard cells per track, excluding macros | at most 30,000 | 27,641 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +293.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
-| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +732.3 ps (slow) and +1,763.1 ps (fast), hold +38.9 ps and +6.8 ps, 13 macros, utilization 57.6% of a 39,065.7 µm² core | `make pnr` |
+| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
 | Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off) | `make eqcheck` |
 | Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
-| Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant | at most 1.3 times | 1.00 to 1.02 times (0.914e-3 to 1.064e-3), on the tree before the last interpolator and scheduler changes; not rerun on this tree | `make ber-cal`, `make ber` |
-| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.45e-3 to 5.71e-3, gain 5.68 pooled (5.12 to 6.03 per track) | `make ber` |
-| Error rate per reliability value | falls as the value rises | falls over values 9 to 15 (2.95e-2 to 1.02e-4); values 0 to 8 hold too few bits to judge | `make ber` |
+| Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
+| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
+| Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks | `make formal` |
-| Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent on this tree, 1 waived | `make mutants`, `make mutants-equiv` |
+| Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent on this tree (19 within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s), 1 waived | `make mutants`, `make mutants-equiv` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
-prints every unit against its line. Two units are over their lines after two
-attempts each: branch metrics and parameter store (27,637 cells against
-26,000) and the ACS ring (6,779 against 6,000). The total stays under the
+prints every unit against its line. Three units are over their lines:
+branch metrics and parameter store (27,557 cells against 26,000) and the ACS
+ring (6,775 against 6,000), each after two attempts, and framing and
+post-processor by 6 cells (12,506 against 12,500). The total stays under the
 per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
 
-Release 1.0 is not declared. Synthesis of the full build meets 3.0 ns with
-an ideal clock, but the layout, equivalence and gate-level rows above come
-from the tree before the timing changes to the solver, the front end and the
-AGC and were not rerun on this tree, and the error-rate run was not repeated
-on the final tree.
+This is release 1.0, tagged `v1.0`. Every figure above was measured on its
+tree: `.ci/run` in a clean clone with an empty HOME (exit 0: lint 53 s, elab
+2 s, test 441 s with 193 passed and 0 failed, coverage 1,447 s, formal 265 s,
+mutants 80 s), `make synth`, `make pnr`, `make eqcheck`, `make netlist-sim`,
+`make lock`, `make ber` and `make mutants-equiv`. The known-issues list holds no
+data corruption or hang.
