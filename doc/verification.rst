@@ -1596,8 +1596,9 @@ Status and known issues
 Loop results
 ~~~~~~~~~~~~
 
-The figures below were measured on the released tree, with the six-tap
-interpolator and the fine gear's quarter gain error. In every loop test the
+The figures below were measured with the six-tap interpolator and the fine
+gear's quarter gain error, on the tree of the previous results and again,
+with the same worst bits at every seed, on the tree of release 1.0. In every loop test the
 fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the loop
 period and the gain loop's codes matched the model. ``make lock`` measured
 the worst lock bit of each test below, at three seeds each. The target is
