@@ -59,6 +59,12 @@ Port                  Dir    Width     Description
 ``m_axis_tuser``      out    32        Segment side information, see below
 ``irq``               out    1         Level interrupt, high while any enabled
                                        status bit is set
+``servo_sample``      in     8         Servo ADC code, two's complement
+``servo_frame``       in     1         High with the sample of servo head 0
+``m_servo_tdata``     out    64        Servo record
+``m_servo_tvalid``    out    1         Servo stream valid
+``m_servo_tready``    in     1         Servo stream ready
+``m_servo_tlast``     out    1         High with every record
 ===================== ====== ========= ==============================================
 
 ADC input
@@ -769,3 +775,110 @@ in bit 16. GLB_PPP_EVENT[i] holds a signed error event: the flip mask in bits
 enable in bit 16. Only these bits are stored, and the others read as zero.
 Every lane sees the same values from cycle S + 2 of the write on.
 :doc:`units/ppp` gives their use.
+
+Servo demodulator
+-----------------
+
+The servo demodulator (:doc:`units/servo`) has its own input, output stream
+and registers. It shares the clock, the reset, the APB port and ``irq`` with
+the read channel.
+
+Servo input and output
+~~~~~~~~~~~~~~~~~~~~~~
+
+``servo_sample`` carries one ADC code per clock for the four servo readers in
+turn. The sample in the cycle in which ``servo_frame`` is high belongs to head
+0, and the next three cycles carry heads 1, 2 and 3, so each head is sampled
+at 83.33 MS/s. A ``servo_frame`` in a cycle that is not slot 0 realigns the
+heads and restarts every enabled head as a new enable does.
+
+``m_servo_*`` is an AXI4-Stream requester with one beat per record and
+``m_servo_tlast`` high on every beat. :doc:`units/servo` gives the record
+layout, the FIFO in which each head owns two entries, and the round-robin
+order. ``m_servo_tvalid`` stays high and the record stays unchanged until
+``m_servo_tready`` takes it.
+
+While the block is in reset ``m_servo_tvalid`` is low and servo samples are
+ignored. After reset every head is disabled and the FIFO is empty. A head's
+ENABLE going low is the servo's only partial reset: from cycle S + 2 of the
+write on, the head ignores its samples, makes no record, and returns to its
+enable state (SEARCH, no history, D and amplitude from the registers) when
+ENABLE rises again. Its records already in the FIFO are still sent, and the
+other heads and every register and counter are unchanged.
+
+Servo registers
+~~~~~~~~~~~~~~~
+
+The servo registers are block 9 of the address map, and the track field
+(``paddr[13:12]``) selects the head. They follow the rules of the per-track
+registers: a write is applied at the edge that ends cycle S + 1, and
+``pready`` is high in cycle S + 3. A read returns the value the register held
+in cycle S + 1. An offset that is not in the table is refused.
+
+============ ==================== ==== ============ ===========================
+Offset       Name                 Type Reset        Content
+============ ==================== ==== ============ ===========================
+0x000        SRV_CTRL             RW   0x0          Enable and direction
+0x004        SRV_PITCH_INIT       RW   0x68         Starting pitch
+0x008        SRV_DETECT           RW   0x30AC6      Conditioning and threshold
+0x00C        SRV_AMP_INIT         RW   0x200        Starting amplitude
+0x010        SRV_FRAME_CFG        RW   0xC04        Loss count, LPOS erasure
+0x014        SRV_PES_K            RW   0xE245       PES gain K
+0x018        SRV_PES_R0           RW   0x8000       PES offset R0
+0x01C        SRV_SYNC             RW   0xE8         LPOS sync pattern
+0x020        SRV_STATUS           RO   0x0          State, D, amplitude
+0x024        SRV_PITCH            RO   0x0          Tracked pitch P
+0x028        SRV_LAST_LO          RO   0x0          Last record, bits 31:0
+0x02C        SRV_LAST_HI          RO   0x0          Last record, bits 63:32
+0x030        SRV_LPOS_WORD        RO   0x0          Last LPOS word
+0x034        SRV_IRQ_STATUS       W1C  0x0          Event status
+0x038        SRV_IRQ_ENABLE       RW   0x0          Interrupt enables
+0x040        SRV_COUNT_FRAMES     RC   0x0          Records made
+0x044        SRV_COUNT_BAD        RC   0x0          Bad frames
+0x048        SRV_COUNT_LOSS       RC   0x0          Losses of lock
+0x04C        SRV_COUNT_WORDS      RC   0x0          LPOS words
+0x050        SRV_COUNT_ERASED     RC   0x0          LPOS words with an erased bit
+0x054        SRV_COUNT_OVERFLOW   RC   0x0          Records dropped
+============ ==================== ==== ============ ===========================
+
+====================== ======= ============== ====================================
+Register               Bits    Field          Meaning
+====================== ======= ============== ====================================
+SRV_CTRL               0       ENABLE         Head runs
+SRV_CTRL               1       REVERSE        Tape runs in reverse, taken when
+                                              ENABLE rises
+SRV_PITCH_INIT         12:0    PITCH_INIT     Stripe pitch in samples for the
+                                              start of SEARCH and the first D
+SRV_DETECT             3:0     THR_FRAC       Threshold in sixteenths of the
+                                              amplitude (reset 6)
+SRV_DETECT             7:4     AMP_DECAY      Amplitude decay shift (reset 12)
+SRV_DETECT             11:8    DC_SHIFT       DC loop shift, 0 holds the
+                                              estimate at 0 (reset 10)
+SRV_DETECT             23:12   THR_MIN        Smallest threshold (reset 48)
+SRV_AMP_INIT           11:0    AMP_INIT       Amplitude at enable
+SRV_FRAME_CFG          3:0     LOSS_COUNT     Bad frames in a row that end LOCK
+SRV_FRAME_CFG          13:8    LPOS_THR       LPOS erasure in 64ths of the pitch
+SRV_PES_K              15:0    K              Signed gain
+SRV_PES_R0             15:0    R0             Ratio offset, 16 fraction bits
+SRV_SYNC               7:0     SYNC           Sync pattern, first bit in bit 7
+SRV_STATUS             1:0     STATE          0 disabled, 1 SEARCH, 2 LOCK
+SRV_STATUS             3:2     D              Smoothing length in use
+SRV_STATUS             4       REVERSE        Direction in use
+SRV_STATUS             27:16   AMPLITUDE      Integer part of A
+SRV_PITCH              20:0    PITCH          P, 7 fraction bits
+SRV_LPOS_WORD          27:0    DATA           Word, first data bit in bit 27
+SRV_LPOS_WORD          28      ERASED         A data bit was erased
+SRV_LPOS_WORD          29      VALID          A word was found since enable
+SRV_IRQ_STATUS/ENABLE  0       LOSS
+SRV_IRQ_STATUS/ENABLE  1       WORD
+SRV_IRQ_STATUS/ENABLE  2       OVERFLOW
+SRV_IRQ_STATUS/ENABLE  3       BAD_FRAME
+SRV_COUNT_*            15:0    COUNT          Saturates at 0xFFFF
+====================== ======= ============== ====================================
+
+Only the fields above are stored, and other bits read as zero. SRV_LAST and
+SRV_LPOS_WORD keep their values when a head is disabled. GLB_IRQ_SUMMARY bit 9
+is set while an enabled SRV_IRQ_STATUS bit of any head is set, and
+``irq`` is high from cycle e + 3 on for a servo event in cycle e whose bit is
+enabled. GLB_CONFIG bit 16 reads 1, because the block contains the servo
+demodulator.
