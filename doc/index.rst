@@ -25,6 +25,7 @@ register, and the unit chapters give each unit's arithmetic bit for bit.
    units/segbuf
    units/out
    units/wfmt
+   units/servo
    memories
    verification
    model
