@@ -1,0 +1,205 @@
+// Servo divider, shared by the pulse fractions and the position ratios of
+// every head. It is a four-stage ring of restoring steps, two per stage, so
+// a head gets eight quotient bits in each of its visits. A fraction takes a
+// whole visit and a ratio of 16 bits two visits, and a ratio waits in the
+// ring, untouched, through every visit in which its head starts a fraction.
+module rft_srv_div (
+    clk,
+    rst_n,
+    pulse_div_head,
+    pulse_div_active,
+    pulse_frac_valid,
+    pulse_frac_num,
+    pulse_frac_den,
+    pos_ratio_start,
+    pos_ratio_head,
+    pos_ratio_num,
+    pos_ratio_den,
+    div_head,
+    div_active,
+    div_frac_valid,
+    div_frac_f,
+    div_ratio_valid,
+    div_ratio_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rft_servo.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer STAGES = 4;
+  localparam integer NUM_W = SRV_Y_W;
+  localparam integer DEN_W = SRV_Y_W + 1;
+  localparam integer FREM_W = DEN_W + 2;
+  localparam integer FDEN_W = DEN_W + 1;
+  localparam integer FQ_W = SRV_FRAC_Q_W + 2;
+  localparam integer STEP_W = SRV_ACC_W + 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SRV_HEAD_W-1:0] pulse_div_head;
+  input wire pulse_div_active;
+  input wire pulse_frac_valid;
+  input wire [NUM_W-1:0] pulse_frac_num;
+  input wire [DEN_W-1:0] pulse_frac_den;
+  input wire pos_ratio_start;
+  // The head of a ratio request is checked against the slot by the bound
+  // checker only, because the slot comes with the pulse word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SRV_HEAD_W-1:0] pos_ratio_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SRV_ACC_W-1:0] pos_ratio_num;
+  input wire [SRV_ACC_W-1:0] pos_ratio_den;
+  output wire [SRV_HEAD_W-1:0] div_head;
+  output wire div_active;
+  output wire div_frac_valid;
+  output wire [SRV_FRAC_Q_W-1:0] div_frac_f;
+  output reg div_ratio_valid;
+  output wire [SRV_RATIO_W-1:0] div_ratio_q;
+
+  // One restoring step: doubles the remainder and takes the divisor off
+  // when it fits. The remainder stays below the divisor.
+  function [SRV_ACC_W:0] div_step;
+    input [SRV_ACC_W-1:0] rem;
+    input [SRV_ACC_W-1:0] den;
+    reg [STEP_W-1:0] diff;
+    begin
+      diff = {1'b0, rem, 1'b0} - {2'b00, den};
+      if (diff[STEP_W-1]) div_step = {1'b0, rem[SRV_ACC_W-2:0], 1'b0};
+      else div_step = {1'b1, diff[SRV_ACC_W-1:0]};
+    end
+  endfunction
+
+  // stage inputs; index 0 is the visit's entry into stage 1
+  wire [SRV_HEAD_W-1:0] div_head_w[0:STAGES];
+  wire div_active_w[0:STAGES];
+  wire div_run_w[0:STAGES];
+  wire div_half_w[0:STAGES];
+  wire div_rgo_w[0:STAGES];
+  wire div_fgo_w[0:STAGES];
+  wire [SRV_ACC_W-1:0] div_rem_w[0:STAGES];
+  wire [SRV_ACC_W-1:0] div_den_w[0:STAGES];
+  wire [SRV_RATIO_W-1:0] div_q_w[0:STAGES];
+  wire [FREM_W-1:0] div_frem_w[0:STAGES];
+  wire [FDEN_W-1:0] div_fden_w[0:STAGES];
+  wire [FQ_W-1:0] div_fq_w[0:STAGES];
+
+  // entry: a new ratio loads over the ring, and a fraction takes the visit
+  wire div_load_s0 = pulse_div_active && pos_ratio_start;
+  wire div_run_s0 = pulse_div_active && (div_load_s0 || div_run_w[STAGES]);
+  wire div_fgo_s0 = pulse_div_active && pulse_frac_valid;
+
+  assign div_head_w[0] = pulse_div_head;
+  assign div_active_w[0] = pulse_div_active;
+  assign div_run_w[0] = div_run_s0;
+  assign div_half_w[0] = div_load_s0 ? 1'b0 : div_half_w[STAGES];
+  assign div_rgo_w[0] = div_run_s0 && !div_fgo_s0;
+  assign div_fgo_w[0] = div_fgo_s0;
+  assign div_rem_w[0] = div_load_s0 ? pos_ratio_num : div_rem_w[STAGES];
+  assign div_den_w[0] = div_load_s0 ? pos_ratio_den : div_den_w[STAGES];
+  assign div_q_w[0] = div_load_s0 ? {SRV_RATIO_W{1'b0}} : div_q_w[STAGES];
+  assign div_frem_w[0] = {{(FREM_W - NUM_W) {1'b0}}, pulse_frac_num};
+  assign div_fden_w[0] = {pulse_frac_den, 1'b0};
+  assign div_fq_w[0] = {FQ_W{1'b0}};
+
+  genvar stage;
+  generate
+    for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
+      // shared step pair
+      wire [SRV_ACC_W-1:0] div_a_in = div_fgo_w[stage-1] ?
+          {{(SRV_ACC_W - FREM_W) {1'b0}}, div_frem_w[stage-1]} : div_rem_w[stage-1];
+      wire [SRV_ACC_W-1:0] div_b_in = div_fgo_w[stage-1] ?
+          {{(SRV_ACC_W - FDEN_W) {1'b0}}, div_fden_w[stage-1]} : div_den_w[stage-1];
+      wire [SRV_ACC_W:0] div_first = div_step(div_a_in, div_b_in);
+      wire [SRV_ACC_W:0] div_second = div_step(div_first[SRV_ACC_W-1:0], div_b_in);
+
+      reg [SRV_HEAD_W-1:0] div_head_r;
+      reg div_active_r;
+      reg div_run_r;
+      reg div_half_r;
+      reg div_rgo_r;
+      reg div_fgo_r;
+      reg [SRV_ACC_W-1:0] div_rem_r;
+      reg [SRV_ACC_W-1:0] div_den_r;
+      reg [SRV_RATIO_W-1:0] div_q_r;
+      reg [FREM_W-1:0] div_frem_r;
+      reg [FDEN_W-1:0] div_fden_r;
+      reg [FQ_W-1:0] div_fq_r;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          div_head_r <= {SRV_HEAD_W{1'b0}};
+          div_active_r <= 1'b0;
+          div_run_r <= 1'b0;
+          div_half_r <= 1'b0;
+          div_rgo_r <= 1'b0;
+          div_fgo_r <= 1'b0;
+          div_rem_r <= {SRV_ACC_W{1'b0}};
+          div_den_r <= {SRV_ACC_W{1'b0}};
+          div_q_r <= {SRV_RATIO_W{1'b0}};
+          div_frem_r <= {FREM_W{1'b0}};
+          div_fden_r <= {FDEN_W{1'b0}};
+          div_fq_r <= {FQ_W{1'b0}};
+        end else begin
+          div_head_r <= div_head_w[stage-1];
+          div_active_r <= div_active_w[stage-1];
+          div_rgo_r <= div_rgo_w[stage-1];
+          div_fgo_r <= div_fgo_w[stage-1];
+          div_den_r <= div_den_w[stage-1];
+          div_fden_r <= div_fden_w[stage-1];
+          if (stage == STAGES) begin
+            div_run_r  <= div_run_w[stage-1] && !(div_rgo_w[stage-1] && div_half_w[stage-1]);
+            div_half_r <= div_half_w[stage-1] || div_rgo_w[stage-1];
+          end else begin
+            div_run_r  <= div_run_w[stage-1];
+            div_half_r <= div_half_w[stage-1];
+          end
+          if (div_rgo_w[stage-1]) begin
+            div_rem_r <= div_second[SRV_ACC_W-1:0];
+            div_q_r <= {
+              div_q_w[stage-1][SRV_RATIO_W-3:0], div_first[SRV_ACC_W], div_second[SRV_ACC_W]
+            };
+          end else begin
+            div_rem_r <= div_rem_w[stage-1];
+            div_q_r   <= div_q_w[stage-1];
+          end
+          if (div_fgo_w[stage-1]) begin
+            div_frem_r <= div_second[FREM_W-1:0];
+            div_fq_r <= {div_fq_w[stage-1][FQ_W-3:0], div_first[SRV_ACC_W], div_second[SRV_ACC_W]};
+          end else begin
+            div_frem_r <= {FREM_W{1'b0}};
+            div_fq_r   <= {FQ_W{1'b0}};
+          end
+        end
+      end
+
+      assign div_head_w[stage] = div_head_r;
+      assign div_active_w[stage] = div_active_r;
+      assign div_run_w[stage] = div_run_r;
+      assign div_half_w[stage] = div_half_r;
+      assign div_rgo_w[stage] = div_rgo_r;
+      assign div_fgo_w[stage] = div_fgo_r;
+      assign div_rem_w[stage] = div_rem_r;
+      assign div_den_w[stage] = div_den_r;
+      assign div_q_w[stage] = div_q_r;
+      assign div_frem_w[stage] = div_frem_r;
+      assign div_fden_w[stage] = div_fden_r;
+      assign div_fq_w[stage] = div_fq_r;
+    end
+  endgenerate
+
+  // results of the visit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) div_ratio_valid <= 1'b0;
+    else div_ratio_valid <= div_rgo_w[STAGES-1] && div_half_w[STAGES-1];
+  end
+
+  // Eight steps give floor(128 |p| / |q|) against the doubled divisor, and
+  // the fraction keeps its top six bits.
+  assign div_head = div_head_w[STAGES];
+  assign div_active = div_active_w[STAGES];
+  assign div_frac_valid = div_fgo_w[STAGES];
+  assign div_frac_f = div_fq_w[STAGES][FQ_W-1:FQ_W-SRV_FRAC_Q_W];
+  assign div_ratio_q = div_q_w[STAGES];
+
+endmodule

@@ -1,0 +1,419 @@
+// Servo pulses and stripes. Each filtered sample tests the one before it as
+// an extremum and hands the parabola's fraction to the shared divider. The
+// fraction comes back in the head's next visit, when the pulse time is formed
+// and paired with the open stripe, so a stripe word leaves one visit after
+// the sample that found its closing pulse. Per-head state rides in rings.
+module rft_srv_pulse (
+    clk,
+    rst_n,
+    cond_head,
+    cond_active,
+    cond_count,
+    cond_y_valid,
+    cond_y,
+    cond_thr,
+    cond_d,
+    cond_restart,
+    srv_reverse,
+    frm_pitch_int,
+    div_frac_valid,
+    div_frac_f,
+    pulse_div_head,
+    pulse_div_active,
+    pulse_frac_valid,
+    pulse_frac_num,
+    pulse_frac_den,
+    pulse_head,
+    pulse_active,
+    pulse_now,
+    pulse_stripe_valid,
+    pulse_stripe_time
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rft_servo.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HIST_CNT_W = 2;
+  localparam integer P_W = SRV_Y_W + 1;
+  localparam integer Q_W = SRV_Y_W + 2;
+  localparam integer NUM_W = SRV_Y_W;
+  localparam integer DEN_W = SRV_Y_W + 1;
+  localparam integer OFS_W = 10;
+  localparam integer HALF_PITCH_W = SRV_PITCH_INIT_W + SRV_PULSE_FRAC - 1;
+  localparam [HIST_CNT_W-1:0] HIST_FULL = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SRV_HEAD_W-1:0] cond_head;
+  input wire cond_active;
+  input wire [SRV_COUNT_W-1:0] cond_count;
+  input wire cond_y_valid;
+  input wire [SRV_Y_W-1:0] cond_y;
+  input wire [SRV_THR_W-1:0] cond_thr;
+  input wire [SRV_D_W-1:0] cond_d;
+  input wire cond_restart;
+  input wire [SRV_HEADS-1:0] srv_reverse;
+  input wire [SRV_HEADS*SRV_PITCH_INIT_W-1:0] frm_pitch_int;
+  input wire div_frac_valid;
+  input wire [SRV_FRAC_Q_W-1:0] div_frac_f;
+  output reg [SRV_HEAD_W-1:0] pulse_div_head;
+  output reg pulse_div_active;
+  output reg pulse_frac_valid;
+  output reg [NUM_W-1:0] pulse_frac_num;
+  output reg [DEN_W-1:0] pulse_frac_den;
+  output reg [SRV_HEAD_W-1:0] pulse_head;
+  output reg pulse_active;
+  output reg [SRV_COUNT_W-1:0] pulse_now;
+  output reg pulse_stripe_valid;
+  output reg [SRV_STRIPE_W-1:0] pulse_stripe_time;
+
+  // history ring, read in stage 1
+  reg [HIST_CNT_W-1:0] pulse_hist_s4;
+  reg [SRV_Y_W-1:0] pulse_y1_s4;
+  reg [SRV_Y_W-1:0] pulse_y2_s4;
+  reg [SRV_THR_W-1:0] pulse_thr1_s4;
+  reg [SRV_COUNT_W-1:0] pulse_n1_s4;
+
+  // stage 1: extremum test on the previous filtered sample
+  wire signed [P_W-1:0] pulse_y_w = $signed({cond_y[SRV_Y_W-1], cond_y});
+  wire signed [P_W-1:0] pulse_y1_w = $signed({pulse_y1_s4[SRV_Y_W-1], pulse_y1_s4});
+  wire signed [P_W-1:0] pulse_y2_w = $signed({pulse_y2_s4[SRV_Y_W-1], pulse_y2_s4});
+  wire signed [P_W-1:0] pulse_thr_w = $signed({1'b0, pulse_thr1_s4});
+  wire signed [P_W-1:0] pulse_thr_neg_w = -pulse_thr_w;
+
+  wire pulse_test_s0 = cond_active && cond_y_valid && !cond_restart && (pulse_hist_s4 == HIST_FULL);
+  wire pulse_max_s0 = (pulse_y1_w > pulse_thr_w) && (pulse_y1_w > pulse_y2_w) && (pulse_y1_w >= pulse_y_w);
+  wire pulse_min_s0 = (pulse_y1_w < pulse_thr_neg_w) && (pulse_y1_w < pulse_y2_w) && (pulse_y1_w <= pulse_y_w);
+  wire pulse_found_s0 = pulse_test_s0 && (pulse_max_s0 || pulse_min_s0);
+
+  wire signed [P_W-1:0] pulse_p_s0 = pulse_y2_w - pulse_y_w;
+  wire signed [Q_W-1:0] pulse_q_s0 = $signed(
+      {pulse_y2_w[P_W-1], pulse_y2_w}
+  ) + $signed(
+      {pulse_y_w[P_W-1], pulse_y_w}
+  ) - $signed(
+      {pulse_y1_w, 1'b0}
+  );
+  // A window sum of eight samples stays within -2040 to 2040, so |p|
+  // fits 12 bits and |q| 13 bits, and the top bits are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [P_W-1:0] pulse_p_mag_s0 = pulse_p_s0[P_W-1] ? -pulse_p_s0 : pulse_p_s0;
+  wire [Q_W-1:0] pulse_q_mag_s0 = pulse_q_s0[Q_W-1] ? -pulse_q_s0 : pulse_q_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pulse_dneg_s0 = pulse_p_s0[P_W-1] ^ pulse_q_s0[Q_W-1];
+
+  // history update
+  wire pulse_shift_s0 = cond_active && cond_y_valid;
+  wire pulse_refill_s0 = cond_restart || (pulse_hist_s4 == {HIST_CNT_W{1'b0}});
+
+  reg [HIST_CNT_W-1:0] pulse_hist_s1;
+  reg [SRV_Y_W-1:0] pulse_y1_s1;
+  reg [SRV_Y_W-1:0] pulse_y2_s1;
+  reg [SRV_THR_W-1:0] pulse_thr1_s1;
+  reg [SRV_COUNT_W-1:0] pulse_n1_s1;
+  reg [HIST_CNT_W-1:0] pulse_hist_s2;
+  reg [SRV_Y_W-1:0] pulse_y1_s2;
+  reg [SRV_Y_W-1:0] pulse_y2_s2;
+  reg [SRV_THR_W-1:0] pulse_thr1_s2;
+  reg [SRV_COUNT_W-1:0] pulse_n1_s2;
+  reg [HIST_CNT_W-1:0] pulse_hist_s3;
+  reg [SRV_Y_W-1:0] pulse_y1_s3;
+  reg [SRV_Y_W-1:0] pulse_y2_s3;
+  reg [SRV_THR_W-1:0] pulse_thr1_s3;
+  reg [SRV_COUNT_W-1:0] pulse_n1_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
+      pulse_y1_s1   <= {SRV_Y_W{1'b0}};
+      pulse_y2_s1   <= {SRV_Y_W{1'b0}};
+      pulse_thr1_s1 <= {SRV_THR_W{1'b0}};
+      pulse_n1_s1   <= {SRV_COUNT_W{1'b0}};
+    end else if (!cond_active) begin
+      pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
+      pulse_y1_s1   <= pulse_y1_s4;
+      pulse_y2_s1   <= pulse_y2_s4;
+      pulse_thr1_s1 <= pulse_thr1_s4;
+      pulse_n1_s1   <= pulse_n1_s4;
+    end else if (pulse_shift_s0) begin
+      pulse_hist_s1 <= pulse_refill_s0 ? 2'd1 : HIST_FULL;
+      pulse_y1_s1   <= cond_y;
+      pulse_y2_s1   <= pulse_y1_s4;
+      pulse_thr1_s1 <= cond_thr;
+      pulse_n1_s1   <= cond_count;
+    end else begin
+      pulse_hist_s1 <= pulse_hist_s4;
+      pulse_y1_s1   <= pulse_y1_s4;
+      pulse_y2_s1   <= pulse_y2_s4;
+      pulse_thr1_s1 <= pulse_thr1_s4;
+      pulse_n1_s1   <= pulse_n1_s4;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_hist_s2 <= {HIST_CNT_W{1'b0}};
+      pulse_y1_s2   <= {SRV_Y_W{1'b0}};
+      pulse_y2_s2   <= {SRV_Y_W{1'b0}};
+      pulse_thr1_s2 <= {SRV_THR_W{1'b0}};
+      pulse_n1_s2   <= {SRV_COUNT_W{1'b0}};
+      pulse_hist_s3 <= {HIST_CNT_W{1'b0}};
+      pulse_y1_s3   <= {SRV_Y_W{1'b0}};
+      pulse_y2_s3   <= {SRV_Y_W{1'b0}};
+      pulse_thr1_s3 <= {SRV_THR_W{1'b0}};
+      pulse_n1_s3   <= {SRV_COUNT_W{1'b0}};
+      pulse_hist_s4 <= {HIST_CNT_W{1'b0}};
+      pulse_y1_s4   <= {SRV_Y_W{1'b0}};
+      pulse_y2_s4   <= {SRV_Y_W{1'b0}};
+      pulse_thr1_s4 <= {SRV_THR_W{1'b0}};
+      pulse_n1_s4   <= {SRV_COUNT_W{1'b0}};
+    end else begin
+      pulse_hist_s2 <= pulse_hist_s1;
+      pulse_y1_s2   <= pulse_y1_s1;
+      pulse_y2_s2   <= pulse_y2_s1;
+      pulse_thr1_s2 <= pulse_thr1_s1;
+      pulse_n1_s2   <= pulse_n1_s1;
+      pulse_hist_s3 <= pulse_hist_s2;
+      pulse_y1_s3   <= pulse_y1_s2;
+      pulse_y2_s3   <= pulse_y2_s2;
+      pulse_thr1_s3 <= pulse_thr1_s2;
+      pulse_n1_s3   <= pulse_n1_s2;
+      pulse_hist_s4 <= pulse_hist_s3;
+      pulse_y1_s4   <= pulse_y1_s3;
+      pulse_y2_s4   <= pulse_y2_s3;
+      pulse_thr1_s4 <= pulse_thr1_s3;
+      pulse_n1_s4   <= pulse_n1_s3;
+    end
+  end
+
+  // fraction request and the pulse waiting for it
+  reg [SRV_HEAD_W-1:0] pulse_head_s1;
+  reg pulse_active_s1;
+  reg [SRV_COUNT_W-1:0] pulse_now_s1;
+  reg [SRV_COUNT_W-1:0] pulse_wait_n_s1;
+  reg [SRV_D_W-1:0] pulse_wait_d_s1;
+  reg pulse_wait_max_s1;
+  reg pulse_wait_dneg_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_div_head <= {SRV_HEAD_W{1'b0}};
+      pulse_div_active <= 1'b0;
+      pulse_frac_valid <= 1'b0;
+      pulse_frac_num <= {NUM_W{1'b0}};
+      pulse_frac_den <= {DEN_W{1'b0}};
+      pulse_head_s1 <= {SRV_HEAD_W{1'b0}};
+      pulse_active_s1 <= 1'b0;
+      pulse_now_s1 <= {SRV_COUNT_W{1'b0}};
+      pulse_wait_n_s1 <= {SRV_COUNT_W{1'b0}};
+      pulse_wait_d_s1 <= {SRV_D_W{1'b0}};
+      pulse_wait_max_s1 <= 1'b0;
+      pulse_wait_dneg_s1 <= 1'b0;
+    end else begin
+      pulse_div_head <= cond_head;
+      pulse_div_active <= cond_active;
+      pulse_frac_valid <= pulse_found_s0;
+      pulse_frac_num <= pulse_found_s0 ? pulse_p_mag_s0[NUM_W-1:0] : {NUM_W{1'b0}};
+      pulse_frac_den <= pulse_found_s0 ? pulse_q_mag_s0[DEN_W-1:0] : {DEN_W{1'b0}};
+      pulse_head_s1 <= cond_head;
+      pulse_active_s1 <= cond_active;
+      pulse_now_s1 <= cond_count;
+      pulse_wait_n_s1 <= pulse_n1_s4;
+      pulse_wait_d_s1 <= cond_d;
+      pulse_wait_max_s1 <= pulse_max_s0;
+      pulse_wait_dneg_s1 <= pulse_dneg_s0;
+    end
+  end
+
+  // waiting pulse ring, one visit long
+  reg pulse_wait_valid_s2;
+  reg [SRV_COUNT_W-1:0] pulse_wait_n_s2;
+  reg [SRV_D_W-1:0] pulse_wait_d_s2;
+  reg pulse_wait_max_s2;
+  reg pulse_wait_dneg_s2;
+  reg pulse_wait_valid_s3;
+  reg [SRV_COUNT_W-1:0] pulse_wait_n_s3;
+  reg [SRV_D_W-1:0] pulse_wait_d_s3;
+  reg pulse_wait_max_s3;
+  reg pulse_wait_dneg_s3;
+  reg pulse_wait_valid_s4;
+  reg [SRV_COUNT_W-1:0] pulse_wait_n_s4;
+  reg [SRV_D_W-1:0] pulse_wait_d_s4;
+  reg pulse_wait_max_s4;
+  reg pulse_wait_dneg_s4;
+  reg pulse_wait_valid_s5;
+  reg [SRV_COUNT_W-1:0] pulse_wait_n_s5;
+  reg [SRV_D_W-1:0] pulse_wait_d_s5;
+  reg pulse_wait_max_s5;
+  reg pulse_wait_dneg_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_wait_valid_s2 <= 1'b0;
+      pulse_wait_n_s2 <= {SRV_COUNT_W{1'b0}};
+      pulse_wait_d_s2 <= {SRV_D_W{1'b0}};
+      pulse_wait_max_s2 <= 1'b0;
+      pulse_wait_dneg_s2 <= 1'b0;
+      pulse_wait_valid_s3 <= 1'b0;
+      pulse_wait_n_s3 <= {SRV_COUNT_W{1'b0}};
+      pulse_wait_d_s3 <= {SRV_D_W{1'b0}};
+      pulse_wait_max_s3 <= 1'b0;
+      pulse_wait_dneg_s3 <= 1'b0;
+      pulse_wait_valid_s4 <= 1'b0;
+      pulse_wait_n_s4 <= {SRV_COUNT_W{1'b0}};
+      pulse_wait_d_s4 <= {SRV_D_W{1'b0}};
+      pulse_wait_max_s4 <= 1'b0;
+      pulse_wait_dneg_s4 <= 1'b0;
+      pulse_wait_valid_s5 <= 1'b0;
+      pulse_wait_n_s5 <= {SRV_COUNT_W{1'b0}};
+      pulse_wait_d_s5 <= {SRV_D_W{1'b0}};
+      pulse_wait_max_s5 <= 1'b0;
+      pulse_wait_dneg_s5 <= 1'b0;
+    end else begin
+      pulse_wait_valid_s2 <= pulse_frac_valid;
+      pulse_wait_n_s2 <= pulse_wait_n_s1;
+      pulse_wait_d_s2 <= pulse_wait_d_s1;
+      pulse_wait_max_s2 <= pulse_wait_max_s1;
+      pulse_wait_dneg_s2 <= pulse_wait_dneg_s1;
+      pulse_wait_valid_s3 <= pulse_wait_valid_s2;
+      pulse_wait_n_s3 <= pulse_wait_n_s2;
+      pulse_wait_d_s3 <= pulse_wait_d_s2;
+      pulse_wait_max_s3 <= pulse_wait_max_s2;
+      pulse_wait_dneg_s3 <= pulse_wait_dneg_s2;
+      pulse_wait_valid_s4 <= pulse_wait_valid_s3;
+      pulse_wait_n_s4 <= pulse_wait_n_s3;
+      pulse_wait_d_s4 <= pulse_wait_d_s3;
+      pulse_wait_max_s4 <= pulse_wait_max_s3;
+      pulse_wait_dneg_s4 <= pulse_wait_dneg_s3;
+      pulse_wait_valid_s5 <= pulse_wait_valid_s4;
+      pulse_wait_n_s5 <= pulse_wait_n_s4;
+      pulse_wait_d_s5 <= pulse_wait_d_s4;
+      pulse_wait_max_s5 <= pulse_wait_max_s4;
+      pulse_wait_dneg_s5 <= pulse_wait_dneg_s4;
+    end
+  end
+
+  // stage 2: pulse time of the previous visit's pulse
+  wire [OFS_W-1:0] pulse_frac_ofs_s1 = {{(OFS_W - SRV_FRAC_Q_W) {1'b0}}, div_frac_f} << pulse_wait_d_s5;
+  wire [OFS_W-1:0] pulse_delay_s1 = ((10'd1 << pulse_wait_d_s5) - 10'd1) << (SRV_PULSE_FRAC - 1);
+  wire [OFS_W-1:0] pulse_ofs_s1 = (pulse_wait_dneg_s5 ? -pulse_frac_ofs_s1 : pulse_frac_ofs_s1) - pulse_delay_s1;
+  wire [SRV_PULSE_W-1:0] pulse_time_s1 = {pulse_wait_n_s5, {SRV_PULSE_FRAC{1'b0}}} + {
+    {(SRV_PULSE_W - OFS_W) {pulse_ofs_s1[OFS_W-1]}}, pulse_ofs_s1
+  };
+  wire pulse_time_valid_s1 = pulse_active_s1 && pulse_wait_valid_s5 && div_frac_valid;
+
+  reg [SRV_HEAD_W-1:0] pulse_head_s2;
+  reg pulse_active_s2;
+  reg [SRV_COUNT_W-1:0] pulse_now_s2;
+  reg pulse_time_valid_s2;
+  reg pulse_time_max_s2;
+  reg [SRV_PULSE_W-1:0] pulse_time_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_head_s2 <= {SRV_HEAD_W{1'b0}};
+      pulse_active_s2 <= 1'b0;
+      pulse_now_s2 <= {SRV_COUNT_W{1'b0}};
+      pulse_time_valid_s2 <= 1'b0;
+      pulse_time_max_s2 <= 1'b0;
+      pulse_time_s2 <= {SRV_PULSE_W{1'b0}};
+    end else begin
+      pulse_head_s2 <= pulse_head_s1;
+      pulse_active_s2 <= pulse_active_s1;
+      pulse_now_s2 <= pulse_now_s1;
+      pulse_time_valid_s2 <= pulse_time_valid_s1;
+      pulse_time_max_s2 <= pulse_wait_max_s5;
+      pulse_time_s2 <= pulse_time_s1;
+    end
+  end
+
+  // stage 3: stripe pairing
+  reg pulse_open_s6;
+  reg [SRV_PULSE_W-1:0] pulse_t1_s6;
+
+  wire [SRV_PITCH_INIT_W-1:0] pulse_pitch_int_s2 = frm_pitch_int[pulse_head_s2*SRV_PITCH_INIT_W+:SRV_PITCH_INIT_W];
+  wire [HALF_PITCH_W-1:0] pulse_half_pitch_s2 = {pulse_pitch_int_s2, {(SRV_PULSE_FRAC - 1) {1'b0}}};
+  wire pulse_opener_s2 = pulse_time_max_s2 ^ srv_reverse[pulse_head_s2];
+  wire [SRV_PULSE_W-1:0] pulse_dt_s2 = pulse_time_s2 - pulse_t1_s6;
+  wire pulse_dt_short_s2 = (pulse_dt_s2[SRV_PULSE_W-1:HALF_PITCH_W] == {(SRV_PULSE_W - HALF_PITCH_W) {1'b0}}) &&
+      (pulse_dt_s2[HALF_PITCH_W-1:0] <= pulse_half_pitch_s2);
+  wire pulse_close_s2 = pulse_active_s2 && pulse_time_valid_s2 && !pulse_opener_s2 && pulse_open_s6 && pulse_dt_short_s2;
+
+  reg pulse_open_next_s2;
+  reg [SRV_PULSE_W-1:0] pulse_t1_next_s2;
+  always @(*) begin
+    pulse_open_next_s2 = pulse_open_s6;
+    pulse_t1_next_s2   = pulse_t1_s6;
+    if (!pulse_active_s2) begin
+      pulse_open_next_s2 = 1'b0;
+    end else if (pulse_time_valid_s2) begin
+      pulse_open_next_s2 = pulse_opener_s2;
+      if (pulse_opener_s2) pulse_t1_next_s2 = pulse_time_s2;
+    end
+  end
+
+  reg [SRV_HEAD_W-1:0] pulse_head_s3;
+  reg pulse_active_s3;
+  reg [SRV_COUNT_W-1:0] pulse_now_s3;
+  reg pulse_close_s3;
+  reg [SRV_PULSE_W-1:0] pulse_dt_s3;
+  reg pulse_open_s3;
+  reg [SRV_PULSE_W-1:0] pulse_t1_s3;
+  reg pulse_open_s4;
+  reg [SRV_PULSE_W-1:0] pulse_t1_s4;
+  reg pulse_open_s5;
+  reg [SRV_PULSE_W-1:0] pulse_t1_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_head_s3 <= {SRV_HEAD_W{1'b0}};
+      pulse_active_s3 <= 1'b0;
+      pulse_now_s3 <= {SRV_COUNT_W{1'b0}};
+      pulse_close_s3 <= 1'b0;
+      pulse_dt_s3 <= {SRV_PULSE_W{1'b0}};
+      pulse_open_s3 <= 1'b0;
+      pulse_t1_s3 <= {SRV_PULSE_W{1'b0}};
+      pulse_open_s4 <= 1'b0;
+      pulse_t1_s4 <= {SRV_PULSE_W{1'b0}};
+      pulse_open_s5 <= 1'b0;
+      pulse_t1_s5 <= {SRV_PULSE_W{1'b0}};
+      pulse_open_s6 <= 1'b0;
+      pulse_t1_s6 <= {SRV_PULSE_W{1'b0}};
+    end else begin
+      pulse_head_s3 <= pulse_head_s2;
+      pulse_active_s3 <= pulse_active_s2;
+      pulse_now_s3 <= pulse_now_s2;
+      pulse_close_s3 <= pulse_close_s2;
+      pulse_dt_s3 <= pulse_dt_s2;
+      pulse_open_s3 <= pulse_open_next_s2;
+      pulse_t1_s3 <= pulse_t1_next_s2;
+      pulse_open_s4 <= pulse_open_s3;
+      pulse_t1_s4 <= pulse_t1_s3;
+      pulse_open_s5 <= pulse_open_s4;
+      pulse_t1_s5 <= pulse_t1_s4;
+      pulse_open_s6 <= pulse_open_s5;
+      pulse_t1_s6 <= pulse_t1_s5;
+    end
+  end
+
+  // stage 4: stripe time, the mean of the two pulse times
+  wire [SRV_STRIPE_W-1:0] pulse_stripe_s3 = {pulse_t1_s3, 1'b0} + {1'b0, pulse_dt_s3};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_head <= {SRV_HEAD_W{1'b0}};
+      pulse_active <= 1'b0;
+      pulse_now <= {SRV_COUNT_W{1'b0}};
+      pulse_stripe_valid <= 1'b0;
+      pulse_stripe_time <= {SRV_STRIPE_W{1'b0}};
+    end else begin
+      pulse_head <= pulse_head_s3;
+      pulse_active <= pulse_active_s3;
+      pulse_now <= pulse_now_s3;
+      pulse_stripe_valid <= pulse_close_s3;
+      pulse_stripe_time <= pulse_close_s3 ? pulse_stripe_s3 : {SRV_STRIPE_W{1'b0}};
+    end
+  end
+
+endmodule
