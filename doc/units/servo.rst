@@ -96,7 +96,13 @@ modulo 2^16, and this count n is the head's time base. Every time stamp is a
 sample count with fraction bits, modulo 2^16 samples in its integer part,
 which holds 3.9 frames at 1 m/s. Every time difference used below is shorter
 than 2^15 samples at the speeds of the specification, so differences are
-taken modulo the stamp's width and read as unsigned.
+taken modulo the stamp's width and read as unsigned. The two exceptions are
+the offsets from the frame start, o and (n << 7) − F below, which are read as
+signed 23-bit values because a burst may start shortly before F.
+
+The frame logic sees a head once per sample, in a visit that carries the
+head's count n and at most one stripe time s. The pulse rules leave at least
+one visit without a stripe after every visit with one.
 
 In reverse, the bursts arrive as D C B A and the stripes of each burst from
 its upper end. The head names the bursts from the arrival order D C B A,
@@ -194,22 +200,28 @@ Bursts and pitch
 ----------------
 
 Each head tracks the in-burst stripe pitch P (21-bit unsigned, 7 fraction
-bits). A stripe whose interval I from the previous stripe (real time) exceeds
-1.5·P (P + (P >> 1)) starts a new burst, and a burst also ends when no stripe
-follows within 2·P of its last one. An interval below P/2 inside a burst marks
-an extra stripe.
+bits). A stripe starts a new burst when no burst is open or when its interval
+I = s − s_last from the previous stripe (real time) exceeds 1.5·P
+(P + (P >> 1)), and it ends the open burst first. Otherwise it joins the open
+burst, and a joining stripe with I < P >> 1 is an extra stripe. A burst also
+ends when no stripe follows within 2·P of its last one, that is in a visit
+with ((n << 7) − s_last) > 2·P. This timeout is tested only in visits without
+a stripe, and not in the visit right after a burst's first stripe. I is
+always judged against P as it stood before the stripe.
 
 In SEARCH the pitch is taken from the data. The head keeps its last eight
-stripe intervals (in samples with 3 fraction bits, saturated at 2^16 − 1) and
-sets P to the smallest of them, shifted to 7 fraction bits, from the eighth
-interval on. Before that P is PITCH_INIT << 7. A frame has 14 in-burst
+stripe intervals (I >> 4, in samples with 3 fraction bits, saturated at
+2^16 − 1) and sets P to the smallest of them, shifted to 7 fraction bits,
+from the eighth interval on. Before that P is PITCH_INIT << 7. Every stripe
+in SEARCH that has a previous stripe gives an interval, and the first stripe
+after an enable or a loss has none. A frame has 14 in-burst
 intervals and only 4 gaps, so the smallest of eight consecutive intervals is
 always an in-burst one, and the head acquires whatever the register says.
 
 In LOCK the pitch is tracked at each good frame from the unshifted stripes 1
 and 5 of A and B, which span 8 pitches::
 
-    Ī = ((a5 − a1) + (b5 − b1)) >> 3
+    Ī = S8 >> 3 = ((a5 − a1) + (b5 − b1)) >> 3
     P = P + ((Ī − P) >>> 1)
 
 Smoothing length
@@ -220,9 +232,9 @@ The head picks D from its pitch. At enable, D is 0 for PITCH_INIT below 80,
 part of P, the head raises D by one when D < 3 and (P_int >> D) ≥ 80, and
 lowers it by one when D > 0 and (P_int >> D) < 32, at most one step at a time.
 The band from 32 to 80 gives the hysteresis, and with it a pulse spans about
-6 to 16 filtered samples at any speed. In LOCK the rule is applied at each
-frame close, and in SEARCH at each burst end, so D only changes in the gap
-after a burst.
+6 to 16 filtered samples at any speed. The rule is applied once at the end
+of every visit in which a burst ended in SEARCH or a frame closed in LOCK,
+with P as it is after that visit, so D only changes in the gap after a burst.
 
 Frame sync
 ----------
@@ -233,16 +245,19 @@ against 5-5-4-4 forward (A B C D) or 4-4-5-5 in reverse (D C B A), and the
 four bursts must hold no extra stripe. On a match the head enters LOCK, and
 the matched group sets the frame timing:
 
-* the frame period T = 2·|s(c1) − s(a1)|, from stripe 1 of A and of C
-  (in reverse the last stripe to arrive of each burst), and
-* the start of the next frame F = F₀ + T, where F₀ is the real time of the
-  first stripe to arrive of the group.
+* the frame period T = 2·(τ(c1) − τ(a1)) mod 2^23, from stripe 1 of A and of
+  C (in reverse the last stripe to arrive of each burst), and
+* the start of the next frame F = (F₀ + T) mod 2^23, where F₀ is the real
+  time of the first stripe to arrive of the group.
 
 The matched group itself gives no record, so the first record of a head is
 that of the frame after lock.
 
-In LOCK each burst is given a position in the frame from the real time o of
-its first stripe relative to F:
+In LOCK each burst is given a position in the frame from the real time of
+its first stripe relative to F, o = s − F. The burst is placed in the visit
+after that of its first stripe, which never carries a stripe, with F as it
+stands after that first visit. The window edges are T >> 4 (T/16), T >> 3
+(T/8), (3·T) >> 3 (3T/8), (5·T) >> 3 (5T/8) and T − (T >> 4) (15T/16):
 
 =================== ========= ==================== =====================
 o                   Position  Forward burst        Reverse burst
@@ -253,11 +268,14 @@ T/8 to below 3T/8   1         B                    C
 5T/8 to below 15T/16 3        D                    A
 =================== ========= ==================== =====================
 
-A burst that starts before −T/16 is a stray burst and makes the frame bad. A
-burst that starts at 15T/16 or later belongs to the next frame. The frame
-closes when the burst in position 3 ends, or, when no burst is open, once
-the head's time passes F + 15T/16. A second burst in one position makes the
-frame bad.
+A burst that starts before −T/16 or at 15T/16 or later is a stray burst and
+makes the frame bad, and so does a second burst in one position. The stripes
+of a stray or second burst are not added into the sums. The frame closes
+when the burst in position 3 ends, or, in a visit without a stripe and
+without a placement in which no burst is open after the burst timeout, once
+(n << 7) − F ≥ T − (T >> 4). A burst normally starts well before 15T/16 of an
+open frame, because the frame closes on time while no burst is open. At most
+one frame closes per visit.
 
 The stripes of each burst are numbered in arrival order forward, and from the
 far end in reverse (number = size − arrival index + 1, with size 5 for A and
@@ -286,10 +304,11 @@ A frame is good when each position holds exactly one burst of its size, no
 burst holds an extra stripe and no stray burst came. A good frame updates the
 frame period to T = D1 >> 1 and the next start to F = F₀ + T, with F₀ the real
 time of its position-0 burst's first stripe, and updates P as above. A bad
-frame keeps T and P and flywheels: F = F + T. After LOSS_COUNT bad frames in a
-row (LOSS_COUNT = 0 counts as 1) the head returns to SEARCH with its burst and
-interval history cleared, keeps P until eight new intervals are seen, and
-raises the LOSS event.
+frame keeps T and P and flywheels: F = F + T. All these sums are modulo 2^23.
+After LOSS_COUNT bad frames in a row (LOSS_COUNT = 0 counts as 1) the head
+returns to SEARCH and raises the LOSS event. It then drops its stripe, burst
+and interval history as at an enable, including a burst that is still open,
+and keeps P and D. P stays until eight new intervals are seen.
 
 Position, speed and LPOS bit
 ----------------------------
@@ -307,16 +326,19 @@ of r is 100 µm / (2·tan θ) = 475.7 µm of lateral position. The speed sample 
 the A-to-C interval in samples with 2 fraction bits, which software scales by
 100 µm and the sample rate.
 
-The LPOS bit is 1 when L > 0, and it is erased when
-|L| < (P · LPOS_THR) >> 6 or the frame is bad. With the format's Δ, L is
+The LPOS bit is 1 when L > 0 in a good frame, and it is erased when
+|L| < (P · LPOS_THR) >> 6, with the P of the frame before the close updates
+it. In a bad frame the bit is 0 and erased, and the sums of a bad frame are
+not specified. With the format's Δ, L is
 ±2 µm of tape, 0.4 pitch, and the reset LPOS_THR of 12 erases below 0.19
 pitch.
 
 LPOS words
 ----------
 
-Each record of a head shifts the frame's LPOS bit and its erasure into a
-36-bit window. A word is found
+Each frame that closes while its head is enabled and in LOCK (the frame of
+each record, the one that ends in a loss included) shifts its LPOS bit and
+its erasure into a 36-bit window. A word is found
 
 * forward, when the oldest 8 bits equal SRV_SYNC and none of them is erased.
   The data are the 28 newest bits, the oldest first as bit 27;
@@ -325,7 +347,9 @@ Each record of a head shifts the frame's LPOS bit and its erasure into a
   the newest of them first as bit 27.
 
 A word needs 36 bits shifted in since the head entered LOCK, and after a word
-the framer ignores matches for the next 35 bits. The word goes to
+the framer ignores matches for the next 35 bits. The count restarts in every
+visit in which the head is not in LOCK. SRV_LPOS_WORD.VALID is cleared when
+ENABLE rises, and DATA and ERASED keep their values until the next word. The word goes to
 SRV_LPOS_WORD with its erased flag set when any of its 28 data bits was
 erased, and raises the WORD event (and the ERASED_WORD count when flagged).
 
