@@ -299,3 +299,18 @@ def test_disable_stops_the_head_and_enable_restarts_it():
     assert all(record.cycle < middle for record in first.records)
     assert second.records[0].frame == 0
     assert len(first.records) + len(second.records) >= frames - 8
+
+
+@pytest.mark.parametrize("speed,factor,reverse", [(1.0, 0.25, False), (1.0, 4.0, True),
+                                                  (12.0, 0.25, True), (12.0, 4.0, False)])
+def test_search_acquires_whatever_the_register_says(speed, factor, reverse):
+    frames = 8
+    x = tape_positions(frames, lambda _: speed, reverse)
+    pitch_init = int(round(pitch_samples(speed) * factor))
+    run = run_head(readback(x, stripe_centres(frames, 10.0), noise=0.5), reverse=reverse,
+                   writes=[(servo.PITCH_INIT, pitch_init)])
+    assert any(kind == "LOCK" for _, kind in run.events)
+    assert abs(run.pitch / 128.0 - pitch_samples(speed)) < 0.01 * pitch_samples(speed)
+    good = [record for record in run.records if not record.bad]
+    assert len(good) >= 2
+    assert all(abs(record.pes1 / 256.0 - 10.0) < 0.1 for record in good)

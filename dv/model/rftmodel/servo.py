@@ -127,6 +127,9 @@ AC_UM = 100.0
 UM_PER_RATIO = AC_UM / (2.0 * math.tan(math.radians(THETA_DEG)))
 HEAD_RATE = 1e9 / 3.0 / HEADS  # samples per second of one head
 
+# pulse pairing limit in SEARCH, in samples
+SEARCH_PAIRING = 256
+
 # bursts by frame position, forward and reverse, with their sizes
 BURST_SIZE = {"A": 5, "B": 5, "C": 4, "D": 4}
 POSITION_NAMES = (("A", "B", "C", "D"), ("D", "C", "B", "A"))
@@ -300,6 +303,8 @@ class Head:
         self.frame_count = 0
         self.stripes = []
         self.pulses = 0
+        self.now = 0
+        self.quiet_until = 0
         self._search_reset()
 
     # time and arithmetic of the two forms
@@ -316,6 +321,7 @@ class Head:
         return value >> shift if self.exact else value / float(1 << shift)
 
     def _search_reset(self):
+        self.d_due = False
         self.has_prev = False
         self.s_prev = 0
         self.history = []
@@ -332,11 +338,23 @@ class Head:
         else:
             self.next_event = math.inf
 
+    def due(self):
+        """Visit of the next timeout or close on time. Neither is tested in
+        a visit with a stripe or in the placement visit after it."""
+        return max(self.next_event, self.quiet_until, self.now)
+
     def fire(self, n):
+        self.now = n
         if self.burst is not None:
             self._end_burst(n)
         elif self.state == ST_LOCK:
             self._close_frame(n)
+        self._end_visit(n)
+
+    def _end_visit(self, n):
+        if self.d_due:
+            self.d_due = False
+            self._apply_d_rule(n)
         self._schedule()
 
     def _set_pitch_windows(self):
@@ -360,14 +378,8 @@ class Head:
             position = None
             if self.state == ST_LOCK:
                 offset = self._s23(s - self.frame_start)
-                while self.state == ST_LOCK and offset >= self.close_after:
-                    self._close_frame(n)
-                    offset = self._s23(s - self.frame_start)
-                if not self.has_prev:
-                    interval = None
-            if self.state == ST_LOCK:
                 low, first, second, third = self.windows
-                if offset < low:
+                if offset < low or offset >= self.close_after:
                     self.frame_bad = True
                 elif offset < first:
                     position = 0
@@ -379,6 +391,8 @@ class Head:
                     position = 3
                 if position is not None:
                     self.position_bursts[position] += 1
+                    if self.position_bursts[position] > 1:
+                        position = None
             self.burst = {"first": s, "last": s, "stripes": [s], "extra": False,
                           "position": position}
         else:
@@ -401,7 +415,9 @@ class Head:
         self.s_prev = s
         if self.state == ST_LOCK and self.burst["position"] is not None:
             self._accumulate(s)
-        self._schedule()
+        self.now = n
+        self.quiet_until = n + 2
+        self._end_visit(n)
 
     def _accumulate(self, s):
         burst = self.burst
@@ -428,7 +444,7 @@ class Head:
         if self.state == ST_SEARCH:
             self.closed.append(burst)
             self.closed = self.closed[-4:]
-            self._apply_d_rule(n)
+            self.d_due = True
             self._match(n)
         else:
             if burst["position"] is not None:
@@ -526,7 +542,7 @@ class Head:
             speed = min(d1 >> 7, (1 << SPEED_W) - 1) if self.exact else d1 / 128.0
         else:
             speed = 0
-        bit = lpos > 0
+        bit = good and lpos > 0
         erased = (not good) or abs(lpos) < self._shr(pitch_before * lpos_thr, 6)
         loss = (not good) and self.bad_run >= loss_count
         value = record_word(self.head, self.frame_count, pes[0], pes[1], int(speed) if self.exact else 0,
@@ -541,12 +557,12 @@ class Head:
         if not good:
             self.events.append((cycle, EVT_BAD))
         self._lpos(cycle, bit, erased)
-        self._apply_d_rule(n)
         self._new_frame()
         if loss:
             self.events.append((cycle, EVT_LOSS))
             self.state = ST_SEARCH
             self._search_reset()
+        self.d_due = True
         self._trace(n)
 
     def _lpos(self, cycle, bit, erased):
@@ -620,8 +636,8 @@ class Head:
             end = start + width - 1
             if end >= total:
                 break
-            while self.next_event < end:
-                self.fire(max(self.next_event, start))
+            while self.due() < end:
+                self.fire(self.due())
             if end >= cfg_limit:
                 fields, cfg_limit = detect_at(end)
             if exact:
@@ -655,11 +671,14 @@ class Head:
                     else:
                         if open_time is not None:
                             spread = t - open_time
-                            if exact:
-                                spread &= MASK22
+                            if self.state != ST_LOCK:
+                                limit = SEARCH_PAIRING << 6
+                            elif exact:
                                 limit = (self.pitch >> 7) << 5
                             else:
                                 limit = self.pitch / 4.0
+                            if exact:
+                                spread &= MASK22
                             if spread <= limit:
                                 self.on_stripe(open_time + t if not exact else
                                                (open_time << 1) + spread, end)
@@ -683,8 +702,8 @@ class Head:
                     probe_index += 1
                 else:
                     self.amplitudes.append((self.cycle(end), amplitude))
-            while self.next_event <= end:
-                self.fire(end)
+            while self.due() <= end:
+                self.fire(self.due())
             if self.d_next != d:
                 d = self.d_next
                 filled = 0
