@@ -37,6 +37,8 @@ lane/rft_tdet.v
 lane/rft_wfmt.v
 lib/rft_reset_sync.v
 ram/rft_ram_1r1w.v
+servo/rft_srv_out.v
+servo/rft_srv_regs.v
 top/rft_ctrl.v
 top/rft_out.v
 top/rft_out_status.v
