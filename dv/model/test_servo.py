@@ -314,3 +314,75 @@ def test_search_acquires_whatever_the_register_says(speed, factor, reverse):
     good = [record for record in run.records if not record.bad]
     assert len(good) >= 2
     assert all(abs(record.pes1 / 256.0 - 10.0) < 0.1 for record in good)
+
+
+def write_folder(folder, port, writes, records, reads):
+    with open(folder / "servo_in.txt", "w", encoding="ascii") as handle:
+        handle.write("# servo_in 64\n")
+        for first in range(0, len(port), 64):
+            tokens = [f"{int(value) & 0xFF:02x}" + ("*" if (first + index) % 4 == 0 else "")
+                      for index, value in enumerate(port[first:first + 64])]
+            handle.write(f"{first} " + " ".join(tokens) + "\n")
+    with open(folder / "regs.txt", "w", encoding="ascii") as handle:
+        handle.write("# 1 4 21\n")
+        for cycle, head, offset, value in writes:
+            address = (servo.BLOCK << 14) | (head << 12) | offset
+            handle.write(f"{cycle} {address:x} {value:x}\n")
+    with open(folder / "servo_out.txt", "w", encoding="ascii") as handle:
+        for cycle, value in records:
+            handle.write(f"{cycle} {value:016x} 1\n")
+    with open(folder / "servo_regs_end.txt", "w", encoding="ascii") as handle:
+        handle.write("# servo_regs_end\n")
+        for cycle, head, offset, value in reads:
+            handle.write(f"{cycle} {head} {offset:03x} {value:08x}\n")
+
+
+def test_check_servo_passes_model_dumps_and_fails_planted_faults(tmp_path):
+    import check_servo
+
+    frames = 14
+    x = tape_positions(frames, lambda _: 9.0, False)
+    samples = readback(x, stripe_centres(frames, 4.0, missing={(6, "C")}), noise=0.5)
+    port = np.zeros(4 * len(samples) + 400, dtype=np.int64)
+    port[2:4 * len(samples):4] = samples
+    writes = [(2, 2, servo.CTRL, 1)]
+    results, registers = servo.run_model(port, writes)
+    made = results[2].records
+    assert len(made) >= 10 and any(record.bad for record in made)
+    stream = [(record.cycle + 60, record.value) for record in made]
+    end = len(port) - 40
+    offsets = [servo.LAST_LO, servo.LAST_HI, servo.LPOS_WORD, servo.PITCH]
+    offsets += [servo.COUNT_BASE + 4 * index for index in range(servo.NUM_COUNTS)]
+
+    def reads(overflow=0):
+        rows = []
+        for offset in offsets:
+            if offset == servo.COUNT_BASE + 4 * servo.EVT_OVERFLOW:
+                rows.append((end, 2, offset, overflow))
+                continue
+            _, values = servo.expected_register(results, registers, 2, offset, end)
+            rows.append((end, 2, offset, min(values)))
+        return rows
+
+    def run(name, records, rows):
+        folder = tmp_path / name
+        folder.mkdir()
+        write_folder(folder, port, writes, records, rows)
+        return check_servo.check(str(folder), quiet=True)
+
+    assert run("clean", stream, reads()) == []
+    flipped = list(stream)
+    flipped[3] = (flipped[3][0], flipped[3][1] ^ (1 << 20))
+    assert run("flipped", flipped, reads())
+    assert run("lost", stream[:4] + stream[5:], reads())
+    assert run("dropped", stream[:4] + stream[5:], reads(overflow=1)) == []
+    assert run("counter", stream, reads(overflow=1))
+    bad_count = [(c, h, o, v + 1 if o == servo.COUNT_BASE + 4 * servo.EVT_BAD else v)
+                 for c, h, o, v in reads()]
+    assert run("bad_count", stream, bad_count)
+    for name, records, rows in (("no_records", [], reads()), ("no_reads", stream, [])):
+        with pytest.raises(check_servo.DumpError):
+            run(name, records, rows)
+    (tmp_path / "clean" / "servo_in.txt").unlink()
+    with pytest.raises(check_servo.DumpError):
+        check_servo.check(str(tmp_path / "clean"), quiet=True)

@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""POST step of the servo tests: every record of the servo stream and the
+servo registers read at the end against the model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from rftmodel import servo  # noqa: E402
+from rftmodel.dumps import DumpError, read_regs, read_resets  # noqa: E402
+
+# cycles from a frame close to its record, and from an event to its counter
+LATENCY = 256
+HEX = np.full(256, -1, dtype=np.int16)
+for _digit in range(16):
+    HEX[ord("0123456789abcdef"[_digit])] = _digit
+    HEX[ord("0123456789ABCDEF"[_digit])] = _digit
+
+
+def nonempty(path):
+    if not os.path.exists(path):
+        raise DumpError(f"{os.path.basename(path)}: missing")
+    if os.path.getsize(path) == 0:
+        raise DumpError(f"{os.path.basename(path)}: empty")
+
+
+def read_samples(path):
+    """servo_in.txt: (samples per cycle as int8, cycles with servo_frame high
+    that start a new slot phase)."""
+    nonempty(path)
+    samples = []
+    frames = []
+    expected = 0
+    name = os.path.basename(path)
+    with open(path, "rb") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith(b"#") or not line.strip():
+                continue
+            first, _, body = line.strip().partition(b" ")
+            try:
+                cycle = int(first)
+            except ValueError:
+                raise DumpError(f"{name}:{number}: bad cycle {first!r}") from None
+            if cycle != expected:
+                raise DumpError(f"{name}:{number}: cycle {cycle}, expected {expected}")
+            tokens = body.split()
+            values = np.frombuffer(b"".join(token[:2] for token in tokens), dtype=np.uint8)
+            if values.size != 2 * len(tokens) or any(len(token) not in (2, 3) for token in tokens):
+                raise DumpError(f"{name}:{number}: token is not two hex digits and an optional *")
+            digits = HEX[values].reshape(-1, 2)
+            if (digits < 0).any():
+                raise DumpError(f"{name}:{number}: token is not hex")
+            samples.append((digits[:, 0] * 16 + digits[:, 1]).astype(np.uint8).view(np.int8))
+            for index, token in enumerate(tokens):
+                if len(token) == 3:
+                    if token[2:] != b"*":
+                        raise DumpError(f"{name}:{number}: token {token!r}")
+                    frames.append(cycle + index)
+            expected = cycle + len(tokens)
+    if not samples:
+        raise DumpError(f"{name}: no sample")
+    marks = np.array(frames, dtype=np.int64)
+    if marks.size:
+        keep = np.concatenate(([True], (np.diff(marks) % 4) != 0))
+        marks = marks[keep]
+    return np.concatenate(samples), marks.tolist()
+
+
+def servo_writes(writes):
+    """(cycle, head, offset, value) of the servo block's writes in regs.txt."""
+    chosen = []
+    for cycle, address, value in writes:
+        if (address >> 14) & 0xF == servo.BLOCK:
+            chosen.append((cycle, (address >> 12) & 0x3, address & 0xFFF, value))
+    return chosen
+
+
+def read_records(path):
+    nonempty(path)
+    records = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            if len(parts) != 3:
+                raise DumpError(f"servo_out.txt:{number}: expected 'cycle tdata tlast'")
+            try:
+                records.append((int(parts[0]), int(parts[1], 16), int(parts[2])))
+            except ValueError as error:
+                raise DumpError(f"servo_out.txt:{number}: {error}") from None
+    return records
+
+
+def read_end_registers(path):
+    nonempty(path)
+    reads = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            if len(parts) != 4:
+                raise DumpError(f"servo_regs_end.txt:{number}: expected 'cycle head offset value'")
+            try:
+                reads.append((int(parts[0]), int(parts[1]), int(parts[2], 16), int(parts[3], 16)))
+            except ValueError as error:
+                raise DumpError(f"servo_regs_end.txt:{number}: {error}") from None
+    if not reads:
+        raise DumpError("servo_regs_end.txt: no register read")
+    return reads
+
+
+def read_expect(path):
+    expect = {"drop": {}, "word": {}}
+    if not os.path.exists(path):
+        return expect
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            try:
+                if parts[0] == "drop" and len(parts) == 3:
+                    expect["drop"][int(parts[1])] = int(parts[2])
+                elif parts[0] == "word" and len(parts) == 4:
+                    expect["word"].setdefault(int(parts[1]), []).append(
+                        (int(parts[2], 16), bool(int(parts[3]))))
+                else:
+                    raise ValueError(f"unknown line {line.strip()!r}")
+            except ValueError as error:
+                raise DumpError(f"servo_expect.txt:{number}: {error}") from None
+    return expect
+
+
+def load(folder):
+    """Reads a test folder and runs the model. Returns a dict of what the
+    checks need."""
+    samples, marks = read_samples(os.path.join(folder, "servo_in.txt"))
+    _, writes = read_regs(os.path.join(folder, "regs.txt"))
+    resets = read_resets(os.path.join(folder, "resets.txt"))
+    writes = servo_writes(writes)
+    return {"samples": samples, "marks": marks, "writes": writes, "resets": resets}
+
+
+def optional_record(record, run, end_cycle):
+    """A record whose frame closed just before its head stopped or the log
+    ended may be missing: a disabled head makes no record from S + 2 on,
+    including one whose frame had closed."""
+    return record.cycle >= min(run.stop, end_cycle) - LATENCY
+
+
+def compare_head(head, model_runs, seen, end_cycle, report):
+    """Walks the model's records of a head and the stream's in order. Returns
+    (matched, dropped as (cycle, record), mismatches)."""
+    expected = [(record, run) for run in model_runs for record in run.records]
+    matched = 0
+    dropped = []
+    mismatches = 0
+    position = 0
+    for index, (cycle, value) in enumerate(seen):
+        found = None
+        for look in range(position, len(expected)):
+            if expected[look][0].value == value:
+                found = look
+                break
+        if found is None:
+            mismatches += 1
+            if mismatches <= 10:
+                if position < len(expected):
+                    model = expected[position][0]
+                    report(f"head {head} record {index} (cycle {cycle}): seen "
+                           f"{describe(value)}, model {describe(model.value)} "
+                           f"(frame closed in cycle {model.cycle})")
+                else:
+                    report(f"head {head} record {index} (cycle {cycle}): seen {describe(value)}, "
+                           f"the model has no further record")
+            position += 1
+            continue
+        for skipped in range(position, found):
+            record, run = expected[skipped]
+            if not optional_record(record, run, end_cycle):
+                dropped.append(record)
+        matched += 1
+        position = found + 1
+    for record, run in expected[position:]:
+        if not optional_record(record, run, end_cycle):
+            dropped.append(record)
+    return matched, dropped, mismatches
+
+
+def describe(value):
+    fields = servo.decode_record(value)
+    return f"{value:016x} (" + " ".join(f"{key}={fields[key]}" for key in
+                                        ("frame", "pes1", "pes2", "speed", "pes1_valid",
+                                         "pes2_valid", "lpos_bit", "lpos_erased", "bad",
+                                         "lock")) + ")"
+
+
+def check(folder, quiet=False):
+    problems = []
+
+    def report(text):
+        problems.append(text)
+        if not quiet:
+            print(f"  MISMATCH {text}")
+
+    data = load(folder)
+    records = read_records(os.path.join(folder, "servo_out.txt"))
+    reads = read_end_registers(os.path.join(folder, "servo_regs_end.txt"))
+    expect = read_expect(os.path.join(folder, "servo_expect.txt"))
+    end_cycle = len(data["samples"])
+    probes = [(cycle - LATENCY, cycle) for cycle, _, offset, _ in reads if offset == servo.STATUS]
+    results, registers = servo.run_model(data["samples"], data["writes"], data["marks"],
+                                         data["resets"], probes=probes)
+
+    for cycle, value, last in records:
+        if last != 1:
+            report(f"record in cycle {cycle} has tlast {last}")
+    by_head = {head: [(cycle, value) for cycle, value, _ in records if value & 3 == head]
+               for head in range(servo.HEADS)}
+    total = 0
+    drops = {}
+    for head in range(servo.HEADS):
+        matched, dropped, mismatches = compare_head(head, results[head].runs, by_head[head],
+                                                    end_cycle, report)
+        total += matched
+        drops[head] = dropped
+        model_count = len(results[head].records)
+        print(f"head {head}: model {model_count} records, stream {len(by_head[head])}, "
+              f"matched {matched}, missing {len(dropped)}, differing {mismatches}, "
+              f"words {len(results[head].words)}")
+
+    compared = 0
+    unpredicted = []
+    overflow_offset = servo.COUNT_BASE + 4 * servo.EVT_OVERFLOW
+    for cycle, head, offset, value in reads:
+        if offset == overflow_offset or offset == servo.IRQ_STATUS:
+            cleared = [c for c, h, o, v in registers.writes if h == head and o == offset
+                       and c <= cycle and (offset != servo.IRQ_STATUS or (v >> 2) & 1)]
+            since = cleared[-1] if cleared else -1
+            lost = [record for record in drops[head] if record.cycle >= since - LATENCY]
+            if cleared and any(record.cycle < since + LATENCY for record in lost):
+                report(f"head {head} offset {offset:03x}: a record went missing near the "
+                       f"clear in cycle {since}, so the drop count is undecided")
+                continue
+            if offset == overflow_offset:
+                compared += 1
+                if value != min(len(lost), servo.CNT_MAX):
+                    report(f"head {head} SRV_COUNT_OVERFLOW reads {value}, but "
+                           f"{len(lost)} records are missing from the stream"
+                           + (f" (first made in cycle {lost[0].cycle})" if lost else ""))
+            elif (value >> servo.IRQ_BIT[servo.EVT_OVERFLOW]) & 1 != int(bool(lost)):
+                report(f"head {head} SRV_IRQ_STATUS.OVERFLOW is "
+                       f"{(value >> servo.IRQ_BIT[servo.EVT_OVERFLOW]) & 1} with {len(lost)} "
+                       f"records missing")
+        prediction = servo.expected_register(results, registers, head, offset, cycle, LATENCY)
+        if prediction is None:
+            if offset != overflow_offset:
+                unpredicted.append(f"{head}:{offset:03x}")
+            continue
+        mask, values = prediction
+        compared += 1
+        if value & mask not in {option & mask for option in values}:
+            options = ", ".join(f"{option & mask:x}" for option in sorted(values)[:4])
+            report(f"head {head} register {offset:03x} read in cycle {cycle}: {value:x} "
+                   f"under mask {mask:x}, model {options}")
+
+    for head, count in expect["drop"].items():
+        if len(drops[head]) != count:
+            report(f"head {head}: the test expects {count} dropped records, "
+                   f"{len(drops[head])} are missing")
+    for head, words in expect["word"].items():
+        found = [(data_word, erased) for _, data_word, erased in results[head].words]
+        if found != words:
+            report(f"head {head}: LPOS words of the truth {words}, model {found}")
+
+    print(f"records compared: {total}, end registers compared: {compared}"
+          + (f", not predicted: {' '.join(unpredicted)}" if unpredicted else ""))
+    if total == 0:
+        report("no record was compared")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="test folder")
+    args = parser.parse_args()
+    try:
+        problems = check(args.dir)
+    except DumpError as error:
+        print(f"servo check FAIL: {error}")
+        return 1
+    if problems:
+        print(f"servo check FAIL: {len(problems)} differences")
+        return 1
+    print("servo check PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
