@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Position accuracy of the servo demodulator: rms error of the design's
+PES and of the floating-point demodulator against the pattern's true
+lateral position, over the valid position samples of every head."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import check_servo  # noqa: E402
+from rftmodel import servo  # noqa: E402
+from rftmodel.dumps import DumpError  # noqa: E402
+
+RATIO_LIMIT = 1.3
+# a design that loses position samples the float demodulator keeps fails
+COVERAGE_LIMIT = 0.95
+
+
+def read_truth(path):
+    """servo_truth_h<h>.txt: arrays of the columns by name."""
+    check_servo.nonempty(path)
+    columns = None
+    rows = []
+    name = os.path.basename(path)
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "#":
+                if len(parts) > 1 and parts[1] == "columns":
+                    columns = parts[2:]
+                continue
+            if columns is None or len(parts) != len(columns):
+                raise DumpError(f"{name}:{number}: expected the {len(columns or [])} columns "
+                                f"of the header")
+            rows.append(parts)
+    if columns is None or not rows:
+        raise DumpError(f"{name}: no column header or no frame")
+    truth = {}
+    for index, column in enumerate(columns):
+        values = [row[index] for row in rows]
+        if column in ("dir",):
+            truth[column] = values
+        elif column == "drop":
+            truth[column] = np.array([int(value, 16) for value in values])
+        else:
+            truth[column] = np.array([float(value) for value in values])
+    order = np.argsort(truth["cycle_last"])
+    return {key: (np.asarray(value)[order] if not isinstance(value, list)
+                  else [value[i] for i in order]) for key, value in truth.items()}
+
+
+def frame_of(cycles, truth):
+    """Truth frame of each record from the cycle in which it was made or
+    taken: the last frame whose last stripe the reader passed before, within
+    half a frame."""
+    last = truth["cycle_last"]
+    span = np.median(last[1:] - last[:-1]) if len(last) > 1 else np.inf
+    index = np.searchsorted(last, cycles, side="right") - 1
+    valid = (index >= 0) & (np.asarray(cycles) - last[np.maximum(index, 0)] < 0.5 * span)
+    return np.where(valid, index, -1)
+
+
+def errors(cycles, positions, truth):
+    """Position errors (um) of records made in cycles, positions as
+    (pos1, pos2) with None where not valid."""
+    found = frame_of(np.asarray(cycles, dtype=float), truth)
+    values = []
+    for frame, (first, second) in zip(found, positions):
+        if frame < 0 or truth["drop"][frame]:
+            continue
+        if first is not None:
+            values.append(first - truth["y_ab_um"][frame])
+        if second is not None:
+            values.append(second - truth["y_cd_um"][frame])
+    return values
+
+
+def measure(folder):
+    data = check_servo.load(folder)
+    records = check_servo.read_records(os.path.join(folder, "servo_out.txt"))
+    heads = [head for head in range(servo.HEADS)
+             if os.path.exists(os.path.join(folder, f"servo_truth_h{head}.txt"))]
+    if not heads:
+        raise DumpError("no servo_truth_h<h>.txt")
+    results, _ = servo.run_model(data["samples"], data["writes"], data["marks"], data["resets"],
+                                 exact=False, heads=set(heads))
+    design = []
+    floating = []
+    for head in heads:
+        truth = read_truth(os.path.join(folder, f"servo_truth_h{head}.txt"))
+        seen = [(cycle, servo.decode_record(value)) for cycle, value, _ in records
+                if value & 3 == head]
+        design += errors([cycle for cycle, _ in seen],
+                         [(fields["pes1"] / 256.0 if fields["pes1_valid"] else None,
+                           fields["pes2"] / 256.0 if fields["pes2_valid"] else None)
+                          for _, fields in seen], truth)
+        made = results[head].records
+        floating += errors([record.cycle for record in made],
+                           [(record.pos1_um, record.pos2_um) for record in made], truth)
+    return heads, np.array(design), np.array(floating)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", nargs="+", required=True, help="test folders")
+    args = parser.parse_args()
+    failures = 0
+    ratios = []
+    for folder in args.dir:
+        name = os.path.basename(os.path.normpath(folder))
+        try:
+            heads, design, floating = measure(folder)
+        except DumpError as error:
+            print(f"{name}: FAIL: {error}")
+            failures += 1
+            continue
+        if not len(design) or not len(floating):
+            print(f"{name}: FAIL: {len(design)} design and {len(floating)} float position samples")
+            failures += 1
+            continue
+        rms_design = float(np.sqrt(np.mean(design ** 2)))
+        rms_float = float(np.sqrt(np.mean(floating ** 2)))
+        ratio = rms_design / rms_float if rms_float > 0 else float("inf")
+        ratios.append(ratio)
+        problems = []
+        if ratio > RATIO_LIMIT:
+            problems.append(f"ratio above {RATIO_LIMIT}")
+        if len(design) < COVERAGE_LIMIT * len(floating):
+            problems.append(f"design has fewer than {COVERAGE_LIMIT:.0%} of the float samples")
+        verdict = "PASS" if not problems else "FAIL (" + ", ".join(problems) + ")"
+        print(f"{name}: heads {','.join(map(str, heads))}: design {len(design)} samples, "
+              f"rms {rms_design * 1000:.1f} nm, mean {np.mean(design) * 1000:+.1f} nm; "
+              f"float {len(floating)} samples, rms {rms_float * 1000:.1f} nm; "
+              f"ratio {ratio:.3f} (target at most {RATIO_LIMIT}): {verdict}")
+        failures += bool(problems)
+    worst = f"{max(ratios):.3f}" if ratios else "none"
+    print(f"servo accuracy: {len(args.dir) - failures} of {len(args.dir)} folders pass, "
+          f"worst ratio {worst}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
