@@ -40,7 +40,9 @@ module rft_srv_cond (
   localparam integer THR_PROD_W = AMP_INT_W + SRV_SHIFT_W;
   localparam integer HOLD_W = 2;
   localparam [HOLD_W-1:0] REALIGN_HOLD = 2'd3;
-  localparam [SRV_HEAD_W-1:0] SLOT_RESET = 2'd3;
+  // The input registers leave reset one cycle ahead of the first sample, so
+  // the slot resets two behind and the first sample out of reset is head 0.
+  localparam [SRV_HEAD_W-1:0] SLOT_RESET = 2'd2;
 
   // smoothing length at enable
   localparam [SRV_PITCH_INIT_W-1:0] PITCH_D1 = 13'd80;

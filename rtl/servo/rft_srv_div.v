@@ -85,8 +85,12 @@ module rft_srv_div (
   wire [FQ_W-1:0] div_fq_w[0:STAGES];
 
   // entry: a new ratio loads over the ring, and a fraction takes the visit
-  wire div_load_s0 = pulse_div_active && pos_ratio_start;
-  wire div_run_s0 = pulse_div_active && (div_load_s0 || div_run_w[STAGES]);
+  // The position logic learns of a restart seven cycles after the divider,
+  // so its request in the first visit after an inactive one is stale and is
+  // dropped here.
+  wire div_running_s0 = div_run_w[STAGES];
+  wire div_load_s0 = pulse_div_active && div_active_w[STAGES] && pos_ratio_start;
+  wire div_run_s0 = pulse_div_active && (div_load_s0 || div_running_s0);
   wire div_fgo_s0 = pulse_div_active && pulse_frac_valid;
 
   assign div_head_w[0] = pulse_div_head;
