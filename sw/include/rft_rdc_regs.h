@@ -222,4 +222,108 @@ enum rft_event {
 #define RFT_TUSER_TIMEOUT (1u << 29)
 #define RFT_TUSER_UNSYNC (1u << 30)
 
+/* servo demodulator: block 9, the head in the track field */
+#define RFT_BLOCK_SERVO 9u
+#define RFT_SERVO_BASE(head) \
+  ((RFT_BLOCK_SERVO << RFT_BLOCK_SHIFT) | ((uint32_t)(head) << RFT_TRACK_SHIFT))
+
+/* servo registers, offsets from RFT_SERVO_BASE */
+#define RFT_SRV_CTRL 0x000u
+#define RFT_SRV_PITCH_INIT 0x004u
+#define RFT_SRV_DETECT 0x008u
+#define RFT_SRV_AMP_INIT 0x00Cu
+#define RFT_SRV_FRAME_CFG 0x010u
+#define RFT_SRV_PES_K 0x014u
+#define RFT_SRV_PES_R0 0x018u
+#define RFT_SRV_SYNC 0x01Cu
+#define RFT_SRV_STATUS 0x020u
+#define RFT_SRV_PITCH 0x024u
+#define RFT_SRV_LAST_LO 0x028u
+#define RFT_SRV_LAST_HI 0x02Cu
+#define RFT_SRV_LPOS_WORD 0x030u
+#define RFT_SRV_IRQ_STATUS 0x034u
+#define RFT_SRV_IRQ_ENABLE 0x038u
+#define RFT_SRV_COUNT_BASE 0x040u
+#define RFT_SRV_COUNT(event) (RFT_SRV_COUNT_BASE + 4u * (uint32_t)(event))
+
+/* SRV_CTRL */
+#define RFT_SRV_ENABLE (1u << 0)
+#define RFT_SRV_REVERSE (1u << 1)
+
+/* SRV_DETECT */
+#define RFT_SRV_THR_FRAC(sixteenths) ((uint32_t)(sixteenths) & 0xFu)
+#define RFT_SRV_AMP_DECAY(shift) (((uint32_t)(shift) & 0xFu) << 4)
+#define RFT_SRV_DC_SHIFT(shift) (((uint32_t)(shift) & 0xFu) << 8)
+#define RFT_SRV_THR_MIN(level) (((uint32_t)(level) & 0xFFFu) << 12)
+
+/* SRV_FRAME_CFG */
+#define RFT_SRV_LOSS_COUNT(frames) ((uint32_t)(frames) & 0xFu)
+#define RFT_SRV_LPOS_THR(value) (((uint32_t)(value) & 0x3Fu) << 8)
+
+/* SRV_STATUS */
+#define RFT_SRV_STATUS_STATE(value) ((value) & 0x3u)
+#define RFT_SRV_STATE_OFF 0u
+#define RFT_SRV_STATE_SEARCH 1u
+#define RFT_SRV_STATE_LOCK 2u
+#define RFT_SRV_STATUS_D(value) (((value) >> 2) & 0x3u)
+#define RFT_SRV_STATUS_REVERSE (1u << 4)
+#define RFT_SRV_STATUS_AMPLITUDE(value) (((value) >> 16) & 0xFFFu)
+
+/* SRV_PITCH: 7 fraction bits */
+#define RFT_SRV_PITCH_FRAC 7u
+
+/* SRV_LPOS_WORD */
+#define RFT_SRV_LPOS_DATA(value) ((value) & 0x0FFFFFFFu)
+#define RFT_SRV_LPOS_ERASED (1u << 28)
+#define RFT_SRV_LPOS_VALID (1u << 29)
+
+/* SRV_IRQ_STATUS and SRV_IRQ_ENABLE */
+#define RFT_SRV_IRQ_LOSS (1u << 0)
+#define RFT_SRV_IRQ_WORD (1u << 1)
+#define RFT_SRV_IRQ_OVERFLOW (1u << 2)
+#define RFT_SRV_IRQ_BAD (1u << 3)
+
+/* servo events: SRV_COUNT index */
+enum rft_srv_event {
+  RFT_SRV_EVT_FRAME = 0,
+  RFT_SRV_EVT_BAD = 1,
+  RFT_SRV_EVT_LOSS = 2,
+  RFT_SRV_EVT_WORD = 3,
+  RFT_SRV_EVT_ERASED = 4,
+  RFT_SRV_EVT_OVERFLOW = 5
+};
+
+/* SRV_COUNT: 16 bits, saturating */
+#define RFT_SRV_COUNT_MAX 0xFFFFu
+
+/* servo reset values */
+#define RFT_SRV_PITCH_INIT_RESET 0x68u
+#define RFT_SRV_THR_FRAC_RESET 0x6u
+#define RFT_SRV_AMP_DECAY_RESET 0xCu
+#define RFT_SRV_DC_SHIFT_RESET 0xAu
+#define RFT_SRV_THR_MIN_RESET 0x30u
+#define RFT_SRV_AMP_INIT_RESET 0x200u
+#define RFT_SRV_LOSS_COUNT_RESET 0x4u
+#define RFT_SRV_LPOS_THR_RESET 0xCu
+#define RFT_SRV_PES_K_RESET 0xE245u
+#define RFT_SRV_PES_R0_RESET 0x8000u
+#define RFT_SRV_SYNC_RESET 0xE8u
+
+/* servo record of the m_servo stream */
+#define RFT_SRV_REC_HEAD(rec) ((uint32_t)((rec) >> 0) & 0x3u)
+#define RFT_SRV_REC_FRAME(rec) ((uint32_t)((rec) >> 2) & 0xFFu)
+#define RFT_SRV_REC_PES1(rec) ((int16_t)(uint16_t)((rec) >> 10))
+#define RFT_SRV_REC_PES2(rec) ((int16_t)(uint16_t)((rec) >> 26))
+#define RFT_SRV_REC_SPEED(rec) ((uint32_t)((rec) >> 42) & 0xFFFFu)
+#define RFT_SRV_REC_PES1_VALID (1ull << 58)
+#define RFT_SRV_REC_PES2_VALID (1ull << 59)
+#define RFT_SRV_REC_LPOS_BIT (1ull << 60)
+#define RFT_SRV_REC_LPOS_ERASED (1ull << 61)
+#define RFT_SRV_REC_BAD (1ull << 62)
+#define RFT_SRV_REC_LOCK (1ull << 63)
+
+/* servo bits of the global registers */
+#define RFT_GLB_CONFIG_SERVO (1u << 16)
+#define RFT_GLB_SUMMARY_SERVO (1u << 9)
+
 #endif
