@@ -26,6 +26,7 @@ task automatic open_dumps();
   apb.fd_regs = fd_regs;
   for (int lane = 0; lane < NUM_LANES; lane++)
     fd_adc[lane] = $fopen($sformatf("%s/adc_l%0d.txt", case_dir, lane), "w");
+  open_servo_dumps();
 endtask
 
 task automatic close_dumps();
@@ -35,6 +36,7 @@ task automatic close_dumps();
   if (fd_out != 0) $fclose(fd_out);
   if (fd_resets != 0) $fclose(fd_resets);
   close_loop_checks();
+  close_servo_dumps();
   for (int lane = 0; lane < NUM_LANES; lane++) if (fd_adc[lane] != 0) $fclose(fd_adc[lane]);
 endtask
 

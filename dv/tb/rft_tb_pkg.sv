@@ -18,4 +18,5 @@ package rft_tb_pkg;
   `include "rft_tb_eqdesign.svh"
   `include "rft_tb_scoreboard.svh"
   `include "rft_tb_apb.svh"
+  `include "rft_tb_servo.svh"
 endpackage

@@ -105,6 +105,7 @@ task automatic init_test();
   wr_tlast = '0;
   adc_sample = '0;
   adc_frame = '0;
+  init_servo();
 endtask
 
 function automatic void clear_plan();
@@ -1125,7 +1126,8 @@ task automatic run_test();
     "random": test_random();
     default: begin
       bit found;
-      run_loop_test(test_name, plus_rate, found);
+      run_servo_test(found);
+      if (!found) run_loop_test(test_name, plus_rate, found);
       if (!found) run_data_test(found);
       if (!found) run_saturate_test(found);
       if (!found) run_stat_test(test_name, found);
@@ -1173,8 +1175,8 @@ task automatic test_regs();
 
   // global block
   apb_read_check(global_addr(R_GLB_ID), RDC_ID_VALUE);
-  apb_read_check(global_addr(R_GLB_CONFIG), {19'h0, 5'(FIR_TAPS), 4'(TRACKS_PER_LANE), 4'(NUM_LANES)
-                 });
+  apb_read_check(global_addr(R_GLB_CONFIG), {
+                 15'h0, 1'b1, 3'h0, 5'(FIR_TAPS), 4'(TRACKS_PER_LANE), 4'(NUM_LANES)});
   apb_read_check(global_addr(R_GLB_OUT_CFG), 32'h40);
   apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
   apb_read_check(global_addr(R_GLB_IRQ_STATUS), 32'h0);
@@ -1257,7 +1259,7 @@ task automatic test_regs();
     apb_write_refused(track_addr(0, R_FIR_COEF_BASE + 12'(4 * FIR_TAPS)), 32'h1);
   end
   if (NUM_LANES < 8) apb_read_refused({4'(NUM_LANES), 2'd0, R_TRK_CTRL});
-  apb_read_refused({4'd9, 2'd0, R_TRK_CTRL});
+  apb_read_refused({4'd10, 2'd0, R_TRK_CTRL});
   apb_read_refused({4'd15, 2'd0, R_TRK_CTRL});
   if (TRACKS_PER_LANE < 4) begin
     apb_read_refused({4'd0, 2'(TRACKS_PER_LANE), R_TRK_CTRL});

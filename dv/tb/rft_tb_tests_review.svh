@@ -333,7 +333,7 @@ task automatic refused_probe(logic [17:0] addr, bit write, logic [31:0] wdata);
           ));
 endtask
 
-// A one-lane build refuses blocks 1 to 7 like blocks 9 to 15. Lane 0 holds
+// A one-lane build refuses blocks 1 to 7 like blocks 10 to 15. Lane 0 holds
 // non-reset values, a set status bit and a count before the probes, and
 // every register of it and of the global block must read the same after.
 task automatic test_lane_range();
@@ -406,9 +406,10 @@ task automatic test_lane_range();
   lane_snapshot(earlier);
 
   // every block that is not built, with the registers a decode that drops
-  // the block's upper bits would reach, and a random offset
+  // the block's upper bits would reach, and a random offset. Block 9 holds
+  // the servo registers.
   for (int block = 1; block < 16; block++) begin
-    if (block == 8) continue;
+    if (block == BLOCK_GLOBAL || block == BLOCK_SERVO) continue;
     foreach (targets[i]) begin
       logic [ 1:0] slot = 2'(pick.below(4));
       logic [11:0] offset = targets[i];

@@ -10,6 +10,7 @@ module rft_tb_top #(
 
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_servo.vh"
 
   localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
   localparam real ClockPeriod = 3.0;
@@ -47,6 +48,12 @@ module rft_tb_top #(
   logic                   m_axis_tlast;
   logic [           31:0] m_axis_tuser;
   logic                   irq;
+  logic [  SRV_ADC_W-1:0] servo_sample;
+  logic                   servo_frame;
+  logic [  SRV_REC_W-1:0] m_servo_tdata;
+  logic                   m_servo_tvalid;
+  logic                   m_servo_tready;
+  logic                   m_servo_tlast;
 
   rft_rdc #(
       .NUM_LANES(NUM_LANES),
@@ -83,7 +90,13 @@ module rft_tb_top #(
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
-      .irq(irq)
+      .irq(irq),
+      .servo_sample(servo_sample),
+      .servo_frame(servo_frame),
+      .m_servo_tdata(m_servo_tdata),
+      .m_servo_tvalid(m_servo_tvalid),
+      .m_servo_tready(m_servo_tready),
+      .m_servo_tlast(m_servo_tlast)
   );
 
   // cover points of the test plan
@@ -105,6 +118,22 @@ module rft_tb_top #(
       .m_axis_tready(m_axis_tready),
       .m_axis_tuser(m_axis_tuser),
       .irq(irq)
+  );
+
+  rft_tb_servo_cov u_servo_cov (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_servo_tdata(m_servo_tdata),
+      .m_servo_tvalid(m_servo_tvalid),
+      .m_servo_tready(m_servo_tready)
   );
 
   // run settings
@@ -143,6 +172,31 @@ module rft_tb_top #(
   int               afe_last_vga       [       NT];
   int               afe_last_ofs       [       NT];
   int               out_beats;
+
+  // servo readers and the servo stream sink
+  localparam int SrvIdle = 0;
+  localparam int SrvNoise = 1;
+  localparam int SrvPattern = 2;
+
+  rft_tb_servo                 srv                    [SRV_HEADS];
+  int                          srv_kind               [SRV_HEADS];
+  longint                      srv_phase;
+  bit                          srv_dump;
+  int                          fd_srv_in;
+  int                          fd_srv_out;
+  int                          fd_srv_ready;
+  int                          srv_in_count;
+  rft_tb_rng                   srv_ready_rng;
+  int                          srv_ready_low_permille;
+  longint                      srv_stall_from         [        $];
+  longint                      srv_stall_to           [        $];
+  bit                          srv_ready_now;
+  bit                          srv_held;
+  logic        [SRV_REC_W-1:0] srv_held_data;
+  logic        [SRV_REC_W-1:0] srv_rec_data           [        $];
+  longint                      srv_rec_cycle          [        $];
+  logic        [SRV_REC_W-1:0] srv_head_data          [SRV_HEADS] [$];
+  longint                      srv_head_cycle         [SRV_HEADS] [$];
 
   localparam int ReadyAlways = 0;
   localparam int ReadyRandom = 1;
@@ -248,6 +302,66 @@ module rft_tb_top #(
     endcase
   end
 
+  // Servo port: the four readers in turn, servo_frame high with head 0. As
+  // on the ADC port, the value driven after edge c is sampled at edge c + 1
+  // and dumped with that cycle.
+  always @(posedge clk) begin
+    longint next_cycle;
+    int     head;
+    int     code;
+    next_cycle = cycle + 1;
+    head = int'((next_cycle - srv_phase) % SRV_HEADS);
+    if (head < 0) head += SRV_HEADS;
+    code = 0;
+    if (next_cycle >= 0 && srv_kind[head] == SrvPattern) code = srv[head].sample(next_cycle);
+    else if (next_cycle >= 0 && srv_kind[head] == SrvNoise) code = srv[head].noise_sample();
+    servo_sample <= code[SRV_ADC_W-1:0];
+    servo_frame  <= (head == 0);
+    if (srv_dump && next_cycle >= 0 && fd_srv_in != 0) begin
+      if (srv_in_count > 0 && srv_in_count % 64 == 0) $fwrite(fd_srv_in, "\n");
+      if (srv_in_count % 64 == 0) $fwrite(fd_srv_in, "%0d", next_cycle);
+      if (head == 0) $fwrite(fd_srv_in, " %02h*", code[7:0]);
+      else $fwrite(fd_srv_in, " %02h", code[7:0]);
+      srv_in_count++;
+    end
+  end
+
+  // Servo stream sink: every record is checked against the stream rules and
+  // kept with its cycle. TREADY is low in the stall windows and, outside
+  // them, low for a random share of the cycles.
+  always @(posedge clk) begin
+    bit ready;
+    if (m_servo_tvalid && m_servo_tready && in_reset) begin
+      check(reset_edges < 2, "servo stream transfer while the block is in reset");
+    end else if (!in_reset) begin
+      if (srv_held)
+        check(m_servo_tvalid && m_servo_tdata == srv_held_data, $sformatf(
+              "servo record %016h withdrawn or changed before it was taken", srv_held_data));
+      if (m_servo_tvalid) check(m_servo_tlast, "servo record without TLAST");
+      if (m_servo_tvalid && m_servo_tready) begin
+        automatic int head = int'(m_servo_tdata[SRV_REC_HEAD_LSB+:SRV_HEAD_W]);
+        srv_rec_data.push_back(m_servo_tdata);
+        srv_rec_cycle.push_back(cycle);
+        srv_head_data[head].push_back(m_servo_tdata);
+        srv_head_cycle[head].push_back(cycle);
+        if (srv_dump && fd_srv_out != 0)
+          $fdisplay(fd_srv_out, "%0d %016h %0d", cycle, m_servo_tdata, m_servo_tlast);
+      end
+    end
+    srv_held = !in_reset && m_servo_tvalid && !m_servo_tready;
+    srv_held_data = m_servo_tdata;
+    ready = 1'b1;
+    foreach (srv_stall_from[i]) begin
+      if (cycle + 1 >= srv_stall_from[i] && cycle + 1 < srv_stall_to[i]) ready = 1'b0;
+    end
+    if (ready && srv_ready_low_permille > 0)
+      ready = srv_ready_rng.below(1000) >= srv_ready_low_permille;
+    if (srv_dump && fd_srv_ready != 0 && cycle + 1 >= 0 && ready != srv_ready_now)
+      $fdisplay(fd_srv_ready, "%0d %0d", cycle + 1, ready);
+    srv_ready_now = ready;
+    m_servo_tready <= ready;
+  end
+
   // Outputs held quiet in reset. A flop that
   // starts from a random state takes the asynchronous reset at its first
   // clock edge, so the checks start two edges into the reset.
@@ -256,6 +370,7 @@ module rft_tb_top #(
     if (in_reset && reset_edges >= 2) begin
       check(!pready && !pslverr, "APB response while the block is in reset");
       check(!m_axis_tvalid, "TVALID while the block is in reset");
+      check(!m_servo_tvalid, "servo TVALID while the block is in reset");
       check(afe_valid == '0, "AFE update while the block is in reset");
       check(!irq, "irq while the block is in reset");
     end
@@ -279,6 +394,7 @@ module rft_tb_top #(
   `include "rft_tb_tests_random.svh"
   `include "rft_tb_tests_review.svh"
   `include "rft_tb_tests_saturate.svh"
+  `include "rft_tb_tests_servo.svh"
 
   // The gate-level run sees the ports alone, so the probes of internal
   // streams are left out there.

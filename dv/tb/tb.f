@@ -31,4 +31,5 @@ rft_tb_mon.sv
 rft_tb_ppp_mon.sv
 rft_tb_bind.sv
 rft_tb_cov.sv
+rft_tb_servo_cov.sv
 rft_tb_top.sv
