@@ -115,6 +115,14 @@ time s, in which intervals are always positive.
 Conditioning
 ------------
 
+A head takes the sample of port cycle c (the cycle in which it is on
+``servo_sample``) when its ENABLE is high in cycle c and was high in every
+cycle since the head's previous sample. Otherwise the sample is ignored, and
+the next sample the head takes is its first after an enable (n = 0). A
+``servo_frame`` that realigns the slots in cycle c0 makes every head ignore
+the samples of cycles c0 to c0 + 3, so head h restarts with its sample of
+cycle c0 + 4 + h.
+
 For each sample x (8-bit two's complement) of an enabled head, the DC
 estimate c (16-bit signed, 8 fraction bits, 0 at enable) is removed and then
 updated::
@@ -129,10 +137,12 @@ samples so that the threshold does not depend on D::
 
     y_k = (u[n_k − 2^D + 1] + … + u[n_k]) << (3 − D)      (12-bit signed)
 
-The first window after an enable starts with the head's first sample. A new
-D from the frame logic is used from the next window on, and the filtered
-samples before the change are then forgotten, so the next extremum can be
-found from the third window at the new D on.
+The first window after an enable starts with the head's first sample, with
+D from PITCH_INIT by the rule of the smoothing length. A change of D that the
+frame logic makes in its visit of sample m reaches the conditioning with
+sample m + 5, and the first window that starts with that sample or later
+uses the new D. The filtered samples before the change are then forgotten,
+so the next extremum can be found from the third window at the new D on.
 
 A peak-amplitude tracker A (24-bit unsigned, 12 fraction bits) is updated by
 every filtered sample with m = |y_k|::
@@ -170,11 +180,20 @@ base::
 The first polarity of a stripe is positive forward and negative in reverse.
 A pulse of the first polarity opens a stripe at its time t₁ and replaces any
 stripe that is still open. A pulse of the other polarity closes the open
-stripe if (t₂ − t₁) ≤ P_int << 5, which is half the tracked pitch, and is
-dropped otherwise. Either way no stripe is open after it. The stripe time is
-the mean of the two pulse times, with 7 fraction bits and modulo 2^23::
+stripe if (t₂ − t₁) is at most the pairing limit, and is dropped otherwise.
+Either way no stripe is open after it. The limit is P_int << 5, half the
+tracked pitch, while the head is in LOCK, and 256 << 6 (256 samples) in
+SEARCH, which spans the two pulses of a stripe at every speed of the
+specification whatever PITCH_INIT says. The stripe time is the mean of the
+two pulse times, with 7 fraction bits and modulo 2^23::
 
     s = ((t₁ << 1) + (t₂ − t₁)) mod 2^23
+
+The pulses found when y_k arrives get their fraction in the head's next
+visit, so the stripe of a closing pulse reaches the frame logic one visit
+later, in the visit of sample n_k + 1. That visit carries the count n_k, so
+the stripe belongs to sample n_k and s lies before n_k << 7. Every visit of
+the frame logic carries the count of the sample before it in the same way.
 
 Divider
 -------
@@ -195,6 +214,13 @@ visits at 12 m/s before its next pulse. The divider finishes both ratios of
 a frame within 12 visits when no fraction meets them, and a checker asserts
 that a head never closes a frame while its ratios of the previous frame are
 still running.
+
+The divider does eight restoring steps in each visit of a head, two in each
+of its four stages. A fraction runs as the division of |p| by 2·|q| to eight
+bits, of which f keeps the upper six, and a ratio takes two visits. The next
+ratio or the record follows in the visit after a result, so without
+fractions both ratios of a frame are done six visits after the close. A
+restart of the head cancels its ratios.
 
 Bursts and pitch
 ----------------
@@ -325,6 +351,11 @@ r − R0 is a 17-bit signed difference and K is signed, so PES is in units of
 of r is 100 µm / (2·tan θ) = 475.7 µm of lateral position. The speed sample is
 the A-to-C interval in samples with 2 fraction bits, which software scales by
 100 µm and the sample rate.
+
+The ratios run in the divider after the close, and the record is made with
+the last PES. A frame whose record is still being formed when its head is
+disabled or restarts (realign) makes no record, and the first record after a
+restart has FRAME 0.
 
 The LPOS bit is 1 when L > 0 in a good frame, and it is erased when
 |L| < (P · LPOS_THR) >> 6, with the P of the frame before the close updates

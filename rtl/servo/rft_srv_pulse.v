@@ -2,7 +2,9 @@
 // an extremum and hands the parabola's fraction to the shared divider. The
 // fraction comes back in the head's next visit, when the pulse time is formed
 // and paired with the open stripe, so a stripe word leaves one visit after
-// the sample that found its closing pulse. Per-head state rides in rings.
+// the sample that found its closing pulse. Each word carries the count of
+// the head's sample before it, so a stripe word names that sample. Per-head
+// state rides in rings.
 module rft_srv_pulse (
     clk,
     rst_n,
@@ -15,6 +17,7 @@ module rft_srv_pulse (
     cond_d,
     cond_restart,
     srv_reverse,
+    frm_state,
     frm_pitch_int,
     div_frac_valid,
     div_frac_f,
@@ -35,6 +38,7 @@ module rft_srv_pulse (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HIST_CNT_W = 2;
+  localparam integer STATE_W = 2;
   localparam integer P_W = SRV_Y_W + 1;
   localparam integer Q_W = SRV_Y_W + 2;
   localparam integer NUM_W = SRV_Y_W;
@@ -42,6 +46,9 @@ module rft_srv_pulse (
   localparam integer OFS_W = 10;
   localparam integer HALF_PITCH_W = SRV_PITCH_INIT_W + SRV_PULSE_FRAC - 1;
   localparam [HIST_CNT_W-1:0] HIST_FULL = 2'd2;
+
+  // In SEARCH a stripe may span 256 samples, whatever the pitch.
+  localparam [HALF_PITCH_W-1:0] SEARCH_SPAN = 18'd16384;
 
   input wire clk;
   input wire rst_n;
@@ -54,6 +61,7 @@ module rft_srv_pulse (
   input wire [SRV_D_W-1:0] cond_d;
   input wire cond_restart;
   input wire [SRV_HEADS-1:0] srv_reverse;
+  input wire [SRV_HEADS*STATE_W-1:0] frm_state;
   input wire [SRV_HEADS*SRV_PITCH_INIT_W-1:0] frm_pitch_int;
   input wire div_frac_valid;
   input wire [SRV_FRAC_Q_W-1:0] div_frac_f;
@@ -218,7 +226,7 @@ module rft_srv_pulse (
       pulse_frac_den <= pulse_found_s0 ? pulse_q_mag_s0[DEN_W-1:0] : {DEN_W{1'b0}};
       pulse_head_s1 <= cond_head;
       pulse_active_s1 <= cond_active;
-      pulse_now_s1 <= cond_count;
+      pulse_now_s1 <= cond_active ? cond_count - 16'd1 : {SRV_COUNT_W{1'b0}};
       pulse_wait_n_s1 <= pulse_n1_s4;
       pulse_wait_d_s1 <= cond_d;
       pulse_wait_max_s1 <= pulse_max_s0;
@@ -333,7 +341,9 @@ module rft_srv_pulse (
   reg [SRV_PULSE_W-1:0] pulse_t1_s6;
 
   wire [SRV_PITCH_INIT_W-1:0] pulse_pitch_int_s2 = frm_pitch_int[pulse_head_s2*SRV_PITCH_INIT_W+:SRV_PITCH_INIT_W];
-  wire [HALF_PITCH_W-1:0] pulse_half_pitch_s2 = {pulse_pitch_int_s2, {(SRV_PULSE_FRAC - 1) {1'b0}}};
+  wire [STATE_W-1:0] pulse_state_s2 = frm_state[pulse_head_s2*STATE_W+:STATE_W];
+  wire [HALF_PITCH_W-1:0] pulse_half_pitch_s2 = (pulse_state_s2 == SRV_ST_LOCK) ?
+      {pulse_pitch_int_s2, {(SRV_PULSE_FRAC - 1) {1'b0}}} : SEARCH_SPAN;
   wire pulse_opener_s2 = pulse_time_max_s2 ^ srv_reverse[pulse_head_s2];
   wire [SRV_PULSE_W-1:0] pulse_dt_s2 = pulse_time_s2 - pulse_t1_s6;
   wire pulse_dt_short_s2 = (pulse_dt_s2[SRV_PULSE_W-1:HALF_PITCH_W] == {(SRV_PULSE_W - HALF_PITCH_W) {1'b0}}) &&
