@@ -55,12 +55,14 @@ module rft_chk_srv_pulse (
     end
   end
 
-  // slot rule: the pulse word follows the cond word by one visit, the
-  // fraction request by one cycle
+  // Slot rule: the pulse word follows the cond word by one visit, the
+  // fraction request by one cycle. The pulse word carries the count of the
+  // sample before.
   a_pulse_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_settled |-> (pulse_head == chk_head_line[LATENCY-1] &&
-      pulse_active == chk_active_line[LATENCY-1] && pulse_now == chk_count_line[LATENCY-1]))
+      pulse_active == chk_active_line[LATENCY-1] &&
+      pulse_now == (pulse_active ? chk_count_line[LATENCY-1] - 16'd1 : 16'd0)))
   else $error("pulse word of head %0d is not the cond word of a visit before", pulse_head);
 
   a_request_slot :

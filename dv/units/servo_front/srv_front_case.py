@@ -14,6 +14,8 @@ SLOT_RESET = 2
 PULSE_MOD = 1 << 22
 STRIPE_MOD = 1 << 23
 IDLE, R1, R2 = 0, 1, 2
+SEARCH, LOCK = 1, 2
+SEARCH_SPAN = 256 << 6
 
 
 def sat16(value):
@@ -65,6 +67,7 @@ def make_stimulus(rng, cycles, scenario):
         "reverse": np.zeros((cycles, HEADS), dtype=np.int64),
         "frm_d": np.zeros((cycles, HEADS), dtype=np.int64),
         "pitch_int": np.zeros((cycles, HEADS), dtype=np.int64),
+        "state": np.zeros((cycles, HEADS), dtype=np.int64),
     }
     stim["rst_n"][:RESET_CYCLES] = 0
 
@@ -89,6 +92,11 @@ def make_stimulus(rng, cycles, scenario):
             cycle += run + int(rng.integers(40, 400))
         pitch = int(rng.integers(20, 300))
         stim["pitch_int"][:, head] = pitch
+        cycle = 0
+        while cycle < cycles:
+            span = int(rng.integers(2000, 12000))
+            stim["state"][cycle : cycle + span, head] = int(rng.choice([SEARCH, LOCK]))
+            cycle += span
         d = int(rng.integers(0, 4))
         cycle = 0
         while cycle < cycles:
@@ -228,7 +236,7 @@ class Pulse:
         self.wait = [None] * 4
         self.open = [dict(open=0, t1=0) for _ in range(4)]
 
-    def word(self, position, word, reverse, pitch_int):
+    def word(self, position, word, reverse, pitch_int, state):
         """Returns (request, stripe) for a cond word; the stripe belongs to the pulse of the visit before."""
         hist = self.hist[position]
         request = dict(head=word["head"], active=word["active"], valid=0, num=0, den=0)
@@ -267,7 +275,8 @@ class Pulse:
             else:
                 if pair["open"]:
                     interval = (time - pair["t1"]) % PULSE_MOD
-                    if interval <= pitch_int << 5:
+                    limit = pitch_int << 5 if state == LOCK else SEARCH_SPAN
+                    if interval <= limit:
                         stripe = ((pair["t1"] << 1) + interval) % STRIPE_MOD
                 pair["open"] = 0
         return request, stripe
@@ -320,12 +329,22 @@ def front_words(cfg, stim, waves, cycles):
         word = words[cycle]
         later = min(cycle + 2, cycles - 1)
         head = word["head"]
-        request, stripe = pulse.word(cycle % 4, word, stim["reverse"][later][head], int(stim["pitch_int"][later][head]))
+        request, stripe = pulse.word(
+            cycle % 4,
+            word,
+            stim["reverse"][later][head],
+            int(stim["pitch_int"][later][head]),
+            int(stim["state"][later][head]),
+        )
         if cycle + 1 < cycles:
             requests[cycle + 1] = request
         if cycle + PULSE_LATENCY < cycles:
             pulses[cycle + PULSE_LATENCY] = dict(
-                head=head, active=word["active"], now=word["count"], valid=int(stripe is not None), time=stripe or 0
+                head=head,
+                active=word["active"],
+                now=(word["count"] - 1) & 0xFFFF if word["active"] else 0,
+                valid=int(stripe is not None),
+                time=stripe or 0,
             )
     return words, amp_status, requests, pulses
 
@@ -501,9 +520,10 @@ def write_case(directory, cfg, stim, close, words, amp_status, requests, pulses,
             reverse = sum(int(stim["reverse"][cycle][h]) << h for h in range(HEADS))
             frm_d = sum(int(stim["frm_d"][cycle][h]) << (2 * h) for h in range(HEADS))
             pitch = sum(int(stim["pitch_int"][cycle][h]) << (13 * h) for h in range(HEADS))
+            state = sum(int(stim["state"][cycle][h]) << (2 * h) for h in range(HEADS))
             out.write(
                 f"{int(stim['rst_n'][cycle]):x} {int(stim['sample'][cycle]):x} {int(stim['frame'][cycle]):x} "
-                f"{enable:x} {reverse:x} {frm_d:x} {pitch:x} {int(close['valid'][cycle]):x} {int(close['head'][cycle]):x} "
+                f"{enable:x} {reverse:x} {frm_d:x} {pitch:x} {state:x} {int(close['valid'][cycle]):x} {int(close['head'][cycle]):x} "
                 f"{int(close['bad'][cycle]):x} {int(close['lock'][cycle]):x} {int(close['n1'][cycle]):x} "
                 f"{int(close['d1'][cycle]):x} {int(close['n2'][cycle]):x} {int(close['d2'][cycle]):x} "
                 f"{int(close['lpos'][cycle]):x} {int(close['erased'][cycle]):x}\n"

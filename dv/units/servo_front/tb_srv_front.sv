@@ -6,7 +6,7 @@ module tb_srv_front;
   localparam int HEADS = 4;
   localparam int WATCHDOG_MARGIN = 1000;
   localparam int MAX_REPORTS = 20;
-  localparam int STIM_FIELDS = 17;
+  localparam int STIM_FIELDS = 18;
   localparam int EXPECT_FIELDS = 22;
   localparam int CONFIG_FIELDS = 8;
   localparam real HALF_PERIOD = 1.5;
@@ -28,6 +28,7 @@ module tb_srv_front;
   logic [HEADS*16-1:0] srv_pes_r0;
   logic [HEADS*2-1:0] frm_d;
   logic [HEADS*13-1:0] frm_pitch_int;
+  logic [HEADS*2-1:0] frm_state;
   logic frm_close;
   logic [1:0] frm_close_head;
   logic frm_bad;
@@ -107,6 +108,7 @@ module tb_srv_front;
       .cond_d(cond_d),
       .cond_restart(cond_restart),
       .srv_reverse(srv_reverse),
+      .frm_state(frm_state),
       .frm_pitch_int(frm_pitch_int),
       .div_frac_valid(div_frac_valid),
       .div_frac_f(div_frac_f),
@@ -236,16 +238,17 @@ module tb_srv_front;
     srv_reverse <= stim[4][HEADS-1:0];
     frm_d <= stim[5][HEADS*2-1:0];
     frm_pitch_int <= stim[6][HEADS*13-1:0];
-    frm_close <= stim[7][0];
-    frm_close_head <= stim[8][1:0];
-    frm_bad <= stim[9][0];
-    frm_lock <= stim[10][0];
-    frm_n1 <= stim[11][22:0];
-    frm_d1 <= stim[12][22:0];
-    frm_n2 <= stim[13][22:0];
-    frm_d2 <= stim[14][22:0];
-    frm_lpos_bit <= stim[15][0];
-    frm_lpos_erased <= stim[16][0];
+    frm_state <= stim[7][HEADS*2-1:0];
+    frm_close <= stim[8][0];
+    frm_close_head <= stim[9][1:0];
+    frm_bad <= stim[10][0];
+    frm_lock <= stim[11][0];
+    frm_n1 <= stim[12][22:0];
+    frm_d1 <= stim[13][22:0];
+    frm_n2 <= stim[14][22:0];
+    frm_d2 <= stim[15][22:0];
+    frm_lpos_bit <= stim[16][0];
+    frm_lpos_erased <= stim[17][0];
   endtask
 
   task automatic report(input string what, input logic [63:0] expected, input logic [63:0] seen);
@@ -307,6 +310,7 @@ module tb_srv_front;
     srv_reverse = '0;
     frm_d = '0;
     frm_pitch_int = '0;
+    frm_state = '0;
     frm_close = 1'b0;
     frm_close_head = '0;
     frm_bad = 1'b0;
