@@ -45,11 +45,16 @@ def tape_positions(frames, speeds, reverse):
 
 def readback(x, stripes, amplitude=90.0, pw50=0.6, width=2.1, noise=0.0, seed=1):
     signal = np.zeros(len(x))
+    reverse = x[-1] < x[0]
+    order = -x if reverse else x
+    reach = 40.0 * pw50
     for _, _, _, centre in stripes:
         for edge, sign in ((centre - width / 2, 1.0), (centre + width / 2, -1.0)):
-            z = (x - edge) * 2.0 / pw50
-            near = np.abs(z) < 80
-            signal[near] += sign / (1.0 + z[near] ** 2)
+            low, high = sorted((edge - reach, edge + reach), key=lambda v: -v if reverse else v)
+            first = np.searchsorted(order, -low if reverse else low)
+            last = np.searchsorted(order, -high if reverse else high)
+            z = (x[first:last] - edge) * 2.0 / pw50
+            signal[first:last] += sign / (1.0 + z ** 2)
     signal = amplitude * signal
     if noise:
         signal += noise * np.random.default_rng(seed).standard_normal(len(x))
@@ -386,3 +391,30 @@ def test_check_servo_passes_model_dumps_and_fails_planted_faults(tmp_path):
     (tmp_path / "clean" / "servo_in.txt").unlink()
     with pytest.raises(check_servo.DumpError):
         check_servo.check(str(tmp_path / "clean"), quiet=True)
+
+
+@pytest.mark.parametrize("exact", [True, False])
+def test_chunked_run_equals_window_by_window(exact):
+    """Across D changes, a loss and a DETECT write in mid-run."""
+    frames = 40
+    missing = {(frame, "A") for frame in range(24, 30)}
+    x = tape_positions(frames, lambda pos: min(12.0, 1.5 * math.exp(0.06 * max(0.0, pos) / 200.0)),
+                       False)
+    samples = readback(x, stripe_centres(frames, -6.0, missing=missing), noise=1.0)
+    port = np.zeros(4 * len(samples), dtype=np.int64)
+    port[0::4] = samples
+    writes = [(0, 0, servo.PITCH_INIT, int(pitch_samples(1.5))), (0, 0, servo.CTRL, 1),
+              (len(port) // 2 + 1, 0, servo.DETECT, servo.RESET[servo.DETECT] + 1)]
+    registers = servo.Registers(writes)
+    runs = []
+    for method in ("run", "run_reference"):
+        head = servo.Head(0, registers, 0, False, exact=exact)
+        getattr(head, method)(samples, probes=[(len(port) // 3, len(port) // 3 + 2000)])
+        runs.append(head)
+    fast, reference = runs
+    assert len({d for _, _, d, _ in reference.trace}) >= 3
+    assert any(kind == servo.EVT_LOSS for _, kind in reference.events)
+    assert [record.value for record in fast.records] == [record.value for record in reference.records]
+    assert [record.pos1_um for record in fast.records] == [record.pos1_um for record in reference.records]
+    assert fast.stripes == reference.stripes and fast.events == reference.events
+    assert fast.trace == reference.trace and fast.amplitudes == reference.amplitudes

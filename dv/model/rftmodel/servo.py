@@ -332,9 +332,9 @@ class Head:
     # ------------------------------------------------------------ frame logic
     def _schedule(self):
         if self.burst is not None:
-            self.next_event = (self.burst["last"] + 2 * self.pitch) // 128 + 1
+            self.next_event = int((self.burst["last"] + 2 * self.pitch) // 128) + 1
         elif self.state == ST_LOCK:
-            self.next_event = -((-(self.frame_start + self.close_after)) // 128)
+            self.next_event = -int((-(self.frame_start + self.close_after)) // 128)
         else:
             self.next_event = math.inf
 
@@ -597,40 +597,182 @@ class Head:
         self.ignore = LPOS_BITS - 1
 
     # ------------------------------------------------------ samples to stripes
-    def run(self, samples, probes=()):
+    def _prepare(self, samples, probes):
+        u = self._condition(np.asarray(samples))
+        kind = np.int64 if self.exact else np.float64
+        self.prefix = np.concatenate(([0], np.cumsum(u, dtype=kind))).astype(kind)
+        self.probe_ranges = sorted(((first - self.start) // 4, (last - self.start) // 4)
+                                   for first, last in probes)
+        amp_init = self.regs.at(self.head, AMP_INIT, self.start)
+        self.open_time = None
+        return amp_init << AMP_FRAC if self.exact else float(amp_init)
+
+    def _detect_at(self, n):
+        """DETECT fields seen by a window ending at sample n, and the first
+        sample that sees a later write."""
+        cycle = self.cycle(n)
+        fields = detect_fields(self.regs.at(self.head, DETECT, cycle))
+        following = self.regs.next_change(self.head, DETECT, cycle)
+        limit = math.inf if following is None else (following - self.start + 3) // 4
+        return fields, limit
+
+    def _pulse(self, polarity, before, centre, after, end, d):
+        """Pulse on the filtered sample centre of the window before the one
+        ending at sample end, and the stripe pairing."""
+        self.pulses += 1
+        width = 1 << d
+        p = before - after
+        q = before - 2 * centre + after
+        previous = end - width
+        if self.exact:
+            p, q = int(p), int(q)
+            fraction = (32 * abs(p)) // abs(q)
+            if (p < 0) != (q < 0):
+                fraction = -fraction
+            t = (previous << 6) - ((width - 1) << 5) + fraction * width
+        else:
+            t = 64.0 * (previous - (width - 1) / 2.0 + float(p) / (2.0 * float(q)) * width)
+        if (polarity > 0) != self.reverse:
+            self.open_time = t
+            return
+        opened = self.open_time
+        self.open_time = None
+        if opened is None:
+            return
+        spread = t - opened
+        if self.state != ST_LOCK:
+            limit = SEARCH_PAIRING << 6
+        elif self.exact:
+            limit = (self.pitch >> 7) << 5
+        else:
+            limit = self.pitch / 4.0
+        if self.exact:
+            spread &= MASK22
+        if spread <= limit:
+            self.on_stripe((opened << 1) + spread if self.exact else opened + t, end)
+
+    def _finish(self, amplitude, total):
+        self.d = self.d_next
+        self.amplitude = amplitude
+        self.samples_seen = total
+        del self.prefix
+        return self
+
+    def run(self, samples, probes=(), chunk=4096):
         """Runs the head over its samples (one per head slot from the start
         cycle). probes are (first, last) cycle ranges in which the amplitude
-        is traced."""
-        samples = np.asarray(samples)
-        u = self._condition(samples)
-        if self.exact:
-            prefix = np.concatenate(([0], np.cumsum(u, dtype=np.int64))).tolist()
-        else:
-            prefix = np.concatenate(([0.0], np.cumsum(u, dtype=np.float64))).tolist()
-        total = len(u)
-        probe_ranges = sorted(((first - self.start) // 4, (last - self.start) // 4)
-                              for first, last in probes)
+        is traced. The filtered samples, amplitudes and extremum tests of up
+        to chunk windows are formed at once, and the windows after a change
+        of D are formed again."""
+        amplitude = self._prepare(samples, probes)
+        prefix = self.prefix
+        total = len(prefix) - 1
         exact = self.exact
-        head = self.head
-        regs = self.regs
+        history = []
+        start = 0
+        d = self.d
+        while True:
+            width = 1 << d
+            count = min(chunk, (total - start) // width)
+            if count <= 0:
+                break
+            fields, limit = self._detect_at(start + width - 1)
+            if limit < math.inf:
+                count = max(1, min(count, (limit - start) // width))
+            ends = start + width * np.arange(1, count + 1) - 1
+            sums = prefix[ends + 1] - prefix[ends + 1 - width]
+            y = (sums << (3 - d)) if exact else sums * (8.0 / width)
+            after = self._amplitudes(y, amplitude, fields.amp_decay)
+            before = np.concatenate(([amplitude], after[:-1]))
+            if exact:
+                threshold = np.maximum(fields.thr_min, ((before >> AMP_FRAC) * fields.thr_frac) >> 4)
+            else:
+                threshold = np.maximum(fields.thr_min, before * fields.thr_frac / 16.0)
+            known = len(history)
+            extended = np.concatenate((np.array(history, dtype=y.dtype), y))
+            tested = np.arange(max(0, 2 - known), count)
+            centre = extended[known + tested - 1]
+            left = extended[known + tested - 2]
+            right = extended[known + tested]
+            level = threshold[tested]
+            positive = (centre > level) & (centre > left) & (centre >= right)
+            negative = (centre < -level) & (centre < left) & (centre <= right)
+            cut = None
+            for index in np.nonzero(positive | negative)[0]:
+                window = int(tested[index])
+                end = int(ends[window])
+                while self.due() < end:
+                    self.fire(self.due())
+                    if cut is None and self.d_next != d:
+                        cut = max(0, (self.now - start) // width)
+                        if cut < window:
+                            break
+                if cut is not None and cut < window:
+                    break
+                self._pulse(1 if positive[index] else -1, left[index], centre[index],
+                            right[index], end, d)
+                while self.due() <= end:
+                    self.fire(self.due())
+                if self.d_next != d:
+                    cut = window
+                    break
+            if cut is None:
+                last = int(ends[-1])
+                while self.due() <= last:
+                    self.fire(self.due())
+                    if self.d_next != d:
+                        cut = max(0, min(count - 1, (self.now - start) // width))
+                        break
+            used = count if cut is None else cut + 1
+            self._trace_amplitude(ends[:used], after[:used])
+            amplitude = after[used - 1]
+            amplitude = int(amplitude) if exact else float(amplitude)
+            start = int(ends[used - 1]) + 1
+            if cut is None:
+                history = [value for value in extended[-2:]]
+            else:
+                history = []
+                d = self.d_next
+        return self._finish(amplitude, total)
 
-        def detect_at(n):
-            cycle = self.cycle(n)
-            fields = detect_fields(regs.at(head, DETECT, cycle))
-            following = regs.next_change(head, DETECT, cycle)
-            limit = math.inf if following is None else (following - self.start + 3) // 4
-            return fields, limit
+    def _amplitudes(self, y, amplitude, decay):
+        """Peak-amplitude tracker after each filtered sample."""
+        out = []
+        append = out.append
+        if self.exact:
+            for magnitude in (np.abs(y) << AMP_FRAC).tolist():
+                if magnitude > amplitude:
+                    amplitude += (magnitude - amplitude) >> 2
+                else:
+                    amplitude -= amplitude >> decay
+                append(amplitude)
+            return np.array(out, dtype=np.int64)
+        gain = 1.0 / (1 << decay)
+        for magnitude in np.abs(y).tolist():
+            if magnitude > amplitude:
+                amplitude += (magnitude - amplitude) / 4.0
+            else:
+                amplitude -= amplitude * gain
+            append(amplitude)
+        return np.array(out)
 
-        fields, cfg_limit = detect_at(0)
-        amp_init = regs.at(head, AMP_INIT, self.start)
-        amplitude = amp_init << AMP_FRAC if exact else float(amp_init)
-        first_positive = not self.reverse
-        open_time = None
+    def _trace_amplitude(self, ends, amplitudes):
+        for first, last in self.probe_ranges:
+            chosen = (ends >= first) & (ends <= last)
+            for end, amplitude in zip(ends[chosen].tolist(), amplitudes[chosen].tolist()):
+                self.amplitudes.append((self.cycle(end), amplitude))
+
+    def run_reference(self, samples, probes=()):
+        """The same as run, one window at a time (the check of run)."""
+        amplitude = self._prepare(samples, probes)
+        prefix = self.prefix.tolist()
+        total = len(prefix) - 1
+        exact = self.exact
+        fields, cfg_limit = self._detect_at(0)
         y1 = y2 = 0
         filled = 0
         start = 0
         d = self.d
-        probe_index = 0
         while True:
             width = 1 << d
             end = start + width - 1
@@ -639,7 +781,7 @@ class Head:
             while self.due() < end:
                 self.fire(self.due())
             if end >= cfg_limit:
-                fields, cfg_limit = detect_at(end)
+                fields, cfg_limit = self._detect_at(end)
             if exact:
                 y = (prefix[end + 1] - prefix[start]) << (3 - d)
             else:
@@ -649,40 +791,10 @@ class Head:
                     threshold = max(fields.thr_min, ((amplitude >> AMP_FRAC) * fields.thr_frac) >> 4)
                 else:
                     threshold = max(fields.thr_min, amplitude * fields.thr_frac / 16.0)
-                polarity = 0
                 if y1 > threshold and y1 > y2 and y1 >= y:
-                    polarity = 1
+                    self._pulse(1, y2, y1, y, end, d)
                 elif y1 < -threshold and y1 < y2 and y1 <= y:
-                    polarity = -1
-                if polarity:
-                    self.pulses += 1
-                    p = y2 - y
-                    q = y2 - 2 * y1 + y
-                    previous = end - width
-                    if exact:
-                        fraction = (32 * abs(p)) // abs(q)
-                        if (p < 0) != (q < 0):
-                            fraction = -fraction
-                        t = (previous << 6) - ((width - 1) << 5) + fraction * width
-                    else:
-                        t = 64.0 * (previous - (width - 1) / 2.0 + p / (2.0 * q) * width)
-                    if (polarity > 0) == first_positive:
-                        open_time = t
-                    else:
-                        if open_time is not None:
-                            spread = t - open_time
-                            if self.state != ST_LOCK:
-                                limit = SEARCH_PAIRING << 6
-                            elif exact:
-                                limit = (self.pitch >> 7) << 5
-                            else:
-                                limit = self.pitch / 4.0
-                            if exact:
-                                spread &= MASK22
-                            if spread <= limit:
-                                self.on_stripe(open_time + t if not exact else
-                                               (open_time << 1) + spread, end)
-                        open_time = None
+                    self._pulse(-1, y2, y1, y, end, d)
             if exact:
                 magnitude = abs(y) << AMP_FRAC
                 if magnitude > amplitude:
@@ -697,10 +809,8 @@ class Head:
                     amplitude -= amplitude / float(1 << fields.amp_decay)
             y2, y1 = y1, y
             filled += 1
-            if probe_index < len(probe_ranges) and end >= probe_ranges[probe_index][0]:
-                if end > probe_ranges[probe_index][1]:
-                    probe_index += 1
-                else:
+            for first, last in self.probe_ranges:
+                if first <= end <= last:
                     self.amplitudes.append((self.cycle(end), amplitude))
             while self.due() <= end:
                 self.fire(self.due())
@@ -708,10 +818,7 @@ class Head:
                 d = self.d_next
                 filled = 0
             start = end + 1
-        self.d = self.d_next
-        self.amplitude = amplitude
-        self.samples_seen = total
-        return self
+        return self._finish(amplitude, total)
 
     def _condition(self, samples):
         """DC removal of every sample, with DC_SHIFT as it stands per sample."""
