@@ -418,3 +418,21 @@ def test_chunked_run_equals_window_by_window(exact):
     assert [record.pos1_um for record in fast.records] == [record.pos1_um for record in reference.records]
     assert fast.stripes == reference.stripes and fast.events == reference.events
     assert fast.trace == reference.trace and fast.amplitudes == reference.amplitudes
+
+
+def test_realign_restarts_enabled_heads_after_four_cycles():
+    registers = servo.Registers([(0, 0, servo.CTRL, 1), (0, 2, servo.CTRL, 3)])
+    marks = [0, 1001]
+    runs = servo.head_runs(3000, registers, marks)
+    assert runs == [servo.Run(0, 0, 1001, 0), servo.Run(0, 1005, 3000, 0),
+                    servo.Run(2, 2, 1001, 1), servo.Run(2, 1007, 3000, 1)]
+
+
+def test_d_change_reaches_the_windows_five_samples_later():
+    frames = 6
+    x = tape_positions(frames, lambda _: 1.0, False)
+    run = run_head(readback(x, stripe_centres(frames, 0.0)), writes=[(servo.PITCH_INIT, 104)])
+    changes = [(cycle // 4, d) for cycle, _, d, _ in run.trace]
+    first = next((sample, d) for sample, d in changes if d != 1)
+    assert run.d_switch >= first[0] + servo.D_LATENCY
+    assert first[1] == 2

@@ -127,6 +127,10 @@ AC_UM = 100.0
 UM_PER_RATIO = AC_UM / (2.0 * math.tan(math.radians(THETA_DEG)))
 HEAD_RATE = 1e9 / 3.0 / HEADS  # samples per second of one head
 
+# samples from the frame logic's visit that changes D to the first sample
+# whose window may use it
+D_LATENCY = 5
+
 # pulse pairing limit in SEARCH, in samples
 SEARCH_PAIRING = 256
 
@@ -294,6 +298,7 @@ class Head:
         self.pitch = pitch_init << 7 if exact else float(pitch_init * 128)
         self.d = initial_d(pitch_init)
         self.d_next = self.d
+        self.d_switch = 0
         self.state = ST_SEARCH
         self.records = []
         self.events = []
@@ -489,6 +494,7 @@ class Head:
         new = d_rule(self.d_next, self.pitch)
         if new != self.d_next:
             self.d_next = new
+            self.d_switch = n + D_LATENCY
             self._trace(n)
 
     def _trace(self, n):
@@ -672,10 +678,15 @@ class Head:
         start = 0
         d = self.d
         while True:
+            if self.d_next != d and start >= self.d_switch:
+                d = self.d_next
+                history = []
             width = 1 << d
             count = min(chunk, (total - start) // width)
             if count <= 0:
                 break
+            if self.d_next != d:
+                count = min(count, -((start - self.d_switch) // width))
             fields, limit = self._detect_at(start + width - 1)
             if limit < math.inf:
                 count = max(1, min(count, (limit - start) // width))
@@ -697,42 +708,35 @@ class Head:
             level = threshold[tested]
             positive = (centre > level) & (centre > left) & (centre >= right)
             negative = (centre < -level) & (centre < left) & (centre <= right)
-            cut = None
+            # a change of D keeps the old D for the windows that start before
+            # its switch sample, and the rest of the chunk is formed again
+            used = [count]
+
+            def fire_until(last):
+                while self.due() <= min(last, int(ends[used[0] - 1])):
+                    changed = self.d_next != d
+                    self.fire(self.due())
+                    if not changed and self.d_next != d:
+                        used[0] = min(used[0], max(1, -((start - self.d_switch) // width)))
+
             for index in np.nonzero(positive | negative)[0]:
                 window = int(tested[index])
                 end = int(ends[window])
-                while self.due() < end:
-                    self.fire(self.due())
-                    if cut is None and self.d_next != d:
-                        cut = max(0, (self.now - start) // width)
-                        if cut < window:
-                            break
-                if cut is not None and cut < window:
+                fire_until(end - 1)
+                if window >= used[0]:
                     break
                 self._pulse(1 if positive[index] else -1, left[index], centre[index],
                             right[index], end, d)
-                while self.due() <= end:
-                    self.fire(self.due())
-                if self.d_next != d:
-                    cut = window
-                    break
-            if cut is None:
-                last = int(ends[-1])
-                while self.due() <= last:
-                    self.fire(self.due())
-                    if self.d_next != d:
-                        cut = max(0, min(count - 1, (self.now - start) // width))
-                        break
-            used = count if cut is None else cut + 1
+                if self.d_next != d and window < used[0]:
+                    used[0] = min(used[0], max(window + 1, -((start - self.d_switch) // width)))
+                fire_until(end)
+            fire_until(int(ends[-1]))
+            used = used[0]
             self._trace_amplitude(ends[:used], after[:used])
             amplitude = after[used - 1]
             amplitude = int(amplitude) if exact else float(amplitude)
             start = int(ends[used - 1]) + 1
-            if cut is None:
-                history = [value for value in extended[-2:]]
-            else:
-                history = []
-                d = self.d_next
+            history = [value for value in extended[:known + used][-2:]]
         return self._finish(amplitude, total)
 
     def _amplitudes(self, y, amplitude, decay):
@@ -814,10 +818,10 @@ class Head:
                     self.amplitudes.append((self.cycle(end), amplitude))
             while self.due() <= end:
                 self.fire(self.due())
-            if self.d_next != d:
+            start = end + 1
+            if self.d_next != d and start >= self.d_switch:
                 d = self.d_next
                 filled = 0
-            start = end + 1
         return self._finish(amplitude, total)
 
     def _condition(self, samples):
@@ -900,7 +904,7 @@ def head_runs(cycles, registers, frame_cycles=(), resets=()):
             for running in list(active):
                 stop(running, cycle)
                 ctrl = registers.at(running, CTRL, cycle)
-                active[running] = (first_slot(running, cycle), (ctrl >> 1) & 1)
+                active[running] = (first_slot(running, cycle + 4), (ctrl >> 1) & 1)
         else:
             enable = value & 1
             if enable and head not in active:
