@@ -63,11 +63,22 @@ def read_samples(path):
             expected = cycle + len(tokens)
     if not samples:
         raise DumpError(f"{name}: no sample")
-    marks = np.array(frames, dtype=np.int64)
-    if marks.size:
-        keep = np.concatenate(([True], (np.diff(marks) % 4) != 0))
-        marks = marks[keep]
-    return np.concatenate(samples), marks.tolist()
+    return np.concatenate(samples), frames
+
+
+def phase_changes(marks, resets):
+    """The servo_frame cycles that can realign the slots: the first, every one
+    not a multiple of 4 cycles after the one before, and the first after
+    every reset."""
+    marks = np.array(marks, dtype=np.int64)
+    if not marks.size:
+        return []
+    keep = np.concatenate(([True], (np.diff(marks) % 4) != 0))
+    for _, release in resets:
+        after = np.searchsorted(marks, release)
+        if after < marks.size:
+            keep[after] = True
+    return marks[keep].tolist()
 
 
 def servo_writes(writes):
@@ -144,7 +155,8 @@ def load(folder):
     _, writes = read_regs(os.path.join(folder, "regs.txt"))
     resets = read_resets(os.path.join(folder, "resets.txt"))
     writes = servo_writes(writes)
-    return {"samples": samples, "marks": marks, "writes": writes, "resets": resets}
+    return {"samples": samples, "marks": phase_changes(marks, resets), "writes": writes,
+            "resets": resets}
 
 
 def optional_record(record, run, end_cycle):

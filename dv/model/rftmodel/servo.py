@@ -866,14 +866,16 @@ Run = namedtuple("Run", "head start stop reverse")
 def head_runs(cycles, registers, frame_cycles=(), resets=()):
     """Enable intervals of every head: (head, first sample cycle, stop cycle,
     reverse). A realigning servo_frame restarts every enabled head."""
+    # slot 0 is expected in cycle 0 and in the first cycle out of every reset
     realigns = []
     phase = 0
-    previous = None
+    releases = sorted(release for _, release in resets)
     for cycle in sorted(frame_cycles):
-        if (previous is None and cycle % 4 != 0) or (previous is not None and (cycle - phase) % 4):
+        while releases and releases[0] <= cycle:
+            phase = releases.pop(0) % 4
+        if (cycle - phase) % 4:
             realigns.append((cycle, cycle % 4))
         phase = cycle % 4
-        previous = cycle
     events = []
     for cycle, head, offset, value in registers.writes:
         if offset == CTRL:
