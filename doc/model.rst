@@ -514,3 +514,118 @@ chapter's example has it, and correct it when the flag is SLIP.
 ``check_streams.py`` and ``ber.py`` run on dumps
 that the model writes itself, unchanged and with planted faults, and must
 pass the first and fail the second.
+
+Servo demodulator
+-----------------
+
+``rftmodel.servo`` predicts what each servo head of :doc:`units/servo` sends
+and holds: its records in order, its LPOS words, its events and its state.
+It works per transaction and does not predict the cycle in which a record
+leaves the block. Widths, register offsets, reset values and record fields
+come from ``rtl/include/rft_servo.vh``.
+
+``run_model`` takes the servo sample of every cycle, the servo register
+writes, the cycles of ``servo_frame`` and the resets of a test. It first cuts
+each head's life into runs, from an enable to the write that disables it, a
+realignment, a reset or the end of the log, with the first sample of each
+run as the chapter's Conditioning section gives it. A run is one ``Head``.
+The DC loop runs sample by sample, and the moving sums come from a prefix
+sum of the DC-free samples. The filtered samples, the amplitude tracker and
+the extremum tests are formed with NumPy for up to 4,096 windows at a time.
+The pulses, the stripe pairing and the frame logic then run in Python, one
+visit at a time, and a change of D makes the windows from its switch sample
+on be formed again. The burst timeout and the close on time are scheduled as
+the first visit that meets their condition. Times are kept as unbounded
+integers and reduced modulo the stamp's width wherever the chapter reads
+them, which gives the chapter's values because every difference it takes is
+shorter than half the modulus. ``Head.run_reference`` steps one window at a
+time with plain scalar code and serves as the check of the chunked run.
+
+With ``exact=False`` the same code is the floating-point demodulator. It
+keeps every decision of the structure (thresholds, extrema, pairing, bursts,
+windows, good and bad frames) but computes in double precision with no
+truncation or wrap: the DC estimate, the moving sum scaled to eight samples,
+the fraction δ = p/(2q), the pulse and stripe times, the sums, the ratios
+and the pitch. Its position is (r·2^16 − R0)·K/2^20 µm, the PES formula
+without rounding, so the two differ only by the quantization of the design.
+
+Where the chapter leaves a detail open, the model takes this reading.
+
+* A register write logged in cycle c is seen by every sample of cycle c or
+  later. SRV_DETECT is read at the cycle of each window's last sample, and
+  SRV_FRAME_CFG, SRV_PES_K, SRV_PES_R0 and SRV_SYNC at the frame close.
+* Slot 0 is expected in cycle 0 and in the first cycle out of every reset
+  until the first ``servo_frame``.
+* Events and records carry the cycle of the visit that closed the frame, so
+  the checks below allow for the design's latency after it.
+
+Servo check
+~~~~~~~~~~~
+
+``dv/model/check_servo.py --dir TESTDIR`` is the POST step of the servo
+tests. It reads the files below, runs the model and compares every record of
+the stream with the model's, per head and in order, bit for bit.
+
+======================== ==========================================================
+File                     Content
+======================== ==========================================================
+``servo_in.txt``         The servo sample of every cycle from cycle 0, with the
+                         cycles in which ``servo_frame`` is high
+``regs.txt``             The register writes, of which the servo block's are used
+``resets.txt``           Every reset after the first
+``servo_out.txt``        Every record taken from ``m_servo_*``, with its cycle
+``servo_regs_end.txt``   The servo registers read at the end of the test
+``servo_expect.txt``     Optional: dropped records and LPOS words the test expects
+======================== ==========================================================
+
+A model record that is missing from the stream counts as dropped, unless its
+frame closed less than 256 cycles before its head stopped or the log ended
+(a frame whose record is still being formed when its head is disabled makes
+none). The dropped records of a head must match the SRV_COUNT_OVERFLOW value
+read at the end and set SRV_IRQ_STATUS.OVERFLOW, so a record that is lost
+without a drop count fails. A record in the stream that the model does not
+have fails as well. The end registers are compared with what the model held
+up to 256 cycles before each read: the counters other than OVERFLOW,
+SRV_LAST, SRV_LPOS_WORD, SRV_PITCH, SRV_STATUS (STATE alone for a disabled
+head), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and the writable
+registers. The script prints one line per head and the number of records
+and registers compared. It exits with 1 on any difference, on a missing,
+empty or unreadable file, and when no record was compared.
+
+Servo accuracy
+~~~~~~~~~~~~~~
+
+``dv/model/servo_accuracy.py --dir TESTDIR ...`` measures the position error
+of the design and of the floating-point demodulator against the pattern
+source's truth (``servo_truth_h<h>.txt``) over the valid position samples of
+every head with a truth file. Each record is given the truth frame whose last
+stripe the reader passed last before the record was taken (or, for the float
+demodulator, made), within half a frame, and frames with a dropout are left
+out. PES1 is compared with the true y at the A-B midpoint and PES2 with the
+true y at the C-D midpoint, both in µm (PES/256). A folder passes when the
+design's rms error is at most 1.3 times the float demodulator's and the
+design has at least 95% as many valid samples. The script prints a line per
+folder and a summary line, and exits with 1 when a folder fails or cannot be
+read.
+
+Tests of the servo model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/test_servo.py`` builds the readback of ideal stripes from the
+format table of the chapter (Lorentzian transitions, PW50 0.6 µm) and checks
+the model against the geometry. At 1, 4 and 12 m/s in both directions and
+positions from −40 to 35 µm, every record must be good, both PES within
+0.1 µm of y and the speed within half a sample of the A-to-C interval. A
+changed K and R0 must give K·(r − R0) within rounding, and saturate both
+ways. Stripe times must lie within 0.1·2^D samples of the true crossing at
+each D, which checks the (2^D − 1)/2 correction. LPOS words must be found in
+both directions with the bit of every record equal to the bit written, an
+erased data bit must flag its word, and a missing A, B, C or D burst must
+give exactly one bad record. Six missing B bursts with LOSS_COUNT 3 must end
+LOCK on the third bad frame and lock again. On a speed ramp from 1 to 12 m/s
+D must step through every value with its hysteresis, and both PES must lie
+within 0.1 µm of the ratio of the true stripe times. SEARCH must acquire with
+PITCH_INIT a quarter and four times the pitch at 1 and 12 m/s. The chunked
+run must equal the window-by-window run, and ``check_servo.py`` must pass
+dumps that the model writes and fail a flipped bit, a lost record without a
+drop count, a wrong counter and a missing or empty file.
