@@ -37,7 +37,15 @@ lane/rft_tdet.v
 lane/rft_wfmt.v
 lib/rft_reset_sync.v
 ram/rft_ram_1r1w.v
+servo/rft_servo.v
+servo/rft_srv_acc.v
+servo/rft_srv_cond.v
+servo/rft_srv_div.v
+servo/rft_srv_frame.v
+servo/rft_srv_lpos.v
 servo/rft_srv_out.v
+servo/rft_srv_pos.v
+servo/rft_srv_pulse.v
 servo/rft_srv_regs.v
 top/rft_ctrl.v
 top/rft_out.v

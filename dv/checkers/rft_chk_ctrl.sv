@@ -1,4 +1,4 @@
-// APB completer, lane register bus and global status rules, bound to rft_ctrl
+// APB completer, lane and servo register buses and global status rules, bound to rft_ctrl
 module rft_chk_ctrl #(
     parameter int NUM_LANES = 8,
     parameter int TRACKS_PER_LANE = 4,
@@ -18,6 +18,10 @@ module rft_chk_ctrl #(
     input logic [             1:0] ctrl_lreg_track,
     input logic [   NUM_LANES-1:0] lane_lreg_ack,
     input logic [NUM_LANES*32-1:0] lane_lreg_rdata,
+    input logic                    ctrl_sreg_req,
+    input logic                    servo_sreg_ack,
+    input logic [            31:0] servo_sreg_rdata,
+    input logic                    servo_irq,
     input logic                    out_overflow,
     input logic                    ctrl_global_wr,
     input logic [            11:0] ctrl_offset_s1,
@@ -30,6 +34,7 @@ module rft_chk_ctrl #(
 
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_servo.vh"
 
   localparam logic [CNT_W-1:0] COUNT_MAX = '1;
 
@@ -38,14 +43,15 @@ module rft_chk_ctrl #(
   logic [          3:0] chk_block;
   logic                 chk_lane_block;
   logic                 chk_no_block;
+  logic                 chk_servo_block;
   logic [         31:0] chk_ack_rdata;
   logic                 chk_status_clear;
   logic                 chk_count_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) ctrl_busy <= 1'b0;
-    else if (|ctrl_lreg_req) ctrl_busy <= 1'b1;
-    else if (|lane_lreg_ack) ctrl_busy <= 1'b0;
+    else if (|ctrl_lreg_req || ctrl_sreg_req) ctrl_busy <= 1'b1;
+    else if (|lane_lreg_ack || servo_sreg_ack) ctrl_busy <= 1'b0;
   end
 
   // completion only in an access phase, for one cycle
@@ -67,6 +73,25 @@ module rft_chk_ctrl #(
   a_no_req_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) |ctrl_lreg_req |-> !ctrl_busy);
 
+  // the servo block answers a request in the next cycle, and alone
+  a_servo_req_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_sreg_req |-> ctrl_lreg_req == '0 &&
+                   !ctrl_busy);
+  a_servo_ack_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_sreg_req |=> servo_sreg_ack);
+  a_servo_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) servo_sreg_ack |-> $past(
+      ctrl_sreg_req
+  ) && lane_lreg_ack == '0);
+  a_servo_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      servo_sreg_ack && !ctrl_write_s1 |=> pready && prdata == $past(
+      servo_sreg_rdata
+  ));
+  a_servo_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_setup && chk_servo_block && paddr[1:0] == 2'b00 |=> ctrl_sreg_req ##2 pready);
+
   // an access phase ends in bounded time
   a_access_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,7 +103,8 @@ module rft_chk_ctrl #(
   // lane numbers of the block field
   assign chk_block = paddr[ADDR_BLOCK_LSB+:ADDR_BLOCK_W];
   assign chk_lane_block = chk_block < NUM_LANES;
-  assign chk_no_block = !chk_lane_block && chk_block != BLOCK_GLOBAL;
+  assign chk_servo_block = chk_block == BLOCK_SERVO;
+  assign chk_no_block = !chk_lane_block && chk_block != BLOCK_GLOBAL && !chk_servo_block;
 
   always_ff @(posedge clk) begin
     if (!rst_n) chk_requested <= '0;
@@ -156,6 +182,9 @@ module rft_chk_ctrl #(
       !chk_count_clear && !out_overflow |=> $stable(
       ctrl_overflow_count
   ));
+
+  a_servo_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) servo_irq |=> irq);
 
   c_glb_status_meets_discard :
   cover property (@(posedge clk) disable iff (!rst_n) chk_status_clear && out_overflow);

@@ -1,8 +1,9 @@
 // APB3 completer, global registers and the interrupt output. A transfer is
-// captured in its setup phase and passed to one lane, or served here for the
-// global block. The response is registered, so pready rises two cycles after
-// the setup phase for the global block, three for a track register, and later
-// for a detector or equalizer memory that waits for its port.
+// captured in its setup phase and passed to one lane or to the servo
+// registers, or served here for the global block. The response is
+// registered, so pready rises two cycles after the setup phase for the global
+// block, three for a track or servo register, and later for a detector or
+// equalizer memory that waits for its port.
 module rft_ctrl #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4,
@@ -27,6 +28,11 @@ module rft_ctrl #(
     lane_lreg_rdata,
     lane_lreg_err,
     lane_lreg_irq,
+    ctrl_sreg_req,
+    servo_sreg_ack,
+    servo_sreg_rdata,
+    servo_sreg_err,
+    servo_irq,
     ctrl_out_cfg,
     out_overflow,
     ctrl_ppp_cfg,
@@ -37,6 +43,7 @@ module rft_ctrl #(
   /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_servo.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NL = NUM_LANES;
@@ -47,16 +54,16 @@ module rft_ctrl #(
   localparam integer PPP_INDEX_W = 3;
   localparam integer PPP_BLOCK_LSB = PPP_INDEX_LSB + PPP_INDEX_W;
   localparam [7:0] SKEW_LIMIT_RESET = 8'd64;
-  localparam integer SUMMARY_GLOBAL = 8;
   localparam integer CONFIG_TPL_LSB = 4;
-  localparam integer SUMMARY_W = SUMMARY_GLOBAL + 1;
+  localparam integer SUMMARY_W = SUMMARY_SERVO + 1;
   localparam integer CONFIG_TAPS_LSB = 8;
   localparam [ADDR_BLOCK_W-1:0] GLOBAL_BLOCK = BLOCK_GLOBAL[ADDR_BLOCK_W-1:0];
+  localparam [ADDR_BLOCK_W-1:0] SERVO_BLOCK = BLOCK_SERVO[ADDR_BLOCK_W-1:0];
   localparam [SLOT_W:0] TPL_COUNT = TRACKS_PER_LANE[SLOT_W:0];
 
   // transfer state
   localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_LANE = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
 
   input wire clk;
@@ -78,6 +85,11 @@ module rft_ctrl #(
   input wire [NUM_LANES*REG_W-1:0] lane_lreg_rdata;
   input wire [NUM_LANES-1:0] lane_lreg_err;
   input wire [NUM_LANES-1:0] lane_lreg_irq;
+  output reg ctrl_sreg_req;
+  input wire servo_sreg_ack;
+  input wire [REG_W-1:0] servo_sreg_rdata;
+  input wire servo_sreg_err;
+  input wire servo_irq;
   output wire [REG_W-1:0] ctrl_out_cfg;
   input wire out_overflow;
   output wire [REG_W-1:0] ctrl_ppp_cfg;
@@ -103,14 +115,15 @@ module rft_ctrl #(
   wire    [         SLOT_W-1:0] ctrl_track;
   wire                          ctrl_lane_hit;
   wire                          ctrl_lane_ok;
+  wire                          ctrl_servo_ok;
   wire                          ctrl_global_ok;
   wire                          ctrl_global_wr;
   wire                          ctrl_ppp_event_sel;
   reg     [          REG_W-1:0] ctrl_global_rdata;
   reg                           ctrl_global_hit;
-  wire                          ctrl_lane_ack;
-  reg     [          REG_W-1:0] ctrl_lane_rdata;
-  wire                          ctrl_lane_err;
+  wire                          ctrl_unit_ack;
+  reg     [          REG_W-1:0] ctrl_unit_rdata;
+  wire                          ctrl_unit_err;
   wire    [      SUMMARY_W-1:0] ctrl_summary;
   reg     [             NL-1:0] ctrl_lane_sel;
   reg     [      MAX_LANES-1:0] ctrl_lane_irq_all;
@@ -136,6 +149,10 @@ module rft_ctrl #(
   assign ctrl_lane_hit = |ctrl_lane_sel;
   assign ctrl_lane_ok  = ctrl_lane_hit && ({1'b0, ctrl_track} < TPL_COUNT) && (paddr[1:0] == 2'b00);
 
+  // The servo block takes the head in the track field and shares the lane
+  // bus fields, which a lane reads only with its own request.
+  assign ctrl_servo_ok = (ctrl_block == SERVO_BLOCK) && (paddr[1:0] == 2'b00);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_state <= ST_IDLE;
@@ -144,6 +161,7 @@ module rft_ctrl #(
       ctrl_wdata_s1 <= {PPP_EVENT_REG_W{1'b0}};
       ctrl_global_s1 <= 1'b0;
       ctrl_lreg_req <= {NL{1'b0}};
+      ctrl_sreg_req <= 1'b0;
       ctrl_lreg_write <= 1'b0;
       ctrl_lreg_track <= {SLOT_W{1'b0}};
       ctrl_lreg_addr <= {REG_OFS_W{1'b0}};
@@ -153,6 +171,7 @@ module rft_ctrl #(
       prdata <= {REG_W{1'b0}};
     end else begin
       ctrl_lreg_req <= {NL{1'b0}};
+      ctrl_sreg_req <= 1'b0;
       pready <= 1'b0;
       pslverr <= 1'b0;
       case (ctrl_state)
@@ -162,23 +181,24 @@ module rft_ctrl #(
             ctrl_write_s1  <= pwrite;
             ctrl_wdata_s1  <= pwdata[PPP_EVENT_REG_W-1:0];
             ctrl_global_s1 <= ctrl_global_ok;
-            if (ctrl_lane_ok) begin
-              ctrl_lreg_req <= ctrl_lane_sel;
+            if (ctrl_lane_ok || ctrl_servo_ok) begin
+              ctrl_lreg_req <= ctrl_lane_ok ? ctrl_lane_sel : {NL{1'b0}};
+              ctrl_sreg_req <= ctrl_servo_ok;
               ctrl_lreg_write <= pwrite;
               ctrl_lreg_track <= ctrl_track;
               ctrl_lreg_addr <= paddr[REG_OFS_W-1:0];
               ctrl_lreg_wdata <= pwdata;
-              ctrl_state <= ST_LANE;
+              ctrl_state <= ST_WAIT;
             end else begin
               ctrl_state <= ST_DONE;
             end
           end
         end
-        ST_LANE: begin
-          if (ctrl_lane_ack) begin
+        ST_WAIT: begin
+          if (ctrl_unit_ack) begin
             pready <= 1'b1;
-            pslverr <= ctrl_lane_err;
-            prdata <= ctrl_write_s1 ? {REG_W{1'b0}} : ctrl_lane_rdata;
+            pslverr <= ctrl_unit_err;
+            prdata <= ctrl_write_s1 ? {REG_W{1'b0}} : ctrl_unit_rdata;
             ctrl_state <= ST_IDLE;
           end
         end
@@ -193,14 +213,15 @@ module rft_ctrl #(
     end
   end
 
-  // lane response, one lane answers at a time and its ack selects its data
-  assign ctrl_lane_ack = |lane_lreg_ack;
-  assign ctrl_lane_err = |(lane_lreg_err & lane_lreg_ack);
+  // lane or servo response, one unit answers at a time and its ack selects
+  // its data
+  assign ctrl_unit_ack = |lane_lreg_ack || servo_sreg_ack;
+  assign ctrl_unit_err = |(lane_lreg_err & lane_lreg_ack) || (servo_sreg_err && servo_sreg_ack);
 
   always @(*) begin
-    ctrl_lane_rdata = {REG_W{1'b0}};
+    ctrl_unit_rdata = servo_sreg_rdata & {REG_W{servo_sreg_ack}};
     for (source = 0; source < NL; source = source + 1)
-    ctrl_lane_rdata = ctrl_lane_rdata |
+    ctrl_unit_rdata = ctrl_unit_rdata |
         (lane_lreg_rdata[source*REG_W+:REG_W] & {REG_W{lane_lreg_ack[source]}});
   end
 
@@ -263,7 +284,7 @@ module rft_ctrl #(
     ctrl_lane_irq_all[NL-1:0] = lane_lreg_irq;
   end
 
-  assign ctrl_summary = {ctrl_irq_status && ctrl_irq_enable, ctrl_lane_irq_all};
+  assign ctrl_summary = {servo_irq, ctrl_irq_status && ctrl_irq_enable, ctrl_lane_irq_all};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) irq <= 1'b0;
@@ -281,9 +302,10 @@ module rft_ctrl #(
         ctrl_global_rdata[CONFIG_TAPS_LSB-1:CONFIG_TPL_LSB] =
             TRACKS_PER_LANE[CONFIG_TAPS_LSB-CONFIG_TPL_LSB-1:0];
         ctrl_global_rdata[CONFIG_TAPS_LSB+:5] = FIR_TAPS[4:0];
+        ctrl_global_rdata[F_CONFIG_SERVO] = 1'b1;
       end
       R_GLB_OUT_CFG: ctrl_global_rdata[SKEW_LIMIT_W-1:0] = ctrl_skew_limit;
-      R_GLB_IRQ_SUMMARY: ctrl_global_rdata[SUMMARY_GLOBAL:0] = ctrl_summary;
+      R_GLB_IRQ_SUMMARY: ctrl_global_rdata[SUMMARY_SERVO:0] = ctrl_summary;
       R_GLB_IRQ_STATUS: ctrl_global_rdata[0] = ctrl_irq_status;
       R_GLB_IRQ_ENABLE: ctrl_global_rdata[0] = ctrl_irq_enable;
       R_GLB_OVERFLOW_COUNT: ctrl_global_rdata[CNT_W-1:0] = ctrl_overflow_count;

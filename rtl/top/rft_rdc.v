@@ -1,4 +1,5 @@
-// Read channel block: NUM_LANES lanes, the output scheduler and the register port
+// Read channel block: NUM_LANES lanes, the output scheduler, the servo
+// demodulator and the register port
 module rft_rdc #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4,
@@ -34,12 +35,19 @@ module rft_rdc #(
     m_axis_tready,
     m_axis_tlast,
     m_axis_tuser,
+    servo_sample,
+    servo_frame,
+    m_servo_tdata,
+    m_servo_tvalid,
+    m_servo_tready,
+    m_servo_tlast,
     irq
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_servo.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NL = NUM_LANES;
@@ -79,6 +87,12 @@ module rft_rdc #(
   input wire m_axis_tready;
   output wire m_axis_tlast;
   output wire [TUSER_W-1:0] m_axis_tuser;
+  input wire [SRV_ADC_W-1:0] servo_sample;
+  input wire servo_frame;
+  output wire [SRV_REC_W-1:0] m_servo_tdata;
+  output wire m_servo_tvalid;
+  input wire m_servo_tready;
+  output wire m_servo_tlast;
   output wire irq;
 
   wire                  sys_rst_n;
@@ -97,6 +111,13 @@ module rft_rdc #(
   wire [          31:0] ctrl_ppp_cfg;
   wire [PPP_LIST_W-1:0] ctrl_ppp_event_list;
   wire                  out_overflow;
+
+  // servo register bus
+  wire                  ctrl_sreg_req;
+  wire                  servo_sreg_ack;
+  wire [          31:0] servo_sreg_rdata;
+  wire                  servo_sreg_err;
+  wire                  servo_irq;
 
   // segment interface
   wire [        NL-1:0] out_seg_rd_req;
@@ -145,6 +166,11 @@ module rft_rdc #(
       .lane_lreg_rdata(lane_lreg_rdata),
       .lane_lreg_err(lane_lreg_err),
       .lane_lreg_irq(lane_lreg_irq),
+      .ctrl_sreg_req(ctrl_sreg_req),
+      .servo_sreg_ack(servo_sreg_ack),
+      .servo_sreg_rdata(servo_sreg_rdata),
+      .servo_sreg_err(servo_sreg_err),
+      .servo_irq(servo_irq),
       .ctrl_out_cfg(ctrl_out_cfg),
       .out_overflow(out_overflow),
       .ctrl_ppp_cfg(ctrl_ppp_cfg),
@@ -235,6 +261,26 @@ module rft_rdc #(
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser)
+  );
+
+  rft_servo u_servo (
+      .clk(clk),
+      .rst_n(sys_rst_n),
+      .servo_sample(servo_sample),
+      .servo_frame(servo_frame),
+      .sreg_req(ctrl_sreg_req),
+      .sreg_write(ctrl_lreg_write),
+      .sreg_head(ctrl_lreg_track),
+      .sreg_addr(ctrl_lreg_addr),
+      .sreg_wdata(ctrl_lreg_wdata),
+      .sreg_ack(servo_sreg_ack),
+      .sreg_rdata(servo_sreg_rdata),
+      .sreg_err(servo_sreg_err),
+      .srv_irq(servo_irq),
+      .m_servo_tdata(m_servo_tdata),
+      .m_servo_tvalid(m_servo_tvalid),
+      .m_servo_tready(m_servo_tready),
+      .m_servo_tlast(m_servo_tlast)
   );
 
 endmodule

@@ -1,6 +1,6 @@
 // Stand-in for rft_rdc in gate-level runs: the synthesized netlist of one
-// lane (renamed rft_rdc_gates), and a check that every control output is
-// known from the first clock edge after reset on
+// lane with the servo demodulator (renamed rft_rdc_gates), and a check that
+// every control output is known from the first clock edge after reset on
 module rft_rdc #(
     parameter integer NUM_LANES = 1,
     parameter integer TRACKS_PER_LANE = 4,
@@ -36,11 +36,18 @@ module rft_rdc #(
     m_axis_tready,
     m_axis_tlast,
     m_axis_tuser,
+    servo_sample,
+    servo_frame,
+    m_servo_tdata,
+    m_servo_tvalid,
+    m_servo_tready,
+    m_servo_tlast,
     irq
 );
 
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_servo.vh"
 
   localparam integer NL = NUM_LANES;
   localparam integer NT = NUM_LANES * TRACKS_PER_LANE;
@@ -76,6 +83,12 @@ module rft_rdc #(
   input wire m_axis_tready;
   output wire m_axis_tlast;
   output wire [TUSER_W-1:0] m_axis_tuser;
+  input wire [SRV_ADC_W-1:0] servo_sample;
+  input wire servo_frame;
+  output wire [SRV_REC_W-1:0] m_servo_tdata;
+  output wire m_servo_tvalid;
+  input wire m_servo_tready;
+  output wire m_servo_tlast;
   output wire irq;
 
   // the netlist is built for one size only
@@ -117,12 +130,28 @@ module rft_rdc #(
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
+      .servo_sample(servo_sample),
+      .servo_frame(servo_frame),
+      .m_servo_tdata(m_servo_tdata),
+      .m_servo_tvalid(m_servo_tvalid),
+      .m_servo_tready(m_servo_tready),
+      .m_servo_tlast(m_servo_tlast),
       .irq(irq)
   );
 
   // control outputs known out of reset
-  wire [NL+NT+NL+NT+5-1:0] control_outputs = {
-    afe_valid, wr_tready, wb_strobe, wb_gate, pready, pslverr, m_axis_tvalid, m_axis_tlast, irq
+  wire [NL+NT+NL+NT+7-1:0] control_outputs = {
+    afe_valid,
+    wr_tready,
+    wb_strobe,
+    wb_gate,
+    pready,
+    pslverr,
+    m_axis_tvalid,
+    m_axis_tlast,
+    m_servo_tvalid,
+    m_servo_tlast,
+    irq
   };
   bit reset_seen;
   bit released;
