@@ -85,6 +85,15 @@ def parse_paths(path):
     return paths
 
 
+def block_worst_path(paths, instance):
+    """Worst listed path that starts or ends in a block instance: (slack,
+    start, end), or None with the slack of the last listed path."""
+    for slack, start, end in sorted(paths):
+        if start.startswith(instance + "/") or end.startswith(instance + "/"):
+            return (slack, start, end), None
+    return None, max(slack for slack, _, _ in paths)
+
+
 def worst_paths(paths, count):
     """The worst paths with the lane index masked, so that one path of
     every lane takes one row: (slack, lanes, start, end)."""
@@ -97,6 +106,22 @@ def worst_paths(paths, count):
             merged[key] = [slack, 1]
     rows = sorted((slack, lanes, start, end) for (start, end), (slack, lanes) in merged.items())
     return rows[:count]
+
+
+def top_instances(path, top):
+    """Instances in the top module of the netlist: {instance: module}."""
+    instances = {}
+    inside = False
+    for line in path.read_text().splitlines():
+        if re.match(r"^module " + re.escape(top) + r"\b", line):
+            inside = True
+        elif inside and line.startswith("endmodule"):
+            break
+        elif inside:
+            match = re.match(r"^\s*(rft_\S+) \\?(\S+)\s*\(", line)
+            if match:
+                instances[match.group(2)] = match.group(1)
+    return instances
 
 
 def parse_estimate(path):
@@ -194,7 +219,7 @@ def main():
     args = parser.parse_args()
 
     try:
-        for name in ("cells.txt", "results.txt", "paths.txt", "synth.log"):
+        for name in ("cells.txt", "results.txt", "paths.txt", "synth.log", "netlist.v"):
             if not (args.dir / name).is_file():
                 raise ReportError(f"{args.dir / name} is missing")
         modules, hierarchy = parse_cells(args.dir / "cells.txt")
@@ -227,7 +252,32 @@ def main():
         for lane in lane_instances:
             attribute(modules, budget, lane, None, totals)
         lane_cells = sum(totals.values())
-        shared_cells = std_cells - lane_cells
+
+        # Blocks outside the lanes whose module has a budget line of its own
+        # (the servo demodulator) count whole, not per lane.
+        block_totals = {}
+        block_instances = {}
+        if base_name(args.top) != args.lane:
+            for child in modules[args.top]["submodules"]:
+                line = budget_line_of(budget, child)
+                if base_name(child) == args.lane or line is None:
+                    continue
+                for _ in range(modules[args.top]["submodules"][child]):
+                    attribute(modules, budget, child, line, block_totals)
+                block_instances.setdefault(line, []).append(child)
+        overlap = set(totals) & set(block_totals) - {None}
+        if overlap:
+            names = ", ".join(budget[index][0] for index in sorted(overlap))
+            raise ReportError(f"budget lines counted both inside and outside the lanes: {names}")
+        block_cells = sum(block_totals.values())
+        shared_cells = std_cells - lane_cells - block_cells
+        netlist_instances = top_instances(args.dir / "netlist.v", args.top)
+        block_instance_names = {}
+        for line, children in block_instances.items():
+            names = sorted(name for name, module in netlist_instances.items() if module in children)
+            if not names:
+                raise ReportError(f"no instance of {', '.join(children)} in the top of the netlist")
+            block_instance_names[line] = names[0]
     except (ReportError, OSError, ValueError) as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 2
@@ -249,11 +299,37 @@ def main():
     rows.append("")
     rows.append("%-48s %10s %10s %8s" % ("unit (mean of %d lanes)" % lanes, "cells", "budget", "share"))
     for index, (unit, _, cells) in enumerate(budget):
-        measured = totals.get(index, 0) / lanes
+        if index not in totals:
+            continue
+        measured = totals[index] / lanes
         rows.append("%-48s %10.0f %10d %7.0f%%" % (unit, measured, cells, 100.0 * measured / cells))
     if None in totals:
         rows.append("%-48s %10.0f %10s" % ("lane cells in no budget line", totals[None] / lanes, "-"))
     rows.append("%-48s %10.0f %10s" % ("shared control and top, per lane", shared_cells / lanes, "-"))
+    rows.append("")
+    rows.append("%-48s %10s %10s %8s" % ("block outside the lanes (whole block)", "cells", "budget", "share"))
+    block_rows = 0
+    for index, (unit, _, cells) in enumerate(budget):
+        if index in block_totals:
+            measured = block_totals[index]
+            rows.append("%-48s %10d %10d %7.0f%%" % (unit, measured, cells, 100.0 * measured / cells))
+            worst, floor = block_worst_path(paths, block_instance_names[index])
+            if worst:
+                rows.append("%-48s %10.1f   %s -> %s" % ("  worst listed path, ideal clock, ps", worst[0], worst[1], worst[2]))
+            else:
+                rows.append("%-48s %10s" % ("  worst path, ideal clock", "above %.1f ps (none among the %d listed)" % (floor, len(paths))))
+            block_rows += 1
+    if not block_rows:
+        rows.append("%-48s %10s" % ("(none in this build)", "-"))
+    unused = [unit for index, (unit, _, _) in enumerate(budget) if index not in totals and index not in block_totals]
+    if unused:
+        rows.append("budget lines with no module in this build: " + ", ".join(unused))
+    for index in sorted(block_instances):
+        rows.append("")
+        rows.append("%-48s %10s %10s" % ("modules of " + budget[index][0].lower(), "cells", "macros"))
+        for depth, module, count, cells, macro_count in module_tree(modules, block_instances[index]):
+            label = "  " * depth + module + (f" x{count}" if count > 1 else "")
+            rows.append("%-48s %10d %10d" % (label, cells, macro_count))
     rows.append("")
     rows.append("%-48s %10s %10s" % ("modules of the first lane", "cells", "macros"))
     for depth, module, count, cells, macro_count in module_tree(modules, lane_instances[:1]):
