@@ -65,6 +65,7 @@ module rft_srv_lpos (
     input [SW-1:0] value;
     integer i;
     begin
+      reverse_sync = {SW{1'b0}};
       for (i = 0; i < SW; i = i + 1) reverse_sync[i] = value[SW-1-i];
     end
   endfunction
@@ -74,6 +75,7 @@ module rft_srv_lpos (
     input [DATA_W-1:0] value;
     integer i;
     begin
+      reverse_data = {DATA_W{1'b0}};
       for (i = 0; i < DATA_W; i = i + 1) reverse_data[i] = value[DATA_W-1-i];
     end
   endfunction
