@@ -476,7 +476,7 @@ class rft_tb_servo;
     bit gap = 1'b0;
     for (int b = 0; b < burst; b++) first_bit += burst_size[b];
     for (int i = 0; i < burst_size[burst]; i++) begin
-      if (!mask[first_bit+i] && present_before) gap = 1'b1;
+      if (mask[first_bit+i] && present_before) gap = 1'b1;
       if (mask[first_bit+i]) continue;
       if (gap) return 1'b1;
       present_before = 1'b1;
