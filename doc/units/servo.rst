@@ -410,13 +410,24 @@ Bits    Field        Meaning
 
 The records wait in a FIFO of eight entries in which each head owns two. A
 head's two entries hold every record of the head that was accepted and whose
-transfer has not completed, including the one on the port. A record that
-finds its head's two entries full is dropped and counted as an overflow of
-that head, with the OVERFLOW event, so whether a record is dropped never
-depends on the other heads. When the port is idle or a transfer completes,
-the next record is chosen round-robin: the first head with a record after the
-head of the last transfer (head 3 after reset). A record stays on the port
-until it is taken. A head's records leave in the order they were made.
+transfer has not completed, including the one on the port. A record is
+accepted or dropped in the cycle in which it is made, on the occupancy of its
+own head at the start of that cycle, so a transfer of the same head that
+completes in that cycle does not make room for it. A dropped record raises
+the OVERFLOW event of its head. Whether a record is dropped therefore never
+depends on the other heads.
+
+The port shows the oldest record of one head. A record made in cycle t can be
+on the port from cycle t + 1 on. At every clock edge at which the port is idle
+or a transfer completes, the port moves to the first head after the head of
+the last transfer (head 3 after reset) that holds a record after that edge.
+The search counts the head of the last transfer itself last, and it includes
+a record accepted in the cycle before the edge. For example, when a transfer
+of head 0 completes while heads 0 and 2 each hold another record, head 2's
+record is sent next and head 0's after it. ``m_servo_tvalid`` is high
+exactly while any head holds a record, and the record on the port does not
+change until it is taken. A head's records leave in the order they were made.
+``m_servo_tdata`` is not defined while ``m_servo_tvalid`` is low.
 
 A head disabled at run time produces no record from cycle S + 2 of the write
 on, including one whose frame had closed. Its records already in the FIFO are
@@ -427,23 +438,30 @@ Events and counters
 
 Each head has six events, each with a 16-bit counter that saturates at
 0xFFFF and is cleared by any write (type RC), and four interrupt status
-bits.
+bits (W1C) with an enable each.
 
-============ =========== ==========================================
-Event        Status bit  When
-============ =========== ==========================================
-FRAME        none        A record is made (before the FIFO decides)
+============ =========== =====================================================
+Event        Status bit  Raised in the cycle in which
+============ =========== =====================================================
+FRAME        none        A record is made, before the FIFO decides
 BAD_FRAME    3           A record with BAD set is made
-LOSS         0           The head returns from LOCK to SEARCH
-WORD         1           An LPOS word is found
-ERASED_WORD  none        An LPOS word is found with an erased bit
-OVERFLOW     2           A record is dropped
-============ =========== ==========================================
+LOSS         0           The frame logic closes the frame that ends LOCK
+WORD         1           The LPOS framer reports a word
+ERASED_WORD  none        The LPOS framer reports a word with an erased bit
+OVERFLOW     2           A record is dropped (the cycle in which it is made)
+============ =========== =====================================================
 
 An event raised in cycle e sets its status bit from cycle e + 1 on and is in
 the counter from cycle e + 1 on. A counter write or a W1C status write takes
 effect at the edge that ends cycle S + 1, and an event raised in that cycle
-wins: the bit stays set and the counter reads 1.
+wins: the bit stays set and the counter reads 1. A write to a counter clears
+it whatever the data, and a write to SRV_IRQ_STATUS clears the bits written
+as 1.
+
+The servo's interrupt request is set from cycle e + 2 on while a status bit
+of any head is set together with its enable, and it is bit 9 of
+GLB_IRQ_SUMMARY, so ``irq`` follows from cycle e + 3 on. A write of an
+enable that finds its status bit set raises the request from cycle S + 3 on.
 
 Budgets
 -------
