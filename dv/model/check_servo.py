@@ -168,10 +168,12 @@ def optional_record(record, run, end_cycle):
 
 def compare_head(head, model_runs, seen, end_cycle, report):
     """Walks the model's records of a head and the stream's in order. Returns
-    (matched, dropped as (cycle, record), mismatches)."""
+    (matched, dropped records, mismatches, fates), with the fate of every
+    model record as (record, cycle of its transfer or None)."""
     expected = [(record, run) for run in model_runs for record in run.records]
     matched = 0
     dropped = []
+    fates = []
     mismatches = 0
     position = 0
     for index, (cycle, value) in enumerate(seen):
@@ -195,14 +197,70 @@ def compare_head(head, model_runs, seen, end_cycle, report):
             continue
         for skipped in range(position, found):
             record, run = expected[skipped]
+            fates.append((record, None))
             if not optional_record(record, run, end_cycle):
                 dropped.append(record)
+        fates.append((expected[found][0], cycle))
         matched += 1
         position = found + 1
     for record, run in expected[position:]:
+        fates.append((record, None))
         if not optional_record(record, run, end_cycle):
             dropped.append(record)
-    return matched, dropped, mismatches
+    return matched, dropped, mismatches, fates
+
+
+def fifo_latencies(fates, dropped, releases):
+    """Latencies L (cycles from the model's frame close to the record reaching
+    the FIFO) for which the head's two entries explain the stream: a record
+    is dropped exactly when two earlier records of its head are accepted and
+    not yet transferred in its cycle, and a kept record is transferred no
+    earlier than it is made. The FIFO is empty after every reset."""
+    lost = {id(record) for record in dropped}
+    fitting = []
+    for latency in range(LATENCY + 1):
+        pending = []
+        epoch = None
+        fits = True
+        for record, transfer in fates:
+            made = record.cycle + latency
+            current = sum(1 for release in releases if release <= record.cycle)
+            if current != epoch:
+                pending, epoch = [], current
+            pending = [cycle for cycle in pending if cycle >= made]
+            if transfer is not None:
+                if transfer < made or len(pending) >= servo.SRV_FIFO_PER_HEAD:
+                    fits = False
+                    break
+                pending.append(transfer)
+            elif id(record) in lost and len(pending) < servo.SRV_FIFO_PER_HEAD:
+                fits = False
+                break
+        if fits:
+            fitting.append(latency)
+    return fitting
+
+
+def check_words(head, expected, found, report):
+    """Every word the model found must be the next words of the pattern, equal
+    in every data bit that was not erased. Returns the pattern's words that
+    were not found."""
+    position = 0
+    for word in found:
+        match = None
+        for look in range(position, len(expected)):
+            data, _ = expected[look]
+            if (data ^ word.data) & ~word.erased_bits == 0:
+                match = look
+                break
+        if match is None:
+            report(f"head {head}: LPOS word {word.data:07x} (erased bits {word.erased_bits:07x}) "
+                   f"found in cycle {word.cycle} is not a word of the pattern")
+            continue
+        position = match + 1
+    if expected and not found:
+        report(f"head {head}: none of the {len(expected)} LPOS words of the pattern was found")
+    return len(expected) - len(found)
 
 
 def describe(value):
@@ -237,9 +295,22 @@ def check(folder, quiet=False):
                for head in range(servo.HEADS)}
     total = 0
     drops = {}
+    latencies = set(range(LATENCY + 1))
     for head in range(servo.HEADS):
-        matched, dropped, mismatches = compare_head(head, results[head].runs, by_head[head],
-                                                    end_cycle, report)
+        matched, dropped, mismatches, fates = compare_head(head, results[head].runs,
+                                                           by_head[head], end_cycle, report)
+        if dropped and not mismatches:
+            fitting = fifo_latencies(fates, dropped, registers.releases)
+            if not fitting:
+                report(f"head {head}: the {len(dropped)} records missing from the stream are not "
+                       f"those that two FIFO entries per head drop, for any latency up to "
+                       f"{LATENCY} cycles")
+            else:
+                print(f"head {head}: the missing records are the FIFO's drops for a record "
+                      f"latency of {fitting[0]} to {fitting[-1]} cycles")
+                latencies &= set(fitting)
+                if not latencies:
+                    report(f"head {head}: no record latency explains the drops of every head")
         total += matched
         drops[head] = dropped
         model_count = len(results[head].records)
@@ -255,6 +326,9 @@ def check(folder, quiet=False):
             cleared = [c for c, h, o, v in registers.writes if h == head and o == offset
                        and c <= cycle and (offset != servo.IRQ_STATUS or (v >> 2) & 1)]
             since = cleared[-1] if cleared else -1
+            released = max([r for r in registers.releases if r <= cycle], default=-1)
+            if released > since:
+                since = released + LATENCY
             lost = [record for record in drops[head] if record.cycle >= since - LATENCY]
             if cleared and any(record.cycle < since + LATENCY for record in lost):
                 report(f"head {head} offset {offset:03x}: a record went missing near the "
@@ -287,9 +361,10 @@ def check(folder, quiet=False):
             report(f"head {head}: the test expects {count} dropped records, "
                    f"{len(drops[head])} are missing")
     for head, words in expect["word"].items():
-        found = [(data_word, erased) for _, data_word, erased in results[head].words]
-        if found != words:
-            report(f"head {head}: LPOS words of the truth {words}, model {found}")
+        missed = check_words(head, words, results[head].words, report)
+        if missed:
+            print(f"head {head}: {missed} of the {len(words)} LPOS words of the pattern not found "
+                  f"(a sync bit erased, or passed before the framer had 36 bits)")
 
     print(f"records compared: {total}, end registers compared: {compared}"
           + (f", not predicted: {' '.join(unpredicted)}" if unpredicted else ""))

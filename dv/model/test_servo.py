@@ -153,8 +153,8 @@ def test_lpos_words_both_directions(reverse):
     bits = lpos_bits(word) * 3
     x = tape_positions(len(bits), lambda _: 6.0, reverse)
     run = run_head(readback(x, stripe_centres(len(bits), 5.0, bits), noise=0.5), reverse=reverse)
-    assert [data for _, data, _ in run.words] == [word, word]
-    assert not any(erased for _, _, erased in run.words)
+    assert [found.data for found in run.words] == [word, word]
+    assert not any(found.erased or found.erased_bits for found in run.words)
     # each record's bit is the bit written in its frame; the first frame to
     # arrive is the locking group and gives no record
     frames = len(bits)
@@ -163,7 +163,7 @@ def test_lpos_words_both_directions(reverse):
     assert seen == [bits[frame] for frame in order[1:1 + len(seen)]]
     assert len(seen) == frames - 1
     # a word needs its sync bits unerased, and the framer then skips 35 bits
-    word_cycles = [cycle for cycle, _, _ in run.words]
+    word_cycles = [found.cycle for found in run.words]
     record_cycles = [record.cycle for record in run.records]
     first, second = (record_cycles.index(cycle) for cycle in word_cycles)
     assert second - first == 36
@@ -178,9 +178,9 @@ def test_lpos_word_flags_erased_data():
     x = tape_positions(len(bits), lambda _: 6.0, False)
     run = run_head(readback(x, stripe_centres(len(bits), 0.0, bits, missing)))
     assert len(run.words) == 1
-    _, data, erased = run.words[0]
-    assert erased
-    assert (data ^ word) & ~(1 << 15) == 0
+    _, data, erased, erased_bits = run.words[0]
+    assert erased and erased_bits == 1 << 15
+    assert (data ^ word) & ~erased_bits == 0
     bad = [record for record in run.records if record.bad]
     assert len(bad) == 1 and bad[0].lpos_erased
     assert sum(1 for _, kind in run.events if kind == servo.EVT_ERASED) == 1
@@ -380,7 +380,14 @@ def test_check_servo_passes_model_dumps_and_fails_planted_faults(tmp_path):
     flipped[3] = (flipped[3][0], flipped[3][1] ^ (1 << 20))
     assert run("flipped", flipped, reads())
     assert run("lost", stream[:4] + stream[5:], reads())
-    assert run("dropped", stream[:4] + stream[5:], reads(overflow=1)) == []
+    assert run("unexplained", stream[:4] + stream[5:], reads(overflow=1))
+    # a stall holds records 2 and 3 in the head's two entries when record 4 is made
+    stalled = list(stream)
+    for index in (2, 3):
+        stalled[index] = (made[4].cycle + 100 + index, stream[index][1])
+    stalled = stalled[:4] + stalled[5:]
+    assert run("dropped", stalled, reads(overflow=1)) == []
+    assert run("dropped_uncounted", stalled, reads())
     assert run("counter", stream, reads(overflow=1))
     bad_count = [(c, h, o, v + 1 if o == servo.COUNT_BASE + 4 * servo.EVT_BAD else v)
                  for c, h, o, v in reads()]

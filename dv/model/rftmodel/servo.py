@@ -34,6 +34,7 @@ def header_constants(path=HEADER):
 C = header_constants()
 
 HEADS = C["SRV_HEADS"]
+SRV_FIFO_PER_HEAD = C["SRV_FIFO_PER_HEAD"]
 BLOCK = C["BLOCK_SERVO"]
 COUNT_W = C["SRV_COUNT_W"]
 PULSE_W = C["SRV_PULSE_W"]
@@ -216,7 +217,10 @@ def detect_fields(value):
 
 
 Record = namedtuple("Record", "cycle value frame pes1 pes2 pes1_valid pes2_valid speed lpos_bit "
-                              "lpos_erased bad lock a1_cycle c1_cycle pos1_um pos2_um")
+                              "lpos_erased bad lock a1_cycle c1_cycle pos1_um pos2_um sums")
+
+
+Word = namedtuple("Word", "cycle data erased erased_bits")
 
 
 def record_word(head, frame, pes1, pes2, speed, valid1, valid2, bit, erased, bad, lock):
@@ -259,6 +263,7 @@ class Registers:
         self.changes = {(head, offset): [(-1 << 60, value)] for head in range(HEADS)
                         for offset, value in RESET.items()}
         self.writes = []
+        self.releases = sorted(release for _, release in resets)
         events = [(cycle, 0, head, offset, value) for cycle, head, offset, value in writes]
         events += [(release, -1, None, None, None) for _, release in resets]
         for cycle, kind, head, offset, value in sorted(events, key=lambda item: (item[0], item[1])):
@@ -557,7 +562,7 @@ class Head:
         c1_cycle = None if self.c1_time is None else self.start + 4 * self.c1_time / 128.0
         self.records.append(Record(cycle, value, self.frame_count & 0xFF, pes[0], pes[1], valid1,
                                    valid2, speed, bit, erased, not good, not loss, a1_cycle,
-                                   c1_cycle, pos[0], pos[1]))
+                                   c1_cycle, pos[0], pos[1], (n1, d1, n2, d2, lpos, s8)))
         self.frame_count += 1
         self.events.append((cycle, EVT_FRAME))
         if not good:
@@ -588,15 +593,17 @@ class Head:
             expected = [(sync >> i) & 1 for i in range(SYNC_W)]
             data_bits, data_flags = bits[:WORD_W], flags[:WORD_W]
             data = sum(bit << i for i, bit in enumerate(data_bits))
+            erased_bits = sum(int(flag) << i for i, flag in enumerate(data_flags))
         else:
             head_bits, head_flags = bits[:SYNC_W], flags[:SYNC_W]
             expected = [(sync >> (SYNC_W - 1 - i)) & 1 for i in range(SYNC_W)]
             data_bits, data_flags = bits[SYNC_W:], flags[SYNC_W:]
             data = sum(bit << (WORD_W - 1 - i) for i, bit in enumerate(data_bits))
+            erased_bits = sum(int(flag) << (WORD_W - 1 - i) for i, flag in enumerate(data_flags))
         if head_bits != expected or any(head_flags):
             return
         erased_word = any(data_flags)
-        self.words.append((cycle, data, erased_word))
+        self.words.append(Word(cycle, data, erased_word, erased_bits))
         self.events.append((cycle, EVT_WORD))
         if erased_word:
             self.events.append((cycle, EVT_ERASED))
@@ -961,7 +968,8 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
     register. Every event or state change within latency cycles before the
     read may or may not be in the value yet."""
     result = results[head]
-    runs = [run for run in result.runs if run.start <= cycle]
+    released = max([release for release in registers.releases if release <= cycle], default=-1)
+    runs = [run for run in result.runs if released <= run.start <= cycle]
     late = cycle - latency
     full = 0xFFFFFFFF
 
@@ -972,7 +980,7 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
         index = (offset - COUNT_BASE) // 4
         if index == EVT_OVERFLOW:
             return None
-        times = _since_write(result, registers, head, offset, cycle, index)
+        times = _since_write(result, registers, head, offset, cycle, index, released)
         sure = sum(1 for c in times if c < late)
         return full, {min(CNT_MAX, count) for count in range(sure, len(times) + 1)}
 
@@ -983,7 +991,7 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
             if index == EVT_OVERFLOW:
                 continue
             mask |= 1 << bit
-            times = _since_write(result, registers, head, offset, cycle, index, bit)
+            times = _since_write(result, registers, head, offset, cycle, index, released, bit)
             options = set()
             if any(c < late for c in times):
                 options.add(1 << bit)
@@ -1009,7 +1017,7 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
         for run in runs:
             value &= ~(1 << 29)
             history.append((run.start, value))
-            for c, data, erased in run.words:
+            for c, data, erased, _ in run.words:
                 value = data | (int(erased) << 28) | (1 << 29)
                 history.append((c, value))
         settled = [v for c, v in history if c < late]
@@ -1043,14 +1051,14 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
     return None
 
 
-def _since_write(result, registers, head, offset, cycle, index, bit=None):
+def _since_write(result, registers, head, offset, cycle, index, released, bit=None):
     """Cycles of the head's events of one kind that a counter or status bit
     holds in cycle: after the last write that cleared it. A write logged in
     cycle w takes effect at the edge that ends w - 1, and an event of that
     cycle wins."""
     cleared = [c for c, h, o, value in registers.writes
                if h == head and o == offset and c <= cycle and (bit is None or (value >> bit) & 1)]
-    since = cleared[-1] - 1 if cleared else -1
+    since = max(cleared[-1] - 1 if cleared else -1, released)
     return [c for c, kind in result.events if kind == index and since <= c < cycle]
 
 
