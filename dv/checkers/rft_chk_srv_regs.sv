@@ -199,6 +199,10 @@ module rft_chk_srv_regs (
         end else if (sreg_addr == R_SRV_IRQ_STATUS) begin
           chk_read_known <= 1'b1;
           chk_read_value <= {28'h0, chk_status[sreg_head]};
+        end else if ((sreg_addr == R_SRV_STATUS || sreg_addr == R_SRV_PITCH) &&
+                     !chk_enable[sreg_head]) begin
+          chk_read_known <= 1'b1;
+          chk_read_value <= '0;
         end else if (sreg_addr == R_SRV_CTRL) begin
           chk_read_known <= 1'b1;
           chk_read_value <= {30'h0, sregs_ctrl_reverse[sreg_head], chk_enable[sreg_head]};

@@ -359,13 +359,20 @@ module rft_srv_regs (
       R_SRV_PES_R0:
       sregs_rdata_s0[SRV_RATIO_W-1:0] = srv_pes_r0[sreg_head*SRV_RATIO_W+:SRV_RATIO_W];
       R_SRV_SYNC: sregs_rdata_s0[SRV_SYNC_W-1:0] = srv_sync[sreg_head*SRV_SYNC_W+:SRV_SYNC_W];
+      // A disabled head's status and pitch read as at reset.
       R_SRV_STATUS: begin
-        sregs_rdata_s0[F_STATUS_STATE_LSB+:2] = frm_state[sreg_head*2+:2];
-        sregs_rdata_s0[F_STATUS_D_LSB+:SRV_D_W] = frm_d[sreg_head*SRV_D_W+:SRV_D_W];
-        sregs_rdata_s0[F_STATUS_REVERSE] = srv_reverse[sreg_head];
-        sregs_rdata_s0[F_STATUS_AMP_LSB+:SRV_THR_W] = cond_amp[sreg_head*SRV_THR_W+:SRV_THR_W];
+        if (srv_enable[sreg_head]) begin
+          sregs_rdata_s0[F_STATUS_STATE_LSB+:2] = frm_state[sreg_head*2+:2];
+          sregs_rdata_s0[F_STATUS_D_LSB+:SRV_D_W] = frm_d[sreg_head*SRV_D_W+:SRV_D_W];
+          sregs_rdata_s0[F_STATUS_REVERSE] = srv_reverse[sreg_head];
+          sregs_rdata_s0[F_STATUS_AMP_LSB+:SRV_THR_W] = cond_amp[sreg_head*SRV_THR_W+:SRV_THR_W];
+        end
       end
-      R_SRV_PITCH: sregs_rdata_s0[SRV_PITCH_W-1:0] = frm_pitch[sreg_head*SRV_PITCH_W+:SRV_PITCH_W];
+      R_SRV_PITCH: begin
+        if (srv_enable[sreg_head]) begin
+          sregs_rdata_s0[SRV_PITCH_W-1:0] = frm_pitch[sreg_head*SRV_PITCH_W+:SRV_PITCH_W];
+        end
+      end
       R_SRV_LAST_LO: sregs_rdata_s0 = sregs_last[sreg_head*SRV_REC_W+:HALF_W];
       R_SRV_LAST_HI: sregs_rdata_s0 = sregs_last[sreg_head*SRV_REC_W+HALF_W+:HALF_W];
       R_SRV_LPOS_WORD: sregs_rdata_s0[LPOS_REG_W-1:0] = lpos_word[sreg_head*LPOS_REG_W+:LPOS_REG_W];
