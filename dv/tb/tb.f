@@ -25,6 +25,14 @@
 ../checkers/rft_chk_sova_back.sv
 ../checkers/rft_chk_top_dec.sv
 ../checkers/rft_chk_top_stream.sv
+../checkers/rft_chk_srv_cond.sv
+../checkers/rft_chk_srv_pulse.sv
+../checkers/rft_chk_srv_div.sv
+../checkers/rft_chk_srv_pos.sv
+../checkers/rft_chk_srv_frame.sv
+../checkers/rft_chk_srv_lpos.sv
+../checkers/rft_chk_srv_out.sv
+../checkers/rft_chk_srv_regs.sv
 rft_tb_apb_if.sv
 rft_tb_pkg.sv
 rft_tb_mon.sv
