@@ -140,7 +140,7 @@ samples so that the threshold does not depend on D::
 The first window after an enable starts with the head's first sample, with
 D from PITCH_INIT by the rule of the smoothing length. A change of D that the
 frame logic makes in its visit of sample m reaches the conditioning with
-sample m + 5, and the first window that starts with that sample or later
+sample m + 4, and the first window that starts with that sample or later
 uses the new D. The filtered samples before the change are then forgotten,
 so the next extremum can be found from the third window at the new D on.
 
@@ -239,8 +239,9 @@ In SEARCH the pitch is taken from the data. The head keeps its last eight
 stripe intervals (I >> 4, in samples with 3 fraction bits, saturated at
 2^16 − 1) and sets P to the smallest of them, shifted to 7 fraction bits,
 from the eighth interval on. Before that P is PITCH_INIT << 7. Every stripe
-in SEARCH that has a previous stripe gives an interval, and the first stripe
-after an enable or a loss has none. A frame has 14 in-burst
+in SEARCH that has a previous stripe gives an interval, except the stripe
+that ends the group that takes the head into LOCK. The first stripe after an
+enable or a loss has none. A frame has 14 in-burst
 intervals and only 4 gaps, so the smallest of eight consecutive intervals is
 always an in-burst one, and the head acquires whatever the register says.
 
@@ -257,6 +258,8 @@ The head picks D from its pitch. At enable, D is 0 for PITCH_INIT below 80,
 1 below 160, 2 below 320 and 3 otherwise. Afterwards, with P_int the integer
 part of P, the head raises D by one when D < 3 and (P_int >> D) ≥ 80, and
 lowers it by one when D > 0 and (P_int >> D) < 32, at most one step at a time.
+While a head is disabled, its state, D and P read 0 in SRV_STATUS and
+SRV_PITCH.
 The band from 32 to 80 gives the hysteresis, and with it a pulse spans about
 6 to 16 filtered samples at any speed. The rule is applied once at the end
 of every visit in which a burst ended in SEARCH or a frame closed in LOCK,

@@ -81,7 +81,8 @@ module rft_srv_frame (
   localparam integer W_EXTRA = W_PEND + 1;
   localparam integer W_SIZE = W_EXTRA + 1;
   localparam integer W_FIRST = W_SIZE + SIZE_W;
-  localparam integer W_UNION = W_FIRST + TW;
+  localparam integer W_CLEAR = W_FIRST + TW;
+  localparam integer W_UNION = W_CLEAR + 1;
 
   // LOCK view of the shared part
   localparam integer L_T = W_UNION;
@@ -96,11 +97,13 @@ module rft_srv_frame (
   localparam integer L_ACC = L_RUN + LCW;
   localparam integer L_END = L_ACC + SUMS_W;
 
-  // SEARCH view of the shared part: the last eight intervals (newest
-  // first), and for the last three closed bursts (newest first) their size,
-  // extra flag and first stripe time, and the last stripe time of two
+  // SEARCH view of the shared part: the last seven intervals (newest
+  // first), which with the next one are the eight that set P, and for the
+  // last three closed bursts (newest first) their size, extra flag and first
+  // stripe time, and the last stripe time of two
   localparam integer S_HIST = W_UNION;
-  localparam integer S_HCOUNT = S_HIST + HIST_LEN * HIST_W;
+  localparam integer HIST_KEPT = HIST_LEN - 1;
+  localparam integer S_HCOUNT = S_HIST + HIST_KEPT * HIST_W;
   localparam integer S_BSIZE = S_HCOUNT + HCOUNT_W;
   localparam integer S_BEXTRA = S_BSIZE + 3 * SIZE_W;
   localparam integer S_FIRSTS = S_BEXTRA + 3;
@@ -144,10 +147,10 @@ module rft_srv_frame (
   output reg frm_bad;
   output reg frm_lock;
   output reg frm_loss;
-  output reg [AW-1:0] frm_n1;
-  output reg [AW-1:0] frm_d1;
-  output reg [AW-1:0] frm_n2;
-  output reg [AW-1:0] frm_d2;
+  output wire [AW-1:0] frm_n1;
+  output wire [AW-1:0] frm_d1;
+  output wire [AW-1:0] frm_n2;
+  output wire [AW-1:0] frm_d2;
   output reg frm_lpos_bit;
   output reg frm_lpos_erased;
   output reg [NH*STW-1:0] frm_state;
@@ -254,14 +257,19 @@ module rft_srv_frame (
       word_next_s0[W_ST+:STW] = pulse_active ? SRV_ST_SEARCH : SRV_ST_OFF;
       word_next_s0[W_D+:DW] = d_init_s0;
       word_next_s0[W_P+:PW] = {{(PW - PIW - PFRAC) {1'b0}}, pitch_init_s0, {PFRAC{1'b0}}};
+    end else if (word_s0[W_CLEAR]) begin
+      word_next_s0[L_ACC+:SUMS_W] = {SUMS_W{1'b0}};
+      word_next_s0[W_CLEAR] = 1'b0;
     end
   end
 
-  // differences against the stripe and the head time
-  wire [TW-1:0] now_s0 = {pulse_now, {PFRAC{1'b0}}};
-  wire [TW-1:0] interval_s0 = pulse_stripe_time - word_s0[W_LAST+:TW];
-  wire [TW-1:0] age_s0 = now_s0 - word_s0[W_LAST+:TW];
-  wire [TW-1:0] frame_age_s0 = now_s0 - word_s0[L_F+:TW];
+  // The sums of a closed frame stay in the word until the head's next visit,
+  // so the close word reads them here.
+  assign frm_n1 = word_s0[L_ACC+ACC_N1*AW+:AW];
+  assign frm_d1 = word_s0[L_ACC+ACC_D1*AW+:AW];
+  assign frm_n2 = word_s0[L_ACC+ACC_N2*AW+:AW];
+  assign frm_d2 = word_s0[L_ACC+ACC_D2*AW+:AW];
+
 
   reg [HW-1:0] head_s1;
   reg stripe_s1;
@@ -269,9 +277,7 @@ module rft_srv_frame (
   reg rev_s1;
   reg [LCW-1:0] loss_count_s1;
   reg [LTW-1:0] lpos_thr_s1;
-  reg [TW-1:0] interval_s1;
-  reg [TW-1:0] age_s1;
-  reg [TW-1:0] frame_age_s1;
+  reg [CW-1:0] now_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,9 +287,7 @@ module rft_srv_frame (
       rev_s1 <= 1'b0;
       loss_count_s1 <= {LCW{1'b0}};
       lpos_thr_s1 <= {LTW{1'b0}};
-      interval_s1 <= {TW{1'b0}};
-      age_s1 <= {TW{1'b0}};
-      frame_age_s1 <= {TW{1'b0}};
+      now_s1 <= {CW{1'b0}};
     end else begin
       head_s1 <= pulse_head;
       stripe_s1 <= pulse_active && pulse_stripe_valid;
@@ -291,9 +295,7 @@ module rft_srv_frame (
       rev_s1 <= rev_s0;
       loss_count_s1 <= loss_count_s0;
       lpos_thr_s1 <= lpos_thr_s0;
-      interval_s1 <= interval_s0;
-      age_s1 <= age_s0;
-      frame_age_s1 <= frame_age_s0;
+      now_s1 <= pulse_now;
     end
   end
 
@@ -305,6 +307,12 @@ module rft_srv_frame (
   wire [TW-1:0] first_s1 = word_s1[W_FIRST+:TW];
   wire [TW-1:0] period_s1 = word_s1[L_T+:TW];
   wire [1:0] bpos_s1 = word_s1[L_BPOS+:2];
+
+  // differences against the stripe and the head time
+  wire [TW-1:0] now_time_s1 = {now_s1, {PFRAC{1'b0}}};
+  wire [TW-1:0] interval_s1 = time_s1 - word_s1[W_LAST+:TW];
+  wire [TW-1:0] age_s1 = now_time_s1 - word_s1[W_LAST+:TW];
+  wire [TW-1:0] frame_age_s1 = now_time_s1 - word_s1[L_F+:TW];
 
   // segmentation
   wire [PW:0] pitch_wide_s1 = {1'b0, pitch_s1} + {2'b0, pitch_s1[PW-1:1]};
@@ -350,8 +358,18 @@ module rft_srv_frame (
   wire [1:0] place_kind_s1 = place_s1 ^ {2{rev_s1}};
   wire [SIZE_W-1:0] place_number_s1 = rev_s1 ? nominal_size(place_kind_s1) : SIZE_ONE;
 
+  // Which stripe goes into the sums, decided here so that stage 2 holds
+  // only the weight table and the adders.
+  wire lock_s1 = word_s1[W_ST+:STW] == SRV_ST_LOCK;
+  wire place_now_s1 = lock_s1 && word_s1[W_PEND];
+  wire place_ok_s1 = place_now_s1 && !stray_s1 && !word_s1[L_SEEN+{30'd0, place_s1}];
+  wire join_valid_s1 = lock_s1 && stripe_s1 && !new_burst_s1 && word_s1[L_BVAL];
+  wire sum_enable_s1 = place_ok_s1 || (join_valid_s1 && !beyond_s1);
+  wire [1:0] sum_kind_s1 = place_now_s1 ? place_kind_s1 : kind_s1;
+  wire [SIZE_W-1:0] sum_number_s1 = place_now_s1 ? place_number_s1 : number_s1;
+
   // SEARCH: smallest of the seven intervals that stay in the history
-  wire [(HIST_LEN-1)*HIST_W-1:0] hist_s1 = word_s1[S_HIST+:(HIST_LEN-1)*HIST_W];
+  wire [HIST_KEPT*HIST_W-1:0] hist_s1 = word_s1[S_HIST+:HIST_KEPT*HIST_W];
   wire [HIST_W-1:0] min_01_s1 = hist_min(hist_s1[0+:HIST_W], hist_s1[HIST_W+:HIST_W]);
   wire [HIST_W-1:0] min_23_s1 = hist_min(hist_s1[2*HIST_W+:HIST_W], hist_s1[3*HIST_W+:HIST_W]);
   wire [HIST_W-1:0] min_45_s1 = hist_min(hist_s1[4*HIST_W+:HIST_W], hist_s1[5*HIST_W+:HIST_W]);
@@ -370,14 +388,6 @@ module rft_srv_frame (
       bsize_s1[SIZE_W+:SIZE_W] == pattern_early_s1 && bsize_s1[0+:SIZE_W] == pattern_late_s1 &&
       size_s1 == pattern_late_s1 && word_s1[S_BEXTRA+:3] == 3'b000 && !word_s1[W_EXTRA];
 
-  // SEARCH: half the frame period of the group, from stripe 1 of A and C
-  // The doubled period is taken modulo the stamp, so the top bit drops out.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TW-1:0] half_period_s1 = rev_s1 ?
-      word_s1[W_LAST+:TW] - word_s1[S_LASTS+TW+:TW] :
-      word_s1[S_FIRSTS+:TW] - word_s1[S_FIRSTS+2*TW+:TW];
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @* begin
     word_next_s1 = word_s1;
   end
@@ -394,14 +404,14 @@ module rft_srv_frame (
   reg frame_timeout_s2;
   reg stray_s2;
   reg [1:0] place_s2;
-  reg [SIZE_W-1:0] place_number_s2;
   reg [SIZE_W-1:0] size_up_s2;
   reg beyond_s2;
-  reg [SIZE_W-1:0] number_s2;
+  reg sum_enable_s2;
+  reg [1:0] sum_kind_s2;
+  reg [SIZE_W-1:0] sum_number_s2;
   reg [HIST_W-1:0] min_kept_s2;
   reg [HIST_W-1:0] interval_hist_s2;
   reg match_s2;
-  reg [TW-2:0] half_period_s2;
   reg size_ok_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -418,14 +428,14 @@ module rft_srv_frame (
       frame_timeout_s2 <= 1'b0;
       stray_s2 <= 1'b0;
       place_s2 <= 2'd0;
-      place_number_s2 <= {SIZE_W{1'b0}};
       size_up_s2 <= {SIZE_W{1'b0}};
       beyond_s2 <= 1'b0;
-      number_s2 <= {SIZE_W{1'b0}};
+      sum_enable_s2 <= 1'b0;
+      sum_kind_s2 <= 2'd0;
+      sum_number_s2 <= {SIZE_W{1'b0}};
       min_kept_s2 <= {HIST_W{1'b0}};
       interval_hist_s2 <= {HIST_W{1'b0}};
       match_s2 <= 1'b0;
-      half_period_s2 <= {(TW - 1) {1'b0}};
       size_ok_s2 <= 1'b0;
     end else begin
       head_s2 <= head_s1;
@@ -440,14 +450,14 @@ module rft_srv_frame (
       frame_timeout_s2 <= frame_timeout_s1;
       stray_s2 <= stray_s1;
       place_s2 <= place_s1;
-      place_number_s2 <= place_number_s1;
       size_up_s2 <= size_up_s1;
       beyond_s2 <= beyond_s1;
-      number_s2 <= number_s1;
+      sum_enable_s2 <= sum_enable_s1;
+      sum_kind_s2 <= sum_kind_s1;
+      sum_number_s2 <= sum_number_s1;
       min_kept_s2 <= min_kept_s1;
       interval_hist_s2 <= interval_hist_s1;
       match_s2 <= match_s1;
-      half_period_s2 <= half_period_s1[TW-2:0];
       size_ok_s2 <= size_s1 == nominal_s1;
     end
   end
@@ -472,7 +482,6 @@ module rft_srv_frame (
   wire timed_out_s2 = !stripe_s2 && !pend_s2 && open_s2 && burst_timeout_s2;
   wire burst_end_s2 = (start_s2 && open_s2) || timed_out_s2;
   wire open_after_s2 = stripe_s2 || (open_s2 && !timed_out_s2);
-  wire push_s2 = search_s2 && stripe_s2 && word_s2[W_HAVE];
 
   // LOCK: placement, the stripe's number and the burst's end
   wire place_dup_s2 = seen_s2[place_s2];
@@ -489,9 +498,6 @@ module rft_srv_frame (
 
   // stripe into the frame sums
   wire [SUMS_W-1:0] sums_s2;
-  wire sum_enable_s2 = place_ok_s2 || (join_valid_s2 && !beyond_s2);
-  wire [1:0] sum_kind_s2 = (place_now_s2 ? place_s2 : bpos_s2) ^ {2{rev_s2}};
-  wire [SIZE_W-1:0] sum_number_s2 = place_now_s2 ? place_number_s2 : number_s2;
   wire [TW-1:0] sum_time_s2 = place_now_s2 ? word_s2[W_FIRST+:TW] : time_s2;
 
   rft_srv_acc u_acc (
@@ -508,7 +514,18 @@ module rft_srv_frame (
   wire [HIST_W-1:0] min_all_s2 = hist_min(min_kept_s2, interval_hist_s2);
   wire [HCOUNT_W-1:0] hcount_up_s2 = (hcount_s2 == HIST_FULL) ? HIST_FULL : hcount_s2 + 4'd1;
   wire enter_lock_s2 = search_s2 && burst_end_s2 && match_s2;
-  wire [TW-1:0] period_match_s2 = {half_period_s2, 1'b0};
+
+  // The stripe that ends the matched group is not an interval of SEARCH.
+  wire push_s2 = search_s2 && stripe_s2 && word_s2[W_HAVE] && !enter_lock_s2;
+
+  // SEARCH: half the frame period of the group, from stripe 1 of A and C
+  // The doubled period is taken modulo the stamp, so the top bit drops out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TW-1:0] half_period_s2 = rev_s2 ?
+      word_s2[W_LAST+:TW] - word_s2[S_LASTS+TW+:TW] :
+      word_s2[S_FIRSTS+:TW] - word_s2[S_FIRSTS+2*TW+:TW];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TW-1:0] period_match_s2 = {half_period_s2[TW-2:0], 1'b0};
   wire [TW-1:0] start_match_s2 = word_s2[S_FIRSTS+2*TW+:TW] + period_match_s2;
 
   reg [UNION_W-1:0] lock_view_s2;
@@ -531,8 +548,8 @@ module rft_srv_frame (
     // SEARCH view
     search_view_s2 = word_s2[W_UNION+:UNION_W];
     if (push_s2) begin
-      search_view_s2[S_HIST-W_UNION+:HIST_LEN*HIST_W] = {
-        word_s2[S_HIST+:(HIST_LEN-1)*HIST_W], interval_hist_s2
+      search_view_s2[S_HIST-W_UNION+:HIST_KEPT*HIST_W] = {
+        word_s2[S_HIST+:(HIST_KEPT-1)*HIST_W], interval_hist_s2
       };
       search_view_s2[S_HCOUNT-W_UNION+:HCOUNT_W] = hcount_up_s2;
     end
@@ -591,10 +608,6 @@ module rft_srv_frame (
   wire [PW-1:0] pitch_track_s2 = word_s2[W_P+:PW] + pitch_step_s2;
 
   // erasure threshold of the LPOS bit, from the pitch of the frame
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] lpos_prod_s2 = word_s2[W_P+:PW] * lpos_thr_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [PROD_W-LTW-1:0] lpos_limit_s2 = lpos_prod_s2[PROD_W-1:LTW];
 
   reg [HW-1:0] head_s3;
   reg [LCW-1:0] loss_count_s3;
@@ -602,7 +615,7 @@ module rft_srv_frame (
   reg good_s3;
   reg d_event_s3;
   reg [PW-1:0] pitch_track_s3;
-  reg [PROD_W-LTW-1:0] lpos_limit_s3;
+  reg [LTW-1:0] lpos_thr_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,7 +625,7 @@ module rft_srv_frame (
       good_s3 <= 1'b0;
       d_event_s3 <= 1'b0;
       pitch_track_s3 <= {PW{1'b0}};
-      lpos_limit_s3 <= {(PROD_W - LTW) {1'b0}};
+      lpos_thr_s3 <= {LTW{1'b0}};
     end else begin
       head_s3 <= head_s2;
       loss_count_s3 <= loss_count_s2;
@@ -620,7 +633,7 @@ module rft_srv_frame (
       good_s3 <= good_s2;
       d_event_s3 <= close_s2 || (search_s2 && burst_end_s2);
       pitch_track_s3 <= pitch_track_s2;
-      lpos_limit_s3 <= lpos_limit_s2;
+      lpos_thr_s3 <= lpos_thr_s2;
     end
   end
 
@@ -636,6 +649,10 @@ module rft_srv_frame (
   wire [PW-1:0] pitch_after_s3 = (close_s3 && good_s3) ? pitch_track_s3 : word_s3[W_P+:PW];
 
   // LPOS bit of the frame
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] lpos_prod_s3 = word_s3[W_P+:PW] * lpos_thr_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PROD_W-LTW-1:0] lpos_limit_s3 = lpos_prod_s3[PROD_W-1:LTW];
   wire [AW-1:0] lpos_sum_s3 = word_s3[L_ACC+ACC_L*AW+:AW];
   wire [AW-1:0] lpos_mag_s3 = lpos_sum_s3[AW-1] ? -lpos_sum_s3 : lpos_sum_s3;
   wire lpos_weak_s3 = lpos_mag_s3 < {{(AW + LTW - PROD_W) {1'b0}}, lpos_limit_s3};
@@ -646,7 +663,7 @@ module rft_srv_frame (
     word_next_s3[W_P+:PW] = pitch_after_s3;
     if (d_event_s3) word_next_s3[W_D+:DW] = d_step(word_s3[W_D+:DW], pitch_after_s3);
     if (close_s3) begin
-      word_next_s3[L_ACC+:SUMS_W] = {SUMS_W{1'b0}};
+      word_next_s3[W_CLEAR] = 1'b1;
       word_next_s3[L_SEEN+:4] = 4'h0;
       word_next_s3[L_DONE+:4] = 4'h0;
       word_next_s3[L_BAD] = 1'b0;
@@ -663,6 +680,7 @@ module rft_srv_frame (
     if (loss_s3) begin
       word_next_s3[W_ST+:STW] = SRV_ST_SEARCH;
       word_next_s3[W_UNION+:UNION_W] = {UNION_W{1'b0}};
+      word_next_s3[W_CLEAR] = 1'b0;
       word_next_s3[W_HAVE] = 1'b0;
       word_next_s3[W_OPEN] = 1'b0;
       word_next_s3[W_PEND] = 1'b0;
@@ -670,6 +688,9 @@ module rft_srv_frame (
       word_next_s3[W_SIZE+:SIZE_W] = {SIZE_W{1'b0}};
     end
   end
+
+  // A disabled head reports zero state, D and pitch.
+  wire status_on_s3 = word_next_s3[W_ST+:STW] != SRV_ST_OFF;
 
   // close word and status, in the head's slot
   always @(posedge clk or negedge rst_n) begin
@@ -679,10 +700,6 @@ module rft_srv_frame (
       frm_bad <= 1'b0;
       frm_lock <= 1'b0;
       frm_loss <= 1'b0;
-      frm_n1 <= {AW{1'b0}};
-      frm_d1 <= {AW{1'b0}};
-      frm_n2 <= {AW{1'b0}};
-      frm_d2 <= {AW{1'b0}};
       frm_lpos_bit <= 1'b0;
       frm_lpos_erased <= 1'b0;
     end else begin
@@ -691,10 +708,6 @@ module rft_srv_frame (
       frm_bad <= close_s3 && !good_s3;
       frm_lock <= word_next_s3[W_ST+:STW] == SRV_ST_LOCK;
       frm_loss <= loss_s3;
-      frm_n1 <= word_s3[L_ACC+ACC_N1*AW+:AW];
-      frm_d1 <= word_s3[L_ACC+ACC_D1*AW+:AW];
-      frm_n2 <= word_s3[L_ACC+ACC_N2*AW+:AW];
-      frm_d2 <= word_s3[L_ACC+ACC_D2*AW+:AW];
       frm_lpos_bit <= close_s3 && good_s3 && lpos_one_s3;
       frm_lpos_erased <= close_s3 && (!good_s3 || lpos_weak_s3);
     end
@@ -711,8 +724,8 @@ module rft_srv_frame (
       for (k = 0; k < NH; k = k + 1) begin
         if (head_s3 == k[HW-1:0]) begin
           frm_state[k*STW+:STW] <= word_next_s3[W_ST+:STW];
-          frm_d[k*DW+:DW] <= word_next_s3[W_D+:DW];
-          frm_pitch[k*PW+:PW] <= word_next_s3[W_P+:PW];
+          frm_d[k*DW+:DW] <= status_on_s3 ? word_next_s3[W_D+:DW] : {DW{1'b0}};
+          frm_pitch[k*PW+:PW] <= status_on_s3 ? word_next_s3[W_P+:PW] : {PW{1'b0}};
         end
       end
     end

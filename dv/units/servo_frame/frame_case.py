@@ -215,10 +215,7 @@ class FrameHead:
             p = self.p
             interval = (stripe - self.s_last) % MOD
             new_burst = not self.open or interval > p + (p >> 1)
-            if self.state == SEARCH and self.have_last:
-                self.intervals = (self.intervals + [min(interval >> 4, 0xFFFF)])[-8:]
-                if len(self.intervals) == 8:
-                    self.p = min(self.intervals) << 4
+            searching = self.state == SEARCH
             if new_burst:
                 if self.open:
                     if self.state == SEARCH:
@@ -240,6 +237,11 @@ class FrameHead:
                     self.extra = True
                 if self.state == LOCK:
                     self.lock_join(stripe)
+            # the stripe that takes the head into LOCK gives no interval
+            if searching and self.state == SEARCH and self.have_last:
+                self.intervals = (self.intervals + [min(interval >> 4, 0xFFFF)])[-8:]
+                if len(self.intervals) == 8:
+                    self.p = min(self.intervals) << 4
             self.s_last = stripe
             self.have_last = True
         elif not placement:
@@ -560,7 +562,7 @@ def build(name, seed):
                     model.last_close = closes[before]
                 model.lpos(visit, closed, words)
                 count += 1
-            now = (model.state, model.d, model.p)
+            now = (model.state, model.d, model.p) if model.state != OFF else (0, 0, 0)
             if now != status:
                 expect_status.append((visit, h, now))
                 status = now
