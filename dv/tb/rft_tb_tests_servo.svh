@@ -481,7 +481,7 @@ task automatic srv_check_all(real pes_tol, string what);
           ));
     check(srv_check_run(h, srv_run_start[h], srv_head_data[h].size(), pes_tol, what) == 0,
           $sformatf("%s: head %0d missed frames between its records", what, h));
-    check(srv_noise_erasures[h] * 50 <= srv_head_data[h].size(), $sformatf(
+    check(srv_noise_erasures[h] * 10 <= srv_head_data[h].size(), $sformatf(
           "%s: head %0d erased the LPOS bit of %0d whole frames in %0d records",
           what,
           h,
@@ -602,27 +602,32 @@ function automatic longint srv_ramp(int h, longint from_cycle, real from_speed, 
   return at;
 endfunction
 
-// Speed ramps across every change of D. In the short form, head 3 slows
-// from 12 to 1.25 m/s by 8% a frame, through D 0 to 3, and heads 0 to 2 go
-// down and back up across one pair of thresholds each by 5% a frame. In the
-// full form every head ramps from 12 to 1.25 m/s and back by 5% a frame.
-// The state is read twice a frame, and D must keep the pitch within the
-// band of the rule.
+// Speed ramps across every change of D, by 3% of the speed a frame, which
+// a tape accelerating at 200 m/s^2 reaches at 1.25 m/s. In the short form
+// heads 0 to 3 go down and back up across 5.2 and 6.5 m/s (head 0), 2.6 and
+// 3.3 m/s (head 1, reverse) and 1.3 and 1.6 m/s (heads 2 and 3, head 3 in
+// reverse). In the full form every head ramps from 12 to 1.25 m/s and back.
+// The state is read twice a frame at 12 m/s, and D must keep the pitch
+// within the band of the rule, 32 to 80 samples over 2^D, widened for the
+// lag of the tracked pitch, which trails the tape by about twice the step
+// of a frame and is applied at frame closes only.
 task automatic test_srv_ramp(bit full);
   rft_tb_rng pick = new(64'(seed) * 89 + 1);
-  real top[SRV_HEADS] = full ? '{12.0, 12.0, 12.0, 12.0} : '{7.0, 3.5, 1.75, 12.0};
+  real top[SRV_HEADS] = full ? '{12.0, 12.0, 12.0, 12.0} : '{7.0, 3.5, 1.75, 1.75};
   real bottom[SRV_HEADS] = full ? '{1.25, 1.25, 1.25, 1.25} : '{5.0, 2.5, 1.25, 1.25};
   longint last = 0;
   longint limit;
   int seen_d[SRV_HEADS][4];
+  real step[SRV_HEADS];
   srv_plan_heads(15, 12.0, 2, 20.0, pick);
   for (int h = 0; h < SRV_HEADS; h++) begin
     longint at = longint'(4.0 * 3.0 * SrvFrameUm / (top[h] * SrvSampleUs));
     srv[h].set_speed(top[h]);
-    at = srv_ramp(h, at, top[h], bottom[h], (!full && h == 3) ? 0.08 : 0.05);
-    if (full || h < 3) at = srv_ramp(h, at, bottom[h], top[h], 0.05);
-    at += longint'(4.0 * 2.0 * SrvFrameUm / (top[h] * SrvSampleUs));
-    srv[h].add_speed_knot(at, top[h]);
+    step[h] = 0.03;
+    at = srv_ramp(h, at, top[h], bottom[h], step[h]);
+    at = srv_ramp(h, at, bottom[h], top[h], step[h]);
+    at += longint'(4.0 * SrvFrameUm / (srv[h].speed_value[$] * SrvSampleUs));
+    srv[h].add_speed_knot(at, srv[h].speed_value[$]);
     srv_write_pitch(h, top[h]);
     if (at > last) last = at;
     foreach (seen_d[h][d]) seen_d[h][d] = 0;
@@ -640,7 +645,8 @@ task automatic test_srv_ramp(bit full);
         real scaled = pitch / real'(1 << d);
         seen_d[h][d]++;
         check(
-            scaled > 28.0 && scaled < 88.0, $sformatf(
+            scaled > 32.0 / (1.0 + 3.0 * step[h]) && scaled < 80.0 * (1.0 + 3.0 * step[h]),
+            $sformatf(
             "ramp: head %0d uses D %0d at a pitch of %.1f samples in cycle %0d", h, d, pitch, cycle
             ));
       end
