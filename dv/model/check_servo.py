@@ -214,8 +214,9 @@ def fifo_latencies(fates, dropped, releases):
     """Latencies L (cycles from the model's frame close to the record reaching
     the FIFO) for which the head's two entries explain the stream: a record
     is dropped exactly when two earlier records of its head are accepted and
-    not yet transferred in its cycle, and a kept record is transferred no
-    earlier than it is made. The FIFO is empty after every reset."""
+    not yet transferred at the start of its cycle, and a kept record is
+    transferred from the cycle after it is made on. The FIFO is empty after
+    every reset."""
     lost = {id(record) for record in dropped}
     fitting = []
     for latency in range(LATENCY + 1):
@@ -229,7 +230,7 @@ def fifo_latencies(fates, dropped, releases):
                 pending, epoch = [], current
             pending = [cycle for cycle in pending if cycle >= made]
             if transfer is not None:
-                if transfer < made or len(pending) >= servo.SRV_FIFO_PER_HEAD:
+                if transfer <= made or len(pending) >= servo.SRV_FIFO_PER_HEAD:
                     fits = False
                     break
                 pending.append(transfer)
