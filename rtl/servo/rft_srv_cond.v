@@ -190,65 +190,19 @@ module rft_srv_cond (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [CDIFF_W-1:0] cond_cstep_s2 = cond_cdiff_s2 >>> cond_dc_shift_s2;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SRV_DC_W-1:0] cond_c_next_s2 = (cond_dc_shift_s2 == {SRV_SHIFT_W{1'b0}}) ?
+      cond_c_used_s2 : cond_c_used_s2 + cond_cstep_s2[SRV_DC_W-1:0];
 
-  reg [SRV_HEAD_W-1:0] cond_head_s3;
-  reg cond_active_s3;
-  reg cond_first_s3;
-  reg cond_y_valid_s3;
-  reg [SRV_Y_W-1:0] cond_sum_s3;
-  reg cond_hold_c_s3;
-  reg [SRV_DC_W-1:0] cond_cstep_s3;
+  // ring: stages 3 to 6
   reg cond_run_s3;
   reg [SRV_COUNT_W-1:0] cond_n_s3;
   reg [WIN_W-1:0] cond_win_s3;
+  reg [SRV_Y_W-1:0] cond_acc_s3;
   reg [SRV_D_W-1:0] cond_dwin_s3;
   reg [SRV_D_W-1:0] cond_dreq_s3;
   reg [SRV_D_W-1:0] cond_dseen_s3;
   reg cond_wrestart_s3;
   reg [SRV_DC_W-1:0] cond_c_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_head_s3 <= {SRV_HEAD_W{1'b0}};
-      cond_active_s3 <= 1'b0;
-      cond_first_s3 <= 1'b0;
-      cond_y_valid_s3 <= 1'b0;
-      cond_sum_s3 <= {SRV_Y_W{1'b0}};
-      cond_hold_c_s3 <= 1'b0;
-      cond_cstep_s3 <= {SRV_DC_W{1'b0}};
-      cond_run_s3 <= 1'b0;
-      cond_n_s3 <= {SRV_COUNT_W{1'b0}};
-      cond_win_s3 <= {WIN_W{1'b0}};
-      cond_dwin_s3 <= {SRV_D_W{1'b0}};
-      cond_dreq_s3 <= {SRV_D_W{1'b0}};
-      cond_dseen_s3 <= {SRV_D_W{1'b0}};
-      cond_wrestart_s3 <= 1'b0;
-      cond_c_s3 <= {SRV_DC_W{1'b0}};
-    end else begin
-      cond_head_s3 <= cond_head_s2;
-      cond_active_s3 <= cond_active_s2;
-      cond_first_s3 <= cond_first_s2;
-      cond_y_valid_s3 <= cond_active_s2 && cond_wend_s2;
-      cond_sum_s3 <= cond_sum_s2;
-      cond_hold_c_s3 <= (cond_dc_shift_s2 == {SRV_SHIFT_W{1'b0}});
-      cond_cstep_s3 <= cond_cstep_s2[SRV_DC_W-1:0];
-      cond_run_s3 <= cond_active_s2;
-      cond_n_s3 <= cond_first_s2 ? {SRV_COUNT_W{1'b0}} : cond_n_s6 + 16'd1;
-      cond_win_s3 <= cond_wend_s2 ? {WIN_W{1'b0}} : cond_win_used_s2 + 3'd1;
-      cond_dwin_s3 <= cond_dwin_s2;
-      cond_dreq_s3 <= cond_dreq_s2;
-      cond_dseen_s3 <= cond_frm_d_s2;
-      cond_wrestart_s3 <= cond_wrestart_s2;
-      cond_c_s3 <= cond_c_used_s2;
-    end
-  end
-
-  // stage 3: DC estimate update, scaled window sum
-  wire [SRV_DC_W-1:0] cond_c_next_s3 = cond_hold_c_s3 ? cond_c_s3 : cond_c_s3 + cond_cstep_s3;
-  wire [SRV_Y_W-1:0] cond_y_s3 = cond_sum_s3 << (2'd3 - cond_dwin_s3);
-  wire [MAG_W-1:0] cond_mag_s3 = cond_y_s3[SRV_Y_W-1] ? (~cond_y_s3 + 12'd1) : cond_y_s3;
-
-  // ring: stages 4 to 6
   reg cond_run_s4;
   reg [SRV_COUNT_W-1:0] cond_n_s4;
   reg [WIN_W-1:0] cond_win_s4;
@@ -270,6 +224,15 @@ module rft_srv_cond (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cond_run_s3 <= 1'b0;
+      cond_n_s3 <= {SRV_COUNT_W{1'b0}};
+      cond_win_s3 <= {WIN_W{1'b0}};
+      cond_acc_s3 <= {SRV_Y_W{1'b0}};
+      cond_dwin_s3 <= {SRV_D_W{1'b0}};
+      cond_dreq_s3 <= {SRV_D_W{1'b0}};
+      cond_dseen_s3 <= {SRV_D_W{1'b0}};
+      cond_wrestart_s3 <= 1'b0;
+      cond_c_s3 <= {SRV_DC_W{1'b0}};
       cond_run_s4 <= 1'b0;
       cond_n_s4 <= {SRV_COUNT_W{1'b0}};
       cond_win_s4 <= {WIN_W{1'b0}};
@@ -298,15 +261,24 @@ module rft_srv_cond (
       cond_wrestart_s6 <= 1'b0;
       cond_c_s6 <= {SRV_DC_W{1'b0}};
     end else begin
+      cond_run_s3 <= cond_active_s2;
+      cond_n_s3 <= cond_first_s2 ? {SRV_COUNT_W{1'b0}} : cond_n_s6 + 16'd1;
+      cond_win_s3 <= cond_wend_s2 ? {WIN_W{1'b0}} : cond_win_used_s2 + 3'd1;
+      cond_acc_s3 <= cond_sum_s2;
+      cond_dwin_s3 <= cond_dwin_s2;
+      cond_dreq_s3 <= cond_dreq_s2;
+      cond_dseen_s3 <= cond_frm_d_s2;
+      cond_wrestart_s3 <= cond_wrestart_s2;
+      cond_c_s3 <= cond_c_next_s2;
       cond_run_s4 <= cond_run_s3;
       cond_n_s4 <= cond_n_s3;
       cond_win_s4 <= cond_win_s3;
-      cond_acc_s4 <= cond_sum_s3;
+      cond_acc_s4 <= cond_acc_s3;
       cond_dwin_s4 <= cond_dwin_s3;
       cond_dreq_s4 <= cond_dreq_s3;
       cond_dseen_s4 <= cond_dseen_s3;
       cond_wrestart_s4 <= cond_wrestart_s3;
-      cond_c_s4 <= cond_c_next_s3;
+      cond_c_s4 <= cond_c_s3;
       cond_run_s5 <= cond_run_s4;
       cond_n_s5 <= cond_n_s4;
       cond_win_s5 <= cond_win_s4;
@@ -328,7 +300,33 @@ module rft_srv_cond (
     end
   end
 
-  // word through the amplitude stages
+  // word of stage 3
+  reg [SRV_HEAD_W-1:0] cond_head_s3;
+  reg cond_active_s3;
+  reg cond_first_s3;
+  reg cond_y_valid_s3;
+  reg cond_restart_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_head_s3 <= {SRV_HEAD_W{1'b0}};
+      cond_active_s3 <= 1'b0;
+      cond_first_s3 <= 1'b0;
+      cond_y_valid_s3 <= 1'b0;
+      cond_restart_s3 <= 1'b0;
+    end else begin
+      cond_head_s3 <= cond_head_s2;
+      cond_active_s3 <= cond_active_s2;
+      cond_first_s3 <= cond_first_s2;
+      cond_y_valid_s3 <= cond_active_s2 && cond_wend_s2;
+      cond_restart_s3 <= cond_active_s2 && cond_wend_s2 && cond_wrestart_s2;
+    end
+  end
+
+  // stage 3: scaled window sum and its magnitude
+  wire [SRV_Y_W-1:0] cond_y_s3 = cond_acc_s3 << (2'd3 - cond_dwin_s3);
+  wire [MAG_W-1:0] cond_mag_s3 = cond_y_s3[SRV_Y_W-1] ? (~cond_y_s3 + 12'd1) : cond_y_s3;
+
   reg [SRV_HEAD_W-1:0] cond_head_s4;
   reg cond_active_s4;
   reg cond_first_s4;
@@ -357,19 +355,28 @@ module rft_srv_cond (
       cond_count_s4 <= cond_active_s3 ? cond_n_s3 : {SRV_COUNT_W{1'b0}};
       cond_y_valid_s4 <= cond_y_valid_s3;
       cond_y_s4 <= cond_y_valid_s3 ? cond_y_s3 : {SRV_Y_W{1'b0}};
-      cond_mag_s4 <= cond_mag_s3;
+      cond_mag_s4 <= cond_y_valid_s3 ? cond_mag_s3 : {MAG_W{1'b0}};
       cond_d_s4 <= cond_active_s3 ? cond_dwin_s3 : {SRV_D_W{1'b0}};
-      cond_restart_s4 <= cond_y_valid_s3 && cond_wrestart_s3;
+      cond_restart_s4 <= cond_restart_s3;
     end
   end
 
-  // stage 4: amplitude attack and decay terms
+  // stage 4: amplitude update
   reg [SRV_AMP_W-1:0] cond_amp_s8;
   wire [SRV_THR_W-1:0] cond_amp_init_s4 = srv_amp_init[cond_head_s4*SRV_THR_W+:SRV_THR_W];
   wire [SRV_SHIFT_W-1:0] cond_amp_decay_s4 = srv_amp_decay[cond_head_s4*SRV_SHIFT_W+:SRV_SHIFT_W];
   wire [SRV_AMP_W-1:0] cond_amp_used_s4 = cond_first_s4 ? {cond_amp_init_s4, {SRV_AMP_FRAC{1'b0}}} : cond_amp_s8;
   wire [AMP_DIFF_W-1:0] cond_amp_diff_s4 = {1'b0, cond_mag_s4, {SRV_AMP_FRAC{1'b0}}} - {1'b0, cond_amp_used_s4};
   wire cond_attack_s4 = !cond_amp_diff_s4[AMP_DIFF_W-1] && (cond_amp_diff_s4 != {AMP_DIFF_W{1'b0}});
+  wire [SRV_AMP_W-1:0] cond_amp_rise_s4 = cond_amp_diff_s4[SRV_AMP_W-1:0] >> 2;
+  wire [SRV_AMP_W-1:0] cond_amp_fall_s4 = cond_amp_used_s4 >> cond_amp_decay_s4;
+
+  reg [SRV_AMP_W-1:0] cond_amp_next_s4;
+  always @(*) begin
+    if (!cond_y_valid_s4) cond_amp_next_s4 = cond_amp_used_s4;
+    else if (cond_attack_s4) cond_amp_next_s4 = cond_amp_used_s4 + cond_amp_rise_s4;
+    else cond_amp_next_s4 = cond_amp_used_s4 - cond_amp_fall_s4;
+  end
 
   reg [SRV_HEAD_W-1:0] cond_head_s5;
   reg cond_active_s5;
@@ -379,9 +386,8 @@ module rft_srv_cond (
   reg [SRV_D_W-1:0] cond_d_s5;
   reg cond_restart_s5;
   reg [SRV_AMP_W-1:0] cond_amp_s5;
-  reg [SRV_AMP_W-1:0] cond_amp_rise_s5;
-  reg [SRV_AMP_W-1:0] cond_amp_fall_s5;
-  reg cond_attack_s5;
+  reg [SRV_AMP_W-1:0] cond_amp_s6;
+  reg [SRV_AMP_W-1:0] cond_amp_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,9 +399,10 @@ module rft_srv_cond (
       cond_d_s5 <= {SRV_D_W{1'b0}};
       cond_restart_s5 <= 1'b0;
       cond_amp_s5 <= {SRV_AMP_W{1'b0}};
-      cond_amp_rise_s5 <= {SRV_AMP_W{1'b0}};
-      cond_amp_fall_s5 <= {SRV_AMP_W{1'b0}};
-      cond_attack_s5 <= 1'b0;
+      cond_amp_s6 <= {SRV_AMP_W{1'b0}};
+      cond_amp_s7 <= {SRV_AMP_W{1'b0}};
+      cond_amp_s8 <= {SRV_AMP_W{1'b0}};
+      cond_amp <= {(SRV_HEADS * AMP_INT_W) {1'b0}};
     end else begin
       cond_head_s5 <= cond_head_s4;
       cond_active_s5 <= cond_active_s4;
@@ -404,71 +411,26 @@ module rft_srv_cond (
       cond_y_s5 <= cond_y_s4;
       cond_d_s5 <= cond_d_s4;
       cond_restart_s5 <= cond_restart_s4;
-      cond_amp_s5 <= cond_amp_used_s4;
-      cond_amp_rise_s5 <= cond_amp_diff_s4[SRV_AMP_W-1:0] >> 2;
-      cond_amp_fall_s5 <= cond_amp_used_s4 >> cond_amp_decay_s4;
-      cond_attack_s5 <= cond_attack_s4;
-    end
-  end
-
-  // stage 5: amplitude update
-  reg [SRV_AMP_W-1:0] cond_amp_next_s5;
-  always @(*) begin
-    if (!cond_y_valid_s5) cond_amp_next_s5 = cond_amp_s5;
-    else if (cond_attack_s5) cond_amp_next_s5 = cond_amp_s5 + cond_amp_rise_s5;
-    else cond_amp_next_s5 = cond_amp_s5 - cond_amp_fall_s5;
-  end
-
-  reg [SRV_HEAD_W-1:0] cond_head_s6;
-  reg cond_active_s6;
-  reg [SRV_COUNT_W-1:0] cond_count_s6;
-  reg cond_y_valid_s6;
-  reg [SRV_Y_W-1:0] cond_y_s6;
-  reg [SRV_D_W-1:0] cond_d_s6;
-  reg cond_restart_s6;
-  reg [SRV_AMP_W-1:0] cond_amp_s6;
-  reg [SRV_AMP_W-1:0] cond_amp_s7;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_head_s6 <= {SRV_HEAD_W{1'b0}};
-      cond_active_s6 <= 1'b0;
-      cond_count_s6 <= {SRV_COUNT_W{1'b0}};
-      cond_y_valid_s6 <= 1'b0;
-      cond_y_s6 <= {SRV_Y_W{1'b0}};
-      cond_d_s6 <= {SRV_D_W{1'b0}};
-      cond_restart_s6 <= 1'b0;
-      cond_amp_s6 <= {SRV_AMP_W{1'b0}};
-      cond_amp_s7 <= {SRV_AMP_W{1'b0}};
-      cond_amp_s8 <= {SRV_AMP_W{1'b0}};
-      cond_amp <= {(SRV_HEADS * AMP_INT_W) {1'b0}};
-    end else begin
-      cond_head_s6 <= cond_head_s5;
-      cond_active_s6 <= cond_active_s5;
-      cond_count_s6 <= cond_count_s5;
-      cond_y_valid_s6 <= cond_y_valid_s5;
-      cond_y_s6 <= cond_y_s5;
-      cond_d_s6 <= cond_d_s5;
-      cond_restart_s6 <= cond_restart_s5;
-      cond_amp_s6 <= cond_amp_next_s5;
+      cond_amp_s5 <= cond_amp_next_s4;
+      cond_amp_s6 <= cond_amp_s5;
       cond_amp_s7 <= cond_amp_s6;
       cond_amp_s8 <= cond_amp_s7;
       for (head = 0; head < SRV_HEADS; head = head + 1) begin
-        if (cond_active_s5 && (cond_head_s5 == head[SRV_HEAD_W-1:0]))
-          cond_amp[head*AMP_INT_W+:AMP_INT_W] <= cond_amp_next_s5[SRV_AMP_W-1:SRV_AMP_FRAC];
+        if (cond_active_s4 && (cond_head_s4 == head[SRV_HEAD_W-1:0]))
+          cond_amp[head*AMP_INT_W+:AMP_INT_W] <= cond_amp_next_s4[SRV_AMP_W-1:SRV_AMP_FRAC];
       end
     end
   end
 
-  // stage 6: threshold
-  wire [SRV_SHIFT_W-1:0] cond_thr_frac_s6 = srv_thr_frac[cond_head_s6*SRV_SHIFT_W+:SRV_SHIFT_W];
-  wire [SRV_THR_W-1:0] cond_thr_min_s6 = srv_thr_min[cond_head_s6*SRV_THR_W+:SRV_THR_W];
+  // stage 5: threshold
+  wire [SRV_SHIFT_W-1:0] cond_thr_frac_s5 = srv_thr_frac[cond_head_s5*SRV_SHIFT_W+:SRV_SHIFT_W];
+  wire [SRV_THR_W-1:0] cond_thr_min_s5 = srv_thr_min[cond_head_s5*SRV_THR_W+:SRV_THR_W];
   // The product's four fraction bits are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [THR_PROD_W-1:0] cond_thr_prod_s6 = cond_amp_s6[SRV_AMP_W-1:SRV_AMP_FRAC] * cond_thr_frac_s6;
+  wire [THR_PROD_W-1:0] cond_thr_prod_s5 = cond_amp_s5[SRV_AMP_W-1:SRV_AMP_FRAC] * cond_thr_frac_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SRV_THR_W-1:0] cond_thr_amp_s6 = cond_thr_prod_s6[THR_PROD_W-1:SRV_SHIFT_W];
-  wire [SRV_THR_W-1:0] cond_thr_s6 = (cond_thr_amp_s6 > cond_thr_min_s6) ? cond_thr_amp_s6 : cond_thr_min_s6;
+  wire [SRV_THR_W-1:0] cond_thr_amp_s5 = cond_thr_prod_s5[THR_PROD_W-1:SRV_SHIFT_W];
+  wire [SRV_THR_W-1:0] cond_thr_s5 = (cond_thr_amp_s5 > cond_thr_min_s5) ? cond_thr_amp_s5 : cond_thr_min_s5;
 
   // output word
   always @(posedge clk or negedge rst_n) begin
@@ -482,14 +444,14 @@ module rft_srv_cond (
       cond_d <= {SRV_D_W{1'b0}};
       cond_restart <= 1'b0;
     end else begin
-      cond_head <= cond_head_s6;
-      cond_active <= cond_active_s6;
-      cond_count <= cond_count_s6;
-      cond_y_valid <= cond_y_valid_s6;
-      cond_y <= cond_y_s6;
-      cond_thr <= cond_active_s6 ? cond_thr_s6 : {SRV_THR_W{1'b0}};
-      cond_d <= cond_d_s6;
-      cond_restart <= cond_restart_s6;
+      cond_head <= cond_head_s5;
+      cond_active <= cond_active_s5;
+      cond_count <= cond_count_s5;
+      cond_y_valid <= cond_y_valid_s5;
+      cond_y <= cond_y_s5;
+      cond_thr <= cond_active_s5 ? cond_thr_s5 : {SRV_THR_W{1'b0}};
+      cond_d <= cond_d_s5;
+      cond_restart <= cond_restart_s5;
     end
   end
 

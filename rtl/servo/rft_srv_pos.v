@@ -46,7 +46,7 @@ module rft_srv_pos (
   localparam [ST_W-1:0] ST_R2 = 2'd2;
   localparam signed [SCALED_W-1:0] PES_MAX = 21'sd32767;
   localparam signed [SCALED_W-1:0] PES_MIN = -21'sd32768;
-  localparam integer RING_W = ST_W + 6 + SRV_SPEED_W + 2 * SRV_ACC_W + SRV_PES_W + SRV_FCOUNT_W;
+  localparam integer RING_W = ST_W + 6 + SRV_SPEED_W + 2 * SRV_ACC_W + SRV_FCOUNT_W;
 
   input wire clk;
   input wire rst_n;
@@ -77,7 +77,7 @@ module rft_srv_pos (
   output reg [SRV_ACC_W-1:0] pos_ratio_den;
   output wire pos_rec_valid;
   output reg [SRV_HEAD_W-1:0] pos_rec_head;
-  output reg [SRV_REC_W-1:0] pos_rec;
+  output wire [SRV_REC_W-1:0] pos_rec;
 
   // Frame state of one head, as it rides in the ring
   localparam integer F_ST = 0;
@@ -90,8 +90,10 @@ module rft_srv_pos (
   localparam integer F_SPEED = F_LOCK + 1;
   localparam integer F_N2 = F_SPEED + SRV_SPEED_W;
   localparam integer F_D2 = F_N2 + SRV_ACC_W;
-  localparam integer F_PES1 = F_D2 + SRV_ACC_W;
-  localparam integer F_FCOUNT = F_PES1 + SRV_PES_W;
+  localparam integer F_FCOUNT = F_D2 + SRV_ACC_W;
+
+  // D2 is free once r2 has been asked for, and then holds PES1.
+  localparam integer F_PES1 = F_D2;
 
   reg [RING_W-1:0] pos_ring_s1;
   reg [RING_W-1:0] pos_ring_s2;
@@ -182,7 +184,6 @@ module rft_srv_pos (
   wire pos_v2_s4 = pos_ring_s4[F_V2];
   wire [SRV_ACC_W-1:0] pos_n2_s4 = pos_ring_s4[F_N2+:SRV_ACC_W];
   wire [SRV_ACC_W-1:0] pos_d2_s4 = pos_ring_s4[F_D2+:SRV_ACC_W];
-  wire [SRV_FCOUNT_W-1:0] pos_fcount_s4 = pos_ring_s4[F_FCOUNT+:SRV_FCOUNT_W];
   wire pos_enable_s4 = srv_enable[pos_head_s4];
 
   wire pos_v1_new_s4 = !frm_bad && (frm_n1 < frm_d1);
@@ -220,7 +221,6 @@ module rft_srv_pos (
       pos_ring_next_s4[F_SPEED+:SRV_SPEED_W] = frm_bad ? {SRV_SPEED_W{1'b0}} : frm_d1[SRV_ACC_W-1:SRV_ACC_W-SRV_SPEED_W];
       pos_ring_next_s4[F_N2+:SRV_ACC_W] = frm_n2;
       pos_ring_next_s4[F_D2+:SRV_ACC_W] = frm_d2;
-      pos_ring_next_s4[F_PES1+:SRV_PES_W] = {SRV_PES_W{1'b0}};
       if (pos_v1_new_s4) begin
         pos_ring_next_s4[F_ST+:ST_W] = ST_R1;
         pos_start_s4 = 1'b1;
@@ -249,26 +249,17 @@ module rft_srv_pos (
       pos_pes2_s4 = pos_pes_s4;
       pos_push_s4 = 1'b1;
     end
-    if (pos_push_s4 && pos_enable_s4)
-      pos_ring_next_s4[F_FCOUNT+:SRV_FCOUNT_W] = pos_fcount_s4 + 8'd1;
   end
 
-  // record fields
-  wire [SRV_REC_W-1:0] pos_rec_s4 = {
-    pos_ring_next_s4[F_LOCK],
-    pos_ring_next_s4[F_BAD],
-    pos_ring_next_s4[F_ERASED],
-    pos_ring_next_s4[F_LPOS],
-    pos_ring_next_s4[F_V2],
-    pos_ring_next_s4[F_V1],
-    pos_ring_next_s4[F_SPEED+:SRV_SPEED_W],
-    pos_pes2_s4,
-    pos_ring_next_s4[F_PES1+:SRV_PES_W],
-    pos_fcount_s4,
-    pos_head_s4
-  };
-
   reg pos_push_s1;
+  reg pos_count_s1;
+  reg [SRV_PES_W-1:0] pos_pes2_s1;
+
+  // The record is read from the ring entry the push wrote, and the frame
+  // count steps after it.
+  wire [SRV_FCOUNT_W-1:0] pos_fcount_s1 = pos_ring_s1[F_FCOUNT+:SRV_FCOUNT_W];
+  wire [SRV_FCOUNT_W-1:0] pos_fcount_next_s1 = pos_fcount_s1 + {{(SRV_FCOUNT_W - 1) {1'b0}}, pos_count_s1};
+  wire [RING_W-1:0] pos_ring_counted_s1 = {pos_fcount_next_s1, pos_ring_s1[F_FCOUNT-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,11 +272,12 @@ module rft_srv_pos (
       pos_ratio_num <= {SRV_ACC_W{1'b0}};
       pos_ratio_den <= {SRV_ACC_W{1'b0}};
       pos_push_s1 <= 1'b0;
+      pos_count_s1 <= 1'b0;
+      pos_pes2_s1 <= {SRV_PES_W{1'b0}};
       pos_rec_head <= {SRV_HEAD_W{1'b0}};
-      pos_rec <= {SRV_REC_W{1'b0}};
     end else begin
       pos_ring_s1 <= pos_ring_next_s4;
-      pos_ring_s2 <= pos_ring_s1;
+      pos_ring_s2 <= pos_ring_counted_s1;
       pos_ring_s3 <= pos_ring_s2;
       pos_ring_s4 <= pos_ring_s3;
       pos_ratio_start <= pos_start_s4;
@@ -293,10 +285,29 @@ module rft_srv_pos (
       pos_ratio_num <= pos_start_s4 ? pos_num_s4 : {SRV_ACC_W{1'b0}};
       pos_ratio_den <= pos_start_s4 ? pos_den_s4 : {SRV_ACC_W{1'b0}};
       pos_push_s1 <= pos_push_s4;
+      pos_count_s1 <= pos_push_s4 && pos_enable_s4;
+      pos_pes2_s1 <= pos_pes2_s4;
       pos_rec_head <= pos_head_s4;
-      if (pos_push_s4) pos_rec <= pos_rec_s4;
     end
   end
+
+  // record fields
+  wire pos_v1_s1 = pos_ring_s1[F_V1];
+  wire pos_v2_s1 = pos_ring_s1[F_V2];
+
+  assign pos_rec = {
+    pos_ring_s1[F_LOCK],
+    pos_ring_s1[F_BAD],
+    pos_ring_s1[F_ERASED],
+    pos_ring_s1[F_LPOS],
+    pos_v2_s1,
+    pos_v1_s1,
+    pos_ring_s1[F_SPEED+:SRV_SPEED_W],
+    pos_v2_s1 ? pos_pes2_s1 : {SRV_PES_W{1'b0}},
+    pos_v1_s1 ? pos_ring_s1[F_PES1+:SRV_PES_W] : {SRV_PES_W{1'b0}},
+    pos_fcount_s1,
+    pos_rec_head
+  };
 
   // A head disabled since its frame closed makes no record.
   assign pos_rec_valid = pos_push_s1 && srv_enable[pos_rec_head];

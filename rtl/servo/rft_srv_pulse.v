@@ -43,7 +43,7 @@ module rft_srv_pulse (
   localparam integer Q_W = SRV_Y_W + 2;
   localparam integer NUM_W = SRV_Y_W;
   localparam integer DEN_W = SRV_Y_W + 1;
-  localparam integer OFS_W = 10;
+  localparam integer OFS_W = 11;
   localparam integer HALF_PITCH_W = SRV_PITCH_INIT_W + SRV_PULSE_FRAC - 1;
   localparam [HIST_CNT_W-1:0] HIST_FULL = 2'd2;
 
@@ -81,7 +81,6 @@ module rft_srv_pulse (
   reg [SRV_Y_W-1:0] pulse_y1_s4;
   reg [SRV_Y_W-1:0] pulse_y2_s4;
   reg [SRV_THR_W-1:0] pulse_thr1_s4;
-  reg [SRV_COUNT_W-1:0] pulse_n1_s4;
 
   // stage 1: extremum test on the previous filtered sample
   wire signed [P_W-1:0] pulse_y_w = $signed({cond_y[SRV_Y_W-1], cond_y});
@@ -119,17 +118,14 @@ module rft_srv_pulse (
   reg [SRV_Y_W-1:0] pulse_y1_s1;
   reg [SRV_Y_W-1:0] pulse_y2_s1;
   reg [SRV_THR_W-1:0] pulse_thr1_s1;
-  reg [SRV_COUNT_W-1:0] pulse_n1_s1;
   reg [HIST_CNT_W-1:0] pulse_hist_s2;
   reg [SRV_Y_W-1:0] pulse_y1_s2;
   reg [SRV_Y_W-1:0] pulse_y2_s2;
   reg [SRV_THR_W-1:0] pulse_thr1_s2;
-  reg [SRV_COUNT_W-1:0] pulse_n1_s2;
   reg [HIST_CNT_W-1:0] pulse_hist_s3;
   reg [SRV_Y_W-1:0] pulse_y1_s3;
   reg [SRV_Y_W-1:0] pulse_y2_s3;
   reg [SRV_THR_W-1:0] pulse_thr1_s3;
-  reg [SRV_COUNT_W-1:0] pulse_n1_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,25 +133,21 @@ module rft_srv_pulse (
       pulse_y1_s1   <= {SRV_Y_W{1'b0}};
       pulse_y2_s1   <= {SRV_Y_W{1'b0}};
       pulse_thr1_s1 <= {SRV_THR_W{1'b0}};
-      pulse_n1_s1   <= {SRV_COUNT_W{1'b0}};
     end else if (!cond_active) begin
       pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s1   <= pulse_y1_s4;
       pulse_y2_s1   <= pulse_y2_s4;
       pulse_thr1_s1 <= pulse_thr1_s4;
-      pulse_n1_s1   <= pulse_n1_s4;
     end else if (pulse_shift_s0) begin
       pulse_hist_s1 <= pulse_refill_s0 ? 2'd1 : HIST_FULL;
       pulse_y1_s1   <= cond_y;
       pulse_y2_s1   <= pulse_y1_s4;
       pulse_thr1_s1 <= cond_thr;
-      pulse_n1_s1   <= cond_count;
     end else begin
       pulse_hist_s1 <= pulse_hist_s4;
       pulse_y1_s1   <= pulse_y1_s4;
       pulse_y2_s1   <= pulse_y2_s4;
       pulse_thr1_s1 <= pulse_thr1_s4;
-      pulse_n1_s1   <= pulse_n1_s4;
     end
   end
 
@@ -165,33 +157,27 @@ module rft_srv_pulse (
       pulse_y1_s2   <= {SRV_Y_W{1'b0}};
       pulse_y2_s2   <= {SRV_Y_W{1'b0}};
       pulse_thr1_s2 <= {SRV_THR_W{1'b0}};
-      pulse_n1_s2   <= {SRV_COUNT_W{1'b0}};
       pulse_hist_s3 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s3   <= {SRV_Y_W{1'b0}};
       pulse_y2_s3   <= {SRV_Y_W{1'b0}};
       pulse_thr1_s3 <= {SRV_THR_W{1'b0}};
-      pulse_n1_s3   <= {SRV_COUNT_W{1'b0}};
       pulse_hist_s4 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s4   <= {SRV_Y_W{1'b0}};
       pulse_y2_s4   <= {SRV_Y_W{1'b0}};
       pulse_thr1_s4 <= {SRV_THR_W{1'b0}};
-      pulse_n1_s4   <= {SRV_COUNT_W{1'b0}};
     end else begin
       pulse_hist_s2 <= pulse_hist_s1;
       pulse_y1_s2   <= pulse_y1_s1;
       pulse_y2_s2   <= pulse_y2_s1;
       pulse_thr1_s2 <= pulse_thr1_s1;
-      pulse_n1_s2   <= pulse_n1_s1;
       pulse_hist_s3 <= pulse_hist_s2;
       pulse_y1_s3   <= pulse_y1_s2;
       pulse_y2_s3   <= pulse_y2_s2;
       pulse_thr1_s3 <= pulse_thr1_s2;
-      pulse_n1_s3   <= pulse_n1_s2;
       pulse_hist_s4 <= pulse_hist_s3;
       pulse_y1_s4   <= pulse_y1_s3;
       pulse_y2_s4   <= pulse_y2_s3;
       pulse_thr1_s4 <= pulse_thr1_s3;
-      pulse_n1_s4   <= pulse_n1_s3;
     end
   end
 
@@ -199,7 +185,6 @@ module rft_srv_pulse (
   reg [SRV_HEAD_W-1:0] pulse_head_s1;
   reg pulse_active_s1;
   reg [SRV_COUNT_W-1:0] pulse_now_s1;
-  reg [SRV_COUNT_W-1:0] pulse_wait_n_s1;
   reg [SRV_D_W-1:0] pulse_wait_d_s1;
   reg pulse_wait_max_s1;
   reg pulse_wait_dneg_s1;
@@ -214,7 +199,6 @@ module rft_srv_pulse (
       pulse_head_s1 <= {SRV_HEAD_W{1'b0}};
       pulse_active_s1 <= 1'b0;
       pulse_now_s1 <= {SRV_COUNT_W{1'b0}};
-      pulse_wait_n_s1 <= {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s1 <= {SRV_D_W{1'b0}};
       pulse_wait_max_s1 <= 1'b0;
       pulse_wait_dneg_s1 <= 1'b0;
@@ -227,7 +211,6 @@ module rft_srv_pulse (
       pulse_head_s1 <= cond_head;
       pulse_active_s1 <= cond_active;
       pulse_now_s1 <= cond_active ? cond_count - 16'd1 : {SRV_COUNT_W{1'b0}};
-      pulse_wait_n_s1 <= pulse_n1_s4;
       pulse_wait_d_s1 <= cond_d;
       pulse_wait_max_s1 <= pulse_max_s0;
       pulse_wait_dneg_s1 <= pulse_dneg_s0;
@@ -236,22 +219,18 @@ module rft_srv_pulse (
 
   // waiting pulse ring, one visit long
   reg pulse_wait_valid_s2;
-  reg [SRV_COUNT_W-1:0] pulse_wait_n_s2;
   reg [SRV_D_W-1:0] pulse_wait_d_s2;
   reg pulse_wait_max_s2;
   reg pulse_wait_dneg_s2;
   reg pulse_wait_valid_s3;
-  reg [SRV_COUNT_W-1:0] pulse_wait_n_s3;
   reg [SRV_D_W-1:0] pulse_wait_d_s3;
   reg pulse_wait_max_s3;
   reg pulse_wait_dneg_s3;
   reg pulse_wait_valid_s4;
-  reg [SRV_COUNT_W-1:0] pulse_wait_n_s4;
   reg [SRV_D_W-1:0] pulse_wait_d_s4;
   reg pulse_wait_max_s4;
   reg pulse_wait_dneg_s4;
   reg pulse_wait_valid_s5;
-  reg [SRV_COUNT_W-1:0] pulse_wait_n_s5;
   reg [SRV_D_W-1:0] pulse_wait_d_s5;
   reg pulse_wait_max_s5;
   reg pulse_wait_dneg_s5;
@@ -259,43 +238,35 @@ module rft_srv_pulse (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_wait_valid_s2 <= 1'b0;
-      pulse_wait_n_s2 <= {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s2 <= {SRV_D_W{1'b0}};
       pulse_wait_max_s2 <= 1'b0;
       pulse_wait_dneg_s2 <= 1'b0;
       pulse_wait_valid_s3 <= 1'b0;
-      pulse_wait_n_s3 <= {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s3 <= {SRV_D_W{1'b0}};
       pulse_wait_max_s3 <= 1'b0;
       pulse_wait_dneg_s3 <= 1'b0;
       pulse_wait_valid_s4 <= 1'b0;
-      pulse_wait_n_s4 <= {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s4 <= {SRV_D_W{1'b0}};
       pulse_wait_max_s4 <= 1'b0;
       pulse_wait_dneg_s4 <= 1'b0;
       pulse_wait_valid_s5 <= 1'b0;
-      pulse_wait_n_s5 <= {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s5 <= {SRV_D_W{1'b0}};
       pulse_wait_max_s5 <= 1'b0;
       pulse_wait_dneg_s5 <= 1'b0;
     end else begin
       pulse_wait_valid_s2 <= pulse_frac_valid;
-      pulse_wait_n_s2 <= pulse_wait_n_s1;
       pulse_wait_d_s2 <= pulse_wait_d_s1;
       pulse_wait_max_s2 <= pulse_wait_max_s1;
       pulse_wait_dneg_s2 <= pulse_wait_dneg_s1;
       pulse_wait_valid_s3 <= pulse_wait_valid_s2;
-      pulse_wait_n_s3 <= pulse_wait_n_s2;
       pulse_wait_d_s3 <= pulse_wait_d_s2;
       pulse_wait_max_s3 <= pulse_wait_max_s2;
       pulse_wait_dneg_s3 <= pulse_wait_dneg_s2;
       pulse_wait_valid_s4 <= pulse_wait_valid_s3;
-      pulse_wait_n_s4 <= pulse_wait_n_s3;
       pulse_wait_d_s4 <= pulse_wait_d_s3;
       pulse_wait_max_s4 <= pulse_wait_max_s3;
       pulse_wait_dneg_s4 <= pulse_wait_dneg_s3;
       pulse_wait_valid_s5 <= pulse_wait_valid_s4;
-      pulse_wait_n_s5 <= pulse_wait_n_s4;
       pulse_wait_d_s5 <= pulse_wait_d_s4;
       pulse_wait_max_s5 <= pulse_wait_max_s4;
       pulse_wait_dneg_s5 <= pulse_wait_dneg_s4;
@@ -304,9 +275,11 @@ module rft_srv_pulse (
 
   // stage 2: pulse time of the previous visit's pulse
   wire [OFS_W-1:0] pulse_frac_ofs_s1 = {{(OFS_W - SRV_FRAC_Q_W) {1'b0}}, div_frac_f} << pulse_wait_d_s5;
-  wire [OFS_W-1:0] pulse_delay_s1 = ((10'd1 << pulse_wait_d_s5) - 10'd1) << (SRV_PULSE_FRAC - 1);
+  // The pulse's sample n_{k-1} is 2^D before n_k, the count this word
+  // carries, and the moving sum's delay adds (2^D - 1) / 2.
+  wire [OFS_W-1:0] pulse_delay_s1 = (11'd96 << pulse_wait_d_s5) - 11'd32;
   wire [OFS_W-1:0] pulse_ofs_s1 = (pulse_wait_dneg_s5 ? -pulse_frac_ofs_s1 : pulse_frac_ofs_s1) - pulse_delay_s1;
-  wire [SRV_PULSE_W-1:0] pulse_time_s1 = {pulse_wait_n_s5, {SRV_PULSE_FRAC{1'b0}}} + {
+  wire [SRV_PULSE_W-1:0] pulse_time_s1 = {pulse_now_s1, {SRV_PULSE_FRAC{1'b0}}} + {
     {(SRV_PULSE_W - OFS_W) {pulse_ofs_s1[OFS_W-1]}}, pulse_ofs_s1
   };
   wire pulse_time_valid_s1 = pulse_active_s1 && pulse_wait_valid_s5 && div_frac_valid;
