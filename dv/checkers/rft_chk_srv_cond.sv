@@ -14,8 +14,8 @@ module rft_chk_srv_cond (
     input logic        cond_restart
 );
 
-  // A realign found in stage 1 reaches the output six cycles later.
-  localparam int REALIGN_DELAY = 6;
+  // A realign found in stage 1 reaches the output five cycles later.
+  localparam int REALIGN_DELAY = 5;
   localparam int FRAME_LEN = 4;
   localparam int SETTLE_CYCLES = 8;
 

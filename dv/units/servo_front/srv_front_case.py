@@ -8,7 +8,7 @@ import numpy as np
 
 HEADS = 4
 RESET_CYCLES = 5
-COND_LATENCY = 7
+COND_LATENCY = 6
 PULSE_LATENCY = 4
 SLOT_RESET = 2
 PULSE_MOD = 1 << 22
@@ -312,8 +312,8 @@ def front_words(cfg, stim, waves, cycles):
             head_index[slot] += 1
             stim["sample"][port] = sample
         word = cond.port(port % 4, sample, frame, enable, frm_d)
-        if word["amp"] is not None and port + 6 < cycles:
-            amp_changes[port + 6] = (word["head"], word["amp"])
+        if word["amp"] is not None and port + 5 < cycles:
+            amp_changes[port + 5] = (word["head"], word["amp"])
         if port + COND_LATENCY < cycles:
             words[port + COND_LATENCY] = word
     for cycle in range(cycles):
