@@ -581,14 +581,25 @@ File                     Content
 A model record that is missing from the stream counts as dropped, unless its
 frame closed less than 256 cycles before its head stopped or the log ended
 (a frame whose record is still being formed when its head is disabled makes
-none). The dropped records of a head must match the SRV_COUNT_OVERFLOW value
-read at the end and set SRV_IRQ_STATUS.OVERFLOW, so a record that is lost
-without a drop count fails. A record in the stream that the model does not
-have fails as well. The end registers are compared with what the model held
+none). A record in the stream that the model does not have fails. The
+dropped records are checked in two ways. First, they must be exactly the
+records that a FIFO with two entries per head drops, given the cycles in
+which the stream took the head's other records: some record latency L from
+the model's frame close, the same for every head and at most 256 cycles,
+must make every dropped record find two of its head's records accepted and
+not yet taken, and every kept record find at most one and leave after it was
+made. Second, the drops since the last block reset must equal the
+SRV_COUNT_OVERFLOW value read at the end and set SRV_IRQ_STATUS.OVERFLOW. A
+record lost without a drop therefore fails, also across a block reset that
+clears the counters. The end registers are compared with what the model held
 up to 256 cycles before each read: the counters other than OVERFLOW,
 SRV_LAST, SRV_LPOS_WORD, SRV_PITCH, SRV_STATUS (STATE alone for a disabled
 head), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and the writable
-registers. The script prints one line per head and the number of records
+registers. A block reset clears the model's counters, status, SRV_LAST and
+SRV_LPOS_WORD. When ``servo_expect.txt`` lists the pattern's LPOS words, every
+word the model finds must be the next of them in each data bit that was not
+erased. Noise can erase a sync bit, so a listed word that is not found is
+printed but does not fail. The script prints one line per head and the number of records
 and registers compared. It exits with 1 on any difference, on a missing,
 empty or unreadable file, and when no record was compared.
 
@@ -616,7 +627,7 @@ format table of the chapter (Lorentzian transitions, PW50 0.6 µm) and checks
 the model against the geometry. At 1, 4 and 12 m/s in both directions and
 positions from −40 to 35 µm, every record must be good, both PES within
 0.1 µm of y and the speed within half a sample of the A-to-C interval. A
-changed K and R0 must give K·(r − R0) within rounding, and saturate both
+changed K and R0 must scale PES as K·(r − R0) does, and saturate both
 ways. Stripe times must lie within 0.1·2^D samples of the true crossing at
 each D, which checks the (2^D − 1)/2 correction. LPOS words must be found in
 both directions with the bit of every record equal to the bit written, an
