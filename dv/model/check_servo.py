@@ -314,10 +314,11 @@ def check(folder, quiet=False):
                     report(f"head {head}: no record latency explains the drops of every head")
         total += matched
         drops[head] = dropped
-        model_count = len(results[head].records)
-        print(f"head {head}: model {model_count} records, stream {len(by_head[head])}, "
-              f"matched {matched}, missing {len(dropped)}, differing {mismatches}, "
-              f"words {len(results[head].words)}")
+        counts = results[head].counts()
+        print(f"head {head}: model {counts['FRAME']} records ({counts['BAD_FRAME']} bad, "
+              f"{counts['LOSS']} losses, {counts['WORD']} words, {counts['ERASED_WORD']} erased), "
+              f"stream {len(by_head[head])}, matched {matched}, missing {len(dropped)}, "
+              f"differing {mismatches}")
 
     compared = 0
     unpredicted = []

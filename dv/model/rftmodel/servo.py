@@ -942,6 +942,14 @@ class HeadResult:
     def words(self):
         return [word for run in self.runs for word in run.words]
 
+    def counts(self):
+        """Events of the head by name, over every run."""
+        totals = {name: 0 for name in EVENT_NAMES.values()}
+        for _, kind in self.events:
+            if kind in EVENT_NAMES:
+                totals[EVENT_NAMES[kind]] += 1
+        return totals
+
 
 def run_model(samples, writes, frame_cycles=(), resets=(), exact=True, probes=(), heads=None):
     """Runs every head of a test. samples holds one servo_sample per cycle
