@@ -235,6 +235,7 @@ class Pulse:
         self.hist = [dict(count=0, y1=0, y2=0, thr1=0, n1=0) for _ in range(4)]
         self.wait = [None] * 4
         self.open = [dict(open=0, t1=0) for _ in range(4)]
+        self.closing = None
 
     def word(self, position, word, reverse, pitch_int, state):
         """Returns (request, stripe) for a cond word; the stripe belongs to the pulse of the visit before."""
@@ -262,6 +263,7 @@ class Pulse:
         pending = self.wait[position]
         self.wait[position] = found
         stripe = None
+        self.closing = None
         pair = self.open[position]
         if not word["active"]:
             pair["open"] = 0
@@ -275,6 +277,7 @@ class Pulse:
             else:
                 if pair["open"]:
                     interval = (time - pair["t1"]) % PULSE_MOD
+                    self.closing = interval
                     limit = pitch_int << 5 if state == LOCK else SEARCH_SPAN
                     if interval <= limit:
                         stripe = ((pair["t1"] << 1) + interval) % STRIPE_MOD
@@ -323,6 +326,7 @@ def front_words(cfg, stim, waves, cycles):
         amp_status[cycle] = amp_now
 
     pulse = Pulse()
+    closings = []
     requests = [dict(head=0, active=0, valid=0, num=0, den=0) for _ in range(cycles)]
     pulses = [dict(head=0, active=0, now=0, valid=0, time=0) for _ in range(cycles)]
     for cycle in range(RESET_CYCLES, cycles):
@@ -336,6 +340,8 @@ def front_words(cfg, stim, waves, cycles):
             int(stim["pitch_int"][later][head]),
             int(stim["state"][later][head]),
         )
+        if pulse.closing is not None:
+            closings.append((cycle + 2, head, pulse.closing))
         if cycle + 1 < cycles:
             requests[cycle + 1] = request
         if cycle + PULSE_LATENCY < cycles:
@@ -346,14 +352,21 @@ def front_words(cfg, stim, waves, cycles):
                 valid=int(stripe is not None),
                 time=stripe or 0,
             )
-    return words, amp_status, requests, pulses
+    return words, amp_status, requests, pulses, closings
 
 
 def run_case(rng, cycles, scenario):
     cfg = Config(rng, scenario)
     stim = make_stimulus(rng, cycles, scenario)
     waves = head_waveforms(rng, cycles // 4 + 8)
-    words, amp_status, requests, pulses = front_words(cfg, stim, waves, cycles)
+    words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
+    if scenario == "boundary":
+        # pairing limits exactly at the interval of a closing pulse, in LOCK
+        for cycle, head, interval in closings:
+            if interval % 32 == 0 and interval >> 5 < (1 << 13) and rng.random() < 0.7:
+                stim["pitch_int"][cycle - 1 : cycle + 2, head] = interval >> 5
+                stim["state"][cycle - 1 : cycle + 2, head] = LOCK
+        words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
 
     # frame closes in the slots of the position ring
     close = dict(
@@ -399,7 +412,7 @@ def run_case(rng, cycles, scenario):
             head = int(close["head"][cycle])
             start = int(cycle) + int(rng.integers(1, 30))
             stim["enable"][start : start + 60, head] = 0
-        words, amp_status, requests, pulses = front_words(cfg, stim, waves, cycles)
+        words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
 
     # divider and position, by cycle
     div_state = [dict(run=0, half=0, num=0, den=0, active=0) for _ in range(4)]
@@ -549,7 +562,7 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=80000)
-    parser.add_argument("--scenario", default="mixed", choices=["mixed", "default", "short_disable"])
+    parser.add_argument("--scenario", default="mixed", choices=["mixed", "default", "short_disable", "boundary"])
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     case = run_case(rng, args.cycles, args.scenario)
