@@ -613,9 +613,11 @@ every head with a truth file. Each record is given the truth frame whose last
 stripe the reader passed last before the record was taken (or, for the float
 demodulator, made), within half a frame, and frames with a dropout are left
 out. PES1 is compared with the true y at the A-B midpoint and PES2 with the
-true y at the C-D midpoint, both in µm (PES/256). A folder passes when the
+true y at the C-D midpoint, both in µm (PES/256). The rms errors are taken
+over the position samples that the design and the float demodulator both
+give as valid, so both see the same frames. A folder passes when the
 design's rms error is at most 1.3 times the float demodulator's and the
-design has at least 95% as many valid samples. The script prints a line per
+design has at least 95% as many valid samples as the float demodulator. The script prints a line per
 folder and a summary line, and exits with 1 when a folder fails or cannot be
 read.
 

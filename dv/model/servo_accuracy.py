@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Position accuracy of the servo demodulator: rms error of the design's
 PES and of the floating-point demodulator against the pattern's true
-lateral position, over the valid position samples of every head."""
+lateral position, over the position samples that both give as valid, of
+every head."""
 
 import argparse
 import os
@@ -68,16 +69,16 @@ def frame_of(cycles, truth):
 
 def errors(cycles, positions, truth):
     """Position errors (um) of records made in cycles, positions as
-    (pos1, pos2) with None where not valid."""
+    (pos1, pos2) with None where not valid, by (truth frame, sample)."""
     found = frame_of(np.asarray(cycles, dtype=float), truth)
-    values = []
+    values = {}
     for frame, (first, second) in zip(found, positions):
         if frame < 0 or truth["drop"][frame]:
             continue
         if first is not None:
-            values.append(first - truth["y_ab_um"][frame])
+            values[(int(truth["frame"][frame]), 1)] = first - truth["y_ab_um"][frame]
         if second is not None:
-            values.append(second - truth["y_cd_um"][frame])
+            values[(int(truth["frame"][frame]), 2)] = second - truth["y_cd_um"][frame]
     return values
 
 
@@ -90,20 +91,23 @@ def measure(folder):
         raise DumpError("no servo_truth_h<h>.txt")
     results, _ = servo.run_model(data["samples"], data["writes"], data["marks"], data["resets"],
                                  exact=False, heads=set(heads))
-    design = []
-    floating = []
+    design = {}
+    floating = {}
     for head in heads:
         truth = read_truth(os.path.join(folder, f"servo_truth_h{head}.txt"))
         seen = [(cycle, servo.decode_record(value)) for cycle, value, _ in records
                 if value & 3 == head]
-        design += errors([cycle for cycle, _ in seen],
-                         [(fields["pes1"] / 256.0 if fields["pes1_valid"] else None,
-                           fields["pes2"] / 256.0 if fields["pes2_valid"] else None)
-                          for _, fields in seen], truth)
+        for key, value in errors([cycle for cycle, _ in seen],
+                                 [(fields["pes1"] / 256.0 if fields["pes1_valid"] else None,
+                                   fields["pes2"] / 256.0 if fields["pes2_valid"] else None)
+                                  for _, fields in seen], truth).items():
+            design[(head,) + key] = value
         made = results[head].records
-        floating += errors([record.cycle for record in made],
-                           [(record.pos1_um, record.pos2_um) for record in made], truth)
-    return heads, np.array(design), np.array(floating)
+        for key, value in errors([record.cycle for record in made],
+                                 [(record.pos1_um, record.pos2_um) for record in made],
+                                 truth).items():
+            floating[(head,) + key] = value
+    return heads, design, floating
 
 
 def main():
@@ -120,12 +124,16 @@ def main():
             print(f"{name}: FAIL: {error}")
             failures += 1
             continue
-        if not len(design) or not len(floating):
-            print(f"{name}: FAIL: {len(design)} design and {len(floating)} float position samples")
+        common = sorted(set(design) & set(floating))
+        if not common:
+            print(f"{name}: FAIL: {len(design)} design and {len(floating)} float position "
+                  f"samples, none of the same frame")
             failures += 1
             continue
-        rms_design = float(np.sqrt(np.mean(design ** 2)))
-        rms_float = float(np.sqrt(np.mean(floating ** 2)))
+        both_design = np.array([design[key] for key in common])
+        both_float = np.array([floating[key] for key in common])
+        rms_design = float(np.sqrt(np.mean(both_design ** 2)))
+        rms_float = float(np.sqrt(np.mean(both_float ** 2)))
         ratio = rms_design / rms_float if rms_float > 0 else float("inf")
         ratios.append(ratio)
         problems = []
@@ -134,10 +142,11 @@ def main():
         if len(design) < COVERAGE_LIMIT * len(floating):
             problems.append(f"design has fewer than {COVERAGE_LIMIT:.0%} of the float samples")
         verdict = "PASS" if not problems else "FAIL (" + ", ".join(problems) + ")"
-        print(f"{name}: heads {','.join(map(str, heads))}: design {len(design)} samples, "
-              f"rms {rms_design * 1000:.1f} nm, mean {np.mean(design) * 1000:+.1f} nm; "
-              f"float {len(floating)} samples, rms {rms_float * 1000:.1f} nm; "
-              f"ratio {ratio:.3f} (target at most {RATIO_LIMIT}): {verdict}")
+        print(f"{name}: heads {','.join(map(str, heads))}: {len(common)} samples of both "
+              f"({len(design)} design, {len(floating)} float); design rms "
+              f"{rms_design * 1000:.1f} nm, mean {np.mean(both_design) * 1000:+.1f} nm; "
+              f"float rms {rms_float * 1000:.1f} nm; ratio {ratio:.3f} "
+              f"(target at most {RATIO_LIMIT}): {verdict}")
         failures += bool(problems)
     worst = f"{max(ratios):.3f}" if ratios else "none"
     print(f"servo accuracy: {len(args.dir) - failures} of {len(args.dir)} folders pass, "
