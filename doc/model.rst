@@ -593,8 +593,8 @@ SRV_COUNT_OVERFLOW value read at the end and set SRV_IRQ_STATUS.OVERFLOW. A
 record lost without a drop therefore fails, also across a block reset that
 clears the counters. The end registers are compared with what the model held
 up to 256 cycles before each read: the counters other than OVERFLOW,
-SRV_LAST, SRV_LPOS_WORD, SRV_PITCH, SRV_STATUS (STATE alone for a disabled
-head), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and the writable
+SRV_LAST, SRV_LPOS_WORD, SRV_PITCH and SRV_STATUS (both 0 while a head is
+disabled), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and the writable
 registers. A block reset clears the model's counters, status, SRV_LAST and
 SRV_LPOS_WORD. When ``servo_expect.txt`` lists the pattern's LPOS words, every
 word the model finds must be the next of them in each data bit that was not

@@ -435,7 +435,7 @@ def test_realign_restarts_enabled_heads_after_four_cycles():
                     servo.Run(2, 2, 1001, 1), servo.Run(2, 1007, 3000, 1)]
 
 
-def test_d_change_reaches_the_windows_five_samples_later():
+def test_d_change_reaches_the_windows_four_samples_later():
     frames = 6
     x = tape_positions(frames, lambda _: 1.0, False)
     run = run_head(readback(x, stripe_centres(frames, 0.0)), writes=[(servo.PITCH_INIT, 104)])

@@ -130,7 +130,7 @@ HEAD_RATE = 1e9 / 3.0 / HEADS  # samples per second of one head
 
 # samples from the frame logic's visit that changes D to the first sample
 # whose window may use it
-D_LATENCY = 5
+D_LATENCY = 4
 
 # pulse pairing limit in SEARCH, in samples
 SEARCH_PAIRING = 256
@@ -1033,17 +1033,14 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
         options |= {v for c, v in history if late <= c < cycle}
         return full, options
 
+    # a disabled head reads 0 in both from cycle S + 2 of the write on
     active = runs[-1] if runs and runs[-1].stop > cycle else None
+    if offset in (PITCH, STATUS) and active is None:
+        return full, {0}
     if offset == PITCH:
-        if active is None:
-            return None
         return full, {int(pitch) & MASK_PITCH for _, _, pitch in _states(active, cycle, late)}
 
     if offset == STATUS:
-        if active is None:
-            if runs and runs[-1].stop > late:
-                return None
-            return 0x3, {ST_OFF}
         amplitudes = [a for c, a in active.amplitudes if late <= c < cycle]
         before = [a for c, a in active.amplitudes if c < late]
         if before:
