@@ -258,8 +258,9 @@ The head picks D from its pitch. At enable, D is 0 for PITCH_INIT below 80,
 1 below 160, 2 below 320 and 3 otherwise. Afterwards, with P_int the integer
 part of P, the head raises D by one when D < 3 and (P_int >> D) ≥ 80, and
 lowers it by one when D > 0 and (P_int >> D) < 32, at most one step at a time.
-While a head is disabled, its state, D and P read 0 in SRV_STATUS and
-SRV_PITCH.
+While a head is disabled, its state and P read 0, and the frame logic keeps
+D at its enable value, so the conditioning sees no change of D when the head
+starts. SRV_STATUS shows the D of a disabled head as 0.
 The band from 32 to 80 gives the hysteresis, and with it a pulse spans about
 6 to 16 filtered samples at any speed. The rule is applied once at the end
 of every visit in which a burst ended in SEARCH or a frame closed in LOCK,

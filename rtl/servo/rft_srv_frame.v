@@ -689,7 +689,9 @@ module rft_srv_frame (
     end
   end
 
-  // A disabled head reports zero state, D and pitch.
+  // A disabled head reports zero state and pitch. Its D stays at the
+  // enable value from PITCH_INIT, so that the conditioning sees no change of
+  // D when the head starts.
   wire status_on_s3 = word_next_s3[W_ST+:STW] != SRV_ST_OFF;
 
   // close word and status, in the head's slot
@@ -724,7 +726,7 @@ module rft_srv_frame (
       for (k = 0; k < NH; k = k + 1) begin
         if (head_s3 == k[HW-1:0]) begin
           frm_state[k*STW+:STW] <= word_next_s3[W_ST+:STW];
-          frm_d[k*DW+:DW] <= status_on_s3 ? word_next_s3[W_D+:DW] : {DW{1'b0}};
+          frm_d[k*DW+:DW] <= word_next_s3[W_D+:DW];
           frm_pitch[k*PW+:PW] <= status_on_s3 ? word_next_s3[W_P+:PW] : {PW{1'b0}};
         end
       end

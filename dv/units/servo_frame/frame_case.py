@@ -562,7 +562,7 @@ def build(name, seed):
                     model.last_close = closes[before]
                 model.lpos(visit, closed, words)
                 count += 1
-            now = (model.state, model.d, model.p) if model.state != OFF else (0, 0, 0)
+            now = (model.state, model.d, model.p) if model.state != OFF else (0, model.d, 0)
             if now != status:
                 expect_status.append((visit, h, now))
                 status = now
