@@ -185,3 +185,13 @@ bind rft_stat rft_chk_stat #(
 );
 // preamble qualifier
 bind rft_pqual rft_chk_pqual #(.TRACKS_PER_LANE(TRACKS_PER_LANE)) u_chk_pqual (.*);
+
+// servo demodulator
+bind rft_srv_cond rft_chk_srv_cond u_chk_srv_cond (.*);
+bind rft_srv_pulse rft_chk_srv_pulse u_chk_srv_pulse (.*);
+bind rft_srv_div rft_chk_srv_div u_chk_srv_div (.*);
+bind rft_srv_pos rft_chk_srv_pos u_chk_srv_pos (.*);
+bind rft_srv_frame rft_chk_srv_frame u_chk_srv_frame (.*);
+bind rft_srv_lpos rft_chk_srv_lpos u_chk_srv_lpos (.*);
+bind rft_srv_out rft_chk_srv_out u_chk_srv_out (.*);
+bind rft_srv_regs rft_chk_srv_regs u_chk_srv_regs (.*);
