@@ -99,9 +99,12 @@ module rft_srv_div (
   assign div_half_w[0] = div_load_s0 ? 1'b0 : div_half_w[STAGES];
   assign div_rgo_w[0] = div_run_s0 && !div_fgo_s0;
   assign div_fgo_w[0] = div_fgo_s0;
-  assign div_rem_w[0] = div_load_s0 ? pos_ratio_num : div_rem_w[STAGES];
-  assign div_den_w[0] = div_load_s0 ? pos_ratio_den : div_den_w[STAGES];
-  assign div_q_w[0] = div_load_s0 ? {SRV_RATIO_W{1'b0}} : div_q_w[STAGES];
+  // The operands are picked by the requests alone, so the late active flag
+  // only steers the write at the end of the stage. A request that is not
+  // taken leaves a ring entry that does not run, whose operands are free.
+  assign div_rem_w[0] = pos_ratio_start ? pos_ratio_num : div_rem_w[STAGES];
+  assign div_den_w[0] = pos_ratio_start ? pos_ratio_den : div_den_w[STAGES];
+  assign div_q_w[0] = pos_ratio_start ? {SRV_RATIO_W{1'b0}} : div_q_w[STAGES];
   assign div_frem_w[0] = {{(FREM_W - NUM_W) {1'b0}}, pulse_frac_num};
   assign div_fden_w[0] = {pulse_frac_den, 1'b0};
   assign div_fq_w[0] = {FQ_W{1'b0}};
@@ -110,9 +113,10 @@ module rft_srv_div (
   generate
     for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
       // shared step pair
-      wire [SRV_ACC_W-1:0] div_a_in = div_fgo_w[stage-1] ?
+      wire div_frac_sel = (stage == 1) ? pulse_frac_valid : div_fgo_w[stage-1];
+      wire [SRV_ACC_W-1:0] div_a_in = div_frac_sel ?
           {{(SRV_ACC_W - FREM_W) {1'b0}}, div_frem_w[stage-1]} : div_rem_w[stage-1];
-      wire [SRV_ACC_W-1:0] div_b_in = div_fgo_w[stage-1] ?
+      wire [SRV_ACC_W-1:0] div_b_in = div_frac_sel ?
           {{(SRV_ACC_W - FDEN_W) {1'b0}}, div_fden_w[stage-1]} : div_den_w[stage-1];
       wire [SRV_ACC_W:0] div_first = div_step(div_a_in, div_b_in);
       wire [SRV_ACC_W:0] div_second = div_step(div_first[SRV_ACC_W-1:0], div_b_in);
