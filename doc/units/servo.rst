@@ -116,9 +116,10 @@ Conditioning
 ------------
 
 A head takes the sample of port cycle c (the cycle in which it is on
-``servo_sample``) when its ENABLE is high in cycle c and was high in every
-cycle since the head's previous sample. Otherwise the sample is ignored, and
-the next sample the head takes is its first after an enable (n = 0). A
+``servo_sample``) when its ENABLE is high in cycle c, and its first sample
+after an enable is n = 0. A head that took its previous sample and saw
+ENABLE low in any cycle since then ignores the sample of cycle c too, so
+that a disable shorter than a frame still restarts the head. A
 ``servo_frame`` that realigns the slots in cycle c0 makes every head ignore
 the samples of cycles c0 to c0 + 3, so head h restarts with its sample of
 cycle c0 + 4 + h.

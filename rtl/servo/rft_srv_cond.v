@@ -100,12 +100,11 @@ module rft_srv_cond (
   wire [SRV_HEAD_W-1:0] cond_slot_s1 = cond_frame_s1 ? {SRV_HEAD_W{1'b0}} : cond_slot_next_s1;
   wire cond_force_s1 = cond_realign_s1 || (cond_hold != {HOLD_W{1'b0}});
 
-  // A low ENABLE in any cycle between two visits restarts the head, so a
-  // short disable is never lost between its slots.
-  wire cond_active_s1 = cond_en_s1[cond_slot_s1] && !cond_low_seen[cond_slot_s1] && !cond_force_s1;
+  wire cond_active_s1 = cond_en_s1[cond_slot_s1] && !cond_force_s1;
 
   reg [SRV_HEAD_W-1:0] cond_head_s2;
   reg cond_active_s2;
+  reg cond_low_s2;
   reg [SRV_ADC_W-1:0] cond_x_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -115,6 +114,7 @@ module rft_srv_cond (
       cond_low_seen <= {SRV_HEADS{1'b0}};
       cond_head_s2 <= {SRV_HEAD_W{1'b0}};
       cond_active_s2 <= 1'b0;
+      cond_low_s2 <= 1'b0;
       cond_x_s2 <= {SRV_ADC_W{1'b0}};
     end else begin
       cond_slot_s2 <= cond_slot_s1;
@@ -126,6 +126,7 @@ module rft_srv_cond (
       end
       cond_head_s2 <= cond_slot_s1;
       cond_active_s2 <= cond_active_s1;
+      cond_low_s2 <= cond_low_seen[cond_slot_s1];
       cond_x_s2 <= cond_x_s1;
     end
   end
@@ -154,7 +155,11 @@ module rft_srv_cond (
     else cond_dinit_s2 = 2'd3;
   end
 
-  wire cond_first_s2 = cond_active_s2 && !cond_run_s6;
+  // A low ENABLE in a cycle between two samples of a running head makes it
+  // skip the next one, so that every unit sees the restart even when the
+  // register write was too short to cover a sample.
+  wire cond_take_s2 = cond_active_s2 && !(cond_low_s2 && cond_run_s6);
+  wire cond_first_s2 = cond_take_s2 && !cond_run_s6;
   wire cond_dchange_s2 = !cond_first_s2 && (cond_frm_d_s2 != cond_dseen_s6);
 
   reg [SRV_D_W-1:0] cond_dreq_s2;
@@ -261,7 +266,7 @@ module rft_srv_cond (
       cond_wrestart_s6 <= 1'b0;
       cond_c_s6 <= {SRV_DC_W{1'b0}};
     end else begin
-      cond_run_s3 <= cond_active_s2;
+      cond_run_s3 <= cond_take_s2;
       cond_n_s3 <= cond_first_s2 ? {SRV_COUNT_W{1'b0}} : cond_n_s6 + 16'd1;
       cond_win_s3 <= cond_wend_s2 ? {WIN_W{1'b0}} : cond_win_used_s2 + 3'd1;
       cond_acc_s3 <= cond_sum_s2;
@@ -316,10 +321,10 @@ module rft_srv_cond (
       cond_restart_s3 <= 1'b0;
     end else begin
       cond_head_s3 <= cond_head_s2;
-      cond_active_s3 <= cond_active_s2;
+      cond_active_s3 <= cond_take_s2;
       cond_first_s3 <= cond_first_s2;
-      cond_y_valid_s3 <= cond_active_s2 && cond_wend_s2;
-      cond_restart_s3 <= cond_active_s2 && cond_wend_s2 && cond_wrestart_s2;
+      cond_y_valid_s3 <= cond_take_s2 && cond_wend_s2;
+      cond_restart_s3 <= cond_take_s2 && cond_wend_s2 && cond_wrestart_s2;
     end
   end
 

@@ -155,7 +155,8 @@ class Cond:
         realign = frame and slot_next != 0
         slot = 0 if frame else slot_next
         force = realign or self.hold != 0
-        active = bool(enable[slot]) and not self.low_seen[slot] and not force
+        active = bool(enable[slot]) and not force
+        low = self.low_seen[slot]
         if realign:
             self.hold = 3
         elif self.hold:
@@ -169,6 +170,8 @@ class Cond:
 
         cfg = self.cfg
         state = self.ring[position]
+        if low and state["run"]:
+            active = False
         word = dict(head=slot, active=0, count=0, y_valid=0, y=0, thr=0, d=0, restart=0, amp=None)
         if not active:
             state["run"] = 0
