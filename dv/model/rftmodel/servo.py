@@ -367,7 +367,7 @@ class Head:
             self._apply_d_rule(n)
         self._schedule()
 
-    def _set_pitch_windows(self):
+    def _set_frame_windows(self):
         t = self.period
         if self.exact:
             self.windows = (-(t >> 4), t >> 3, (3 * t) >> 3, (5 * t) >> 3)
@@ -476,7 +476,7 @@ class Head:
         difference = self._s23(c1 - a1)
         self.period = 2 * abs(difference)
         self.frame_start = self.closed[0]["first"] + self.period
-        self._set_pitch_windows()
+        self._set_frame_windows()
         self.state = ST_LOCK
         self.bad_run = 0
         self.window = []
@@ -528,7 +528,7 @@ class Head:
         else:
             self.frame_start = self.frame_start + self.period
             self.bad_run += 1
-        self._set_pitch_windows()
+        self._set_frame_windows()
 
         k = signed(self.regs.at(self.head, PES_K, cycle), 16)
         r0 = self.regs.at(self.head, PES_R0, cycle)
