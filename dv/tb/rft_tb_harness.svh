@@ -24,8 +24,10 @@ task automatic open_dumps();
   end
   $fdisplay(fd_regs, "# %0d %0d %0d", NUM_LANES, TRACKS_PER_LANE, FIR_TAPS);
   apb.fd_regs = fd_regs;
-  for (int lane = 0; lane < NUM_LANES; lane++)
-    fd_adc[lane] = $fopen($sformatf("%s/adc_l%0d.txt", case_dir, lane), "w");
+  // the servo tests leave the lanes idle, so their ADC dumps are left out
+  if (test_name.substr(0, 3) != "srv_")
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      fd_adc[lane] = $fopen($sformatf("%s/adc_l%0d.txt", case_dir, lane), "w");
   open_servo_dumps();
 endtask
 
