@@ -60,6 +60,7 @@ module rft_srv_frame (
   localparam integer SIZE_W = 3;
   localparam integer NUM_ACC = 6;
   localparam integer SUMS_W = NUM_ACC * AW;
+  localparam integer WT_W = 3;
   localparam integer PROD_W = PW + LTW;
 
   // sum order in the packed vector, as in rft_srv_acc
@@ -367,6 +368,15 @@ module rft_srv_frame (
   wire sum_enable_s1 = place_ok_s1 || (join_valid_s1 && !beyond_s1);
   wire [1:0] sum_kind_s1 = place_now_s1 ? place_kind_s1 : kind_s1;
   wire [SIZE_W-1:0] sum_number_s1 = place_now_s1 ? place_number_s1 : number_s1;
+  wire [NUM_ACC*WT_W-1:0] sum_codes_s1;
+
+  rft_srv_weights u_weights (
+      .wt_enable(sum_enable_s1),
+      .wt_kind(sum_kind_s1),
+      .wt_number(sum_number_s1),
+      .wt_reverse(rev_s1),
+      .wt_codes(sum_codes_s1)
+  );
 
   // SEARCH: smallest of the seven intervals that stay in the history
   wire [HIST_KEPT*HIST_W-1:0] hist_s1 = word_s1[S_HIST+:HIST_KEPT*HIST_W];
@@ -406,9 +416,7 @@ module rft_srv_frame (
   reg [1:0] place_s2;
   reg [SIZE_W-1:0] size_up_s2;
   reg beyond_s2;
-  reg sum_enable_s2;
-  reg [1:0] sum_kind_s2;
-  reg [SIZE_W-1:0] sum_number_s2;
+  reg [NUM_ACC*WT_W-1:0] sum_codes_s2;
   reg [HIST_W-1:0] min_kept_s2;
   reg [HIST_W-1:0] interval_hist_s2;
   reg match_s2;
@@ -430,9 +438,7 @@ module rft_srv_frame (
       place_s2 <= 2'd0;
       size_up_s2 <= {SIZE_W{1'b0}};
       beyond_s2 <= 1'b0;
-      sum_enable_s2 <= 1'b0;
-      sum_kind_s2 <= 2'd0;
-      sum_number_s2 <= {SIZE_W{1'b0}};
+      sum_codes_s2 <= {(NUM_ACC * WT_W) {1'b0}};
       min_kept_s2 <= {HIST_W{1'b0}};
       interval_hist_s2 <= {HIST_W{1'b0}};
       match_s2 <= 1'b0;
@@ -452,9 +458,7 @@ module rft_srv_frame (
       place_s2 <= place_s1;
       size_up_s2 <= size_up_s1;
       beyond_s2 <= beyond_s1;
-      sum_enable_s2 <= sum_enable_s1;
-      sum_kind_s2 <= sum_kind_s1;
-      sum_number_s2 <= sum_number_s1;
+      sum_codes_s2 <= sum_codes_s1;
       min_kept_s2 <= min_kept_s1;
       interval_hist_s2 <= interval_hist_s1;
       match_s2 <= match_s1;
@@ -502,10 +506,7 @@ module rft_srv_frame (
 
   rft_srv_acc u_acc (
       .acc_in(word_s2[L_ACC+:SUMS_W]),
-      .acc_enable(sum_enable_s2),
-      .acc_kind(sum_kind_s2),
-      .acc_number(sum_number_s2),
-      .acc_reverse(rev_s2),
+      .acc_codes(sum_codes_s2),
       .acc_time(sum_time_s2),
       .acc_out(sums_s2)
   );
