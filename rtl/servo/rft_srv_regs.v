@@ -147,6 +147,9 @@ module rft_srv_regs (
   wire                                sregs_write_s0;
   reg     [                REG_W-1:0] sregs_rdata_s0;
   reg     [                   NH-1:0] sregs_head_wr;
+  reg     [              NUM_EVT-1:0] sregs_kind_valid;
+  reg     [   NUM_EVT*SRV_HEAD_W-1:0] sregs_kind_head;
+  wire    [    NUM_EVT*SRV_CNT_W-1:0] sregs_count_step;
   reg     [           NH*NUM_EVT-1:0] sregs_event;
   reg     [           NH*NUM_EVT-1:0] sregs_count_clear;
   reg     [         NH*SRV_IRQ_W-1:0] sregs_irq_event;
@@ -257,18 +260,10 @@ module rft_srv_regs (
   // events of each head, by counter index
   always @(*) begin
     for (head = 0; head < NH; head = head + 1) begin
-      sregs_event[head*NUM_EVT+SRV_EVT_FRAME] = pos_rec_valid &&
-          (pos_rec_head == head[SRV_HEAD_W-1:0]);
-      sregs_event[head*NUM_EVT+SRV_EVT_BAD] = sregs_event[head*NUM_EVT+SRV_EVT_FRAME] &&
-          pos_rec[SRV_REC_BAD];
-      sregs_event[head*NUM_EVT+SRV_EVT_LOSS] = frm_close && frm_loss &&
-          (frm_close_head == head[SRV_HEAD_W-1:0]);
-      sregs_event[head*NUM_EVT+SRV_EVT_WORD] = lpos_word_event &&
-          (lpos_word_head == head[SRV_HEAD_W-1:0]);
-      sregs_event[head*NUM_EVT+SRV_EVT_ERASED] = sregs_event[head*NUM_EVT+SRV_EVT_WORD] &&
-          lpos_word_erased;
-      sregs_event[head*NUM_EVT+SRV_EVT_OVERFLOW] = out_drop &&
-          (out_drop_head == head[SRV_HEAD_W-1:0]);
+      for (evt = 0; evt < NUM_EVT; evt = evt + 1) begin
+        sregs_event[head*NUM_EVT+evt] = sregs_kind_valid[evt] &&
+            (sregs_kind_head[evt*SRV_HEAD_W+:SRV_HEAD_W] == head[SRV_HEAD_W-1:0]);
+      end
       for (evt = 0; evt < NUM_EVT; evt = evt + 1) begin
         sregs_count_clear[head*NUM_EVT+evt] = sregs_head_wr[head] && sregs_sel_s0[SEL_COUNT] &&
             (sregs_count_index_s0 == evt[COUNT_INDEX_W-1:0]);
@@ -282,10 +277,39 @@ module rft_srv_regs (
     end
   end
 
+  // Each event comes from one unit word that names one head, so a kind of
+  // event is raised for at most one head per cycle, and one incrementer per
+  // kind serves the four heads' counters.
+  always @(*) begin
+    sregs_kind_valid = {NUM_EVT{1'b0}};
+    sregs_kind_head = {(NUM_EVT * SRV_HEAD_W) {1'b0}};
+    sregs_kind_valid[SRV_EVT_FRAME] = pos_rec_valid;
+    sregs_kind_head[SRV_EVT_FRAME*SRV_HEAD_W+:SRV_HEAD_W] = pos_rec_head;
+    sregs_kind_valid[SRV_EVT_BAD] = pos_rec_valid && pos_rec[SRV_REC_BAD];
+    sregs_kind_head[SRV_EVT_BAD*SRV_HEAD_W+:SRV_HEAD_W] = pos_rec_head;
+    sregs_kind_valid[SRV_EVT_LOSS] = frm_close && frm_loss;
+    sregs_kind_head[SRV_EVT_LOSS*SRV_HEAD_W+:SRV_HEAD_W] = frm_close_head;
+    sregs_kind_valid[SRV_EVT_WORD] = lpos_word_event;
+    sregs_kind_head[SRV_EVT_WORD*SRV_HEAD_W+:SRV_HEAD_W] = lpos_word_head;
+    sregs_kind_valid[SRV_EVT_ERASED] = lpos_word_event && lpos_word_erased;
+    sregs_kind_head[SRV_EVT_ERASED*SRV_HEAD_W+:SRV_HEAD_W] = lpos_word_head;
+    sregs_kind_valid[SRV_EVT_OVERFLOW] = out_drop;
+    sregs_kind_head[SRV_EVT_OVERFLOW*SRV_HEAD_W+:SRV_HEAD_W] = out_drop_head;
+  end
+
   // Counters and status bits: an event in the cycle of a clear wins, so the
   // bit stays set and the counter restarts at one.
+  genvar kind;
   genvar counter;
   generate
+    for (kind = 0; kind < NUM_EVT; kind = kind + 1) begin : g_kind
+      wire [SRV_HEAD_W-1:0] event_head = sregs_kind_head[kind*SRV_HEAD_W+:SRV_HEAD_W];
+      wire [SRV_CNT_W-1:0] count_now = sregs_count[({30'd0, event_head}*NUM_EVT+kind)*SRV_CNT_W+:SRV_CNT_W];
+
+      assign sregs_count_step[kind*SRV_CNT_W+:SRV_CNT_W] =
+          (count_now == COUNT_MAX) ? COUNT_MAX : count_now + COUNT_ONE;
+    end
+
     for (counter = 0; counter < NH * NUM_EVT; counter = counter + 1) begin : g_count
       reg [SRV_CNT_W-1:0] count_q;
 
@@ -294,8 +318,8 @@ module rft_srv_regs (
           count_q <= {SRV_CNT_W{1'b0}};
         end else if (sregs_count_clear[counter]) begin
           count_q <= sregs_event[counter] ? COUNT_ONE : {SRV_CNT_W{1'b0}};
-        end else if (sregs_event[counter] && (count_q != COUNT_MAX)) begin
-          count_q <= count_q + COUNT_ONE;
+        end else if (sregs_event[counter]) begin
+          count_q <= sregs_count_step[(counter%NUM_EVT)*SRV_CNT_W+:SRV_CNT_W];
         end
       end
 
