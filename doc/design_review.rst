@@ -10,7 +10,9 @@ one line of RTL. Rows 24 to 41 came from the closure of the acquisition, the
 detector, the proofs, the error-rate plant and synthesis. Rows 42 to 45 are
 cases that the interface chapter's latest revision settles, and rows 46 to
 57 came from the work on the interpolator, the acquisition at 80 Mb/s, the
-solver's precision, the deskew of a new sector, the layout and the test plan. Each row gives the
+solver's precision, the deskew of a new sector, the layout and the test plan.
+Rows 58 to 62 came from a review of the servo demodulator's plan by a
+reviewer who had no part in it. Each row gives the
 failing case, its severity, the fix now in the specification, and the test or
 run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
@@ -506,3 +508,59 @@ unit prefix runs in that unit's own testbench.
      - low
      - The test stops the LMS before it reads the taps.
      - ``lms_converge``, ``lms_converge_s2``
+   * - 58
+     - The tape runs in reverse. The bursts arrive as B5 A5 D4 C4, the
+       5-5-4-4 match names B as A, and at d = 50 µm the two position samples
+       read 0.476 and 0.526 instead of 0.500, 11 to 12 µm off. The speed
+       sample is 5% long, and the LPOS word comes bit-reversed with its sync
+       last, so it is never found.
+     - high
+     - Each head has a direction bit. In reverse the head names the bursts
+       from D C B A, numbers the stripes from the far end and negates the
+       stripe times, and the word framer matches the reversed sync.
+     - ``srv_f1_l1`` to ``srv_r12_l1`` (both directions at 1, 4 and 12 m/s,
+       records against the pattern and the model), ``srv_lpos_f_l1`` and
+       ``srv_lpos_r_l1`` (words against the written words)
+   * - 59
+     - A change of the smoothing length D moves the time base. D stepping
+       from 2 to 1 at 4 m/s moves later pulses one sample early, which moves
+       r₁ by about 114 nm of position in a frame that passes every check. A
+       D fixed for 1 m/s leaves 1.4 to 1.6 samples of pulse-time noise at
+       12 m/s.
+     - medium
+     - The head picks D from its tracked pitch with hysteresis, changes it
+       only between bursts, and corrects every pulse time by the moving
+       sum's delay of (2^D − 1)/2 samples.
+     - ``srv_ramp_l1`` (every change of D in both directions, D against the
+       pitch, records against the model), ``srv_ramp_full_l1`` (slow)
+   * - 60
+     - SEARCH never acquires below two thirds of the register's speed. With
+       the pitch register at 104 samples and the tape at 2.5 m/s every
+       in-burst interval (158 to 167 samples) exceeds 1.5 × 104, so each
+       stripe closes a burst of one and the estimate never learns.
+     - medium
+     - In SEARCH the pitch is the smallest of the last eight stripe
+       intervals, which is always an in-burst one, and the register is only
+       the first guess.
+     - ``srv_acquire_1_l1``, ``srv_acquire_12_l1`` (register a quarter and
+       four times the true pitch)
+   * - 61
+     - One eight-record FIFO shared by the heads breaks head isolation. At
+       12 m/s with TREADY low for 50 µs, head 0's third record is dropped
+       with four heads on and kept with one.
+     - medium
+     - Each head owns two of the eight entries and drops only on its own
+       occupancy, and the FIFO drains round-robin.
+     - ``srv_isolation_l1`` (head 0's records identical with the other heads
+       on, noisy or off, under a stall), ``srv_overflow_l1`` (exact drops per
+       head)
+   * - 62
+     - r₂ measured from C to the next frame's A. A dropout of one A burst
+       spoils the previous frame's r₂, which either discards a valid r₁ and
+       LPOS bit or forms r₂ against a flywheeled time (0.48 µm of error sent
+       as good), and every record waits 100 µm of tape.
+     - medium
+     - r₂ is C to D over B to D, so each frame closes at its own D burst, and
+       each position sample has its own valid bit.
+     - ``srv_dropout_f_l1``, ``srv_dropout_r_l1`` (one burst of each kind
+       and single stripes, flags and values of the frames on both sides)

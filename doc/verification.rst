@@ -44,6 +44,13 @@ Testbench
      - Register port requester, a class behind a virtual interface
    * - ``dv/tb/rft_tb_cov.sv``
      - Covergroups of the test plan
+   * - ``dv/tb/rft_tb_servo.svh``
+     - Servo pattern source of one reader
+   * - ``dv/tb/rft_tb_tests_servo.svh``
+     - Servo scenarios, the checks of records against the pattern, and the
+       servo dumps
+   * - ``dv/tb/rft_tb_servo_cov.sv``
+     - Covergroups of the servo test plan
    * - ``dv/tb/rft_tb_pkg.sv``
      - Random source, channel, formatter, equalizer design, scoreboard
    * - ``dv/tb/rft_tb_mon.sv``
@@ -1344,6 +1351,21 @@ The rows are those of :doc:`design_review`.
    * - 45
      - New sector behind a queued sector
      - deskew_epoch_l1
+   * - 58
+     - Servo tape in reverse
+     - srv_f1_l1 to srv_r12_l1, srv_lpos_f_l1, srv_lpos_r_l1
+   * - 59
+     - Servo time base across changes of D
+     - srv_ramp_l1, and srv_ramp_full_l1 outside CI
+   * - 60
+     - Servo acquisition with a wrong pitch register
+     - srv_acquire_1_l1, srv_acquire_12_l1
+   * - 61
+     - Servo head isolation at the output FIFO
+     - srv_isolation_l1, srv_overflow_l1
+   * - 62
+     - Servo position samples next to a dropout
+     - srv_dropout_f_l1, srv_dropout_r_l1
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
@@ -1418,6 +1440,216 @@ Not covered
   through it (reset_arm_l1, ctx_reset_l1, dead_track_ref_l1).
 * The latency of ``irq`` after a register write is not specified. The tests
   look at ``irq`` four cycles after the write has completed.
+
+Servo demodulator
+-----------------
+
+The servo tests drive the four servo readers of ``servo_sample`` from a
+pattern source per head and take the records of ``m_servo_*`` with a sink of
+their own. The source knows where every frame is, so the tests check the
+records against the written tape, and ``dv/model/check_servo.py`` compares
+every record and the registers at the end with the model bit for bit
+(:doc:`model`).
+
+Pattern source
+~~~~~~~~~~~~~~
+
+``rft_tb_servo`` (``dv/tb/rft_tb_servo.svh``) writes the default format of
+:doc:`units/servo`: bursts of 5, 5, 4 and 4 stripes at ±6°, d0 = 50 µm, a
+pitch of 5 µm, stripes 2.1 µm wide, A to C 100 µm and frames of 200 µm. The
+LPOS words follow the sync pattern 0xE8 with 28 data bits drawn per word from
+the seed, and each frame's bit moves stripes 2 and 4 of A and B by ±0.25 µm.
+The reader moves along the tape with a speed profile (knots with linear
+ramps, a slow relative wander, held within 1 to 12 m/s) in either direction,
+and across it with an offset, a sinusoidal runout and ramped steps, held
+within ±40 µm. Its readback is that of a flux-sensing reader: every stripe
+gives a Lorentzian of the head's PW50 at its lower edge and a negative one at
+its upper edge, in tape coordinates, so reverse motion gives the
+time-reversed profile. Gaussian noise, amplitude steps and removed stripes or
+bursts are added per head, and the sum is rounded and saturated to the 8-bit
+code. Each head has its own random streams, so a head's samples do not depend
+on the other heads.
+
+While it runs, the source records the cycle in which the reader passes A1,
+C1, the first and the last stripe of every frame, the true offset at the A-B
+and C-D midpoints, the speed, the LPOS bit and the removed stripes. The
+tests read these to map each record to its frame.
+
+The readers are idle (code 0) in every read channel test, and
+``m_servo_tready`` stays high there. The sink checks in every test that a
+waiting record stays unchanged until it is taken and carries TLAST, and that
+``m_servo_tvalid`` is low in reset. TREADY can be low in stall windows and
+for a random share of the cycles.
+
+Signal-to-noise ratio
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests set the noise of each head so that the peak of an isolated
+stripe's positive pulse is 20 times the noise rms (26 dB), and PW50 is drawn
+from 0.9 to 1.1 µm per head (1 µm nominal, 7 to 83 samples from 12 to
+1 m/s). The amplitude scale is 80 codes, which puts the pulse peak at about
+76 codes and the noise rms at about 3.8 codes. The specification gives no
+servo SNR of its own, so the accuracy runs use this one.
+
+Checks against the pattern
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A record belongs to the last frame whose final stripe the reader passed
+before the transfer, and the later records of a lock follow their FRAME
+count. For a frame that lost no stripe, the record must be good with both
+samples valid, the speed within 1% of the A-to-C interval of the pattern,
+the LPOS bit as written unless it is erased, and both PES values within
+1 µm of the true offset at constant speed. That is about five times the rms
+error of 0.09 to 0.19 µm that srv_f12_l1 showed (``make test``). Noise may
+erase the LPOS bit of a whole frame, as the chapter allows, and a test
+fails when that happens in more than one record in ten. A frame that lost a
+stripe must come bad with no valid sample and an erased bit, and so must
+the frame after one whose last burst lost a stripe between two others,
+because the burst's tail arrives as a stray burst of that frame. Every frame
+between a head's first and last record must have a record, except where a
+test expects drops.
+
+Lock is measured from the enable. A frame counts as whole when its first
+stripe comes at least one pitch after the enable, and the first record must
+be a good LOCK record with FRAME 0, belong to the first or second whole
+frame, and be sent before the third begins. The acquisition tests, whose
+pitch register is off by a factor of 4, allow one frame more, because SEARCH
+learns the pitch from its eighth interval. So does the reacquisition after a
+loss, because the noise of the empty frames leaves short intervals in the
+history.
+
+Servo tests
+~~~~~~~~~~~
+
+The tests are the lines of ``dv/tests/servo.txt``, each on the one-lane
+build except srv_regs_default, and each with ``check_servo.py`` as its POST
+step. Every run prints its check count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Content
+   * - srv_regs_l1, srv_regs_default
+     - 101, 102
+     - GLB_CONFIG bit 16, reset values and stored bits of every servo
+       register of heads 0 to 3, read-only registers, refused offsets and an
+       unaligned address with PSLVERR, block 10 refused, then one bad frame
+       on head 2: BAD_FRAME status, ``irq`` and summary bit 9, W1C and RC
+       rules, SRV_LAST against the last record
+   * - srv_alone_h0_l1 to srv_alone_h3_l1
+     - 103 to 106
+     - One head on, the others idle: heads 0 and 1 at 12 m/s forward and
+       reverse, heads 2 and 3 at 4 m/s forward and reverse
+   * - srv_f1_l1, srv_r1_l1
+     - 107, 108
+     - Four heads at 1 m/s, forward and reverse, five frames, lock
+   * - srv_f4_l1, srv_r4_l1
+     - 109, 110
+     - The same at 4 m/s, ten frames
+   * - srv_f12_l1, srv_r12_l1
+     - 111, 112
+     - The same at 12 m/s, 30 frames
+   * - srv_ramp_l1
+     - 113
+     - Each head goes down and back up by 3% of the speed a frame (a tape
+       accelerating at 200 m/s² reaches that at 1.25 m/s) across one pair of
+       D thresholds: 5.2 and 6.5 m/s (head 0), 2.6 and 3.3 m/s (head 1,
+       reverse), 1.3 and 1.6 m/s (heads 2 and 3, head 3 in reverse).
+       SRV_STATUS is read every 2,800 cycles, every D from 0 to 3 must be
+       seen, and D must keep the true pitch over 2^D within 32/1.09 to
+       80 × 1.09 samples, the rule's band widened for the lag of the tracked
+       pitch. No frame may be bad or missed. The position error across the
+       D changes is the model's to judge
+   * - srv_acquire_1_l1, srv_acquire_12_l1
+     - 114, 115
+     - PITCH_INIT a quarter of the true pitch on heads 0 and 1 and four times
+       it on heads 2 and 3, at 1 and 12 m/s: lock and good records
+   * - srv_dropout_f_l1, srv_dropout_r_l1
+     - 116, 117
+     - Head h loses burst h (A, B, C, D) of one frame and one stripe of burst
+       h + 1 of a later frame: bad records for both, good frames on both
+       sides, the BAD count and no loss. A stripe lost inside the last burst
+       to arrive splits it, and the tail makes the next frame bad as a stray
+       burst, as the chapter reads (heads 2 forward and 3 reverse)
+   * - srv_loss_l1
+     - 118
+     - Six frames without stripes, LOSS_COUNT 4, 1, 0 and 2: that many bad
+       records with LOCK low on the last, one LOSS, reacquisition within two
+       whole frames, LOSS status, ``irq`` and summary bit 9
+   * - srv_disable_l1
+     - 119
+     - Head 1 disabled just after a frame close: no record of it later than
+       8 cycles after S + 2, state disabled, and after a new enable FRAME 0
+       and lock. The other heads miss nothing
+   * - srv_isolation_l1
+     - 120
+     - Head 0 three times with the same pattern, the others carrying
+       patterns, noise and nothing, and TREADY low for four frames in the
+       same place. Its records and its OVERFLOW count must be identical,
+       and the stall must have cost it a record
+   * - srv_lpos_f_l1, srv_lpos_r_l1
+     - 121, 122
+     - LPOS words at 12 m/s, read every 1,200 cycles: each head's words in
+       order, their count and their ERASED flags against the words that the
+       specification's framer finds in the written bits. Head 3 loses a
+       stripe in a data frame of its second word
+   * - srv_backpressure_l1
+     - 123
+     - Four heads at 12 m/s with TREADY low 20% of the cycles: no record
+       lost, OVERFLOW 0
+   * - srv_overflow_l1
+     - 124
+     - Four heads on the same frame positions, TREADY low for five frames:
+       each head keeps two records and drops three, OVERFLOW 3 per head with
+       its status bit and ``irq``, and round-robin order after the stall
+   * - srv_reset_block_l1
+     - 125
+     - Block reset with a record waiting and an APB read in flight, an APB
+       read in the first cycle out of reset, every head disabled with its
+       registers at reset and no record, then lock after a new enable
+   * - srv_reset_enable_l1
+     - 126
+     - Head 2's ENABLE low in mid-traffic with a read of its state in the
+       first cycle the port is free (S + 4); SRV_LAST and the counters kept,
+       other heads intact, then FRAME 0, lock and no valid LPOS word after
+       the new enable
+
+Accuracy runs
+~~~~~~~~~~~~~
+
+The runs tagged slow in ``dv/tests/servo.txt`` take 500 frames of each of
+the four heads, 2,000 frames per speed and direction, at 1, 4 and 12 m/s
+forward and reverse (srv_acc_f1_l1 to srv_acc_r12_l1, seeds 131 to 136),
+LPOS words in each direction with 27 words per head (srv_acc_lpos_f_l1 and
+srv_acc_lpos_r_l1, seeds 137 and 138), and the full ramp from 12 to 1.25 m/s
+and back by 3% a frame on every head (srv_ramp_full_l1, seed 139). Their POST step is
+``dv/model/servo_accuracy.py``. They run only in ``make test-all`` or by
+name, and have not been run on this tree yet.
+
+Servo cover points
+~~~~~~~~~~~~~~~~~~
+
+``dv/tb/rft_tb_servo_cov.sv`` samples the servo stream and the register
+port only.
+
+================ ============================================================
+Covergroup       Bins
+================ ============================================================
+cg_record        SPEED of a good record in each band in which D settles:
+                 above 6.5 m/s (D 0), 3.3 to 5.2 (D 1), 1.6 to 2.6 (D 2)
+                 and below 1.3 m/s (D 3)
+cg_status        STATE disabled, SEARCH and LOCK, and D 0 to 3, from reads
+                 of SRV_STATUS
+cg_direction     Forward and reverse, from SRV_CTRL writes that set ENABLE
+cg_lock          A head's first LOCK record (SEARCH to LOCK) and a record
+                 with LOCK low after LOCK (LOCK to SEARCH)
+cg_bad           A bad frame
+cg_overflow      A nonzero OVERFLOW count read, per head
+cg_word          A valid LPOS word read, clean and erased
+================ ============================================================
 
 Fault table
 -----------
