@@ -335,11 +335,8 @@ module rft_srv_cond (
   reg [SRV_HEAD_W-1:0] cond_head_s4;
   reg cond_active_s4;
   reg cond_first_s4;
-  reg [SRV_COUNT_W-1:0] cond_count_s4;
   reg cond_y_valid_s4;
-  reg [SRV_Y_W-1:0] cond_y_s4;
   reg [MAG_W-1:0] cond_mag_s4;
-  reg [SRV_D_W-1:0] cond_d_s4;
   reg cond_restart_s4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -347,21 +344,15 @@ module rft_srv_cond (
       cond_head_s4 <= {SRV_HEAD_W{1'b0}};
       cond_active_s4 <= 1'b0;
       cond_first_s4 <= 1'b0;
-      cond_count_s4 <= {SRV_COUNT_W{1'b0}};
       cond_y_valid_s4 <= 1'b0;
-      cond_y_s4 <= {SRV_Y_W{1'b0}};
       cond_mag_s4 <= {MAG_W{1'b0}};
-      cond_d_s4 <= {SRV_D_W{1'b0}};
       cond_restart_s4 <= 1'b0;
     end else begin
       cond_head_s4 <= cond_head_s3;
       cond_active_s4 <= cond_active_s3;
       cond_first_s4 <= cond_first_s3;
-      cond_count_s4 <= cond_active_s3 ? cond_n_s3 : {SRV_COUNT_W{1'b0}};
       cond_y_valid_s4 <= cond_y_valid_s3;
-      cond_y_s4 <= cond_y_valid_s3 ? cond_y_s3 : {SRV_Y_W{1'b0}};
       cond_mag_s4 <= cond_y_valid_s3 ? cond_mag_s3 : {MAG_W{1'b0}};
-      cond_d_s4 <= cond_active_s3 ? cond_dwin_s3 : {SRV_D_W{1'b0}};
       cond_restart_s4 <= cond_restart_s3;
     end
   end
@@ -385,10 +376,7 @@ module rft_srv_cond (
 
   reg [SRV_HEAD_W-1:0] cond_head_s5;
   reg cond_active_s5;
-  reg [SRV_COUNT_W-1:0] cond_count_s5;
   reg cond_y_valid_s5;
-  reg [SRV_Y_W-1:0] cond_y_s5;
-  reg [SRV_D_W-1:0] cond_d_s5;
   reg cond_restart_s5;
   reg [SRV_AMP_W-1:0] cond_amp_s5;
   reg [SRV_AMP_W-1:0] cond_amp_s6;
@@ -398,10 +386,7 @@ module rft_srv_cond (
     if (!rst_n) begin
       cond_head_s5 <= {SRV_HEAD_W{1'b0}};
       cond_active_s5 <= 1'b0;
-      cond_count_s5 <= {SRV_COUNT_W{1'b0}};
       cond_y_valid_s5 <= 1'b0;
-      cond_y_s5 <= {SRV_Y_W{1'b0}};
-      cond_d_s5 <= {SRV_D_W{1'b0}};
       cond_restart_s5 <= 1'b0;
       cond_amp_s5 <= {SRV_AMP_W{1'b0}};
       cond_amp_s6 <= {SRV_AMP_W{1'b0}};
@@ -411,10 +396,7 @@ module rft_srv_cond (
     end else begin
       cond_head_s5 <= cond_head_s4;
       cond_active_s5 <= cond_active_s4;
-      cond_count_s5 <= cond_count_s4;
       cond_y_valid_s5 <= cond_y_valid_s4;
-      cond_y_s5 <= cond_y_s4;
-      cond_d_s5 <= cond_d_s4;
       cond_restart_s5 <= cond_restart_s4;
       cond_amp_s5 <= cond_amp_next_s4;
       cond_amp_s6 <= cond_amp_s5;
@@ -437,6 +419,10 @@ module rft_srv_cond (
   wire [SRV_THR_W-1:0] cond_thr_amp_s5 = cond_thr_prod_s5[THR_PROD_W-1:SRV_SHIFT_W];
   wire [SRV_THR_W-1:0] cond_thr_s5 = (cond_thr_amp_s5 > cond_thr_min_s5) ? cond_thr_amp_s5 : cond_thr_min_s5;
 
+  // The ring entries travel with their word, so the output reads the
+  // count, D and window sum from the ring.
+  wire [SRV_Y_W-1:0] cond_y_s5 = cond_acc_s5 << (2'd3 - cond_dwin_s5);
+
   // output word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,11 +437,11 @@ module rft_srv_cond (
     end else begin
       cond_head <= cond_head_s5;
       cond_active <= cond_active_s5;
-      cond_count <= cond_count_s5;
+      cond_count <= cond_active_s5 ? cond_n_s5 : {SRV_COUNT_W{1'b0}};
       cond_y_valid <= cond_y_valid_s5;
-      cond_y <= cond_y_s5;
+      cond_y <= cond_y_valid_s5 ? cond_y_s5 : {SRV_Y_W{1'b0}};
+      cond_d <= cond_active_s5 ? cond_dwin_s5 : {SRV_D_W{1'b0}};
       cond_thr <= cond_active_s5 ? cond_thr_s5 : {SRV_THR_W{1'b0}};
-      cond_d <= cond_d_s5;
       cond_restart <= cond_restart_s5;
     end
   end

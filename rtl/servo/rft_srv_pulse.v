@@ -182,8 +182,6 @@ module rft_srv_pulse (
   end
 
   // fraction request and the pulse waiting for it
-  reg [SRV_HEAD_W-1:0] pulse_head_s1;
-  reg pulse_active_s1;
   reg [SRV_COUNT_W-1:0] pulse_now_s1;
   reg [SRV_D_W-1:0] pulse_wait_d_s1;
   reg pulse_wait_max_s1;
@@ -196,8 +194,6 @@ module rft_srv_pulse (
       pulse_frac_valid <= 1'b0;
       pulse_frac_num <= {NUM_W{1'b0}};
       pulse_frac_den <= {DEN_W{1'b0}};
-      pulse_head_s1 <= {SRV_HEAD_W{1'b0}};
-      pulse_active_s1 <= 1'b0;
       pulse_now_s1 <= {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s1 <= {SRV_D_W{1'b0}};
       pulse_wait_max_s1 <= 1'b0;
@@ -208,8 +204,6 @@ module rft_srv_pulse (
       pulse_frac_valid <= pulse_found_s0;
       pulse_frac_num <= pulse_found_s0 ? pulse_p_mag_s0[NUM_W-1:0] : {NUM_W{1'b0}};
       pulse_frac_den <= pulse_found_s0 ? pulse_q_mag_s0[DEN_W-1:0] : {DEN_W{1'b0}};
-      pulse_head_s1 <= cond_head;
-      pulse_active_s1 <= cond_active;
       pulse_now_s1 <= cond_active ? cond_count - 16'd1 : {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s1 <= cond_d;
       pulse_wait_max_s1 <= pulse_max_s0;
@@ -282,7 +276,7 @@ module rft_srv_pulse (
   wire [SRV_PULSE_W-1:0] pulse_time_s1 = {pulse_now_s1, {SRV_PULSE_FRAC{1'b0}}} + {
     {(SRV_PULSE_W - OFS_W) {pulse_ofs_s1[OFS_W-1]}}, pulse_ofs_s1
   };
-  wire pulse_time_valid_s1 = pulse_active_s1 && pulse_wait_valid_s5 && div_frac_valid;
+  wire pulse_time_valid_s1 = pulse_div_active && pulse_wait_valid_s5 && div_frac_valid;
 
   reg [SRV_HEAD_W-1:0] pulse_head_s2;
   reg pulse_active_s2;
@@ -300,8 +294,8 @@ module rft_srv_pulse (
       pulse_time_max_s2 <= 1'b0;
       pulse_time_s2 <= {SRV_PULSE_W{1'b0}};
     end else begin
-      pulse_head_s2 <= pulse_head_s1;
-      pulse_active_s2 <= pulse_active_s1;
+      pulse_head_s2 <= pulse_div_head;
+      pulse_active_s2 <= pulse_div_active;
       pulse_now_s2 <= pulse_now_s1;
       pulse_time_valid_s2 <= pulse_time_valid_s1;
       pulse_time_max_s2 <= pulse_wait_max_s5;
