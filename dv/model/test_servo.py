@@ -435,6 +435,16 @@ def test_realign_restarts_enabled_heads_after_four_cycles():
                     servo.Run(2, 2, 1001, 1), servo.Run(2, 1007, 3000, 1)]
 
 
+def test_short_disable_restarts_the_head_one_sample_later():
+    # head 1 takes cycles 1, 5, 9, ...; a disable in cycles 1002 to 1003
+    # falls between its samples of 1001 and 1005
+    writes = [(0, 1, servo.CTRL, 1), (1002, 1, servo.CTRL, 0), (1004, 1, servo.CTRL, 1),
+              (2002, 1, servo.CTRL, 0), (2010, 1, servo.CTRL, 1)]
+    runs = servo.head_runs(3000, servo.Registers(writes))
+    assert runs == [servo.Run(1, 1, 1002, 0), servo.Run(1, 1009, 2002, 0),
+                    servo.Run(1, 2013, 3000, 0)]
+
+
 def test_d_change_reaches_the_windows_four_samples_later():
     frames = 6
     x = tape_positions(frames, lambda _: 1.0, False)

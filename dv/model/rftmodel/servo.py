@@ -895,6 +895,7 @@ def head_runs(cycles, registers, frame_cycles=(), resets=()):
     runs = []
     phase = 0
     active = {}
+    last_sample = {}
 
     def first_slot(head, cycle):
         return cycle + ((head + phase - cycle) % 4)
@@ -903,11 +904,13 @@ def head_runs(cycles, registers, frame_cycles=(), resets=()):
         start, reverse = active.pop(head)
         if cycle > start:
             runs.append(Run(head, start, cycle, reverse))
+            last_sample[head] = start + 4 * ((cycle - 1 - start) // 4)
 
     for cycle, kind, head, value in events:
         if kind == -1:
             for running in list(active):
                 stop(running, cycle)
+            last_sample.clear()
         elif kind == 0:
             phase = value
             for running in list(active):
@@ -917,7 +920,12 @@ def head_runs(cycles, registers, frame_cycles=(), resets=()):
         else:
             enable = value & 1
             if enable and head not in active:
-                active[head] = (first_slot(head, cycle), (value >> 1) & 1)
+                # a head that took its sample before a disable shorter than
+                # its slot distance skips one more sample
+                first = first_slot(head, cycle)
+                if last_sample.get(head) == first - 4:
+                    first += 4
+                active[head] = (first, (value >> 1) & 1)
             elif not enable and head in active:
                 stop(head, cycle)
     for running in list(active):
