@@ -31,7 +31,7 @@ module rft_chk_srv_div (
   wire chk_settled = chk_age >= STAGES;
   wire chk_load = pulse_div_active && div_active && pos_ratio_start;
   wire chk_pass = pulse_div_active && (chk_load || chk_busy[chk_position]) && !pulse_frac_valid;
-  wire [31:0] chk_free_visits = chk_load ? 32'd1 : 32'(chk_steps[chk_position] + 1);
+  wire [31:0] chk_free_visits = chk_load ? 32'd1 : chk_steps[chk_position] + 1;
   wire chk_done = chk_pass && chk_free_visits == RATIO_VISITS;
   logic [STAGES-1:0] chk_done_line;
 
