@@ -47,6 +47,7 @@ servo/rft_srv_out.v
 servo/rft_srv_pos.v
 servo/rft_srv_pulse.v
 servo/rft_srv_regs.v
+servo/rft_srv_weights.v
 top/rft_ctrl.v
 top/rft_out.v
 top/rft_out_status.v
