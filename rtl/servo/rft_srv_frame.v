@@ -99,17 +99,20 @@ module rft_srv_frame (
   localparam integer L_END = L_ACC + SUMS_W;
 
   // SEARCH view of the shared part: the last seven intervals (newest
-  // first), which with the next one are the eight that set P, and for the
-  // last three closed bursts (newest first) their size, extra flag and first
-  // stripe time, and the last stripe time of two
+  // first), which with the next one are the eight that set P, and the
+  // pattern match of the closed bursts. The match counts how many bursts at
+  // the end of the sequence fit the start of the pattern, as a string
+  // search does, and keeps the first stripe time of the first and second
+  // burst of that run and one key time: stripe 1 of C forward, or in
+  // reverse the last stripe of the second burst.
   localparam integer S_HIST = W_UNION;
   localparam integer HIST_KEPT = HIST_LEN - 1;
   localparam integer S_HCOUNT = S_HIST + HIST_KEPT * HIST_W;
-  localparam integer S_BSIZE = S_HCOUNT + HCOUNT_W;
-  localparam integer S_BEXTRA = S_BSIZE + 3 * SIZE_W;
-  localparam integer S_FIRSTS = S_BEXTRA + 3;
-  localparam integer S_LASTS = S_FIRSTS + 3 * TW;
-  localparam integer S_END = S_LASTS + 2 * TW;
+  localparam integer S_MATCH = S_HCOUNT + HCOUNT_W;
+  localparam integer S_START = S_MATCH + 2;
+  localparam integer S_SECOND = S_START + TW;
+  localparam integer S_KEY = S_SECOND + TW;
+  localparam integer S_END = S_KEY + TW;
 
   localparam integer WORD_W = (L_END > S_END) ? L_END : S_END;
   localparam integer UNION_W = WORD_W - W_UNION;
@@ -391,12 +394,29 @@ module rft_srv_frame (
       HIST_MAX : interval_q_s1[HIST_W-1:0];
 
   // SEARCH: the closing burst and the three before it against the pattern
-  wire [3*SIZE_W-1:0] bsize_s1 = word_s1[S_BSIZE+:3*SIZE_W];
-  wire [SIZE_W-1:0] pattern_early_s1 = rev_s1 ? SIZE_FOUR : SIZE_FIVE;
-  wire [SIZE_W-1:0] pattern_late_s1 = rev_s1 ? SIZE_FIVE : SIZE_FOUR;
-  wire match_s1 = bsize_s1[2*SIZE_W+:SIZE_W] == pattern_early_s1 &&
-      bsize_s1[SIZE_W+:SIZE_W] == pattern_early_s1 && bsize_s1[0+:SIZE_W] == pattern_late_s1 &&
-      size_s1 == pattern_late_s1 && word_s1[S_BEXTRA+:3] == 3'b000 && !word_s1[W_EXTRA];
+  // The pattern is X X Y Y, 5 5 4 4 forward and 4 4 5 5 in reverse, and a
+  // burst with an extra stripe fits neither.
+  wire [1:0] run_s1 = word_s1[S_MATCH+:2];
+  wire burst_x_s1 = !word_s1[W_EXTRA] && size_s1 == (rev_s1 ? SIZE_FOUR : SIZE_FIVE);
+  wire burst_y_s1 = !word_s1[W_EXTRA] && size_s1 == (rev_s1 ? SIZE_FIVE : SIZE_FOUR);
+  wire match_s1 = run_s1 == 2'd3 && burst_y_s1;
+  reg [1:0] run_next_s1;
+
+  always @* begin
+    case (run_s1)
+      2'd0: run_next_s1 = burst_x_s1 ? 2'd1 : 2'd0;
+      2'd1: run_next_s1 = burst_x_s1 ? 2'd2 : 2'd0;
+      2'd2: run_next_s1 = burst_y_s1 ? 2'd3 : burst_x_s1 ? 2'd2 : 2'd0;
+      default: run_next_s1 = burst_x_s1 ? 2'd1 : 2'd0;
+    endcase
+  end
+
+  // times kept for the match: the run's first burst starts anew, or moves
+  // on to its second burst when X X X keeps a run of two
+  wire start_new_s1 = run_next_s1 == 2'd1;
+  wire start_move_s1 = run_s1 == 2'd2 && run_next_s1 == 2'd2;
+  wire second_new_s1 = run_next_s1 == 2'd2;
+  wire key_new_s1 = rev_s1 ? run_next_s1 == 2'd2 : run_next_s1 == 2'd3;
 
   always @* begin
     word_next_s1 = word_s1;
@@ -420,6 +440,11 @@ module rft_srv_frame (
   reg [HIST_W-1:0] min_kept_s2;
   reg [HIST_W-1:0] interval_hist_s2;
   reg match_s2;
+  reg [1:0] run_next_s2;
+  reg start_new_s2;
+  reg start_move_s2;
+  reg second_new_s2;
+  reg key_new_s2;
   reg size_ok_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -442,6 +467,11 @@ module rft_srv_frame (
       min_kept_s2 <= {HIST_W{1'b0}};
       interval_hist_s2 <= {HIST_W{1'b0}};
       match_s2 <= 1'b0;
+      run_next_s2 <= 2'd0;
+      start_new_s2 <= 1'b0;
+      start_move_s2 <= 1'b0;
+      second_new_s2 <= 1'b0;
+      key_new_s2 <= 1'b0;
       size_ok_s2 <= 1'b0;
     end else begin
       head_s2 <= head_s1;
@@ -462,6 +492,11 @@ module rft_srv_frame (
       min_kept_s2 <= min_kept_s1;
       interval_hist_s2 <= interval_hist_s1;
       match_s2 <= match_s1;
+      run_next_s2 <= run_next_s1;
+      start_new_s2 <= start_new_s1;
+      start_move_s2 <= start_move_s1;
+      second_new_s2 <= second_new_s1;
+      key_new_s2 <= key_new_s1;
       size_ok_s2 <= size_s1 == nominal_s1;
     end
   end
@@ -523,11 +558,11 @@ module rft_srv_frame (
   // The doubled period is taken modulo the stamp, so the top bit drops out.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TW-1:0] half_period_s2 = rev_s2 ?
-      word_s2[W_LAST+:TW] - word_s2[S_LASTS+TW+:TW] :
-      word_s2[S_FIRSTS+:TW] - word_s2[S_FIRSTS+2*TW+:TW];
+      word_s2[W_LAST+:TW] - word_s2[S_KEY+:TW] :
+      word_s2[S_KEY+:TW] - word_s2[S_START+:TW];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TW-1:0] period_match_s2 = {half_period_s2[TW-2:0], 1'b0};
-  wire [TW-1:0] start_match_s2 = word_s2[S_FIRSTS+2*TW+:TW] + period_match_s2;
+  wire [TW-1:0] start_match_s2 = word_s2[S_START+:TW] + period_match_s2;
 
   reg [UNION_W-1:0] lock_view_s2;
   reg [UNION_W-1:0] search_view_s2;
@@ -555,12 +590,13 @@ module rft_srv_frame (
       search_view_s2[S_HCOUNT-W_UNION+:HCOUNT_W] = hcount_up_s2;
     end
     if (burst_end_s2) begin
-      search_view_s2[S_BSIZE-W_UNION+:3*SIZE_W] = {
-        word_s2[S_BSIZE+:2*SIZE_W], word_s2[W_SIZE+:SIZE_W]
-      };
-      search_view_s2[S_BEXTRA-W_UNION+:3] = {word_s2[S_BEXTRA+:2], word_s2[W_EXTRA]};
-      search_view_s2[S_FIRSTS-W_UNION+:3*TW] = {word_s2[S_FIRSTS+:2*TW], word_s2[W_FIRST+:TW]};
-      search_view_s2[S_LASTS-W_UNION+:2*TW] = {word_s2[S_LASTS+:TW], word_s2[W_LAST+:TW]};
+      search_view_s2[S_MATCH-W_UNION+:2] = run_next_s2;
+      if (start_new_s2) search_view_s2[S_START-W_UNION+:TW] = word_s2[W_FIRST+:TW];
+      else if (start_move_s2) search_view_s2[S_START-W_UNION+:TW] = word_s2[S_SECOND+:TW];
+      if (second_new_s2) search_view_s2[S_SECOND-W_UNION+:TW] = word_s2[W_FIRST+:TW];
+      if (key_new_s2) begin
+        search_view_s2[S_KEY-W_UNION+:TW] = rev_s2 ? word_s2[W_LAST+:TW] : word_s2[W_FIRST+:TW];
+      end
     end
 
     // LOCK entry from the matched group

@@ -424,6 +424,20 @@ def scenario(name, rng):
         heads[2]["tape"].missing_stripes = {(45, 1, 2)}
         heads[3]["tape"].extra = {(14, 3, 1), (24, 1, 2)}
         heads[3]["tape"].missing_stripes = {(34, 0, 5), (44, 2, 1)}
+        # bursts ahead of the first frame that the pattern match must step
+        # over: X X Y then X X Y Y forward, and X X Y then the frame in reverse
+        heads[2]["tape"].start = 2500.0
+        heads[2]["tape"].fakes = [(0, -130.0, 5), (0, -100.0, 5), (0, -70.0, 4)]
+        heads[3]["tape"].start = 2500.0
+        heads[3]["tape"].fakes = [(59, 290.0, 4), (59, 260.0, 4), (59, 225.0, 5)]
+        # X X X Y Y forward and in reverse
+        heads[0]["tape"].start = 2500.0
+        heads[0]["tape"].fakes = [(0, -40.0, 5)]
+        heads[1]["tape"].start = 2500.0
+        heads[1]["tape"].fakes = [(59, 190.0, 4)]
+        # the register at the true pitch, so that the bursts ahead stay apart
+        for h in range(HEADS):
+            heads[h]["config"].pitch_init = int(STRIPE_UM * SAMPLE_RATE / (heads[h]["tape"].speed * 1e6))
     elif name == "loss":
         for h in range(HEADS):
             reverse = 1 if h in (1, 2) else 0
