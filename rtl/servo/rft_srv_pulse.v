@@ -39,6 +39,11 @@ module rft_srv_pulse (
 
   localparam integer HIST_CNT_W = 2;
   localparam integer STATE_W = 2;
+
+  // y against the threshold of its own word
+  localparam integer SIDE_W = 2;
+  localparam integer SIDE_OVER = 1;
+  localparam integer SIDE_UNDER = 0;
   localparam integer P_W = SRV_Y_W + 1;
   localparam integer Q_W = SRV_Y_W + 2;
   localparam integer NUM_W = SRV_Y_W;
@@ -80,18 +85,22 @@ module rft_srv_pulse (
   reg [HIST_CNT_W-1:0] pulse_hist_s4;
   reg [SRV_Y_W-1:0] pulse_y1_s4;
   reg [SRV_Y_W-1:0] pulse_y2_s4;
-  reg [SRV_THR_W-1:0] pulse_thr1_s4;
+  reg [SIDE_W-1:0] pulse_side_s4;
 
   // stage 1: extremum test on the previous filtered sample
   wire signed [P_W-1:0] pulse_y_w = $signed({cond_y[SRV_Y_W-1], cond_y});
   wire signed [P_W-1:0] pulse_y1_w = $signed({pulse_y1_s4[SRV_Y_W-1], pulse_y1_s4});
   wire signed [P_W-1:0] pulse_y2_w = $signed({pulse_y2_s4[SRV_Y_W-1], pulse_y2_s4});
-  wire signed [P_W-1:0] pulse_thr_w = $signed({1'b0, pulse_thr1_s4});
+  // Each filtered sample is held against the threshold of its own word, and
+  // the result waits with it for the next sample.
+  wire signed [P_W-1:0] pulse_thr_w = $signed({1'b0, cond_thr});
   wire signed [P_W-1:0] pulse_thr_neg_w = -pulse_thr_w;
+  wire pulse_over_s0 = pulse_y_w > pulse_thr_w;
+  wire pulse_under_s0 = pulse_y_w < pulse_thr_neg_w;
 
   wire pulse_test_s0 = cond_active && cond_y_valid && !cond_restart && (pulse_hist_s4 == HIST_FULL);
-  wire pulse_max_s0 = (pulse_y1_w > pulse_thr_w) && (pulse_y1_w > pulse_y2_w) && (pulse_y1_w >= pulse_y_w);
-  wire pulse_min_s0 = (pulse_y1_w < pulse_thr_neg_w) && (pulse_y1_w < pulse_y2_w) && (pulse_y1_w <= pulse_y_w);
+  wire pulse_max_s0 = pulse_side_s4[SIDE_OVER] && (pulse_y1_w > pulse_y2_w) && (pulse_y1_w >= pulse_y_w);
+  wire pulse_min_s0 = pulse_side_s4[SIDE_UNDER] && (pulse_y1_w < pulse_y2_w) && (pulse_y1_w <= pulse_y_w);
   wire pulse_found_s0 = pulse_test_s0 && (pulse_max_s0 || pulse_min_s0);
 
   wire signed [P_W-1:0] pulse_p_s0 = pulse_y2_w - pulse_y_w;
@@ -117,37 +126,37 @@ module rft_srv_pulse (
   reg [HIST_CNT_W-1:0] pulse_hist_s1;
   reg [SRV_Y_W-1:0] pulse_y1_s1;
   reg [SRV_Y_W-1:0] pulse_y2_s1;
-  reg [SRV_THR_W-1:0] pulse_thr1_s1;
+  reg [SIDE_W-1:0] pulse_side_s1;
   reg [HIST_CNT_W-1:0] pulse_hist_s2;
   reg [SRV_Y_W-1:0] pulse_y1_s2;
   reg [SRV_Y_W-1:0] pulse_y2_s2;
-  reg [SRV_THR_W-1:0] pulse_thr1_s2;
+  reg [SIDE_W-1:0] pulse_side_s2;
   reg [HIST_CNT_W-1:0] pulse_hist_s3;
   reg [SRV_Y_W-1:0] pulse_y1_s3;
   reg [SRV_Y_W-1:0] pulse_y2_s3;
-  reg [SRV_THR_W-1:0] pulse_thr1_s3;
+  reg [SIDE_W-1:0] pulse_side_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s1   <= {SRV_Y_W{1'b0}};
       pulse_y2_s1   <= {SRV_Y_W{1'b0}};
-      pulse_thr1_s1 <= {SRV_THR_W{1'b0}};
+      pulse_side_s1 <= {SIDE_W{1'b0}};
     end else if (!cond_active) begin
       pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s1   <= pulse_y1_s4;
       pulse_y2_s1   <= pulse_y2_s4;
-      pulse_thr1_s1 <= pulse_thr1_s4;
+      pulse_side_s1 <= pulse_side_s4;
     end else if (pulse_shift_s0) begin
       pulse_hist_s1 <= pulse_refill_s0 ? 2'd1 : HIST_FULL;
       pulse_y1_s1   <= cond_y;
       pulse_y2_s1   <= pulse_y1_s4;
-      pulse_thr1_s1 <= cond_thr;
+      pulse_side_s1 <= {pulse_over_s0, pulse_under_s0};
     end else begin
       pulse_hist_s1 <= pulse_hist_s4;
       pulse_y1_s1   <= pulse_y1_s4;
       pulse_y2_s1   <= pulse_y2_s4;
-      pulse_thr1_s1 <= pulse_thr1_s4;
+      pulse_side_s1 <= pulse_side_s4;
     end
   end
 
@@ -156,28 +165,28 @@ module rft_srv_pulse (
       pulse_hist_s2 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s2   <= {SRV_Y_W{1'b0}};
       pulse_y2_s2   <= {SRV_Y_W{1'b0}};
-      pulse_thr1_s2 <= {SRV_THR_W{1'b0}};
+      pulse_side_s2 <= {SIDE_W{1'b0}};
       pulse_hist_s3 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s3   <= {SRV_Y_W{1'b0}};
       pulse_y2_s3   <= {SRV_Y_W{1'b0}};
-      pulse_thr1_s3 <= {SRV_THR_W{1'b0}};
+      pulse_side_s3 <= {SIDE_W{1'b0}};
       pulse_hist_s4 <= {HIST_CNT_W{1'b0}};
       pulse_y1_s4   <= {SRV_Y_W{1'b0}};
       pulse_y2_s4   <= {SRV_Y_W{1'b0}};
-      pulse_thr1_s4 <= {SRV_THR_W{1'b0}};
+      pulse_side_s4 <= {SIDE_W{1'b0}};
     end else begin
       pulse_hist_s2 <= pulse_hist_s1;
       pulse_y1_s2   <= pulse_y1_s1;
       pulse_y2_s2   <= pulse_y2_s1;
-      pulse_thr1_s2 <= pulse_thr1_s1;
+      pulse_side_s2 <= pulse_side_s1;
       pulse_hist_s3 <= pulse_hist_s2;
       pulse_y1_s3   <= pulse_y1_s2;
       pulse_y2_s3   <= pulse_y2_s2;
-      pulse_thr1_s3 <= pulse_thr1_s2;
+      pulse_side_s3 <= pulse_side_s2;
       pulse_hist_s4 <= pulse_hist_s3;
       pulse_y1_s4   <= pulse_y1_s3;
       pulse_y2_s4   <= pulse_y2_s3;
-      pulse_thr1_s4 <= pulse_thr1_s3;
+      pulse_side_s4 <= pulse_side_s3;
     end
   end
 
