@@ -1,14 +1,6 @@
-// Weights of a stripe in the six frame sums, and the sums after a stripe.
-// The frame unit decodes the weights of a stripe one stage ahead of its
-// adders, so the two halves of this module take different stages' inputs.
-// The weights follow the forward naming of the bursts, and a head in reverse
-// adds the negated stripe time, so its weights come out with the sign turned.
+// The six frame sums after one stripe: each adds or subtracts the stripe
+// time, or twice it, as its weight code says.
 module rft_srv_acc (
-    weight_enable,
-    weight_kind,
-    weight_number,
-    weight_reverse,
-    weight_codes,
     acc_in,
     acc_codes,
     acc_time,
@@ -22,159 +14,20 @@ module rft_srv_acc (
   localparam integer AW = SRV_ACC_W;
   localparam integer NUM_ACC = 6;
   localparam integer SUMS_W = NUM_ACC * AW;
-  localparam integer NUMBER_W = 3;
-
-  // sum order in the packed vector
-  localparam integer ACC_N1 = 0;
-  localparam integer ACC_D1 = 1;
-  localparam integer ACC_N2 = 2;
-  localparam integer ACC_D2 = 3;
-  localparam integer ACC_L = 4;
-  localparam integer ACC_S8 = 5;
 
   // weight code {used, negative, double}
   localparam integer WT_W = 3;
-  localparam [WT_W-1:0] WT_ZERO = 3'b000;
-  localparam [WT_W-1:0] WT_PLUS1 = 3'b100;
-  localparam [WT_W-1:0] WT_MINUS1 = 3'b110;
-  localparam [WT_W-1:0] WT_PLUS2 = 3'b101;
-  localparam [WT_W-1:0] WT_MINUS2 = 3'b111;
 
-  localparam [1:0] KIND_A = 2'd0;
-  localparam [1:0] KIND_B = 2'd1;
-  localparam [1:0] KIND_C = 2'd2;
-  localparam [1:0] KIND_D = 2'd3;
-
-  input wire weight_enable;
-  input wire [1:0] weight_kind;
-  input wire [NUMBER_W-1:0] weight_number;
-  input wire weight_reverse;
-  output reg [NUM_ACC*WT_W-1:0] weight_codes;
   input wire [SUMS_W-1:0] acc_in;
   input wire [NUM_ACC*WT_W-1:0] acc_codes;
   input wire [AW-1:0] acc_time;
   output reg [SUMS_W-1:0] acc_out;
 
-  reg [NUM_ACC*WT_W-1:0] weights;
   reg [WT_W-1:0] code;
   reg [AW-1:0] term;
   reg [AW-1:0] sum;
   integer k;
 
-  // weight table
-  always @* begin
-    weights = {NUM_ACC{WT_ZERO}};
-    case ({
-      weight_kind, weight_number
-    })
-      {
-        KIND_A, 3'd1
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_MINUS1;
-        weights[ACC_D1*WT_W+:WT_W] = WT_MINUS2;
-        weights[ACC_L*WT_W+:WT_W]  = WT_PLUS1;
-        weights[ACC_S8*WT_W+:WT_W] = WT_MINUS1;
-      end
-      {
-        KIND_A, 3'd2
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_MINUS1;
-        weights[ACC_L*WT_W+:WT_W]  = WT_MINUS2;
-      end
-      {
-        KIND_A, 3'd3
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_MINUS1;
-        weights[ACC_D1*WT_W+:WT_W] = WT_MINUS2;
-      end
-      {
-        KIND_A, 3'd4
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_MINUS1;
-        weights[ACC_L*WT_W+:WT_W]  = WT_PLUS2;
-      end
-      {
-        KIND_A, 3'd5
-      } : begin
-        weights[ACC_L*WT_W+:WT_W]  = WT_MINUS1;
-        weights[ACC_S8*WT_W+:WT_W] = WT_PLUS1;
-      end
-      {
-        KIND_B, 3'd1
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_PLUS1;
-        weights[ACC_D2*WT_W+:WT_W] = WT_MINUS2;
-        weights[ACC_L*WT_W+:WT_W]  = WT_PLUS1;
-        weights[ACC_S8*WT_W+:WT_W] = WT_MINUS1;
-      end
-      {
-        KIND_B, 3'd2
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_PLUS1;
-        weights[ACC_L*WT_W+:WT_W]  = WT_MINUS2;
-      end
-      {
-        KIND_B, 3'd3
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_PLUS1;
-        weights[ACC_D2*WT_W+:WT_W] = WT_MINUS2;
-      end
-      {
-        KIND_B, 3'd4
-      } : begin
-        weights[ACC_N1*WT_W+:WT_W] = WT_PLUS1;
-        weights[ACC_L*WT_W+:WT_W]  = WT_PLUS2;
-      end
-      {
-        KIND_B, 3'd5
-      } : begin
-        weights[ACC_L*WT_W+:WT_W]  = WT_MINUS1;
-        weights[ACC_S8*WT_W+:WT_W] = WT_PLUS1;
-      end
-      {
-        KIND_C, 3'd1
-      }, {
-        KIND_C, 3'd3
-      } : begin
-        weights[ACC_D1*WT_W+:WT_W] = WT_PLUS2;
-        weights[ACC_N2*WT_W+:WT_W] = WT_MINUS1;
-      end
-      {
-        KIND_C, 3'd2
-      }, {
-        KIND_C, 3'd4
-      } : begin
-        weights[ACC_N2*WT_W+:WT_W] = WT_MINUS1;
-      end
-      {
-        KIND_D, 3'd1
-      }, {
-        KIND_D, 3'd3
-      } : begin
-        weights[ACC_N2*WT_W+:WT_W] = WT_PLUS1;
-        weights[ACC_D2*WT_W+:WT_W] = WT_PLUS2;
-      end
-      {
-        KIND_D, 3'd2
-      }, {
-        KIND_D, 3'd4
-      } : begin
-        weights[ACC_N2*WT_W+:WT_W] = WT_PLUS1;
-      end
-      default: weights = {NUM_ACC{WT_ZERO}};
-    endcase
-    if (!weight_enable) weights = {NUM_ACC{WT_ZERO}};
-  end
-
-  // sign turned in reverse
-  always @* begin
-    weight_codes = weights;
-    for (k = 0; k < NUM_ACC; k = k + 1) begin
-      weight_codes[k*WT_W+1] = weights[k*WT_W+1] ^ (weight_reverse && weights[k*WT_W+2]);
-    end
-  end
-
-  // one add or subtract per sum
   always @* begin
     for (k = 0; k < NUM_ACC; k = k + 1) begin
       code = acc_codes[k*WT_W+:WT_W];

@@ -373,6 +373,13 @@ module rft_srv_frame (
   wire [SIZE_W-1:0] sum_number_s1 = place_now_s1 ? place_number_s1 : number_s1;
   wire [NUM_ACC*WT_W-1:0] sum_codes_s1;
 
+  rft_srv_weights u_weights (
+      .wt_enable(sum_enable_s1),
+      .wt_kind(sum_kind_s1),
+      .wt_number(sum_number_s1),
+      .wt_reverse(rev_s1),
+      .wt_codes(sum_codes_s1)
+  );
 
   // SEARCH: smallest of the seven intervals that stay in the history
   wire [HIST_KEPT*HIST_W-1:0] hist_s1 = word_s1[S_HIST+:HIST_KEPT*HIST_W];
@@ -533,11 +540,6 @@ module rft_srv_frame (
   wire [TW-1:0] sum_time_s2 = place_now_s2 ? word_s2[W_FIRST+:TW] : time_s2;
 
   rft_srv_acc u_acc (
-      .weight_enable(sum_enable_s1),
-      .weight_kind(sum_kind_s1),
-      .weight_number(sum_number_s1),
-      .weight_reverse(rev_s1),
-      .weight_codes(sum_codes_s1),
       .acc_in(word_s2[L_ACC+:SUMS_W]),
       .acc_codes(sum_codes_s2),
       .acc_time(sum_time_s2),

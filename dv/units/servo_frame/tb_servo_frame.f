@@ -2,6 +2,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/servo/rft_srv_acc.v
 ../../../rtl/servo/rft_srv_frame.v
+../../../rtl/servo/rft_srv_weights.v
 ../../../rtl/servo/rft_srv_lpos.v
 ../../checkers/rft_chk_srv_frame.sv
 ../../checkers/rft_chk_srv_lpos.sv
