@@ -302,11 +302,11 @@ T/8 to below 3T/8   1         B                    C
 A burst that starts before −T/16 or at 15T/16 or later is a stray burst and
 makes the frame bad, and so does a second burst in one position. The stripes
 of a stray or second burst are not added into the sums. The frame closes
-when the burst in position 3 ends, or, in a visit without a stripe and
-without a placement in which no burst is open after the burst timeout, once
-(n << 7) − F ≥ T − (T >> 4). A burst normally starts well before 15T/16 of an
-open frame, because the frame closes on time while no burst is open. At most
-one frame closes per visit.
+when the burst in position 3 ends, or on time, once (n << 7) − F ≥
+T − (T >> 4) in a visit in which no burst is open after the burst timeout.
+Like the burst timeout, the close on time is not tested in a visit with a
+stripe or in a placement visit. Because of it a burst seldom starts at 15T/16
+or later of an open frame. At most one frame closes per visit.
 
 The stripes of each burst are numbered in arrival order forward, and from the
 far end in reverse (number = size − arrival index + 1, with size 5 for A and
