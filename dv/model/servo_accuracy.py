@@ -98,8 +98,8 @@ def measure(folder):
         seen = [(cycle, servo.decode_record(value)) for cycle, value, _ in records
                 if value & 3 == head]
         for key, value in errors([cycle for cycle, _ in seen],
-                                 [(fields["pes1"] / 256.0 if fields["pes1_valid"] else None,
-                                   fields["pes2"] / 256.0 if fields["pes2_valid"] else None)
+                                 [(servo.pes_um(fields["pes1"]) if fields["pes1_valid"] else None,
+                                   servo.pes_um(fields["pes2"]) if fields["pes2_valid"] else None)
                                   for _, fields in seen], truth).items():
             design[(head,) + key] = value
         made = results[head].records

@@ -217,7 +217,7 @@ def detect_fields(value):
 
 
 Record = namedtuple("Record", "cycle value frame pes1 pes2 pes1_valid pes2_valid speed lpos_bit "
-                              "lpos_erased bad lock a1_cycle c1_cycle pos1_um pos2_um sums")
+                              "lpos_erased bad lock a1_cycle pos1_um pos2_um sums")
 
 
 Word = namedtuple("Word", "cycle data erased erased_bits")
@@ -250,6 +250,7 @@ def decode_record(value):
 
 
 def pes_um(pes):
+    """PES in um (units of 1/256 um)."""
     return pes / 256.0
 
 
@@ -445,8 +446,6 @@ class Head:
                 self.acc[index] += weight * tau
         if name == "A" and number == 1:
             self.a1_time = s
-        if name == "C" and number == 1:
-            self.c1_time = s
 
     def _end_burst(self, n):
         burst = self.burst
@@ -493,7 +492,6 @@ class Head:
         self.position_sizes = [0, 0, 0, 0]
         self.position_first = [None] * 4
         self.a1_time = None
-        self.c1_time = None
 
     def _apply_d_rule(self, n):
         new = d_rule(self.d_next, self.pitch)
@@ -559,10 +557,9 @@ class Head:
         value = record_word(self.head, self.frame_count, pes[0], pes[1], int(speed) if self.exact else 0,
                             valid1, valid2, bit, erased, not good, not loss)
         a1_cycle = None if self.a1_time is None else self.start + 4 * self.a1_time / 128.0
-        c1_cycle = None if self.c1_time is None else self.start + 4 * self.c1_time / 128.0
         self.records.append(Record(cycle, value, self.frame_count & 0xFF, pes[0], pes[1], valid1,
                                    valid2, speed, bit, erased, not good, not loss, a1_cycle,
-                                   c1_cycle, pos[0], pos[1], (n1, d1, n2, d2, lpos, s8)))
+                                   pos[0], pos[1], (n1, d1, n2, d2, lpos, s8)))
         self.frame_count += 1
         self.events.append((cycle, EVT_FRAME))
         if not good:
@@ -664,10 +661,9 @@ class Head:
         if spread <= limit:
             self.on_stripe((opened << 1) + spread if self.exact else opened + t, end)
 
-    def _finish(self, amplitude, total):
+    def _finish(self, amplitude):
         self.d = self.d_next
         self.amplitude = amplitude
-        self.samples_seen = total
         del self.prefix
         return self
 
@@ -744,7 +740,7 @@ class Head:
             amplitude = int(amplitude) if exact else float(amplitude)
             start = int(ends[used - 1]) + 1
             history = [value for value in extended[:known + used][-2:]]
-        return self._finish(amplitude, total)
+        return self._finish(amplitude)
 
     def _amplitudes(self, y, amplitude, decay):
         """Peak-amplitude tracker after each filtered sample."""
@@ -829,7 +825,7 @@ class Head:
             if self.d_next != d and start >= self.d_switch:
                 d = self.d_next
                 filled = 0
-        return self._finish(amplitude, total)
+        return self._finish(amplitude)
 
     def _condition(self, samples):
         """DC removal of every sample, with DC_SHIFT as it stands per sample."""
