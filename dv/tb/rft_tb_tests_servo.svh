@@ -324,11 +324,18 @@ function automatic int srv_check_run(int h, int first, int last, real pes_tol, s
         check(record[SRV_REC_LPOS_BIT] == srv[h].frame_lpos[i], $sformatf(
               "%s: LPOS bit %0d, written %0d", where, record[SRV_REC_LPOS_BIT], srv[h].frame_lpos[i]
               ));
+      // The parallel intervals A-to-C and B-to-D see the lateral motion
+      // within the frame, so the bound grows by the change of the offset
+      // from the frame before to the frame after.
       if (pes_tol > 0.0) begin
         real pes1 = real'(srv_signed16(record, SRV_REC_PES1_LSB)) / 256.0;
         real pes2 = real'(srv_signed16(record, SRV_REC_PES2_LSB)) / 256.0;
-        check(srv_abs(pes1 - srv[h].frame_y_ab[i]) < pes_tol && srv_abs(pes2 - srv[h].frame_y_cd[i]
-              ) < pes_tol, $sformatf(
+        real bound = pes_tol + srv_abs(srv[h].frame_y_cd[i] - srv[h].frame_y_ab[i]);
+        if (i > 0) bound += srv_abs(srv[h].frame_y_ab[i] - srv[h].frame_y_cd[i-1]);
+        if (i + 1 < srv[h].frame_y_ab.size())
+          bound += srv_abs(srv[h].frame_y_ab[i+1] - srv[h].frame_y_cd[i]);
+        check(srv_abs(pes1 - srv[h].frame_y_ab[i]) < bound && srv_abs(pes2 - srv[h].frame_y_cd[i]
+              ) < bound, $sformatf(
               "%s: PES %.3f and %.3f um, true offset %.3f and %.3f um",
               where,
               pes1,
@@ -567,13 +574,27 @@ task automatic srv_check_counts(int h, int bad, int loss, int overflow, string w
         "%s: head %0d OVERFLOW count %0d, expected %0d", what, h, count, overflow));
 endtask
 
+// Speed wander of 0.3% over seven frames, the amplitude at 70% from 40% of
+// the run and at 115% from 70%, and a lateral step of 8 um over two frames
+// at half the run, away from the centre of the band
+function automatic void srv_disturb(int h, real frame_cycles, int frames);
+  srv[h].wander_rel = 0.003;
+  srv[h].wander_cycles = 7.0 * frame_cycles;
+  srv[h].add_amplitude(longint'(0.4 * real'(frames) * frame_cycles), 0.7);
+  srv[h].add_amplitude(longint'(0.7 * real'(frames) * frame_cycles), 1.15);
+  srv[h].add_step(longint'(0.5 * real'(frames) * frame_cycles), longint'(2.0 * frame_cycles),
+                  (srv[h].y_offset > 0.0) ? -8.0 : 8.0);
+endfunction
+
 // The heads of the mask at one speed, forward (0), reverse (1) or odd
-// heads reverse (2), from enables in mid-frame: the lock, every record
-// against the pattern, and the counters
+// heads reverse (2), from enables in mid-frame, with the disturbances above:
+// the lock, every record against the pattern, and the counters
 task automatic test_srv_run(int heads_mask, real speed, int reverse_mode, int frames, real snr,
                             real pes_tol);
   rft_tb_rng pick = new(64'(seed) * 97 + 3);
+  real frame_cycles = 4.0 * SrvFrameUm / (speed * SrvSampleUs);
   srv_plan_heads(heads_mask, speed, reverse_mode, snr, pick);
+  for (int h = 0; h < SRV_HEADS; h++) srv_disturb(h, frame_cycles, frames);
   for (int h = 0; h < SRV_HEADS; h++) if (heads_mask[h]) srv_enable(h);
   srv_wait_all(frames, srv_limit(speed, frames));
   for (int h = 0; h < SRV_HEADS; h++) if (heads_mask[h]) srv_check_lock(h, 1, "lock");
