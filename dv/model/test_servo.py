@@ -421,8 +421,8 @@ def test_chunked_run_equals_window_by_window(exact):
     fast, reference = runs
     assert len({d for _, _, d, _ in reference.trace}) >= 3
     assert any(kind == servo.EVT_LOSS for _, kind in reference.events)
-    assert [record.value for record in fast.records] == [record.value for record in reference.records]
-    assert [record.pos1_um for record in fast.records] == [record.pos1_um for record in reference.records]
+    assert [(record.value, record.pos1_um) for record in fast.records] == \
+        [(record.value, record.pos1_um) for record in reference.records]
     assert fast.stripes == reference.stripes and fast.events == reference.events
     assert fast.trace == reference.trace and fast.amplitudes == reference.amplitudes
 

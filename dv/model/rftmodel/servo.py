@@ -212,8 +212,10 @@ Detect = namedtuple("Detect", "thr_frac amp_decay dc_shift thr_min")
 
 
 def detect_fields(value):
-    return Detect(field(value, C["F_SRV_THR_FRAC_LSB"], 4), field(value, C["F_SRV_AMP_DECAY_LSB"], 4),
-                  field(value, C["F_SRV_DC_SHIFT_LSB"], 4), field(value, C["F_SRV_THR_MIN_LSB"], 12))
+    return Detect(field(value, C["F_SRV_THR_FRAC_LSB"], 4),
+                  field(value, C["F_SRV_AMP_DECAY_LSB"], 4),
+                  field(value, C["F_SRV_DC_SHIFT_LSB"], 4),
+                  field(value, C["F_SRV_THR_MIN_LSB"], 12))
 
 
 Record = namedtuple("Record", "cycle value frame pes1 pes2 pes1_valid pes2_valid speed lpos_bit "
@@ -225,8 +227,10 @@ Word = namedtuple("Word", "cycle data erased erased_bits")
 
 def record_word(head, frame, pes1, pes2, speed, valid1, valid2, bit, erased, bad, lock):
     return (head | ((frame & 0xFF) << C["SRV_REC_FRAME_LSB"])
-            | ((pes1 & 0xFFFF) << C["SRV_REC_PES1_LSB"]) | ((pes2 & 0xFFFF) << C["SRV_REC_PES2_LSB"])
-            | ((speed & 0xFFFF) << C["SRV_REC_SPEED_LSB"]) | (int(valid1) << C["SRV_REC_PES1_VALID"])
+            | ((pes1 & 0xFFFF) << C["SRV_REC_PES1_LSB"])
+            | ((pes2 & 0xFFFF) << C["SRV_REC_PES2_LSB"])
+            | ((speed & 0xFFFF) << C["SRV_REC_SPEED_LSB"])
+            | (int(valid1) << C["SRV_REC_PES1_VALID"])
             | (int(valid2) << C["SRV_REC_PES2_VALID"]) | (int(bit) << C["SRV_REC_LPOS_BIT"])
             | (int(erased) << C["SRV_REC_LPOS_ERASED"]) | (int(bad) << C["SRV_REC_BAD"])
             | (int(lock) << C["SRV_REC_LOCK"]))
@@ -381,7 +385,8 @@ class Head:
         self.stripes.append((n, s))
         interval = self._w23(s - self.s_prev) if self.has_prev else None
         pitch = self.pitch
-        if self.burst is not None and interval is not None and interval > pitch + self._shr(pitch, 1):
+        longer = interval is not None and interval > pitch + self._shr(pitch, 1)
+        if self.burst is not None and longer:
             self._end_burst(n)
         if not self.has_prev:
             interval = None
@@ -554,8 +559,9 @@ class Head:
         bit = good and lpos > 0
         erased = (not good) or abs(lpos) < self._shr(pitch_before * lpos_thr, 6)
         loss = (not good) and self.bad_run >= loss_count
-        value = record_word(self.head, self.frame_count, pes[0], pes[1], int(speed) if self.exact else 0,
-                            valid1, valid2, bit, erased, not good, not loss)
+        value = record_word(self.head, self.frame_count, pes[0], pes[1],
+                            int(speed) if self.exact else 0, valid1, valid2, bit, erased,
+                            not good, not loss)
         a1_cycle = None if self.a1_time is None else self.start + 4 * self.a1_time / 128.0
         self.records.append(Record(cycle, value, self.frame_count & 0xFF, pes[0], pes[1], valid1,
                                    valid2, speed, bit, erased, not good, not loss, a1_cycle,
@@ -699,7 +705,8 @@ class Head:
             after = self._amplitudes(y, amplitude, fields.amp_decay)
             before = np.concatenate(([amplitude], after[:-1]))
             if exact:
-                threshold = np.maximum(fields.thr_min, ((before >> AMP_FRAC) * fields.thr_frac) >> 4)
+                threshold = np.maximum(fields.thr_min,
+                                       ((before >> AMP_FRAC) * fields.thr_frac) >> 4)
             else:
                 threshold = np.maximum(fields.thr_min, before * fields.thr_frac / 16.0)
             known = len(history)
@@ -795,7 +802,8 @@ class Head:
                 y = (prefix[end + 1] - prefix[start]) * (8.0 / width)
             if filled >= 2:
                 if exact:
-                    threshold = max(fields.thr_min, ((amplitude >> AMP_FRAC) * fields.thr_frac) >> 4)
+                    threshold = max(fields.thr_min,
+                                    ((amplitude >> AMP_FRAC) * fields.thr_frac) >> 4)
                 else:
                     threshold = max(fields.thr_min, amplitude * fields.thr_frac / 16.0)
                 if y1 > threshold and y1 > y2 and y1 >= y:
@@ -839,7 +847,9 @@ class Head:
             cycle = self.cycle(index)
             shift = detect_fields(self.regs.at(head, DETECT, cycle)).dc_shift
             following = self.regs.next_change(head, DETECT, cycle)
-            stop = count if following is None else min(count, max(index + 1, (following - self.start + 3) // 4))
+            stop = count
+            if following is not None:
+                stop = min(count, max(index + 1, (following - self.start + 3) // 4))
             if shift == 0:
                 if self.exact:
                     offset = estimate >> 8
