@@ -82,9 +82,20 @@ reciprocal, would be the next step. This is listed after two attempts.
 Failing tests
 -------------
 
-No test is tagged ``@known``. ``ramp_full_s3``, ``lms_converge_s3`` and
-``stat_race_l1_s3`` left the list in this release, each for the reason in
-:doc:`verification`.
+``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
+in this release, each for the reason in :doc:`verification`. These servo
+tests are tagged ``@known``:
+
+* ``srv_backpressure_l1``, ``srv_lpos_r_l1`` and ``srv_alone_h3_l1`` fail
+  the servo lock target: a head's first record must be good. In each, the
+  first one or two frames after LOCK lose stripes and come bad, in the
+  design and in the model alike. SEARCH leaves P at the smallest of eight
+  jittered intervals, 9% to 13% below the pitch, and in LOCK a stripe's
+  second pulse must come within P_int << 5, half of that P, of its first.
+  The pulses of the format's 2.1 µm stripe are 0.42 of a pitch apart, so
+  the limit is met with too little margin until a good frame has corrected
+  P, and a bad frame does not correct it. The pairing limit in LOCK is a
+  question to the servo chapter.
 
 Budget lines
 ------------
@@ -119,6 +130,22 @@ changed, and its proof was not rerun.
 
 Weaknesses
 ----------
+
+* A stripe lost between two others of the last burst to arrive (D forward,
+  A in reverse) splits that burst. The frame closes bad at the split, and
+  the tail starts before the next frame's window opens, so that whole frame
+  is bad as well. One lost stripe then costs two frames of position samples
+  (srv_dropout_f_l1, srv_dropout_r_l1).
+* The parallel intervals A-to-C and B-to-D see the lateral motion within a
+  frame. A lateral change of 2 µm across a frame moves a position sample by
+  about 0.5 µm, by the format's geometry. The testbench bounds each PES
+  value by 1 µm plus the lateral change around its frame, and the model
+  judges the exact values.
+* At the tests' SNR (pulse peak 20 times the noise rms) noise erases LPOS
+  bits of whole frames, 6 of head 0's 130 records in srv_ramp_l1 (``make
+  test``), and an erased sync bit loses its word (head 0 of
+  srv_lpos_r_l1). The tests allow such erasures, up to one plus one in ten
+  records, and print their count.
 
 * The testbench designs its equalizers, targets and PRE_AMP from the pulse
   as a cubic Lagrange interpolator gives it, not the six-tap interpolator

@@ -1502,7 +1502,7 @@ the LPOS bit as written unless it is erased, and both PES values within
 1 µm of the true offset at constant speed. That is about five times the rms
 error of 0.09 to 0.19 µm that srv_f12_l1 showed (``make test``). Noise may
 erase the LPOS bit of a whole frame, as the chapter allows, and a test
-fails when that happens in more than one record in ten. A frame that lost a
+fails when that happens in more than one record plus one in ten. A frame that lost a
 stripe must come bad with no valid sample and an erased bit, and so must
 the frame after one whose last burst lost a stripe between two others,
 because the burst's tail arrives as a stray burst of that frame. Every frame

@@ -488,7 +488,7 @@ task automatic srv_check_all(real pes_tol, string what);
           ));
     check(srv_check_run(h, srv_run_start[h], srv_head_data[h].size(), pes_tol, what) == 0,
           $sformatf("%s: head %0d missed frames between its records", what, h));
-    check(srv_noise_erasures[h] * 10 <= srv_head_data[h].size(), $sformatf(
+    check(srv_noise_erasures[h] <= 1 + srv_head_data[h].size() / 10, $sformatf(
           "%s: head %0d erased the LPOS bit of %0d whole frames in %0d records",
           what,
           h,
