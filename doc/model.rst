@@ -638,7 +638,12 @@ give exactly one bad record. Six missing B bursts with LOSS_COUNT 3 must end
 LOCK on the third bad frame and lock again. On a speed ramp from 1 to 12 m/s
 D must step through every value with its hysteresis, and both PES must lie
 within 0.1 µm of the ratio of the true stripe times. SEARCH must acquire with
-PITCH_INIT a quarter and four times the pitch at 1 and 12 m/s. The chunked
-run must equal the window-by-window run, and ``check_servo.py`` must pass
-dumps that the model writes and fail a flipped bit, a lost record without a
-drop count, a wrong counter and a missing or empty file.
+PITCH_INIT a quarter and four times the pitch at 1 and 12 m/s. A
+realignment must restart every enabled head with its sample of cycle
+c0 + 4 + h, a disable between two samples of a head must restart it one
+sample later, and a block reset must clear the counters and SRV_LAST. The
+chunked run must equal the window-by-window run across D changes, a loss and
+a SRV_DETECT write, and ``check_servo.py`` must pass dumps that the model
+writes, also with a drop that a stall explains and the counter reports, and
+fail a flipped bit, a lost record without a drop count, a drop that the FIFO
+does not explain, a wrong counter and a missing or empty file.

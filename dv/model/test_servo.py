@@ -453,3 +453,26 @@ def test_d_change_reaches_the_windows_four_samples_later():
     first = next((sample, d) for sample, d in changes if d != 1)
     assert run.d_switch >= first[0] + servo.D_LATENCY
     assert first[1] == 2
+
+
+def test_block_reset_clears_counters_and_last_record():
+    frames = 16
+    x = tape_positions(frames, lambda _: 10.0, False)
+    samples = readback(x, stripe_centres(frames, 2.0))
+    port = np.zeros(4 * len(samples), dtype=np.int64)
+    port[0::4] = samples
+    middle = len(port) // 2
+    resets = [(middle, middle + 8)]
+    writes = [(0, 0, servo.CTRL, 1), (middle + 20, 0, servo.CTRL, 1)]
+    results, registers = servo.run_model(port, writes, resets=resets)
+    first, second = results[0].runs
+    assert first.stop == middle and second.start >= middle + 20
+    assert first.records and second.records
+    end = len(port) - 1
+    frames_offset = servo.COUNT_BASE + 4 * servo.EVT_FRAME
+    _, counts = servo.expected_register(results, registers, 0, frames_offset, end)
+    assert counts == {len(second.records)}
+    _, last = servo.expected_register(results, registers, 0, servo.LAST_HI, end)
+    assert last == {second.records[-1].value >> 32}
+    _, before = servo.expected_register(results, registers, 0, frames_offset, middle - 1)
+    assert len(first.records) in before
