@@ -1638,18 +1638,24 @@ port only.
 ================ ============================================================
 Covergroup       Bins
 ================ ============================================================
-cg_record        SPEED of a good record in each band in which D settles:
+cg_srv_record    SPEED of a good record in each band in which D settles:
                  above 6.5 m/s (D 0), 3.3 to 5.2 (D 1), 1.6 to 2.6 (D 2)
                  and below 1.3 m/s (D 3)
-cg_status        STATE disabled, SEARCH and LOCK, and D 0 to 3, from reads
+cg_srv_status    STATE disabled, SEARCH and LOCK, and D 0 to 3, from reads
                  of SRV_STATUS
-cg_direction     Forward and reverse, from SRV_CTRL writes that set ENABLE
-cg_lock          A head's first LOCK record (SEARCH to LOCK) and a record
+cg_srv_direction Forward and reverse, from SRV_CTRL writes that set ENABLE
+cg_srv_lock      A head's first LOCK record (SEARCH to LOCK) and a record
                  with LOCK low after LOCK (LOCK to SEARCH)
-cg_bad           A bad frame
-cg_overflow      A nonzero OVERFLOW count read, per head
-cg_word          A valid LPOS word read, clean and erased
+cg_srv_bad       A bad frame
+cg_srv_overflow  A nonzero OVERFLOW count read, per head
+cg_srv_word      A valid LPOS word read, clean and erased
 ================ ============================================================
+
+The 22 bins were all hit in a Verilator coverage build by srv_regs_l1,
+srv_f12_l1, srv_r4_l1, srv_f1_l1, srv_ramp_l1, srv_loss_l1,
+srv_overflow_l1 and srv_lpos_f_l1, run one by one with the covergroups'
+earlier names. ``make coverage`` over the whole list has not been run with
+the servo tests.
 
 Fault table
 -----------

@@ -34,7 +34,7 @@ module rft_tb_servo_cov (
   // SPEED is the A-to-C interval in cycles, 33,333 / v at v m/s. The bins
   // are the speed bands in which the pitch's D is settled: D = 0 above
   // 6.5 m/s, 1 from 3.3 to 5.2, 2 from 1.6 to 2.6, 3 below 1.3.
-  covergroup cg_record;
+  covergroup cg_srv_record;
     cp_speed: coverpoint speed_field {
       bins band_d0 = {[2700 : 5128]};
       bins band_d1 = {[6411 : 10101]};
@@ -43,42 +43,42 @@ module rft_tb_servo_cov (
     }
   endgroup
 
-  covergroup cg_bad;
+  covergroup cg_srv_bad;
     cp_bad: coverpoint lock_step {bins bad_frame = {0};}
   endgroup
 
-  covergroup cg_lock;
+  covergroup cg_srv_lock;
     cp_step: coverpoint lock_step {
       bins search_to_lock = {StepSearchToLock}; bins lock_to_search = {StepLockToSearch};
     }
   endgroup
 
-  covergroup cg_status;
+  covergroup cg_srv_status;
     cp_state: coverpoint state_read {
       bins disabled = {SRV_ST_OFF}; bins search = {SRV_ST_SEARCH}; bins lock = {SRV_ST_LOCK};
     }
     cp_d: coverpoint d_read {bins d[] = {[0 : SRV_D_MAX]};}
   endgroup
 
-  covergroup cg_direction;
+  covergroup cg_srv_direction;
     cp_direction: coverpoint direction {bins forward = {0}; bins reverse = {1};}
   endgroup
 
-  covergroup cg_overflow;
+  covergroup cg_srv_overflow;
     cp_head: coverpoint overflow_head {bins head[] = {[0 : SRV_HEADS - 1]};}
   endgroup
 
-  covergroup cg_word;
+  covergroup cg_srv_word;
     cp_word: coverpoint word_kind {bins clean = {0}; bins erased = {1};}
   endgroup
 
-  cg_record    record_cov = new();
-  cg_bad       bad_cov = new();
-  cg_lock      lock_cov = new();
-  cg_status    status_cov = new();
-  cg_direction direction_cov = new();
-  cg_overflow  overflow_cov = new();
-  cg_word      word_cov = new();
+  cg_srv_record    record_cov = new();
+  cg_srv_bad       bad_cov = new();
+  cg_srv_lock      lock_cov = new();
+  cg_srv_status    status_cov = new();
+  cg_srv_direction direction_cov = new();
+  cg_srv_overflow  overflow_cov = new();
+  cg_srv_word      word_cov = new();
 
   // records: speed of good frames, bad frames, and the lock steps of a head
   always @(posedge clk) begin
