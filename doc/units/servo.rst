@@ -216,12 +216,13 @@ a frame within 12 visits when no fraction meets them, and a checker asserts
 that a head never closes a frame while its ratios of the previous frame are
 still running.
 
-The divider does eight restoring steps in each visit of a head, two in each
-of its four stages. A fraction runs as the division of |p| by 2·|q| to eight
-bits, of which f keeps the upper six, and a ratio takes two visits. The next
-ratio or the record follows in the visit after a result, so without
-fractions both ratios of a frame are done six visits after the close. A
-restart of the head cancels its ratios.
+The divider has four stages, one for each cycle of a visit. A fraction runs
+as the division of |p| by 2·|q| to eight bits, two restoring steps of 15
+bits in each stage, of which f keeps the upper six. A ratio gets one step
+of 24 bits in each stage, four quotient bits a visit, and takes four
+visits. The next ratio or the record follows in the visit after a result,
+so without fractions both ratios of a frame are done ten visits after the
+close. A restart of the head cancels its ratios.
 
 Bursts and pitch
 ----------------

@@ -18,7 +18,7 @@ module rft_chk_srv_div (
 );
 
   localparam int STAGES = 4;
-  localparam int RATIO_VISITS = 2;
+  localparam int RATIO_VISITS = 4;
 
   logic [1:0] chk_head_line[STAGES];
   logic [STAGES-1:0] chk_active_line;
@@ -94,11 +94,11 @@ module rft_chk_srv_div (
   assert property (@(posedge clk) disable iff (!rst_n) chk_load |-> !div_running_s0)
   else $error("head %0d starts a ratio while its last one runs", pulse_div_head);
 
-  // A ratio ends exactly at its second visit without a fraction, so the
+  // A ratio ends exactly at its fourth visit without a fraction, so the
   // divider never holds a ratio back beyond the fractions of its head.
   a_ratio_visits :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_settled |-> div_ratio_valid == chk_done_line[STAGES-1])
-  else $error("ratio of head %0d did not end at its second free visit", div_head);
+  else $error("ratio of head %0d did not end at its fourth free visit", div_head);
 
 endmodule

@@ -53,9 +53,9 @@ module rft_chk_srv_pos (
   else $error("close of head %0d in the slot of head %0d", frm_close_head, pos_head_s4);
 
   // A close never finds the head's last frame waiting for a ratio. Together
-  // with the two free visits of each ratio in the divider and the next
-  // request or record in the visit of the result, both ratios of a frame end
-  // within six visits without a fraction.
+  // with the four free visits of each ratio in the divider and the next
+  // request or record in the visit after the result, both ratios of a frame
+  // end within ten visits without a fraction.
   a_close_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       (frm_close && pos_active_s4) |-> pos_st_s4 == ST_IDLE)

@@ -15,6 +15,7 @@ PULSE_MOD = 1 << 22
 STRIPE_MOD = 1 << 23
 IDLE, R1, R2 = 0, 1, 2
 SEARCH, LOCK = 1, 2
+RATIO_VISITS = 4
 SEARCH_SPAN = 256 << 6
 
 
@@ -418,7 +419,7 @@ def run_case(rng, cycles, scenario):
         words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
 
     # divider and position, by cycle
-    div_state = [dict(run=0, half=0, num=0, den=0, active=0) for _ in range(4)]
+    div_state = [dict(run=0, visits=0, num=0, den=0, active=0) for _ in range(4)]
     div_out = {}
     pos_state = [dict(st=IDLE, v1=0, v2=0, speed=0, lpos=0, erased=0, bad=0, lock=0, n2=0, d2=0, pes1=0, fcount=0) for _ in range(4)]
     pos_req = {}
@@ -434,14 +435,14 @@ def run_case(rng, cycles, scenario):
         load = active and state["active"] and start is not None
         state["active"] = active
         if load:
-            state.update(num=start[0], den=start[1], half=0)
+            state.update(num=start[0], den=start[1], visits=0)
         run = active and (load or state["run"])
         fgo = active and request["valid"]
         rgo = run and not fgo
-        done = rgo and state["half"]
+        done = rgo and state["visits"] == RATIO_VISITS - 1
         value = ratio(state["num"], state["den"]) if done else 0
         state["run"] = int(run and not done)
-        state["half"] = int(state["half"] or rgo)
+        state["visits"] = (state["visits"] + int(rgo)) % RATIO_VISITS
         div_out[cycle + 4] = dict(head=request["head"], active=active, valid=int(done), q=value)
 
         # position logic of this cycle
