@@ -35,7 +35,7 @@ module rft_srv_cond (
   localparam integer WIN_W = 3;
   localparam integer CDIFF_W = SRV_DC_W + 1;
   localparam integer MAG_W = SRV_Y_W;
-  localparam integer AMP_DIFF_W = SRV_AMP_W + 1;
+  localparam integer AMP_SUM_W = SRV_AMP_W + 2;
   localparam integer AMP_INT_W = SRV_AMP_W - SRV_AMP_FRAC;
   localparam integer THR_PROD_W = AMP_INT_W + SRV_SHIFT_W;
   localparam integer HOLD_W = 2;
@@ -308,7 +308,6 @@ module rft_srv_cond (
   // word of stage 3
   reg [SRV_HEAD_W-1:0] cond_head_s3;
   reg cond_active_s3;
-  reg cond_first_s3;
   reg cond_y_valid_s3;
   reg cond_restart_s3;
 
@@ -316,13 +315,11 @@ module rft_srv_cond (
     if (!rst_n) begin
       cond_head_s3 <= {SRV_HEAD_W{1'b0}};
       cond_active_s3 <= 1'b0;
-      cond_first_s3 <= 1'b0;
       cond_y_valid_s3 <= 1'b0;
       cond_restart_s3 <= 1'b0;
     end else begin
       cond_head_s3 <= cond_head_s2;
       cond_active_s3 <= cond_take_s2;
-      cond_first_s3 <= cond_first_s2;
       cond_y_valid_s3 <= cond_take_s2 && cond_wend_s2;
       cond_restart_s3 <= cond_take_s2 && cond_wend_s2 && cond_wrestart_s2;
     end
@@ -334,7 +331,6 @@ module rft_srv_cond (
 
   reg [SRV_HEAD_W-1:0] cond_head_s4;
   reg cond_active_s4;
-  reg cond_first_s4;
   reg cond_y_valid_s4;
   reg [MAG_W-1:0] cond_mag_s4;
   reg cond_restart_s4;
@@ -343,14 +339,12 @@ module rft_srv_cond (
     if (!rst_n) begin
       cond_head_s4 <= {SRV_HEAD_W{1'b0}};
       cond_active_s4 <= 1'b0;
-      cond_first_s4 <= 1'b0;
       cond_y_valid_s4 <= 1'b0;
       cond_mag_s4 <= {MAG_W{1'b0}};
       cond_restart_s4 <= 1'b0;
     end else begin
       cond_head_s4 <= cond_head_s3;
       cond_active_s4 <= cond_active_s3;
-      cond_first_s4 <= cond_first_s3;
       cond_y_valid_s4 <= cond_y_valid_s3;
       cond_mag_s4 <= cond_y_valid_s3 ? cond_mag_s3 : {MAG_W{1'b0}};
       cond_restart_s4 <= cond_restart_s3;
@@ -361,17 +355,27 @@ module rft_srv_cond (
   reg [SRV_AMP_W-1:0] cond_amp_s8;
   wire [SRV_THR_W-1:0] cond_amp_init_s4 = srv_amp_init[cond_head_s4*SRV_THR_W+:SRV_THR_W];
   wire [SRV_SHIFT_W-1:0] cond_amp_decay_s4 = srv_amp_decay[cond_head_s4*SRV_SHIFT_W+:SRV_SHIFT_W];
-  wire [SRV_AMP_W-1:0] cond_amp_used_s4 = cond_first_s4 ? {cond_amp_init_s4, {SRV_AMP_FRAC{1'b0}}} : cond_amp_s8;
-  wire [AMP_DIFF_W-1:0] cond_amp_diff_s4 = {1'b0, cond_mag_s4, {SRV_AMP_FRAC{1'b0}}} - {1'b0, cond_amp_used_s4};
-  wire cond_attack_s4 = !cond_amp_diff_s4[AMP_DIFF_W-1] && (cond_amp_diff_s4 != {AMP_DIFF_W{1'b0}});
-  wire [SRV_AMP_W-1:0] cond_amp_rise_s4 = cond_amp_diff_s4[SRV_AMP_W-1:0] >> 2;
-  wire [SRV_AMP_W-1:0] cond_amp_fall_s4 = cond_amp_used_s4 >> cond_amp_decay_s4;
+  // A visit that is not taken leaves AMP_INIT in the ring, so the first
+  // sample after an enable finds it there.
+  wire [SRV_AMP_W-1:0] cond_amp_used_s4 = cond_amp_s8;
+  // The attack step A + ((m << 12) - A) >> 2 is taken as (3A + (m << 12)) >> 2,
+  // one three-input sum, and (m << 12) > A as m > A >> 12, so neither waits
+  // for the difference.
+  wire cond_attack_s4 = cond_mag_s4 > cond_amp_used_s4[SRV_AMP_W-1:SRV_AMP_FRAC];
+  // The sum's two low bits fall to the shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AMP_SUM_W-1:0] cond_amp_sum_s4 = {2'b00, cond_amp_used_s4} + {1'b0, cond_amp_used_s4, 1'b0} +
+      {2'b00, cond_mag_s4, {SRV_AMP_FRAC{1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SRV_AMP_W-1:0] cond_amp_rise_s4 = cond_amp_sum_s4[AMP_SUM_W-1:2];
+  wire [SRV_AMP_W-1:0] cond_amp_fall_s4 = cond_amp_used_s4 - (cond_amp_used_s4 >> cond_amp_decay_s4);
 
   reg [SRV_AMP_W-1:0] cond_amp_next_s4;
   always @(*) begin
-    if (!cond_y_valid_s4) cond_amp_next_s4 = cond_amp_used_s4;
-    else if (cond_attack_s4) cond_amp_next_s4 = cond_amp_used_s4 + cond_amp_rise_s4;
-    else cond_amp_next_s4 = cond_amp_used_s4 - cond_amp_fall_s4;
+    if (!cond_active_s4) cond_amp_next_s4 = {cond_amp_init_s4, {SRV_AMP_FRAC{1'b0}}};
+    else if (!cond_y_valid_s4) cond_amp_next_s4 = cond_amp_used_s4;
+    else if (cond_attack_s4) cond_amp_next_s4 = cond_amp_rise_s4;
+    else cond_amp_next_s4 = cond_amp_fall_s4;
   end
 
   reg [SRV_HEAD_W-1:0] cond_head_s5;
