@@ -1542,7 +1542,10 @@ step. Every run prints its check count.
    * - srv_alone_h0_l1 to srv_alone_h3_l1
      - 103 to 106
      - One head on, the others idle: heads 0 and 1 at 12 m/s forward and
-       reverse, heads 2 and 3 at 4 m/s forward and reverse
+       reverse, heads 2 and 3 at 4 m/s forward and reverse. Like every
+       srv_run test, each head has a speed wander of 0.3% over seven
+       frames, its amplitude at 70% from 40% of the run and at 115% from
+       70%, and a lateral step of 8 µm over two frames at half the run
    * - srv_f1_l1, srv_r1_l1
      - 107, 108
      - Four heads at 1 m/s, forward and reverse, five frames, lock
@@ -1594,12 +1597,13 @@ step. Every run prints its check count.
      - 121, 122
      - LPOS words at 12 m/s, read every 1,200 cycles: each head's words in
        order, their count and their ERASED flags against the words that the
-       specification's framer finds in the written bits. Head 3 loses a
-       stripe in a data frame of its second word
+       specification's framer finds in the written bits, erased bits left
+       out. Head 3 loses a stripe in a data frame of its second word.
+       srv_lpos_r_l1 is a known issue (first records of heads 1 and 2)
    * - srv_backpressure_l1
      - 123
      - Four heads at 12 m/s with TREADY low 20% of the cycles: no record
-       lost, OVERFLOW 0
+       lost, OVERFLOW 0 (known issue, first record of head 3)
    * - srv_overflow_l1
      - 124
      - Four heads on the same frame positions, TREADY low for five frames:
@@ -1623,7 +1627,7 @@ Accuracy runs
 The runs tagged slow in ``dv/tests/servo.txt`` take 500 frames of each of
 the four heads, 2,000 frames per speed and direction, at 1, 4 and 12 m/s
 forward and reverse (srv_acc_f1_l1 to srv_acc_r12_l1, seeds 131 to 136),
-LPOS words in each direction with 27 words per head (srv_acc_lpos_f_l1 and
+LPOS words in each direction with 30 words per head (srv_acc_lpos_f_l1 and
 srv_acc_lpos_r_l1, seeds 137 and 138), and the full ramp from 12 to 1.25 m/s
 and back by 3% a frame on every head (srv_ramp_full_l1, seed 139). Their POST step is
 ``dv/model/servo_accuracy.py``. They run only in ``make test-all`` or by

@@ -409,7 +409,8 @@ endfunction
 // its frame lost a stripe or its record says so, and the value of an erased
 // data bit is left out of the comparison (known).
 function automatic void srv_words_of_truth(int h, int first, int last, ref logic [27:0] words[$],
-                                           ref bit erased[$], ref logic [27:0] known[$]);
+                                           ref bit erased[$], ref logic [27:0] known[$],
+                                           input bit with_erasures = 1'b1);
   int         frame_of_record    [$];
   bit         window             [$];
   bit         lost               [$];
@@ -429,7 +430,9 @@ function automatic void srv_words_of_truth(int h, int first, int last, ref logic
     int          i = frame_of_record[k];
     if (i < 0 || i >= srv[h].frame_index.size()) continue;
     window.push_back(srv[h].frame_lpos[i]);
-    lost.push_back(srv[h].frame_drop[i] != 0 || srv_head_data[h][first+k][SRV_REC_LPOS_ERASED]);
+    lost.push_back(
+        srv[h].frame_drop[i] != 0 ||
+                   (with_erasures && srv_head_data[h][first+k][SRV_REC_LPOS_ERASED]));
     if (window.size() > SRV_LPOS_BITS) begin
       void'(window.pop_front());
       void'(lost.pop_front());
@@ -931,9 +934,10 @@ task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr);
     bit erased[$];
     int count;
     int erased_words = 0;
-    srv_words_of_truth(h, srv_run_start[h], srv_head_data[h].size(), words, erased, known);
+    srv_words_of_truth(h, srv_run_start[h], srv_head_data[h].size(), words, erased, known, 1'b0);
     check(words.size() >= words_wanted - 1, $sformatf(
           "lpos: head %0d, only %0d words in the written bits", h, words.size()));
+    srv_words_of_truth(h, srv_run_start[h], srv_head_data[h].size(), words, erased, known);
     check(srv_lpos_seen[h].size() == words.size(), $sformatf(
           "lpos: head %0d showed %0d words, the written bits hold %0d",
           h,
