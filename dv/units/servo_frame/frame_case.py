@@ -460,11 +460,11 @@ def scenario(name, rng):
         # the register four times too large and four times too small
         heads[0]["tape"] = Tape(frames=60, speed=12.0, reverse=0, y=20.0)
         heads[0]["config"].pitch_init = 4 * 35
-        heads[1]["tape"] = Tape(frames=40, speed=6.0, reverse=1, y=-20.0)
-        heads[1]["config"].pitch_init = 69 // 4
-        # 1 m/s, where the count and the stamps wrap
+        heads[1]["tape"] = Tape(frames=30, speed=3.0, reverse=1, y=-20.0)
+        heads[1]["config"].pitch_init = 139 // 4
+        # 1 m/s, where the count and the stamps wrap, with D raised twice
         heads[2]["tape"] = Tape(frames=12, speed=1.0, reverse=0, y=33.0, y_step=-0.5)
-        heads[2]["config"].pitch_init = 417
+        heads[2]["config"].pitch_init = 104
         # a speed ramp, a wandering position and a high erasure threshold
         heads[3]["tape"] = Tape(frames=60, speed=6.0, speed_step=0.08, reverse=1, y=-30.0, y_step=1.0)
         heads[3]["config"].lpos_thr = 30
