@@ -789,8 +789,9 @@ Servo input and output
 ``servo_sample`` carries one ADC code per clock for the four servo readers in
 turn. The sample in the cycle in which ``servo_frame`` is high belongs to head
 0, and the next three cycles carry heads 1, 2 and 3, so each head is sampled
-at 83.33 MS/s. A ``servo_frame`` in a cycle that is not slot 0 realigns the
-heads and restarts every enabled head as a new enable does.
+at 83.33 MS/s. Cycle 0, the first cycle after reset, carries head 0 until a
+``servo_frame`` says otherwise. A ``servo_frame`` in a cycle that is not slot
+0 realigns the heads and restarts every enabled head as a new enable does.
 
 ``m_servo_*`` is an AXI4-Stream requester with one beat per record and
 ``m_servo_tlast`` high on every beat. :doc:`units/servo` gives the record
