@@ -1620,6 +1620,12 @@ step. Every run prints its check count.
        first cycle the port is free (S + 4); SRV_LAST and the counters kept,
        other heads intact, then FRAME 0, lock and no valid LPOS word after
        the new enable
+   * - srv_realign_l1
+     - 127
+     - ``servo_frame`` moves one cycle later in mid-traffic: the head order
+       follows it, every head restarts as on an enable and locks again with
+       FRAME 0, and no frame is missed before or after (known issue, first
+       record of head 3)
 
 Accuracy runs
 ~~~~~~~~~~~~~

@@ -1157,6 +1157,35 @@ task automatic test_srv_reset_enable();
   srv_finish();
 endtask
 
+// servo_frame moves one cycle later in mid-traffic, as when the readers'
+// converter slips a sample. The head order follows the marker, every
+// enabled head restarts as on an enable, and each locks again with FRAME 0.
+task automatic test_srv_realign();
+  rft_tb_rng pick = new(64'(seed) * 37 + 41);
+  int        kept                            [SRV_HEADS];
+  longint    moved;
+  srv_plan_heads(15, 12.0, 2, 20.0, pick);
+  for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
+  srv_wait_all(8, srv_limit(12.0, 8));
+  idle(int'(0.3 * 4.0 * SrvFrameUm / (12.0 * SrvSampleUs)));
+  for (int h = 0; h < SRV_HEADS; h++) kept[h] = srv_head_data[h].size();
+  moved = cycle + 2;
+  srv_phase = srv_phase + 1;
+  srv_wait_all(srv[0].frames_done + 8, srv_limit(12.0, 8));
+  srv_drain();
+  for (int h = 0; h < SRV_HEADS; h++) begin
+    // a record of a frame that closed as the marker moved may still come
+    while (kept[h] < srv_head_data[h].size() && srv_head_cycle[h][kept[h]] < moved + 64) kept[h]++;
+    check(srv_check_run(h, 0, kept[h], SrvPesTol, "before the move") == 0, $sformatf(
+          "realign: head %0d missed frames before the move", h));
+    srv_check_lock_from(h, moved, kept[h], 1, 1'b1, "realign");
+    check(srv_check_run(h, kept[h], srv_head_data[h].size(), SrvPesTol, "after the move") == 0,
+          $sformatf("realign: head %0d missed frames after the move", h));
+    srv_check_counts(h, 0, 0, 0, "realign");
+  end
+  srv_finish();
+endtask
+
 // Servo registers of every head: reset values, stored bits, read-only
 // registers, refused offsets, then a short run for the W1C and RC rules
 task automatic test_srv_regs();
@@ -1306,6 +1335,7 @@ task automatic run_servo_test(output bit found);
     "srv_reset_block": test_srv_reset_block();
     "srv_reset_enable": test_srv_reset_enable();
     "srv_regs": test_srv_regs();
+    "srv_realign": test_srv_realign();
     default: found = 1'b0;
   endcase
 endtask
