@@ -84,7 +84,9 @@ Heads, directions and time
 --------------------------
 
 Head h owns slot h. The sample in the cycle in which ``servo_frame`` is high
-belongs to head 0, and the next three cycles carry heads 1, 2 and 3. If
+belongs to head 0, and the next three cycles carry heads 1, 2 and 3. After
+a reset the first cycle out of reset is slot 0 until a ``servo_frame`` says
+otherwise. If
 ``servo_frame`` arrives in a cycle that the demodulator does not expect to be
 slot 0, it takes the new position and every enabled head restarts as on a
 new enable.
@@ -182,10 +184,12 @@ The first polarity of a stripe is positive forward and negative in reverse.
 A pulse of the first polarity opens a stripe at its time t₁ and replaces any
 stripe that is still open. A pulse of the other polarity closes the open
 stripe if (t₂ − t₁) is at most the pairing limit, and is dropped otherwise.
-Either way no stripe is open after it. The limit is P_int << 5, half the
-tracked pitch, while the head is in LOCK, and 256 << 6 (256 samples) in
-SEARCH, which spans the two pulses of a stripe at every speed of the
-specification whatever PITCH_INIT says. The stripe time is the mean of the
+Either way no stripe is open after it. The limit is (3 · P_int) << 4,
+three quarters of the tracked pitch, while the head is in LOCK, and
+256 << 6 (256 samples) in SEARCH, which spans the two pulses of a stripe at
+every speed of the specification whatever PITCH_INIT says. The two pulses of
+a stripe are 0.42 pitch apart, and the LOCK limit leaves room for a P that
+is 13 % low after SEARCH or trails a slowing tape. The stripe time is the mean of the
 two pulse times, with 7 fraction bits and modulo 2^23::
 
     s = ((t₁ << 1) + (t₂ − t₁)) mod 2^23
@@ -363,9 +367,9 @@ the last PES. A frame whose record is still being formed when its head is
 disabled or restarts (realign) makes no record, and the first record after a
 restart has FRAME 0.
 
-The LPOS bit is 1 when L > 0 in a good frame, and it is erased when
-|L| < (P · LPOS_THR) >> 6, with the P of the frame before the close updates
-it. In a bad frame the bit is 0 and erased, and the sums of a bad frame are
+The LPOS bit is 1 when L > 0 in a good frame, and it is erased when the
+magnitude of L is below (P · LPOS_THR) >> 6, with the P of the frame before
+the close updates it. In a bad frame the bit is 0 and erased, and the sums of a bad frame are
 not specified. With the format's Δ, L is
 ±2 µm of tape, 0.4 pitch, and the reset LPOS_THR of 12 erases below 0.19
 pitch.
