@@ -295,14 +295,14 @@ after that of its first stripe, which never carries a stripe, with F as it
 stands after that first visit. The window edges are T >> 4 (T/16), T >> 3
 (T/8), (3·T) >> 3 (3T/8), (5·T) >> 3 (5T/8) and T − (T >> 4) (15T/16):
 
-=================== ========= ==================== =====================
-o                   Position  Forward burst        Reverse burst
-=================== ========= ==================== =====================
-−T/16 to below T/8  0         A                    D
-T/8 to below 3T/8   1         B                    C
-3T/8 to below 5T/8  2         C                    B
-5T/8 to below 15T/16 3        D                    A
-=================== ========= ==================== =====================
+===================== ========= ==================== =====================
+o                     Position  Forward burst        Reverse burst
+===================== ========= ==================== =====================
+−T/16 to below T/8    0         A                    D
+T/8 to below 3T/8     1         B                    C
+3T/8 to below 5T/8    2         C                    B
+5T/8 to below 15T/16  3         D                    A
+===================== ========= ==================== =====================
 
 A burst that starts before −T/16 or at 15T/16 or later is a stray burst and
 makes the frame bad, and so does a second burst in one position. The stripes
