@@ -49,11 +49,12 @@ module rft_srv_pulse (
   localparam integer NUM_W = SRV_Y_W;
   localparam integer DEN_W = SRV_Y_W + 1;
   localparam integer OFS_W = 11;
-  localparam integer HALF_PITCH_W = SRV_PITCH_INIT_W + SRV_PULSE_FRAC - 1;
+  localparam integer THREE_P_W = SRV_PITCH_INIT_W + 2;
+  localparam integer LIMIT_W = THREE_P_W + SRV_PULSE_FRAC - 2;
   localparam [HIST_CNT_W-1:0] HIST_FULL = 2'd2;
 
   // In SEARCH a stripe may span 256 samples, whatever the pitch.
-  localparam [HALF_PITCH_W-1:0] SEARCH_SPAN = 18'd16384;
+  localparam [LIMIT_W-1:0] SEARCH_SPAN = 19'd16384;
 
   input wire clk;
   input wire rst_n;
@@ -318,12 +319,14 @@ module rft_srv_pulse (
 
   wire [SRV_PITCH_INIT_W-1:0] pulse_pitch_int_s2 = frm_pitch_int[pulse_head_s2*SRV_PITCH_INIT_W+:SRV_PITCH_INIT_W];
   wire [STATE_W-1:0] pulse_state_s2 = frm_state[pulse_head_s2*STATE_W+:STATE_W];
-  wire [HALF_PITCH_W-1:0] pulse_half_pitch_s2 = (pulse_state_s2 == SRV_ST_LOCK) ?
-      {pulse_pitch_int_s2, {(SRV_PULSE_FRAC - 1) {1'b0}}} : SEARCH_SPAN;
+  // three quarters of the pitch in LOCK
+  wire [THREE_P_W-1:0] pulse_three_p_s2 = {1'b0, pulse_pitch_int_s2, 1'b0} + {2'b00, pulse_pitch_int_s2};
+  wire [LIMIT_W-1:0] pulse_limit_s2 = (pulse_state_s2 == SRV_ST_LOCK) ?
+      {pulse_three_p_s2, {(SRV_PULSE_FRAC - 2) {1'b0}}} : SEARCH_SPAN;
   wire pulse_opener_s2 = pulse_time_max_s2 ^ srv_reverse[pulse_head_s2];
   wire [SRV_PULSE_W-1:0] pulse_dt_s2 = pulse_time_s2 - pulse_t1_s6;
-  wire pulse_dt_short_s2 = (pulse_dt_s2[SRV_PULSE_W-1:HALF_PITCH_W] == {(SRV_PULSE_W - HALF_PITCH_W) {1'b0}}) &&
-      (pulse_dt_s2[HALF_PITCH_W-1:0] <= pulse_half_pitch_s2);
+  wire pulse_dt_short_s2 = (pulse_dt_s2[SRV_PULSE_W-1:LIMIT_W] == {(SRV_PULSE_W - LIMIT_W) {1'b0}}) &&
+      (pulse_dt_s2[LIMIT_W-1:0] <= pulse_limit_s2);
   wire pulse_close_s2 = pulse_active_s2 && pulse_time_valid_s2 && !pulse_opener_s2 && pulse_open_s6 && pulse_dt_short_s2;
 
   reg pulse_open_next_s2;

@@ -282,7 +282,7 @@ class Pulse:
                 if pair["open"]:
                     interval = (time - pair["t1"]) % PULSE_MOD
                     self.closing = interval
-                    limit = pitch_int << 5 if state == LOCK else SEARCH_SPAN
+                    limit = (3 * pitch_int) << 4 if state == LOCK else SEARCH_SPAN
                     if interval <= limit:
                         stripe = ((pair["t1"] << 1) + interval) % STRIPE_MOD
                 pair["open"] = 0
@@ -367,8 +367,8 @@ def run_case(rng, cycles, scenario):
     if scenario == "boundary":
         # pairing limits exactly at the interval of a closing pulse, in LOCK
         for cycle, head, interval in closings:
-            if interval % 32 == 0 and interval >> 5 < (1 << 13) and rng.random() < 0.7:
-                stim["pitch_int"][cycle - 1 : cycle + 2, head] = interval >> 5
+            if interval % 48 == 0 and interval // 48 < (1 << 13) and rng.random() < 0.7:
+                stim["pitch_int"][cycle - 1 : cycle + 2, head] = interval // 48
                 stim["state"][cycle - 1 : cycle + 2, head] = LOCK
         words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
 
