@@ -282,8 +282,8 @@ module rft_srv_pos (
       pos_ring_s4 <= pos_ring_s3;
       pos_ratio_start <= pos_start_s4;
       pos_ratio_head <= pos_head_s4;
-      pos_ratio_num <= pos_start_s4 ? pos_num_s4 : {SRV_ACC_W{1'b0}};
-      pos_ratio_den <= pos_start_s4 ? pos_den_s4 : {SRV_ACC_W{1'b0}};
+      pos_ratio_num <= pos_num_s4;
+      pos_ratio_den <= pos_den_s4;
       pos_push_s1 <= pos_push_s4;
       pos_count_s1 <= pos_push_s4 && pos_enable_s4;
       pos_pes2_s1 <= pos_pes2_s4;

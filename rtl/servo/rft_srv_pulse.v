@@ -212,8 +212,8 @@ module rft_srv_pulse (
       pulse_div_head <= cond_head;
       pulse_div_active <= cond_active;
       pulse_frac_valid <= pulse_found_s0;
-      pulse_frac_num <= pulse_found_s0 ? pulse_p_mag_s0[NUM_W-1:0] : {NUM_W{1'b0}};
-      pulse_frac_den <= pulse_found_s0 ? pulse_q_mag_s0[DEN_W-1:0] : {DEN_W{1'b0}};
+      pulse_frac_num <= pulse_p_mag_s0[NUM_W-1:0];
+      pulse_frac_den <= pulse_q_mag_s0[DEN_W-1:0];
       pulse_now_s1 <= cond_active ? cond_count - 16'd1 : {SRV_COUNT_W{1'b0}};
       pulse_wait_d_s1 <= cond_d;
       pulse_wait_max_s1 <= pulse_max_s0;

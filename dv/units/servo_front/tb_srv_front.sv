@@ -278,8 +278,9 @@ module tb_srv_front;
     if (e[7][0]) restarts_checked++;
 
     // fraction request
-    if ({pulse_div_head, pulse_div_active, pulse_frac_valid, pulse_frac_num, pulse_frac_den} !==
-        {e[9][1:0], e[10][0], e[11][0], e[12][11:0], e[13][12:0]})
+    // the operands are only read with a valid request
+    if ({pulse_div_head, pulse_div_active, pulse_frac_valid} !== {e[9][1:0], e[10][0], e[11][0]} ||
+        (e[11][0] && {pulse_frac_num, pulse_frac_den} !== {e[12][11:0], e[13][12:0]}))
       report("fraction request {head active valid num den}", 64'({
              e[9][1:0], e[10][0], e[11][0], e[12][11:0], e[13][12:0]}), 64'({
              pulse_div_head, pulse_div_active, pulse_frac_valid, pulse_frac_num, pulse_frac_den}));
