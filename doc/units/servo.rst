@@ -148,7 +148,7 @@ uses the new D. The filtered samples before the change are then forgotten,
 so the next extremum can be found from the third window at the new D on.
 
 A peak-amplitude tracker A (24-bit unsigned, 12 fraction bits) is updated by
-every filtered sample with m = |y_k|::
+every filtered sample with m = ``|y_k|``::
 
     A = A + (((m << 12) − A) >> 2)     if (m << 12) > A
     A = A − (A >> AMP_DECAY)           otherwise
@@ -167,7 +167,7 @@ negative pulse when y_{k−1} < −thr, y_{k−1} < y_{k−2} and y_{k−1} ≤ 
 
 The fraction of a pulse comes from the parabola through the three samples,
 δ = (y₋₁ − y₊₁) / (2·(y₋₁ − 2·y₀ + y₊₁)) in filtered samples. With
-p = y₋₁ − y₊₁ and q = y₋₁ − 2·y₀ + y₊₁, the extremum rules give |p| ≤ |q| and
+p = y₋₁ − y₊₁ and q = y₋₁ − 2·y₀ + y₊₁, the extremum rules give ``|p| ≤ |q|`` and
 q ≠ 0, and the fraction is taken to six bits with truncation::
 
     f = floor(32 · |p| / |q|)                      (0 to 32)
@@ -221,7 +221,7 @@ that a head never closes a frame while its ratios of the previous frame are
 still running.
 
 The divider has four stages, one for each cycle of a visit. A fraction runs
-as the division of |p| by 2·|q| to eight bits, two restoring steps of 15
+as the division of ``|p|`` by ``2·|q|`` to eight bits, two restoring steps of 15
 bits in each stage, of which f keeps the upper six. A ratio gets one step
 of 24 bits in each stage, four quotient bits a visit, and takes four
 visits. The next ratio or the record follows in the visit after a result,
