@@ -659,9 +659,9 @@ class Head:
         if self.state != ST_LOCK:
             limit = SEARCH_PAIRING << 6
         elif self.exact:
-            limit = (self.pitch >> 7) << 5
+            limit = (3 * (self.pitch >> 7)) << 4
         else:
-            limit = self.pitch / 4.0
+            limit = 3.0 * self.pitch / 8.0
         if self.exact:
             spread &= MASK22
         if spread <= limit:
