@@ -1,8 +1,9 @@
-// Servo position, speed and record. A frame close asks the divider for r1,
-// then for r2, skipping a ratio that is not valid, and each ratio comes back
+// Servo position, speed and record. A frame close asks the divider for r2,
+// then for r1, skipping a ratio that is not valid, and each ratio comes back
 // through one multiplier into its PES. The record leaves with the last PES,
 // or at the close when neither ratio runs. The frame waits in a four-entry
-// ring that follows the divider's slots.
+// ring that follows the divider's slots, and taking r2 first keeps D1 there
+// for the speed.
 module rft_srv_pos (
     clk,
     rst_n,
@@ -46,7 +47,7 @@ module rft_srv_pos (
   localparam [ST_W-1:0] ST_R2 = 2'd2;
   localparam signed [SCALED_W-1:0] PES_MAX = 21'sd32767;
   localparam signed [SCALED_W-1:0] PES_MIN = -21'sd32768;
-  localparam integer RING_W = ST_W + 6 + SRV_SPEED_W + 2 * SRV_ACC_W + SRV_FCOUNT_W;
+  localparam integer RING_W = ST_W + 6 + 2 * SRV_ACC_W + SRV_FCOUNT_W;
 
   input wire clk;
   input wire rst_n;
@@ -87,13 +88,13 @@ module rft_srv_pos (
   localparam integer F_ERASED = F_LPOS + 1;
   localparam integer F_BAD = F_ERASED + 1;
   localparam integer F_LOCK = F_BAD + 1;
-  localparam integer F_SPEED = F_LOCK + 1;
-  localparam integer F_N2 = F_SPEED + SRV_SPEED_W;
-  localparam integer F_D2 = F_N2 + SRV_ACC_W;
-  localparam integer F_FCOUNT = F_D2 + SRV_ACC_W;
+  localparam integer F_N1 = F_LOCK + 1;
+  localparam integer F_D1 = F_N1 + SRV_ACC_W;
+  localparam integer F_FCOUNT = F_D1 + SRV_ACC_W;
 
-  // D2 is free once r2 has been asked for, and then holds PES1.
-  localparam integer F_PES1 = F_D2;
+  // r2 runs first, so D1 stays for the speed and N1 holds PES2 once r1 has
+  // been asked for.
+  localparam integer F_PES2 = F_N1;
 
   reg [RING_W-1:0] pos_ring_s1;
   reg [RING_W-1:0] pos_ring_s2;
@@ -181,31 +182,29 @@ module rft_srv_pos (
 
   // stage 4: frame close, ratio requests and the record
   wire [ST_W-1:0] pos_st_s4 = pos_ring_s4[F_ST+:ST_W];
-  wire pos_v2_s4 = pos_ring_s4[F_V2];
-  wire [SRV_ACC_W-1:0] pos_n2_s4 = pos_ring_s4[F_N2+:SRV_ACC_W];
-  wire [SRV_ACC_W-1:0] pos_d2_s4 = pos_ring_s4[F_D2+:SRV_ACC_W];
+  wire pos_v1_s4 = pos_ring_s4[F_V1];
+  wire [SRV_ACC_W-1:0] pos_n1_s4 = pos_ring_s4[F_N1+:SRV_ACC_W];
+  wire [SRV_ACC_W-1:0] pos_d1_s4 = pos_ring_s4[F_D1+:SRV_ACC_W];
   wire pos_enable_s4 = srv_enable[pos_head_s4];
 
   wire pos_v1_new_s4 = !frm_bad && (frm_n1 < frm_d1);
   wire pos_v2_new_s4 = !frm_bad && (frm_n2 < frm_d2);
   wire pos_close_s4 = pos_active_s4 && frm_close;
-  wire pos_r1_done_s4 = pos_active_s4 && pos_rvalid_s4 && (pos_st_s4 == ST_R1);
   wire pos_r2_done_s4 = pos_active_s4 && pos_rvalid_s4 && (pos_st_s4 == ST_R2);
+  wire pos_r1_done_s4 = pos_active_s4 && pos_rvalid_s4 && (pos_st_s4 == ST_R1);
 
   reg [RING_W-1:0] pos_ring_next_s4;
   reg pos_start_s4;
   reg [SRV_ACC_W-1:0] pos_num_s4;
   reg [SRV_ACC_W-1:0] pos_den_s4;
   reg pos_push_s4;
-  reg [SRV_PES_W-1:0] pos_pes2_s4;
 
   always @(*) begin
     pos_ring_next_s4 = pos_ring_s4;
     pos_start_s4 = 1'b0;
-    pos_num_s4 = pos_n2_s4;
-    pos_den_s4 = pos_d2_s4;
+    pos_num_s4 = pos_n1_s4;
+    pos_den_s4 = pos_d1_s4;
     pos_push_s4 = 1'b0;
-    pos_pes2_s4 = {SRV_PES_W{1'b0}};
     if (!pos_active_s4) begin
       pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
       pos_ring_next_s4[F_FCOUNT+:SRV_FCOUNT_W] = {SRV_FCOUNT_W{1'b0}};
@@ -218,42 +217,40 @@ module rft_srv_pos (
       pos_ring_next_s4[F_ERASED] = frm_lpos_erased;
       pos_ring_next_s4[F_BAD] = frm_bad;
       pos_ring_next_s4[F_LOCK] = frm_lock;
-      pos_ring_next_s4[F_SPEED+:SRV_SPEED_W] = frm_bad ? {SRV_SPEED_W{1'b0}} : frm_d1[SRV_ACC_W-1:SRV_ACC_W-SRV_SPEED_W];
-      pos_ring_next_s4[F_N2+:SRV_ACC_W] = frm_n2;
-      pos_ring_next_s4[F_D2+:SRV_ACC_W] = frm_d2;
-      if (pos_v1_new_s4) begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_R1;
-        pos_start_s4 = 1'b1;
-        pos_num_s4 = frm_n1;
-        pos_den_s4 = frm_d1;
-      end else if (pos_v2_new_s4) begin
+      pos_ring_next_s4[F_N1+:SRV_ACC_W] = frm_n1;
+      pos_ring_next_s4[F_D1+:SRV_ACC_W] = frm_d1;
+      if (pos_v2_new_s4) begin
         pos_ring_next_s4[F_ST+:ST_W] = ST_R2;
         pos_start_s4 = 1'b1;
         pos_num_s4 = frm_n2;
         pos_den_s4 = frm_d2;
-      end else begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
-        pos_push_s4 = 1'b1;
-      end
-    end else if (pos_r1_done_s4) begin
-      pos_ring_next_s4[F_PES1+:SRV_PES_W] = pos_pes_s4;
-      if (pos_v2_s4) begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_R2;
+      end else if (pos_v1_new_s4) begin
+        pos_ring_next_s4[F_ST+:ST_W] = ST_R1;
         pos_start_s4 = 1'b1;
+        pos_num_s4 = frm_n1;
+        pos_den_s4 = frm_d1;
       end else begin
         pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
         pos_push_s4 = 1'b1;
       end
     end else if (pos_r2_done_s4) begin
+      pos_ring_next_s4[F_PES2+:SRV_PES_W] = pos_pes_s4;
+      if (pos_v1_s4) begin
+        pos_ring_next_s4[F_ST+:ST_W] = ST_R1;
+        pos_start_s4 = 1'b1;
+      end else begin
+        pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
+        pos_push_s4 = 1'b1;
+      end
+    end else if (pos_r1_done_s4) begin
       pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
-      pos_pes2_s4 = pos_pes_s4;
       pos_push_s4 = 1'b1;
     end
   end
 
   reg pos_push_s1;
   reg pos_count_s1;
-  reg [SRV_PES_W-1:0] pos_pes2_s1;
+  reg [SRV_PES_W-1:0] pos_pes1_s1;
 
   // The record is read from the ring entry the push wrote, and the frame
   // count steps after it.
@@ -273,7 +270,7 @@ module rft_srv_pos (
       pos_ratio_den <= {SRV_ACC_W{1'b0}};
       pos_push_s1 <= 1'b0;
       pos_count_s1 <= 1'b0;
-      pos_pes2_s1 <= {SRV_PES_W{1'b0}};
+      pos_pes1_s1 <= {SRV_PES_W{1'b0}};
       pos_rec_head <= {SRV_HEAD_W{1'b0}};
     end else begin
       pos_ring_s1 <= pos_ring_next_s4;
@@ -286,25 +283,30 @@ module rft_srv_pos (
       pos_ratio_den <= pos_den_s4;
       pos_push_s1 <= pos_push_s4;
       pos_count_s1 <= pos_push_s4 && pos_enable_s4;
-      pos_pes2_s1 <= pos_pes2_s4;
+      pos_pes1_s1 <= pos_pes_s4;
       pos_rec_head <= pos_head_s4;
     end
   end
 
-  // record fields
+  // record fields: PES1 is always the last result, PES2 the last or the
+  // one kept in N1
   wire pos_v1_s1 = pos_ring_s1[F_V1];
   wire pos_v2_s1 = pos_ring_s1[F_V2];
+  wire pos_bad_s1 = pos_ring_s1[F_BAD];
+  wire [SRV_PES_W-1:0] pos_pes2_s1 = pos_v1_s1 ? pos_ring_s1[F_PES2+:SRV_PES_W] : pos_pes1_s1;
+  wire [SRV_SPEED_W-1:0] pos_speed_s1 = pos_bad_s1 ? {SRV_SPEED_W{1'b0}} :
+      pos_ring_s1[F_D1+SRV_ACC_W-SRV_SPEED_W+:SRV_SPEED_W];
 
   assign pos_rec = {
     pos_ring_s1[F_LOCK],
-    pos_ring_s1[F_BAD],
+    pos_bad_s1,
     pos_ring_s1[F_ERASED],
     pos_ring_s1[F_LPOS],
     pos_v2_s1,
     pos_v1_s1,
-    pos_ring_s1[F_SPEED+:SRV_SPEED_W],
+    pos_speed_s1,
     pos_v2_s1 ? pos_pes2_s1 : {SRV_PES_W{1'b0}},
-    pos_v1_s1 ? pos_ring_s1[F_PES1+:SRV_PES_W] : {SRV_PES_W{1'b0}},
+    pos_v1_s1 ? pos_pes1_s1 : {SRV_PES_W{1'b0}},
     pos_fcount_s1,
     pos_rec_head
   };
