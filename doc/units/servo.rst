@@ -167,8 +167,9 @@ negative pulse when y_{k−1} < −thr, y_{k−1} < y_{k−2} and y_{k−1} ≤ 
 
 The fraction of a pulse comes from the parabola through the three samples,
 δ = (y₋₁ − y₊₁) / (2·(y₋₁ − 2·y₀ + y₊₁)) in filtered samples. With
-p = y₋₁ − y₊₁ and q = y₋₁ − 2·y₀ + y₊₁, the extremum rules give ``|p| ≤ |q|`` and
-q ≠ 0, and the fraction is taken to six bits with truncation::
+p = y₋₁ − y₊₁ and q = y₋₁ − 2·y₀ + y₊₁, the extremum rules give
+``|p| ≤ |q|`` and q ≠ 0, and the fraction is taken to six bits with
+truncation::
 
     f = floor(32 · |p| / |q|)                      (0 to 32)
     δ = f / 64, negative when p and q differ in sign
@@ -187,10 +188,10 @@ stripe if (t₂ − t₁) is at most the pairing limit, and is dropped otherwise
 Either way no stripe is open after it. The limit is (3 · P_int) << 4,
 three quarters of the tracked pitch, while the head is in LOCK, and
 256 << 6 (256 samples) in SEARCH, which spans the two pulses of a stripe at
-every speed of the specification whatever PITCH_INIT says. The two pulses of
-a stripe are 0.42 pitch apart, and the LOCK limit leaves room for a P that
-is 13 % low after SEARCH or trails a slowing tape. The stripe time is the mean of the
-two pulse times, with 7 fraction bits and modulo 2^23::
+every speed of the specification whatever PITCH_INIT says. The two pulses
+of a stripe are 0.42 pitch apart, and the LOCK limit leaves room for a P
+that is 13 % low after SEARCH or trails a slowing tape. The stripe time is
+the mean of the two pulse times, with 7 fraction bits and modulo 2^23::
 
     s = ((t₁ << 1) + (t₂ − t₁)) mod 2^23
 
@@ -221,8 +222,8 @@ that a head never closes a frame while its ratios of the previous frame are
 still running.
 
 The divider has four stages, one for each cycle of a visit. A fraction runs
-as the division of ``|p|`` by ``2·|q|`` to eight bits, two restoring steps of 15
-bits in each stage, of which f keeps the upper six. A ratio gets one step
+as the division of ``|p|`` by ``2·|q|`` to eight bits, two restoring steps
+of 15 bits in each stage, of which f keeps the upper six. A ratio gets one step
 of 24 bits in each stage, four quotient bits a visit, and takes four
 visits. The next ratio or the record follows in the visit after a result,
 so without fractions both ratios of a frame are done ten visits after the
