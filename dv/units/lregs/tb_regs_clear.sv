@@ -8,6 +8,7 @@ module tb_regs_clear #(
 
   `include "rft_defs.vh"
   `include "rft_regmap.vh"
+  `include "rft_servo.vh"
 
   localparam int TPL = TRACKS_PER_LANE;
   localparam int FIR_TAPS = 10;
@@ -41,6 +42,12 @@ module tb_regs_clear #(
   logic        lreg_err;
   logic        lreg_irq;
 
+  // The servo block is not built here: its bus answers every request in the
+  // next cycle with an error, as its register block does for an unknown
+  // offset.
+  logic        sreg_req;
+  logic        sreg_ack;
+
   rft_ctrl #(
       .NUM_LANES(1),
       .TRACKS_PER_LANE(TPL),
@@ -65,6 +72,11 @@ module tb_regs_clear #(
       .lane_lreg_rdata(lreg_rdata),
       .lane_lreg_err(lreg_err),
       .lane_lreg_irq(lreg_irq),
+      .ctrl_sreg_req(sreg_req),
+      .servo_sreg_ack(sreg_ack),
+      .servo_sreg_rdata(32'h0),
+      .servo_sreg_err(1'b1),
+      .servo_irq(1'b0),
       .ctrl_out_cfg(),
       .out_overflow(out_overflow),
       .ctrl_ppp_cfg(),
@@ -150,6 +162,11 @@ module tb_regs_clear #(
       .itr_freq_state('0),
       .agc_gain_state('0)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sreg_ack <= 1'b0;
+    else sreg_ack <= sreg_req;
+  end
 
   int errors;
   int checks;
@@ -283,7 +300,7 @@ module tb_regs_clear #(
     write(track_addr(0, R_TRK_IRQ_ENABLE), 32'hFFFF_FFFF);
     lane_watch = 1'b1;
     for (int block = 1; block < 16; block++) begin
-      if (block == BLOCK_GLOBAL) continue;
+      if (block == BLOCK_GLOBAL || block == BLOCK_SERVO) continue;
       apb(1'b0, {4'(block), 2'd0, R_TRK_IRQ_ENABLE}, 32'h0, rdata, error, latency);
       check(
           error && rdata == 32'h0 && latency == 2, $sformatf(
@@ -299,6 +316,11 @@ module tb_regs_clear #(
             "read of track %0d: error %0b, data %08h, pready in S + %0d", TPL, error, rdata, latency
             ));
     end
+    // the servo block answers on its own bus, one cycle later than a refusal
+    apb(1'b0, {4'(BLOCK_SERVO), 2'd0, R_TRK_IRQ_ENABLE}, 32'h0, rdata, error, latency);
+    check(error && rdata == 32'h0 && latency == 3, $sformatf(
+          "read of the servo block: error %0b, data %08h, pready in S + %0d", error, rdata, latency
+          ));
     lane_watch = 1'b0;
     check(lane_requests == 0, $sformatf("%0d lane requests for refused blocks", lane_requests));
     read_check(track_addr(0, R_TRK_IRQ_ENABLE), 32'h0000_FFFF, "enable after refused writes");
