@@ -393,7 +393,7 @@ module rft_srv_frame (
   wire [HIST_W-1:0] interval_hist_s1 = (interval_q_s1 > {{(TW - HIST_SHIFT - HIST_W) {1'b0}}, HIST_MAX}) ?
       HIST_MAX : interval_q_s1[HIST_W-1:0];
 
-  // SEARCH: the closing burst and the three before it against the pattern
+  // SEARCH: the closing burst against the pattern
   // The pattern is X X Y Y, 5 5 4 4 forward and 4 4 5 5 in reverse, and a
   // burst with an extra stripe fits neither.
   wire [1:0] run_s1 = word_s1[S_MATCH+:2];
@@ -643,8 +643,6 @@ module rft_srv_frame (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PW-1:0] pitch_step_s2 = pitch_delta_s2[PW:1];
   wire [PW-1:0] pitch_track_s2 = word_s2[W_P+:PW] + pitch_step_s2;
-
-  // erasure threshold of the LPOS bit, from the pitch of the frame
 
   reg [HW-1:0] head_s3;
   reg [LCW-1:0] loss_count_s3;
