@@ -579,9 +579,10 @@ File                     Content
 ======================== ==========================================================
 
 A model record that is missing from the stream counts as dropped, unless its
-frame closed less than 256 cycles before its head stopped or the log ended
-(a frame whose record is still being formed when its head is disabled makes
-none). A record in the stream that the model does not have fails. The
+frame closed less than 64 cycles before its head stopped or the log ended (a
+frame whose record is still being formed when its head is disabled makes
+none), or it is one of the last three records of a run that a block reset
+ended (the reset empties the head's two FIFO entries). A record in the stream that the model does not have fails. The
 dropped records are checked in two ways. First, they must be exactly the
 records that a FIFO with two entries per head drops, given the cycles in
 which the stream took the head's other records: some record latency L from

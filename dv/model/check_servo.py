@@ -15,6 +15,8 @@ from rftmodel.dumps import DumpError, read_regs, read_resets  # noqa: E402
 
 # cycles from a frame close to its record, and from an event to its counter
 LATENCY = 256
+# cycles after its frame's close in which a record may still be formed
+FORMING = 64
 HEX = np.full(256, -1, dtype=np.int16)
 for _digit in range(16):
     HEX[ord("0123456789abcdef"[_digit])] = _digit
@@ -159,20 +161,34 @@ def load(folder):
             "resets": resets}
 
 
-def optional_record(record, run, end_cycle):
-    """A record whose frame closed just before its head stopped or the log
-    ended may be missing: a disabled head makes no record from S + 2 on,
-    including one whose frame had closed."""
-    return record.cycle >= min(run.stop, end_cycle) - LATENCY
+def optional_records(expected, fates, end_cycle, reset_cycles):
+    """Model records that may be missing from the stream without a drop: a
+    disabled or restarted head makes no record from S + 2 on, including one
+    whose frame had closed but whose record was still being formed, and a
+    block reset also empties the head's FIFO entries."""
+    optional = set()
+    for (record, run), (_, transfer) in zip(expected, fates):
+        if transfer is None and record.cycle >= min(run.stop, end_cycle) - FORMING:
+            optional.add(id(record))
+    for run in {id(run): run for _, run in expected}.values():
+        if run.stop not in reset_cycles:
+            continue
+        indices = [index for index, (_, owner) in enumerate(expected) if owner is run]
+        lost = 0
+        for index in reversed(indices):
+            if fates[index][1] is not None or lost > servo.SRV_FIFO_PER_HEAD:
+                break
+            optional.add(id(expected[index][0]))
+            lost += 1
+    return optional
 
 
-def compare_head(head, model_runs, seen, end_cycle, report):
+def compare_head(head, model_runs, seen, end_cycle, reset_cycles, report):
     """Walks the model's records of a head and the stream's in order. Returns
     (matched, dropped records, mismatches, fates), with the fate of every
     model record as (record, cycle of its transfer or None)."""
     expected = [(record, run) for run in model_runs for record in run.records]
     matched = 0
-    dropped = []
     fates = []
     mismatches = 0
     position = 0
@@ -193,20 +209,18 @@ def compare_head(head, model_runs, seen, end_cycle, report):
                 else:
                     report(f"head {head} record {index} (cycle {cycle}): seen {describe(value)}, "
                            f"the model has no further record")
+            if position < len(expected):
+                fates.append((expected[position][0], cycle))
             position += 1
             continue
-        for skipped in range(position, found):
-            record, run = expected[skipped]
-            fates.append((record, None))
-            if not optional_record(record, run, end_cycle):
-                dropped.append(record)
+        fates += [(record, None) for record, _ in expected[len(fates):found]]
         fates.append((expected[found][0], cycle))
         matched += 1
         position = found + 1
-    for record, run in expected[position:]:
-        fates.append((record, None))
-        if not optional_record(record, run, end_cycle):
-            dropped.append(record)
+    fates += [(record, None) for record, _ in expected[len(fates):]]
+    optional = optional_records(expected, fates, end_cycle, reset_cycles)
+    dropped = [record for record, transfer in fates
+               if transfer is None and id(record) not in optional]
     return matched, dropped, mismatches, fates
 
 
@@ -298,8 +312,9 @@ def check(folder, quiet=False):
     drops = {}
     latencies = set(range(LATENCY + 1))
     for head in range(servo.HEADS):
-        matched, dropped, mismatches, fates = compare_head(head, results[head].runs,
-                                                           by_head[head], end_cycle, report)
+        matched, dropped, mismatches, fates = compare_head(
+            head, results[head].runs, by_head[head], end_cycle,
+            {assert_cycle for assert_cycle, _ in data["resets"]}, report)
         if dropped and not mismatches:
             fitting = fifo_latencies(fates, dropped, registers.releases)
             if not fitting:
