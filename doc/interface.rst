@@ -880,8 +880,9 @@ SRV_COUNT_*            15:0    COUNT          Saturates at 0xFFFF
 Only the fields above are stored, and other bits read as zero. SRV_LAST and
 SRV_LPOS_WORD keep their values when a head is disabled. SRV_STATUS and
 SRV_PITCH of a disabled head read 0, as at reset, from cycle S + 2 of the
-write that clears ENABLE until cycle S + 2 of the write that sets it. GLB_IRQ_SUMMARY bit 9
-is set while an enabled SRV_IRQ_STATUS bit of any head is set, and
-``irq`` is high from cycle e + 3 on for a servo event in cycle e whose bit is
-enabled. GLB_CONFIG bit 16 reads 1, because the block contains the servo
-demodulator.
+write that clears ENABLE until cycle S + 2 of the write that sets it.
+
+GLB_IRQ_SUMMARY bit 9 is set while an enabled SRV_IRQ_STATUS bit of any head
+is set, and ``irq`` is high from cycle e + 3 on for a servo event in cycle e
+whose bit is enabled. GLB_CONFIG bit 16 reads 1, because the block contains
+the servo demodulator.
