@@ -3,6 +3,7 @@ at several speeds in both directions, LPOS words, missing bursts and a speed
 ramp, built here from the stripe table of the servo chapter."""
 
 import math
+from fractions import Fraction
 
 import numpy as np
 import pytest
@@ -119,6 +120,12 @@ def test_ratio_and_pes_arithmetic():
     for record in run.records:
         expected = (ratio - r0) * k / 4096.0
         assert abs(record.pes1 - expected) <= 2 + abs(k) / 4096.0 * 20
+        # the chapter's formulas from the frame's sums, with exact fractions
+        n1, d1, n2, d2, _, _ = record.sums
+        for pes, num, den in ((record.pes1, n1, d1), (record.pes2, n2, d2)):
+            r = Fraction(num * 65536, den).__floor__()
+            assert pes == max(-32768, min(32767, math.floor(Fraction((r - r0) * k, 4096))))
+        assert record.speed == min(d1 // 128, 0xFFFF)
     # saturation both ways
     samples = readback(x, stripe_centres(frames, y))
     for r0, limit in ((0, 32767), (0xFFFF, -32768)):
