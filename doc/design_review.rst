@@ -12,7 +12,7 @@ cases that the interface chapter's latest revision settles, and rows 46 to
 57 came from the work on the interpolator, the acquisition at 80 Mb/s, the
 solver's precision, the deskew of a new sector, the layout and the test plan.
 Rows 58 to 62 came from a review of the servo demodulator's plan by a
-reviewer who had no part in it. Each row gives the
+reviewer who had no part in it, and row 63 from its first top-level runs. Each row gives the
 failing case, its severity, the fix now in the specification, and the test or
 run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
@@ -564,3 +564,14 @@ unit prefix runs in that unit's own testbench.
        each position sample has its own valid bit.
      - ``srv_dropout_f_l1``, ``srv_dropout_r_l1`` (one burst of each kind
        and single stripes, flags and values of the frames on both sides)
+   * - 63
+     - In LOCK a stripe's second pulse had to come within half the tracked
+       pitch of its first. The pulses of a 2.1 µm stripe are 0.42 pitch
+       apart, and SEARCH leaves P 9% to 13% low (the smallest of eight
+       jittered intervals), so the first frames after LOCK lost stripes and
+       came bad, and a bad frame does not correct P. At 12 m/s in reverse
+       the first one or two records of a head were bad.
+     - medium
+     - The LOCK pairing limit is three quarters of the tracked pitch.
+     - ``srv_backpressure_l1``, ``srv_lpos_r_l1``, ``srv_alone_h3_l1``,
+       ``srv_realign_l1`` (first record good and in LOCK)

@@ -82,21 +82,9 @@ reciprocal, would be the next step. This is listed after two attempts.
 Failing tests
 -------------
 
-``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
-in this release, each for the reason in :doc:`verification`. These servo
-tests are tagged ``@known``:
-
-* ``srv_backpressure_l1``, ``srv_lpos_r_l1``, ``srv_alone_h3_l1`` and
-  ``srv_realign_l1`` fail
-  the servo lock target: a head's first record must be good. In each, the
-  first one or two frames after LOCK lose stripes and come bad, in the
-  design and in the model alike. SEARCH leaves P at the smallest of eight
-  jittered intervals, 9% to 13% below the pitch, and in LOCK a stripe's
-  second pulse must come within P_int << 5, half of that P, of its first.
-  The pulses of the format's 2.1 µm stripe are 0.42 of a pitch apart, so
-  the limit is met with too little margin until a good frame has corrected
-  P, and a bad frame does not correct it. The servo chapter's pairing limit
-  in LOCK is to become 3/4 of P, and the designs have not taken it yet.
+No test is tagged ``@known``. ``ramp_full_s3``, ``lms_converge_s3`` and
+``stat_race_l1_s3`` left the list in this release, each for the reason in
+:doc:`verification`.
 
 Budget lines
 ------------

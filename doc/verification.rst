@@ -1366,6 +1366,9 @@ The rows are those of :doc:`design_review`.
    * - 62
      - Servo position samples next to a dropout
      - srv_dropout_f_l1, srv_dropout_r_l1
+   * - 63
+     - Servo stripe pairing in LOCK
+     - srv_backpressure_l1, srv_lpos_r_l1, srv_alone_h3_l1, srv_realign_l1
 
 Rows 7 and 18 are covered in the model by ``dv/model/test_ppp.py`` (the
 tribit on +++ and on +−+ at g = (1, 0.8, 0.2), the single error at
@@ -1499,8 +1502,11 @@ before the transfer, and the later records of a lock follow their FRAME
 count. For a frame that lost no stripe, the record must be good with both
 samples valid, the speed within 1% of the A-to-C interval of the pattern,
 the LPOS bit as written unless it is erased, and both PES values within
-1 µm of the true offset at constant speed. That is about five times the rms
-error of 0.09 to 0.19 µm that srv_f12_l1 showed (``make test``). Noise may
+1 µm of the true offset, plus the change of the offset from the frame
+before to the frame after, because the parallel intervals see the lateral
+motion. At 12 m/s srv_f12_l1 and srv_r12_l1 show an rms error of 0.19 to
+0.46 µm per head and sample over all their frames, the lateral step and the
+lower amplitude included (``make test``). Noise may
 erase the LPOS bit of a whole frame, as the chapter allows, and a test
 fails when that happens in more than one record plus one in ten. A frame that lost a
 stripe must come bad with no valid sample and an erased bit, and so must
@@ -1613,11 +1619,10 @@ step. Every run prints its check count.
        order, their count and their ERASED flags against the words that the
        specification's framer finds in the written bits, erased bits left
        out. Head 3 loses a stripe in a data frame of its second word.
-       srv_lpos_r_l1 is a known issue (first records of heads 1 and 2)
    * - srv_backpressure_l1
      - 123
      - Four heads at 12 m/s with TREADY low 20% of the cycles: no record
-       lost, OVERFLOW 0 (known issue, first record of head 3)
+       lost, OVERFLOW 0
    * - srv_overflow_l1
      - 124
      - Four heads on the same frame positions, TREADY low for five frames:
@@ -1638,8 +1643,17 @@ step. Every run prints its check count.
      - 127
      - ``servo_frame`` moves one cycle later in mid-traffic: the head order
        follows it, every head restarts as on an enable and locks again with
-       FRAME 0, and no frame is missed before or after (known issue, first
-       record of head 3)
+       FRAME 0, and no frame is missed before or after
+
+Results
+~~~~~~~
+
+All 27 servo tests pass in ``make test`` with their POST step, on the tree
+in which the LOCK pairing limit became three quarters of the pitch. They
+took 5.5 minutes on three jobs of a loaded machine (9 minutes of CPU), and
+srv_ramp_l1 is the longest at 94 s. Before that change, srv_backpressure_l1,
+srv_lpos_r_l1, srv_alone_h3_l1 and srv_realign_l1 failed the lock check,
+because the first frames after LOCK lost stripes (design review row 63).
 
 Accuracy runs
 ~~~~~~~~~~~~~
