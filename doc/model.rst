@@ -582,27 +582,28 @@ A model record that is missing from the stream counts as dropped, unless its
 frame closed less than 64 cycles before its head stopped or the log ended (a
 frame whose record is still being formed when its head is disabled makes
 none), or it is one of the last three records of a run that a block reset
-ended (the reset empties the head's two FIFO entries). A record in the stream that the model does not have fails. The
-dropped records are checked in two ways. First, they must be exactly the
-records that a FIFO with two entries per head drops, given the cycles in
-which the stream took the head's other records: some record latency L from
-the model's frame close, the same for every head and at most 256 cycles,
-must make every dropped record find two of its head's records accepted and
-not yet taken, and every kept record find at most one and leave after it was
-made. Second, the drops since the last block reset must equal the
-SRV_COUNT_OVERFLOW value read at the end and set SRV_IRQ_STATUS.OVERFLOW. A
-record lost without a drop therefore fails, also across a block reset that
-clears the counters. The end registers are compared with what the model held
-up to 256 cycles before each read: the counters other than OVERFLOW,
-SRV_LAST, SRV_LPOS_WORD, SRV_PITCH and SRV_STATUS (both 0 while a head is
-disabled), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and the writable
-registers. A block reset clears the model's counters, status, SRV_LAST and
-SRV_LPOS_WORD. When ``servo_expect.txt`` lists the pattern's LPOS words, every
-word the model finds must be the next of them in each data bit that was not
-erased. Noise can erase a sync bit, so a listed word that is not found is
-printed but does not fail. The script prints one line per head and the number of records
-and registers compared. It exits with 1 on any difference, on a missing,
-empty or unreadable file, and when no record was compared.
+ended (the reset empties the head's two FIFO entries). A record in the stream
+that the model does not have fails. The dropped records are checked in two
+ways. First, they must be exactly the records that a FIFO with two entries per
+head drops, given the cycles in which the stream took the head's other
+records: some record latency L from the model's frame close, the same for
+every head and at most 256 cycles, must make every dropped record find two of
+its head's records accepted and not yet taken, and every kept record find at
+most one and leave after it was made. Second, the drops since the last block
+reset must equal the SRV_COUNT_OVERFLOW value read at the end and set
+SRV_IRQ_STATUS.OVERFLOW. A record lost without a drop therefore fails, also
+across a block reset that clears the counters. The end registers are compared
+with what the model held up to 256 cycles before each read: the counters other
+than OVERFLOW, SRV_LAST, SRV_LPOS_WORD, SRV_PITCH and SRV_STATUS (both 0 while
+a head is disabled), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and
+the writable registers. A block reset clears the model's counters, status,
+SRV_LAST and SRV_LPOS_WORD. When ``servo_expect.txt`` lists the pattern's LPOS
+words, every word the model finds must be the next of them in each data bit
+that was not erased. Noise can erase a sync bit, so a listed word that is not
+found is printed but does not fail. The script prints one line per head and
+the number of records and registers compared. It exits with 1 on any
+difference, on a missing, empty or unreadable file, and when no record was
+compared.
 
 Servo accuracy
 ~~~~~~~~~~~~~~
@@ -615,12 +616,12 @@ stripe the reader passed last before the record was taken (or, for the float
 demodulator, made), within half a frame, and frames with a dropout are left
 out. PES1 is compared with the true y at the A-B midpoint and PES2 with the
 true y at the C-D midpoint, both in µm (PES/256). The rms errors are taken
-over the position samples that the design and the float demodulator both
-give as valid, so both see the same frames. A folder passes when the
-design's rms error is at most 1.3 times the float demodulator's and the
-design has at least 95% as many valid samples as the float demodulator. The script prints a line per
-folder and a summary line, and exits with 1 when a folder fails or cannot be
-read.
+over the position samples that the design and the float demodulator both give
+as valid, so both see the same frames. A folder passes when the design's rms
+error is at most 1.3 times the float demodulator's and the design has at least
+95% as many valid samples as the float demodulator. The script prints a line
+per folder and a summary line, and exits with 1 when a folder fails or cannot
+be read.
 
 Tests of the servo model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,23 +629,24 @@ Tests of the servo model
 ``dv/model/test_servo.py`` builds the readback of ideal stripes from the
 format table of the chapter (Lorentzian transitions, PW50 0.6 µm) and checks
 the model against the geometry. At 1, 4 and 12 m/s in both directions and
-positions from −40 to 35 µm, every record must be good, both PES within
-0.1 µm of y and the speed within half a sample of the A-to-C interval. A
-changed K and R0 must scale PES as K·(r − R0) does, and saturate both
-ways. Stripe times must lie within 0.1·2^D samples of the true crossing at
-each D, which checks the (2^D − 1)/2 correction. LPOS words must be found in
-both directions with the bit of every record equal to the bit written, an
-erased data bit must flag its word, and a missing A, B, C or D burst must
-give exactly one bad record. Six missing B bursts with LOSS_COUNT 3 must end
-LOCK on the third bad frame and lock again. On a speed ramp from 1 to 12 m/s
-D must step through every value with its hysteresis, and both PES must lie
-within 0.1 µm of the ratio of the true stripe times. SEARCH must acquire with
-PITCH_INIT a quarter and four times the pitch at 1 and 12 m/s. A
-realignment must restart every enabled head with its sample of cycle
-c0 + 4 + h, a disable between two samples of a head must restart it one
-sample later, and a block reset must clear the counters and SRV_LAST. The
-chunked run must equal the window-by-window run across D changes, a loss and
-a SRV_DETECT write, and ``check_servo.py`` must pass dumps that the model
-writes, also with a drop that a stall explains and the counter reports, and
-fail a flipped bit, a lost record without a drop count, a drop that the FIFO
-does not explain, a wrong counter and a missing or empty file.
+positions from −40 to 35 µm, every record must be good, both PES within 0.1 µm
+of y and the speed within half a sample of the A-to-C interval. The PES and
+speed of every record must follow the chapter's formulas from the frame's
+sums, computed with exact fractions, a changed K and R0 must scale PES as K·(r
+− R0) does, and PES must saturate both ways. Stripe times must lie within
+0.1·2^D samples of the true crossing at each D, which checks the (2^D − 1)/2
+correction. LPOS words must be found in both directions with the bit of every
+record equal to the bit written, an erased data bit must flag its word, and a
+missing A, B, C or D burst must give exactly one bad record. Six missing B
+bursts with LOSS_COUNT 3 must end LOCK on the third bad frame and lock again.
+On a speed ramp from 1 to 12 m/s D must step through every value with its
+hysteresis, and both PES must lie within 0.1 µm of the ratio of the true
+stripe times. SEARCH must acquire with PITCH_INIT a quarter and four times the
+pitch at 1 and 12 m/s. A realignment must restart every enabled head with its
+sample of cycle c0 + 4 + h, a disable between two samples of a head must
+restart it one sample later, and a block reset must clear the counters and
+SRV_LAST. The chunked run must equal the window-by-window run across D
+changes, a loss and a SRV_DETECT write, and ``check_servo.py`` must pass dumps
+that the model writes, also with a drop that a stall explains and the counter
+reports, and fail a flipped bit, a lost record without a drop count, a drop
+that the FIFO does not explain, a wrong counter and a missing or empty file.
