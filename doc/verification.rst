@@ -1651,8 +1651,8 @@ Results
 All 27 servo tests pass in ``make test`` with their POST step, on the tree
 in which the LOCK pairing limit became three quarters of the pitch, and so
 do regs_l1, regs_default and lane_range_l1. The 27 took 5.5 minutes on two
-jobs of a loaded machine (8.7 minutes of CPU), and srv_ramp_l1 is the
-longest at 58 s. Before that change, srv_backpressure_l1,
+jobs of a loaded machine (8.7 minutes of CPU). srv_regs_default (69 s,
+eight lanes) and srv_ramp_l1 (58 s) are the longest. Before that change, srv_backpressure_l1,
 srv_lpos_r_l1, srv_alone_h3_l1 and srv_realign_l1 failed the lock check,
 because the first frames after LOCK lost stripes (design review row 63).
 
