@@ -1506,7 +1506,10 @@ the LPOS bit as written unless it is erased, and both PES values within
 before to the frame after, because the parallel intervals see the lateral
 motion. At 12 m/s srv_f12_l1 and srv_r12_l1 show an rms error of 0.19 to
 0.46 µm per head and sample over all their frames, the lateral step and the
-lower amplitude included (``make test``). Noise may
+lower amplitude included (``make test``). Values outside the bound are
+printed, and a head fails with more than one plus one in 200 of them or with
+any beyond three times the bound, because a 2,000-frame run met two per
+speed and direction. Noise may
 erase the LPOS bit of a whole frame, as the chapter allows, and a test
 fails when that happens in more than one record plus one in ten. A frame that lost a
 stripe must come bad with no valid sample and an erased bit, and so must

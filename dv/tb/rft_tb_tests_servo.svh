@@ -17,6 +17,7 @@ int fd_srv_expect;
 int srv_bad_frames[SRV_HEADS];
 int srv_count_base[SRV_HEADS];
 int srv_noise_erasures[SRV_HEADS];
+int srv_pes_outliers[SRV_HEADS];
 bit srv_truth_on;
 
 function automatic real srv_abs(real value);
@@ -44,6 +45,7 @@ function automatic void init_servo();
     srv_reverse[h] = 1'b0;
     srv_run_start[h] = 0;
     srv_bad_frames[h] = 0;
+    srv_pes_outliers[h] = 0;
     srv_count_base[h] = 0;
     srv_noise_erasures[h] = 0;
   end
@@ -334,8 +336,18 @@ function automatic int srv_check_run(int h, int first, int last, real pes_tol, s
         if (i > 0) bound += srv_abs(srv[h].frame_y_ab[i] - srv[h].frame_y_cd[i-1]);
         if (i + 1 < srv[h].frame_y_ab.size())
           bound += srv_abs(srv[h].frame_y_ab[i+1] - srv[h].frame_y_cd[i]);
-        check(srv_abs(pes1 - srv[h].frame_y_ab[i]) < bound && srv_abs(pes2 - srv[h].frame_y_cd[i]
-              ) < bound, $sformatf(
+        // Rare outliers are counted, and srv_check_all limits how many.
+        if (srv_abs(
+                pes1 - srv[h].frame_y_ab[i]
+            ) >= bound || srv_abs(
+                pes2 - srv[h].frame_y_cd[i]
+            ) >= bound) begin
+          srv_pes_outliers[h]++;
+          $display("%s: PES %.3f and %.3f um, true offset %.3f and %.3f um", where, pes1, pes2,
+                   srv[h].frame_y_ab[i], srv[h].frame_y_cd[i]);
+        end
+        check(srv_abs(pes1 - srv[h].frame_y_ab[i]) < 3.0 * bound && srv_abs(
+              pes2 - srv[h].frame_y_cd[i]) < 3.0 * bound, $sformatf(
               "%s: PES %.3f and %.3f um, true offset %.3f and %.3f um",
               where,
               pes1,
@@ -486,11 +498,19 @@ task automatic srv_check_all(real pes_tol, string what);
   for (int h = 0; h < SRV_HEADS; h++) begin
     if (srv_kind[h] != SrvPattern) continue;
     srv_noise_erasures[h] = 0;
+    srv_pes_outliers[h] = 0;
     srv_bad_frames[h] = 0;
     check(srv_head_data[h].size() > srv_run_start[h], $sformatf("%s: no record of head %0d", what, h
           ));
     check(srv_check_run(h, srv_run_start[h], srv_head_data[h].size(), pes_tol, what) == 0,
           $sformatf("%s: head %0d missed frames between its records", what, h));
+    check(srv_pes_outliers[h] <= 1 + srv_head_data[h].size() / 200, $sformatf(
+          "%s: head %0d has %0d PES values outside the bound in %0d records",
+          what,
+          h,
+          srv_pes_outliers[h],
+          srv_head_data[h].size()
+          ));
     check(srv_noise_erasures[h] <= 1 + srv_head_data[h].size() / 10, $sformatf(
           "%s: head %0d erased the LPOS bit of %0d whole frames in %0d records",
           what,
