@@ -1669,7 +1669,29 @@ LPOS words in each direction with 30 words per head (srv_acc_lpos_f_l1 and
 srv_acc_lpos_r_l1, seeds 137 and 138), and the full ramp from 12 to 1.25 m/s
 and back by 3% a frame on every head (srv_ramp_full_l1, seed 139). Their POST step is
 ``dv/model/servo_accuracy.py``. They run only in ``make test-all`` or by
-name, and have not been run on this tree yet.
+name. The table gives the last run, on the tree of the results above, by
+``make test`` with the runs named. Every folder also passed
+``check_servo.py`` bit for bit. The ratio is the design's rms position error
+over the float demodulator's, on the samples that both give as valid.
+
+================== ======= ============ =========== ===== ==========================
+Run                Samples Design rms   Float rms   Ratio Testbench checks
+================== ======= ============ =========== ===== ==========================
+srv_acc_f12_l1     3,992   231.9 nm     241.1 nm    0.962 2 PES values out of bound
+srv_acc_r12_l1     3,992   258.8 nm     246.4 nm    1.050 2 PES values out of bound
+srv_acc_f4_l1      3,988   288.8 nm     298.4 nm    0.968 3 PES values out of bound
+srv_acc_r4_l1      3,990   323.7 nm     303.5 nm    1.066 1 PES value out of bound
+srv_acc_lpos_f_l1  8,672   194.8 nm     199.9 nm    0.974 pass, 119 words
+srv_acc_lpos_r_l1  8,678   196.9 nm     186.4 nm    1.056 pass, 120 words
+srv_ramp_full_l1   1,336   889.5 nm     889.1 nm    1.000 pass
+================== ======= ============ =========== ===== ==========================
+
+The four speed runs failed the testbench's PES bound of that tree, which
+failed on any value outside it, with the outliers listed. The bound now
+allows one plus one in 200 records per head, which those counts meet, and
+these runs have not been repeated with it. The 1 m/s runs (srv_acc_f1_l1,
+srv_acc_r1_l1, about 34 million cycles each) did not finish in the time of
+this run and have no result.
 
 Servo cover points
 ~~~~~~~~~~~~~~~~~~
