@@ -128,6 +128,22 @@ limit.
 Weaknesses
 ----------
 
+* A stripe lost between two others of the last burst to arrive (D forward,
+  A in reverse) splits that burst. The frame closes bad at the split, and
+  the tail starts before the next frame's window opens, so that whole frame
+  is bad as well. One lost stripe then costs two frames of position samples
+  (srv_dropout_f_l1, srv_dropout_r_l1).
+* The parallel intervals A-to-C and B-to-D see the lateral motion within a
+  frame. A lateral change of 2 µm across a frame moves a position sample by
+  about 0.5 µm, by the format's geometry. The testbench bounds each PES
+  value by 1 µm plus the lateral change around its frame, and the model
+  judges the exact values.
+* At the tests' SNR (pulse peak 20 times the noise rms) noise erases LPOS
+  bits of whole frames, 6 of head 0's 130 records in srv_ramp_l1 (``make
+  test``), and an erased sync bit loses its word (head 0 of
+  srv_lpos_r_l1). The tests allow such erasures, up to one plus one in ten
+  records, and print their count.
+
 * The testbench designs its equalizers, targets and PRE_AMP from the pulse
   as a cubic Lagrange interpolator gives it, not the six-tap interpolator
   of the design. Designing from the six-tap table raised PRE_AMP from 60 to

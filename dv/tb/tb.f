@@ -25,10 +25,19 @@
 ../checkers/rft_chk_sova_back.sv
 ../checkers/rft_chk_top_dec.sv
 ../checkers/rft_chk_top_stream.sv
+../checkers/rft_chk_srv_cond.sv
+../checkers/rft_chk_srv_pulse.sv
+../checkers/rft_chk_srv_div.sv
+../checkers/rft_chk_srv_pos.sv
+../checkers/rft_chk_srv_frame.sv
+../checkers/rft_chk_srv_lpos.sv
+../checkers/rft_chk_srv_out.sv
+../checkers/rft_chk_srv_regs.sv
 rft_tb_apb_if.sv
 rft_tb_pkg.sv
 rft_tb_mon.sv
 rft_tb_ppp_mon.sv
 rft_tb_bind.sv
 rft_tb_cov.sv
+rft_tb_servo_cov.sv
 rft_tb_top.sv
