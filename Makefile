@@ -262,17 +262,29 @@ ber: $(BER_SETTING)
 	$(PYTHON) dv/model/ber.py --dir $(TEST_OUT)/ber_full_l1 --euclid-dir $(TEST_OUT)/ber_full_euclid_l1 \
 	  --setting $(BER_SETTING) --reliability --gain --jobs $(JOBS)
 
+# Servo position accuracy outside CI: 500 frames of each head at 1, 4 and
+# 12 m/s in both directions, the LPOS runs and the full speed ramp, each
+# against the floating-point demodulator on the same samples
+SERVO_ACC_TESTS := srv_acc_f1_l1 srv_acc_r1_l1 srv_acc_f4_l1 srv_acc_r4_l1 srv_acc_f12_l1 \
+  srv_acc_r12_l1 srv_acc_lpos_f_l1 srv_acc_lpos_r_l1 srv_ramp_full_l1
+
+.PHONY: servo-accuracy
+servo-accuracy:
+	$(call require,$(SIM))
+	-$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(SERVO_ACC_TESTS)
+	$(PYTHON) dv/model/servo_accuracy.py --dir $(addprefix $(TEST_OUT)/,$(SERVO_ACC_TESTS))
+
 ber-cal: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
 ber-cal: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
 ber-cal: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
 ber-cal: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
 ber-cal: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
 
-test test-all lock ber mutants: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
-test test-all lock ber mutants: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
-test test-all lock ber mutants: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
-test test-all lock ber mutants: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
-test test-all lock ber mutants: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
+test test-all lock ber mutants servo-accuracy: export RFT_SIM_BUILD = $(SIM_$(SIM)_BUILD)
+test test-all lock ber mutants servo-accuracy: export RFT_SIM_RUN = $(SIM_$(SIM)_RUN)
+test test-all lock ber mutants servo-accuracy: export RFT_SIM_RANDINIT_BUILD = $(SIM_$(SIM)_RANDINIT_BUILD)
+test test-all lock ber mutants servo-accuracy: export RFT_SIM_RANDINIT_RUN = $(SIM_$(SIM)_RANDINIT_RUN)
+test test-all lock ber mutants servo-accuracy: export RFT_SIM_FAIL = $(SIM_$(SIM)_FAIL)
 
 # ------------------------------------------------------- synthesis and proofs
 

@@ -64,6 +64,11 @@ Targets
      - the two error-rate runs at that jitter (learned and Euclidean), the
        rate against the model, the data-dependent gain and the rate per
        reliability value
+   * - ``make servo-accuracy``
+     - the servo demodulator's accuracy runs (500 frames of each head at 1, 4
+       and 12 m/s in both directions, the LPOS runs and the full speed ramp)
+       and the rms position error of the design against the floating-point
+       demodulator on the same samples
    * - ``make elab``
      - the synthesis tool reads ``rft_rdc`` and refuses latches, combinational
        loops, undriven and multiply driven nets
