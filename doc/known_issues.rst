@@ -109,21 +109,23 @@ Framing and post-processor         12,506     12,500     Six cells over. The uni
 Fault table
 -----------
 
-``dv/mutants/mutants.tsv`` holds 65 rows: 44 killed and run in
-``make mutants``, 20 proved equivalent (``dv/mutants/equiv.py``) and M009
-waived, because the fault makes a loop run about 2^31 passes per clock edge,
-so no simulation reaches its cycle watchdog, and a wall-clock time-out is no
-kill. None survives. The equivalence proofs run outside CI, in ``make
-mutants-equiv``, and every one of the 20 was rerun on the tree of release
-1.0 and proved (see the verification chapter). In that run 19 proved within
-the target, and M014's proof ran past its 20-minute limit while the machine
-was loaded, which the target counts as a failure. M014 was then proved alone
-by the same script with a one-hour limit, in 879 s. The result holds for this
-tree only, so the target must be rerun once a file with an equivalent row
-changes. M013 and M041 are proved at four tracks per lane only. M059's proof
-reads the output scheduler with read_slang, because Yosys's own reader did
-not get through the scheduler's loop statements within the proof's 20-minute
-limit.
+``dv/mutants/mutants.tsv`` holds 73 rows: 51 killed and run in
+``make mutants``, 20 proved equivalent (``dv/mutants/equiv.py``), and M009
+and M118 waived. Both waived faults make a loop run about 2^31 passes per
+clock edge (M118's loop over the heads of the servo output queue counts down
+from 0), so no simulation reaches its cycle watchdog, and a wall-clock
+time-out is no kill. None survives. The equivalence proofs run outside CI, in
+``make mutants-equiv``, and every one of the 20 was rerun on the tree of
+release 1.0 and proved (see the verification chapter). In that run 19 proved
+within the target, and M014's proof ran past its 20-minute limit while the
+machine was loaded, which the target counts as a failure. M014 was then
+proved alone by the same script with a one-hour limit, in 879 s. The servo
+block changed the file of M016 (the control block) after that run, and M016
+alone was proved again on this tree. The result holds for these trees only,
+so the target must be rerun once a file with an equivalent row changes. M013
+and M041 are proved at four tracks per lane only. M059's proof reads the
+output scheduler with read_slang, because Yosys's own reader did not get
+through the scheduler's loop statements within the proof's 20-minute limit.
 
 Weaknesses
 ----------

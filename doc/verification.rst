@@ -1743,26 +1743,26 @@ Fault table
 -----------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
-faults, each applied to a copy of the tree. The table holds 65 rows, 33 in
-control logic and 32 in data logic. The first two draws gave 42 rows, of
+faults, each applied to a copy of the tree. The table holds 73 rows, 37 in
+control logic and 36 in data logic. The first two draws gave 42 rows, of
 which twelve left (eleven whose line is gone and one that does not build). A
 third draw (M045 to M062, seed 3) added 18 rows across the front end,
 equalizer, framing, post-processor, segment buffer, lane registers, write
 formatter, control block, output scheduler and detector back end, and left
 out the files that were then being rewritten. Three later draws (M100 to
-M117) covered those files once they had landed, as described below. Every
-draw was committed before any of its rows ran.
+M117) covered those files once they had landed, and a fourth (M118 to M125)
+the servo demodulator's units, as described below. Every draw was committed
+before any of its rows ran.
 
 ============================= ======= ========================================
 Status                        Rows    Note
 ============================= ======= ========================================
-Killed, in ``make mutants``   44
+Killed, in ``make mutants``   51
 Equivalent                    20      eqy, Yosys's equiv passes, or a check
                                       from reset (``dv/mutants/equiv.py``),
                                       all rerun on this tree by
                                       ``make mutants-equiv``
-Waived                        1       M009, reason in the table
-Surviving                     0
+Waived                        2       M009 and M118, reasons in the table
 ============================= ======= ========================================
 
 The 39 rows outside the files being rewritten are 21 control and 18 data
@@ -1832,6 +1832,44 @@ rows in 3 min 54 s with ``JOBS=2`` on a machine shared with other jobs. M052,
 whose text stands on three lines of ``rft_frm_track.v`` since the framing
 change, carries its line number by hand, because run.py finds a moved row by
 its text only where that text is unique.
+
+The servo demodulator got eight rows (M118 to M125, seed 103, four control
+and four data), drawn with ``--units srv`` from the ten ``rft_srv_*.v`` files.
+``rft_servo.v`` was left out, because it only wires the units together. The
+draw was committed before any of its rows ran. Each row's test is the
+cheapest one that reaches its unit. The register file and the output queue
+sit only in the top-level testbench, so their rows run srv_regs_l1, and the
+other units run their unit tests.
+
+====== ====== ======= ============================================================
+Row    Unit   Kind    Result
+====== ====== ======= ============================================================
+M118   srv    control waived (see below)
+M119   srv    control killed by ``srv_regs_l1`` (the register checker's status and
+                      interrupt assertions)
+M120   srv    control killed by ``srv_regs_l1`` (the register checker's
+                      configuration assertion)
+M121   srv    control killed by ``srv_regs_l1`` (the register checker's
+                      acknowledge assertion and a refused read)
+M122   srv    data    killed by ``srv_front_mixed_1`` (stripe times against the
+                      chapter's arithmetic)
+M123   srv    data    killed by ``servo_frame_basic`` (head status against the
+                      chapter's rules)
+M124   srv    data    killed by ``srv_front_mixed_1`` (the divider checker's bound
+                      on each ratio)
+M125   srv    data    killed by ``servo_frame_basic`` (frame closes and sums)
+====== ====== ======= ============================================================
+
+M118 makes the output queue's loop over the heads count down from 0, the same
+kind of fault as M009. Every evaluation of that block then runs about 2^31
+passes, and the simulation stalls at time 0. Its test srv_regs_l1 and a second
+try with srv_f12_l1 both stood at time 0 until their wall-clock limits of
+300 s and 240 s ended them, while the unchanged tests pass in 11 s and 15 s.
+The simulator's own note said that time 0 had stood for 120 s. A time-out is
+no kill, and the cycle watchdog cannot fire within a single time step.
+The row is not equivalent, because heads 1 to 3 would never queue a record,
+so it is the table's second waived row, with ``in_ci`` 0, for the same reason
+as M009.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
