@@ -130,7 +130,7 @@ corner and a 3.0 ns clock, before placement.
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks | `make formal` |
-| Fault table | no survivor, at most two waived | 65 rows: 44 killed, 20 proved equivalent on this tree (19 within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s), 1 waived | `make mutants`, `make mutants-equiv` |
+| Fault table | no survivor, at most two waived | 73 rows with the servo's eight: 51 killed, 20 proved equivalent on the tree of release 1.0 (19 within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s; M016 proved again after the servo's change to its file), 2 waived (M009, M118) | `make mutants`, `make mutants-equiv` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
