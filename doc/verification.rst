@@ -1871,6 +1871,10 @@ The row is not equivalent, because heads 1 to 3 would never queue a record,
 so it is the table's second waived row, with ``in_ci`` 0, for the same reason
 as M009.
 
+With the seven new killed rows in CI, ``make mutants`` ran 51 rows and killed
+all of them in 3 min 28 s with ``JOBS=3``, on a machine that other jobs kept
+at a load average of about 12 to 19.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
