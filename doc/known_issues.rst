@@ -106,6 +106,80 @@ Framing and post-processor         12,506     12,500     Six cells over. The uni
                                                          run-to-run spread
 ================================== ========== ========== ======================================
 
+Servo demodulator
+-----------------
+
+Every unit of the servo demodulator is built and runs in the top-level tests,
+with its FIFO proof and its rows of the fault table. These of its targets and
+checks are missed or incomplete.
+
+================================ =============================================
+Target or check                  Status
+================================ =============================================
+At most 15,000 cells for the     Missed in ``make synth`` after one attempt:
+whole demodulator                19,319 cells. The frame sync unit (5,719)
+                                 holds a 302-bit state word per head, and the
+                                 register block (4,595) about 1,100 register
+                                 bits of the specified map (configuration,
+                                 last record, six 16-bit counters per head).
+                                 The conditioning, pulse, divider and position
+                                 units came down from 7,516 to 5,997 cells
+                                 in one rework. The per-track target is met
+                                 with the servo (28,270)
+Layout, equivalence and          See the results in the flow chapter and
+gate-level run with the servo    below
+Lock by the end of the second    Met with the right pitch register. With the
+complete frame                   register a quarter or four times the true
+                                 pitch the first good record may come one
+                                 frame later, because SEARCH needs eight
+                                 intervals before its pitch is right, and the
+                                 acquisition tests allow that frame
+Every LPOS word correct over     The forward run found 119 of 120 words,
+100 words per direction          because noise erased a bit of one sync
+                                 pattern. Every word found equals the written
+                                 word in each bit that was not erased, and a
+                                 word with an erased bit is flagged
+================================ =============================================
+
+* A stripe lost between two others of the last burst to arrive (D forward,
+  A in reverse) splits that burst. The frame closes bad at the split, and
+  the tail starts before the next frame's window opens, so that whole frame
+  is bad as well. One lost stripe then costs two frames of position samples
+  (srv_dropout_f_l1, srv_dropout_r_l1).
+* The parallel intervals A-to-C and B-to-D see the lateral motion within a
+  frame. A lateral change of 2 µm across a frame moves a position sample by
+  about 0.5 µm, by the format's geometry. The testbench bounds each PES
+  value by 1 µm plus the lateral change around its frame, and the model
+  judges the exact values.
+* At the tests' SNR (pulse peak 20 times the noise rms) noise erases LPOS
+  bits of whole frames, 6 of head 0's 130 records in srv_ramp_l1 (``make
+  test``), and an erased sync bit loses its word (head 0 of
+  srv_lpos_r_l1). The tests allow such erasures, up to one plus one in ten
+  records, and print their count.
+* The accuracy ratio compares the design with a floating-point demodulator
+  that shares its decision structure (D, windows, thresholds, pairing), so
+  it measures the arithmetic, not the structure. The accuracy script pairs
+  records with the pattern's frames by their cycles, which holds only while
+  the stream is not stalled for long, and the accuracy runs have no stall.
+* The model checks that the records missing from a stream fit the FIFO's
+  drop rule, but it does not predict the cycle of each record or the
+  round-robin order.
+* Counter saturation of the servo counters is reached by no top-level test,
+  only by the register checker's comparison in every cycle.
+* ``m_servo_tdata`` comes from the FIFO's entries through an eight-way
+  select of the head and the entry, not from a register. It meets the port's output
+  budget with more than 1.6 ns to spare in a synthesis of the servo alone.
+* A record still being formed when its head is disabled or realigned is not
+  made (specified). An LPOS word found at the close of a frame whose record
+  is then not made still raises WORD.
+* The disable test aims at a record whose frame closed just before the
+  disable, and cannot show that it hit that case.
+* Planted faults on copies of the frame sync unit showed that no test pins
+  the T/8 window edge, the extra-stripe boundary or the rounding of 3T/8,
+  and no test pins the SEARCH pairing limit at exactly 256 samples.
+* ``rft_srv_frame.v`` has about 780 lines, past the 600-line guideline for a
+  split.
+
 Fault table
 -----------
 
@@ -129,22 +203,6 @@ through the scheduler's loop statements within the proof's 20-minute limit.
 
 Weaknesses
 ----------
-
-* A stripe lost between two others of the last burst to arrive (D forward,
-  A in reverse) splits that burst. The frame closes bad at the split, and
-  the tail starts before the next frame's window opens, so that whole frame
-  is bad as well. One lost stripe then costs two frames of position samples
-  (srv_dropout_f_l1, srv_dropout_r_l1).
-* The parallel intervals A-to-C and B-to-D see the lateral motion within a
-  frame. A lateral change of 2 µm across a frame moves a position sample by
-  about 0.5 µm, by the format's geometry. The testbench bounds each PES
-  value by 1 µm plus the lateral change around its frame, and the model
-  judges the exact values.
-* At the tests' SNR (pulse peak 20 times the noise rms) noise erases LPOS
-  bits of whole frames, 6 of head 0's 130 records in srv_ramp_l1 (``make
-  test``), and an erased sync bit loses its word (head 0 of
-  srv_lpos_r_l1). The tests allow such erasures, up to one plus one in ten
-  records, and print their count.
 
 * The testbench designs its equalizers, targets and PRE_AMP from the pulse
   as a cubic Lagrange interpolator gives it, not the six-tap interpolator

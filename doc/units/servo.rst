@@ -58,7 +58,7 @@ D           ``\`` 4       100 + d0 + 5·(i − 1) − y·tan θ
 in µm, so the A-to-B and C-to-D distances are d(y) = d0 − 2·y·tan θ and the
 A-to-C and B-to-D distances are 100 µm whatever y is. The default format has
 θ = 6°, d0 = 50 µm, a stripe pitch of 5 µm, a stripe width of 2.1 µm and a
-frame of 200 µm. The testbench keeps |y| at or below 40 µm, so d lies between
+frame of 200 µm. The testbench keeps y within ±40 µm, so d lies between
 41.6 and 58.4 µm and the bursts never overlap.
 
 One LPOS bit is written in each frame by moving stripes 2 and 4 of A and of

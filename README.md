@@ -9,8 +9,10 @@ the bits with a 16-state data-dependent noise-predictive soft-output Viterbi
 detector whose statistics are learned per track. Framing finds the sync marks,
 a parity post-processor corrects the dominant error events, and the output
 scheduler sends row-aligned soft-bit segments on a 64-bit AXI4-Stream. Each
-lane also formats and writes the tracks' sectors. The RTL is Verilog-2005 and
-the testbench SystemVerilog. The block is built for ASAP7 at 333 MHz with least
+lane also formats and writes the tracks' sectors. A timing-based servo
+demodulator beside the lanes reads four servo heads and sends a position,
+speed and LPOS record per head and servo frame on a stream of its own. The
+RTL is Verilog-2005 and the testbench SystemVerilog. The block is built for ASAP7 at 333 MHz with least
 area as the goal.
 
 ```
@@ -22,6 +24,9 @@ area as the goal.
           └──────┴──► AFE control bus
  write streams ──► WFMT ──► writer bus
  APB ──► CTRL ──► LREGS (per lane) ──► irq
+              └──► SRV_REGS ──────────────┘
+ servo samples ──► COND ──► PULSE ──► FRAME ──► POS ──► OUT (2 entries per head) ──► servo AXI4-Stream
+                             └──► DIV ◄──────────┘ └──► LPOS
 ```
 
 ## Features
@@ -67,6 +72,13 @@ area as the goal.
 - Write formatter: sector format with preamble, sync, training burst, parity,
   resync marks and postamble, precompensation codes and one writer bus per
   lane.
+- Timing-based servo demodulator for four heads in the same four-cycle frame:
+  DC removal, a moving sum of 2^D samples whose D follows the tracked pitch,
+  parabolic pulse times with a shared slot-locked divider, 5-5-4-4 burst
+  and frame sync in both tape directions with flywheel and loss, two
+  position samples per frame with their own valid bits, a speed sample, the
+  LPOS bit and word framer, and a FIFO in which each head owns two of eight
+  entries, with its own register block and interrupt events.
 - APB3 register port, per-track event counters and interrupts, and a C register
   header (`sw/include/rft_rdc_regs.h`).
 
@@ -131,6 +143,12 @@ corner and a 3.0 ns clock, before placement.
 | Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks | `make formal` |
 | Fault table | no survivor, at most two waived | 73 rows with the servo's eight: 51 killed, 20 proved equivalent on the tree of release 1.0 (19 within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s; M016 proved again after the servo's change to its file), 2 waived (M009, M118) | `make mutants`, `make mutants-equiv` |
+| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | Missed: 19,319 (frame sync 5,719, registers 4,595, FIFO 1,878, conditioning 1,804, position 1,580, pulses 1,335, divider 1,263, LPOS 1,167) | `make synth` |
+| Standard cells per track with the servo demodulator, and worst setup slack | at most 30,000, at least 0 ps | 28,270, worst +140.7 ps with an ideal clock, +227.0 ps by the layout estimate | `make synth` |
+| Servo position error of the design against the floating-point demodulator, rms over 2,000 frames of four heads at 1, 4 and 12 m/s in each direction | at most 1.3 times | 0.96 to 1.07 times (151 to 324 nm rms) | `make servo-accuracy` |
+| LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 119 forward and 120 reverse words found, each equal to the written word in every bit that was not erased; one forward word was lost to an erased sync bit | `make servo-accuracy` |
+| Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
+| Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
@@ -140,9 +158,13 @@ post-processor by 6 cells (12,506 against 12,500). The total stays under the
 per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
 
-This is release 1.0, tagged `v1.0`. Every figure above was measured on its
-tree: `.ci/run` in a clean clone with an empty HOME (exit 0: lint 53 s, elab
-2 s, test 441 s with 193 passed and 0 failed, coverage 1,447 s, formal 265 s,
+Release 1.0, tagged `v1.0`, is the read channel without the servo
+demodulator. Every read channel figure above was measured on its tree:
+`.ci/run` in a clean clone with an empty HOME (exit 0: lint 53 s, elab 2 s,
+test 441 s with 193 passed and 0 failed, coverage 1,447 s, formal 265 s,
 mutants 80 s), `make synth`, `make pnr`, `make eqcheck`, `make netlist-sim`,
-`make lock`, `make ber` and `make mutants-equiv`. The known-issues list holds no
-data corruption or hang.
+`make lock`, `make ber` and `make mutants-equiv`. Its known-issues list held no
+data corruption or hang. The servo rows, the per-track cells with the servo
+and the fault table's servo rows come from the tree that adds the servo
+demodulator to the release, which is not a release: its area misses the
+servo's line, and its layout is listed in `doc/known_issues.rst`.
