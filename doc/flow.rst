@@ -452,6 +452,14 @@ figures are those of its summary.
      - 34.0 min with ``JOBS=4`` beside a CI run and the error-rate run
        (6.6 min in an earlier run of the same config on a quiet machine)
 
+With the servo demodulator added after release 1.0, the same config closed
+as well: 153,932 cells with taps, 13 macros, a core of 45,147.1 um2 at 57.6%,
+setup +747.4 ps and +1,824.6 ps, hold +32.6 ps and +4.9 ps at WC and BC, no
+net without wires and no violation, in 19.4 min with ``JOBS=4`` beside a CI
+run. ``make eqcheck`` proved that routed netlist equal to its RTL (exit 0),
+and ``make netlist-sim`` passed ``basic_l1`` on its synthesized netlist with
+every control output known in all 19,216 cycles after reset.
+
 The floorplan took four runs of ``make pnr`` on an earlier tree of this
 release, each with the
 tiling of 13 macros, at a utilization of 45% and an aspect of 1.25. Before it,

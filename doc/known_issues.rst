@@ -126,8 +126,15 @@ whole demodulator                19,319 cells. The frame sync unit (5,719)
                                  units came down from 7,516 to 5,997 cells
                                  in one rework. The per-track target is met
                                  with the servo (28,270)
-Layout, equivalence and          See the results in the flow chapter and
-gate-level run with the servo    below
+Layout, equivalence and          Layout met in ``make pnr`` with the servo
+gate-level run with the servo    in the lane's layout: every net routed, no
+                                 router violation, setup +747.4 ps and
+                                 +1,824.6 ps, hold +32.6 ps and +4.9 ps,
+                                 57.6% of a 45,147.1 µm² core. The routed
+                                 netlist equals the RTL (``make eqcheck``),
+                                 and ``basic_l1`` passes on the synthesized
+                                 netlist (``make netlist-sim``), so this
+                                 row is met
 Lock by the end of the second    Met with the right pitch register. With the
 complete frame                   register a quarter or four times the true
                                  pitch the first good record may come one

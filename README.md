@@ -132,8 +132,8 @@ corner and a 3.0 ns clock, before placement.
 | Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
 | Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
-| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off) | `make eqcheck` |
-| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
+| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again with the servo demodulator | `make eqcheck` |
+| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also with the servo demodulator | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
@@ -149,6 +149,7 @@ corner and a 3.0 ns clock, before placement.
 | LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 119 forward and 120 reverse words found, each equal to the written word in every bit that was not erased; one forward word was lost to an erased sync bit | `make servo-accuracy` |
 | Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
+| Layout of one lane with its shared control and the servo demodulator, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +747.4 ps (slow) and +1,824.6 ps (fast), hold +32.6 ps and +4.9 ps, 13 macros, utilization 57.6% of a 45,147.1 µm² core | `make pnr` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
@@ -166,5 +167,5 @@ mutants 80 s), `make synth`, `make pnr`, `make eqcheck`, `make netlist-sim`,
 `make lock`, `make ber` and `make mutants-equiv`. Its known-issues list held no
 data corruption or hang. The servo rows, the per-track cells with the servo
 and the fault table's servo rows come from the tree that adds the servo
-demodulator to the release, which is not a release: its area misses the
-servo's line, and its layout is listed in `doc/known_issues.rst`.
+demodulator to the release, which is not a release, because the servo's
+area misses its line (`doc/known_issues.rst`).
