@@ -1707,8 +1707,10 @@ srv_ramp_full_l1   1,336   889.5 nm     889.1 nm    1.000 pass
 
 The four speed runs failed the testbench's PES bound of that tree, which
 failed on any value outside it, with the outliers listed. The bound now
-allows one plus one in 200 records per head, which those counts meet, and
-these runs have not been repeated with it. The 1 m/s runs took 34 million
+allows one plus one in 200 records per head. ``make servo-accuracy`` then
+ran all nine on the tree with the servo merged into release 1.0, with
+``JOBS=4`` beside a CI run: every test passed, and the ratios and rms errors
+were those of the table, with a worst ratio of 1.066. The 1 m/s runs took 34 million
 cycles and about 16 minutes each.
 
 Servo cover points
@@ -1736,8 +1738,12 @@ cg_srv_word      A valid LPOS word read, clean and erased
 The 22 bins were all hit in a Verilator coverage build by srv_regs_l1,
 srv_f12_l1, srv_r4_l1, srv_f1_l1, srv_ramp_l1, srv_loss_l1,
 srv_overflow_l1 and srv_lpos_f_l1, run one by one with the covergroups'
-earlier names. ``make coverage`` over the whole list has not been run with
-the servo tests.
+earlier names. In the ``.ci/run`` of the tree with the servo, ``make
+coverage`` over all 127 top-level tests hit 190 of 190 bins with 98.5% of the
+lines and 98.3% of the branches of the shipped RTL. The servo's units reach
+100% of lines and branches except the position unit (92.7% of lines, 15 of
+16 branches) and the registers (46 of 48 branches, the counters'
+saturation and a clear that meets its own event).
 
 Fault table
 -----------
