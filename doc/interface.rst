@@ -810,37 +810,47 @@ other heads and every register and counter are unchanged.
 Servo registers
 ~~~~~~~~~~~~~~~
 
-The servo registers are block 9 of the address map, and the track field
-(``paddr[13:12]``) selects the head. They follow the rules of the per-track
-registers: a write is applied at the edge that ends cycle S + 1, and
-``pready`` is high in cycle S + 3. A read returns the value the register held
-in cycle S + 1. An offset that is not in the table is refused.
+The servo registers are block 9 of the address map. They follow the rules of
+the per-track registers: a write is applied at the edge that ends cycle
+S + 1, and ``pready`` is high in cycle S + 3. A read returns the value the
+register held in cycle S + 1. An offset that is not in the table is refused.
 
-============ ==================== ==== ============ ===========================
-Offset       Name                 Type Reset        Content
-============ ==================== ==== ============ ===========================
-0x000        SRV_CTRL             RW   0x0          Enable and direction
-0x004        SRV_PITCH_INIT       RW   0x68         Starting pitch
-0x008        SRV_DETECT           RW   0x30AC6      Conditioning and threshold
-0x00C        SRV_AMP_INIT         RW   0x200        Starting amplitude
-0x010        SRV_FRAME_CFG        RW   0xC04        Loss count, LPOS erasure
-0x014        SRV_PES_K            RW   0xE245       PES gain K
-0x018        SRV_PES_R0           RW   0x8000       PES offset R0
-0x01C        SRV_SYNC             RW   0xE8         LPOS sync pattern
-0x020        SRV_STATUS           RO   0x0          State, D, amplitude
-0x024        SRV_PITCH            RO   0x0          Tracked pitch P
-0x028        SRV_LAST_LO          RO   0x0          Last record, bits 31:0
-0x02C        SRV_LAST_HI          RO   0x0          Last record, bits 63:32
-0x030        SRV_LPOS_WORD        RO   0x0          Last LPOS word
-0x034        SRV_IRQ_STATUS       W1C  0x0          Event status
-0x038        SRV_IRQ_ENABLE       RW   0x0          Interrupt enables
-0x040        SRV_COUNT_FRAMES     RC   0x0          Records made
-0x044        SRV_COUNT_BAD        RC   0x0          Bad frames
-0x048        SRV_COUNT_LOSS       RC   0x0          Losses of lock
-0x04C        SRV_COUNT_WORDS      RC   0x0          LPOS words
-0x050        SRV_COUNT_ERASED     RC   0x0          LPOS words with an erased bit
-0x054        SRV_COUNT_OVERFLOW   RC   0x0          Records dropped
-============ ==================== ==== ============ ===========================
+The four heads read one servo format, so the format registers, the last
+record and the event counters are held once for the block. The track field
+(``paddr[13:12]``) selects the head for the registers of scope Head and is
+ignored for those of scope Block, which every head's address reaches. A
+write to a Block register through any head changes it for all four.
+
+============ ==================== ===== ==== ============ ========================
+Offset       Name                 Scope Type Reset        Content
+============ ==================== ===== ==== ============ ========================
+0x000        SRV_CTRL             Head  RW   0x0          Enable and direction
+0x004        SRV_PITCH_INIT       Block RW   0x68         Starting pitch
+0x008        SRV_DETECT           Block RW   0x30AC6      Conditioning and
+                                                          threshold
+0x00C        SRV_AMP_INIT         Block RW   0x200        Starting amplitude
+0x010        SRV_FRAME_CFG        Block RW   0xC04        Loss count, LPOS
+                                                          erasure
+0x014        SRV_PES_K            Head  RW   0xE245       PES gain K
+0x018        SRV_PES_R0           Head  RW   0x8000       PES offset R0
+0x01C        SRV_SYNC             Block RW   0xE8         LPOS sync pattern
+0x020        SRV_STATUS           Head  RO   0x0          State, D, amplitude
+0x024        SRV_PITCH            Head  RO   0x0          Tracked pitch P
+0x028        SRV_LAST_LO          Block RO   0x0          Last record, bits 31:0
+0x02C        SRV_LAST_HI          Block RO   0x0          Bits 63:32 of the
+                                                          record of the last
+                                                          SRV_LAST_LO read
+0x030        SRV_LPOS_WORD        Head  RO   0x0          Last LPOS word
+0x034        SRV_IRQ_STATUS       Head  W1C  0x0          Event status
+0x038        SRV_IRQ_ENABLE       Head  RW   0x0          Interrupt enables
+0x040        SRV_COUNT_FRAMES     Block RC   0x0          Records made
+0x044        SRV_COUNT_BAD        Block RC   0x0          Bad frames
+0x048        SRV_COUNT_LOSS       Block RC   0x0          Losses of lock
+0x04C        SRV_COUNT_WORDS      Block RC   0x0          LPOS words
+0x050        SRV_COUNT_ERASED     Block RC   0x0          LPOS words with an
+                                                          erased bit
+0x054        SRV_COUNT_OVERFLOW   Block RC   0x0          Records dropped
+============ ==================== ===== ==== ============ ========================
 
 ====================== ======= ============== ====================================
 Register               Bits    Field          Meaning
@@ -867,6 +877,8 @@ SRV_STATUS             3:2     D              Smoothing length in use
 SRV_STATUS             4       REVERSE        Direction in use
 SRV_STATUS             27:16   AMPLITUDE      Integer part of A
 SRV_PITCH              20:0    PITCH          P, 7 fraction bits
+SRV_LAST_LO            31:0    RECORD         Bits 31:0 of the last record
+SRV_LAST_HI            31:0    RECORD         Bits 63:32 of the held record
 SRV_LPOS_WORD          27:0    DATA           Word, first data bit in bit 27
 SRV_LPOS_WORD          28      ERASED         A data bit was erased
 SRV_LPOS_WORD          29      VALID          A word was found since enable
@@ -877,10 +889,23 @@ SRV_IRQ_STATUS/ENABLE  3       BAD_FRAME
 SRV_COUNT_*            15:0    COUNT          Saturates at 0xFFFF
 ====================== ======= ============== ====================================
 
-Only the fields above are stored, and other bits read as zero. SRV_LAST and
-SRV_LPOS_WORD keep their values when a head is disabled. SRV_STATUS and
-SRV_PITCH of a disabled head read 0, as at reset, from cycle S + 2 of the
-write that clears ENABLE until cycle S + 2 of the write that sets it.
+Only the fields above are stored, and other bits read as zero. The last
+record is the last one made by any head, whose HEAD field names it. It is
+held from the cycle after the record is made, whether the FIFO accepts it or
+drops it. A read of SRV_LAST_LO returns bits 31:0 of the record held in
+cycle S + 1 and keeps bits 63:32 of the same record for SRV_LAST_HI, which
+returns them until the next SRV_LAST_LO read, so the two halves always
+belong to one record. Both read 0 until the first record after reset, and SRV_LAST_HI
+reads 0 until the first SRV_LAST_LO read. An event counter counts the
+events of all four heads, and the status bits of SRV_IRQ_STATUS say which
+head raised them.
+
+SRV_LAST and SRV_LPOS_WORD keep their values when a head is disabled.
+SRV_STATUS and SRV_PITCH of a disabled head read 0, as at reset, from cycle
+S + 2 of the write that clears ENABLE until cycle S + 2 of the write that
+sets it. A head takes the Block configuration as it stands in each of its
+visits, so a write to a Block register while heads run reaches each running
+head within four cycles.
 
 GLB_IRQ_SUMMARY bit 9 is set while an enabled SRV_IRQ_STATUS bit of any head
 is set, and ``irq`` is high from cycle e + 3 on for a servo event in cycle e

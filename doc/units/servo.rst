@@ -382,11 +382,16 @@ Each frame that closes while its head is enabled and in LOCK (the frame of
 each record, the one that ends in a loss included) shifts its LPOS bit and
 its erasure into a 36-bit window. A word is found
 
-* forward, when the oldest 8 bits equal SRV_SYNC and none of them is erased.
-  The data are the 28 newest bits, the oldest first as bit 27;
+* forward, when the oldest 8 bits equal SRV_SYNC and at most one of them
+  is erased. The data are the 28 newest bits, the oldest first as bit 27;
 * in reverse, when the newest 8 bits equal SRV_SYNC with its bit order
-  reversed and none of them is erased. The data are the 28 oldest bits,
-  the newest of them first as bit 27.
+  reversed and at most one of them is erased. The data are the 28 oldest
+  bits, the newest of them first as bit 27.
+
+An erased bit of a good frame still carries the sign of L, which at the
+format's Δ is wrong far less often than the bit is erased, so one erased
+sync bit is allowed. A bit of a bad frame is 0 and erased, so a sync
+pattern that takes a bad frame must have a 0 in its place.
 
 A word needs 36 bits shifted in since the head entered LOCK, and after a word
 the framer ignores matches for the next 35 bits. The count restarts in every
@@ -447,9 +452,12 @@ still sent. The other heads are not affected.
 Events and counters
 -------------------
 
-Each head has six events, each with a 16-bit counter that saturates at
-0xFFFF and is cleared by any write (type RC), and four interrupt status
-bits (W1C) with an enable each.
+Each head raises six kinds of event. Each kind has one 16-bit counter for
+the block, which counts the events of all four heads, saturates at 0xFFFF
+and is cleared by any write (type RC). Each head has four interrupt status
+bits (W1C) with an enable each. At most one event of a kind is raised in a
+cycle, because frames close, words are found and records are made one head
+at a time, so a counter steps by at most one.
 
 ============ =========== =====================================================
 Event        Status bit  Raised in the cycle in which
