@@ -905,7 +905,10 @@ SRV_STATUS and SRV_PITCH of a disabled head read 0, as at reset, from cycle
 S + 2 of the write that clears ENABLE until cycle S + 2 of the write that
 sets it. A head takes the Block configuration as it stands in each of its
 visits, so a write to a Block register while heads run reaches each running
-head within four cycles.
+head within four cycles. PITCH_INIT and AMP_INIT only start a head, and the
+units of a head take them in different cycles of its first visits, so
+software must hold both from the write that sets ENABLE (or the
+``servo_frame`` that realigns the heads) until 64 cycles after it.
 
 GLB_IRQ_SUMMARY bit 9 is set while an enabled SRV_IRQ_STATUS bit of any head
 is set, and ``irq`` is high from cycle e + 3 on for a servo event in cycle e
