@@ -335,33 +335,48 @@ def check(folder, quiet=False):
               f"stream {len(by_head[head])}, matched {matched}, missing {len(dropped)}, "
               f"differing {mismatches}")
 
+    totals = {name: sum(results[head].counts()[name] for head in range(servo.HEADS))
+              for name in servo.EVENT_NAMES.values()}
+    print("block: model " + ", ".join(f"{count} {name}" for name, count in totals.items()))
+
     compared = 0
     unpredicted = []
     overflow_offset = servo.COUNT_BASE + 4 * servo.EVT_OVERFLOW
+    lo_read = None
     for cycle, head, offset, value in reads:
         if offset == overflow_offset or offset == servo.IRQ_STATUS:
-            cleared = [c for c, h, o, v in registers.writes if h == head and o == offset
-                       and c <= cycle and (offset != servo.IRQ_STATUS or (v >> 2) & 1)]
+            # the counter is the block's and counts the drops of every head,
+            # the status bit is the head's own
+            block = offset == overflow_offset
+            cleared = [c for c, h, o, v in registers.writes if (block or h == head)
+                       and o == offset and c <= cycle
+                       and (block or (v >> servo.IRQ_BIT[servo.EVT_OVERFLOW]) & 1)]
             since = cleared[-1] if cleared else -1
             released = max([r for r in registers.releases if r <= cycle], default=-1)
             if released > since:
                 since = released + LATENCY
-            lost = [record for record in drops[head] if record.cycle >= since - LATENCY]
+            owners = range(servo.HEADS) if block else (head,)
+            lost = [record for owner in owners for record in drops[owner]
+                    if record.cycle >= since - LATENCY]
             if cleared and any(record.cycle < since + LATENCY for record in lost):
                 report(f"head {head} offset {offset:03x}: a record went missing near the "
                        f"clear in cycle {since}, so the drop count is undecided")
                 continue
-            if offset == overflow_offset:
+            if block:
                 compared += 1
                 if value != min(len(lost), servo.CNT_MAX):
-                    report(f"head {head} SRV_COUNT_OVERFLOW reads {value}, but "
-                           f"{len(lost)} records are missing from the stream"
-                           + (f" (first made in cycle {lost[0].cycle})" if lost else ""))
+                    first = min((record.cycle for record in lost), default=None)
+                    report(f"SRV_COUNT_OVERFLOW read through head {head} reads {value}, but "
+                           f"{len(lost)} records of the block are missing from the stream"
+                           + (f" (first made in cycle {first})" if lost else ""))
             elif (value >> servo.IRQ_BIT[servo.EVT_OVERFLOW]) & 1 != int(bool(lost)):
                 report(f"head {head} SRV_IRQ_STATUS.OVERFLOW is "
                        f"{(value >> servo.IRQ_BIT[servo.EVT_OVERFLOW]) & 1} with {len(lost)} "
                        f"records missing")
-        prediction = servo.expected_register(results, registers, head, offset, cycle, LATENCY)
+        prediction = servo.expected_register(results, registers, head, offset, cycle, LATENCY,
+                                             lo_read if offset == servo.LAST_HI else None)
+        if offset == servo.LAST_LO:
+            lo_read = (cycle, value)
         if prediction is None:
             if offset != overflow_offset:
                 unpredicted.append(f"{head}:{offset:03x}")

@@ -372,7 +372,9 @@ def test_check_servo_passes_model_dumps_and_fails_planted_faults(tmp_path):
             if offset == servo.COUNT_BASE + 4 * servo.EVT_OVERFLOW:
                 rows.append((end, 2, offset, overflow))
                 continue
-            _, values = servo.expected_register(results, registers, 2, offset, end)
+            lo_read = (end, rows[0][3]) if offset == servo.LAST_HI else None
+            _, values = servo.expected_register(results, registers, 2, offset, end,
+                                                lo_read=lo_read)
             rows.append((end, 2, offset, min(values)))
         return rows
 
@@ -479,7 +481,111 @@ def test_block_reset_clears_counters_and_last_record():
     frames_offset = servo.COUNT_BASE + 4 * servo.EVT_FRAME
     _, counts = servo.expected_register(results, registers, 0, frames_offset, end)
     assert counts == {len(second.records)}
-    _, last = servo.expected_register(results, registers, 0, servo.LAST_HI, end)
+    assert servo.expected_register(results, registers, 0, servo.LAST_HI, end) is None
+    _, last = servo.expected_register(results, registers, 0, servo.LAST_LO, end)
+    assert last == {second.records[-1].value & 0xFFFFFFFF}
+    _, last = servo.expected_register(results, registers, 0, servo.LAST_HI, end,
+                                      lo_read=(end, min(last)))
     assert last == {second.records[-1].value >> 32}
+    _, last = servo.expected_register(results, registers, 0, servo.LAST_LO, middle + 10)
+    assert last == {0}
     _, before = servo.expected_register(results, registers, 0, frames_offset, middle - 1)
     assert len(first.records) in before
+
+
+def test_block_registers_reach_every_head_and_head_registers_one():
+    writes = [(10, 1, servo.FRAME_CFG, 0x3F03), (20, 3, servo.PES_K, 0x1234),
+              (30, 2, servo.SYNC, 0x5A), (40, 0, servo.IRQ_ENABLE, 0x5)]
+    registers = servo.Registers(writes)
+    for head in range(servo.HEADS):
+        assert registers.at(head, servo.FRAME_CFG, 9) == servo.RESET[servo.FRAME_CFG]
+        assert registers.at(head, servo.FRAME_CFG, 10) == 0x3F03
+        assert registers.at(head, servo.SYNC, 30) == 0x5A
+        assert registers.at(head, servo.PES_K, 50) == (0x1234 if head == 3
+                                                       else servo.RESET[servo.PES_K])
+        assert registers.at(head, servo.IRQ_ENABLE, 50) == (0x5 if head == 0 else 0)
+    scope = {servo.PITCH_INIT, servo.DETECT, servo.AMP_INIT, servo.FRAME_CFG, servo.SYNC,
+             servo.LAST_LO, servo.LAST_HI}
+    scope |= {servo.COUNT_BASE + 4 * index for index in range(servo.NUM_COUNTS)}
+    assert servo.BLOCK_SCOPE == scope
+
+
+def two_heads(frames=14):
+    """Heads 0 and 2 read the same pattern, with B of frame 6 missing for
+    head 2 only."""
+    x = tape_positions(frames, lambda _: 9.0, False)
+    clean = readback(x, stripe_centres(frames, 4.0), noise=0.5)
+    missing = readback(x, stripe_centres(frames, 4.0, missing={(6, "B")}), noise=0.5, seed=2)
+    port = np.zeros(4 * len(clean), dtype=np.int64)
+    port[0::4] = clean
+    port[2::4] = missing
+    return port
+
+
+def test_counters_sum_the_events_of_every_head_and_clear_through_any_head():
+    port = two_heads()
+    writes = [(0, 0, servo.CTRL, 1), (2, 2, servo.CTRL, 1)]
+    results, registers = servo.run_model(port, writes)
+    end = len(port) - 1
+    frames_offset = servo.COUNT_BASE + 4 * servo.EVT_FRAME
+    bad_offset = servo.COUNT_BASE + 4 * servo.EVT_BAD
+    made = len(results[0].records) + len(results[2].records)
+    assert len(results[0].records) >= 10 and len(results[2].records) >= 10
+    for head in range(servo.HEADS):
+        assert servo.expected_register(results, registers, head, frames_offset, end) == \
+            (0xFFFFFFFF, {made})
+        assert servo.expected_register(results, registers, head, bad_offset, end)[1] == {1}
+    # a clear through head 3 clears the counter for every head, and the
+    # status bit of head 2 stays its own
+    middle = results[2].records[8].cycle + 300
+    cleared = writes + [(middle, 3, frames_offset, 0)]
+    results, registers = servo.run_model(port, cleared)
+    later = sum(1 for head in (0, 2) for record in results[head].records
+                if record.cycle >= middle)
+    for head in range(servo.HEADS):
+        _, counts = servo.expected_register(results, registers, head, frames_offset, end)
+        assert counts == {later}
+    bad_bit = 1 << servo.IRQ_BIT[servo.EVT_BAD]
+    mask, values = servo.expected_register(results, registers, 2, servo.IRQ_STATUS, end)
+    assert {value & mask & bad_bit for value in values} == {bad_bit}
+    mask, values = servo.expected_register(results, registers, 0, servo.IRQ_STATUS, end)
+    assert {value & mask & bad_bit for value in values} == {0}
+
+
+def test_last_record_is_the_blocks_and_its_high_half_follows_the_low_read():
+    port = two_heads()
+    writes = [(0, 0, servo.CTRL, 1), (2, 2, servo.CTRL, 1)]
+    results, registers = servo.run_model(port, writes)
+    records = sorted((record.cycle, record.value) for head in (0, 2)
+                     for record in results[head].records)
+    assert {value & 3 for _, value in records} == {0, 2}
+    read = records[-3][0] + 1000
+    held = [value for cycle, value in records if cycle < read - 256][-1]
+    _, low = servo.expected_register(results, registers, 1, servo.LAST_LO, read)
+    assert held & 0xFFFFFFFF in low
+    _, high = servo.expected_register(results, registers, 3, servo.LAST_HI, len(port) - 1,
+                                      lo_read=(read, held & 0xFFFFFFFF))
+    assert high == {held >> 32}
+    _, before = servo.expected_register(results, registers, 0, servo.LAST_LO, 100)
+    assert before == {0}
+    _, high = servo.expected_register(results, registers, 0, servo.LAST_HI, 200,
+                                      lo_read=(100, 0))
+    assert high == {0}
+
+
+@pytest.mark.parametrize("erased,found", [((), True), ((3,), True), ((3, 5), False),
+                                          ((0,), False)])
+def test_one_erased_sync_bit_is_allowed(erased, found):
+    """A whole frame missing from a sync bit of 0 gives a bad frame, whose
+    bit is 0 and erased: one such bit still finds the word, two do not, and
+    one in place of a sync bit of 1 makes the sync differ."""
+    word = 0x1234567
+    bits = lpos_bits(word) * 3
+    frames = len(bits)
+    missing = {(36 + position, name) for position in erased for name in "ABCD"}
+    x = tape_positions(frames, lambda _: 6.0, False)
+    run = run_head(readback(x, stripe_centres(frames, 3.0, bits, missing), noise=0.5))
+    bad = [record for record in run.records if record.bad]
+    assert len(bad) == len(erased)
+    words = [found_word.data for found_word in run.words]
+    assert words == ([word, word] if found else [word])

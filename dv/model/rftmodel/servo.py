@@ -90,6 +90,11 @@ WRITABLE = {
     IRQ_ENABLE: (1 << C["SRV_IRQ_W"]) - 1,
 }
 
+# Registers of scope Block: one for the block, reached through every head's
+# address. The others are held per head.
+BLOCK_SCOPE = frozenset([PITCH_INIT, DETECT, AMP_INIT, FRAME_CFG, SYNC, LAST_LO, LAST_HI]
+                        + [COUNT_BASE + 4 * index for index in range(NUM_COUNTS)])
+
 RESET = {
     CTRL: 0,
     PITCH_INIT: C["SRV_PITCH_INIT_RESET"],
@@ -261,8 +266,9 @@ def pes_um(pes):
 # --------------------------------------------------------------- registers
 
 class Registers:
-    """Timed image of every head's writable registers. A write logged in
-    cycle c is seen by a sample of cycle c or later."""
+    """Timed image of the writable registers as every head sees them. A
+    write logged in cycle c is seen by a sample of cycle c or later, and a
+    write to a Block register through any head is seen by all four."""
 
     def __init__(self, writes, resets=()):
         self.changes = {(head, offset): [(-1 << 60, value)] for head in range(HEADS)
@@ -278,7 +284,9 @@ class Registers:
                 continue
             self.writes.append((cycle, head, offset, value))
             if offset in WRITABLE:
-                self.changes[(head, offset)].append((cycle, value & WRITABLE[offset]))
+                reached = range(HEADS) if offset in BLOCK_SCOPE else (head,)
+                for target in reached:
+                    self.changes[(target, offset)].append((cycle, value & WRITABLE[offset]))
         self.cycles = {key: [cycle for cycle, _ in values] for key, values in self.changes.items()}
 
     def at(self, head, offset, cycle):
@@ -603,7 +611,7 @@ class Head:
             data_bits, data_flags = bits[SYNC_W:], flags[SYNC_W:]
             data = sum(bit << (WORD_W - 1 - i) for i, bit in enumerate(data_bits))
             erased_bits = sum(int(flag) << (WORD_W - 1 - i) for i, flag in enumerate(data_flags))
-        if head_bits != expected or any(head_flags):
+        if head_bits != expected or sum(head_flags) > 1:
             return
         erased_word = any(data_flags)
         self.words.append(Word(cycle, data, erased_word, erased_bits))
@@ -984,13 +992,15 @@ def run_model(samples, writes, frame_cycles=(), resets=(), exact=True, probes=()
 
 # ------------------------------------------------------- end-of-test registers
 
-def expected_register(results, registers, head, offset, cycle, latency=256):
+def expected_register(results, registers, head, offset, cycle, latency=256, lo_read=None):
     """(mask, values) that a read of (head, offset) returning the value of
     cycle may give under mask, or None where the model does not predict the
     register. Every event or state change within latency cycles before the
-    read may or may not be in the value yet."""
+    read may or may not be in the value yet. A Block register gives the same
+    answer for every head. SRV_LAST_HI is predicted only from the SRV_LAST_LO
+    read that set its hold, given as lo_read = (cycle, value)."""
     result = results[head]
-    released = max([release for release in registers.releases if release <= cycle], default=-1)
+    released = _released(registers, cycle)
     runs = [run for run in result.runs if released <= run.start <= cycle]
     late = cycle - latency
     full = 0xFFFFFFFF
@@ -1002,9 +1012,8 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
         index = (offset - COUNT_BASE) // 4
         if index == EVT_OVERFLOW:
             return None
-        times = _since_write(result, registers, head, offset, cycle, index, released)
-        sure = sum(1 for c in times if c < late)
-        return full, {min(CNT_MAX, count) for count in range(sure, len(times) + 1)}
+        sure, maybe = _since_write(results, registers, None, offset, cycle, index, latency)
+        return full, {min(CNT_MAX, count) for count in range(sure, maybe + 1)}
 
     if offset == IRQ_STATUS:
         mask = 0
@@ -1013,25 +1022,25 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
             if index == EVT_OVERFLOW:
                 continue
             mask |= 1 << bit
-            times = _since_write(result, registers, head, offset, cycle, index, released, bit)
-            options = set()
-            if any(c < late for c in times):
-                options.add(1 << bit)
-            else:
-                options.add(0)
-                if times:
-                    options.add(1 << bit)
+            sure, maybe = _since_write(results, registers, head, offset, cycle, index, latency,
+                                       bit)
+            options = {1 << bit} if sure else ({0, 1 << bit} if maybe else {0})
             values = {value | option for value in values for option in options}
         return mask, values
 
-    if offset in (LAST_LO, LAST_HI):
-        made = [(record.cycle, record.value) for run in runs for record in run.records
-                if record.cycle < cycle]
-        settled = [value for c, value in made if c < late]
-        options = {settled[-1] if settled else 0}
-        options |= {value for c, value in made if c >= late}
-        shift = 0 if offset == LAST_LO else 32
-        return full, {(value >> shift) & 0xFFFFFFFF for value in options}
+    if offset == LAST_LO:
+        return full, {value & 0xFFFFFFFF for value in last_records(results, registers, cycle,
+                                                                    latency)}
+
+    if offset == LAST_HI:
+        if lo_read is None:
+            return None
+        lo_cycle, lo_value = lo_read
+        if _released(registers, lo_cycle) != released:
+            return None
+        held = last_records(results, registers, lo_cycle, latency)
+        chosen = [value for value in held if value & 0xFFFFFFFF == lo_value] or held
+        return full, {value >> 32 for value in chosen}
 
     if offset == LPOS_WORD:
         value = 0
@@ -1070,15 +1079,48 @@ def expected_register(results, registers, head, offset, cycle, latency=256):
     return None
 
 
-def _since_write(result, registers, head, offset, cycle, index, released, bit=None):
-    """Cycles of the head's events of one kind that a counter or status bit
-    holds in cycle: after the last write that cleared it. A write logged in
-    cycle w takes effect at the edge that ends w - 1, and an event of that
-    cycle wins."""
+def last_records(results, registers, cycle, latency=256):
+    """64-bit values that the last record register may hold in cycle: the
+    last record of any head made latency cycles before, or any made since,
+    and 0 before the first record after a reset."""
+    released = _released(registers, cycle)
+    made = sorted((record.cycle, record.value) for result in results.values()
+                  for run in result.runs if released <= run.start <= cycle
+                  for record in run.records if record.cycle < cycle)
+    settled = [value for c, value in made if c < cycle - latency]
+    options = {settled[-1] if settled else 0}
+    options |= {value for c, value in made if c >= cycle - latency}
+    return options
+
+
+def _released(registers, cycle):
+    return max([release for release in registers.releases if release <= cycle], default=-1)
+
+
+def _since_write(results, registers, head, offset, cycle, index, latency, bit=None):
+    """(sure, maybe): how many events of one kind a counter or status bit
+    holds in cycle at least and at most. The events are those of every head
+    (head None, the Block counters) or of one head (its status bits), after
+    the last write that cleared the register and the last reset. A write
+    logged in cycle w takes effect at the edge that ends w - 1, and an event
+    of that cycle wins. The design raises an event up to latency cycles after
+    the model's cycle, so an event near the read or before the write may be
+    on either side of it."""
+    released = _released(registers, cycle)
     cleared = [c for c, h, o, value in registers.writes
-               if h == head and o == offset and c <= cycle and (bit is None or (value >> bit) & 1)]
-    since = max(cleared[-1] - 1 if cleared else -1, released)
-    return [c for c, kind in result.events if kind == index and since <= c < cycle]
+               if (head is None or h == head) and o == offset and released <= c <= cycle
+               and (bit is None or (value >> bit) & 1)]
+    heads = range(HEADS) if head is None else (head,)
+    times = [c for h in heads for run in results[h].runs if released <= run.start <= cycle
+             for c, kind in run.events if kind == index and c < cycle]
+    if cleared:
+        after = cleared[-1] - 1
+        sure = [c for c in times if c >= after and c < cycle - latency]
+        maybe = [c for c in times if c >= after - latency]
+    else:
+        sure = [c for c in times if c < cycle - latency]
+        maybe = times
+    return len(sure), len(maybe)
 
 
 def _states(run, cycle, late):
