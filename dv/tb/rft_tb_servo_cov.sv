@@ -106,8 +106,8 @@ module rft_tb_servo_cov (
     end
   end
 
-  // servo register accesses: directions at enable, state and D, drops
-  // and LPOS words
+  // servo register accesses: directions at enable, state and D, drops by
+  // head (the head's OVERFLOW status bit) and LPOS words
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (enabled[h]) enabled[h] = 1'b0;
@@ -126,8 +126,7 @@ module rft_tb_servo_cov (
         d_read = int'(prdata[3:2]);
         status_cov.sample();
       end
-      if (!pwrite && paddr[11:0] == R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_OVERFLOW) && prdata != 0)
-      begin
+      if (!pwrite && paddr[11:0] == R_SRV_IRQ_STATUS && prdata[SRV_IRQ_OVERFLOW]) begin
         overflow_head = h;
         overflow_cov.sample();
       end

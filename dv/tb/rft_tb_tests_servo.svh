@@ -13,12 +13,14 @@ longint srv_disable_cycle[SRV_HEADS];
 bit srv_reverse[SRV_HEADS];
 int srv_run_start[SRV_HEADS];
 int srv_lpos_seen[SRV_HEADS][$];
+longint srv_lpos_cycle[SRV_HEADS][$];
 int fd_srv_expect;
 int srv_bad_frames[SRV_HEADS];
 int srv_count_base[SRV_HEADS];
 int srv_noise_erasures[SRV_HEADS];
 int srv_pes_outliers[SRV_HEADS];
 bit srv_truth_on;
+int srv_count_reads;
 
 function automatic real srv_abs(real value);
   return (value < 0.0) ? -value : value;
@@ -40,6 +42,7 @@ function automatic void init_servo();
     srv_head_data[h].delete();
     srv_head_cycle[h].delete();
     srv_lpos_seen[h].delete();
+    srv_lpos_cycle[h].delete();
     srv_enable_cycle[h] = -1;
     srv_disable_cycle[h] = -1;
     srv_reverse[h] = 1'b0;
@@ -54,6 +57,7 @@ function automatic void init_servo();
   srv_phase = 0;
   srv_dump = 1'b0;
   srv_truth_on = 1'b1;
+  srv_count_reads = 0;
   srv_in_count = 0;
   srv_ready_rng = new(64'(seed) * 31 + 17);
   srv_ready_low_permille = 0;
@@ -218,10 +222,13 @@ task automatic srv_read_end();
   if (fd != 0) $fclose(fd);
 endtask
 
+// a Block counter through head h's address
 task automatic srv_count(int h, int event_index, output int value);
   logic [31:0] data;
   apb_read(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * event_index)), data);
+  check(data[31:SRV_CNT_W] == 0, $sformatf("counter %0d reads %08h", event_index, data));
   value = int'(data[SRV_CNT_W-1:0]);
+  srv_count_reads++;
 endtask
 
 function automatic void srv_expect(string text);
@@ -418,8 +425,12 @@ endfunction
 
 // LPOS words that the framer of the specification finds in the bits the
 // source wrote into the frames of a head's records. A bit is erased where
-// its frame lost a stripe or its record says so, and the value of an erased
-// data bit is left out of the comparison (known).
+// its frame lost a stripe or its record says so, and a sync pattern may
+// hold one erased bit. An erased bit is shifted in as the design sends it
+// (0 in a bad frame, the sign of L in a whole one), and the value of an
+// erased data bit is left out of the comparison (known). Without
+// with_erasures only the frames that lost a stripe are erased, and their
+// bit is the 0 of a bad frame.
 function automatic void srv_words_of_truth(int h, int first, int last, ref logic [27:0] words[$],
                                            ref bit erased[$], ref logic [27:0] known[$],
                                            input bit with_erasures = 1'b1);
@@ -437,20 +448,25 @@ function automatic void srv_words_of_truth(int h, int first, int last, ref logic
     logic [ 7:0] head_bits;
     logic [27:0] data;
     logic [27:0] data_known;
-    bit          sync_lost = 1'b0;
+    logic [63:0] record = srv_head_data[h][first+k];
+    int          sync_lost = 0;
     bit          data_lost = 1'b0;
+    bit          dropped;
+    bit          noisy;
     int          i = frame_of_record[k];
     if (i < 0 || i >= srv[h].frame_index.size()) continue;
-    window.push_back(srv[h].frame_lpos[i]);
-    lost.push_back(
-        srv[h].frame_drop[i] != 0 ||
-                   (with_erasures && srv_head_data[h][first+k][SRV_REC_LPOS_ERASED]));
+    dropped = srv[h].frame_drop[i] != 0;
+    noisy = with_erasures && record[SRV_REC_LPOS_ERASED];
+    if (dropped) window.push_back(1'b0);
+    else if (noisy) window.push_back(record[SRV_REC_LPOS_BIT]);
+    else window.push_back(srv[h].frame_lpos[i]);
+    lost.push_back(dropped || noisy);
     if (window.size() > SRV_LPOS_BITS) begin
       void'(window.pop_front());
       void'(lost.pop_front());
     end
     shifted++;
-    if (!srv_head_data[h][first+k][SRV_REC_LOCK]) begin
+    if (!record[SRV_REC_LOCK]) begin
       window.delete();
       lost.delete();
       shifted = 0;
@@ -465,7 +481,7 @@ function automatic void srv_words_of_truth(int h, int first, int last, ref logic
     if (!srv_reverse[h]) begin
       for (int b = 0; b < 8; b++) begin
         head_bits[7-b] = window[b];
-        sync_lost |= lost[b];
+        sync_lost += lost[b];
       end
       for (int b = 0; b < SRV_WORD_W; b++) begin
         data[27-b] = window[8+b];
@@ -475,7 +491,7 @@ function automatic void srv_words_of_truth(int h, int first, int last, ref logic
     end else begin
       for (int b = 0; b < 8; b++) begin
         head_bits[b] = window[28+b];
-        sync_lost |= lost[28+b];
+        sync_lost += lost[28+b];
       end
       for (int b = 0; b < SRV_WORD_W; b++) begin
         data[b] = window[b];
@@ -483,7 +499,7 @@ function automatic void srv_words_of_truth(int h, int first, int last, ref logic
         data_lost |= lost[b];
       end
     end
-    if (head_bits == sync && !sync_lost) begin
+    if (head_bits == sync && sync_lost <= 1) begin
       words.push_back(data);
       erased.push_back(data_lost);
       known.push_back(data_known);
@@ -575,27 +591,60 @@ function automatic longint srv_limit(real speed, int frames);
   return cycle + longint'(real'(frames + 4) * 4.0 * SrvFrameUm / (speed * SrvSampleUs));
 endfunction
 
-// Counters of a head against its records
-task automatic srv_check_counts(int h, int bad, int loss, int overflow, string what);
+// Block counters against the records of every head since srv_count_base,
+// read through each head's address in turn
+task automatic srv_check_counts(int bad, int loss, int overflow, string what);
   int count;
-  srv_count(h, SRV_EVT_FRAME, count);
-  check(count == srv_head_data[h].size() - srv_count_base[h] + overflow, $sformatf(
-        "%s: head %0d FRAMES count %0d, %0d records and %0d dropped",
-        what,
-        h,
-        count,
-        srv_head_data[h].size() - srv_count_base[h],
-        overflow
+  int records = 0;
+  for (int h = 0; h < SRV_HEADS; h++) records += srv_head_data[h].size() - srv_count_base[h];
+  srv_count(srv_count_reads % SRV_HEADS, SRV_EVT_FRAME, count);
+  check(count == records + overflow, $sformatf(
+        "%s: FRAMES count %0d, %0d records and %0d dropped", what, count, records, overflow));
+  srv_count(srv_count_reads % SRV_HEADS, SRV_EVT_BAD, count);
+  check(count == bad, $sformatf("%s: BAD count %0d, expected %0d", what, count, bad));
+  srv_count(srv_count_reads % SRV_HEADS, SRV_EVT_LOSS, count);
+  check(count == loss, $sformatf("%s: LOSS count %0d, expected %0d", what, count, loss));
+  srv_count(srv_count_reads % SRV_HEADS, SRV_EVT_OVERFLOW, count);
+  check(count == overflow, $sformatf("%s: OVERFLOW count %0d, expected %0d", what, count, overflow
         ));
-  srv_count(h, SRV_EVT_BAD, count);
-  check(count == bad, $sformatf("%s: head %0d BAD count %0d, expected %0d", what, h, count, bad));
-  srv_count(h, SRV_EVT_LOSS, count);
-  check(count == loss, $sformatf("%s: head %0d LOSS count %0d, expected %0d", what, h, count, loss
-        ));
-  srv_count(h, SRV_EVT_OVERFLOW, count);
-  check(count == overflow, $sformatf(
-        "%s: head %0d OVERFLOW count %0d, expected %0d", what, h, count, overflow));
 endtask
+
+// Cycle positioning: returns early in cycle target, so that the next APB
+// access has its setup phase in that cycle
+task automatic srv_wait_cycle(longint target);
+  forever begin
+    #(ClockPeriod * 0.05);
+    if (cycle >= target) break;
+    @(posedge clk);
+  end
+endtask
+
+// The stream with TREADY high and no backlog: a record made in cycle e is
+// taken in cycle e + 1, and at most one record is made per cycle. The last
+// record taken in cycles after from up to last, or 0
+function automatic logic [63:0] srv_last_taken(longint from, longint last);
+  logic [63:0] value = '0;
+  foreach (srv_rec_data[k]) if (srv_rec_cycle[k] > from && srv_rec_cycle[k] <= last) value = srv_rec_data[k];
+  return value;
+endfunction
+
+// records taken in cycles first to last
+function automatic int srv_taken_between(longint first, longint last);
+  int count = 0;
+  foreach (srv_rec_cycle[k]) if (srv_rec_cycle[k] >= first && srv_rec_cycle[k] <= last) count++;
+  return count;
+endfunction
+
+// records of a head missing between its records from index first on, from
+// the steps of FRAME
+function automatic int srv_frame_gaps(int h, int first);
+  int gaps = 0;
+  for (int k = first + 1; k < srv_head_data[h].size(); k++) begin
+    gaps += (srv_field(srv_head_data[h][k], SRV_REC_FRAME_LSB, SRV_FCOUNT_W) - srv_field(
+        srv_head_data[h][k-1], SRV_REC_FRAME_LSB, SRV_FCOUNT_W) + 255) % 256;
+  end
+  return gaps;
+endfunction
 
 // Speed wander of 0.3% over seven frames, the amplitude at 70% from 40% of
 // the run and at 115% from 70%, and a lateral step of 8 um over two frames
@@ -623,8 +672,8 @@ task automatic test_srv_run(int heads_mask, real speed, int reverse_mode, int fr
   for (int h = 0; h < SRV_HEADS; h++) if (heads_mask[h]) srv_check_lock(h, 1, "lock");
   srv_drain();
   srv_check_all(pes_tol, "run");
+  srv_check_counts(0, 0, 0, "run");
   for (int h = 0; h < SRV_HEADS; h++) begin
-    srv_check_counts(h, 0, 0, 0, "run");
     if (!heads_mask[h])
       check(srv_head_data[h].size() == 0, $sformatf("head %0d is off but sent records", h));
   end
@@ -672,11 +721,14 @@ task automatic test_srv_ramp(bit full);
     at = srv_ramp(h, at, bottom[h], top[h], step[h]);
     at += longint'(4.0 * SrvFrameUm / (srv[h].speed_value[$] * SrvSampleUs));
     srv[h].add_speed_knot(at, srv[h].speed_value[$]);
-    srv_write_pitch(h, top[h]);
     if (at > last) last = at;
     foreach (seen_d[h][d]) seen_d[h][d] = 0;
   end
-  for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
+  // SRV_PITCH_INIT is the block's and a head takes it at its enable
+  for (int h = 0; h < SRV_HEADS; h++) begin
+    srv_write_pitch(h, top[h]);
+    srv_enable(h);
+  end
   limit = cycle + last + 400000;
   while (cycle < srv[0].base_cycle + last + 60000 && cycle < limit) begin
     for (int h = 0; h < SRV_HEADS; h++) begin
@@ -699,7 +751,7 @@ task automatic test_srv_ramp(bit full);
   end
   srv_drain();
   srv_check_all(0.0, "ramp");
-  for (int h = 0; h < SRV_HEADS; h++) srv_check_counts(h, 0, 0, 0, "ramp");
+  srv_check_counts(0, 0, 0, "ramp");
   for (int d = 0; d < 4; d++) begin
     int reads = 0;
     for (int h = 0; h < SRV_HEADS; h++) reads += seen_d[h][d];
@@ -709,21 +761,23 @@ task automatic test_srv_ramp(bit full);
 endtask
 
 // Pitch register a quarter (heads 0 and 1) and four times (heads 2 and 3)
-// the true pitch. SEARCH needs eight intervals to learn the pitch, so the
-// first record may come one whole frame later than with the right value.
+// the true pitch. SRV_PITCH_INIT is the block's and a head takes it at its
+// enable, so each pair is enabled right after its value is written. SEARCH
+// needs eight intervals to learn the pitch, so the first record may come
+// one whole frame later than with the right value.
 task automatic test_srv_acquire(real speed);
   rft_tb_rng pick = new(64'(seed) * 83 + 11);
   srv_plan_heads(15, speed, 2, 20.0, pick);
   for (int h = 0; h < SRV_HEADS; h++) begin
     real pitch = srv_pitch_samples(speed) * ((h < 2) ? 0.25 : 4.0);
-    apb_write(srv_addr(h, R_SRV_PITCH_INIT), int'(pitch + 0.5));
+    if (h % 2 == 0) apb_write(srv_addr(3 - h, R_SRV_PITCH_INIT), int'(pitch + 0.5));
+    srv_enable(h);
   end
-  for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
   srv_wait_all(6, srv_limit(speed, 6));
   for (int h = 0; h < SRV_HEADS; h++) srv_check_lock(h, 2, "acquire");
   srv_drain();
   srv_check_all(SrvPesTol, "acquire");
-  for (int h = 0; h < SRV_HEADS; h++) srv_check_counts(h, 0, 0, 0, "acquire");
+  srv_check_counts(0, 0, 0, "acquire");
   srv_finish();
 endtask
 
@@ -748,34 +802,47 @@ task automatic test_srv_dropout(int reverse_mode);
   srv_wait_all(16, srv_limit(12.0, 16));
   srv_drain();
   srv_check_all(SrvPesTol, "dropout");
-  for (int h = 0; h < SRV_HEADS; h++) srv_check_counts(h, srv_bad_frames[h], 0, 0, "dropout");
+  srv_check_counts(srv_bad_frames[0] + srv_bad_frames[1] + srv_bad_frames[2] + srv_bad_frames[3], 0,
+                   0, "dropout");
   srv_finish();
 endtask
 
-// Frames without stripes until every head has lost lock. LOSS_COUNT is 4,
-// 1, 0 (taken as 1) and 2 on heads 0 to 3, so each head makes that many bad
-// records, the last with LOCK low. The noise of the empty frames gives
-// SEARCH short intervals, so, as with a wrong pitch register, the head
-// may need one whole frame more to reacquire. The LOSS status bit raises
-// irq through the summary.
+// Frames without stripes until the head has lost lock, on one head at a
+// time, nine frames apart. SRV_FRAME_CFG is the block's, so LOSS_COUNT is
+// written before each head's empty frames, when the head before is past
+// its own: 4, 1, 0 (taken as 1) and 2 for heads 0 to 3. Each head makes that
+// many bad records, the last with LOCK low. The noise of the empty frames
+// gives SEARCH short intervals, so, as with a wrong pitch register, the
+// head may need one whole frame more to reacquire. The LOSS status bit
+// raises irq through the summary.
 task automatic test_srv_loss();
   rft_tb_rng pick = new(64'(seed) * 73 + 9);
   int head_loss[SRV_HEADS] = '{4, 1, 0, 2};
   int first_dropped[SRV_HEADS];
   longint resume[SRV_HEADS];
+  int total_bad = 0;
   srv_plan_heads(15, 12.0, 2, 20.0, pick);
   for (int h = 0; h < SRV_HEADS; h++) begin
-    logic [31:0] cfg = 32'(SRV_LPOS_THR_RESET) << F_SRV_LPOS_THR_LSB;
-    cfg[F_SRV_LOSS_COUNT_LSB+:4] = 4'(head_loss[h]);
-    apb_write(srv_addr(h, R_SRV_FRAME_CFG), cfg);
     apb_write(srv_addr(h, R_SRV_IRQ_ENABLE), 32'h1 << SRV_IRQ_LOSS);
-    first_dropped[h] = srv_frame_ahead(h, 5);
+    first_dropped[h] = srv_frame_ahead(h, 5 + 9 * h);
     for (int k = 0; k < 6; k++)
     for (int b = 0; b < 4; b++)
     srv[h].drop_burst(srv[h].reverse ? first_dropped[h] - k : first_dropped[h] + k, b);
   end
   for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
-  srv_wait_all(16, srv_limit(12.0, 16));
+  for (int h = 0; h < SRV_HEADS; h++) begin
+    logic [31:0] cfg = 32'(SRV_LPOS_THR_RESET) << F_SRV_LPOS_THR_LSB;
+    cfg[F_SRV_LOSS_COUNT_LSB+:4] = 4'(head_loss[h]);
+    // the head before is past its empty frames, and this one not yet at them
+    if (h > 0) begin
+      srv_wait_frames(h - 1, 5 + 9 * h - 1, srv_limit(12.0, 5 + 9 * h));
+      srv_wait_frames(h, 5 + 9 * h - 1, srv_limit(12.0, 5 + 9 * h));
+      check(srv[h].frames_done < 5 + 9 * h + 1, $sformatf(
+            "loss: head %0d reached its empty frames before LOSS_COUNT was written", h));
+    end
+    apb_write(srv_addr((h + 1) % SRV_HEADS, R_SRV_FRAME_CFG), cfg);
+  end
+  srv_wait_all(5 + 9 * 3 + 12, srv_limit(12.0, 5 + 9 * 3 + 12));
   srv_drain();
   for (int h = 0; h < SRV_HEADS; h++) begin
     int lost = (head_loss[h] == 0) ? 1 : head_loss[h];
@@ -792,6 +859,7 @@ task automatic test_srv_loss();
       if (srv_head_data[h][k][SRV_REC_BAD]) bad++;
       if (!srv_head_data[h][k][SRV_REC_LOCK] && ends < 0) ends = k;
     end
+    total_bad += lost;
     check(bad == lost, $sformatf("loss: head %0d made %0d bad records, expected %0d", h, bad, lost
           ));
     check(ends >= 0, $sformatf("loss: head %0d sent no record with LOCK low", h));
@@ -801,9 +869,9 @@ task automatic test_srv_loss();
     srv_check_lock_from(h, resume[h], ends + 1, 2, 1'b0, "reacquire");
     check(srv_check_run(h, ends + 1, srv_head_data[h].size(), SrvPesTol, "reacquire") == 0,
           $sformatf("reacquire: head %0d missed frames", h));
-    srv_check_counts(h, lost, 1, 0, "loss");
     apb_read_check(srv_addr(h, R_SRV_IRQ_STATUS), 32'h1 << SRV_IRQ_LOSS, 32'h1 << SRV_IRQ_LOSS);
   end
+  srv_check_counts(total_bad, SRV_HEADS, 0, "loss");
   check(irq, "loss: irq low with enabled LOSS status bits set");
   apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h1 << SUMMARY_SERVO);
   for (int h = 0; h < SRV_HEADS; h++) apb_write(srv_addr(h, R_SRV_IRQ_STATUS), 32'hF);
@@ -849,45 +917,70 @@ task automatic test_srv_disable();
   srv_drain();
   srv_check_lock(h, 1, "enable again");
   srv_check_all(SrvPesTol, "disable");
-  for (int g = 0; g < SRV_HEADS; g++) if (g != h) srv_check_counts(g, 0, 0, 0, "disable");
+  srv_check_counts(0, 0, 0, "disable");
   srv_finish();
 endtask
 
 // Head 0 gets the same pattern three times, with the other heads carrying
 // patterns, noise and nothing, and a stall of four frames at 12 m/s in the
-// same place of every run. Its records must be identical, and the stall
-// must have cost it records.
+// same place of every run. With noise the other heads run, in reverse and
+// with their own PES_K, PES_R0 and interrupt enables. Head 0's records must
+// be identical, and the stall must have cost it records, which its FRAME
+// steps and its OVERFLOW status bit show. The block's OVERFLOW counter holds
+// the drops of every head.
 task automatic test_srv_isolation();
   logic  [63:0] reference       [$];
   int           reference_drops;
   string        names           [3] = '{"patterns", "noise", "nothing"};
   for (int run = 0; run < 3; run++) begin
     rft_tb_rng pick = new(64'(seed) * 67 + 21);
+    rft_tb_rng values = new(64'(seed) * 13 + 7);
     longint stall;
     int drops;
+    int block_drops = 0;
+    int count;
     if (run > 0) begin
       apply_reset(6);
       for (int h = 0; h < SRV_HEADS; h++) begin
         srv[h].close_truth();
         srv[h] = new(h, 64'(seed) * 7_777_777 + 64'(h) * 1013 + 5);
         srv_kind[h] = SrvIdle;
+        srv_reverse[h] = 1'b0;
         srv_head_data[h].delete();
         srv_head_cycle[h].delete();
       end
     end
     srv_truth_on = run == 0;
+    // the Head registers of the noise run go in before head 0's source
+    // starts, so that head 0's enable keeps its place in the pattern
+    for (int h = 1; h < SRV_HEADS && run == 1; h++) begin
+      srv_reverse[h] = 1'b1;
+      apb_write(srv_addr(h, R_SRV_PES_K), 32'(values.below(32'h1_0000)));
+      apb_write(srv_addr(h, R_SRV_PES_R0), 32'(values.below(32'h1_0000)));
+      apb_write(srv_addr(h, R_SRV_IRQ_ENABLE), 32'hF);
+    end
     srv_plan_heads(1, 12.0, 0, 20.0, pick);
     for (int h = 1; h < SRV_HEADS; h++) begin
       if (run == 0) srv_plan_heads(1 << h, 12.0, 2, 20.0, pick);
       if (run == 1) srv_start_noise(h);
     end
-    for (int h = 0; h < SRV_HEADS; h++) if (run == 0 || h == 0) srv_enable(h);
+    for (int h = 0; h < SRV_HEADS; h++) if (run < 2 || h == 0) srv_enable(h);
     stall = srv[0].base_cycle + longint'(6.5 * 4.0 * SrvFrameUm / (12.0 * SrvSampleUs));
     srv_stall_from.push_back(stall);
     srv_stall_to.push_back(stall + longint'(4.0 * 4.0 * SrvFrameUm / (12.0 * SrvSampleUs)));
     srv_wait_frames(0, 16, srv_limit(12.0, 16));
     srv_drain();
-    srv_count(0, SRV_EVT_OVERFLOW, drops);
+    drops = srv_frame_gaps(0, 0);
+    apb_read_check(srv_addr(0, R_SRV_IRQ_STATUS), 32'(drops > 0) << SRV_IRQ_OVERFLOW,
+                   32'h1 << SRV_IRQ_OVERFLOW);
+    for (int h = 0; h < SRV_HEADS; h++) block_drops += srv_frame_gaps(h, 0);
+    srv_count(run + 1, SRV_EVT_OVERFLOW, count);
+    check(count == block_drops, $sformatf(
+          "isolation: OVERFLOW count %0d with %s, the heads' FRAME steps miss %0d records",
+          count,
+          names[run],
+          block_drops
+          ));
     if (run == 0) begin
       reference = srv_head_data[0];
       reference_drops = drops;
@@ -921,29 +1014,53 @@ task automatic test_srv_isolation();
   srv_finish();
 endtask
 
-// LPOS words in one direction at 12 m/s. The state is read every quarter
-// frame, and each head's words must be those that the specification's
-// framer finds in the written bits, in order. Head 3 loses a stripe in a
-// data frame of its second word, which must come flagged.
-task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr);
+// tape frame of sync bit position (0 first) of the nth word that a head
+// meets from its third whole frame on
+function automatic int srv_sync_frame(int h, int nth, int position);
+  return srv_frame_ahead(h, 3 + 36 * nth + (srv[h].reverse ? 35 - position : position));
+endfunction
+
+// LPOS words in one direction at 12 m/s. Each head's WORD status bit is
+// polled every 1,200 cycles, and each word it flags is read and the bit
+// cleared. Each head's words must be those that the specification's framer
+// finds in the written bits, in order. With dropouts, head 3 loses a stripe
+// in a data frame of its second word, which must come flagged, head 2 loses
+// one sync frame of its second word, whose sync bit is 0, and still finds
+// the word, and head 1 loses two and does not. The words seen go to
+// servo_words.txt for the accuracy script.
+task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr, bit dropouts);
   rft_tb_rng pick = new(64'(seed) * 61 + 17);
   int frames = words_wanted * 36 + 6;
+  int all_words = 0;
+  int all_erased = 0;
+  int count;
+  int fd;
   srv_plan_heads(15, 12.0, reverse_mode, snr, pick);
   for (int h = 0; h < SRV_HEADS; h++) begin
     int first = srv_frame_ahead(h, 3);
     srv[h].word_origin = srv[h].reverse ? first - 35 : first;
     srv[h].lpos_cache.delete();
   end
-  srv[3].drop_stripe(srv_frame_ahead(3, 3 + 36 + 20), 1, 3);
+  if (dropouts && words_wanted >= 2) begin
+    srv[3].drop_stripe(srv_frame_ahead(3, 3 + 36 + 20), 1, 3);
+    srv[2].drop_stripe(srv_sync_frame(2, 1, 3), 1, 3);
+    srv[1].drop_stripe(srv_sync_frame(1, 1, 3), 1, 3);
+    srv[1].drop_stripe(srv_sync_frame(1, 1, 5), 1, 3);
+  end
   for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
   while (srv[0].frames_done < frames && cycle < srv_limit(
       12.0, frames
   )) begin
     for (int h = 0; h < SRV_HEADS; h++) begin
+      logic [31:0] status;
       logic [31:0] word;
+      apb_read(srv_addr(h, R_SRV_IRQ_STATUS), status);
+      if (!status[SRV_IRQ_WORD]) continue;
+      apb_write(srv_addr(h, R_SRV_IRQ_STATUS), 32'h1 << SRV_IRQ_WORD);
       apb_read(srv_addr(h, R_SRV_LPOS_WORD), word);
-      if (word[29] && (srv_lpos_seen[h].size() == 0 || srv_lpos_seen[h][$] != int'(word[28:0])))
-        srv_lpos_seen[h].push_back(int'(word[28:0]));
+      check(word[29], $sformatf("lpos: head %0d WORD status set, SRV_LPOS_WORD %08h", h, word));
+      srv_lpos_seen[h].push_back(int'(word[28:0]));
+      srv_lpos_cycle[h].push_back(apb.setup_cycle);
     end
     idle(1200);
   end
@@ -952,10 +1069,9 @@ task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr);
     logic [27:0] words[$];
     logic [27:0] known[$];
     bit erased[$];
-    int count;
-    int erased_words = 0;
+    int missing = (dropouts && words_wanted >= 2 && h == 1) ? 2 : 1;
     srv_words_of_truth(h, srv_run_start[h], srv_head_data[h].size(), words, erased, known, 1'b0);
-    check(words.size() >= words_wanted - 1, $sformatf(
+    check(words.size() >= words_wanted - missing, $sformatf(
           "lpos: head %0d, only %0d words in the written bits", h, words.size()));
     srv_words_of_truth(h, srv_run_start[h], srv_head_data[h].size(), words, erased, known);
     check(srv_lpos_seen[h].size() == words.size(), $sformatf(
@@ -967,7 +1083,7 @@ task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr);
     foreach (words[j]) begin
       int expected = int'({erased[j], words[j]});
       int mask = int'({1'b1, known[j]});
-      erased_words += erased[j];
+      all_erased += erased[j];
       if (j < srv_lpos_seen[h].size())
         check(((srv_lpos_seen[h][j] ^ expected) & mask) == 0, $sformatf(
               "lpos: head %0d word %0d reads %08h, written %08h with known bits %08h",
@@ -979,12 +1095,20 @@ task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr);
               ));
       srv_expect($sformatf("word %0d %07h %0d", h, words[j], erased[j]));
     end
-    srv_count(h, SRV_EVT_WORD, count);
-    check(count == words.size(), $sformatf(
-          "lpos: head %0d WORDS count %0d, expected %0d", h, count, words.size()));
-    srv_count(h, SRV_EVT_ERASED, count);
-    check(count == erased_words, $sformatf(
-          "lpos: head %0d ERASED count %0d, expected %0d", h, count, erased_words));
+    all_words += words.size();
+  end
+  srv_count(0, SRV_EVT_WORD, count);
+  check(count == all_words, $sformatf("lpos: WORDS count %0d, the heads' words %0d", count,
+                                      all_words));
+  srv_count(3, SRV_EVT_ERASED, count);
+  check(count == all_erased, $sformatf("lpos: ERASED count %0d, expected %0d", count, all_erased));
+  if (srv_dump) begin
+    fd = $fopen({case_dir, "/servo_words.txt"}, "w");
+    $fdisplay(fd, "# head cycle value of every SRV_LPOS_WORD read after a WORD status bit");
+    for (int h = 0; h < SRV_HEADS; h++)
+    foreach (srv_lpos_seen[h][j])
+    $fdisplay(fd, "%0d %0d %08h", h, srv_lpos_cycle[h][j], srv_lpos_seen[h][j]);
+    $fclose(fd);
   end
   srv_check_all(SrvPesTol, "lpos");
   srv_finish();
@@ -999,7 +1123,7 @@ task automatic test_srv_backpressure();
   srv_wait_all(30, srv_limit(12.0, 30));
   srv_drain();
   srv_check_all(SrvPesTol, "backpressure");
-  for (int h = 0; h < SRV_HEADS; h++) srv_check_counts(h, 0, 0, 0, "backpressure");
+  srv_check_counts(0, 0, 0, "backpressure");
   srv_finish();
 endtask
 
@@ -1029,11 +1153,11 @@ task automatic test_srv_overflow();
   for (int h = 0; h < SRV_HEADS; h++) begin
     check(srv_check_run(h, srv_run_start[h], srv_head_data[h].size(), SrvPesTol, "overflow") == 3,
           $sformatf("overflow: head %0d does not miss exactly three frames", h));
-    srv_check_counts(h, 0, 0, 3, "overflow");
     apb_read_check(srv_addr(h, R_SRV_IRQ_STATUS), 32'h1 << SRV_IRQ_OVERFLOW,
                    32'h1 << SRV_IRQ_OVERFLOW);
     srv_expect($sformatf("drop %0d 3", h));
   end
+  srv_check_counts(0, 0, 3 * SRV_HEADS, "overflow");
   for (int k = first_after + 1; k < first_after + 8 && k < srv_rec_data.size(); k++)
     check(srv_field(srv_rec_data[k], 0, 2) == (srv_field(srv_rec_data[k-1], 0, 2) + 1) % 4,
           $sformatf(
@@ -1051,9 +1175,10 @@ task automatic test_srv_overflow();
 endtask
 
 // Block reset in mid-traffic with a record waiting and an APB read in
-// flight, then an APB transfer in the first cycle out of reset. Every head
-// is disabled with its registers at reset, no record comes, and the heads
-// lock again once enabled.
+// flight, then an APB write to a Block register (SRV_SYNC, through head 2's
+// address) in the first cycle out of reset, read back through every head.
+// Every head is disabled with its registers at reset, no record comes, and
+// the heads lock again once enabled.
 task automatic test_srv_reset_block();
   rft_tb_rng pick = new(64'(seed) * 47 + 31);
   srv_plan_heads(15, 12.0, 2, 20.0, pick);
@@ -1085,12 +1210,22 @@ task automatic test_srv_reset_block();
   for (int h = 0; h < SRV_HEADS; h++) srv_count_base[h] = srv_head_data[h].size();
 
   // first cycle out of reset
+  apb_write(srv_addr(2, R_SRV_SYNC), 32'h5A);
+  check(apb.setup_cycle == reset_release, $sformatf(
+        "reset: the first access started in cycle %0d, the first cycle out of reset is %0d",
+        apb.setup_cycle,
+        reset_release
+        ));
+  for (int h = 0; h < SRV_HEADS; h++) apb_read_check(srv_addr(h, R_SRV_SYNC), 32'h5A);
+  apb_write(srv_addr(0, R_SRV_SYNC), 32'(SRV_SYNC_RESET));
   apb_read_check(srv_addr(0, R_SRV_CTRL), 32'h0);
   for (int h = 0; h < SRV_HEADS; h++) begin
     apb_read_check(srv_addr(h, R_SRV_STATUS), 32'h0);
     apb_read_check(srv_addr(h, R_SRV_LAST_LO), 32'h0);
+    apb_read_check(srv_addr(h, R_SRV_LAST_HI), 32'h0);
     apb_read_check(srv_addr(h, R_SRV_COUNT_BASE), 32'h0);
     apb_read_check(srv_addr(h, R_SRV_PITCH_INIT), SRV_PITCH_INIT_RESET);
+    apb_read_check(srv_addr(h, R_SRV_SYNC), SRV_SYNC_RESET);
   end
   begin
     int sent = srv_rec_data.size();
@@ -1103,23 +1238,28 @@ task automatic test_srv_reset_block();
   end
   srv_wait_all(srv[0].frames_done + 8, srv_limit(12.0, 8));
   srv_drain();
-  for (int h = 0; h < SRV_HEADS; h++) begin
-    srv_check_lock(h, 1, "after reset");
-    srv_check_counts(h, 0, 0, 0, "after reset");
-  end
+  for (int h = 0; h < SRV_HEADS; h++) srv_check_lock(h, 1, "after reset");
+  srv_check_counts(0, 0, 0, "after reset");
   srv_check_all(SrvPesTol, "after reset");
   srv_finish();
 endtask
 
 // Head 2's ENABLE reset in mid-traffic, with an APB read of the head in the
 // first cycle the port is free after the write. The head reads disabled,
-// keeps its last record and counters, and the other heads miss nothing.
-// Enabled again, it restarts from SEARCH with FRAME 0 and no LPOS word.
+// keeps its LPOS word and status bits and sends nothing, while the block's
+// counters and last record follow the other heads, and the other heads
+// miss nothing. Enabled again, it restarts from SEARCH with FRAME 0 and no
+// LPOS word.
 task automatic test_srv_reset_enable();
   rft_tb_rng        pick = new(64'(seed) * 43 + 37);
   int               h = 2;
-  logic      [31:0] last_lo;
+  int               kept;
+  longint           first;
+  logic      [63:0] last;
+  logic      [31:0] word_before;
+  logic      [31:0] status_before;
   logic      [31:0] frames_before;
+  logic      [31:0] frames_after;
   logic      [31:0] rdata;
   srv_plan_heads(15, 12.0, 2, 20.0, pick);
   for (int g = 0; g < SRV_HEADS; g++) srv_enable(g);
@@ -1157,23 +1297,37 @@ task automatic test_srv_reset_enable();
   apb_bus.penable = 1'b0;
   @(posedge clk);
 
-  apb_read(srv_addr(h, R_SRV_LAST_LO), last_lo);
+  apb_read(srv_addr(h, R_SRV_LPOS_WORD), word_before);
+  apb_read(srv_addr(h, R_SRV_IRQ_STATUS), status_before);
   apb_read(srv_addr(h, R_SRV_COUNT_BASE), frames_before);
-  check(srv_head_data[h].size() > 0 && last_lo == srv_head_data[h][$][31:0], $sformatf(
-        "reset enable: SRV_LAST_LO %08h, last record sent %08h",
-        last_lo,
-        srv_head_data[h].size() > 0 ? srv_head_data[h][$][31:0] : 32'h0
-        ));
+  first = apb.setup_cycle;
+  kept = srv_head_data[h].size();
   idle(int'(2.0 * 4.0 * SrvFrameUm / (12.0 * SrvSampleUs)));
-  apb_read_check(srv_addr(h, R_SRV_COUNT_BASE), frames_before);
-  apb_read_check(srv_addr(h, R_SRV_LAST_LO), last_lo);
+  apb_read(srv_addr(h + 1, R_SRV_COUNT_BASE), frames_after);
+  check(frames_after == frames_before + 32'(srv_taken_between(first + 2, apb.setup_cycle + 1)),
+        $sformatf(
+        "reset enable: FRAMES count %0d, then %0d, with %0d records taken in between",
+        frames_before,
+        frames_after,
+        srv_taken_between(
+            first + 2, apb.setup_cycle + 1
+        )
+        ));
+  check(srv_head_data[h].size() == kept, "reset enable: records of the disabled head");
+  apb_read_check(srv_addr(h, R_SRV_LPOS_WORD), word_before);
+  apb_read_check(srv_addr(h, R_SRV_IRQ_STATUS), status_before);
+  apb_read(srv_addr(h, R_SRV_LAST_LO), rdata);
+  last = srv_last_taken(-1, apb.setup_cycle + 1);
+  check(rdata == last[31:0] && last[1:0] != 2'(h), $sformatf(
+        "reset enable: SRV_LAST_LO %08h, last record taken %016h", rdata, last));
+  apb_read_check(srv_addr(h - 1, R_SRV_LAST_HI), last[63:32]);
   srv_enable(h);
   apb_read_check(srv_addr(h, R_SRV_LPOS_WORD), 32'h0, 32'h1 << 29);
   srv_wait_frames(h, srv[h].frames_done + 8, srv_limit(12.0, 8));
   srv_drain();
   srv_check_lock(h, 1, "enable after reset");
   srv_check_all(SrvPesTol, "reset enable");
-  for (int g = 0; g < SRV_HEADS; g++) if (g != h) srv_check_counts(g, 0, 0, 0, "reset enable");
+  srv_check_counts(0, 0, 0, "reset enable");
   srv_finish();
 endtask
 
@@ -1201,13 +1355,20 @@ task automatic test_srv_realign();
     srv_check_lock_from(h, moved, kept[h], 1, 1'b1, "realign");
     check(srv_check_run(h, kept[h], srv_head_data[h].size(), SrvPesTol, "after the move") == 0,
           $sformatf("realign: head %0d missed frames after the move", h));
-    srv_check_counts(h, 0, 0, 0, "realign");
   end
+  srv_check_counts(0, 0, 0, "realign");
   srv_finish();
 endtask
 
-// Servo registers of every head: reset values, stored bits, read-only
-// registers, refused offsets, then a short run for the W1C and RC rules
+function automatic bit srv_block_scope(logic [11:0] offset);
+  return offset == R_SRV_PITCH_INIT || offset == R_SRV_DETECT || offset == R_SRV_AMP_INIT
+      || offset == R_SRV_FRAME_CFG || offset == R_SRV_SYNC || offset == R_SRV_LAST_LO
+      || offset == R_SRV_LAST_HI || offset >= R_SRV_COUNT_BASE;
+endfunction
+
+// Servo registers through every head's address: reset values, stored bits
+// with the Block and Head scopes, read-only registers, refused offsets, then
+// a short run for the W1C and RC rules
 task automatic test_srv_regs();
   register_row_t rows[9] = '{
       '{R_SRV_CTRL, 32'h0, 32'h3},
@@ -1250,10 +1411,27 @@ task automatic test_srv_regs();
     apb_read_check(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * e)), 32'h0);
   end
 
-  // stored bits, a different value per head, and the other heads untouched
+  // stored bits. A Block register written through one head's address
+  // reads the same through every head's, and a Head register holds a value
+  // of its own per head, which a write through one head leaves alone on
+  // the others.
   foreach (rows[i]) begin
     logic [31:0] values[SRV_HEADS];
     if (rows[i].offset == R_SRV_CTRL) continue;
+    if (srv_block_scope(rows[i].offset)) begin
+      values[0] = 32'(pick.next64());
+      apb_write(srv_addr(i % SRV_HEADS, rows[i].offset), values[0]);
+      for (int h = 0; h < SRV_HEADS; h++)
+        apb_read_check(srv_addr(h, rows[i].offset), values[0] & rows[i].mask);
+      apb_write(srv_addr((i + 1) % SRV_HEADS, rows[i].offset), rows[i].reset);
+      for (int h = 0; h < SRV_HEADS; h++)
+        apb_read_check(srv_addr(h, rows[i].offset), rows[i].reset);
+      continue;
+    end
+    apb_write(srv_addr(i % SRV_HEADS, rows[i].offset), ~rows[i].reset);
+    for (int h = 0; h < SRV_HEADS; h++)
+      apb_read_check(srv_addr(h, rows[i].offset),
+                     (h == i % SRV_HEADS) ? ~rows[i].reset & rows[i].mask : rows[i].reset);
     for (int h = 0; h < SRV_HEADS; h++) begin
       values[h] = 32'(pick.next64());
       apb_write(srv_addr(h, rows[i].offset), values[h]);
@@ -1296,12 +1474,12 @@ task automatic test_srv_regs();
   apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h1 << SUMMARY_SERVO);
   apb_read_check(srv_addr(2, R_SRV_IRQ_STATUS), 32'h1 << SRV_IRQ_BAD);
   apb_read_check(srv_addr(1, R_SRV_IRQ_STATUS), 32'h0);
-  srv_count(2, SRV_EVT_BAD, count);
+  srv_count(0, SRV_EVT_BAD, count);
   check(count == 1, $sformatf("regs: BAD count %0d after one bad frame", count));
-  srv_count(2, SRV_EVT_FRAME, count);
+  srv_count(1, SRV_EVT_FRAME, count);
   check(count == srv_head_data[2].size() && count > 0, $sformatf(
         "regs: FRAMES count %0d, %0d records", count, srv_head_data[2].size()));
-  apb_read_check(srv_addr(2, R_SRV_LAST_LO), srv_head_data[2][$][31:0]);
+  apb_read_check(srv_addr(3, R_SRV_LAST_LO), srv_head_data[2][$][31:0]);
   apb_read_check(srv_addr(2, R_SRV_LAST_HI), srv_head_data[2][$][63:32]);
   apb_read_check(srv_addr(2, R_SRV_STATUS), SRV_ST_LOCK, 32'h3);
   check(srv_check_run(2, 0, srv_head_data[2].size(), SrvPesTol, "regs") == 0,
@@ -1317,12 +1495,217 @@ task automatic test_srv_regs();
   idle(4);
   check(!irq, "regs: irq high after the status bit was cleared");
   apb_read_check(global_addr(R_GLB_IRQ_SUMMARY), 32'h0);
-  apb_write(srv_addr(2, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
-  apb_read_check(srv_addr(2, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
-  apb_write(srv_addr(2, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), 32'hFFFF_FFFF);
-  apb_read_check(srv_addr(2, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), 32'h0);
+  apb_write(srv_addr(0, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
+  for (int h = 0; h < SRV_HEADS; h++)
+    apb_read_check(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
+  apb_write(srv_addr(3, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), 32'hFFFF_FFFF);
+  for (int h = 0; h < SRV_HEADS; h++)
+    apb_read_check(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), 32'h0);
   apb_read_check(srv_addr(2, R_SRV_STATUS), SRV_ST_OFF, 32'h3);
   apb_read_check(srv_addr(2, R_SRV_LAST_LO), srv_head_data[2][$][31:0]);
+  srv_finish();
+endtask
+
+// Register scope in mid-traffic. Four heads run at 12 m/s in LOCK. SRV_FRAME_CFG
+// written through head 2's address with LPOS_THR at its largest, 63/64 of
+// the pitch, erases the LPOS bit of every head's frames from the write on,
+// and reads the same through every head's address. SRV_PES_K written as 0
+// through head 1's address zeroes head 1's position samples only and reads
+// back on head 1 only.
+task automatic test_srv_scope();
+  rft_tb_rng pick = new(64'(seed) * 29 + 47);
+  logic [31:0] cfg = (32'(SRV_LOSS_COUNT_RESET) << F_SRV_LOSS_COUNT_LSB) |
+      (32'h3F << F_SRV_LPOS_THR_LSB);
+  int first[SRV_HEADS];
+  longint written;
+  srv_plan_heads(15, 12.0, 2, 20.0, pick);
+  for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
+  srv_wait_all(6, srv_limit(12.0, 6));
+  for (int h = 0; h < SRV_HEADS; h++) begin
+    apb_read_check(srv_addr(h, R_SRV_STATUS), SRV_ST_LOCK, 32'h3);
+    srv_wait_frames(h, 6, srv_limit(12.0, 6));
+  end
+  apb_write(srv_addr(2, R_SRV_FRAME_CFG), cfg);
+  written = write_effect_cycle();
+  apb_write(srv_addr(1, R_SRV_PES_K), 32'h0);
+  for (int h = 0; h < SRV_HEADS; h++) begin
+    apb_read_check(srv_addr(h, R_SRV_FRAME_CFG), cfg);
+    apb_read_check(srv_addr(h, R_SRV_PES_K), (h == 1) ? 32'h0 : 32'(SRV_PES_K_RESET));
+  end
+  // a record taken this late closed its frame after both writes
+  for (int h = 0; h < SRV_HEADS; h++) first[h] = srv_head_data[h].size();
+  for (int h = 0; h < SRV_HEADS; h++) srv_wait_frames(h, srv[h].frames_done + 5, srv_limit(12.0, 5));
+  srv_drain();
+  for (int h = 0; h < SRV_HEADS; h++) begin
+    int after = 0;
+    int nonzero = 0;
+    foreach (srv_head_data[h][k]) begin
+      logic [63:0] record = srv_head_data[h][k];
+      if (srv_head_cycle[h][k] < written + 256) continue;
+      after++;
+      check(record[SRV_REC_LPOS_ERASED], $sformatf(
+            "scope: head %0d record %016h in cycle %0d after the SRV_FRAME_CFG write through head 2 has its LPOS bit unerased",
+            h,
+            record,
+            srv_head_cycle[h][k]
+            ));
+      if (!record[SRV_REC_PES1_VALID] || !record[SRV_REC_PES2_VALID]) continue;
+      if (srv_signed16(record, SRV_REC_PES1_LSB) != 0 || srv_signed16(record, SRV_REC_PES2_LSB) != 0)
+        nonzero++;
+    end
+    check(after >= 3, $sformatf("scope: head %0d sent %0d records after the writes", h, after));
+    if (h == 1)
+      check(nonzero == 0, $sformatf(
+            "scope: head 1 sent %0d position samples other than 0 with PES_K 0", nonzero));
+    else
+      check(nonzero > 0, $sformatf(
+            "scope: head %0d sent only position samples of 0 after head 1's PES_K write", h));
+    // the position of head 1 is 0, so its PES is not compared with the truth
+    check(srv_check_run(h, srv_run_start[h], srv_head_data[h].size(), (h == 1) ? 0.0 : SrvPesTol,
+                        "scope") == 0, $sformatf("scope: head %0d missed frames", h));
+  end
+  srv_check_counts(0, 0, 0, "scope");
+  srv_finish();
+endtask
+
+// SRV_LAST_LO and SRV_LAST_HI. Before the first record both read 0, and
+// after a block reset HI reads 0 until the first LO read, also while records
+// arrive. HI then returns the upper half of the record whose lower half the
+// last LO read returned, while further records arrive, through any head's
+// address. TREADY stays high, so the record in the register is the last one
+// taken from the stream by the cycle after the read.
+task automatic test_srv_last();
+  rft_tb_rng pick = new(64'(seed) * 23 + 53);
+  longint since;
+  apb_read_check(srv_addr(1, R_SRV_LAST_HI), 32'h0);
+  apb_read_check(srv_addr(2, R_SRV_LAST_LO), 32'h0);
+  apb_read_check(srv_addr(3, R_SRV_LAST_HI), 32'h0);
+  apply_reset(6);
+  since = cycle;
+  srv_plan_heads(15, 12.0, 2, 20.0, pick);
+  for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
+  srv_wait_all(3, srv_limit(12.0, 3));
+  while (srv_rec_data.size() < 2 && cycle < srv_limit(12.0, 2)) @(posedge clk);
+  check(srv_rec_data.size() >= 2, "last: no record");
+  apb_read_check(srv_addr(0, R_SRV_LAST_HI), 32'h0);
+  for (int k = 0; k < 8; k++) begin
+    logic [31:0] low;
+    logic [63:0] expected;
+    int taken;
+    longint limit = srv_limit(12.0, 3);
+    apb_read(srv_addr(k % SRV_HEADS, R_SRV_LAST_LO), low);
+    expected = srv_last_taken(since, apb.setup_cycle + 1);
+    check(low == expected[31:0], $sformatf(
+          "last: SRV_LAST_LO read %0d is %08h, the last record taken %016h", k, low, expected));
+    // several records later, or none on every other read
+    taken = srv_rec_data.size();
+    while (k % 2 == 0 && srv_rec_data.size() < taken + 5 && cycle < limit) @(posedge clk);
+    check(srv_rec_data.size() > taken || k % 2 == 1, "last: no new record after the LO read");
+    apb_read_check(srv_addr((k + 1) % SRV_HEADS, R_SRV_LAST_HI), expected[63:32]);
+    apb_read_check(srv_addr((k + 3) % SRV_HEADS, R_SRV_LAST_HI), expected[63:32]);
+  end
+  srv_drain();
+  srv_check_all(SrvPesTol, "last");
+  srv_check_counts(0, 0, 0, "last");
+  srv_finish();
+endtask
+
+// Block event counters. Four heads run at 12 m/s, heads 1 and 3 each lose a
+// burst. The counters hold the events of every head, read the same through
+// every head's address, and a write through any head's address clears
+// them while records arrive. Then head 0 alone runs four times from a
+// block reset on the same samples, and its second record, made in cycle e,
+// is met by a write to SRV_COUNT_FRAMES whose edge ends cycle e - 1, e and
+// e + 1: the counter reads 1, 1 (the event in the write's cycle wins) and
+// 0. Saturation at 0xFFFF needs 65,535 events, a frame each, and is not
+// reached here.
+task automatic test_srv_counts();
+  rft_tb_rng pick = new(64'(seed) * 19 + 59);
+  longint cleared;
+  longint event_offset = -1;
+  logic [31:0] value;
+  srv_plan_heads(15, 12.0, 2, 20.0, pick);
+  srv[1].drop_burst(srv_frame_ahead(1, 5), 1);
+  srv[3].drop_burst(srv_frame_ahead(3, 7), 2);
+  for (int h = 0; h < SRV_HEADS; h++) srv_enable(h);
+  srv_wait_all(10, srv_limit(12.0, 10));
+  srv_drain();
+  srv_check_all(SrvPesTol, "counts");
+  check(srv_bad_frames[0] == 0 && srv_bad_frames[1] == 1 && srv_bad_frames[2] == 0 &&
+        srv_bad_frames[3] == 1, "counts: the bad frames are not those of the dropped bursts");
+  srv_check_counts(2, 0, 0, "counts");
+  for (int e = 0; e < SRV_NUM_COUNTS; e++) begin
+    logic [31:0] first;
+    apb_read(srv_addr(0, R_SRV_COUNT_BASE + 12'(4 * e)), first);
+    for (int h = 1; h < SRV_HEADS; h++)
+      apb_read_check(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * e)), first);
+  end
+  apb_write(srv_addr(2, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
+  apb_read_check(srv_addr(1, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
+
+  // a clear while records arrive: the counter holds the records made from
+  // the write's effect on, taken one cycle later
+  apb_write(srv_addr(3, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), 32'h0);
+  cleared = apb.setup_cycle;
+  srv_wait_all(srv[0].frames_done + 3, srv_limit(12.0, 3));
+  apb_read(srv_addr(1, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), value);
+  check(value == 32'(srv_taken_between(cleared + 2, apb.setup_cycle + 1)) && value > 0, $sformatf(
+        "counts: FRAMES count %0d after a clear, %0d records made since",
+        value,
+        srv_taken_between(
+            cleared + 2, apb.setup_cycle + 1
+        )
+        ));
+
+  // the write in the event's cycle
+  for (int run = 0; run < 4; run++) begin
+    rft_tb_rng again = new(64'(seed) * 17 + 61);
+    longint start;
+    apply_reset(6);
+    for (int h = 0; h < SRV_HEADS; h++) begin
+      srv[h].close_truth();
+      srv[h] = new(h, 64'(seed) * 7_777_777 + 64'(h) * 1013 + 5);
+      srv_kind[h] = SrvIdle;
+      srv_head_data[h].delete();
+      srv_head_cycle[h].delete();
+      srv_count_base[h] = 0;
+    end
+    srv_truth_on = 1'b0;
+    start = reset_release + 64 + ((4 - (reset_release + 64 - srv_phase) % 4) % 4);
+    srv_wait_cycle(start);
+    srv_plan_heads(1, 12.0, 0, 20.0, again);
+    srv_enable(0);
+    if (run == 0) begin
+      srv_wait_frames(0, 5, srv_limit(12.0, 5));
+      while (srv_head_data[0].size() < 2 && cycle < srv_limit(12.0, 2)) @(posedge clk);
+      check(srv_head_data[0].size() >= 2, "counts: head 0 sent fewer than two records");
+      if (srv_head_data[0].size() < 2) break;
+      event_offset = srv_head_cycle[0][1] - 1 - start;
+    end else begin
+      // setup in cycle S, edge at the end of S + 1 = e + run - 2
+      srv_wait_cycle(start + event_offset + run - 2 - 1);
+      apb_write(srv_addr(run, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), 32'h0);
+      check(apb.setup_cycle == start + event_offset + run - 3, $sformatf(
+            "counts: clear set up in cycle %0d, aimed at %0d",
+            apb.setup_cycle,
+            start + event_offset + run - 3
+            ));
+      check(srv_head_data[0].size() == 2 && srv_head_cycle[0][1] - 1 - start == event_offset,
+            $sformatf(
+            "counts: the repeated run made its second record in cycle %0d after its start, the first run in %0d",
+            (srv_head_data[0].size() >= 2) ? srv_head_cycle[0][1] - 1 - start : -1,
+            event_offset
+            ));
+      apb_read(srv_addr((run + 1) % SRV_HEADS, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), value);
+      check(value == ((run == 3) ? 32'h0 : 32'h1), $sformatf(
+            "counts: FRAMES count %0d after a clear whose edge ends cycle e%s, expected %0d",
+            value,
+            (run == 1) ? " - 1" : (run == 2) ? "" : " + 1",
+            (run == 3) ? 0 : 1
+            ));
+    end
+  end
+  srv_drain();
   srv_finish();
 endtask
 
@@ -1333,12 +1716,14 @@ task automatic run_servo_test(output bit found);
   int  heads;
   int  frames;
   int  words;
+  int  dropouts;
   if (!$value$plusargs("srv_speed=%f", speed)) speed = 12.0;
   if (!$value$plusargs("srv_snr=%f", snr)) snr = 20.0;
   if (!$value$plusargs("srv_reverse=%d", reverse)) reverse = 0;
   if (!$value$plusargs("srv_heads=%d", heads)) heads = 15;
   if (!$value$plusargs("srv_frames=%d", frames)) frames = srv_frames_for(speed, 30);
   if (!$value$plusargs("srv_words=%d", words)) words = 2;
+  if (!$value$plusargs("srv_dropouts=%d", dropouts)) dropouts = 1;
   found = 1'b1;
   case (test_name)
     "srv_run": test_srv_run(heads, speed, reverse, frames, snr, SrvPesTol);
@@ -1349,13 +1734,16 @@ task automatic run_servo_test(output bit found);
     "srv_loss": test_srv_loss();
     "srv_disable": test_srv_disable();
     "srv_isolation": test_srv_isolation();
-    "srv_lpos": test_srv_lpos(reverse, words, snr);
+    "srv_lpos": test_srv_lpos(reverse, words, snr, dropouts != 0);
     "srv_backpressure": test_srv_backpressure();
     "srv_overflow": test_srv_overflow();
     "srv_reset_block": test_srv_reset_block();
     "srv_reset_enable": test_srv_reset_enable();
     "srv_regs": test_srv_regs();
     "srv_realign": test_srv_realign();
+    "srv_scope": test_srv_scope();
+    "srv_last": test_srv_last();
+    "srv_counts": test_srv_counts();
     default: found = 1'b0;
   endcase
 endtask
