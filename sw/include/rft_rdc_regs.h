@@ -227,23 +227,25 @@ enum rft_event {
 #define RFT_SERVO_BASE(head) \
   ((RFT_BLOCK_SERVO << RFT_BLOCK_SHIFT) | ((uint32_t)(head) << RFT_TRACK_SHIFT))
 
-/* servo registers, offsets from RFT_SERVO_BASE */
-#define RFT_SRV_CTRL 0x000u
-#define RFT_SRV_PITCH_INIT 0x004u
-#define RFT_SRV_DETECT 0x008u
-#define RFT_SRV_AMP_INIT 0x00Cu
-#define RFT_SRV_FRAME_CFG 0x010u
-#define RFT_SRV_PES_K 0x014u
-#define RFT_SRV_PES_R0 0x018u
-#define RFT_SRV_SYNC 0x01Cu
-#define RFT_SRV_STATUS 0x020u
-#define RFT_SRV_PITCH 0x024u
-#define RFT_SRV_LAST_LO 0x028u
-#define RFT_SRV_LAST_HI 0x02Cu
-#define RFT_SRV_LPOS_WORD 0x030u
-#define RFT_SRV_IRQ_STATUS 0x034u
-#define RFT_SRV_IRQ_ENABLE 0x038u
-#define RFT_SRV_COUNT_BASE 0x040u
+/* servo registers, offsets from RFT_SERVO_BASE. The head field selects the
+   head for a register of scope head and is ignored for one of scope block,
+   which the four heads share. */
+#define RFT_SRV_CTRL 0x000u       /* head */
+#define RFT_SRV_PITCH_INIT 0x004u /* block */
+#define RFT_SRV_DETECT 0x008u     /* block */
+#define RFT_SRV_AMP_INIT 0x00Cu   /* block */
+#define RFT_SRV_FRAME_CFG 0x010u  /* block */
+#define RFT_SRV_PES_K 0x014u      /* head */
+#define RFT_SRV_PES_R0 0x018u     /* head */
+#define RFT_SRV_SYNC 0x01Cu       /* block */
+#define RFT_SRV_STATUS 0x020u     /* head */
+#define RFT_SRV_PITCH 0x024u      /* head */
+#define RFT_SRV_LAST_LO 0x028u    /* block, last record of any head, bits 31:0 */
+#define RFT_SRV_LAST_HI 0x02Cu    /* block, bits 63:32 of the record the last LAST_LO read gave */
+#define RFT_SRV_LPOS_WORD 0x030u  /* head */
+#define RFT_SRV_IRQ_STATUS 0x034u /* head */
+#define RFT_SRV_IRQ_ENABLE 0x038u /* head */
+#define RFT_SRV_COUNT_BASE 0x040u /* block, events of all four heads */
 #define RFT_SRV_COUNT(event) (RFT_SRV_COUNT_BASE + 4u * (uint32_t)(event))
 
 /* SRV_CTRL */
