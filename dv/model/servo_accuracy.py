@@ -2,7 +2,9 @@
 """Position accuracy of the servo demodulator: rms error of the design's
 PES and of the floating-point demodulator against the pattern's true
 lateral position, over the position samples that both give as valid, of
-every head."""
+every head. In a folder with servo_words.txt, also the LPOS target: every
+word of the pattern that a head passed in LOCK, at least 100 of them, read
+equal to the written word."""
 
 import argparse
 import os
@@ -19,6 +21,9 @@ from rftmodel.dumps import DumpError  # noqa: E402
 RATIO_LIMIT = 1.3
 # a design that loses position samples the float demodulator keeps fails
 COVERAGE_LIMIT = 0.95
+# every LPOS word correct over 100 words per direction
+LPOS_WORDS_MIN = 100
+WORD_FRAMES = servo.LPOS_BITS
 
 
 def read_truth(path):
@@ -110,6 +115,76 @@ def measure(folder):
     return heads, design, floating
 
 
+def read_rows(path, columns):
+    """Lines of whitespace-separated fields, without comments."""
+    check_servo.nonempty(path)
+    rows = []
+    name = os.path.basename(path)
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            if len(parts) != columns:
+                raise DumpError(f"{name}:{number}: expected {columns} fields")
+            rows.append(parts)
+    return rows
+
+
+def lpos_target(folder):
+    """(words of the pattern passed in LOCK, words read equal to them, words
+    left out for a removed stripe, words read that are no word of the
+    pattern, words read with the erased flag). A word counts when the head
+    made a record of each of its 36 frames in one stretch of LOCK."""
+    seen = {}
+    for head, _, value in read_rows(os.path.join(folder, "servo_words.txt"), 3):
+        seen.setdefault(int(head), []).append(int(value, 16))
+    records = check_servo.read_records(os.path.join(folder, "servo_out.txt"))
+    passed = correct = left_out = wrong = flagged = 0
+    for head in range(servo.HEADS):
+        path = os.path.join(folder, f"servo_lpos_h{head}.txt")
+        if not os.path.exists(path):
+            continue
+        truth = read_truth(os.path.join(folder, f"servo_truth_h{head}.txt"))
+        mine = [(cycle, value) for cycle, value, _ in records if value & 3 == head]
+        found = frame_of(np.array([cycle for cycle, _ in mine], dtype=float), truth)
+        stretch = 0
+        stretch_of = {}
+        for index, (_, value) in zip(found, mine):
+            if index >= 0:
+                stretch_of[int(truth["frame"][index])] = stretch
+            if not servo.decode_record(value)["lock"]:
+                stretch += 1
+        dropped = {int(frame) for frame, mask in zip(truth["frame"], truth["drop"]) if mask}
+        words = {}
+        spoiled = []
+        for _, first, data, _ in read_rows(path, 4):
+            frames = range(int(first), int(first) + WORD_FRAMES)
+            if len({stretch_of.get(frame) for frame in frames}) != 1 or frames[0] not in stretch_of:
+                continue
+            if dropped.intersection(frames):
+                # a word read with a removed stripe need only match elsewhere
+                mask = sum(1 << (WORD_FRAMES - 1 - offset) for offset, frame in enumerate(frames)
+                           if frame in dropped) & ((1 << servo.WORD_W) - 1)
+                spoiled.append((int(data, 16), mask))
+                left_out += 1
+                continue
+            words[int(data, 16)] = False
+        values = seen.get(head, [])
+        flagged += sum((value >> servo.WORD_W) & 1 for value in values)
+        for value in values:
+            data = value & ((1 << servo.WORD_W) - 1)
+            if data in words and not words[data]:
+                words[data] = True
+            elif not any((data ^ written) & ~mask == 0 for written, mask in spoiled):
+                wrong += 1
+        passed += len(words)
+        correct += sum(words.values())
+    if not passed and not seen:
+        raise DumpError("no LPOS word of the pattern passed in LOCK")
+    return passed, correct, left_out, wrong, flagged
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", nargs="+", required=True, help="test folders")
@@ -148,6 +223,20 @@ def main():
               f"float rms {rms_float * 1000:.1f} nm; ratio {ratio:.3f} "
               f"(target at most {RATIO_LIMIT}): {verdict}")
         failures += bool(problems)
+        words_file = os.path.join(folder, "servo_words.txt")
+        if os.path.exists(words_file) or "lpos" in name:
+            try:
+                passed, correct, left_out, wrong, flagged = lpos_target(folder)
+            except DumpError as error:
+                print(f"{name}: LPOS FAIL: {error}")
+                failures += 1
+                continue
+            ok = passed >= LPOS_WORDS_MIN and correct == passed and not wrong
+            print(f"{name}: LPOS {correct} of {passed} words of the pattern passed in LOCK read "
+                  f"equal to the written word (target every word, at least {LPOS_WORDS_MIN}), "
+                  f"{wrong} read wrong or twice, {flagged} flagged erased, {left_out} left out "
+                  f"for a removed stripe: {'PASS' if ok else 'FAIL'}")
+            failures += not ok
     worst = f"{max(ratios):.3f}" if ratios else "none"
     print(f"servo accuracy: {len(args.dir) - failures} of {len(args.dir)} folders pass, "
           f"worst ratio {worst}")
