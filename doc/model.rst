@@ -558,6 +558,12 @@ Where the chapter leaves a detail open, the model takes this reading.
   until the first ``servo_frame``.
 * Events and records carry the cycle of the visit that closed the frame, so
   the checks below allow for the design's latency after it.
+* A write to a Block register through any head's address is seen by all
+  four heads. SRV_PITCH_INIT and SRV_AMP_INIT are taken at a head's enable
+  only, so a later write reaches the head at its next enable. The chapter
+  lets a Block write reach a running head up to four cycles late and does
+  not give the cycle of a head's first visit, so the tests keep Block writes
+  well clear of enables and frame closes.
 
 Servo check
 ~~~~~~~~~~~
@@ -589,14 +595,18 @@ head drops, given the cycles in which the stream took the head's other
 records: some record latency L from the model's frame close, the same for
 every head and at most 256 cycles, must make every dropped record find two of
 its head's records accepted and not yet taken, and every kept record find at
-most one and leave after it was made. Second, the drops since the last block
-reset must equal the SRV_COUNT_OVERFLOW value read at the end and set
-SRV_IRQ_STATUS.OVERFLOW. A record lost without a drop therefore fails, also
+most one and leave after it was made. Second, the drops of every head since the last block
+reset or clear must equal the block's SRV_COUNT_OVERFLOW value read at the
+end, and a head's own drops must set its SRV_IRQ_STATUS.OVERFLOW. A record lost without a drop therefore fails, also
 across a block reset that clears the counters. The end registers are compared
 with what the model held up to 256 cycles before each read: the counters other
-than OVERFLOW, SRV_LAST, SRV_LPOS_WORD, SRV_PITCH and SRV_STATUS (both 0 while
-a head is disabled), the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and
-the writable registers. A block reset clears the model's counters, status,
+than OVERFLOW (the sum of every head's events, an event within 256 cycles of
+a clear counting either way), SRV_LAST_LO (the last record of any head),
+SRV_LPOS_WORD, SRV_PITCH and SRV_STATUS (both 0 while a head is disabled),
+the LOSS, WORD and BAD_FRAME bits of SRV_IRQ_STATUS and the writable
+registers. SRV_LAST_HI must be the upper half of a record that the model
+held at the SRV_LAST_LO read before it in the file, with the lower half that
+read returned, and is not predicted without such a read. A block reset clears the model's counters, status,
 SRV_LAST and SRV_LPOS_WORD. When ``servo_expect.txt`` lists the pattern's LPOS
 words, every word the model finds must be the next of them in each data bit
 that was not erased. Noise can erase a sync bit, so a listed word that is not
@@ -619,7 +629,14 @@ true y at the C-D midpoint, both in µm (PES/256). The rms errors are taken
 over the position samples that the design and the float demodulator both give
 as valid, so both see the same frames. A folder passes when the design's rms
 error is at most 1.3 times the float demodulator's and the design has at least
-95% as many valid samples as the float demodulator. The script prints a line
+95% as many valid samples as the float demodulator. In a folder with
+``servo_words.txt`` (the LPOS runs write every SRV_LPOS_WORD read after a
+WORD status bit), or whose name holds ``lpos``, the script also checks the
+LPOS target. A word of the pattern (``servo_lpos_h<h>.txt``) counts when
+the head made a record of each of its 36 frames in one stretch of LOCK,
+and words with a removed stripe are left out. The folder fails unless at
+least 100 words count, each of them was read equal to the written word,
+and no other word was read. The script prints a line
 per folder and a summary line, and exits with 1 when a folder fails or cannot
 be read.
 

@@ -1609,7 +1609,9 @@ step. Every run prints its check count.
    * - srv_acquire_1_l1, srv_acquire_12_l1
      - 114, 115
      - PITCH_INIT a quarter of the true pitch on heads 0 and 1 and four times
-       it on heads 2 and 3, at 1 and 12 m/s: lock and good records
+       it on heads 2 and 3, at 1 and 12 m/s: lock and good records. The
+       register is the block's, so each pair is enabled right after its
+       value is written
    * - srv_dropout_f_l1, srv_dropout_r_l1
      - 116, 117
      - Head h loses burst h (A, B, C, D) of one frame and one stripe of burst
@@ -1619,9 +1621,11 @@ step. Every run prints its check count.
        burst, as the chapter reads (heads 2 forward and 3 reverse)
    * - srv_loss_l1
      - 118
-     - Six frames without stripes, LOSS_COUNT 4, 1, 0 and 2: that many bad
-       records with LOCK low on the last, one LOSS, reacquisition within two
-       whole frames, LOSS status, ``irq`` and summary bit 9
+     - Six frames without stripes on one head at a time, nine frames apart,
+       with the block's LOSS_COUNT written as 4, 1, 0 and 2 before heads 0
+       to 3 reach theirs: that many bad records with LOCK low on the last,
+       one LOSS per head, reacquisition within two whole frames, LOSS status,
+       ``irq`` and summary bit 9
    * - srv_disable_l1
      - 119
      - Head 1 disabled just after a frame close: no record of it later than
@@ -1630,15 +1634,20 @@ step. Every run prints its check count.
    * - srv_isolation_l1
      - 120
      - Head 0 three times with the same pattern, the others carrying
-       patterns, noise and nothing, and TREADY low for four frames in the
-       same place. Its records and its OVERFLOW count must be identical,
-       and the stall must have cost it a record
+       patterns, noise (enabled in reverse with PES_K, PES_R0 and interrupt
+       enables of their own) and nothing, and TREADY low for four frames in
+       the same place. Its records, and so its FRAME steps, must be
+       identical, the stall must have cost it a record with its OVERFLOW
+       status bit, and the block's OVERFLOW count must equal the FRAME steps
+       of every head
    * - srv_lpos_f_l1, srv_lpos_r_l1
      - 121, 122
-     - LPOS words at 12 m/s, read every 1,200 cycles: each head's words in
-       order, their count and their ERASED flags against the words that the
-       specification's framer finds in the written bits, erased bits left
-       out. Head 3 loses a stripe in a data frame of its second word.
+     - LPOS words at 12 m/s, each head's WORD status bit polled every 1,200
+       cycles: each head's words in order, the block's counts and the ERASED
+       flags against the words that the specification's framer finds in the
+       written bits, erased bits left out. Head 3 loses a stripe in a data
+       frame of its second word, head 2 one sync frame of it (a sync bit of
+       0, so the word is still found) and head 1 two (the word is lost)
    * - srv_backpressure_l1
      - 123
      - Four heads at 12 m/s with TREADY low 20% of the cycles: no record
@@ -1646,24 +1655,50 @@ step. Every run prints its check count.
    * - srv_overflow_l1
      - 124
      - Four heads on the same frame positions, TREADY low for five frames:
-       each head keeps two records and drops three, OVERFLOW 3 per head with
-       its status bit and ``irq``, and round-robin order after the stall
+       each head keeps two records and drops three, OVERFLOW 12 for the
+       block, each head's status bit and ``irq``, and round-robin order
+       after the stall
    * - srv_reset_block_l1
      - 125
      - Block reset with a record waiting and an APB read in flight, an APB
-       read in the first cycle out of reset, every head disabled with its
-       registers at reset and no record, then lock after a new enable
+       write of SRV_SYNC (a Block register) in the first cycle out of reset
+       read back through every head, every head disabled with its registers
+       at reset and no record, then lock after a new enable
    * - srv_reset_enable_l1
      - 126
      - Head 2's ENABLE low in mid-traffic with a read of its state in the
-       first cycle the port is free (S + 4); SRV_LAST and the counters kept,
-       other heads intact, then FRAME 0, lock and no valid LPOS word after
-       the new enable
+       first cycle the port is free (S + 4); its LPOS word and status kept
+       and no record of it, while SRV_LAST and the FRAMES count follow the
+       other heads' records on the stream, other heads intact, then FRAME 0,
+       lock and no valid LPOS word after the new enable
    * - srv_realign_l1
      - 127
      - ``servo_frame`` moves one cycle later in mid-traffic: the head order
        follows it, every head restarts as on an enable and locks again with
        FRAME 0, and no frame is missed before or after
+   * - srv_scope_l1
+     - 128
+     - Four heads in LOCK at 12 m/s. SRV_FRAME_CFG with LPOS_THR 63 written
+       through head 2's address reads the same through every head and erases
+       the LPOS bit of every head's later records. PES_K 0 written through
+       head 1's address reads back on head 1 only and zeroes head 1's
+       position samples only
+   * - srv_last_l1
+     - 129
+     - SRV_LAST_LO and SRV_LAST_HI read 0 before the first record, and HI
+       reads 0 after a block reset until the first LO read while records
+       arrive. Eight LO reads through the four heads' addresses return the
+       last record taken from the stream by the cycle after the read, and HI,
+       read after five more records or right away, returns its upper half
+   * - srv_counts_l1
+     - 130
+     - Heads 1 and 3 each lose a burst: the block's counters hold the events
+       of all heads, read the same through every head's address, and clear
+       through any head's address, also while records arrive (the count is
+       the records taken since the write's effect). Then head 0 runs four
+       times on the same samples from a block reset, and a write to
+       SRV_COUNT_FRAMES whose edge ends cycle e − 1, e and e + 1 of its
+       second record leaves 1, 1 and 0 (the event in the write's cycle wins)
 
 Results
 ~~~~~~~

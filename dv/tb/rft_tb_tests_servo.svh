@@ -724,10 +724,13 @@ task automatic test_srv_ramp(bit full);
     if (at > last) last = at;
     foreach (seen_d[h][d]) seen_d[h][d] = 0;
   end
-  // SRV_PITCH_INIT is the block's and a head takes it at its enable
+  // SRV_PITCH_INIT is the block's and a head takes it at its enable, whose
+  // visit may lag the enable by the pipeline
   for (int h = 0; h < SRV_HEADS; h++) begin
     srv_write_pitch(h, top[h]);
+    idle(64);
     srv_enable(h);
+    idle(64);
   end
   limit = cycle + last + 400000;
   while (cycle < srv[0].base_cycle + last + 60000 && cycle < limit) begin
@@ -761,16 +764,20 @@ task automatic test_srv_ramp(bit full);
 endtask
 
 // Pitch register a quarter (heads 0 and 1) and four times (heads 2 and 3)
-// the true pitch. SRV_PITCH_INIT is the block's and a head takes it at its
-// enable, so each pair is enabled right after its value is written. SEARCH
-// needs eight intervals to learn the pitch, so the first record may come
-// one whole frame later than with the right value.
+// the true pitch. SRV_PITCH_INIT is the block's, and a head takes it at its
+// enable, so each pair is enabled after its value is written. The second
+// write keeps 64 cycles from every enable, so that it falls in no head's
+// enable visit, which may lag the enable by the pipeline. SEARCH needs eight
+// intervals to learn the pitch, so the first record may come one whole
+// frame later than with the right value.
 task automatic test_srv_acquire(real speed);
   rft_tb_rng pick = new(64'(seed) * 83 + 11);
   srv_plan_heads(15, speed, 2, 20.0, pick);
   for (int h = 0; h < SRV_HEADS; h++) begin
     real pitch = srv_pitch_samples(speed) * ((h < 2) ? 0.25 : 4.0);
+    if (h == 2) idle(64);
     if (h % 2 == 0) apb_write(srv_addr(3 - h, R_SRV_PITCH_INIT), int'(pitch + 0.5));
+    if (h == 2) idle(64);
     srv_enable(h);
   end
   srv_wait_all(6, srv_limit(speed, 6));
