@@ -149,23 +149,26 @@ module rft_fv_srv_out (
   a_last :
   assert property (@(posedge clk) !rst_n || !m_servo_tvalid || m_servo_tlast);
 
-  // Induction helpers: the FIFO's counts follow the harness, the selected
-  // head holds a record while the port is busy, and the watched record sits
-  // in its head's queue behind the records ahead of it.
-  logic [ 7:0] fv_count;
-  logic [ 3:0] fv_oldest;
+  // Induction helpers: the FIFO's occupancy flags follow the harness, the
+  // selected head holds a record while the port is busy, and the watched
+  // record sits in its head's front entry, or in the back entry behind one
+  // record of its head.
+  logic [ 3:0] fv_front_used;
+  logic [ 3:0] fv_back_used;
   logic [ 1:0] fv_sel;
   logic [61:0] fv_stored;
 
-  assign fv_count  = u_out.out_count;
-  assign fv_oldest = u_out.out_oldest;
-  assign fv_sel    = u_out.out_sel;
-  assign fv_stored = u_out.out_entry[{fv_watch_head, fv_oldest[fv_watch_head] ^ fv_ahead[0]}];
+  assign fv_front_used = u_out.out_held;
+  assign fv_back_used = u_out.out_full;
+  assign fv_sel = u_out.out_sel;
+  assign fv_stored = fv_ahead[0] ? u_out.out_back[fv_watch_head] : u_out.out_front[fv_watch_head];
 
   a_counts :
-  assert property (@(posedge clk) !rst_n || (fv_count[1:0] == fv_held[0] &&
-                   fv_count[3:2] == fv_held[1] && fv_count[5:4] == fv_held[2] &&
-                   fv_count[7:6] == fv_held[3]));
+  assert property (@(posedge clk) !rst_n || (
+                   fv_front_used[0] == (fv_held[0] != 2'd0) && fv_back_used[0] == (fv_held[0] == PerHead) &&
+                   fv_front_used[1] == (fv_held[1] != 2'd0) && fv_back_used[1] == (fv_held[1] == PerHead) &&
+                   fv_front_used[2] == (fv_held[2] != 2'd0) && fv_back_used[2] == (fv_held[2] == PerHead) &&
+                   fv_front_used[3] == (fv_held[3] != 2'd0) && fv_back_used[3] == (fv_held[3] == PerHead)));
   a_sel :
   assert property (@(posedge clk) !rst_n || (m_servo_tvalid ? fv_sel == fv_port_head :
                    fv_sel == fv_last));
