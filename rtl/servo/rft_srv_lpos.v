@@ -2,8 +2,9 @@
 // head in LOCK shifts the frame's LPOS bit and erasure into the head's 36-bit
 // window, which rides in a four-entry ring in step with the frame unit's
 // output word. A word is taken when the sync pattern sits at the old end
-// (forward) or reversed at the new end (reverse), once 36 bits have come in
-// since LOCK was entered and since the last word.
+// (forward) or reversed at the new end (reverse) with at most one of its bits
+// erased, once 36 bits have come in since LOCK was entered and since the last
+// word.
 module rft_srv_lpos (
     clk,
     rst_n,
@@ -34,15 +35,17 @@ module rft_srv_lpos (
   localparam integer WAIT_W = 6;
   localparam integer LPOS_REG_W = DATA_W + 2;
 
-  // ring word: bits, erasures (newest in bit 0) and the shifts still owed
+  // Ring word: the 35 newest bits and erasures (newest in bit 0) and the
+  // shifts still owed. The frame's own bit completes the window of 36.
+  localparam integer HIST = BITS - 1;
   localparam integer R_BITS = 0;
-  localparam integer R_ERASED = R_BITS + BITS;
-  localparam integer R_WAIT = R_ERASED + BITS;
+  localparam integer R_ERASED = R_BITS + HIST;
+  localparam integer R_WAIT = R_ERASED + HIST;
   localparam integer RING_W = R_WAIT + WAIT_W;
 
   localparam [WAIT_W-1:0] WAIT_FULL = BITS[WAIT_W-1:0];
   localparam [WAIT_W-1:0] WAIT_ONE = 6'd1;
-  localparam [RING_W-1:0] RING_RESET = {WAIT_FULL, {(2 * BITS) {1'b0}}};
+  localparam [RING_W-1:0] RING_RESET = {WAIT_FULL, {(2 * HIST) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -80,6 +83,23 @@ module rft_srv_lpos (
     end
   endfunction
 
+  // At most one bit set
+  function at_most_one;
+    input [SW-1:0] value;
+    integer i;
+    reg seen;
+    reg twice;
+    begin
+      seen  = 1'b0;
+      twice = 1'b0;
+      for (i = 0; i < SW; i = i + 1) begin
+        twice = twice || (seen && value[i]);
+        seen  = seen || value[i];
+      end
+      at_most_one = !twice;
+    end
+  endfunction
+
   // configuration of the head of the word
   reg enable_s0;
   reg rev_s0;
@@ -107,17 +127,17 @@ module rft_srv_lpos (
   reg [RING_W-1:0] ring_next_s0;
 
   wire shift_s0 = frm_close && enable_s0;
-  wire [BITS-1:0] bits_s0 = {ring_s0[R_BITS+:BITS-1], frm_lpos_bit};
-  wire [BITS-1:0] erased_s0 = {ring_s0[R_ERASED+:BITS-1], frm_lpos_erased};
+  wire [BITS-1:0] bits_s0 = {ring_s0[R_BITS+:HIST], frm_lpos_bit};
+  wire [BITS-1:0] erased_s0 = {ring_s0[R_ERASED+:HIST], frm_lpos_erased};
   wire [WAIT_W-1:0] wait_s0 = ring_s0[R_WAIT+:WAIT_W];
   wire ready_s0 = wait_s0 <= WAIT_ONE;
 
-  // sync pattern at the old end forward, reversed at the new end in reverse
-  wire match_forward_s0 = bits_s0[BITS-1-:SW] == sync_s0 && erased_s0[BITS-1-:SW] == {SW{1'b0}};
-  wire match_reverse_s0 = bits_s0[SW-1:0] == reverse_sync(
-      sync_s0
-  ) && erased_s0[SW-1:0] == {SW{1'b0}};
-  wire word_s0 = shift_s0 && ready_s0 && (rev_s0 ? match_reverse_s0 : match_forward_s0);
+  // Sync bits in the order of SRV_SYNC: the oldest 8 forward, the newest 8
+  // read back to front in reverse. One of them may be erased.
+  wire [SW-1:0] sync_bits_s0 = rev_s0 ? reverse_sync(bits_s0[SW-1:0]) : bits_s0[BITS-1-:SW];
+  wire [SW-1:0] sync_erased_s0 = rev_s0 ? erased_s0[SW-1:0] : erased_s0[BITS-1-:SW];
+  wire match_s0 = sync_bits_s0 == sync_s0 && at_most_one(sync_erased_s0);
+  wire word_s0 = shift_s0 && ready_s0 && match_s0;
   wire [DATA_W-1:0] data_s0 = rev_s0 ? reverse_data(bits_s0[BITS-1:SW]) : bits_s0[DATA_W-1:0];
   wire data_erased_s0 = rev_s0 ? |erased_s0[BITS-1:SW] : |erased_s0[DATA_W-1:0];
 
@@ -126,8 +146,8 @@ module rft_srv_lpos (
   always @* begin
     ring_next_s0 = ring_s0;
     if (shift_s0) begin
-      ring_next_s0[R_BITS+:BITS]   = bits_s0;
-      ring_next_s0[R_ERASED+:BITS] = erased_s0;
+      ring_next_s0[R_BITS+:HIST]   = bits_s0[HIST-1:0];
+      ring_next_s0[R_ERASED+:HIST] = erased_s0[HIST-1:0];
       ring_next_s0[R_WAIT+:WAIT_W] = ready_s0 ? {WAIT_W{1'b0}} : wait_s0 - WAIT_ONE;
     end
     if (word_s0 || (frm_loss && frm_close) || !frm_lock || !enable_s0) begin
