@@ -456,7 +456,7 @@ function automatic void srv_words_of_truth(int h, int first, int last, ref logic
     int          i = frame_of_record[k];
     if (i < 0 || i >= srv[h].frame_index.size()) continue;
     dropped = srv[h].frame_drop[i] != 0;
-    noisy = with_erasures && record[SRV_REC_LPOS_ERASED];
+    noisy   = with_erasures && record[SRV_REC_LPOS_ERASED];
     if (dropped) window.push_back(1'b0);
     else if (noisy) window.push_back(record[SRV_REC_LPOS_BIT]);
     else window.push_back(srv[h].frame_lpos[i]);
@@ -609,12 +609,12 @@ task automatic srv_check_counts(int bad, int loss, int overflow, string what);
         ));
 endtask
 
-// Cycle positioning: returns early in cycle target, so that the next APB
+// Cycle positioning: returns early in cycle at_cycle, so that the next APB
 // access has its setup phase in that cycle
-task automatic srv_wait_cycle(longint target);
+task automatic srv_wait_cycle(longint at_cycle);
   forever begin
     #(ClockPeriod * 0.05);
-    if (cycle >= target) break;
+    if (cycle >= at_cycle) break;
     @(posedge clk);
   end
 endtask
@@ -624,7 +624,8 @@ endtask
 // record taken in cycles after from up to last, or 0
 function automatic logic [63:0] srv_last_taken(longint from, longint last);
   logic [63:0] value = '0;
-  foreach (srv_rec_data[k]) if (srv_rec_cycle[k] > from && srv_rec_cycle[k] <= last) value = srv_rec_data[k];
+  foreach (srv_rec_data[k])
+  if (srv_rec_cycle[k] > from && srv_rec_cycle[k] <= last) value = srv_rec_data[k];
   return value;
 endfunction
 
@@ -640,8 +641,8 @@ endfunction
 function automatic int srv_frame_gaps(int h, int first);
   int gaps = 0;
   for (int k = first + 1; k < srv_head_data[h].size(); k++) begin
-    gaps += (srv_field(srv_head_data[h][k], SRV_REC_FRAME_LSB, SRV_FCOUNT_W) - srv_field(
-        srv_head_data[h][k-1], SRV_REC_FRAME_LSB, SRV_FCOUNT_W) + 255) % 256;
+    gaps += (srv_field(srv_head_data[h][k], SRV_REC_FRAME_LSB, SRV_FCOUNT_W) -
+             srv_field(srv_head_data[h][k-1], SRV_REC_FRAME_LSB, SRV_FCOUNT_W) + 255) % 256;
   end
   return gaps;
 endfunction
@@ -962,8 +963,8 @@ task automatic test_srv_isolation();
     // starts, so that head 0's enable keeps its place in the pattern
     for (int h = 1; h < SRV_HEADS && run == 1; h++) begin
       srv_reverse[h] = 1'b1;
-      apb_write(srv_addr(h, R_SRV_PES_K), 32'(values.below(32'h1_0000)));
-      apb_write(srv_addr(h, R_SRV_PES_R0), 32'(values.below(32'h1_0000)));
+      apb_write(srv_addr(h, R_SRV_PES_K), values.below(32'h1_0000));
+      apb_write(srv_addr(h, R_SRV_PES_R0), values.below(32'h1_0000));
       apb_write(srv_addr(h, R_SRV_IRQ_ENABLE), 32'hF);
     end
     srv_plan_heads(1, 12.0, 0, 20.0, pick);
@@ -1105,16 +1106,17 @@ task automatic test_srv_lpos(int reverse_mode, int words_wanted, real snr, bit d
     all_words += words.size();
   end
   srv_count(0, SRV_EVT_WORD, count);
-  check(count == all_words, $sformatf("lpos: WORDS count %0d, the heads' words %0d", count,
-                                      all_words));
+  check(count == all_words, $sformatf(
+        "lpos: WORDS count %0d, the heads' words %0d", count, all_words));
   srv_count(3, SRV_EVT_ERASED, count);
   check(count == all_erased, $sformatf("lpos: ERASED count %0d, expected %0d", count, all_erased));
   if (srv_dump) begin
     fd = $fopen({case_dir, "/servo_words.txt"}, "w");
     $fdisplay(fd, "# head cycle value of every SRV_LPOS_WORD read after a WORD status bit");
-    for (int h = 0; h < SRV_HEADS; h++)
-    foreach (srv_lpos_seen[h][j])
-    $fdisplay(fd, "%0d %0d %08h", h, srv_lpos_cycle[h][j], srv_lpos_seen[h][j]);
+    for (int h = 0; h < SRV_HEADS; h++) begin
+      foreach (srv_lpos_seen[h][j])
+      $fdisplay(fd, "%0d %0d %08h", h, srv_lpos_cycle[h][j], srv_lpos_seen[h][j]);
+    end
     $fclose(fd);
   end
   srv_check_all(SrvPesTol, "lpos");
@@ -1308,10 +1310,10 @@ task automatic test_srv_reset_enable();
   apb_read(srv_addr(h, R_SRV_IRQ_STATUS), status_before);
   apb_read(srv_addr(h, R_SRV_COUNT_BASE), frames_before);
   first = apb.setup_cycle;
-  kept = srv_head_data[h].size();
+  kept  = srv_head_data[h].size();
   idle(int'(2.0 * 4.0 * SrvFrameUm / (12.0 * SrvSampleUs)));
   apb_read(srv_addr(h + 1, R_SRV_COUNT_BASE), frames_after);
-  check(frames_after == frames_before + 32'(srv_taken_between(first + 2, apb.setup_cycle + 1)),
+  check(frames_after == frames_before + srv_taken_between(first + 2, apb.setup_cycle + 1),
         $sformatf(
         "reset enable: FRAMES count %0d, then %0d, with %0d records taken in between",
         frames_before,
@@ -1429,16 +1431,16 @@ task automatic test_srv_regs();
       values[0] = 32'(pick.next64());
       apb_write(srv_addr(i % SRV_HEADS, rows[i].offset), values[0]);
       for (int h = 0; h < SRV_HEADS; h++)
-        apb_read_check(srv_addr(h, rows[i].offset), values[0] & rows[i].mask);
+      apb_read_check(srv_addr(h, rows[i].offset), values[0] & rows[i].mask);
       apb_write(srv_addr((i + 1) % SRV_HEADS, rows[i].offset), rows[i].reset);
       for (int h = 0; h < SRV_HEADS; h++)
-        apb_read_check(srv_addr(h, rows[i].offset), rows[i].reset);
+      apb_read_check(srv_addr(h, rows[i].offset), rows[i].reset);
       continue;
     end
     apb_write(srv_addr(i % SRV_HEADS, rows[i].offset), ~rows[i].reset);
     for (int h = 0; h < SRV_HEADS; h++)
-      apb_read_check(srv_addr(h, rows[i].offset),
-                     (h == i % SRV_HEADS) ? ~rows[i].reset & rows[i].mask : rows[i].reset);
+    apb_read_check(srv_addr(h, rows[i].offset),
+                   (h == i % SRV_HEADS) ? ~rows[i].reset & rows[i].mask : rows[i].reset);
     for (int h = 0; h < SRV_HEADS; h++) begin
       values[h] = 32'(pick.next64());
       apb_write(srv_addr(h, rows[i].offset), values[h]);
@@ -1541,7 +1543,8 @@ task automatic test_srv_scope();
   end
   // a record taken this late closed its frame after both writes
   for (int h = 0; h < SRV_HEADS; h++) first[h] = srv_head_data[h].size();
-  for (int h = 0; h < SRV_HEADS; h++) srv_wait_frames(h, srv[h].frames_done + 5, srv_limit(12.0, 5));
+  for (int h = 0; h < SRV_HEADS; h++)
+    srv_wait_frames(h, srv[h].frames_done + 5, srv_limit(12.0, 5));
   srv_drain();
   for (int h = 0; h < SRV_HEADS; h++) begin
     int after = 0;
@@ -1557,7 +1560,11 @@ task automatic test_srv_scope();
             srv_head_cycle[h][k]
             ));
       if (!record[SRV_REC_PES1_VALID] || !record[SRV_REC_PES2_VALID]) continue;
-      if (srv_signed16(record, SRV_REC_PES1_LSB) != 0 || srv_signed16(record, SRV_REC_PES2_LSB) != 0)
+      if (srv_signed16(
+              record, SRV_REC_PES1_LSB
+          ) != 0 || srv_signed16(
+              record, SRV_REC_PES2_LSB
+          ) != 0)
         nonzero++;
     end
     check(after >= 3, $sformatf("scope: head %0d sent %0d records after the writes", h, after));
@@ -1568,8 +1575,9 @@ task automatic test_srv_scope();
       check(nonzero > 0, $sformatf(
             "scope: head %0d sent only position samples of 0 after head 1's PES_K write", h));
     // the position of head 1 is 0, so its PES is not compared with the truth
-    check(srv_check_run(h, srv_run_start[h], srv_head_data[h].size(), (h == 1) ? 0.0 : SrvPesTol,
-                        "scope") == 0, $sformatf("scope: head %0d missed frames", h));
+    check(srv_check_run(
+          h, srv_run_start[h], srv_head_data[h].size(), (h == 1) ? 0.0 : SrvPesTol, "scope") == 0,
+          $sformatf("scope: head %0d missed frames", h));
   end
   srv_check_counts(0, 0, 0, "scope");
   srv_finish();
@@ -1638,14 +1646,16 @@ task automatic test_srv_counts();
   srv_wait_all(10, srv_limit(12.0, 10));
   srv_drain();
   srv_check_all(SrvPesTol, "counts");
-  check(srv_bad_frames[0] == 0 && srv_bad_frames[1] == 1 && srv_bad_frames[2] == 0 &&
-        srv_bad_frames[3] == 1, "counts: the bad frames are not those of the dropped bursts");
+  check(
+      srv_bad_frames[0] == 0 && srv_bad_frames[1] == 1 && srv_bad_frames[2] == 0 &&
+        srv_bad_frames[3] == 1,
+      "counts: the bad frames are not those of the dropped bursts");
   srv_check_counts(2, 0, 0, "counts");
   for (int e = 0; e < SRV_NUM_COUNTS; e++) begin
     logic [31:0] first;
     apb_read(srv_addr(0, R_SRV_COUNT_BASE + 12'(4 * e)), first);
     for (int h = 1; h < SRV_HEADS; h++)
-      apb_read_check(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * e)), first);
+    apb_read_check(srv_addr(h, R_SRV_COUNT_BASE + 12'(4 * e)), first);
   end
   apb_write(srv_addr(2, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
   apb_read_check(srv_addr(1, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_BAD)), 32'h0);
@@ -1656,7 +1666,7 @@ task automatic test_srv_counts();
   cleared = apb.setup_cycle;
   srv_wait_all(srv[0].frames_done + 3, srv_limit(12.0, 3));
   apb_read(srv_addr(1, R_SRV_COUNT_BASE + 12'(4 * SRV_EVT_FRAME)), value);
-  check(value == 32'(srv_taken_between(cleared + 2, apb.setup_cycle + 1)) && value > 0, $sformatf(
+  check(value == srv_taken_between(cleared + 2, apb.setup_cycle + 1) && value > 0, $sformatf(
         "counts: FRAMES count %0d after a clear, %0d records made since",
         value,
         srv_taken_between(
