@@ -39,14 +39,19 @@ lib/rft_reset_sync.v
 ram/rft_ram_1r1w.v
 servo/rft_servo.v
 servo/rft_srv_acc.v
+servo/rft_srv_burst.v
+servo/rft_srv_close.v
 servo/rft_srv_cond.v
 servo/rft_srv_div.v
 servo/rft_srv_frame.v
+servo/rft_srv_lock.v
 servo/rft_srv_lpos.v
 servo/rft_srv_out.v
 servo/rft_srv_pos.v
 servo/rft_srv_pulse.v
 servo/rft_srv_regs.v
+servo/rft_srv_search.v
+servo/rft_srv_sums.v
 servo/rft_srv_weights.v
 top/rft_ctrl.v
 top/rft_out.v

@@ -27,7 +27,12 @@ rft_servo      Servo top: the units below and their wiring
 rft_srv_cond   Input slots, DC removal, moving sum, amplitude, threshold
 rft_srv_pulse  Extrema, pulse times, stripe pairing
 rft_srv_div    Divider shared by the fractions and the ratios
-rft_srv_frame  Bursts, pitch, SEARCH and LOCK, frame accumulators, D
+rft_srv_frame  Frame ring of the heads: bursts, pitch, frame timing, D
+rft_srv_burst  Stripe interval, burst timeout and frame window compares
+rft_srv_search SEARCH interval history, pitch and 5-5-4-4 pattern match
+rft_srv_lock   LOCK burst placement, frame verdict, pitch and LPOS bit
+rft_srv_sums   Frame accumulators (rft_srv_acc, rft_srv_weights)
+rft_srv_close  Close word to the LPOS framer and ratios, head status
 rft_srv_lpos   LPOS word framer
 rft_srv_pos    Ratios, PES, speed and the record
 rft_srv_out    FIFO with two entries per head, round-robin stream

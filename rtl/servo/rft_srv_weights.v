@@ -1,12 +1,15 @@
 // Weights of one stripe in the six frame sums, from its burst kind in forward
 // naming and its stripe number. A head in reverse adds the negated stripe
-// time, so its weights come out with the sign turned.
+// time, so its weights come out with the sign turned. Only L has weights of
+// both sizes, so only its size is given.
 module rft_srv_weights (
     wt_enable,
     wt_kind,
     wt_number,
     wt_reverse,
-    wt_codes
+    wt_used,
+    wt_negative,
+    wt_double
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,7 +44,9 @@ module rft_srv_weights (
   input wire [1:0] wt_kind;
   input wire [NUMBER_W-1:0] wt_number;
   input wire wt_reverse;
-  output reg [NUM_ACC*WT_W-1:0] wt_codes;
+  output reg [NUM_ACC-1:0] wt_used;
+  output reg [NUM_ACC-1:0] wt_negative;
+  output wire wt_double;
 
   reg [NUM_ACC*WT_W-1:0] weights;
   integer k;
@@ -153,10 +158,12 @@ module rft_srv_weights (
 
   // sign turned in reverse
   always @* begin
-    wt_codes = weights;
     for (k = 0; k < NUM_ACC; k = k + 1) begin
-      wt_codes[k*WT_W+1] = weights[k*WT_W+1] ^ (wt_reverse && weights[k*WT_W+2]);
+      wt_used[k] = weights[k*WT_W+2];
+      wt_negative[k] = weights[k*WT_W+1] ^ wt_reverse;
     end
   end
+
+  assign wt_double = weights[ACC_L*WT_W];
 
 endmodule
