@@ -624,8 +624,9 @@ endtask
 // record taken in cycles after from up to last, or 0
 function automatic logic [63:0] srv_last_taken(longint from, longint last);
   logic [63:0] value = '0;
-  foreach (srv_rec_data[k])
-  if (srv_rec_cycle[k] > from && srv_rec_cycle[k] <= last) value = srv_rec_data[k];
+  foreach (srv_rec_data[k]) begin
+    if (srv_rec_cycle[k] > from && srv_rec_cycle[k] <= last) value = srv_rec_data[k];
+  end
   return value;
 endfunction
 
@@ -1430,17 +1431,20 @@ task automatic test_srv_regs();
     if (srv_block_scope(rows[i].offset)) begin
       values[0] = 32'(pick.next64());
       apb_write(srv_addr(i % SRV_HEADS, rows[i].offset), values[0]);
-      for (int h = 0; h < SRV_HEADS; h++)
-      apb_read_check(srv_addr(h, rows[i].offset), values[0] & rows[i].mask);
+      for (int h = 0; h < SRV_HEADS; h++) begin
+        apb_read_check(srv_addr(h, rows[i].offset), values[0] & rows[i].mask);
+      end
       apb_write(srv_addr((i + 1) % SRV_HEADS, rows[i].offset), rows[i].reset);
-      for (int h = 0; h < SRV_HEADS; h++)
-      apb_read_check(srv_addr(h, rows[i].offset), rows[i].reset);
+      for (int h = 0; h < SRV_HEADS; h++) begin
+        apb_read_check(srv_addr(h, rows[i].offset), rows[i].reset);
+      end
       continue;
     end
     apb_write(srv_addr(i % SRV_HEADS, rows[i].offset), ~rows[i].reset);
-    for (int h = 0; h < SRV_HEADS; h++)
-    apb_read_check(srv_addr(h, rows[i].offset),
-                   (h == i % SRV_HEADS) ? ~rows[i].reset & rows[i].mask : rows[i].reset);
+    for (int h = 0; h < SRV_HEADS; h++) begin
+      apb_read_check(srv_addr(h, rows[i].offset),
+                     (h == i % SRV_HEADS) ? ~rows[i].reset & rows[i].mask : rows[i].reset);
+    end
     for (int h = 0; h < SRV_HEADS; h++) begin
       values[h] = 32'(pick.next64());
       apb_write(srv_addr(h, rows[i].offset), values[h]);
