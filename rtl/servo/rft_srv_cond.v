@@ -3,7 +3,8 @@
 // cycle forces one inactive visit on every head so that each restarts. Each
 // head's sample then loses its DC estimate, joins an integrate-and-dump
 // window of 2^D samples, and every completed window updates the amplitude
-// tracker and the threshold. The per-head state rides in four-entry rings.
+// tracker and the threshold. The per-head state rides in four-entry rings,
+// in which only the run flag is reset: a head's first sample loads the rest.
 module rft_srv_cond (
     clk,
     rst_n,
@@ -62,12 +63,12 @@ module rft_srv_cond (
   input wire [SRV_HEADS*SRV_THR_W-1:0] srv_amp_init;
   input wire [SRV_HEADS*SRV_D_W-1:0] frm_d;
   output reg [SRV_HEAD_W-1:0] cond_head;
-  output reg cond_active;
-  output reg [SRV_COUNT_W-1:0] cond_count;
+  output wire cond_active;
+  output wire [SRV_COUNT_W-1:0] cond_count;
   output reg cond_y_valid;
   output reg [SRV_Y_W-1:0] cond_y;
   output reg [SRV_THR_W-1:0] cond_thr;
-  output reg [SRV_D_W-1:0] cond_d;
+  output wire [SRV_D_W-1:0] cond_d;
   output reg cond_restart;
   output reg [SRV_HEADS*AMP_INT_W-1:0] cond_amp;
 
@@ -80,11 +81,9 @@ module rft_srv_cond (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cond_x_s1 <= {SRV_ADC_W{1'b0}};
       cond_frame_s1 <= 1'b0;
       cond_en_s1 <= {SRV_HEADS{1'b0}};
     end else begin
-      cond_x_s1 <= servo_sample;
       cond_frame_s1 <= servo_frame;
       cond_en_s1 <= srv_enable;
     end
@@ -115,7 +114,6 @@ module rft_srv_cond (
       cond_head_s2 <= {SRV_HEAD_W{1'b0}};
       cond_active_s2 <= 1'b0;
       cond_low_s2 <= 1'b0;
-      cond_x_s2 <= {SRV_ADC_W{1'b0}};
     end else begin
       cond_slot_s2 <= cond_slot_s1;
       if (cond_realign_s1) cond_hold <= REALIGN_HOLD;
@@ -127,8 +125,13 @@ module rft_srv_cond (
       cond_head_s2 <= cond_slot_s1;
       cond_active_s2 <= cond_active_s1;
       cond_low_s2 <= cond_low_seen[cond_slot_s1];
-      cond_x_s2 <= cond_x_s1;
     end
+  end
+
+  // samples
+  always @(posedge clk) begin
+    cond_x_s1 <= servo_sample;
+    cond_x_s2 <= cond_x_s1;
   end
 
   // ring state read in stage 2
@@ -227,99 +230,68 @@ module rft_srv_cond (
   reg cond_wrestart_s5;
   reg [SRV_DC_W-1:0] cond_c_s5;
 
+  // The run flag of an entry is the active flag of its word.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_run_s3 <= 1'b0;
-      cond_n_s3 <= {SRV_COUNT_W{1'b0}};
-      cond_win_s3 <= {WIN_W{1'b0}};
-      cond_acc_s3 <= {SRV_Y_W{1'b0}};
-      cond_dwin_s3 <= {SRV_D_W{1'b0}};
-      cond_dreq_s3 <= {SRV_D_W{1'b0}};
-      cond_dseen_s3 <= {SRV_D_W{1'b0}};
-      cond_wrestart_s3 <= 1'b0;
-      cond_c_s3 <= {SRV_DC_W{1'b0}};
       cond_run_s4 <= 1'b0;
-      cond_n_s4 <= {SRV_COUNT_W{1'b0}};
-      cond_win_s4 <= {WIN_W{1'b0}};
-      cond_acc_s4 <= {SRV_Y_W{1'b0}};
-      cond_dwin_s4 <= {SRV_D_W{1'b0}};
-      cond_dreq_s4 <= {SRV_D_W{1'b0}};
-      cond_dseen_s4 <= {SRV_D_W{1'b0}};
-      cond_wrestart_s4 <= 1'b0;
-      cond_c_s4 <= {SRV_DC_W{1'b0}};
       cond_run_s5 <= 1'b0;
-      cond_n_s5 <= {SRV_COUNT_W{1'b0}};
-      cond_win_s5 <= {WIN_W{1'b0}};
-      cond_acc_s5 <= {SRV_Y_W{1'b0}};
-      cond_dwin_s5 <= {SRV_D_W{1'b0}};
-      cond_dreq_s5 <= {SRV_D_W{1'b0}};
-      cond_dseen_s5 <= {SRV_D_W{1'b0}};
-      cond_wrestart_s5 <= 1'b0;
-      cond_c_s5 <= {SRV_DC_W{1'b0}};
       cond_run_s6 <= 1'b0;
-      cond_n_s6 <= {SRV_COUNT_W{1'b0}};
-      cond_win_s6 <= {WIN_W{1'b0}};
-      cond_acc_s6 <= {SRV_Y_W{1'b0}};
-      cond_dwin_s6 <= {SRV_D_W{1'b0}};
-      cond_dreq_s6 <= {SRV_D_W{1'b0}};
-      cond_dseen_s6 <= {SRV_D_W{1'b0}};
-      cond_wrestart_s6 <= 1'b0;
-      cond_c_s6 <= {SRV_DC_W{1'b0}};
     end else begin
       cond_run_s3 <= cond_take_s2;
-      cond_n_s3 <= cond_first_s2 ? {SRV_COUNT_W{1'b0}} : cond_n_s6 + 16'd1;
-      cond_win_s3 <= cond_wend_s2 ? {WIN_W{1'b0}} : cond_win_used_s2 + 3'd1;
-      cond_acc_s3 <= cond_sum_s2;
-      cond_dwin_s3 <= cond_dwin_s2;
-      cond_dreq_s3 <= cond_dreq_s2;
-      cond_dseen_s3 <= cond_frm_d_s2;
-      cond_wrestart_s3 <= cond_wrestart_s2;
-      cond_c_s3 <= cond_c_next_s2;
       cond_run_s4 <= cond_run_s3;
-      cond_n_s4 <= cond_n_s3;
-      cond_win_s4 <= cond_win_s3;
-      cond_acc_s4 <= cond_acc_s3;
-      cond_dwin_s4 <= cond_dwin_s3;
-      cond_dreq_s4 <= cond_dreq_s3;
-      cond_dseen_s4 <= cond_dseen_s3;
-      cond_wrestart_s4 <= cond_wrestart_s3;
-      cond_c_s4 <= cond_c_s3;
       cond_run_s5 <= cond_run_s4;
-      cond_n_s5 <= cond_n_s4;
-      cond_win_s5 <= cond_win_s4;
-      cond_acc_s5 <= cond_acc_s4;
-      cond_dwin_s5 <= cond_dwin_s4;
-      cond_dreq_s5 <= cond_dreq_s4;
-      cond_dseen_s5 <= cond_dseen_s4;
-      cond_wrestart_s5 <= cond_wrestart_s4;
-      cond_c_s5 <= cond_c_s4;
       cond_run_s6 <= cond_run_s5;
-      cond_n_s6 <= cond_n_s5;
-      cond_win_s6 <= cond_win_s5;
-      cond_acc_s6 <= cond_acc_s5;
-      cond_dwin_s6 <= cond_dwin_s5;
-      cond_dreq_s6 <= cond_dreq_s5;
-      cond_dseen_s6 <= cond_dseen_s5;
-      cond_wrestart_s6 <= cond_wrestart_s5;
-      cond_c_s6 <= cond_c_s5;
     end
+  end
+
+  always @(posedge clk) begin
+    cond_n_s3 <= cond_first_s2 ? {SRV_COUNT_W{1'b0}} : cond_n_s6 + 16'd1;
+    cond_win_s3 <= cond_wend_s2 ? {WIN_W{1'b0}} : cond_win_used_s2 + 3'd1;
+    cond_acc_s3 <= cond_sum_s2;
+    cond_dwin_s3 <= cond_dwin_s2;
+    cond_dreq_s3 <= cond_dreq_s2;
+    cond_dseen_s3 <= cond_frm_d_s2;
+    cond_wrestart_s3 <= cond_wrestart_s2;
+    cond_c_s3 <= cond_c_next_s2;
+    cond_n_s4 <= cond_n_s3;
+    cond_win_s4 <= cond_win_s3;
+    cond_acc_s4 <= cond_acc_s3;
+    cond_dwin_s4 <= cond_dwin_s3;
+    cond_dreq_s4 <= cond_dreq_s3;
+    cond_dseen_s4 <= cond_dseen_s3;
+    cond_wrestart_s4 <= cond_wrestart_s3;
+    cond_c_s4 <= cond_c_s3;
+    cond_n_s5 <= cond_n_s4;
+    cond_win_s5 <= cond_win_s4;
+    cond_acc_s5 <= cond_acc_s4;
+    cond_dwin_s5 <= cond_dwin_s4;
+    cond_dreq_s5 <= cond_dreq_s4;
+    cond_dseen_s5 <= cond_dseen_s4;
+    cond_wrestart_s5 <= cond_wrestart_s4;
+    cond_c_s5 <= cond_c_s4;
+    cond_n_s6 <= cond_n_s5;
+    cond_win_s6 <= cond_win_s5;
+    cond_acc_s6 <= cond_acc_s5;
+    cond_dwin_s6 <= cond_dwin_s5;
+    cond_dreq_s6 <= cond_dreq_s5;
+    cond_dseen_s6 <= cond_dseen_s5;
+    cond_wrestart_s6 <= cond_wrestart_s5;
+    cond_c_s6 <= cond_c_s5;
   end
 
   // word of stage 3
   reg [SRV_HEAD_W-1:0] cond_head_s3;
-  reg cond_active_s3;
   reg cond_y_valid_s3;
   reg cond_restart_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head_s3 <= {SRV_HEAD_W{1'b0}};
-      cond_active_s3 <= 1'b0;
       cond_y_valid_s3 <= 1'b0;
       cond_restart_s3 <= 1'b0;
     end else begin
       cond_head_s3 <= cond_head_s2;
-      cond_active_s3 <= cond_take_s2;
       cond_y_valid_s3 <= cond_take_s2 && cond_wend_s2;
       cond_restart_s3 <= cond_take_s2 && cond_wend_s2 && cond_wrestart_s2;
     end
@@ -330,25 +302,24 @@ module rft_srv_cond (
   wire [MAG_W-1:0] cond_mag_s3 = cond_y_s3[SRV_Y_W-1] ? (~cond_y_s3 + 12'd1) : cond_y_s3;
 
   reg [SRV_HEAD_W-1:0] cond_head_s4;
-  reg cond_active_s4;
   reg cond_y_valid_s4;
-  reg [MAG_W-1:0] cond_mag_s4;
   reg cond_restart_s4;
+  reg [MAG_W-1:0] cond_mag_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head_s4 <= {SRV_HEAD_W{1'b0}};
-      cond_active_s4 <= 1'b0;
       cond_y_valid_s4 <= 1'b0;
-      cond_mag_s4 <= {MAG_W{1'b0}};
       cond_restart_s4 <= 1'b0;
     end else begin
       cond_head_s4 <= cond_head_s3;
-      cond_active_s4 <= cond_active_s3;
       cond_y_valid_s4 <= cond_y_valid_s3;
-      cond_mag_s4 <= cond_y_valid_s3 ? cond_mag_s3 : {MAG_W{1'b0}};
       cond_restart_s4 <= cond_restart_s3;
     end
+  end
+
+  always @(posedge clk) begin
+    cond_mag_s4 <= cond_mag_s3;
   end
 
   // stage 4: amplitude update
@@ -372,14 +343,13 @@ module rft_srv_cond (
 
   reg [SRV_AMP_W-1:0] cond_amp_next_s4;
   always @(*) begin
-    if (!cond_active_s4) cond_amp_next_s4 = {cond_amp_init_s4, {SRV_AMP_FRAC{1'b0}}};
+    if (!cond_run_s4) cond_amp_next_s4 = {cond_amp_init_s4, {SRV_AMP_FRAC{1'b0}}};
     else if (!cond_y_valid_s4) cond_amp_next_s4 = cond_amp_used_s4;
     else if (cond_attack_s4) cond_amp_next_s4 = cond_amp_rise_s4;
     else cond_amp_next_s4 = cond_amp_fall_s4;
   end
 
   reg [SRV_HEAD_W-1:0] cond_head_s5;
-  reg cond_active_s5;
   reg cond_y_valid_s5;
   reg cond_restart_s5;
   reg [SRV_AMP_W-1:0] cond_amp_s5;
@@ -389,28 +359,27 @@ module rft_srv_cond (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head_s5 <= {SRV_HEAD_W{1'b0}};
-      cond_active_s5 <= 1'b0;
       cond_y_valid_s5 <= 1'b0;
       cond_restart_s5 <= 1'b0;
-      cond_amp_s5 <= {SRV_AMP_W{1'b0}};
-      cond_amp_s6 <= {SRV_AMP_W{1'b0}};
-      cond_amp_s7 <= {SRV_AMP_W{1'b0}};
-      cond_amp_s8 <= {SRV_AMP_W{1'b0}};
       cond_amp <= {(SRV_HEADS * AMP_INT_W) {1'b0}};
     end else begin
       cond_head_s5 <= cond_head_s4;
-      cond_active_s5 <= cond_active_s4;
       cond_y_valid_s5 <= cond_y_valid_s4;
       cond_restart_s5 <= cond_restart_s4;
-      cond_amp_s5 <= cond_amp_next_s4;
-      cond_amp_s6 <= cond_amp_s5;
-      cond_amp_s7 <= cond_amp_s6;
-      cond_amp_s8 <= cond_amp_s7;
       for (head = 0; head < SRV_HEADS; head = head + 1) begin
-        if (cond_active_s4 && (cond_head_s4 == head[SRV_HEAD_W-1:0]))
+        if (cond_run_s4 && (cond_head_s4 == head[SRV_HEAD_W-1:0]))
           cond_amp[head*AMP_INT_W+:AMP_INT_W] <= cond_amp_next_s4[SRV_AMP_W-1:SRV_AMP_FRAC];
       end
     end
+  end
+
+  // The amplitude ring is written in every visit, active or not, so it is
+  // loaded before the first active visit reads it.
+  always @(posedge clk) begin
+    cond_amp_s5 <= cond_amp_next_s4;
+    cond_amp_s6 <= cond_amp_s5;
+    cond_amp_s7 <= cond_amp_s6;
+    cond_amp_s8 <= cond_amp_s7;
   end
 
   // stage 5: threshold
@@ -424,30 +393,28 @@ module rft_srv_cond (
   wire [SRV_THR_W-1:0] cond_thr_s5 = (cond_thr_amp_s5 > cond_thr_min_s5) ? cond_thr_amp_s5 : cond_thr_min_s5;
 
   // The ring entries travel with their word, so the output reads the
-  // count, D and window sum from the ring.
+  // window sum of stage 5 and the count and D of stage 6 from the ring.
   wire [SRV_Y_W-1:0] cond_y_s5 = cond_acc_s5 << (2'd3 - cond_dwin_s5);
 
   // output word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head <= {SRV_HEAD_W{1'b0}};
-      cond_active <= 1'b0;
-      cond_count <= {SRV_COUNT_W{1'b0}};
       cond_y_valid <= 1'b0;
       cond_y <= {SRV_Y_W{1'b0}};
       cond_thr <= {SRV_THR_W{1'b0}};
-      cond_d <= {SRV_D_W{1'b0}};
       cond_restart <= 1'b0;
     end else begin
       cond_head <= cond_head_s5;
-      cond_active <= cond_active_s5;
-      cond_count <= cond_active_s5 ? cond_n_s5 : {SRV_COUNT_W{1'b0}};
       cond_y_valid <= cond_y_valid_s5;
       cond_y <= cond_y_valid_s5 ? cond_y_s5 : {SRV_Y_W{1'b0}};
-      cond_d <= cond_active_s5 ? cond_dwin_s5 : {SRV_D_W{1'b0}};
-      cond_thr <= cond_active_s5 ? cond_thr_s5 : {SRV_THR_W{1'b0}};
+      cond_thr <= cond_run_s5 ? cond_thr_s5 : {SRV_THR_W{1'b0}};
       cond_restart <= cond_restart_s5;
     end
   end
+
+  assign cond_active = cond_run_s6;
+  assign cond_count = cond_run_s6 ? cond_n_s6 : {SRV_COUNT_W{1'b0}};
+  assign cond_d = cond_run_s6 ? cond_dwin_s6 : {SRV_D_W{1'b0}};
 
 endmodule
