@@ -152,19 +152,11 @@ module rft_srv_div (
           div_visit_r <= {VISIT_W{1'b0}};
           div_rgo_r <= 1'b0;
           div_fgo_r <= 1'b0;
-          div_rem_r <= {SRV_ACC_W{1'b0}};
-          div_den_r <= {SRV_ACC_W{1'b0}};
-          div_q_r <= {SRV_RATIO_W{1'b0}};
-          div_frem_r <= {FREM_W{1'b0}};
-          div_fden_r <= {FREM_W{1'b0}};
-          div_fq_r <= {FQ_W{1'b0}};
         end else begin
           div_head_r <= div_head_w[stage-1];
           div_active_r <= div_active_w[stage-1];
           div_rgo_r <= div_rgo_w[stage-1];
           div_fgo_r <= div_fgo_w[stage-1];
-          div_den_r <= div_den_w[stage-1];
-          div_fden_r <= div_fden_w[stage-1];
           if (stage == STAGES) begin
             div_run_r <= div_run_w[stage-1] &&
                 !(div_rgo_w[stage-1] && div_visit_w[stage-1] == LAST_VISIT);
@@ -173,23 +165,22 @@ module rft_srv_div (
             div_run_r   <= div_run_w[stage-1];
             div_visit_r <= div_visit_w[stage-1];
           end
-          if (div_rgo_w[stage-1]) begin
-            div_rem_r <= div_ratio_next[SRV_ACC_W-1:0];
-            div_q_r   <= {div_q_w[stage-1][SRV_RATIO_W-2:0], div_ratio_next[SRV_ACC_W]};
-          end else begin
-            div_rem_r <= div_rem_w[stage-1];
-            div_q_r   <= div_q_w[stage-1];
-          end
-          if (div_fgo_w[stage-1]) begin
-            div_frem_r <= div_frac_second[FREM_W-1:0];
-            div_fq_r <= {
-              div_fq_w[stage-1][FQ_W-3:0], div_frac_first[FREM_W], div_frac_second[FREM_W]
-            };
-          end else begin
-            div_frem_r <= {FREM_W{1'b0}};
-            div_fq_r   <= {FQ_W{1'b0}};
-          end
         end
+      end
+
+      // Operands and partial results are read only under their go flags.
+      always @(posedge clk) begin
+        div_den_r  <= div_den_w[stage-1];
+        div_fden_r <= div_fden_w[stage-1];
+        if (div_rgo_w[stage-1]) begin
+          div_rem_r <= div_ratio_next[SRV_ACC_W-1:0];
+          div_q_r   <= {div_q_w[stage-1][SRV_RATIO_W-2:0], div_ratio_next[SRV_ACC_W]};
+        end else begin
+          div_rem_r <= div_rem_w[stage-1];
+          div_q_r   <= div_q_w[stage-1];
+        end
+        div_frem_r <= div_frac_second[FREM_W-1:0];
+        div_fq_r <= {div_fq_w[stage-1][FQ_W-3:0], div_frac_first[FREM_W], div_frac_second[FREM_W]};
       end
 
       assign div_head_w[stage] = div_head_r;
@@ -218,7 +209,7 @@ module rft_srv_div (
   assign div_head = div_head_w[STAGES];
   assign div_active = div_active_w[STAGES];
   assign div_frac_valid = div_fgo_w[STAGES];
-  assign div_frac_f = div_fq_w[STAGES][FQ_W-1:FQ_W-SRV_FRAC_Q_W];
+  assign div_frac_f = div_fgo_w[STAGES] ? div_fq_w[STAGES][FQ_W-1:FQ_W-SRV_FRAC_Q_W] : {SRV_FRAC_Q_W{1'b0}};
   assign div_ratio_q = div_q_w[STAGES];
 
 endmodule
