@@ -3,7 +3,8 @@
 // through one multiplier into its PES. The record leaves with the last PES,
 // or at the close when neither ratio runs. The frame waits in a four-entry
 // ring that follows the divider's slots, and taking r2 first keeps D1 there
-// for the speed.
+// for the speed. Only the ratio state of the ring is reset, because an
+// inactive visit clears the rest before a close can use it.
 module rft_srv_pos (
     clk,
     rst_n,
@@ -47,7 +48,7 @@ module rft_srv_pos (
   localparam [ST_W-1:0] ST_R2 = 2'd2;
   localparam signed [SCALED_W-1:0] PES_MAX = 21'sd32767;
   localparam signed [SCALED_W-1:0] PES_MIN = -21'sd32768;
-  localparam integer RING_W = ST_W + 6 + 2 * SRV_ACC_W + SRV_FCOUNT_W;
+  localparam integer RING_W = 6 + 2 * SRV_ACC_W + SRV_FCOUNT_W;
 
   input wire clk;
   input wire rst_n;
@@ -81,8 +82,7 @@ module rft_srv_pos (
   output wire [SRV_REC_W-1:0] pos_rec;
 
   // Frame state of one head, as it rides in the ring
-  localparam integer F_ST = 0;
-  localparam integer F_V1 = F_ST + ST_W;
+  localparam integer F_V1 = 0;
   localparam integer F_V2 = F_V1 + 1;
   localparam integer F_LPOS = F_V2 + 1;
   localparam integer F_ERASED = F_LPOS + 1;
@@ -96,6 +96,10 @@ module rft_srv_pos (
   // been asked for.
   localparam integer F_PES2 = F_N1;
 
+  reg [ST_W-1:0] pos_st_s1;
+  reg [ST_W-1:0] pos_st_s2;
+  reg [ST_W-1:0] pos_st_s3;
+  reg [ST_W-1:0] pos_st_s4;
   reg [RING_W-1:0] pos_ring_s1;
   reg [RING_W-1:0] pos_ring_s2;
   reg [RING_W-1:0] pos_ring_s3;
@@ -115,13 +119,15 @@ module rft_srv_pos (
       pos_head_s2   <= {SRV_HEAD_W{1'b0}};
       pos_active_s2 <= 1'b0;
       pos_rvalid_s2 <= 1'b0;
-      pos_diff_s2   <= {DIFF_W{1'b0}};
     end else begin
       pos_head_s2   <= div_head;
       pos_active_s2 <= div_active;
       pos_rvalid_s2 <= div_ratio_valid;
-      pos_diff_s2   <= pos_diff_s1;
     end
+  end
+
+  always @(posedge clk) begin
+    pos_diff_s2 <= pos_diff_s1;
   end
 
   // stage 2: gain
@@ -143,13 +149,15 @@ module rft_srv_pos (
       pos_head_s3   <= {SRV_HEAD_W{1'b0}};
       pos_active_s3 <= 1'b0;
       pos_rvalid_s3 <= 1'b0;
-      pos_scaled_s3 <= {SCALED_W{1'b0}};
     end else begin
       pos_head_s3   <= pos_head_s2;
       pos_active_s3 <= pos_active_s2;
       pos_rvalid_s3 <= pos_rvalid_s2;
-      pos_scaled_s3 <= pos_prod_bits_s2[PROD_W-1:PES_SHIFT];
     end
+  end
+
+  always @(posedge clk) begin
+    pos_scaled_s3 <= pos_prod_bits_s2[PROD_W-1:PES_SHIFT];
   end
 
   // stage 3: saturation
@@ -168,20 +176,21 @@ module rft_srv_pos (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_head_s4 <= {SRV_HEAD_W{1'b0}};
+      pos_head_s4   <= {SRV_HEAD_W{1'b0}};
       pos_active_s4 <= 1'b0;
       pos_rvalid_s4 <= 1'b0;
-      pos_pes_s4 <= {SRV_PES_W{1'b0}};
     end else begin
-      pos_head_s4 <= pos_head_s3;
+      pos_head_s4   <= pos_head_s3;
       pos_active_s4 <= pos_active_s3;
       pos_rvalid_s4 <= pos_rvalid_s3;
-      pos_pes_s4 <= pos_pes_s3;
     end
   end
 
+  always @(posedge clk) begin
+    pos_pes_s4 <= pos_pes_s3;
+  end
+
   // stage 4: frame close, ratio requests and the record
-  wire [ST_W-1:0] pos_st_s4 = pos_ring_s4[F_ST+:ST_W];
   wire pos_v1_s4 = pos_ring_s4[F_V1];
   wire [SRV_ACC_W-1:0] pos_n1_s4 = pos_ring_s4[F_N1+:SRV_ACC_W];
   wire [SRV_ACC_W-1:0] pos_d1_s4 = pos_ring_s4[F_D1+:SRV_ACC_W];
@@ -193,6 +202,7 @@ module rft_srv_pos (
   wire pos_r2_done_s4 = pos_active_s4 && pos_rvalid_s4 && (pos_st_s4 == ST_R2);
   wire pos_r1_done_s4 = pos_active_s4 && pos_rvalid_s4 && (pos_st_s4 == ST_R1);
 
+  reg [ST_W-1:0] pos_st_next_s4;
   reg [RING_W-1:0] pos_ring_next_s4;
   reg pos_start_s4;
   reg [SRV_ACC_W-1:0] pos_num_s4;
@@ -200,13 +210,14 @@ module rft_srv_pos (
   reg pos_push_s4;
 
   always @(*) begin
+    pos_st_next_s4 = pos_st_s4;
     pos_ring_next_s4 = pos_ring_s4;
     pos_start_s4 = 1'b0;
     pos_num_s4 = pos_n1_s4;
     pos_den_s4 = pos_d1_s4;
     pos_push_s4 = 1'b0;
     if (!pos_active_s4) begin
-      pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
+      pos_st_next_s4 = ST_IDLE;
       pos_ring_next_s4[F_FCOUNT+:SRV_FCOUNT_W] = {SRV_FCOUNT_W{1'b0}};
     end else if (pos_close_s4) begin
       // A close while a frame still waits would drop that frame, which the
@@ -220,30 +231,30 @@ module rft_srv_pos (
       pos_ring_next_s4[F_N1+:SRV_ACC_W] = frm_n1;
       pos_ring_next_s4[F_D1+:SRV_ACC_W] = frm_d1;
       if (pos_v2_new_s4) begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_R2;
+        pos_st_next_s4 = ST_R2;
         pos_start_s4 = 1'b1;
         pos_num_s4 = frm_n2;
         pos_den_s4 = frm_d2;
       end else if (pos_v1_new_s4) begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_R1;
+        pos_st_next_s4 = ST_R1;
         pos_start_s4 = 1'b1;
         pos_num_s4 = frm_n1;
         pos_den_s4 = frm_d1;
       end else begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
+        pos_st_next_s4 = ST_IDLE;
         pos_push_s4 = 1'b1;
       end
     end else if (pos_r2_done_s4) begin
       pos_ring_next_s4[F_PES2+:SRV_PES_W] = pos_pes_s4;
       if (pos_v1_s4) begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_R1;
-        pos_start_s4 = 1'b1;
+        pos_st_next_s4 = ST_R1;
+        pos_start_s4   = 1'b1;
       end else begin
-        pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
+        pos_st_next_s4 = ST_IDLE;
         pos_push_s4 = 1'b1;
       end
     end else if (pos_r1_done_s4) begin
-      pos_ring_next_s4[F_ST+:ST_W] = ST_IDLE;
+      pos_st_next_s4 = ST_IDLE;
       pos_push_s4 = 1'b1;
     end
   end
@@ -260,32 +271,36 @@ module rft_srv_pos (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_ring_s1 <= {RING_W{1'b0}};
-      pos_ring_s2 <= {RING_W{1'b0}};
-      pos_ring_s3 <= {RING_W{1'b0}};
-      pos_ring_s4 <= {RING_W{1'b0}};
+      pos_st_s1 <= ST_IDLE;
+      pos_st_s2 <= ST_IDLE;
+      pos_st_s3 <= ST_IDLE;
+      pos_st_s4 <= ST_IDLE;
       pos_ratio_start <= 1'b0;
       pos_ratio_head <= {SRV_HEAD_W{1'b0}};
-      pos_ratio_num <= {SRV_ACC_W{1'b0}};
-      pos_ratio_den <= {SRV_ACC_W{1'b0}};
       pos_push_s1 <= 1'b0;
       pos_count_s1 <= 1'b0;
-      pos_pes1_s1 <= {SRV_PES_W{1'b0}};
       pos_rec_head <= {SRV_HEAD_W{1'b0}};
     end else begin
-      pos_ring_s1 <= pos_ring_next_s4;
-      pos_ring_s2 <= pos_ring_counted_s1;
-      pos_ring_s3 <= pos_ring_s2;
-      pos_ring_s4 <= pos_ring_s3;
+      pos_st_s1 <= pos_st_next_s4;
+      pos_st_s2 <= pos_st_s1;
+      pos_st_s3 <= pos_st_s2;
+      pos_st_s4 <= pos_st_s3;
       pos_ratio_start <= pos_start_s4;
       pos_ratio_head <= pos_head_s4;
-      pos_ratio_num <= pos_num_s4;
-      pos_ratio_den <= pos_den_s4;
       pos_push_s1 <= pos_push_s4;
       pos_count_s1 <= pos_push_s4 && pos_enable_s4;
-      pos_pes1_s1 <= pos_pes_s4;
       pos_rec_head <= pos_head_s4;
     end
+  end
+
+  always @(posedge clk) begin
+    pos_ring_s1   <= pos_ring_next_s4;
+    pos_ring_s2   <= pos_ring_counted_s1;
+    pos_ring_s3   <= pos_ring_s2;
+    pos_ring_s4   <= pos_ring_s3;
+    pos_ratio_num <= pos_num_s4;
+    pos_ratio_den <= pos_den_s4;
+    pos_pes1_s1   <= pos_pes_s4;
   end
 
   // record fields: PES1 is always the last result, PES2 the last or the
