@@ -4,7 +4,8 @@
 // and paired with the open stripe, so a stripe word leaves one visit after
 // the sample that found its closing pulse. Each word carries the count of
 // the head's sample before it, so a stripe word names that sample. Per-head
-// state rides in rings.
+// state rides in rings, in which only the flags that qualify the data are
+// reset.
 module rft_srv_pulse (
     clk,
     rst_n,
@@ -78,9 +79,9 @@ module rft_srv_pulse (
   output reg [DEN_W-1:0] pulse_frac_den;
   output reg [SRV_HEAD_W-1:0] pulse_head;
   output reg pulse_active;
-  output reg [SRV_COUNT_W-1:0] pulse_now;
+  output wire [SRV_COUNT_W-1:0] pulse_now;
   output reg pulse_stripe_valid;
-  output reg [SRV_STRIPE_W-1:0] pulse_stripe_time;
+  output wire [SRV_STRIPE_W-1:0] pulse_stripe_time;
 
   // history ring, read in stage 1
   reg [HIST_CNT_W-1:0] pulse_hist_s4;
@@ -140,55 +141,39 @@ module rft_srv_pulse (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
-      pulse_y1_s1   <= {SRV_Y_W{1'b0}};
-      pulse_y2_s1   <= {SRV_Y_W{1'b0}};
-      pulse_side_s1 <= {SIDE_W{1'b0}};
-    end else if (!cond_active) begin
-      pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
-      pulse_y1_s1   <= pulse_y1_s4;
-      pulse_y2_s1   <= pulse_y2_s4;
-      pulse_side_s1 <= pulse_side_s4;
-    end else if (pulse_shift_s0) begin
-      pulse_hist_s1 <= pulse_refill_s0 ? 2'd1 : HIST_FULL;
+      pulse_hist_s2 <= {HIST_CNT_W{1'b0}};
+      pulse_hist_s3 <= {HIST_CNT_W{1'b0}};
+      pulse_hist_s4 <= {HIST_CNT_W{1'b0}};
+    end else begin
+      if (!cond_active) pulse_hist_s1 <= {HIST_CNT_W{1'b0}};
+      else if (pulse_shift_s0) pulse_hist_s1 <= pulse_refill_s0 ? 2'd1 : HIST_FULL;
+      else pulse_hist_s1 <= pulse_hist_s4;
+      pulse_hist_s2 <= pulse_hist_s1;
+      pulse_hist_s3 <= pulse_hist_s2;
+      pulse_hist_s4 <= pulse_hist_s3;
+    end
+  end
+
+  // The samples and their sides are read only under a full history.
+  always @(posedge clk) begin
+    if (pulse_shift_s0) begin
       pulse_y1_s1   <= cond_y;
       pulse_y2_s1   <= pulse_y1_s4;
       pulse_side_s1 <= {pulse_over_s0, pulse_under_s0};
     end else begin
-      pulse_hist_s1 <= pulse_hist_s4;
       pulse_y1_s1   <= pulse_y1_s4;
       pulse_y2_s1   <= pulse_y2_s4;
       pulse_side_s1 <= pulse_side_s4;
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pulse_hist_s2 <= {HIST_CNT_W{1'b0}};
-      pulse_y1_s2   <= {SRV_Y_W{1'b0}};
-      pulse_y2_s2   <= {SRV_Y_W{1'b0}};
-      pulse_side_s2 <= {SIDE_W{1'b0}};
-      pulse_hist_s3 <= {HIST_CNT_W{1'b0}};
-      pulse_y1_s3   <= {SRV_Y_W{1'b0}};
-      pulse_y2_s3   <= {SRV_Y_W{1'b0}};
-      pulse_side_s3 <= {SIDE_W{1'b0}};
-      pulse_hist_s4 <= {HIST_CNT_W{1'b0}};
-      pulse_y1_s4   <= {SRV_Y_W{1'b0}};
-      pulse_y2_s4   <= {SRV_Y_W{1'b0}};
-      pulse_side_s4 <= {SIDE_W{1'b0}};
-    end else begin
-      pulse_hist_s2 <= pulse_hist_s1;
-      pulse_y1_s2   <= pulse_y1_s1;
-      pulse_y2_s2   <= pulse_y2_s1;
-      pulse_side_s2 <= pulse_side_s1;
-      pulse_hist_s3 <= pulse_hist_s2;
-      pulse_y1_s3   <= pulse_y1_s2;
-      pulse_y2_s3   <= pulse_y2_s2;
-      pulse_side_s3 <= pulse_side_s2;
-      pulse_hist_s4 <= pulse_hist_s3;
-      pulse_y1_s4   <= pulse_y1_s3;
-      pulse_y2_s4   <= pulse_y2_s3;
-      pulse_side_s4 <= pulse_side_s3;
-    end
+    pulse_y1_s2   <= pulse_y1_s1;
+    pulse_y2_s2   <= pulse_y2_s1;
+    pulse_side_s2 <= pulse_side_s1;
+    pulse_y1_s3   <= pulse_y1_s2;
+    pulse_y2_s3   <= pulse_y2_s2;
+    pulse_side_s3 <= pulse_side_s2;
+    pulse_y1_s4   <= pulse_y1_s3;
+    pulse_y2_s4   <= pulse_y2_s3;
+    pulse_side_s4 <= pulse_side_s3;
   end
 
   // fraction request and the pulse waiting for it
@@ -199,26 +184,24 @@ module rft_srv_pulse (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pulse_div_head <= {SRV_HEAD_W{1'b0}};
+      pulse_div_head   <= {SRV_HEAD_W{1'b0}};
       pulse_div_active <= 1'b0;
       pulse_frac_valid <= 1'b0;
-      pulse_frac_num <= {NUM_W{1'b0}};
-      pulse_frac_den <= {DEN_W{1'b0}};
-      pulse_now_s1 <= {SRV_COUNT_W{1'b0}};
-      pulse_wait_d_s1 <= {SRV_D_W{1'b0}};
-      pulse_wait_max_s1 <= 1'b0;
-      pulse_wait_dneg_s1 <= 1'b0;
     end else begin
-      pulse_div_head <= cond_head;
+      pulse_div_head   <= cond_head;
       pulse_div_active <= cond_active;
       pulse_frac_valid <= pulse_found_s0;
-      pulse_frac_num <= pulse_p_mag_s0[NUM_W-1:0];
-      pulse_frac_den <= pulse_q_mag_s0[DEN_W-1:0];
-      pulse_now_s1 <= cond_active ? cond_count - 16'd1 : {SRV_COUNT_W{1'b0}};
-      pulse_wait_d_s1 <= cond_d;
-      pulse_wait_max_s1 <= pulse_max_s0;
-      pulse_wait_dneg_s1 <= pulse_dneg_s0;
     end
+  end
+
+  // The count of an inactive word is cleared at the output.
+  always @(posedge clk) begin
+    pulse_frac_num <= pulse_p_mag_s0[NUM_W-1:0];
+    pulse_frac_den <= pulse_q_mag_s0[DEN_W-1:0];
+    pulse_now_s1 <= cond_count - 16'd1;
+    pulse_wait_d_s1 <= cond_d;
+    pulse_wait_max_s1 <= pulse_max_s0;
+    pulse_wait_dneg_s1 <= pulse_dneg_s0;
   end
 
   // waiting pulse ring, one visit long
@@ -242,39 +225,30 @@ module rft_srv_pulse (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_wait_valid_s2 <= 1'b0;
-      pulse_wait_d_s2 <= {SRV_D_W{1'b0}};
-      pulse_wait_max_s2 <= 1'b0;
-      pulse_wait_dneg_s2 <= 1'b0;
       pulse_wait_valid_s3 <= 1'b0;
-      pulse_wait_d_s3 <= {SRV_D_W{1'b0}};
-      pulse_wait_max_s3 <= 1'b0;
-      pulse_wait_dneg_s3 <= 1'b0;
       pulse_wait_valid_s4 <= 1'b0;
-      pulse_wait_d_s4 <= {SRV_D_W{1'b0}};
-      pulse_wait_max_s4 <= 1'b0;
-      pulse_wait_dneg_s4 <= 1'b0;
       pulse_wait_valid_s5 <= 1'b0;
-      pulse_wait_d_s5 <= {SRV_D_W{1'b0}};
-      pulse_wait_max_s5 <= 1'b0;
-      pulse_wait_dneg_s5 <= 1'b0;
     end else begin
       pulse_wait_valid_s2 <= pulse_frac_valid;
-      pulse_wait_d_s2 <= pulse_wait_d_s1;
-      pulse_wait_max_s2 <= pulse_wait_max_s1;
-      pulse_wait_dneg_s2 <= pulse_wait_dneg_s1;
       pulse_wait_valid_s3 <= pulse_wait_valid_s2;
-      pulse_wait_d_s3 <= pulse_wait_d_s2;
-      pulse_wait_max_s3 <= pulse_wait_max_s2;
-      pulse_wait_dneg_s3 <= pulse_wait_dneg_s2;
       pulse_wait_valid_s4 <= pulse_wait_valid_s3;
-      pulse_wait_d_s4 <= pulse_wait_d_s3;
-      pulse_wait_max_s4 <= pulse_wait_max_s3;
-      pulse_wait_dneg_s4 <= pulse_wait_dneg_s3;
       pulse_wait_valid_s5 <= pulse_wait_valid_s4;
-      pulse_wait_d_s5 <= pulse_wait_d_s4;
-      pulse_wait_max_s5 <= pulse_wait_max_s4;
-      pulse_wait_dneg_s5 <= pulse_wait_dneg_s4;
     end
+  end
+
+  always @(posedge clk) begin
+    pulse_wait_d_s2 <= pulse_wait_d_s1;
+    pulse_wait_max_s2 <= pulse_wait_max_s1;
+    pulse_wait_dneg_s2 <= pulse_wait_dneg_s1;
+    pulse_wait_d_s3 <= pulse_wait_d_s2;
+    pulse_wait_max_s3 <= pulse_wait_max_s2;
+    pulse_wait_dneg_s3 <= pulse_wait_dneg_s2;
+    pulse_wait_d_s4 <= pulse_wait_d_s3;
+    pulse_wait_max_s4 <= pulse_wait_max_s3;
+    pulse_wait_dneg_s4 <= pulse_wait_dneg_s3;
+    pulse_wait_d_s5 <= pulse_wait_d_s4;
+    pulse_wait_max_s5 <= pulse_wait_max_s4;
+    pulse_wait_dneg_s5 <= pulse_wait_dneg_s4;
   end
 
   // stage 2: pulse time of the previous visit's pulse
@@ -299,18 +273,18 @@ module rft_srv_pulse (
     if (!rst_n) begin
       pulse_head_s2 <= {SRV_HEAD_W{1'b0}};
       pulse_active_s2 <= 1'b0;
-      pulse_now_s2 <= {SRV_COUNT_W{1'b0}};
       pulse_time_valid_s2 <= 1'b0;
-      pulse_time_max_s2 <= 1'b0;
-      pulse_time_s2 <= {SRV_PULSE_W{1'b0}};
     end else begin
       pulse_head_s2 <= pulse_div_head;
       pulse_active_s2 <= pulse_div_active;
-      pulse_now_s2 <= pulse_now_s1;
       pulse_time_valid_s2 <= pulse_time_valid_s1;
-      pulse_time_max_s2 <= pulse_wait_max_s5;
-      pulse_time_s2 <= pulse_time_s1;
     end
+  end
+
+  always @(posedge clk) begin
+    pulse_now_s2 <= pulse_now_s1;
+    pulse_time_max_s2 <= pulse_wait_max_s5;
+    pulse_time_s2 <= pulse_time_s1;
   end
 
   // stage 3: stripe pairing
@@ -356,53 +330,58 @@ module rft_srv_pulse (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pulse_head_s3 <= {SRV_HEAD_W{1'b0}};
+      pulse_head_s3   <= {SRV_HEAD_W{1'b0}};
       pulse_active_s3 <= 1'b0;
-      pulse_now_s3 <= {SRV_COUNT_W{1'b0}};
-      pulse_close_s3 <= 1'b0;
-      pulse_dt_s3 <= {SRV_PULSE_W{1'b0}};
-      pulse_open_s3 <= 1'b0;
-      pulse_t1_s3 <= {SRV_PULSE_W{1'b0}};
-      pulse_open_s4 <= 1'b0;
-      pulse_t1_s4 <= {SRV_PULSE_W{1'b0}};
-      pulse_open_s5 <= 1'b0;
-      pulse_t1_s5 <= {SRV_PULSE_W{1'b0}};
-      pulse_open_s6 <= 1'b0;
-      pulse_t1_s6 <= {SRV_PULSE_W{1'b0}};
+      pulse_close_s3  <= 1'b0;
+      pulse_open_s3   <= 1'b0;
+      pulse_open_s4   <= 1'b0;
+      pulse_open_s5   <= 1'b0;
+      pulse_open_s6   <= 1'b0;
     end else begin
-      pulse_head_s3 <= pulse_head_s2;
+      pulse_head_s3   <= pulse_head_s2;
       pulse_active_s3 <= pulse_active_s2;
-      pulse_now_s3 <= pulse_now_s2;
-      pulse_close_s3 <= pulse_close_s2;
-      pulse_dt_s3 <= pulse_dt_s2;
-      pulse_open_s3 <= pulse_open_next_s2;
-      pulse_t1_s3 <= pulse_t1_next_s2;
-      pulse_open_s4 <= pulse_open_s3;
-      pulse_t1_s4 <= pulse_t1_s3;
-      pulse_open_s5 <= pulse_open_s4;
-      pulse_t1_s5 <= pulse_t1_s4;
-      pulse_open_s6 <= pulse_open_s5;
-      pulse_t1_s6 <= pulse_t1_s5;
+      pulse_close_s3  <= pulse_close_s2;
+      pulse_open_s3   <= pulse_open_next_s2;
+      pulse_open_s4   <= pulse_open_s3;
+      pulse_open_s5   <= pulse_open_s4;
+      pulse_open_s6   <= pulse_open_s5;
     end
+  end
+
+  // An open stripe's first pulse time is read only while the stripe is open.
+  always @(posedge clk) begin
+    pulse_now_s3 <= pulse_now_s2;
+    pulse_dt_s3  <= pulse_dt_s2;
+    pulse_t1_s3  <= pulse_t1_next_s2;
+    pulse_t1_s4  <= pulse_t1_s3;
+    pulse_t1_s5  <= pulse_t1_s4;
+    pulse_t1_s6  <= pulse_t1_s5;
   end
 
   // stage 4: stripe time, the mean of the two pulse times
   wire [SRV_STRIPE_W-1:0] pulse_stripe_s3 = {pulse_t1_s3, 1'b0} + {1'b0, pulse_dt_s3};
 
+  reg  [ SRV_COUNT_W-1:0] pulse_now_s4;
+  reg  [SRV_STRIPE_W-1:0] pulse_stripe_s4;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_head <= {SRV_HEAD_W{1'b0}};
       pulse_active <= 1'b0;
-      pulse_now <= {SRV_COUNT_W{1'b0}};
       pulse_stripe_valid <= 1'b0;
-      pulse_stripe_time <= {SRV_STRIPE_W{1'b0}};
     end else begin
       pulse_head <= pulse_head_s3;
       pulse_active <= pulse_active_s3;
-      pulse_now <= pulse_now_s3;
       pulse_stripe_valid <= pulse_close_s3;
-      pulse_stripe_time <= pulse_close_s3 ? pulse_stripe_s3 : {SRV_STRIPE_W{1'b0}};
     end
   end
+
+  always @(posedge clk) begin
+    pulse_now_s4 <= pulse_now_s3;
+    pulse_stripe_s4 <= pulse_stripe_s3;
+  end
+
+  assign pulse_now = pulse_active ? pulse_now_s4 : {SRV_COUNT_W{1'b0}};
+  assign pulse_stripe_time = pulse_stripe_valid ? pulse_stripe_s4 : {SRV_STRIPE_W{1'b0}};
 
 endmodule
