@@ -66,8 +66,8 @@ module rft_srv_cond (
   output wire cond_active;
   output wire [SRV_COUNT_W-1:0] cond_count;
   output reg cond_y_valid;
-  output reg [SRV_Y_W-1:0] cond_y;
-  output reg [SRV_THR_W-1:0] cond_thr;
+  output wire [SRV_Y_W-1:0] cond_y;
+  output wire [SRV_THR_W-1:0] cond_thr;
   output wire [SRV_D_W-1:0] cond_d;
   output reg cond_restart;
   output reg [SRV_HEADS*AMP_INT_W-1:0] cond_amp;
@@ -187,6 +187,10 @@ module rft_srv_cond (
   );
   wire signed [SRV_Y_W-1:0] cond_acc_used_s2 = cond_wstart_s2 ? {SRV_Y_W{1'b0}} : cond_acc_s6;
   wire signed [SRV_Y_W-1:0] cond_sum_s2 = cond_acc_used_s2 + {{(SRV_Y_W - SRV_U_W) {cond_u_s2[SRV_U_W-1]}}, cond_u_s2};
+  // A completed window is scaled to eight samples on its way into the ring,
+  // whose sum the next visit no longer reads.
+  wire [SRV_D_W-1:0] cond_scale_s2 = cond_wend_s2 ? 2'd3 - cond_dwin_s2 : 2'd0;
+  wire [SRV_Y_W-1:0] cond_acc_next_s2 = cond_sum_s2 << cond_scale_s2;
 
   wire signed [CDIFF_W-1:0] cond_cdiff_s2 = $signed(
       {cond_x_s2[SRV_ADC_W-1], cond_x_s2, {(SRV_DC_W - SRV_ADC_W) {1'b0}}}
@@ -248,7 +252,7 @@ module rft_srv_cond (
   always @(posedge clk) begin
     cond_n_s3 <= cond_first_s2 ? {SRV_COUNT_W{1'b0}} : cond_n_s6 + 16'd1;
     cond_win_s3 <= cond_wend_s2 ? {WIN_W{1'b0}} : cond_win_used_s2 + 3'd1;
-    cond_acc_s3 <= cond_sum_s2;
+    cond_acc_s3 <= cond_acc_next_s2;
     cond_dwin_s3 <= cond_dwin_s2;
     cond_dreq_s3 <= cond_dreq_s2;
     cond_dseen_s3 <= cond_frm_d_s2;
@@ -297,9 +301,8 @@ module rft_srv_cond (
     end
   end
 
-  // stage 3: scaled window sum and its magnitude
-  wire [SRV_Y_W-1:0] cond_y_s3 = cond_acc_s3 << (2'd3 - cond_dwin_s3);
-  wire [MAG_W-1:0] cond_mag_s3 = cond_y_s3[SRV_Y_W-1] ? (~cond_y_s3 + 12'd1) : cond_y_s3;
+  // stage 3: magnitude of the filtered sample
+  wire [MAG_W-1:0] cond_mag_s3 = cond_acc_s3[SRV_Y_W-1] ? (~cond_acc_s3 + 12'd1) : cond_acc_s3;
 
   reg [SRV_HEAD_W-1:0] cond_head_s4;
   reg cond_y_valid_s4;
@@ -392,28 +395,30 @@ module rft_srv_cond (
   wire [SRV_THR_W-1:0] cond_thr_amp_s5 = cond_thr_prod_s5[THR_PROD_W-1:SRV_SHIFT_W];
   wire [SRV_THR_W-1:0] cond_thr_s5 = (cond_thr_amp_s5 > cond_thr_min_s5) ? cond_thr_amp_s5 : cond_thr_min_s5;
 
-  // The ring entries travel with their word, so the output reads the
-  // window sum of stage 5 and the count and D of stage 6 from the ring.
-  wire [SRV_Y_W-1:0] cond_y_s5 = cond_acc_s5 << (2'd3 - cond_dwin_s5);
-
   // output word
+  reg [SRV_THR_W-1:0] cond_thr_s6;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head <= {SRV_HEAD_W{1'b0}};
       cond_y_valid <= 1'b0;
-      cond_y <= {SRV_Y_W{1'b0}};
-      cond_thr <= {SRV_THR_W{1'b0}};
       cond_restart <= 1'b0;
     end else begin
       cond_head <= cond_head_s5;
       cond_y_valid <= cond_y_valid_s5;
-      cond_y <= cond_y_valid_s5 ? cond_y_s5 : {SRV_Y_W{1'b0}};
-      cond_thr <= cond_run_s5 ? cond_thr_s5 : {SRV_THR_W{1'b0}};
       cond_restart <= cond_restart_s5;
     end
   end
 
+  always @(posedge clk) begin
+    cond_thr_s6 <= cond_thr_s5;
+  end
+
+  // The ring entries travel with their word, so the output reads the
+  // filtered sample, count and D from stage 6 of the ring.
   assign cond_active = cond_run_s6;
+  assign cond_y = cond_y_valid ? cond_acc_s6 : {SRV_Y_W{1'b0}};
+  assign cond_thr = cond_run_s6 ? cond_thr_s6 : {SRV_THR_W{1'b0}};
   assign cond_count = cond_run_s6 ? cond_n_s6 : {SRV_COUNT_W{1'b0}};
   assign cond_d = cond_run_s6 ? cond_dwin_s6 : {SRV_D_W{1'b0}};
 
