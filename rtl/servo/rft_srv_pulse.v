@@ -287,9 +287,11 @@ module rft_srv_pulse (
     pulse_time_s2 <= pulse_time_s1;
   end
 
-  // stage 3: stripe pairing
+  // stage 3: stripe pairing. An entry holds the first pulse time while its
+  // stripe is open, and the stripe time after a second pulse, which the
+  // output reads from the ring two cycles later.
   reg pulse_open_s6;
-  reg [SRV_PULSE_W-1:0] pulse_t1_s6;
+  reg [SRV_STRIPE_W-1:0] pulse_held_s6;
 
   wire [SRV_PITCH_INIT_W-1:0] pulse_pitch_int_s2 = frm_pitch_int[pulse_head_s2*SRV_PITCH_INIT_W+:SRV_PITCH_INIT_W];
   wire [STATE_W-1:0] pulse_state_s2 = frm_state[pulse_head_s2*STATE_W+:STATE_W];
@@ -298,21 +300,25 @@ module rft_srv_pulse (
   wire [LIMIT_W-1:0] pulse_limit_s2 = (pulse_state_s2 == SRV_ST_LOCK) ?
       {pulse_three_p_s2, {(SRV_PULSE_FRAC - 2) {1'b0}}} : SEARCH_SPAN;
   wire pulse_opener_s2 = pulse_time_max_s2 ^ srv_reverse[pulse_head_s2];
-  wire [SRV_PULSE_W-1:0] pulse_dt_s2 = pulse_time_s2 - pulse_t1_s6;
+  wire [SRV_PULSE_W-1:0] pulse_t1_s2 = pulse_held_s6[SRV_PULSE_W-1:0];
+  wire [SRV_PULSE_W-1:0] pulse_dt_s2 = pulse_time_s2 - pulse_t1_s2;
   wire pulse_dt_short_s2 = (pulse_dt_s2[SRV_PULSE_W-1:LIMIT_W] == {(SRV_PULSE_W - LIMIT_W) {1'b0}}) &&
       (pulse_dt_s2[LIMIT_W-1:0] <= pulse_limit_s2);
   wire pulse_close_s2 = pulse_active_s2 && pulse_time_valid_s2 && !pulse_opener_s2 && pulse_open_s6 && pulse_dt_short_s2;
 
+  // stripe time, the mean of the two pulse times
+  wire [SRV_STRIPE_W-1:0] pulse_stripe_s2 = {pulse_t1_s2, 1'b0} + {1'b0, pulse_dt_s2};
+
   reg pulse_open_next_s2;
-  reg [SRV_PULSE_W-1:0] pulse_t1_next_s2;
+  reg [SRV_STRIPE_W-1:0] pulse_held_next_s2;
   always @(*) begin
     pulse_open_next_s2 = pulse_open_s6;
-    pulse_t1_next_s2   = pulse_t1_s6;
+    pulse_held_next_s2 = pulse_held_s6;
     if (!pulse_active_s2) begin
       pulse_open_next_s2 = 1'b0;
     end else if (pulse_time_valid_s2) begin
       pulse_open_next_s2 = pulse_opener_s2;
-      if (pulse_opener_s2) pulse_t1_next_s2 = pulse_time_s2;
+      pulse_held_next_s2 = pulse_opener_s2 ? {1'b0, pulse_time_s2} : pulse_stripe_s2;
     end
   end
 
@@ -320,13 +326,12 @@ module rft_srv_pulse (
   reg pulse_active_s3;
   reg [SRV_COUNT_W-1:0] pulse_now_s3;
   reg pulse_close_s3;
-  reg [SRV_PULSE_W-1:0] pulse_dt_s3;
   reg pulse_open_s3;
-  reg [SRV_PULSE_W-1:0] pulse_t1_s3;
+  reg [SRV_STRIPE_W-1:0] pulse_held_s3;
   reg pulse_open_s4;
-  reg [SRV_PULSE_W-1:0] pulse_t1_s4;
+  reg [SRV_STRIPE_W-1:0] pulse_held_s4;
   reg pulse_open_s5;
-  reg [SRV_PULSE_W-1:0] pulse_t1_s5;
+  reg [SRV_STRIPE_W-1:0] pulse_held_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,21 +353,17 @@ module rft_srv_pulse (
     end
   end
 
-  // An open stripe's first pulse time is read only while the stripe is open.
+  // The held time is read only under the open flag or the stripe flag.
   always @(posedge clk) begin
-    pulse_now_s3 <= pulse_now_s2;
-    pulse_dt_s3  <= pulse_dt_s2;
-    pulse_t1_s3  <= pulse_t1_next_s2;
-    pulse_t1_s4  <= pulse_t1_s3;
-    pulse_t1_s5  <= pulse_t1_s4;
-    pulse_t1_s6  <= pulse_t1_s5;
+    pulse_now_s3  <= pulse_now_s2;
+    pulse_held_s3 <= pulse_held_next_s2;
+    pulse_held_s4 <= pulse_held_s3;
+    pulse_held_s5 <= pulse_held_s4;
+    pulse_held_s6 <= pulse_held_s5;
   end
 
-  // stage 4: stripe time, the mean of the two pulse times
-  wire [SRV_STRIPE_W-1:0] pulse_stripe_s3 = {pulse_t1_s3, 1'b0} + {1'b0, pulse_dt_s3};
-
-  reg  [ SRV_COUNT_W-1:0] pulse_now_s4;
-  reg  [SRV_STRIPE_W-1:0] pulse_stripe_s4;
+  // stage 4: output word
+  reg [SRV_COUNT_W-1:0] pulse_now_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,10 +379,9 @@ module rft_srv_pulse (
 
   always @(posedge clk) begin
     pulse_now_s4 <= pulse_now_s3;
-    pulse_stripe_s4 <= pulse_stripe_s3;
   end
 
   assign pulse_now = pulse_active ? pulse_now_s4 : {SRV_COUNT_W{1'b0}};
-  assign pulse_stripe_time = pulse_stripe_valid ? pulse_stripe_s4 : {SRV_STRIPE_W{1'b0}};
+  assign pulse_stripe_time = pulse_stripe_valid ? pulse_held_s4 : {SRV_STRIPE_W{1'b0}};
 
 endmodule
