@@ -35,7 +35,6 @@ module rft_srv_cond (
 
   localparam integer WIN_W = 3;
   localparam integer CDIFF_W = SRV_DC_W + 1;
-  localparam integer MAG_W = SRV_Y_W;
   localparam integer AMP_SUM_W = SRV_AMP_W + 2;
   localparam integer AMP_INT_W = SRV_AMP_W - SRV_AMP_FRAC;
   localparam integer THR_PROD_W = AMP_INT_W + SRV_SHIFT_W;
@@ -301,13 +300,9 @@ module rft_srv_cond (
     end
   end
 
-  // stage 3: magnitude of the filtered sample
-  wire [MAG_W-1:0] cond_mag_s3 = cond_acc_s3[SRV_Y_W-1] ? (~cond_acc_s3 + 12'd1) : cond_acc_s3;
-
   reg [SRV_HEAD_W-1:0] cond_head_s4;
   reg cond_y_valid_s4;
   reg cond_restart_s4;
-  reg [MAG_W-1:0] cond_mag_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,10 +316,6 @@ module rft_srv_cond (
     end
   end
 
-  always @(posedge clk) begin
-    cond_mag_s4 <= cond_mag_s3;
-  end
-
   // stage 4: amplitude update
   reg [SRV_AMP_W-1:0] cond_amp_s8;
   wire [SRV_THR_W-1:0] cond_amp_init_s4 = srv_amp_init[cond_head_s4*SRV_THR_W+:SRV_THR_W];
@@ -332,14 +323,20 @@ module rft_srv_cond (
   // A visit that is not taken leaves AMP_INIT in the ring, so the first
   // sample after an enable finds it there.
   wire [SRV_AMP_W-1:0] cond_amp_used_s4 = cond_amp_s8;
+  // The filtered sample y sits in stage 4 of the ring, and m = |y| is
+  // taken as (y ^ s) + s with s its sign, the s going into the compare and
+  // the sum as a carry.
+  wire cond_sign_s4 = cond_acc_s4[SRV_Y_W-1];
+  wire [SRV_Y_W-1:0] cond_ones_s4 = cond_acc_s4 ^ {SRV_Y_W{cond_sign_s4}};
   // The attack step A + ((m << 12) - A) >> 2 is taken as (3A + (m << 12)) >> 2,
-  // one three-input sum, and (m << 12) > A as m > A >> 12, so neither waits
-  // for the difference.
-  wire cond_attack_s4 = cond_mag_s4 > cond_amp_used_s4[SRV_AMP_W-1:SRV_AMP_FRAC];
+  // one sum, and (m << 12) > A as m > A >> 12, so neither waits for the
+  // difference.
+  wire cond_attack_s4 = {cond_ones_s4, cond_sign_s4} > {cond_amp_used_s4[SRV_AMP_W-1:SRV_AMP_FRAC], 1'b0};
   // The sum's two low bits fall to the shift.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AMP_SUM_W-1:0] cond_amp_sum_s4 = {2'b00, cond_amp_used_s4} + {1'b0, cond_amp_used_s4, 1'b0} +
-      {2'b00, cond_mag_s4, {SRV_AMP_FRAC{1'b0}}};
+      {2'b00, cond_ones_s4, {SRV_AMP_FRAC{1'b0}}} +
+      {{(AMP_SUM_W - SRV_AMP_FRAC - 1) {1'b0}}, cond_sign_s4, {SRV_AMP_FRAC{1'b0}}};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SRV_AMP_W-1:0] cond_amp_rise_s4 = cond_amp_sum_s4[AMP_SUM_W-1:2];
   wire [SRV_AMP_W-1:0] cond_amp_fall_s4 = cond_amp_used_s4 - (cond_amp_used_s4 >> cond_amp_decay_s4);
@@ -385,19 +382,7 @@ module rft_srv_cond (
     cond_amp_s8 <= cond_amp_s7;
   end
 
-  // stage 5: threshold
-  wire [SRV_SHIFT_W-1:0] cond_thr_frac_s5 = srv_thr_frac[cond_head_s5*SRV_SHIFT_W+:SRV_SHIFT_W];
-  wire [SRV_THR_W-1:0] cond_thr_min_s5 = srv_thr_min[cond_head_s5*SRV_THR_W+:SRV_THR_W];
-  // The product's four fraction bits are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [THR_PROD_W-1:0] cond_thr_prod_s5 = cond_amp_s5[SRV_AMP_W-1:SRV_AMP_FRAC] * cond_thr_frac_s5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SRV_THR_W-1:0] cond_thr_amp_s5 = cond_thr_prod_s5[THR_PROD_W-1:SRV_SHIFT_W];
-  wire [SRV_THR_W-1:0] cond_thr_s5 = (cond_thr_amp_s5 > cond_thr_min_s5) ? cond_thr_amp_s5 : cond_thr_min_s5;
-
   // output word
-  reg [SRV_THR_W-1:0] cond_thr_s6;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head <= {SRV_HEAD_W{1'b0}};
@@ -410,9 +395,16 @@ module rft_srv_cond (
     end
   end
 
-  always @(posedge clk) begin
-    cond_thr_s6 <= cond_thr_s5;
-  end
+  // The threshold is formed at the output from stage 6 of the amplitude
+  // ring, so it needs no register of its own.
+  wire [SRV_SHIFT_W-1:0] cond_thr_frac_s6 = srv_thr_frac[cond_head*SRV_SHIFT_W+:SRV_SHIFT_W];
+  wire [SRV_THR_W-1:0] cond_thr_min_s6 = srv_thr_min[cond_head*SRV_THR_W+:SRV_THR_W];
+  // The product's four fraction bits are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [THR_PROD_W-1:0] cond_thr_prod_s6 = cond_amp_s6[SRV_AMP_W-1:SRV_AMP_FRAC] * cond_thr_frac_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SRV_THR_W-1:0] cond_thr_amp_s6 = cond_thr_prod_s6[THR_PROD_W-1:SRV_SHIFT_W];
+  wire [SRV_THR_W-1:0] cond_thr_s6 = (cond_thr_amp_s6 > cond_thr_min_s6) ? cond_thr_amp_s6 : cond_thr_min_s6;
 
   // The ring entries travel with their word, so the output reads the
   // filtered sample, count and D from stage 6 of the ring.
