@@ -123,12 +123,20 @@ module rft_srv_div (
   assign div_fden_w[0] = {pulse_frac_den, 1'b0};
   assign div_fq_w[0] = {FQ_W{1'b0}};
 
+  // The extremum rules keep |p| <= |q|, so the first step of a fraction only
+  // finds out whether the two are equal.
+  wire div_frac_equal_s0 = {1'b0, pulse_frac_num} == pulse_frac_den;
+  wire [FREM_W:0] div_frac_lead_s0 = div_frac_equal_s0 ? {1'b1, {FREM_W{1'b0}}} :
+      {1'b0, div_frem_w[0][FREM_W-2:0], 1'b0};
+
   genvar stage;
   generate
     for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
       // one ratio step, two fraction steps
       wire [SRV_ACC_W:0] div_ratio_next = ratio_step(div_rem_w[stage-1], div_den_w[stage-1]);
-      wire [FREM_W:0] div_frac_first = frac_step(div_frem_w[stage-1], div_fden_w[stage-1]);
+      wire [FREM_W:0] div_frac_first = (stage == 1) ? div_frac_lead_s0 : frac_step(
+          div_frem_w[stage-1], div_fden_w[stage-1]
+      );
       wire [FREM_W:0] div_frac_second = frac_step(div_frac_first[FREM_W-1:0], div_fden_w[stage-1]);
 
       reg [SRV_HEAD_W-1:0] div_head_r;
