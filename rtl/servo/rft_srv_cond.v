@@ -68,7 +68,7 @@ module rft_srv_cond (
   output wire [SRV_Y_W-1:0] cond_y;
   output wire [SRV_THR_W-1:0] cond_thr;
   output wire [SRV_D_W-1:0] cond_d;
-  output reg cond_restart;
+  output wire cond_restart;
   output reg [SRV_HEADS*AMP_INT_W-1:0] cond_amp;
 
   integer head;
@@ -286,33 +286,27 @@ module rft_srv_cond (
   // word of stage 3
   reg [SRV_HEAD_W-1:0] cond_head_s3;
   reg cond_y_valid_s3;
-  reg cond_restart_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head_s3 <= {SRV_HEAD_W{1'b0}};
       cond_y_valid_s3 <= 1'b0;
-      cond_restart_s3 <= 1'b0;
     end else begin
       cond_head_s3 <= cond_head_s2;
       cond_y_valid_s3 <= cond_take_s2 && cond_wend_s2;
-      cond_restart_s3 <= cond_take_s2 && cond_wend_s2 && cond_wrestart_s2;
     end
   end
 
   reg [SRV_HEAD_W-1:0] cond_head_s4;
   reg cond_y_valid_s4;
-  reg cond_restart_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_head_s4 <= {SRV_HEAD_W{1'b0}};
       cond_y_valid_s4 <= 1'b0;
-      cond_restart_s4 <= 1'b0;
     end else begin
       cond_head_s4 <= cond_head_s3;
       cond_y_valid_s4 <= cond_y_valid_s3;
-      cond_restart_s4 <= cond_restart_s3;
     end
   end
 
@@ -351,7 +345,6 @@ module rft_srv_cond (
 
   reg [SRV_HEAD_W-1:0] cond_head_s5;
   reg cond_y_valid_s5;
-  reg cond_restart_s5;
   reg [SRV_AMP_W-1:0] cond_amp_s5;
   reg [SRV_AMP_W-1:0] cond_amp_s6;
   reg [SRV_AMP_W-1:0] cond_amp_s7;
@@ -360,12 +353,10 @@ module rft_srv_cond (
     if (!rst_n) begin
       cond_head_s5 <= {SRV_HEAD_W{1'b0}};
       cond_y_valid_s5 <= 1'b0;
-      cond_restart_s5 <= 1'b0;
       cond_amp <= {(SRV_HEADS * AMP_INT_W) {1'b0}};
     end else begin
       cond_head_s5 <= cond_head_s4;
       cond_y_valid_s5 <= cond_y_valid_s4;
-      cond_restart_s5 <= cond_restart_s4;
       for (head = 0; head < SRV_HEADS; head = head + 1) begin
         if (cond_run_s4 && (cond_head_s4 == head[SRV_HEAD_W-1:0]))
           cond_amp[head*AMP_INT_W+:AMP_INT_W] <= cond_amp_next_s4[SRV_AMP_W-1:SRV_AMP_FRAC];
@@ -387,11 +378,9 @@ module rft_srv_cond (
     if (!rst_n) begin
       cond_head <= {SRV_HEAD_W{1'b0}};
       cond_y_valid <= 1'b0;
-      cond_restart <= 1'b0;
     end else begin
       cond_head <= cond_head_s5;
       cond_y_valid <= cond_y_valid_s5;
-      cond_restart <= cond_restart_s5;
     end
   end
 
@@ -407,9 +396,10 @@ module rft_srv_cond (
   wire [SRV_THR_W-1:0] cond_thr_s6 = (cond_thr_amp_s6 > cond_thr_min_s6) ? cond_thr_amp_s6 : cond_thr_min_s6;
 
   // The ring entries travel with their word, so the output reads the
-  // filtered sample, count and D from stage 6 of the ring.
+  // filtered sample, restart flag, count and D from stage 6 of the ring.
   assign cond_active = cond_run_s6;
   assign cond_y = cond_y_valid ? cond_acc_s6 : {SRV_Y_W{1'b0}};
+  assign cond_restart = cond_y_valid && cond_wrestart_s6;
   assign cond_thr = cond_run_s6 ? cond_thr_s6 : {SRV_THR_W{1'b0}};
   assign cond_count = cond_run_s6 ? cond_n_s6 : {SRV_COUNT_W{1'b0}};
   assign cond_d = cond_run_s6 ? cond_dwin_s6 : {SRV_D_W{1'b0}};
