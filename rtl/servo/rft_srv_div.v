@@ -157,7 +157,6 @@ module rft_srv_div (
           div_head_r <= {SRV_HEAD_W{1'b0}};
           div_active_r <= 1'b0;
           div_run_r <= 1'b0;
-          div_visit_r <= {VISIT_W{1'b0}};
           div_rgo_r <= 1'b0;
           div_fgo_r <= 1'b0;
         end else begin
@@ -165,19 +164,19 @@ module rft_srv_div (
           div_active_r <= div_active_w[stage-1];
           div_rgo_r <= div_rgo_w[stage-1];
           div_fgo_r <= div_fgo_w[stage-1];
-          if (stage == STAGES) begin
+          if (stage == STAGES)
             div_run_r <= div_run_w[stage-1] &&
                 !(div_rgo_w[stage-1] && div_visit_w[stage-1] == LAST_VISIT);
-            div_visit_r <= div_visit_w[stage-1] + {{(VISIT_W - 1) {1'b0}}, div_rgo_w[stage-1]};
-          end else begin
-            div_run_r   <= div_run_w[stage-1];
-            div_visit_r <= div_visit_w[stage-1];
-          end
+          else div_run_r <= div_run_w[stage-1];
         end
       end
 
-      // Operands and partial results are read only under their go flags.
+      // The visit count, operands and partial results are read only under
+      // the run and go flags.
       always @(posedge clk) begin
+        if (stage == STAGES)
+          div_visit_r <= div_visit_w[stage-1] + {{(VISIT_W - 1) {1'b0}}, div_rgo_w[stage-1]};
+        else div_visit_r <= div_visit_w[stage-1];
         div_den_r  <= div_den_w[stage-1];
         div_fden_r <= div_fden_w[stage-1];
         if (div_rgo_w[stage-1]) begin
