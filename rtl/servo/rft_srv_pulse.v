@@ -204,37 +204,20 @@ module rft_srv_pulse (
     pulse_wait_dneg_s1 <= pulse_dneg_s0;
   end
 
-  // waiting pulse ring, one visit long
-  reg pulse_wait_valid_s2;
+  // Waiting pulse ring, one visit long. The divider returns every fraction
+  // in the next visit of its head, so its valid flag marks the waiting pulse.
   reg [SRV_D_W-1:0] pulse_wait_d_s2;
   reg pulse_wait_max_s2;
   reg pulse_wait_dneg_s2;
-  reg pulse_wait_valid_s3;
   reg [SRV_D_W-1:0] pulse_wait_d_s3;
   reg pulse_wait_max_s3;
   reg pulse_wait_dneg_s3;
-  reg pulse_wait_valid_s4;
   reg [SRV_D_W-1:0] pulse_wait_d_s4;
   reg pulse_wait_max_s4;
   reg pulse_wait_dneg_s4;
-  reg pulse_wait_valid_s5;
   reg [SRV_D_W-1:0] pulse_wait_d_s5;
   reg pulse_wait_max_s5;
   reg pulse_wait_dneg_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pulse_wait_valid_s2 <= 1'b0;
-      pulse_wait_valid_s3 <= 1'b0;
-      pulse_wait_valid_s4 <= 1'b0;
-      pulse_wait_valid_s5 <= 1'b0;
-    end else begin
-      pulse_wait_valid_s2 <= pulse_frac_valid;
-      pulse_wait_valid_s3 <= pulse_wait_valid_s2;
-      pulse_wait_valid_s4 <= pulse_wait_valid_s3;
-      pulse_wait_valid_s5 <= pulse_wait_valid_s4;
-    end
-  end
 
   always @(posedge clk) begin
     pulse_wait_d_s2 <= pulse_wait_d_s1;
@@ -260,7 +243,7 @@ module rft_srv_pulse (
   wire [SRV_PULSE_W-1:0] pulse_time_s1 = {pulse_now_s1, {SRV_PULSE_FRAC{1'b0}}} + {
     {(SRV_PULSE_W - OFS_W) {pulse_ofs_s1[OFS_W-1]}}, pulse_ofs_s1
   };
-  wire pulse_time_valid_s1 = pulse_div_active && pulse_wait_valid_s5 && div_frac_valid;
+  wire pulse_time_valid_s1 = pulse_div_active && div_frac_valid;
 
   reg [SRV_HEAD_W-1:0] pulse_head_s2;
   reg pulse_active_s2;
