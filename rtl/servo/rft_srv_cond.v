@@ -312,7 +312,13 @@ module rft_srv_cond (
 
   // stage 4: amplitude update
   reg [SRV_AMP_W-1:0] cond_amp_s8;
-  wire [SRV_THR_W-1:0] cond_amp_init_s4 = srv_amp_init[cond_head_s4*SRV_THR_W+:SRV_THR_W];
+  // The entry written in this cycle is read next by the head that stage 1
+  // holds in the next cycle, the one after cond_slot_s1. cond_head_s4 names
+  // the same head except around a realign, whose entries no active visit
+  // reads, and in the first cycles out of reset, where it still reads 0 and
+  // would give the heads that start then the AMP_INIT of head 0.
+  wire [SRV_HEAD_W-1:0] cond_reader_s4 = cond_slot_s1 + 2'd1;
+  wire [SRV_THR_W-1:0] cond_amp_init_s4 = srv_amp_init[cond_reader_s4*SRV_THR_W+:SRV_THR_W];
   wire [SRV_SHIFT_W-1:0] cond_amp_decay_s4 = srv_amp_decay[cond_head_s4*SRV_SHIFT_W+:SRV_SHIFT_W];
   // A visit that is not taken leaves AMP_INIT in the ring, so the first
   // sample after an enable finds it there.
