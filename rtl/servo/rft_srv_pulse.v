@@ -234,15 +234,12 @@ module rft_srv_pulse (
     pulse_wait_dneg_s5 <= pulse_wait_dneg_s4;
   end
 
-  // stage 2: pulse time of the previous visit's pulse
+  // stage 2: offset of the previous visit's pulse from its word's count
   wire [OFS_W-1:0] pulse_frac_ofs_s1 = {{(OFS_W - SRV_FRAC_Q_W) {1'b0}}, div_frac_f} << pulse_wait_d_s5;
   // The pulse's sample n_{k-1} is 2^D before n_k, the count this word
   // carries, and the moving sum's delay adds (2^D - 1) / 2.
   wire [OFS_W-1:0] pulse_delay_s1 = (11'd96 << pulse_wait_d_s5) - 11'd32;
   wire [OFS_W-1:0] pulse_ofs_s1 = (pulse_wait_dneg_s5 ? -pulse_frac_ofs_s1 : pulse_frac_ofs_s1) - pulse_delay_s1;
-  wire [SRV_PULSE_W-1:0] pulse_time_s1 = {pulse_now_s1, {SRV_PULSE_FRAC{1'b0}}} + {
-    {(SRV_PULSE_W - OFS_W) {pulse_ofs_s1[OFS_W-1]}}, pulse_ofs_s1
-  };
   wire pulse_time_valid_s1 = pulse_div_active && div_frac_valid;
 
   reg [SRV_HEAD_W-1:0] pulse_head_s2;
@@ -250,7 +247,7 @@ module rft_srv_pulse (
   reg [SRV_COUNT_W-1:0] pulse_now_s2;
   reg pulse_time_valid_s2;
   reg pulse_time_max_s2;
-  reg [SRV_PULSE_W-1:0] pulse_time_s2;
+  reg [OFS_W-1:0] pulse_ofs_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,8 +264,14 @@ module rft_srv_pulse (
   always @(posedge clk) begin
     pulse_now_s2 <= pulse_now_s1;
     pulse_time_max_s2 <= pulse_wait_max_s5;
-    pulse_time_s2 <= pulse_time_s1;
+    pulse_ofs_s2 <= pulse_ofs_s1;
   end
+
+  // The offset joins the count in the pairing stage, which has the time to
+  // spare, so the register carries 11 bits instead of the time's 22.
+  wire [SRV_PULSE_W-1:0] pulse_time_s2 = {pulse_now_s2, {SRV_PULSE_FRAC{1'b0}}} + {
+    {(SRV_PULSE_W - OFS_W) {pulse_ofs_s2[OFS_W-1]}}, pulse_ofs_s2
+  };
 
   // stage 3: stripe pairing. An entry holds the first pulse time while its
   // stripe is open, and the stripe time after a second pulse, which the
