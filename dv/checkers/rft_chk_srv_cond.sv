@@ -11,7 +11,8 @@ module rft_chk_srv_cond (
     input logic [11:0] cond_y,
     input logic [11:0] cond_thr,
     input logic [ 1:0] cond_d,
-    input logic        cond_restart
+    input logic        cond_restart,
+    input logic [47:0] cond_amp
 );
 
   // A realign found in stage 1 reaches the output five cycles later.
@@ -79,6 +80,24 @@ module rft_chk_srv_cond (
   assert property (@(posedge clk) disable iff (!rst_n)
       cond_active |-> cond_thr >= srv_thr_min[cond_head*12+:12])
   else $error("threshold %0d of head %0d below THR_MIN", cond_thr, cond_head);
+
+  // Only the run flags of the rings are reset, so every field of the word
+  // must still be known in every cycle.
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        cond_head,
+        cond_active,
+        cond_count,
+        cond_y_valid,
+        cond_y,
+        cond_thr,
+        cond_d,
+        cond_restart,
+        cond_amp
+      }
+  ))
+  else $error("cond word of head %0d carries an unknown value", cond_head);
 
   // the count starts at 0 and steps by one per visit of the head
   a_count_steps :

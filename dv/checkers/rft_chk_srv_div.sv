@@ -14,7 +14,10 @@ module rft_chk_srv_div (
     input logic        div_running_s0,
     input logic [ 1:0] div_head,
     input logic        div_active,
-    input logic        div_ratio_valid
+    input logic        div_frac_valid,
+    input logic [ 5:0] div_frac_f,
+    input logic        div_ratio_valid,
+    input logic [15:0] div_ratio_q
 );
 
   localparam int STAGES = 4;
@@ -88,6 +91,24 @@ module rft_chk_srv_div (
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_settled |-> (div_head == chk_head_line[STAGES-1] && div_active == chk_active_line[STAGES-1]))
   else $error("divider word of head %0d out of its slot", div_head);
+
+  // The operands and partial results have no reset, so the results must be
+  // known whenever they are valid, and the flags always.
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {div_head, div_active, div_frac_valid, div_frac_f, div_ratio_valid}
+  ))
+  else $error("divider word of head %0d carries an unknown value", div_head);
+
+  a_ratio_known :
+  assert property (@(posedge clk) disable iff (!rst_n) div_ratio_valid |-> !$isunknown(div_ratio_q))
+  else $error("ratio of head %0d is unknown", div_head);
+
+  a_request_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_ratio_start |-> !$isunknown(
+      {pos_ratio_num, pos_ratio_den}
+  ))
+  else $error("ratio request of head %0d carries an unknown operand", pos_ratio_head);
 
   // never overrun: a head starts a ratio only when its last one is done
   a_no_overrun :

@@ -74,6 +74,20 @@ module rft_chk_srv_pos (
       pos_ratio_start |-> pos_ratio_num < pos_ratio_den)
   else $error("ratio request %0d / %0d out of bounds", pos_ratio_num, pos_ratio_den);
 
+  // The frame ring and the PES pipeline have no reset, so a record and a
+  // request must be known whenever they are valid.
+  a_record_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_rec_valid |-> !$isunknown(
+      {pos_rec_head, pos_rec}
+  ))
+  else $error("record of head %0d carries an unknown value", pos_rec_head);
+
+  a_request_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_ratio_start |-> !$isunknown(
+      {pos_ratio_num, pos_ratio_den}
+  ))
+  else $error("ratio request carries an unknown operand");
+
   // records only for enabled heads, with consistent fields
   a_record_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) pos_rec_valid |-> srv_enable[pos_rec_head])

@@ -14,7 +14,8 @@ module rft_chk_srv_pulse (
     input logic [ 1:0] pulse_head,
     input logic        pulse_active,
     input logic [15:0] pulse_now,
-    input logic        pulse_stripe_valid
+    input logic        pulse_stripe_valid,
+    input logic [22:0] pulse_stripe_time
 );
 
   localparam int LATENCY = 4;
@@ -85,6 +86,29 @@ module rft_chk_srv_pulse (
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_settled |-> div_frac_valid == chk_frac_line[LATENCY-1])
   else $error("fraction result does not match the request of a visit before");
+
+  // The data registers have no reset, so the words must still be known, and
+  // a fraction request's operands whenever it is valid.
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        pulse_div_head,
+        pulse_div_active,
+        pulse_frac_valid,
+        pulse_head,
+        pulse_active,
+        pulse_now,
+        pulse_stripe_valid,
+        pulse_stripe_time
+      }
+  ))
+  else $error("pulse word of head %0d carries an unknown value", pulse_head);
+
+  a_frac_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_frac_valid |-> !$isunknown(
+      {pulse_frac_num, pulse_frac_den}
+  ))
+  else $error("fraction request of head %0d carries an unknown operand", pulse_div_head);
 
   a_stripe_active :
   assert property (@(posedge clk) disable iff (!rst_n) pulse_stripe_valid |-> pulse_active)
