@@ -4,7 +4,8 @@
 // head's sample then loses its DC estimate, joins an integrate-and-dump
 // window of 2^D samples, and every completed window updates the amplitude
 // tracker and the threshold. The per-head state rides in four-entry rings,
-// in which only the run flag is reset: a head's first sample loads the rest.
+// in which only the run flag is reset, because the rest is loaded before a
+// head reads it.
 module rft_srv_cond (
     clk,
     rst_n,

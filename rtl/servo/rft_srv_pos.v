@@ -3,8 +3,8 @@
 // through one multiplier into its PES. The record leaves with the last PES,
 // or at the close when neither ratio runs. The frame waits in a four-entry
 // ring that follows the divider's slots, and taking r2 first keeps D1 there
-// for the speed. Only the ratio state of the ring is reset, because an
-// inactive visit clears the rest before a close can use it.
+// for the speed. Only the ratio state of the ring is reset: a close writes
+// the frame fields, and an inactive visit clears the frame count.
 module rft_srv_pos (
     clk,
     rst_n,
