@@ -3,6 +3,8 @@ module rft_chk_srv_cond (
     input logic        clk,
     input logic        rst_n,
     input logic        cond_realign_s1,
+    input logic [ 1:0] cond_head_s4,
+    input logic [ 1:0] cond_reader_s4,
     input logic [47:0] srv_thr_min,
     input logic [ 1:0] cond_head,
     input logic        cond_active,
@@ -55,6 +57,15 @@ module rft_chk_srv_cond (
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_settled |-> (chk_realign_out ? cond_head == 2'd0 : cond_head == chk_head_before + 2'd1))
   else $error("cond word of head %0d after head %0d", cond_head, chk_head_before);
+
+  // The AMP_INIT written in stage 4 is that of the head that reads the entry
+  // next, which is the head of stage 4 itself except in the three cycles
+  // after a realign enters stage 1.
+  a_init_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_settled && !cond_realign_s1 && chk_realign_line[1:0] == '0) |->
+      cond_reader_s4 == cond_head_s4)
+  else $error("AMP_INIT of head %0d written for head %0d", cond_reader_s4, cond_head_s4);
 
   // a realign forces one inactive visit on every head
   a_realign_inactive :
