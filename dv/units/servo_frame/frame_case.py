@@ -602,7 +602,8 @@ def write_case(out, name, seed):
     heads, stim, visits, closes, words, status, summary = build(name, seed)
     out.mkdir(parents=True, exist_ok=True)
     with open(out / "config.txt", "w") as f:
-        f.write(f"{visits:x}\n")
+        # the case length in cycles, four to a visit
+        f.write(f"{visits * HEADS:x}\n")
         for head in heads:
             c = head["config"]
             f.write(f"{c.reverse:x} {c.pitch_init:x} {c.loss_count:x} {c.lpos_thr:x} {c.sync:x}\n")

@@ -1,4 +1,5 @@
 // Unit testbench of the servo frame logic and LPOS framer
++incdir+..
 +incdir+../../../rtl/include
 ../../../rtl/servo/rft_srv_acc.v
 ../../../rtl/servo/rft_srv_frame.v

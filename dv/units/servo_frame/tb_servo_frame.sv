@@ -103,6 +103,9 @@ module tb_servo_frame;
 
   // case
   string casedir;
+  int stim_fd;
+  int expect_fd;
+  int total_cycles;
   int total_visits;
   int stim_visit[$];
   int stim_head[$];
@@ -129,60 +132,50 @@ module tb_servo_frame;
   int words_checked;
   int status_checked;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
-
   task automatic report(input string text);
     mismatches++;
     if (mismatches <= MAX_REPORTS) $display("mismatch: %s", text);
   endtask
 
+  `include "rft_unit_case.svh"
+
+  // settings of each head, then the stripe and the expected lines
   task automatic read_case();
-    int fd;
     int fields;
     logic [31:0] value[5];
     expect_line_t line;
-    if (!$value$plusargs("casedir=%s", casedir)) fail("no +casedir= plusarg");
-    fd = $fopen({casedir, "/config.txt"}, "r");
-    if (fd == 0) fail("config.txt is missing");
-    if ($fscanf(fd, "%h", value[0]) != 1) fail("config.txt is not parsed");
-    total_visits = int'(value[0]);
+    open_case();
+    if (total_cycles % HEADS != 0) fail("config.txt names a case length that is not whole visits");
+    total_visits = total_cycles / HEADS;
     for (int h = 0; h < HEADS; h++) begin
-      fields = 0;
-      for (int i = 0; i < 5; i++) fields += $fscanf(fd, "%h", value[i]);
-      if (fields != 5) fail("config.txt head line is not parsed");
+      for (int i = 0; i < 5; i++) config_next(value[i]);
       srv_reverse[h] = value[0][0];
       srv_pitch_init[h*PIW+:PIW] = value[1][PIW-1:0];
       srv_loss_count[h*4+:4] = value[2][3:0];
       srv_lpos_thr[h*6+:6] = value[3][5:0];
       srv_sync[h*8+:8] = value[4][7:0];
     end
-    $fclose(fd);
+    if (config_words.size() != 0) fail("config.txt holds more settings than the heads take");
 
-    fd = $fopen({casedir, "/stim.txt"}, "r");
-    if (fd == 0) fail("stim.txt is missing");
     while ($fscanf(
-        fd, "%h", value[0]
+        stim_fd, "%h", value[0]
     ) == 1) begin
       fields = 1;
-      for (int i = 1; i < 4; i++) fields += $fscanf(fd, "%h", value[i]);
+      for (int i = 1; i < 4; i++) fields += $fscanf(stim_fd, "%h", value[i]);
       if (fields != 4) fail("stim.txt line is not parsed");
       stim_visit.push_back(int'(value[0]));
       stim_head.push_back(int'(value[1]));
       stim_kind.push_back(int'(value[2]));
       stim_value.push_back(int'(value[3]));
     end
-    $fclose(fd);
+    if (!$feof(stim_fd)) fail("stim.txt holds a word that is not hex");
+    $fclose(stim_fd);
 
-    fd = $fopen({casedir, "/expect.txt"}, "r");
-    if (fd == 0) fail("expect.txt is missing");
     while ($fscanf(
-        fd, "%h", line[0]
+        expect_fd, "%h", line[0]
     ) == 1) begin
       fields = 1;
-      for (int i = 1; i < EXPECT_FIELDS; i++) fields += $fscanf(fd, "%h", line[i]);
+      for (int i = 1; i < EXPECT_FIELDS; i++) fields += $fscanf(expect_fd, "%h", line[i]);
       if (fields != EXPECT_FIELDS) fail("expect.txt line is not parsed");
       case (line[0])
         0: close_queue[line[2]].push_back(line);
@@ -191,7 +184,8 @@ module tb_servo_frame;
         default: fail("expect.txt line of unknown kind");
       endcase
     end
-    $fclose(fd);
+    if (!$feof(expect_fd)) fail("expect.txt holds a word that is not hex");
+    $fclose(expect_fd);
   endtask
 
   // frame close of the visit four cycles back
@@ -366,7 +360,6 @@ module tb_servo_frame;
   endtask
 
   initial begin
-    int total_cycles;
     rst_n = 1'b0;
     pulse_head = '0;
     pulse_active = 1'b0;
@@ -393,7 +386,6 @@ module tb_servo_frame;
       pitch_seen[h] = '0;
     end
     read_case();
-    total_cycles = total_visits * HEADS;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

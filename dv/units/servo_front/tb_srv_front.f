@@ -1,4 +1,5 @@
 // Unit testbench of the servo front: conditioning, pulses, divider and position
++incdir+..
 +incdir+../../../rtl/include
 ../../../rtl/servo/rft_srv_cond.v
 ../../../rtl/servo/rft_srv_pulse.v

@@ -193,37 +193,23 @@ module tb_srv_front;
 
   logic [63:0] stim[STIM_FIELDS];
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
+  `include "rft_unit_case.svh"
 
-  task automatic open_case();
-    int config_fd;
-    int fields;
-    logic [31:0] config_word[CONFIG_FIELDS];
-    logic [31:0] cycles_word;
-    if (!$value$plusargs("casedir=%s", casedir)) fail("no +casedir= plusarg");
-    stim_fd   = $fopen({casedir, "/stim.txt"}, "r");
-    expect_fd = $fopen({casedir, "/expect.txt"}, "r");
-    config_fd = $fopen({casedir, "/config.txt"}, "r");
-    if (stim_fd == 0 || expect_fd == 0 || config_fd == 0) fail({"case files missing in ", casedir});
-    if ($fscanf(config_fd, "%h", cycles_word) != 1) fail("config.txt is not parsed");
-    total_cycles = int'(cycles_word);
+  // settings of each head, one line of config.txt each
+  task automatic read_settings();
+    logic [31:0] setting[CONFIG_FIELDS];
     for (int h = 0; h < HEADS; h++) begin
-      fields = 0;
-      for (int i = 0; i < CONFIG_FIELDS; i++) fields += $fscanf(config_fd, "%h", config_word[i]);
-      if (fields != CONFIG_FIELDS) fail($sformatf("config.txt line of head %0d is not parsed", h));
-      srv_pitch_init[h*13+:13] = config_word[0][12:0];
-      srv_thr_frac[h*4+:4] = config_word[1][3:0];
-      srv_amp_decay[h*4+:4] = config_word[2][3:0];
-      srv_dc_shift[h*4+:4] = config_word[3][3:0];
-      srv_thr_min[h*12+:12] = config_word[4][11:0];
-      srv_amp_init[h*12+:12] = config_word[5][11:0];
-      srv_pes_k[h*16+:16] = config_word[6][15:0];
-      srv_pes_r0[h*16+:16] = config_word[7][15:0];
+      for (int i = 0; i < CONFIG_FIELDS; i++) config_next(setting[i]);
+      srv_pitch_init[h*13+:13] = setting[0][12:0];
+      srv_thr_frac[h*4+:4] = setting[1][3:0];
+      srv_amp_decay[h*4+:4] = setting[2][3:0];
+      srv_dc_shift[h*4+:4] = setting[3][3:0];
+      srv_thr_min[h*12+:12] = setting[4][11:0];
+      srv_amp_init[h*12+:12] = setting[5][11:0];
+      srv_pes_k[h*16+:16] = setting[6][15:0];
+      srv_pes_r0[h*16+:16] = setting[7][15:0];
     end
-    $fclose(config_fd);
+    if (config_words.size() != 0) fail("config.txt holds more settings than the heads take");
   endtask
 
   task automatic drive_line();
@@ -330,6 +316,7 @@ module tb_srv_front;
     records_checked = 0;
     restarts_checked = 0;
     open_case();
+    read_settings();
 
     repeat (4) @(posedge clk);
     drive_line();
