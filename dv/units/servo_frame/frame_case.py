@@ -57,6 +57,10 @@ class FrameHead:
         self.p = config.pitch_init << 7
         self.lpos_count = 0
         self.window = []
+        # F, T and the offset at each placement, and P at each stripe, by the
+        # visit of the stripe, for the cases that place stripes on an edge
+        self.placed = {}
+        self.joined = {}
         self.drop_history()
 
     def drop_history(self):
@@ -121,9 +125,10 @@ class FrameHead:
         t = self.t
         return -(t >> 4), t >> 3, (3 * t) >> 3, (5 * t) >> 3, t - (t >> 4)
 
-    def place(self):
+    def place(self, visit):
         early, e1, e2, e3, late = self.edges()
         offset = signed(self.first - self.f)
+        self.placed[visit - 1] = (self.f, self.t, offset)
         if offset < early or offset >= late:
             self.bad = True
             self.bval = False
@@ -206,7 +211,7 @@ class FrameHead:
         placement = self.pending
         self.pending = False
         if placement and self.state == LOCK:
-            self.place()
+            self.place(visit)
         ended_in_search = False
         closed = False
         loss = False
@@ -232,6 +237,7 @@ class FrameHead:
                 if self.state == LOCK:
                     self.bval = False
             else:
+                self.joined[visit] = (p, interval, self.state)
                 self.size = min(self.size + 1, 7)
                 if interval < p >> 1:
                     self.extra = True
@@ -320,6 +326,14 @@ class Tape:
     start: float = 900.0
     jitter: float = 0.15
     sync: int = SYNC
+    # bursts moved along the tape in um, {(frame, burst): um}, stripe times
+    # nudged in samples, {(frame, burst, stripe): samples}, and gaps of um
+    # ahead of every frame from an arrival index on, [(index, um)]
+    moves: dict = field(default_factory=dict)
+    nudges: dict = field(default_factory=dict)
+    delays: list = field(default_factory=list)
+    # stripes placed on a rule's edge from the model's own F, T and P
+    anchors: list = field(default_factory=list)
 
 
 def lpos_bits(tape):
@@ -332,9 +346,16 @@ def lpos_bits(tape):
     return bits[: tape.frames]
 
 
-def stripe_events(tape, rng):
-    """(time in samples, frame, burst, stripe) of every stripe, in arrival order."""
+def stripe_events(tape, rng, values=None):
+    """(time in samples, frame, burst, stripe, tag) of every stripe, in arrival order.
+
+    values holds the stamp (1/128 sample) of each anchor that the model has
+    settled, and the anchor's stripes are moved to it. The first stripe of an
+    anchored burst is tagged ("first", index) and an anchored joining stripe
+    ("join", index).
+    """
     bits = lpos_bits(tape)
+    joins = {(a["frame"], a["burst"], a["stripe"]): j for j, a in enumerate(tape.anchors) if a["kind"] == "join"}
     stripes = []
     for frame in range(tape.frames):
         y = tape.y + tape.y_step * frame
@@ -349,50 +370,74 @@ def stripe_events(tape, rng):
                 if burst < 2 and i in (2, 4):
                     move = LPOS_SHIFT if (i == 4) == (bit == 1) else -LPOS_SHIFT
                     x += move
-                stripes.append((FRAME_UM * frame + x, frame, burst, i))
+                x += tape.moves.get((frame, burst), 0.0)
+                tag = ("join", joins[(frame, burst, i)]) if (frame, burst, i) in joins else None
+                stripes.append((FRAME_UM * frame + x, frame, burst, i, tag))
                 if (frame, burst, i) in tape.extra:
-                    stripes.append((FRAME_UM * frame + x + 1.6, frame, burst, i))
+                    stripes.append((FRAME_UM * frame + x + 1.6, frame, burst, i, None))
     if tape.dropout:
         stripes = [s for s in stripes if not tape.dropout[0] <= s[1] < tape.dropout[1]]
     # bursts that the format does not have, (frame, start in um, stripes)
     for frame, start, count in tape.fakes:
         for i in range(count):
-            stripes.append((FRAME_UM * frame + start + STRIPE_UM * i, frame, -1, 0))
+            stripes.append((FRAME_UM * frame + start + STRIPE_UM * i, frame, -1, 0, None))
+    for j, anchor in enumerate(tape.anchors):
+        if anchor["kind"] == "burst":
+            for i in range(anchor["count"]):
+                stripes.append((FRAME_UM * anchor["frame"] + anchor["start"] + STRIPE_UM * i, anchor["frame"], -1, 0,
+                                ("burst", j)))
     # spurious stripes alone and in dense clusters, anywhere on the tape
     span = FRAME_UM * tape.frames
     for _ in range(int(tape.noise * tape.frames)):
         x = rng.uniform(0, span)
-        stripes.append((x, int(x // FRAME_UM), -1, 0))
+        stripes.append((x, int(x // FRAME_UM), -1, 0, None))
     for _ in range(int(tape.clusters * tape.frames)):
         x = rng.uniform(0, span)
         for _ in range(rng.randint(2, 9)):
-            stripes.append((x, int(x // FRAME_UM), -1, 0))
+            stripes.append((x, int(x // FRAME_UM), -1, 0, None))
             x += rng.uniform(0.3, 3.0)
     # time along the tape, frame by frame at its own speed
     order = sorted(stripes, key=lambda s: -s[0] if tape.reverse else s[0])
     events = []
-    for position, frame, burst, i in order:
+    for position, frame, burst, i, tag in order:
         k = tape.frames - 1 - frame if tape.reverse else frame
         run = FRAME_UM * tape.frames - position if tape.reverse else position
         elapsed = 0.0
         for j in range(k):
             elapsed += FRAME_UM * SAMPLE_RATE / ((tape.speed + tape.speed_step * j) * 1e6)
-        into = run - FRAME_UM * k
+        into = run - FRAME_UM * k + sum(um for first, um in tape.delays if k >= first)
         elapsed += into * SAMPLE_RATE / ((tape.speed + tape.speed_step * k) * 1e6)
         time = tape.start + elapsed + rng.uniform(-tape.jitter, tape.jitter)
-        events.append((time, frame, burst, i))
-    return events
+        time += tape.nudges.get((frame, burst, i), 0.0)
+        events.append((time, frame, burst, i, tag))
+    # anchors on their settled stamps, their stripes kept at their spacing
+    values = values or {}
+    for j, anchor in enumerate(tape.anchors):
+        members = [k for k, e in enumerate(events) if e[4] is not None and e[4][1] == j]
+        first = min(members, key=lambda k: events[k][0])
+        shift = values[j] / 128 - events[first][0] if j in values else 0.0
+        for k in members:
+            tag = ("first", j) if k == first and anchor["kind"] == "burst" else events[k][4]
+            events[k] = (events[k][0] + shift,) + events[k][1:4] + (tag,)
+    return sorted(events, key=lambda e: e[0])
 
 
-def head_stimulus(tape, rng, enable_visit):
-    """Visits (global index) of the stripes of one head, with their times in samples from its enable."""
+def head_stimulus(tape, rng, enable_visit, values=None):
+    """Visits (global index) of the stripes of one head, with their times in samples from its enable and tags.
+
+    The first stripe of an anchor with a lag comes that many visits after the
+    sample it lies in, which the model needs to see a burst that starts on an
+    edge before a close on time.
+    """
     stripes = []
     last_visit = -10
-    for time, *_ in stripe_events(tape, rng):
+    for time, _, _, _, tag in stripe_events(tape, rng, values):
         visit = enable_visit + int(math.floor(time)) + rng.choice((2, 3, 4))
+        if tag is not None and tag[0] == "first" and tape.anchors[tag[1]].get("lag"):
+            visit = enable_visit + int(math.floor(time)) + tape.anchors[tag[1]]["lag"]
         if visit < last_visit + 2:
             visit = last_visit + 2
-        stripes.append((visit, time))
+        stripes.append((visit, time, tag))
         last_visit = visit
     return stripes
 
@@ -497,6 +542,86 @@ def scenario(name, rng):
         heads[3]["config"].reverse = 0
         heads[3]["tape"].missing = {(12, 0), (22, 0)}
         heads[3]["tape"].fakes = [(12, -12.5, 5), (22, -12.5, 5)]
+    elif name in ("window", "stray", "extra"):
+        # Edges of the frame rules, each met exactly and one step (1/128
+        # sample) short, on tapes without jitter at eight samples per um. Stripe
+        # 1 of C comes 3/128 sample late in every frame, so T (1600 samples
+        # and 3/128) is no multiple of 8 or 16 and every edge rounds. Each
+        # head's anchors follow the F, T and P of the model.
+        frames = 30
+
+        def arrival(head, k):
+            return frames - 1 - k if heads[head]["config"].reverse else k
+
+        for h in range(HEADS):
+            heads[h]["tape"] = Tape(frames=frames, speed=SAMPLE_RATE / 8e6, y=0.0, jitter=0.0, start=1000.0,
+                                    nudges={(f, 2, 1): 3 / 128 for f in range(frames)})
+            heads[h]["enable"] = 8
+
+        def burst(h, k, where, count, edge, delta, expect, lag=None):
+            tape = heads[h]["tape"]
+            tape.anchors.append(dict(kind="burst", frame=arrival(h, k), start=where, count=count, edge=edge,
+                                     delta=delta, expect=expect, lag=lag))
+
+        def join(h, k, burst_index, stripe, delta, expect):
+            tape = heads[h]["tape"]
+            tape.anchors.append(dict(kind="join", frame=arrival(h, k), burst=burst_index, stripe=stripe, delta=delta,
+                                     expect=expect))
+
+        for h in (1, 3) if name != "extra" else (1,):
+            heads[h]["config"].reverse = 1
+            heads[h]["tape"].reverse = 1
+        for k in (10, 18):
+            if name == "window":
+                # T/8 forward: B at the edge, with A and C 10 um early so
+                # that A does not run into it and T stays
+                burst(0, k, 25.0, 5, "e1", 0 if k == 10 else -1, "good" if k == 10 else "bad")
+                heads[0]["tape"].missing.add((k, 1))
+                heads[0]["tape"].moves.update({(k, 0): -10.0, (k, 2): -10.0})
+                # T/8 in reverse: D, position 0, a step short of the edge and
+                # on it, with the next frames later by its lead
+                burst(1, k, 125.0, 4, "e1", -1 if k == 10 else 0, "good" if k == 10 else "bad")
+                heads[1]["tape"].missing.add((arrival(1, k), 3))
+                if k == 10:
+                    heads[1]["tape"].delays.append((k + 1, 25.0))
+                # 3T/8 forward: B, position 1, with A and C 5 um late
+                burst(2, k, 75.0, 5, "e2", -1 if k == 10 else 0, "good" if k == 10 else "bad")
+                heads[2]["tape"].missing.add((k, 1))
+                heads[2]["tape"].moves.update({(k, 0): 5.0, (k, 2): 5.0})
+                # 3T/8 in reverse: B, position 2
+                burst(3, k, 70.0, 5, "e2", 0 if k == 10 else -1, "good" if k == 10 else "bad")
+                heads[3]["tape"].missing.add((arrival(3, k), 1))
+            elif name == "stray":
+                # -T/16 forward: A on the edge and a step before it, with C
+                # as early so that T stays
+                burst(0, k, -12.5, 5, "early", 0 if k == 10 else -1, "good" if k == 10 else "bad")
+                heads[0]["tape"].missing.add((k, 0))
+                heads[0]["tape"].moves[(k, 2)] = -12.5
+                # -T/16 in reverse: D
+                burst(1, k, 162.5, 4, "early", 0 if k == 10 else -1, "good" if k == 10 else "bad")
+                heads[1]["tape"].missing.add((arrival(1, k), 3))
+                # 15T/16 forward: D in place, a step before the edge and on
+                # it, in the visit after its sample, so that no close on time
+                # comes first; the next frames leave it room. The model's
+                # first run takes it 1 um early, inside the open frame.
+                burst(2, k, 186.5, 4, "late", -1 if k == 10 else 0, "good" if k == 10 else "bad", lag=1)
+                heads[2]["tape"].missing.add((k, 3))
+                heads[2]["tape"].delays.append((k + 1, 15.0))
+                # 15T/16 in reverse: A, whose good frame moves T, so last
+                burst(3, k, -41.5, 5, "late", 0 if k == 10 else -1, "bad" if k == 10 else "good", lag=1)
+                heads[3]["tape"].missing.add((arrival(3, k), 0))
+                heads[3]["tape"].delays.append((k + 1, 20.0))
+            else:
+                # a joining stripe at I = P >> 1 and a step below, in LOCK,
+                # forward (A5 after A4) and in reverse (B1 after B2)
+                join(0, k, 0, 5, 0 if k == 10 else -1, "good" if k == 10 else "bad")
+                join(1, k, 1, 1, 0 if k == 10 else -1, "good" if k == 10 else "bad")
+        if name == "extra":
+            # the same in SEARCH, D4 of the first frame, which the match of
+            # A B C D then takes or refuses
+            for h, delta in ((2, 0), (3, -1)):
+                heads[h]["config"].pitch_init = 40
+                join(h, 0, 3, 4, delta, "lock" if delta == 0 else "search")
     elif name == "random":
         for h in range(HEADS):
             reverse = rng.randint(0, 1)
@@ -521,69 +646,154 @@ def scenario(name, rng):
     return heads
 
 
+def simulate(head, h, visits):
+    """The model of one head over the case, from its enable windows and stripes."""
+    model = FrameHead(head["config"])
+    active_changes = {head["enable"]: 1}
+    for first, last in head["off"]:
+        active_changes[first] = 0
+        active_changes[last] = 1
+    for visit in head["restart"]:
+        active_changes[visit] = 0
+        active_changes[visit + 1] = 1
+    # A restart takes the count back to zero, so stripe times are taken
+    # from the start of the active stretch, and a stripe from before it is lost.
+    stripe_at = {}
+    for visit, time, _ in head["stripes"]:
+        start = max(v for v, value in active_changes.items() if v <= visit and value == 1)
+        if not active_changes_at(active_changes, visit):
+            continue
+        since = time - (start - head["enable"])
+        if since < 0:
+            continue
+        stripe_at[visit] = int(round(since * 128)) % MOD
+    active = 0
+    count = 0
+    status = (0, 0, 0)
+    closes, words, changes = [], [], []
+    for visit in range(visits):
+        if visit in active_changes:
+            active = active_changes[visit]
+            if active:
+                model.enable()
+                count = 0
+            else:
+                model.disable()
+        closed = False
+        if active:
+            stripe = stripe_at.get(visit)
+            before = len(closes)
+            closed = model.visit(visit, count % COUNT_MOD, stripe, closes)
+            if closed:
+                model.last_close = closes[before]
+            model.lpos(visit, closed, words)
+            count += 1
+        now = (model.state, model.d, model.p) if model.state != OFF else (0, model.d, 0)
+        if now != status:
+            changes.append((visit, h, now))
+            status = now
+    return dict(model=model, active_changes=active_changes, stripe_at=stripe_at, closes=closes, words=words,
+                changes=changes)
+
+
+def edge_value(name, t):
+    return {"early": -(t >> 4), "e1": t >> 3, "e2": (3 * t) >> 3, "e3": (5 * t) >> 3, "late": t - (t >> 4)}[name]
+
+
+def anchored_stimulus(head, h, rng):
+    """Stripes of a head whose anchors sit on the edge that the model's own F, T or P gives.
+
+    Each anchor's stamp is set from a run of the model and the run repeated
+    with the same draws until no stamp moves. The case is refused when an
+    anchor does not meet its rule as intended, or when the frame or the
+    search around it does not end as the scenario expects, because the
+    case would then not pin the edge.
+    """
+    tape = head["tape"]
+    if head["off"] or head["restart"]:
+        raise SystemExit("anchors need one enable window")
+    saved = rng.getstate()
+    values = {}
+    for _ in range(len(tape.anchors) + 4):
+        rng.setstate(saved)
+        stripes = head_stimulus(tape, rng, head["enable"], values)
+        head["stripes"] = stripes
+        run = simulate(head, h, stripes[-1][0] + 3000)
+        model = run["model"]
+        wanted = {}
+        found = {}
+        for k, (visit, time, tag) in enumerate(stripes):
+            if tag is None or tag[0] not in ("first", "join"):
+                continue
+            j = tag[1]
+            anchor = tape.anchors[j]
+            stamp = int(round(time * 128))
+            found[j] = visit
+            if anchor["kind"] == "burst" and visit in model.placed:
+                f, t, _ = model.placed[visit]
+                target = (f + edge_value(anchor["edge"], t) + anchor["delta"]) % MOD
+                wanted[j] = stamp + signed(target - stamp)
+            elif anchor["kind"] == "join" and visit in model.joined:
+                pitch = model.joined[visit][0]
+                wanted[j] = int(round(stripes[k - 1][1] * 128)) + (pitch >> 1) + anchor["delta"]
+            else:
+                wanted[j] = stamp
+        if wanted == values:
+            break
+        values = wanted
+    else:
+        raise SystemExit(f"head {h}: the anchors do not settle")
+    for j, anchor in enumerate(tape.anchors):
+        visit = found.get(j)
+        if anchor["kind"] == "burst":
+            if visit not in model.placed:
+                raise SystemExit(f"head {h}: anchor {j} is not placed in LOCK")
+            f, t, offset = model.placed[visit]
+            if offset != edge_value(anchor["edge"], t) + anchor["delta"]:
+                raise SystemExit(f"head {h}: anchor {j} is placed at {offset}")
+        else:
+            if visit not in model.joined:
+                raise SystemExit(f"head {h}: anchor {j} does not join a burst")
+            pitch, interval, _ = model.joined[visit]
+            if interval != (pitch >> 1) + anchor["delta"]:
+                raise SystemExit(f"head {h}: anchor {j} joins at {interval}")
+        outcome = anchor["expect"]
+        if outcome in ("good", "bad"):
+            after = [c for c in run["closes"] if c[0] > visit]
+            if not after or after[0][1] != (outcome == "bad"):
+                raise SystemExit(f"head {h}: the frame of anchor {j} is not {outcome}")
+        else:
+            locked = any(visit < c[0] <= visit + 800 and c[2][0] == LOCK for c in run["changes"])
+            if locked != (outcome == "lock"):
+                raise SystemExit(f"head {h}: the search of anchor {j} does not end in {outcome}")
+    return stripes
+
+
 def build(name, seed):
     rng = random.Random(seed)
     heads = scenario(name, rng)
     stim = []
     visits = 0
     for h, head in enumerate(heads):
-        stripes = head_stimulus(head["tape"], rng, head["enable"])
+        if head["tape"].anchors:
+            stripes = anchored_stimulus(head, h, rng)
+        else:
+            stripes = head_stimulus(head["tape"], rng, head["enable"])
         head["stripes"] = stripes
         visits = max(visits, stripes[-1][0] + 3000 if stripes else 0)
     # activity per visit
     expect_closes, expect_words, expect_status = [], [], []
     summary = []
     for h, head in enumerate(heads):
-        model = FrameHead(head["config"])
-        active_changes = {head["enable"]: 1}
-        for first, last in head["off"]:
-            active_changes[first] = 0
-            active_changes[last] = 1
-        for visit in head["restart"]:
-            active_changes[visit] = 0
-            active_changes[visit + 1] = 1
-        for visit, value in sorted(active_changes.items()):
+        run = simulate(head, h, visits)
+        for visit, value in sorted(run["active_changes"].items()):
             stim.append((visit, h, "A", value))
-        # A restart takes the count back to zero, so stripe times are taken
-        # from the start of the active stretch, and a stripe from before it is lost.
-        stripe_at = {}
-        for visit, time in head["stripes"]:
-            start = max(v for v, value in active_changes.items() if v <= visit and value == 1)
-            if not active_changes_at(active_changes, visit):
-                continue
-            since = time - (start - head["enable"])
-            if since < 0:
-                continue
-            stripe_at[visit] = int(round(since * 128)) % MOD
-        active = 0
-        count = 0
-        status = (0, 0, 0)
-        closes, words = [], []
-        for visit in range(visits):
-            if visit in active_changes:
-                active = active_changes[visit]
-                if active:
-                    model.enable()
-                    count = 0
-                else:
-                    model.disable()
-            closed = False
-            if active:
-                stripe = stripe_at.get(visit)
-                before = len(closes)
-                closed = model.visit(visit, count % COUNT_MOD, stripe, closes)
-                if closed:
-                    model.last_close = closes[before]
-                model.lpos(visit, closed, words)
-                count += 1
-            now = (model.state, model.d, model.p) if model.state != OFF else (0, model.d, 0)
-            if now != status:
-                expect_status.append((visit, h, now))
-                status = now
-        for visit, s in sorted(stripe_at.items()):
+        for visit, s in sorted(run["stripe_at"].items()):
             stim.append((visit, h, "S", s))
+        closes, words = run["closes"], run["words"]
         expect_closes += [(c[0], h, c) for c in closes]
         expect_words += [(w[0], h, w) for w in words]
+        expect_status += run["changes"]
         good = sum(1 for c in closes if not c[1])
         summary.append((h, len(closes), good, sum(c[3] for c in closes), len(words), [w[2] for w in words]))
     return heads, sorted(stim), visits, expect_closes, expect_words, expect_status, summary
