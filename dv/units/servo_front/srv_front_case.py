@@ -56,6 +56,13 @@ class Config:
             self.amp_init = [512] * HEADS
             self.pes_k = [-7611] * HEADS
             self.pes_r0 = [0x8000] * HEADS
+        if scenario == "limits":
+            # D = 0, no DC loop and a fixed threshold, so that a pulse is the
+            # sample that the waveform puts at its peak
+            self.pitch_init = [40] * HEADS
+            self.thr_frac = [0] * HEADS
+            self.dc_shift = [0] * HEADS
+            self.thr_min = [100] * HEADS
 
 
 def make_stimulus(rng, cycles, scenario):
@@ -74,7 +81,9 @@ def make_stimulus(rng, cycles, scenario):
 
     # markers every four cycles, with a few moves
     phase = 0
-    moves = sorted(rng.choice(np.arange(cycles // 5, cycles - 200), size=2, replace=False)) if scenario != "default" else []
+    moves = []
+    if scenario not in ("default", "limits"):
+        moves = sorted(rng.choice(np.arange(cycles // 5, cycles - 200), size=2, replace=False))
     for cycle in range(RESET_CYCLES, cycles):
         if moves and cycle == moves[0]:
             phase = (phase + int(rng.integers(1, 4))) % 4
@@ -105,6 +114,14 @@ def make_stimulus(rng, cycles, scenario):
             stim["frm_d"][cycle : cycle + span, head] = d
             d = int(rng.integers(0, 4))
             cycle += span
+    if scenario == "limits":
+        for head in range(HEADS):
+            stim["reverse"][:, head] = head & 1
+            stim["enable"][:, head] = 0
+            stim["enable"][RESET_CYCLES + 8 * head :, head] = 1
+            stim["frm_d"][:, head] = 0
+            stim["state"][:, head] = LIMIT_STATE[head]
+            stim["pitch_int"][:, head] = LIMIT_PITCH[head]
     if scenario == "short_disable":
         for _ in range(6):
             head = int(rng.integers(0, HEADS))
@@ -137,6 +154,52 @@ def head_waveforms(rng, samples):
             count += 1
         wave += rng.normal(0.0, noise, samples) if noise > 0 else 0.0
         waves.append(np.clip(np.round(wave), -128, 127).astype(np.int64))
+    return waves
+
+
+# Pairing limits: heads 0 (forward) and 1 (reverse) in SEARCH, heads 2 and 3
+# in LOCK, where a pitch of 101 puts the limit (3 * P_int) << 4 a quarter
+# sample short of a whole one
+LIMIT_STATE = (SEARCH, SEARCH, LOCK, LOCK)
+LIMIT_PITCH = (300, 300, 100, 101)
+LIMIT_GAP = 400
+
+
+def limit_value(head):
+    return SEARCH_SPAN if LIMIT_STATE[head] == SEARCH else (3 * LIMIT_PITCH[head]) << 4
+
+
+def pulse_shape(offset):
+    """Neighbours of a peak of 40 whose parabola puts the pulse offset/64 sample off the peak, with D = 0."""
+    for before in range(1, 40):
+        for after in range(1, 40):
+            f = (32 * abs(after - before)) // (80 - before - after)
+            if f == abs(offset) and (after > before) == (offset > 0) and (offset != 0 or after == before):
+                return before, after
+    raise SystemExit(f"case writer: no pulse shape for an offset of {offset}")
+
+
+def limit_waveforms(samples):
+    """Stripes whose two pulses lie the pairing limit apart, 1/64 sample less and 1/64 sample more."""
+    waves = []
+    for head in range(HEADS):
+        wave = np.zeros(samples, dtype=np.int64)
+        opener = -1 if head & 1 else 1
+        limit = limit_value(head)
+        span = (limit + 32) >> 6
+        offset = limit - (span << 6)
+        centre = 200
+        count = 0
+        while centre + span + 2 < samples:
+            # limit, limit + 1, limit - 1, and a stripe well inside
+            closer_offset = offset + (0, 1, -1, 0)[count % 4]
+            gap = span if count % 4 != 3 else span - 8
+            for sign, place, shift in ((opener, centre, 0), (-opener, centre + gap, closer_offset)):
+                before, after = pulse_shape(shift)
+                wave[place - 1 : place + 2] = [sign * before, sign * 40, sign * after]
+            centre += gap + LIMIT_GAP
+            count += 1
+        waves.append(wave)
     return waves
 
 
@@ -362,8 +425,18 @@ def front_words(cfg, stim, waves, cycles):
 def run_case(rng, cycles, scenario):
     cfg = Config(rng, scenario)
     stim = make_stimulus(rng, cycles, scenario)
-    waves = head_waveforms(rng, cycles // 4 + 8)
+    if scenario == "limits":
+        waves = limit_waveforms(cycles // 4 + 8)
+    else:
+        waves = head_waveforms(rng, cycles // 4 + 8)
     words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
+    if scenario == "limits":
+        # every head must meet its limit exactly, and 1/64 sample off each side
+        for head in range(HEADS):
+            limit = limit_value(head)
+            seen = {interval for _, closing_head, interval in closings if closing_head == head}
+            if not {limit - 1, limit, limit + 1} <= seen:
+                raise SystemExit(f"case writer: head {head} does not meet its pairing limit {limit}")
     if scenario == "boundary":
         # pairing limits exactly at the interval of a closing pulse, in LOCK
         for cycle, head, interval in closings:
@@ -566,7 +639,7 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=80000)
-    parser.add_argument("--scenario", default="mixed", choices=["mixed", "default", "short_disable", "boundary"])
+    parser.add_argument("--scenario", default="mixed", choices=["mixed", "default", "short_disable", "boundary", "limits"])
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     case = run_case(rng, args.cycles, args.scenario)
