@@ -285,11 +285,11 @@ class FrameHead:
                 erasures = [e for _, e in self.window]
                 sync = [(self.cfg.sync >> (7 - i)) & 1 for i in range(8)]
                 if self.cfg.reverse:
-                    found = bits[28:] == sync[::-1] and not any(erasures[28:])
+                    found = bits[28:] == sync[::-1] and sum(erasures[28:]) <= 1
                     data_bits = bits[:28][::-1]
                     data_erased = erasures[:28]
                 else:
-                    found = bits[:8] == sync and not any(erasures[:8])
+                    found = bits[:8] == sync and sum(erasures[:8]) <= 1
                     data_bits = bits[8:]
                     data_erased = erasures[8:]
                 if found:
