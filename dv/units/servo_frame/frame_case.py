@@ -334,6 +334,8 @@ class Tape:
     delays: list = field(default_factory=list)
     # stripes placed on a rule's edge from the model's own F, T and P
     anchors: list = field(default_factory=list)
+    # frames written with a quarter of the LPOS shift, whose bit is erased
+    weak: set = field(default_factory=set)
 
 
 def lpos_bits(tape):
@@ -369,6 +371,8 @@ def stripe_events(tape, rng, values=None):
                 x = BURST_BASE[burst] + STRIPE_UM * (i - 1) + (y * TAN if burst in (0, 2) else -y * TAN)
                 if burst < 2 and i in (2, 4):
                     move = LPOS_SHIFT if (i == 4) == (bit == 1) else -LPOS_SHIFT
+                    if frame in tape.weak:
+                        move /= 4
                     x += move
                 x += tape.moves.get((frame, burst), 0.0)
                 tag = ("join", joins[(frame, burst, i)]) if (frame, burst, i) in joins else None
@@ -622,6 +626,22 @@ def scenario(name, rng):
             for h, delta in ((2, 0), (3, -1)):
                 heads[h]["config"].pitch_init = 40
                 join(h, 0, 3, 4, delta, "lock" if delta == 0 else "search")
+    elif name == "sync":
+        # Words whose sync holds one erased bit (found), two (not found) and
+        # the bit of a bad frame, which is 0 and erased (found where the
+        # pattern has a 0, not found where it has a 1). An erased data bit
+        # flags the word.
+        for h in range(HEADS):
+            reverse = h & 1
+            heads[h]["config"].reverse = reverse
+            tape = Tape(frames=150, speed=12.0, reverse=reverse, y=6.0 * h - 9.0,
+                        lpos_data=[rng.getrandbits(28) for _ in range(4)])
+            tape.weak = {36 + (2 + 3 * h) % 8, 36 + 8 + 5 * h}
+            if h < 2:
+                tape.weak |= {72 + 1 + h, 72 + 5 + h, 108 + 6 - h}
+            else:
+                tape.missing = {(72 + 5, h), (108 + 4, h - 2)}
+            heads[h]["tape"] = tape
     elif name == "random":
         for h in range(HEADS):
             reverse = rng.randint(0, 1)
