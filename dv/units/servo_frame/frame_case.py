@@ -57,10 +57,11 @@ class FrameHead:
         self.p = config.pitch_init << 7
         self.lpos_count = 0
         self.window = []
-        # F, T and the offset at each placement, and P at each stripe, by the
-        # visit of the stripe, for the cases that place stripes on an edge
+        # F, T and the offset at each placement, and P, I and whether a new
+        # burst starts at each stripe, by the visit of the stripe, for the
+        # cases that place stripes on an edge
         self.placed = {}
-        self.joined = {}
+        self.stripe_log = {}
         self.drop_history()
 
     def drop_history(self):
@@ -220,6 +221,7 @@ class FrameHead:
             p = self.p
             interval = (stripe - self.s_last) % MOD
             new_burst = not self.open or interval > p + (p >> 1)
+            self.stripe_log[visit] = (p, interval, new_burst)
             searching = self.state == SEARCH
             if new_burst:
                 if self.open:
@@ -237,7 +239,6 @@ class FrameHead:
                 if self.state == LOCK:
                     self.bval = False
             else:
-                self.joined[visit] = (p, interval, self.state)
                 self.size = min(self.size + 1, 7)
                 if interval < p >> 1:
                     self.extra = True
@@ -546,7 +547,7 @@ def scenario(name, rng):
         heads[3]["config"].reverse = 0
         heads[3]["tape"].missing = {(12, 0), (22, 0)}
         heads[3]["tape"].fakes = [(12, -12.5, 5), (22, -12.5, 5)]
-    elif name in ("window", "stray", "extra"):
+    elif name in ("window", "stray", "extra", "burst"):
         # Edges of the frame rules, each met exactly and one step (1/128
         # sample) short, on tapes without jitter at eight samples per um. Stripe
         # 1 of C comes 3/128 sample late in every frame, so T (1600 samples
@@ -567,10 +568,10 @@ def scenario(name, rng):
             tape.anchors.append(dict(kind="burst", frame=arrival(h, k), start=where, count=count, edge=edge,
                                      delta=delta, expect=expect, lag=lag))
 
-        def join(h, k, burst_index, stripe, delta, expect):
+        def join(h, k, burst_index, stripe, delta, expect, rule="extra"):
             tape = heads[h]["tape"]
             tape.anchors.append(dict(kind="join", frame=arrival(h, k), burst=burst_index, stripe=stripe, delta=delta,
-                                     expect=expect))
+                                     expect=expect, rule=rule))
 
         for h in (1, 3) if name != "extra" else (1,):
             heads[h]["config"].reverse = 1
@@ -615,11 +616,21 @@ def scenario(name, rng):
                 burst(3, k, -41.5, 5, "late", 0 if k == 10 else -1, "bad" if k == 10 else "good", lag=1)
                 heads[3]["tape"].missing.add((arrival(3, k), 0))
                 heads[3]["tape"].delays.append((k + 1, 20.0))
-            else:
+            elif name == "extra":
                 # a joining stripe at I = P >> 1 and a step below, in LOCK,
                 # forward (A5 after A4) and in reverse (B1 after B2)
                 join(0, k, 0, 5, 0 if k == 10 else -1, "good" if k == 10 else "bad")
                 join(1, k, 1, 1, 0 if k == 10 else -1, "good" if k == 10 else "bad")
+            else:
+                # the same stripes at I = 1.5 P, which joins, and a step
+                # above, which starts a second burst in the position
+                join(0, k, 0, 5, 0 if k == 10 else 1, "good" if k == 10 else "bad", "split")
+                join(1, k, 1, 1, 0 if k == 10 else 1, "good" if k == 10 else "bad", "split")
+                # the last stripe of the position-3 burst 2 P ahead of a
+                # visit's count, and a step earlier, which ends the burst and
+                # closes the frame a visit sooner
+                join(2, k, 3, 4, 0 if k == 10 else -1, "timeout", "timeout")
+                join(3, k, 0, 1, 0 if k == 10 else -1, "timeout", "timeout")
         if name == "extra":
             # the same in SEARCH, D4 of the first frame, which the match of
             # A B C D then takes or refuses
@@ -720,6 +731,18 @@ def edge_value(name, t):
     return {"early": -(t >> 4), "e1": t >> 3, "e2": (3 * t) >> 3, "e3": (5 * t) >> 3, "late": t - (t >> 4)}[name]
 
 
+def join_target(anchor, previous, stamp, pitch):
+    """Stamp of an anchored stripe from the stripe before it and P."""
+    delta = anchor["delta"]
+    if anchor["rule"] == "extra":
+        return previous + (pitch >> 1) + delta
+    if anchor["rule"] == "split":
+        return previous + pitch + (pitch >> 1) + delta
+    # the last stripe of a burst exactly 2 P ahead of a whole sample
+    whole = (stamp - delta + 2 * pitch + 127) >> 7
+    return (whole << 7) - 2 * pitch + delta
+
+
 def anchored_stimulus(head, h, rng):
     """Stripes of a head whose anchors sit on the edge that the model's own F, T or P gives.
 
@@ -753,9 +776,8 @@ def anchored_stimulus(head, h, rng):
                 f, t, _ = model.placed[visit]
                 target = (f + edge_value(anchor["edge"], t) + anchor["delta"]) % MOD
                 wanted[j] = stamp + signed(target - stamp)
-            elif anchor["kind"] == "join" and visit in model.joined:
-                pitch = model.joined[visit][0]
-                wanted[j] = int(round(stripes[k - 1][1] * 128)) + (pitch >> 1) + anchor["delta"]
+            elif anchor["kind"] == "join" and visit in model.stripe_log:
+                wanted[j] = join_target(anchor, int(round(stripes[k - 1][1] * 128)), stamp, model.stripe_log[visit][0])
             else:
                 wanted[j] = stamp
         if wanted == values:
@@ -772,13 +794,26 @@ def anchored_stimulus(head, h, rng):
             if offset != edge_value(anchor["edge"], t) + anchor["delta"]:
                 raise SystemExit(f"head {h}: anchor {j} is placed at {offset}")
         else:
-            if visit not in model.joined:
-                raise SystemExit(f"head {h}: anchor {j} does not join a burst")
-            pitch, interval, _ = model.joined[visit]
-            if interval != (pitch >> 1) + anchor["delta"]:
+            if visit not in model.stripe_log:
+                raise SystemExit(f"head {h}: anchor {j} is not seen")
+            pitch, interval, new_burst = model.stripe_log[visit]
+            rule, delta = anchor["rule"], anchor["delta"]
+            if rule == "extra" and (new_burst or interval != (pitch >> 1) + delta):
                 raise SystemExit(f"head {h}: anchor {j} joins at {interval}")
+            if rule == "split" and (new_burst != (delta > 0) or interval != pitch + (pitch >> 1) + delta):
+                raise SystemExit(f"head {h}: anchor {j} comes at {interval}")
+            if rule == "timeout" and new_burst:
+                raise SystemExit(f"head {h}: anchor {j} does not join a burst")
         outcome = anchor["expect"]
-        if outcome in ("good", "bad"):
+        if outcome == "timeout":
+            # the first visit whose (n << 7) - s_last exceeds 2 P ends the burst
+            # in position 3, and so the frame
+            stamp = values[j]
+            count = (stamp + 2 * pitch) // 128 + 1
+            after = [c for c in run["closes"] if c[0] > visit]
+            if not after or after[0][0] - head["enable"] != count:
+                raise SystemExit(f"head {h}: the frame of anchor {j} does not close at count {count}")
+        elif outcome in ("good", "bad"):
             after = [c for c in run["closes"] if c[0] > visit]
             if not after or after[0][1] != (outcome == "bad"):
                 raise SystemExit(f"head {h}: the frame of anchor {j} is not {outcome}")
