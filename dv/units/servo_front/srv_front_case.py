@@ -56,13 +56,13 @@ class Config:
             self.amp_init = [512] * HEADS
             self.pes_k = [-7611] * HEADS
             self.pes_r0 = [0x8000] * HEADS
-        if scenario == "limits":
+        if scenario in ("limits", "threshold"):
             # D = 0, no DC loop and a fixed threshold, so that a pulse is the
             # sample that the waveform puts at its peak
             self.pitch_init = [40] * HEADS
             self.thr_frac = [0] * HEADS
             self.dc_shift = [0] * HEADS
-            self.thr_min = [100] * HEADS
+            self.thr_min = [100] * HEADS if scenario == "limits" else list(THRESHOLD_MIN)
 
 
 def make_stimulus(rng, cycles, scenario):
@@ -82,7 +82,7 @@ def make_stimulus(rng, cycles, scenario):
     # markers every four cycles, with a few moves
     phase = 0
     moves = []
-    if scenario not in ("default", "limits"):
+    if scenario not in ("default", "limits", "threshold"):
         moves = sorted(rng.choice(np.arange(cycles // 5, cycles - 200), size=2, replace=False))
     for cycle in range(RESET_CYCLES, cycles):
         if moves and cycle == moves[0]:
@@ -114,13 +114,13 @@ def make_stimulus(rng, cycles, scenario):
             stim["frm_d"][cycle : cycle + span, head] = d
             d = int(rng.integers(0, 4))
             cycle += span
-    if scenario == "limits":
+    if scenario in ("limits", "threshold"):
         for head in range(HEADS):
             stim["reverse"][:, head] = head & 1
             stim["enable"][:, head] = 0
             stim["enable"][RESET_CYCLES + 8 * head :, head] = 1
             stim["frm_d"][:, head] = 0
-            stim["state"][:, head] = LIMIT_STATE[head]
+            stim["state"][:, head] = LIMIT_STATE[head] if scenario == "limits" else SEARCH
             stim["pitch_int"][:, head] = LIMIT_PITCH[head]
     if scenario == "short_disable":
         for _ in range(6):
@@ -201,6 +201,41 @@ def limit_waveforms(samples):
             count += 1
         waves.append(wave)
     return waves
+
+
+# Threshold: a peak of 40 (y = 320) is no pulse at a threshold of 320, and
+# one of 41 (y = 328) is one at 327; a plateau of two equal samples is a
+# pulse at the first
+THRESHOLD_MIN = (320, 320, 327, 327)
+THRESHOLD_PATTERNS = (
+    ((20, 41, 20), (20, 41, 20), True),
+    ((20, 40, 20), (20, 41, 20), False),
+    ((20, 41, 20), (20, 40, 20), False),
+    ((20, 41, 41, 20), (20, 41, 41, 20), True),
+    ((20, 41, 20), (20, 41, 41, 20), True),
+)
+
+
+def threshold_waveforms(samples):
+    """Stripes of the threshold patterns, and the number of stripes that each head must find."""
+    waves = []
+    stripes = []
+    for head in range(HEADS):
+        wave = np.zeros(samples, dtype=np.int64)
+        opener = -1 if head & 1 else 1
+        centre = 200
+        count = 0
+        found = 0
+        while centre + 700 < samples:
+            first, second, pairs = THRESHOLD_PATTERNS[count % len(THRESHOLD_PATTERNS)]
+            for sign, place, shape in ((opener, centre, first), (-opener, centre + 100, second)):
+                wave[place - 1 : place - 1 + len(shape)] = [sign * value for value in shape]
+            found += pairs
+            centre += 400
+            count += 1
+        waves.append(wave)
+        stripes.append(found)
+    return waves, stripes
 
 
 class Cond:
@@ -427,6 +462,8 @@ def run_case(rng, cycles, scenario):
     stim = make_stimulus(rng, cycles, scenario)
     if scenario == "limits":
         waves = limit_waveforms(cycles // 4 + 8)
+    elif scenario == "threshold":
+        waves, wanted = threshold_waveforms(cycles // 4 + 8)
     else:
         waves = head_waveforms(rng, cycles // 4 + 8)
     words, amp_status, requests, pulses, closings = front_words(cfg, stim, waves, cycles)
@@ -437,6 +474,11 @@ def run_case(rng, cycles, scenario):
             seen = {interval for _, closing_head, interval in closings if closing_head == head}
             if not {limit - 1, limit, limit + 1} <= seen:
                 raise SystemExit(f"case writer: head {head} does not meet its pairing limit {limit}")
+    if scenario == "threshold":
+        for head in range(HEADS):
+            found = sum(1 for p in pulses if p["valid"] and p["head"] == head)
+            if found != wanted[head]:
+                raise SystemExit(f"case writer: head {head} finds {found} stripes, not {wanted[head]}")
     if scenario == "boundary":
         # pairing limits exactly at the interval of a closing pulse, in LOCK
         for cycle, head, interval in closings:
@@ -639,7 +681,7 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=80000)
-    parser.add_argument("--scenario", default="mixed", choices=["mixed", "default", "short_disable", "boundary", "limits"])
+    parser.add_argument("--scenario", default="mixed", choices=["mixed", "default", "short_disable", "boundary", "limits", "threshold"])
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     case = run_case(rng, args.cycles, args.scenario)

@@ -1,0 +1,12 @@
+#!/usr/bin/env python3
+"""Servo front case with the threshold scenario."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.argv += ["--scenario", "threshold"]
+
+import srv_front_case  # noqa: E402
+
+srv_front_case.main()
