@@ -550,9 +550,9 @@ def scenario(name, rng):
     elif name in ("window", "stray", "extra", "burst"):
         # Edges of the frame rules, each met exactly and one step (1/128
         # sample) short, on tapes without jitter at eight samples per um. Stripe
-        # 1 of C comes 3/128 sample late in every frame, so T (1600 samples
-        # and 3/128) is no multiple of 8 or 16 and every edge rounds. Each
-        # head's anchors follow the F, T and P of the model.
+        # 1 of C comes 3/128 sample late in every frame, so T lies 3/128
+        # sample off 1600 samples, is no multiple of 8 or 16, and every edge
+        # rounds. Each head's anchors follow the F, T and P of the model.
         frames = 30
 
         def arrival(head, k):
