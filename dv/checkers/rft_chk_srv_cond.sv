@@ -3,6 +3,8 @@ module rft_chk_srv_cond (
     input logic        clk,
     input logic        rst_n,
     input logic        cond_realign_s1,
+    input logic [ 1:0] cond_head_s4,
+    input logic [ 1:0] cond_reader_s4,
     input logic [47:0] srv_thr_min,
     input logic [ 1:0] cond_head,
     input logic        cond_active,
@@ -11,7 +13,8 @@ module rft_chk_srv_cond (
     input logic [11:0] cond_y,
     input logic [11:0] cond_thr,
     input logic [ 1:0] cond_d,
-    input logic        cond_restart
+    input logic        cond_restart,
+    input logic [47:0] cond_amp
 );
 
   // A realign found in stage 1 reaches the output five cycles later.
@@ -55,6 +58,15 @@ module rft_chk_srv_cond (
       chk_settled |-> (chk_realign_out ? cond_head == 2'd0 : cond_head == chk_head_before + 2'd1))
   else $error("cond word of head %0d after head %0d", cond_head, chk_head_before);
 
+  // The AMP_INIT written in stage 4 is that of the head that reads the entry
+  // next, which is the head of stage 4 itself except in the three cycles
+  // after a realign enters stage 1.
+  a_init_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_settled && !cond_realign_s1 && chk_realign_line[1:0] == '0) |->
+      cond_reader_s4 == cond_head_s4)
+  else $error("AMP_INIT of head %0d written for head %0d", cond_reader_s4, cond_head_s4);
+
   // a realign forces one inactive visit on every head
   a_realign_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,6 +91,24 @@ module rft_chk_srv_cond (
   assert property (@(posedge clk) disable iff (!rst_n)
       cond_active |-> cond_thr >= srv_thr_min[cond_head*12+:12])
   else $error("threshold %0d of head %0d below THR_MIN", cond_thr, cond_head);
+
+  // Only the run flags of the rings are reset, so every field of the word
+  // must still be known in every cycle.
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        cond_head,
+        cond_active,
+        cond_count,
+        cond_y_valid,
+        cond_y,
+        cond_thr,
+        cond_d,
+        cond_restart,
+        cond_amp
+      }
+  ))
+  else $error("cond word of head %0d carries an unknown value", cond_head);
 
   // the count starts at 0 and steps by one per visit of the head
   a_count_steps :
