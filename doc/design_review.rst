@@ -13,7 +13,9 @@ cases that the interface chapter's latest revision settles, and rows 46 to
 solver's precision, the deskew of a new sector, the layout and the test plan.
 Row 58 came from a test of a third sector behind a queued one. Rows 59 to 63
 came from a review of the servo demodulator's plan by a reviewer who had no
-part in it, and row 64 from its first top-level runs. Each row gives the
+part in it, and row 64 from its first top-level runs. Rows 65 to 68 came
+from the change that holds the servo's format registers, last record and
+counters once for the block. Each row gives the
 failing case, its severity, the fix now in the specification, and the test or
 run that covers it. A test named with a
 unit prefix runs in that unit's own testbench.
@@ -591,3 +593,44 @@ unit prefix runs in that unit's own testbench.
      - The LOCK pairing limit is three quarters of the tracked pitch.
      - ``srv_backpressure_l1``, ``srv_lpos_r_l1``, ``srv_alone_h3_l1``,
        ``srv_realign_l1`` (first record good and in LOCK)
+   * - 65
+     - With the last record held per head, SRV_LAST_LO and SRV_LAST_HI read
+       one after the other can straddle a new record. At 12 m/s a head
+       makes a record every 17 µs, and a read pair that waits behind other
+       APB traffic returns the low half of one record and the high half of
+       the next.
+     - low
+     - One last record for the block. A SRV_LAST_LO read keeps bits 63:32 of
+       the same record for SRV_LAST_HI, which returns them until the next
+       SRV_LAST_LO read.
+     - ``srv_last_l1`` (LO and HI pairs while records keep arriving, both 0
+       before the first record)
+   * - 66
+     - A format register written through one head while the heads are meant
+       to share one format leaves them on different thresholds, loss counts
+       or sync patterns, with no status to show it.
+     - low
+     - The format registers are held once and every head's address reaches
+       them. PES_K and PES_R0 stay per head, because each reader has its own
+       offset and gain.
+     - ``srv_scope_l1`` (a Block write through one head reaches every head,
+       a Head write changes only its head), ``srv_regs_l1``
+   * - 67
+     - One counter per kind counts the events of four heads. If two heads
+       could raise one kind in a cycle, a step of one would lose an event.
+     - low
+     - Frames close, words are found and records are made one head at a
+       time, so at most one event of a kind comes in a cycle, and the
+       register checker asserts it.
+     - ``srv_counts_l1`` (counts against the model's sum over the heads, a
+       clear that meets an event), ``srv_overflow_l1``
+   * - 68
+     - At the tests' SNR noise erases about 5% of the LPOS bits of good
+       frames. With a sync pattern that allowed no erased bit, a word was
+       lost in 120 (forward run of 30 words per head).
+     - medium
+     - A sync pattern may hold one erased bit. An erased bit of a good frame
+       keeps the sign of L, which is wrong far less often than it is erased.
+     - ``servo_frame_sync`` (one and two erased sync bits, a bad frame's 0
+       in the pattern), ``srv_lpos_f_l1``, ``srv_acc_lpos_f_l1``,
+       ``srv_acc_lpos_r_l1``
