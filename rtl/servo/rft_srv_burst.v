@@ -1,9 +1,11 @@
 // Time differences of a frame visit and their limits: the stripe interval
-// against the pitch, the age of the last stripe for the burst timeout, and
-// the burst offset or frame age against the frame windows. A visit needs
-// the interval only with a stripe and the age only without one, and the
-// offset only in a placement visit, where the close on time is not tested,
-// so one subtractor serves each pair.
+// against the pitch and as a history entry, the age of the last stripe for
+// the burst timeout, and the burst offset or frame age against the frame
+// windows. A visit needs the interval only with a stripe and the age only
+// without one, and the offset only in a placement visit, where the close on
+// time is not tested, so one subtractor serves each pair. The frame logic
+// runs this in stage 0 and registers the results for the decisions of
+// stage 1.
 module rft_srv_burst (
     burst_stripe,
     burst_pend,
@@ -30,8 +32,11 @@ module rft_srv_burst (
   localparam integer CW = SRV_COUNT_W;
   localparam integer PFRAC = SRV_STRIPE_FRAC;
   localparam integer PKW = SRV_PITCH_W - 1;
+  localparam integer HIST_W = SRV_HIST_W;
+  localparam integer HIST_SHIFT = SRV_STRIPE_FRAC - 3;
   localparam integer SW = TW + 4;
   localparam signed [SW-1:0] STEP = 8;
+  localparam [HIST_W-1:0] HIST_MAX = {HIST_W{1'b1}};
 
   input wire burst_stripe;
   input wire burst_pend;
@@ -41,7 +46,7 @@ module rft_srv_burst (
   input wire [PKW-1:0] burst_pitch;
   input wire [TW-1:0] burst_period;
   input wire [TW-1:0] burst_start;
-  output wire [TW-1:0] burst_interval;
+  output wire [HIST_W-1:0] burst_interval;
   output wire burst_gap;
   output wire burst_short;
   output wire burst_timeout;
@@ -53,13 +58,20 @@ module rft_srv_burst (
 
   // stripe interval, or the age of the last stripe
   wire [TW-1:0] mark = burst_stripe ? burst_time : now_time;
-  assign burst_interval = mark - burst_last;
+  wire [TW-1:0] interval = mark - burst_last;
 
   // pitch limits: 1.5 P, P / 2 and 2 P
-  wire [PKW:0] pitch_wide = {1'b0, burst_pitch} + {2'b0, burst_pitch[PKW-1:1]};
-  assign burst_gap = burst_interval > {{(TW - PKW - 1) {1'b0}}, pitch_wide};
-  assign burst_short = burst_interval < {{(TW - PKW + 1) {1'b0}}, burst_pitch[PKW-1:1]};
-  assign burst_timeout = burst_interval > {{(TW - PKW - 1) {1'b0}}, burst_pitch, 1'b0};
+  wire [ PKW:0] pitch_wide = {1'b0, burst_pitch} + {2'b0, burst_pitch[PKW-1:1]};
+  assign burst_gap = interval > {{(TW - PKW - 1) {1'b0}}, pitch_wide};
+  assign burst_short = interval < {{(TW - PKW + 1) {1'b0}}, burst_pitch[PKW-1:1]};
+  assign burst_timeout = interval > {{(TW - PKW - 1) {1'b0}}, burst_pitch, 1'b0};
+
+  // history entry: samples with 3 fraction bits, saturated
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TW-HIST_SHIFT-1:0] interval_q = interval[TW-1:HIST_SHIFT];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign burst_interval = (interval_q > {{(TW - HIST_SHIFT - HIST_W) {1'b0}}, HIST_MAX}) ?
+      HIST_MAX : interval_q[HIST_W-1:0];
 
   // burst offset from F, or the age of the frame
   wire [TW-1:0] frame_mark = burst_pend ? burst_last : now_time;

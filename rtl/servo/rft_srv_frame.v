@@ -1,12 +1,13 @@
 // Burst segmentation, pitch, frame sync, frame sums and smoothing length of
 // the four servo heads. A head's state circles a four-stage ring, split into
 // a control word with reset and a data word without, and the ring is the
-// pipeline of its visit. Stage 0 restarts a head, stage 1 takes every
-// decision of the visit (rft_srv_burst, rft_srv_search, rft_srv_lock) and
-// writes the SEARCH fields, and stage 3 adds the stripe into the frame sums
-// and moves the frame timing and D on. rft_srv_close carries the close word
-// to the ports and keeps the status. The data word passes stages 0 and 2
-// unchanged, which lets synthesis keep it in either polarity.
+// pipeline of its visit. Stage 0 restarts a head and forms the time
+// differences of the visit (rft_srv_burst), stage 1 takes every decision
+// (rft_srv_search, rft_srv_lock) and writes the SEARCH fields, and stage 3
+// adds the stripe into the frame sums and moves the frame timing and D on.
+// rft_srv_close carries the close word to the ports and keeps the status.
+// The data word passes stages 0 and 2 unchanged, which lets synthesis keep
+// it in either polarity.
 module rft_srv_frame (
     clk,
     rst_n,
@@ -260,12 +261,51 @@ module rft_srv_frame (
   assign frm_n2 = dat_s0[D_N2+:AW];
   assign frm_d2 = {dat_s0[D_D2+:HAW], 1'b0};
 
+  // time differences and their windows
+  // The data word passes stage 0 unchanged, so the differences that stage 1
+  // decides on are taken here from the same fields, and only their results
+  // are registered. The offset selects on PEND before a restart clears it,
+  // to keep the restart off the offset path. Its windows are read only in
+  // LOCK, which a restart leaves.
+  wire stripe_s0 = pulse_active && pulse_stripe_valid;
+  wire [HIST_W-1:0] interval_s0;
+  wire gap_s0;
+  wire short_s0;
+  wire timeout_s0;
+  wire stray_s0;
+  wire [1:0] place_s0;
+  wire late_s0;
+
+  rft_srv_burst u_burst (
+      .burst_stripe(stripe_s0),
+      .burst_pend(ctl_s0[C_PEND]),
+      .burst_time(pulse_stripe_time),
+      .burst_now(pulse_now),
+      .burst_last(dat_s0[D_LAST+:TW]),
+      .burst_pitch(dat_s0[D_P+:PKW]),
+      .burst_period(dat_s0[D_T+:TW]),
+      .burst_start(dat_s0[D_F+:TW]),
+      .burst_interval(interval_s0),
+      .burst_gap(gap_s0),
+      .burst_short(short_s0),
+      .burst_timeout(timeout_s0),
+      .burst_stray(stray_s0),
+      .burst_place(place_s0),
+      .burst_late(late_s0)
+  );
+
   reg [HW-1:0] head_s1;
   reg stripe_s1;
   reg rev_s1;
   reg restart_s1;
   reg [TW-1:0] time_s1;
-  reg [CW-1:0] now_s1;
+  reg [HIST_W-1:0] interval_s1;
+  reg gap_s1;
+  reg short_s1;
+  reg timeout_s1;
+  reg stray_s1;
+  reg [1:0] place_s1;
+  reg late_s1;
   reg [LCW-1:0] loss_count_s1;
   reg [LTW-1:0] lpos_thr_s1;
   reg [PIW-1:0] pitch_init_s1;
@@ -278,7 +318,7 @@ module rft_srv_frame (
       restart_s1 <= 1'b0;
     end else begin
       head_s1 <= pulse_head;
-      stripe_s1 <= pulse_active && pulse_stripe_valid;
+      stripe_s1 <= stripe_s0;
       rev_s1 <= rev_s0;
       restart_s1 <= restart_s0;
     end
@@ -286,7 +326,13 @@ module rft_srv_frame (
 
   always @(posedge clk) begin
     time_s1 <= pulse_stripe_time;
-    now_s1 <= pulse_now;
+    interval_s1 <= interval_s0;
+    gap_s1 <= gap_s0;
+    short_s1 <= short_s0;
+    timeout_s1 <= timeout_s0;
+    stray_s1 <= stray_s0;
+    place_s1 <= place_s0;
+    late_s1 <= late_s0;
     loss_count_s1 <= loss_count_s0;
     lpos_thr_s1 <= lpos_thr_s0;
     pitch_init_s1 <= pitch_init_s0;
@@ -303,33 +349,6 @@ module rft_srv_frame (
   wire [PKW-1:0] pitch_s1 = dat_s1[D_P+:PKW];
   wire [TW-1:0] last_s1 = dat_s1[D_LAST+:TW];
 
-  // time differences and their windows
-  wire [TW-1:0] interval_s1;
-  wire gap_s1;
-  wire short_s1;
-  wire timeout_s1;
-  wire stray_s1;
-  wire [1:0] place_s1;
-  wire late_s1;
-
-  rft_srv_burst u_burst (
-      .burst_stripe(stripe_s1),
-      .burst_pend(pend_s1),
-      .burst_time(time_s1),
-      .burst_now(now_s1),
-      .burst_last(last_s1),
-      .burst_pitch(pitch_s1),
-      .burst_period(dat_s1[D_T+:TW]),
-      .burst_start(dat_s1[D_F+:TW]),
-      .burst_interval(interval_s1),
-      .burst_gap(gap_s1),
-      .burst_short(short_s1),
-      .burst_timeout(timeout_s1),
-      .burst_stray(stray_s1),
-      .burst_place(place_s1),
-      .burst_late(late_s1)
-  );
-
   // events of the visit
   wire start_s1 = stripe_s1 && (!open_s1 || gap_s1);
   wire join_s1 = stripe_s1 && open_s1 && !gap_s1;
@@ -341,7 +360,6 @@ module rft_srv_frame (
   // SEARCH: interval history, pitch and pattern match
   wire enter_s1;
   wire push_s1;
-  wire [HIST_W-1:0] interval_hist_s1;
   wire [HCOUNT_W-1:0] count_next_s1;
   wire [1:0] match_next_s1;
   wire second_load_s1;
@@ -369,7 +387,6 @@ module rft_srv_frame (
       .search_last(last_s1),
       .search_enter(enter_s1),
       .search_push(push_s1),
-      .search_interval_hist(interval_hist_s1),
       .search_count_next(count_next_s1),
       .search_match_next(match_next_s1),
       .search_second_load(second_load_s1),
@@ -489,9 +506,7 @@ module rft_srv_frame (
 
     // SEARCH history, and the sums that share its place in LOCK
     if (push_s1) begin
-      dat_next_s1[D_HIST+:HIST_KEPT*HIST_W] = {
-        dat_s1[D_HIST+:(HIST_KEPT-1)*HIST_W], interval_hist_s1
-      };
+      dat_next_s1[D_HIST+:HIST_KEPT*HIST_W] = {dat_s1[D_HIST+:(HIST_KEPT-1)*HIST_W], interval_s1};
     end
     if (second_load_s1) dat_next_s1[D_SECOND+:TW] = first_s1;
     if (clear_s1) dat_next_s1[D_N1+:ACC_W] = {ACC_W{1'b0}};

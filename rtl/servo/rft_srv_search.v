@@ -22,7 +22,6 @@ module rft_srv_search (
     search_last,
     search_enter,
     search_push,
-    search_interval_hist,
     search_count_next,
     search_match_next,
     search_second_load,
@@ -47,7 +46,6 @@ module rft_srv_search (
   localparam integer SIZE_W = 3;
 
   localparam [HCOUNT_W-1:0] HIST_FULL = SRV_HIST_LEN[HCOUNT_W-1:0];
-  localparam [HIST_W-1:0] HIST_MAX = {HIST_W{1'b1}};
   localparam [SIZE_W-1:0] SIZE_FIVE = 3'd5;
   localparam [SIZE_W-1:0] SIZE_FOUR = 3'd4;
 
@@ -58,9 +56,7 @@ module rft_srv_search (
   input wire search_reverse;
   input wire [SIZE_W-1:0] search_size;
   input wire search_extra;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [TW-1:0] search_interval;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [HIST_W-1:0] search_interval;
   input wire [HIST_KEPT*HIST_W-1:0] search_history;
   input wire [HCOUNT_W-1:0] search_count;
   input wire [1:0] search_match;
@@ -69,7 +65,6 @@ module rft_srv_search (
   input wire [TW-1:0] search_last;
   output wire search_enter;
   output wire search_push;
-  output wire [HIST_W-1:0] search_interval_hist;
   output wire [HCOUNT_W-1:0] search_count_next;
   output wire [1:0] search_match_next;
   output wire search_second_load;
@@ -119,9 +114,6 @@ module rft_srv_search (
   assign search_push  = search_active && search_stripe && search_have && !search_enter;
 
   // history: smallest of the seven kept intervals and the new one
-  wire [TW-HIST_SHIFT-1:0] interval_q = search_interval[TW-1:HIST_SHIFT];
-  assign search_interval_hist = (interval_q > {{(TW - HIST_SHIFT - HIST_W) {1'b0}}, HIST_MAX}) ?
-      HIST_MAX : interval_q[HIST_W-1:0];
   wire [HIST_W-1:0] min_01 = hist_min(search_history[0+:HIST_W], search_history[HIST_W+:HIST_W]);
   wire [HIST_W-1:0] min_23 = hist_min(
       search_history[2*HIST_W+:HIST_W], search_history[3*HIST_W+:HIST_W]
@@ -129,12 +121,9 @@ module rft_srv_search (
   wire [HIST_W-1:0] min_45 = hist_min(
       search_history[4*HIST_W+:HIST_W], search_history[5*HIST_W+:HIST_W]
   );
+  wire [HIST_W-1:0] min_6n = hist_min(search_history[6*HIST_W+:HIST_W], search_interval);
   wire [HIST_W-1:0] min_03 = hist_min(min_01, min_23);
-  wire [HIST_W-1:0] min_46 = hist_min(min_45, search_history[6*HIST_W+:HIST_W]);
-
-  // The new interval comes late from its subtractor, so it meets the tree
-  // two steps from the end.
-  wire [HIST_W-1:0] min_4n = hist_min(min_46, search_interval_hist);
+  wire [HIST_W-1:0] min_4n = hist_min(min_45, min_6n);
   wire [HIST_W-1:0] min_all = hist_min(min_03, min_4n);
   wire [HCOUNT_W-1:0] count_up = (search_count == HIST_FULL) ? HIST_FULL : search_count + 4'd1;
 
