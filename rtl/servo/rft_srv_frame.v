@@ -2,7 +2,7 @@
 // the four servo heads. A head's state circles a four-stage ring, split into
 // a control word with reset and a data word without, and the ring is the
 // pipeline of its visit. Stage 0 restarts a head and forms the time
-// differences of the visit (rft_srv_burst), stage 1 takes every decision
+// differences and window tests of the visit (rft_srv_burst), stage 1 decides
 // (rft_srv_search, rft_srv_lock) and writes the SEARCH fields, and stage 3
 // adds the stripe into the frame sums and moves the frame timing and D on.
 // rft_srv_close carries the close word to the ports and keeps the status.
