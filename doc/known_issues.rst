@@ -110,42 +110,32 @@ Servo demodulator
 -----------------
 
 Every unit of the servo demodulator is built and runs in the top-level tests,
-with its FIFO proof and its rows of the fault table. These of its targets and
-checks are missed or incomplete.
+with its FIFO proof and its rows of the fault table. Its area came under the
+15,000-cell line at the second attempt, which narrowed the frame logic's
+state, took datapath registers off the reset, and holds the format
+registers, the last record and the counters once for the block. These of its
+targets and checks are met with a thin margin or are incomplete.
 
 ================================ =============================================
 Target or check                  Status
 ================================ =============================================
-At most 15,000 cells for the     Missed in ``make synth`` after one attempt:
-whole demodulator                19,319 cells. The frame sync unit (5,719)
-                                 holds a 302-bit state word per head, and the
-                                 register block (4,595) about 1,100 register
-                                 bits of the specified map (configuration,
-                                 last record, six 16-bit counters per head).
-                                 The conditioning, pulse, divider and position
-                                 units came down from 7,516 to 5,997 cells
-                                 in one rework. The per-track target is met
-                                 with the servo (28,270)
-Layout, equivalence and          Layout met in ``make pnr`` with the servo
-gate-level run with the servo    in the lane's layout: every net routed, no
-                                 router violation, setup +747.4 ps and
-                                 +1,824.6 ps, hold +32.6 ps and +4.9 ps,
-                                 57.6% of a 45,147.1 µm² core. The routed
-                                 netlist equals the RTL (``make eqcheck``),
-                                 and ``basic_l1`` passes on the synthesized
-                                 netlist (``make netlist-sim``), so this
-                                 row is met
+At most 15,000 cells for the     Met in ``make synth`` (14,394). The line has
+whole demodulator                606 cells to spare, and synthesis moves a
+                                 unit by up to about 30 cells between runs of
+                                 the same source
+Every servo path at 3.0 ns       Met in ``make synth``, but the worst path of
+                                 the whole design (+9.5 ps with an ideal
+                                 clock) runs from the conditioning unit's head
+                                 select into its amplitude registers. The same
+                                 path has more than +500 ps in a synthesis of
+                                 the servo alone, so the full build spends it
+                                 on area
 Lock by the end of the second    Met with the right pitch register. With the
 complete frame                   register a quarter or four times the true
                                  pitch the first good record may come one
                                  frame later, because SEARCH needs eight
                                  intervals before its pitch is right, and the
                                  acquisition tests allow that frame
-Every LPOS word correct over     The forward run found 119 of 120 words,
-100 words per direction          because noise erased a bit of one sync
-                                 pattern. Every word found equals the written
-                                 word in each bit that was not erased, and a
-                                 word with an erased bit is flagged
 ================================ =============================================
 
 * A stripe lost between two others of the last burst to arrive (D forward,
@@ -160,9 +150,12 @@ Every LPOS word correct over     The forward run found 119 of 120 words,
   judges the exact values.
 * At the tests' SNR (pulse peak 20 times the noise rms) noise erases LPOS
   bits of whole frames, 6 of head 0's 130 records in srv_ramp_l1 (``make
-  test``), and an erased sync bit loses its word (head 0 of
-  srv_lpos_r_l1). The tests allow such erasures, up to one plus one in ten
-  records, and print their count.
+  test``). A sync pattern with one erased bit still finds its word, and one
+  with two loses it (servo_frame_sync, srv_lpos_f_l1). The tests allow such
+  erasures, up to one plus one in ten records, and print their count.
+* The LPOS target is read as 100 words per direction over the four heads.
+  The slow runs of ``make servo-accuracy`` pass 30 words per head, 120 per
+  direction.
 * The accuracy ratio compares the design with a floating-point demodulator
   that shares its decision structure (D, windows, thresholds, pairing), so
   it measures the arithmetic, not the structure. The accuracy script pairs
@@ -170,34 +163,50 @@ Every LPOS word correct over     The forward run found 119 of 120 words,
   the stream is not stalled for long, and the accuracy runs have no stall.
 * The model checks that the records missing from a stream fit the FIFO's
   drop rule, but it does not predict the cycle of each record or the
-  round-robin order.
-* Counter saturation of the servo counters is reached by no top-level test,
-  only by the register checker's comparison in every cycle.
-* ``m_servo_tdata`` comes from the FIFO's entries through an eight-way
-  select of the head and the entry, not from a register. It meets the port's output
-  budget with more than 1.6 ns to spare in a synthesis of the servo alone.
+  round-robin order. The exact stream checks of srv_reset_enable_l1,
+  srv_last_l1 and srv_counts_l1 assume TREADY high.
+* The block's counters count four heads, so at 12 m/s SRV_COUNT_FRAMES
+  saturates after about 0.27 s. Saturation is reached by no top-level test,
+  only by the register checker's comparison in every cycle. The checker's
+  assertion that at most one event of a kind comes in a cycle cannot fail
+  with the units' ports, which carry one event of a kind each.
+* SRV_LAST_HI is read and checked at the end of srv_last_l1 and of the
+  register tests, not in every test.
+* PITCH_INIT and AMP_INIT reach the units of a head in different cycles of
+  its first visits, which the interface chapter turns into a rule for
+  software (hold them for 64 cycles after the head starts). No test writes
+  them inside that window.
+* ``m_servo_tdata`` comes from the four heads' oldest FIFO entries through a
+  four-way select, not from a register.
 * A record still being formed when its head is disabled or realigned is not
   made (specified). An LPOS word found at the close of a frame whose record
   is then not made still raises WORD.
 * The disable test aims at a record whose frame closed just before the
   disable, and cannot show that it hit that case.
-* Planted faults on copies of the frame sync unit showed that no test pins
-  the T/8 window edge, the extra-stripe boundary or the rounding of 3T/8,
-  and no test pins the SEARCH pairing limit at exactly 256 samples.
-* ``rft_srv_frame.v`` has about 780 lines, past the 600-line guideline for a
-  split.
+* Most datapath registers of the servo have no reset. Their reads sit behind
+  reset control flags, and the checkers assert that every output and every
+  operand under its valid flag is known. The timing rework of the frame
+  logic (time differences formed a stage earlier) was checked by the unit
+  and top-level tests. A proof of it against the earlier frame logic by the
+  equivalence checker did not finish within 21 minutes.
+* The frame logic adds a stripe into the frame sums one visit after the
+  stripe arrives, from the stored time of the last stripe, so it relies on
+  the pulse rules' visit without a stripe after every stripe, which a
+  checker asserts.
 
 Fault table
 -----------
 
-``dv/mutants/mutants.tsv`` holds 73 rows: 51 killed and run in
-``make mutants``, 20 proved equivalent (``dv/mutants/equiv.py``), and M009
+``dv/mutants/mutants.tsv`` holds 74 rows: 51 killed and run in
+``make mutants``, 21 proved equivalent (``dv/mutants/equiv.py``), and M009
 and M118 waived. Both waived faults make a loop run about 2^31 passes per
 clock edge (M118's loop over the heads of the servo output queue counts down
 from 0), so no simulation reaches its cycle watchdog, and a wall-clock
 time-out is no kill. None survives. The equivalence proofs run outside CI, in
-``make mutants-equiv``, and every one of the 20 was rerun on the tree of
-release 1.0 and proved (see the verification chapter). In that run 19 proved
+``make mutants-equiv``, and every one of the 20 read-channel rows was rerun
+on the tree of release 1.0 and proved (see the verification chapter). The
+servo row M128 was proved on this tree, with the proof's reader allowing the
+out-of-range select that the fault makes. In the release run 19 proved
 within the target, and M014's proof ran past its 20-minute limit while the
 machine was loaded, which the target counts as a failure. M014 was then
 proved alone by the same script with a one-hour limit, in 879 s. The servo

@@ -1784,22 +1784,23 @@ Fault table
 -----------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
-faults, each applied to a copy of the tree. The table holds 73 rows, 37 in
-control logic and 36 in data logic. The first two draws gave 42 rows, of
+faults, each applied to a copy of the tree. The table holds 74 rows. The
+first two draws gave 42 rows, of
 which twelve left (eleven whose line is gone and one that does not build). A
 third draw (M045 to M062, seed 3) added 18 rows across the front end,
 equalizer, framing, post-processor, segment buffer, lane registers, write
 formatter, control block, output scheduler and detector back end, and left
 out the files that were then being rewritten. Three later draws (M100 to
-M117) covered those files once they had landed, and a fourth (M118 to M125)
-the servo demodulator's units, as described below. Every draw was committed
+M117) covered those files once they had landed, a fourth (M118 to M125)
+the servo demodulator's units, and a fifth (M126 to M129) the servo units
+after their rework, as described below. Every draw was committed
 before any of its rows ran.
 
 ============================= ======= ========================================
 Status                        Rows    Note
 ============================= ======= ========================================
 Killed, in ``make mutants``   51
-Equivalent                    20      eqy, Yosys's equiv passes, or a check
+Equivalent                    21      eqy, Yosys's equiv passes, or a check
                                       from reset (``dv/mutants/equiv.py``),
                                       all rerun on this tree by
                                       ``make mutants-equiv``
@@ -1880,7 +1881,12 @@ and four data), drawn with ``--units srv`` from the ten ``rft_srv_*.v`` files.
 draw was committed before any of its rows ran. Each row's test is the
 cheapest one that reaches its unit. The register file and the output queue
 sit only in the top-level testbench, so their rows run srv_regs_l1, and the
-other units run their unit tests.
+other units run their unit tests. The rework of the servo for area removed
+the lines of M120 (a per-head configuration reset), M123 and M125 (two
+differences of the frame logic, now formed in ``rft_srv_burst.v``), so those
+rows left the table, and a fifth draw (M126 to M129, seed 104, two control
+and two data, ``--units srv``) took four rows from the reworked files. That
+draw was committed before any of its rows ran.
 
 ====== ====== ======= ============================================================
 Row    Unit   Kind    Result
@@ -1888,17 +1894,19 @@ Row    Unit   Kind    Result
 M118   srv    control waived (see below)
 M119   srv    control killed by ``srv_regs_l1`` (the register checker's status and
                       interrupt assertions)
-M120   srv    control killed by ``srv_regs_l1`` (the register checker's
-                      configuration assertion)
 M121   srv    control killed by ``srv_regs_l1`` (the register checker's
                       acknowledge assertion and a refused read)
 M122   srv    data    killed by ``srv_front_mixed_1`` (stripe times against the
                       chapter's arithmetic)
-M123   srv    data    killed by ``servo_frame_basic`` (head status against the
-                      chapter's rules)
 M124   srv    data    killed by ``srv_front_mixed_1`` (the divider checker's bound
                       on each ratio)
-M125   srv    data    killed by ``servo_frame_basic`` (frame closes and sums)
+M126   srv    control killed by ``servo_frame_pitch`` (the pitch at the start of
+                      SEARCH)
+M127   srv    control killed by ``srv_front_mixed_1`` (ratio visits of the
+                      divider)
+M128   srv    data    proved equivalent (``M128.eqy``, see below)
+M129   srv    data    killed by ``servo_frame_basic`` (stripe numbers of the frame
+                      sums)
 ====== ====== ======= ============================================================
 
 M118 makes the output queue's loop over the heads count down from 0, the same
@@ -1910,11 +1918,19 @@ The simulator's own note said that time 0 had stood for 120 s. A time-out is
 no kill, and the cycle watchdog cannot fire within a single time step.
 The row is not equivalent, because heads 1 to 3 would never queue a record,
 so it is the table's second waived row, with ``in_ci`` 0, for the same reason
-as M009.
+as M009. The line is unchanged by the rework of the output FIFO.
 
-With the seven new killed rows in CI, ``make mutants`` ran 51 rows and killed
-all of them in 3 min 28 s with ``JOBS=3``, on a machine that other jobs kept
-at a load average of about 12 to 19.
+M128 widens the frame sums' field so that it reaches past the top of the
+frame logic's data word. The simulator takes the select, writes to the bits
+past the top are dropped and reads of them feed no port, because the sums
+unit keeps its own port width, so servo_frame_basic passed with the fault.
+``M128.eqy`` proves the frame logic with the fault equal to the unchanged one
+with eqy (SAT strategy, depth 5), in 143 s. The proof reads the faulty copy
+with slang's range check off (``-Wno-range-oob``), because the reader
+refuses a constant select past the end of a vector.
+
+M126, M127 and M129 were run with ``make mutants MUTANTS="M126 M127 M128
+M129"`` and killed.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

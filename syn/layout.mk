@@ -49,5 +49,11 @@ export PLACE_DENSITY = 0.65
 # removal checks start with the clock tree.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 
+# Hold is repaired to 20 ps above zero rather than to zero. The survivor
+# macros' write pins have a 50 ps hold time, and a repair to exactly zero left
+# a path from the ACS ring into one of them at -0.3 ps at the fast corner
+# after the router's final timing.
+export HOLD_SLACK_MARGIN = 20
+
 # slack at both corners and unrouted nets for syn/layout_report.py
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_checks.tcl
