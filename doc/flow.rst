@@ -460,6 +460,20 @@ run. ``make eqcheck`` proved that routed netlist equal to its RTL (exit 0),
 and ``make netlist-sim`` passed ``basic_l1`` on its synthesized netlist with
 every control output known in all 19,216 cycles after reset.
 
+The servo's rework for area then left one hold path at -0.3 ps at BC, from
+the ACS ring into the write pins of a survivor macro, whose hold time is
+50 ps. The config now repairs hold to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``), which the release's runs above did not have. With
+it ``make pnr`` on the tree with the reworked servo closed with 153,188 cells
+with taps, 13 macros, a core of 43,523.1 um2 at 58.4%, setup +724.7 ps and
++1,869.9 ps, hold +41.6 ps and +8.5 ps at WC and BC, no net without wires
+and no violation, in 4.4 min of flow stages with ``JOBS=4``. The repair ends
+below its margin at BC, because the final timing after routing differs from
+the estimate the repair works on. ``make eqcheck`` proved that routed netlist
+equal to its RTL (exit 0), and ``make netlist-sim`` passed ``basic_l1`` on
+its synthesized netlist with every control output known in all 19,216
+cycles after reset.
+
 The floorplan took four runs of ``make pnr`` on an earlier tree of this
 release, each with the
 tiling of 13 macros, at a utilization of 45% and an aspect of 1.25. Before it,

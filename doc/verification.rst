@@ -1703,13 +1703,56 @@ step. Every run prints its check count.
 Results
 ~~~~~~~
 
-All 27 servo tests pass in ``make test`` with their POST step, on the tree
+On the tree with the reworked servo (format registers, last record and
+counters held once for the block, one erased sync bit allowed), the 30
+top-level servo tests, among them srv_scope_l1, srv_last_l1 and
+srv_counts_l1, and the 24 tests of the two servo unit lists
+(``servo_frame.txt``, ``servo_front.txt``) pass in ``make test`` with their
+POST and PRE steps. Before that rework, all 27 servo tests of that time
+passed on the tree
 in which the LOCK pairing limit became three quarters of the pitch, and so
-do regs_l1, regs_default and lane_range_l1. The 27 took 5.5 minutes on two
+did regs_l1, regs_default and lane_range_l1. The 27 took 5.5 minutes on two
 jobs of a loaded machine (8.7 minutes of CPU). srv_regs_default (69 s,
 eight lanes) and srv_ramp_l1 (58 s) are the longest. Before that change, srv_backpressure_l1,
 srv_lpos_r_l1, srv_alone_h3_l1 and srv_realign_l1 failed the lock check,
 because the first frames after LOCK lost stripes (design review row 64).
+
+Servo unit benches
+~~~~~~~~~~~~~~~~~~
+
+Two units have benches of their own, because their edges are hard to reach
+from the servo input. ``dv/units/servo_frame`` drives the frame logic and the
+LPOS framer with stripe times, and ``dv/units/servo_front`` drives the
+conditioning, pulse, divider and position units with samples. Each test's
+PRE step writes the case from the chapter's rules with its own
+implementation of them (``frame_case.py``, ``srv_front_case.py``), and the
+bench compares every close, word or pulse with it. Both benches read their
+cases through ``dv/units/rft_unit_case.svh``, as the read channel's unit
+benches do.
+
+=========================== ===================================================
+Test                        Edge
+=========================== ===================================================
+servo_frame_window          A burst exactly at T/8 and 3T/8 and 1/128 sample
+                            before, both directions, with T chosen so that 3T
+                            is no multiple of 8
+servo_frame_stray           −T/16 and 15T/16, both directions
+servo_frame_extra           A joining stripe at I = P >> 1 and one step below,
+                            in LOCK both ways and in SEARCH
+servo_frame_burst           I = 1.5·P and one step above, and the 2·P burst
+                            timeout
+servo_frame_sync            One and two erased sync bits, and a bad frame's 0
+                            where the pattern holds a 0 and a 1
+srv_front_limits            The SEARCH pairing limit (t₂ − t₁ = 256 samples
+                            and 1/64 sample either side) and the LOCK limit
+                            48·P_int, also where it is no whole sample
+srv_front_threshold         A peak exactly on the threshold and one step
+                            above, both polarities, and a plateau
+=========================== ===================================================
+
+The case writers were run with each of these rules moved by one step, and
+every such change moved the expected closes or pulses, so each case can fail.
+No RTL fault was planted for them.
 
 Accuracy runs
 ~~~~~~~~~~~~~
@@ -1721,8 +1764,9 @@ LPOS words in each direction with 30 words per head (srv_acc_lpos_f_l1 and
 srv_acc_lpos_r_l1, seeds 137 and 138), and the full ramp from 12 to 1.25 m/s
 and back by 3% a frame on every head (srv_ramp_full_l1, seed 139). Their POST step is
 ``dv/model/servo_accuracy.py``. They run only in ``make test-all`` or by
-name. The table gives the last run, on the tree of the results above, by
-``make test`` with the runs named. Every folder at 4 and 12 m/s also passed
+name. The table gives the last run, by ``make servo-accuracy`` on the tree
+with the reworked servo, which gave the same position samples bit for bit as
+the run before the rework, because the rework changed no arithmetic. Every folder at 4 and 12 m/s also passed
 ``check_servo.py`` bit for bit. The ratio is the design's rms position error
 over the float demodulator's, on the samples that both give as valid.
 
@@ -1735,8 +1779,8 @@ srv_acc_f12_l1     3,992   231.9 nm     241.1 nm    0.962 2 PES values out of bo
 srv_acc_r12_l1     3,992   258.8 nm     246.4 nm    1.050 2 PES values out of bound
 srv_acc_f4_l1      3,988   288.8 nm     298.4 nm    0.968 3 PES values out of bound
 srv_acc_r4_l1      3,990   323.7 nm     303.5 nm    1.066 1 PES value out of bound
-srv_acc_lpos_f_l1  8,672   194.8 nm     199.9 nm    0.974 pass, 119 words
-srv_acc_lpos_r_l1  8,678   196.9 nm     186.4 nm    1.056 pass, 120 words
+srv_acc_lpos_f_l1  8,674   194.8 nm     199.9 nm    0.974 pass, 120 words
+srv_acc_lpos_r_l1  8,680   196.9 nm     186.4 nm    1.056 pass, 120 words
 srv_ramp_full_l1   1,336   889.5 nm     889.1 nm    1.000 pass
 ================== ======= ============ =========== ===== ==========================
 
@@ -1746,7 +1790,11 @@ allows one plus one in 200 records per head. ``make servo-accuracy`` then
 ran all nine on the tree with the servo merged into release 1.0, with
 ``JOBS=4`` beside a CI run: every test passed, and the ratios and rms errors
 were those of the table, with a worst ratio of 1.066. The 1 m/s runs took 34 million
-cycles and about 16 minutes each.
+cycles and about 16 minutes each. On the tree with the reworked servo the
+nine passed again with ``JOBS=3`` (the 1 m/s runs in about 13 minutes each),
+and the LPOS runs, which since then have no dropouts and require every word
+of the pattern passed in LOCK, read 120 of 120 words in each direction equal
+to the written words.
 
 Servo cover points
 ~~~~~~~~~~~~~~~~~~
@@ -1766,7 +1814,7 @@ cg_srv_direction Forward and reverse, from SRV_CTRL writes that set ENABLE
 cg_srv_lock      A head's first LOCK record (SEARCH to LOCK) and a record
                  with LOCK low after LOCK (LOCK to SEARCH)
 cg_srv_bad       A bad frame
-cg_srv_overflow  A nonzero OVERFLOW count read, per head
+cg_srv_overflow  A head's OVERFLOW status bit read set, per head
 cg_srv_word      A valid LPOS word read, clean and erased
 ================ ============================================================
 

@@ -78,7 +78,9 @@ area as the goal.
   and frame sync in both tape directions with flywheel and loss, two
   position samples per frame with their own valid bits, a speed sample, the
   LPOS bit and word framer, and a FIFO in which each head owns two of eight
-  entries, with its own register block and interrupt events.
+  entries, with its own register block (format registers, last record and
+  event counters held once for the four heads) and per-head interrupt
+  events.
 - APB3 register port, per-track event counters and interrupts, and a C register
   header (`sw/include/rft_rdc_regs.h`).
 
@@ -132,8 +134,8 @@ corner and a 3.0 ns clock, before placement.
 | Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
 | Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
-| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again with the servo demodulator | `make eqcheck` |
-| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also with the servo demodulator | `make netlist-sim` |
+| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again on the tree with the reworked servo demodulator | `make eqcheck` |
+| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also on the tree with the reworked servo demodulator | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
@@ -142,21 +144,23 @@ corner and a 3.0 ns clock, before placement.
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins; with the servo demodulator 98.5% of lines, 98.3% of branches, 190 of 190 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks; 154 of 154 with the servo FIFO's proof | `make formal` |
-| Fault table | no survivor, at most two waived | 73 rows with the servo's eight: 51 killed, 20 proved equivalent on the tree of release 1.0 (19 within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s; M016 proved again after the servo's change to its file), 2 waived (M009, M118) | `make mutants`, `make mutants-equiv` |
-| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | Missed: 19,319 (frame sync 5,719, registers 4,595, FIFO 1,878, conditioning 1,804, position 1,580, pulses 1,335, divider 1,263, LPOS 1,167) | `make synth` |
-| Standard cells per track with the servo demodulator, and worst setup slack | at most 30,000, at least 0 ps | 28,270, worst +140.7 ps with an ideal clock, +227.0 ps by the layout estimate | `make synth` |
+| Fault table | no survivor, at most two waived | 74 rows with the servo's nine: 51 killed, 21 proved equivalent (the 20 read-channel rows on the tree of release 1.0, 19 of them within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s; M016 proved again after the servo's change to its file; M128 proved on the tree with the reworked servo), 2 waived (M009, M118) | `make mutants`, `make mutants-equiv` |
+| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,394 (frame sync 4,558, registers 2,026, FIFO 1,717, conditioning 1,449, position 1,369, LPOS 1,148, divider 1,114, pulses 1,013), at the second attempt; the first read 19,319 | `make synth` |
+| Standard cells per track with the servo demodulator, and worst setup slack | at most 30,000, at least 0 ps | 28,118, worst +9.5 ps with an ideal clock (the servo conditioning's head select into its amplitude registers), +227.0 ps by the layout estimate | `make synth` |
 | Servo position error of the design against the floating-point demodulator, rms over 2,000 frames of four heads at 1, 4 and 12 m/s in each direction | at most 1.3 times | 0.96 to 1.07 times (151 to 324 nm rms) | `make servo-accuracy` |
-| LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 119 forward and 120 reverse words found, each equal to the written word in every bit that was not erased; one forward word was lost to an erased sync bit | `make servo-accuracy` |
+| LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 120 of 120 words in each direction read equal to the written word (2 and 1 of them flagged for an erased data bit) | `make servo-accuracy` |
 | Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
-| Layout of one lane with its shared control and the servo demodulator, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +747.4 ps (slow) and +1,824.6 ps (fast), hold +32.6 ps and +4.9 ps, 13 macros, utilization 57.6% of a 45,147.1 µm² core | `make pnr` |
+| Layout of one lane with its shared control and the servo demodulator, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +724.7 ps (slow) and +1,869.9 ps (fast), hold +41.6 ps and +8.5 ps, 13 macros, utilization 58.4% of a 43,523.1 µm² core | `make pnr` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
 branch metrics and parameter store (27,557 cells against 26,000) and the ACS
 ring (6,775 against 6,000), each after two attempts, and framing and
-post-processor by 6 cells (12,506 against 12,500). The total stays under the
-per-track target. `doc/known_issues.rst` lists every missed target, failing
+post-processor by 6 cells (12,506 against 12,500). On the tree with the
+reworked servo demodulator, whose read channel source is that of the release,
+`make synth` reads 27,676, 6,766 and 12,569 cells for these three lines. The
+total stays under the per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
 
 Release 1.0, tagged `v1.0`, is the read channel without the servo
