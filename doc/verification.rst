@@ -1821,12 +1821,13 @@ cg_srv_word      A valid LPOS word read, clean and erased
 The 22 bins were all hit in a Verilator coverage build by srv_regs_l1,
 srv_f12_l1, srv_r4_l1, srv_f1_l1, srv_ramp_l1, srv_loss_l1,
 srv_overflow_l1 and srv_lpos_f_l1, run one by one with the covergroups'
-earlier names. In the ``.ci/run`` of the tree with the servo, ``make
-coverage`` over all 127 top-level tests hit 190 of 190 bins with 98.5% of the
-lines and 98.3% of the branches of the shipped RTL. The servo's units reach
-100% of lines and branches except the position unit (92.7% of lines, 15 of
-16 branches) and the registers (46 of 48 branches, the counters'
-saturation and a clear that meets its own event).
+earlier names. In the ``.ci/run`` of the tree with the reworked servo,
+``make coverage`` over all 130 top-level tests hit 190 of 190 bins with 98.4%
+of the lines and 98.4% of the branches of the shipped RTL. The servo's units
+reach 100% of lines and branches except the position unit (104 of 112 lines,
+15 of 16 branches) and the LOCK placement of the frame logic (25 of 26
+branches). Before the rework the registers reached 46 of 48 branches, and
+they now reach 44 of 44.
 
 Fault table
 -----------
@@ -1978,7 +1979,9 @@ with slang's range check off (``-Wno-range-oob``), because the reader
 refuses a constant select past the end of a vector.
 
 M126, M127 and M129 were run with ``make mutants MUTANTS="M126 M127 M128
-M129"`` and killed.
+M129"`` and killed. In the ``.ci/run`` of the tree with the reworked servo,
+``make mutants`` ran the 51 rows of CI and killed all of them in 100 s with
+eight jobs.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

@@ -142,8 +142,8 @@ corner and a 3.0 ns clock, before placement.
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
-| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins; with the servo demodulator 98.5% of lines, 98.3% of branches, 190 of 190 bins | `make coverage` |
-| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks; 154 of 154 with the servo FIFO's proof | `make formal` |
+| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins; with the reworked servo demodulator 98.4% of lines, 98.4% of branches, 190 of 190 bins | `make coverage` |
+| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks; 154 of 154 with the servo FIFO's proof, also on the tree with the reworked servo | `make formal` |
 | Fault table | no survivor, at most two waived | 74 rows with the servo's nine: 51 killed, 21 proved equivalent (the 20 read-channel rows on the tree of release 1.0, 19 of them within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s; M016 proved again after the servo's change to its file; M128 proved on the tree with the reworked servo), 2 waived (M009, M118) | `make mutants`, `make mutants-equiv` |
 | Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,394 (frame sync 4,558, registers 2,026, FIFO 1,717, conditioning 1,449, position 1,369, LPOS 1,148, divider 1,114, pulses 1,013), at the second attempt; the first read 19,319 | `make synth` |
 | Standard cells per track with the servo demodulator, and worst setup slack | at most 30,000, at least 0 ps | 28,118, worst +9.5 ps with an ideal clock (the servo conditioning's head select into its amplitude registers), +227.0 ps by the layout estimate | `make synth` |
@@ -169,9 +169,10 @@ demodulator. Every read channel figure above was measured on its tree:
 test 441 s with 193 passed and 0 failed, coverage 1,447 s, formal 265 s,
 mutants 80 s), `make synth`, `make pnr`, `make eqcheck`, `make netlist-sim`,
 `make lock`, `make ber` and `make mutants-equiv`. Its known-issues list held no
-data corruption or hang. `.ci/run` of the tree with the servo also ended
-with exit 0 (lint 85 s, elab 1 s, test 657 s with 237 passed and 0 failed,
-coverage 1,067 s, formal 91 s, mutants 95 s with 51 rows). The servo rows, the per-track cells with the servo
+data corruption or hang. The servo rows, the per-track cells with the servo
 and the fault table's servo rows come from the tree that adds the servo
-demodulator to the release, which is not a release, because the servo's
-area misses its line (`doc/known_issues.rst`).
+demodulator to the release and reworks it for area, on which `.ci/run` in a
+clean clone with an empty HOME also ended with exit 0 in 27.5 minutes (lint
+48 s, elab 1 s, test 433 s with 247 passed and 0 failed, coverage 950 s,
+formal 100 s, mutants 100 s with 51 rows), as did `make synth`, `make pnr`,
+`make eqcheck`, `make netlist-sim` and `make servo-accuracy`.
