@@ -2363,6 +2363,13 @@ Stage                       Time         Content
 ``make mutants``            80 s         The 44 killed rows of the fault table
 =========================== ============ ====================================
 
+On the tree with the reworked servo demodulator, ``.ci/run`` in a clean
+clone with an empty HOME ended with exit 0 in 27.5 minutes on the same
+eight-core machine with no other job running: lint 48 s (35 testbench
+builds), elab 1 s, test 433 s (247 tests), coverage 950 s (130 top-level
+tests, 98.4% of lines and of branches, 190 of 190 bins), formal 100 s (154
+proof tasks) and mutants 100 s (51 rows).
+
 ``make test-verilator`` (five builds, every top-level test that is not tagged
 ``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine
 that other jobs kept at a load average of about 8 to 16.
