@@ -318,6 +318,36 @@ def relocate(table, root):
     return 0
 
 
+def add_row(args, root):
+    """Appends one given fault on FILE:LINE, for a row that comes back after
+    its line was rewritten. The old text is the line as it stands."""
+    relative, _, number = args.add.rpartition(":")
+    path = (root / relative).resolve()
+    if not relative or not number.isdigit() or not path.is_file():
+        raise SystemExit(f"draw: --add takes FILE:LINE of a file under {root}, not '{args.add}'")
+    lines = path.read_text().split("\n")
+    if not 1 <= int(number) <= len(lines):
+        raise SystemExit(f"draw: {relative} has no line {number}")
+    old = lines[int(number) - 1].strip()
+    new = args.new.strip()
+    if not new or new == old:
+        raise SystemExit("draw: --new must give a line that differs from the old one")
+    header, rows = read_table(args.table)
+    relative = str(path.relative_to(root))
+    if any(row["file"] == relative and row["line"] == number for row in rows):
+        raise SystemExit(f"draw: {relative}:{number} already has a row")
+    next_id = max(1 + max((int(row["id"][1:]) for row in rows), default=0), args.first_id)
+    kind = args.kind or ("control" if is_control(split_comment(old)[0]) else "data")
+    row = [f"M{next_id:03d}", args.unit or unit_of(relative), relative, number, kind, old, new, "-", "0", "new"]
+    if args.dry_run:
+        print("\t".join(row))
+        return 0
+    with open(args.table, "a") as table:
+        table.write("\t".join(row) + "\n")
+    print(f"draw: added M{next_id:03d} on {relative}:{number}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("files", nargs="*", type=Path, help="unit RTL files to draw from")
@@ -332,10 +362,17 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="print the rows instead of adding them")
     parser.add_argument("--first-id", type=int, default=0,
                         help="lowest id of the new rows, so that two draws made apart take separate ranges")
+    parser.add_argument("--add", metavar="FILE:LINE",
+                        help="append one row with the fault given by --new, and draw nothing")
+    parser.add_argument("--new", default="", help="the faulted text of the --add line")
+    parser.add_argument("--kind", choices=("control", "data"), help="kind of the --add row")
+    parser.add_argument("--unit", default="", help="unit of the --add row, when the file name does not give it")
     args = parser.parse_args()
     root = args.root.resolve()
     if args.relocate:
         return relocate(args.table, root)
+    if args.add:
+        return add_row(args, root)
     files = list(args.files)
     if args.units:
         files += unit_files(root, set(args.units.split(",")), args.skip)
