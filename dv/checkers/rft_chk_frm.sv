@@ -10,6 +10,8 @@ module rft_chk_frm #(
     input logic [TRACKS_PER_LANE*32-1:0] lregs_sync_cfg,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_resync_cfg,
     input logic [TRACKS_PER_LANE*32-1:0] lregs_trk_ctrl,
+    input logic [TRACKS_PER_LANE*32-1:0] lregs_sector_cfg,
+    input logic [   TRACKS_PER_LANE-1:0] lregs_sector_arm,
     input logic [   TRACKS_PER_LANE-1:0] pqual_miss,
     input logic                          frm_dec_valid,
     input logic [                   7:0] frm_y,
@@ -263,6 +265,49 @@ module rft_chk_frm #(
     else $error("track %0d tone search miss not raised as SYNC_MISS", t);
   end
 
+  // TAIL: after bit 63 of the last row the track stays active for its next
+  // slot and leaves the sector in the one after. An arm or a disable seen in
+  // between ends the check, because either moves the track on by itself.
+  logic [TPL-1:0] chk_tail;
+  logic [TPL-1:0] chk_tail_second;
+  logic chk_last_bit;
+
+  assign chk_last_bit = frm_valid && frm_track < TPL && frm_bitpos == 6'd63 &&
+      frm_row + 12'd1 == lregs_sector_cfg[int'(frm_track)*32+:ROW_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_tail <= '0;
+      chk_tail_second <= '0;
+    end else begin
+      for (int t = 0; t < TPL; t++) begin
+        if (lregs_sector_arm[t] || !lregs_trk_ctrl[t*32]) begin
+          chk_tail[t] <= 1'b0;
+        end else if (chk_last_bit && frm_track == 2'(t)) begin
+          chk_tail[t] <= 1'b1;
+          chk_tail_second[t] <= 1'b0;
+        end else if (chk_tail[t] && frm_track == 2'(t)) begin
+          chk_tail[t] <= !chk_tail_second[t];
+          chk_tail_second[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TPL; t++) begin : g_tail
+    a_tail_two_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_tail[t] && frm_track == 2'(t) && !lregs_sector_arm[t] && lregs_trk_ctrl[t*32] |->
+        frm_active[t] == !chk_tail_second[t])
+    else
+      $error(
+          "track %0d %s the sector in slot %0d of TAIL",
+          t,
+          chk_tail_second[t] ? "did not leave" : "left",
+          chk_tail_second[t] ? 2 : 1
+      );
+  end
+
   c_sync_found :
   cover property (@(posedge clk) disable iff (!rst_n) frm_event[EVT_SYNC_FOUND]);
   c_sync_miss :
@@ -332,6 +377,8 @@ bind rft_frm rft_chk_frm #(
     .lregs_sync_cfg(lregs_sync_cfg),
     .lregs_resync_cfg(lregs_resync_cfg),
     .lregs_trk_ctrl(lregs_trk_ctrl),
+    .lregs_sector_cfg(lregs_sector_cfg),
+    .lregs_sector_arm(lregs_sector_arm),
     .pqual_miss(pqual_miss),
     .frm_dec_valid(frm_dec_valid),
     .frm_y(frm_y),
