@@ -348,17 +348,19 @@ formal:
 	echo "formal: $$passed of $$total proof tasks passed, $$listed known, in $$((SECONDS - start)) s"; \
 	[ $$((passed + listed)) -eq "$$total" ]
 
-# The fault table's CI rows, or the rows named in MUTANTS (for example
-# MUTANTS="M045 M046"), each in its own folder of build/mutants
+# The whole fault table: every row with a test runs it on a copy with the
+# fault, every equivalent row reruns its proofs, and the waived rows are
+# listed. MUTANTS="M045 M046" runs only those rows. Each row works in its own
+# folder of build/mutants, and each proof file has EQUIV_TIMEOUT seconds.
 MUTANTS ?=
 
 mutants:
-	$(call require,$(SIM))
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  $(if $(strip $(MUTANTS)),$(MUTANTS),--in-ci)
+	$(call require,$(SIM) yosys yosys-abc eqy sby)
+	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --equiv-timeout $(EQUIV_TIMEOUT) $(MUTANTS)
 
 # The proof of every equivalent row of the fault table on this tree, one row
-# per job, each in its own folder of build/mutants-equiv. Outside make ci.
+# per job, each in its own folder of build/mutants-equiv
 EQUIV_TIMEOUT ?= 1200
 
 mutants-equiv:

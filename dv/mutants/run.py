@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -87,78 +88,98 @@ def judge(row, args, root, baselines):
     return "error", result["reason"]
 
 
+def prove(row, args):
+    """Runs the row's proofs through equiv.py, whose exit status is the verdict."""
+    command = [sys.executable, str(HERE / "equiv.py"), row["id"], "--out", str(args.out / "equiv"),
+               "--jobs", "1", "--timeout", str(args.equiv_timeout)]
+    log = args.out / "equiv" / f"{row['id']}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT)
+    seconds = time.monotonic() - start
+    if result.returncode == 0:
+        return "proved", f"{seconds:.0f} s"
+    lines = [line for line in log.read_text().splitlines() if line.strip()]
+    return "not-proved", f"{seconds:.0f} s, " + (lines[-1] if lines else f"equiv.py exit {result.returncode}")
+
+
+def fail(message):
+    print(f"error: {message}")
+    print("0 passed, 1 failed")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("ids", nargs="*", help="rows to run (default: see --in-ci)")
-    parser.add_argument("--in-ci", action="store_true", help="the rows with in_ci 1")
+    parser.add_argument("ids", nargs="*", help="rows to run (default: the whole table)")
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--update", action="store_true", help="write the results into the status column")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds for each test")
+    parser.add_argument("--equiv-timeout", type=int, default=1200, help="seconds for each proof file")
+    parser.add_argument("--update", action="store_true", help="write test results into the status column")
     args = parser.parse_args()
-    root = args.root.resolve()
+    args.root = args.root.resolve()
     args.out = args.out.resolve()
+    args.table = args.table.resolve()
 
     if not os.environ.get("RFT_SIM_RUN"):
-        print("error: the simulator commands are not set: run make mutants")
-        print("0 passed, 1 failed")
-        return 1
+        return fail("the simulator commands are not set: run make mutants")
 
     header, rows = read_table(args.table)
-    waived = [row for row in rows if row["status"].startswith(("waived:", "equivalent:"))]
-    if sum(1 for row in rows if row["status"].startswith("waived:")) > MAX_WAIVED:
-        print(f"error: more than {MAX_WAIVED} rows are waived")
-        print("0 passed, 1 failed")
-        return 1
-    if args.ids:
-        known = {row["id"] for row in rows}
-        missing = [name for name in args.ids if name not in known]
-        if missing:
-            print("error: no row " + ", ".join(missing))
-            print("0 passed, 1 failed")
-            return 1
-        selected = [row for row in rows if row["id"] in args.ids]
-    elif args.in_ci:
-        selected = [row for row in rows if row["in_ci"] == "1"]
-    else:
-        selected = rows
-    selected = [row for row in selected if row not in waived]
-
     if not rows:
         print("mutants: the table has no row yet")
         print("0 passed, 0 failed")
         return 0
-    if not selected:
-        print("error: the table has rows but none is selected to run")
-        print("0 passed, 1 failed")
-        return 1
-    untested = [row["id"] for row in selected if row["test"] in ("", "-")]
-    if untested:
-        print("error: rows without a test: " + ", ".join(untested))
-        print("0 passed, 1 failed")
-        return 1
+    waived = [row for row in rows if row["status"].startswith("waived:")]
+    if len(waived) > MAX_WAIVED:
+        return fail(f"{len(waived)} rows are waived, more than {MAX_WAIVED}")
+    if args.ids:
+        known = {row["id"] for row in rows}
+        missing = [name for name in args.ids if name not in known]
+        if missing:
+            return fail("no row " + ", ".join(missing))
+        selected = [row for row in rows if row["id"] in args.ids]
+    else:
+        selected = rows
 
+    proofs = [row for row in selected if row["status"].startswith("equivalent:")]
+    skipped = [row for row in selected if row in waived]
+    kills = [row for row in selected if row not in proofs and row not in skipped]
+    untested = [row for row in kills if row["test"] in ("", "-")]
+    kills = [row for row in kills if row not in untested]
+
+    start = time.monotonic()
     args.out.mkdir(parents=True, exist_ok=True)
-    baselines = {}
     baseline_tree = args.out / "baseline" / "tree"
-    copy_tree(root, baseline_tree)
-    tests = sorted({row["test"] for row in selected})
+    copy_tree(args.root, baseline_tree)
+    tests = sorted({row["test"] for row in kills})
+    # Proofs take longest, so they start first and share the jobs with the
+    # baselines and the test runs.
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {test: pool.submit(run_test, baseline_tree, args.out / "baseline" / "tests", test, args.timeout) for test in tests}
-        baselines = {test: future.result() for test, future in futures.items()}
-        outcomes = list(pool.map(lambda row: (row, judge(row, args, root, baselines)), selected))
+        proof_futures = [(row, pool.submit(prove, row, args)) for row in proofs]
+        base_futures = {test: pool.submit(run_test, baseline_tree, args.out / "baseline" / "tests", test,
+                                          args.timeout) for test in tests}
+        baselines = {test: future.result() for test, future in base_futures.items()}
+        kill_futures = [(row, pool.submit(judge, row, args, args.root, baselines)) for row in kills]
+        outcomes = [(row, future.result()) for row, future in kill_futures]
+        outcomes += [(row, future.result()) for row, future in proof_futures]
+    outcomes += [(row, ("undecided", "no test and no proof")) for row in untested]
+    outcomes += [(row, ("waived", row["status"].split(":", 1)[1].strip())) for row in skipped]
 
-    killed = 0
-    for row, (status, reason) in outcomes:
-        line = f"{status:13} {row['id']} {row['file']}:{row['line']} by {row['test']}"
-        print(line + (f": {reason}" if reason and status != "killed" else ""))
-        killed += status == "killed"
-        if args.update:
+    order = {row["id"]: index for index, row in enumerate(rows)}
+    for row, (status, reason) in sorted(outcomes, key=lambda item: order[item[0]["id"]]):
+        how = f"by {row['test']}" if row in kills else ""
+        line = f"{status:13} {row['id']} {row['file']}:{row['line']} {how}".rstrip()
+        if status == "waived":
+            line += ": " + reason[:100] + ("..." if len(reason) > 100 else "")
+        elif reason and status != "killed":
+            line += ": " + reason
+        print(line)
+        if args.update and row in kills:
             row["status"] = status
-    for row in waived:
-        print(f"{'not run':13} {row['id']} {row['status']}")
 
     if args.update:
         with open(args.table, "w") as table:
@@ -166,9 +187,17 @@ def main():
             for row in rows:
                 table.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
-    failed = len(outcomes) - killed
-    print(f"{killed} passed, {failed} failed")
-    return 1 if failed else 0
+    names = ("killed", "proved", "waived", "survived", "no-build")
+    counts = {name: sum(1 for _, (status, _) in outcomes if status == name) for name in names}
+    other = len(outcomes) - sum(counts.values())
+    print(f"mutants: {len(selected)} of {len(rows)} rows in {time.monotonic() - start:.0f} s: "
+          f"{counts['killed']} killed, {counts['proved']} proved equivalent, {counts['waived']} waived, "
+          f"{counts['survived']} survived, {counts['no-build']} not built, "
+          f"{other} undecided, timed out or not run")
+    passed = counts["killed"] + counts["proved"] + counts["waived"]
+    open_rows = len(outcomes) - passed
+    print(f"{passed} passed, {open_rows} failed")
+    return 1 if open_rows else 0
 
 
 if __name__ == "__main__":
