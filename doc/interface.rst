@@ -105,6 +105,11 @@ these.
   (t + 1) mod 4 = s, and only while the track writes a sector, has not
   reached its postamble and has room for a byte. A track therefore takes at
   most one byte per frame.
+* The ready of a head cycle is decided from the state that the track
+  carries into that cycle, before the cycle's own update. It is therefore
+  still low in the head cycle that applies a start, and the first byte of a
+  sector can be taken in the next head cycle. It is low from the head cycle
+  whose next bit is the first postamble bit.
 * ``wr_tready`` is low in reset and in every cycle in which TRK_CTRL.WRITE_EN
   of the track is low, so no byte is taken by a writer that is idle or
   disabled.
@@ -133,12 +138,14 @@ register. A transfer is refused when
 
 * ``paddr[1:0]`` is not zero,
 * the block field selects neither a built lane nor the global block,
+* the block field selects the global block and the track field is not zero,
 * the track field selects a slot at or above ``TRACKS_PER_LANE``,
 * the offset is not a register of the tables below, or
-* a write to ``TRK_BIT_PERIOD`` is outside its legal range.
+* a write to ``TRK_BIT_PERIOD`` is outside its legal range (the whole
+  written word counts, so a write with any of bits 31:24 set is refused).
 
 A refused read returns zero in ``prdata``. In a build of one lane, for
-example, blocks 1 to 7 are refused like blocks 9 to 15, with ``pready`` in
+example, blocks 1 to 7 are refused like blocks 10 to 15, with ``pready`` in
 cycle S + 2, and no lane sees the transfer. A write to a read-only register is ignored and not refused. Reads of reserved
 bits return zero.
 
@@ -147,7 +154,11 @@ a global register is applied at the clock edge that ends cycle S + 1, so the
 units see the new value from cycle S + 2 on. The command bits of TRK_CTRL
 (CTX_RESET, PHASE_LOAD, SECTOR_ARM) and a TRK_PHASE_STEP write reach the
 units as one-cycle pulses in cycle S + 2. ``pready`` is high in cycle S + 3
-for a track register and in cycle S + 2 for a global register. FIR_COEF and
+for a track register and in cycle S + 2 for a global register. A refused
+transfer to a built block is answered in the same cycle as a register of
+that block: in cycle S + 3 for an offset that is no register of a lane or of
+the servo block, and in cycle S + 2 for the global block. A COUNT write is
+answered in cycle S + 3. FIR_COEF and
 the detector's registers are passed on to their unit in cycle S + 2, and their
 chapters give when the unit applies them.
 A COUNT read takes up to three cycles longer (see the counters below). A
@@ -364,7 +375,8 @@ Offset       Name                 Type Reset        Content
 0x400–0x47C  DET_TB[b]            RO   0x0          Branch constant b
 ============ ==================== ==== ============ ===========================
 
-The COUNT type RC means that any write clears the counter.
+The COUNT type RC means that any write clears the counter. A read of a WO
+register (TRK_PHASE_STEP, DET_COMMIT) is not refused and returns zero.
 
 AGC_LOOP, ITR_LOOP, ITR_SLIP, EQ_CFG, STAT_CFG, PRE_CFG, WR_CFG and WR_PERIOD
 are plain storage for their unit. Each of them keeps only the bits of its
@@ -421,7 +433,7 @@ written, and the front end loads its offset code from FE_DC.
 **TRK_BIT_PERIOD** holds the bit period in units of the sample period, as an
 unsigned number with 21 fractional bits in bits 23:0. The legal range is
 0x2028F6 (1.005 samples, a baud-to-sample ratio of 0.995) to 0xA00000 (5.0
-samples, ratio 0.20). The timing recovery chapter gives how the register
+samples, ratio 0.20), and the whole written word must lie in that range. The timing recovery chapter gives how the register
 drives the strobes.
 
 **TRK_START_PHASE** bits 15:0 hold, as an unsigned fraction of a sample
@@ -724,8 +736,9 @@ precompensation table, the sector layout and the bit timing.
 **TRK_LOOP_FREQ** bits 23:0 show the timing loop's current bit period, in the
 format of TRK_BIT_PERIOD. **TRK_LOOP_GAIN** shows the gain loop's current
 fine gain in bits 9:0 and VGA code in bits 23:16, in the format of AGC_CFG.
-Both are copies that the loops update in the track's slot, and a read
-returns the copy of cycle S + 1. The timing recovery and gain chapters give
+Both are copies that the loops update in the track's slot. Each copy
+shows the update of the slot that is at its unit's input in cycle c from
+cycle c + 2 on, and a read returns the copy of cycle S + 1. The timing recovery and gain chapters give
 their values after reset and while the loops are held.
 
 **DET_STAGE_*** and **DET_COMMIT** load the detector's parameter store. The
@@ -761,7 +774,9 @@ GLB_CONFIG holds ``NUM_LANES`` in bits 3:0, ``TRACKS_PER_LANE`` in bits 7:4
 and ``FIR_TAPS`` in bits 12:8. GLB_OUT_CFG bits 7:0 hold the skew limit in
 bits (reset 64). GLB_IRQ_SUMMARY has bit n set while lane n requests an
 interrupt and bit 8 set while an enabled global status bit is set.
-GLB_IRQ_STATUS bit 0 is set by every row discard, and GLB_OVERFLOW_COUNT
+GLB_IRQ_STATUS bit 0 is set by every row discard, and GLB_IRQ_ENABLE bit 0
+enables it. GLB_IRQ_ENABLE stores bit 0 alone, and its other bits read as
+zero. GLB_OVERFLOW_COUNT
 counts the discards in 16 bits and saturates at 0xFFFF. A discard in cycle e
 sets the bit from cycle e + 1 on, and with GLB_IRQ_ENABLE bit 0 set ``irq`` is
 high from cycle e + 2 on. A write that clears either register meets a discard
@@ -901,6 +916,13 @@ events of all four heads, and the status bits of SRV_IRQ_STATUS say which
 head raised them.
 
 SRV_LAST and SRV_LPOS_WORD keep their values when a head is disabled.
+SRV_STATUS.D is the D of the head's frame logic. The moving sum takes a new
+D a few samples later (:doc:`units/servo`, Conditioning), so for those
+samples the two differ and the register shows the frame logic's value.
+SRV_STATUS.AMPLITUDE follows A with a fixed delay: a window whose last sample
+is on ``servo_sample`` in cycle c updates A, and AMPLITUDE, from cycle c + 5
+on.
+
 SRV_STATUS and SRV_PITCH of a disabled head read 0, as at reset, from cycle
 S + 2 of the write that clears ENABLE until cycle S + 2 of the write that
 sets it. A head takes the Block configuration as it stands in each of its

@@ -100,6 +100,10 @@ Codeword M      64
 Postamble       any                    not searched by this unit
 =============== ====================== =============================================
 
+Framing uses SECTOR_CFG, SECTOR_CFG2 and the mark registers as they stand
+in every slot of the track, so software must change them only between
+sectors, before it arms the track.
+
 The sector holds NUM_CW codewords (SECTOR_CFG bits 11:0). A codeword is 63
 payload bits followed by one bit that makes the parity of all 64 bits even.
 Codeword r is row r, so rows count from 0 to NUM_CW − 1 in every sector. With

@@ -546,6 +546,16 @@ A track is locked when all three of these hold:
 * frequency: T_f is within 0.1% of the true bit period,
 * gain: the preamble sample magnitude is within 5% of PRE_AMP.
 
+Each part is taken over the window of the 16 interpolants that ends at the
+bit judged: the mean timing error, the T_f of the last interpolant and the
+mean magnitude of the interpolants (the samples' magnitude, not the total
+gain). A track locks at the first bit from which this window, and every
+later window up to the sync mark's last bit, meets all three limits. Past
+the preamble the interpolants are no longer tone, so there the gain part
+takes the mean magnitude of the 16 preamble bits before the last four (whose
+samples carry the sync mark's intersymbol interference), scaled by the
+change of the total gain since those bits.
+
 The requirement is lock within 150 bits of the preamble start at ±1%
 frequency offset, at 20, 50 and 80 Mb/s, and the lock must hold until the
 sync mark is found. The timing part of the budget is laid out below for the

@@ -148,7 +148,7 @@ samples so that the threshold does not depend on D::
 The first window after an enable starts with the head's first sample, with
 D from PITCH_INIT by the rule of the smoothing length. A change of D that the
 frame logic makes in its visit of sample m reaches the conditioning with
-sample m + 4, and the first window that starts with that sample or later
+sample m + 3, and the first window that starts with that sample or later
 uses the new D. The filtered samples before the change are then forgotten,
 so the next extremum can be found from the third window at the new D on.
 

@@ -125,8 +125,10 @@ context c set the parameters of the detector's context c.
 A word adapts (updates the target and its context) only when all of these
 hold:
 
-* the track's fill count is four, so every value above comes from decisions
-  of the current run,
+* the track's fill count, which counts the valid words of the run before
+  this one, is four, so the fifth valid word of a run is the first that
+  adapts and every value above (r_k−2 uses a_k−4) comes from decisions of
+  the current run,
 * none of y_k, y_k−1 and y_k−2 carries FREEZE,
 * TRK_CTRL.ADAPT_HOLD and ``frm_hold`` are low.
 
@@ -444,7 +446,7 @@ This is T_b = s_k − p1·s_k−1 − p2·s_k−2 + μ with μ = m0 − p1·m1 �
 formula of :doc:`sova`, evaluated with the rounded taps.
 
 As an example, a context whose residuals are white with variance 25 and zero
-mean has C00 = C11 = C22 = 102400, C01 = C02 = C12 = 0, so every a_i = 2, c00 = 6400,
+mean has C00 = C11 = C22 = 102400, C01 = C02 = C12 = 0, so every a_i = 1, c00 = 25600,
 P1 = P2 = 0 and V = 6400. Then E = 12, w = 18, ADD = floor((710 + 58 + 4)/8)
 = 96 (16·ln 25 + 16·ln 16 = 95.9), M = round(16/1.578) = 10 and S = 4, a
 weight of 0.625 for 16/25 = 0.64.
