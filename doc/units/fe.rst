@@ -127,6 +127,12 @@ must fall below 3.875 to go back. The residual then lies in −H to 1 + H, and
 with H at most 3/16 of a code, rh stays in 0 to 2. Every rule that loads E'
 with OFS_INIT·2^16 loads c' = OFS_INIT as well.
 
+The band test is made on every word, also when the loop holds and E' = E
+(ADAPT_HOLD, or an invalid, saturated, dropout or frame-error word). A held
+estimate can fall outside its band when OFS_HYST is lowered, and the code then
+moves to E >> 16 in the track's next slot. For example, with c = 4 and E =
+3.9 codes held, lowering OFS_HYST from 3 to 0 gives c' = 3.
+
 The loop integrates the output xq, not xd, because the quadratic term of an
 asymmetric head adds a DC component of its own. With the loop after the
 correction, E converges to the true offset, and the asymmetry correction

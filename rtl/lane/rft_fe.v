@@ -509,8 +509,9 @@ module rft_fe #(
   // integer part. H = 0 gives the plain integer part. To keep the band test
   // off the end of the estimate's adder, both band edges are taken relative
   // to E from registers and the step is added to each in parallel. A held
-  // estimate stays inside its band, and a saturated one leaves the code at
-  // the end of the range.
+  // word takes the same test on E alone, because a smaller OFS_HYST can
+  // leave a held estimate outside its narrowed band. A saturated estimate
+  // leaves the code at the end of the range.
   wire [HYST_W-1:0] fe_hyst_s4 = fe_loop_cfg_s4[F_AGC_OFS_HYST_LSB+:HYST_W];
   wire signed [BAND_W-1:0] fe_hyst_value_s4 = $signed(
       {{(BAND_W - HYST_W - HYST_LSB) {1'b0}}, fe_hyst_s4, {HYST_LSB{1'b0}}}
@@ -530,11 +531,14 @@ module rft_fe #(
   wire signed [BAND_W-1:0] fe_above_low_s4 = fe_band_low_s4 + fe_step_wide_s4;
   wire signed [BAND_W-1:0] fe_below_high_s4 = fe_band_high_s4 + fe_step_wide_s4;
   wire fe_code_keep_s4 = ~fe_above_low_s4[BAND_W-1] & fe_below_high_s4[BAND_W-1];
+  wire fe_code_keep_held_s4 = ~fe_band_low_s4[BAND_W-1] & fe_band_high_s4[BAND_W-1];
 
   reg [OFS_W-1:0] fe_code_next_s4;
   always @(*) begin
     if (!fe_en_s4 || !fe_dc_loop_en_s4) fe_code_next_s4 = fe_ofs_init_s4;
-    else if (fe_dc_hold_s4 || fe_code_keep_s4) fe_code_next_s4 = fe_code_s4;
+    else if (fe_dc_hold_s4 && fe_code_keep_held_s4) fe_code_next_s4 = fe_code_s4;
+    else if (fe_dc_hold_s4) fe_code_next_s4 = fe_dc_s4[DC_FRAC+:OFS_W];
+    else if (fe_code_keep_s4) fe_code_next_s4 = fe_code_s4;
     else fe_code_next_s4 = fe_dc_int_s4[DC_FRAC+:OFS_W];
   end
 
