@@ -44,6 +44,7 @@ Port                      Dir  Width      Description
 ``frm_bit``               out  1          Hard decision
 ``frm_rel``               out  4          Reliability
 ``frm_flags``             out  4          Flags of the decision, with carried flags
+``frm_dec_flags``         out  4          Flags of the decision alone
 ``frm_bitpos``            out  6          Position of the bit in its codeword
 ``frm_row``               out  12         Row of the codeword
 ``frm_seg_flags``         out  3          {UNSYNC, RESYNC, SYNC} of the codeword
@@ -59,8 +60,8 @@ Port                      Dir  Width      Description
 TPL is ``TRACKS_PER_LANE``. Every output is a register, and every output is
 zero while the unit is in reset. Every valid decision leaves as a word with
 ``frm_dec_valid`` set, whatever the track's mode, so the statistics engine and
-the post-processor see the whole decision stream. ``frm_bit``, ``frm_y`` and
-``frm_flags`` belong to every such word, and ``frm_train``, ``frm_train_bit``
+the post-processor see the whole decision stream. ``frm_bit``, ``frm_y``,
+``frm_flags`` and ``frm_dec_flags`` belong to every such word, and ``frm_train``, ``frm_train_bit``
 and ``frm_hold`` are zero outside the training burst. ``frm_rel``,
 ``frm_bitpos``, ``frm_row``, ``frm_seg_flags`` and ``frm_parity`` are zero when
 ``frm_valid`` is low, and all fields are zero when ``frm_dec_valid`` is
@@ -338,6 +339,12 @@ A DATA decision that does not complete a mark leaves the unit as a valid word.
    into the track's next word. The carried flags are cleared when the track
    is armed and when it leaves SEARCH, so the preamble and the sync mark never
    leak into row 0.
+
+``frm_dec_flags``
+   The decision's own flags, without carried flags. They equal ``frm_flags``
+   on every word that is not a codeword bit. The post-processor takes them,
+   because a flag carried from a mark must not count against the codeword
+   after it.
 
 ``frm_seg_flags``
    {UNSYNC, RESYNC, SYNC}. SYNC is the found flag after the decision and

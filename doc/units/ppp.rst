@@ -26,6 +26,7 @@ Port                      Dir  Width               Description
 ``frm_y``                 in   Y_W                 Equalized sample of the decision
 ``frm_rel``               in   REL_W               Reliability
 ``frm_flags``             in   FLAG_W              Flags with carried flags
+``frm_dec_flags``         in   FLAG_W              Flags of the decision alone
 ``frm_bitpos``            in   CW_BIT_W            Position in the codeword
 ``frm_row``               in   ROW_W               Row of the codeword
 ``frm_seg_flags``         in   3                   {UNSYNC, RESYNC, SYNC}
@@ -205,7 +206,8 @@ bits. The event that they favour would be a guess, and a wrong flip turns a
 detected error into a silent one. The host's decoder does better with the
 erasure flags and a codeword that is known to fail. Flags of decisions
 outside the codeword (preamble, marks, training) and the SLIP and PRE flags
-do not count. For example, a codeword whose bit 50 carries ERASE and whose
+do not count, so the unit reads ``frm_dec_flags``, which leaves out the flags
+that framing carries into bit 0 of the codeword after a mark. For example, a codeword whose bit 50 carries ERASE and whose
 single error sits at bit 20 leaves with PAR_FAIL and the error in place.
 
 THRESH is a cost because the detector has already chosen the more likely

@@ -21,6 +21,7 @@ module rft_chk_frm #(
     input logic                          frm_bit,
     input logic [                   3:0] frm_rel,
     input logic [                   3:0] frm_flags,
+    input logic [                   3:0] frm_dec_flags,
     input logic [                   5:0] frm_bitpos,
     input logic [                  11:0] frm_row,
     input logic [                   2:0] frm_seg_flags,
@@ -109,6 +110,12 @@ module rft_chk_frm #(
       !frm_dec_valid |-> !frm_valid && !frm_bit && frm_flags == '0 && frm_y == '0 && !frm_train &&
       !frm_hold)
   else $error("framing word without a decision carries data");
+  // The decision's own flags are part of the word's flags, and a word that
+  // is no codeword bit carries nothing else.
+  a_dec_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frm_dec_flags & ~frm_flags) == '0 && (frm_valid || frm_dec_flags == frm_flags))
+  else $error("decision flags %b do not match word flags %b", frm_dec_flags, frm_flags);
 
   // training burst: never a codeword bit, found and flywheeled are exclusive,
   // and the bits follow the shared LFSR from the burst's first decision
@@ -343,6 +350,7 @@ bind rft_frm rft_chk_frm #(
     .frm_bit(frm_bit),
     .frm_rel(frm_rel),
     .frm_flags(frm_flags),
+    .frm_dec_flags(frm_dec_flags),
     .frm_bitpos(frm_bitpos),
     .frm_row(frm_row),
     .frm_seg_flags(frm_seg_flags),

@@ -8,7 +8,9 @@ module rft_chk_ppp #(
     input logic                       frm_valid,
     input logic                       frm_bit,
     input logic [                1:0] frm_track,
+    input logic [                3:0] frm_dec_flags,
     input logic [                5:0] frm_bitpos,
+    input logic [               11:0] frm_row,
     input logic [                1:0] frm_parity,
     input logic [               31:0] ppp_cfg,
     input logic                       ppp_valid,
@@ -29,6 +31,7 @@ module rft_chk_ppp #(
   `include "rft_regmap.vh"
 
   localparam int TPL = TRACKS_PER_LANE;
+  localparam int ROW_COUNT = 4096;
   localparam logic [EVT_W-1:0] PPP_EVENTS = EVT_W'((1 << EVT_PARITY_FAIL) | (1 << EVT_CORRECTED));
 
   int chk_age;
@@ -39,11 +42,17 @@ module rft_chk_ppp #(
   logic [TPL-1:0] chk_parity;
   logic chk_parity_now;
   logic [TPL-1:0] chk_flagged;
+  logic chk_flagged_in;
+  logic [ROW_COUNT-1:0] chk_row_flagged[TPL];
   logic chk_flagged_now;
 
   assign chk_parity_now = (ppp_bitpos == 0 ? 1'b0 : chk_parity[ppp_track]) ^ ppp_bit;
-  assign chk_flagged_now = (ppp_bitpos == 0 ? 1'b0 : chk_flagged[ppp_track]) ||
-      ppp_flags[FLAG_ERASE] || ppp_flags[FLAG_FREEZE];
+  // A codeword is flagged by the decisions' own flags on the way in, not by
+  // ppp_flags, which also carry the flags of the mark before the codeword.
+  // The row at bit 63 keys the codeword across the delay.
+  assign chk_flagged_in = (frm_bitpos == 0 ? 1'b0 : chk_flagged[frm_track]) ||
+      frm_dec_flags[FLAG_ERASE] || frm_dec_flags[FLAG_FREEZE];
+  assign chk_flagged_now = chk_row_flagged[ppp_track][ppp_row];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,16 +60,20 @@ module rft_chk_ppp #(
       chk_parity <= '0;
       chk_flagged <= '0;
       for (int t = 0; t < TPL; t++) begin
-        chk_in[t]  <= 0;
+        chk_in[t] <= 0;
         chk_out[t] <= 0;
+        chk_row_flagged[t] <= '0;
       end
     end else begin
       if (chk_age < PPP_LATENCY + 1) chk_age <= chk_age + 1;
-      if (frm_valid && frm_track < TPL) chk_in[frm_track] <= chk_in[frm_track] + 1;
+      if (frm_valid && frm_track < TPL) begin
+        chk_in[frm_track] <= chk_in[frm_track] + 1;
+        chk_flagged[frm_track] <= chk_flagged_in;
+        if (frm_bitpos == 6'd63) chk_row_flagged[frm_track][frm_row] <= chk_flagged_in;
+      end
       if (ppp_valid && ppp_track < TPL) begin
         chk_out[ppp_track] <= chk_out[ppp_track] + 1;
         chk_parity[ppp_track] <= chk_parity_now;
-        chk_flagged[ppp_track] <= chk_flagged_now;
       end
     end
   end
@@ -136,7 +149,7 @@ module rft_chk_ppp #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ppp_valid && ppp_bitpos == 6'd63 && ppp_parity == PAR_CORRECTED |-> !chk_parity_now)
   else $error("track %0d corrected codeword fails parity", ppp_track);
-  // the output carries the input flags, so a flagged codeword can be seen
+  // a codeword with ERASE or FREEZE on one of its own decisions
   a_flagged_uncorrected :
   assert property (@(posedge clk) disable iff (!rst_n)
       ppp_valid && ppp_bitpos == 6'd63 && ppp_track < TPL && chk_flagged_now |->
@@ -170,7 +183,9 @@ bind rft_ppp rft_chk_ppp #(
     .frm_valid(frm_valid),
     .frm_bit(frm_bit),
     .frm_track(frm_track),
+    .frm_dec_flags(frm_dec_flags),
     .frm_bitpos(frm_bitpos),
+    .frm_row(frm_row),
     .frm_parity(frm_parity),
     .ppp_cfg(ppp_cfg),
     .ppp_valid(ppp_valid),

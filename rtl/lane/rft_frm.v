@@ -34,6 +34,7 @@ module rft_frm #(
     frm_bit,
     frm_rel,
     frm_flags,
+    frm_dec_flags,
     frm_bitpos,
     frm_row,
     frm_seg_flags,
@@ -98,6 +99,7 @@ module rft_frm #(
   output reg frm_bit;
   output reg [REL_W-1:0] frm_rel;
   output reg [FLAG_W-1:0] frm_flags;
+  output reg [FLAG_W-1:0] frm_dec_flags;
   output reg [CW_BIT_W-1:0] frm_bitpos;
   output reg [ROW_W-1:0] frm_row;
   output reg [2:0] frm_seg_flags;
@@ -547,6 +549,7 @@ module rft_frm #(
       frm_bit <= 1'b0;
       frm_rel <= {REL_W{1'b0}};
       frm_flags <= {FLAG_W{1'b0}};
+      frm_dec_flags <= {FLAG_W{1'b0}};
       frm_bitpos <= {CW_BIT_W{1'b0}};
       frm_row <= {ROW_W{1'b0}};
       frm_seg_flags <= 3'b000;
@@ -564,6 +567,7 @@ module rft_frm #(
       frm_bit <= frm_bit_s3;
       frm_rel <= frm_out_valid_s3 ? frm_rel_s3 : {REL_W{1'b0}};
       frm_flags <= frm_out_valid_s3 ? frm_out_flags_s3 : frm_flags_s3;
+      frm_dec_flags <= frm_flags_s3;
       frm_bitpos <= frm_out_bitpos_s3;
       frm_row <= frm_out_row_s3;
       frm_seg_flags <= frm_out_valid_s3 ?

@@ -273,6 +273,7 @@ module rft_lane #(
   wire                     frm_bit;
   wire [        REL_W-1:0] frm_rel;
   wire [       FLAG_W-1:0] frm_flags;
+  wire [       FLAG_W-1:0] frm_dec_flags;
   wire [     CW_BIT_W-1:0] frm_bitpos;
   wire [        ROW_W-1:0] frm_row;
   wire [              2:0] frm_seg_flags;
@@ -707,6 +708,7 @@ module rft_lane #(
       .frm_bit(frm_bit),
       .frm_rel(frm_rel),
       .frm_flags(frm_flags),
+      .frm_dec_flags(frm_dec_flags),
       .frm_bitpos(frm_bitpos),
       .frm_row(frm_row),
       .frm_seg_flags(frm_seg_flags),
@@ -737,6 +739,7 @@ module rft_lane #(
       .frm_y(frm_y),
       .frm_rel(frm_rel),
       .frm_flags(frm_flags),
+      .frm_dec_flags(frm_dec_flags),
       .frm_bitpos(frm_bitpos),
       .frm_row(frm_row),
       .frm_seg_flags(frm_seg_flags),

@@ -17,6 +17,7 @@ module rft_ppp #(
     frm_y,
     frm_rel,
     frm_flags,
+    frm_dec_flags,
     frm_bitpos,
     frm_row,
     frm_seg_flags,
@@ -95,6 +96,9 @@ module rft_ppp #(
   input wire [Y_W-1:0] frm_y;
   input wire [REL_W-1:0] frm_rel;
   input wire [FLAG_W-1:0] frm_flags;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [FLAG_W-1:0] frm_dec_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CW_BIT_W-1:0] frm_bitpos;
   input wire [ROW_W-1:0] frm_row;
   input wire [SEGF_W-1:0] frm_seg_flags;
@@ -219,8 +223,10 @@ module rft_ppp #(
   reg taint_next_s0;
   reg [IN_W-1:0] in_next_s0;
 
-  // ERASE or FREEZE on any bit of the codeword so far
-  wire flagged_s0 = frm_flags[FLAG_ERASE] || frm_flags[FLAG_FREEZE];
+  // ERASE or FREEZE on any bit of the codeword so far. The taint takes the
+  // decision's own flags, because frm_flags also holds the flags that
+  // framing carries from the mark or training decisions before the word.
+  wire flagged_s0 = frm_dec_flags[FLAG_ERASE] || frm_dec_flags[FLAG_FREEZE];
 
   always @(*) begin
     stage_next_s0 = stage_s0;

@@ -1,7 +1,8 @@
 """Post-processor model, written from its chapter: the metric, the event
 placement, the kept event of a codeword, the correction, the rule that a
-codeword with an ERASE or FREEZE flag is never corrected, and the delay of 68
-decisions. It works on each track's whole decision list at once."""
+codeword with ERASE or FREEZE on one of its own decisions is never corrected,
+and the delay of 68 decisions. It works on each track's whole decision list
+at once."""
 
 DELAY = 68
 LATENCY = 4
@@ -108,7 +109,7 @@ def correlate(decisions, taps, events, thresh):
             if d["bitpos"] == 0:
                 kept = None
                 flagged = False
-            if d["flags"] >> FLAG_ERASE & 1 or d["flags"] >> FLAG_FREEZE & 1:
+            if d["dec_flags"] >> FLAG_ERASE & 1 or d["dec_flags"] >> FLAG_FREEZE & 1:
                 flagged = True
             if best is not None and (kept is None or best[0] > kept[0]):
                 kept = (best[0], best[1], d["bitpos"])

@@ -28,13 +28,16 @@ def ideal(bits, taps, k):
     return a(k) * taps[0] + a(k - 1) * taps[1] + a(k - 2) * taps[2]
 
 
-def track_decisions(rng, taps, codewords, noise, errors, gap, flagged=None, pre_flags=0):
+def track_decisions(rng, taps, codewords, noise, errors, gap, flagged=None, pre_flags=0,
+                    carried=None):
     """Decision list of one sector: preamble bits, codewords with resync-like
     gaps, postamble. Written bits have even parity per codeword, and error
     events are flipped where the decided bits match their signs. flagged maps
     (row, bitpos) to the flags of that codeword bit, and pre_flags goes on
     every tenth preamble decision. Without flagged, about 2% of the codeword
-    bits carry a random flag."""
+    bits carry a random flag. carried maps a row to the flags that framing
+    carries into its bit 0 from the decisions before it, which the word's
+    flags show and its decision flags do not."""
     forced = {}
     for (mask, sign), row, end in errors:
         for n in range(8):
@@ -92,6 +95,9 @@ def track_decisions(rng, taps, codewords, noise, errors, gap, flagged=None, pre_
                 word["flags"] = flagged.get(lay, 0)
         else:
             word["flags"] = pre_flags if k % 10 == 0 and k < 20 else 0
+        word["dec_flags"] = word["flags"]
+        if lay is not None and lay[1] == 0 and carried:
+            word["flags"] |= carried.get(lay[0], 0)
         decisions.append(word)
     return decisions
 
@@ -121,11 +127,12 @@ def write(folder, name, stream, expected, trk_ctrl, target, cfg):
         for cycle in range(len(expected)):
             word = stream[cycle] if cycle < len(stream) else None
             if word is None:
-                out.write("0 0 0 00 0 0 00 000 0 0\n")
+                out.write("0 0 0 00 0 0 0 00 000 0 0\n")
             else:
-                out.write("%x %x %x %02x %x %x %02x %03x %x %x\n" % (
+                out.write("%x %x %x %02x %x %x %x %02x %03x %x %x\n" % (
                     word["dec"], word["cw"], word["bit"], word["y"] & 0xFF, word["rel"],
-                    word["flags"], word["bitpos"], word["row"], word["segf"], word["parity"]))
+                    word["flags"], word["dec_flags"], word["bitpos"], word["row"], word["segf"],
+                    word["parity"]))
     with open(os.path.join(folder, "expect.txt"), "w") as out:
         for word in expected:
             if word is None:
@@ -162,8 +169,9 @@ def scenario(name, seed):
         # and 3 (far from the error and on the parity bit), track 1 FREEZE on
         # rows 0 and 4 (on a flipped bit and on bit 0), and track 2 both on
         # row 2. Those rows must leave as PAR_FAIL. Track 3 has flags on
-        # preamble decisions only and SLIP and PRE on codeword bits, which
-        # must not stop its corrections.
+        # preamble decisions only, SLIP and PRE on codeword bits, and ERASE
+        # and FREEZE carried into bit 0 of rows 3 and 4 from the decisions
+        # before them, none of which may stop its corrections.
         taps = [model.targets(target_word(t)) for t in TARGETS]
         kinds = [(0x07, 0x05), (0x01, 0x01), (0x07, 0x02), (0x01, 0x00), (0x07, 0x07)]
         errors = [[(kinds[(row + track) % 5], row, 20 + 7 * row) for row in range(5)]
@@ -174,7 +182,8 @@ def scenario(name, seed):
                    {(1, 30): 4, (2, 10): 8}]
         for track in range(TRACKS):
             per_track.append(track_decisions(rng, taps[track], 5, 2, errors[track], 0,
-                                             flagged[track], pre_flags=3 if track == 3 else 0))
+                                             flagged[track], pre_flags=3 if track == 3 else 0,
+                                             carried={3: 1, 4: 2} if track == 3 else None))
         rate = 1.0
     else:
         cfg = (1 << 16) | (rng.randint(0, 15) << 8) | rng.randint(0, 60)

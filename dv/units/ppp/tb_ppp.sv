@@ -25,6 +25,7 @@ module tb_ppp;
   logic [7:0] frm_y;
   logic [3:0] frm_rel;
   logic [3:0] frm_flags;
+  logic [3:0] frm_dec_flags;
   logic [5:0] frm_bitpos;
   logic [11:0] frm_row;
   logic [2:0] frm_seg_flags;
@@ -62,6 +63,7 @@ module tb_ppp;
       .frm_y(frm_y),
       .frm_rel(frm_rel),
       .frm_flags(frm_flags),
+      .frm_dec_flags(frm_dec_flags),
       .frm_bitpos(frm_bitpos),
       .frm_row(frm_row),
       .frm_seg_flags(frm_seg_flags),
@@ -91,6 +93,7 @@ module tb_ppp;
     logic [7:0]  y;
     logic [3:0]  rel;
     logic [3:0]  flags;
+    logic [3:0]  dec_flags;
     logic [5:0]  bitpos;
     logic [11:0] row;
     logic [2:0]  seg_flags;
@@ -135,7 +138,7 @@ module tb_ppp;
   task automatic read_files();
     int fd;
     int fields;
-    int value  [10];
+    int value  [11];
 
     fd = open_file("meta.txt");
     fields = $fscanf(fd, "%s %d %d\n", scenario, scenario_tracks, cycles);
@@ -159,7 +162,7 @@ module tb_ppp;
     for (int c = 0; c < cycles; c++) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h\n",
           value[0],
           value[1],
           value[2],
@@ -169,9 +172,10 @@ module tb_ppp;
           value[6],
           value[7],
           value[8],
-          value[9]
+          value[9],
+          value[10]
       );
-      if (fields != 10) begin
+      if (fields != 11) begin
         $display("TEST FAILED: stim.txt line %0d", c + 1);
         $finish;
       end
@@ -182,10 +186,11 @@ module tb_ppp;
           8'(value[3]),
           4'(value[4]),
           4'(value[5]),
-          6'(value[6]),
-          12'(value[7]),
-          3'(value[8]),
-          2'(value[9])
+          4'(value[6]),
+          6'(value[7]),
+          12'(value[8]),
+          3'(value[9]),
+          2'(value[10])
       };
     end
     $fclose(fd);
@@ -270,6 +275,7 @@ module tb_ppp;
     frm_y = word.y;
     frm_rel = word.cw ? word.rel : 4'd0;
     frm_flags = word.flags;
+    frm_dec_flags = word.dec_flags;
     frm_bitpos = word.bitpos;
     frm_row = word.row;
     frm_seg_flags = word.seg_flags;
