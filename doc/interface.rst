@@ -242,10 +242,13 @@ of them is in effect.
 Block reset
 ~~~~~~~~~~~
 
-``rst_n`` resets the whole block. Its assertion takes effect at once, and its
-release is synchronized to ``clk`` inside the block, so the logic leaves reset
-two clock edges after ``rst_n`` rises. No port accepts a transfer while the
-logic behind it is in reset. While the block is in reset:
+``rst_n`` resets the whole block. Its assertion takes effect at once. Its
+release needs no timing relation to ``clk``, because two flops synchronize it
+inside the block. The logic leaves reset at the second rising edge of ``clk``
+after ``rst_n`` rises, or at the third when the rise falls in the recovery
+window of the first. The first cycle after reset is the cycle after that
+edge. No port accepts a transfer while the logic behind it is in reset. While
+the block is in reset:
 
 * ``pready`` and ``pslverr`` are low, so no APB transfer completes,
 * ``wr_tready`` is low, so no write byte is taken,
@@ -256,10 +259,28 @@ logic behind it is in reset. While the block is in reset:
 
 After reset every register holds its reset value, every track is disabled
 and idle for writing, every counter and status bit is zero, and every memory
-and buffer is treated as empty. An APB transfer whose setup phase is in the
-first cycle after reset completes normally. ``wr_tready`` stays low after
-reset until software sets WRITE_EN, and ``m_axis_tvalid`` until a track has
-a segment.
+and buffer is treated as empty. ``wr_tready`` stays low after reset until
+software sets WRITE_EN, and ``m_axis_tvalid`` until a track has a segment.
+
+The block keeps nothing of an APB transfer that is in progress when
+``rst_n`` falls. The requester holds the transfer until ``pready``, as APB
+requires, and the block takes it again in the first cycle after reset, as if
+its setup phase were in that cycle. It is answered with the usual timing and
+response, on the registers as they are after reset. A write therefore takes
+effect after the reset, and a read returns the value after the reset. A
+setup phase that falls in reset, or in the first cycle after it, is served
+the same way, so the requester needs no knowledge of the release edge. For
+example, a write of GLB_OUT_CFG held through a reset of three cycles is taken
+with S as the first cycle after reset, applied at the edge that ends cycle
+S + 1 and answered with ``pready`` in cycle S + 2, and a read-back then
+returns the written value.
+
+The write and output streams need no such rule, because both of their
+handshakes are levels. A write byte that is held with ``wr_tvalid`` through
+a reset is taken once WRITE_EN is set again. A segment whose beats were on
+``m_axis_tdata`` when the reset fell is not finished, and the first beat
+after reset starts a new segment, so a receiver that counts beats must
+restart its count at a block reset. The same holds for the servo stream.
 
 Track resets
 ~~~~~~~~~~~~

@@ -47,6 +47,12 @@ module rft_chk_ctrl #(
   logic [         31:0] chk_ack_rdata;
   logic                 chk_status_clear;
   logic                 chk_count_clear;
+  logic                 chk_take;
+
+  // A transfer held through a reset raises ctrl_setup while the block is
+  // still in reset, and the release edge samples it, so the rules below count
+  // a take only out of reset.
+  assign chk_take = ctrl_setup && rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) ctrl_busy <= 1'b0;
@@ -90,12 +96,19 @@ module rft_chk_ctrl #(
   ));
   a_servo_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_setup && chk_servo_block && paddr[1:0] == 2'b00 |=> ctrl_sreg_req ##2 pready);
+      chk_take && chk_servo_block && paddr[1:0] == 2'b00 |=> ctrl_sreg_req ##2 pready);
 
-  // an access phase ends in bounded time
+  // an access phase ends in bounded time, also one held through a reset
   a_access_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && !penable |=> ##[0:ACK_BOUND + 4] pready);
+  a_access_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable |-> ##[0:ACK_BOUND + 4] pready);
+  a_no_take_at_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> !chk_take);
+  c_held_access_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_take && penable);
 
   c_error_response :
   cover property (@(posedge clk) disable iff (!rst_n) pready && pslverr);
@@ -118,10 +131,10 @@ module rft_chk_ctrl #(
   end
 
   a_no_block_unseen :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_setup && chk_no_block |=> ctrl_lreg_req == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_take && chk_no_block |=> ctrl_lreg_req == '0);
   a_no_block_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_setup && chk_no_block |-> ##2 pready && pslverr && prdata == '0);
+      chk_take && chk_no_block |-> ##2 pready && pslverr && prdata == '0);
   a_req_lane_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) |ctrl_lreg_req |-> $past(
       chk_lane_block
@@ -141,7 +154,7 @@ module rft_chk_ctrl #(
   ));
 
   c_no_block_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) ctrl_setup && chk_no_block);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_take && chk_no_block);
 
   // Global status and overflow count. A row discard in the cycle in which a
   // clear is applied wins, as on a track.

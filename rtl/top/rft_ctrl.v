@@ -3,7 +3,9 @@
 // registers, or served here for the global block. The response is
 // registered, so pready rises two cycles after the setup phase for the global
 // block, three for a track or servo register, and later for a detector or
-// equalizer memory that waits for its port.
+// equalizer memory that waits for its port. An access phase found while idle
+// belongs to a transfer held through a block reset, and it is taken like a
+// setup phase.
 module rft_ctrl #(
     parameter integer NUM_LANES = 8,
     parameter integer TRACKS_PER_LANE = 4,
@@ -132,8 +134,10 @@ module rft_ctrl #(
   integer                       source;
   integer                       evt;
 
-  // request decode in the setup phase
-  assign ctrl_setup = psel && !penable && (ctrl_state == ST_IDLE);
+  // Request decode, a setup phase or an access phase not yet answered. pready
+  // is high in the last access cycle of the transfer that it answers, which
+  // must not be taken again.
+  assign ctrl_setup = psel && (!penable || !pready) && (ctrl_state == ST_IDLE);
   assign ctrl_block = paddr[ADDR_BLOCK_LSB+:ADDR_BLOCK_W];
   assign ctrl_track = paddr[ADDR_TRACK_LSB+:SLOT_W];
   assign ctrl_global_ok = (ctrl_block == GLOBAL_BLOCK) && (ctrl_track == 2'd0) &&
