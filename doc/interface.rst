@@ -216,8 +216,8 @@ Reset               Applied                          Effect
 Block reset         ``rst_n`` low                    Every register, counter, status bit,
                                                      buffer and memory pointer of the block
 TRK_CTRL.ENABLE low From cycle S + 2, in the         The track's read path: its words carry
-                    track's slot of each unit        valid low, its loops and framing are
-                                                     idle, it takes part in no row. A rising
+                    track's slot of each unit, for   valid low, its loops and framing are
+                    at least 32 cycles               idle, it takes part in no row. A rising
                                                      ENABLE restarts the strobes and arms the
                                                      sync search
 TRK_CTRL.WRITE_EN   From cycle S + 2 for             The track's write formatter: the writer
@@ -234,8 +234,15 @@ TRK_CTRL.SECTOR_ARM Pulse in cycle S + 2             The framing unit restarts t
                                                      a new one
 =================== ================================ ==========================================
 
-S is the cycle of the setup phase of the TRK_CTRL write. None of the track
-resets changes another register, a counter, an interrupt status bit or
+S is the cycle of the setup phase of the TRK_CTRL write. ENABLE is applied
+low for at least 32 cycles after a write clears it, from cycle S + 2 to
+S + 33, because a word of the old run can take up to 21 cycles between two
+units that read ENABLE, and each such word must meet the low phase and be
+dropped. A write that sets ENABLE again earlier is applied in cycle S + 34,
+and TRK_STATUS.ENABLED follows the applied value, while TRK_CTRL reads back
+as written. For example, a track cleared and set by two back-to-back writes
+restarts in cycle S + 34, exactly as if ENABLE had been written low for 32
+cycles. None of the track resets changes another register, a counter, an interrupt status bit or
 another track. A register access to the track is served normally while any
 of them is in effect.
 
@@ -422,7 +429,8 @@ Bit   Field        Meaning
 ===== ============ ===================================================
 0     ENABLE       Track runs. While low the track's words carry valid
                    low, its segments are not produced and it does not
-                   participate in rows
+                   participate in rows. A clear is applied for at least
+                   32 cycles (see Reset)
 1     EUCLID       Euclidean branch metrics (predictors and bias off,
                    one fixed weight)
 2     ADAPT_HOLD   Hold every adaptive loop of the track

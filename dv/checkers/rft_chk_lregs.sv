@@ -22,6 +22,7 @@ module rft_chk_lregs #(
     input logic [                   1:0] lregs_owner_s0,
     input logic [TRACKS_PER_LANE*16-1:0] lregs_trk_event,
     input logic [   TRACKS_PER_LANE-1:0] lregs_irq_trk,
+    input logic [   TRACKS_PER_LANE-1:0] lregs_enable,
     input logic [                  15:0] fe_event,
     input logic [                   1:0] fe_event_track,
     input logic [                  15:0] itr_event,
@@ -43,6 +44,7 @@ module rft_chk_lregs #(
 
   localparam int TPL = TRACKS_PER_LANE;
   localparam logic [1:0] OWNER_TRACK = 2'd1;
+  localparam int ENABLE_LOW_MIN = 32;
 
   logic lregs_busy;
 
@@ -144,6 +146,12 @@ module rft_chk_lregs #(
 
     c_clear_meets_event :
     cover property (@(posedge clk) disable iff (!rst_n) (chk_w1c[t] & chk_event[t]) != '0);
+
+    // the applied ENABLE stays low long enough to drain the read path
+    a_enable_low_min :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        lregs_enable[t]
+    ) |-> !lregs_enable[t] [* ENABLE_LOW_MIN]);
   end
 
 endmodule

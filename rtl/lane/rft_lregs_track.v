@@ -58,6 +58,14 @@ module rft_lregs_track (
   localparam integer FE_DET_W = 20;
   localparam integer DET_CFG_W = 12;
   localparam integer MISS_W = 4;
+  // The units read ENABLE each in its own slot, and the equalizer filters the
+  // words in flight whatever ENABLE is, so a word can travel 21 cycles
+  // between two reads (front end stage 1 to the detector input). ENABLE is
+  // applied low for at least ENABLE_LOW_MIN cycles, so that every such word
+  // meets the low phase at its next read and is dropped.
+  localparam integer ENABLE_LOW_MIN = 32;
+  localparam integer LOW_COUNT_W = 6;
+  localparam [LOW_COUNT_W-1:0] LOW_COUNT_LOAD = ENABLE_LOW_MIN[LOW_COUNT_W-1:0];
   localparam integer TRAIN_W = 12;
   localparam integer GAIN_VGA_LSB = 16;
   localparam integer SECTOR_TRAIN_LSB = 16;
@@ -120,40 +128,42 @@ module rft_lregs_track (
   input wire [REG_W-1:0] trk_loop_gain;
   output wire trk_irq;
 
-  reg  [CTRL_BITS-1:0] trk_ctrl_q;
-  reg  [ PERIOD_W-1:0] trk_bit_period_q;
-  reg  [  PHASE_W-1:0] trk_start_phase_q;
-  reg  [  FE_DC_W-1:0] trk_fe_dc_q;
-  reg  [FE_ASYM_W-1:0] trk_fe_asym_q;
-  reg  [ FE_DET_W-1:0] trk_fe_ta_q;
-  reg  [ FE_DET_W-1:0] trk_fe_dropout_q;
-  reg  [  FGAIN_W-1:0] trk_fine_gain_q;
-  reg  [    VGA_W-1:0] trk_vga_q;
-  reg  [DET_CFG_W-1:0] trk_det_cfg_q;
-  reg  [  3*TGT_W-1:0] trk_det_target_q;
-  reg  [    REG_W-1:0] trk_sync_pattern_q;
-  reg  [    REG_W-1:0] trk_sync_cfg_q;
-  reg  [    REG_W-1:0] trk_resync_pattern_q;
-  reg  [    REG_W-1:0] trk_resync_cfg_q;
-  reg  [    ROW_W-1:0] trk_codewords_q;
-  reg  [  TRAIN_W-1:0] trk_train_len_q;
-  reg  [   MISS_W-1:0] trk_miss_limit_q;
-  reg  [    EVT_W-1:0] trk_irq_status_q;
-  reg  [    EVT_W-1:0] trk_irq_enable_q;
+  reg  [  CTRL_BITS-1:0] trk_ctrl_q;
+  reg  [LOW_COUNT_W-1:0] trk_low_left;
+  wire                   trk_enable_applied;
+  reg  [   PERIOD_W-1:0] trk_bit_period_q;
+  reg  [    PHASE_W-1:0] trk_start_phase_q;
+  reg  [    FE_DC_W-1:0] trk_fe_dc_q;
+  reg  [  FE_ASYM_W-1:0] trk_fe_asym_q;
+  reg  [   FE_DET_W-1:0] trk_fe_ta_q;
+  reg  [   FE_DET_W-1:0] trk_fe_dropout_q;
+  reg  [    FGAIN_W-1:0] trk_fine_gain_q;
+  reg  [      VGA_W-1:0] trk_vga_q;
+  reg  [  DET_CFG_W-1:0] trk_det_cfg_q;
+  reg  [    3*TGT_W-1:0] trk_det_target_q;
+  reg  [      REG_W-1:0] trk_sync_pattern_q;
+  reg  [      REG_W-1:0] trk_sync_cfg_q;
+  reg  [      REG_W-1:0] trk_resync_pattern_q;
+  reg  [      REG_W-1:0] trk_resync_cfg_q;
+  reg  [      ROW_W-1:0] trk_codewords_q;
+  reg  [    TRAIN_W-1:0] trk_train_len_q;
+  reg  [     MISS_W-1:0] trk_miss_limit_q;
+  reg  [      EVT_W-1:0] trk_irq_status_q;
+  reg  [      EVT_W-1:0] trk_irq_enable_q;
 
   // masked storage, bits outside the mask are constant zero
-  reg  [    REG_W-1:0] trk_agc_loop_q;
-  reg  [    REG_W-1:0] trk_itr_loop_q;
-  reg  [    REG_W-1:0] trk_itr_slip_q;
-  reg  [    REG_W-1:0] trk_eq_cfg_q;
-  reg  [    REG_W-1:0] trk_stat_cfg_q;
-  reg  [    REG_W-1:0] trk_pre_cfg_q;
-  reg  [    REG_W-1:0] trk_pre_search_q;
-  reg  [    REG_W-1:0] trk_wr_cfg_q;
-  reg  [    REG_W-1:0] trk_wr_period_q;
+  reg  [      REG_W-1:0] trk_agc_loop_q;
+  reg  [      REG_W-1:0] trk_itr_loop_q;
+  reg  [      REG_W-1:0] trk_itr_slip_q;
+  reg  [      REG_W-1:0] trk_eq_cfg_q;
+  reg  [      REG_W-1:0] trk_stat_cfg_q;
+  reg  [      REG_W-1:0] trk_pre_cfg_q;
+  reg  [      REG_W-1:0] trk_pre_search_q;
+  reg  [      REG_W-1:0] trk_wr_cfg_q;
+  reg  [      REG_W-1:0] trk_wr_period_q;
 
-  wire [  NUM_SEL-1:0] trk_wr;
-  wire [    EVT_W-1:0] trk_w1c;
+  wire [    NUM_SEL-1:0] trk_wr;
+  wire [      EVT_W-1:0] trk_w1c;
 
   // write strobes
   assign trk_wr  = trk_wr_sel & {NUM_SEL{trk_wr_en}};
@@ -263,7 +273,7 @@ module rft_lregs_track (
   // read path, zero unless this track is read
   always @(*) begin
     trk_rdata = {REG_W{1'b0}};
-    if (trk_rd_sel[SEL_CTRL]) trk_rdata = trk_rdata | trk_ctrl;
+    if (trk_rd_sel[SEL_CTRL]) trk_rdata[CTRL_BITS-1:0] = trk_rdata[CTRL_BITS-1:0] | trk_ctrl_q;
     if (trk_rd_sel[SEL_BIT_PERIOD]) trk_rdata = trk_rdata | trk_bit_period;
     if (trk_rd_sel[SEL_START_PHASE]) trk_rdata = trk_rdata | trk_start_phase;
     if (trk_rd_sel[SEL_STATUS]) trk_rdata = trk_rdata | trk_status_in;
@@ -296,8 +306,25 @@ module rft_lregs_track (
     if (trk_rd_sel[SEL_LOOP_GAIN]) trk_rdata = trk_rdata | trk_loop_gain;
   end
 
+  // Minimum low phase of the applied ENABLE. A write that clears a running
+  // track's ENABLE loads the count, which runs down from the next cycle, and
+  // a written ENABLE applies only once it is zero.
+  assign trk_enable_applied = trk_ctrl_q[F_CTRL_ENABLE] && (trk_low_left == {LOW_COUNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_low_left <= {LOW_COUNT_W{1'b0}};
+    end else if (trk_wr[SEL_CTRL] && !trk_wdata[F_CTRL_ENABLE] && trk_enable_applied) begin
+      trk_low_left <= LOW_COUNT_LOAD;
+    end else if (trk_low_left != {LOW_COUNT_W{1'b0}}) begin
+      trk_low_left <= trk_low_left - 1'b1;
+    end
+  end
+
   // register images
-  assign trk_ctrl = {{(REG_W - CTRL_BITS) {1'b0}}, trk_ctrl_q};
+  assign trk_ctrl = {
+    {(REG_W - CTRL_BITS) {1'b0}}, trk_ctrl_q[CTRL_BITS-1:F_CTRL_ENABLE+1], trk_enable_applied
+  };
   assign trk_bit_period = {{(REG_W - PERIOD_W) {1'b0}}, trk_bit_period_q};
   assign trk_start_phase = {{(REG_W - PHASE_W) {1'b0}}, trk_start_phase_q};
   assign trk_fe_dc = {{(REG_W - FE_DC_W) {1'b0}}, trk_fe_dc_q};

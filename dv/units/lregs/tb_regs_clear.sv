@@ -1,5 +1,6 @@
-// Register port testbench: refused blocks at one lane, and clears of the
-// status bits and counters aimed at the cycles of their events
+// Register port testbench: refused blocks at one lane, clears of the status
+// bits and counters aimed at the cycles of their events, and the minimum low
+// phase of the applied ENABLE
 `timescale 1ns / 1ps
 
 module tb_regs_clear #(
@@ -16,37 +17,40 @@ module tb_regs_clear #(
   localparam int SATURATE_EVENTS = 260;
   localparam int GLOBAL_COUNT_MAX = 65535;
   localparam int READY_LIMIT = 64;
+  localparam int ENABLE_LOW_MIN = 32;
+  localparam int LONG_LOW = 50;
 
-  logic        clk;
-  logic        rst_n;
-  logic [17:0] paddr;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [31:0] pwdata;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
-  logic        irq;
-  logic        out_overflow;
-  logic [15:0] fe_event;
-  logic [ 1:0] fe_event_track;
+  logic              clk;
+  logic              rst_n;
+  logic [      17:0] paddr;
+  logic              psel;
+  logic              penable;
+  logic              pwrite;
+  logic [      31:0] pwdata;
+  logic [      31:0] prdata;
+  logic              pready;
+  logic              pslverr;
+  logic              irq;
+  logic              out_overflow;
+  logic [      15:0] fe_event;
+  logic [       1:0] fe_event_track;
 
-  logic        lreg_req;
-  logic        lreg_write;
-  logic [ 1:0] lreg_track;
-  logic [11:0] lreg_addr;
-  logic [31:0] lreg_wdata;
-  logic        lreg_ack;
-  logic [31:0] lreg_rdata;
-  logic        lreg_err;
-  logic        lreg_irq;
+  logic              lreg_req;
+  logic              lreg_write;
+  logic [       1:0] lreg_track;
+  logic [      11:0] lreg_addr;
+  logic [      31:0] lreg_wdata;
+  logic              lreg_ack;
+  logic [      31:0] lreg_rdata;
+  logic              lreg_err;
+  logic              lreg_irq;
+  logic [TPL*32-1:0] trk_ctrl_applied;
 
   // The servo block is not built here: its bus answers every request in the
   // next cycle with an error, as its register block does for an unknown
   // offset.
-  logic        sreg_req;
-  logic        sreg_ack;
+  logic              sreg_req;
+  logic              sreg_ack;
 
   rft_ctrl #(
       .NUM_LANES(1),
@@ -108,7 +112,7 @@ module tb_regs_clear #(
       .eq_reg_rdata(32'h0),
       .sova_reg_ack(1'b0),
       .sova_reg_rdata(32'h0),
-      .lregs_trk_ctrl(),
+      .lregs_trk_ctrl(trk_ctrl_applied),
       .lregs_bit_period(),
       .lregs_start_phase(),
       .lregs_fe_dc(),
@@ -170,6 +174,23 @@ module tb_regs_clear #(
 
   int errors;
   int checks;
+
+  // length of the last low phase of the applied ENABLE of each track
+  int low_run [TPL];
+  int low_last[TPL];
+  always @(posedge clk) begin
+    for (int t = 0; t < TPL; t++) begin
+      if (!rst_n) begin
+        low_run[t]  <= 0;
+        low_last[t] <= 0;
+      end else if (!trk_ctrl_applied[t*32+F_CTRL_ENABLE]) begin
+        low_run[t] <= low_run[t] + 1;
+      end else if (low_run[t] != 0) begin
+        low_last[t] <= low_run[t];
+        low_run[t]  <= 0;
+      end
+    end
+  end
   int cycle;
 
   always @(posedge clk) begin
@@ -372,6 +393,32 @@ module tb_regs_clear #(
     read_check(count_addr, 32'h0, "count after a clear");
   endtask
 
+  // ENABLE cleared and set again by back-to-back writes stays low as applied
+  // for exactly ENABLE_LOW_MIN cycles and reads back as written, and a low
+  // phase longer than that is applied as written.
+  task automatic test_enable_low(input int track);
+    write(track_addr(track, R_TRK_CTRL), 32'h1);
+    repeat (ENABLE_LOW_MIN + 8) @(negedge clk);
+    write(track_addr(track, R_TRK_CTRL), 32'h0);
+    write(track_addr(track, R_TRK_CTRL), 32'h1);
+    check(!trk_ctrl_applied[track*32+F_CTRL_ENABLE], $sformatf(
+          "track %0d: ENABLE applied two transfers after it was cleared", track));
+    read_check(track_addr(track, R_TRK_CTRL), 32'h1, "TRK_CTRL during the low phase");
+    repeat (ENABLE_LOW_MIN + 8) @(negedge clk);
+    check(low_last[track] == ENABLE_LOW_MIN, $sformatf(
+          "track %0d: a short clear of ENABLE applied for %0d cycles, expected %0d",
+          track,
+          low_last[track],
+          ENABLE_LOW_MIN
+          ));
+    write(track_addr(track, R_TRK_CTRL), 32'h0);
+    repeat (LONG_LOW) @(negedge clk);
+    write(track_addr(track, R_TRK_CTRL), 32'h1);
+    check(trk_ctrl_applied[track*32+F_CTRL_ENABLE], $sformatf(
+          "track %0d: ENABLE not applied with pready after a long low phase", track));
+    write(track_addr(track, R_TRK_CTRL), 32'h0);
+  endtask
+
   task automatic test_global_clear(input bit saturate);
     int discards = saturate ? GLOBAL_COUNT_MAX + 3 : 2;
     write(global_addr(R_GLB_IRQ_ENABLE), 32'h1);
@@ -435,6 +482,7 @@ module tb_regs_clear #(
     end
     test_global_clear(1'b0);
     test_global_clear(1'b1);
+    for (int track = 0; track < TPL; track++) test_enable_low(track);
 
     if (errors == 0) $display("TEST PASSED: %0d checks", checks);
     else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
