@@ -214,12 +214,16 @@ module rft_out #(
   reg [TUSER_W-1:0] out_user_p3;
 
   // Row base of each track. A track that joins while the rows already started
-  // lie more than the skew limit beyond its row 0 would only lag, so it is
-  // taken to start a new sector and its rows count from the next row.
-  // Otherwise it is a skewed track of the same sector and counts from 0.
+  // lie more than the skew limit beyond the pass's first row would only lag,
+  // so it is taken to start a new sector and its rows count from the next
+  // row. Otherwise it is a skewed track of the same sector and counts from
+  // the first row.
   reg [NT*ROW_W-1:0] out_base;
   reg [NT-1:0] out_rebase;
-  wire [ROW_W+CW_BIT_W-1:0] out_started_bits = {out_next_row, {CW_BIT_W{1'b0}}};
+  reg out_pass_found;
+  reg [ROW_W-1:0] out_pass_row;
+  wire [ROW_W-1:0] out_pass_rows = out_next_row - out_pass_row;
+  wire [ROW_W+CW_BIT_W-1:0] out_started_bits = {out_pass_rows, {CW_BIT_W{1'b0}}};
   wire [ROW_W+CW_BIT_W-1:0] out_join_bits = {
     {(ROW_W + CW_BIT_W - SKEW_LIMIT_W) {1'b0}}, ctrl_out_cfg[SKEW_LIMIT_W-1:0]
   };
@@ -230,6 +234,7 @@ module rft_out #(
   // registered track status
   wire [NT-1:0] out_st_enable;
   wire [NT-1:0] out_st_active;
+  wire [NT-1:0] out_st_found;
   wire [NT-1:0] out_st_has;
   wire [NT-1:0] out_st_full;
   wire [NT-1:0] out_st_equal;
@@ -256,6 +261,7 @@ module rft_out #(
       .lregs_enable(lregs_enable),
       .out_st_enable(out_st_enable),
       .out_st_active(out_st_active),
+      .out_st_found(out_st_found),
       .out_st_has(out_st_has),
       .out_st_full(out_st_full),
       .out_st_equal(out_st_equal),
@@ -273,6 +279,7 @@ module rft_out #(
   // of the ring and keep the old base until the last of them is popped.
   wire [NT-1:0] out_live = out_st_enable & out_st_active;
   wire [NT-1:0] out_join = out_live & ~out_member;
+  wire [NT-1:0] out_found_join = out_join & out_st_found;
   reg [NT*SEG_COUNT_W-1:0] out_old_left;
   reg [NT*SEG_COUNT_W-1:0] out_old_next;
   reg [NT-1:0] out_old_any;
@@ -383,7 +390,7 @@ module rft_out #(
   wire out_lead_later = out_st_lead_live && !out_lead_gap[POS_W] && out_lead_base > out_next_row;
   wire [ROW_W-1:0] out_new_base = out_lead_later ? out_lead_base : out_next_row;
   wire [ROW_W-1:0] out_take_base = out_new_sector || out_take_behind_s1 ? out_new_base :
-      {ROW_W{1'b0}};
+      out_pass_row;
 
   // old segments, counted at the join less a pop in flight
   integer old_lane;
@@ -541,11 +548,27 @@ module rft_out #(
   wire [ROW_W-1:0] out_disc_row = out_abort ? out_row : out_next_row;
   wire [ROW_W-1:0] out_disc_row_next = out_disc_row + 1'b1;
 
+  reg  [ROW_W-1:0] out_next_row_d;
+
+  always @(*) begin
+    if (out_do_latch) begin
+      out_next_row_d = out_row_next;
+    end else if (out_do_idle) begin
+      out_next_row_d = {ROW_W{1'b0}};
+    end else if (out_do_discard) begin
+      out_next_row_d = out_next_row_inc;
+    end else begin
+      out_next_row_d = out_next_row;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_mode <= MODE_EVAL;
       out_row <= {ROW_W{1'b0}};
       out_next_row <= {ROW_W{1'b0}};
+      out_pass_found <= 1'b0;
+      out_pass_row <= {ROW_W{1'b0}};
       out_settle <= 2'd0;
       out_member <= {NT{1'b0}};
       out_base <= {(NT * ROW_W) {1'b0}};
@@ -629,12 +652,17 @@ module rft_out #(
         out_abort_req <= 1'b0;
       end
 
-      if (out_do_latch) begin
-        out_next_row <= out_row_next;
-      end else if (out_do_idle) begin
-        out_next_row <= {ROW_W{1'b0}};
-      end else if (out_do_discard) begin
-        out_next_row <= out_next_row_inc;
+      out_next_row <= out_next_row_d;
+
+      // Rows started before any found track joined the pass hold flywheeled
+      // tracks only. The first found track takes the next row as the pass's
+      // first row, so that those rows never make its segments late.
+      if (out_do_idle) begin
+        out_pass_found <= |out_found_join;
+        out_pass_row   <= {ROW_W{1'b0}};
+      end else if (!out_pass_found && (|out_found_join)) begin
+        out_pass_found <= 1'b1;
+        out_pass_row   <= out_next_row_d;
       end
 
       if (out_row_end) begin

@@ -19,6 +19,7 @@ module rft_out_status #(
     lregs_enable,
     out_st_enable,
     out_st_active,
+    out_st_found,
     out_st_has,
     out_st_full,
     out_st_equal,
@@ -62,6 +63,7 @@ module rft_out_status #(
   // registered status per track
   output reg [NT-1:0] out_st_enable;
   output reg [NT-1:0] out_st_active;
+  output reg [NT-1:0] out_st_found;
   output reg [NT-1:0] out_st_has;
   output reg [NT-1:0] out_st_full;
   output reg [NT-1:0] out_st_equal;
@@ -198,6 +200,7 @@ module rft_out_status #(
     if (!rst_n) begin
       out_st_enable <= {NT{1'b0}};
       out_st_active <= {NT{1'b0}};
+      out_st_found <= {NT{1'b0}};
       out_st_has <= {NT{1'b0}};
       out_st_full <= {NT{1'b0}};
       out_st_equal <= {NT{1'b0}};
@@ -207,6 +210,7 @@ module rft_out_status #(
     end else begin
       out_st_enable <= lregs_enable;
       out_st_active <= frm_active;
+      out_st_found  <= frm_pos_found;
       for (t = 0; t < NT; t = t + 1) begin
         out_st_has[t] <= seg_count[t*CNT_W3+:CNT_W3] != {CNT_W3{1'b0}};
         out_st_full[t] <= seg_count[t*CNT_W3+:CNT_W3] == COUNT_FULL;
