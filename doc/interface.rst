@@ -188,7 +188,9 @@ than the skew limit into theirs joins with a row base: its row 0 goes out in
 the scheduler's next row, or in the row that lines it up with the leading
 track when the tracks run ahead of the rows sent, and its ROW field counts from 0 in its own sector
 while its neighbours' segments in the same scheduler rows carry their own
-rows (:doc:`units/out`). A track that starts a new sector while segments of its previous
+rows (:doc:`units/out`). Rows that flywheeled tracks send before any track has
+found its mark do not count here, so a track that flywheels ahead of its data
+never makes a found track's segments late. A track that starts a new sector while segments of its previous
 sector are still waiting keeps both: the old segments leave first, in order
 and with the ROW values of their own sector, and the new sector's segments
 are placed by their own base, so none of them is judged late against the old

@@ -107,10 +107,21 @@ Row base
 
 Every track has a row base B, and its segment of framing row r belongs to
 scheduler row B + r. Its position for the skew test is likewise
-64·(row + B) + bit. B is 0 after reset and whenever R returns to 0. When a
-track becomes a member while the next row N already lies more than the skew
-limit beyond its row 0 (64·N greater than the limit), the track would only
-lag, so it is taken to start a sector of its own. Its base then lines it up
+64·(row + B) + bit. B is 0 after reset and whenever R returns to 0.
+
+Every pass of rows also has a first row F, the row that the found tracks'
+row 0 lines up with. F is 0 after reset and whenever R returns to 0. A track
+that has missed its mark can flywheel far ahead of its data, and the rows it
+starts alone say nothing about where the other tracks' data lies. So when
+the first track with a found position becomes a member after R last
+returned to 0, F is set to the next row N, and it stays there until R
+returns to 0 again. N is taken after any row started or discarded in the
+same cycle. Until then F stays 0, so a pass without found tracks places its
+tracks as if F did not exist.
+
+When a track becomes a member while the next row N already lies more than
+the skew limit beyond F (64·(N − F) greater than the limit), the track would
+only lag, so it is taken to start a sector of its own. Its base then lines it up
 with the leader (see below), rounded to the nearest row, but is never below
 N, so nothing of it is judged late:
 
@@ -122,7 +133,7 @@ the cycle after the track takes its base (see below). L is the leader of the
 lag test below and reaches the scheduler a few cycles late, like the positions
 there. The second term only counts while a leader exists and the difference is
 not negative. In any other case, such as a track that finds its sync mark a
-little after the others, B is set to 0 and the track is deskewed against the
+little after the others, B is set to F and the track is deskewed against the
 others as before. A track that has already been in a row since R last returned
 to 0 joins again only with a new sector, which must follow its earlier rows,
 so it takes its base by the formula whatever the skew limit.
@@ -132,6 +143,17 @@ the others send row 40 and have just begun row 41 joins with B = 41, its row 0 g
 in row 41 and nothing of it is dropped as late. TUSER carries the row of the
 track's own sector, the scheduler row less B, so that track's segments show
 rows 0, 1, 2 and so on while its neighbours in the same rows show 41, 42, 43.
+
+In another example the skew limit is 64, track 1 misses its mark and
+flywheels 100 bits ahead of its data, and track 0 finds its mark 10 bits
+after its own data begins. Track 1's row 0 is complete before track 0 becomes
+active, so scheduler row 0 goes out with track 1 alone. Track 0 then joins
+while N is 1 and is the first found track, so F becomes 1 and track 0 takes
+B = 1. Its row 0 goes out in row 1 beside track 1's row 1, and nothing of it
+is late. A found track that joins shortly after track 0 takes B = F = 1 by
+the same rule and stays aligned with it. Note that a flywheeled track whose
+base is written before track 0 joins still takes B = 0, because F is 0 then.
+
 When the others run ahead of the rows sent, for example under backpressure,
 the leader's term is larger than N. The rows from N to B − 1 then go out
 without the track, because its sector lines up with the leader's later rows,
