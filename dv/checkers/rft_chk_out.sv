@@ -485,6 +485,51 @@ module rft_chk_out #(
   ))
   else $error("lag declared without a live leader");
 
+  // Rows that start before any track with a found position has joined the
+  // pass hold flywheeled tracks only. A track that joins with a found
+  // position takes a base beyond every such row, so a flywheel that runs
+  // ahead never makes its segments late.
+  logic [NT-1:0] chk_found_q;
+  logic [NT-1:0] chk_join_found;
+  logic chk_found_pass;
+  logic [11:0] chk_fly_floor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_found_q <= '0;
+      chk_join_found <= '0;
+      chk_found_pass <= 1'b0;
+      chk_fly_floor <= '0;
+    end else begin
+      chk_found_q <= frm_pos_found;
+      chk_join_found <= (chk_join_found & ~row_join) | (row_join & chk_found_q);
+      if (row_idle) begin
+        chk_found_pass <= |(row_join & chk_found_q);
+        chk_fly_floor  <= '0;
+      end else begin
+        if (|(row_join & chk_found_q)) chk_found_pass <= 1'b1;
+        if (row_latch && !chk_found_pass) chk_fly_floor <= row + 12'd1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NT; g++) begin : g_found_base
+    a_found_after_flywheel :
+    assert property (@(posedge clk) disable iff (!rst_n) row_write[g] && chk_join_found[g] |=>
+        row_base[g*ROW_W+:ROW_W] >= chk_fly_floor)
+    else
+      $error(
+          "track %0d joined with a found position and took base %0d, below row %0d",
+          g,
+          $sampled(
+              row_base[g*ROW_W+:ROW_W]
+          ),
+          $sampled(
+              chk_fly_floor
+          )
+      );
+  end
+
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
@@ -496,6 +541,9 @@ module rft_chk_out #(
   cover property (@(posedge clk) disable iff (!rst_n) cut);
   c_discard_while_sending :
   cover property (@(posedge clk) disable iff (!rst_n) row_discard && next_row != row);
+  c_found_after_flywheel :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(row_write & chk_join_found) && chk_fly_floor != 12'd0);
   // No event is lost in the queues that feed the lane counters, and a queue
   // sends at most one of each code per frame.
   for (genvar g = 0; g < NT; g++) begin : g_queue
