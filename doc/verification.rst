@@ -390,8 +390,11 @@ Job (tasks)               Properties                                            
                           written in consecutive cycles, with TLAST on beat 4
                           and the same TUSER, row included, apart from the beat
                           index. A track keeps its row base while it has a
-                          segment in the row being sent. The FIFO never
-                          overruns.
+                          segment in the row being sent. A track that joins
+                          with a found position takes a base beyond every row
+                          started before the pass's first found track joined
+                          (passes whose next row stays below 4095). The FIFO
+                          never overruns.
 ========================= ========================================================= ============== =========================
 
 The two scheduler jobs together carry every beat from the ring read to the

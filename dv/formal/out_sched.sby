@@ -5,10 +5,14 @@
 # and a track keeps its row base while it has a segment in the row being
 # sent or segments of its old sector in its ring. The old and middle counts
 # stay within the ring, and a middle sector waits only behind old segments.
+# A track that joins with a found position takes a base beyond every row
+# started before the pass's first found track joined, for passes whose next
+# row stays below 4095.
 # No track or lane index leaves the built range. One lane of two tracks, with
 # free ring state, framing state and TREADY. The cover task shows a sent and
 # a TIMEOUT segment written whole, a rejoining track that waits for its base,
-# one that takes it after its old sector's last segment, and a middle sector
+# one that takes it after its old sector's last segment, a found track that
+# takes its base after rows of flywheeled tracks alone, and a middle sector
 # that takes its base behind a third join.
 [tasks]
 prove base

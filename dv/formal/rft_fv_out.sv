@@ -262,6 +262,50 @@ module rft_fv_out #(
                      u_out.out_row >= u_out.out_base[track*12+:12]);
   end
 
+  // Rows that start before any track with a found position has joined the
+  // pass hold flywheeled tracks only, and a track that joins with a found
+  // position takes a base beyond every such row. The proof covers passes
+  // shorter than the row counter's range, so the next row never wraps.
+  logic fv_found_pass;
+  logic [11:0] fv_fly_floor;
+  logic [NT-1:0] fv_join_found;
+  logic [NT-1:0] fv_write_found;
+
+  assume property (@(posedge clk) !rst_n || u_out.out_next_row != 12'hFFF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_found_pass  <= 1'b0;
+      fv_fly_floor   <= '0;
+      fv_join_found  <= '0;
+      fv_write_found <= '0;
+    end else begin
+      fv_write_found <= u_out.out_take_s1 & fv_join_found;
+      if (u_out.out_do_idle) begin
+        fv_found_pass <= |u_out.out_found_join;
+        fv_fly_floor  <= '0;
+        fv_join_found <= u_out.out_found_join;
+      end else begin
+        fv_join_found <= (fv_join_found & ~u_out.out_join) | u_out.out_found_join;
+        if (|u_out.out_found_join) fv_found_pass <= 1'b1;
+        if (u_out.out_do_latch && !fv_found_pass) fv_fly_floor <= u_out.out_row + 12'd1;
+      end
+    end
+  end
+
+  for (genvar track = 0; track < NT; track++) begin : g_found_base
+    a_found_base :
+    assert property (@(posedge clk) !rst_n || !fv_write_found[track] ||
+                     u_out.out_base[track*12+:12] >= fv_fly_floor);
+  end
+
+  // induction helpers: the pass's first row follows the first found join
+  a_pass_first_row :
+  assert property (@(posedge clk) !rst_n || (u_out.out_pass_found == fv_found_pass &&
+                   fv_fly_floor <= u_out.out_next_row && (fv_found_pass ?
+                   fv_fly_floor <= u_out.out_pass_row : u_out.out_pass_row == 12'd0) &&
+                   (fv_join_found == '0 || fv_found_pass)));
+
   // no select leaves the built tracks or lanes
   a_index_range :
   assert property (@(posedge clk) !rst_n || ((!u_out.out_next_any ||
@@ -389,6 +433,10 @@ module rft_fv_out #(
   // a track takes its base after the last segment of its old sector
   c_rebase_after_old :
   cover property (@(posedge clk) rst_n && (u_out.out_rebase_take & u_out.out_behind_old) != '0);
+
+  // a found track joins after rows that a flywheeled track started alone
+  c_found_after_flywheel :
+  cover property (@(posedge clk) rst_n && fv_write_found != '0 && fv_fly_floor != 12'd0);
 
   // a middle sector's base is written and its segments become the old ones
   c_middle_base :
