@@ -936,6 +936,11 @@ Every one of them ends with no wrong bit on a strict track.
        whole, cut after a prefix or discarded, OVERFLOW flags the next row
        sent, the OVERFLOW counters add up to GLB_OVERFLOW_COUNT, and track 0
        counts at least one
+   * - flywheel_ahead_l1
+     - Two tracks whose data lie within 16 bits. Track 1 misses its mark and
+       flywheels 85, 100, 125 and 140 bits ahead of its data, one sector
+       each, so its row 0 goes out before track 0 finds its mark. Every row
+       of track 0 with SYNC and intact, no TIMEOUT, no LATE_DROP
    * - write_reset_l1
      - Sources that pause 30% and 20% of the time, a block reset in the
        middle of the writes with a register access and a stream offer in the
@@ -1347,7 +1352,7 @@ The rows are those of :doc:`design_review`.
      - slip_old_resync_l1
    * - 16
      - Flywheeled track ahead of the others
-     - flywheel_leader_l1
+     - flywheel_leader_l1, flywheel_ahead_l1
    * - 17
      - Slip test of a frozen loop
      - slip_hold_speed (slip reported, rows unsynchronized until the next

@@ -19,6 +19,7 @@ task automatic run_data_test(output bit known);
     "write_tlast": test_write_tlast();
     "overflow_lead": test_overflow_lead();
     "write_reset": test_write_reset();
+    "flywheel_ahead": test_flywheel_ahead();
     default: known = 1'b0;
   endcase
 endtask
@@ -1049,4 +1050,41 @@ task automatic test_overflow_lead();
   check(events == discarded + cut, $sformatf(
         "%0d OVERFLOW events for %0d discarded and %0d cut rows", events, discarded, cut));
   apb_read_check(global_addr(R_GLB_OVERFLOW_COUNT), discarded + cut);
+endtask
+
+// Track 1 misses its sync mark and flywheels 85 to 140 bits ahead of its
+// data, which lies within 16 bits of track 0's, so its row 0 is complete
+// before track 0 finds its mark. Track 0 must still send every row, with SYNC
+// and without LATE_DROP, whatever rows track 1 has started alone. One phase
+// per offset.
+task automatic test_flywheel_ahead();
+  int early [4] = '{85, 100, 125, 140};
+  int g = 1;
+  check(NT >= 2, "the flywheel test needs two tracks");
+  if (NT < 2) return;
+  foreach (early[i]) begin
+    clear_plan();
+    for (int t = 0; t < 2; t++) begin
+      role[t] = RoleData;
+      rate[t] = 50.0;
+      codewords[t] = 8;
+      start_reg[t] = (t * 7411 + i * 1999) % 65536;
+    end
+    // both sectors start 60 bits late, so that the shortest window is long
+    skew_bits[0] = 60 + (5 * i) % 17;
+    skew_bits[g] = 136 - skew_bits[0];
+    window_auto[g] = 1'b1;
+    window_early[g] = early[i];
+    corrupt_sync[g] = 1'b1;
+    start_phase();
+    sb.expect_unsync(g, 0, codewords[g] - 1);
+    sb.rebased[0] = 1'b1;
+    finish_phase();
+    check(sb.timeouts == 0, $sformatf(
+          "flywheel %0d bits ahead: %0d segments timed out", early[i], sb.timeouts));
+    apb_read_check(count_addr(0, EVT_LATE_DROP), 32'h0);
+    apb_read_check(count_addr(0, EVT_SYNC_FOUND), i + 1);
+    apb_read_check(count_addr(g, EVT_SYNC_MISS), i + 1);
+  end
+  check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
 endtask
