@@ -2,6 +2,7 @@
 """Draws RTL lines with shuf and appends one fault per line to mutants.tsv."""
 
 import argparse
+import difflib
 import hashlib
 import re
 import subprocess
@@ -298,14 +299,38 @@ def find_line(path, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def relocate(table, root):
+def follow_line(root, since, row):
+    """Where the row's line went since revision SINCE, by the diff of its
+    file, or None when the line was changed or removed there."""
+    shown = subprocess.run(["git", "-C", str(root), "show", f"{since}:{row['file']}"],
+                           capture_output=True, text=True)
+    path = root / row["file"]
+    if shown.returncode != 0 or not path.is_file():
+        return None
+    before = [line.strip() for line in shown.stdout.split("\n")]
+    after = [line.strip() for line in path.read_text().split("\n")]
+    index = int(row["line"]) - 1
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, first, last, other, _ in matcher.get_opcodes():
+        if tag == "equal" and first <= index < last:
+            return other + index - first + 1
+    return None
+
+
+def relocate(table, root, since):
     """Moves the line numbers of rows whose line moved. The old and new text
-    stay as drawn, so the fault is the same."""
+    stay as drawn, so the fault is the same. With SINCE, each line is followed
+    through the diff from that revision, which also places text that occurs
+    more than once in its file."""
     header, rows = read_table(table)
-    moved = []
+    moved, lost = [], []
     for row in rows:
-        number = find_line(root / row["file"], row)
-        if number is not None and number != int(row["line"]):
+        number = follow_line(root, since, row) if since else None
+        if number is None:
+            number = find_line(root / row["file"], row)
+        if number is None:
+            lost.append(f"{row['id']} {row['file']}:{row['line']}")
+        elif number != int(row["line"]):
             moved.append(f"{row['id']} {row['file']}:{row['line']} -> {number}")
             row["line"] = str(number)
     with open(table, "w") as out:
@@ -314,8 +339,10 @@ def relocate(table, root):
             out.write("\t".join(row[column] for column in COLUMNS) + "\n")
     for line in moved:
         print("moved", line)
-    print(f"draw: {len(moved)} rows moved")
-    return 0
+    for line in lost:
+        print("line gone", line)
+    print(f"draw: {len(moved)} rows moved, {len(lost)} lines gone")
+    return 1 if lost else 0
 
 
 def add_row(args, root):
@@ -355,6 +382,7 @@ def main():
     parser.add_argument("--skip", action="append", default=[], help="a file of those units to leave out")
     parser.add_argument("--relocate", action="store_true",
                         help="update the line numbers of rows whose line moved, and draw nothing")
+    parser.add_argument("--since", metavar="REV", help="with --relocate, follow each line through the diff from REV")
     parser.add_argument("--count", type=int, default=30, help="rows to add, half control and half data")
     parser.add_argument("--seed", type=int, default=1, help="fixes the bytes that shuf draws from")
     parser.add_argument("--table", type=Path, default=TABLE)
@@ -370,7 +398,7 @@ def main():
     args = parser.parse_args()
     root = args.root.resolve()
     if args.relocate:
-        return relocate(args.table, root)
+        return relocate(args.table, root, args.since)
     if args.add:
         return add_row(args, root)
     files = list(args.files)
