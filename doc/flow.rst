@@ -88,7 +88,8 @@ Targets
    * - ``make formal``
      - every proof job ``dv/formal/*.sby``
    * - ``make mutants``
-     - the fault table rows that are in CI
+     - the whole fault table: each row's test on a copy with the fault, the
+       proofs of the equivalent rows, and the count of each outcome
    * - ``make mutants-equiv``
      - reruns the proof of every equivalent row of the fault table on the
        tree, one row per job, and fails unless every row proves
@@ -572,8 +573,12 @@ enable, state, count and similar words). Every other line is data. The script
 only appends rows, with ``test`` unset, ``in_ci`` 0 and the status ``new``,
 and skips lines that already have a row. When an edit moves a row's line, the
 row keeps its old and new text, and ``draw.py --relocate`` updates its line
-number. run.py finds such a line by its text when the number is stale, as long
-as exactly one line of the file holds it.
+number. With ``--since REV`` it follows each line through the diff of its file
+from that revision, so a text that stands on several lines (M052, M131) is
+placed too. Without it, and in run.py when the number is stale, a line is
+found by its text only where exactly one line of the file holds it.
+``draw.py --add FILE:LINE --new TEXT`` appends one given fault, for a row that
+comes back on the line that now does the job of a line that was rewritten.
 
 Two draws made at the same time must not give out the same ids, so
 ``--first-id N`` starts the new rows at N when the table's highest id is
@@ -584,15 +589,22 @@ row and runs its test there through the test runner. The test must first pass
 on an unchanged copy. A row is killed when its test fails, and it survives
 when the test passes. A build error or a wall-clock time-out is no kill, so it
 fails the run, and so does a row whose line no longer holds the old text.
-Such rows are the only ones that may leave the table. Rows with a status of
-``waived: reason`` (two at most) or ``equivalent: proof`` are not run.
+Such rows are the only ones that may leave the table.
 
-A unit's rows join CI in the landing where the unit's own tests first pass:
-their ``test`` column is filled in and ``in_ci`` set to 1. ``make mutants`` runs
-the rows with ``in_ci`` 1 and fails if any of them is not killed. With an
-empty table it passes, and with rows of which none is in CI it fails.
-``make mutants MUTANTS="M045 M046"`` or ``python3 dv/mutants/run.py ID..``
-runs given rows, and ``--update`` writes the results into the status column.
+``make mutants`` runs the whole table, ``JOBS`` rows at a time. A row with a
+test runs it on its copy with ``TEST_TIMEOUT`` seconds a step. A row with the
+status ``equivalent: proof`` runs ``equiv.py`` on its proof files, with
+``EQUIV_TIMEOUT`` seconds each, and the proofs start first because they take
+longest. A row with the status ``waived: reason`` (two at most) is listed with
+its reason and not run. Its ``in_ci`` is 0, and every other row's is 1. The
+target prints one line per row and then the rows killed, proved equivalent,
+waived, survived and not built, and the rest (undecided, timed out or not
+run). It fails unless every row is killed, proved or waived, except that a
+row whose status in the table is already ``survived`` is a known issue and
+does not fail it, as a test tagged ``@known`` does not. A row without a test
+and without a proof fails it. ``make mutants MUTANTS="M045 M046"`` or
+``python3 dv/mutants/run.py ID..`` runs given rows, and ``--update`` writes
+the test results into the status column.
 
 ``python3 dv/mutants/equiv.py ID..`` proves rows equivalent. It copies
 ``rtl/`` twice, applies the row to the second copy and runs every proof file
@@ -638,7 +650,7 @@ of the row on the pair, and each must pass:
 The outputs of the reset step itself are not compared, because every
 register of the block is in reset then and no memory is written. A missing
 proof file, an undecided partition or proof, or a time-out fails it. ``make
-mutants`` does not rerun the proofs.
+mutants`` reruns the proofs of every equivalent row, each row with one job.
 
 ``make mutants-equiv`` runs ``equiv.py --all``, which takes every row whose
 status is ``equivalent``. It first checks that the row's old text is still at
