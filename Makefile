@@ -351,8 +351,11 @@ formal:
 # The whole fault table: every row with a test runs it on a copy with the
 # fault, every equivalent row reruns its proofs, and the waived rows are
 # listed. MUTANTS="M045 M046" runs only those rows. Each row works in its own
-# folder of build/mutants, and each proof file has EQUIV_TIMEOUT seconds.
+# folder of build/mutants. Each test step has MUTANT_TIMEOUT seconds, well
+# above the slowest of the table's tests, so that a fault that stalls the
+# simulation costs little, and each proof file has EQUIV_TIMEOUT seconds.
 MUTANTS ?=
+MUTANT_TIMEOUT ?= 300
 
 mutants:
 	$(call require,$(SIM) yosys yosys-abc eqy sby)
