@@ -359,7 +359,7 @@ MUTANT_TIMEOUT ?= 300
 
 mutants:
 	$(call require,$(SIM) yosys yosys-abc eqy sby)
-	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --equiv-timeout $(EQUIV_TIMEOUT) $(MUTANTS)
 
 # The proof of every equivalent row of the fault table on this tree, one row
