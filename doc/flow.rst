@@ -592,11 +592,13 @@ fails the run, and so does a row whose line no longer holds the old text.
 Such rows are the only ones that may leave the table.
 
 ``make mutants`` runs the whole table, ``JOBS`` rows at a time. A row with a
-test runs it on its copy with ``TEST_TIMEOUT`` seconds a step. A row with the
+test runs it on its copy with ``MUTANT_TIMEOUT`` seconds a step (300 by
+default). A row with the
 status ``equivalent: proof`` runs ``equiv.py`` on its proof files, with
 ``EQUIV_TIMEOUT`` seconds each, and the proofs start first because they take
 longest. A row with the status ``waived: reason`` (two at most) is listed with
-its reason and not run. Its ``in_ci`` is 0, and every other row's is 1. The
+its reason and not run. Its ``in_ci`` is 0, as is a new row's until its
+test or proof is filled in, and every other row's is 1. The
 target prints one line per row and then the rows killed, proved equivalent,
 waived, survived and not built, and the rest (undecided, timed out or not
 run). It fails unless every row is killed, proved or waived, except that a

@@ -197,25 +197,35 @@ complete frame                   register a quarter or four times the true
 Fault table
 -----------
 
-``dv/mutants/mutants.tsv`` holds 74 rows: 51 killed and run in
-``make mutants``, 21 proved equivalent (``dv/mutants/equiv.py``), and M009
-and M118 waived. Both waived faults make a loop run about 2^31 passes per
-clock edge (M118's loop over the heads of the servo output queue counts down
-from 0), so no simulation reaches its cycle watchdog, and a wall-clock
-time-out is no kill. None survives. The equivalence proofs run outside CI, in
-``make mutants-equiv``, and every one of the 20 read-channel rows was rerun
-on the tree of release 1.0 and proved (see the verification chapter). The
-servo row M128 was proved on this tree, with the proof's reader allowing the
-out-of-range select that the fault makes. In the release run 19 proved
-within the target, and M014's proof ran past its 20-minute limit while the
-machine was loaded, which the target counts as a failure. M014 was then
-proved alone by the same script with a one-hour limit, in 879 s. The servo
-block changed the file of M016 (the control block) after that run, and M016
-alone was proved again on this tree. The result holds for these trees only,
-so the target must be rerun once a file with an equivalent row changes. M013
-and M041 are proved at four tracks per lane only. M059's proof reads the
-output scheduler with read_slang, because Yosys's own reader did not get
-through the scheduler's loop statements within the proof's 20-minute limit.
+``dv/mutants/mutants.tsv`` holds 81 rows: 55 killed, 23 proved equivalent,
+M009 and M118 waived, and M134 survived. ``make mutants`` runs every row in
+CI (see the verification chapter for its counts and time).
+
+* M009 and M118 are waived. Each makes a loop count down from 0 against an
+  upper bound, so one evaluation runs about 2^31 passes and the simulation
+  stalls inside one time step, where the cycle watchdog cannot fire, and a
+  wall-clock time-out is no kill. Neither is equivalent.
+* M134 survives. It sets SOVA_STATES to 17. The extra ACS state reads branch
+  metrics past the end of the branch metric unit's output, no state has it
+  as a predecessor, the best-state search covers four groups of four, and
+  the traceback and the reliability update index decisions and deltas with
+  a 4-bit state. By reading, the faulty detector gives the same output, so
+  no test can kill it, but no proof has been run. The fault also widens the
+  survivor memory words (the delta banks from 64 to 68 bits), which changes
+  their macro tiling, so a proof has to cover the whole detector back end
+  with its memories. The row stays in the table as survived, and ``make
+  mutants`` counts it without failing.
+* M002, M006, M035, M047, M100 and M104 change or hold a register at reset,
+  and their proofs are bounded checks from reset (``mode = bmc``) that every
+  register of both designs agrees from a settle step of 2 to 10 cycles on.
+  M013 and M041 are proved at four tracks per lane only.
+* A proof holds for the tree it ran on. ``make mutants`` reruns every proof,
+  so a change to a file with an equivalent row shows up there.
+* The eqy proofs of M014, M019, M020, M038, M039, M042, M044 and M128 take
+  143 to 785 s alone on one core, and CI gives each proof file 1,200 s. On a
+  machine that other jobs kept at a load average of 60 to 177 all eight ran
+  past that limit, which fails ``make mutants``. With a 3,000 s limit they
+  passed in 554 to 1,679 s.
 
 Weaknesses
 ----------

@@ -1841,31 +1841,55 @@ Fault table
 -----------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
-faults, each applied to a copy of the tree. The table holds 74 rows. The
-first two draws gave 42 rows, of
-which twelve left (eleven whose line is gone and one that does not build). A
-third draw (M045 to M062, seed 3) added 18 rows across the front end,
-equalizer, framing, post-processor, segment buffer, lane registers, write
+faults. ``make mutants`` applies each one to a copy of the tree and runs the
+whole table in CI: a row with a test runs it on its copy, an equivalent row
+reruns its proofs on the tree and a faulted copy, and the two waived rows are
+listed with their reasons. A test that fails kills its row, and so does the
+testbench's cycle watchdog. A build error, a wall-clock time-out or an
+undecided proof is never a kill or a proof, and it fails the target.
+
+The table holds 81 rows, 42 control and 39 data. The first two draws gave 42
+rows, of which twelve left (eleven whose line is gone and one that does not
+build). A third draw (M045 to M062, seed 3) added 18 rows across the front
+end, equalizer, framing, post-processor, segment buffer, lane registers, write
 formatter, control block, output scheduler and detector back end, and left
 out the files that were then being rewritten. Three later draws (M100 to
-M117) covered those files once they had landed, a fourth (M118 to M125)
-the servo demodulator's units, and a fifth (M126 to M129) the servo units
-after their rework, as described below. Every draw was committed
-before any of its rows ran.
+M117) covered those files once they had landed, a fourth (M118 to M125) the
+servo demodulator's units, and a fifth (M126 to M129) the servo units after
+their rework, as described below. Every draw was committed before any of its
+rows ran, and no fault has been rewritten or redrawn.
 
 ============================= ======= ========================================
 Status                        Rows    Note
 ============================= ======= ========================================
-Killed, in ``make mutants``   51
-Equivalent                    21      eqy, Yosys's equiv passes, or a check
-                                      from reset (``dv/mutants/equiv.py``),
-                                      all rerun on this tree by
-                                      ``make mutants-equiv``
+Killed                        55      by the row's test, run on its copy
+Equivalent                    23      eqy, Yosys's equiv passes, or a proof
+                                      from reset (``dv/mutants/equiv.py``)
 Waived                        2       M009 and M118, reasons in the table
+Survived                      1       M134, a known issue (see below)
 ============================= ======= ========================================
 
-The 39 rows outside the files being rewritten are 21 control and 18 data
-rows, and none of them survives. Of the new rows, M046 and M052 are killed by
+The counts above are those of ``make mutants JOBS=8`` on this tree, with
+``JOBS`` at the core count as CI sets it. It ran all 81 rows in 303 s on an
+eight-core machine that other jobs kept at a load average of 1 to 9, printed
+55 killed, 23 proved equivalent, 2 waived, 1 survived, 0 not built and 0
+undecided, timed out or not run, listed M134 as a known survivor and passed.
+The longest row was M020's eqy proof (303 s), and the run used 22 minutes of
+processor time (16.6 min user, 5.9 min system), so we expect about 12
+minutes with ``JOBS=2``. Each test step has 300 s
+(``MUTANT_TIMEOUT``), well above the 127 s of the slowest test under load,
+and each proof file 1,200 s (``EQUIV_TIMEOUT``).
+
+Two earlier whole-table runs on the same tree show what load does to the
+proofs. ``make mutants JOBS=8`` at a load average of 60 to 177 took 2,405 s
+and failed with 55 killed, 15 proved equivalent, 2 waived, 1 survived and 8
+timed out, because the eqy proofs of M014, M019, M020, M038, M039, M042, M044
+and M128 had no answer within 1,200 s. With ``EQUIV_TIMEOUT=3000`` those
+eight then passed in 554 to 1,679 s at that load, and ``make mutants JOBS=8
+EQUIV_TIMEOUT=3000``, while the load fell from 27 to 1, gave the counts of
+the table in 471 s.
+
+Of the third draw's rows, M046 and M052 are killed by
 ``loss_of_sync_l1`` and M055 by ``overflow_lead_l1``, which was written for it.
 M030, which adds a fractional bit to the asperity and dropout filters, is
 killed by ``fe_detect_edges`` (``dv/units/fe/tb_fe_env.sv``). That test steps
@@ -1877,10 +1901,7 @@ a bounded check from reset, and M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
 lane by k-induction over both designs with a map of the changed register.
 M038 and M042 were proved before at four tracks a lane only, and now also at
-two and three. ``make mutants`` ran the 29 rows in CI, all killed, in 2 min 9 s with
-``JOBS=2`` on a machine shared with other jobs (an earlier run of 28 rows
-took 3 min 23 s with ``JOBS=2`` and 10 min 21 s with ``JOBS=1``). It was not
-timed on eight cores.
+two and three.
 M041 widens the qualifier's state field by a bit that stays 0 and moves
 every later field of the ring word up by one. ``M041.reset`` proves it by
 k-induction with each 119-bit ring entry of the changed design mapped onto the
@@ -1926,11 +1947,7 @@ M117   sova   data    killed by ``sova_bmu_maxmetric``
 ====== ====== ======= ============================================================
 
 M112 changes ADD_E, which only a context reset loads, so its test is
-``sova_bmu_ctxreset``. With the 15 new rows in CI, ``make mutants`` ran 44
-rows in 3 min 54 s with ``JOBS=2`` on a machine shared with other jobs. M052,
-whose text stands on three lines of ``rft_frm_track.v`` since the framing
-change, carries its line number by hand, because run.py finds a moved row by
-its text only where that text is unique.
+``sova_bmu_ctxreset``.
 
 The servo demodulator got eight rows (M118 to M125, seed 103, four control
 and four data), drawn with ``--units srv`` from the ten ``rft_srv_*.v`` files.
@@ -1986,23 +2003,93 @@ with eqy (SAT strategy, depth 5), in 143 s. The proof reads the faulty copy
 with slang's range check off (``-Wno-range-oob``), because the reader
 refuses a constant select past the end of a vector.
 
-M126, M127 and M129 were run with ``make mutants MUTANTS="M126 M127 M128
-M129"`` and killed. In the ``.ci/run`` of the tree with the reworked servo,
-``make mutants`` ran the 51 rows of CI and killed all of them in 100 s with
-eight jobs.
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+Nine rows of the first two draws survived and then left with their lines,
+when the logic under them was moved or rewritten: M004, M007, M011, M018,
+M025, M032, M033, M036 and M037. The logic itself was still there, so each
+came back as an extra row with its original fault, placed with ``draw.py
+--add`` on the line that now does the same job. M036 and M037 held two fields
+of the qualifier ring through reset, and the ring is now packed and reset on
+one line, so both came back as M137. The rows were committed before any of
+them ran.
+
+====== ====== ======= ================================ ===========================================
+Row    Unit   Kind    Was                              Result
+====== ====== ======= ================================ ===========================================
+M130   lregs  control M004, a track's default read      killed by ``regs_l1``
+                      data
+M131   frm    control M007, the count at the start      killed by ``basic_l1``
+                      of TAIL, now in
+                      ``rft_frm_track.v``
+M132   ctrl   control M011, the reset value of the      proved from reset (``M132.reset``)
+                      write data register
+M133   lregs  data    M018, upper bits of the           killed by ``regs_l1``
+                      SECTOR_CFG2 image
+M134   sova   data    M025, the trellis state count,    survived (see below)
+                      now SOVA_STATES
+M135   lregs  data    M032, upper bits of the           killed by ``regs_l1``
+                      FE_ASYM image
+M136   pqual  control M033, the reset value of FPREV,   proved from reset (``M136.reset``)
+                      now a field of the ring's
+                      reset word
+M137   pqual  control M036 and M037, ring fields        killed by ``itr_acq_1``
+                      held through reset
+====== ====== ======= ================================ ===========================================
+
+M131 starts the TAIL count at all ones instead of 0, so the track stays
+active past the two slots of TAIL. The framing
+checker's ``a_tail_two_slots`` follows the chapter's rule, that a track stays
+active for the slot after its last bit and leaves the sector in the next, and
+it fires in ``basic_l1``. M132 resets the control block's write data to all
+ones. That register is read only in the state that completes a write, and the
+only way into that state loads it from the bus, so ``M132.reset`` proves the
+pair by k-induction with the write data equal wherever it is read. M136 sets
+FPREV of every ring entry to 1 at reset. A slot's first valid sample
+overwrites it, and it is read only through the freeze of the timing error,
+which needs ACQ, so ``M136.reset`` proves the pair with FPREV free until the
+entry reaches ACQ or LOCK.
+
+M134 sets SOVA_STATES to 17. The extra ACS state reads branch metrics past
+the end of the branch metric unit's output, no state has it as a
+predecessor, the best-state search covers four groups of four states, and
+the traceback and the reliability update index their words with a 4-bit
+state. By reading, the detector's output is unchanged, so ``sova_mixed``
+passes with the fault and no test can kill it. No proof has been run,
+because the fault also widens the survivor memory words and changes their
+macro tiling, so a proof has to cover the whole detector back end with its
+memories. The row stays in the table as survived and is listed in
+:doc:`known_issues`. ``make mutants`` reports it as a known survivor, which
+does not fail the target, and it fails if a row with another status survives.
+
+Rows that moved
+~~~~~~~~~~~~~~~
+
+A row whose line moves keeps its text, and ``draw.py --relocate --since REV``
+follows each line through the diff of its file. The changes to the control
+block, the track registers, framing, the post-processor and the output
+scheduler moved 19 rows (M003, M012, M016, M023, M029, M034, M045, M046,
+M048, M050, M051, M055, M056, M058, M059, M130, M132, M133 and M135). The
+front end's band test of held words split the line of M049 into three
+branches, so its line is gone, and M049, which was killed, left the table.
+M052 and M131 stand on lines whose text occurs more than once in
+``rft_frm_track.v``, which the diff places where a search by text cannot.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-``make mutants-equiv`` reruns the proof of every equivalent row on the tree
-(``doc/flow.rst`` describes it). Every proof of the table was rerun on this
-tree, and all 20 rows are equivalent. M059, whose output scheduler had
+``make mutants`` and ``make mutants-equiv`` rerun the proof of every
+equivalent row on the tree (``doc/flow.rst`` describes them). The runs of
+this section are of ``make mutants-equiv`` on the trees before the servo
+rework, with the 20 read-channel rows then proved, and the runs on this tree
+are given above. On the tree of these runs, M059, whose output scheduler had
 changed, was the only one that needed a change. Its proof is the same
 ``equiv_simple`` and ``equiv_induct`` run over every register and output,
 but Yosys's own reader was still in ``proc`` on the scheduler's loops when
 the 1,200 s limit ended it, so ``M059.equiv`` now reads the RTL with
 read_slang. M100's NCO has changed since its first proof, and its proof from
-reset still holds with the same settle step. No row's line moved.
+reset still holds with the same settle step.
 
 Each row was first proved on its own on one core
 (``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), and
@@ -2377,6 +2464,11 @@ eight-core machine with no other job running: lint 48 s (35 testbench
 builds), elab 1 s, test 433 s (247 tests), coverage 950 s (130 top-level
 tests, 98.4% of lines and of branches, 190 of 190 bins), formal 100 s (154
 proof tasks) and mutants 100 s (51 rows).
+
+``make mutants`` now runs the whole fault table with its proofs, and took
+303 s with ``JOBS=8`` (see Fault table). With that stage in place of the
+100 s above, that ``.ci/run`` would take about 31 minutes. This is an
+estimate, and ``.ci/run`` has not been rerun.
 
 ``make test-verilator`` (five builds, every top-level test that is not tagged
 ``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine
