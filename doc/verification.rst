@@ -1875,10 +1875,10 @@ eight-core machine that other jobs kept at a load average of 1 to 9, printed
 55 killed, 23 proved equivalent, 2 waived, 1 survived, 0 not built and 0
 undecided, timed out or not run, listed M134 as a known survivor and passed.
 The longest row was M020's eqy proof (303 s), and the run used 22 minutes of
-processor time (16.6 min user, 5.9 min system), so we expect about 12
-minutes with ``JOBS=2``. Each test step has 300 s
-(``MUTANT_TIMEOUT``), well above the 127 s of the slowest test under load,
-and each proof file 1,200 s (``EQUIV_TIMEOUT``).
+processor time (16.6 min user, 5.9 min system). With ``JOBS=2`` the same
+target took 643 s, at a load average of 2 to 6, with the same counts. Each
+test step has 300 s (``MUTANT_TIMEOUT``), well above the 127 s of the
+slowest test under load, and each proof file 1,200 s (``EQUIV_TIMEOUT``).
 
 Two earlier whole-table runs on the same tree show what load does to the
 proofs. ``make mutants JOBS=8`` at a load average of 60 to 177 took 2,405 s
