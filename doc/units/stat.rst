@@ -71,7 +71,7 @@ Bits   Field        Reset Meaning
 7:4    K            0     Forgetting exponent, 4 to 10. Smaller values are
                           taken as 4 and larger ones as 10
 11:8   TGT_MU       0     Step of the target LMS is 2^−TGT_MU. Values below
-                          4 are taken as 4
+                          8 are taken as 8
 17:12  MIN_COUNT    0     Updates a context needs before it is solved
 ====== ============ ===== ===================================================
 
@@ -152,6 +152,14 @@ differs from the committed pair it commits the new pair. The next word of the
 track already uses it. ``stat_target`` of the track is then {0, C2, C1, T0}
 in the DET_TARGET layout. A new target is therefore committed at most once
 every 256 bits of the track.
+
+Because every adapting word of a commit interval sees the same committed
+target, the interval moves A_i by about 256·2^−TGT_MU times the target's
+error, and the commit leaves (1 − 2^(8 − TGT_MU)) of the error. At TGT_MU = 8
+the commit removes the error in one interval, and from 9 to 15 it removes
+a half down to 1/128 of it per interval. A larger step would overshoot (at
+TGT_MU = 6 the error would come back three times as large with its sign
+turned), so the engine takes TGT_MU values below 8 as 8.
 
 A commit starts a refresh of the track's 16 contexts when CTX_EN is high,
 which is described under the solver.
@@ -636,6 +644,10 @@ Test                      Stimulus and check
 ``stat_solve``            Correlated coloured noise, every solve against a
                           floating-point solve within the stated tolerance
 ``stat_target``           Target adaptation with commits and refreshes
+``stat_target_low_mu``    Target adaptation at TGT_MU = 4, 5, 6 and 7 on the
+                          four tracks, from a target 8 away in T1. Besides
+                          the model, each track's last commit must lie
+                          within 1.5 of the channel's (16, 3.2)
 ``stat_ctx_reset``        Context reset of one track under traffic, the other
                           tracks compared with the model without the reset
 ``stat_off``              Both enables low: no store write and ``stat_target``
@@ -671,7 +683,8 @@ apart and a pending solve starts at the track's next turn when no refresh
 runs, that a solve writes or raises EVT_SINGULAR exactly 24 cycles after its
 start unless a context reset drops it, that a context reset clears the used
 flags of its track in the next cycle, and that ``stat_target`` equals
-DET_TARGET while TGT_EN is low.
+DET_TARGET while TGT_EN is low. It also asserts that the target step in use
+is never above 2^−8.
 
 The proof job ``stat_solve`` (make formal) has two tasks. The turn task
 takes the solver's turn counter alone, with ``eq_track`` advancing by one

@@ -1,4 +1,4 @@
-// Store writes, solver turns and job bounds, context resets and the target bypass of the statistics engine
+// Store writes, solver turns and job bounds, context resets, the target step and the target bypass of the statistics engine
 module rft_chk_stat #(
     parameter int TRACKS_PER_LANE = 4,
     parameter int NUM_CTX = 16
@@ -11,6 +11,7 @@ module rft_chk_stat #(
     input logic                               stat_singular,
     input logic [        TRACKS_PER_LANE-1:0] lregs_ctx_reset,
     input logic [        TRACKS_PER_LANE-1:0] stat_tgt_en,
+    input logic [                        3:0] stat_mu_p2,
     input logic [        TRACKS_PER_LANE-1:0] stat_ctx_en,
     input logic [     TRACKS_PER_LANE*32-1:0] stat_target,
     input logic [     TRACKS_PER_LANE*32-1:0] lregs_det_target,
@@ -27,6 +28,12 @@ module rft_chk_stat #(
   localparam int ROUND = 112;
   localparam int SOLVE_WRITE = 24;
   localparam int REFRESH_BOUND = 920;
+  localparam int MU_STABLE = 8;
+
+  // One commit interval of 256 words takes 256 steps against the same
+  // target, so a target step above 2^-8 would overshoot
+  a_target_step :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_mu_p2 >= MU_STABLE);
 
   // a solve or refresh writes in its own track's slot
   a_write_slot :

@@ -170,6 +170,7 @@ bind rft_stat rft_chk_stat #(
     .stat_ps_track   (stat_ps_track),
     .lregs_ctx_reset (lregs_ctx_reset),
     .stat_tgt_en     (stat_tgt_en),
+    .stat_mu_p2      (stat_mu_p2),
     .stat_target     (stat_target),
     .lregs_det_target(lregs_det_target),
     .stat_used       (stat_used),

@@ -87,7 +87,10 @@ module rft_stat #(
   // target
   localparam integer ACC_W = 24;
   localparam integer ACC_F = 16;
-  localparam [SHIFT_W-1:0] MU_MIN = 4'd4;
+  // Every word of a commit interval (256 words) sees the same committed
+  // target, so one interval moves the accumulators by 2^(8 - mu) times its
+  // error. A step above 2^-8 overshoots, so smaller TGT_MU values act as 8.
+  localparam [SHIFT_W-1:0] MU_MIN = 4'd8;
   localparam [SHIFT_W:0] ACC_SHIFT = 5'd16;
   localparam integer BITCNT_W = 8;
   localparam integer REFRESH_W = 5;

@@ -44,7 +44,13 @@ MINIMUM = {
     "off": {},
     "target_race": {"W": 1000, "J": 50, "P": 32, "T": 2, "refresh": 32, "race_moved": 2, "race_kept": 2,
                     "race_after": 2},
+    "target_low_mu": {"W": 5000, "J": 200, "P": 200, "T": 4, "refresh": 32},
 }
+
+# Target of the drifted channel of stat_pre.py, (A*g1, A*g2) = (16, 3.2), and
+# how far the last commit of each track may lie from it
+DRIFT_TAPS = (16.0, 3.2)
+DRIFT_TOL = 1.5
 
 
 def read_dump(path):
@@ -73,6 +79,11 @@ def read_dump(path):
     if tracks is None or not ended:
         raise ValueError("dump is incomplete")
     return tracks, records
+
+
+def signed8(value):
+    value &= 0xFF
+    return value - 256 if value & 0x80 else value
 
 
 def weight_value(weight):
@@ -248,6 +259,13 @@ def compare(folder):
         errors.append("engine off, yet it wrote")
     if scenario == "off" and got_targets:
         errors.append("engine off, yet the target moved")
+    if scenario == "target_low_mu":
+        # the channel's own target, independent of the model
+        for trk in range(tracks):
+            last = [value for cycle, track, value in got_targets if track == trk]
+            taps = (signed8(last[-1] >> 8), signed8(last[-1] >> 16)) if last else None
+            if taps is None or any(abs(tap - want) > DRIFT_TOL for tap, want in zip(taps, DRIFT_TAPS)):
+                errors.append(f"track {trk}: last committed taps {taps}, the channel's are {DRIFT_TAPS}")
     summary = (f"{scenario}: {counts['W']} updates, {counts['J']} solver starts, {solves} solves, "
                f"{singulars} singular ({clipped_fit} with a clipped numerator and taps that fit), "
                f"{widened} written with a numerator exponent above 0, {exact_checked} against the integer solve, "

@@ -81,12 +81,15 @@ SCENARIOS = {
     # few solves, so that the refreshed contexts mostly hold the reset taps of zero
     "target_race": dict(cycles=9000, k=6, mu=9, min_count=63, train=256, ctx=True, tgt=True, drift=True,
                         race=True),
+    # TGT_MU 4 to 7, one per track, which the engine must take as 8
+    "target_low_mu": dict(cycles=20000, k=6, mu=(4, 5, 6, 7), min_count=8, train=256, ctx=True, tgt=True,
+                          drift=True),
 }
 
 # Each scenario's random stream follows from its place here. New scenarios
 # go at the end, so that the others keep their stimulus.
 SEED_ORDER = ("ctx_reset", "empty_start", "forget_k10", "forget_k4", "off", "singular", "solve", "target",
-              "target_race", "clip", "clip_mild")
+              "target_race", "clip", "clip_mild", "target_low_mu")
 
 # where a register commit lands against a refresh read in cycle r, and whether it keeps the taps
 RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("between", 4, True),
@@ -139,7 +142,8 @@ def write_scenario(out, name, seed):
         channels.append(Channel(rng, amp, g1, g2, sigma, 0.6 if spec.get("small") else 0.3 * (trk % 2), quiet,
                                 spec.get("ar")))
         ctrl = 0 if trk in spec.get("disabled", ()) else 1
-        cfg = stat_cfg(spec["ctx"], spec["tgt"], spec["k"], spec["mu"], spec["min_count"])
+        mu = spec["mu"][trk] if isinstance(spec["mu"], tuple) else spec["mu"]
+        cfg = stat_cfg(spec["ctx"], spec["tgt"], spec["k"], mu, spec["min_count"])
         det_cfg = 2 | 8 << 4 | 5 << 8
         regs.append((ctrl, det_target(*reg), cfg, det_cfg))
 
