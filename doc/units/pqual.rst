@@ -103,16 +103,47 @@ a sector per block at 1% offset, while random data that happens to pass the
 amplitude test jumps about. The tone is found at the end of the NBLK-th
 qualifying block in a row (NBLK = PRE_CFG.DET_BLOCKS + 1), and a block that
 does not qualify restarts the count. The I, Q and M of that last block are
-the measurement.
+the measurement, so it must also be even:
+
+.. code-block:: text
+
+   H = sum(|x_j| for j in 0 to 3)
+   P = max(|x_j|)
+   even = 3·E ≤ 16·H ≤ 5·E  and  64·P ≤ 9·E
+
+A steady tone has H = E/4 whatever its phase, because the first four
+interpolants span one period, and P at most E/8, which it reaches when the
+strobes sit on the tone's peaks and zero crossings. A last block that is not
+even leaves the count as it is, so the next qualifying block in phase is
+tested as the last block again. This costs one block whenever it applies.
+
+The test is there for the block in which the preamble starts. After
+silence that block qualifies on its tone part alone, because the silence
+adds little to E, and with NBLK = 1 it would be the measurement. Its M then
+lacks the silent interpolants and carries the tone's first transition,
+which comes out about 2.5 times the tone's sample magnitude on the channel
+of the acquisition tests because no earlier transition cancels part of it.
+Such blocks gave zero-gain starts 1.3 to 4.1 times too high, enough for the
+gain loop to step the VGA up and clip the ADC. A block that starts with two
+or more silent interpolants fails the test on H, and one whose first
+transition falls in its first four interpolants fails it on H or on P. With NBLK
+of 2 or more the last block follows a qualifying block and lies in the tone
+anyway, so the test does not delay the detection there. The acquisition
+tests with DET_BLOCKS = 0 and 40 to 86 bits of silence before every
+preamble (``make test TESTS="itr_acq_silence_1 itr_acq_silence_2
+itr_acq_silence_3 itr_acq_silence_4"``) check that the zero-gain start
+stays within 20% and that every track locks by bit 150. Their zero-gain
+starts came out between 1.0% low and 3.9% high, and their latest timing lock
+was at bit 125. Without the test, 10 of their 16 tracks started more than
+20% high.
 
 Without the phase rule, the test itr_acq_nodata (``make test
 TESTS=itr_acq_nodata``, random data only on two tracks) found a tone once in
 about 2,300 bits at 80 Mb/s, and with it the test finds none.
 
-Every interpolant of the track in SEARCH and ACQ gets an index n. The first
-interpolant of the first block in the qualifying row has n = 0, so the
-detection happens at n = 16·NBLK − 1 and the next interpolant has
-n = 16·NBLK.
+Every interpolant of the track in ACQ gets an index n. The detection takes
+the last interpolant of the measured block as n = 16·NBLK − 1, so the next
+interpolant has n = 16·NBLK.
 
 Search window
 ~~~~~~~~~~~~~

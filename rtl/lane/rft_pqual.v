@@ -60,6 +60,14 @@ module rft_pqual #(
   localparam integer GUARD = 4;
   localparam integer RING_N = 4;
 
+  // The block that finds the tone must hold 3/16 to 5/16 of its energy in
+  // its first four interpolants, and no magnitude above 9/64 of it. A block
+  // in which the preamble starts after silence fails one or the other,
+  // because the tone's first transition comes out about twice as large.
+  localparam integer HEAD_W = X_W + 2;
+  localparam integer PEAK_W = X_W;
+  localparam [BLK_POS_W-1:0] HEAD_LAST = 4'd3;
+
   // acquisition: first error word, first end test and the limit, in bits
   localparam integer GUARD_END = 20;
   localparam integer LIMIT_LEAD = 16;
@@ -157,7 +165,9 @@ module rft_pqual #(
   localparam integer S_GQ = S_SECTOR + 4;
   localparam integer S_WIN = S_GQ + GQ_N * GQ_W;
   localparam integer S_TMISS = S_WIN + PRE_SEARCH_WIN_W;
-  localparam integer STATE_W = S_TMISS + 1;
+  localparam integer S_HEAD = S_TMISS + 1;
+  localparam integer S_PEAK = S_HEAD + HEAD_W;
+  localparam integer STATE_W = S_PEAK + PEAK_W;
 
   // ------------------------------------------------------- stage A: images
   wire [TPL-1:0] pqual_sel_a;
@@ -223,6 +233,8 @@ module rft_pqual #(
   wire [GQ_N*GQ_W-1:0] pqual_gq_ra = pqual_state_a[S_GQ+:GQ_N*GQ_W];
   wire [PRE_SEARCH_WIN_W-1:0] pqual_win_ra = pqual_state_a[S_WIN+:PRE_SEARCH_WIN_W];
   wire pqual_tmiss_ra = pqual_state_a[S_TMISS];
+  wire [HEAD_W-1:0] pqual_head_ra = pqual_state_a[S_HEAD+:HEAD_W];
+  wire [PEAK_W-1:0] pqual_peak_ra = pqual_state_a[S_PEAK+:PEAK_W];
 
   // ---------------------------------------------------- stage A: the word
   wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
@@ -241,6 +253,8 @@ module rft_pqual #(
   wire pqual_mark0_a = ~pqual_clear_a & pqual_mark_a;
   wire [PRE_SEARCH_WIN_W-1:0] pqual_win0_a = pqual_clear_a ? {PRE_SEARCH_WIN_W{1'b0}} :
       pqual_win_ra;
+  wire [HEAD_W-1:0] pqual_head0_a = pqual_clear_a ? {HEAD_W{1'b0}} : pqual_head_ra;
+  wire [PEAK_W-1:0] pqual_peak0_a = pqual_clear_a ? {PEAK_W{1'b0}} : pqual_peak_ra;
 
   // TONE_MISS outlives OFF and only an arming clears it.
   wire pqual_tmiss0_a = ~pqual_arm_a & pqual_tmiss_ra;
@@ -262,6 +276,10 @@ module rft_pqual #(
   wire [SUM_W-1:0] pqual_e_sum_a = pqual_e0_a + pqual_xabs_a;
   wire pqual_bfrz_sum_a = pqual_bfrz0_a | pqual_frz_a;
   wire pqual_blk_end_a = pqual_search_a & (&pqual_pos0_a);
+  wire pqual_head_end_a = pqual_search_a & (pqual_pos0_a == HEAD_LAST);
+  wire [PEAK_W-1:0] pqual_xmag_a = pqual_xabs_a[PEAK_W-1:0];
+  wire [PEAK_W-1:0] pqual_peak_sum_a = ((pqual_pos0_a == {BLK_POS_W{1'b0}}) ||
+      (pqual_xmag_a > pqual_peak0_a)) ? pqual_xmag_a : pqual_peak0_a;
 
   // acquisition: known preamble values and errors
   wire [IDX_W-1:0] pqual_nblk16_a = {{(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_a, 4'h0} +
@@ -392,6 +410,9 @@ module rft_pqual #(
     pqual_state_next_a[S_GQ+:GQ_N*GQ_W] = pqual_gq_next_a;
     pqual_state_next_a[S_WIN+:PRE_SEARCH_WIN_W] = pqual_win0_a;
     pqual_state_next_a[S_TMISS] = pqual_tmiss0_a;
+    pqual_state_next_a[S_HEAD+:HEAD_W] = pqual_head_end_a ? pqual_e_sum_a[HEAD_W-1:0] :
+        pqual_head0_a;
+    pqual_state_next_a[S_PEAK+:PEAK_W] = pqual_search_a ? pqual_peak_sum_a : pqual_peak0_a;
   end
 
   // OFF with every field zero
@@ -418,6 +439,8 @@ module rft_pqual #(
   reg [SUM_W-1:0] pqual_fi_b;
   reg [SUM_W-1:0] pqual_fq_b;
   reg [SUM_W-1:0] pqual_fe_b;
+  reg [HEAD_W-1:0] pqual_head_b;
+  reg [PEAK_W-1:0] pqual_peak_b;
   reg pqual_ffrz_b;
   reg [PRE_DET_BLOCKS_W-1:0] pqual_nblk_b;
   reg [PRE_AMP_W-1:0] pqual_amp_b;
@@ -436,6 +459,8 @@ module rft_pqual #(
     pqual_fi_b   <= pqual_i_sum_a;
     pqual_fq_b   <= pqual_q_sum_a;
     pqual_fe_b   <= pqual_e_sum_a;
+    pqual_head_b <= pqual_head0_a;
+    pqual_peak_b <= pqual_peak_sum_a;
     pqual_ffrz_b <= pqual_bfrz_sum_a;
     pqual_nblk_b <= pqual_nblk_a;
     pqual_amp_b  <= pqual_amp_a;
@@ -455,6 +480,8 @@ module rft_pqual #(
   reg pqual_ineg_c;
   reg pqual_qneg_c;
   reg [SUM_W-1:0] pqual_fe_c;
+  reg [HEAD_W-1:0] pqual_head_c;
+  reg [PEAK_W-1:0] pqual_peak_c;
   reg pqual_ffrz_c;
   reg [PRE_DET_BLOCKS_W-1:0] pqual_nblk_c;
   reg [PRE_AMP_W-1:0] pqual_amp_c;
@@ -477,6 +504,8 @@ module rft_pqual #(
     pqual_ineg_c <= pqual_fi_b[SUM_W-1];
     pqual_qneg_c <= pqual_fq_b[SUM_W-1];
     pqual_fe_c   <= pqual_fe_b;
+    pqual_head_c <= pqual_head_b;
+    pqual_peak_c <= pqual_peak_b;
     pqual_ffrz_c <= pqual_ffrz_b;
     pqual_nblk_c <= pqual_nblk_b;
     pqual_amp_c  <= pqual_amp_b;
@@ -491,6 +520,13 @@ module rft_pqual #(
   wire pqual_qualify_c = ({pqual_mag_c, 1'b0} >= {1'b0, pqual_fe_c}) &
       ({1'b0, pqual_mag_c} >= {{(SUM_W - PRE_AMP_W) {1'b0}}, pqual_amp_c, 1'b0}) &
       (|pqual_mag_c) & ~pqual_ffrz_c;
+  wire [SUM_W+2:0] pqual_e3_c = {3'b000, pqual_fe_c} + {2'b00, pqual_fe_c, 1'b0};
+  wire [SUM_W+2:0] pqual_e5_c = {3'b000, pqual_fe_c} + {1'b0, pqual_fe_c, 2'b00};
+  wire [SUM_W+2:0] pqual_head16_c = {1'b0, pqual_head_c, 4'h0};
+  wire [SUM_W+3:0] pqual_e9_c = {4'h0, pqual_fe_c} + {1'b0, pqual_fe_c, 3'b000};
+  wire [SUM_W+3:0] pqual_peak64_c = {{(SUM_W - PEAK_W - 2) {1'b0}}, pqual_peak_c, 6'd0};
+  wire pqual_even_c = (pqual_head16_c >= pqual_e3_c) & (pqual_head16_c <= pqual_e5_c) &
+      (pqual_peak64_c <= pqual_e9_c);
 
   wire [CMP_W-1:0] pqual_i256_c = {pqual_ai_c, {TAN_W{1'b0}}};
   wire [CMP_W-1:0] pqual_q256_c = {pqual_aq_c, {TAN_W{1'b0}}};
@@ -524,6 +560,7 @@ module rft_pqual #(
   reg pqual_blk_d;
   reg [SLOT_W-1:0] pqual_track_d;
   reg pqual_qualify_d;
+  reg pqual_even_d;
   reg [1:0] pqual_k_d;
   reg [1:0] pqual_m_d;
   reg [3:0] pqual_sector_d;
@@ -543,6 +580,7 @@ module rft_pqual #(
 
   always @(posedge clk) begin
     pqual_qualify_d <= pqual_qualify_c;
+    pqual_even_d <= pqual_even_c;
     pqual_k_d <= pqual_k_c;
     pqual_m_d <= pqual_grid_c[3:2];
     pqual_sector_d <= pqual_sector_c;
@@ -564,7 +602,8 @@ module rft_pqual #(
   wire [3:0] pqual_sector_step_d = pqual_sector_d - pqual_sector_rd;
   wire pqual_steady_d = (pqual_nq_rd == {PRE_DET_BLOCKS_W{1'b0}}) |
       (pqual_sector_step_d == 4'd0) | (pqual_sector_step_d == 4'd1) | (pqual_sector_step_d == 4'd15);
-  wire pqual_detect_d = pqual_qual_blk_d & pqual_steady_d & (pqual_nq_rd == pqual_nblk_d);
+  wire pqual_last_d = pqual_nq_rd == pqual_nblk_d;
+  wire pqual_detect_d = pqual_qual_blk_d & pqual_steady_d & pqual_last_d & pqual_even_d;
   wire [IDX_W-1:0] pqual_nblk16_d = {
     {(IDX_W - PRE_DET_BLOCKS_W - 4) {1'b0}}, pqual_nblk_d, 4'h0
   } + {{(IDX_W - 5) {1'b0}}, 5'd16};
@@ -599,7 +638,8 @@ module rft_pqual #(
       pqual_st_next_d = ST_ACQ;
       pqual_nq_next_d = {PRE_DET_BLOCKS_W{1'b0}};
     end else if (pqual_qual_blk_d && pqual_steady_d) begin
-      pqual_nq_next_d = pqual_nq_rd + 1'b1;
+      // an uneven last block leaves the count for the next one
+      if (!pqual_last_d) pqual_nq_next_d = pqual_nq_rd + 1'b1;
     end else if (pqual_qual_blk_d) begin
       pqual_nq_next_d = {{(PRE_DET_BLOCKS_W - 1) {1'b0}}, 1'b1};
     end else if (pqual_blk_d) begin

@@ -11,6 +11,11 @@ ACQ = "acq"
 LOCK = "lock"
 
 BLOCK = 16
+# The block that finds the tone holds 3/16 to 5/16 of its energy in its first
+# four interpolants, and no magnitude above 9/64 of it.
+HEAD = 4
+HEAD_LOW, HEAD_HIGH, HEAD_SHARE_DEN = 3, 5, 16
+PEAK_NUM, PEAK_DEN = 9, 64
 SKIP_AFTER_STEP = 4
 END_TEST_DELAY = 16
 END_LIMIT = 16
@@ -141,6 +146,8 @@ class QualifierTrack:
             if len(self.block) < BLOCK:
                 return out
             i, q, energy, magnitude = block_sums(self.block)
+            head = sum(abs(v) for v in self.block[:HEAD])
+            peak = max(abs(v) for v in self.block)
             qualifies = (2 * magnitude >= energy and magnitude >= 2 * config.pre_amp
                          and magnitude > 0 and not self.block_flags & FLAG_FREEZE)
             self.block = []
@@ -156,6 +163,12 @@ class QualifierTrack:
             self.sector = sector
             self.row += 1
             if self.row < config.blocks:
+                return self.close_block(out, window)
+            # the measured block must lie in the tone: with an uneven head the
+            # row waits for the next block
+            if not (HEAD_LOW * energy <= HEAD_SHARE_DEN * head <= HEAD_HIGH * energy
+                    and PEAK_DEN * peak <= PEAK_NUM * energy):
+                self.row -= 1
                 return self.close_block(out, window)
             self.window_count = 0
             _, self.m = zero_phase(i, q, 0)

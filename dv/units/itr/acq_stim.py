@@ -46,14 +46,14 @@ class AcqStimulus(Stimulus):
 
 
 def readback(rng, frames, period, start, bits_before, length, amplitude, pw50_bits=1.6, noise=3.0,
-             dropout=0):
+             dropout=0, silence=False):
     """ADC-rate samples of random bits, the 1100 preamble of `length` bits, the sync mark of the
     top-level tests and random bits again.
 
     The bit cells start at sample time `start`, so bit j of the preamble has its centre at
     start + (bits_before + j + 0.5) * period samples. A dropout of `dropout` bits leaves only the
-    noise up to the start of that preamble bit. Returns the samples and the centre of the first
-    preamble bit.
+    noise up to the start of that preamble bit, and `silence` leaves only the noise before the
+    preamble. Returns the samples and the centre of the first preamble bit.
     """
     total = int((frames - start) / period) + 8
     bits = rng.integers(0, 2, total) * 2 - 1
@@ -84,6 +84,8 @@ def readback(rng, frames, period, start, bits_before, length, amplitude, pw50_bi
     level = level * scale
     if dropout:
         level[:max(0, int(first_centre + (dropout - 0.5) * period))] = 0.0
+    if silence:
+        level[:max(0, int(first_centre - 0.5 * period))] = 0.0
     level = level + rng.normal(0, noise, frames)
     return np.clip(np.round(level), -512, 511).astype(int), first_centre
 

@@ -8,6 +8,9 @@ FLAG_FREEZE = 2
 SUM_W = 14
 IDX_MAX = (1 << 11) - 1
 GUARD = 4
+# The block that finds the tone holds 3/16 to 5/16 of its energy in
+# interpolants 0 to 3, and no magnitude above 9/64 of it.
+HEAD_LAST = 3
 GUARD_END = 20
 LIMIT_LEAD = 16
 RECIP_SCALE = 95846
@@ -66,6 +69,10 @@ class Position:
         # tone search window: blocks counted and TONE_MISS
         self.win = 0
         self.tmiss = False
+        # energy of the block's first four interpolants
+        self.head = 0
+        # largest magnitude of the block so far
+        self.peak = 0
 
 
 class Qualifier:
@@ -156,6 +163,7 @@ class Qualifier:
         mark0 = False if clear else mark_a
         win0 = 0 if clear else p.win
         tmiss0 = False if arm else p.tmiss
+        head0 = 0 if clear else p.head
 
         x = wrap(sample, 10)
         frz = bool(flags & FLAG_FREEZE)
@@ -168,6 +176,8 @@ class Qualifier:
         e_sum = (e0 + abs(x)) & ((1 << SUM_W) - 1)
         bfrz_sum = bfrz0 or frz
         blk_end = search and pos0 == 15
+        peak0 = 0 if clear else p.peak
+        peak_sum = abs(x) if pos0 == 0 else max(peak0, abs(x))
 
         nblk16 = 16 * (nblk + 1)
         err_first = nblk16 + GUARD
@@ -223,6 +233,8 @@ class Qualifier:
         p.gq = gq0
         p.win = win0
         p.tmiss = tmiss0
+        p.head = e_sum if search and pos0 == HEAD_LAST else head0
+        p.peak = peak_sum if search else peak0
 
         # block decision in stage D
         detect = False
@@ -235,16 +247,18 @@ class Qualifier:
             k = (2 - sector) & 3
             m_new = ((sector + k - 2) & 15) >> 2
             steady = p.nq == 0 or (sector - p.sector) % 16 in (15, 0, 1)
+            last = p.nq == nblk
+            even = 3 * e_sum <= 16 * head0 <= 5 * e_sum and 64 * peak_sum <= 9 * e_sum
             if qualify:
                 p.sector = sector
-            if qualify and steady and p.nq == nblk:
+            if qualify and steady and last and even:
                 detect = True
                 p.st = ACQ
                 p.nq = 0
                 p.n = nblk16
                 p.m = m_new
             elif qualify and steady:
-                p.nq = (p.nq + 1) & 3
+                p.nq = p.nq if last else (p.nq + 1) & 3
             elif qualify:
                 p.nq = 1
             else:

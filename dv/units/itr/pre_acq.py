@@ -3,10 +3,12 @@
 lock bit of every track measured on the model against the 150-bit target, and the preamble mark
 checked on the fifth bit after the preamble. Odd seeds take scene 1, even seeds scene 2, seeds
 from 40 on scene 3, where two tracks read random data only and one starts with a dropout over the
-preamble's first bits. Every scene also sets tone search windows (PRE_SEARCH): a window closes
-after exactly 16 * WINDOW interpolants of the search, and scene 3 disables a silent track for a
-while. The zero-gain start error is printed as a figure; the gain loop that removes it is not part
-of this testbench."""
+preamble's first bits, and seeds from 50 on scene 4, where DET_BLOCKS is 0 and every preamble
+follows 40 to 86 bits of silence, so that a search block straddles its start. Every scene also
+sets tone search windows (PRE_SEARCH): a window closes after exactly 16 * WINDOW interpolants of
+the search, and scene 3 disables a silent track for a while. The zero-gain start error is printed
+as a figure, and scene 4 also checks it against ZERO_GAIN_LIMIT; the gain loop that removes it is
+not part of this testbench."""
 
 import argparse
 
@@ -20,6 +22,7 @@ SCENES = {
     1: ((20, 1.01), (50, 0.99), (80, 1.01), (80, 0.99)),
     2: ((20, 0.99), (50, 1.01), (80, 1.0), (50, 1.0)),
     3: ((50, 1.0), (80, 1.01), (20, 0.99), (80, 1.0)),
+    4: ((50, 0.99), (80, 1.01), (50, 1.01), (80, 0.99)),
 }
 # tracks that read random data and no preamble, which must never find a tone
 NO_PREAMBLE = {3: (0, 3)}
@@ -31,6 +34,14 @@ VGA_STEP = {2: {3: 25}}
 DROPOUT = {3: {1: 48}}
 # PRE_SEARCH.WINDOW per slot, and a silent track disabled between two frames
 WINDOWS = (1, 3, 0, 2)
+# Scene 4: DET_BLOCKS 0 and silence of 40 to 86 bits before the preamble. A
+# zero-gain start from a block that holds silence and the tone's first
+# transition comes out more than 25% high, often several times. Whole blocks
+# of tone gave -1.9% to +8.6%, and one interpolant of silence in the block
+# adds up to about 7%.
+SILENT_SCENE = 4
+SILENCE_BITS = (40, 86)
+ZERO_GAIN_LIMIT = 0.2
 DISABLED = {3: {3: (1000, 1100)}}
 BLOCK = 16
 MARK_BIT = 4
@@ -45,7 +56,9 @@ def main(tracks_per_lane=SLOTS):
     parser.add_argument("--dir", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    if args.seed >= 40:
+    if args.seed >= 50:
+        scene = SILENT_SCENE
+    elif args.seed >= 40:
         scene = 3
     else:
         scene = 1 if args.seed % 2 else 2
@@ -63,18 +76,22 @@ def main(tracks_per_lane=SLOTS):
         stim.enable(slot, 2)
         stim.set_loop(slot, itr_loop(*GAINS[rate]))
         stim.set_slip(slot, 6 | 66 << 16)
-        stim.pre_cfg[slot, :] = pre_cfg(PRE_LEN, 1, ACQ_LEN, PRE_AMP)
+        det_blocks = 0 if scene == SILENT_SCENE else 1
+        stim.pre_cfg[slot, :] = pre_cfg(PRE_LEN, det_blocks, ACQ_LEN, PRE_AMP)
         stim.pre_search[slot, :] = WINDOWS[slot]
         amplitude = float(rng.uniform(110, 150))
         amplitudes[slot] = amplitude
         start = float(rng.uniform(4, 12))
         length = 0 if slot in silent else PRE_LEN
         dropout = DROPOUT.get(scene, {}).get(slot, 0)
-        samples, centre = readback(rng, frames - 2, real, start, 40, length, amplitude,
-                                   dropout=dropout)
+        silence = scene == SILENT_SCENE
+        bits_before = int(rng.integers(SILENCE_BITS[0], SILENCE_BITS[1] + 1)) if silence else 40
+        samples, centre = readback(rng, frames - 2, real, start, bits_before, length, amplitude,
+                                   dropout=dropout, silence=silence)
         stim.play(slot, samples, first=2)
         stim.scenes[slot] = {"period": real, "centre": centre + 2, "length": length,
-                             "rate": rate, "speed": speed, "dropout": dropout}
+                             "rate": rate, "speed": speed, "dropout": dropout,
+                             "silence": bits_before if silence else 0}
         stim.random_flags(slot, 0.0005)
 
     stepped = {slot: frame for slot, frame in VGA_STEP.get(scene, {}).items()
@@ -115,6 +132,9 @@ def main(tracks_per_lane=SLOTS):
             failures.append(f"slot {slot} locks at {lock}, target {LOCK_TARGET}")
         if gain_error is None:
             failures.append(f"slot {slot} has no zero-gain start")
+        elif scene["silence"] and abs(gain_error) > ZERO_GAIN_LIMIT:
+            failures.append(f"slot {slot}: zero-gain start error {gain_error:+.3f} after "
+                            f"{scene['silence']} bits of silence, limit {ZERO_GAIN_LIMIT}")
     for key in ("pre_flags", "steps", "gain_loads", "terr_words", "lock_cycles"):
         if stats[key] == 0:
             failures.append(f"the scenario produced no {key}")
