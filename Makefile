@@ -229,8 +229,10 @@ coverage:
 
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock and gain tests at three seeds each, and
-# the worst figure of each test and rate
-LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_default_80 gain_p6 gain_m6
+# on the reference channel at 80 Mb/s and -1%, and the worst figure of each
+# test and rate
+LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_default_80 gain_p6 gain_m6 \
+  lock_ref80
 LOCK_TESTS := $(foreach test,$(LOCK_BASES),$(test) $(test)_s2 $(test)_s3)
 
 lock:

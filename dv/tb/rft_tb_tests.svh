@@ -31,6 +31,7 @@ int dropout_count[NT];
 int loss_count[NT];
 int odd_parity_row[NT];
 bit corrupt_sync[NT];
+int sync_errors[NT];
 bit [31:0] resync_flips[NT];
 bit run_watch[NT];
 bit run_seen[NT];
@@ -119,6 +120,7 @@ function automatic void clear_plan();
     loss_count[g] = 4;
     odd_parity_row[g] = -1;
     corrupt_sync[g] = 1'b0;
+    sync_errors[g] = 0;
     resync_flips[g] = 0;
   end
   for (int g = 0; g < 32; g++) decision_log[g].delete();
@@ -292,6 +294,9 @@ task automatic place_sector(int g, int grid_cell);
   if (corrupt_sync[g])
     for (int i = 0; i < 8; i++)
       sector[g].bits[sector[g].sync_start+4*i] = !sector[g].bits[sector[g].sync_start+4*i];
+  // a given number of wrong mark bits, every fourth from the first
+  for (int i = 0; i < sync_errors[g]; i++)
+    sector[g].bits[sector[g].sync_start+4*i] = !sector[g].bits[sector[g].sync_start+4*i];
   chan[g].start_grid(run_frame[g], strobe0 + (real'(grid_cell) - phase[g] + placement_offset(g
                      )) * chan[g].bit_period, media_seed);
   foreach (sector[g].bits[i]) chan[g].push_bit(sector[g].bits[i]);
@@ -1128,6 +1133,7 @@ task automatic run_test();
       bit found;
       run_servo_test(found);
       if (!found) run_loop_test(test_name, plus_rate, found);
+      if (!found) run_acq_test(found);
       if (!found) run_data_test(found);
       if (!found) run_saturate_test(found);
       if (!found) run_stat_test(test_name, found);

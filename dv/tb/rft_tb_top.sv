@@ -392,6 +392,7 @@ module rft_tb_top #(
   `include "rft_tb_tests_data.svh"
   `include "rft_tb_tests_stat.svh"
   `include "rft_tb_tests_random.svh"
+  `include "rft_tb_tests_acq.svh"
   `include "rft_tb_tests_review.svh"
   `include "rft_tb_tests_saturate.svh"
   `include "rft_tb_tests_servo.svh"
