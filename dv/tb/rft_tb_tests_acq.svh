@@ -56,6 +56,8 @@ endfunction
 task automatic reference_channel(int g);
   rft_tb_eqdesign eq_design = new();
   real            pulse             [][];
+  // preamble_amplitude scales with the channel's amplitude, so set it first
+  chan[g].amp = RefHeadAmp;
   chan[g].amp = RefHeadAmp * real'(RefPreAmp) / real'(preamble_amplitude(g));
   pulse = new[rft_tb_eqdesign::Phases];
   foreach (pulse[m]) begin
