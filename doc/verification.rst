@@ -642,6 +642,27 @@ segment and writes no dumps.
        low with every enable low, then ``irq`` and GLB_IRQ_SUMMARY following
        TRK_IRQ_ENABLE, W1C of single bits, two tracks requesting, a global
        enable without status, and counters cleared by a write
+   * - flywheel_lead_l1, flywheel_lead_far_l1
+     - 1 lane, tracks 2 and 3 off
+     - Two tracks whose data lie within 16 bits of each other, one phase per
+       lead with a reset between. Track 1's sync mark has five wrong bits
+       against a tolerance of 1, and its sync window closes 85 to 125
+       decisions (flywheel_lead_l1, steps of 5) or 144 to 192 decisions
+       (flywheel_lead_far_l1, steps of 16) before the mark's last bit, so it
+       flywheels that many bits ahead, which the test measures by matching
+       its rows against its written bits. Track 0 finds its mark. Every row
+       of track 0 intact and with SYNC, LATE_DROP 0 on both tracks, one
+       SYNC_MISS on track 1. flywheel_lead_l1 also runs with ``_s2`` and
+       ``_s3`` (``@slow``), from leads of 87 and 89
+   * - pre_straddle_50_l1, pre_straddle_80_l1, pre_straddle_b1_50_l1
+     - 1 lane, tracks 1 to 3 off
+     - 16 sectors of one track on the reference channel (below) at 50 or 80 Mb/s,
+       gain loop on, PRE_CFG.DET_BLOCKS 0 (1 in the ``b1`` lines),
+       FE_DROPOUT.DO_THRESH 0 and 1.5 codes rms of noise. The preamble
+       follows 40 to 85 bits of silence, in steps of 3, so the
+       16-interpolant blocks of the tone search meet its start at every
+       alignment. Every sector acquired (TRK_STATUS.LOCKED) and its mark
+       found (SYNC_FOUND 1), and the loop checks of ``check_loops.py``
    * - overflow_l1
      - 1 lane
      - Stream stalled on the first beat of row 0 until every ring holds six
@@ -664,6 +685,17 @@ segment and writes no dumps.
        (below)
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
+
+The reference channel of pre_straddle and lock_ref80 (``loops.txt``) is the
+one for which :doc:`units/itr` gives its recommended gains: the target
+(40, 1, −34) at every rate, PRE_AMP = 148 and ERR_MIN = 2. The head has one
+amplitude at every rate, the equalizer is designed by least squares for the
+fixed target from the head's pulse scaled to PRE_AMP, as the zero-gain start
+scales it, and the other settings are those of the loop tests. The head's isolated transitions clip at the ADC, so every row of these
+tests may carry erased groups. pre_straddle_50_l1, pre_straddle_80_l1 and
+their ``_s2`` lines (``@slow``) lost one to three of 16 sectors on the
+qualifier that took any single qualifying block as the tone measurement,
+and the ``b1`` lines, with two qualifying blocks, lost none.
 
 Review tests
 ~~~~~~~~~~~~
@@ -815,6 +847,9 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
        the late tracks of each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
+   * - lock_ref80
+     - The lock test on the reference channel at 80 Mb/s and −1% tape speed
+       on four tracks, with 1.5 codes rms of noise and the DC loop on
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
      - Every track's sync mark is corrupted, so the track flywheels from
        FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
@@ -1137,6 +1172,14 @@ fault and a precision limit apart from a solver fault.
        store write and the final store, and register commits must have
        landed between the refresh's two reads of their context with both
        outcomes (moved by the refresh, and kept as committed)
+   * - tgt_mu4_l1 to tgt_mu8_l1, tgt_mu4_default, tgt_mu6_default
+     - Every track at 50 Mb/s with every loop, the DC loop and the engine
+       with target adaptation (CTX_EN, TGT_EN, K = 10) at TGT_MU = 4 to 8,
+       a training burst of 1,000 bits and 3 codes rms of noise. Every row
+       as written and SYNC_FOUND 1 on every track. tgt_mu7_l1 runs seed 574,
+       at which TGT_MU = 7 diverged before the engine took it as 8, and
+       tgt_mu8_l1 is the same scene at the smallest step that was always
+       legal. The checks are the scoreboard's, with no POST step
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1149,7 +1192,15 @@ fault and a precision limit apart from a solver fault.
        of 0.05 bits rms
 
 Every test of the table also runs on two more seeds, as the lines with the
-suffixes ``_s2`` and ``_s3``, which are tagged slow.
+suffixes ``_s2`` and ``_s3``, which are tagged slow, except the tgt_mu
+lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
+``@slow``), and the others run at one seed.
+
+The tgt_mu lines with TGT_MU below 8 failed on the engine that took the
+step as given: row 0 of every track read wrong or erased at TGT_MU 4 to 6 on
+both builds and at TGT_MU 7 on seed 574, while seeds 74, 174 and 274 read
+every row at TGT_MU 7. With the step taken as 8 they pass, except
+tgt_mu6_default, which is listed in :doc:`known_issues`.
 
 The model follows the chapter's refresh turns of two contexts (read in
 phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
@@ -2077,9 +2128,15 @@ lock_default_50    121, 115, 108  Met on every track of 32
 lock_default_80    122, 99, 92    Met on every track of 32
 gain_p6            124, 114, 113  Met on every track
 gain_m6            100, 103, 101  Met on every track
+lock_ref80         208, 121, 95   Missed on track 2 at seed 237 (bit 208, the
+                                  frequency part at bits 206 and 207), met on
+                                  every other track
 ================== ============== ==============================================
 
-No track of 348 locks late. With the cubic Lagrange interpolator, six of 96
+The lock_ref80 figures come from ``make lock`` on the current tree, which
+measured the same worst bits as above for every other test of the table.
+
+No track of the other 348 locks late. With the cubic Lagrange interpolator, six of 96
 tracks of the 32-track runs at 80 Mb/s locked after bit 150, the worst at
 bit 263, on the gain part of the rule, and with the first six-tap table and
 the full gain error in the fine gear nine of 108 did (:doc:`units/pqual`).
