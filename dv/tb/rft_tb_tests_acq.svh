@@ -1,5 +1,4 @@
-// Tests of row alignment behind a flywheeled track, target adaptation steps,
-// tone detection at the preamble start and lock on the reference channel
+// Acquisition, row alignment and target adaptation tests
 
 task automatic run_acq_test(output bit known);
   known = 1'b1;
