@@ -639,9 +639,10 @@ Bits          Step
               ε' = ε − Ki·τ_delayed) takes at most 85 bits to hold τ within
               ±0.05 bit and ε within ±0.1% for good, at each of the three
               rates and for either sign of both errors
-128 to 143    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 128. Kp and Ki halve,
-              the damping drops by √2 and stays above 0.8, and the noise
-              that the error words carry into F halves
+128 to 143    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 128. Kp and Ki fall
+              to a quarter, the damping halves and stays above 0.55, and
+              the loop no longer follows the interpolator's timing ripple
+              on the tone at 80 Mb/s (see :doc:`pqual`)
 255           Last preamble bit, still under the data-aided loop
 256 or 257    The qualifier's end test fires (mark bit 0 or 1 of the tests'
               sync mark), acquisition ends without a change of F or of the
@@ -677,7 +678,7 @@ Rate     Speed   Timing lock bit  Test
 80 Mb/s  0       33               itr_acq_2
 20 Mb/s  +1%     120              itr_acq_3
 50 Mb/s  −1%     91               itr_acq_3
-80 Mb/s  +1%     132              itr_acq_3
+80 Mb/s  +1%     133              itr_acq_3
 80 Mb/s  −1%     98               itr_acq_3
 ======== ======= ================ ========================================
 
@@ -689,7 +690,9 @@ The fine gear matters at the top level, where the lock rule holds up to the
 sync mark's last bit. On the channel of the loop tests (PRE_AMP of about
 60), one 80 Mb/s track of a lock run let T_f wander to 0.1% near bit 150
 with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
-with ACQ_LEN = 24. We use ACQ_LEN = 24.
+with ACQ_LEN = 24. We use ACQ_LEN = 24. With PRE_AMP = 148 the same gear,
+which then halved the error, still let T_f of one track of lock_ref80_s3
+leave 0.1% near bit 206, and the fine gear now quarters it.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
 interpolator's gain stays between 0.999 and 1.009 over μ (see Farrow
@@ -700,11 +703,11 @@ with μ, and the gain loop is too slow to follow it. The sample magnitude of
 the tone still changes with μ by a few percent, because of the alias of its
 third harmonic (see Interpolator and the preamble loops below), and together
 with the noise this takes most of the lock rule's 5% gain margin. In ``make
-lock`` 3 of 108 tracks at 80 Mb/s miss the 150-bit target, each on a gain
-window of 5.1 to 5.5% with phase and frequency within their limits (see
-``doc/known_issues.rst``). With the Lagrange interpolator 6 of 108 did, and
-with an unweighted version of the table, whose gain at 0.24 changed by
-2.1% over μ in the same sense as the alias, 9 of 108.
+lock`` every one of the 120 tracks at 80 Mb/s locks by bit 122, those of
+lock_ref80 at PRE_AMP = 148 included. With the Lagrange interpolator 6 of
+108 tracks of the other 80 Mb/s tests missed the 150-bit target on the gain
+rule, and with an unweighted version of the table, whose gain at 0.24
+changed by 2.1% over μ in the same sense as the alias, 9 of 108.
 
 Interpolator and the preamble loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -774,7 +777,7 @@ happened to cancel on this channel, to ±0.001 bit, although its phase error
 on the tone alone is six times that of the table (±0.006 and ±0.001 bit).
 The acquisition loop follows the shift and moves T_f by up to about 0.1%
 with the same period, which postpones the point from which T_f stays within
-0.1%. In the acquisition tests the 80 Mb/s tracks now lock at bits 33 to 132
+0.1%. In the acquisition tests the 80 Mb/s tracks now lock at bits 33 to 133
 (the table above), where they locked at bits 34 to 94 with the Lagrange
 interpolator. Over ten seeds of the acquisition scenes (``pre_acq.py`` with
 seeds 31 to 43, 14 tracks at 80 Mb/s) the latest 80 Mb/s lock moved from

@@ -134,7 +134,7 @@ preamble (``make test TESTS="itr_acq_silence_1 itr_acq_silence_2
 itr_acq_silence_3 itr_acq_silence_4"``) check that the zero-gain start
 stays within 20% and that every track locks by bit 150. Their zero-gain
 starts came out between 1.0% low and 3.9% high, and their latest timing lock
-was at bit 125. Without the test, 10 of their 16 tracks started more than
+was at bit 127. Without the test, 10 of their 16 tracks started more than
 20% high.
 
 Without the phase rule, the test itr_acq_nodata (``make test
@@ -250,7 +250,7 @@ the tone.
 
    terr_full = d(n-1) * x(n) - d(n) * x(n-1)
    terr = terr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
-          terr_full >> 1    otherwise                           # fine gear
+          terr_full / 4     otherwise, rounded half to even     # fine gear
    terr_freeze = FREEZE of x(n) or of x(n-1)
    gerr_full = d(n) * x(n) - PRE_AMP
    gerr = gerr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
@@ -274,12 +274,25 @@ three words moved the gain by about 5% right before the handover. The
 timing errors are not held back, because three more frames of delay would
 slow the timing loop, and their effect at the end stayed within 0.02 bit.
 A held gain error therefore always leaves together with a timing error
-word of the same track. ``>>`` is an arithmetic shift. The fine gear
-halves the data-aided timing error, which halves both the proportional and
-the integral gain of the timing loop once the loops have pulled in, so the
-frequency register carries half the noise into the rest of the preamble.
-ACQ_LEN therefore sets the length of the coarse gear in units of 4 bits
-from the detection, and the timing recovery chapter gives the value we use.
+word of the same track. ``>>`` is an arithmetic shift. ACQ_LEN sets the
+length of the coarse gear in units of 4 bits from the detection, and the
+timing recovery chapter gives the value we use.
+
+The fine gear divides the timing error by four, which quarters both the
+proportional and the integral gain of the timing loop once the loops have
+pulled in. The reason is the interpolator's timing ripple at 80 Mb/s. The
+alias of the tone's third harmonic (see below) also moves the point where
+the data-aided timing error is zero, by up to ±0.008 bit in a 16-bit mean,
+and at ±1% offset this repeats every 20 to 33 bits. A loop fast enough to
+follow it moves F by about the ripple's slope, 0.1 to 0.2% of the period.
+With PRE_AMP = 148 (the reference channel of ``make test
+TESTS="lock_ref80 lock_ref80_s2 lock_ref80_s3"``, 80 Mb/s and −1%) the
+loop's gains are 2.5 times those of the loop tests. With the error halved,
+T_f of one track of lock_ref80_s3 reached 0.101% at bit 206, and the track
+locked at bit 208. With a quarter the worst of the three runs locks at bit
+121. The division rounds half to even like the gain error's, because a
+floor would offset the strobes by 1.5 LSBs of the full error, 0.008 bit at
+a PRE_AMP of 60.
 
 The fine gear divides the gain error by four. At 80 Mb/s the sample
 magnitude of the tone ripples with the interpolator's phase μ, by about

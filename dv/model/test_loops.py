@@ -431,9 +431,9 @@ def test_acquisition_ends_on_the_limit_when_the_tone_does_not():
     assert marked == 256 + 17
 
 
-def test_fine_gear_halves_the_timing_error():
-    """From n = 16 NBLK + 4 ACQ_LEN on, terr is the full error shifted
-    right by one."""
+def test_fine_gear_quarters_the_timing_error():
+    """From n = 16 NBLK + 4 ACQ_LEN on, terr is a quarter of the full error,
+    rounded half to even."""
     rng = np.random.default_rng(23)
     bits = sector_bits(0, 256, rng)
     values = [int(60 * bit + rng.integers(-9, 10)) for bit in bits]
@@ -446,7 +446,10 @@ def test_fine_gear_halves_the_timing_error():
             assert n < 36 or n >= 250
             continue
         full = pqual.preamble_value(n - 1, 0) * value - pqual.preamble_value(n, 0) * values[n - 1]
-        assert out.terr[0] == (full if n < 160 else full >> 1), n
+        quarter, rest = divmod(full, 4)
+        if rest == 3 or (rest == 2 and quarter % 2):
+            quarter += 1
+        assert out.terr[0] == (full if n < 160 else quarter), n
 
 
 def test_dd_on_waits_for_the_marked_tentative_word():

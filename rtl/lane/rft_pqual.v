@@ -301,8 +301,14 @@ module rft_pqual #(
   wire signed [TERR_W-1:0] pqual_terr_full_a = (pqual_dold_a ? pqual_x12_a : -pqual_x12_a) -
       (pqual_dnew_a ? pqual_p12_a : -pqual_p12_a);
   wire pqual_fine_a = pqual_n0_a >= pqual_gear_n_a;
-  wire signed [TERR_W-1:0] pqual_terr_a = pqual_fine_a ? (pqual_terr_full_a >>> 1) :
-      pqual_terr_full_a;
+
+  // The fine gear divides the timing error by four, rounded half to even
+  // like the gain error, so that the loop does not follow the interpolator's
+  // timing ripple on the tone at 80 Mb/s.
+  wire signed [TERR_W-1:0] pqual_terr_quarter_a = pqual_terr_full_a >>> 2;
+  wire pqual_terr_up_a = pqual_terr_full_a[1] & (pqual_terr_full_a[0] | pqual_terr_full_a[2]);
+  wire signed [TERR_W-1:0] pqual_terr_a = pqual_fine_a ?
+      pqual_terr_quarter_a + {{(TERR_W - 1) {1'b0}}, pqual_terr_up_a} : pqual_terr_full_a;
   // The gain error fits GERR_W bits, so the top bit only repeats the sign.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TERR_W-1:0] pqual_gerr_wide_a = pqual_dx_a - $signed(

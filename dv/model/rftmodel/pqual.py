@@ -202,7 +202,8 @@ class QualifierTrack:
                 terr = d_before * x - d_now * x_before
                 fine = n >= BLOCK * config.blocks + 4 * config.acq_len
                 if fine:
-                    terr >>= 1
+                    # a quarter, rounded half to even
+                    terr = (terr >> 2) + ((terr >> 1) & 1 & (terr | (terr >> 2)))
                 frozen = bool((flags | flags_before) & FLAG_FREEZE)
                 out.terr = (terr, frozen)
                 # the gain error of n leaves with interpolant n + 3

@@ -189,7 +189,11 @@ class Qualifier:
         dnew = pat < 2
         dold = pat in (1, 2)
         terr_full = (x if dold else -x) - (p.xprev if dnew else -p.xprev)
-        terr = wrap(terr_full >> 1 if n0 >= gear_n else terr_full, 12)
+        terr = terr_full
+        if n0 >= gear_n:
+            # a quarter in the fine gear, rounded half to even
+            terr = (terr >> 2) + ((terr >> 1) & 1 & (terr | (terr >> 2)))
+        terr = wrap(terr, 12)
         dx = x if dnew else -x
         gerr = dx - amp
         if n0 >= gear_n:
