@@ -124,18 +124,25 @@ lacks the silent interpolants and carries the tone's first transition,
 which comes out about 2.5 times the tone's sample magnitude on the channel
 of the acquisition tests because no earlier transition cancels part of it.
 Such blocks gave zero-gain starts 1.3 to 4.1 times too high, enough for the
-gain loop to step the VGA up and clip the ADC. A block that starts with two
-or more silent interpolants fails the test on H, and one whose first
-transition falls in its first four interpolants fails it on H or on P. With NBLK
-of 2 or more the last block follows a qualifying block and lies in the tone
-anyway, so the test does not delay the detection there. The acquisition
-tests with DET_BLOCKS = 0 and 40 to 86 bits of silence before every
-preamble (``make test TESTS="itr_acq_silence_1 itr_acq_silence_2
-itr_acq_silence_3 itr_acq_silence_4"``) check that the zero-gain start
-stays within 20% and that every track locks by bit 150. Their zero-gain
-starts came out between 1.0% low and 3.9% high, and their latest timing lock
-was at bit 127. Without the test, 10 of their 16 tracks started more than
-20% high.
+gain loop to step the VGA up and clip the ADC. Silence in the head lowers
+H, and when the tone's first transition falls in the head and makes up for
+it, that transition fails the test on P. A block with one silent
+interpolant at its start can still pass, and its zero-gain start comes out
+up to about 7% higher than a whole block's. With NBLK of 2 or more the last
+block follows a qualifying block and lies in the tone, so there the test
+hardly ever applies, and the lock tests (NBLK = 2, ``make lock``) kept
+their figures.
+
+The acquisition tests with DET_BLOCKS = 0 and 40 to 86 bits of silence
+before every preamble (``make test TESTS="itr_acq_silence_1
+itr_acq_silence_2 itr_acq_silence_3 itr_acq_silence_4"``) check that the
+zero-gain start stays within 20% and that every track locks by bit 150.
+Their zero-gain starts came out between 1.0% low and 3.9% high, and their
+latest timing lock was at bit 127. Without the test, 10 of their 16 tracks
+started more than 20% high. At the top level, pre_straddle_50_l1 and
+pre_straddle_80_l1 (16 sectors on the reference channel after 40 to 85
+bits of silence) lost 1 and 2 sectors without the test and lose none with
+it.
 
 Without the phase rule, the test itr_acq_nodata (``make test
 TESTS=itr_acq_nodata``, random data only on two tracks) found a tone once in
