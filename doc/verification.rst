@@ -1199,8 +1199,9 @@ lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
 The tgt_mu lines with TGT_MU below 8 failed on the engine that took the
 step as given: row 0 of every track read wrong or erased at TGT_MU 4 to 6 on
 both builds and at TGT_MU 7 on seed 574, while seeds 74, 174 and 274 read
-every row at TGT_MU 7. With the step taken as 8 they pass, except
-tgt_mu6_default, which is listed in :doc:`known_issues`.
+every row at TGT_MU 7. With the step taken as 8 the one-lane lines pass,
+and tgt_mu4_default and tgt_mu6_default read one and 11 wrong bits on one
+track each, which :doc:`known_issues` lists.
 
 The model follows the chapter's refresh turns of two contexts (read in
 phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
@@ -2128,15 +2129,15 @@ lock_default_50    121, 115, 108  Met on every track of 32
 lock_default_80    122, 99, 92    Met on every track of 32
 gain_p6            124, 114, 113  Met on every track
 gain_m6            100, 103, 101  Met on every track
-lock_ref80         208, 121, 95   Missed on track 2 at seed 237 (bit 208, the
-                                  frequency part at bits 206 and 207), met on
-                                  every other track
+lock_ref80         121, 121, 95   Met on every track
 ================== ============== ==============================================
 
 The lock_ref80 figures come from ``make lock`` on the current tree, which
 measured the same worst bits as above for every other test of the table.
+Before the fine gear quartered the timing error, track 2 of lock_ref80 (seed
+237) locked at bit 208, because T_f was still 0.101% off at bits 206 and 207.
 
-No track of the other 348 locks late. With the cubic Lagrange interpolator, six of 96
+No track of 360 locks late. With the cubic Lagrange interpolator, six of 96
 tracks of the 32-track runs at 80 Mb/s locked after bit 150, the worst at
 bit 263, on the gain part of the rule, and with the first six-tap table and
 the full gain error in the fine gear nine of 108 did (:doc:`units/pqual`).

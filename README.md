@@ -137,7 +137,7 @@ corner and a 3.0 ns clock, before placement.
 | Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again on the tree with the reworked servo demodulator | `make eqcheck` |
 | Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also on the tree with the reworked servo demodulator | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348. Missed on the reference channel at 80 Mb/s and −1%: 208, one late track of 12 (lock_ref80) | `make lock` |
+| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, and on the reference channel at 80 Mb/s and −1% (lock_ref80), no late track of 360 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
