@@ -107,6 +107,9 @@ Where the chapters leave a detail open, the models take the following reading.
   reads from the header. In the same way the interpolator takes its Farrow
   coefficients from ``rtl/include/rft_itr_coef.vh``, and a model test
   checks them against the table of :doc:`units/itr`.
+* The front end reads AGC_LOOP.OFS_HYST in stage 4, where the band test of
+  the offset code uses it. :doc:`units/fe` names the stage of every other
+  field it reads, but not of this one.
 
 The model does not yet cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
@@ -455,7 +458,10 @@ with their closed form and the FIR with ``numpy.convolve``. The modulo ACS is co
 Viterbi, the traceback's decisions with the float Viterbi, and the float
 Viterbi with a brute-force search over all paths. The DC loop, dropout
 detection, frame-marker realignment, stuffs and slips are checked against
-their specified behaviour. The tentative detector is checked against the
+their specified behaviour. The offset code is checked against hand-worked
+values of the front end chapter's band rule, on updating, held and invalid
+words, with a lowered OFS_HYST moving a held code in the track's next slot
+and on the AFE bus one cycle after that word (``test_fe.py``). The tentative detector is checked against the
 chapter's worked example, noise-free ideal values and its freeze span, and
 the LMS against its rounding, range and constraint rules, and it must bring a
 least-squares equalizer for a PW50 of 1.4 bits on a channel of 2.0 bits to

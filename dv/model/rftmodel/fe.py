@@ -22,6 +22,7 @@ XQ_W = 10
 @dataclass
 class TrackState:
     estimate: int = 0
+    code: int = 0
     baseline: int = 0
     envelope: int = 0
     weak: int = 0
@@ -47,6 +48,18 @@ def offset_code(estimate):
     return estimate >> 16
 
 
+def offset_band(code, estimate, hyst):
+    """c' of the band test: c while c*2^16 - H <= E' < (c+1)*2^16 + H, else E' >> 16."""
+    band = hyst << 12
+    if (code << 16) - band <= estimate < ((code + 1) << 16) + band:
+        return code
+    return offset_code(estimate)
+
+
+def initial_state(ofs_init):
+    return TrackState(estimate=ofs_init << 16, code=ofs_init)
+
+
 def condition(state, x, regs, window):
     """One valid word of a track: returns (xq, flags, events, new state).
 
@@ -57,7 +70,7 @@ def condition(state, x, regs, window):
     dropout_reg = regs[3](regmap.FE_DROPOUT)
 
     # stage 1
-    rounding = ((state.estimate >> 15) & 1) + ((state.estimate >> 14) & 1)
+    rounding = (2 * (state.estimate - (state.code << 16)) + (1 << 15)) >> 16
     xd = 2 * x - rounding
     saturated = x in (-128, 127)
 
@@ -82,13 +95,17 @@ def condition(state, x, regs, window):
     dc = regs[4](regmap.FE_DC)
     ctrl = regs[4](regmap.TRK_CTRL)
     ofs_init = sfield(dc, 0, 8)
+    hyst = field(regs[4](regmap.AGC_LOOP), 4, 2)
     if not (ctrl >> regmap.CTRL_DC_LOOP_EN) & 1:
         estimate = ofs_init << 16
-    elif (ctrl >> regmap.CTRL_ADAPT_HOLD) & 1 or saturated or dropout or window:
-        estimate = state.estimate
+        code = ofs_init
     else:
-        shift = field(dc, 12, 4) if ta else field(dc, 8, 4)
-        estimate = sat(state.estimate + xq * (1 << (15 - shift)), E_W)
+        if (ctrl >> regmap.CTRL_ADAPT_HOLD) & 1 or saturated or dropout or window:
+            estimate = state.estimate
+        else:
+            shift = field(dc, 12, 4) if ta else field(dc, 8, 4)
+            estimate = sat(state.estimate + xq * (1 << (15 - shift)), E_W)
+        code = offset_band(state.code, estimate, hyst)
 
     flags = FLAG_ERASE | FLAG_FREEZE if (saturated or ta or dropout or window) else 0
     events = []
@@ -100,7 +117,7 @@ def condition(state, x, regs, window):
         events.append(EVT_DROPOUT)
     if window:
         events.append(EVT_FRAME_ERR)
-    new_state = TrackState(estimate, baseline, envelope, weak, ta, dropout)
+    new_state = TrackState(estimate, code, baseline, envelope, weak, ta, dropout)
     return xq, flags, events, new_state
 
 
@@ -161,18 +178,21 @@ class FrontEnd:
         enabled = (views[1](regmap.TRK_CTRL) >> regmap.CTRL_ENABLE) & 1
         ofs_init = sfield(views[4](regmap.FE_DC), 0, 8)
         if not enabled:
-            states[slot] = TrackState(estimate=ofs_init << 16)
+            states[slot] = initial_state(ofs_init)
             return Word(out_cycle, slot, False, ofs_code=ofs_init)
         valid = locked_from is not None and locked_from <= port < count
         if not valid:
             dc_loop = (views[4](regmap.TRK_CTRL) >> regmap.CTRL_DC_LOOP_EN) & 1
-            if not dc_loop:
+            if dc_loop:
+                hyst = field(views[4](regmap.AGC_LOOP), 4, 2)
+                state.code = offset_band(state.code, state.estimate, hyst)
+            else:
                 state.estimate = ofs_init << 16
-            return Word(out_cycle, slot, False, ofs_code=offset_code(state.estimate),
-                        dropout=state.dropout)
+                state.code = ofs_init
+            return Word(out_cycle, slot, False, ofs_code=state.code, dropout=state.dropout)
         xq, flags, events, states[slot] = condition(state, samples[port], views, window)
-        return Word(out_cycle, slot, True, xq, flags,
-                    offset_code(states[slot].estimate), events, states[slot].dropout)
+        return Word(out_cycle, slot, True, xq, flags, states[slot].code, events,
+                    states[slot].dropout)
 
 
 def fe_track(samples, registers, window=()):
@@ -187,9 +207,9 @@ def fe_track(samples, registers, window=()):
     values.update(registers)
     views = {stage: values.__getitem__ for stage in range(1, 5)}
     window = set(window)
-    state = TrackState(estimate=sfield(values[regmap.FE_DC], 0, 8) << 16)
+    state = initial_state(sfield(values[regmap.FE_DC], 0, 8))
     out = []
     for index, x in enumerate(samples):
         xq, flags, events, state = condition(state, x, views, index in window)
-        out.append((xq, flags, events, offset_code(state.estimate)))
+        out.append((xq, flags, events, state.code))
     return out
