@@ -697,6 +697,18 @@ their ``_s2`` lines (``@slow``) lost one to three of 16 sectors on the
 qualifier that took any single qualifying block as the tone measurement,
 and the ``b1`` lines, with two qualifying blocks, lost none.
 
+In the last runs every line of flywheel_lead, pre_straddle, tgt_mu and
+lock_ref80, ``@slow`` ones included, ran in the team simulator and in
+Verilator (``make test-verilator``), on the current tree and on the tree
+before the scheduler's first row F, the even-block test, the step taken as
+8 and the fine gear's quarter. On the current tree all pass in both but
+tgt_mu4_default and tgt_mu6_default (:doc:`known_issues`). On the earlier
+tree flywheel_lead_l1 and its seeds failed at every lead with row 0 of track
+0 never sent and LATE_DROP 1, the pre_straddle lines with DET_BLOCKS 0, the
+tgt_mu lines below 8 and lock_ref80 failed, and flywheel_lead_far_l1, the
+``b1`` lines and tgt_mu8_l1 passed. Verilator stops at the first error, so
+there a failing line names only its first symptom.
+
 Review tests
 ~~~~~~~~~~~~
 
