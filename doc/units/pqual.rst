@@ -103,16 +103,54 @@ a sector per block at 1% offset, while random data that happens to pass the
 amplitude test jumps about. The tone is found at the end of the NBLK-th
 qualifying block in a row (NBLK = PRE_CFG.DET_BLOCKS + 1), and a block that
 does not qualify restarts the count. The I, Q and M of that last block are
-the measurement.
+the measurement, so it must also be even:
+
+.. code-block:: text
+
+   H = sum(|x_j| for j in 0 to 3)
+   P = max(|x_j|)
+   even = 3·E ≤ 16·H ≤ 5·E  and  64·P ≤ 9·E
+
+A steady tone has H = E/4 whatever its phase, because the first four
+interpolants span one period, and P at most E/8, which it reaches when the
+strobes sit on the tone's peaks and zero crossings. A last block that is not
+even leaves the count as it is, so the next qualifying block in phase is
+tested as the last block again. This costs one block whenever it applies.
+
+The test is there for the block in which the preamble starts. After
+silence that block qualifies on its tone part alone, because the silence
+adds little to E, and with NBLK = 1 it would be the measurement. Its M then
+lacks the silent interpolants and carries the tone's first transition,
+which comes out about 2.5 times the tone's sample magnitude on the channel
+of the acquisition tests because no earlier transition cancels part of it.
+Such blocks gave zero-gain starts 1.3 to 4.1 times too high, enough for the
+gain loop to step the VGA up and clip the ADC. Silence in the head lowers
+H, and when the tone's first transition falls in the head and makes up for
+it, that transition fails the test on P. A block with one silent
+interpolant at its start can still pass, and its zero-gain start comes out
+up to about 7% higher than a whole block's. With NBLK of 2 or more the last
+block follows a qualifying block and lies in the tone, so there the test
+hardly ever applies, and the lock tests (NBLK = 2, ``make lock``) kept
+their figures.
+
+The acquisition tests with DET_BLOCKS = 0 and 40 to 86 bits of silence
+before every preamble (``make test TESTS="itr_acq_silence_1
+itr_acq_silence_2 itr_acq_silence_3 itr_acq_silence_4"``) check that the
+zero-gain start stays within 20% and that every track locks by bit 150.
+Their zero-gain starts came out between 1.0% low and 3.9% high, and their
+latest timing lock was at bit 127. Without the test, 10 of their 16 tracks
+started more than 20% high. At the top level, pre_straddle_50_l1 and
+pre_straddle_80_l1 (16 sectors on the reference channel after 40 to 85
+bits of silence) lost 1 and 2 sectors without the test and lose none with
+it.
 
 Without the phase rule, the test itr_acq_nodata (``make test
 TESTS=itr_acq_nodata``, random data only on two tracks) found a tone once in
 about 2,300 bits at 80 Mb/s, and with it the test finds none.
 
-Every interpolant of the track in SEARCH and ACQ gets an index n. The first
-interpolant of the first block in the qualifying row has n = 0, so the
-detection happens at n = 16·NBLK − 1 and the next interpolant has
-n = 16·NBLK.
+Every interpolant of the track in ACQ gets an index n. The detection takes
+the last interpolant of the measured block as n = 16·NBLK − 1, so the next
+interpolant has n = 16·NBLK.
 
 Search window
 ~~~~~~~~~~~~~
@@ -219,7 +257,7 @@ the tone.
 
    terr_full = d(n-1) * x(n) - d(n) * x(n-1)
    terr = terr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
-          terr_full >> 1    otherwise                           # fine gear
+          terr_full / 4     otherwise, rounded half to even     # fine gear
    terr_freeze = FREEZE of x(n) or of x(n-1)
    gerr_full = d(n) * x(n) - PRE_AMP
    gerr = gerr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
@@ -243,12 +281,25 @@ three words moved the gain by about 5% right before the handover. The
 timing errors are not held back, because three more frames of delay would
 slow the timing loop, and their effect at the end stayed within 0.02 bit.
 A held gain error therefore always leaves together with a timing error
-word of the same track. ``>>`` is an arithmetic shift. The fine gear
-halves the data-aided timing error, which halves both the proportional and
-the integral gain of the timing loop once the loops have pulled in, so the
-frequency register carries half the noise into the rest of the preamble.
-ACQ_LEN therefore sets the length of the coarse gear in units of 4 bits
-from the detection, and the timing recovery chapter gives the value we use.
+word of the same track. ``>>`` is an arithmetic shift. ACQ_LEN sets the
+length of the coarse gear in units of 4 bits from the detection, and the
+timing recovery chapter gives the value we use.
+
+The fine gear divides the timing error by four, which quarters both the
+proportional and the integral gain of the timing loop once the loops have
+pulled in. The reason is the interpolator's timing ripple at 80 Mb/s. The
+alias of the tone's third harmonic (see below) also moves the point where
+the data-aided timing error is zero, by up to ±0.008 bit in a 16-bit mean,
+and at ±1% offset this repeats every 20 to 33 bits. A loop fast enough to
+follow it moves F by about the ripple's slope, 0.1 to 0.2% of the period.
+With PRE_AMP = 148 (the reference channel of ``make test
+TESTS="lock_ref80 lock_ref80_s2 lock_ref80_s3"``, 80 Mb/s and −1%) the
+loop's gains are 2.5 times those of the loop tests. With the error halved,
+T_f of one track of lock_ref80_s3 reached 0.101% at bit 206, and the track
+locked at bit 208. With a quarter the worst of the three runs locks at bit
+121. The division rounds half to even like the gain error's, because a
+floor would offset the strobes by 1.5 LSBs of the full error, 0.008 bit at
+a PRE_AMP of 60.
 
 The fine gear divides the gain error by four. At 80 Mb/s the sample
 magnitude of the tone ripples with the interpolator's phase μ, by about
