@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Proves rows of mutants.tsv equivalent to the unchanged RTL, with eqy from
-any state (eqy/ID*.eqy) or with a bounded check from reset (eqy/ID*.reset)."""
+any state (eqy/ID*.eqy), with Yosys's equiv passes (eqy/ID*.equiv) or with a
+check from reset (eqy/ID*.reset)."""
 
 import argparse
 import configparser
@@ -62,7 +63,7 @@ def prove(row, root, out, jobs, timeout):
         elif proof.suffix == ".equiv":
             verdict, reason = prove_equiv(row, root, proof, work, timeout)
         else:
-            verdict, reason = prove_reset(row, root, proof, work, timeout)
+            verdict, reason = prove_builds(row, root, proof, work, timeout)
         if verdict != PROVED:
             return verdict, f"{proof.name}: {reason}"
     return PROVED, ", ".join(proof.name for proof in files)
@@ -144,19 +145,21 @@ def prove_equiv(row, root, proof, work, timeout):
     return verdict, f"yosys exit {result.returncode}, see {work / 'yosys.log'}"
 
 
-# Bounded check from reset. Both designs are in reset in step 0 and get the
-# same inputs ever after, and registers without a reset start at zero in both.
-# The check asserts that the outputs agree in every step from 1 up to the
-# depth, an output named in care only while its condition holds (a write
-# address while its enable is high), and that every register agrees from step
-# SETTLE on. Two machines in
-# the same state with the same inputs stay equal, so this proves the outputs
-# equal for ever after a reset. A later reset starts the same argument again,
-# so the reset input is held high after step 0. The outputs of step 0 are not
-# compared: the whole block is in reset then, so every register that sees
-# them takes its reset value, and the memories' write enables come from
-# registers that are in reset. A reset value that reaches an output
-# combinationally (a write address beside a low enable) differs only there.
+# Check from reset. Both designs are in reset in step 0 and get the same
+# inputs ever after, so the reset input is held high after step 0. A register
+# without a reset in both designs starts at any value, the same in both, and
+# one that has a reset in only one design starts free in the other. The check
+# asserts that the outputs agree from step 1 on, an output named in care only
+# while its condition holds (a write address while its enable is high), and
+# that every register agrees from step SETTLE on, or always in mode prove
+# without a settle. An excluded register is held to the relation instead.
+# Mode bmc checks this up to the depth only, which is no proof. Mode prove
+# proves it for ever, by k-induction or with ABC's dprove, and a later reset
+# starts the same argument again. The outputs of step 0 are not compared: the
+# whole block is in reset then, so every register that sees them takes its
+# reset value, and the memories' write enables come from registers that are
+# in reset. A reset value that reaches an output combinationally (a write
+# address beside a low enable) differs only there.
 # The RTL is Verilog-2005, so Yosys's own reader takes it. read_slang gives
 # the local variables of a function called in two places two drivers.
 READ = "read_verilog -I {tree}/rtl/include {files}\n{params}hierarchy -top {top}"
@@ -165,32 +168,45 @@ READ = "read_verilog -I {tree}/rtl/include {files}\n{params}hierarchy -top {top}
 # output scheduler's combinational blocks, where read_slang takes seconds.
 # check -assert then fails the proof on a net with two drivers.
 READ_SLANG = "read_slang -I {tree}/rtl/include {files} --top {top}\nhierarchy -top {top}"
+# Wires driven by registers without a reset only. A wire that a reset
+# register also drives is left out, because assuming it equal in reset would
+# contradict a fault that changes that reset value and pass every proof.
+UNRESET = "t:$dff t:$dffe %u %co1:+[Q] w:* %i t:$adff* t:$aldff* %u t:$dffsr* %u t:$sdff* %u %co1:+[Q] %d"
 PREPARE = "hierarchy -top {top}\nproc\nflatten\nmemory -nomap\nmemory_map\nopt_clean\n"
 
 
-# A register named in free starts at any value in both designs, as it would
-# on silicon. This is for a fault that keeps a register's value through
-# reset, which the zero start of every other register would hide.
-def free_selection(free):
-    if not free:
-        return ""
-    picked = "".join(f" reset_check/w:u_{design}.{name} %ci1:+[Q] %d"
-                     for name in free for design in ("gold", "gate"))
-    return " reset_check/*" + picked
-
-
-def prove_reset(row, root, proof, work, timeout):
+# A .reset file may add sections named [reset NAME], each another build of
+# the same proof: its keys replace those of [reset] (params = TRACKS_PER_LANE=2
+# proves the row at two tracks a lane). Every build must pass.
+def prove_builds(row, root, proof, work, timeout):
     config = configparser.ConfigParser()
     config.read(proof)
-    spec = config["reset"]
+    if "reset" not in config:
+        return ERROR, "no [reset] section"
+    builds = [name for name in config.sections() if name.startswith("reset")]
+    for build in builds:
+        spec = dict(config["reset"], **config[build])
+        folder = work if build == "reset" else work.with_name(f"{work.name}_{build.split(None, 1)[-1]}")
+        verdict, reason = prove_reset(row, root, spec, folder, timeout)
+        if verdict != PROVED:
+            return verdict, f"[{build}] {reason}"
+    return PROVED, ""
+
+
+def prove_reset(row, root, spec, work, timeout):
     top = spec["top"]
     files = spec["files"].split()
     params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
     mode = spec.get("mode", "bmc")
+    unknown = sorted(set(spec) - {"top", "files", "params", "mode", "settle", "depth", "exclude", "relation", "care",
+                                  "shared", "engine"})
+    if unknown:
+        return ERROR, "unknown key " + ", ".join(unknown)
+    if spec.get("shared", "0") not in ("0", "1"):
+        return ERROR, "shared is neither 0 nor 1"
     settle = int(spec.get("settle", "1"))
     depth = int(spec.get("depth", str(settle + 2)))
     exclude = spec.get("exclude", "").split()
-    free = spec.get("free", "").split()
     if mode not in ("bmc", "prove"):
         return ERROR, f"mode {mode} is neither bmc nor prove"
     if work.exists():
@@ -204,10 +220,11 @@ def prove_reset(row, root, proof, work, timeout):
         output and name it gold or gate."""
         return ["design -reset", READ.format(tree=tree, files=" ".join(f"{tree}/{item}" for item in files),
                                              top=top, params=params), PREPARE.format(top=top).strip(),
-                f"write_json {name}_ports.json", f"expose -dff {top}/w:*", f"rename {top} {name}"]
+                f"write_json {name}_ports.json", f"select -write {name}_unreset.txt {UNRESET}",
+                f"expose -dff {top}/w:*", f"rename {top} {name}"]
 
     # ports of both designs, before and after the registers were exposed
-    ports, registers = {}, {}
+    ports, registers, unreset = {}, {}, {}
     for name in ("gold", "gate"):
         script = "\n".join(prepare(name, name) + [f"write_json {name}.json"]) + "\n"
         (work / f"{name}_ports.ys").write_text(script)
@@ -218,6 +235,7 @@ def prove_reset(row, root, proof, work, timeout):
         ports[name] = json.loads((work / f"{name}_ports.json").read_text())["modules"][top]["ports"]
         exposed = json.loads((work / f"{name}.json").read_text())["modules"][name]["ports"]
         registers[name] = {port: len(value["bits"]) for port, value in exposed.items() if port not in ports[name]}
+        unreset[name] = {line.strip().split("/", 1)[1] for line in (work / f"{name}_unreset.txt").open()}
     if "clk" not in ports["gold"] or "rst_n" not in ports["gold"]:
         return ERROR, f"{top} has no clk and rst_n"
     if set(registers["gold"]) != set(registers["gate"]):
@@ -253,11 +271,14 @@ def prove_reset(row, root, proof, work, timeout):
             lines.append(f"  wire [{width - 1}:0] {wire};")
             connections.append(f".\\{name} ({wire})")
         lines.append(f"  {design} u_{design} (" + ", ".join(connections) + ");")
+    # A relation names registers and outputs as gold_NAME and gate_NAME, and
+    # the step counter as step.
     relation = spec.get("relation", "")
-    for item in exclude:
-        relation = relation.replace(f"gold_{item}", signals[("gold", item)])
-        relation = relation.replace(f"gate_{item}", signals[("gate", item)])
+    for (design, signal), wire in sorted(signals.items(), key=lambda item: -len(item[0][1])):
+        relation = relation.replace(f"{design}_{signal}", wire)
     lines.append("  always @(*) begin")
+    for name in sorted(unreset["gold"] & unreset["gate"] & {name for _, name in signals}):
+        lines.append(f"    if (!started) assume ({signals[('gold', name)]} == {signals[('gate', name)]});")
     for name in outputs:
         condition = care.get(name, "1'b1")
         for design in ("gold", "gate"):
@@ -270,14 +291,15 @@ def prove_reset(row, root, proof, work, timeout):
     # without a condition, so the solver can merge the two copies of the
     # unchanged logic instead of comparing them. Without it, the induction
     # of rft_pqual had no answer after five minutes.
-    shared = spec.getboolean("shared", fallback=False)
+    shared = spec.get("shared", "0") == "1"
     if shared and mode != "prove":
         return ERROR, "shared needs mode prove"
     always = "1'b1" if shared else "started"
     for name in sorted(registers["gold"]):
         if name in exclude and relation:
             continue
-        check = always if name in exclude or mode == "prove" else f"started && step >= {settle}"
+        settled = mode == "prove" and "settle" not in spec
+        check = always if name in exclude or settled else f"started && step >= {settle}"
         lines.append(f"    if ({check}) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
     if relation:
         lines.append(f"    if ({always}) assert ({relation});")
@@ -293,7 +315,7 @@ def prove_reset(row, root, proof, work, timeout):
         steps += prepare(name, name) + [f"design -stash {name}_design"]
     steps += ["design -copy-from gold_design -as gold gold", "design -copy-from gate_design -as gate gate",
               "read_verilog -formal reset_check.v", "hierarchy -top reset_check", "proc", "flatten",
-              "setundef -zero -init -undriven" + free_selection(free)]
+              "setundef -zero -undriven"]
     engine = spec.get("engine", "smtbmc yices")
     if engine == "abc dprove":
         return prove_dprove(steps, work, timeout)
@@ -368,7 +390,8 @@ def prove_dprove(steps, work, timeout):
     text = (work / "dprove.log").read_text()
     if result.returncode == 0 and "Networks are equivalent" in text:
         return PROVED, ""
-    verdict = NOT_PROVED if "NOT EQUIVALENT" in text or "UNDECIDED" in text else ERROR
+    failed = ("Networks are not equivalent", "NOT EQUIVALENT", "UNDECIDED")
+    verdict = NOT_PROVED if any(item in text for item in failed) else ERROR
     return verdict, f"yosys-abc exit {result.returncode}, see {work / 'dprove.log'}"
 
 
