@@ -2,6 +2,7 @@
 """Draws RTL lines with shuf and appends one fault per line to mutants.tsv."""
 
 import argparse
+import difflib
 import hashlib
 import re
 import subprocess
@@ -298,14 +299,38 @@ def find_line(path, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def relocate(table, root):
+def follow_line(root, since, row):
+    """Where the row's line went since revision SINCE, by the diff of its
+    file, or None when the line was changed or removed there."""
+    shown = subprocess.run(["git", "-C", str(root), "show", f"{since}:{row['file']}"],
+                           capture_output=True, text=True)
+    path = root / row["file"]
+    if shown.returncode != 0 or not path.is_file():
+        return None
+    before = [line.strip() for line in shown.stdout.split("\n")]
+    after = [line.strip() for line in path.read_text().split("\n")]
+    index = int(row["line"]) - 1
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, first, last, other, _ in matcher.get_opcodes():
+        if tag == "equal" and first <= index < last:
+            return other + index - first + 1
+    return None
+
+
+def relocate(table, root, since):
     """Moves the line numbers of rows whose line moved. The old and new text
-    stay as drawn, so the fault is the same."""
+    stay as drawn, so the fault is the same. With SINCE, each line is followed
+    through the diff from that revision, which also places text that occurs
+    more than once in its file."""
     header, rows = read_table(table)
-    moved = []
+    moved, lost = [], []
     for row in rows:
-        number = find_line(root / row["file"], row)
-        if number is not None and number != int(row["line"]):
+        number = follow_line(root, since, row) if since else None
+        if number is None:
+            number = find_line(root / row["file"], row)
+        if number is None:
+            lost.append(f"{row['id']} {row['file']}:{row['line']}")
+        elif number != int(row["line"]):
             moved.append(f"{row['id']} {row['file']}:{row['line']} -> {number}")
             row["line"] = str(number)
     with open(table, "w") as out:
@@ -314,7 +339,39 @@ def relocate(table, root):
             out.write("\t".join(row[column] for column in COLUMNS) + "\n")
     for line in moved:
         print("moved", line)
-    print(f"draw: {len(moved)} rows moved")
+    for line in lost:
+        print("line gone", line)
+    print(f"draw: {len(moved)} rows moved, {len(lost)} lines gone")
+    return 1 if lost else 0
+
+
+def add_row(args, root):
+    """Appends one given fault on FILE:LINE, for a row that comes back after
+    its line was rewritten. The old text is the line as it stands."""
+    relative, _, number = args.add.rpartition(":")
+    path = (root / relative).resolve()
+    if not relative or not number.isdigit() or not path.is_file():
+        raise SystemExit(f"draw: --add takes FILE:LINE of a file under {root}, not '{args.add}'")
+    lines = path.read_text().split("\n")
+    if not 1 <= int(number) <= len(lines):
+        raise SystemExit(f"draw: {relative} has no line {number}")
+    old = lines[int(number) - 1].strip()
+    new = args.new.strip()
+    if not new or new == old:
+        raise SystemExit("draw: --new must give a line that differs from the old one")
+    header, rows = read_table(args.table)
+    relative = str(path.relative_to(root))
+    if any(row["file"] == relative and row["line"] == number for row in rows):
+        raise SystemExit(f"draw: {relative}:{number} already has a row")
+    next_id = max(1 + max((int(row["id"][1:]) for row in rows), default=0), args.first_id)
+    kind = args.kind or ("control" if is_control(split_comment(old)[0]) else "data")
+    row = [f"M{next_id:03d}", args.unit or unit_of(relative), relative, number, kind, old, new, "-", "0", "new"]
+    if args.dry_run:
+        print("\t".join(row))
+        return 0
+    with open(args.table, "a") as table:
+        table.write("\t".join(row) + "\n")
+    print(f"draw: added M{next_id:03d} on {relative}:{number}")
     return 0
 
 
@@ -325,6 +382,7 @@ def main():
     parser.add_argument("--skip", action="append", default=[], help="a file of those units to leave out")
     parser.add_argument("--relocate", action="store_true",
                         help="update the line numbers of rows whose line moved, and draw nothing")
+    parser.add_argument("--since", metavar="REV", help="with --relocate, follow each line through the diff from REV")
     parser.add_argument("--count", type=int, default=30, help="rows to add, half control and half data")
     parser.add_argument("--seed", type=int, default=1, help="fixes the bytes that shuf draws from")
     parser.add_argument("--table", type=Path, default=TABLE)
@@ -332,10 +390,17 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="print the rows instead of adding them")
     parser.add_argument("--first-id", type=int, default=0,
                         help="lowest id of the new rows, so that two draws made apart take separate ranges")
+    parser.add_argument("--add", metavar="FILE:LINE",
+                        help="append one row with the fault given by --new, and draw nothing")
+    parser.add_argument("--new", default="", help="the faulted text of the --add line")
+    parser.add_argument("--kind", choices=("control", "data"), help="kind of the --add row")
+    parser.add_argument("--unit", default="", help="unit of the --add row, when the file name does not give it")
     args = parser.parse_args()
     root = args.root.resolve()
     if args.relocate:
-        return relocate(args.table, root)
+        return relocate(args.table, root, args.since)
+    if args.add:
+        return add_row(args, root)
     files = list(args.files)
     if args.units:
         files += unit_files(root, set(args.units.split(",")), args.skip)
