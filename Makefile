@@ -359,14 +359,15 @@ mutants:
 	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --equiv-timeout $(EQUIV_TIMEOUT) $(MUTANTS)
 
-# The proof of every equivalent row of the fault table on this tree, one row
-# per job, each in its own folder of build/mutants-equiv
+# The proof of every equivalent row of the fault table on this tree, or of the
+# rows named in MUTANTS, one row per job, each in its own folder of
+# build/mutants-equiv
 EQUIV_TIMEOUT ?= 1200
 
 mutants-equiv:
 	$(call require,yosys yosys-abc eqy sby)
-	TMPDIR=/tmp $(PYTHON) dv/mutants/equiv.py --all --out $(BUILD)/mutants-equiv --jobs $(JOBS) \
-	  --timeout $(EQUIV_TIMEOUT)
+	TMPDIR=/tmp $(PYTHON) dv/mutants/equiv.py $(if $(strip $(MUTANTS)),$(MUTANTS),--all) \
+	  --out $(BUILD)/mutants-equiv --jobs $(JOBS) --timeout $(EQUIV_TIMEOUT)
 
 # -------------------------------------------------------------------- layout
 
