@@ -151,11 +151,12 @@ def prove_equiv(row, root, proof, work, timeout):
 # one that has a reset in only one design starts free in the other. The check
 # asserts that the outputs agree from step 1 on, an output named in care only
 # while its condition holds (a write address while its enable is high), and
-# that every register agrees from step SETTLE on, or always in mode prove
-# without a settle. An excluded register is held to the relation instead.
-# Mode bmc checks this up to the depth only, which is no proof. Mode prove
-# proves it for ever, by k-induction or with ABC's dprove, and a later reset
-# starts the same argument again. The outputs of step 0 are not compared: the
+# that every register agrees in every step, or from step SETTLE on where the
+# file gives one. An excluded register is held to the relation instead.
+# k-induction or ABC's dprove proves this for ever, and a later reset starts
+# the same argument again. With a settle step, an induction of SETTLE + 1
+# steps closes, because two designs with equal registers and the same
+# next-state logic stay equal. The outputs of step 0 are not compared: the
 # whole block is in reset then, so every register that sees them takes its
 # reset value, and the memories' write enables come from registers that are
 # in reset. A reset value that reaches an output combinationally (a write
@@ -197,18 +198,18 @@ def prove_reset(row, root, spec, work, timeout):
     top = spec["top"]
     files = spec["files"].split()
     params = "".join(f"chparam -set {item.replace('=', ' ')} {top}\n" for item in spec.get("params", "").split())
-    mode = spec.get("mode", "bmc")
+    mode = spec.get("mode", "prove")
     unknown = sorted(set(spec) - {"top", "files", "params", "mode", "settle", "depth", "exclude", "relation", "care",
                                   "shared", "engine"})
     if unknown:
         return ERROR, "unknown key " + ", ".join(unknown)
     if spec.get("shared", "0") not in ("0", "1"):
         return ERROR, "shared is neither 0 nor 1"
-    settle = int(spec.get("settle", "1"))
-    depth = int(spec.get("depth", str(settle + 2)))
+    settle = int(spec.get("settle", "0"))
+    depth = int(spec.get("depth", str(settle + 1)))
     exclude = spec.get("exclude", "").split()
-    if mode not in ("bmc", "prove"):
-        return ERROR, f"mode {mode} is neither bmc nor prove"
+    if mode != "prove":
+        return ERROR, f"mode {mode}: a bounded check proves nothing, so only mode prove runs"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -292,21 +293,17 @@ def prove_reset(row, root, spec, work, timeout):
     # unchanged logic instead of comparing them. Without it, the induction
     # of rft_pqual had no answer after five minutes.
     shared = spec.get("shared", "0") == "1"
-    if shared and mode != "prove":
-        return ERROR, "shared needs mode prove"
     always = "1'b1" if shared else "started"
     for name in sorted(registers["gold"]):
         if name in exclude and relation:
             continue
-        settled = mode == "prove" and "settle" not in spec
-        check = always if name in exclude or settled else f"started && step >= {settle}"
+        check = f"started && step >= {settle}" if settle and name not in exclude else always
         lines.append(f"    if ({check}) assert ({signals[('gold', name)]} == {signals[('gate', name)]});")
     if relation:
         lines.append(f"    if ({always}) assert ({relation});")
-    if mode == "prove":
-        # Induction starts in any state. The counter can only be 0 before
-        # the first step, and the designs leave a reset in their reset state.
-        lines.append("    assert (started == (step != 8'd0));")
+    # Induction starts in any state. The counter can only be 0 before the
+    # first step, and the designs leave a reset in their reset state.
+    lines.append("    assert (started == (step != 8'd0));")
     lines += ["  end", "endmodule", ""]
     (work / "reset_check.v").write_text("\n".join(lines))
 
@@ -319,7 +316,7 @@ def prove_reset(row, root, spec, work, timeout):
     engine = spec.get("engine", "smtbmc yices")
     if engine == "abc dprove":
         return prove_dprove(steps, work, timeout)
-    sby = ["[options]", f"mode {mode}", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
+    sby = ["[options]", "mode prove", f"depth {depth}", "", "[engines]", engine, "", "[script]"]
     sby += steps + ["", "[files]", "gold", "gate", "reset_check.v", ""]
     (work / "reset.sby").write_text("\n".join(sby))
     try:
