@@ -611,16 +611,24 @@ of the row on the pair, and each must pass:
   ``proc`` on the loops of the output scheduler.
 * ``dv/mutants/eqy/ID.reset`` runs SymbiYosys on a wrapper that holds both
   designs, flattened, with every register made an output. Both are in reset
-  in step 0 and get the same inputs after it, and registers without a reset
-  start at zero. The outputs must agree from step 1 (an output listed in
+  in step 0 and get the same inputs after it. A register without a reset in
+  both designs starts at any value, the same in both, and one with a reset in
+  only one of them (a row that replaces a reset value by a hold) starts at any
+  value in the other. The outputs must agree from step 1 (an output listed in
   ``care`` only while its condition holds, such as a write address beside its
-  enable). With ``mode = bmc``, which is only for a row that changes a reset
-  value, every register must agree from step ``settle`` on. The two designs
-  then have the same next-state logic and the same state, so they stay equal.
-  With ``mode = prove`` the registers must agree in every step, or match by
-  ``relation`` where ``exclude`` names them, and k-induction proves it for
-  every step after reset.
-* ``shared = 1`` (with ``mode = prove``) also compares the registers and the
+  enable). The registers must agree in every step, or match by ``relation``
+  where ``exclude`` names them, and k-induction of ``depth`` steps proves it
+  for every step after reset. A relation names a register or output as
+  ``gold_NAME`` or ``gate_NAME`` and the step count as ``step``. For a row
+  that changes a reset value, ``settle`` lets the registers differ before
+  that step, and an induction of ``settle`` + 1 steps closes the proof,
+  because two designs with the same state and next-state logic stay equal.
+  ``mode`` must be ``prove``, because a bounded check proves nothing past its
+  last step.
+* Sections ``[reset NAME]`` after ``[reset]`` are further builds of the same
+  proof, and their keys replace those of ``[reset]`` (``params =
+  TRACKS_PER_LANE=2``). Every build must pass.
+* ``shared = 1`` also compares the registers and the
   relation in the reset step. The equalities then hold with no condition, so
   the solver merges the two copies of the unchanged logic. Without it, the
   induction of ``rft_pqual`` had no answer after five minutes, and with it
@@ -628,12 +636,9 @@ of the row on the pair, and each must pass:
 * ``engine = abc dprove`` skips SymbiYosys. The script prepares the wrapper
   as SymbiYosys prepares a model for ABC, writes it as AIGER and runs ABC's
   dprove, which merges the registers that agree in both designs and proves
-  every assertion from reset. Only "Networks are equivalent" passes. M013
-  needs it, because the smtbmc induction of ``rft_agc`` had no answer.
-* A register listed in ``free`` of an ``ID.reset`` file starts at any value
-  in both designs instead of zero. We use it for a row that replaces a reset
-  value by a hold of the register, because a zero start would give the held
-  register its old reset value and prove nothing.
+  every assertion from reset. Only "Networks are equivalent" passes. M006,
+  M013 and M104 need it, because the smtbmc induction of ``rft_eq`` and
+  ``rft_agc`` had no answer within minutes.
 
 The outputs of the reset step itself are not compared, because every
 register of the block is in reset then and no memory is written. A missing

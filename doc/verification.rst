@@ -1872,10 +1872,12 @@ killed by ``fe_detect_edges`` (``dv/units/fe/tb_fe_env.sv``). That test steps
 each track between two levels at settings where a filter crosses its
 threshold within a few units of 2^−8 h, and it checks every TA and DROPOUT
 event against the chapter's filter arithmetic.
-The rows that change only a reset value (M002, M006, M035, M047) are proved by
-a bounded check from reset, and M016 (a state moved to an unused code), M054
+Of the rows that change only a reset value, M002 and M035 are proved from
+reset by k-induction and M006 by ABC's dprove, and M047 is not equivalent at
+its unit's ports (see below). M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
-lane by k-induction over both designs with a map of the changed register.
+lane are proved by k-induction over both designs with a map of the changed
+register.
 M038 and M042 were proved before at four tracks a lane only, and now also at
 two and three. ``make mutants`` ran the 29 rows in CI, all killed, in 2 min 9 s with
 ``JOBS=2`` on a machine shared with other jobs (an earlier run of 28 rows
@@ -1883,16 +1885,17 @@ took 3 min 23 s with ``JOBS=2`` and 10 min 21 s with ``JOBS=1``). It was not
 timed on eight cores.
 M041 widens the qualifier's state field by a bit that stays 0 and moves
 every later field of the ring word up by one. ``M041.reset`` proves it by
-k-induction with each 119-bit ring entry of the changed design mapped onto the
-118-bit entry of the original and the new bit held at 0 (``shared = 1``,
-bitwuzla, 3 s). M013 resets the gain unit's code last sent of ring stage 3 to
-all ones. That code is compared only while the slot's fresh flag is low, and a
-used fresh slot always sends and stores its codes, so no test can see it.
-``M013.reset`` states this as a relation over the ring (fresh flags equal, and
-codes equal where the flag is low) with every other register equal, and ABC's
-dprove proves it from reset in about 12 s. The k-induction of the same
-wrapper was stopped without an answer after 9 min with yices and 4 min with
-bitwuzla, and abc pdr kept timing out on one assertion.
+k-induction with each 132-bit ring entry of the changed design mapped onto the
+131-bit entry of the original and the new bit held at 0 (``shared = 1``,
+bitwuzla), at two, three and four tracks a lane. M013 resets the gain unit's
+code last sent of ring stage 3 to all ones. That code is compared only while
+the slot's fresh flag is low, and a used fresh slot always sends and stores
+its codes, so no test can see it. ``M013.reset`` states this as a relation
+over the ring (fresh flags equal, and codes equal where the flag is low) with
+every other register equal, and ABC's dprove proves it from reset at two,
+three and four tracks a lane. The k-induction of the same wrapper was stopped
+without an answer after 9 min with yices and 4 min with bitwuzla, and abc pdr
+kept timing out on one assertion.
 ``flow.rst`` describes the three kinds of proof.
 
 The rewritten qualifier, timing and gain units got ten rows (M100 to M109,
@@ -1906,11 +1909,11 @@ because its narrower ring word does not build.
 ====== ====== ======= ============================================================
 Row    Unit   Kind    Result
 ====== ====== ======= ============================================================
-M100   itr    control proved from reset (``M100.reset``)
+M100   itr    control proved from reset by k-induction (``M100.reset``)
 M101   agc    control killed by ``agc_loop_1`` (the checker's reset assertion)
 M102   agc    control killed by ``agc_loop_1``
 M103   agc    control killed by ``agc_loop_1``
-M104   agc    control proved from reset with the register free (``M104.reset``)
+M104   agc    control proved from reset by dprove, register free (``M104.reset``)
 M105   itr    data    killed by ``itr_restart``
 M106   itr    data    killed by ``itr_loop_1``
 M108   pqual  data    killed by ``itr_acq_1``
@@ -2002,7 +2005,44 @@ changed, was the only one that needed a change. Its proof is the same
 but Yosys's own reader was still in ``proc`` on the scheduler's loops when
 the 1,200 s limit ended it, so ``M059.equiv`` now reads the RTL with
 read_slang. M100's NCO has changed since its first proof, and its proof from
-reset still holds with the same settle step. No row's line moved.
+reset still holds. No row's line moved.
+
+The proofs from reset are unbounded. Both designs are in reset in step 0, a
+register without a reset in both starts at any value, the same in both, and
+a register that a row leaves without its reset starts at any value in the
+changed design. M002, M035, M041 and M100 are proved by k-induction, and
+M006, M013 and M104 by ABC's dprove, because k-induction had no answer
+within minutes on ``rft_eq`` and ``rft_agc``. M002, M006, M013, M035, M041
+and M104 are proved at two, three and four tracks a lane (the ``[reset
+tpl2]`` and ``[reset tpl3]`` sections of their files), M006 at the default
+of ten equalizer taps only. M100's unit has no parameter.
+
+M047 is not equivalent at the ports of ``rft_ppp_corr``, so it stays a
+survivor. The changed ``keep_r1`` keeps its kept event through reset, and
+the event goes round the ring of four until the slot's ENABLE is low or a
+codeword's bit 0 arrives. The check, run with these inputs fixed, gives:
+
+============ ==================================================================
+Stimulus     ``keep_r1`` holds a valid kept event at reset. Tracks 0 and 3 are
+             enabled from the third cycle after reset, when track 3's first
+             decoded bit arrives as the last bit of a codeword (``in_cw`` 1,
+             ``in_bitpos`` 63, ``in_y`` 190). Two more bits of track 3
+             follow, four and eight cycles later, with ``in_cw`` 0.
+Expected     At the close of that codeword (``corr_close`` for track 3, cycle
+             17), ``corr_keep_metric`` is 24, the event of the new bits.
+Seen         ``corr_keep_metric`` is 2072, the event left from before reset.
+============ ==================================================================
+
+Whether the lane can give the unit a stream that starts inside a codeword
+so soon after reset was not checked, and no proof covers the lane. A unit
+test can kill the row with a reset taken while a kept event sits in
+``keep_r1``, followed by this stimulus.
+
+The proofs of these eight rows were rewritten on this tree and timed only in
+``make mutants-equiv MUTANTS="M002 M006 M013 M035 M041 M047 M100 M104"
+JOBS=8``, which took 400 s at a load average of 50 to 75 from other jobs
+and used 194 s of processor time in all (185 s user, 9 s system). The table
+gives each row's time in that run in the first column.
 
 Each row was first proved on its own on one core
 (``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), and
@@ -2029,26 +2069,26 @@ phase and the eqy rows share the eight cores.
 ====== ====== ================================== ========= ==========
 Row    Unit   Proof files                        Alone     In target
 ====== ====== ================================== ========= ==========
-M002   sova   ``M002.reset``                     11 s      43 s
-M006   eq     ``M006.reset``                     7 s       30 s
-M013   agc    ``M013.reset`` (dprove)            19 s      81 s
+M002   sova   ``M002.reset`` (3 builds)          391 s     not run
+M006   eq     ``M006.reset`` (dprove, 3 builds)  399 s     not run
+M013   agc    ``M013.reset`` (dprove, 3 builds)  316 s     not run
 M014   sova   ``M014.eqy``                       547 s     641 s
 M016   ctrl   ``M016.reset``                     4 s       21 s
 M019   itr    ``M019.eqy``                       233 s     444 s
 M020   eq     ``M020.eqy``                       785 s     775 s
-M035   wfmt   ``M035.reset``                     7 s       18 s
+M035   wfmt   ``M035.reset`` (3 builds)          239 s     not run
 M038   wfmt   ``M038.eqy`` and two ``.reset``    286 s     74 s
 M039   tdet   ``M039.eqy``                       251 s     67 s
 M040   itr    ``M040.eqy``                       12 s      4 s
-M041   pqual  ``M041.reset``                     9 s       19 s
+M041   pqual  ``M041.reset`` (3 builds)          150 s     not run
 M042   wfmt   ``M042.eqy`` and two ``.reset``    362 s     71 s
 M044   ppp    ``M044.eqy``                       210 s     39 s
-M047   ppp    ``M047.reset``                     7 s       20 s
+M047   ppp    ``M047.reset`` (fails)             83 s      not run
 M054   ppp    ``M054.reset``                     64 s      111 s
 M058   lregs  ``M058.equiv``                     9 s       8 s
 M059   out    ``M059.equiv`` (read_slang)        182 s     139 s
-M100   itr    ``M100.reset``                     6 s       9 s
-M104   agc    ``M104.reset``                     6 s       14 s
+M100   itr    ``M100.reset``                     41 s      not run
+M104   agc    ``M104.reset`` (dprove, 3 builds)  333 s     not run
 ====== ====== ================================== ========= ==========
 
 Status and known issues
