@@ -2042,7 +2042,11 @@ The proofs of these eight rows were rewritten on this tree and timed only in
 ``make mutants-equiv MUTANTS="M002 M006 M013 M035 M041 M047 M100 M104"
 JOBS=8``, which took 400 s at a load average of 50 to 75 from other jobs
 and used 194 s of processor time in all (185 s user, 9 s system). The table
-gives each row's time in that run in the first column.
+gives each row's time in that run in the first column. The machine, not the
+solvers, sets these times: run four at once with ``python3
+dv/mutants/equiv.py ID --jobs 1`` at a load average of 40 to 60, M002, M006,
+M013 and M104 took 256, 268, 181 and 208 s but used only 39, 56, 25 and 28 s
+of processor time.
 
 Each row was first proved on its own on one core
 (``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), and
