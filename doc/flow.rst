@@ -658,7 +658,7 @@ proof file, an undecided partition or proof, or a time-out fails it. ``make
 mutants`` reruns the proofs of every equivalent row, each row with one job.
 
 ``make mutants-equiv`` runs ``equiv.py --all``, which takes every row whose
-status is ``equivalent``. It first checks that the row's old text is still at
+status is ``equivalent``, or the rows named in ``MUTANTS``. It first checks that the row's old text is still at
 the row's line. A row whose text moved is reported with its new line, and
 ``python3 dv/mutants/draw.py --relocate`` then updates the table. A row whose
 text is gone leaves the table. The status must name exactly the row's proof
