@@ -95,9 +95,10 @@ tgt_mu6_default     Track 19 reads rows 5 to 7 with 11 wrong bits with target
                     wrong bit
 =================== ===========================================================
 
-The one-lane lines at TGT_MU 4 to 8 read every row as written, so the wrong
-bits come from the adaptation at the clamped step on some tracks and seeds,
-not from a step below 8.
+With CTX_EN on and TGT_EN off both seeds read every row as written, and so
+do the one-lane lines at TGT_MU 4 to 8. The wrong bits therefore come from
+target adaptation at the step of 2^−8 on some tracks and seeds, not from a
+step below 8.
 
 ``vga_range_high`` carries the tag as well and passes on the current tree.
 ``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
