@@ -87,16 +87,16 @@ Test                Reason
 =================== ===========================================================
 tgt_mu4_default     Track 17 reads row 0 with one wrong bit with target
                     adaptation on (seed 76). TGT_MU 8 gives the same bit, and
-                    the same run with the statistics engine off reads no
-                    wrong bit
+                    a copy of the test with the statistics engine off reads
+                    no wrong bit
 tgt_mu6_default     Track 19 reads rows 5 to 7 with 11 wrong bits with target
                     adaptation on (seed 77). TGT_MU 7 and 8 give the same 11,
-                    and the same run with the statistics engine off reads no
-                    wrong bit
+                    and a copy of the test with the statistics engine off
+                    reads no wrong bit
 =================== ===========================================================
 
-With CTX_EN on and TGT_EN off both seeds read every row as written, and so
-do the one-lane lines at TGT_MU 4 to 8. The wrong bits therefore come from
+A copy of the test with CTX_EN on and TGT_EN off read every row as written
+at both seeds, and so do the one-lane lines at TGT_MU 4 to 8. The wrong bits therefore come from
 target adaptation at the step of 2^−8 on some tracks and seeds, not from a
 step below 8.
 
