@@ -654,7 +654,8 @@ segment and writes no dumps.
        of track 0 intact and with SYNC, LATE_DROP 0 on both tracks, one
        SYNC_MISS on track 1. flywheel_lead_l1 also runs with ``_s2`` and
        ``_s3`` (``@slow``), from leads of 87 and 89
-   * - pre_straddle_50_l1, pre_straddle_80_l1, pre_straddle_b1_50_l1
+   * - pre_straddle_50_l1, pre_straddle_80_l1, pre_straddle_b1_50_l1,
+       pre_straddle_b1_80_l1
      - 1 lane, tracks 1 to 3 off
      - 16 sectors of one track on the reference channel (below) at 50 or 80 Mb/s,
        gain loop on, PRE_CFG.DET_BLOCKS 0 (1 in the ``b1`` lines),
@@ -691,8 +692,9 @@ one for which :doc:`units/itr` gives its recommended gains: the target
 (40, 1, −34) at every rate, PRE_AMP = 148 and ERR_MIN = 2. The head has one
 amplitude at every rate, the equalizer is designed by least squares for the
 fixed target from the head's pulse scaled to PRE_AMP, as the zero-gain start
-scales it, and the other settings are those of the loop tests. The head's isolated transitions clip at the ADC, so every row of these
-tests may carry erased groups. pre_straddle_50_l1, pre_straddle_80_l1 and
+scales it, and the other settings are those of the loop tests. The head's
+isolated transitions clip at the ADC, so every row of these tests may carry
+erased groups. pre_straddle_50_l1, pre_straddle_80_l1 and
 their ``_s2`` lines (``@slow``) lost one to three of 16 sectors on the
 qualifier that took any single qualifying block as the tone measurement,
 and the ``b1`` lines, with two qualifying blocks, lost none.
