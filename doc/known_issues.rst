@@ -47,9 +47,10 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 judge
 Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
                                                 on one lane at three seeds each, with the
-                                                gain tests at ±6 dB at 50 Mb/s: worst bits
+                                                gain tests at ±6 dB at 50 Mb/s and the
+                                                reference channel at 80 Mb/s: worst bits
                                                 114, 124 and 122, no late track of 108, 132
-                                                and 108 (``make lock``)
+                                                and 120 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
                                                 98.2% of branches, six builds, 168 of 168
@@ -78,9 +79,30 @@ reciprocal, would be the next step. This is listed after two attempts.
 Failing tests
 -------------
 
-No test is tagged ``@known``. ``ramp_full_s3``, ``lms_converge_s3`` and
-``stat_race_l1_s3`` left the list in this release, each for the reason in
-:doc:`verification`.
+These tests are tagged ``@known``. They run in ``make test`` and are
+reported there without failing it.
+
+=================== ===========================================================
+Test                Reason
+=================== ===========================================================
+tgt_mu4_default     Track 17 reads row 0 with one wrong bit with target
+                    adaptation on (seed 76). TGT_MU 8 gives the same bit, and
+                    a copy of the test with the statistics engine off reads
+                    no wrong bit
+tgt_mu6_default     Track 19 reads rows 5 to 7 with 11 wrong bits with target
+                    adaptation on (seed 77). TGT_MU 7 and 8 give the same 11,
+                    and a copy of the test with the statistics engine off
+                    reads no wrong bit
+=================== ===========================================================
+
+A copy of the test with CTX_EN on and TGT_EN off read every row as written
+at both seeds, and so do the one-lane lines at TGT_MU 4 to 8. The wrong bits therefore come from
+target adaptation at the step of 2^−8 on some tracks and seeds, not from a
+step below 8.
+
+``vga_range_high`` carries the tag as well and passes on the current tree.
+``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
+in this release, each for the reason in :doc:`verification`.
 
 Budget lines
 ------------
@@ -197,8 +219,8 @@ complete frame                   register a quarter or four times the true
 Fault table
 -----------
 
-``dv/mutants/mutants.tsv`` holds 81 rows: 55 killed, 23 proved equivalent,
-M009 and M118 waived, and M134 survived. ``make mutants`` runs every row in
+``dv/mutants/mutants.tsv`` holds 81 rows: 55 killed, 22 equivalent, M009
+and M118 waived, and M047 and M134 survived. ``make mutants`` runs every row in
 CI (see the verification chapter for its counts and time).
 
 * M009 and M118 are waived. Each makes a loop count down from 0 against an
@@ -215,10 +237,16 @@ CI (see the verification chapter for its counts and time).
   their macro tiling, so a proof has to cover the whole detector back end
   with its memories. The row stays in the table as survived, and ``make
   mutants`` counts it without failing.
-* M002, M006, M035, M047, M100 and M104 change or hold a register at reset,
-  and their proofs are bounded checks from reset (``mode = bmc``) that every
-  register of both designs agrees from a settle step of 2 to 10 cycles on.
-  M013 and M041 are proved at four tracks per lane only.
+* M047 survives. Its proof from reset fails, because the changed
+  ``keep_r1`` keeps a kept event through reset and the event can reach
+  ``corr_keep_metric`` (the verification chapter gives the case). A unit
+  test with a reset taken while a kept event sits in ``keep_r1`` could kill
+  it, and none has been written yet. The row stays in the table as survived.
+* M041's proof fails on this tree. ``M041.reset`` maps each 132-bit ring
+  entry of the changed qualifier onto the 131-bit entry of the original, and
+  the even-block test of the tone has grown the entry to 153 bits, so the
+  map no longer fits and the induction fails. ``make mutants`` fails on it
+  until the map is brought up to the new entry.
 * A proof holds for the tree it ran on. ``make mutants`` reruns every proof,
   so a change to a file with an equivalent row shows up there.
 * The eqy proofs of M014, M019, M020, M038, M039, M042, M044 and M128 take
