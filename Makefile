@@ -163,8 +163,10 @@ lint-sw:
 
 # --------------------------------------------------------------------- tests
 
+# Without TESTS the model's own tests run first
 test:
 	$(call require,$(SIM))
+	$(if $(strip $(TESTS)),,$(PYTHON) -m pytest -q -p no:cacheprovider dv/model)
 	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
 test-all:

@@ -448,7 +448,8 @@ These are the figures of ``make test TESTS=itr_ratios``.
 Tests of the model
 ------------------
 
-``python3 -m pytest dv/model`` checks the model against independent
+``python3 -m pytest dv/model``, which ``make test`` runs before the
+testbench when no test is named, checks the model against independent
 computations and against the worked examples of the chapters. The Farrow
 interpolator is compared with the chapter's cubic in real arithmetic within
 0.67 LSB, which is what the roundings of v, t2, t1 and y can add up to, with
