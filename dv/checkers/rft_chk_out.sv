@@ -86,9 +86,27 @@ module rft_chk_out #(
   logic [11:0] chk_base;
   logic chk_base_any;
 
+  // A segment that opens the first row after R returned to 0 starts a new
+  // pass, whose row 0 may repeat the tracks of the pass before.
+  logic chk_passes[$];
+  logic chk_pass_due;
+  logic chk_new_pass;
+
   always_comb begin
     chk_base_any = chk_bases.size() != 0;
     chk_base = chk_base_any ? chk_bases[0] : 12'd0;
+    chk_new_pass = chk_passes.size() != 0 && chk_passes[0];
+  end
+
+  // A lane may pop a late segment of another slot while it reads beats 0
+  // to 3, so only the pop with the read of beat 4 ends a segment read.
+  int chk_reads_done;
+
+  always_comb begin
+    chk_reads_done = 0;
+    for (int l = 0; l < NL; l++) begin
+      if (seg_rd_req[l] && seg_rd_beat[l*3+:3] == 3'd4 && seg_pop[l]) chk_reads_done++;
+    end
   end
   assign chk_row = m_axis_tuser[TU_ROW_LSB+:ROW_W] + chk_base;
   assign chk_beat = m_axis_tuser[TU_BEAT_LSB+:BEAT_W];
@@ -118,7 +136,7 @@ module rft_chk_out #(
 
   assign chk_new_seg = chk_handshake && chk_beat == 3'd0;
   assign chk_new_row = chk_new_seg && (!chk_any || chk_row != chk_seg_row ||
-      chk_track <= chk_seg_track);
+      chk_track <= chk_seg_track || chk_new_pass);
   assign chk_same_fields = ~(((1 << BEAT_W) - 1) << TU_BEAT_LSB);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -132,6 +150,8 @@ module rft_chk_out #(
       chk_latched <= 1'b0;
       chk_read_segs <= 0;
       chk_sent_segs <= 0;
+      chk_pass_due <= 1'b1;
+      chk_passes.delete();
       for (int l = 0; l < NL; l++) chk_lane_beat[l] <= 0;
       chk_bases.delete();
     end else begin
@@ -158,9 +178,17 @@ module rft_chk_out #(
           chk_lane_beat[l] <= seg_rd_beat[l*3+:3] == 3'd4 ? 0 : int'(seg_rd_beat[l*3+:3]) + 1;
         end
       end
-      chk_read_segs <= chk_read_segs + $countones(seg_rd_req & seg_pop);
-      if (seg_start) chk_bases.push_back(seg_start_base);
-      if (chk_handshake && m_axis_tlast && chk_base_any) void'(chk_bases.pop_front());
+      chk_read_segs <= chk_read_segs + chk_reads_done;
+      if (row_idle) chk_pass_due <= 1'b1;
+      else if (seg_start && chk_latched) chk_pass_due <= 1'b0;
+      if (seg_start) begin
+        chk_bases.push_back(seg_start_base);
+        chk_passes.push_back(chk_latched && chk_pass_due);
+      end
+      if (chk_handshake && m_axis_tlast && chk_base_any) begin
+        void'(chk_bases.pop_front());
+        void'(chk_passes.pop_front());
+      end
     end
   end
 
@@ -228,11 +256,11 @@ module rft_chk_out #(
   // rows in order, tracks in order within a row
   a_track_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_new_seg && chk_any && chk_row == chk_seg_row |-> chk_track > chk_seg_track)
+      chk_new_seg && chk_any && chk_row == chk_seg_row && !chk_new_pass |-> chk_track > chk_seg_track)
   else $error("row %0d track %0d after track %0d", chk_row, chk_track, chk_seg_track);
   a_row_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_new_row && chk_any |-> chk_row > chk_seg_row || chk_row == '0)
+      chk_new_row && chk_any |-> chk_row > chk_seg_row || chk_row == '0 || chk_new_pass)
   else $error("row %0d after row %0d", chk_row, chk_seg_row);
 
   // a row discard always flags the next row sent, and only then

@@ -4,6 +4,9 @@ module rft_chk_top_stream (
     input logic        clk,
     input logic        rst_n,
     input logic        out_overflow,
+    input logic        row_idle,
+    input logic        row_latch,
+    input logic        seg_start,
     input logic [63:0] m_axis_tdata,
     input logic        m_axis_tvalid,
     input logic        m_axis_tready,
@@ -31,11 +34,28 @@ module rft_chk_top_stream (
   logic overflow_grace;
   logic overflow_row;
 
+  // Passes. The stream alone cannot tell a new pass, so the scheduler's
+  // return to row 0 is queued with the segments started after it. A pass
+  // starts at pass_row in the checker's own count, and a track takes that
+  // base until its first segment of the pass says otherwise, also when its
+  // first rows were dropped late.
+  logic pass_due;
+  logic latched;
+  logic passes[$];
+  int pass_row;
+  int pass_count;
+  int track_pass[32];
+
+  wire new_pass = accept && beat == 3'd0 && passes.size() != 0 && passes[0];
   wire [4:0] track = m_axis_tuser[4:0];
   wire [11:0] row = m_axis_tuser[TuRowLsb+:12];
-  wire first_of_sector = !based[track] || row == 12'd0;
-  wire base_zero_ok = last_row < 0 || int'(row) > last_row
-      || (int'(row) == last_row && int'(track) > last_track);
+  wire [31:0] pass_now = new_pass ? pass_count + 1 : pass_count;
+  wire [31:0] pass_base = new_pass ? last_row + 1 : pass_row;
+  wire in_pass = based[track] && track_pass[track] == int'(pass_now);
+  wire first_of_sector = !in_pass || row == 12'd0;
+  wire [31:0] zero_row = int'(pass_base) + int'(row);
+  wire base_zero_ok = last_row < 0 || int'(zero_row) > last_row
+      || (int'(zero_row) == last_row && int'(track) > last_track);
   wire may_rebase = row == 12'd0 || m_axis_tuser[TuOverflow];
   wire rebase = first_of_sector && !base_zero_ok && may_rebase;
 
@@ -48,7 +68,7 @@ module rft_chk_top_stream (
     if (int'(track) > last_track && m_axis_tuser[TuOverflow] == overflow_row) join_row = last_row;
     else join_row = last_row + 1;
     if (rebase) scheduler_row = join_row;
-    else if (first_of_sector) scheduler_row = int'(row);
+    else if (first_of_sector) scheduler_row = int'(zero_row);
     else scheduler_row = int'(row) + base[track];
   end
 
@@ -69,7 +89,23 @@ module rft_chk_top_stream (
       overflow_pending <= 1'b0;
       overflow_grace <= 1'b0;
       overflow_row <= 1'b0;
+      pass_due <= 1'b1;
+      latched <= 1'b0;
+      passes.delete();
+      pass_row   <= 0;
+      pass_count <= 0;
+      for (int t = 0; t < 32; t++) track_pass[t] <= 0;
     end else begin
+      if (row_latch) latched <= 1'b1;
+      else if (seg_start) latched <= 1'b0;
+      if (row_idle) pass_due <= 1'b1;
+      else if (seg_start && latched) pass_due <= 1'b0;
+      if (seg_start) passes.push_back(latched && pass_due);
+      if (accept && m_axis_tlast && passes.size() != 0) void'(passes.pop_front());
+      if (new_pass) begin
+        pass_row   <= int'(pass_base);
+        pass_count <= int'(pass_now);
+      end
       if (accept) begin
         beat <= m_axis_tlast ? 3'd0 : beat + 3'd1;
         if (beat == 3'd0) begin
@@ -77,6 +113,7 @@ module rft_chk_top_stream (
           last_row <= scheduler_row;
           last_track <= int'(track);
           based[track] <= 1'b1;
+          track_pass[track] <= int'(pass_now);
           base[track] <= scheduler_row - int'(row);
         end
       end

@@ -144,7 +144,12 @@ bind rft_lane rft_chk_top_dec #(
     .sova_flags(u_sova.sova_flags)
 );
 
-bind rft_out rft_chk_top_stream u_chk_top_stream (.*);
+bind rft_out rft_chk_top_stream u_chk_top_stream (
+    .row_idle (out_do_idle),
+    .row_latch(out_do_latch),
+    .seg_start(out_start),
+    .*
+);
 
 // memory addresses stay inside each array
 bind rft_ram_1r1w rft_chk_ram_1r1w #(

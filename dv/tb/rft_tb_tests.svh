@@ -1132,6 +1132,7 @@ task automatic run_test();
       if (!found) run_saturate_test(found);
       if (!found) run_stat_test(test_name, found);
       if (!found) run_review_test(found);
+      if (!found) run_corner_test(found);
       if (!found) fail($sformatf("unknown test %s", test_name));
     end
   endcase

@@ -395,6 +395,7 @@ module rft_tb_top #(
   `include "rft_tb_tests_review.svh"
   `include "rft_tb_tests_saturate.svh"
   `include "rft_tb_tests_servo.svh"
+  `include "rft_tb_tests_corner.svh"
 
   // The gate-level run sees the ports alone, so the probes of internal
   // streams are left out there.

@@ -64,6 +64,8 @@ class CodewordBit:
     flags: int
     seg_flags: int
     parity: int
+    # flags carried in from mark, training and preamble decisions
+    carried: int = 0
 
 
 @dataclass
@@ -192,7 +194,7 @@ class FramingTrack:
             if parity == PAR_FAIL:
                 events.append(EVT_PARITY_FAIL)
         words.append(CodewordBit(self.row, self.bitpos, bit, rel, flags | self.carry,
-                                 seg_flags, parity))
+                                 seg_flags, parity, self.carry & ~flags))
         self.carry = 0
         self.bitpos += 1
         if self.bitpos == CW_BITS:

@@ -134,8 +134,9 @@ class PostTrack:
             self.kept = None
             self.flagged = False
         # an erased or frozen decision anywhere in the codeword rules out
-        # every correction of it
-        if word.flags & (FLAG_ERASE | FLAG_FREEZE):
+        # every correction of it, but flags carried in from the mark or
+        # training decisions before bit 0 do not count
+        if word.flags & ~word.carried & (FLAG_ERASE | FLAG_FREEZE):
             self.flagged = True
         best = None
         for index, event in enumerate(events):
