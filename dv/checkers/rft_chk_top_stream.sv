@@ -46,7 +46,9 @@ module rft_chk_top_stream (
   int pass_count;
   int track_pass[32];
 
-  wire new_pass = accept && beat == 3'd0 && passes.size() != 0 && passes[0];
+  logic pass_head;
+  always_comb pass_head = passes.size() != 0 && passes[0];
+  wire new_pass = accept && beat == 3'd0 && pass_head;
   wire [4:0] track = m_axis_tuser[4:0];
   wire [11:0] row = m_axis_tuser[TuRowLsb+:12];
   wire [31:0] pass_now = new_pass ? pass_count + 1 : pass_count;

@@ -100,7 +100,7 @@ task automatic test_apb_reset_hold();
   clear_plan();
   for (int kind = 0; kind < 3; kind++) begin
     for (int early = 0; early < 2; early++) begin
-      for (int fall = 0; fall < (early ? 1 : 2); fall++) begin
+      for (int fall = 0; fall < (early != 0 ? 1 : 2); fall++) begin
         for (int low = 1; low <= 6; low++) begin
           int           g = int'(pick.below(NT));
           logic  [17:0] addr;
@@ -132,7 +132,7 @@ task automatic test_apb_reset_hold();
               "%s of %05h, %s, rst_n low for %0d cycles",
               is_write ? "write" : "read",
               addr,
-              early ? "setup phase in the last cycle of reset" : $sformatf(
+              early != 0 ? "setup phase in the last cycle of reset" : $sformatf(
                   "rst_n falling in S + %0d", fall
               ),
               low
@@ -554,9 +554,10 @@ task automatic test_fe_hold_band();
   // every change on the AFE bus in the track's next slot, and no other
   foreach (expected_codes[i]) begin
     bit found = 1'b0;
-    foreach (hold_update_cycle[j])
-    if (hold_update_cycle[j] == expected_cycles[i] && hold_update_code[j] == expected_codes[i])
-      found = 1'b1;
+    foreach (hold_update_cycle[j]) begin
+      if (hold_update_cycle[j] == expected_cycles[i] && hold_update_code[j] == expected_codes[i])
+        found = 1'b1;
+    end
     if (!found) begin
       mismatches++;
       if (mismatches <= 8)
@@ -571,9 +572,10 @@ task automatic test_fe_hold_band();
     bit found = 1'b0;
     if (hold_update_cycle[j] < longint'(first_frame) * FRAME_LEN + 8) continue;
     if (hold_update_cycle[j] >= hold_on_at[0]) continue;
-    foreach (expected_cycles[i])
-    if (hold_update_cycle[j] == expected_cycles[i] && hold_update_code[j] == expected_codes[i])
-      found = 1'b1;
+    foreach (expected_cycles[i]) begin
+      if (hold_update_cycle[j] == expected_cycles[i] && hold_update_code[j] == expected_codes[i])
+        found = 1'b1;
+    end
     if (!found) begin
       mismatches++;
       if (mismatches <= 8)
