@@ -44,6 +44,30 @@ def test_new_sector_ahead_of_its_old_rows_is_out_of_order():
     assert out.check_order(stream(rows))
 
 
+# Track 1 reads rows 0 to 3 in a first pass. Nothing takes part afterwards,
+# so the next sector starts a new pass at row 0, in which track 1 finds its
+# mark late, with B = 0, and sends only its rows 2 and 3.
+NEW_PASS = [[(0, 0, False), (1, 0, False)], [(0, 1, False), (1, 1, False)],
+            [(1, 2, False)], [(1, 3, False)],
+            [(0, 0, False)], [(0, 1, False)], [(0, 2, False), (1, 2, False)],
+            [(0, 3, False), (1, 3, False)]]
+
+
+def test_late_rows_of_a_new_pass_are_in_order():
+    assert out.check_order(stream(NEW_PASS)) == []
+
+
+def test_late_rows_within_a_pass_are_out_of_order():
+    # track 0 goes on from row 3 to row 4 across the point where the new
+    # pass would start, so there was none
+    rows = [list(members) for members in NEW_PASS]
+    rows[4] = [(0, 4, False)]
+    rows[5] = [(0, 5, False)]
+    rows[6] = [(0, 6, False), (1, 2, False)]
+    rows[7] = [(0, 7, False), (1, 3, False)]
+    assert out.check_order(stream(rows))
+
+
 def test_both_sectors_are_compared_in_order():
     expected = {0: model_of([(900 + row, row) for row in range(6)]),
                 1: model_of([(900, 0), (950, 1), (960, 0), (990, 1)])}

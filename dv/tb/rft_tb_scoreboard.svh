@@ -37,6 +37,7 @@ class rft_tb_scoreboard;
   int            row_limit[int];
   bit            rebased[int];
   int            base[int];
+  bit            may_shift[int];
   // tracks that read several sectors in a phase, with the rows of each and
   // the index of the sector being sent
   int            sector_rows[int];
@@ -117,6 +118,7 @@ class rft_tb_scoreboard;
     row_limit.delete();
     rebased.delete();
     base.delete();
+    may_shift.delete();
     sector_rows.delete();
     last_user_row.delete();
     sector_index.delete();
@@ -215,6 +217,10 @@ class rft_tb_scoreboard;
     end
   endfunction
 
+  function bit in_order(int scheduler_row, int track);
+    return last_row < 0 || scheduler_row > last_row || (scheduler_row == last_row && track > last_track);
+  endfunction
+
   function void segment();
     bit [31:0] user = beat_user[0];
     int track = int'(user[4:0]);
@@ -226,6 +232,7 @@ class rft_tb_scoreboard;
     bit flywheel = user[TuTimeout] || user[TuUnsync];
     bit [63:0] hard = beat_data[0];
     bit [63:0] want;
+    bit shift;
     segments++;
     if (user[TuTimeout]) timeouts++;
 
@@ -238,6 +245,7 @@ class rft_tb_scoreboard;
       if (went_back) begin
         sector_index[track] = sector_index.exists(track) ? sector_index[track] + 1 : 1;
         base.delete(track);
+        may_shift.delete(track);
         rebased[track] = 1'b1;
       end
       last_user_row[track] = row;
@@ -246,18 +254,37 @@ class rft_tb_scoreboard;
     // r in TUSER. B is fixed by its first segment, which joins the current
     // row if the track order and OVERFLOW allow it and opens the next one
     // otherwise. The stream cannot tell a later row apart when no lower track
-    // sends in it, so the earliest row is taken.
+    // sends in it, so the earliest row is taken. The first segment need not
+    // be row 0, because rows that the track's own B = 0 put below the next
+    // row are dropped late, so B is never taken below 0.
+    //
+    // When no track takes part, the scheduler returns to row 0 and every B
+    // to 0, and the next sector starts a new pass. The stream shows that
+    // only as the next row, so we keep counting rows across passes, and the
+    // bases of the new pass are taken again from the first segment of every
+    // sector. A phase reads one sector per track unless sector_rows says
+    // otherwise, so no base is left over from an earlier pass.
     if (rebased.exists(track) && !base.exists(track)) begin
+      int join_row;
       if (last_row >= 0 && track > last_track && user[TuOverflow] == last_overflow)
-        base[track] = last_row - row;
-      else base[track] = last_row + 1 - row;
-      check(base[track] >= 0, $sformatf(
-            "track %0d row %0d: row base %0d below zero", track, row, base[track]));
+        join_row = last_row;
+      else join_row = last_row + 1;
+      base[track] = join_row > row ? join_row - row : 0;
+      may_shift[track] = join_row == last_row && join_row >= row;
     end
     scheduler_row = base.exists(track) ? row + base[track] : row;
 
+    // A first segment that joined the current row may have opened the next
+    // one instead, which a later segment of the track shows
+    shift = may_shift.exists(track) && may_shift[track];
+    if (shift && !in_order(scheduler_row, track) && in_order(scheduler_row + 1, track)) begin
+      base[track]++;
+      scheduler_row++;
+      may_shift[track] = 1'b0;
+    end
+
     // scheduler rows in order, tracks in order within a row
-    check(scheduler_row > last_row || (scheduler_row == last_row && track > last_track), $sformatf(
+    check(in_order(scheduler_row, track), $sformatf(
           "segment track %0d row %0d (scheduler row %0d) after track %0d scheduler row %0d",
           track,
           row,

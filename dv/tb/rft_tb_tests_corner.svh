@@ -595,33 +595,78 @@ endtask
 // Output checker cases
 //---------------------------------------------------------------------------
 
+// Pops of a lane while it reads beats 0 to 3 of a segment. Only the read of
+// beat 4 pops its own segment, so each of these drops another slot's segment.
+int read_pops[NUM_LANES];
+
+`ifndef RFT_TB_PORTS_ONLY
+generate
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_read_pops
+    initial read_pops[lane] = 0;
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_lane[lane].u_lane.seg_rd_req && u_dut.g_lane[lane].u_lane.seg_pop
+          && u_dut.g_lane[lane].u_lane.seg_rd_beat < 3'd4)
+        read_pops[lane]++;
+    end
+  end
+endgenerate
+`endif
+
+function automatic int all_read_pops();
+  int sum = 0;
+  foreach (read_pops[lane]) sum += read_pops[lane];
+  return sum;
+endfunction
+
+localparam int LatePopRounds = 16;
+
 // Two tracks, the second with a 16-bit resync mark before every second
 // codeword, so it falls behind by 16 bits every two rows, lags past the
-// skew limit and has its late segments dropped while the lane reads the
-// other slot's segments. The post-processor is on.
+// skew limit of 32 and has its late segments dropped. A late segment is
+// dropped while the lane reads the other slot's segment when the lag is a
+// whole number of codewords and a bit or two more, so the rounds start the
+// second track 0 to 15 bits after the first, which gives every lag modulo
+// 16 bits once. The post-processor is on.
 task automatic test_out_late_pop();
   int lagging = 1;
+  int pops_before;
+  int rounds_hit = 0;
   check(NT >= 2, "the late pop test needs two tracks");
   if (NT < 2) return;
   apb_write(global_addr(R_GLB_PPP_EVENT_BASE), 32'h1_01_01);
   apb_write(global_addr(R_GLB_PPP_EVENT_BASE + 12'h4), 32'h1_00_01);
   apb_write(global_addr(R_GLB_PPP_CFG), (1 << PppEnable) | (3 << 8) | 4);
   apb_write(global_addr(R_GLB_OUT_CFG), 32'h20);
-  clear_plan();
-  sb.corrections_ok = 1'b1;
-  for (int t = 0; t < NT; t++) begin
-    role[t] = RoleData;
-    rate[t] = 50.0;
-    codewords[t] = 14;
-    start_reg[t] = (t * 7717) % 65536;
+  for (int round = 0; round < LatePopRounds; round++) begin
+    int timeouts_before = sb.timeouts;
+    clear_plan();
+    for (int t = 0; t < NT; t++) begin
+      role[t] = RoleData;
+      rate[t] = 80.0;
+      codewords[t] = 12;
+      skew_bits[t] = 0;
+      resync_every[t] = 0;
+      start_reg[t] = (t * 7717) % 65536;
+    end
+    skew_bits[lagging] = round;
+    resync_every[lagging] = 2;
+    apb_write(count_addr(lagging, EVT_LATE_DROP), 32'h0);
+    pops_before = all_read_pops();
+    sb.corrections_ok = 1'b1;
+    start_phase();
+    sb.allow_unsync(lagging, 0, codewords[lagging] - 1);
+    sb.allow_errors(lagging, 0, codewords[lagging] - 1);
+    finish_phase();
+    check(sb.timeouts > timeouts_before, $sformatf(
+          "round %0d: no segment of the lagging track timed out", round));
+    apb_read_check(count_addr(lagging, EVT_LATE_DROP), sb.timeouts - timeouts_before);
+    $display("late pop, track 1 %0d bits behind: %0d TIMEOUT rows, %0d drops during a read", round,
+             sb.timeouts - timeouts_before, all_read_pops() - pops_before);
+    if (all_read_pops() > pops_before) rounds_hit++;
   end
-  resync_every[lagging] = 2;
-  start_phase();
-  sb.allow_unsync(lagging, 0, codewords[lagging] - 1);
-  sb.allow_errors(lagging, 0, codewords[lagging] - 1);
-  finish_phase();
-  check(sb.timeouts > 0, "no segment of the lagging track timed out");
-  apb_read_check(count_addr(lagging, EVT_LATE_DROP), sb.timeouts);
+`ifndef RFT_TB_PORTS_ONLY
+  check(rounds_hit > 0, "no late segment was dropped while the lane read beats 0 to 3");
+`endif
   apb_write(global_addr(R_GLB_PPP_CFG), 32'h0);
   apb_write(global_addr(R_GLB_OUT_CFG), OutCfgReset);
 endtask
@@ -654,35 +699,79 @@ task automatic test_out_lone_passes();
   apb_read_check(count_addr(g, EVT_LATE_DROP), 32'h0);
 endtask
 
+localparam int MixedRounds = 4;
+localparam int MixedLateLimit = 230;
+localparam int MixedLateSkew = 168;
+
 // Several phases on the full build: each track reads a sector of its own
 // length, starting up to 400 bits after the first, under a random skew limit
 // and random stalls, and every track is disabled between the phases. The
 // stream is checked by the bound checkers and the scoreboard's structure
-// checks only, because tracks beyond the skew limit lose segments.
+// checks only, because tracks beyond the skew limit lose segments. A track
+// may start after every other track has finished, and then its sector opens
+// a new pass at row 0.
+//
+// The last phase starts a few tracks 168 to 175 bits after the others under a
+// skew limit of 230. They find their marks after row 1 has started, so they join with
+// B = 0, their rows 0 and 1 are dropped late and their row 2 is the first
+// they send. Each of them has read a sector in the phase before.
 task automatic test_out_mixed_sectors();
   rft_tb_rng pick = new(64'(seed) * 463 + 1);
-  int total = 0;
-  for (int round = 0; round < 4; round++) begin
-    int limit = 16 + int'(pick.below(240));
+  int late[3];
+  late[0] = NT / 8 + 1;
+  late[1] = NT / 2 + 1;
+  late[2] = NT - 6;
+  for (int round = 0; round <= MixedRounds; round++) begin
+    bit last = round == MixedRounds;
+    int limit = last ? MixedLateLimit : 16 + int'(pick.below(240));
     apb_write(global_addr(R_GLB_OUT_CFG), limit);
     clear_plan();
     ready_mode = ReadyRandom;
-    ready_low_permille = 100 + int'(pick.below(400));
+    ready_low_permille = last ? 50 : 100 + int'(pick.below(400));
     for (int g = 0; g < NT; g++) begin
       role[g] = pick.below(8) == 0 ? RoleOff : RoleData;
       rate[g] = 80.0;
       codewords[g] = 1 + int'(pick.below(4));
       skew_bits[g] = int'(pick.below(401));
       start_reg[g] = int'(pick.below(65536));
+      if (last) begin
+        role[g] = RoleData;
+        codewords[g] = 4;
+        skew_bits[g] = int'(pick.below(16));
+      end
+    end
+    foreach (late[i]) begin
+      if (round >= MixedRounds - 1) role[late[i]] = RoleData;
+      if (last) begin
+        skew_bits[late[i]] = MixedLateSkew + int'(pick.below(8));
+        apb_write(count_addr(late[i], EVT_LATE_DROP), 32'h0);
+      end
     end
     start_phase();
-    for (int g = 0; g < NT; g++) if (role[g] == RoleData) sb.expect_lenient(g);
+    for (int g = 0; g < NT; g++) begin
+      if (role[g] != RoleData) continue;
+      sb.expect_lenient(g);
+      sb.rebased[g] = 1'b1;
+    end
     wait_until(deadline);
     ready_mode = ReadyAlways;
     idle(600);
     sb.finish_phase();
     $display("mixed sectors, round %0d: skew limit %0d, %0d segments so far, %0d timed out", round,
              limit, sb.segments, sb.timeouts);
+  end
+
+  // the late tracks lost rows 0 and 1 and sent the others
+  foreach (late[i]) begin
+    int g = late[i];
+    for (int r = 0; r < 4; r++) begin
+      int k = rft_tb_scoreboard::key(g, r);
+      bit sent = sb.seen.exists(k) && !sb.seen_user[k*8][rft_tb_scoreboard::TuTimeout];
+      check(sent == (r >= 2), $sformatf(
+            "track %0d, %0d bits late: row %0d %s", g, skew_bits[g], r, sent ? "sent" : "not sent"
+            ));
+    end
+    apb_read_check(count_addr(g, EVT_LATE_DROP), 32'h2);
   end
   check(sb.segments > 0, "no segment sent");
   apb_write(global_addr(R_GLB_OUT_CFG), OutCfgReset);

@@ -279,7 +279,9 @@ class rft_tb_track;
     v = 0.0;
     if (anchored && frame >= anchor + QuietFrames) begin
       v = readback(t) * dropout_gain(t) * amplitude_error;
-      v = v + asym * v * v / amp;
+      // A head with no signal (amp 0, the noise role) has no asymmetry
+      // either, and the term would be 0/0 there.
+      if (amp != 0.0) v = v + asym * v * v / amp;
       if (noise != 0.0) v = v + noise * noise_rng.gauss_at(longint'(frame - anchor));
     end
     v = v + dc + asperity(t);

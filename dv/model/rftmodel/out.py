@@ -105,30 +105,64 @@ def parse_stream(rows):
     return segments, problems
 
 
+def pass_may_end(segments, index):
+    """Whether a new pass can have started after the previous segment of
+    segments[index]'s track and at or before segments[index].
+
+    The scheduler starts a new pass when no track takes part, so no sector
+    can go on across the pass's first segment. A sector goes on where a
+    track's next segment has a higher row than its last one.
+    """
+    track = segments[index].track
+    previous = max(position for position in range(index) if segments[position].track == track)
+    for start in range(index, previous, -1):
+        before = {}
+        for segment in segments[:start]:
+            before[segment.track] = segment.row
+        after = {}
+        for segment in segments[start:]:
+            after.setdefault(segment.track, segment.row)
+        if not any(track in before and row > before[track] for track, row in after.items()):
+            return True
+    return False
+
+
 def check_order(segments):
     """Scheduler rows in order, tracks in global order within a row.
 
     A track sends its row r in scheduler row B + r and shows r in TUSER. The
     first segment of its sector fixes B. It keeps B = 0 where that is in
     order, and otherwise joins the current row if the track order and
-    OVERFLOW allow it and opens the next one if not. A sector's first
-    segment is row 0 unless rows were discarded, which OVERFLOW shows.
+    OVERFLOW allow it and opens the next one if not. A track that rejoins in
+    the same pass starts its sector at row 0 unless rows were discarded,
+    which OVERFLOW shows. Rows that B = 0 puts below the next row are
+    dropped late, so the first sector of a track in a pass may start higher.
+
+    When no track takes part, the scheduler starts a new pass at row 0 with
+    every B at 0. The stream shows that only as the next row, so rows are
+    counted on, and every base is taken again where a track's row goes back
+    to a value above 0 and a new pass can have started.
     """
     problems = []
     base = {}
+    last_user = {}
     last_row = -1
     last_track = -1
     last_overflow = False
-    for segment in segments:
+    for index, segment in enumerate(segments):
         def in_order(row):
             return (last_row < 0 or row > last_row
                     or (row == last_row and segment.track > last_track))
-        if segment.track not in base or segment.row == 0:
+        went_back = segment.track in last_user and segment.row <= last_user[segment.track]
+        restart = segment.row == 0 or segment.overflow
+        if went_back and not restart and pass_may_end(segments, index):
+            base.clear()
+        if segment.track not in base or (went_back and restart):
             base[segment.track] = 0
-            if not in_order(segment.row) and (segment.row == 0 or segment.overflow):
+            if not in_order(segment.row):
                 same_row = segment.track > last_track and segment.overflow == last_overflow
                 join_row = last_row if same_row else last_row + 1
-                base[segment.track] = join_row - segment.row
+                base[segment.track] = max(0, join_row - segment.row)
         row = segment.row + base[segment.track]
         if not in_order(row):
             problems.append(f"segment at cycle {segment.cycle}: track {segment.track} row "
@@ -137,6 +171,7 @@ def check_order(segments):
         last_row = row
         last_track = segment.track
         last_overflow = segment.overflow
+        last_user[segment.track] = segment.row
     return problems
 
 
