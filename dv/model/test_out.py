@@ -68,6 +68,41 @@ def test_late_rows_within_a_pass_are_out_of_order():
     assert out.check_order(stream(rows))
 
 
+def flywheel_stream(rows):
+    """Like stream, with track 1 flywheeled (UNSYNC) throughout."""
+    segments = stream(rows)
+    for item in segments:
+        item.unsync = item.track == 1 and not item.timeout
+        if item.unsync:
+            item.erase = 0xF
+            item.parity = PAR_NONE
+    return segments
+
+
+# Track 1 flywheels ahead of its data and sends scheduler row 0 alone. Track
+# 0, the first found track, joins with B = F = 1 and sends its row 0 in row 1.
+FLYWHEEL_AHEAD = [[(1, 0, False)], [(0, 0, False), (1, 1, False)],
+                  [(0, 1, False), (1, 2, False)], [(0, 2, False), (1, 3, False)]]
+
+
+def test_first_found_track_lines_up_with_the_first_row():
+    assert out.check_order(flywheel_stream(FLYWHEEL_AHEAD)) == []
+
+
+def test_first_found_track_late_behind_flywheeled_rows_breaks_the_rule():
+    # with B = 0 its row 0 would have been late in row 0
+    rows = [[(0, 0, True), (1, 0, False)], [(0, 1, False), (1, 1, False)],
+            [(0, 2, False), (1, 2, False)], [(1, 3, False)]]
+    assert out.check_order(flywheel_stream(rows))
+
+
+def test_later_found_track_may_time_out():
+    # track 2 joins behind the found track 0, so a late row of it is legal
+    rows = [[(0, 0, False), (1, 0, False)], [(0, 1, False), (1, 1, False), (2, 0, True)],
+            [(0, 2, False), (1, 2, False), (2, 1, False)]]
+    assert out.check_order(flywheel_stream(rows)) == []
+
+
 def test_both_sectors_are_compared_in_order():
     expected = {0: model_of([(900 + row, row) for row in range(6)]),
                 1: model_of([(900, 0), (950, 1), (960, 0), (990, 1)])}

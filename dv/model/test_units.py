@@ -79,6 +79,31 @@ def test_refused_writes_change_nothing():
     assert replay.track(0, 0).value(regmap.TRK_BIT_PERIOD, 9) == 0x400000
 
 
+def test_cleared_enable_is_applied_for_32_cycles():
+    # writes logged in the cycle S + 2 of their setup phase
+    registers = regmap.RegisterReplay(1, 4, 10).track(0, 1)
+    enable = 1 << regmap.CTRL_ENABLE
+    hold = 1 << regmap.CTRL_ADAPT_HOLD
+    registers.write(100, regmap.TRK_CTRL, enable)
+    registers.write(200, regmap.TRK_CTRL, 0)
+    registers.write(204, regmap.TRK_CTRL, enable | hold)
+    assert registers.value(regmap.TRK_CTRL, 203) == 0
+    assert registers.value(regmap.TRK_CTRL, 231) == hold
+    assert registers.value(regmap.TRK_CTRL, 232) == enable | hold
+    # a later clear, and a write inside its low phase that is overtaken
+    registers.write(300, regmap.TRK_CTRL, 0)
+    registers.write(310, regmap.TRK_CTRL, enable)
+    registers.write(320, regmap.TRK_CTRL, enable | hold)
+    assert registers.value(regmap.TRK_CTRL, 319) == 0
+    assert registers.value(regmap.TRK_CTRL, 331) == hold
+    assert registers.value(regmap.TRK_CTRL, 332) == enable | hold
+    # a set after the low phase takes effect at once
+    registers.write(400, regmap.TRK_CTRL, 0)
+    registers.write(440, regmap.TRK_CTRL, enable)
+    assert registers.value(regmap.TRK_CTRL, 439) == 0
+    assert registers.value(regmap.TRK_CTRL, 440) == enable
+
+
 # front end
 
 def _views(values):

@@ -105,26 +105,27 @@ def parse_stream(rows):
     return segments, problems
 
 
-def pass_may_end(segments, index):
-    """Whether a new pass can have started after the previous segment of
-    segments[index]'s track and at or before segments[index].
+def pass_starts(segments):
+    """For each position, whether a new pass can have started right before it.
 
     The scheduler starts a new pass when no track takes part, so no sector
     can go on across the pass's first segment. A sector goes on where a
     track's next segment has a higher row than its last one.
     """
-    track = segments[index].track
-    previous = max(position for position in range(index) if segments[position].track == track)
-    for start in range(index, previous, -1):
-        before = {}
-        for segment in segments[:start]:
-            before[segment.track] = segment.row
-        after = {}
-        for segment in segments[start:]:
-            after.setdefault(segment.track, segment.row)
-        if not any(track in before and row > before[track] for track, row in after.items()):
-            return True
-    return False
+    depth = [0] * (len(segments) + 1)
+    last = {}
+    for index, segment in enumerate(segments):
+        previous = last.get(segment.track)
+        if previous is not None and segment.row > segments[previous].row:
+            depth[previous + 1] += 1
+            depth[index + 1] -= 1
+        last[segment.track] = index
+    starts = []
+    going_on = 0
+    for position in range(len(segments) + 1):
+        going_on += depth[position]
+        starts.append(going_on == 0)
+    return starts
 
 
 def check_order(segments):
@@ -142,21 +143,38 @@ def check_order(segments):
     every B at 0. The stream shows that only as the next row, so rows are
     counted on, and every base is taken again where a track's row goes back
     to a value above 0 and a new pass can have started.
+
+    The first found track of a pass lines its row 0 up with the pass's first
+    row F, so rows that flywheeled tracks sent alone before it never make it
+    late. A TIMEOUT of a track ahead of its first found segment, where the
+    pass so far holds flywheeled (UNSYNC) segments and TIMEOUTs only, breaks
+    that rule. A new pass is assumed wherever one can have started, and the
+    rule is not applied to a pass with a discard (OVERFLOW).
     """
     problems = []
     base = {}
     last_user = {}
+    last_index = {}
     last_row = -1
     last_track = -1
     last_overflow = False
+    starts = pass_starts(segments)
+    pass_found = False
+    pass_overflow = False
+    early_timeouts = {}
     for index, segment in enumerate(segments):
         def in_order(row):
             return (last_row < 0 or row > last_row
                     or (row == last_row and segment.track > last_track))
         went_back = segment.track in last_user and segment.row <= last_user[segment.track]
         restart = segment.row == 0 or segment.overflow
-        if went_back and not restart and pass_may_end(segments, index):
-            base.clear()
+        new_pass = went_back and any(starts[last_index[segment.track] + 1:index + 1])
+        if new_pass:
+            pass_found = False
+            pass_overflow = False
+            early_timeouts.clear()
+            if not restart:
+                base.clear()
         if segment.track not in base or (went_back and restart):
             base[segment.track] = 0
             if not in_order(segment.row):
@@ -172,6 +190,20 @@ def check_order(segments):
         last_track = segment.track
         last_overflow = segment.overflow
         last_user[segment.track] = segment.row
+        last_index[segment.track] = index
+
+        # first row F of the pass
+        pass_overflow = pass_overflow or segment.overflow
+        if segment.timeout:
+            if not pass_found:
+                early_timeouts.setdefault(segment.track, segment)
+        elif not segment.unsync:
+            late = early_timeouts.get(segment.track)
+            if not pass_found and late is not None and not pass_overflow:
+                problems.append(f"segment at cycle {segment.cycle}: track {segment.track} is the "
+                                f"first found track of its pass, but its row {late.row} timed out "
+                                f"at cycle {late.cycle} behind flywheeled rows alone")
+            pass_found = True
     return problems
 
 

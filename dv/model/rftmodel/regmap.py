@@ -64,6 +64,8 @@ CTRL_CTX_RESET = 8
 CTRL_PHASE_LOAD = 9
 CTRL_SECTOR_ARM = 10
 CTRL_PULSES = (CTRL_CTX_RESET, CTRL_PHASE_LOAD, CTRL_SECTOR_ARM)
+# cycles for which a cleared ENABLE is applied at least
+ENABLE_LOW_MIN = 32
 
 # TRK_STATUS fields
 STATUS_ENABLED = 0
@@ -202,12 +204,18 @@ class TrackRegisters:
     A write logged at cycle w is seen by a unit that samples the register in
     cycle w or later. command_writes(key) lists the cycles and data of the
     command writes (the TRK_CTRL pulse bits, TRK_PHASE_STEP, DET_COMMIT).
+
+    TRK_CTRL holds the value as applied: a write that clears ENABLE keeps it
+    low for ENABLE_LOW_MIN cycles, and a write that sets it again earlier
+    takes effect at the end of that phase.
     """
 
     def __init__(self, fir_taps):
         self.reset = track_reset_values(fir_taps)
         self.history = {offset: ([], []) for offset in self.reset}
         self.commands = {}
+        self.enable_written = bool((self.reset[TRK_CTRL] >> CTRL_ENABLE) & 1)
+        self.enable_low_until = None
 
     def write(self, cycle, offset, data):
         if offset == TRK_CTRL:
@@ -215,6 +223,8 @@ class TrackRegisters:
                 if (data >> bit) & 1:
                     self.commands.setdefault(bit, []).append((cycle, data))
             data &= ~sum(1 << bit for bit in CTRL_PULSES)
+            self._write_control(cycle, data)
+            return
         if offset in TRACK_WRITE_ONLY:
             self.commands.setdefault(offset, []).append((cycle, data))
             return
@@ -222,6 +232,24 @@ class TrackRegisters:
             cycles, values = self.history[offset]
             cycles.append(cycle)
             values.append(data)
+
+    def _write_control(self, cycle, data):
+        cycles, values = self.history[TRK_CTRL]
+        # a set of ENABLE still waiting for the end of a low phase is
+        # overtaken by this write
+        while cycles and cycles[-1] > cycle:
+            cycles.pop()
+            values.pop()
+        enable = bool((data >> CTRL_ENABLE) & 1)
+        if enable and self.enable_low_until is not None and cycle < self.enable_low_until:
+            cycles.extend((cycle, self.enable_low_until))
+            values.extend((data & ~(1 << CTRL_ENABLE), data))
+        else:
+            cycles.append(cycle)
+            values.append(data)
+        if self.enable_written and not enable:
+            self.enable_low_until = cycle + ENABLE_LOW_MIN
+        self.enable_written = enable
 
     def value(self, offset, cycle):
         cycles, values = self.history[offset]
