@@ -1,6 +1,13 @@
 // Pin-level tasks of the testbench, included in rft_tb_top. Every task is
 // called right after a rising clock edge and returns right after one.
 
+// A write that clears ENABLE holds it low as applied for EnableLowMin
+// cycles, so a write that sets it again earlier takes effect at the end of
+// that phase (interface chapter, Reset)
+localparam int EnableLowMin = 32;
+longint enable_low_until[NT];
+bit enable_written[NT];
+
 // addresses
 function automatic logic [17:0] track_addr(int gtrack, logic [11:0] offset);
   int lane = gtrack / TRACKS_PER_LANE;
@@ -72,6 +79,10 @@ endtask
 // rst_n falls and the first cycle out of reset
 task automatic assert_reset();
   rst_n = 1'b0;
+  foreach (enable_written[g]) begin
+    enable_written[g]   = 1'b0;
+    enable_low_until[g] = 0;
+  end
   in_reset = 1'b1;
   reset_asserted = cycle;
 endtask
@@ -105,8 +116,22 @@ function automatic longint write_effect_cycle();
 endfunction
 
 task automatic apb_write(input logic [17:0] addr, input logic [31:0] data);
+  int lane = int'(addr[17:14]);
+  int g = lane * TRACKS_PER_LANE + int'(addr[13:12]);
   apb.write(addr, data);
+  if (lane < NUM_LANES && int'(addr[13:12]) < TRACKS_PER_LANE && addr[11:0] == R_TRK_CTRL) begin
+    if (enable_written[g] && !data[F_CTRL_ENABLE])
+      enable_low_until[g] = write_effect_cycle() + EnableLowMin;
+    enable_written[g] = data[F_CTRL_ENABLE];
+  end
 endtask
+
+// cycle from which the last write is seen by the units, for a write of
+// TRK_CTRL that sets ENABLE of track g
+function automatic longint enable_effect_cycle(int g);
+  longint effect = write_effect_cycle();
+  return (effect < enable_low_until[g]) ? enable_low_until[g] : effect;
+endfunction
 
 task automatic apb_write_refused(input logic [17:0] addr, input logic [31:0] data);
   apb.write_refused(addr, data);

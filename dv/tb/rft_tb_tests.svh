@@ -233,7 +233,7 @@ task automatic enable_track(int g);
   enabled_now[g] = 1'b1;
   chan[g].quiet();
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
-  find_run_start(g, write_effect_cycle());
+  find_run_start(g, enable_effect_cycle(g));
   run_watch[g] = 1'b1;
 endtask
 

@@ -194,9 +194,11 @@ endtask
 //---------------------------------------------------------------------------
 
 // Every track reads silence, then TRK_CTRL is written 0 and the next
-// transfer, gap cycles later, sets ENABLE again. The sector that follows has
-// a broken sync mark and a window that closes on the mark's last decision,
-// so its rows are flywheeled from the arming and must hold the written bits.
+// transfer, gap cycles later, sets ENABLE again, which then takes effect
+// once the cleared ENABLE has been applied for 32 cycles. The sector that
+// follows has a broken sync mark and a window that closes on the mark's last
+// decision, so its rows are flywheeled from the arming and must hold the
+// written bits.
 task automatic enable_blip_phase(int gap[NT], int silence);
   longint limit;
   clear_plan();
@@ -228,8 +230,8 @@ task automatic enable_blip_phase(int gap[NT], int silence);
     low_from = write_effect_cycle();
     idle(gap[g]);
     enable_track(g);
-    $display("track %0d: ENABLE low from cycle %0d for %0d cycles as applied", g, low_from,
-             write_effect_cycle() - low_from);
+    $display("track %0d: ENABLE written low in cycle %0d for %0d cycles, applied low for %0d", g,
+             low_from, write_effect_cycle() - low_from, enable_effect_cycle(g) - low_from);
     place_sector(g, FirstCell + skew_bits[g]);
     sb.expect_unsync(g, 0, codewords[g] - 1);
   end
@@ -252,7 +254,7 @@ task automatic enable_blip_phase(int gap[NT], int silence);
       int k = rft_tb_scoreboard::key(g, r);
       if (!sb.seen.exists(k)) continue;
       check(sb.seen_data[k*8] == sector[g].words[r], $sformatf(
-            "track %0d row %0d after ENABLE low for %0d cycles: bits %016h, written %016h",
+            "track %0d row %0d after ENABLE written low for %0d cycles: bits %016h, written %016h",
             g,
             r,
             gap[g] + 4,
@@ -701,7 +703,7 @@ endtask
 
 localparam int MixedRounds = 4;
 localparam int MixedLateLimit = 230;
-localparam int MixedLateSkew = 168;
+localparam int MixedLateSkew = 200;
 
 // Several phases on the full build: each track reads a sector of its own
 // length, starting up to 400 bits after the first, under a random skew limit
@@ -711,7 +713,7 @@ localparam int MixedLateSkew = 168;
 // may start after every other track has finished, and then its sector opens
 // a new pass at row 0.
 //
-// The last phase starts a few tracks 168 to 175 bits after the others under a
+// The last phase starts a few tracks 200 to 207 bits after the others under a
 // skew limit of 230. They find their marks after row 1 has started, so they join with
 // B = 0, their rows 0 and 1 are dropped late and their row 2 is the first
 // they send. Each of them has read a sector in the phase before.
