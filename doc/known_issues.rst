@@ -310,7 +310,19 @@ Weaknesses
   segment as a new sector with a new row base. When no lower-numbered track
   sends in a late track's first row, the stream cannot show whether that
   segment joined the current row or started the next one, and the checks take
-  the earlier.
+  the earlier. The stream checker and ``rft_chk_out`` learn where a pass
+  starts from the scheduler's return to row 0 inside ``rft_out``, so they
+  depend on those internal names. The model's order check sees the stream
+  alone, assumes a new pass wherever one can have started, and applies the
+  first-row rule to the first found track of a pass only.
+* The corner tests check that a held APB transfer is answered within 40
+  cycles of the release, not the exact cycle of ``pready``. The last phase
+  of out_mixed_sectors places its late tracks 200 to 207 bits behind, where
+  on this tree their rows 0 and 1 are dropped late, and a change of the
+  framing or scheduler latency can move that count and fail the test
+  without any checker firing. out_late_pop_l1_t2 reaches a late drop during
+  a segment read in three of its 16 rounds (track 1 starting 0, 11 and 15
+  bits behind) on this tree.
 * Statistics engine. The store resets to zero, so software must write
   CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
   target commit the means hold residuals against the old target for about

@@ -90,6 +90,13 @@ Where the chapters leave a detail open, the models take the following reading.
 * A sector's first segment sent fixes the track's row base for the output
   comparison, as the base that the scheduler gave it, when the sector has
   no framing row of that number.
+* The stream does not show where a pass of rows begins, so the order check
+  assumes a new pass wherever no track's sector goes on across a segment.
+  In each such pass the first track that sends a segment that is neither
+  UNSYNC nor TIMEOUT is the first found track, whose row 0 lines up with
+  the pass's first row F (:doc:`units/out`, Row base). A TIMEOUT of that
+  track ahead of it, while the pass holds only UNSYNC segments and
+  TIMEOUTs, is reported, except in a pass with OVERFLOW.
 * A track that starts a new sector while its old one is queued sends the
   old rows first and then the new ones, each with the rows of its own
   sector (:doc:`units/out`, Row base). The comparison walks the model's
@@ -195,7 +202,10 @@ the register sees the new value, the cycle of the command pulses of TRK_CTRL
 and TRK_PHASE_STEP, and the cycle in which FIR_COEF and the detector's
 registers reach their unit. The comparison therefore needs no latency of its
 own. The testbench takes S from its own drive of ``psel``, so the log does
-not depend on when the design raises ``pready``.
+not depend on when the design raises ``pready``. The model applies the
+interface chapter's Reset rule to TRK_CTRL itself: a write that clears ENABLE
+keeps it low for 32 cycles from its logged cycle, and a write that sets it
+again within them takes effect at the end of those 32 cycles.
 
 The events of each lane are compared with the model's as a set of
 (cycle, unit, slot, code), so every event that a counter or an interrupt
