@@ -184,7 +184,8 @@ The scoreboard assembles five beats into a segment and checks:
   except BEAT, reserved bit 31 zero,
 * rows in order and tracks in order within a row, no segment twice, no row
   gap without OVERFLOW, and for a track that a test starts late, its rows on
-  the row base that its first segment shows,
+  the row base that its first segment shows, taken again by the first
+  segment of each new pass,
 * ERASE = 1111 and PARITY = 3 on TIMEOUT and UNSYNC segments, PARITY = 0 or 1
   equal to the parity of the hard bits, PARITY = 2 only in the tests that run
   the post-processor and then with hard bits of even parity, and on a
@@ -325,6 +326,10 @@ Two checkers belong to the top level.
      - Bound into ``rft_out``. AXI4-Stream hold rule, beat index, TLAST on
        beat 4, TUSER constant in a segment, reserved bit zero, erased
        flywheel segments, rows in order and tracks in order within a row,
+       with every row base taken again in a new pass (the stream does not
+       show a pass, so the scheduler's return to row 0 and its latched rows
+       are read inside ``rft_out`` and queued with the segments started
+       after them),
        OVERFLOW only after an ``out_overflow`` pulse, on every segment of its
        row, and on one of the two rows sent after the pulse. A cut row goes
        out without the flag and the stream does not show when a row started,
@@ -779,6 +784,109 @@ changed, which refused PRE_SEARCH. A copy of the testbench whose probes went
 to block 0, a built lane, failed lane_range_l1 with 42 errors: accesses not
 refused, ``pready`` in cycle S + 3, and the SAT status bit of track 0 cleared
 by a probe's W1C.
+
+Corner tests
+~~~~~~~~~~~~
+
+The tests below hold corner cases of the register port, of a short ENABLE
+low phase, of the post-processor and of the offset DAC, and three streams
+that the output checkers must accept. They use the tasks of
+``dv/tb/rft_tb_tests_corner.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Build
+     - Stimulus and check
+   * - apb_reset_hold_l1, apb_reset_hold_default
+     - 1 lane, default
+     - A write of GLB_OUT_CFG and a read and a write of a random track's
+       TRK_IRQ_ENABLE, each held by the requester (``psel``, ``penable``,
+       address and data) while ``rst_n`` falls in cycle S or S + 1 for 1 to
+       6 cycles, and with the setup phase in the last cycle of reset. Every
+       held transfer must get ``pready`` within 40 cycles of the release. A
+       completed write must read back its value, a refused one (PSLVERR) the
+       reset value, and a held read must return the reset value. A read of
+       GLB_ID and a write and read-back of a track and a global register
+       follow each case
+   * - enable_blip_l1, _s2, _s3
+     - 1 lane
+     - Every track reads 400 to 900 cycles of silence after a rising ENABLE.
+       Then TRK_CTRL is written 0 and the next transfer, 0 to 2 cycles later
+       (8 to 11 in the first phase), sets ENABLE again, which the testbench
+       and the model apply 32 cycles after the clear. A sector with a broken
+       sync mark follows, its rows flywheeled from the arming, and every row
+       sent must carry the written bits. POST is ``check_streams.py``
+   * - ppp_mark_flags_l1
+     - 1 lane
+     - A resync mark before every codeword. On track 0 a saturated sample
+       lands on the first bit of the mark before row 2, and the samples
+       around bit 30 of row 2 are pulled towards the inverted bit so that it
+       is decided wrong. With a single-flip event of REL 5, row 2 must leave
+       with PARITY 2, the written bits and reliability 5 at bit 30, and
+       COUNT[CORRECTED] must read 1. POST is ``check_streams.py``
+   * - fe_hold_band_l1
+     - 1 lane
+     - Track 0 carries a 7.3-code offset and 3 codes rms of noise, with the
+       DC loop on, DC_SHIFT 5 and OFS_HYST 3. Forty times ADAPT_HOLD is set,
+       AGC_LOOP is written with OFS_HYST 0 for 12 cycles and then 3 again,
+       and the hold is released. Until the first hold every offset code on
+       the AFE bus must equal the front end chapter's loop run on the ADC
+       codes at the port, in cycle and value. In the held part the front end
+       checker's ``a_code_band`` asserts the band of every code
+   * - out_late_pop_l1_t2
+     - 1 lane of 2 tracks
+     - Sixteen rounds of two 12-row sectors at 80 Mb/s with the
+       post-processor on and a skew limit of 32. Track 1 has a 16-bit resync
+       mark before every second codeword, so it falls behind by 16 bits
+       every two rows, and starts 0 to 15 bits (the round number) after
+       track 0. Every round must time out a segment of track 1, and
+       COUNT[LATE_DROP] must equal its TIMEOUT segments. Over the rounds at
+       least one late drop must come while the lane reads beats 0 to 3 of
+       the other slot's segment, which the testbench sees on the lane's
+       segment read port. POST is ``check_streams.py``
+   * - out_lone_passes_l1
+     - 1 lane
+     - Track 0 alone reads three one-row sectors at 80 Mb/s, each armed
+       after the one before has been sent, so each is a pass of its own.
+       Three segments must be sent, with three SYNC_FOUND and no LATE_DROP.
+       POST is ``check_streams.py``
+   * - out_mixed_sectors
+     - default
+     - Four phases, each with a random skew limit of 16 to 255 and
+       ``m_axis_tready`` low 10 to 50% of the cycles at random. Each track
+       reads a sector of 1 to 4 rows starting up to 400 bits after the first,
+       one track in eight stays off, and every track is disabled between
+       phases. The bound checkers and the scoreboard's structure checks judge
+       the stream. A fifth phase under a skew limit of 230 starts tracks 5,
+       17 and 26, which read a sector in the phase before, 200 to 207 bits
+       after the others. Their rows 0 and 1 must be dropped late, their rows
+       2 and 3 sent, and COUNT[LATE_DROP] must read 2
+
+In the last run of ``make test`` on the current tree all ten lines passed in
+the team simulator, in 6 to 95 s each on a loaded machine
+(out_mixed_sectors the longest), and so did the 62 other lines of
+``tests.txt`` and ``data.txt`` that are not tagged ``@slow``, whose
+``check_streams.py`` comparisons were run again on their dumps with the
+model's last change. ``make test-verilator`` passed the eight corner lines
+of the one-lane builds and the 59 other lines of builds other than the
+default one. Its default build (needed by apb_reset_hold_default,
+out_mixed_sectors, regs_default, traffic_default and throughput) was still
+compiling after 50 minutes on the loaded machine, so those five lines were
+not run in Verilator. In out_late_pop_l1_t2 a late drop came during a segment
+read in three of the 16 rounds, with track 1 starting 0, 11 and 15 bits
+behind. On the tree before the current track registers, APB completer,
+post-processor taint, front end band test and scheduler first row, every
+line of the first four tests failed in the team simulator: the held write
+was never answered, each run's first front-end word came 16 to 20 cycles
+before the cycle that the 32-cycle rule gives, row 2 left with PARITY 1 and
+bit 30 wrong, and ``a_code_band`` fired. The three output lines passed
+there, as they test the checkers. With ``rft_chk_out`` and
+``rft_chk_top_stream`` as they were before they learnt passes and segment
+reads, out_lone_passes_l1 failed on ``a_track_order``, out_late_pop_l1_t2
+on ``a_segments_delivered`` and out_mixed_sectors on ``a_segment_order``.
 
 Loop tests
 ~~~~~~~~~~
