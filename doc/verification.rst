@@ -874,7 +874,7 @@ model's last change. ``make test-verilator`` passed the eight corner lines
 of the one-lane builds and the 59 other lines of builds other than the
 default one. Its default build (needed by apb_reset_hold_default,
 out_mixed_sectors, regs_default, traffic_default and throughput) was still
-compiling after 50 minutes on the loaded machine, so those five lines were
+compiling after 70 minutes on the loaded machine, so those five lines were
 not run in Verilator. In out_late_pop_l1_t2 a late drop came during a segment
 read in three of the 16 rounds, with track 1 starting 0, 11 and 15 bits
 behind. On the tree before the current track registers, APB completer,
