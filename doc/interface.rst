@@ -248,14 +248,14 @@ TRK_CTRL.SECTOR_ARM Pulse in cycle S + 2             The framing unit restarts t
 =================== ================================ ==========================================
 
 S is the cycle of the setup phase of the TRK_CTRL write. ENABLE is applied
-low for at least 32 cycles after a write clears it, from cycle S + 2 to
-S + 33, because a word of the old run can take up to 21 cycles between two
+low for at least 32 cycles after a write clears an applied ENABLE, from
+cycle S + 2 to S + 33, because a word of the old run can take up to 21 cycles between two
 units that read ENABLE, and each such word must meet the low phase and be
 dropped. A write that sets ENABLE again earlier is applied in cycle S + 34,
 and TRK_STATUS.ENABLED follows the applied value, while TRK_CTRL reads back
 as written. For example, a track cleared and set by two back-to-back writes
 restarts in cycle S + 34, exactly as if ENABLE had been written low for 32
-cycles. None of the track resets changes another register, a counter, an interrupt status bit or
+cycles. A write that clears ENABLE within those cycles does not extend them. None of the track resets changes another register, a counter, an interrupt status bit or
 another track. A register access to the track is served normally while any
 of them is in effect.
 

@@ -79,6 +79,18 @@ def test_refused_writes_change_nothing():
     assert replay.track(0, 0).value(regmap.TRK_BIT_PERIOD, 9) == 0x400000
 
 
+def test_clear_within_the_low_phase_does_not_extend_it():
+    registers = regmap.RegisterReplay(1, 4, 10).track(0, 1)
+    enable = 1 << regmap.CTRL_ENABLE
+    registers.write(100, regmap.TRK_CTRL, enable)
+    registers.write(200, regmap.TRK_CTRL, 0)
+    registers.write(204, regmap.TRK_CTRL, enable)
+    registers.write(210, regmap.TRK_CTRL, 0)
+    registers.write(220, regmap.TRK_CTRL, enable)
+    assert registers.value(regmap.TRK_CTRL, 231) == 0
+    assert registers.value(regmap.TRK_CTRL, 232) == enable
+
+
 def test_cleared_enable_is_applied_for_32_cycles():
     # writes logged in the cycle S + 2 of their setup phase
     registers = regmap.RegisterReplay(1, 4, 10).track(0, 1)

@@ -120,7 +120,7 @@ task automatic apb_write(input logic [17:0] addr, input logic [31:0] data);
   int g = lane * TRACKS_PER_LANE + int'(addr[13:12]);
   apb.write(addr, data);
   if (lane < NUM_LANES && int'(addr[13:12]) < TRACKS_PER_LANE && addr[11:0] == R_TRK_CTRL) begin
-    if (enable_written[g] && !data[F_CTRL_ENABLE])
+    if (enable_written[g] && !data[F_CTRL_ENABLE] && write_effect_cycle() >= enable_low_until[g])
       enable_low_until[g] = write_effect_cycle() + EnableLowMin;
     enable_written[g] = data[F_CTRL_ENABLE];
   end

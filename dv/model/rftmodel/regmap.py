@@ -205,9 +205,10 @@ class TrackRegisters:
     cycle w or later. command_writes(key) lists the cycles and data of the
     command writes (the TRK_CTRL pulse bits, TRK_PHASE_STEP, DET_COMMIT).
 
-    TRK_CTRL holds the value as applied: a write that clears ENABLE keeps it
-    low for ENABLE_LOW_MIN cycles, and a write that sets it again earlier
-    takes effect at the end of that phase.
+    TRK_CTRL holds the value as applied: a write that clears an applied
+    ENABLE keeps it low for ENABLE_LOW_MIN cycles, a write that sets it again
+    earlier takes effect at the end of that phase, and a clear within the
+    phase does not extend it.
     """
 
     def __init__(self, fir_taps):
@@ -247,7 +248,8 @@ class TrackRegisters:
         else:
             cycles.append(cycle)
             values.append(data)
-        if self.enable_written and not enable:
+        applied = self.enable_low_until is None or cycle >= self.enable_low_until
+        if self.enable_written and applied and not enable:
             self.enable_low_until = cycle + ENABLE_LOW_MIN
         self.enable_written = enable
 
