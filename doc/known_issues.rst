@@ -100,7 +100,6 @@ at both seeds, and so do the one-lane lines at TGT_MU 4 to 8. The wrong bits the
 target adaptation at the step of 2^−8 on some tracks and seeds, not from a
 step below 8.
 
-``vga_range_high`` carries the tag as well and passes on the current tree.
 ``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
 in this release, each for the reason in :doc:`verification`.
 
