@@ -206,12 +206,14 @@ class TrackRegisters:
     command writes (the TRK_CTRL pulse bits, TRK_PHASE_STEP, DET_COMMIT).
 
     TRK_CTRL holds the value as applied: a write that clears an applied
-    ENABLE keeps it low for ENABLE_LOW_MIN cycles, a write that sets it again
+    ENABLE keeps it low for enable_low_min cycles, a write that sets it again
     earlier takes effect at the end of that phase, and a clear within the
-    phase does not extend it.
+    phase does not extend it. The register block applies that rule, so unit
+    stimuli, which drive a unit's ENABLE directly, leave enable_low_min at 0.
     """
 
-    def __init__(self, fir_taps):
+    def __init__(self, fir_taps, enable_low_min=0):
+        self.enable_low_min = enable_low_min
         self.reset = track_reset_values(fir_taps)
         self.history = {offset: ([], []) for offset in self.reset}
         self.commands = {}
@@ -250,7 +252,7 @@ class TrackRegisters:
             values.append(data)
         applied = self.enable_low_until is None or cycle >= self.enable_low_until
         if self.enable_written and applied and not enable:
-            self.enable_low_until = cycle + ENABLE_LOW_MIN
+            self.enable_low_until = cycle + self.enable_low_min
         self.enable_written = enable
 
     def value(self, offset, cycle):
@@ -274,7 +276,7 @@ class RegisterReplay:
         self.num_lanes = num_lanes
         self.tracks_per_lane = tracks_per_lane
         self.fir_taps = fir_taps
-        self.tracks = {(lane, slot): TrackRegisters(fir_taps)
+        self.tracks = {(lane, slot): TrackRegisters(fir_taps, ENABLE_LOW_MIN)
                        for lane in range(num_lanes) for slot in range(tracks_per_lane)}
         self.global_writes = []
         self._global_history = {}
