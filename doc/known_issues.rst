@@ -232,21 +232,20 @@ CI (see the verification chapter for its counts and time).
   as a predecessor, the best-state search covers four groups of four, and
   the traceback and the reliability update index decisions and deltas with
   a 4-bit state. By reading, the faulty detector gives the same output, so
-  no test can kill it, but no proof has been run. The fault also widens the
-  survivor memory words (the delta banks from 64 to 68 bits), which changes
-  their macro tiling, so a proof has to cover the whole detector back end
-  with its memories. The row stays in the table as survived, and ``make
-  mutants`` counts it without failing.
+  no test can kill it. The fault also widens the survivor memory words (the
+  delta banks from 64 to 68 bits), which changes their macro tiling, so a
+  proof has to cover the whole detector with its memories. A proof from
+  reset of ``rft_sova`` had no answer within 900 s (Yosys had not finished
+  reading the design and mapping its memories), so the row is undecided. It stays in the table as
+  survived, and ``make mutants`` counts it without failing.
 * M047 survives. Its proof from reset fails, because the changed
   ``keep_r1`` keeps a kept event through reset and the event can reach
   ``corr_keep_metric`` (the verification chapter gives the case). A unit
   test with a reset taken while a kept event sits in ``keep_r1`` could kill
-  it, and none has been written yet. The row stays in the table as survived.
-* M041's proof fails on this tree. ``M041.reset`` maps each 132-bit ring
-  entry of the changed qualifier onto the 131-bit entry of the original, and
-  the even-block test of the tone has grown the entry to 153 bits, so the
-  map no longer fits and the induction fails. ``make mutants`` fails on it
-  until the map is brought up to the new entry.
+  it, and none has been written yet. The case needs a slot whose first
+  codeword bit after reset is bit 63, which framing should not deliver, and
+  no proof under that input contract has been run. The row stays in the table
+  as survived.
 * A proof holds for the tree it ran on. ``make mutants`` reruns every proof,
   so a change to a file with an equivalent row shows up there.
 * The eqy proofs of M014, M019, M020, M038, M039, M042, M044 and M128 take

@@ -1943,8 +1943,9 @@ waived, 2 survived, 0 not built and 2 undecided, timed out or not run, listed
 M047 and M134 as known survivors, and failed on the proofs of M041 and M136.
 Both proofs map the qualifier's ring entries bit by bit, and the entry had
 grown from 131 to 153 bits with the even-block test of the tone. With
-``M136.reset`` mapped onto the new entry, ``make mutants MUTANTS="M041
-M136"`` proved M136 in 5 s, and M041 still fails (see :doc:`known_issues`).
+both files mapped onto the new entry, ``make mutants MUTANTS="M041 M136"``
+proves them, M136 in 5 s and M041 in 10 s for its three builds (10 s user
+and 2 s system processor time, at a load average below 1).
 The longest row was M020's eqy proof (303 s in the run below), and a run
 uses about 22 to 27 minutes of processor time.
 
@@ -1981,8 +1982,8 @@ M038 and M042 were proved before at four tracks a lane only, and now also at
 two and three.
 M041 widens the qualifier's state field by a bit that stays 0 and moves
 every later field of the ring word up by one. ``M041.reset`` proves it by
-k-induction with each 132-bit ring entry of the changed design mapped onto the
-131-bit entry of the original and the new bit held at 0 (``shared = 1``,
+k-induction with each 154-bit ring entry of the changed design mapped onto the
+153-bit entry of the original and the new bit held at 0 (``shared = 1``,
 bitwuzla), at two, three and four tracks a lane. M013 resets the gain unit's
 code last sent of ring stage 3 to all ones. That code is compared only while
 the slot's fresh flag is low, and a used fresh slot always sends and stores
@@ -2134,10 +2135,20 @@ the end of the branch metric unit's output, no state has it as a
 predecessor, the best-state search covers four groups of four states, and
 the traceback and the reliability update index their words with a 4-bit
 state. By reading, the detector's output is unchanged, so ``sova_mixed``
-passes with the fault and no test can kill it. No proof has been run,
-because the fault also widens the survivor memory words and changes their
-macro tiling, so a proof has to cover the whole detector back end with its
-memories. The row stays in the table as survived and is listed in
+passes with the fault and no test can kill it. The fault also widens the
+survivor memory words and changes their macro tiling (the delta banks from
+one 128x64 macro to two), so no unit below ``rft_sova`` can carry the proof.
+The ACS unit's decision and delta outputs gain the extra state's bits, which
+differ, and only the traceback and the reliability update drop them. A proof
+from reset of ``rft_sova`` with the RAM wrapper and the macro models, in the
+form of ``dv/mutants/eqy/ID.reset`` (k-induction, bitwuzla), was tried with
+``python3 dv/mutants/equiv.py M134`` and a 900 s limit. The limit ended it
+in its first Yosys step, which reads the design, flattens it and maps its
+memories to flops.
+The proof is undecided, and no counterexample was found. The two designs
+would also have different registers (the second macro of each delta bank),
+which the check from reset does not accept. The row stays in the table as
+survived and is listed in
 :doc:`known_issues`. ``make mutants`` reports it as a known survivor, which
 does not fail the target, and it fails if a row with another status survives.
 
@@ -2197,8 +2208,12 @@ Expected     At the close of that codeword (``corr_close`` for track 3, cycle
 Seen         ``corr_keep_metric`` is 2072, the event left from before reset.
 ============ ==================================================================
 
-Whether the lane can give the unit a stream that starts inside a codeword
-so soon after reset was not checked, and no proof covers the lane. A unit
+Within a track, framing's bit positions go up by one from word to word and
+a new codeword starts at 0, so a slot's first codeword bit after a reset or
+a rising ENABLE is expected at bit position 0, and the lane should not give
+the unit this stimulus. A proof under that input contract needs assumptions
+on the unit's inputs, which the check from reset does not take yet. It was
+not run, so no proof covers the row at the unit or the lane. A unit
 test can kill the row with a reset taken while a kept event sits in
 ``keep_r1``, followed by this stimulus.
 
