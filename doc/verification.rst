@@ -1944,8 +1944,9 @@ M047 and M134 as known survivors, and failed on the proofs of M041 and M136.
 Both proofs map the qualifier's ring entries bit by bit, and the entry had
 grown from 131 to 153 bits with the even-block test of the tone. With
 both files mapped onto the new entry, ``make mutants MUTANTS="M041 M136"``
-proves them, M136 in 5 s and M041 in 10 s for its three builds (10 s user
-and 2 s system processor time, at a load average below 1).
+proves both in 8 s at a load average below 1 (M136 5 s, M041 8 s for its
+three builds, 12 s user and 2 s system processor time in all). M041 alone
+took 10 s.
 The longest row was M020's eqy proof (303 s in the run below), and a run
 uses about 22 to 27 minutes of processor time.
 
