@@ -5,9 +5,22 @@ set clock_port clk
 set reset_port rst_n
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
-# Jitter shortens a cycle but moves no edge against itself, so hold checks
-# keep only a small margin for the extraction.
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
+
+# Hold margin
+# The libraries carry no on-chip variation, so early delays on the clock tree
+# and on the data paths are taken 5% fast. On the clock this covers local
+# variation between the launch and capture branches below their common point
+# (reconvergence pessimism removal gives the shared part back), and on the
+# data it covers short paths running faster than the corner's tables. The
+# 10 ps of uncertainty hold what does not scale with delay: tree jitter from
+# supply noise, and the extraction's error on short wires. Period jitter moves
+# no edge against itself, so it adds nothing here.
+set hold_derate 0.95
+set_timing_derate -early -clock -cell_delay $hold_derate
+set_timing_derate -early -clock -net_delay $hold_derate
+set_timing_derate -early -data -cell_delay $hold_derate
+set_timing_derate -early -data -net_delay $hold_derate
 set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # Every data port is registered on both sides of the interface, so it gets a
