@@ -69,6 +69,59 @@ def read_logs(logs):
     return errors, seconds
 
 
+HOLD_BUFFERS = re.compile(r"^\[INFO RSZ-0032\] Inserted (\d+) hold buffers")
+NO_HOLD_VIOLATION = re.compile(r"^\[INFO RSZ-0033\] No hold violations found")
+HOLD_REPAIR_LOGS = ("4_1_cts.log", "5_1_grt.log")
+
+
+def read_hold_buffers(logs):
+    """Hold buffers that each repair step inserted, by its log."""
+    counts = {}
+    for name in HOLD_REPAIR_LOGS:
+        path = logs / name
+        if not path.is_file():
+            raise ReportError(f"{path} is missing")
+        count = None
+        for line in path.read_text(errors="replace").splitlines():
+            match = HOLD_BUFFERS.match(line)
+            if match:
+                count = (count or 0) + int(match.group(1))
+            elif NO_HOLD_VIOLATION.match(line):
+                count = count or 0
+        if count is None:
+            raise ReportError(f"{path}: no line of the hold repair")
+        counts[name] = count
+    return counts
+
+
+DERATE = re.compile(r"^\s*set_timing_derate\b")
+
+
+def read_derates(results):
+    """The timing derate lines of every SDC that the flow wrote, which must all agree.
+
+    The first file, 1_2_yosys.sdc, is the flow's copy of the constraints. Any
+    derate there must reach every later SDC, down to the one that the final
+    report reads, because the hold repair and the final slack time against it.
+    """
+    source = results / "1_2_yosys.sdc"
+    final = results / "6_1_fill.sdc"
+    for path in (source, final):
+        if not path.is_file():
+            raise ReportError(f"{path} is missing")
+    written = sorted(path for path in results.glob("*.sdc") if path != source)
+    found = {path.name: [line.split() for line in path.read_text().splitlines() if DERATE.match(line)]
+             for path in written}
+    lines = found[final.name]
+    for name, other in found.items():
+        if other != lines:
+            raise ReportError(f"{results}: the derates of {name} ({other}) differ from those of "
+                              f"{final.name} ({lines})")
+    if any(DERATE.match(line) for line in source.read_text().splitlines()) and not lines:
+        raise ReportError(f"{results}: the constraints set a derate that no SDC of the flow holds")
+    return [" ".join(line[1:]) for line in lines], len(written)
+
+
 DRC_START = re.compile(r"^violation type: (.+)$")
 DRC_DETAIL = re.compile(r"^\s+(srcs:|congestion information:|comment:)")
 DRC_BOX = re.compile(r"^\s+bbox = \(\s*[-\d.]+,\s*[-\d.]+\s*\) - \(\s*[-\d.]+,\s*[-\d.]+\s*\) on Layer (\S+)$")
@@ -107,6 +160,7 @@ def main():
 
     logs = args.flow / "logs" / args.design
     reports = args.flow / "reports" / args.design
+    results = args.flow / "results" / args.design
     try:
         final = read_json(logs / "6_report.json", [
             "finish__design__instance__count__stdcell",
@@ -120,6 +174,8 @@ def main():
         checks = read_checks(reports / "6_layout_checks.rpt")
         drc_counts = read_drc(reports / "5_route_drc.rpt")
         flow_errors, seconds = read_logs(logs)
+        hold_buffers = read_hold_buffers(logs)
+        derates, sdc_count = read_derates(results)
     except (ReportError, OSError, ValueError) as error:
         print(f"layout_report: {error}", file=sys.stderr)
         return 2
@@ -145,6 +201,9 @@ def main():
     for corner in CORNERS:
         rows.append("%-44s %12.1f" % (f"setup slack at {corner}, ps", checks[("setup_slack", corner)]))
         rows.append("%-44s %12.1f" % (f"hold slack at {corner}, ps", checks[("hold_slack", corner)]))
+    rows.append("%-44s %12s" % (f"timing derate, all {sdc_count} SDCs of the flow", "; ".join(derates) or "none"))
+    for name, count in hold_buffers.items():
+        rows.append("%-44s %12d" % (f"hold buffers inserted, {name.split('.')[0]}", count))
     rows.append("%-44s %12d" % ("signal and clock nets", checks["signal_nets"]))
     rows.append("%-44s %12d" % ("nets without wires", checks["unrouted_nets"]))
     rows.append("%-44s %12d" % ("DRC violations after routing", drc_errors))
