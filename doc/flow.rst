@@ -281,13 +281,12 @@ Synthesis
 the slow corner, with the macros as black boxes with their Liberty timing, and
 keeps every ``rft_*`` module apart so that cells can be counted per unit.
 ``syn/constraints.sdc`` holds one clock of 3,000 ps with 50 ps of setup
-uncertainty and 10 ps of hold uncertainty, and separate minimum and maximum
-delays on every port. The reset input reaches only the reset synchronizer,
-which asserts at once and releases through two flops, so that input is never
-timed. The synchronized reset net is not buffered before placement, so the
-asynchronous pins of the registers are not timed before then either. Jitter
-shortens a cycle but does not move an edge against itself, which is why the
-hold checks carry only a small margin.
+uncertainty, the hold margin that the layout meets (Hold margin, below), and
+separate minimum and maximum delays on every port. The reset input reaches
+only the reset synchronizer, which asserts at once and releases through two
+flops, so that input is never timed. The synchronized reset net is not
+buffered before placement, so the asynchronous pins of the registers are not
+timed before then either.
 
 The summary (``build/synth/summary.txt``, also printed) gives the cells, the
 standard cells per track (all standard cells over 32 tracks, against the
@@ -391,15 +390,16 @@ a halo that overlaps rows). No grid has straps on M4, so no strap or grid via
 stands within 3 um of the pins on M4 or M5.
 
 ``syn/layout_report.py`` reads the flow's final metrics, the detailed router's
-violation report and metrics, the file of ``layout_checks.tcl`` and every
-stage log, prints the summary below and writes it to
+violation report and metrics, the file of ``layout_checks.tcl``, every stage
+log and every SDC that the flow wrote, prints the summary below and writes it to
 ``build/pnr/summary.txt``. It fails on a missing report or section, on a line
 of the check file or of the violation report that it does not understand, on
 a violation count that differs between the router's report and its metrics,
-on an error line in any stage log and on a stage log without its closing
-time, which is a stage that did not finish. The target fails unless every net
-is routed, the router leaves no violation, and no setup or hold slack is
-negative at either corner.
+on an error line in any stage log, on a stage log without its closing time,
+which is a stage that did not finish, on a repair log without its line of
+hold buffers, and on timing derates that differ between the SDCs of the flow.
+The target fails unless every net is routed, the router leaves no violation,
+and no setup or hold slack is negative at either corner.
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +410,11 @@ negative at either corner.
      - the flow's final metrics
    * - Setup and hold slack at WC and BC
      - ``layout_checks.tcl``
+   * - Timing derate
+     - the ``set_timing_derate`` lines of every SDC that the flow wrote
+   * - Hold buffers of each repair
+     - the repair's count in the logs of the clock-tree and global-route
+       steps
    * - Nets without wires
      - ``layout_checks.tcl``
    * - Violations after routing, by type and layer
@@ -417,11 +422,63 @@ negative at either corner.
    * - Run time
      - the closing line of every stage log, summed
 
+Hold margin
+~~~~~~~~~~~
+
+The ASAP7 libraries carry no on-chip variation and the platform sets no
+derate, so ``syn/constraints.sdc`` gives the hold margin as a budget of its
+own in three terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - What it covers
+   * - Early derate on clock cells and wires
+     - 0.95
+     - local variation between the launch and capture branches of the tree
+       below their common point
+   * - Early derate on data cells and wires
+     - 0.95
+     - a short data path running faster than the fast corner's tables
+   * - Hold uncertainty
+     - 10 ps
+     - what does not scale with delay: tree jitter from supply noise, which
+       moves the two branches apart, and the extraction's error on short
+       wires
+
+The kit gives no figure for local variation, so 5% is our budget for it.
+The whole spread sits on the early side. The capture branch keeps the delay
+of the corner's tables, while the launch branch and the data may run 5%
+faster. The timer removes reconvergence pessimism, so the part of the tree
+that launch and capture share gets its derate back. A path whose launch
+branch runs L below the common point and whose data take D therefore loses
+0.05 (L + D) of hold slack to the derates. Period jitter does not move an
+edge against itself, so it takes no hold margin. The derates also make the
+capture clock of a setup check 5% early, which costs setup slack in the same
+way.
+
+Every step of the flow reads the SDC that the step before it wrote. The
+derate stays in each of them, from ``1_synth.sdc`` to ``6_1_fill.sdc``, which
+the final report reads, as one line (``set_timing_derate -early 0.95``,
+because the four are equal). The hold repair and the final slack therefore
+time against it, and ``layout_report.py`` fails the run when an SDC of the
+flow lacks the derate of the constraints or differs from the others. The
+repair runs in the clock-tree step and again after global routing, aims at
+20 ps over the margin (``HOLD_SLACK_MARGIN``), and pads only the paths under
+that. A flat uncertainty in place of the derates would have to cover the
+deepest branches on every path. With 50 ps the clock-tree step's repair
+inserted 27,642 hold buffers and stopped at its limit
+(:doc:`design_review`).
+
 Results
 ~~~~~~~
 
-The last run of ``make pnr``, on the tree of release 1.0, closed. The
-figures are those of its summary.
+The last run of ``make pnr``, on the tree with the reworked servo
+demodulator, the hold margin above and the RTL mends to the control, lane
+register, front-end, post-processor and output units, closed. The figures
+are those of its summary.
 
 .. list-table::
    :header-rows: 1
@@ -429,50 +486,43 @@ figures are those of its summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 131,208
+     - 161,468
+   * - Hold buffers (clock-tree step and global routing)
+     - 13,114 and 1,841
    * - Macros
      - 13
    * - Standard-cell area
-     - 19,119.8 um2
+     - 22,629.5 um2
    * - Cell area with macros
-     - 22,537.4 um2
+     - 26,047.1 um2
    * - Core area
-     - 39,078.3 um2
+     - 43,610.7 um2
    * - Utilization
-     - 57.7%
+     - 59.7%
    * - Setup slack at WC and BC
-     - +725.6 ps and +1,738.1 ps
+     - +861.9 ps and +1,702.6 ps
    * - Hold slack at WC and BC
-     - +40.1 ps and +1.1 ps
+     - +35.3 ps and +10.1 ps
    * - Nets without wires
-     - 0 of 136,735
+     - 0 of 167,202
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 34.0 min with ``JOBS=4`` beside a CI run and the error-rate run
-       (6.6 min in an earlier run of the same config on a quiet machine)
+     - 19.7 min with ``JOBS=4`` (21.2 min for the whole target with
+       synthesis), beside other runs
 
-With the servo demodulator added after release 1.0, the same config closed
-as well: 153,932 cells with taps, 13 macros, a core of 45,147.1 um2 at 57.6%,
-setup +747.4 ps and +1,824.6 ps, hold +32.6 ps and +4.9 ps at WC and BC, no
-net without wires and no violation, in 19.4 min with ``JOBS=4`` beside a CI
-run. ``make eqcheck`` proved that routed netlist equal to its RTL (exit 0),
-and ``make netlist-sim`` passed ``basic_l1`` on its synthesized netlist with
-every control output known in all 19,216 cycles after reset.
+The worst hold path at BC (``6_finish.rpt``) runs from a write data register
+of the traceback through one inverter into a write data pin of a register
+file of the retiming buffer, whose hold time is 50 ps. Its launch branch runs
+85 ps below the common point and its data take 88 ps, both as derated, so the
+derates take 9.1 ps of its slack. The repair ends under its own aim at BC
+(+10.1 ps against 20 ps), because the final timing on extracted wires differs
+from the global-route estimate that it works on.
 
-The servo's rework for area then left one hold path at -0.3 ps at BC, from
-the ACS ring into the write pins of a survivor macro, whose hold time is
-50 ps. The config now repairs hold to a margin of 20 ps
-(``HOLD_SLACK_MARGIN``), which the release's runs above did not have. With
-it ``make pnr`` on the tree with the reworked servo closed with 153,188 cells
-with taps, 13 macros, a core of 43,523.1 um2 at 58.4%, setup +724.7 ps and
-+1,869.9 ps, hold +41.6 ps and +8.5 ps at WC and BC, no net without wires
-and no violation, in 4.4 min of flow stages with ``JOBS=4``. The repair ends
-below its margin at BC, because the final timing after routing differs from
-the estimate the repair works on. ``make eqcheck`` proved that routed netlist
-equal to its RTL (exit 0), and ``make netlist-sim`` passed ``basic_l1`` on
-its synthesized netlist with every control output known in all 19,216
-cycles after reset.
+On the tree of release 1.0, timed against the hold uncertainty of 10 ps
+alone and before the repair had a margin, ``make pnr`` closed with 131,208
+cells, 13 macros, 57.7% of a core of 39,078.3 um2, setup +725.6 ps and
++1,738.1 ps and hold +40.1 ps and +1.1 ps at WC and BC.
 
 The floorplan took four runs of ``make pnr`` on an earlier tree of this
 release, each with the
@@ -505,7 +555,7 @@ macros).
 With that floorplan the core was then shrunk to a utilization of 55%. At an
 aspect of 1.25 the layout closed with a core of 38,488.5 um2, but the east
 column filled all but 3 um of the core height. At 1.4 it closed with the
-figures above and 16 um to spare, which is the config.
+release's figures above and 16 um to spare, which is the config.
 
 Equivalence
 ~~~~~~~~~~~
@@ -519,8 +569,8 @@ glitches on clocks and clears, because the checker's rule for them cannot be
 met on the reset synchronizer (``tools/README.rst`` gives the details). The target passes only when the
 checker ends with a proof of equality, so a difference, an undecided proof or
 a time-out (an hour) fails it. Its files are in ``build/pnr/equivalence/``.
-On the routed netlist of the last ``make pnr``, on the tree of release 1.0,
-the checker found no difference and ended with exit 0.
+On the routed netlist of the last ``make pnr`` (Results, above) the checker
+found no difference and ended with exit 0.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -535,8 +585,9 @@ the model. The stand-in ``dv/tb/gate/rft_rdc.sv`` wraps the netlist (renamed
 ``wr_tready``, ``wb_strobe``, ``wb_gate``, ``pready``, ``pslverr``,
 ``m_axis_tvalid``, ``m_axis_tlast``, ``irq``) is unknown at a clock edge after
 the reset was released. The test passes on the same rules as in ``make test``,
-and the run is in ``build/netlist-sim/``. On the released tree it passed, with
-the control outputs known in all 19,216 cycles after reset.
+and the run is in ``build/netlist-sim/``. On the synthesized netlist of the
+last ``make pnr`` it passed, with the control outputs known in all 19,216
+cycles after reset.
 
 Proofs
 ------
