@@ -133,8 +133,8 @@ corner and a 3.0 ns clock, before placement.
 | Setup slack, synthesis' layout estimate | at least 0 ps | +293.0 ps | `make synth` |
 | Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
-| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
-| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again on the tree with the reworked servo demodulator | `make eqcheck` |
+| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps over a hold uncertainty of 10 ps alone, with no derate for on-chip variation, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
+| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again on the layout of the tree with the reworked servo demodulator and the hold margin | `make eqcheck` |
 | Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also on the tree with the reworked servo demodulator | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, no late track of 348 | `make lock` |
@@ -151,7 +151,7 @@ corner and a 3.0 ns clock, before placement.
 | LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 120 of 120 words in each direction read equal to the written word (2 and 1 of them flagged for an erased data bit) | `make servo-accuracy` |
 | Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
-| Layout of one lane with its shared control and the servo demodulator, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +724.7 ps (slow) and +1,869.9 ps (fast), hold +41.6 ps and +8.5 ps, 13 macros, utilization 58.4% of a 43,523.1 µm² core | `make pnr` |
+| Layout of one lane with its shared control and the servo demodulator, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +861.9 ps (slow) and +1,702.6 ps (fast), hold +35.3 ps and +10.1 ps, 14,955 hold buffers, 13 macros, utilization 59.7% of a 43,610.7 µm² core | `make pnr` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
