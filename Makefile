@@ -229,8 +229,10 @@ coverage:
 
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock and gain tests at three seeds each, and
-# the worst figure of each test and rate
-LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_default_80 gain_p6 gain_m6
+# on the reference channel at 80 Mb/s and -1%, and the worst figure of each
+# test and rate
+LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_default_80 gain_p6 gain_m6 \
+  lock_ref80
 LOCK_TESTS := $(foreach test,$(LOCK_BASES),$(test) $(test)_s2 $(test)_s3)
 
 lock:
@@ -348,23 +350,26 @@ formal:
 	echo "formal: $$passed of $$total proof tasks passed, $$listed known, in $$((SECONDS - start)) s"; \
 	[ $$((passed + listed)) -eq "$$total" ]
 
-# The fault table's CI rows, or the rows named in MUTANTS (for example
-# MUTANTS="M045 M046"), each in its own folder of build/mutants
+# The whole fault table: every row with a test runs it on a copy with the
+# fault, every equivalent row reruns its proofs, and the waived rows are
+# listed. MUTANTS="M045 M046" runs only those rows. Each row works in its own
+# folder of build/mutants, and each proof file has EQUIV_TIMEOUT seconds.
 MUTANTS ?=
 
 mutants:
-	$(call require,$(SIM))
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  $(if $(strip $(MUTANTS)),$(MUTANTS),--in-ci)
+	$(call require,$(SIM) yosys yosys-abc eqy sby)
+	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --equiv-timeout $(EQUIV_TIMEOUT) $(MUTANTS)
 
-# The proof of every equivalent row of the fault table on this tree, one row
-# per job, each in its own folder of build/mutants-equiv. Outside make ci.
+# The proof of every equivalent row of the fault table on this tree, or of the
+# rows named in MUTANTS, one row per job, each in its own folder of
+# build/mutants-equiv
 EQUIV_TIMEOUT ?= 1200
 
 mutants-equiv:
 	$(call require,yosys yosys-abc eqy sby)
-	TMPDIR=/tmp $(PYTHON) dv/mutants/equiv.py --all --out $(BUILD)/mutants-equiv --jobs $(JOBS) \
-	  --timeout $(EQUIV_TIMEOUT)
+	TMPDIR=/tmp $(PYTHON) dv/mutants/equiv.py $(if $(strip $(MUTANTS)),$(MUTANTS),--all) \
+	  --out $(BUILD)/mutants-equiv --jobs $(JOBS) --timeout $(EQUIV_TIMEOUT)
 
 # -------------------------------------------------------------------- layout
 
