@@ -478,7 +478,8 @@ Results
 
 The last run of ``make pnr``, on the tree with the reworked servo
 demodulator, the hold margin above and the RTL mends to the control, lane
-register, front-end, post-processor and output units, closed. The figures
+register, front-end, post-processor, output, preamble qualifier and
+statistics units, closed. The figures
 are those of its summary.
 
 .. list-table::
@@ -487,37 +488,37 @@ are those of its summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 161,468
+     - 159,666
    * - Hold buffers (clock-tree step and global routing)
-     - 13,114 and 1,841
+     - 12,309 and 1,514
    * - Macros
      - 13
    * - Standard-cell area
-     - 22,629.5 um2
+     - 22,555.4 um2
    * - Cell area with macros
-     - 26,047.1 um2
+     - 25,973.0 um2
    * - Core area
-     - 43,610.7 um2
+     - 43,711.8 um2
    * - Utilization
-     - 59.7%
+     - 59.4%
    * - Setup slack at WC and BC
-     - +861.9 ps and +1,702.6 ps
+     - +730.6 ps and +1,692.6 ps
    * - Hold slack at WC and BC
-     - +35.3 ps and +10.1 ps
+     - +38.4 ps and +2.2 ps
    * - Nets without wires
-     - 0 of 167,202
+     - 0 of 165,431
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 19.7 min with ``JOBS=4`` (21.2 min for the whole target with
-       synthesis), beside other runs
+     - 2.5 min with ``JOBS=4`` (3.4 min for the whole target with
+       synthesis)
 
-The worst hold path at BC (``6_finish.rpt``) runs from a write data register
-of the traceback through one inverter into a write data pin of a register
-file of the retiming buffer, whose hold time is 50 ps. Its launch branch runs
-85 ps below the common point and its data take 88 ps, both as derated, so the
-derates take 9.1 ps of its slack. The repair ends under its own aim at BC
-(+10.1 ps against 20 ps), because the final timing on extracted wires differs
+The worst hold path at BC (``6_finish.rpt``) runs from a register of the
+ACS ring through one inverter into a write data pin of a register file of the
+survivor memory, whose hold time is 50 ps. Its launch branch runs 107 ps
+below the common point and its data take 75 ps, both as derated, so the
+derates take 9.6 ps of its slack. The repair ends under its own aim at BC
+(+2.2 ps against 20 ps), because the final timing on extracted wires differs
 from the global-route estimate that it works on.
 
 On the tree of release 1.0, timed against the hold uncertainty of 10 ps
