@@ -151,7 +151,7 @@ corner and a 3.0 ns clock, before placement.
 | LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 120 of 120 words in each direction read equal to the written word (2 and 1 of them flagged for an erased data bit) | `make servo-accuracy` |
 | Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
-| Layout of one lane with its shared control and the servo demodulator, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +861.9 ps (slow) and +1,702.6 ps (fast), hold +35.3 ps and +10.1 ps, 14,955 hold buffers, 13 macros, utilization 59.7% of a 43,610.7 µm² core | `make pnr` |
+| Layout of one lane with its shared control and the servo demodulator, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +730.6 ps (slow) and +1,692.6 ps (fast), hold +38.4 ps and +2.2 ps, 13,823 hold buffers, 13 macros, utilization 59.4% of a 43,711.8 µm² core | `make pnr` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
