@@ -163,8 +163,10 @@ lint-sw:
 
 # --------------------------------------------------------------------- tests
 
+# Without TESTS the model's own tests run first
 test:
 	$(call require,$(SIM))
+	$(if $(strip $(TESTS)),,$(PYTHON) -m pytest -q -p no:cacheprovider dv/model)
 	$(PYTHON) dv/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
 test-all:
@@ -353,12 +355,15 @@ formal:
 # The whole fault table: every row with a test runs it on a copy with the
 # fault, every equivalent row reruns its proofs, and the waived rows are
 # listed. MUTANTS="M045 M046" runs only those rows. Each row works in its own
-# folder of build/mutants, and each proof file has EQUIV_TIMEOUT seconds.
+# folder of build/mutants. Each test step has MUTANT_TIMEOUT seconds, well
+# above the slowest of the table's tests, so that a fault that stalls the
+# simulation costs little, and each proof file has EQUIV_TIMEOUT seconds.
 MUTANTS ?=
+MUTANT_TIMEOUT ?= 300
 
 mutants:
 	$(call require,$(SIM) yosys yosys-abc eqy sby)
-	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --equiv-timeout $(EQUIV_TIMEOUT) $(MUTANTS)
 
 # The proof of every equivalent row of the fault table on this tree, or of the

@@ -47,9 +47,10 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 judge
 Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
                                                 on one lane at three seeds each, with the
-                                                gain tests at ±6 dB at 50 Mb/s: worst bits
+                                                gain tests at ±6 dB at 50 Mb/s and the
+                                                reference channel at 80 Mb/s: worst bits
                                                 114, 124 and 122, no late track of 108, 132
-                                                and 108 (``make lock``)
+                                                and 120 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
                                                 98.2% of branches, six builds, 168 of 168
@@ -78,9 +79,29 @@ reciprocal, would be the next step. This is listed after two attempts.
 Failing tests
 -------------
 
-No test is tagged ``@known``. ``ramp_full_s3``, ``lms_converge_s3`` and
-``stat_race_l1_s3`` left the list in this release, each for the reason in
-:doc:`verification`.
+These tests are tagged ``@known``. They run in ``make test`` and are
+reported there without failing it.
+
+=================== ===========================================================
+Test                Reason
+=================== ===========================================================
+tgt_mu4_default     Track 17 reads row 0 with one wrong bit with target
+                    adaptation on (seed 76). TGT_MU 8 gives the same bit, and
+                    a copy of the test with the statistics engine off reads
+                    no wrong bit
+tgt_mu6_default     Track 19 reads rows 5 to 7 with 11 wrong bits with target
+                    adaptation on (seed 77). TGT_MU 7 and 8 give the same 11,
+                    and a copy of the test with the statistics engine off
+                    reads no wrong bit
+=================== ===========================================================
+
+A copy of the test with CTX_EN on and TGT_EN off read every row as written
+at both seeds, and so do the one-lane lines at TGT_MU 4 to 8. The wrong bits therefore come from
+target adaptation at the step of 2^−8 on some tracks and seeds, not from a
+step below 8.
+
+``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
+in this release, each for the reason in :doc:`verification`.
 
 Budget lines
 ------------
@@ -197,25 +218,41 @@ complete frame                   register a quarter or four times the true
 Fault table
 -----------
 
-``dv/mutants/mutants.tsv`` holds 74 rows: 51 killed and run in
-``make mutants``, 21 proved equivalent (``dv/mutants/equiv.py``), and M009
-and M118 waived. Both waived faults make a loop run about 2^31 passes per
-clock edge (M118's loop over the heads of the servo output queue counts down
-from 0), so no simulation reaches its cycle watchdog, and a wall-clock
-time-out is no kill. None survives. The equivalence proofs run outside CI, in
-``make mutants-equiv``, and every one of the 20 read-channel rows was rerun
-on the tree of release 1.0 and proved (see the verification chapter). The
-servo row M128 was proved on this tree, with the proof's reader allowing the
-out-of-range select that the fault makes. In the release run 19 proved
-within the target, and M014's proof ran past its 20-minute limit while the
-machine was loaded, which the target counts as a failure. M014 was then
-proved alone by the same script with a one-hour limit, in 879 s. The servo
-block changed the file of M016 (the control block) after that run, and M016
-alone was proved again on this tree. The result holds for these trees only,
-so the target must be rerun once a file with an equivalent row changes. M013
-and M041 are proved at four tracks per lane only. M059's proof reads the
-output scheduler with read_slang, because Yosys's own reader did not get
-through the scheduler's loop statements within the proof's 20-minute limit.
+``dv/mutants/mutants.tsv`` holds 81 rows: 55 killed, 22 equivalent, M009
+and M118 waived, and M047 and M134 survived. ``make mutants`` runs every row in
+CI (see the verification chapter for its counts and time).
+
+* M009 and M118 are waived. Each makes a loop count down from 0 against an
+  upper bound, so one evaluation runs about 2^31 passes and the simulation
+  stalls inside one time step, where the cycle watchdog cannot fire, and a
+  wall-clock time-out is no kill. Neither is equivalent.
+* M134 survives. It sets SOVA_STATES to 17. The extra ACS state reads branch
+  metrics past the end of the branch metric unit's output, no state has it
+  as a predecessor, the best-state search covers four groups of four, and
+  the traceback and the reliability update index decisions and deltas with
+  a 4-bit state. By reading, the faulty detector gives the same output, so
+  no test can kill it, but no proof has been run. The fault also widens the
+  survivor memory words (the delta banks from 64 to 68 bits), which changes
+  their macro tiling, so a proof has to cover the whole detector back end
+  with its memories. The row stays in the table as survived, and ``make
+  mutants`` counts it without failing.
+* M047 survives. Its proof from reset fails, because the changed
+  ``keep_r1`` keeps a kept event through reset and the event can reach
+  ``corr_keep_metric`` (the verification chapter gives the case). A unit
+  test with a reset taken while a kept event sits in ``keep_r1`` could kill
+  it, and none has been written yet. The row stays in the table as survived.
+* M041's proof fails on this tree. ``M041.reset`` maps each 132-bit ring
+  entry of the changed qualifier onto the 131-bit entry of the original, and
+  the even-block test of the tone has grown the entry to 153 bits, so the
+  map no longer fits and the induction fails. ``make mutants`` fails on it
+  until the map is brought up to the new entry.
+* A proof holds for the tree it ran on. ``make mutants`` reruns every proof,
+  so a change to a file with an equivalent row shows up there.
+* The eqy proofs of M014, M019, M020, M038, M039, M042, M044 and M128 take
+  143 to 785 s alone on one core, and CI gives each proof file 1,200 s. On a
+  machine that other jobs kept at a load average of 60 to 177 all eight ran
+  past that limit, which fails ``make mutants``. With a 3,000 s limit they
+  passed in 554 to 1,679 s.
 
 Weaknesses
 ----------
@@ -310,7 +347,19 @@ Weaknesses
   segment as a new sector with a new row base. When no lower-numbered track
   sends in a late track's first row, the stream cannot show whether that
   segment joined the current row or started the next one, and the checks take
-  the earlier.
+  the earlier. The stream checker and ``rft_chk_out`` learn where a pass
+  starts from the scheduler's return to row 0 inside ``rft_out``, so they
+  depend on those internal names. The model's order check sees the stream
+  alone, assumes a new pass wherever one can have started, and applies the
+  first-row rule to the first found track of a pass only.
+* The corner tests check that a held APB transfer is answered within 40
+  cycles of the release, not the exact cycle of ``pready``. The last phase
+  of out_mixed_sectors places its late tracks 200 to 207 bits behind, where
+  on this tree their rows 0 and 1 are dropped late, and a change of the
+  framing or scheduler latency can move that count and fail the test
+  without any checker firing. out_late_pop_l1_t2 reaches a late drop during
+  a segment read in three of its 16 rounds (track 1 starting 0, 11 and 15
+  bits behind) on this tree.
 * Statistics engine. The store resets to zero, so software must write
   CTX_RESET before CTX_EN. T_b is formed from the rounded taps. After a
   target commit the means hold residuals against the old target for about

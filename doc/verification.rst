@@ -184,7 +184,8 @@ The scoreboard assembles five beats into a segment and checks:
   except BEAT, reserved bit 31 zero,
 * rows in order and tracks in order within a row, no segment twice, no row
   gap without OVERFLOW, and for a track that a test starts late, its rows on
-  the row base that its first segment shows,
+  the row base that its first segment shows, taken again by the first
+  segment of each new pass,
 * ERASE = 1111 and PARITY = 3 on TIMEOUT and UNSYNC segments, PARITY = 0 or 1
   equal to the parity of the hard bits, PARITY = 2 only in the tests that run
   the post-processor and then with hard bits of even parity, and on a
@@ -325,6 +326,10 @@ Two checkers belong to the top level.
      - Bound into ``rft_out``. AXI4-Stream hold rule, beat index, TLAST on
        beat 4, TUSER constant in a segment, reserved bit zero, erased
        flywheel segments, rows in order and tracks in order within a row,
+       with every row base taken again in a new pass (the stream does not
+       show a pass, so the scheduler's return to row 0 and its latched rows
+       are read inside ``rft_out`` and queued with the segments started
+       after them),
        OVERFLOW only after an ``out_overflow`` pulse, on every segment of its
        row, and on one of the two rows sent after the pulse. A cut row goes
        out without the flag and the stream does not show when a row started,
@@ -642,6 +647,28 @@ segment and writes no dumps.
        low with every enable low, then ``irq`` and GLB_IRQ_SUMMARY following
        TRK_IRQ_ENABLE, W1C of single bits, two tracks requesting, a global
        enable without status, and counters cleared by a write
+   * - flywheel_lead_l1, flywheel_lead_far_l1
+     - 1 lane, tracks 2 and 3 off
+     - Two tracks whose data lie within 16 bits of each other, one phase per
+       lead with a reset between. Track 1's sync mark has five wrong bits
+       against a tolerance of 1, and its sync window closes 85 to 125
+       decisions (flywheel_lead_l1, steps of 5) or 144 to 192 decisions
+       (flywheel_lead_far_l1, steps of 16) before the mark's last bit, so it
+       flywheels that many bits ahead, which the test measures by matching
+       its rows against its written bits. Track 0 finds its mark. Every row
+       of track 0 intact and with SYNC, LATE_DROP 0 on both tracks, one
+       SYNC_MISS on track 1. flywheel_lead_l1 also runs with ``_s2`` and
+       ``_s3`` (``@slow``), from leads of 87 and 89
+   * - pre_straddle_50_l1, pre_straddle_80_l1, pre_straddle_b1_50_l1,
+       pre_straddle_b1_80_l1
+     - 1 lane, tracks 1 to 3 off
+     - 16 sectors of one track on the reference channel (below) at 50 or 80 Mb/s,
+       gain loop on, PRE_CFG.DET_BLOCKS 0 (1 in the ``b1`` lines),
+       FE_DROPOUT.DO_THRESH 0 and 1.5 codes rms of noise. The preamble
+       follows 40 to 85 bits of silence, in steps of 3, so the
+       16-interpolant blocks of the tone search meet its start at every
+       alignment. Every sector acquired (TRK_STATUS.LOCKED) and its mark
+       found (SYNC_FOUND 1), and the loop checks of ``check_loops.py``
    * - overflow_l1
      - 1 lane
      - Stream stalled on the first beat of row 0 until every ring holds six
@@ -664,6 +691,30 @@ segment and writes no dumps.
        (below)
 
 The 20, 50 and 80 Mb/s one-lane run with the model comparison is basic_l1.
+
+The reference channel of pre_straddle and lock_ref80 (``loops.txt``) is the
+one for which :doc:`units/itr` gives its recommended gains: the target
+(40, 1, −34) at every rate, PRE_AMP = 148 and ERR_MIN = 2. The head has one
+amplitude at every rate, the equalizer is designed by least squares for the
+fixed target from the head's pulse scaled to PRE_AMP, as the zero-gain start
+scales it, and the other settings are those of the loop tests. The head's
+isolated transitions clip at the ADC, so every row of these tests may carry
+erased groups. pre_straddle_50_l1, pre_straddle_80_l1 and
+their ``_s2`` lines (``@slow``) lost one to three of 16 sectors on the
+qualifier that took any single qualifying block as the tone measurement,
+and the ``b1`` lines, with two qualifying blocks, lost none.
+
+In the last runs every line of flywheel_lead, pre_straddle, tgt_mu and
+lock_ref80, ``@slow`` ones included, ran in the team simulator and in
+Verilator (``make test-verilator``), on the current tree and on the tree
+before the scheduler's first row F, the even-block test, the step taken as
+8 and the fine gear's quarter. On the current tree all pass in both but
+tgt_mu4_default and tgt_mu6_default (:doc:`known_issues`). On the earlier
+tree flywheel_lead_l1 and its seeds failed at every lead with row 0 of track
+0 never sent and LATE_DROP 1, the pre_straddle lines with DET_BLOCKS 0, the
+tgt_mu lines below 8 and lock_ref80 failed, and flywheel_lead_far_l1, the
+``b1`` lines and tgt_mu8_l1 passed. Verilator stops at the first error, so
+there a failing line names only its first symptom.
 
 Review tests
 ~~~~~~~~~~~~
@@ -780,6 +831,109 @@ to block 0, a built lane, failed lane_range_l1 with 42 errors: accesses not
 refused, ``pready`` in cycle S + 3, and the SAT status bit of track 0 cleared
 by a probe's W1C.
 
+Corner tests
+~~~~~~~~~~~~
+
+The tests below hold corner cases of the register port, of a short ENABLE
+low phase, of the post-processor and of the offset DAC, and three streams
+that the output checkers must accept. They use the tasks of
+``dv/tb/rft_tb_tests_corner.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Build
+     - Stimulus and check
+   * - apb_reset_hold_l1, apb_reset_hold_default
+     - 1 lane, default
+     - A write of GLB_OUT_CFG and a read and a write of a random track's
+       TRK_IRQ_ENABLE, each held by the requester (``psel``, ``penable``,
+       address and data) while ``rst_n`` falls in cycle S or S + 1 for 1 to
+       6 cycles, and with the setup phase in the last cycle of reset. Every
+       held transfer must get ``pready`` within 40 cycles of the release. A
+       completed write must read back its value, a refused one (PSLVERR) the
+       reset value, and a held read must return the reset value. A read of
+       GLB_ID and a write and read-back of a track and a global register
+       follow each case
+   * - enable_blip_l1, _s2, _s3
+     - 1 lane
+     - Every track reads 400 to 900 cycles of silence after a rising ENABLE.
+       Then TRK_CTRL is written 0 and the next transfer, 0 to 2 cycles later
+       (8 to 11 in the first phase), sets ENABLE again, which the testbench
+       and the model apply 32 cycles after the clear. A sector with a broken
+       sync mark follows, its rows flywheeled from the arming, and every row
+       sent must carry the written bits. POST is ``check_streams.py``
+   * - ppp_mark_flags_l1
+     - 1 lane
+     - A resync mark before every codeword. On track 0 a saturated sample
+       lands on the first bit of the mark before row 2, and the samples
+       around bit 30 of row 2 are pulled towards the inverted bit so that it
+       is decided wrong. With a single-flip event of REL 5, row 2 must leave
+       with PARITY 2, the written bits and reliability 5 at bit 30, and
+       COUNT[CORRECTED] must read 1. POST is ``check_streams.py``
+   * - fe_hold_band_l1
+     - 1 lane
+     - Track 0 carries a 7.3-code offset and 3 codes rms of noise, with the
+       DC loop on, DC_SHIFT 5 and OFS_HYST 3. Forty times ADAPT_HOLD is set,
+       AGC_LOOP is written with OFS_HYST 0 for 12 cycles and then 3 again,
+       and the hold is released. Until the first hold every offset code on
+       the AFE bus must equal the front end chapter's loop run on the ADC
+       codes at the port, in cycle and value. In the held part the front end
+       checker's ``a_code_band`` asserts the band of every code
+   * - out_late_pop_l1_t2
+     - 1 lane of 2 tracks
+     - Sixteen rounds of two 12-row sectors at 80 Mb/s with the
+       post-processor on and a skew limit of 32. Track 1 has a 16-bit resync
+       mark before every second codeword, so it falls behind by 16 bits
+       every two rows, and starts 0 to 15 bits (the round number) after
+       track 0. Every round must time out a segment of track 1, and
+       COUNT[LATE_DROP] must equal its TIMEOUT segments. Over the rounds at
+       least one late drop must come while the lane reads beats 0 to 3 of
+       the other slot's segment, which the testbench sees on the lane's
+       segment read port. POST is ``check_streams.py``
+   * - out_lone_passes_l1
+     - 1 lane
+     - Track 0 alone reads three one-row sectors at 80 Mb/s, each armed
+       after the one before has been sent, so each is a pass of its own.
+       Three segments must be sent, with three SYNC_FOUND and no LATE_DROP.
+       POST is ``check_streams.py``
+   * - out_mixed_sectors
+     - default
+     - Four phases, each with a random skew limit of 16 to 255 and
+       ``m_axis_tready`` low 10 to 50% of the cycles at random. Each track
+       reads a sector of 1 to 4 rows starting up to 400 bits after the first,
+       one track in eight stays off, and every track is disabled between
+       phases. The bound checkers and the scoreboard's structure checks judge
+       the stream. A fifth phase under a skew limit of 230 starts tracks 5,
+       17 and 26, which read a sector in the phase before, 200 to 207 bits
+       after the others. Their rows 0 and 1 must be dropped late, their rows
+       2 and 3 sent, and COUNT[LATE_DROP] must read 2
+
+In the last run of ``make test`` on the current tree all ten lines passed in
+the team simulator, in 6 to 95 s each on a loaded machine
+(out_mixed_sectors the longest), and so did the 62 other lines of
+``tests.txt`` and ``data.txt`` that are not tagged ``@slow``, whose
+``check_streams.py`` comparisons were run again on their dumps with the
+model's last change. ``make test-verilator`` passed the eight corner lines
+of the one-lane builds and the 59 other lines of builds other than the
+default one. Its default build (needed by apb_reset_hold_default,
+out_mixed_sectors, regs_default, traffic_default and throughput) was still
+compiling after 70 minutes on the loaded machine, so those five lines were
+not run in Verilator. In out_late_pop_l1_t2 a late drop came during a segment
+read in three of the 16 rounds, with track 1 starting 0, 11 and 15 bits
+behind. On the tree before the current track registers, APB completer,
+post-processor taint, front end band test and scheduler first row, every
+line of the first four tests failed in the team simulator: the held write
+was never answered, each run's first front-end word came 16 to 20 cycles
+before the cycle that the 32-cycle rule gives, row 2 left with PARITY 1 and
+bit 30 wrong, and ``a_code_band`` fired. The three output lines passed
+there, as they test the checkers. With ``rft_chk_out`` and
+``rft_chk_top_stream`` as they were before they learnt passes and segment
+reads, out_lone_passes_l1 failed on ``a_track_order``, out_late_pop_l1_t2
+on ``a_segments_delivered`` and out_mixed_sectors on ``a_segment_order``.
+
 Loop tests
 ~~~~~~~~~~
 
@@ -815,6 +969,9 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
        the late tracks of each test and rate
    * - gain_p6, gain_m6
      - The lock test at 50 Mb/s with a head amplitude error of +6 dB or −6 dB
+   * - lock_ref80
+     - The lock test on the reference channel at 80 Mb/s and −1% tape speed
+       on four tracks, with 1.5 codes rms of noise and the DC loop on
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
      - Every track's sync mark is corrupted, so the track flywheels from
        FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
@@ -1137,6 +1294,14 @@ fault and a precision limit apart from a solver fault.
        store write and the final store, and register commits must have
        landed between the refresh's two reads of their context with both
        outcomes (moved by the refresh, and kept as committed)
+   * - tgt_mu4_l1 to tgt_mu8_l1, tgt_mu4_default, tgt_mu6_default
+     - Every track at 50 Mb/s with every loop, the DC loop and the engine
+       with target adaptation (CTX_EN, TGT_EN, K = 10) at TGT_MU = 4 to 8,
+       a training burst of 1,000 bits and 3 codes rms of noise. Every row
+       as written and SYNC_FOUND 1 on every track. tgt_mu7_l1 runs seed 574,
+       at which TGT_MU = 7 diverged before the engine took it as 8, and
+       tgt_mu8_l1 is the same scene at the smallest step that was always
+       legal. The checks are the scoreboard's, with no POST step
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1149,7 +1314,16 @@ fault and a precision limit apart from a solver fault.
        of 0.05 bits rms
 
 Every test of the table also runs on two more seeds, as the lines with the
-suffixes ``_s2`` and ``_s3``, which are tagged slow.
+suffixes ``_s2`` and ``_s3``, which are tagged slow, except the tgt_mu
+lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
+``@slow``), and the others run at one seed.
+
+The tgt_mu lines with TGT_MU below 8 failed on the engine that took the
+step as given: row 0 of every track read wrong or erased at TGT_MU 4 to 6 on
+both builds and at TGT_MU 7 on seed 574, while seeds 74, 174 and 274 read
+every row at TGT_MU 7. With the step taken as 8 the one-lane lines pass,
+and tgt_mu4_default and tgt_mu6_default read one and 11 wrong bits on one
+track each, which :doc:`known_issues` lists.
 
 The model follows the chapter's refresh turns of two contexts (read in
 phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
@@ -1841,31 +2015,64 @@ Fault table
 -----------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` are one-line RTL
-faults, each applied to a copy of the tree. The table holds 74 rows. The
-first two draws gave 42 rows, of
-which twelve left (eleven whose line is gone and one that does not build). A
-third draw (M045 to M062, seed 3) added 18 rows across the front end,
-equalizer, framing, post-processor, segment buffer, lane registers, write
+faults. ``make mutants`` applies each one to a copy of the tree and runs the
+whole table in CI: a row with a test runs it on its copy, an equivalent row
+reruns its proofs on the tree and a faulted copy, and the two waived rows are
+listed with their reasons. A test that fails kills its row, and so does the
+testbench's cycle watchdog. A build error, a wall-clock time-out or an
+undecided proof is never a kill or a proof, and it fails the target.
+
+The table holds 81 rows, 42 control and 39 data. The first two draws gave 42
+rows, of which twelve left (eleven whose line is gone and one that does not
+build). A third draw (M045 to M062, seed 3) added 18 rows across the front
+end, equalizer, framing, post-processor, segment buffer, lane registers, write
 formatter, control block, output scheduler and detector back end, and left
 out the files that were then being rewritten. Three later draws (M100 to
-M117) covered those files once they had landed, a fourth (M118 to M125)
-the servo demodulator's units, and a fifth (M126 to M129) the servo units
-after their rework, as described below. Every draw was committed
-before any of its rows ran.
+M117) covered those files once they had landed, a fourth (M118 to M125) the
+servo demodulator's units, and a fifth (M126 to M129) the servo units after
+their rework, as described below. Every draw was committed before any of its
+rows ran, and no fault has been rewritten or redrawn.
 
 ============================= ======= ========================================
 Status                        Rows    Note
 ============================= ======= ========================================
-Killed, in ``make mutants``   51
-Equivalent                    21      eqy, Yosys's equiv passes, or a check
-                                      from reset (``dv/mutants/equiv.py``),
-                                      all rerun on this tree by
-                                      ``make mutants-equiv``
+Killed                        55      by the row's test, run on its copy
+Equivalent                    22      eqy, Yosys's equiv passes, or a proof
+                                      from reset (``dv/mutants/equiv.py``)
 Waived                        2       M009 and M118, reasons in the table
+Survived                      2       M047 and M134, known issues (see
+                                      below and :doc:`known_issues`)
 ============================= ======= ========================================
 
-The 39 rows outside the files being rewritten are 21 control and 18 data
-rows, and none of them survives. Of the new rows, M046 and M052 are killed by
+On this tree ``make mutants JOBS=8``, with ``JOBS`` at the core count as CI
+sets it, ran all 81 rows in 321 s on an eight-core machine at a load average
+of 2 to 9 from other jobs. It printed 55 killed, 20 proved equivalent, 2
+waived, 2 survived, 0 not built and 2 undecided, timed out or not run, listed
+M047 and M134 as known survivors, and failed on the proofs of M041 and M136.
+Both proofs map the qualifier's ring entries bit by bit, and the entry had
+grown from 131 to 153 bits with the even-block test of the tone. With
+``M136.reset`` mapped onto the new entry, ``make mutants MUTANTS="M041
+M136"`` proved M136 in 5 s, and M041 still fails (see :doc:`known_issues`).
+The longest row was M020's eqy proof (303 s in the run below), and a run
+uses about 22 to 27 minutes of processor time.
+
+Before the qualifier change, with M047 still counted as equivalent, ``make
+mutants JOBS=8`` ran the whole table in 303 s at a load average of 1 to 9
+and passed with 55 killed, 23 proved equivalent, 2 waived and M134 as a
+known survivor, and ``make mutants JOBS=2`` took 643 s at a load average of
+2 to 6 with the same counts. Each test step has 300 s (``MUTANT_TIMEOUT``),
+well above the 127 s of the slowest test under load, and each proof file
+1,200 s (``EQUIV_TIMEOUT``).
+
+Two earlier whole-table runs on that tree show what load does to the
+proofs. ``make mutants JOBS=8`` at a load average of 60 to 177 took 2,405 s
+and failed with 55 killed, 15 proved equivalent, 2 waived, 1 survived and 8
+timed out, because the eqy proofs of M014, M019, M020, M038, M039, M042, M044
+and M128 had no answer within 1,200 s. With ``EQUIV_TIMEOUT=3000`` those
+eight then passed in 554 to 1,679 s at that load, and ``make mutants JOBS=8
+EQUIV_TIMEOUT=3000``, while the load fell from 27 to 1, passed in 471 s.
+
+Of the third draw's rows, M046 and M052 are killed by
 ``loss_of_sync_l1`` and M055 by ``overflow_lead_l1``, which was written for it.
 M030, which adds a fractional bit to the asperity and dropout filters, is
 killed by ``fe_detect_edges`` (``dv/units/fe/tb_fe_env.sv``). That test steps
@@ -1879,10 +2086,7 @@ its unit's ports (see below). M016 (a state moved to an unused code), M054
 lane are proved by k-induction over both designs with a map of the changed
 register.
 M038 and M042 were proved before at four tracks a lane only, and now also at
-two and three. ``make mutants`` ran the 29 rows in CI, all killed, in 2 min 9 s with
-``JOBS=2`` on a machine shared with other jobs (an earlier run of 28 rows
-took 3 min 23 s with ``JOBS=2`` and 10 min 21 s with ``JOBS=1``). It was not
-timed on eight cores.
+two and three.
 M041 widens the qualifier's state field by a bit that stays 0 and moves
 every later field of the ring word up by one. ``M041.reset`` proves it by
 k-induction with each 132-bit ring entry of the changed design mapped onto the
@@ -1929,11 +2133,7 @@ M117   sova   data    killed by ``sova_bmu_maxmetric``
 ====== ====== ======= ============================================================
 
 M112 changes ADD_E, which only a context reset loads, so its test is
-``sova_bmu_ctxreset``. With the 15 new rows in CI, ``make mutants`` ran 44
-rows in 3 min 54 s with ``JOBS=2`` on a machine shared with other jobs. M052,
-whose text stands on three lines of ``rft_frm_track.v`` since the framing
-change, carries its line number by hand, because run.py finds a moved row by
-its text only where that text is unique.
+``sova_bmu_ctxreset``.
 
 The servo demodulator got eight rows (M118 to M125, seed 103, four control
 and four data), drawn with ``--units srv`` from the ten ``rft_srv_*.v`` files.
@@ -1989,23 +2189,95 @@ with eqy (SAT strategy, depth 5), in 143 s. The proof reads the faulty copy
 with slang's range check off (``-Wno-range-oob``), because the reader
 refuses a constant select past the end of a vector.
 
-M126, M127 and M129 were run with ``make mutants MUTANTS="M126 M127 M128
-M129"`` and killed. In the ``.ci/run`` of the tree with the reworked servo,
-``make mutants`` ran the 51 rows of CI and killed all of them in 100 s with
-eight jobs.
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+Nine rows of the first two draws survived and then left with their lines,
+when the logic under them was moved or rewritten: M004, M007, M011, M018,
+M025, M032, M033, M036 and M037. The logic itself was still there, so each
+came back as an extra row with its original fault, placed with ``draw.py
+--add`` on the line that now does the same job. M036 and M037 held two fields
+of the qualifier ring through reset, and the ring is now packed and reset on
+one line, so both came back as M137. The rows were committed before any of
+them ran.
+
+====== ====== ======= ================================ ===========================================
+Row    Unit   Kind    Was                              Result
+====== ====== ======= ================================ ===========================================
+M130   lregs  control M004, a track's default read      killed by ``regs_l1``
+                      data
+M131   frm    control M007, the count at the start      killed by ``basic_l1``
+                      of TAIL, now in
+                      ``rft_frm_track.v``
+M132   ctrl   control M011, the reset value of the      proved from reset (``M132.reset``)
+                      write data register
+M133   lregs  data    M018, upper bits of the           killed by ``regs_l1``
+                      SECTOR_CFG2 image
+M134   sova   data    M025, the trellis state count,    survived (see below)
+                      now SOVA_STATES
+M135   lregs  data    M032, upper bits of the           killed by ``regs_l1``
+                      FE_ASYM image
+M136   pqual  control M033, the reset value of FPREV,   proved from reset (``M136.reset``)
+                      now a field of the ring's
+                      reset word
+M137   pqual  control M036 and M037, ring fields        killed by ``itr_acq_1``
+                      held through reset
+====== ====== ======= ================================ ===========================================
+
+M131 starts the TAIL count at all ones instead of 0, so the track stays
+active past the two slots of TAIL. The framing
+checker's ``a_tail_two_slots`` follows the chapter's rule, that a track stays
+active for the slot after its last bit and leaves the sector in the next, and
+it fires in ``basic_l1``. M132 resets the control block's write data to all
+ones. That register is read only in the state that completes a write, and the
+only way into that state loads it from the bus, so ``M132.reset`` proves the
+pair by k-induction with the write data equal wherever it is read. M136 sets
+FPREV of every ring entry to 1 at reset. A slot's first valid sample
+overwrites it, and it is read only through the freeze of the timing error,
+which needs ACQ, so ``M136.reset`` proves the pair with FPREV free until the
+entry reaches ACQ or LOCK.
+
+M134 sets SOVA_STATES to 17. The extra ACS state reads branch metrics past
+the end of the branch metric unit's output, no state has it as a
+predecessor, the best-state search covers four groups of four states, and
+the traceback and the reliability update index their words with a 4-bit
+state. By reading, the detector's output is unchanged, so ``sova_mixed``
+passes with the fault and no test can kill it. No proof has been run,
+because the fault also widens the survivor memory words and changes their
+macro tiling, so a proof has to cover the whole detector back end with its
+memories. The row stays in the table as survived and is listed in
+:doc:`known_issues`. ``make mutants`` reports it as a known survivor, which
+does not fail the target, and it fails if a row with another status survives.
+
+Rows that moved
+~~~~~~~~~~~~~~~
+
+A row whose line moves keeps its text, and ``draw.py --relocate --since REV``
+follows each line through the diff of its file. The changes to the control
+block, the track registers, framing, the post-processor and the output
+scheduler moved 19 rows (M003, M012, M016, M023, M029, M034, M045, M046,
+M048, M050, M051, M055, M056, M058, M059, M130, M132, M133 and M135), and
+the qualifier's even-block test and the statistics engine's TGT_MU floor
+moved five more (M108, M111, M113, M136 and M137). The
+front end's band test of held words split the line of M049 into three
+branches, so its line is gone, and M049, which was killed, left the table.
+M052 and M131 stand on lines whose text occurs more than once in
+``rft_frm_track.v``, which the diff places where a search by text cannot.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-``make mutants-equiv`` reruns the proof of every equivalent row on the tree
-(``doc/flow.rst`` describes it). Every proof of the table was rerun on this
-tree, and all 20 rows are equivalent. M059, whose output scheduler had
+``make mutants`` and ``make mutants-equiv`` rerun the proof of every
+equivalent row on the tree (``doc/flow.rst`` describes them). The runs of
+this section are of ``make mutants-equiv`` on the trees before the servo
+rework, with the 20 read-channel rows then proved, and the runs on this tree
+are given above. On the tree of these runs, M059, whose output scheduler had
 changed, was the only one that needed a change. Its proof is the same
 ``equiv_simple`` and ``equiv_induct`` run over every register and output,
 but Yosys's own reader was still in ``proc`` on the scheduler's loops when
 the 1,200 s limit ended it, so ``M059.equiv`` now reads the RTL with
 read_slang. M100's NCO has changed since its first proof, and its proof from
-reset still holds. No row's line moved.
+reset still holds.
 
 The proofs from reset are unbounded. Both designs are in reset in step 0, a
 register without a reset in both starts at any value, the same in both, and
@@ -2121,9 +2393,15 @@ lock_default_50    121, 115, 108  Met on every track of 32
 lock_default_80    122, 99, 92    Met on every track of 32
 gain_p6            124, 114, 113  Met on every track
 gain_m6            100, 103, 101  Met on every track
+lock_ref80         121, 121, 95   Met on every track
 ================== ============== ==============================================
 
-No track of 348 locks late. With the cubic Lagrange interpolator, six of 96
+The lock_ref80 figures come from ``make lock`` on the current tree, which
+measured the same worst bits as above for every other test of the table.
+Before the fine gear quartered the timing error, track 2 of lock_ref80 (seed
+237) locked at bit 208, because T_f was still 0.101% off at bits 206 and 207.
+
+No track of 360 locks late. With the cubic Lagrange interpolator, six of 96
 tracks of the 32-track runs at 80 Mb/s locked after bit 150, the worst at
 bit 263, on the gain part of the rule, and with the first six-tap table and
 the full gain error in the fine gear nine of 108 did (:doc:`units/pqual`).
@@ -2421,6 +2699,11 @@ eight-core machine with no other job running: lint 48 s (35 testbench
 builds), elab 1 s, test 433 s (247 tests), coverage 950 s (130 top-level
 tests, 98.4% of lines and of branches, 190 of 190 bins), formal 100 s (154
 proof tasks) and mutants 100 s (51 rows).
+
+``make mutants`` now runs the whole fault table with its proofs, and took
+303 to 321 s with ``JOBS=8`` (see Fault table). With that stage in place of the
+100 s above, that ``.ci/run`` would take about 31 minutes. This is an
+estimate, and ``.ci/run`` has not been rerun.
 
 ``make test-verilator`` (five builds, every top-level test that is not tagged
 ``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine

@@ -235,7 +235,7 @@ task automatic enable_track(int g);
   enabled_now[g] = 1'b1;
   chan[g].quiet();
   apb_write(track_addr(g, R_TRK_CTRL), ctrl);
-  find_run_start(g, write_effect_cycle());
+  find_run_start(g, enable_effect_cycle(g));
   run_watch[g] = 1'b1;
 endtask
 
@@ -1138,6 +1138,7 @@ task automatic run_test();
       if (!found) run_saturate_test(found);
       if (!found) run_stat_test(test_name, found);
       if (!found) run_review_test(found);
+      if (!found) run_corner_test(found);
       if (!found) fail($sformatf("unknown test %s", test_name));
     end
   endcase

@@ -105,30 +105,82 @@ def parse_stream(rows):
     return segments, problems
 
 
+def pass_starts(segments):
+    """For each position, whether a new pass can have started right before it.
+
+    The scheduler starts a new pass when no track takes part, so no sector
+    can go on across the pass's first segment. A sector goes on where a
+    track's next segment has a higher row than its last one.
+    """
+    depth = [0] * (len(segments) + 1)
+    last = {}
+    for index, segment in enumerate(segments):
+        previous = last.get(segment.track)
+        if previous is not None and segment.row > segments[previous].row:
+            depth[previous + 1] += 1
+            depth[index + 1] -= 1
+        last[segment.track] = index
+    starts = []
+    going_on = 0
+    for position in range(len(segments) + 1):
+        going_on += depth[position]
+        starts.append(going_on == 0)
+    return starts
+
+
 def check_order(segments):
     """Scheduler rows in order, tracks in global order within a row.
 
     A track sends its row r in scheduler row B + r and shows r in TUSER. The
     first segment of its sector fixes B. It keeps B = 0 where that is in
     order, and otherwise joins the current row if the track order and
-    OVERFLOW allow it and opens the next one if not. A sector's first
-    segment is row 0 unless rows were discarded, which OVERFLOW shows.
+    OVERFLOW allow it and opens the next one if not. A track that rejoins in
+    the same pass starts its sector at row 0 unless rows were discarded,
+    which OVERFLOW shows. Rows that B = 0 puts below the next row are
+    dropped late, so the first sector of a track in a pass may start higher.
+
+    When no track takes part, the scheduler starts a new pass at row 0 with
+    every B at 0. The stream shows that only as the next row, so rows are
+    counted on, and every base is taken again where a track's row goes back
+    to a value above 0 and a new pass can have started.
+
+    The first found track of a pass lines its row 0 up with the pass's first
+    row F, so rows that flywheeled tracks sent alone before it never make it
+    late. A TIMEOUT of a track ahead of its first found segment, where the
+    pass so far holds flywheeled (UNSYNC) segments and TIMEOUTs only, breaks
+    that rule. A new pass is assumed wherever one can have started, and the
+    rule is not applied to a pass with a discard (OVERFLOW).
     """
     problems = []
     base = {}
+    last_user = {}
+    last_index = {}
     last_row = -1
     last_track = -1
     last_overflow = False
-    for segment in segments:
+    starts = pass_starts(segments)
+    pass_found = False
+    pass_overflow = False
+    early_timeouts = {}
+    for index, segment in enumerate(segments):
         def in_order(row):
             return (last_row < 0 or row > last_row
                     or (row == last_row and segment.track > last_track))
-        if segment.track not in base or segment.row == 0:
+        went_back = segment.track in last_user and segment.row <= last_user[segment.track]
+        restart = segment.row == 0 or segment.overflow
+        new_pass = went_back and any(starts[last_index[segment.track] + 1:index + 1])
+        if new_pass:
+            pass_found = False
+            pass_overflow = False
+            early_timeouts.clear()
+            if not restart:
+                base.clear()
+        if segment.track not in base or (went_back and restart):
             base[segment.track] = 0
-            if not in_order(segment.row) and (segment.row == 0 or segment.overflow):
+            if not in_order(segment.row):
                 same_row = segment.track > last_track and segment.overflow == last_overflow
                 join_row = last_row if same_row else last_row + 1
-                base[segment.track] = join_row - segment.row
+                base[segment.track] = max(0, join_row - segment.row)
         row = segment.row + base[segment.track]
         if not in_order(row):
             problems.append(f"segment at cycle {segment.cycle}: track {segment.track} row "
@@ -137,6 +189,21 @@ def check_order(segments):
         last_row = row
         last_track = segment.track
         last_overflow = segment.overflow
+        last_user[segment.track] = segment.row
+        last_index[segment.track] = index
+
+        # first row F of the pass
+        pass_overflow = pass_overflow or segment.overflow
+        if segment.timeout:
+            if not pass_found:
+                early_timeouts.setdefault(segment.track, segment)
+        elif not segment.unsync:
+            late = early_timeouts.get(segment.track)
+            if not pass_found and late is not None and not pass_overflow:
+                problems.append(f"segment at cycle {segment.cycle}: track {segment.track} is the "
+                                f"first found track of its pass, but its row {late.row} timed out "
+                                f"at cycle {late.cycle} behind flywheeled rows alone")
+            pass_found = True
     return problems
 
 
