@@ -289,9 +289,12 @@ Weaknesses
   the sample rate, moves the zero of the data-aided timing error by up to
   ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
   wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
-  lock at bits 33 to 132, and two tracks of the acquisition scene 3 at seeds
-  41 and 42, which no test runs, lock at bits 167 and 173, past the 150-bit
-  target. The timing recovery chapter gives the analysis.
+  lock at bits 33 to 133. The track of acquisition scene 3 whose first 48
+  preamble bits lie under a dropout locks at bit 167 and 173 in
+  itr_acq_3_s41 and itr_acq_3_s42, which is 119 and 125 bits after the
+  dropout ends. The lock target is not applied to that track, because its
+  preamble is 208 bits long. The timing recovery chapter gives the
+  analysis.
 * The tracking gains of the timing loop rest on the Mueller-Muller slope of
   one target, computed from an ideal-equalization formula and not measured on
   the lane. Other targets need other gains.
