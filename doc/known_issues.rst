@@ -290,7 +290,7 @@ Weaknesses
   ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
   wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
   lock at bits 33 to 133. The track of acquisition scene 3 whose first 48
-  preamble bits lie under a dropout locks at bit 167 and 173 in
+  preamble bits lie under a dropout locks at bits 167 and 173 in
   itr_acq_3_s41 and itr_acq_3_s42, which is 119 and 125 bits after the
   dropout ends. The lock target is not applied to that track, because its
   preamble is 208 bits long. The timing recovery chapter gives the
