@@ -510,7 +510,7 @@ are those of its summary.
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 2.5 min with ``JOBS=4`` (3.4 min for the whole target with
+     - 1.9 min with ``JOBS=4`` (2.6 min for the whole target with
        synthesis)
 
 The worst hold path at BC (``6_finish.rpt``) runs from a register of the
