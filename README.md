@@ -129,13 +129,13 @@ corner and a 3.0 ns clock, before placement.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 27,641 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +293.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps | `make synth` |
+| Standard cells per track, excluding macros | at most 30,000 | 27,641; 28,204 on the tree with the RTL mends | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +293.0 ps; +272.0 ps on the tree with the RTL mends | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps; on the tree with the RTL mends +8.6 ps (the statistics solver's turn counter into its job register), no negative slack | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
 | Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps over a hold uncertainty of 10 ps alone, with no derate for on-chip variation, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
 | Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again on the layout of the tree with the reworked servo demodulator and the hold margin | `make eqcheck` |
-| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also on the tree with the reworked servo demodulator | `make netlist-sim` |
+| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also on the tree with the reworked servo demodulator and on the tree with the hold margin and the RTL mends | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, and on the reference channel at 80 Mb/s and −1% (lock_ref80), no late track of 360 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
@@ -151,7 +151,7 @@ corner and a 3.0 ns clock, before placement.
 | LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 120 of 120 words in each direction read equal to the written word (2 and 1 of them flagged for an erased data bit) | `make servo-accuracy` |
 | Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
-| Layout of one lane with its shared control and the servo demodulator, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +730.6 ps (slow) and +1,692.6 ps (fast), hold +38.4 ps and +2.2 ps, 13,823 hold buffers, 13 macros, utilization 59.4% of a 43,711.8 µm² core | `make pnr` |
+| Layout of one lane with its shared control and the servo demodulator, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps), on the tree with the RTL mends | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +730.6 ps (slow) and +1,692.6 ps (fast), hold +38.4 ps and +2.2 ps, 13,823 hold buffers, 13 macros, utilization 59.4% of a 43,711.8 µm² core | `make pnr` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines:
@@ -159,7 +159,10 @@ branch metrics and parameter store (27,557 cells against 26,000) and the ACS
 ring (6,775 against 6,000), each after two attempts, and framing and
 post-processor by 6 cells (12,506 against 12,500). On the tree with the
 reworked servo demodulator, whose read channel source is that of the release,
-`make synth` reads 27,676, 6,766 and 12,569 cells for these three lines. The
+`make synth` reads 27,676, 6,766 and 12,569 cells for these three lines. On
+the tree with the RTL mends it reads 27,666, 6,756 and 12,436, so framing and
+post-processor is under its line, and segment buffer, write formatter and
+lane registers is over by 25 cells (15,025 against 15,000). The
 total stays under the per-track target. `doc/known_issues.rst` lists every missed target, failing
 test and weakness.
 
