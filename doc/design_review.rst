@@ -360,8 +360,9 @@ unit prefix runs in that unit's own testbench.
        hold buffers and stopped at its limit. A macro halo of 2 µm left
        1,081 router violations at facing register-file pins.
      - high
-     - Hold uncertainty of 10 ps and a macro halo of 5 µm in the layout
-       configuration.
+     - A hold margin of an early derate of 0.95 on clock and data with
+       10 ps of hold uncertainty (:doc:`flow`, Hold margin), and a macro
+       halo of 5 µm in the layout configuration.
      - ``make pnr``
    * - 41
      - In the full build the solver's turn counter selected the kind of a

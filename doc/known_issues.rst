@@ -425,11 +425,13 @@ Weaknesses
 * The layout's equivalence proof runs with the checker's control rule off,
   because the synchronizer's second flop has no single-flop counterpart in
   the reference, so glitches on clocks and clears are not checked. The fast
-  corner's library lacks the timing of XOR2x2 and XNOR2x2 from A to Y, so
-  those arcs are not timed there. The gate-level test checks the ports only.
-* The layout's hold slack at the fast corner is +1.1 ps (``make pnr`` on the
-  tree of release 1.0, +1.1 to +7.9 ps over this release's runs), so a
-  small change to the netlist can turn it negative.
+  corner's library lacks the timing of XOR2x1, XOR2x2, XNOR2x1 and XNOR2x2
+  from A to Y, so hold and setup through those arcs are not timed there. The
+  gate-level test checks the ports only.
+* The layout's hold slack at the fast corner is +2.2 ps over the hold margin
+  of :doc:`flow` (``make pnr``), on a path from the ACS ring into a write
+  data pin of a survivor-memory register file, so a small change to the
+  netlist can turn it negative.
 * The rule that places each macro's pins clear of the M3 and M5 tracks comes
   from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of
   this router's pin access on these register files, not of the PDK.
