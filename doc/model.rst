@@ -354,7 +354,9 @@ when it keeps the taps and writes it back as committed when it changes them.
 
 ``python3 dv/model/rftmodel/stat.py --dir TESTDIR`` is the POST step of the
 engine tests (:doc:`verification`). It replays the register writes and
-resets, runs the model on the decision words of the one engine dump
+resets, where a block reset puts every register back to its reset value and
+restarts the slot phase of the register commits, runs the model on the
+decision words of the one engine dump
 ``stat_l<L>.txt`` of the test, and compares the store read back over the
 register port, every store write and every SINGULAR event with it. The
 engine may still write while the store is read back, so each field read is

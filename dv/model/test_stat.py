@@ -335,3 +335,24 @@ def test_read_back_judges_each_field_at_its_own_read():
     assert stat.read_back_problem((1, 0, 111, 88, 54, 54), [before] * 4 + [after] * 2) is None
     assert stat.read_back_problem((1, 0, 111, 88, 53, 53), [before] * 4 + [after] * 2)
     assert stat.read_back_problem((1, 0, 111, 88, 54, 54), [before] * 6)
+
+
+def test_block_reset_puts_the_registers_back_and_restarts_the_slot_phase():
+    # DET_TARGET written before a block reset and not after it: the solve and
+    # the residuals after the reset use its reset value
+    target = sum((value & 0xFF) << (8 * i) for i, value in enumerate((40, -12, -25)))
+    writes = [(10, regmap.DET_TARGET, target), (10, regmap.STAT_CFG, cfg()),
+              (10, regmap.TRK_CTRL, 1), (1020, regmap.STAT_CFG, cfg(k=6)),
+              (1025, regmap.TRK_CTRL, 1), (1028, regmap.DET_STAGE_P1, 5),
+              (1030, regmap.DET_COMMIT, 3)]
+    track = stat.reset_registers((1, 4, 10), writes, [(1000, 1010)], 0, 0)
+    reset = regmap.track_reset_values(10)
+    assert stat.target_of(track.value(regmap.DET_TARGET, 999)) == (40, -12, -25)
+    for cycle in (1000, 1015, 5000):
+        assert track.value(regmap.DET_TARGET, cycle) == reset[regmap.DET_TARGET]
+    assert track.value(regmap.STAT_CFG, 1005) == reset[regmap.STAT_CFG]
+    assert track.value(regmap.STAT_CFG, 1020) == cfg(k=6)
+    assert (1000, reset[regmap.TRK_CTRL]) in track.changes(regmap.TRK_CTRL)
+    # slot 0 is at the detector input in cycles 1 + 4i after a release
+    commits = stat.register_commits(track, 0, [0, 1010])
+    assert [(landing, data[:2]) for landing, data in commits] == [(1031, (3, 5))]

@@ -324,21 +324,70 @@ def taps_of(entries):
     return [(entry["kind"], entry["p1"], entry["p2"]) for entry in entries if entry is not None]
 
 
-def register_commits(registers, slot, release):
+def register_commits(registers, slot, releases):
     """(landing cycle, context, P1, P2, ADD, WEIGHT, TB0, TB1) of every
     DET_COMMIT request: it reaches the store in the track's next slot after
-    the request, with the stage registers of the request's cycle."""
+    the request, with the stage registers of the request's cycle. The slot
+    phase restarts at every release in releases."""
     offsets = (regmap.DET_STAGE_P1, regmap.DET_STAGE_P2, regmap.DET_STAGE_ADD,
                regmap.DET_STAGE_WEIGHT, regmap.DET_STAGE_TB0, regmap.DET_STAGE_TB1)
     out = []
     for cycle, data in registers.command_writes(regmap.DET_COMMIT):
         p1, p2, add, weight, tb0, tb1 = (registers.value(offset, cycle) for offset in offsets)
+        release = max(start for start in releases if start <= cycle)
         landing = cycle + 1
         while (landing - release + 3) % 4 != slot:
             landing += 1
         out.append((landing, (data & 0xF, sfield(p1, 0, 8), sfield(p2, 0, 8), field(add, 0, 8),
                               field(weight, 0, 8), sfield(tb0, 0, 10), sfield(tb1, 0, 10))))
     return out
+
+
+class ResetRegisters:
+    """One track's registers across block resets.
+
+    stretches lists (assert cycle, TrackRegisters) in order, the first with
+    assert cycle None. A block reset puts every register back to its reset
+    value from its assert cycle on, so each stretch holds only the writes
+    made after its release.
+    """
+
+    def __init__(self, stretches):
+        self.stretches = stretches
+
+    def _stretch(self, cycle):
+        chosen = self.stretches[0][1]
+        for asserted, registers in self.stretches[1:]:
+            if cycle >= asserted:
+                chosen = registers
+        return chosen
+
+    def value(self, offset, cycle):
+        return self._stretch(cycle).value(offset, cycle)
+
+    def changes(self, offset):
+        out = []
+        for asserted, registers in self.stretches:
+            if asserted is not None:
+                out.append((asserted, registers.reset[offset]))
+            out += registers.changes(offset)
+        return out
+
+    def command_writes(self, key):
+        return [write for _, registers in self.stretches for write in registers.command_writes(key)]
+
+
+def reset_registers(params, writes, resets, lane, slot):
+    """ResetRegisters of one track from the APB writes and the block resets
+    after the first, as (assert cycle, release cycle)."""
+    bounds = [(None, None)] + sorted(resets)
+    stretches = []
+    for index, (asserted, released) in enumerate(bounds):
+        end = bounds[index + 1][0] if index + 1 < len(bounds) else None
+        kept = [write for write in writes if (released is None or write[0] >= released)
+                and (end is None or write[0] < end)]
+        stretches.append((asserted, regmap.RegisterReplay(*params, kept).track(lane, slot)))
+    return ResetRegisters(stretches)
 
 
 class StatTrack:
@@ -615,7 +664,7 @@ def run_track(registers, slot, words, resets, end_cycle, reads=(), fixed_moments
                 schedule(start, 2, "job")
     for cycle, data in registers.command_writes(regmap.CTRL_CTX_RESET):
         schedule(cycle, 0, "ctx_reset")
-    for cycle, data in register_commits(registers, slot, releases[0]):
+    for cycle, data in register_commits(registers, slot, releases):
         schedule(cycle, 5, "regcommit", data)
     for row in words:
         schedule(row[0], 4, "word", row)
@@ -784,7 +833,6 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
     Returns (number of checks, list of problems)."""
     (lanes, tracks_per_lane, fir_taps), writes = dumps.read_regs(
         os.path.join(testdir, "regs.txt"))
-    replay = regmap.RegisterReplay(lanes, tracks_per_lane, fir_taps, writes)
     resets = dumps.read_resets(os.path.join(testdir, "resets.txt"))
     # one lane's engine is dumped, as stat_l<L>.txt
     names = sorted(name for name in os.listdir(testdir) if re.match(r"^stat_l\d+\.txt$", name))
@@ -811,7 +859,9 @@ def check_dir(testdir, use_port=False, verbose=False, fixed_moments=True):
             continue
         field_cycles = {cycle for key, (ctx, tb, _) in reads.items() if key[1] == slot
                         for cycle, _ in list(ctx.values()) + list(tb.values())}
-        model, snapshots = run_track(replay.track(lane, slot), slot, track_words, resets,
+        registers = reset_registers((lanes, tracks_per_lane, fir_taps), writes, resets,
+                                    lane, slot)
+        model, snapshots = run_track(registers, slot, track_words, resets,
                                      end_cycle, sorted(field_cycles | set(read_cycles)),
                                      fixed_moments)
         if verbose:
