@@ -1,4 +1,4 @@
-// Front-end offset hysteresis testbench
+// Front-end offset code testbench
 -F ../../../rtl/rft_rdc.f
 -F ../../../rtl/sim.f
 ../../checkers/rft_chk_slot.sv
