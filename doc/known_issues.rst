@@ -17,21 +17,22 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (27,641)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +110.9 ps with
+At most 30,000 standard cells per track         Met in ``make synth`` (28,204 with the servo
+                                                demodulator)
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +8.6 ps with
                                                 an ideal clock and fan-out wires (the
-                                                solver's tap product into its singular
-                                                flag), every other path at least
-                                                +142.9 ps, and +293.0 ps by synthesis'
+                                                statistics solver's turn counter into its
+                                                job register), and +272.0 ps by synthesis'
                                                 layout estimate
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-                                                router violation, setup +725.6 ps (slow)
-                                                and +1,738.1 ps (fast), hold +40.1 ps and
-                                                +1.1 ps, core 39,078.3 µm², utilization
-                                                57.7%. The routed netlist equals the RTL
-                                                (``make eqcheck``), and ``basic_l1`` passes
-                                                on the synthesized netlist
-                                                (``make netlist-sim``)
+and the servo demodulator                       router violation, setup +730.6 ps (slow)
+                                                and +1,692.6 ps (fast), hold +38.4 ps and
+                                                +2.2 ps over the hold margin of
+                                                :doc:`flow`, core 43,711.8 µm²,
+                                                utilization 59.4%. The routed netlist
+                                                equals the RTL (``make eqcheck``), and
+                                                ``basic_l1`` passes on the synthesized
+                                                netlist (``make netlist-sim``)
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 0.99 to 1.02 times on
                                                 four tracks of 506,592 bits at the jitter
                                                 of 0.1225 bit that ``make ber-cal`` found
@@ -112,19 +113,18 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,557     26,000     Two attempts. Most of it is the 32
+Branch metrics and parameter store 27,666     26,000     Two attempts. Most of it is the 32
                                                          filter products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,775      6,000      Two attempts. The path-metric ring
+ACS ring                           6,756      6,000      Two attempts. The path-metric ring
                                                          of 1,024 flops and the 16 ACS units
                                                          remain
-Framing and post-processor         12,506     12,500     Six cells over. The unit read 12,442
-                                                         to 12,506 cells over this release's
-                                                         runs without a change to its source,
-                                                         so the line sits inside synthesis'
-                                                         run-to-run spread
+Segment buffer, write formatter    15,025     15,000     25 cells over, after the lane
+and lane registers                                       registers took a 6-bit counter of the
+                                                         ENABLE low phase per track. No
+                                                         attempt has been made to recover it
 ================================== ========== ========== ======================================
 
 Servo demodulator
@@ -140,17 +140,16 @@ targets and checks are met with a thin margin or are incomplete.
 ================================ =============================================
 Target or check                  Status
 ================================ =============================================
-At most 15,000 cells for the     Met in ``make synth`` (14,394). The line has
-whole demodulator                606 cells to spare, and synthesis moves a
-                                 unit by up to about 30 cells between runs of
-                                 the same source
-Every servo path at 3.0 ns       Met in ``make synth``, but the worst path of
-                                 the whole design (+9.5 ps with an ideal
-                                 clock) runs from the conditioning unit's head
-                                 select into its amplitude registers. The same
-                                 path has more than +500 ps in a synthesis of
-                                 the servo alone, so the full build spends it
-                                 on area
+At most 15,000 cells for the     Met in ``make synth`` (14,499). The line has
+whole demodulator                501 cells to spare, and synthesis moves a
+                                 unit by up to about 100 cells between runs
+                                 of the same source
+Every servo path at 3.0 ns       Met in ``make synth``. The worst servo path
+                                 (+52.9 ps with an ideal clock) runs from the
+                                 conditioning unit's head select into its
+                                 amplitude registers. The same path has more
+                                 than +500 ps in a synthesis of the servo
+                                 alone, so the full build spends it on area
 Lock by the end of the second    Met with the right pitch register. With the
 complete frame                   register a quarter or four times the true
                                  pitch the first good record may come one
