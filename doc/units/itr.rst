@@ -691,8 +691,8 @@ sync mark's last bit. On the channel of the loop tests (PRE_AMP of about
 60), one 80 Mb/s track of a lock run let T_f wander to 0.1% near bit 150
 with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
 with ACQ_LEN = 24. We use ACQ_LEN = 24. With PRE_AMP = 148 the same gear,
-which then halved the error, still let T_f of one track of lock_ref80_s3
-leave 0.1% near bit 206, and the fine gear now quarters it.
+when it halved the error, let T_f of one track of lock_ref80 (seed 237)
+leave 0.1% near bit 206, so the fine gear quarters it.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
 interpolator's gain stays between 0.999 and 1.009 over μ (see Farrow
