@@ -295,7 +295,7 @@ follow it moves F by about the ripple's slope, 0.1 to 0.2% of the period.
 With PRE_AMP = 148 (the reference channel of ``make test
 TESTS="lock_ref80 lock_ref80_s2 lock_ref80_s3"``, 80 Mb/s and −1%) the
 loop's gains are 2.5 times those of the loop tests. With the error halved,
-T_f of one track of lock_ref80_s3 reached 0.101% at bit 206, and the track
+T_f of one track of lock_ref80 (seed 237) reached 0.101% at bit 206, and the track
 locked at bit 208. With a quarter the worst of the three runs locks at bit
 121. The division rounds half to even like the gain error's, because a
 floor would offset the strobes by 1.5 LSBs of the full error, 0.008 bit at
