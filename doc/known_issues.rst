@@ -53,6 +53,9 @@ Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 
                                                 114, 124 and 122, no late track of 108, 132
                                                 and 120 (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
+Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
+most two waived                                 survive, and M009 and M118 are waived (see
+                                                Fault table below)
 Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
                                                 98.2% of branches, six builds, 168 of 168
                                                 cover bins)

@@ -107,9 +107,11 @@ The test command is
 make ci
 ```
 
-which runs lint, the elaboration check, every test that is not tagged slow,
-line and branch coverage and the cover points in Verilator over the
-top-level tests of every build, the proofs and the fault table's CI rows, and ends with a line `N passed, N failed`.
+which runs lint, the elaboration check, the reference model's own tests and
+every test that is not tagged slow, line and branch coverage and the cover
+points in Verilator over the top-level tests of every build, the proofs, and
+the whole fault table with the proofs of its equivalent rows, and ends with a
+line `N passed, N failed`.
 `.ci/run` installs the Python packages of the reference model and then runs
 `make ci`. Outside CI, `make test-all` adds the extra seeds, `make
 test-verilator` runs the top-level tests in Verilator, `make lock`, `make
@@ -117,8 +119,8 @@ ber-cal` and `make ber` measure the targets, and `make synth` times all 32
 tracks. `make pnr` lays out one lane with its shared control (one lane, four
 tracks, ten taps), the reduced size that the requirements allow for a block
 past 40,000 cells, and `make eqcheck` and `make netlist-sim` check its
-netlists. `make mutants-equiv` reruns the proof of every equivalent row of
-the fault table on the tree. `doc/flow.rst` describes every target, and `tools/README.rst` gives
+netlists. `make mutants-equiv` runs the proofs of the fault table's equivalent rows
+alone. `doc/flow.rst` describes every target, and `tools/README.rst` gives
 the tool versions and says which tool runs each step.
 
 ## Measured results
