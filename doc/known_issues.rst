@@ -237,16 +237,17 @@ CI (see the verification chapter for its counts and time).
   delta banks from 64 to 68 bits), which changes their macro tiling, so a
   proof has to cover the whole detector with its memories. A proof from
   reset of ``rft_sova`` had no answer within 900 s (Yosys had not finished
-  reading the design and mapping its memories), so the row is undecided. It stays in the table as
-  survived, and ``make mutants`` counts it without failing.
+  reading the design and mapping its memories), so the row is undecided.
+  It stays in the table as survived, and ``make mutants`` counts it without
+  failing.
 * M047 survives. Its proof from reset fails, because the changed
   ``keep_r1`` keeps a kept event through reset and the event can reach
-  ``corr_keep_metric`` (the verification chapter gives the case). A unit
-  test with a reset taken while a kept event sits in ``keep_r1`` could kill
-  it, and none has been written yet. The case needs a slot whose first
-  codeword bit after reset is bit 63, which framing should not deliver, and
-  no proof under that input contract has been run. The row stays in the table
-  as survived.
+  ``corr_keep_metric`` (the verification chapter gives the case). The case
+  needs a reset while a kept event sits in ``keep_r1`` and then a slot whose
+  first codeword bit is bit 63, which framing never delivers, so only a unit
+  test with such an input could kill the row, and none is written. No proof
+  under framing's input contract has been run. The row stays in the table as
+  survived.
 * A proof holds for the tree it ran on. ``make mutants`` reruns every proof,
   so a change to a file with an equivalent row shows up there.
 * The eqy proofs of M014, M019, M020, M038, M039, M042, M044 and M128 take
