@@ -244,9 +244,10 @@ CI (see the verification chapter for its counts and time).
   ``keep_r1`` keeps a kept event through reset and the event can reach
   ``corr_keep_metric`` (the verification chapter gives the case). The case
   needs a reset while a kept event sits in ``keep_r1`` and then a slot whose
-  first codeword bit is bit 63, which framing never delivers, so only a unit
-  test with such an input could kill the row, and none is written. No proof
-  under framing's input contract has been run. The row stays in the table as
+  first codeword bit is bit 63. By the framing chapter, which numbers every
+  codeword from bit 0, framing does not deliver that, so only a unit test
+  with such an input could kill the row, and none is written. No checker or
+  proof of that contract at framing's output has been run. The row stays in the table as
   survived.
 * A proof holds for the tree it ran on. ``make mutants`` reruns every proof,
   so a change to a file with an equivalent row shows up there.
