@@ -243,7 +243,9 @@ The register port requester is a class behind a virtual interface
 (``dv/tb/rft_tb_apb.svh``), which Verilator does not inline, and that halved
 the block. Keep new shared test helpers small, or put them in a class, for
 the same reason. ``VLT_BUILD_JOBS`` (2 by default) sets the make jobs of one
-build.
+build. At most two builds run at once (``dv/run_tests.py --builds``),
+because gcc takes over 6 GB for the testbench's initial block, and the six
+builds of ``make coverage`` at once ran out of 23 GB.
 
 Coverage
 --------

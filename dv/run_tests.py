@@ -149,6 +149,7 @@ class Runner:
         self.fail_re = re.compile(self.fail_pattern, re.MULTILINE)
         self.build_locks = {}
         self.build_results = {}
+        self.build_slots = threading.Semaphore(max(1, args.builds))
         self.lock = threading.Lock()
         self.print_lock = threading.Lock()
 
@@ -223,7 +224,7 @@ class Runner:
                 template += " " + self.randinit_build
             command = fill(template, values)
             limit = self.args.build_timeout or self.timeout(test)
-            with open(build_dir / "build.log", "w") as log:
+            with self.build_slots, open(build_dir / "build.log", "w") as log:
                 code, output = self.execute(command, build_dir, log, limit)
             if code is None:
                 result = ("timeout", f"build time-out, see {build_dir / 'build.log'}")
@@ -340,6 +341,7 @@ def main():
     parser.add_argument("--params", default=None, help="only the tests with exactly these -G parameters")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=2, help="jobs of one simulator build")
+    parser.add_argument("--builds", type=int, default=2, help="simulator builds at once")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per step, four times for @slow")
     parser.add_argument("--build-timeout", type=int, default=0, help="seconds per build (default: as a step)")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
