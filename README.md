@@ -127,57 +127,55 @@ the tool versions and says which tool runs each step.
 
 Each figure names the make target that measured it. The synthesis figures are
 for the default build (8 lanes, 4 tracks per lane, 10 taps) at the ASAP7 slow
-corner and a 3.0 ns clock, before placement.
+corner and a 3.0 ns clock, before placement. The layout is that of one lane
+with its shared control and the servo demodulator, the reduced size that the
+requirements allow for a block past 40,000 cells.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros | at most 30,000 | 27,641; 28,204 on the tree with the RTL mends | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +293.0 ps; +272.0 ps on the tree with the RTL mends | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +110.9 ps (the solver's tap product into its singular flag), no negative slack; every other path has at least +142.9 ps; on the tree with the RTL mends +8.6 ps (the statistics solver's turn counter into its job register), no negative slack | `make synth` |
+| Standard cells per track, excluding macros, servo demodulator included | at most 30,000 | 28,204 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +272.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +8.6 ps (the statistics solver's turn counter into its job register), no negative slack | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
-| Layout of one lane with its shared control, both corners | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +725.6 ps (slow) and +1,738.1 ps (fast), hold +40.1 ps and +1.1 ps over a hold uncertainty of 10 ps alone, with no derate for on-chip variation, 13 macros, utilization 57.7% of a 39,078.3 µm² core | `make pnr` |
-| Routed netlist against the RTL | equal | Equal, the routed netlist of the layout above against the RTL (checker's control rule off), and again on the layout of the tree with the reworked servo demodulator and the hold margin | `make eqcheck` |
-| Synthesized netlist of one lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset, also on the tree with the reworked servo demodulator and on the tree with the hold margin and the RTL mends | `make netlist-sim` |
+| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,499 (frame sync 4,571, registers 2,086, FIFO 1,713, conditioning 1,458, position 1,374, LPOS 1,156, divider 1,126, pulses 1,015); its worst path +52.9 ps with an ideal clock | `make synth` |
+| Layout, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +730.6 ps (slow) and +1,692.6 ps (fast), hold +38.4 ps and +2.2 ps, 13,823 hold buffers, 13 macros, utilization 59.4% of a 43,711.8 µm² core | `make pnr` |
+| Routed netlist against the RTL | equal | Equal (the checker's control rule off) | `make eqcheck` |
+| Synthesized netlist of the lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s, on 32 tracks and on one lane, and on the reference channel at 80 Mb/s and −1% (lock_ref80), no late track of 360 | `make lock` |
+| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s (with the reference channel at −1%, `lock_ref80`), on 32 tracks and on one lane, no late track of 360 | `make lock` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
-| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.3% of lines, 98.2% of branches over six builds, 168 of 168 bins; with the reworked servo demodulator 98.4% of lines, 98.4% of branches, 190 of 190 bins | `make coverage` |
-| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns and store writes | proved | 152 of 152 proof tasks; 154 of 154 with the servo FIFO's proof, also on the tree with the reworked servo | `make formal` |
-| Fault table | no survivor, at most two waived | 74 rows with the servo's nine: 51 killed, 21 proved equivalent (the 20 read-channel rows on the tree of release 1.0, 19 of them within `make mutants-equiv`; M014's proof ran past its 20-minute limit there under load and was proved alone by the same script in 879 s; M016 proved again after the servo's change to its file; M128 proved on the tree with the reworked servo), 2 waived (M009, M118) | `make mutants`, `make mutants-equiv` |
-| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,394 (frame sync 4,558, registers 2,026, FIFO 1,717, conditioning 1,449, position 1,369, LPOS 1,148, divider 1,114, pulses 1,013), at the second attempt; the first read 19,319 | `make synth` |
-| Standard cells per track with the servo demodulator, and worst setup slack | at most 30,000, at least 0 ps | 28,118, worst +9.5 ps with an ideal clock (the servo conditioning's head select into its amplitude registers), +227.0 ps by the layout estimate | `make synth` |
+| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.5% of lines, 98.4% of branches over seven builds (152 top-level tests, the two known failures left out), 190 of 190 bins | `make coverage` |
+| Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns, store writes and the servo FIFO | proved | 154 of 154 proof tasks | `make formal` |
+| Fault table | no survivor, at most two waived | Missed. 81 rows: 55 killed, 22 proved equivalent on this tree, 2 waived (M009, M118), and M047 and M134 survived (`doc/known_issues.rst`) | `make mutants` |
 | Servo position error of the design against the floating-point demodulator, rms over 2,000 frames of four heads at 1, 4 and 12 m/s in each direction | at most 1.3 times | 0.96 to 1.07 times (151 to 324 nm rms) | `make servo-accuracy` |
 | LPOS words at the servo SNR (pulse peak 20 times the noise rms), 30 per head in each direction | every word correct | 120 of 120 words in each direction read equal to the written word (2 and 1 of them flagged for an erased data bit) | `make servo-accuracy` |
 | Servo lock after enable | by the end of the second complete frame | first good LOCK record by the end of the second whole frame at 1, 4 and 12 m/s; one frame later with the pitch register a quarter or four times the true pitch | `make test` (`srv_*`) |
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
-| Layout of one lane with its shared control and the servo demodulator, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps), on the tree with the RTL mends | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +730.6 ps (slow) and +1,692.6 ps (fast), hold +38.4 ps and +2.2 ps, 13,823 hold buffers, 13 macros, utilization 59.4% of a 43,711.8 µm² core | `make pnr` |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
-prints every unit against its line. Three units are over their lines:
-branch metrics and parameter store (27,557 cells against 26,000) and the ACS
-ring (6,775 against 6,000), each after two attempts, and framing and
-post-processor by 6 cells (12,506 against 12,500). On the tree with the
-reworked servo demodulator, whose read channel source is that of the release,
-`make synth` reads 27,676, 6,766 and 12,569 cells for these three lines. On
-the tree with the RTL mends it reads 27,666, 6,756 and 12,436, so framing and
-post-processor is under its line, and segment buffer, write formatter and
-lane registers is over by 25 cells (15,025 against 15,000). The
-total stays under the per-track target. `doc/known_issues.rst` lists every missed target, failing
-test and weakness.
+prints every unit against its line. Three units are over their lines: branch
+metrics and parameter store (27,666 cells against 26,000) and the ACS ring
+(6,756 against 6,000), each after two attempts, and segment buffer, write
+formatter and lane registers by 25 cells (15,025 against 15,000). The total
+stays under the per-track target. `doc/known_issues.rst` lists every missed
+target, failing test and weakness.
 
-Release 1.0, tagged `v1.0`, is the read channel without the servo
-demodulator. Every read channel figure above was measured on its tree:
-`.ci/run` in a clean clone with an empty HOME (exit 0: lint 53 s, elab 2 s,
-test 441 s with 193 passed and 0 failed, coverage 1,447 s, formal 265 s,
-mutants 80 s), `make synth`, `make pnr`, `make eqcheck`, `make netlist-sim`,
-`make lock`, `make ber` and `make mutants-equiv`. Its known-issues list held no
-data corruption or hang. The servo rows, the per-track cells with the servo
-and the fault table's servo rows come from the tree that adds the servo
-demodulator to the release and reworks it for area, on which `.ci/run` in a
-clean clone with an empty HOME also ended with exit 0 in 27.5 minutes (lint
-48 s, elab 1 s, test 433 s with 247 passed and 0 failed, coverage 950 s,
-formal 100 s, mutants 100 s with 51 rows), as did `make synth`, `make pnr`,
-`make eqcheck`, `make netlist-sim` and `make servo-accuracy`.
+Every figure above was measured on the current tree, which holds the read
+channel of release 1.0 (tagged `v1.0`), the servo demodulator, and the mends
+of defects of the release: an APB transfer held through a block reset was
+never answered, a track flywheeled far ahead of its data cost its
+lane-mates' row 0, STAT_CFG.TGT_MU 4 to 7 made target adaptation diverge, a
+search block straddling the start of the preamble with DET_BLOCKS 0 lost the
+sector, a short ENABLE low phase let a word of the old run into the new one,
+the post-processor counted flags carried from a mark, the offset code could
+stay outside its band while the DC loop held, and a lock at 80 Mb/s could
+come after bit 150. `.ci/run` in a clean clone with an empty HOME ended
+with exit 0 in 33.3 minutes on an eight-core machine with no other job
+running (lint 31 s, elab 1 s, test 269 s with 280 passed, 0 failed and the
+two known failures, coverage 1,362 s, formal 50 s, mutants 281 s). `make
+synth`, `make pnr`, `make eqcheck` and `make netlist-sim` ran on the same
+RTL and constraints, and `make lock`, `make ber` and `make servo-accuracy`
+on the same RTL and top-level testbench.
