@@ -56,8 +56,8 @@ All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, 
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
                                                 Fault table below)
-Line and branch coverage at least 90%           Met in ``make coverage`` (98.3% of lines and
-                                                98.2% of branches, six builds, 168 of 168
+Line and branch coverage at least 90%           Met in ``make coverage`` (98.5% of lines and
+                                                98.4% of branches, seven builds, 190 of 190
                                                 cover bins)
 =============================================== ==============================================
 

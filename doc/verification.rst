@@ -2044,35 +2044,17 @@ Survived                      2       M047 and M134, known issues (see
                                       below and :doc:`known_issues`)
 ============================= ======= ========================================
 
-On this tree ``make mutants JOBS=8``, with ``JOBS`` at the core count as CI
-sets it, ran all 81 rows in 321 s on an eight-core machine at a load average
-of 2 to 9 from other jobs. It printed 55 killed, 20 proved equivalent, 2
-waived, 2 survived, 0 not built and 2 undecided, timed out or not run, listed
-M047 and M134 as known survivors, and failed on the proofs of M041 and M136.
-Both proofs map the qualifier's ring entries bit by bit, and the entry had
-grown from 131 to 153 bits with the even-block test of the tone. With
-both files mapped onto the new entry, ``make mutants MUTANTS="M041 M136"``
-proves both in 8 s at a load average below 1 (M136 5 s, M041 8 s for its
-three builds, 12 s user and 2 s system processor time in all). M041 alone
-took 10 s.
-The longest row was M020's eqy proof (303 s in the run below), and a run
-uses about 22 to 27 minutes of processor time.
-
-Before the qualifier change, with M047 still counted as equivalent, ``make
-mutants JOBS=8`` ran the whole table in 303 s at a load average of 1 to 9
-and passed with 55 killed, 23 proved equivalent, 2 waived and M134 as a
-known survivor, and ``make mutants JOBS=2`` took 643 s at a load average of
-2 to 6 with the same counts. Each test step has 300 s (``MUTANT_TIMEOUT``),
-well above the 127 s of the slowest test under load, and each proof file
-1,200 s (``EQUIV_TIMEOUT``).
-
-Two earlier whole-table runs on that tree show what load does to the
-proofs. ``make mutants JOBS=8`` at a load average of 60 to 177 took 2,405 s
-and failed with 55 killed, 15 proved equivalent, 2 waived, 1 survived and 8
-timed out, because the eqy proofs of M014, M019, M020, M038, M039, M042, M044
-and M128 had no answer within 1,200 s. With ``EQUIV_TIMEOUT=3000`` those
-eight then passed in 554 to 1,679 s at that load, and ``make mutants JOBS=8
-EQUIV_TIMEOUT=3000``, while the load fell from 27 to 1, passed in 471 s.
+In the ``.ci/run`` of the current tree, ``make mutants`` with ``JOBS=8``, the
+core count as CI sets it, ran all 81 rows in 281 s on an eight-core machine
+with no other job running. It printed 55 killed, 22 proved equivalent, 2
+waived, 2 survived (M047 and M134, listed as known survivors), 0 not built
+and 0 undecided, timed out or not run. A whole-table run uses about 22 to
+27 minutes of processor time, most of it in the eqy proofs. Each test step
+has 300 s (``MUTANT_TIMEOUT``), well above the 127 s of the slowest test
+under load, and each proof file 1,200 s (``EQUIV_TIMEOUT``). On a machine
+that other jobs kept at a load average of 60 to 177, the eqy proofs of M014,
+M019, M020, M038, M039, M042, M044 and M128 had no answer within 1,200 s,
+and with ``EQUIV_TIMEOUT=3000`` they passed in 554 to 1,679 s.
 
 Of the third draw's rows, M046 and M052 are killed by
 ``loss_of_sync_l1`` and M055 by ``overflow_lead_l1``, which was written for it.
@@ -2598,23 +2580,24 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` measures the shipped RTL over every top-level test that is
-not tagged ``@slow``, 97 tests in six Verilator builds with coverage on: one
-lane, the default eight lanes, two lanes (once with ``STAT_LANE`` defined),
-and the sweeps 1/2/14 and 2/3/8. ``verilator_coverage`` merges the data of
-every test, so a generate branch that only one build elaborates counts as
-hit once a test of that build hits it. Two shipped files are left out of the figures:
+not tagged ``@slow``, 154 tests in seven Verilator builds with coverage on:
+one lane with four and with two tracks, the default eight lanes, two lanes
+(once with ``STAT_LANE`` defined), and the sweeps 1/2/14 and 2/3/8.
+``verilator_coverage`` merges the data of every test, so a generate branch
+that only one build elaborates counts as hit once a test of that build hits
+it. Two shipped files are left out of the figures:
 
 * ``rtl/lane/rft_stat_tables.v``: the generated constant table. Its lines
   are table entries, and which of them a run reads depends on the data.
 * ``rtl/include/rft_ram_tiling.vh``: constant functions that choose the
   macro tiling, which run only during elaboration.
 
-``rft_sova.v`` and ``rft_rdc.v`` hold only instances and assignments and
+``rft_sova.v``, ``rft_servo.v`` and ``rft_rdc.v`` hold only instances and assignments and
 have no point. The three constant functions at the top of
 ``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
 21 lines, which is why that file shows 14%. They are not excluded.
 
-The figures of the ``.ci/run`` of the released tree are per file of
+The figures of the ``.ci/run`` of the current tree are per file of
 ``rtl/``, each point counted once however many instances and builds have it.
 
 ================ ============ ======== ============ ========
@@ -2623,8 +2606,8 @@ File             Lines        %        Branches     %
 agc              191/192      99.5     87/92        94.6
 eq               144/144      100.0    42/42        100.0
 eq_lms           68/68        100.0    18/18        100.0
-fe               199/208      95.7     36/42        85.7
-frm              167/167      100.0    50/50        100.0
+fe               206/215      95.8     36/42        85.7
+frm              169/169      100.0    50/50        100.0
 frm_track        162/163      99.4     42/44        95.5
 itr              194/195      99.5     36/36        100.0
 itr_farrow       23/23        100.0    4/4          100.0
@@ -2633,11 +2616,11 @@ itr_nco          112/113      99.1     43/44        97.7
 lane             1/1          100.0    2/2          100.0
 lregs            97/97        100.0    32/32        100.0
 lregs_count      53/53        100.0    16/16        100.0
-lregs_track      114/114      100.0    122/122      100.0
+lregs_track      121/121      100.0    124/124      100.0
 ppp              167/167      100.0    42/42        100.0
 ppp_corr         184/184      100.0    40/42        95.2
 ppp_energy       83/84        98.8     11/12        91.7
-pqual            235/237      99.2     114/114      100.0
+pqual            248/248      100.0    126/126      100.0
 pqual_recip      34/34        100.0    0/0          100.0
 segbuf           77/77        100.0    38/38        100.0
 sova_acs         75/75        100.0    34/34        100.0
@@ -2649,77 +2632,75 @@ sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
 stat             301/306      98.4     92/94        97.9
-stat_solve       309/315      98.1     174/178      97.8
+stat_solve       316/322      98.1     180/184      97.8
 stat_turn        10/10        100.0    4/4          100.0
 tdet             153/153      100.0    46/46        100.0
-wfmt             262/262      100.0    60/64        93.8
+wfmt             263/263      100.0    62/66        93.9
 reset_sync       5/5          100.0    2/2          100.0
 ram_1r1w         0/18         0.0      0/0          100.0
-ctrl             108/109      99.1     26/26        100.0
-out              291/293      99.3     80/80        100.0
-out_status       48/48        100.0    12/12        100.0
+srv_acc          9/9          100.0    6/6          100.0
+srv_burst        9/9          100.0    6/6          100.0
+srv_close        59/59        100.0    10/10        100.0
+srv_cond         137/137      100.0    50/50        100.0
+srv_div          54/54        100.0    28/28        100.0
+srv_frame        128/128      100.0    60/60        100.0
+srv_lock         24/24        100.0    25/26        96.2
+srv_lpos         69/69        100.0    24/24        100.0
+srv_out          29/29        100.0    10/10        100.0
+srv_pos          104/112      92.9     15/16        93.8
+srv_pulse        121/121      100.0    28/28        100.0
+srv_regs         156/156      100.0    44/44        100.0
+srv_search       14/14        100.0    22/22        100.0
+srv_sums         19/19        100.0    2/2          100.0
+srv_weights      54/54        100.0    2/2          100.0
+ctrl             112/113      99.1     28/28        100.0
+out              323/325      99.4     78/78        100.0
+out_status       50/50        100.0    12/12        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     4439/4518    98.3     1469/1496    98.2
+whole design     5500/5585    98.5     1823/1852    98.4
 ================ ============ ======== ============ ========
 
-In the ``.ci/run`` of the released tree all 97 tests passed with their
-data, and the report found 98.3% of the lines, 98.2% of the branches and
-all 168 cover bins hit. In an earlier run ppp_correct_l1 and random_s106_l1
-had failed. ppp_correct_l1 found track 0's CORRECTED status bit set from
-the previous sector while its counter, cleared at the sector's start, read
-0, and the test now clears the status bits with the counters.
-random_s106_l1 counted a wrong bit inside an asperity row, where the test
-allows errors, and now counts only the rows where it allows none.
+In that run the 152 tests that are not known failures passed with their
+data, and the report found 98.5% of the lines, 98.4% of the branches and
+all 190 cover bins hit. The two known failures (tgt_mu4_default and
+tgt_mu6_default) stop at their first error and leave no data.
 
 Besides the constant functions of ``rft_ram_1r1w.v``, the missed lines and
 branches lie mostly in the parameter store's register read-back (26 lines),
-the front end (9 lines, 6 branches), the timing loop (5 lines), the gain
-unit (5 branches), the statistics engine and solver (8 lines, 7 branches)
-and the write formatter (4 branches). The annotated sources
-(``build/coverage/annotated/``) mark each one, and they have not been gone
-through to write tests for them.
+the front end (9 lines, 6 branches), the servo position unit (8 lines), the
+timing loop (5 lines), the gain unit (5 branches), the statistics engine and
+solver (11 lines, 6 branches) and the write formatter (4 branches). The
+annotated sources (``build/coverage/annotated/``) mark each one, and they
+have not been gone through to write tests for them.
 
-``make coverage`` took 1,447 s in the ``.ci/run`` of release 1.0 (see CI
-stages), and most of it goes to the six Verilator builds.
+``make coverage`` took 1,362 s in that ``.ci/run`` (see CI stages), and most
+of it goes to the seven Verilator builds.
 
 CI stages
 ~~~~~~~~~
 
-``make ci`` runs six stages. The times below are those of a ``.ci/run`` in
-a clean clone of the tree of release 1.0 with an empty HOME, on an eight-core
-machine that the error-rate run, a layout run and other jobs kept at a load
-average of 20 to 40, 38 minutes in all. It ended with exit 0. An earlier
-``.ci/run`` of the same tree, at a load average of up to 60, failed in its
-coverage stage, because the Verilator build of the default size ran past its
-1,800 s build limit, and was stopped.
+``make ci`` runs six stages. The times below are those of a ``.ci/run`` of
+the current tree in a clean clone with an empty HOME, on an eight-core
+machine with no other job running, 33.3 minutes in all. It ended with exit
+0.
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make lint``               53 s         Four sizes in Verilator and slang, 33
+``make lint``               31 s         Four sizes in Verilator and slang, 37
                                          testbench builds, the C header
-``make elab``               2 s          The elaboration check
-``make test``               441 s        193 tests that are not tagged
-                                         ``@slow``
-``make coverage``           1,447 s      Six Verilator builds with coverage,
-                                         100 top-level tests, 98.3% of lines
-                                         and 98.2% of branches, 168 of 168
-                                         bins
-``make formal``             265 s        152 proof tasks
-``make mutants``            80 s         The 44 killed rows of the fault table
+``make elab``               1 s          The elaboration check
+``make test``               269 s        The model's 184 tests, then 280
+                                         tests that are not tagged ``@slow``
+                                         and the two known failures
+``make coverage``           1,362 s      Seven Verilator builds with coverage,
+                                         152 top-level tests (the two known
+                                         failures left no data), 98.5% of
+                                         lines and 98.4% of branches, 190 of
+                                         190 bins
+``make formal``             50 s         154 proof tasks
+``make mutants``            281 s        The whole fault table, 81 rows
 =========================== ============ ====================================
-
-On the tree with the reworked servo demodulator, ``.ci/run`` in a clean
-clone with an empty HOME ended with exit 0 in 27.5 minutes on the same
-eight-core machine with no other job running: lint 48 s (35 testbench
-builds), elab 1 s, test 433 s (247 tests), coverage 950 s (130 top-level
-tests, 98.4% of lines and of branches, 190 of 190 bins), formal 100 s (154
-proof tasks) and mutants 100 s (51 rows).
-
-``make mutants`` now runs the whole fault table with its proofs, and took
-303 to 321 s with ``JOBS=8`` (see Fault table). With that stage in place of the
-100 s above, that ``.ci/run`` would take about 31 minutes. This is an
-estimate, and ``.ci/run`` has not been rerun.
 
 ``make test-verilator`` (five builds, every top-level test that is not tagged
 ``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine
