@@ -107,9 +107,11 @@ these.
   most one byte per frame.
 * The ready of a head cycle is decided from the state that the track
   carries into that cycle, before the cycle's own update. It is therefore
-  still low in the head cycle that applies a start, and the first byte of a
-  sector can be taken in the next head cycle. It is low from the head cycle
-  whose next bit is the first postamble bit.
+  low in the head cycle that applies a start from idle, and the first byte
+  of the sector can be taken in the next head cycle. At a SECTOR_ARM that
+  restarts a sector being written it follows the old sector's state, and a
+  byte taken in that head cycle belongs to the new sector. It is low from
+  the head cycle whose next bit is the first postamble bit.
 * ``wr_tready`` is low in reset and in every cycle in which TRK_CTRL.WRITE_EN
   of the track is low, so no byte is taken by a writer that is idle or
   disabled.
