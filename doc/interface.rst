@@ -139,9 +139,11 @@ with ``pready`` when the transfer is refused, and a refused write changes no
 register. A transfer is refused when
 
 * ``paddr[1:0]`` is not zero,
-* the block field selects neither a built lane nor the global block,
+* the block field selects neither a built lane, the servo block nor the
+  global block,
 * the block field selects the global block and the track field is not zero,
-* the track field selects a slot at or above ``TRACKS_PER_LANE``,
+* the block field selects a lane and the track field a slot at or above
+  ``TRACKS_PER_LANE``,
 * the offset is not a register of the tables below, or
 * a write to ``TRK_BIT_PERIOD`` is outside its legal range (the whole
   written word counts, so a write with any of bits 31:24 set is refused).
@@ -159,7 +161,10 @@ units as one-cycle pulses in cycle S + 2. ``pready`` is high in cycle S + 3
 for a track register and in cycle S + 2 for a global register. A refused
 transfer to a built block is answered in the same cycle as a register of
 that block: in cycle S + 3 for an offset that is no register of a lane or of
-the servo block, and in cycle S + 2 for the global block. A COUNT write is
+the servo block, and in cycle S + 2 for the global block. A misaligned
+address in any block, and a slot at or above ``TRACKS_PER_LANE`` of a built
+lane, are answered in cycle S + 2, because they never reach the lane or the
+servo block. A COUNT write is
 answered in cycle S + 3. FIR_COEF and
 the detector's registers are passed on to their unit in cycle S + 2, and their
 chapters give when the unit applies them.
