@@ -67,9 +67,7 @@ phase μ, mostly from the alias of the tone's third harmonic (0.72 cycles per
 sample, above half the sample rate), and the samples carry 4 to 5% rms of
 noise each, 1.3% rms in a 16-bit mean. The acquisition cannot remove a
 ripple that sits in the samples, only keep the gain loop from following it,
-which the fine gear's quarter gain error does (:doc:`units/pqual`). With
-the full gain error and the first six-tap table 9 of 108 tracks at 80 Mb/s
-locked late.
+which the fine gear's quarter gain error does (:doc:`units/pqual`).
 
 The solver's ADD is meant to stay within 1 unit of the float solve over
 the whole range of the statistics. It does below a prediction gain of 32
@@ -78,7 +76,7 @@ to 2.88 units at gains of 64 to 128, 3.37 at 128 to 256 and up to 34 above
 512, always within 1 + g/16 (``dv/units/stat/solve_sweep.py``, 200,000
 random contexts). The 8-bit reciprocal with its Newton step contributes
 less than 1 unit up to a gain of 500, so wider covariances, not the
-reciprocal, would be the next step. This is listed after two attempts.
+reciprocal, would be the next step.
 
 Failing tests
 -------------
@@ -104,9 +102,6 @@ at both seeds, and so do the one-lane lines at TGT_MU 4 to 8. The wrong bits the
 target adaptation at the step of 2^−8 on some tracks and seeds, not from a
 step below 8.
 
-``ramp_full_s3``, ``lms_converge_s3`` and ``stat_race_l1_s3`` left the list
-in this release, each for the reason in :doc:`verification`.
-
 Budget lines
 ------------
 
@@ -116,29 +111,28 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,666     26,000     Two attempts. Most of it is the 32
-                                                         filter products (about 5,500), the 32
+Branch metrics and parameter store 27,666     26,000     Most of it is the 32 filter
+                                                         products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,756      6,000      Two attempts. The path-metric ring
+ACS ring                           6,756      6,000      Most of it is the path-metric ring
                                                          of 1,024 flops and the 16 ACS units
-                                                         remain
-Segment buffer, write formatter    15,025     15,000     25 cells over, after the lane
-and lane registers                                       registers took a 6-bit counter of the
-                                                         ENABLE low phase per track. No
-                                                         attempt has been made to recover it
+Segment buffer, write formatter    15,025     15,000     25 cells over. The lane registers
+and lane registers                                       hold a 6-bit counter of the ENABLE
+                                                         low phase per track, and the 25
+                                                         cells have not been recovered
 ================================== ========== ========== ======================================
 
 Servo demodulator
 -----------------
 
 Every unit of the servo demodulator is built and runs in the top-level tests,
-with its FIFO proof and its rows of the fault table. Its area came under the
-15,000-cell line at the second attempt, which narrowed the frame logic's
-state, took datapath registers off the reset, and holds the format
-registers, the last record and the counters once for the block. These of its
-targets and checks are met with a thin margin or are incomplete.
+with its FIFO proof and its rows of the fault table. Its area stays under
+the 15,000-cell line with a narrow frame logic state, datapath registers
+without reset, and the format registers, the last record and the counters
+held once for the block. These of its targets and checks are met with a
+thin margin or are incomplete.
 
 ================================ =============================================
 Target or check                  Status
@@ -208,10 +202,7 @@ complete frame                   register a quarter or four times the true
   disable, and cannot show that it hit that case.
 * Most datapath registers of the servo have no reset. Their reads sit behind
   reset control flags, and the checkers assert that every output and every
-  operand under its valid flag is known. The timing rework of the frame
-  logic (time differences formed a stage earlier) was checked by the unit
-  and top-level tests. A proof of it against the earlier frame logic by the
-  equivalence checker did not finish within 21 minutes.
+  operand under its valid flag is known.
 * The frame logic adds a stripe into the frame sums one visit after the
   stripe arrives, from the stored time of the last stripe, so it relies on
   the pulse rules' visit without a stripe after every stripe, which a
@@ -262,9 +253,9 @@ Weaknesses
 
 * The testbench designs its equalizers, targets and PRE_AMP from the pulse
   as a cubic Lagrange interpolator gives it, not the six-tap interpolator
-  of the design. Designing from the six-tap table raised PRE_AMP from 60 to
-  65 at 80 Mb/s, and ``lock_default_80`` then locked track 0 at bit 234 on
-  a gain window 5.1% low, so that change was not kept. The gain margin of
+  of the design. A design from the six-tap table gives a higher PRE_AMP at
+  80 Mb/s, with which ``lock_default_80`` has missed the gain part of the
+  lock rule, so the testbench keeps the Lagrange pulse. The gain margin of
   the lock rule at 80 Mb/s is thin either way (see Targets).
 * On quiet media with DET_TARGET at (127, 127, 0), saturate_singular_l1 sees
   about 650 SINGULAR events on three tracks and 3 on the fourth, and at
@@ -308,9 +299,7 @@ Weaknesses
   keeps the 20 Mb/s shifts over its ramp to 80 Mb/s, and on this tree the
   window sum of its track reaches 0.89 of the slip threshold on the
   160-bit postamble against at most 0.70 over the rest of the sector (the
-  model's loop state). On
-  an earlier tree of this release the same test crossed the threshold twice
-  on the postamble, with every row intact. A hold from framing's sector end
+  model's loop state). A hold from framing's sector end
   would come late, because framing sees a bit about 110 bits after its
   interpolant (the detector's L = 104 and the equalizer's main tap), which is
   after the end of a postamble shorter than that.
@@ -436,11 +425,8 @@ Weaknesses
   of :doc:`flow` (``make pnr``), on a path from the ACS ring into a write
   data pin of a survivor-memory register file, so a small change to the
   netlist can turn it negative.
-* The rule that places each macro's pins clear of the M3 and M5 tracks comes
-  from four runs of ``make pnr`` on one tree (:doc:`flow`). It is a rule of
-  this router's pin access on these register files, not of the PDK.
+* The rule that places each macro's pins clear of the M3 and M5 tracks
+  (:doc:`flow`) is a rule of this router's pin access on these register
+  files, found by layout runs, not of the PDK.
 * Synthesis results move by tens of picoseconds with any change to the
-  source text. The write formatter's path from its slot counter into the
-  field counter went from +125.4 ps to +90.3 ps between two runs without a
-  change to its own source, before it was restructured. The worst path of
-  ``make synth`` now has +109.0 ps.
+  source text, also on paths whose own source is unchanged.

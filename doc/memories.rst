@@ -97,8 +97,8 @@ its macro area shows. The moments memory of the statistics engine (64 words
 of 224 bits at four tracks) is the case where this decides. Ten
 ``fakeregfile_32x46`` in two rows have 824 um2 of macro area and 2,097 um2 of
 footprint, while four ``fakeregfile_64x64`` in one row have 917 um2 and
-1,582 um2, so the wrapper takes the four. The single row also drops the read
-mux behind the macros, which had been the latest path of the layout build's
+1,582 um2, so the wrapper takes the four. The single row also needs no read
+mux behind the macros, which would be the latest path of the layout build's
 synthesis. Every other memory of the block gets the same shape as by macro
 area alone.
 

@@ -247,9 +247,10 @@ drift. In ``make test TESTS="lms_converge lms_converge_s2 lms_converge_s3"``,
 over 480 rows each, the ratio stayed within 4.1% of 1 and the mean timing
 error within 0.044 bit on every track, while the change from the first
 window reached 6.5% (lms_converge_s2, track 1) and 6.1% (lms_converge_s3,
-track 3). With ERR_MIN left at 0, or TRK_SHIFT at 15 instead of 12, two of
-the four tracks of the 80-row lms_converge left the limits (see
-:doc:`../verification`).
+track 3). Two deliberate test bugs, ERR_MIN left at 0 and TRK_SHIFT at 15
+instead of 12, each made two tracks leave the limits in an 80-row version
+of lms_converge (see :doc:`../verification`), and they have not been run on
+the 480-row test.
 
 Per-track state, reset and enable
 ---------------------------------

@@ -219,12 +219,10 @@ two of the tolerance. A larger TOL costs false matches: the chance per
 searched position is the number of LEN-bit words within TOL of the pattern
 divided by 2^LEN, for a 32-bit mark 1.2·10^−7 at a tolerance of 2 and
 9.7·10^−6 at 4. Where parity fails often, a 32-bit mark with TOL 2 is
-missed now and then. In ``ppp_erase_l1_s2`` (10 codes of noise at 80 Mb/s
-with asperities, 4.8 to 6.5% wrong decisions per track) track 3 had three
-error events, five wrong decisions, in its mark with the cubic
-interpolator. With the six-tap one the same seed makes 4.2 to 4.9% wrong
-decisions and at most two in a mark, so all four marks are found. Such a
-channel needs the flywheel. When software knows the number of decisions from arming to the
+missed now and then. In ``make test TESTS=ppp_erase_l1_s2`` (10 codes of
+noise at 80 Mb/s with asperities) 4.2 to 4.9% of the decisions per track are
+wrong and up to two of them fall in a mark. Such a channel needs the
+flywheel. When software knows the number of decisions from arming to the
 mark's last bit, it sets WINDOW to that number, and a missed mark still
 gives the track its position, with SYNC_MISS and unsynchronized rows. The
 ``ppp_erase`` tests read their tracks this way.

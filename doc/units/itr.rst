@@ -316,8 +316,7 @@ constant multiplications and take the stage before them.
 The response of the table, with the gain and the delay errors in samples,
 is as follows. The preamble tone lies at a quarter of the bit rate, so at
 20 to 80 Mb/s it lies at 0.06 to 0.24 cycles per sample (83.33 MS/s). The
-Lagrange columns give the interpolator that this one replaced (four taps)
-for comparison.
+last column gives a four-tap cubic Lagrange interpolator for comparison.
 
 ============= ======= =============== ============ ============ ===============
 Where         f       Gain over μ     Phase delay  Group delay  Lagrange gain
@@ -499,7 +498,8 @@ as well), and FLAG_SLIP goes on the frame's word or the track's next one.
 which is TRK_BIT_PERIOD while the loop is off. It changes in cycle c + 2
 for a word that enters in cycle c and is zero after reset.
 
-With LOOP_EN low the unit behaves bit for bit as it did without the loop.
+With LOOP_EN low the loop adds nothing, and the unit runs the frame
+algorithm above bit for bit.
 
 Cycle slips of the loop
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -598,10 +598,7 @@ The recommended gains, with PRE_AMP = 128 (64 ADC codes) for acquisition and
 the target (40, 1, −34) for tracking, are these. With another PRE_AMP the
 acquisition's Kp and Ki scale with it, but the noise that an error word
 carries into F does not, so a lower PRE_AMP is not made up by lower shifts.
-The loop tests run at PRE_AMP of about 60 with the table's shifts. With
-every acquisition shift one lower, which restores the table's Kp and Ki,
-lock_20, lock_50, lock_80, gain_p6 and gain_m6 all locked later, most
-tracks after bit 150.
+The loop tests run at PRE_AMP of about 60 with the table's shifts.
 
 ======== ======== ====== ====== ====== ====== ====== ======= ====== =======
 Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
@@ -613,12 +610,7 @@ Rate     T        KP_ACQ KI_ACQ Kp     Ki     KP_TRK KI_TRK  Kp     Ki
 
 These tracking shifts are the ones in ``dv/tests/loops.txt``. The tracking
 loop's delay is 13.7 to 15.9 bits (see Loop latency), and the shifts of the
-stand-in's slope, four places lower, make it ring. With them lock_50 and
-lock_80 sent no row on any track and lock_20 none on three of its four.
-With every tracking shift one lower than the table, the rows of the loop
-tests still came out right, but one more track of lock_50 missed the lock
-rule, and the slowest track of gain_m6 never met it. Both runs changed only
-the tracking shifts of the tests.
+stand-in's slope, four places lower, would make it ring.
 
 The timing budget of the lock then runs as follows, in bits from the start of
 the preamble, with NBLK = 2, ACQ_LEN = 24 and a 256-bit preamble.
@@ -687,27 +679,22 @@ preamble, also after the VGA step of itr_acq_2 and after the 48-bit dropout
 of itr_acq_nodata.
 
 The fine gear matters at the top level, where the lock rule holds up to the
-sync mark's last bit. On the channel of the loop tests (PRE_AMP of about
-60), one 80 Mb/s track of a lock run let T_f wander to 0.1% near bit 150
-with the coarse gear up to n = 160 (ACQ_LEN = 32), and stayed within 0.05%
-with ACQ_LEN = 24. We use ACQ_LEN = 24. With PRE_AMP = 148 the same gear,
-when it halved the error, let T_f of one track of lock_ref80 (seed 237)
-leave 0.1% near bit 206, so the fine gear quarters it.
+sync mark's last bit. The coarse gear follows the interpolator's timing
+ripple on the tone at 80 Mb/s (see :doc:`pqual`) and moves T_f with it, so
+it must end well before the lock is judged. We use ACQ_LEN = 24, which ends
+it at n = 128 (NBLK = 2), and the fine gear quarters the error, because
+at PRE_AMP = 148 a half still lets T_f leave the lock rule's 0.1%.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
 interpolator's gain stays between 0.999 and 1.009 over μ (see Farrow
-interpolator). With the cubic Lagrange interpolator it fell from 1.0 at
+interpolator), while a cubic Lagrange interpolator's falls from 1.0 at
 μ = 0 to 0.90 at μ = 0.5. At ±1% speed μ runs through its range every 20 to
 30 bits, so the 16-bit window of the lock rule keeps most of any change
 with μ, and the gain loop is too slow to follow it. The sample magnitude of
 the tone still changes with μ by a few percent, because of the alias of its
 third harmonic (see Interpolator and the preamble loops below), and together
-with the noise this takes most of the lock rule's 5% gain margin. In ``make
-lock`` every one of the 120 tracks at 80 Mb/s locks by bit 122, those of
-lock_ref80 at PRE_AMP = 148 included. With the Lagrange interpolator 6 of
-108 tracks of the other 80 Mb/s tests missed the 150-bit target on the gain
-rule, and with an unweighted version of the table, whose gain at 0.24
-changed by 2.1% over μ in the same sense as the alias, 9 of 108.
+with the noise this takes most of the lock rule's 5% gain margin.
+:doc:`../known_issues` gives the lock bits that ``make lock`` measures.
 
 Interpolator and the preamble loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -717,8 +704,8 @@ timing errors, the timing that the data-aided loop settles to and the
 sample magnitude that the lock rule measures. ``python3
 dv/model/farrow_loops.py`` works these out with NumPy on the noiseless
 preamble of the acquisition tests (the 1100 pattern through the step
-response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and for
-the cubic Lagrange interpolator used before. It gives the following, each
+response of PW50 = 1.6 bits, sampled at 83.33 MS/s) for the table and, for
+comparison, a cubic Lagrange interpolator. It gives the following, each
 as the range over the sample phase and μ except for the ripple.
 
 ======== ============ =============== =============== ================ =============== ======= =======
@@ -741,22 +728,18 @@ samples wide). The zero-gain ratio is the mean sample magnitude at the 45°
 points over the magnitude that an exact I and Q of a 16-bit search block
 give, so it holds the third harmonic's share and the interpolator's gain
 ripple but not the ±3.4% of M or the truncated mantissa. At 80 Mb/s the
-Lagrange ripple made the measured block and the later samples differ by up
-to 10%, and with the table the ratio stays within 1.4% of 1. In the
-acquisition tests (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3"``) the
-zero-gain start now comes out between 1% low and 6% high, where it was 2%
-to 14% high before. What remains is mostly the bias of M and the harmonic
-at 20 and 50 Mb/s.
+Lagrange ripple would make the measured block and the later samples differ
+by up to 10%, while with the table the ratio stays within 1.4% of 1. The
+zero-gain start of the acquisition tests (:doc:`pqual`) therefore differs
+from PRE_AMP mostly by the bias of M and, at 20 and 50 Mb/s, the harmonic.
 
-The data-aided slope stays within 3% of its value with the Lagrange
-interpolator at every rate, so z = −π·a·τ and the acquisition shifts of the
-gains table stand. The tracking slope S is the formula of the
-decision-directed error above with h' taken through the interpolator's
-response at fixed μ. With the table it stays within 5% of the −7,300 that
-the tracking shifts rest on at every μ and rate, where the Lagrange
-interpolator lost up to 18% at 80 Mb/s and μ = 0.5. The tracking shifts
-therefore stay as they are, and the tracking loop's gain no longer dips
-with μ.
+The data-aided slope is 0.89 to 1.01 times π·a at every rate, close enough
+to z = −π·a·τ that the acquisition shifts of the gains table hold. The
+tracking slope S is the formula of the decision-directed error above with h'
+taken through the interpolator's response at fixed μ. With the table it
+stays within 5% of the −7,300 that the tracking shifts rest on at every μ
+and rate, where the Lagrange interpolator would lose up to 18% at 80 Mb/s
+and μ = 0.5, so the tracking loop's gain hardly changes with μ.
 
 At 80 Mb/s the preamble's third harmonic lies at 0.72 cycles per sample,
 above half the sample rate, and the samples carry it as an alias at 0.28
@@ -773,19 +756,15 @@ in the table is where the mean error of four consecutive words is zero,
 averaged over 16 bits. The alias shifts it by up to ±0.008 bit with the
 period of the μ cycle (20 to 25 bits at 80 Mb/s). With the Lagrange
 interpolator the alias and the interpolator's own phase error at the tone
-happened to cancel on this channel, to ±0.001 bit, although its phase error
+happen to cancel on this channel, to ±0.001 bit, although its phase error
 on the tone alone is six times that of the table (±0.006 and ±0.001 bit).
 The acquisition loop follows the shift and moves T_f by up to about 0.1%
 with the same period, which postpones the point from which T_f stays within
-0.1%. In the acquisition tests the 80 Mb/s tracks now lock at bits 33 to 133
-(the table above), where they locked at bits 34 to 94 with the Lagrange
-interpolator. Over ten seeds of the acquisition scenes (``pre_acq.py`` with
-seeds 31 to 43, 14 tracks at 80 Mb/s) the latest 80 Mb/s lock moved from
-bit 139 to bit 173. Both latest figures (bits 167 and 173 in
-``itr_acq_3_s41`` and ``itr_acq_3_s42``) come from the track of scene 3
-whose first 48 preamble bits lie under a dropout, so they are 119 and 125
-bits after the dropout ends, and the test applies no lock target to that
-track. The 20 and 50 Mb/s tracks lock within four bits of where they did.
+0.1%. In the acquisition tests the 80 Mb/s tracks lock at bits 33 to 133
+(the table above). In ``make test TESTS="itr_acq_3_s41 itr_acq_3_s42"`` the
+latest 80 Mb/s locks, at bits 167 and 173, come from the track of scene 3
+whose first 48 preamble bits lie under a dropout, 119 and 125 bits after
+the dropout ends, and the test applies no lock target to that track.
 
 The gain part of the lock follows the gain chapter. The data-aided gain
 error runs over the same bits as the timing error, so the gain loop too
@@ -805,11 +784,10 @@ decision-directed error is centred where the equalizer was designed. The
 gains switch from the ITR_LOOP acquisition shifts to the tracking shifts
 with the first decision-directed word.
 
-In an earlier version acquisition ended after a fixed ACQ_LEN, inside the
-preamble, and the tracking loop then walked the strobes on the tone to its
-own zero and pulled back the frequency error that acquisition left only
-slowly. In the top-level lock tests that version locked at bit 237 at the
-worst (``make lock``).
+Acquisition does not end after a fixed ACQ_LEN inside the preamble,
+because the tracking loop would then walk the strobes on the tone to its
+own zero and pull back the frequency error that acquisition left only
+slowly.
 
 Tape-speed ramp
 ~~~~~~~~~~~~~~~

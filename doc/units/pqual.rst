@@ -121,32 +121,30 @@ The test is there for the block in which the preamble starts. After
 silence that block qualifies on its tone part alone, because the silence
 adds little to E, and with NBLK = 1 it would be the measurement. Its M then
 lacks the silent interpolants and carries the tone's first transition,
-which comes out about 2.5 times the tone's sample magnitude on the channel
-of the acquisition tests because no earlier transition cancels part of it.
-Such blocks gave zero-gain starts 1.3 to 4.1 times too high, enough for the
-gain loop to step the VGA up and clip the ADC. Silence in the head lowers
+which comes out well above the tone's sample magnitude because no earlier
+transition cancels part of it. The zero-gain start from such a block can be
+several times too high, enough for the gain loop to step the VGA up and clip
+the ADC. Silence in the head lowers
 H, and when the tone's first transition falls in the head and makes up for
 it, that transition fails the test on P. A block with one silent
 interpolant at its start can still pass, and its zero-gain start comes out
 up to about 7% higher than a whole block's. With NBLK of 2 or more the last
 block follows a qualifying block and lies in the tone, so there the test
-hardly ever applies, and the lock tests (NBLK = 2, ``make lock``) kept
-their figures.
+hardly ever applies.
 
 The acquisition tests with DET_BLOCKS = 0 and 40 to 86 bits of silence
 before every preamble (``make test TESTS="itr_acq_silence_1
 itr_acq_silence_2 itr_acq_silence_3 itr_acq_silence_4"``) check that the
 zero-gain start stays within 20% and that every track locks by bit 150.
 Their zero-gain starts came out between 1.0% low and 3.9% high, and their
-latest timing lock was at bit 127. Without the test, 10 of their 16 tracks
-started more than 20% high. At the top level, pre_straddle_50_l1 and
-pre_straddle_80_l1 (16 sectors on the reference channel after 40 to 85
-bits of silence) lost 1 and 2 sectors without the test and lose none with
-it.
+latest timing lock was at bit 127. At the top level, pre_straddle_50_l1 and
+pre_straddle_80_l1 (``make test TESTS="pre_straddle_50_l1
+pre_straddle_80_l1"``, 16 sectors on the reference channel after 40 to 85
+bits of silence) acquire every sector.
 
-Without the phase rule, the test itr_acq_nodata (``make test
-TESTS=itr_acq_nodata``, random data only on two tracks) found a tone once in
-about 2,300 bits at 80 Mb/s, and with it the test finds none.
+The test itr_acq_nodata (``make test TESTS=itr_acq_nodata``, random data
+only on two tracks) fails on any tone found in random data, which the
+phase rule keeps from happening.
 
 Every interpolant of the track in ACQ gets an index n. The detection takes
 the last interpolant of the measured block as n = 16·NBLK − 1, so the next
@@ -235,9 +233,8 @@ carry the third harmonic of the 1100 pattern, which bit-rate sampling folds
 onto the fundamental. The zero-gain start therefore differs from PRE_AMP by
 the harmonic's share as well as by the ±3.4% of M and the up to 3% of the
 truncated mantissa. On the Lorentzian channel of the acquisition tests
-(PW50 of 1.6 bits) it came out between 1.9% low and 8.6% high with the
-six-tap interpolator (``make test TESTS="itr_acq_1 itr_acq_2 itr_acq_3
-itr_acq_nodata itr_acq_tracks3"``), where the cubic one gave 2% to 14% high,
+(PW50 of 1.6 bits) it came out between 1.9% low and 8.6% high (``make test
+TESTS="itr_acq_1 itr_acq_2 itr_acq_3 itr_acq_nodata itr_acq_tracks3"``),
 and the data-aided gain error removes the rest.
 
 The detection puts the track in ACQ and sends both loads, the step first
@@ -275,11 +272,12 @@ neither ends acquisition nor comes after its end. The interpolant that ends
 acquisition discards the gain errors still held, those of n − 1 to n − 3.
 The reason is that the first bits of the sync mark change the
 intersymbol interference of the last preamble bits. On the channel of the
-loop tests the last two preamble samples come out about 20% larger than
-the tone's and mark bit 0 about 70% smaller, and with ACQ_SHIFT = 10 the
-three words moved the gain by about 5% right before the handover. The
-timing errors are not held back, because three more frames of delay would
-slow the timing loop, and their effect at the end stayed within 0.02 bit.
+loop tests the last two preamble samples come out larger than the tone's
+and mark bit 0 much smaller, and with ACQ_SHIFT = 10 those three words
+would move the gain right before the handover. The timing errors are not
+held back, because three more frames of delay would slow the timing loop,
+and the last words' timing errors move the strobes by only a small fraction
+of a bit.
 A held gain error therefore always leaves together with a timing error
 word of the same track. ``>>`` is an arithmetic shift. ACQ_LEN sets the
 length of the coarse gear in units of 4 bits from the detection, and the
@@ -294,10 +292,9 @@ and at ±1% offset this repeats every 20 to 33 bits. A loop fast enough to
 follow it moves F by about the ripple's slope, 0.1 to 0.2% of the period.
 With PRE_AMP = 148 (the reference channel of ``make test
 TESTS="lock_ref80 lock_ref80_s2 lock_ref80_s3"``, 80 Mb/s and −1%) the
-loop's gains are 2.5 times those of the loop tests. With the error halved,
-T_f of one track of lock_ref80 (seed 237) reached 0.101% at bit 206, and the track
-locked at bit 208. With a quarter the worst of the three runs locks at bit
-121. The division rounds half to even like the gain error's, because a
+loop's gains are 2.5 times those of the loop tests, and a half of the error
+still lets T_f wander past the lock rule's 0.1%, so the fine gear takes a
+quarter. The division rounds half to even like the gain error's, because a
 floor would offset the strobes by 1.5 LSBs of the full error, 0.008 bit at
 a PRE_AMP of 60.
 
@@ -308,18 +305,13 @@ third harmonic (at 0.72 cycles per sample, above half the sample rate). The
 ripple repeats every 20 to 33 bits at ±1% offset. At the coarse gain
 (ACQ_SHIFT = 10 and a PRE_AMP near 60, about 6% of the error per word) the
 gain loop, with the three held words and the pipeline in its path, is
-about six bits late and so amplifies a ripple of that period. On track 0 of
-``lock_80_s2`` with the first six-tap table the samples swung by ±3.8%
-while the samples scaled back by the total gain swung by ±2.6%, and the
-loop's noise moved the total gain by 1.3% rms. Divided by four, the loop's
-time constant is about 70 bits, the gain hardly follows the ripple and its
-noise falls to 0.3% rms. The division rounds half to even, because a floor
-would leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps the
-full error, so the zero-gain start and a ±6 dB step still pull in at full
-speed. With the first six-tap table the 80 Mb/s tests of ``make lock`` had
-9 of 108 tracks late on the gain rule with the full error, and 1 with a
-half or a quarter. With the final table and a quarter none is late, and
-the worst locks at bit 122.
+about six bits late and so amplifies a ripple of that period. Divided by
+four, the loop's time constant is about 70 bits, and the gain hardly
+follows the ripple or the noise. The division rounds half to even, because
+a floor would leave the loop 1.5 LSBs of PRE_AMP high. The coarse gear keeps
+the full error, so the zero-gain start and a ±6 dB step still pull in at
+full speed. :doc:`../known_issues` gives the lock bits that ``make lock``
+measures.
 
 The interpolant that ends acquisition yields no error word. The track then
 goes to LOCK.

@@ -157,22 +157,15 @@ requirements allow for a block past 40,000 cells.
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Three units are over their lines: branch
-metrics and parameter store (27,666 cells against 26,000) and the ACS ring
-(6,756 against 6,000), each after two attempts, and segment buffer, write
-formatter and lane registers by 25 cells (15,025 against 15,000). The total
+metrics and parameter store (27,666 cells against 26,000), the ACS ring
+(6,756 against 6,000), and segment buffer, write formatter and lane
+registers by 25 cells (15,025 against 15,000). The total
 stays under the per-track target. `doc/known_issues.rst` lists every missed
 target, failing test and weakness.
 
 Every figure above was measured on the current tree, which holds the read
-channel of release 1.0 (tagged `v1.0`), the servo demodulator, and the mends
-of defects of the release: an APB transfer held through a block reset was
-never answered, a track flywheeled far ahead of its data cost its
-lane-mates' row 0, STAT_CFG.TGT_MU 4 to 7 made target adaptation diverge, a
-search block straddling the start of the preamble with DET_BLOCKS 0 lost the
-sector, a short ENABLE low phase let a word of the old run into the new one,
-the post-processor counted flags carried from a mark, the offset code could
-stay outside its band while the DC loop held, and a lock at 80 Mb/s could
-come after bit 150. `.ci/run` in a clean clone with an empty HOME ended
+channel of release 1.0 (tagged `v1.0`) with its later corrections, and the
+servo demodulator. `.ci/run` in a clean clone with an empty HOME ended
 with exit 0 in 33.3 minutes on an eight-core machine with no other job
 running (lint 31 s, elab 1 s, test 269 s with 280 passed, 0 failed and the
 two known failures, coverage 1,362 s, formal 50 s, mutants 281 s). `make
