@@ -376,6 +376,11 @@ the cell count:
   further in, and the script stops with an error if the columns would meet.
 * The I/O pins go on the north and south edges (``PLACE_PINS_ARGS``).
 
+A pin strip that an M3 or M5 track crosses, or one with an M5 track just
+outside its edge, leaves the router without clean access to those pins, and
+the layout then ends with violations at the macro columns. The height of 1.4
+times the width leaves the east column room in the core height.
+
 The rows are cut 3 um off each macro's west and east edges
 (``MACRO_ROWS_HALO_X``) and 2 um off its top and bottom, so no cell stands in
 front of the pins.
@@ -471,18 +476,14 @@ flow lacks the derate of the constraints or differs from the others. The
 repair runs in the clock-tree step and again after global routing, aims at
 20 ps over the margin (``HOLD_SLACK_MARGIN``), and pads only the paths under
 that. A flat uncertainty in place of the derates would have to cover the
-deepest branches on every path. With 50 ps the clock-tree step's repair
-inserted 27,642 hold buffers and stopped at its limit
-(:doc:`design_review`).
+deepest branches on every path, and at 50 ps the clock-tree step's repair
+runs into its buffer limit (:doc:`design_review`).
 
 Results
 ~~~~~~~
 
-The last run of ``make pnr``, on the tree with the reworked servo
-demodulator, the hold margin above and the RTL mends to the control, lane
-register, front-end, post-processor, output, preamble qualifier and
-statistics units, closed. The figures
-are those of its summary.
+The last run of ``make pnr``, on the current tree, closed. The figures are
+those of its summary.
 
 .. list-table::
    :header-rows: 1
@@ -522,44 +523,6 @@ below the common point and its data take 75 ps, both as derated, so the
 derates take 9.6 ps of its slack. The repair ends under its own aim at BC
 (+2.2 ps against 20 ps), because the final timing on extracted wires differs
 from the global-route estimate that it works on.
-
-On the tree of release 1.0, timed against the hold uncertainty of 10 ps
-alone and before the repair had a margin, ``make pnr`` closed with 131,208
-cells, 13 macros, 57.7% of a core of 39,078.3 um2, setup +725.6 ps and
-+1,738.1 ps and hold +40.1 ps and +1.1 ps at WC and BC.
-
-The floorplan took four runs of ``make pnr`` on an earlier tree of this
-release, each with the
-tiling of 13 macros, at a utilization of 45% and an aspect of 1.25. Before it,
-the macro placer's own placement with a 5 um halo and the stock grid had left
-108 violations beside the survivor memory on this tree (with the tiling of 19
-macros).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Macro x
-     - Result
-   * - 1
-     - west pins off the M5 tracks, east pins on one
-     - 664, all at the east column, and the final report stopped on 161 shorts
-   * - 2
-     - pins midway between two M5 tracks
-     - over 700 in the fifth round, at both columns, where the run was stopped
-   * - 3
-     - first M5 track 4 nm outside, M3 tracks not checked
-     - 39, 36 of them at the west column, whose pins held an M3 track, and the
-       final report stopped on 2 shorts
-   * - 4
-     - no M3 or M5 track in the pins, first M5 track 4 nm outside
-     - 0, core 47,068.8 um2, setup +713.2 ps and +1,672.0 ps, hold +40.6 ps
-       and +1.4 ps
-
-With that floorplan the core was then shrunk to a utilization of 55%. At an
-aspect of 1.25 the layout closed with a core of 38,488.5 um2, but the east
-column filled all but 3 um of the core height. At 1.4 it closed with the
-release's figures above and 16 um to spare, which is the config.
 
 Equivalence
 ~~~~~~~~~~~

@@ -147,15 +147,12 @@ phases μ spread over a sample, and the normal equations and the residual are
 averaged over these phases. This is the design that an LMS loop converges to.
 A design from exactly sampled pulses does not see the interpolator's error,
 which at a ratio of 0.96 is about 4.5 codes rms on an 80-code signal, and its
-high-frequency boost made that error about 11 codes rms of residual at the
-equalizer output (T0 = 40). That design gave the throughput test 10 wrong bits
-in 49,152, all of them also made by the floating-point detector on the same
-equalizer output. The averaged design leaves about 8.5 codes rms and no wrong
-bit in that test. A track whose loops run only takes a design whose largest
-coefficient is the main tap (FIR_TAPS/2), because the LMS holds that tap and
-leaves the amplitude to the gain loop. A design with its cursor elsewhere
-let the LMS shrink the cursor while the gain loop made up for it, and the
-gain rose without bound. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
+high-frequency boost amplifies that error at the equalizer output enough to
+cost wrong bits in the throughput test. A track whose loops run only takes a
+design whose largest coefficient is the main tap (FIR_TAPS/2), because the
+LMS holds that tap and leaves the amplitude to the gain loop. With the
+cursor elsewhere the LMS would shrink the cursor while the gain loop made up
+for it, and the gain would rise without bound. The Euclidean weight is set to 1/4 (DET_CFG = 0x582), so that no
 metric saturates. One track of four runs with EUCLID low and the parameter
 store loaded with Euclidean-equivalent contexts (no predictor, ADD = 0,
 WEIGHT = 0x58, T_b from the target), which gives the same decisions.
@@ -457,11 +454,11 @@ Checker                  Concurrent assertions of the proved properties
                          their five beats): ``a_model_count``, ``a_head``, ``a_read_data``
                          (the beat read from the RAM two cycles after the request),
                          ``a_rel_written``, ``a_hard_written``, ``a_refused_silent``,
-                         ``a_bits_in_order`` (the assumption, checked), and the existing
-                         ``a_pointers`` and ``a_no_overwrite``
+                         ``a_bits_in_order`` (the assumption, checked), ``a_pointers``
+                         and ``a_no_overwrite``
 ``rft_chk_out``          A queue of the beats read: ``a_beat_delivered``, ``a_in_flight``,
-                         ``a_read_unfinished``, ``a_pop_not_mid``, ``a_pop_slot``, and the
-                         existing ``a_valid_held``, ``a_beat_order``, ``a_user_constant``,
+                         ``a_read_unfinished``, ``a_pop_not_mid``, ``a_pop_slot``,
+                         ``a_valid_held``, ``a_beat_order``, ``a_user_constant``,
                          ``a_last_on_beat_4``, ``a_timeout_empty``, ``a_lane_beats``,
                          ``a_pop_after_read``, ``a_fifo_room`` and ``a_base_steady``
 ======================== =====================================================================
@@ -474,32 +471,20 @@ wrapper has its own checker.
 Results
 ~~~~~~~
 
-``make formal JOBS=2`` gave the following on the current RTL. The times
-are wall-clock seconds per task from that run, on a machine that other jobs
-kept at a load of 18 to 25 on its eight cores, so they are upper bounds.
+In the ``.ci/run`` of the current tree, on eight cores with no other job
+running, ``make formal`` passed all 154 proof tasks, those of the servo
+included, in 50 s (see CI stages).
 
-==================== ======= ======================= ================
-Job or task          Tasks   Result                  Time per task
-==================== ======= ======================= ================
-acs_spread           141     all pass                41 s at most, 1,646 s in all
-eq_store             4       all pass                6 s (8 taps) to 13 s (14 taps), cover 37 s
-segbuf_track         1       pass                    9 s
-out_fifo             2       both pass               16 s, cover 2 s
-out_sched_prove      1       pass                    4 s
-out_sched_cover      1       pass                    3 s
-==================== ======= ======================= ================
-
-The two out_sched tasks were run again on their own (``sby -f -d
-build/formal/out_sched_TASK dv/formal/out_sched.sby TASK``) after the
-scheduler change that holds a segment's TUSER row, and the table gives
-those times. The other rows and the totals below come from the earlier run
-of the whole target, which still held a third, bounded out_sched task.
-
-The whole target took 893 s with two tasks at a time, and the summary line
-read ``formal: 150 of 151 proof tasks passed, 1 known``. An earlier run of
-``make formal JOBS=2`` with acs_spread alone, on an idle machine, took
-250 s. From these runs we expect about two minutes on eight free cores,
-which was not measured.
+==================== ======= =======================
+Job or task          Tasks   Result
+==================== ======= =======================
+acs_spread           141     all pass
+eq_store             4       all pass
+segbuf_track         1       pass
+out_fifo             2       both pass
+out_sched_prove      1       pass
+out_sched_cover      1       pass
+==================== ======= =======================
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -699,22 +684,14 @@ amplitude at every rate, the equalizer is designed by least squares for the
 fixed target from the head's pulse scaled to PRE_AMP, as the zero-gain start
 scales it, and the other settings are those of the loop tests. The head's
 isolated transitions clip at the ADC, so every row of these tests may carry
-erased groups. pre_straddle_50_l1, pre_straddle_80_l1 and
-their ``_s2`` lines (``@slow``) lost one to three of 16 sectors on the
-qualifier that took any single qualifying block as the tone measurement,
-and the ``b1`` lines, with two qualifying blocks, lost none.
+erased groups.
 
 In the last runs every line of flywheel_lead, pre_straddle, tgt_mu and
-lock_ref80, ``@slow`` ones included, ran in the team simulator and in
-Verilator (``make test-verilator``), on the current tree and on the tree
-before the scheduler's first row F, the even-block test, the step taken as
-8 and the fine gear's quarter. On the current tree all pass in both but
-tgt_mu4_default and tgt_mu6_default (:doc:`known_issues`). On the earlier
-tree flywheel_lead_l1 and its seeds failed at every lead with row 0 of track
-0 never sent and LATE_DROP 1, the pre_straddle lines with DET_BLOCKS 0, the
-tgt_mu lines below 8 and lock_ref80 failed, and flywheel_lead_far_l1, the
-``b1`` lines and tgt_mu8_l1 passed. Verilator stops at the first error, so
-there a failing line names only its first symptom.
+lock_ref80, ``@slow`` ones included, ran on the current tree in the team
+simulator and in Verilator (``make test-verilator``), and all pass in both
+but tgt_mu4_default and tgt_mu6_default (:doc:`known_issues`). Verilator
+stops at the first error, so there a failing line names only its first
+symptom.
 
 Review tests
 ~~~~~~~~~~~~
@@ -808,25 +785,17 @@ others it draws the media noise and the payloads.
 In the last run of ``make test`` on the current tree all fifteen lines
 passed, with their POST comparisons where they have one, and so did the
 other 42 lines of ``tests.txt`` and ``data.txt`` that are not tagged
-``@slow``. ``make test SIM=verilator`` ran the twelve earlier lines and
-then the three lines of deskew_third_l1, and all passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
+``@slow``. ``make test SIM=verilator`` ran the fifteen lines, and all
+passed. In tone_search_l1 the first close raised ``irq`` 413 cycles after
 the first front-end word, and 394 cycles after S + 2 of the SECTOR_ARM, at
 all three seeds, with 23 closes during the sector.
 In deskew_third_l1 the first sector's row was still queued at all three
 seeds, and track 2's three rows went out with the lane-mates' rows 6 and 7
-and in a row of their own after them. The scheduler before the middle count
-dropped the middle sector's row as late at all three seeds (LATE_DROP 1 on
-track 2) and sent the third sector's row in its place.
+and in a row of their own after them.
 In deskew_epoch_l1 the first sector's last row was still queued
 when the second sector's row 0 was decided on track 2 and on three of four
 tracks of the second phase, and track 2's new rows went out with the
-lane-mates' rows 4 and 5. An earlier scheduler took the new base as the next
-row when the old segments had left, which put track 2's row 0 into row 2
-behind the backlog. Its row 1 then lagged the lane-mates by about 150 bits,
-was timed out in row 3 and dropped as late, and a TIMEOUT with ROW 2 followed
-in row 4. Every probe of lane_range_l1 and the SAT races of reg_race_l1
-also passed in the team simulator on the tree before the register port was
-changed, which refused PRE_SEARCH. A copy of the testbench whose probes went
+lane-mates' rows 4 and 5. A copy of the testbench whose probes went
 to block 0, a built lane, failed lane_range_l1 with 42 errors: accesses not
 refused, ``pready`` in cycle S + 3, and the SAT status bit of track 0 cleared
 by a probe's W1C.
@@ -923,16 +892,7 @@ out_mixed_sectors, regs_default, traffic_default and throughput) was still
 compiling after 70 minutes on the loaded machine, so those five lines were
 not run in Verilator. In out_late_pop_l1_t2 a late drop came during a segment
 read in three of the 16 rounds, with track 1 starting 0, 11 and 15 bits
-behind. On the tree before the current track registers, APB completer,
-post-processor taint, front end band test and scheduler first row, every
-line of the first four tests failed in the team simulator: the held write
-was never answered, each run's first front-end word came 16 to 20 cycles
-before the cycle that the 32-cycle rule gives, row 2 left with PARITY 1 and
-bit 30 wrong, and ``a_code_band`` fired. The three output lines passed
-there, as they test the checkers. With ``rft_chk_out`` and
-``rft_chk_top_stream`` as they were before they learnt passes and segment
-reads, out_lone_passes_l1 failed on ``a_track_order``, out_late_pop_l1_t2
-on ``a_segments_delivered`` and out_mixed_sectors on ``a_segment_order``.
+behind.
 
 Loop tests
 ~~~~~~~~~~
@@ -948,7 +908,8 @@ strobes at the cell centres, where the qualifier puts them, and each sector
 is placed off the strobes by a random fraction of a bit, so that every track
 acquires from a phase error. The POST step of every loop test is
 ``check_loops.py``, which compares all streams with the model and then runs
-the test's loop checks. ``+loops`` turns the loops on in the older tests.
+the test's loop checks. ``+loops`` turns the loops on in the tests of the
+other lists.
 Every loop test runs at three seeds. The line without a suffix runs in
 ``make test``, and the lines ``_s2`` and ``_s3`` run the same test at other
 seeds and are tagged ``@slow``, so they run in ``make test-all``, and
@@ -1112,11 +1073,10 @@ Every one of them ends with no wrong bit on a strict track.
        base of their own, with no LATE_DROP
    * - stall_unsync_l1
      - No track has a found position, and track 3's decisions stop for 4,000
-       cycles. The other tracks' rows must all be sent without OVERFLOW.
-       Tagged known, see below
+       cycles. The other tracks' rows must all be sent without OVERFLOW
    * - ppp_toggle_l1
      - GLB_PPP_CFG.ENABLE set and cleared with no track in a sector, read
-       back. Tagged known, see below
+       back
    * - ppp_correct_l1
      - Post-processor on, with single errors, tribits of both sign patterns
        and a five-bit event in the list, on noisy tracks at 80 Mb/s: a sector
@@ -1125,8 +1085,7 @@ Every one of them ends with no wrong bit on a strict track.
        parity, counters equal to the segments seen, failing codewords in the
        first two sectors and corrections in both, each status bit of the
        second sector raising ``irq`` on its own enable, and the
-       post-processor's words and events against the model. Tagged known,
-       see below
+       post-processor's words and events against the model
 
 Saturation tests
 ~~~~~~~~~~~~~~~~
@@ -1299,9 +1258,9 @@ fault and a precision limit apart from a solver fault.
        with target adaptation (CTX_EN, TGT_EN, K = 10) at TGT_MU = 4 to 8,
        a training burst of 1,000 bits and 3 codes rms of noise. Every row
        as written and SYNC_FOUND 1 on every track. tgt_mu7_l1 runs seed 574,
-       at which TGT_MU = 7 diverged before the engine took it as 8, and
-       tgt_mu8_l1 is the same scene at the smallest step that was always
-       legal. The checks are the scoreboard's, with no POST step
+       a scene at which a step of 2^−7 taken as given diverges, and
+       tgt_mu8_l1 is the same scene at TGT_MU = 8. The checks are the
+       scoreboard's, with no POST step
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1311,60 +1270,41 @@ fault and a precision limit apart from a solver fault.
        every word against the model
    * - ber_short_l1
      - The error-rate run below with 60,000 bits per track at a fixed jitter
-       of 0.05 bits rms
+       of 0.12 bits rms
 
 Every test of the table also runs on two more seeds, as the lines with the
 suffixes ``_s2`` and ``_s3``, which are tagged slow, except the tgt_mu
 lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
 ``@slow``), and the others run at one seed.
 
-The tgt_mu lines with TGT_MU below 8 failed on the engine that took the
-step as given: row 0 of every track read wrong or erased at TGT_MU 4 to 6 on
-both builds and at TGT_MU 7 on seed 574, while seeds 74, 174 and 274 read
-every row at TGT_MU 7. With the step taken as 8 the one-lane lines pass,
-and tgt_mu4_default and tgt_mu6_default read one and 11 wrong bits on one
-track each, which :doc:`known_issues` lists.
+The engine takes TGT_MU below 8 as 8 (:doc:`units/stat`). The one-lane
+tgt_mu lines pass, and tgt_mu4_default and tgt_mu6_default read one and 11
+wrong bits on one track each, which :doc:`known_issues` lists.
 
 The model follows the chapter's refresh turns of two contexts (read in
 phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
-that changed the taps) and the pending lock of a solve. An earlier model
-refreshed three contexts per turn, read in phase 8j and written in 8j + 4,
-and every test whose target commits failed its comparison on the cycle and
-context of the refresh writes. The comparison expects no store write after
+that changed the taps) and the pending lock of a solve. The comparison expects no store write after
 the last cycle of the engine dump, because a refresh can still write after
 the store is read back at the end of a test.
 
 In the last run with ``make test``, stat_learn_k10_l1, stat_learn_k4_l1,
 stat_empty_l1, stat_hold_l1, stat_singular_l1, stat_ctx_reset_l1,
 stat_isolation_l1, stat_freeze_l1, stat_learn_lane1_l2, stat_freeze_lane1_l2
-and ppp_erase_l1 passed. Their extra seeds (tagged ``@slow``) passed in the
-last runs on the statistics engine's own tree, before the final merge, and
-were not rerun on the merged tree. stat_ctx_reset_l1_s2 failed before the solver took a numerator exponent of
-0 to 4: context 0 of track 2 clipped its scaled numerator (a tap of 1.16 on
-a residual of twice the scale of r_k) and kept its old parameters as
-singular, where the float solve writes 64·p1 = 74.2. It now gets P1 = 74.
-ppp_erase_l1_s2 sent no row for track 3, whose sync mark came with five
-wrong decisions against a tolerance of 2. The test now sets the sync
-window, so a missed mark flywheels onto its position. stat_race_l1 and its
-seeds check the store against the model, with the store checker's bound of
+and ppp_erase_l1 passed. Their extra seeds (tagged ``@slow``) have not been
+run on the current tree. stat_race_l1 and its seeds check the store against the model, with the store checker's bound of
 9 cycles from a register request to its acknowledge, which a commit that
-waits a frame behind an engine write needs (:doc:`units/sova`). stat_learn_k4_l1 had one early solve of context 0 on track 1 (cycle
-5338) outside the tolerance against a solve of the real moments, with P2 =
-−57 where 64·p2 was −59.9. Against the moments of the pending register it
-lies within the tolerance.
+waits a frame behind an engine write needs (:doc:`units/sova`). stat_learn_k4_l1 has one early solve of context 0 on
+track 1 (cycle 5338) outside the tolerance against a solve of the real
+moments (``--real-moments``), with P2 = −57 where 64·p2 is −59.9. Against
+the moments of the pending register it lies within the tolerance.
 
-stat_singular_l1 first used DET_TARGET = (127, 127, 127), which leaves many
-residuals at ±127 minus the media noise. Those contexts have means near the
-clip and a variance below 1, the case in which :doc:`units/stat` says that
-the covariances are mostly rounding and that the taps and the singular
-decision may differ from a float solve. Its comparison failed there. An
-implementation of the chapter's integer solve, run on the model's pending
-moments outside the test, gave the design's taps in the contexts looked at,
-for instance P1 = 1 in context 10 of track 0 where the float solve gave
-64·p1 = 36.5. The stimulus lay
-outside what the chapter promises, so the test now uses the target above.
-It has no context that is solved without being singular, so it checks the
-singular path and the kept values, not the solve.
+stat_singular_l1 uses DET_TARGET = (127, 127, 0). A target of (127, 127,
+127) would leave many residuals at ±127 minus the media noise, in contexts
+with means near the clip and a variance below 1, where :doc:`units/stat`
+allows the taps and the singular decision to differ from a float solve, so
+the comparison could not judge them. The test has no context that is
+solved without being singular, so it checks the singular path and the kept
+values, not the solve.
 
 The context reset loads T_b from the target that the engine has committed,
 which the detector sees in place of DET_TARGET, and the model does the
@@ -1421,66 +1361,21 @@ The error-rate test sets DELTA_SHIFT = 5 in DET_CFG, where the other tests
 keep 2. The metric counts 32 units per nat of log-likelihood
 (:doc:`units/sova`), so a shift of 5 gives one reliability step per nat and
 saturates at 15 nats. With a shift of 2 the reliability saturates at about
-1.9 nats, and at a rate near 1e-3 nearly every decision carried 15, so the
-rate per reliability value could not be judged.
+1.9 nats, and at a rate near 1e-3 nearly every decision would carry 15, so
+the rate per reliability value could not be judged.
 
-``make ber-cal`` finds the jitter (:doc:`model`). From seed 62 and 120,000
-bits per track it measured the learned float detector at 1.075e-3 (442
-errors in 411,008 bits) for its first probe at 0.1200, so the setting is
-0.12 bits rms. ``make ber`` then runs ber_full_l1 (two sectors of 4,095
-codewords per track, with the engine) and ber_full_euclid_l1 (the same plant
-in the Euclidean mode) at that setting, both tagged ``@slow``, and reports
-the design against the model, the Euclidean rates, the data-dependent gain
-and the rate per reliability value. ``make test`` runs ber_short_l1 at the
-same jitter of 0.12, which counts 41,376 bits per track and says that it is
-short of the target's 500,000. In its last run the design was 0.98 to 1.04
-times the model on the four tracks, with the model at 1.039e-3 and the float
+``make ber-cal`` finds the jitter (:doc:`model`). ``make ber`` then runs
+ber_full_l1 (two sectors of 4,095 codewords per track, with the engine) and
+ber_full_euclid_l1 (the same plant in the Euclidean mode) at that setting,
+both tagged ``@slow``, and reports per track the design against the model,
+the float batch solve, the Euclidean rates, the data-dependent gain of the
+model and of the design, and the rate per reliability value. The README
+gives the calibrated jitter and the figures of the last ``make ber`` on the
+current tree. ``make test`` runs ber_short_l1 at a fixed jitter of 0.12,
+which counts 41,376 bits per track and says that it is short of the
+target's 500,000. In its last run the design was 0.98 to 1.04 times the
+model on the four tracks, with the model at 1.039e-3 and the float
 Euclidean detector at 6.157e-3, a gain of 5.92.
-
-In the last run of ``make ber``, at the calibrated jitter of 0.12, the
-design was within 1.3 times the model on all four tracks, with 506,592
-counted bits each, and the data-dependent detector beat the Euclidean one on
-every track, in the float model and in the design. The run on the final
-tree gave the figures below, the same as an earlier run of the same design.
-
-===== ======== ============ ===== ============ =============== ========== ===========
-Track Design   Float engine Ratio Float batch  Float Euclidean Float gain Design gain
-===== ======== ============ ===== ============ =============== ========== ===========
-0     1.101e-3 1.064e-3     1.04  1.030e-3     6.238e-3        5.86       5.66
-1     1.127e-3 1.113e-3     1.01  1.088e-3     5.991e-3        5.38       5.32
-2     1.023e-3 1.019e-3     1.00  1.023e-3     6.042e-3        5.93       5.91
-3     0.963e-3 0.967e-3     1.00  0.916e-3     6.133e-3        6.34       6.37
-===== ======== ============ ===== ============ =============== ========== ===========
-
-The design's Euclidean mode read exactly the float Euclidean rates. Pooled,
-the design read 1.054e-3 against 6.101e-3 in the Euclidean mode (gain 5.79)
-and the model 1.041e-3 against 6.101e-3 (gain 5.86). The reliability check
-passed. Values 9 to 15 held enough bits to be judged, and the rate fell
-from each to the next, apart from 10 to 11 and 13 to 14, where it stayed
-about the same:
-
-=========== ========= ====== ==========
-Reliability Bits      Errors Rate
-=========== ========= ====== ==========
-0 to 8      9,205     1,621  not judged
-9           2,113     65     3.08e-2
-10          2,701     52     1.93e-2
-11          3,639     71     1.95e-2
-12          4,913     42     0.85e-2
-13          6,737     40     0.59e-2
-14          9,476     55     0.58e-2
-15          1,987,584 189    0.95e-4
-=========== ========= ====== ==========
-
-Values 0 to 8 held 692 to 1,716 bits each, with rates falling from 45% to
-4.7%.
-
-An earlier plant lost the signal of about one sample in 750, because the
-testbench's readback loop stopped at the first transition more than 12
-widths in the past and left out every newer one. That loop now skips such a
-transition, and with it the data-dependent detector went from losing to the
-Euclidean metric (gain 0.65 at a jitter of 0.0489) to the gains above, at a
-calibrated jitter of 0.12.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -1533,7 +1428,7 @@ The rows are those of :doc:`design_review`.
        resync mark), slip_hold_offset (no slip)
    * - 19
      - VGA code far from its range
-     - vga_range_high passes. vga_range_low fails (known, see below)
+     - vga_range_high, vga_range_low
    * - 42
      - Track whose tone never comes
      - tone_search_l1
@@ -1736,9 +1631,8 @@ record leaves once, unchanged and in its head's order, TVALID is high
 exactly while a record is held, a head never holds more than two records, a
 record is dropped exactly when its head holds two, the round-robin choice,
 and TVALID, TDATA and TLAST held until the transfer. ``rft_chk_srv_out``
-holds the same properties as concurrent assertions in every test. In
-``make formal`` on the tree of this section's test runs, all 154 proof tasks
-passed, ``srv_fifo_prove`` in 34 s.
+holds the same properties as concurrent assertions in every test. Both
+tasks pass in ``make formal`` (see Proofs).
 
 Servo tests
 ~~~~~~~~~~~
@@ -1885,19 +1779,10 @@ step. Every run prints its check count.
 Results
 ~~~~~~~
 
-On the tree with the reworked servo (format registers, last record and
-counters held once for the block, one erased sync bit allowed), the 30
-top-level servo tests, among them srv_scope_l1, srv_last_l1 and
-srv_counts_l1, and the 24 tests of the two servo unit lists
-(``servo_frame.txt``, ``servo_front.txt``) pass in ``make test`` with their
-POST and PRE steps. Before that rework, all 27 servo tests of that time
-passed on the tree
-in which the LOCK pairing limit became three quarters of the pitch, and so
-did regs_l1, regs_default and lane_range_l1. The 27 took 5.5 minutes on two
-jobs of a loaded machine (8.7 minutes of CPU). srv_regs_default (69 s,
-eight lanes) and srv_ramp_l1 (58 s) are the longest. Before that change, srv_backpressure_l1,
-srv_lpos_r_l1, srv_alone_h3_l1 and srv_realign_l1 failed the lock check,
-because the first frames after LOCK lost stripes (design review row 64).
+In the ``.ci/run`` of the current tree (see CI stages) the 30 top-level
+servo tests and the 24 tests of the two servo unit lists
+(``servo_frame.txt``, ``servo_front.txt``) passed in ``make test`` with
+their POST and PRE steps.
 
 Servo unit benches
 ~~~~~~~~~~~~~~~~~~
@@ -1946,11 +1831,14 @@ LPOS words in each direction with 30 words per head (srv_acc_lpos_f_l1 and
 srv_acc_lpos_r_l1, seeds 137 and 138), and the full ramp from 12 to 1.25 m/s
 and back by 3% a frame on every head (srv_ramp_full_l1, seed 139). Their POST step is
 ``dv/model/servo_accuracy.py``. They run only in ``make test-all`` or by
-name. The table gives the last run, by ``make servo-accuracy`` on the tree
-with the reworked servo, which gave the same position samples bit for bit as
-the run before the rework, because the rework changed no arithmetic. Every folder at 4 and 12 m/s also passed
-``check_servo.py`` bit for bit. The ratio is the design's rms position error
-over the float demodulator's, on the samples that both give as valid.
+name. The table gives the last run of ``make servo-accuracy`` on the
+current tree (``JOBS=3``, the 1 m/s runs in about 13 minutes each), in which
+all nine passed. Every folder at 4 and 12 m/s also passed ``check_servo.py``
+bit for bit. The ratio is the design's rms position error over the float
+demodulator's, on the samples that both give as valid. The PES values out
+of bound stay within the allowance of one plus one in 200 records per head
+(Checks against the pattern), and the LPOS runs read 120 of 120 words in
+each direction equal to the written words.
 
 ================== ======= ============ =========== ===== ==========================
 Run                Samples Design rms   Float rms   Ratio Testbench checks
@@ -1965,18 +1853,6 @@ srv_acc_lpos_f_l1  8,674   194.8 nm     199.9 nm    0.974 pass, 120 words
 srv_acc_lpos_r_l1  8,680   196.9 nm     186.4 nm    1.056 pass, 120 words
 srv_ramp_full_l1   1,336   889.5 nm     889.1 nm    1.000 pass
 ================== ======= ============ =========== ===== ==========================
-
-The four speed runs failed the testbench's PES bound of that tree, which
-failed on any value outside it, with the outliers listed. The bound now
-allows one plus one in 200 records per head. ``make servo-accuracy`` then
-ran all nine on the tree with the servo merged into release 1.0, with
-``JOBS=4`` beside a CI run: every test passed, and the ratios and rms errors
-were those of the table, with a worst ratio of 1.066. The 1 m/s runs took 34 million
-cycles and about 16 minutes each. On the tree with the reworked servo the
-nine passed again with ``JOBS=3`` (the 1 m/s runs in about 13 minutes each),
-and the LPOS runs, which since then have no dropouts and require every word
-of the pattern passed in LOCK, read 120 of 120 words in each direction equal
-to the written words.
 
 Servo cover points
 ~~~~~~~~~~~~~~~~~~
@@ -2000,16 +1876,11 @@ cg_srv_overflow  A head's OVERFLOW status bit read set, per head
 cg_srv_word      A valid LPOS word read, clean and erased
 ================ ============================================================
 
-The 22 bins were all hit in a Verilator coverage build by srv_regs_l1,
-srv_f12_l1, srv_r4_l1, srv_f1_l1, srv_ramp_l1, srv_loss_l1,
-srv_overflow_l1 and srv_lpos_f_l1, run one by one with the covergroups'
-earlier names. In the ``.ci/run`` of the tree with the reworked servo,
-``make coverage`` over all 130 top-level tests hit 190 of 190 bins with 98.4%
-of the lines and 98.4% of the branches of the shipped RTL. The servo's units
+In the ``.ci/run`` of the current tree ``make coverage`` hit all 22 servo
+bins, among the 190 of the whole test plan (see Coverage). The servo's units
 reach 100% of lines and branches except the position unit (104 of 112 lines,
 15 of 16 branches) and the LOCK placement of the frame logic (25 of 26
-branches). Before the rework the registers reached 46 of 48 branches, and
-they now reach 44 of 44.
+branches).
 
 Fault table
 -----------
@@ -2069,8 +1940,7 @@ its unit's ports (see below). M016 (a state moved to an unused code), M054
 (an index with an upper bit that stays 0) and M038 at two and three tracks a
 lane are proved by k-induction over both designs with a map of the changed
 register.
-M038 and M042 were proved before at four tracks a lane only, and now also at
-two and three.
+M038 and M042 are proved at two, three and four tracks a lane.
 M041 widens the qualifier's state field by a bit that stays 0 and moves
 every later field of the ring word up by one. ``M041.reset`` proves it by
 k-induction with each 154-bit ring entry of the changed design mapped onto the
@@ -2162,7 +2032,7 @@ The simulator's own note said that time 0 had stood for 120 s. A time-out is
 no kill, and the cycle watchdog cannot fire within a single time step.
 The row is not equivalent, because heads 1 to 3 would never queue a record,
 so it is the table's second waived row, with ``in_ci`` 0, for the same reason
-as M009. The line is unchanged by the rework of the output FIFO.
+as M009. Its line is still in the output FIFO.
 
 M128 widens the frame sums' field so that it reaches past the top of the
 frame logic's data word. The simulator takes the select, writes to the bits
@@ -2262,16 +2132,12 @@ Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make mutants`` and ``make mutants-equiv`` rerun the proof of every
-equivalent row on the tree (``doc/flow.rst`` describes them). The runs of
-this section are of ``make mutants-equiv`` on the trees before the servo
-rework, with the 20 read-channel rows then proved, and the runs on this tree
-are given above. On the tree of these runs, M059, whose output scheduler had
-changed, was the only one that needed a change. Its proof is the same
-``equiv_simple`` and ``equiv_induct`` run over every register and output,
-but Yosys's own reader was still in ``proc`` on the scheduler's loops when
-the 1,200 s limit ended it, so ``M059.equiv`` now reads the RTL with
-read_slang. M100's NCO has changed since its first proof, and its proof from
-reset still holds.
+equivalent row on the tree (``doc/flow.rst`` describes them), and in the
+``.ci/run`` of the current tree every one of them passed (above).
+``M059.equiv`` runs ``equiv_simple`` and ``equiv_induct`` over every
+register and output and reads the RTL with read_slang, because Yosys's own
+reader does not get through ``proc`` on the scheduler's loops within the
+1,200 s limit.
 
 The proofs from reset are unbounded. Both designs are in reset in step 0, a
 register without a reset in both starts at any value, the same in both, and
@@ -2308,62 +2174,34 @@ not run, so no proof covers the row at the unit or the lane. A unit
 test can kill the row with a reset taken while a kept event sits in
 ``keep_r1``, followed by this stimulus.
 
-The proofs of these eight rows were rewritten on this tree and timed only in
-``make mutants-equiv MUTANTS="M002 M006 M013 M035 M041 M047 M100 M104"
-JOBS=8``, which took 400 s at a load average of 50 to 75 from other jobs
-and used 194 s of processor time in all (185 s user, 9 s system). The table
-gives each row's time in that run in the first column. The machine, not the
-solvers, sets these times: run four at once with ``python3
-dv/mutants/equiv.py ID --jobs 1`` at a load average of 40 to 60, M002, M006,
-M013 and M104 took 256, 268, 181 and 208 s but used only 39, 56, 25 and 28 s
-of processor time.
+The eqy rows take most of the time, because eqy splits the unit into 50 to
+3,448 partitions (M040 and M020) and proves each in its own Yosys run. In
+the target the eqy rows run with three partitions at once.
 
-Each row was first proved on its own on one core
-(``python3 dv/mutants/equiv.py ID --jobs 1``, three rows at a time), and
-then ``make mutants-equiv JOBS=3`` proved all 20 in one run. The table gives
-both times. The eqy rows take most of the time, because eqy splits the unit
-into 50 to 3,448 partitions (M040 and M020) and proves each in its own Yosys
-run. In the target the eqy rows run with three partitions at once.
-
-On the tree of release 1.0, after the timing and scheduler changes, ``make
-mutants-equiv JOBS=2`` proved 19 rows and gave ERROR for M014, whose eqy
-proof had no answer within the 1,200 s limit on a machine at a load average
-of 20 to 60 (it took 547 s alone before). The same script then proved M014
-alone with a one-hour limit in 879 s (``python3 dv/mutants/equiv.py M014
---timeout 3600``), so every row of the table is proved on that tree, one of
-them outside the target's run. That run took 4,973 s in all.
-
-On the earlier tree, ``make mutants-equiv JOBS=3`` took 38 min 56 s (2,335 s in the summary line)
-on a machine that other jobs kept at a load average of 12 to 63, and it used
-23.5 min of processor time (18.3 min user, 5.3 min system). It was not timed
-on eight idle cores. From the processor time we expect about 10 minutes
-there with ``JOBS=8``, where M059 (140 to 180 s on one core) bounds the first
-phase and the eqy rows share the eight cores.
-
-====== ====== ================================== ========= ==========
-Row    Unit   Proof files                        Alone     In target
-====== ====== ================================== ========= ==========
-M002   sova   ``M002.reset`` (3 builds)          391 s     not run
-M006   eq     ``M006.reset`` (dprove, 3 builds)  399 s     not run
-M013   agc    ``M013.reset`` (dprove, 3 builds)  316 s     not run
-M014   sova   ``M014.eqy``                       547 s     641 s
-M016   ctrl   ``M016.reset``                     4 s       21 s
-M019   itr    ``M019.eqy``                       233 s     444 s
-M020   eq     ``M020.eqy``                       785 s     775 s
-M035   wfmt   ``M035.reset`` (3 builds)          239 s     not run
-M038   wfmt   ``M038.eqy`` and two ``.reset``    286 s     74 s
-M039   tdet   ``M039.eqy``                       251 s     67 s
-M040   itr    ``M040.eqy``                       12 s      4 s
-M041   pqual  ``M041.reset`` (3 builds)          150 s     not run
-M042   wfmt   ``M042.eqy`` and two ``.reset``    362 s     71 s
-M044   ppp    ``M044.eqy``                       210 s     39 s
-M047   ppp    ``M047.reset`` (fails)             83 s      not run
-M054   ppp    ``M054.reset``                     64 s      111 s
-M058   lregs  ``M058.equiv``                     9 s       8 s
-M059   out    ``M059.equiv`` (read_slang)        182 s     139 s
-M100   itr    ``M100.reset``                     41 s      not run
-M104   agc    ``M104.reset`` (dprove, 3 builds)  333 s     not run
-====== ====== ================================== ========= ==========
+====== ====== ==================================
+Row    Unit   Proof files
+====== ====== ==================================
+M002   sova   ``M002.reset`` (3 builds)
+M006   eq     ``M006.reset`` (dprove, 3 builds)
+M013   agc    ``M013.reset`` (dprove, 3 builds)
+M014   sova   ``M014.eqy``
+M016   ctrl   ``M016.reset``
+M019   itr    ``M019.eqy``
+M020   eq     ``M020.eqy``
+M035   wfmt   ``M035.reset`` (3 builds)
+M038   wfmt   ``M038.eqy`` and two ``.reset``
+M039   tdet   ``M039.eqy``
+M040   itr    ``M040.eqy``
+M041   pqual  ``M041.reset`` (3 builds)
+M042   wfmt   ``M042.eqy`` and two ``.reset``
+M044   ppp    ``M044.eqy``
+M047   ppp    ``M047.reset`` (fails)
+M054   ppp    ``M054.reset``
+M058   lregs  ``M058.equiv``
+M059   out    ``M059.equiv`` (read_slang)
+M100   itr    ``M100.reset``
+M104   agc    ``M104.reset`` (dprove, 3 builds)
+====== ====== ==================================
 
 Status and known issues
 -----------------------
@@ -2371,12 +2209,10 @@ Status and known issues
 Loop results
 ~~~~~~~~~~~~
 
-The figures below were measured with the six-tap interpolator and the fine
-gear's quarter gain error, on the tree of the previous results and again,
-with the same worst bits at every seed, on the tree of release 1.0. In every loop test the
-fe, itr, eq, tdet, bmu and dec streams, the events, the segments, the loop
-period and the gain loop's codes matched the model. ``make lock`` measured
-the worst lock bit of each test below, at three seeds each. The target is
+In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
+the segments, the loop period and the gain loop's codes matched the model.
+``make lock`` on the current tree measured the worst lock bit of each test
+below, at three seeds each. The target is
 bit 150 of the 256-bit preamble, with the lock held to the last bit of the
 sync mark.
 
@@ -2394,24 +2230,8 @@ gain_m6            100, 103, 101  Met on every track
 lock_ref80         121, 121, 95   Met on every track
 ================== ============== ==============================================
 
-The lock_ref80 figures come from ``make lock`` on the current tree, which
-measured the same worst bits as above for every other test of the table.
-Before the fine gear quartered the timing error, track 2 of lock_ref80 (seed
-237) locked at bit 208, because T_f was still 0.101% off at bits 206 and 207.
-
-No track of 360 locks late. With the cubic Lagrange interpolator, six of 96
-tracks of the 32-track runs at 80 Mb/s locked after bit 150, the worst at
-bit 263, on the gain part of the rule, and with the first six-tap table and
-the full gain error in the fine gear nine of 108 did (:doc:`units/pqual`).
-
-Before the gain window's upper edge moved from 2.0 to 2.5 and ACQ_LEN from
-32 to 24, lock_80 missed at one seed (bit 205) and lock_default_80 at its
-third seed had one track that broke the frequency part (0.10% to 0.12% at
-bits 148 to 152). A copy of the testbench with AGC_LOOP.ACQ_SHIFT at 11
-instead of 10 then ran the 80 Mb/s and gain tests of ``make lock``. Its
-worst lock bits at 80 Mb/s were 122, 151, 90, 137, 141 and 197, but gain_m6
-locked at bit 212 and 228 on two seeds, so a slower gain loop alone did not
-bring the target and the tests keep 10.
+No track of 360 locks late. The tests keep AGC_LOOP.ACQ_SHIFT at 10,
+because a slower gain loop (11) makes gain_m6 lock late.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
 because its search first has to raise the code by 80. Both only ask that
@@ -2419,16 +2239,11 @@ every track acquire. In the flywheel tests every track's flywheeled rows
 matched the written codewords at exactly the expected shift (0 with WINDOW
 = LEN_S, 288 bits late with WINDOW = 320), at 20, 50 and 80 Mb/s and three
 seeds, also after the VGA step in the search, the dropout over the
-preamble's start and the VGA step in acquisition. On the framing that
-counted the window from arming, flywheel_pre_50 failed on every track, with
-rows cut from the preamble. The slip tests, the coefficient access, the
-asperity, ramp_short, the isolation and the sweeps pass at all three seeds,
-ramp_full at two and lms_converge at one. ramp_full_s3 reported two SLIPs
-on the postamble at its end, about 80 bits before the last written bit, with
-every row intact, and the model reported the same two. On the current tree
-it passes, with the window sum at 0.89 of the slip threshold on the
-postamble (:doc:`known_issues`, Weaknesses). lms_converge_s2 and
-lms_converge_s3 failed the amplitude drift limit (below).
+preamble's start and the VGA step in acquisition. The slip tests, the
+coefficient access, the asperity, ramp_short, the isolation and the sweeps
+pass at all three seeds, and so do ramp_full, ramp_full_s3 with the window
+sum at 0.89 of the slip threshold on the postamble (:doc:`known_issues`,
+Weaknesses), and lms_converge (below).
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
@@ -2443,27 +2258,12 @@ The check does not watch the gain loop's total gain, because the side taps
 change the equalizer's gain and the gain loop follows, as :doc:`units/agc`
 says.
 
-The test first read 80 rows, 9,136 compared bits per group. In ``make test
-TESTS=lms_converge`` the detuned tracks then made 19 wrong tentative
-decisions against 26 of the right ones, the timing moved by 0.026 to
-0.044 bit and the amplitude by 2.6% to 4.0%, and the test passed. These
-figures are from the new acquisition. Before it the test measured 0.029 to
-0.039 bit and 2.7% to 3.6%, and the deliberate test bugs below were run
-then. At the two other seeds (lms_converge_s2 and _s3) one track each moved
-by 5.6% and 6.8% in amplitude, so those failed.
-
-After the testbench's equalizer design moved to the six-tap table,
-lms_converge_s3 made 43 wrong decisions against 24 and failed the 1.3 ratio,
-although both groups had settled. Filtering each track's own interpolants
-with its mean coefficients of bits 2,500 to 5,000 gave the squared error of
-the coefficients it used within 2% in every window from bit 300, and most
-of the excess came from two error events of about 15 bits on alternating
-bits.
-The detuned start even lies closer to the adapted taps than the right
-design, because the noise rises after the design. Counts of about 25 errors
-per group, mostly in bursts, scatter by more than the 30% the limit allows,
-so the test now reads 480 rows and compares 60,336 bits per group, as
-eq_converge compares 59,400. The figures of the current test follow.
+The test reads 480 rows and compares 60,336 bits per group, as eq_converge
+compares 59,400, because counts of about 25 errors per group, mostly in
+bursts, would scatter by more than the 30% that the limit allows. The
+detuned start lies closer to the adapted taps than the right design,
+because the noise rises after the design (:doc:`known_issues`). The test
+gave the following figures.
 
 ================ ================== ============= ===============
 Test             Wrong decisions,   Timing, worst Amplitude,
@@ -2474,13 +2274,13 @@ lms_converge_s2  128 / 149          0.036         3.7%
 lms_converge_s3  144 / 135          0.036         4.0%
 ================ ================== ============= ===============
 
-The check now holds every 256-bit window against the target instead of the
-first window, which :doc:`units/eq` derives from the lock rule, because
-the scatter of single windows alone made the change from the first window
-reach 5%. Two deliberate test bugs, each applied to a copy of the
-testbench and never to the product, show that the check can fail. Each
-copy ran ``make test TESTS=lms_converge`` with 80 rows on that tree, its
-streams matched the model, and the check failed as below.
+The check holds every 256-bit window against the target, not against the
+first window, as :doc:`units/eq` derives from the lock rule, because the
+scatter of single windows alone can move a window 5% from the first. Two
+deliberate test bugs, each applied to a copy of the testbench and never to
+the product, showed that the check can fail in an 80-row version of the
+test, whose streams matched the model. They have not been run on the
+480-row test.
 
 ======================================== ==================================
 Deliberate test bug                      Result of lms_converge
@@ -2491,10 +2291,10 @@ TRK_SHIFT 15 instead of 12               Fails, tracks 0 and 2 at 6.2% and
                                          5.0% off the target
 ======================================== ==================================
 
-In the last run of ``make ci`` in the team simulator 142 tests passed and
-none failed. The three tests tagged ``@known`` that run there (``lock_80``,
-``gain_p6`` and ``gain_m6``) ran and failed as :doc:`known_issues` gives. Every POST comparison of a passing test found the
-streams, events, writer bus and segments equal to the model's.
+In the ``.ci/run`` of the current tree ``make test`` passed every test but
+the two known failures (see CI stages), so every POST comparison of a
+passing test found the streams, events, writer bus and segments equal to
+the model's.
 
 .. list-table::
    :header-rows: 1
@@ -2505,11 +2305,9 @@ streams, events, writer bus and segments equal to the model's.
    * - every top-level test
      - Own checks pass, POST passes, no assertion fails
    * - slip_old_resync_l1
-     - Passes. An earlier framing unit failed it with RESYNC_MISS 2: after
-       the mark in front of row 2 had matched, the slip cleared the found
-       flag inside the mark's window, and the unit raised RESYNC_MISS at
-       p = e + 31 of that mark. The event comparison shows such a case as an
-       unexpected ``frm`` event 8
+     - Passes. A slip inside the window of a mark that has matched raises
+       no RESYNC_MISS at p = e + 31 of that mark, which the event
+       comparison would show as an unexpected ``frm`` event 8
    * - overflow_l1
      - Passes with the cut rule of :doc:`units/out`: row 0 leaves with
        tracks 0 and 1, row 1 carries OVERFLOW, GLB_OVERFLOW_COUNT is 1
@@ -2521,8 +2319,8 @@ streams, events, writer bus and segments equal to the model's.
      - Passes. The rows go out and the stalled track's segments leave as
        TIMEOUT, led by the furthest flywheeled track
    * - ppp_correct_l1
-     - Passes. The Euclidean sector's failing codewords are corrected now
-       that THRESH is a cost (a kept event above −THRESH corrects), and the
+     - Passes. The Euclidean sector's failing codewords are corrected
+       (THRESH is a cost, so a kept event above −THRESH corrects), and the
        mismatched-detector sector's corrections equal the model's
    * - ppp_toggle_l1
      - Passes. GLB_PPP_CFG.ENABLE set and cleared with no track enabled
@@ -2532,18 +2330,14 @@ Verilator
 
 ``make test-verilator`` runs every top-level test that is not tagged
 ``@slow`` in Verilator, one build per parameter set (five builds for the 65
-tests). Before this release the one-lane testbench took 1,015 s in
-Verilator alone, 957 s of them in gate deduplication (``--stats``), before
-its 48 MB of C++ went to the compiler at ``-Os``, and whole builds took 18
-minutes to over an hour. The cause is that Verilator
-inlines every testbench task at each call, so the test library became one
-initial block of about 1.8 million tree nodes, whose statements the
-deduplication compares pairwise. With the register port requester in a
-class the block has about 0.9 million nodes, Verilator takes 14 to 30 s
-with ``-fno-dedup``, and the largest C++ file (20 MB) compiles in about two
-minutes at ``-O0``, where ``-O1`` had not finished after four. That file
-alone is compiled at ``-O0`` and the design at ``-O1`` (:doc:`flow`). In the
-last run (``make test-verilator JOBS=2``, 2 make jobs a build, load average
+tests). Verilator inlines every testbench task at each call, so the test
+library is one initial block, whose statements gate deduplication compares
+pairwise. The register port requester is therefore a class, which keeps
+the block at about 0.9 million tree nodes, and Verilator runs with
+``-fno-dedup`` and takes 14 to 30 s. The largest C++ file (20 MB) compiles
+in about two minutes at ``-O0`` and takes far longer at ``-O1``, so that
+file alone is compiled at ``-O0`` and the design at ``-O1`` (:doc:`flow`).
+In the last run (``make test-verilator JOBS=2``, 2 make jobs a build, load average
 8 to 16 from other jobs) the builds took:
 
 =============================== ============ ===============
@@ -2556,25 +2350,14 @@ Build                           Verilator    Total
 8 lanes (default)               66 s         480 s
 =============================== ============ ===============
 
-On the final tree ``make test-verilator`` (``JOBS=3``) ran 75 tests: 67
+In the last run of ``make test-verilator`` (``JOBS=3``) 67 of 75 tests
 passed with their POST comparisons, among them every loop, lock, gain,
-post-processor, write and random test and ber_short_l1, and eight statistics
-tests failed their POST step on the store writes that the monitor prints.
-Verilator left stale upper bits in ``$signed`` of the hierarchical 8-bit
-ports there, so P1 read as 137825044 where the team simulator printed 20.
-The monitor now copies the fields into variables of their widths first, and
-those eight tests then passed in Verilator, each rerun on its own. No other
-difference between the two simulators is left open. An earlier run of the
-same target took 21 minutes with ``JOBS=2``, and its longest tests, each
-with the build it waited for, were sweep_loops_default (562 s),
-ber_short_l1 (408 s, of which 219 s simulation and the rest the POST
-step), sweep_loops_l2_t3_f8 (282 s), loss_of_sync_l1 (223 s) and skew60_l2
-(200 s).
-
-An earlier run with every file at ``-O0``, under a load average of 20 to
-35, took 46 minutes (one-lane build 263 s, eight-lane build 743 s), and
-ber_short_l1 reached its 900 s step time-out there. A rerun of it at
-``-O0`` was stopped after 27 minutes, when the design went to ``-O1``.
+post-processor, write and random test and ber_short_l1. The other eight,
+statistics tests, passed when rerun on their own after the monitor change
+below. The monitor copies the store-write fields into variables of their
+widths before it prints them, because Verilator leaves stale upper bits in
+``$signed`` of the hierarchical 8-bit ports. No other difference between
+the two simulators is left open.
 
 Coverage
 ~~~~~~~~
