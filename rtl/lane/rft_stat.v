@@ -87,10 +87,10 @@ module rft_stat #(
   // target
   localparam integer ACC_W = 24;
   localparam integer ACC_F = 16;
-  // Every word of a commit interval (256 words) sees the same committed
-  // target, so one interval moves the accumulators by 2^(8 - mu) times its
-  // error. A step above 2^-8 overshoots, so smaller TGT_MU values act as 8.
-  localparam [SHIFT_W-1:0] MU_MIN = 4'd8;
+  // TGT_MU below 10 is taken as 10. A larger step moves the target by most of
+  // an interval's noisy estimate at every commit, and the context means, which
+  // take about 2^K updates to follow a commit, lag behind it.
+  localparam [SHIFT_W-1:0] MU_MIN = 4'd10;
   localparam [SHIFT_W:0] ACC_SHIFT = 5'd16;
   localparam integer BITCNT_W = 8;
   localparam integer REFRESH_W = 5;
