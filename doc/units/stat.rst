@@ -71,7 +71,7 @@ Bits   Field        Reset Meaning
 7:4    K            0     Forgetting exponent, 4 to 10. Smaller values are
                           taken as 4 and larger ones as 10
 11:8   TGT_MU       0     Step of the target LMS is 2^−TGT_MU. Values below
-                          8 are taken as 8
+                          10 are taken as 10
 17:12  MIN_COUNT    0     Updates a context needs before it is solved
 ====== ============ ===== ===================================================
 
@@ -157,11 +157,16 @@ every 256 bits of the track.
 
 Because every adapting word of a commit interval sees the same committed
 target, the interval moves A_i by about 256·2^−TGT_MU times the target's
-error, and the commit leaves (1 − 2^(8 − TGT_MU)) of the error. At TGT_MU = 8
-the commit removes the error in one interval, and from 9 to 15 it removes
-a half down to 1/128 of it per interval. A larger step would overshoot (at
-TGT_MU = 6 the error would come back three times as large with its sign
-turned), so the engine takes TGT_MU values below 8 as 8.
+error, and the commit leaves (1 − 2^(8 − TGT_MU)) of the error. From
+TGT_MU = 10 to 15 a commit removes a quarter down to 1/128 of the error per
+interval.
+
+The engine takes TGT_MU values below 10 as 10, because the context means
+must follow the committed target. After a commit they hold residuals against
+the old target for about 2^K updates of each context (see Target refresh).
+With a step above 2^−10 every commit moves the target by most of one
+interval's noisy estimate, so the target keeps moving and the means lag it.
+At 2^−10 and below each commit carries a quarter or less of the estimate.
 
 A commit starts a refresh of the track's 16 contexts when CTX_EN is high,
 which is described under the solver.
