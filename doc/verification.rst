@@ -2174,7 +2174,7 @@ not run, so no proof covers the row at the unit or the lane. A unit
 test can kill the row with a reset taken while a kept event sits in
 ``keep_r1``, followed by this stimulus.
 
-The eqy rows take most of the time, because eqy splits the unit into 50 to
+The eqy rows take most of a proof run's time, because eqy splits the unit into 50 to
 3,448 partitions (M040 and M020) and proves each in its own Yosys run. In
 the target the eqy rows run with three partitions at once.
 
@@ -2241,9 +2241,9 @@ matched the written codewords at exactly the expected shift (0 with WINDOW
 seeds, also after the VGA step in the search, the dropout over the
 preamble's start and the VGA step in acquisition. The slip tests, the
 coefficient access, the asperity, ramp_short, the isolation and the sweeps
-pass at all three seeds, and so do ramp_full, ramp_full_s3 with the window
-sum at 0.89 of the slip threshold on the postamble (:doc:`known_issues`,
-Weaknesses), and lms_converge (below).
+pass at all three seeds, and so do ramp_full (ramp_full_s3 with the window
+sum at 0.89 of the slip threshold on the postamble, see :doc:`known_issues`,
+Weaknesses) and lms_converge (below).
 
 The requirements ask that timing and amplitude do not drift against the
 other loops over a long read, but give no figure. lms_converge therefore
