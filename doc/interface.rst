@@ -651,8 +651,8 @@ a_k·T0 + a_k−1·T1 + a_k−2·T2.
 
 **STAT_CFG** controls the statistics engine (:doc:`units/stat`). It resets to
 zero, so the detector runs on register-loaded parameters until software
-enables the engine. K below 4 is taken as 4, K above 10 as 10 and TGT_MU
-below 10 as 10.
+enables the engine. K below 4 is taken as 4 and K above 10 as 10. TGT_MU
+below the larger of 10 and K + 4 (with K as taken) is taken as that value.
 
 ====== ============== ===================================================
 Bits   Field          Meaning
@@ -661,7 +661,7 @@ Bits   Field          Meaning
                       store
 1      TGT_EN         Target adaptation drives T1 and T2
 7:4    K              Forgetting exponent, 4 to 10
-11:8   TGT_MU         Target LMS step 2^−TGT_MU, 10 to 15
+11:8   TGT_MU         Target LMS step 2^−TGT_MU, max(10, K + 4) to 15
 17:12  MIN_COUNT      Updates before a context is solved
 ====== ============== ===================================================
 

@@ -71,7 +71,8 @@ Bits   Field        Reset Meaning
 7:4    K            0     Forgetting exponent, 4 to 10. Smaller values are
                           taken as 4 and larger ones as 10
 11:8   TGT_MU       0     Step of the target LMS is 2^−TGT_MU. Values below
-                          10 are taken as 10
+                          the larger of 10 and K + 4 (K as taken) are taken
+                          as that value
 17:12  MIN_COUNT    0     Updates a context needs before it is solved
 ====== ============ ===== ===================================================
 
@@ -161,12 +162,16 @@ error, and the commit leaves (1 − 2^(8 − TGT_MU)) of the error. From
 TGT_MU = 10 to 15 a commit removes a quarter down to 1/128 of the error per
 interval.
 
-The engine takes TGT_MU values below 10 as 10, because the context means
-must follow the committed target. After a commit they hold residuals against
-the old target for about 2^K updates of each context (see Target refresh).
-With a step above 2^−10 every commit moves the target by most of one
-interval's noisy estimate, so the target keeps moving and the means lag it.
-At 2^−10 and below each commit carries a quarter or less of the estimate.
+The context means must follow the committed target. After a commit they
+hold residuals against the old target for about 2^K updates of each context
+(see Target refresh), which is about 2^(K+4) bits of the track, because a
+context sees about one word in 16. A commit interval moves the target by
+2^(8−TGT_MU) of its error, so the target settles over about 2^(TGT_MU−8)
+intervals, or 2^TGT_MU bits. The engine therefore takes TGT_MU below K + 4
+as K + 4, so that the target never moves faster than the means follow it,
+and below 10 as 10, so that a commit carries at most a quarter of one
+interval's noisy estimate. At K = 6 the smallest step is 2^−10 and at
+K = 10 it is 2^−14.
 
 A commit starts a refresh of the track's 16 contexts when CTX_EN is high,
 which is described under the solver.
@@ -651,7 +656,7 @@ Test                      Stimulus and check
 ``stat_solve``            Correlated coloured noise, every solve against a
                           floating-point solve within the stated tolerance
 ``stat_target``           Target adaptation with commits and refreshes
-``stat_target_low_mu``    Target adaptation at TGT_MU = 4, 5, 6 and 7 on the
+``stat_target_low_mu``    Target adaptation at TGT_MU = 0, 7, 8 and 9 on the
                           four tracks, from a target 8 away in T1. Besides
                           the model, each track's last commit must lie
                           within 1.5 of the channel's (16, 3.2)

@@ -87,10 +87,11 @@ module rft_stat #(
   // target
   localparam integer ACC_W = 24;
   localparam integer ACC_F = 16;
-  // TGT_MU below 10 is taken as 10. A larger step moves the target by most of
-  // an interval's noisy estimate at every commit, and the context means, which
-  // take about 2^K updates to follow a commit, lag behind it.
+  // TGT_MU is raised to at least 10 and K + 4. The context means follow a
+  // commit over about 2^K updates of each context, about 2^(K + 4) words, so
+  // a target that moves faster than that leaves them behind.
   localparam [SHIFT_W-1:0] MU_MIN = 4'd10;
+  localparam [SHIFT_W-1:0] MU_OVER_K = 4'd4;
   localparam [SHIFT_W:0] ACC_SHIFT = 5'd16;
   localparam integer BITCNT_W = 8;
   localparam integer REFRESH_W = 5;
@@ -207,6 +208,8 @@ module rft_stat #(
       if (stat_k[trk*SHIFT_W+:SHIFT_W] > K_MAX) stat_k[trk*SHIFT_W+:SHIFT_W] = K_MAX;
       stat_mu[trk*SHIFT_W+:SHIFT_W] = lregs_stat_cfg[trk*REG_W+F_STAT_TGT_MU+:SHIFT_W];
       if (stat_mu[trk*SHIFT_W+:SHIFT_W] < MU_MIN) stat_mu[trk*SHIFT_W+:SHIFT_W] = MU_MIN;
+      if (stat_mu[trk*SHIFT_W+:SHIFT_W] < stat_k[trk*SHIFT_W+:SHIFT_W] + MU_OVER_K)
+        stat_mu[trk*SHIFT_W+:SHIFT_W] = stat_k[trk*SHIFT_W+:SHIFT_W] + MU_OVER_K;
       stat_min_count[trk*MIN_COUNT_W+:MIN_COUNT_W] =
           lregs_stat_cfg[trk*REG_W+F_STAT_MIN_COUNT+:MIN_COUNT_W];
     end

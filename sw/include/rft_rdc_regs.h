@@ -137,13 +137,15 @@ enum rft_event {
   (((uint32_t)(t0) & 0xFFu) | (((uint32_t)(t1) & 0xFFu) << 8) | \
    (((uint32_t)(t2) & 0xFFu) << 16))
 
-/* STAT_CFG. K is taken within 4 to 10, and TGT_MU below 10 as 10. */
+/* STAT_CFG. K is taken within 4 to 10, and TGT_MU below max(10, K + 4) as
+   max(10, K + 4). */
 #define RFT_STAT_CTX_EN (1u << 0)
 #define RFT_STAT_TGT_EN (1u << 1)
 #define RFT_STAT_K(shift) (((uint32_t)(shift) & 0xFu) << 4)
 #define RFT_STAT_TGT_MU(shift) (((uint32_t)(shift) & 0xFu) << 8)
 #define RFT_STAT_MIN_COUNT(count) (((uint32_t)(count) & 0x3Fu) << 12)
 #define RFT_STAT_TGT_MU_MIN 10u
+#define RFT_STAT_TGT_MU_OVER_K 4u
 
 /* SYNC_CFG and RESYNC_CFG */
 #define RFT_MARK_LEN(bits) ((uint32_t)(bits) & 0x3Fu)
