@@ -24,6 +24,8 @@ int acq_det_blocks[NT];
 int acq_do_thresh[NT];
 int acq_sync_tol[NT];
 int acq_tgt_mu[NT];
+int acq_stat_k[NT];
+int acq_min_count[NT];
 real acq_noise[NT];
 
 function automatic void acq_clear_plan();
@@ -33,6 +35,8 @@ function automatic void acq_clear_plan();
     acq_do_thresh[g] = -1;
     acq_sync_tol[g] = -1;
     acq_tgt_mu[g] = -1;
+    acq_stat_k[g] = StatForgetting;
+    acq_min_count[g] = StatMinCount;
     acq_noise[g] = 0.0;
   end
 endfunction
@@ -103,9 +107,9 @@ task automatic acq_setup(int g);
     apb_write(track_addr(g, R_TRK_CTRL), ctrl);
     value[F_STAT_CTX_EN] = 1'b1;
     value[F_STAT_TGT_EN] = 1'b1;
-    value[F_STAT_K+:4] = 4'(StatForgetting);
+    value[F_STAT_K+:4] = 4'(acq_stat_k[g]);
     value[F_STAT_TGT_MU+:4] = 4'(acq_tgt_mu[g]);
-    value[F_STAT_MIN_COUNT+:6] = 6'(StatMinCount);
+    value[F_STAT_MIN_COUNT+:6] = 6'(acq_min_count[g]);
     apb_write(track_addr(g, R_STAT_CFG), value);
   end
 endtask
@@ -230,26 +234,47 @@ endtask
 // Target adaptation steps
 //---------------------------------------------------------------------------
 
-// Every track with every loop, the statistics engine with target adaptation
-// at STAT_CFG.TGT_MU = +tgt_mu, a training burst of 1,000 bits and 3 codes
-// rms of noise. Every row must read as written.
+// Every track with every loop and the DC loop, the statistics engine with
+// contexts and target adaptation at STAT_CFG.TGT_MU = +tgt_mu (4 if not
+// given), K = +stat_k (10) and MIN_COUNT = +min_count (8), a training burst
+// of 1,000 bits, 3 codes rms of noise, +rate Mb/s (50) and a resync mark
+// before every +resync_every-th codeword (none if not given). +reference
+// puts every track on the reference channel, with its target and PRE_AMP,
+// where clipped groups may be erased. Every row must read as written.
 task automatic test_tgt_mu();
-  int mu;
+  int  mu;
+  int  k;
+  int  min_count;
+  int  every;
+  real bit_rate;
+  bit  reference;
   if (!$value$plusargs("tgt_mu=%d", mu)) mu = 4;
-  loop_tracks(50.0, 8);
+  if (!$value$plusargs("stat_k=%d", k)) k = StatForgetting;
+  if (!$value$plusargs("min_count=%d", min_count)) min_count = StatMinCount;
+  if (!$value$plusargs("resync_every=%d", every)) every = 0;
+  if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 50.0;
+  reference = $test$plusargs("reference");
+  loop_tracks(bit_rate, 8);
   acq_clear_plan();
   for (int g = 0; g < NT; g++) begin
     euclid[g] = 1'b0;
     dc_loop[g] = 1'b1;
     train_len[g] = 1000;
+    resync_every[g] = every;
+    acq_reference[g] = reference;
     acq_noise[g] = 3.0;
     acq_tgt_mu[g] = mu;
+    acq_stat_k[g] = k;
+    acq_min_count[g] = min_count;
   end
   acq_start_phase();
+  if (reference) for (int g = 0; g < NT; g++) allow_clipped_rows(g);
   finish_phase();
   check(sb.bit_errors == 0, $sformatf("TGT_MU %0d: %0d bit errors", mu, sb.bit_errors));
   for (int g = 0; g < NT; g++) apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
-  $display("tgt_mu %0d: %0d segments, %0d bit errors", mu, sb.segments, sb.bit_errors);
+  $display("tgt_mu %0d, K %0d, %.0f Mb/s%s: %0d segments, %0d bit errors, %0d erased groups", mu,
+           k, bit_rate, reference ? ", reference channel" : "", sb.segments, sb.bit_errors,
+           sb.erased_groups);
 endtask
 
 //---------------------------------------------------------------------------

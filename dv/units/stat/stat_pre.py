@@ -81,8 +81,8 @@ SCENARIOS = {
     # few solves, so that the refreshed contexts mostly hold the reset taps of zero
     "target_race": dict(cycles=9000, k=6, mu=9, min_count=63, train=256, ctx=True, tgt=True, drift=True,
                         race=True),
-    # TGT_MU 4 to 7, one per track, which the engine must take as 8
-    "target_low_mu": dict(cycles=20000, k=6, mu=(4, 5, 6, 7), min_count=8, train=256, ctx=True, tgt=True,
+    # TGT_MU 0, 7, 8 and 9, one per track, which the engine must take as 10
+    "target_low_mu": dict(cycles=20000, k=6, mu=(0, 7, 8, 9), min_count=8, train=256, ctx=True, tgt=True,
                           drift=True),
 }
 
