@@ -335,10 +335,19 @@ endtask
 
 // Every track of the build at 80 Mb/s and 1% slow on the reference channel,
 // with 1.5 codes rms of noise and the DC loop on. The POST step measures the
-// lock bit of every track against bit 150.
+// lock bit of every track against bit 150. With +dc_offset=N each track reads
+// a DC offset drawn within N codes either side of zero, and with
+// +start_bits=N its sector starts up to N - 1 bits later than usual, so that
+// the preamble meets the tone search's blocks at any bit. The start within
+// a bit and against the samples is drawn by loop_tracks in any case.
 task automatic test_lock_ref();
+  rft_tb_rng pick = new(64'(seed) * 6151 + 97);
   real bit_rate;
+  real dc_offset;
+  int start_bits;
   if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 80.0;
+  if (!$value$plusargs("dc_offset=%f", dc_offset)) dc_offset = 0.0;
+  if (!$value$plusargs("start_bits=%d", start_bits)) start_bits = 1;
   loop_tracks(bit_rate, 4);
   acq_clear_plan();
   for (int g = 0; g < NT; g++) begin
@@ -346,6 +355,10 @@ task automatic test_lock_ref();
     dc_loop[g] = 1'b1;
     acq_reference[g] = 1'b1;
     acq_noise[g] = 1.5;
+    if (dc_offset > 0.0) chan[g].dc = dc_offset * (2.0 * pick.uniform() - 1.0);
+    skew_bits[g] = int'(pick.below(start_bits));
+    $display("lock_ref: track %0d, DC %.2f codes, first bit %0d, start %.3f bit", g, chan[g].dc,
+             FirstCell + skew_bits[g], start_offset[g]);
   end
   loop_check("lock");
   acq_start_phase();
