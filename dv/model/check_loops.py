@@ -82,8 +82,9 @@ def total_gain(gain_state, latency_frames):
 
 
 def track_lock(strobes, run_frame, preamble, sync_end, starts, pre_amp, gain_at):
-    """Lock bit of one track, or None, the per-window errors at the end and
-    the number of interpolants measured.
+    """Lock bit of one track, or None, the per-window errors at the end, the
+    number of interpolants measured and every window as (bit, phase,
+    frequency, gain, met).
 
     strobes are (cycle, strobe time in 2^-12 samples, T_f, interpolant). A
     bit of the preamble has the gain error of its sample magnitude against
@@ -114,25 +115,48 @@ def track_lock(strobes, run_frame, preamble, sync_end, starts, pre_amp, gain_at)
             if bit >= preamble:
                 per_bit[bit][2] = level * gains[bit] / base - 1.0 if base else float("inf")
     bits = sorted(per_bit)
-    good = []
+    windows = []
     worst = None
     for index in range(WINDOW - 1, len(bits)):
         window = [per_bit[bit] for bit in bits[index - WINDOW + 1:index + 1]]
         phase = float(np.mean([item[0] for item in window]))
         frequency = abs(window[-1][1])
         gain = float(np.mean([item[2] for item in window]))
-        good.append((bits[index], abs(phase) <= PHASE_LIMIT and frequency <= FREQUENCY_LIMIT
-                     and abs(gain) <= GAIN_LIMIT))
+        windows.append((bits[index], phase, frequency, gain,
+                        abs(phase) <= PHASE_LIMIT and frequency <= FREQUENCY_LIMIT
+                        and abs(gain) <= GAIN_LIMIT))
         worst = (phase, frequency, gain)
     lock = None
-    for bit, ok in good:
+    for bit, _, _, _, ok in windows:
         if not ok:
             lock = None
         elif lock is None:
             lock = bit
     if not bits or bits[-1] < sync_end - 2 or not reference:
-        return None, worst, len(bits)
-    return lock, worst, len(bits)
+        return None, worst, len(bits), windows
+    return lock, worst, len(bits), windows
+
+
+def late_windows(windows, lock):
+    """The windows of a late track up to its lock bit, from a few bits before
+    the first window after LOCK_TARGET - WINDOW that misses the rule but at
+    most 32, with the parts that each misses."""
+    failed = [bit for bit, _, _, _, ok in windows if not ok and bit > LOCK_TARGET - WINDOW]
+    if not failed:
+        return []
+    last = lock if lock is not None else windows[-1][0]
+    first = max(failed[0] - 3, last - 31)
+    lines = []
+    for bit, phase, frequency, gain, ok in windows:
+        if bit < first or bit > last:
+            continue
+        parts = [name for name, miss in (("phase", abs(phase) > PHASE_LIMIT),
+                                         ("frequency", frequency > FREQUENCY_LIMIT),
+                                         ("gain", abs(gain) > GAIN_LIMIT)) if miss]
+        lines.append(f"bit {bit}: phase {phase:+.4f} bit, period {frequency * 100:.4f}%, "
+                     f"gain {gain * 100:+.2f}%" + (f", misses {' and '.join(parts)}"
+                                                   if parts else ""))
+    return lines
 
 
 def reset_bounds(resets):
@@ -439,10 +463,9 @@ def main():
                 continue
             latency = field(streams.loops.image(slot).value(regmap.AGC_LOOP, last_cycle),
                             *VGA_LATENCY)
-            lock, worst, count = track_lock(streams.loops.traces[slot].strobes, run_frame,
-                                            preamble, sync_end, starts, pre_amp,
-                                            total_gain(streams.loops.gain_state[slot],
-                                                       max(latency, 1)))
+            lock, worst, count, windows = track_lock(
+                streams.loops.traces[slot].strobes, run_frame, preamble, sync_end, starts,
+                pre_amp, total_gain(streams.loops.gain_state[slot], max(latency, 1)))
             results[gtrack] = lock
             rates_seen.append(round(SAMPLE_RATE * 2 ** 21 / period))
             text = "never" if lock is None else f"bit {lock}"
@@ -450,6 +473,9 @@ def main():
                   f"{sync_end - 1} ({count} interpolants); at the end phase {worst[0]:+.3f} bit, "
                   f"period {worst[1] * 100:.3f}%, gain {worst[2] * 100:+.1f}%"
                   if worst else f"track {gtrack}: no preamble interpolant")
+            if lock is None or lock > LOCK_TARGET:
+                for line in late_windows(windows, lock):
+                    print(f"track {gtrack} late, window ending at {line}")
     if results:
         with open(os.path.join(args.dir, "lock.json"), "w", encoding="ascii") as handle:
             json.dump({"rate": max(rates_seen), "tracks": {str(track): lock for track, lock
