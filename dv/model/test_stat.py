@@ -210,16 +210,18 @@ def test_target_commits_once_per_256_words():
     # the channel has T1 = 20, so the LMS moves T1 up from 12, a quarter of the
     # way in each interval at TGT_MU 10, and both commits change the target
     y = np.clip(40 * a + 20 * np.roll(a, 1) - 8 * np.roll(a, 2), -128, 127)
-    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, mu=10)), 0, words_of(bits, y),
+    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, k=6, mu=10)), 0, words_of(bits, y),
                               [], 100 + 4 * 600)
     commit_words = [(cycle - stat.COMMIT_DELAY - 100) // 4 for cycle, _ in model.commits]
     assert commit_words == [255, 511]
     assert model.commits[0][1][1] > TARGET[1]
 
 
-def test_steps_below_2_to_the_minus_10_are_taken_as_10():
-    for mu in range(16):
-        assert stat.stat_config(cfg(tgt_en=1, mu=mu))["mu"] == max(10, mu)
+def test_small_steps_are_taken_as_the_larger_of_10_and_k_plus_4():
+    for k in range(16):
+        for mu in range(16):
+            taken_k = min(10, max(4, k))
+            assert stat.stat_config(cfg(tgt_en=1, k=k, mu=mu))["mu"] == max(10, taken_k + 4, mu)
 
 
 def test_held_words_teach_nothing_and_training_uses_the_known_bits():

@@ -32,6 +32,7 @@ TARGET_PERIOD = 256
 ACC_MAX = 128.0 - 2.0 ** -16
 K_MIN, K_MAX = 4, 10
 MU_MIN = 10
+MU_OVER_K = 4
 FLAG_FREEZE = 1
 FILL_FULL = 4
 
@@ -120,7 +121,7 @@ def stat_config(value):
         "ctx_en": bool(value & 1),
         "tgt_en": bool(value & 2),
         "k": k,
-        "mu": max(MU_MIN, field(value, 8, 4)),
+        "mu": max(MU_MIN, k + MU_OVER_K, field(value, 8, 4)),
         "min_count": field(value, 12, 6),
     }
 

@@ -113,7 +113,7 @@ class Config:
 
     @property
     def mu(self):
-        return max(10, self.stat >> 8 & 15)
+        return max(10, self.k + 4, self.stat >> 8 & 15)
 
     @property
     def min_count(self):
