@@ -28,10 +28,10 @@ module rft_chk_stat #(
   localparam int ROUND = 112;
   localparam int SOLVE_WRITE = 24;
   localparam int REFRESH_BOUND = 920;
-  localparam int MU_STABLE = 8;
+  localparam int MU_STABLE = 10;
 
-  // One commit interval of 256 words takes 256 steps against the same
-  // target, so a target step above 2^-8 would overshoot
+  // The smallest target step is 2^-10, so that the context means follow
+  // the committed target
   a_target_step :
   assert property (@(posedge clk) disable iff (!rst_n) stat_mu_p2 >= MU_STABLE);
 
