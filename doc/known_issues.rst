@@ -46,12 +46,17 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 and 43 errors, which do not differ at that
                                                 count. Values 0 to 8 hold too few bits to
                                                 judge
-Gain, phase and frequency lock within 150 bits  Met at 20, 50 and 80 Mb/s on 32 tracks and
-                                                on one lane at three seeds each, with the
-                                                gain tests at ±6 dB at 50 Mb/s and the
-                                                reference channel at 80 Mb/s: worst bits
-                                                114, 124 and 122, no late track of 108, 132
-                                                and 120 (``make lock``)
+Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the reference channel
+                                                with a DC offset of up to 10 codes, the DC
+                                                loop on and the sector starting 0 to 15
+                                                bits late (``lock_ref80_dc_*``): 5 of 600
+                                                tracks of a lane of two tracks (seeds 1001
+                                                to 1300) lock after bit 150, the worst at
+                                                bit 160, four on the frequency part and one
+                                                on the gain part. Met without the offset:
+                                                worst bits 114, 124 and 122 at 20, 50 and
+                                                80 Mb/s on 32 tracks and on one lane at
+                                                three seeds each (``make lock``)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
@@ -60,6 +65,12 @@ Line and branch coverage at least 90%           Met in ``make coverage`` (98.5% 
                                                 98.4% of branches, seven builds, 190 of 190
                                                 cover bins)
 =============================================== ==============================================
+
+``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` ran on
+the tree before the statistics engine took TGT_MU as at least 10 and K + 4,
+a change to the comparison of the configuration field in ``rft_stat``. They
+have not run on the current RTL, so the synthesis and layout figures above
+are those of that tree.
 
 The margin of the gain rule at 80 Mb/s is thin. On the loop tests' channel
 the tone's sample magnitude ripples by about ±2.6% with the interpolator
@@ -87,20 +98,28 @@ reported there without failing it.
 =================== ===========================================================
 Test                Reason
 =================== ===========================================================
-tgt_mu4_default     Track 17 reads row 0 with one wrong bit with target
-                    adaptation on (seed 76). TGT_MU 8 gives the same bit, and
-                    a copy of the test with the statistics engine off reads
-                    no wrong bit
-tgt_mu6_default     Track 19 reads rows 5 to 7 with 11 wrong bits with target
-                    adaptation on (seed 77). TGT_MU 7 and 8 give the same 11,
-                    and a copy of the test with the statistics engine off
-                    reads no wrong bit
+lock_ref80_dc_1083  Track 0 locks at bit 151 (frequency part)
+lock_ref80_dc_1157  Track 0 locks at bit 153
+lock_ref80_dc_1256  Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
+lock_ref80_dc_1267  Track 0 locks at bit 154
+lock_ref80_dc_1268  Track 1 locks at bit 153
 =================== ===========================================================
 
-A copy of the test with CTX_EN on and TGT_EN off read every row as written
-at both seeds, and so do the one-lane lines at TGT_MU 4 to 8. The wrong bits therefore come from
-target adaptation at the step of 2^−8 on some tracks and seeds, not from a
-step below 8.
+The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
+error left by the coarse gear. At PRE_AMP 148 the coarse gear's gains are
+about 2.5 times those of the loop tests' channel, and ACQ_LEN 24 ends it near
+bit 136, so a run of same-sign timing errors late in the coarse gear can move
+T_f by 0.15 to 0.2%, which the fine gear takes 15 to 25 bits to bring back
+within 0.1%. A DC offset adds a ripple of about ±0.036% of T_f at 10 codes.
+With ACQ_LEN 16 or 20 every track of the same 300 runs locked by bit 129 and
+140. Ending the coarse gear on PRE_AMP or on a measure of pull-in, rather
+than on the fixed count, is not built.
+
+The smallest target step is the larger of 2^−10 and 2^−(K+4)
+(:doc:`units/stat`), chosen from runs of the default build at 3 codes rms of
+noise. Those runs also read wrong bits at 20 and 80 Mb/s on the loop tests'
+channel with CTX_EN off, so they separate the step from the channel's own
+errors only at 50 Mb/s.
 
 Budget lines
 ------------

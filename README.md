@@ -142,7 +142,7 @@ requirements allow for a block past 40,000 cells.
 | Routed netlist against the RTL | equal | Equal (the checker's control rule off) | `make eqcheck` |
 | Synthesized netlist of the lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1%, worst track at three seeds | bit 150 | 114 at 20 Mb/s, 124 at 50 Mb/s (with the ±6 dB gain tests), 122 at 80 Mb/s (with the reference channel at −1%, `lock_ref80`), on 32 tracks and on one lane, no late track of 360 | `make lock` |
+| Lock within 150 bits of a 256-bit preamble at ±1% | bit 150 | Missed at 80 Mb/s with DC offsets: on the reference channel at −1% with up to 10 codes of DC offset and a late sector start, 5 of 600 tracks of a two-track lane lock after bit 150, the worst at bit 160 (`lock_ref80_dc_*`). Without the offset the worst tracks at three seeds lock at 114 (20 Mb/s), 124 (50 Mb/s, with the ±6 dB gain tests) and 122 (80 Mb/s), on 32 tracks and on one lane | `make lock`, `make test` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
@@ -169,6 +169,10 @@ servo demodulator. `.ci/run` in a clean clone with an empty HOME ended
 with exit 0 in 33.3 minutes on an eight-core machine with no other job
 running (lint 31 s, elab 1 s, test 269 s with 280 passed, 0 failed and the
 two known failures, coverage 1,362 s, formal 50 s, mutants 281 s). `make
-synth`, `make pnr`, `make eqcheck` and `make netlist-sim` ran on the same
-RTL and constraints, and `make lock`, `make ber` and `make servo-accuracy`
-on the same RTL and top-level testbench.
+synth`, `make pnr`, `make eqcheck` and `make netlist-sim` ran on the tree
+before the statistics engine took TGT_MU as at least 10 and K + 4, and have
+not run since (`doc/known_issues.rst`). `make ber` and `make servo-accuracy`
+ran on that tree too, and `make lock`'s figures without a DC offset are
+also from it; the DC-offset figures come from a sweep of `lock_ref80_dc` on
+the current tree. The CI figures above are from the last `.ci/run` before
+these changes.
