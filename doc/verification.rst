@@ -2230,7 +2230,11 @@ gain_m6            100, 103, 101  Met on every track
 lock_ref80         121, 121, 95   Met on every track
 ================== ============== ==============================================
 
-No track of 360 locks late. The tests keep AGC_LOOP.ACQ_SHIFT at 10,
+No track of these 360 locks late. With a DC offset of up to 10 codes and a
+sector starting up to 15 bits late (``lock_ref80_dc_*``, a lane of two
+tracks, seeds 1001 to 1300 run with ``make test``), 5 of 600 tracks lock
+after bit 150, the worst at bit 160, so the target is missed
+(:doc:`known_issues`). The tests keep AGC_LOOP.ACQ_SHIFT at 10,
 because a slower gain loop (11) makes gain_m6 lock late.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
