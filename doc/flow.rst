@@ -491,37 +491,36 @@ those of its summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 159,666
+     - 159,605
    * - Hold buffers (clock-tree step and global routing)
-     - 12,309 and 1,514
+     - 12,478 and 1,380
    * - Macros
      - 13
    * - Standard-cell area
-     - 22,555.4 um2
+     - 22,555.5 um2
    * - Cell area with macros
-     - 25,973.0 um2
+     - 25,973.1 um2
    * - Core area
-     - 43,711.8 um2
+     - 43,725.2 um2
    * - Utilization
      - 59.4%
    * - Setup slack at WC and BC
-     - +730.6 ps and +1,692.6 ps
+     - +741.6 ps and +1,630.0 ps
    * - Hold slack at WC and BC
-     - +38.4 ps and +2.2 ps
+     - +34.6 ps and +9.9 ps
    * - Nets without wires
-     - 0 of 165,431
+     - 0 of 165,359
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 1.9 min with ``JOBS=4`` (2.6 min for the whole target with
-       synthesis)
+     - 1.6 min with ``JOBS=8``
 
 The worst hold path at BC (``6_finish.rpt``) runs from a register of the
 ACS ring through one inverter into a write data pin of a register file of the
-survivor memory, whose hold time is 50 ps. Its launch branch runs 107 ps
-below the common point and its data take 75 ps, both as derated, so the
-derates take 9.6 ps of its slack. The repair ends under its own aim at BC
-(+2.2 ps against 20 ps), because the final timing on extracted wires differs
+survivor memory, whose hold time is 50 ps. Its launch branch runs 114 ps
+below the common point and its data take 79 ps, both as derated, so the
+derates take about 10 ps of its slack. The repair ends under its own aim at BC
+(+9.9 ps against 20 ps), because the final timing on extracted wires differs
 from the global-route estimate that it works on.
 
 Equivalence

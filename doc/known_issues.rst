@@ -17,18 +17,18 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (28,204 with the servo
+At most 30,000 standard cells per track         Met in ``make synth`` (28,320 with the servo
                                                 demodulator)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +8.6 ps with
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +98.5 ps with
                                                 an ideal clock and fan-out wires (the
-                                                statistics solver's turn counter into its
-                                                job register), and +272.0 ps by synthesis'
-                                                layout estimate
+                                                servo conditioning unit's head select into
+                                                its amplitude registers), and +140.0 ps by
+                                                synthesis' layout estimate
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-and the servo demodulator                       router violation, setup +730.6 ps (slow)
-                                                and +1,692.6 ps (fast), hold +38.4 ps and
-                                                +2.2 ps over the hold margin of
-                                                :doc:`flow`, core 43,711.8 µm²,
+and the servo demodulator                       router violation, setup +741.6 ps (slow)
+                                                and +1,630.0 ps (fast), hold +34.6 ps and
+                                                +9.9 ps over the hold margin of
+                                                :doc:`flow`, core 43,725.2 µm²,
                                                 utilization 59.4%. The routed netlist
                                                 equals the RTL (``make eqcheck``), and
                                                 ``basic_l1`` passes on the synthesized
@@ -65,12 +65,6 @@ Line and branch coverage at least 90%           Met in ``make coverage`` (98.5% 
                                                 98.4% of branches, seven builds, 190 of 190
                                                 cover bins)
 =============================================== ==============================================
-
-``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` ran on
-the tree before the statistics engine took TGT_MU as at least 10 and K + 4,
-a change to the comparison of the configuration field in ``rft_stat``. They
-have not run on the current RTL, so the synthesis and layout figures above
-are those of that tree.
 
 The margin of the gain rule at 80 Mb/s is thin. On the loop tests' channel
 the tone's sample magnitude ripples by about ±2.6% with the interpolator
@@ -130,16 +124,20 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,666     26,000     Most of it is the 32 filter
+Branch metrics and parameter store 27,722     26,000     Most of it is the 32 filter
                                                          products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,756      6,000      Most of it is the path-metric ring
+ACS ring                           6,796      6,000      Most of it is the path-metric ring
                                                          of 1,024 flops and the 16 ACS units
-Segment buffer, write formatter    15,025     15,000     25 cells over. The lane registers
+Framing and post-processor         12,536     12,500     36 cells over. Synthesis moves a
+                                                         unit by tens of cells between runs
+                                                         when any source file changes, and
+                                                         this line has no margin for it
+Segment buffer, write formatter    15,062     15,000     62 cells over. The lane registers
 and lane registers                                       hold a 6-bit counter of the ENABLE
-                                                         low phase per track, and the 25
+                                                         low phase per track, and these
                                                          cells have not been recovered
 ================================== ========== ========== ======================================
 
@@ -156,12 +154,12 @@ thin margin or are incomplete.
 ================================ =============================================
 Target or check                  Status
 ================================ =============================================
-At most 15,000 cells for the     Met in ``make synth`` (14,499). The line has
-whole demodulator                501 cells to spare, and synthesis moves a
+At most 15,000 cells for the     Met in ``make synth`` (14,498). The line has
+whole demodulator                502 cells to spare, and synthesis moves a
                                  unit by up to about 100 cells between runs
                                  of the same source
 Every servo path at 3.0 ns       Met in ``make synth``. The worst servo path
-                                 (+52.9 ps with an ideal clock) runs from the
+                                 (+98.5 ps with an ideal clock) runs from the
                                  conditioning unit's head select into its
                                  amplitude registers. The same path has more
                                  than +500 ps in a synthesis of the servo
@@ -440,7 +438,7 @@ Weaknesses
   corner's library lacks the timing of XOR2x1, XOR2x2, XNOR2x1 and XNOR2x2
   from A to Y, so hold and setup through those arcs are not timed there. The
   gate-level test checks the ports only.
-* The layout's hold slack at the fast corner is +2.2 ps over the hold margin
+* The layout's hold slack at the fast corner is +9.9 ps over the hold margin
   of :doc:`flow` (``make pnr``), on a path from the ACS ring into a write
   data pin of a survivor-memory register file, so a small change to the
   netlist can turn it negative.

@@ -314,8 +314,8 @@ Module              Contents
 ``rft_sova_retime`` Retiming buffer and the output word
 =================== ==============================================================
 
-``make synth-lane`` reports 2,984 cells for ``rft_sova_back`` at TPL = 4,
-against the plan's 9,000 for traceback, reliability and retiming.
+``make synth-lane`` reports 3,066 cells for ``rft_sova_back`` at TPL = 4,
+against its budget line of 4,000 for traceback, reliability and retiming.
 
 Checks
 ------

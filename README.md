@@ -133,12 +133,12 @@ requirements allow for a block past 40,000 cells.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Standard cells per track, excluding macros, servo demodulator included | at most 30,000 | 28,204 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +272.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +8.6 ps (the statistics solver's turn counter into its job register), no negative slack | `make synth` |
+| Standard cells per track, excluding macros, servo demodulator included | at most 30,000 | 28,320 | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +140.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +98.5 ps (the servo conditioning unit's head select into its amplitude registers), no negative slack | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
-| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,499 (frame sync 4,571, registers 2,086, FIFO 1,713, conditioning 1,458, position 1,374, LPOS 1,156, divider 1,126, pulses 1,015); its worst path +52.9 ps with an ideal clock | `make synth` |
-| Layout, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +730.6 ps (slow) and +1,692.6 ps (fast), hold +38.4 ps and +2.2 ps, 13,823 hold buffers, 13 macros, utilization 59.4% of a 43,711.8 µm² core | `make pnr` |
+| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,498 (frame sync 4,557, registers 2,089, FIFO 1,713, conditioning 1,452, position 1,375, LPOS 1,169, divider 1,122, pulses 1,021); its worst path, the block's worst, +98.5 ps with an ideal clock | `make synth` |
+| Layout, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +741.6 ps (slow) and +1,630.0 ps (fast), hold +34.6 ps and +9.9 ps, 13,858 hold buffers, 13 macros, utilization 59.4% of a 43,725.2 µm² core | `make pnr` |
 | Routed netlist against the RTL | equal | Equal (the checker's control rule off) | `make eqcheck` |
 | Synthesized netlist of the lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
@@ -156,11 +156,11 @@ requirements allow for a block past 40,000 cells.
 | Servo records under 20% backpressure, four heads at 12 m/s | none lost | none lost, every record equal to the model's | `make test` (`srv_backpressure_l1`) |
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
-prints every unit against its line. Three units are over their lines: branch
-metrics and parameter store (27,666 cells against 26,000), the ACS ring
-(6,756 against 6,000), and segment buffer, write formatter and lane
-registers by 25 cells (15,025 against 15,000). The total
-stays under the per-track target. `doc/known_issues.rst` lists every missed
+prints every unit against its line. Four units are over their lines: branch
+metrics and parameter store (27,722 cells against 26,000), the ACS ring
+(6,796 against 6,000), framing and post-processor (12,536 against 12,500),
+and segment buffer, write formatter and lane registers (15,062 against
+15,000). The total stays under the per-track target. `doc/known_issues.rst` lists every missed
 target, failing test and weakness.
 
 Every figure above was measured on the current tree, which holds the read
@@ -168,10 +168,9 @@ channel of release 1.0 (tagged `v1.0`) with its later corrections, and the
 servo demodulator. `.ci/run` in a clean clone with an empty HOME ended
 with exit 0 in 33.3 minutes on an eight-core machine with no other job
 running (lint 31 s, elab 1 s, test 269 s with 280 passed, 0 failed and the
-two known failures, coverage 1,362 s, formal 50 s, mutants 281 s). `make
-synth`, `make pnr`, `make eqcheck` and `make netlist-sim` ran on the tree
-before the statistics engine took TGT_MU as at least 10 and K + 4, and have
-not run since (`doc/known_issues.rst`). `make ber` and `make servo-accuracy`
+two known failures, coverage 1,362 s, formal 50 s, mutants 281 s). The
+layout comes from `make pnr` on this tree alone, with no ECO or metal
+change. `make ber` and `make servo-accuracy`
 ran on that tree too, and `make lock`'s figures without a DC offset are
 also from it; the DC-offset figures come from a sweep of `lock_ref80_dc` on
 the current tree. The CI figures above are from the last `.ci/run` before
