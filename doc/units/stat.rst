@@ -643,39 +643,45 @@ testbench gets only track 0's words, and in every test each cycle's track-0
 store write, target and event must be the same in both, so that no traffic
 or context reset of the other tracks can reach track 0.
 
-========================= =====================================================
-Test                      Stimulus and check
-========================= =====================================================
-``stat_empty_start``      K = 10, four tracks from empty contexts through a
-                          training burst, the first updates of every context
-                          against the model's running mean and variance
-``stat_forget_k4``        K = 4, long decision-directed run, moments and solves
-``stat_forget_k10``       K = 10, long run, moments and solves, track 3 disabled
-``stat_singular``         Residuals of r_k−1 and r_k−2 that are equal in some
-                          contexts: no write and EVT_SINGULAR for those
-``stat_solve``            Correlated coloured noise, every solve against a
-                          floating-point solve within the stated tolerance
-``stat_target``           Target adaptation with commits and refreshes
-``stat_target_low_mu``    Target adaptation at TGT_MU = 0, 7, 8 and 9 on the
-                          four tracks, from a target 8 away in T1. Besides
-                          the model, each track's last commit must lie
-                          within 1.5 of the channel's (16, 3.2)
-``stat_ctx_reset``        Context reset of one track under traffic, the other
-                          tracks compared with the model without the reset
-``stat_off``              Both enables low: no store write and ``stat_target``
-                          equal to DET_TARGET
-``stat_forget_k4_tpl2``   ``stat_forget_k4`` in a lane of two tracks
-``stat_commit_race``      Target refreshes with register commits landing on
-                          the refreshed context before, between and at the
-                          two reads, with and without a change of the taps
-``stat_clip``             Noise of an AR(2) process (taps 1.8 and −0.9) with
-                          a larger scale after a transition, so that some
-                          scaled numerators need an exponent s_i above 0 for
-                          taps that fit, and those solves must write the
-                          float taps. Prediction gains reach 120
-``stat_clip_mild``        The same with AR taps 1.4 and −0.6, at prediction
-                          gains below about 20
-========================= =====================================================
+============================ =====================================================
+Test                         Stimulus and check
+============================ =====================================================
+``stat_empty_start``         K = 10, four tracks from empty contexts through a
+                             training burst, the first updates of every context
+                             against the model's running mean and variance
+``stat_forget_k4``           K = 4, long decision-directed run, moments and solves
+``stat_forget_k10``          K = 10, long run, moments and solves, track 3 disabled
+``stat_singular``            Residuals of r_k−1 and r_k−2 that are equal in some
+                             contexts: no write and EVT_SINGULAR for those
+``stat_solve``               Correlated coloured noise, every solve against a
+                             floating-point solve within the stated tolerance
+``stat_target``              Target adaptation with commits and refreshes
+``stat_target_low_mu``       Target adaptation at TGT_MU = 0, 7, 8 and 9 on the
+                             four tracks, from a target 8 away in T1. Besides
+                             the model, each track's last commit must lie
+                             within 1.5 of the channel's (16, 3.2)
+``stat_target_low_mu_k8``    Target adaptation at K = 8 and TGT_MU = 0, 8, 11
+                             and 13, which the engine takes as 12, 12, 12 and
+                             13, with at least 4 commits on every track
+``stat_target_low_mu_k10``   Target adaptation at K = 10 and TGT_MU = 10, 12,
+                             13 and 15, taken as 14, 14, 14 and 15, with at
+                             least 3 commits on every track
+``stat_ctx_reset``           Context reset of one track under traffic, the other
+                             tracks compared with the model without the reset
+``stat_off``                 Both enables low: no store write and ``stat_target``
+                             equal to DET_TARGET
+``stat_forget_k4_tpl2``      ``stat_forget_k4`` in a lane of two tracks
+``stat_commit_race``         Target refreshes with register commits landing on
+                             the refreshed context before, between and at the
+                             two reads, with and without a change of the taps
+``stat_clip``                Noise of an AR(2) process (taps 1.8 and −0.9) with
+                             a larger scale after a transition, so that some
+                             scaled numerators need an exponent s_i above 0 for
+                             taps that fit, and those solves must write the
+                             float taps. Prediction gains reach 120
+``stat_clip_mild``           The same with AR taps 1.4 and −0.6, at prediction
+                             gains below about 20
+============================ =====================================================
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
 TB0 and TB1 within 2 of the float T_b, ADD within 1 + g/16 of 16·ln(16σ²)

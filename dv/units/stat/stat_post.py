@@ -45,6 +45,8 @@ MINIMUM = {
     "target_race": {"W": 1000, "J": 50, "P": 32, "T": 2, "refresh": 32, "race_moved": 2, "race_kept": 2,
                     "race_after": 2},
     "target_low_mu": {"W": 5000, "J": 200, "P": 200, "T": 4, "refresh": 32},
+    "target_low_mu_k8": {"W": 5000, "J": 200, "P": 200, "T": 16, "T_per_track": 4, "refresh": 32},
+    "target_low_mu_k10": {"W": 5000, "J": 200, "P": 200, "T": 16, "T_per_track": 3, "refresh": 32},
 }
 
 # Target of the drifted channel of stat_pre.py, (A*g1, A*g2) = (16, 3.2), and
@@ -239,6 +241,8 @@ def compare(folder):
 
     counts = {key: len(value) for key, value in records.items()}
     counts["refresh"] = refreshes
+    # a track without commits would leave its step unchecked
+    counts["T_per_track"] = min(sum(1 for _, track, _ in got_targets if track == trk) for trk in range(tracks))
     counts["clipped_fit"] = clipped_fit
     counts["widened"] = widened
     # register commits that met a refresh of their context, by outcome

@@ -84,12 +84,18 @@ SCENARIOS = {
     # TGT_MU 0, 7, 8 and 9, one per track, which the engine must take as 10
     "target_low_mu": dict(cycles=20000, k=6, mu=(0, 7, 8, 9), min_count=8, train=256, ctx=True, tgt=True,
                           drift=True),
+    # TGT_MU 0, 8 and 11 taken as K + 4 = 12, and 13 kept
+    "target_low_mu_k8": dict(cycles=40000, k=8, mu=(0, 8, 11, 13), min_count=8, train=256, ctx=True, tgt=True,
+                             drift=True),
+    # TGT_MU 10, 12 and 13 taken as 14, and 15 kept
+    "target_low_mu_k10": dict(cycles=60000, k=10, mu=(10, 12, 13, 15), min_count=8, train=256, ctx=True,
+                              tgt=True, drift=True),
 }
 
 # Each scenario's random stream follows from its place here. New scenarios
 # go at the end, so that the others keep their stimulus.
 SEED_ORDER = ("ctx_reset", "empty_start", "forget_k10", "forget_k4", "off", "singular", "solve", "target",
-              "target_race", "clip", "clip_mild", "target_low_mu")
+              "target_race", "clip", "clip_mild", "target_low_mu", "target_low_mu_k8", "target_low_mu_k10")
 
 # where a register commit lands against a refresh read in cycle r, and whether it keeps the taps
 RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("between", 4, True),
