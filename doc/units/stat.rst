@@ -638,6 +638,8 @@ chapter: the moments and counts bit for bit, the target commits bit for bit,
 and each store write against a floating-point solve of the model's own
 moments of that context as the pending register holds them, and also bit for
 bit against the model's integer solve of this chapter on the same moments.
+The unit model takes only the limits of K and TGT_MU from the reference
+model (``rftmodel.stat``), so that the two cannot drift apart on them.
 A twin of the engine and store in the same
 testbench gets only track 0's words, and in every test each cycle's track-0
 store write, target and event must be the same in both, so that no traffic

@@ -7,7 +7,15 @@ the values the store holds.
 """
 
 import math
+import sys
 from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+# the register limits on K and TGT_MU are the reference model's
+from rftmodel.stat import K_MAX, K_MIN, MU_MIN, MU_OVER_K  # noqa: E402
 
 NUM_CTX = 16
 FRAME = 4
@@ -109,11 +117,11 @@ class Config:
 
     @property
     def k(self):
-        return clip(self.stat >> 4 & 15, 4, 10)
+        return clip(self.stat >> 4 & 15, K_MIN, K_MAX)
 
     @property
     def mu(self):
-        return max(10, self.k + 4, self.stat >> 8 & 15)
+        return max(MU_MIN, self.k + MU_OVER_K, self.stat >> 8 & 15)
 
     @property
     def min_count(self):
