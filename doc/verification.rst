@@ -2212,9 +2212,9 @@ Loop results
 In every loop test the fe, itr, eq, tdet, bmu and dec streams, the events,
 the segments, the loop period and the gain loop's codes matched the model.
 ``make lock`` on the current tree measured the worst lock bit of each test
-below, at three seeds each. The target is
-bit 150 of the 256-bit preamble, with the lock held to the last bit of the
-sync mark.
+below, at its three seeds (the line without a suffix, ``_s2`` and ``_s3``).
+The target is bit 150 of the 256-bit preamble, with the lock held to the
+last bit of the sync mark. The whole run took 3.5 minutes with ``JOBS=2``.
 
 ================== ============== ==============================================
 Test               Worst lock bit Result
@@ -2230,12 +2230,16 @@ gain_m6            100, 103, 101  Met on every track
 lock_ref80         121, 121, 95   Met on every track
 ================== ============== ==============================================
 
-No track of these 360 locks late. With a DC offset of up to 10 codes and a
-sector starting up to 15 bits late (``lock_ref80_dc_*``, a lane of two
-tracks, seeds 1001 to 1300 run with ``make test``), 5 of 600 tracks lock
-after bit 150, the worst at bit 160, so the target is missed
-(:doc:`known_issues`). The tests keep AGC_LOOP.ACQ_SHIFT at 10,
-because a slower gain loop (11) makes gain_m6 lock late.
+No track of these 360 locks late. The same ``make lock`` run covers
+``lock_ref80_dc_*`` at seven seeds, with a DC offset of up to 10 codes and
+a sector starting up to 15 bits late on a lane of two tracks. Seeds 1001 and
+1002 lock by bit 126 and 141. At each of the five known seeds one track
+locks late, at bit 151 to 160 as :doc:`known_issues` lists them, so the
+target is missed. The test at every seed from 1001 to 1300 (``make test`` on
+a copy of the tree, with those 300 lines in a list of their own) left 5 of
+600 tracks late, the same five, and the three next latest tracks lock at
+bit 149. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
+(11) makes gain_m6 lock late.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
 because its search first has to raise the code by 80. Both only ask that
