@@ -13,8 +13,7 @@ Before acquisition, a VGA range search moves the code in fixed steps while
 the preamble is clipped or too weak to see.
 
 With LOOP_EN low the fine gain and the VGA code come straight from AGC_CFG,
-as in a build without the loop, so a track behaves exactly as before the
-loop was added.
+and the loop state is loaded from it in every slot (see Loop state).
 
 Ports
 -----
@@ -76,8 +75,8 @@ flagged error) it shows the held values.
 
 The front end's slot counts through the frame from 0 after reset, and the
 unit selects the track's state with a one-hot ring of its own that follows
-that count, because a select decoded from ``fe_track`` missed the clock on
-the path into the loop update. Each track also forms its own loop update
+that count, because a select decoded from ``fe_track`` would miss the clock
+on the path into the loop update. Each track also forms its own loop update
 (its pending error, shifted and added to its gain, then clamped) before the
 select, so the select follows the adder instead of feeding it. The checker
 ``rft_chk_agc`` asserts in every cycle that the ring matches ``fe_track``.
@@ -214,11 +213,12 @@ near either edge steps once and then stays. This is the window's
 hysteresis. Neither edge lies on the gain that a track 6 dB off the
 nominal level needs. A track at +6 dB needs 0.5, which means that the ADC
 runs at twice the nominal level, and it steps down at the zero-gain start,
-whose gain comes out up to 9% high (0.49 to 0.55). In acquisition that
-step holds the loop for LAT + 4 frames only. A track at −6 dB needs 2.0 and
-never steps. With an edge at 2.0, such a track stepped whenever the
-data-aided loop carried G across the edge, in one of the top-level runs at
-bit 160, and the transient broke the gain rule of the lock for 27 bits.
+whose gain stays below 0.625 even at the largest error that the qualifier
+chapter gives (:doc:`pqual`). In acquisition that step holds the loop for
+LAT + 4 frames only. A track at −6 dB needs 2.0 and never steps. An edge at
+2.0 would make such a track step whenever the data-aided loop carries G
+across it, and the transient of that step can break the gain rule of the
+lock.
 The test agc_lane_1 (``make test TESTS=agc_lane_1``) reads one track that
 needs a fine gain of 3.2, which must step, and two that need 0.5 and 2.0,
 which may step at most once.
@@ -256,8 +256,7 @@ average, so the loop settles where the large words are too large. It also
 moves whenever the LMS reshapes the equalizer, because the LMS changes that
 residual. ERR_MIN drops the weak words. We set it so that 16 · ERR_MIN lies
 between the small and the large \|s\| of the track's target (ERR_MIN = 2 for
-the target above). With ERR_MIN = 0 every word with s ≠ 0 is used, as in
-the loop before the field was added.
+the target above). With ERR_MIN = 0 every word with s ≠ 0 is used.
 
 Total gain and the equalizer
 ----------------------------
@@ -267,15 +266,12 @@ gain of the VGA code and the fine gain. The LMS never adapts the main tap,
 but its side taps still change the equalizer's response at the target's
 cursors whenever the LMS moves away from the written design. The loop then
 moves the total gain to keep the output amplitude. A fine gain read at one
-instant also carries the loop's own jitter, which
-grows with the noise in y − s and with a smaller TRK_SHIFT. In
-``make test TESTS=lms_converge`` (TRK_SHIFT = 12, noise of 8 codes, LMS on
-every track, ERR_MIN = 0) the total gain sampled once per 256-bit window
-moved by 13.9% to 19.5% from its value at the first data bit, while the
-amplitude at the equalizer output moved by 2.7% to 6.2%. The test now runs
-with ERR_MIN = 2 and checks the amplitude at the equalizer output, which
-moved by 2.7% to 3.6% over the 80 rows the test then read and moves by
-3.6% to 4.5% over its 480 rows now.
+instant also carries the loop's own jitter, which grows with the noise in
+y − s and with a smaller TRK_SHIFT. The total gain is therefore no measure
+of drift, and ``make test TESTS=lms_converge`` (TRK_SHIFT = 12, noise of
+8 codes, LMS on every track, ERR_MIN = 2) checks the amplitude at the
+equalizer output instead. Over the test's 480 rows it moves by 3.6% to 4.5%
+from its first 256-bit window.
 
 VGA law and code latency
 ------------------------
