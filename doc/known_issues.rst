@@ -296,9 +296,10 @@ Weaknesses
   independent soft-output computation.
 * The memories are not cleared at reset or restart. The checkers assert that
   no location is read before it is written.
-* The zero-gain start comes out up to 6% high on the test channel, because the
-  folded third harmonic of the 1100 pattern adds to the samples and M is
-  biased. The gain loop removes it during acquisition.
+* The zero-gain start comes out up to 8.6% high on the channel of the
+  acquisition tests (:doc:`units/pqual`), because the folded third harmonic
+  of the 1100 pattern adds to the samples and M is biased. The gain loop
+  removes it during acquisition.
 * At 80 Mb/s the alias of the preamble's third harmonic, which lies above half
   the sample rate, moves the zero of the data-aided timing error by up to
   ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
