@@ -177,14 +177,33 @@ Write data stream
 
 Each track's stream goes into a buffer of two bytes in the track's ring. The
 stream is served only in the cycle in which the track's state is at the head
-of the ring, which is the cycle before its writer bus slot. ``wr_tready`` of
-slot s is therefore high only in cycles t with (t + 1) mod 4 = s, and only
-when all of the following hold:
+of the ring (the head cycle), which is the cycle before its writer bus slot.
+``wr_tready`` of slot s can therefore be high only in cycles t with
+(t + 1) mod 4 = s.
 
-* TRK_CTRL.WRITE_EN is set (as applied, from cycle S + 2 of its write),
-* the track is writing a sector and has not reached its postamble,
-* the buffer held at most one byte at the start of that cycle,
-* no byte with TLAST has been taken in this sector.
+The ready of a head cycle is a register loaded in the cycle before, from
+the state that the track carries into the head cycle. The start, tick and
+byte of the head cycle itself do not enter it. Ready is high when all of
+the following hold:
+
+* TRK_CTRL.WRITE_EN is set in the head cycle (as applied, from cycle S + 2
+  of its write),
+* the carried state is in the preamble, sync mark, training burst, a
+  codeword or a resync mark of a sector,
+* the carried buffer holds at most one byte,
+* no byte with TLAST has been taken since the carried sector started.
+
+Two cases follow from this. In the head cycle that applies a start from
+idle the carried state is idle, so ready is low, and the sector's first byte
+can be taken in the next head cycle. In the head cycle that applies a
+SECTOR_ARM restart of a sector being written, ready is that of the old
+sector, so it is low when the old sector's buffer is full, its TLAST byte
+has been taken or it has reached its postamble. A byte taken in that cycle
+is stored after the restart has cleared the sector state, so it belongs to
+the new sector, and its TLAST ends the new sector's data. Ready is low from
+the head cycle after the tick that chooses the last bit before the
+postamble (the head cycle whose next bit is the first postamble bit) until
+the next start.
 
 A byte taken in a cycle is first used at the next frame of the track. A
 track therefore takes at most one byte per frame, which is eight times its
