@@ -2333,16 +2333,19 @@ Verilator
 ~~~~~~~~~
 
 ``make test-verilator`` runs every top-level test that is not tagged
-``@slow`` in Verilator, one build per parameter set (five builds for the 65
-tests). Verilator inlines every testbench task at each call, so the test
-library is one initial block, whose statements gate deduplication compares
-pairwise. The register port requester is therefore a class, which keeps
-the block at about 0.9 million tree nodes, and Verilator runs with
+``@slow`` in Verilator, one build per parameter set, which makes 160 tests
+in seven builds, the same as in ``make coverage``. Verilator inlines every
+testbench task at each call, so the test library is one initial block,
+whose statements gate deduplication compares pairwise. The register port
+requester is therefore a class, which keeps the block at about 0.9 million
+tree nodes, and Verilator runs with
 ``-fno-dedup`` and takes 14 to 30 s. The largest C++ file (20 MB) compiles
 in about two minutes at ``-O0`` and takes far longer at ``-O1``, so that
 file alone is compiled at ``-O0`` and the design at ``-O1`` (:doc:`flow`).
-In the last run (``make test-verilator JOBS=2``, 2 make jobs a build, load average
-8 to 16 from other jobs) the builds took:
+The build times below come from a run of ``make test-verilator JOBS=2``
+(2 make jobs a build, load average 8 to 16 from other jobs) on lists of 65
+tests, which needed five of the seven builds. The one-lane build with two
+tracks and the two-lane build with ``STAT_LANE`` were not in it.
 
 =============================== ============ ===============
 Build                           Verilator    Total
@@ -2354,20 +2357,24 @@ Build                           Verilator    Total
 8 lanes (default)               66 s         480 s
 =============================== ============ ===============
 
-In the last run of ``make test-verilator`` (``JOBS=3``) 67 of 75 tests
-passed with their POST comparisons, among them every loop, lock, gain,
-post-processor, write and random test and ber_short_l1. The other eight,
-statistics tests, passed when rerun on their own after the monitor change
-below. The monitor copies the store-write fields into variables of their
-widths before it prints them, because Verilator leaves stale upper bits in
-``$signed`` of the hierarchical 8-bit ports. No other difference between
-the two simulators is left open.
+The last whole run of ``make test-verilator`` (``JOBS=3``) ran the 75
+tests, in six builds, that the lists held then. 67 passed with their POST
+comparisons, among them every loop, lock, gain, post-processor, write and
+random test and ber_short_l1. The other eight, statistics tests, passed
+when rerun on their own with the monitor as it stands. The monitor copies
+the store-write fields into variables of their widths before it prints
+them, because Verilator leaves stale upper bits in ``$signed`` of the
+hierarchical 8-bit ports. No other difference between the two simulators
+is left open. Every test of the present lists except six also ran in
+Verilator, with coverage on, in the ``make coverage`` run below. The five
+lock_ref80_dc tests that are not tagged ``@slow`` and tgt_mu10_k10_default
+have no Verilator run on record.
 
 Coverage
 ~~~~~~~~
 
 ``make coverage`` measures the shipped RTL over every top-level test that is
-not tagged ``@slow``, 154 tests in seven Verilator builds with coverage on:
+not tagged ``@slow``, 160 tests in seven Verilator builds with coverage on:
 one lane with four and with two tracks, the default eight lanes, two lanes
 (once with ``STAT_LANE`` defined), and the sweeps 1/2/14 and 2/3/8.
 ``verilator_coverage`` merges the data of every test, so a generate branch
@@ -2384,8 +2391,10 @@ have no point. The three constant functions at the top of
 ``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
 21 lines, which is why that file shows 14%. They are not excluded.
 
-The figures of the ``.ci/run`` of the current tree are per file of
-``rtl/``, each point counted once however many instances and builds have it.
+The figures below are those of a ``.ci/run`` whose lists held 154 of these
+tests, all but the five lock_ref80_dc tests that are not tagged ``@slow``
+and tgt_mu10_k10_default. They are per file of ``rtl/``, each point counted
+once however many instances and builds have it.
 
 ================ ============ ======== ============ ========
 File             Lines        %        Branches     %
