@@ -267,12 +267,13 @@ Cell budget
 
 The target is at most 30,000 standard cells per track, excluding SRAM macros,
 in ``make synth``. Each unit has a line of cells per lane in
-``syn/budget.tsv``, which ``make synth`` compares it against. The lines start
-from the first estimate. The traceback's line was 9,000 and its units take
-about 3,100, because the retiming buffer is a macro, so 2,500 of its cells
-went to framing and the post-processor (the codeword delay and the energy
-ring) and 2,000 to the register line (the stored fields of the loop,
-statistics and write registers).
+``syn/budget.tsv``, which ``make synth`` compares it against. The lines follow
+the first estimate of each unit, except for three. The traceback's units
+take about 3,100 cells in ``make synth``, because the retiming buffer is a
+macro, so its line holds 4,000, and cells of its estimate go to framing and
+the post-processor (2,500, for the codeword delay and the energy ring) and
+to the register line (2,000, for the stored fields of the loop, statistics
+and write registers).
 
 ========================================== ==============
 Unit                                       Cells per lane
