@@ -118,7 +118,7 @@ Where the chapters leave a detail open, the models take the following reading.
   the offset code uses it. :doc:`units/fe` names the stage of every other
   field it reads, but not of this one.
 
-The model does not yet cover the AFE control bus timing, the event counters
+The model does not cover the AFE control bus timing, the event counters
 and interrupts, or the register read path, except the FIR_COEF reads that
 ``check_loops.py`` checks. ``regmap`` names the TRK_STATUS fields up to
 TONE_MISS (bit 9), but the model does not predict the status itself.
@@ -242,7 +242,7 @@ compares every strobe, gate edge and TREADY cycle in order.
 for tests that do not read.
 
 The comparison makes the following assumptions where the specification does
-not yet fix a detail.
+not fix a detail.
 
 * A register write is seen by a unit that samples the register in the logged
   cycle or later, and command pulses and unit register bus requests happen in
@@ -296,7 +296,8 @@ lock bit and the number of late tracks of each test and of each rate. It
 fails when a test has no fresh result, when a test failed any of its own
 checks, when a track never locks and when a lock comes after bit 150.
 ``make lock`` runs it on lock_20, lock_50, lock_80, lock_default_20,
-lock_default_50, lock_default_80, gain_p6 and gain_m6, each at three seeds.
+lock_default_50, lock_default_80, gain_p6, gain_m6 and lock_ref80, each at
+three seeds, and on the seven lock_ref80_dc seeds.
 
 Statistics engine
 -----------------
@@ -424,9 +425,9 @@ A context that has not been solved weighs its error with the Euclidean
 weight, which stands for the variance σ_E² = 16·2^S/M (64 for the weight of
 1/4). The float detectors give it the log term of that variance, and the
 engine model gives a reset context ADD_E = 16·ln(16σ_E²), so a track whose
-contexts are partly solved has one scale for all of them. Before this rule
-an unsolved context had ADD = 0 next to about 100 for a solved one, a head
-start of several nats per step for every path through it.
+contexts are partly solved has one scale for all of them. Without the rule
+an unsolved context would have ADD = 0 next to about 100 for a solved one, a
+head start of several nats per step for every path through it.
 
 Interpolator response
 ---------------------
