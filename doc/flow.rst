@@ -236,16 +236,17 @@ initial block. Two settings keep its build short. Gate deduplication is off
 makefile, compiles the file that holds the block's one function of about
 20 MB of C++ at ``-O0``, because gcc spends minutes optimizing it. That file
 is the first of the root module's (``V<top>___024root__0.cpp``). The rest
-of the design is compiled at ``-O1``, which ran the 80-row lms_converge in
-7 s where ``-O0`` took 55 s, and the precompiled header is not used, because
-it would have to match each file's optimization level.
+of the design is compiled at ``-O1``, which ran an 80-row version of
+lms_converge in 7 s where ``-O0`` took 55 s, and the precompiled header is
+not used, because it would have to match each file's optimization level.
 The register port requester is a class behind a virtual interface
-(``dv/tb/rft_tb_apb.svh``), which Verilator does not inline, and that halved
-the block. Keep new shared test helpers small, or put them in a class, for
-the same reason. ``VLT_BUILD_JOBS`` (2 by default) sets the make jobs of one
-build. At most two builds run at once (``dv/run_tests.py --builds``),
-because gcc takes over 6 GB for the testbench's initial block, and the six
-builds of ``make coverage`` at once ran out of 23 GB.
+(``dv/tb/rft_tb_apb.svh``), which Verilator does not inline, so the block
+is about half as large as with a requester written as tasks. Keep new
+shared test helpers small, or put them in a class, for the same reason.
+``VLT_BUILD_JOBS`` (2 by default) sets the make jobs of one build. At most
+two builds run at once (``dv/run_tests.py --builds``), because gcc takes
+over 6 GB for the testbench's initial block, and six of the builds of
+``make coverage`` at once ran out of 23 GB.
 
 Coverage
 --------
