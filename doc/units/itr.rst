@@ -633,7 +633,7 @@ Bits          Step
               rates and for either sign of both errors
 128 to 143    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 128. Kp and Ki fall
               to a quarter, the damping halves and stays above 0.55, and
-              the loop no longer follows the interpolator's timing ripple
+              the loop stops following the interpolator's timing ripple
               on the tone at 80 Mb/s (see :doc:`pqual`)
 255           Last preamble bit, still under the data-aided loop
 256 or 257    The qualifier's end test fires (mark bit 0 or 1 of the tests'
