@@ -441,8 +441,8 @@ differ from a solve of exact moments. The rounding of M_i·M_j to 1/4096 in
 C_ij also separates the integer solve from a float solve of the same floored
 moments when a residual's spread is small against its mean. With a spread
 below about 0.5 and means near 20, the taps can differ by a little more than
-the tests' tolerance of 2/64. No simulation test run so far has flagged such
-a context, and the model's own test (``dv/model/test_stat.py``) keeps every
+the tests' tolerance of 2/64. No simulation test has flagged such a
+context, and the model's own test (``dv/model/test_stat.py``) keeps every
 spread at 0.5 or more.
 
 The branch constants use the track's committed target in phase 0 of the
