@@ -10,8 +10,8 @@ four registers, so a track's corrections depend only on its own decisions.
 
 The unit comes out of reset disabled (GLB_PPP_CFG.ENABLE = 0). It then passes
 the framing word through unchanged, one cycle later, raises no event and
-leaves PARITY_FAIL to framing, as before the unit existed. The rest of this
-chapter describes the enabled unit.
+leaves PARITY_FAIL to framing, so the lane reads as one without the unit.
+The rest of this chapter describes the enabled unit.
 
 Ports
 -----
