@@ -273,7 +273,8 @@ take about 3,100 cells in ``make synth``, because the retiming buffer is a
 macro, so its line holds 4,000, and cells of its estimate go to framing and
 the post-processor (2,500, for the codeword delay and the energy ring) and
 to the register line (2,000, for the stored fields of the loop, statistics
-and write registers).
+and write registers). The servo demodulator sits outside the lanes, so its
+line counts the whole block.
 
 ========================================== ==============
 Unit                                       Cells per lane
@@ -288,4 +289,5 @@ Traceback, reliability and retiming        4,000
 Statistics engine                          15,000
 Framing and post-processor                 12,500
 Segment buffer, write formatter, registers 15,000
+Servo demodulator (whole block)            15,000
 ========================================== ==============
