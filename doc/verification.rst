@@ -686,12 +686,12 @@ scales it, and the other settings are those of the loop tests. The head's
 isolated transitions clip at the ADC, so every row of these tests may carry
 erased groups.
 
-In the last runs every line of flywheel_lead, pre_straddle, tgt_mu and
-lock_ref80, ``@slow`` ones included, ran on the current tree in the team
-simulator and in Verilator (``make test-verilator``), and all pass in both
-but tgt_mu4_default and tgt_mu6_default (:doc:`known_issues`). Verilator
-stops at the first error, so there a failing line names only its first
-symptom.
+Every line of flywheel_lead, pre_straddle, tgt_mu and lock_ref80, ``@slow``
+ones included, ran on the current tree in the team simulator (``make test``,
+``make lock`` and the ``@slow`` lines named alone), and all pass but the five
+lock_ref80_dc known failures (:doc:`known_issues`). The lines that are not
+tagged ``@slow`` also run in Verilator in ``make coverage``. Verilator stops
+at the first error, so there a failing line names only its first symptom.
 
 Review tests
 ~~~~~~~~~~~~
