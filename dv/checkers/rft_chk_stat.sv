@@ -12,6 +12,8 @@ module rft_chk_stat #(
     input logic [        TRACKS_PER_LANE-1:0] lregs_ctx_reset,
     input logic [        TRACKS_PER_LANE-1:0] stat_tgt_en,
     input logic [                        3:0] stat_mu_p2,
+    input logic [      TRACKS_PER_LANE*4-1:0] stat_mu,
+    input logic [      TRACKS_PER_LANE*4-1:0] stat_k,
     input logic [        TRACKS_PER_LANE-1:0] stat_ctx_en,
     input logic [     TRACKS_PER_LANE*32-1:0] stat_target,
     input logic [     TRACKS_PER_LANE*32-1:0] lregs_det_target,
@@ -29,11 +31,19 @@ module rft_chk_stat #(
   localparam int SOLVE_WRITE = 24;
   localparam int REFRESH_BOUND = 920;
   localparam int MU_STABLE = 10;
+  localparam int MU_OVER_K = 4;
 
-  // The smallest target step is 2^-10, so that the context means follow
-  // the committed target
+  // The target step is 2^-10 or smaller, and 2^-(K+4) or smaller for the
+  // track's forgetting exponent K, so that the context means follow the
+  // committed target
   a_target_step :
   assert property (@(posedge clk) disable iff (!rst_n) stat_mu_p2 >= MU_STABLE);
+
+  for (genvar trk = 0; trk < TRACKS_PER_LANE; trk++) begin : g_step
+    a_target_step_k :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stat_mu[trk*4+:4] >= MU_STABLE && stat_mu[trk*4+:4] >= stat_k[trk*4+:4] + MU_OVER_K);
+  end
 
   // a solve or refresh writes in its own track's slot
   a_write_slot :

@@ -10,6 +10,8 @@ bind rft_stat rft_chk_stat #(
     .lregs_ctx_reset (lregs_ctx_reset),
     .stat_tgt_en     (stat_tgt_en),
     .stat_mu_p2      (stat_mu_p2),
+    .stat_mu         (stat_mu),
+    .stat_k          (stat_k),
     .stat_target     (stat_target),
     .lregs_det_target(lregs_det_target),
     .stat_used       (stat_used),
