@@ -20,6 +20,7 @@ localparam int StatForgetting = 10;
 
 // per-track settings on top of the plan of the other tests
 bit acq_reference[NT];
+bit acq_sampled_target[NT];
 int acq_det_blocks[NT];
 int acq_do_thresh[NT];
 int acq_sync_tol[NT];
@@ -31,6 +32,7 @@ real acq_noise[NT];
 function automatic void acq_clear_plan();
   for (int g = 0; g < NT; g++) begin
     acq_reference[g] = 1'b0;
+    acq_sampled_target[g] = 1'b0;
     acq_det_blocks[g] = -1;
     acq_do_thresh[g] = -1;
     acq_sync_tol[g] = -1;
@@ -55,13 +57,23 @@ endfunction
 // One head at every rate, whose preamble reads 148 half codes at 50 Mb/s.
 // The zero-gain start scales the preamble to PRE_AMP, so the equalizer is
 // designed for the head amplitude times PRE_AMP over the preamble's own
-// magnitude, and for RefTarget at every rate.
+// magnitude, and for RefTarget at every rate. With acq_sampled_target the
+// head is replaced by a channel whose bit-rate samples are RefTarget in ADC
+// codes, whose preamble reads about 148 half codes at every rate.
 task automatic reference_channel(int g);
   rft_tb_eqdesign eq_design = new();
   real            pulse             [][];
+  real            head = RefHeadAmp;
+  if (acq_sampled_target[g]) begin
+    chan[g].sampled_target = 1'b1;
+    foreach (chan[g].sampled_taps[i]) begin
+      chan[g].sampled_taps[i] = real'(RefTarget[i]) / real'(RefTarget[0]);
+    end
+    head = real'(RefTarget[0]);
+  end
   // preamble_amplitude scales with the channel's amplitude, so set it first
-  chan[g].amp = RefHeadAmp;
-  chan[g].amp = RefHeadAmp * real'(RefPreAmp) / real'(preamble_amplitude(g));
+  chan[g].amp = head;
+  chan[g].amp = head * real'(RefPreAmp) / real'(preamble_amplitude(g));
   pulse = new[rft_tb_eqdesign::Phases];
   foreach (pulse[m]) begin
     real mu = (real'(m) + 0.5) / real'(rft_tb_eqdesign::Phases);
@@ -71,7 +83,7 @@ task automatic reference_channel(int g);
   end
   eq_design.solve_for_target(pulse, FIR_TAPS, RefTarget, 0.003 * chan[g].amp * chan[g].amp,
                              design_cursor(g));
-  chan[g].amp = RefHeadAmp;
+  chan[g].amp = head;
   det_delay[g] = eq_design.delay;
   target[g] = eq_design.target;
   loops_after_design(g, eq_design);
@@ -240,7 +252,10 @@ endtask
 // of 1,000 bits, 3 codes rms of noise, +rate Mb/s (50) and a resync mark
 // before every +resync_every-th codeword (none if not given). +reference
 // puts every track on the reference channel, with its target and PRE_AMP,
-// where clipped groups may be erased. Every row must read as written.
+// where clipped groups may be erased. +sampled_target takes the same target
+// and PRE_AMP on a channel whose bit-rate samples are the target itself,
+// which never clips, so no group may be erased there. Every row must read
+// as written.
 task automatic test_tgt_mu();
   int  mu;
   int  k;
@@ -248,12 +263,14 @@ task automatic test_tgt_mu();
   int  every;
   real bit_rate;
   bit  reference;
+  bit  sampled;
   if (!$value$plusargs("tgt_mu=%d", mu)) mu = 4;
   if (!$value$plusargs("stat_k=%d", k)) k = StatForgetting;
   if (!$value$plusargs("min_count=%d", min_count)) min_count = StatMinCount;
   if (!$value$plusargs("resync_every=%d", every)) every = 0;
   if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 50.0;
   reference = $test$plusargs("reference");
+  sampled   = $test$plusargs("sampled_target");
   loop_tracks(bit_rate, 8);
   acq_clear_plan();
   for (int g = 0; g < NT; g++) begin
@@ -261,20 +278,21 @@ task automatic test_tgt_mu();
     dc_loop[g] = 1'b1;
     train_len[g] = 1000;
     resync_every[g] = every;
-    acq_reference[g] = reference;
+    acq_reference[g] = reference || sampled;
+    acq_sampled_target[g] = sampled;
     acq_noise[g] = 3.0;
     acq_tgt_mu[g] = mu;
     acq_stat_k[g] = k;
     acq_min_count[g] = min_count;
   end
   acq_start_phase();
-  if (reference) for (int g = 0; g < NT; g++) allow_clipped_rows(g);
+  if (reference && !sampled) for (int g = 0; g < NT; g++) allow_clipped_rows(g);
   finish_phase();
   check(sb.bit_errors == 0, $sformatf("TGT_MU %0d: %0d bit errors", mu, sb.bit_errors));
   for (int g = 0; g < NT; g++) apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
   $display("tgt_mu %0d, K %0d, %.0f Mb/s%s: %0d segments, %0d bit errors, %0d erased groups", mu,
-           k, bit_rate, reference ? ", reference channel" : "", sb.segments, sb.bit_errors,
-           sb.erased_groups);
+           k, bit_rate, sampled ? ", sampled target" : (reference ? ", reference channel" : ""),
+           sb.segments, sb.bit_errors, sb.erased_groups);
 endtask
 
 //---------------------------------------------------------------------------

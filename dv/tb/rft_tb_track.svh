@@ -35,6 +35,12 @@ class rft_tb_track;
   // head amplitude error in dB, which no equalizer design knows of
   real       gain_error_db;
 
+  // In place of the head, a channel whose sample at each bit centre is
+  // amp * (taps[0] * a_k + taps[1] * a_k-1 + taps[2] * a_k-2), with
+  // raised-cosine interpolation between the centres and no transition noise
+  bit        sampled_target;
+  real       sampled_taps        [3];
+
   // AFE: latency in frames, and the anti-alias filter, whose Lorentzian
   // response of afe_width samples adds to every transition's width
   int        afe_latency;
@@ -74,6 +80,8 @@ class rft_tb_track;
   localparam int QuietFrames = 8;
   localparam real Window = 12.0;
   localparam real TwoPi = 6.283185307179586;
+  localparam real Pi = 3.141592653589793;
+  localparam real RollOff = 0.5;
 
   function new(int gtrack_index, longint unsigned seed);
     gtrack = gtrack_index;
@@ -96,6 +104,8 @@ class rft_tb_track;
     afe_width = 2.0;
     speed_offset = 0.0;
     gain_error_db = 0.0;
+    sampled_target = 1'b0;
+    sampled_taps = '{1.0, 0.0, 0.0};
     vga_db_per_code = 20.0 * $log10(2.0) / 16.0;
     vga_unity = 128;
     ramp_start = 0.0;
@@ -149,7 +159,12 @@ class rft_tb_track;
     symbol = value ? 1 : -1;
     period = bit_period / speed_factor(bits_pushed);
     cell_start.push_back(grid_pos);
-    if (symbol != level) begin
+    // every bit is a symbol at its cell centre, and the width holds the period
+    if (sampled_target) begin
+      tr_time.push_back(grid_pos + 0.5 * period);
+      tr_sign.push_back(real'(symbol));
+      tr_width.push_back(period);
+    end else if (symbol != level) begin
       sigma = prev_was_transition ? jitter + jitter_close : jitter;
       width_sigma = prev_was_transition ? width_noise + width_close : width_noise;
       tr_time.push_back(grid_pos + sigma * period * rng.gauss());
@@ -212,7 +227,24 @@ class rft_tb_track;
     real w = pw50 * bit_period + afe_width;
     real x0 = 2.0 * cells * bit_period / w;
     real x1 = 2.0 * (cells - 1.0) * bit_period / w;
+    if (sampled_target) return amp * target_response(cells - 0.5);
     return amp * (1.0 / (1.0 + x0 * x0) - 1.0 / (1.0 + x1 * x1)) / 2.0;
+  endfunction
+
+  // raised-cosine pulse, x in bits
+  function real raised_cosine(real x);
+    real denominator = 1.0 - 4.0 * RollOff * RollOff * x * x;
+    real sinc = (x == 0.0) ? 1.0 : $sin(Pi * x) / (Pi * x);
+    if (denominator > -1.0e-9 && denominator < 1.0e-9)
+      return 0.25 * Pi * $sin(0.5 * Pi / RollOff) / (0.5 * Pi / RollOff);
+    return sinc * $cos(Pi * RollOff * x) / denominator;
+  endfunction
+
+  // response of one symbol, x in bits from its cell centre
+  function real target_response(real x);
+    real sum = 0.0;
+    for (int i = 0; i < 3; i++) sum += sampled_taps[i] * raised_cosine(x - real'(i));
+    return sum;
   endfunction
 
   // The same pulse as the cubic interpolator gives it for a strobe that
@@ -237,6 +269,14 @@ class rft_tb_track;
       void'(tr_width.pop_front());
     end
     sum = 0.0;
+    if (sampled_target) begin
+      foreach (tr_time[i]) begin
+        x = (t - tr_time[i]) / tr_width[i];
+        if (x < -Window) break;
+        sum += tr_sign[i] * target_response(x);
+      end
+      return amp * sum;
+    end
     // A narrow transition can leave the window behind a wider, older one
     // that is still in reach, so it is skipped, never taken as the end.
     foreach (tr_time[i]) begin
