@@ -1261,6 +1261,12 @@ fault and a precision limit apart from a solver fault.
        a scene at which a step of 2^−7 taken as given diverges, and
        tgt_mu8_l1 is the same scene at TGT_MU = 8. The checks are the
        scoreboard's, with no POST step
+   * - tgt_mu8_ref20_default, tgt_mu8_ref50_default, tgt_mu8_ref80_default
+     - The same scene at 20, 50 and 80 Mb/s with K = 6, TGT_MU = 8,
+       MIN_COUNT = 32 and a resync mark before every second codeword, on the
+       sampled-target channel (below) with DET_TARGET (40, 1, −34) and
+       PRE_AMP = 148. Every row as written, no group erased and SYNC_FOUND 1
+       on every track
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1280,6 +1286,23 @@ lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
 The engine takes TGT_MU below 8 as 8 (:doc:`units/stat`). The one-lane
 tgt_mu lines pass, and tgt_mu4_default and tgt_mu6_default read one and 11
 wrong bits on one track each, which :doc:`known_issues` lists.
+
+The three ``_ref`` lines use the testbench's 16-bit resync mark. At
+K = 6 the engine's smallest step is 2^−10 with or without the K + 4 rule,
+so these lines do not exercise that rule (tgt_mu10_k10_default does).
+
+Their sampled-target channel (``+sampled_target``) takes the place of the
+head. Every bit is a symbol at its cell centre, and the readback sums the
+symbols' responses, raised-cosine pulses of roll-off 0.5 weighted by the
+target (40, 1, −34) in ADC codes, so its bit-rate samples are the target's
+ideal values. It has no transition noise, only the test's Gaussian noise.
+Its preamble reads about 148 half codes at every rate, and in the ADC dumps
+of these lines under ``make test`` no sample passed 117 codes, so it never
+clips. The head of the reference channel (``+reference``) does not suit this
+test at 20 Mb/s. There its narrow pulses clip the preamble at the ADC (about
+one sample in six), and the tone search takes no block that carries FREEZE,
+so no track acquires and the tracks whose start phase is far from the cell
+centre miss their sync mark.
 
 The model follows the chapter's refresh turns of two contexts (read in
 phases 4 and 16, written in phases 12 and 24, with the write-back of a commit
