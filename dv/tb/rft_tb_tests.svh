@@ -24,6 +24,7 @@ bit euclid[NT];
 bit dc_loop[NT];
 int sync_window[NT];
 int resync_every[NT];
+int resync_len[NT];
 bit enabled_now[NT];
 bit window_auto[NT];
 int window_early[NT];
@@ -45,6 +46,10 @@ longint deadline;
 localparam logic [31:0] SyncPattern = 32'hB4D2_8E5A;
 localparam logic [31:0] ResyncPattern = 32'h0000_E8B3;
 localparam int ResyncLen = 16;
+// Longer resync marks take the low bits of this word, whose low 16 bits are
+// ResyncPattern. Its 24- and 32-bit marks differ from themselves shifted by
+// up to 8 bits in at least 9 and 13 places.
+localparam logic [31:0] ResyncLongPattern = 32'hDB8D_E8B3;
 
 // cycle of the AFE's sample stream that the ADC port carries in a cycle
 function automatic longint stream_cycle(longint port_cycle);
@@ -81,6 +86,7 @@ task automatic init_test();
     dc_loop[g] = 1'b0;
     sync_window[g] = 0;
     resync_every[g] = 0;
+    resync_len[g] = ResyncLen;
     sectors_done[g] = 0;
     afe_updates[g] = 0;
     enabled_now[g] = 1'b0;
@@ -124,6 +130,12 @@ function automatic void clear_plan();
     resync_flips[g] = 0;
   end
   for (int g = 0; g < 32; g++) decision_log[g].delete();
+endfunction
+
+// resync mark of a track, in the low resync_len bits
+function automatic logic [31:0] resync_word(int g);
+  logic [31:0] mask = (resync_len[g] >= 32) ? 32'hFFFF_FFFF : (32'h1 << resync_len[g]) - 32'h1;
+  return ((resync_len[g] > ResyncLen) ? ResyncLongPattern : ResyncPattern) & mask;
 endfunction
 
 // media of a data track, and its equalizer and target
@@ -173,9 +185,9 @@ task automatic configure_track(int g);
   apb_write(track_addr(g, R_DET_CFG), 32'h0000_0582);
   apb_write(track_addr(g, R_SYNC_PATTERN), SyncPattern);
   apb_write(track_addr(g, R_SYNC_CFG), {12'(sync_window[g]), 4'h0, 2'b0, 6'd2, 2'b0, 6'd32});
-  apb_write(track_addr(g, R_RESYNC_PATTERN), ResyncPattern);
+  apb_write(track_addr(g, R_RESYNC_PATTERN), resync_word(g));
   apb_write(track_addr(g, R_RESYNC_CFG), {
-            12'd8, 4'(resync_every[g]), 2'b0, 6'd1, 2'b0, 6'(ResyncLen)});
+            12'd8, 4'(resync_every[g]), 2'b0, 6'd1, 2'b0, 6'(resync_len[g])});
   apb_write(track_addr(g, R_SECTOR_CFG), {4'h0, 12'(train_len[g]), 4'h0, 12'(codewords[g])});
   apb_write(track_addr(g, R_SECTOR_CFG2), loss_count[g]);
   // The payload has no run-length limit, so a run of equal bits at a low
@@ -285,8 +297,8 @@ task automatic place_sector(int g, int grid_cell);
   sector[g].codewords = codewords[g];
   sector[g].train_len = train_len[g];
   sector[g].resync_every = resync_every[g];
-  sector[g].resync_pattern = ResyncPattern;
-  sector[g].resync_len = ResyncLen;
+  sector[g].resync_pattern = resync_word(g);
+  sector[g].resync_len = resync_len[g];
   sector[g].odd_parity_row = odd_parity_row[g];
   sector[g].resync_flips = resync_flips[g];
   sector[g].preamble_len = preamble_length(g);

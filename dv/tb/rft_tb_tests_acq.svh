@@ -250,17 +250,19 @@ endtask
 // contexts and target adaptation at STAT_CFG.TGT_MU = +tgt_mu (4 if not
 // given), K = +stat_k (10) and MIN_COUNT = +min_count (8), a training burst
 // of 1,000 bits, 3 codes rms of noise, +rate Mb/s (50) and a resync mark
-// before every +resync_every-th codeword (none if not given). +reference
-// puts every track on the reference channel, with its target and PRE_AMP,
-// where clipped groups may be erased. +sampled_target takes the same target
-// and PRE_AMP on a channel whose bit-rate samples are the target itself,
-// which never clips, so no group may be erased there. Every row must read
-// as written.
+// before every +resync_every-th codeword (none if not given), +resync_len
+// bits long (16). +reference puts every track on the reference channel, with
+// its target and PRE_AMP, where clipped groups may be erased. +sampled_target
+// takes the same target and PRE_AMP on a channel whose bit-rate samples are
+// the target itself, which never clips, so no group may be erased there.
+// Every row must read as written, and outside the clipping reference
+// channel every resync mark must be found.
 task automatic test_tgt_mu();
   int  mu;
   int  k;
   int  min_count;
   int  every;
+  int  mark_len;
   real bit_rate;
   bit  reference;
   bit  sampled;
@@ -268,7 +270,10 @@ task automatic test_tgt_mu();
   if (!$value$plusargs("stat_k=%d", k)) k = StatForgetting;
   if (!$value$plusargs("min_count=%d", min_count)) min_count = StatMinCount;
   if (!$value$plusargs("resync_every=%d", every)) every = 0;
+  if (!$value$plusargs("resync_len=%d", mark_len)) mark_len = ResyncLen;
   if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 50.0;
+  check(mark_len >= 1 && mark_len <= 32, $sformatf("resync mark of %0d bits", mark_len));
+  if (mark_len < 1 || mark_len > 32) return;
   reference = $test$plusargs("reference");
   sampled   = $test$plusargs("sampled_target");
   loop_tracks(bit_rate, 8);
@@ -278,6 +283,7 @@ task automatic test_tgt_mu();
     dc_loop[g] = 1'b1;
     train_len[g] = 1000;
     resync_every[g] = every;
+    resync_len[g] = mark_len;
     acq_reference[g] = reference || sampled;
     acq_sampled_target[g] = sampled;
     acq_noise[g] = 3.0;
@@ -289,10 +295,16 @@ task automatic test_tgt_mu();
   if (reference && !sampled) for (int g = 0; g < NT; g++) allow_clipped_rows(g);
   finish_phase();
   check(sb.bit_errors == 0, $sformatf("TGT_MU %0d: %0d bit errors", mu, sb.bit_errors));
-  for (int g = 0; g < NT; g++) apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
-  $display("tgt_mu %0d, K %0d, %.0f Mb/s%s: %0d segments, %0d bit errors, %0d erased groups", mu,
-           k, bit_rate, sampled ? ", sampled target" : (reference ? ", reference channel" : ""),
-           sb.segments, sb.bit_errors, sb.erased_groups);
+  for (int g = 0; g < NT; g++) begin
+    apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
+    apb_read_check(track_addr(g, R_RESYNC_CFG), {12'd8, 4'(every), 2'b0, 6'd1, 2'b0, 6'(mark_len)});
+    if (!reference || sampled)
+      apb_read_check(count_addr(g, EVT_RESYNC_FOUND), sector[g].resync_start.size());
+  end
+  $display(
+      "tgt_mu %0d, K %0d, %.0f Mb/s%s, resync %0d bits: %0d segments, %0d bit errors, %0d erased groups",
+      mu, k, bit_rate, sampled ? ", sampled target" : (reference ? ", reference channel" : ""),
+      mark_len, sb.segments, sb.bit_errors, sb.erased_groups);
 endtask
 
 //---------------------------------------------------------------------------
