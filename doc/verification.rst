@@ -169,6 +169,9 @@ resync marks with every fourth bit inverted, which no search tolerance of
 the tests accepts. For the write tests it takes its payloads from a byte
 stream instead, least significant bit first, as the writer does. The sync
 search uses TOL = 2 and the resync search TOL = 1 with a half-width of 8 bits.
+The tgt_mu test can lengthen the resync mark (``+resync_len``). A mark longer
+than 16 bits takes the low bits of 0xDB8DE8B3, so the 24-bit mark is
+0x8DE8B3, and it is searched with the same TOL and window.
 Tests that flywheel set the sync window to end on the mark's last decision,
 or a given number of bits earlier.
 
@@ -1253,20 +1256,22 @@ fault and a precision limit apart from a solver fault.
        store write and the final store, and register commits must have
        landed between the refresh's two reads of their context with both
        outcomes (moved by the refresh, and kept as committed)
-   * - tgt_mu4_l1 to tgt_mu8_l1, tgt_mu4_default, tgt_mu6_default
+   * - tgt_mu4_l1 to tgt_mu8_l1, tgt_mu4_default, tgt_mu6_default,
+       tgt_mu10_k10_default
      - Every track at 50 Mb/s with every loop, the DC loop and the engine
        with target adaptation (CTX_EN, TGT_EN, K = 10) at TGT_MU = 4 to 8,
        a training burst of 1,000 bits and 3 codes rms of noise. Every row
        as written and SYNC_FOUND 1 on every track. tgt_mu7_l1 runs seed 574,
        a scene at which a step of 2^−7 taken as given diverges, and
-       tgt_mu8_l1 is the same scene at TGT_MU = 8. The checks are the
-       scoreboard's, with no POST step
+       tgt_mu8_l1 is the same scene at TGT_MU = 8. tgt_mu10_k10_default is
+       the default build at K = 10 and TGT_MU = 10 with seed 1654. The
+       checks are the scoreboard's, with no POST step
    * - tgt_mu8_ref20_default, tgt_mu8_ref50_default, tgt_mu8_ref80_default
      - The same scene at 20, 50 and 80 Mb/s with K = 6, TGT_MU = 8,
-       MIN_COUNT = 32 and a resync mark before every second codeword, on the
-       sampled-target channel (below) with DET_TARGET (40, 1, −34) and
-       PRE_AMP = 148. Every row as written, no group erased and SYNC_FOUND 1
-       on every track
+       MIN_COUNT = 32 and a 24-bit resync mark before every second
+       codeword, on the sampled-target channel (below) with DET_TARGET
+       (40, 1, −34) and PRE_AMP = 148. Every row as written, no group
+       erased, SYNC_FOUND 1 and RESYNC_FOUND 3 (every mark) on every track
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1283,13 +1288,20 @@ suffixes ``_s2`` and ``_s3``, which are tagged slow, except the tgt_mu
 lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
 ``@slow``), and the others run at one seed.
 
-The engine takes TGT_MU below 8 as 8 (:doc:`units/stat`). The one-lane
-tgt_mu lines pass, and tgt_mu4_default and tgt_mu6_default read one and 11
-wrong bits on one track each, which :doc:`known_issues` lists.
+The engine takes TGT_MU below max(10, K + 4) as that value
+(:doc:`units/stat`), and every tgt_mu line reads every row on the current
+tree. Three lines show that floor. On an engine that took small steps as
+given, tgt_mu4_default and tgt_mu6_default read 1 and 11 wrong bits on one
+track each, and on an engine with only the floor of 10,
+tgt_mu10_k10_default read 5 wrong bits on track 12 at TGT_MU = 10 with
+K = 10.
 
-The three ``_ref`` lines use the testbench's 16-bit resync mark. At
-K = 6 the engine's smallest step is 2^−10 with or without the K + 4 rule,
-so these lines do not exercise that rule (tgt_mu10_k10_default does).
+The three ``_ref`` lines use the 24-bit resync mark (``+resync_len=24``).
+At K = 6 the floor is 2^−10 with or without the K + 4 rule. On the engine
+that took TGT_MU = 8 as given, this scene also read every row, at the
+listed seed and at seeds 1 to 15 of every rate, and failed only the
+checker's assertion on the step. These lines therefore do not show the
+floor (tgt_mu4_default, tgt_mu6_default and tgt_mu10_k10_default do).
 
 Their sampled-target channel (``+sampled_target``) takes the place of the
 head. Every bit is a symbol at its cell centre, and the readback sums the
