@@ -1290,8 +1290,8 @@ lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
 
 The engine takes TGT_MU below max(10, K + 4) as that value
 (:doc:`units/stat`), and every tgt_mu line reads every row on the current
-tree. Three lines show that floor. On an engine that took small steps as
-given, tgt_mu4_default and tgt_mu6_default read 1 and 11 wrong bits on one
+tree. Three lines show that floor. On an engine that took TGT_MU below 8
+as 8, tgt_mu4_default and tgt_mu6_default read 1 and 11 wrong bits on one
 track each, and on an engine with only the floor of 10,
 tgt_mu10_k10_default read 5 wrong bits on track 12 at TGT_MU = 10 with
 K = 10.
