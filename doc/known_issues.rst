@@ -97,6 +97,8 @@ lock_ref80_dc_1157  Track 0 locks at bit 153
 lock_ref80_dc_1256  Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
 lock_ref80_dc_1267  Track 0 locks at bit 154
 lock_ref80_dc_1268  Track 1 locks at bit 153
+tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
+                    slip event (track 2 slips up to four bits)
 =================== ===========================================================
 
 The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
@@ -109,11 +111,34 @@ With ACQ_LEN 16 or 20 every track of the same 300 runs locked by bit 129 and
 140. Ending the coarse gear on PRE_AMP or on a measure of pull-in, rather
 than on the fixed count, is not built.
 
+``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
+3 codes rms of noise, where about 3% of the front end's words are erased for
+clipping, and no resync marks. The design's fe, itr, eq and tdet streams
+equal the model's, and with the engine's store writes given to the model
+every later stream does too, so the errors are the channel's. On track 2
+the timing loop's period drifts by 0.3 to 0.43% and the decisions fall one
+bit behind the written bits near sector bit 830 and four bits by bit 1792.
+Neither slip test reports it, because the window test sums only the
+proportional corrections and no word arrives frozen, so SYNC stays set and
+only the block parity marks some of the shifted rows. At seeds 1 to 10 of
+this scene five runs read wrong bits outside erased groups, and 11 of the 23
+rows that carry them leave with their parity passed. This is silent data
+corruption on a channel that drifts this far. With a resync mark before
+every second codeword the marks realign the track and the wrong bits fall
+from 65 to 23 (seed 1). A slip test on the integral path (the period's
+drift from its value at the sync mark) is not built.
+
 The smallest target step is the larger of 2^−10 and 2^−(K+4)
 (:doc:`units/stat`), chosen from runs of the default build at 3 codes rms of
 noise. Those runs also read wrong bits at 20 and 80 Mb/s on the loop tests'
 channel with CTX_EN off, so they separate the step from the channel's own
-errors only at 50 Mb/s.
+errors only at 50 Mb/s. On the sampled-target channel at K 6, TGT_MU 8 and
+MIN_COUNT 32 with a 24-bit resync mark before every second codeword
+(``tgt_mu8_ref*_default``), every row reads as written at 20, 50 and 80 Mb/s
+on this engine, and also on an engine that took TGT_MU 8 as given, at 16
+seeds of each rate. The wrong rows reported at that setting are therefore not
+reproduced by the testbench, and at K 6 the K + 4 part of the rule does not
+change the step.
 
 Budget lines
 ------------
@@ -328,6 +353,21 @@ Weaknesses
 * The window slip test uses back-to-back windows, so a correction split
   across two windows can be missed. The hold test counts only error words that
   arrive frozen, so no drift is counted while the detector sends no words.
+* No slip test looks at the integral path of the timing loop, so a slip
+  that comes from the period drifting is not reported
+  (``tgt_mu_ref50_l1`` above).
+* ``check_streams.py`` does not replay the statistics engine's store writes,
+  so its comparison of the bmu and later streams fails on any top-level test
+  with CTX_EN set. The tgt_mu tests therefore have no POST step and rest on
+  the scoreboard, which checks the rows against the written bits and does
+  not read the PARITY flag.
+* The testbench's count of training errors compares framing's training bit
+  with its own sequence, not with the decisions, so it cannot show a slip
+  inside the training burst. The engine keeps learning from such decisions.
+* The testbench's reference head clips the preamble at the ADC at 20 Mb/s
+  (about one sample in six). The tone search takes no block that carries
+  FREEZE, so no track of the tgt_mu test acquires there, and that test runs
+  the reference target at 20 Mb/s on the sampled-target channel only.
 * The qualifier steps forward only. Below a baud-to-sample ratio of 0.219 a
   3/4-bit step reaches the NCO's position limit.
 * The VGA law (16 codes per doubling) is an assumption of the gain chapter,
