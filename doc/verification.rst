@@ -2335,7 +2335,7 @@ TRK_SHIFT 15 instead of 12               Fails, tracks 0 and 2 at 6.2% and
 ======================================== ==================================
 
 In the ``.ci/run`` of the current tree ``make test`` passed every test but
-the two known failures (see CI stages), so every POST comparison of a
+the six known failures (see CI stages), so every POST comparison of a
 passing test found the streams, events, writer bus and segments equal to
 the model's.
 
@@ -2404,16 +2404,15 @@ when rerun on their own with the monitor as it stands. The monitor copies
 the store-write fields into variables of their widths before it prints
 them, because Verilator leaves stale upper bits in ``$signed`` of the
 hierarchical 8-bit ports. No other difference between the two simulators
-is left open. Every test of the present lists except six also ran in
-Verilator, with coverage on, in the ``make coverage`` run below. The five
-lock_ref80_dc tests that are not tagged ``@slow`` and tgt_mu10_k10_default
-have no Verilator run on record.
+is left open. Every top-level test of the present lists that is not tagged
+``@slow`` also ran in Verilator, with coverage on, in the ``make coverage``
+run below.
 
 Coverage
 ~~~~~~~~
 
 ``make coverage`` measures the shipped RTL over every top-level test that is
-not tagged ``@slow``, 160 tests in seven Verilator builds with coverage on:
+not tagged ``@slow``, 164 tests in seven Verilator builds with coverage on:
 one lane with four and with two tracks, the default eight lanes, two lanes
 (once with ``STAT_LANE`` defined), and the sweeps 1/2/14 and 2/3/8.
 ``verilator_coverage`` merges the data of every test, so a generate branch
@@ -2427,13 +2426,12 @@ it. Two shipped files are left out of the figures:
 
 ``rft_sova.v``, ``rft_servo.v`` and ``rft_rdc.v`` hold only instances and assignments and
 have no point. The three constant functions at the top of
-``rft_ram_1r1w.v`` also run only during elaboration, and they are 18 of its
-21 lines, which is why that file shows 14%. They are not excluded.
+``rft_ram_1r1w.v`` also run only during elaboration, and their 18 lines are
+the file's only points, so it shows none of them hit. They are not excluded.
 
-The figures below are those of a ``.ci/run`` whose lists held 154 of these
-tests, all but the five lock_ref80_dc tests that are not tagged ``@slow``
-and tgt_mu10_k10_default. They are per file of ``rtl/``, each point counted
-once however many instances and builds have it.
+The figures below are those of the ``.ci/run`` of CI stages (below), on the
+current tree. They are per file of ``rtl/``, each point counted once however
+many instances and builds have it.
 
 ================ ============ ======== ============ ========
 File             Lines        %        Branches     %
@@ -2466,7 +2464,7 @@ sova_pstore      126/152      82.9     46/46        100.0
 sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
-stat             301/306      98.4     92/94        97.9
+stat             303/308      98.4     94/96        97.9
 stat_solve       316/322      98.1     180/184      97.8
 stat_turn        10/10        100.0    4/4          100.0
 tdet             153/153      100.0    46/46        100.0
@@ -2492,13 +2490,14 @@ ctrl             112/113      99.1     28/28        100.0
 out              323/325      99.4     78/78        100.0
 out_status       50/50        100.0    12/12        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     5500/5585    98.5     1823/1852    98.4
+whole design     5502/5587    98.5     1825/1854    98.4
 ================ ============ ======== ============ ========
 
-In that run the 152 tests that are not known failures passed with their
+In that run the 158 tests that are not known failures passed with their
 data, and the report found 98.5% of the lines, 98.4% of the branches and
-all 190 cover bins hit. The two known failures (tgt_mu4_default and
-tgt_mu6_default) stop at their first error and leave no data.
+all 190 cover bins hit. Of the six known failures, the five lock_ref80_dc
+tests leave their data, and tgt_mu_ref50_l1 stops at its first error and
+leaves none.
 
 Besides the constant functions of ``rft_ram_1r1w.v``, the missed lines and
 branches lie mostly in the parameter store's register read-back (26 lines),
@@ -2508,7 +2507,7 @@ solver (11 lines, 6 branches) and the write formatter (4 branches). The
 annotated sources (``build/coverage/annotated/``) mark each one, and they
 have not been gone through to write tests for them.
 
-``make coverage`` took 1,362 s in that ``.ci/run`` (see CI stages), and most
+``make coverage`` took 1,111 s in that ``.ci/run`` (see CI stages), and most
 of it goes to the seven Verilator builds.
 
 CI stages
@@ -2516,27 +2515,28 @@ CI stages
 
 ``make ci`` runs six stages. The times below are those of a ``.ci/run`` of
 the current tree in a clean clone with an empty HOME, on an eight-core
-machine with no other job running, 33.3 minutes in all. It ended with exit
+machine with no other job running, 28.2 minutes in all. It ended with exit
 0.
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make lint``               31 s         Four sizes in Verilator and slang, 37
+``make lint``               20 s         Four sizes in Verilator and slang, 37
                                          testbench builds, the C header
-``make elab``               1 s          The elaboration check
-``make test``               269 s        The model's 184 tests, then 280
+``make elab``               0 s          The elaboration check
+``make test``               274 s        The model's 185 tests, then 288
                                          tests that are not tagged ``@slow``
-                                         and the two known failures
-``make coverage``           1,362 s      Seven Verilator builds with coverage,
-                                         152 top-level tests (the two known
-                                         failures left no data), 98.5% of
+                                         and the six known failures
+``make coverage``           1,111 s      Seven Verilator builds with coverage,
+                                         164 top-level tests (one known
+                                         failure left no data), 98.5% of
                                          lines and 98.4% of branches, 190 of
                                          190 bins
-``make formal``             50 s         154 proof tasks
-``make mutants``            281 s        The whole fault table, 81 rows
+``make formal``             47 s         154 proof tasks
+``make mutants``            240 s        The whole fault table, 81 rows
 =========================== ============ ====================================
 
-``make test-verilator`` (five builds, every top-level test that is not tagged
-``@slow``) runs outside CI. It took 21 minutes with ``JOBS=2`` on a machine
-that other jobs kept at a load average of about 8 to 16.
+``make test-verilator`` (seven builds, every top-level test that is not tagged
+``@slow``) runs outside CI. Its last whole run, on lists of 65 tests that
+needed five builds, took 21 minutes with ``JOBS=2`` on a machine that other
+jobs kept at a load average of about 8 to 16.
