@@ -138,6 +138,11 @@ function automatic logic [31:0] resync_word(int g);
   return ((resync_len[g] > ResyncLen) ? ResyncLongPattern : ResyncPattern) & mask;
 endfunction
 
+// RESYNC_CFG of a track: window half-width 8, its M and TOL 1, its mark length
+function automatic logic [31:0] resync_cfg_word(int g);
+  return {12'd8, 4'(resync_every[g]), 2'b0, 6'd1, 2'b0, 6'(resync_len[g])};
+endfunction
+
 // media of a data track, and its equalizer and target
 task automatic configure_track(int g);
   rft_tb_eqdesign        eq_design = new();
@@ -186,8 +191,7 @@ task automatic configure_track(int g);
   apb_write(track_addr(g, R_SYNC_PATTERN), SyncPattern);
   apb_write(track_addr(g, R_SYNC_CFG), {12'(sync_window[g]), 4'h0, 2'b0, 6'd2, 2'b0, 6'd32});
   apb_write(track_addr(g, R_RESYNC_PATTERN), resync_word(g));
-  apb_write(track_addr(g, R_RESYNC_CFG), {
-            12'd8, 4'(resync_every[g]), 2'b0, 6'd1, 2'b0, 6'(resync_len[g])});
+  apb_write(track_addr(g, R_RESYNC_CFG), resync_cfg_word(g));
   apb_write(track_addr(g, R_SECTOR_CFG), {4'h0, 12'(train_len[g]), 4'h0, 12'(codewords[g])});
   apb_write(track_addr(g, R_SECTOR_CFG2), loss_count[g]);
   // The payload has no run-length limit, so a run of equal bits at a low

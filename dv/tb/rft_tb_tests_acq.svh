@@ -297,7 +297,7 @@ task automatic test_tgt_mu();
   check(sb.bit_errors == 0, $sformatf("TGT_MU %0d: %0d bit errors", mu, sb.bit_errors));
   for (int g = 0; g < NT; g++) begin
     apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
-    apb_read_check(track_addr(g, R_RESYNC_CFG), {12'd8, 4'(every), 2'b0, 6'd1, 2'b0, 6'(mark_len)});
+    apb_read_check(track_addr(g, R_RESYNC_CFG), resync_cfg_word(g));
     if (!reference || sampled)
       apb_read_check(count_addr(g, EVT_RESYNC_FOUND), sector[g].resync_start.size());
   end
