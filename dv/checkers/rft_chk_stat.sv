@@ -1,4 +1,5 @@
-// Store writes, solver turns and job bounds, context resets, the target step and the target bypass of the statistics engine
+// Store writes, solver turns and job bounds, context resets, the target step,
+// the target bypass and the training start of the statistics engine
 module rft_chk_stat #(
     parameter int TRACKS_PER_LANE = 4,
     parameter int NUM_CTX = 16
@@ -6,6 +7,15 @@ module rft_chk_stat #(
     input logic                               clk,
     input logic                               rst_n,
     input logic [                        1:0] eq_track,
+    input logic                               frm_valid,
+    input logic [                        1:0] frm_track,
+    input logic                               frm_train,
+    input logic                               frm_hold,
+    input logic [        TRACKS_PER_LANE-1:0] stat_enable,
+    input logic                               stat_write_p5,
+    input logic [                        1:0] stat_track_p5,
+    input logic [     TRACKS_PER_LANE*24-1:0] stat_acc1,
+    input logic [     TRACKS_PER_LANE*24-1:0] stat_acc2,
     input logic                               stat_ps_we,
     input logic [                        1:0] stat_ps_track,
     input logic                               stat_singular,
@@ -32,6 +42,9 @@ module rft_chk_stat #(
   localparam int REFRESH_BOUND = 920;
   localparam int MU_STABLE = 10;
   localparam int MU_OVER_K = 4;
+  localparam int FILL_FULL = 4;
+  localparam int WRITE_DELAY = 5;
+  localparam int LMS_DELAY = 3;
 
   // The target step is 2^-10 or smaller, and 2^-(K+4) or smaller for the
   // track's forgetting exponent K, so that the context means follow the
@@ -189,6 +202,47 @@ module rft_chk_stat #(
 
     a_refresh_bound :
     assert property (@(posedge clk) disable iff (!rst_n) chk_refresh_age < REFRESH_BOUND);
+
+    // The checker's own fill count of the track, from zero at ENABLE low or a
+    // context reset. Only a training word that is not flywheeled takes it
+    // off zero, and a word adapts only when it found the count at four.
+    int unsigned chk_fill;
+    logic [WRITE_DELAY:1] chk_full_past;
+    logic chk_tgt_en_past;
+    logic [47:0] chk_acc_past;
+    wire chk_word = frm_valid && frm_track == trk && stat_enable[trk];
+    wire [47:0] chk_acc = {stat_acc2[trk*24+:24], stat_acc1[trk*24+:24]};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) chk_fill <= 0;
+      else if (!stat_enable[trk] || lregs_ctx_reset[trk]) chk_fill <= 0;
+      else if (chk_word && chk_fill < FILL_FULL && (chk_fill != 0 || (frm_train && !frm_hold)))
+        chk_fill <= chk_fill + 1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_full_past <= '0;
+        chk_tgt_en_past <= 1'b0;
+        chk_acc_past <= '0;
+      end else begin
+        chk_full_past <= {chk_full_past[WRITE_DELAY-1:1], chk_fill == FILL_FULL};
+        chk_tgt_en_past <= stat_tgt_en[trk];
+        chk_acc_past <= chk_acc;
+      end
+    end
+
+    // a word in t writes its context in t+5, and its target step shows in t+3
+    a_ctx_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stat_write_p5 && stat_track_p5 == trk |-> chk_full_past[WRITE_DELAY]);
+    a_target_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_tgt_en_past && chk_acc != chk_acc_past |-> chk_full_past[LMS_DELAY]);
+
+    c_word_unarmed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        chk_word && chk_fill == 0 && !frm_train ##1 chk_fill == 0);
   end
 
   c_refresh_write :

@@ -272,6 +272,9 @@ module rft_stat #(
   wire stat_bit_p0 = frm_train ? frm_train_bit : frm_bit;
   wire stat_freeze_p0 = frm_flags[FLAG_FREEZE];
   wire stat_word_p0 = frm_valid && track_bit(stat_enable, frm_track);
+  wire stat_arm_p0 = frm_train && !frm_hold;
+  wire stat_fill_step_p0 = stat_word_p0 && (stat_fill_p0 != FILL_FULL) &&
+      ((stat_fill_p0 != {FILL_W{1'b0}}) || stat_arm_p0);
   wire stat_adapt_p0 = stat_word_p0 && (stat_fill_p0 == FILL_FULL) && !stat_freeze_p0 &&
       (stat_frz_p0 == 2'b00) && !track_bit(
       stat_hold, frm_track
@@ -308,12 +311,20 @@ module rft_stat #(
         if (!stat_enable[trk]) begin
           stat_hist_bits[trk*HIST_BITS+:HIST_BITS] <= {HIST_BITS{1'b0}};
           stat_hist_frz[trk*2+:2] <= 2'b00;
-          stat_hist_fill[trk*FILL_W+:FILL_W] <= {FILL_W{1'b0}};
         end else if (stat_word_p0 && (frm_track == trk[SLOT_W-1:0])) begin
           stat_hist_bits[trk*HIST_BITS+:HIST_BITS] <= {stat_bits_p0[1:0], stat_bit_p0};
           stat_hist_frz[trk*2+:2] <= {stat_frz_p0[0], stat_freeze_p0};
-          if (stat_fill_p0 != FILL_FULL) stat_hist_fill[trk*FILL_W+:FILL_W] <= stat_fill_p0 + 1'b1;
         end
+
+        // The fill count starts only at a training word that is not
+        // flywheeled. Words of the lead-in, preamble and sync mark carry
+        // detected bits, and contexts solved from them would bias the
+        // detector before the burst.
+        if (!stat_enable[trk] || lregs_ctx_reset[trk])
+          stat_hist_fill[trk*FILL_W+:FILL_W] <= {FILL_W{1'b0}};
+        else if (stat_fill_step_p0 && (frm_track == trk[SLOT_W-1:0]))
+          stat_hist_fill[trk*FILL_W+:FILL_W] <= stat_fill_p0 + 1'b1;
+
         if (!stat_tgt_en[trk]) stat_bitcnt[trk*BITCNT_W+:BITCNT_W] <= {BITCNT_W{1'b0}};
         else if (stat_word_p0 && (frm_track == trk[SLOT_W-1:0]))
           stat_bitcnt[trk*BITCNT_W+:BITCNT_W] <= stat_bitcnt_p0 + 1'b1;
