@@ -248,6 +248,8 @@ TRK_CTRL.CTX_RESET  Pulse in cycle S + 2             The track's 16 detector con
                                                      branch constants return to their
                                                      Euclidean-equivalent values, and the
                                                      statistics engine forgets their counts
+                                                     and adapts the track again only from
+                                                     its next training burst
 TRK_CTRL.SECTOR_ARM Pulse in cycle S + 2             The framing unit restarts the sync
                                                      search. With WRITE_EN set, the writer
                                                      abandons any sector in progress and starts
@@ -653,6 +655,9 @@ a_k·T0 + a_k−1·T1 + a_k−2·T2.
 zero, so the detector runs on register-loaded parameters until software
 enables the engine. K below 4 is taken as 4 and K above 10 as 10. TGT_MU
 below the larger of 10 and K + 4 (with K as taken) is taken as that value.
+After ENABLE rises or a context reset, the engine adapts a track's target and
+contexts from the fifth word of its next training burst on, and never from
+the words in front of the burst.
 
 ====== ============== ===================================================
 Bits   Field          Meaning

@@ -106,10 +106,19 @@ such a decision adapts nothing, because a position that is one bit off would
 teach every context the wrong bits.
 
 Each track keeps a short history: the bits a_k−1 to a_k−3, the residuals
-r_k−1 and r_k−2, the FREEZE flags of y_k−1 and y_k−2 and a fill count of up to
-four decisions. The history is cleared while TRK_CTRL.ENABLE is low and
-advances on every valid word, adapted or not. Bits are taken as a = +1 for 1
-and −1 for 0.
+r_k−1 and r_k−2 and the FREEZE flags of y_k−1 and y_k−2. The history is
+cleared while TRK_CTRL.ENABLE is low and advances on every valid word, adapted
+or not. Bits are taken as a = +1 for 1 and −1 for 0.
+
+Next to the history each track has a fill count of up to four words. It leaves
+zero only on a training word, a valid word with ``frm_train`` high and
+``frm_hold`` low, and from then on every valid word of the track advances it.
+While it is zero, any other word leaves it at zero. The count is cleared while
+ENABLE is low and by the track's context reset, and a clear wins over an
+advance in the same cycle. We start the count only in a training burst because
+the words in front of it (the lead-in, the preamble and the sync mark) carry
+detected bits. Contexts solved from their statistics would bias the detector
+before the burst and through the sync mark.
 
 For a valid word the engine forms, with the track's committed target
 (T0, T1, T2),
@@ -126,12 +135,17 @@ context c set the parameters of the detector's context c.
 A word adapts (updates the target and its context) only when all of these
 hold:
 
-* the track's fill count, which counts the valid words of the run before
-  this one, is four, so the fifth valid word of a run is the first that
-  adapts and every value above (r_k−2 uses a_k−4) comes from decisions of
-  the current run,
+* the track's fill count is four, so after ENABLE rises or a context reset
+  the fifth word of a training burst is the first that adapts, and every
+  value above (r_k−2 uses a_k−4) comes from known training bits,
 * none of y_k, y_k−1 and y_k−2 carries FREEZE,
 * TRK_CTRL.ADAPT_HOLD and ``frm_hold`` are low.
+
+A track whose training positions are all flywheeled never starts its count,
+so it adapts nothing in that sector. The same holds for a track that joins
+at a resync mark without having seen its training burst. Once the count is
+full the track keeps adapting, on detected bits after the burst and through
+later sectors, until ENABLE falls or a context reset clears the count.
 
 Target adaptation
 -----------------
@@ -148,13 +162,15 @@ TGT_EN high an adapting word does
    A1 = sat(A1 + a_k-1 * r_k * 2^(16 - TGT_MU))
    A2 = sat(A2 + a_k-2 * r_k * 2^(16 - TGT_MU))
 
-The bit counter counts every valid word of the track modulo 256. On the word
-that wraps it to zero, after that word's own update, the engine rounds
-C_i = floor((A_i + 2^15) / 2^16), clipped to −128 to 127, and if (C1, C2)
-differs from the committed pair it commits the new pair. The next word of the
-track already uses it. ``stat_target`` of the track is then {0, C2, C1, T0}
-in the DET_TARGET layout. A new target is therefore committed at most once
-every 256 bits of the track.
+The bit counter counts every valid word of the track modulo 256, whether the
+track adapts yet or not. On the word that wraps it to zero, after that word's
+own update, the engine rounds C_i = floor((A_i + 2^15) / 2^16), clipped to
+−128 to 127, and if (C1, C2) differs from the committed pair it commits the
+new pair. The next word of the track already uses it. Before the first
+adapting word the accumulators still hold DET_TARGET, so such a wrap commits
+nothing. ``stat_target`` of the track is then {0, C2, C1, T0} in the
+DET_TARGET layout. A new target is therefore committed at most once every 256
+bits of the track.
 
 Because every adapting word of a commit interval sees the same committed
 target, the interval moves A_i by about 256·2^−TGT_MU times the target's
@@ -239,7 +255,7 @@ For a word at the engine input in cycle t the update runs in six stages.
 ===== ===============================================================
 Cycle Work
 ===== ===============================================================
-t     Bits, context, s_k. The track's bit and flag history advances
+t     Bits, context, s_k. The track's history and fill count advance
 t+1   r_k. The track's residual history advances. Target accumulators
       are updated from t+2 and a target commit shows from t+4
 t+2   Six products and the pre-scaled samples, memory and used flag read
@@ -585,23 +601,27 @@ Context reset
 
 A CTX_RESET pulse of a track clears the used flags of its 16 contexts in the
 pulse's cycle, which empties them. It also empties the track's pending
-register, stops a running refresh and drops the track's updates in flight
-and its solver job, which then writes nothing from the pulse's cycle on. The other tracks run on. The store loads the
+register, stops a running refresh and drops the track's updates in flight and
+its solver job, which then writes nothing from the pulse's cycle on. The other
+tracks run on. The pulse clears the track's fill count as well, so the track
+learns again only from its next training burst. A word in the pulse's cycle
+still finds the count as it was, and when the count was full it steps the
+target, although its context update is dropped. The store loads the
 Euclidean-equivalent parameters within one frame (:doc:`sova`), with ADD =
 ADD_E of the track's DET_CFG, so the track's contexts keep them until each is
 solved again after MIN_COUNT new updates. For the usual weight of 1/4 an
-unsolved context carries ADD = 111, and a solved context of the same
-variance (σ² = 64) gets 111 from the solver as well. The store's target input is ``stat_target``, so with TGT_EN high the
-branch constants of the load use the committed target, not the DET_TARGET
-register. The target is not reset.
+unsolved context carries ADD = 111, and a solved context of the same variance
+(σ² = 64) gets 111 from the solver as well. The store's target input is
+``stat_target``, so with TGT_EN high the branch constants of the load use the
+committed target, not the DET_TARGET register. The target is not reset.
 
 Freeze and hold
 ---------------
 
 Any FREEZE flag in the three-sample vector stops the word's target and
 context update, as do ADAPT_HOLD and ``frm_hold``. The word still advances
-the track's history and its bit counter, so the window of a frozen sample
-ends by itself two words later.
+the track's history, its fill count once started and its bit counter, so the
+window of a frozen sample ends by itself two words later.
 
 Isolation
 ---------
@@ -705,7 +725,11 @@ runs, that a solve writes or raises EVT_SINGULAR exactly 24 cycles after its
 start unless a context reset drops it, that a context reset clears the used
 flags of its track in the next cycle, and that ``stat_target`` equals
 DET_TARGET while TGT_EN is low. It also asserts that the target step in use
-is never above 2^−8.
+is never above 2^−10 nor above 2^−(K+4). The checker keeps its own fill count
+of each track from the decision words, ENABLE and the context resets by the
+rule under Decision words, and asserts that a context write (cycle t + 5 of
+its word) and a change of the track's target accumulators (seen in cycle
+t + 3) come only from a word that found that count at four.
 
 The proof job ``stat_solve`` (make formal) has two tasks. The turn task
 takes the solver's turn counter alone, with ``eq_track`` advancing by one
