@@ -196,11 +196,19 @@ def test_add_euclid_follows_the_weight():
     assert entry["add"] == 111 and entry["weight"] == 0x58
 
 
-def words_of(bits, y, start=100, step=4, **flags):
-    train = flags.get("train", 0)
-    hold = flags.get("hold", 0)
-    return [(start + step * i, 0, int(b), int(v), 0, train, int(b), hold)
-            for i, (b, v) in enumerate(zip(bits, y))]
+def words_of(bits, y, start=100, step=4, train=0, hold=0):
+    """Engine words of slot 0, one every step cycles. train and hold are one
+    flag for every word or one per word, and a training word's known bit is
+    its detected bit."""
+    train = np.broadcast_to(train, len(bits))
+    hold = np.broadcast_to(hold, len(bits))
+    return [(start + step * i, 0, int(b), int(v), 0, int(t), int(b), int(h))
+            for i, (b, v, t, h) in enumerate(zip(bits, y, train, hold))]
+
+
+def first_words(count, total):
+    """Flags that are high on the first count words of total."""
+    return np.arange(total) < count
 
 
 def test_target_commits_once_per_256_words():
@@ -210,8 +218,8 @@ def test_target_commits_once_per_256_words():
     # the channel has T1 = 20, so the LMS moves T1 up from 12, a quarter of the
     # way in each interval at TGT_MU 10, and both commits change the target
     y = np.clip(40 * a + 20 * np.roll(a, 1) - 8 * np.roll(a, 2), -128, 127)
-    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, k=6, mu=10)), 0, words_of(bits, y),
-                              [], 100 + 4 * 600)
+    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, k=6, mu=10)), 0,
+                              words_of(bits, y, train=first_words(32, 600)), [], 100 + 4 * 600)
     commit_words = [(cycle - stat.COMMIT_DELAY - 100) // 4 for cycle, _ in model.commits]
     assert commit_words == [255, 511]
     assert model.commits[0][1][1] > TARGET[1]
@@ -231,9 +239,111 @@ def test_held_words_teach_nothing_and_training_uses_the_known_bits():
     held, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y, hold=1), [], 2000)
     assert held.updates == 0 and not held.writes
     trained, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y, train=1), [], 2000)
-    plain, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y), [], 2000)
+    # one training word arms the track, and the detected bits follow it
+    plain, _ = stat.run_track(registers(cfg()), 0, words_of(bits, y, train=first_words(1, 400)),
+                              [], 2000)
     assert trained.updates == plain.updates == 400 - stat.FILL_FULL
     assert np.allclose(trained.mean, plain.mean)
+
+
+def test_words_before_the_first_training_word_teach_nothing():
+    # 600 words of lead-in at MIN_COUNT 2, which would solve every context
+    # if they counted, then 64 training words and data
+    rng = np.random.default_rng(6)
+    bits = rng.integers(0, 2, 1000)
+    y = rng.integers(-60, 60, 1000)
+    settings = cfg(ctx_en=1, tgt_en=1, k=6, mu=10, min_count=2)
+    index = np.arange(1000)
+    train = (index >= 600) & (index < 664)
+    lead_in, _ = stat.run_track(registers(settings), 0, words_of(bits, y), [], 5000)
+    assert lead_in.adapting == lead_in.updates == 0
+    assert not lead_in.arms and not lead_in.writes and not lead_in.commits
+    model, _ = stat.run_track(registers(settings), 0, words_of(bits, y, train=train), [], 5000)
+    assert model.arms == [100 + 4 * 600]
+    # the fifth training word is the first that adapts
+    assert model.adapting == model.updates == 1000 - 600 - stat.FILL_FULL
+    assert model.writes
+
+    # held training words never arm the track
+    held, _ = stat.run_track(registers(settings), 0, words_of(bits, y, train=train, hold=train),
+                             [], 5000)
+    assert held.adapting == 0 and not held.arms and not held.writes and not held.commits
+    # with the first two held, the count starts at the third
+    late, _ = stat.run_track(registers(settings), 0,
+                             words_of(bits, y, train=train, hold=train & (index < 602)), [], 5000)
+    assert late.arms == [100 + 4 * 602] and late.adapting == 1000 - 602 - stat.FILL_FULL
+
+
+def test_context_reset_and_enable_low_disarm_until_the_next_training_word():
+    rng = np.random.default_rng(7)
+    bits = rng.integers(0, 2, 1000)
+    y = rng.integers(-60, 60, 1000)
+    settings = cfg(ctx_en=1, tgt_en=1, k=6, mu=10, min_count=2)
+    index = np.arange(1000)
+    words = words_of(bits, y, train=(index < 64) | ((index >= 600) & (index < 632)))
+
+    def run(writes):
+        track = registers(settings)
+        for cycle, value in writes:
+            track.write(cycle, regmap.TRK_CTRL, value)
+        return stat.run_track(track, 0, words, [], 5000)[0]
+
+    reset = 1 | 1 << regmap.CTRL_CTX_RESET
+    # a context reset between words 300 and 301: words 4 to 300 adapt, then
+    # none until the second burst, whose fifth word (604) adapts again
+    between = run([(100 + 4 * 300 + 2, reset)])
+    assert between.arms == [100, 100 + 4 * 600]
+    assert between.adapting == (301 - 4) + (1000 - 604)
+    # ENABLE low between the same words does the same
+    enable = run([(100 + 4 * 300 + 1, 0), (100 + 4 * 300 + 2, 1)])
+    assert enable.arms == between.arms and enable.adapting == between.adapting
+    # A reset in the cycle of word 600 lets that word adapt with the count it
+    # finds, and its clear wins over the word's own advance, so word 601 arms.
+    same = run([(100 + 4 * 600, reset)])
+    assert same.arms == [100, 100 + 4 * 601]
+    assert same.adapting == (601 - 4) + (1000 - 605)
+
+
+def test_unit_model_arms_and_adapts_on_the_same_words():
+    """The unit testbench's model is a second implementation of the rule, so
+    on the same words and context resets both must arm at the same words and
+    adapt the same number of them."""
+    import sys
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "stat"))
+    import stat_model
+
+    rng = np.random.default_rng(8)
+    total = 1500
+    bits = rng.integers(0, 2, total)
+    y = rng.integers(-60, 60, total)
+    index = np.arange(total)
+    train = ((index >= 200) & (index < 260)) | ((index >= 900) & (index < 910))
+    hold = (index >= 200) & (index < 203) | (rng.random(total) < 0.02)
+    words = words_of(bits, y, train=train, hold=hold)
+    # a reset between words, and one in the cycle of training word 903
+    resets = [100 + 4 * 500 + 1, 100 + 4 * 903]
+    settings = cfg(ctx_en=1, tgt_en=1, k=6, mu=10, min_count=2)
+    track = registers(settings)
+    for cycle in resets:
+        track.write(cycle, regmap.TRK_CTRL, 1 | 1 << regmap.CTRL_CTX_RESET)
+    reference, _ = stat.run_track(track, 0, words, [], 100 + 4 * total + 200)
+
+    end = 100 + 4 * total
+    stim, pulses = [0] * end, [0] * end
+    for cycle, _, bit, value, _, known, _, held in words:
+        stim[cycle] = (1 | bit << stat_model.W_BIT | known << stat_model.W_TRAIN
+                       | bit << stat_model.W_TRAIN_BIT | held << stat_model.W_HOLD | (value & 0xFF) << 8)
+    for cycle in resets:
+        pulses[cycle] = 1
+    target = sum((value & 0xFF) << (8 * i) for i, value in enumerate(TARGET))
+    unit = stat_model.Engine([stat_model.Config(1, target, settings, 0x582)], stim, pulses, 1).run(end)
+    assert [cycle for cycle, _ in unit.arms] == reference.arms == [100 + 4 * word for word in (203, 900, 904)]
+    assert len(unit.adapting) == reference.adapting > 0
+    # The reference model lets a context reset's clear of the counts undo
+    # the updates in flight, where the unit model drops them, so the
+    # contexts' counts are compared.
+    assert unit.state[0].counts == [int(count) for count in reference.count]
+    assert sum(unit.state[0].counts) > 0
 
 
 def test_euclidean_store_gives_the_euclidean_decisions():

@@ -405,6 +405,7 @@ class StatTrack:
         self.updates = 0
         self.adapting = 0
         self.lost_pending = 0
+        self.arms = []
         self.block_reset(first_release)
 
     # state
@@ -414,6 +415,7 @@ class StatTrack:
         self.residuals = [0, 0]
         self.freezes = [False, False]
         self.fill = 0
+        self.fill_clear_at = None
         self.acc = None
         self.committed = None
         self.counter = 0
@@ -462,6 +464,10 @@ class StatTrack:
             self.residuals = [0, 0]
             self.freezes = [False, False]
             self.fill = 0
+        # a context reset before this word has cleared the fill count
+        if self.fill_clear_at is not None and self.fill_clear_at < cycle:
+            self.fill = 0
+            self.fill_clear_at = None
         cfg = stat_config(self.value(regmap.STAT_CFG, cycle))
         ctrl = self.value(regmap.TRK_CTRL, cycle)
         det_target = target_of(self.value(regmap.DET_TARGET, cycle))
@@ -521,7 +527,15 @@ class StatTrack:
                     mean, second = self.mean[context].copy(), self.second[context].copy()
                 schedule(cycle + PENDING_DELAY, 3, "pending", (self.epoch, context, mean, second))
 
-        self.fill = min(FILL_FULL, self.fill + 1)
+        # The count starts at a training word that is not held. A context
+        # reset in this word's cycle clears it after the word has used it.
+        if self.fill_clear_at == cycle:
+            self.fill = 0
+            self.fill_clear_at = None
+        elif self.fill > 0 or (train and not hold):
+            if self.fill == 0:
+                self.arms.append(cycle)
+            self.fill = min(FILL_FULL, self.fill + 1)
         self.bits = [a_k, a1, a2]
         self.residuals = [r_k, self.residuals[0]]
         self.freezes = [freeze, self.freezes[0]]
@@ -619,6 +633,7 @@ class StatTrack:
         self.refresh_left = 0
         self.epoch += 1
         self.ctx_reset_at = cycle
+        self.fill_clear_at = cycle
         # the store takes the engine's committed target, which is what the
         # detector sees in place of DET_TARGET
         det_cfg = self.value(regmap.DET_CFG, cycle)

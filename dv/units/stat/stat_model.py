@@ -136,6 +136,7 @@ class TrackState:
     bits: list = field(default_factory=lambda: [0, 0, 0])
     freeze: list = field(default_factory=lambda: [0, 0])
     fill: int = 0
+    cleared: int = None
     res: list = field(default_factory=lambda: [0, 0])
     bitcnt: int = 0
     acc: list = field(default_factory=lambda: [0, 0])
@@ -330,6 +331,9 @@ class Engine:
         self.results = []
         self.targets = []
         self.effects = {}
+        # cycles of the words that armed a track, and of the words that adapted
+        self.arms = []
+        self.adapting = []
 
     def later(self, cycle, order, action):
         self.effects.setdefault(cycle, []).append((order, action))
@@ -350,7 +354,8 @@ class Engine:
         cfg, st = self.cfg[trk], self.state[trk]
         if not cfg.enable:
             return
-        bit = (data >> W_TRAIN_BIT & 1) if (data >> W_TRAIN & 1) else (data >> W_BIT & 1)
+        train = data >> W_TRAIN & 1
+        bit = (data >> W_TRAIN_BIT & 1) if train else (data >> W_BIT & 1)
         freeze = data >> W_FREEZE & 1
         hold = data >> W_HOLD & 1
         y = signed(data >> 8, 8)
@@ -360,12 +365,25 @@ class Engine:
         r = clip(y - s_k, -127, 127)
         ctx = bit << 3 | a1 << 2 | a2 << 1 | a3
         r1, r2 = st.res
+        if st.cleared is not None and st.cleared < cycle:
+            st.fill = 0
+            st.cleared = None
         adapt = st.fill == 4 and not (freeze or st.freeze[0] or st.freeze[1]) and not cfg.hold and not hold
         wrap = cfg.tgt_en and st.bitcnt == 255
 
         st.bits = [bit, a1, a2]
         st.freeze = [freeze, st.freeze[0]]
-        st.fill = min(st.fill + 1, 4)
+        # fill count: armed by a training word that is not held, and cleared
+        # by a context reset, which wins over the advance of its own cycle
+        if st.cleared == cycle:
+            st.fill = 0
+            st.cleared = None
+        elif st.fill or (train and not hold):
+            if not st.fill:
+                self.arms.append((cycle, trk))
+            st.fill = min(st.fill + 1, 4)
+        if adapt:
+            self.adapting.append((cycle, trk))
         st.res = [r, r1]
         if cfg.tgt_en:
             st.bitcnt = (st.bitcnt + 1) & 255
@@ -530,6 +548,7 @@ class Engine:
             for trk in range(self.tracks):
                 if cycle < len(self.resets) and self.resets[cycle] >> trk & 1:
                     self.state[trk].counts = [0] * NUM_CTX
+                    self.state[trk].cleared = cycle
                     self.later(cycle + 1, 9, ("pending_clear", trk))
                     self.later(cycle + 1, 9, ("refresh_step", trk, 0))
                     hit = cycle + 1 + (trk - (cycle + 1)) % FRAME
