@@ -47,7 +47,17 @@ MINIMUM = {
     "target_low_mu": {"W": 5000, "J": 200, "P": 200, "T": 4, "refresh": 32},
     "target_low_mu_k8": {"W": 5000, "J": 200, "P": 200, "T": 16, "T_per_track": 4, "refresh": 32},
     "target_low_mu_k10": {"W": 5000, "J": 200, "P": 200, "T": 16, "T_per_track": 3, "refresh": 32},
+    "pretrain": {"W": 5000, "J": 200, "P": 200, "T": 8, "refresh": 32, "unarmed": 15000, "rearmed": 2},
 }
+
+# the track of stat_pretrain whose training words are all held
+NEVER_ARMED = 3
+# cycles from a word to its memory write, and from a wrap word to its commit
+UPDATE_WRITE = 5
+COMMIT_SHOW = 4
+# words of a track from the one that arms it to the first that may adapt
+FILL_WORDS = 5
+TARGET_PERIOD = 256
 
 # Target of the drifted channel of stat_pre.py, (A*g1, A*g2) = (16, 3.2), and
 # how far the last commit of each track may lie from it
@@ -115,6 +125,67 @@ def check_solve(solved, written):
         if abs(got - want) > TB_TOL:
             reasons.append(f"{name} {got} for {want:.2f}")
     return reasons
+
+
+def unarmed_problems(model, configs, stim, resets, records, tracks):
+    """Records of the RTL in a track's unarmed spans, found from the model's
+    arming points and the stimulus alone.
+
+    A span starts at cycle 0 and at each context reset of the track, and ends
+    at the fifth word from the model's next arming word, the first that may
+    adapt. No memory write may come from a word of a span and no solve may
+    start in it. No target commit may show in it either, except, after a
+    reset, at the wrap within the track's next 256 words, which can still
+    commit the moves of the words before the reset. Returns (problems,
+    words in spans, spans after a reset that a new burst ended).
+    """
+    problems = []
+    unarmed = rearmed = 0
+    for trk in range(tracks):
+        if not configs[trk].enable:
+            continue
+        word_cycles = [cycle for cycle, word in enumerate(stim) if word & 1 and word >> 1 & 3 == trk]
+        arms = sorted(cycle for cycle, track in model.arms if track == trk)
+        starts = [0] + [cycle for cycle, mask in enumerate(resets) if mask >> trk & 1]
+        spans = []
+        for index, start in enumerate(starts):
+            stop = starts[index + 1] if index + 1 < len(starts) else math.inf
+            ready = stop
+            arm = next((cycle for cycle in arms if start <= cycle < stop), None)
+            if arm is not None:
+                later = [cycle for cycle in word_cycles if cycle >= arm]
+                if len(later) >= FILL_WORDS and later[FILL_WORDS - 1] < stop:
+                    ready = later[FILL_WORDS - 1]
+                    if index > 0:
+                        rearmed += 1
+            settled = -1
+            if index > 0:
+                after = [cycle for cycle in word_cycles if cycle >= start]
+                settled = after[TARGET_PERIOD - 1] + COMMIT_SHOW if len(after) >= TARGET_PERIOD else math.inf
+            spans.append((start, ready, settled))
+            unarmed += sum(1 for cycle in word_cycles if start <= cycle < ready)
+
+        def span_of(cycle):
+            return max((span for span in spans if span[0] <= cycle), default=spans[0])
+
+        for cycle, track, ctx, _, _ in records["W"]:
+            start, ready, _ = span_of(cycle)
+            if track == trk and cycle - UPDATE_WRITE < ready:
+                problems.append(f"track {trk}: memory write of context {ctx} in cycle {cycle}, from a word "
+                                f"before the track may adapt again in cycle {ready} (span from {start})")
+        for cycle, track, kind, ctx, _ in records["J"]:
+            start, ready, _ = span_of(cycle)
+            if track == trk and kind == 0 and cycle < ready + UPDATE_WRITE + 1:
+                problems.append(f"track {trk}: solve of context {ctx} starts in cycle {cycle}, before any "
+                                f"update of the span from {start}")
+        for cycle, track, value in records["T"]:
+            if track != trk or cycle == 0:
+                continue
+            start, ready, settled = span_of(cycle - COMMIT_SHOW)
+            if settled < cycle < ready + COMMIT_SHOW:
+                problems.append(f"track {trk}: target {value:06x} committed in cycle {cycle}, while the track "
+                                f"adapts nothing (span from {start})")
+    return problems, unarmed, rearmed
 
 
 def compare(folder):
@@ -239,8 +310,14 @@ def compare(folder):
     if got_targets != want_targets:
         errors.append(f"target commits: model {want_targets[:3]}.., RTL {got_targets[:3]}..")
 
+    # nothing learnt before a track is armed, from the model's arming points
+    problems, unarmed, rearmed = unarmed_problems(model, configs, stim, resets, records, tracks)
+    errors += problems
+
     counts = {key: len(value) for key, value in records.items()}
     counts["refresh"] = refreshes
+    counts["unarmed"] = unarmed
+    counts["rearmed"] = rearmed
     # a track without commits would leave its step unchecked
     counts["T_per_track"] = min(sum(1 for _, track, _ in got_targets if track == trk) for trk in range(tracks))
     counts["clipped_fit"] = clipped_fit
@@ -270,12 +347,18 @@ def compare(folder):
             taps = (signed8(last[-1] >> 8), signed8(last[-1] >> 16)) if last else None
             if taps is None or any(abs(tap - want) > DRIFT_TOL for tap, want in zip(taps, DRIFT_TAPS)):
                 errors.append(f"track {trk}: last committed taps {taps}, the channel's are {DRIFT_TAPS}")
+    if scenario == "pretrain" and tracks > NEVER_ARMED:
+        if any(track == NEVER_ARMED for _, track in model.arms):
+            errors.append(f"track {NEVER_ARMED} armed in the model, though all its training words are held")
+        if any(rec[1] == NEVER_ARMED for key in "WJPE" for rec in records[key]):
+            errors.append(f"track {NEVER_ARMED} never armed, yet the RTL updated or solved it")
     summary = (f"{scenario}: {counts['W']} updates, {counts['J']} solver starts, {solves} solves, "
                f"{singulars} singular ({clipped_fit} with a clipped numerator and taps that fit), "
                f"{widened} written with a numerator exponent above 0, {exact_checked} against the integer solve, "
                f"{refreshes} refreshes, {len(want_targets)} target commits, "
                f"register commits at a refresh: {counts['race_moved']} moved, {counts['race_kept']} kept, "
-               f"{counts['race_after']} after")
+               f"{counts['race_after']} after, {unarmed} words while unarmed with {len(problems)} records in "
+               f"their spans, {rearmed} tracks armed again after a reset")
     return summary, errors
 
 

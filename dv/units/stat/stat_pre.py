@@ -63,21 +63,48 @@ class Channel:
         return max(-128, min(127, round(clean + noise)))
 
 
+# Words of a track before its first training word adapt nothing, so every
+# scenario starts each track with a training burst. The decision-directed
+# scenarios take a short one.
+SHORT_TRAIN = 32
+
+# Per-track word plans of stat_pretrain, in words. After the plan a track
+# carries data. A reset step puts a context reset between the track's words
+# ("reset") or in the cycle of its next word ("reset_here").
+PRETRAIN_PLAN = (
+    # lead-in silence and a preamble tone, then a burst whose first words are held
+    (("silence", 300), ("tone", 700), ("train_held", 6), ("train", 250)),
+    # a reset in the cycle of a data word, then a burst of only two words
+    (("lead", 1500), ("train", 256), ("data", 2500), ("reset_here", 0), ("data", 1500), ("train", 2)),
+    # a reset between words, a later burst with a reset in the cycle of its
+    # third word, and a last reset with no burst after it
+    (("lead", 1000), ("train", 256), ("data", 2000), ("reset", 0), ("data", 800), ("train", 2),
+     ("reset_here", 0), ("train", 126), ("data", 2500), ("reset", 0)),
+    # every training word held, so the track never arms
+    (("lead", 1200), ("train_held", 256), ("data", 3000), ("train_held", 256)),
+)
+TONE = (1, 1, 0, 0)
+SILENCE_SIGMA = 1.5
+
 SCENARIOS = {
     # name: cycles, per-track settings
     "empty_start": dict(cycles=6000, k=10, mu=10, min_count=4, train=256, ctx=True, tgt=False),
-    "forget_k4": dict(cycles=24000, k=4, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01, hold=0.01),
-    "forget_k10": dict(cycles=24000, k=10, mu=10, min_count=8, train=0, ctx=True, tgt=False, freeze=0.01,
+    "forget_k4": dict(cycles=24000, k=4, mu=10, min_count=8, train=SHORT_TRAIN, ctx=True, tgt=False, freeze=0.01,
+                      hold=0.01),
+    "forget_k10": dict(cycles=24000, k=10, mu=10, min_count=8, train=SHORT_TRAIN, ctx=True, tgt=False, freeze=0.01,
                        disabled=(3,)),
-    "singular": dict(cycles=4000, k=6, mu=10, min_count=4, train=0, ctx=True, tgt=False, quiet=(0, 1)),
-    "solve": dict(cycles=32000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, small=True),
+    "singular": dict(cycles=4000, k=6, mu=10, min_count=4, train=SHORT_TRAIN, ctx=True, tgt=False, quiet=(0, 1)),
+    "solve": dict(cycles=32000, k=6, mu=10, min_count=16, train=SHORT_TRAIN, ctx=True, tgt=False, small=True),
     "target": dict(cycles=40000, k=6, mu=9, min_count=8, train=256, ctx=True, tgt=True, drift=True),
-    "ctx_reset": dict(cycles=20000, k=6, mu=10, min_count=8, train=0, ctx=True, tgt=False, resets=True),
+    # a reset track learns again from a burst right after the reset
+    "ctx_reset": dict(cycles=20000, k=6, mu=10, min_count=8, train=SHORT_TRAIN, retrain=SHORT_TRAIN, ctx=True,
+                      tgt=False, resets=True),
     # scaled numerators that need an exponent above 0 for taps that fit, with
     # prediction gains up to about 120 and up to about 20
-    "clip": dict(cycles=24000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, ar=(1.8, -0.9)),
-    "clip_mild": dict(cycles=24000, k=6, mu=10, min_count=16, train=0, ctx=True, tgt=False, ar=(1.4, -0.6)),
-    "off": dict(cycles=4000, k=6, mu=10, min_count=8, train=0, ctx=False, tgt=False),
+    "clip": dict(cycles=24000, k=6, mu=10, min_count=16, train=SHORT_TRAIN, ctx=True, tgt=False, ar=(1.8, -0.9)),
+    "clip_mild": dict(cycles=24000, k=6, mu=10, min_count=16, train=SHORT_TRAIN, ctx=True, tgt=False,
+                      ar=(1.4, -0.6)),
+    "off": dict(cycles=4000, k=6, mu=10, min_count=8, train=SHORT_TRAIN, ctx=False, tgt=False),
     # few solves, so that the refreshed contexts mostly hold the reset taps of zero
     "target_race": dict(cycles=9000, k=6, mu=9, min_count=63, train=256, ctx=True, tgt=True, drift=True,
                         race=True),
@@ -90,12 +117,18 @@ SCENARIOS = {
     # TGT_MU 10, 12 and 13 taken as 14, and 15 kept
     "target_low_mu_k10": dict(cycles=60000, k=10, mu=(10, 12, 13, 15), min_count=8, train=256, ctx=True,
                               tgt=True, drift=True),
+    # Long runs before the first training word, which would solve contexts if
+    # they counted, context resets in data with and without a later burst,
+    # and a track whose training words are all held
+    "pretrain": dict(cycles=44000, k=6, mu=10, min_count=4, train=0, ctx=True, tgt=True, drift=True,
+                     plan=PRETRAIN_PLAN),
 }
 
 # Each scenario's random stream follows from its place here. New scenarios
 # go at the end, so that the others keep their stimulus.
 SEED_ORDER = ("ctx_reset", "empty_start", "forget_k10", "forget_k4", "off", "singular", "solve", "target",
-              "target_race", "clip", "clip_mild", "target_low_mu", "target_low_mu_k8", "target_low_mu_k10")
+              "target_race", "clip", "clip_mild", "target_low_mu", "target_low_mu_k8", "target_low_mu_k10",
+              "pretrain")
 
 # where a register commit lands against a refresh read in cycle r, and whether it keeps the taps
 RACE_CASES = (("before", -4, True), ("at_read", 0, True), ("at_read", 0, False), ("between", 4, True),
@@ -155,27 +188,57 @@ def write_scenario(out, name, seed):
 
     words = [0] * spec["cycles"]
     resets = [0] * spec["cycles"]
-    trainers = [train_bits() for _ in range(tracks)]
-    made = [0] * tracks
-    for cycle in range(spec["cycles"]):
-        trk = cycle % FRAME
-        if trk >= tracks or rng.random() < 0.04:
-            continue
-        train = made[trk] < spec["train"]
-        bit = next(trainers[trk]) if train else rng.randrange(2)
-        y = channels[trk].sample(bit)
-        shown = rng.randrange(2) if train else bit
-        freeze = rng.random() < spec.get("freeze", 0.0)
-        hold = rng.random() < spec.get("hold", 0.0)
-        words[cycle] = (1 | trk << 1 | shown << 3 | freeze << 4 | train << 5 | bit << 6 | hold << 7
-                        | (y & 0xFF) << 8)
-        made[trk] += 1
-
     if spec.get("resets"):
         # track 1 under traffic, twice, and track 3 once in the middle of a solve
         for cycle, trk in ((5003, 1), (11017, 1), (15206, 3)):
             if trk < tracks:
                 resets[cycle] |= 1 << trk
+    plans = [[list(step) for step in spec["plan"][trk]] if "plan" in spec else [] for trk in range(tracks)]
+    retrain = [0] * tracks
+    trainers = [train_bits() for _ in range(tracks)]
+    made = [0] * tracks
+    for cycle in range(spec["cycles"]):
+        for trk in range(tracks):
+            if resets[cycle] >> trk & 1:
+                retrain[trk] = spec.get("retrain", 0)
+        trk = cycle % FRAME
+        if trk >= tracks or rng.random() < 0.04:
+            continue
+
+        # kind of the word, from the plan or the scenario's bursts
+        plan = plans[trk]
+        while plan and plan[0][1] == 0:
+            if plan[0][0] == "reset":
+                resets[cycle - 2] |= 1 << trk
+            elif plan[0][0] == "reset_here":
+                resets[cycle] |= 1 << trk
+            plan.pop(0)
+        if plan:
+            kind = plan[0][0]
+            plan[0][1] -= 1
+        elif made[trk] < spec["train"] or retrain[trk] > 0:
+            kind = "train"
+            retrain[trk] = max(0, retrain[trk] - 1)
+        else:
+            kind = "data"
+        train = kind in ("train", "train_held")
+
+        if train:
+            bit = next(trainers[trk])
+        elif kind == "tone":
+            bit = TONE[made[trk] % len(TONE)]
+        else:
+            bit = rng.randrange(2)
+        if kind == "silence":
+            y = max(-128, min(127, round(rng.gauss(0.0, SILENCE_SIGMA))))
+        else:
+            y = channels[trk].sample(bit)
+        shown = rng.randrange(2) if train else bit
+        freeze = rng.random() < spec.get("freeze", 0.0)
+        hold = rng.random() < spec.get("hold", 0.0) or kind == "train_held"
+        words[cycle] = (1 | trk << 1 | shown << 3 | freeze << 4 | train << 5 | bit << 6 | hold << 7
+                        | (y & 0xFF) << 8)
+        made[trk] += 1
 
     commits = race_commits(rng, regs, words, resets, tracks) if spec.get("race") else []
     with open(out / "commits.txt", "w") as handle:
