@@ -672,7 +672,8 @@ Test                         Stimulus and check
 ``stat_empty_start``         K = 10, four tracks from empty contexts through a
                              training burst, the first updates of every context
                              against the model's running mean and variance
-``stat_forget_k4``           K = 4, long decision-directed run, moments and solves
+``stat_forget_k4``           K = 4, long decision-directed run after a burst of
+                             32 words, moments and solves
 ``stat_forget_k10``          K = 10, long run, moments and solves, track 3 disabled
 ``stat_singular``            Residuals of r_k−1 and r_k−2 that are equal in some
                              contexts: no write and EVT_SINGULAR for those
@@ -689,8 +690,9 @@ Test                         Stimulus and check
 ``stat_target_low_mu_k10``   Target adaptation at K = 10 and TGT_MU = 10, 12,
                              13 and 15, taken as 14, 14, 14 and 15, with at
                              least 3 commits on every track
-``stat_ctx_reset``           Context reset of one track under traffic, the other
-                             tracks compared with the model without the reset
+``stat_ctx_reset``           Context reset of one track under traffic, each
+                             followed by a new burst, the other tracks compared
+                             with the model without the reset
 ``stat_off``                 Both enables low: no store write and ``stat_target``
                              equal to DET_TARGET
 ``stat_forget_k4_tpl2``      ``stat_forget_k4`` in a lane of two tracks
@@ -704,7 +706,22 @@ Test                         Stimulus and check
                              float taps. Prediction gains reach 120
 ``stat_clip_mild``           The same with AR taps 1.4 and −0.6, at prediction
                              gains below about 20
+``stat_pretrain``            Lead-in silence, a preamble tone or random words in
+                             front of each track's first burst at MIN_COUNT 4
+                             with both enables on, context resets in data with
+                             and without a later burst (also in the cycle of a
+                             data word and of a training word), a burst of two
+                             words, and a track whose training words are all
+                             held, which must never adapt
 ============================ =====================================================
+
+Every scenario starts each track with a training burst, because a track
+adapts nothing before it. Besides the comparison with the model, the POST step
+checks that no memory write, solve start or target commit comes from a span
+of a track that may not adapt. Such a span runs from the start or a context
+reset to the fifth word from the model's next arming word. A commit at the
+first wrap after a reset may still carry the target steps of the words before
+it.
 
 A store write passes when P1 and P2 are within 2 of 64·p of the float solve,
 TB0 and TB1 within 2 of the float T_b, ADD within 1 + g/16 of 16·ln(16σ²)
