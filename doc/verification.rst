@@ -1219,14 +1219,13 @@ fault and a precision limit apart from a solver fault.
        no context may be solved. Track 0 finds its mark and learns from the
        same burst
    * - stat_singular_l1
-     - After a sector, DET_TARGET = (127, 127, 0), and 1,000 cycles later,
-       when the sector has left the detector, the engine starts on the quiet
-       media. Every s is 0 or ±254, so each residual is either media noise
-       about zero or clipped to exactly ±127. A context in which r_k−1 or
-       r_k−2 is clipped has an empty variance and is singular. Such contexts
-       must keep their reset values, every track must count SINGULAR, and the
-       counter must equal the model's. The words of the dropout that the
-       quiet media raises do not adapt
+     - The engine learns from a sector with a 512-bit training burst and
+       runs on after it, with DET_TARGET = (127, 127, 0) and the dropout
+       flags off on the quiet media. Every s is 0 or ±254, so each residual
+       is either media noise about zero or clipped to exactly ±127. A
+       context in which r_k−1 or r_k−2 is clipped comes to an empty variance
+       and is singular. Such contexts must keep their last solve, every
+       track must count SINGULAR, and the counter must equal the model's
    * - stat_ctx_reset_l1
      - Four tracks with the engine and target adaptation, twice with a reset
        between. The second run resets the contexts of track 1 in row 12. The

@@ -425,8 +425,8 @@ endtask
 
 // Target (127, 127, 0) on the quiet media after a sector: s is 0 or
 // +-254, so each residual is either the small media noise about zero or
-// clipped to exactly +-127. A context whose r_k-1 or r_k-2 is clipped has an
-// empty variance and is singular, so it keeps its reset values. A target
+// clipped to exactly +-127. A context whose r_k-1 or r_k-2 is clipped comes
+// to an empty variance and is singular, so it keeps its last solve. A target
 // with a third tap would leave residuals near the clip with little spread,
 // whose covariances the chapter leaves to rounding.
 task automatic test_stat_singular();
@@ -434,16 +434,20 @@ task automatic test_stat_singular();
   stat_clear_counts();
   stat_dumping = 1'b1;
   for (int g = 0; g < TRACKS_PER_LANE; g++) begin
-    role[g]   = RoleData;
-    rate[g]   = 50.0;
+    role[g] = RoleData;
+    rate[g] = 50.0;
     euclid[g] = 1'b0;
+    train_len[g] = 512;
   end
-  stat_start_phase(1'b0, 1'b0, 6, StatMinCount);
+  // the sector's training burst arms the engine, which then runs on into
+  // the quiet media without a context reset
+  stat_start_phase(1'b1, 1'b0, 6, StatMinCount);
   finish_phase();
-  for (int g = 0; g < TRACKS_PER_LANE; g++) apb_write(track_addr(g, R_DET_TARGET), 32'h0000_7F7F);
-  // the sector's last bits are still in the detector
-  idle(1000);
-  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_start(g, 1'b0, 6, StatMinCount);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) begin
+    // no dropout on the quiet media, whose FREEZE would stop the updates
+    apb_write(track_addr(g, R_FE_DROPOUT), 32'h0004_2000);
+    apb_write(track_addr(g, R_DET_TARGET), 32'h0000_7F7F);
+  end
   idle(6000);
   for (int g = 0; g < TRACKS_PER_LANE; g++) stat_hold(g);
   idle(400);
