@@ -1158,15 +1158,14 @@ the model sums over every transition that it holds.
    * - saturate_singular_l1
      - SINGULAR
      - The statistics engine on four tracks in a sector of 240 codewords at
-       70 Mb/s. From row 1 on DET_TARGET is (127, 127, 0) and the media is
+       70 Mb/s behind a 512-bit training burst. From row 1 on DET_TARGET is (127, 127, 0) and the media is
        quiet, as in stat_singular_l1, so residuals of ideal value ±254 clip
        and their contexts are singular. Each counter must follow the
        engine's event port, watched on its own, and at least one track must
        pass 255 events
 
-In saturate_singular_l1 three tracks raise about 650 SINGULAR events and
-track 2 only 3, and at 80 Mb/s it was track 3 alone with 568 and the others
-2 or 3. We have not looked into what makes the rate differ so much between
+In saturate_singular_l1 track 3 raises 649 SINGULAR events and the others
+3 to 28. We have not looked into what makes the rate differ so much between
 tracks of the same quiet media.
 
 Statistics engine tests

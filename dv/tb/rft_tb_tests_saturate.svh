@@ -69,6 +69,7 @@ function automatic rft_tb_sector long_sector(int g, int rows, bit [31:0] mark, b
   built.resync_pattern = mark;
   built.resync_len = 32;
   built.preamble_len = preamble_length(g);
+  built.train_len = train_len[g];
   built.build(payload);
   if (odd_rows) begin
     for (int r = 0; r < rows; r++) begin
@@ -497,6 +498,8 @@ task automatic test_saturate_singular();
     rate[g] = 70.0;
     euclid[g] = 1'b0;
     codewords[g] = SingularRows;
+    // the engine learns only from a training burst on
+    train_len[g] = 512;
     start_reg[g] = (g * 4093) % 65536;
   end
   configure_planned();
