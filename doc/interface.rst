@@ -654,7 +654,7 @@ a_k·T0 + a_k−1·T1 + a_k−2·T2.
 **STAT_CFG** controls the statistics engine (:doc:`units/stat`). It resets to
 zero, so the detector runs on register-loaded parameters until software
 enables the engine. K below 4 is taken as 4 and K above 10 as 10. TGT_MU
-below the larger of 10 and K + 4 (with K as taken) is taken as that value.
+below the larger of 12 and K + 4 (with K as taken) is taken as that value.
 After ENABLE rises or a context reset, the engine adapts a track's target and
 contexts from the fifth word of its next training burst on, and never from
 the words in front of the burst.
@@ -666,7 +666,7 @@ Bits   Field          Meaning
                       store
 1      TGT_EN         Target adaptation drives T1 and T2
 7:4    K              Forgetting exponent, 4 to 10
-11:8   TGT_MU         Target LMS step 2^−TGT_MU, max(10, K + 4) to 15
+11:8   TGT_MU         Target LMS step 2^−TGT_MU, max(12, K + 4) to 15
 17:12  MIN_COUNT      Updates before a context is solved
 ====== ============== ===================================================
 

@@ -60,7 +60,7 @@ Configuration
 -------------
 
 STAT_CFG has two enables and three parameters per track. It resets to zero,
-and a typical setting is K = 6, TGT_MU = 10 and MIN_COUNT = 8.
+and a typical setting is K = 6, TGT_MU = 12 and MIN_COUNT = 8.
 
 ====== ============ ===== ===================================================
 Bits   Field        Reset Meaning
@@ -71,7 +71,7 @@ Bits   Field        Reset Meaning
 7:4    K            0     Forgetting exponent, 4 to 10. Smaller values are
                           taken as 4 and larger ones as 10
 11:8   TGT_MU       0     Step of the target LMS is 2^−TGT_MU. Values below
-                          the larger of 10 and K + 4 (K as taken) are taken
+                          the larger of 12 and K + 4 (K as taken) are taken
                           as that value
 17:12  MIN_COUNT    0     Updates a context needs before it is solved
 ====== ============ ===== ===================================================
@@ -175,7 +175,7 @@ bits of the track.
 Because every adapting word of a commit interval sees the same committed
 target, the interval moves A_i by about 256·2^−TGT_MU times the target's
 error, and the commit leaves (1 − 2^(8 − TGT_MU)) of the error. From
-TGT_MU = 10 to 15 a commit removes a quarter down to 1/128 of the error per
+TGT_MU = 12 to 15 a commit removes 1/16 down to 1/128 of the error per
 interval.
 
 The context means must follow the committed target. After a commit they
@@ -185,9 +185,11 @@ context sees about one word in 16. A commit interval moves the target by
 2^(8−TGT_MU) of its error, so the target settles over about 2^(TGT_MU−8)
 intervals, or 2^TGT_MU bits. The engine therefore takes TGT_MU below K + 4
 as K + 4, so that the target never moves faster than the means follow it,
-and below 10 as 10, so that a commit carries at most a quarter of one
-interval's noisy estimate. At K = 6 the smallest step is 2^−10 and at
-K = 10 it is 2^−14.
+and below 12 as 12, so that a commit carries at most 1/16 of one interval's
+noisy estimate. With a quarter (2^−10 at K = 6) the committed target still
+ran ahead of the context means on the reference channel at 80 Mb/s and 3
+codes rms of noise, and rows were read wrong. From K = 4 to 8 the smallest
+step is 2^−12, and at K = 10 it is 2^−14.
 
 A commit starts a refresh of the track's 16 contexts when CTX_EN is high,
 which is described under the solver.
@@ -742,7 +744,7 @@ runs, that a solve writes or raises EVT_SINGULAR exactly 24 cycles after its
 start unless a context reset drops it, that a context reset clears the used
 flags of its track in the next cycle, and that ``stat_target`` equals
 DET_TARGET while TGT_EN is low. It also asserts that the target step in use
-is never above 2^−10 nor above 2^−(K+4). The checker keeps its own fill count
+is never above 2^−12 nor above 2^−(K+4). The checker keeps its own fill count
 of each track from the decision words, ENABLE and the context resets by the
 rule under Decision words, and asserts that a context write (cycle t + 5 of
 its word) and a change of the track's target accumulators (seen in cycle

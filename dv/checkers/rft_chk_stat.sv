@@ -40,13 +40,13 @@ module rft_chk_stat #(
   localparam int ROUND = 112;
   localparam int SOLVE_WRITE = 24;
   localparam int REFRESH_BOUND = 920;
-  localparam int MU_STABLE = 10;
+  localparam int MU_STABLE = 12;
   localparam int MU_OVER_K = 4;
   localparam int FILL_FULL = 4;
   localparam int WRITE_DELAY = 5;
   localparam int LMS_DELAY = 3;
 
-  // The target step is 2^-10 or smaller, and 2^-(K+4) or smaller for the
+  // The target step is 2^-12 or smaller, and 2^-(K+4) or smaller for the
   // track's forgetting exponent K, so that the context means follow the
   // committed target
   a_target_step :

@@ -87,10 +87,10 @@ module rft_stat #(
   // target
   localparam integer ACC_W = 24;
   localparam integer ACC_F = 16;
-  // TGT_MU is raised to at least 10 and K + 4. The context means follow a
+  // TGT_MU is raised to at least 12 and K + 4. The context means follow a
   // commit over about 2^K updates of each context, about 2^(K + 4) words, so
   // a target that moves faster than that leaves them behind.
-  localparam [SHIFT_W-1:0] MU_MIN = 4'd10;
+  localparam [SHIFT_W-1:0] MU_MIN = 4'd12;
   localparam [SHIFT_W-1:0] MU_OVER_K = 4'd4;
   localparam [SHIFT_W:0] ACC_SHIFT = 5'd16;
   localparam integer BITCNT_W = 8;

@@ -137,8 +137,8 @@ enum rft_event {
   (((uint32_t)(t0) & 0xFFu) | (((uint32_t)(t1) & 0xFFu) << 8) | \
    (((uint32_t)(t2) & 0xFFu) << 16))
 
-/* STAT_CFG. K is taken within 4 to 10, and TGT_MU below max(10, K + 4) as
-   max(10, K + 4). */
+/* STAT_CFG. K is taken within 4 to 10, and TGT_MU below max(12, K + 4) as
+   max(12, K + 4). */
 #define RFT_STAT_CTX_EN (1u << 0)
 #define RFT_STAT_TGT_EN (1u << 1)
 #define RFT_STAT_K(shift) (((uint32_t)(shift) & 0xFu) << 4)
