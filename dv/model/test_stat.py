@@ -211,25 +211,40 @@ def first_words(count, total):
     return np.arange(total) < count
 
 
-def test_target_commits_once_per_256_words():
+def drifted_target_run(mu):
+    """600 words of a channel with T1 = 44 against the target's 12, at K 6."""
     rng = np.random.default_rng(2)
     bits = rng.integers(0, 2, 600)
     a = 2 * bits - 1
-    # the channel has T1 = 20, so the LMS moves T1 up from 12, a quarter of the
-    # way in each interval at TGT_MU 10, and both commits change the target
-    y = np.clip(40 * a + 20 * np.roll(a, 1) - 8 * np.roll(a, 2), -128, 127)
-    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, k=6, mu=10)), 0,
+    y = np.clip(40 * a + 44 * np.roll(a, 1) - 8 * np.roll(a, 2), -128, 127)
+    model, _ = stat.run_track(registers(cfg(ctx_en=0, tgt_en=1, k=6, mu=mu)), 0,
                               words_of(bits, y, train=first_words(32, 600)), [], 100 + 4 * 600)
+    return model
+
+
+def test_target_commits_once_per_256_words():
+    model = drifted_target_run(12)
     commit_words = [(cycle - stat.COMMIT_DELAY - 100) // 4 for cycle, _ in model.commits]
     assert commit_words == [255, 511]
-    assert model.commits[0][1][1] > TARGET[1]
+    # Words 4 to 255 adapt with a residual of exactly 32 on a_k-1, so the
+    # first interval moves A1 by 252 * 32 * 2^-12 = 1.97 and commits T1 = 14.
+    assert model.commits[0][1][1] == 14
+    assert model.commits[1][1][1] > 14
 
 
-def test_small_steps_are_taken_as_the_larger_of_10_and_k_plus_4():
+def test_small_steps_are_taken_as_the_larger_of_12_and_k_plus_4():
     for k in range(16):
         for mu in range(16):
             taken_k = min(10, max(4, k))
-            assert stat.stat_config(cfg(tgt_en=1, k=k, mu=mu))["mu"] == max(10, taken_k + 4, mu)
+            assert stat.stat_config(cfg(tgt_en=1, k=k, mu=mu))["mu"] == max(12, taken_k + 4, mu)
+
+
+def test_tgt_mu_10_and_11_adapt_as_12_at_k_6():
+    # 2^-10 would commit T1 = 12 + 7.9 = 20 first, and 2^-13 commits 13
+    reference = drifted_target_run(12).commits
+    for mu in (0, 10, 11):
+        assert drifted_target_run(mu).commits == reference
+    assert drifted_target_run(13).commits[0][1][1] == 13
 
 
 def test_held_words_teach_nothing_and_training_uses_the_known_bits():
