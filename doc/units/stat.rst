@@ -682,10 +682,11 @@ Test                         Stimulus and check
 ``stat_solve``               Correlated coloured noise, every solve against a
                              floating-point solve within the stated tolerance
 ``stat_target``              Target adaptation with commits and refreshes
-``stat_target_low_mu``       Target adaptation at TGT_MU = 0, 7, 8 and 9 on the
-                             four tracks, from a target 8 away in T1. Besides
-                             the model, each track's last commit must lie
-                             within 1.5 of the channel's (16, 3.2)
+``stat_target_low_mu``       Target adaptation at K = 6 and TGT_MU = 0, 8, 10
+                             and 11 on the four tracks, all taken as 12, from a
+                             target 8 away in T1. Besides the model, each
+                             track's last commit must lie within 1.5 of the
+                             channel's (16, 3.2)
 ``stat_target_low_mu_k8``    Target adaptation at K = 8 and TGT_MU = 0, 8, 11
                              and 13, which the engine takes as 12, 12, 12 and
                              13, with at least 4 commits on every track

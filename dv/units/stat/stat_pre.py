@@ -108,8 +108,10 @@ SCENARIOS = {
     # few solves, so that the refreshed contexts mostly hold the reset taps of zero
     "target_race": dict(cycles=9000, k=6, mu=9, min_count=63, train=256, ctx=True, tgt=True, drift=True,
                         race=True),
-    # TGT_MU 0, 7, 8 and 9, one per track, which the engine must take as 10
-    "target_low_mu": dict(cycles=20000, k=6, mu=(0, 7, 8, 9), min_count=8, train=256, ctx=True, tgt=True,
+    # TGT_MU 0, 8, 10 and 11, one per track, which the engine must take as 12.
+    # At 2^-12 the target needs about 40 intervals of 256 words to come within
+    # 1.5 of the channel's, hence the long run.
+    "target_low_mu": dict(cycles=48000, k=6, mu=(0, 8, 10, 11), min_count=8, train=256, ctx=True, tgt=True,
                           drift=True),
     # TGT_MU 0, 8 and 11 taken as K + 4 = 12, and 13 kept
     "target_low_mu_k8": dict(cycles=40000, k=8, mu=(0, 8, 11, 13), min_count=8, train=256, ctx=True, tgt=True,
