@@ -99,6 +99,14 @@ lock_ref80_dc_1267  Track 0 locks at bit 154
 lock_ref80_dc_1268  Track 1 locks at bit 153
 tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
                     slip event (track 2 slips up to four bits)
+stat_race_l1        No target commit on track 0, where four are needed. The
+                    test relies on the rounding of a converged target flipping
+                    at TGT_MU 10, and the step of 2^−12 it now gets moves the
+                    accumulators too little for that. A start from a detuned
+                    target is not built. ``stat_commit_race`` still races
+                    register commits against refreshes in the unit testbench
+stat_race_l1_s2     The same as stat_race_l1 (slow)
+stat_race_l1_s3     The same as stat_race_l1 (slow)
 =================== ===========================================================
 
 The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
@@ -128,9 +136,10 @@ every second codeword the marks realign the track and the wrong bits fall
 from 65 to 23 (seed 1). A slip test on the integral path (the period's
 drift from its value at the sync mark) is not built.
 
-The smallest target step is the larger of 2^−10 and 2^−(K+4)
+The smallest target step is the larger of 2^−12 and 2^−(K+4)
 (:doc:`units/stat`), chosen from runs of the default build at 3 codes rms of
-noise. Those runs also read wrong bits at 20 and 80 Mb/s on the loop tests'
+noise. The floor of 2^−12 rests on one wrong bit of tgt_mu10_ref80_default
+on an engine that also adapted in front of the training burst. Those runs also read wrong bits at 20 and 80 Mb/s on the loop tests'
 channel with CTX_EN off, so they separate the step from the channel's own
 errors only at 50 Mb/s. On the sampled-target channel at K 6, TGT_MU 8 and
 MIN_COUNT 32 with a 24-bit resync mark before every second codeword

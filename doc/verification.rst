@@ -1246,8 +1246,10 @@ fault and a precision limit apart from a solver fault.
    * - stat_learn_lane1_l2
      - stat_learn_k10_l1 on the four tracks of lane 1 of a two-lane build
    * - stat_race_l1
-     - One track with target adaptation (TGT_MU = 10), whose target commits
-       about every 400 bits as its rounding flips. After each commit, which
+     - One track with target adaptation (TGT_MU = 10, taken as 12), whose
+       target must commit at least four times as its rounding flips. At the
+       step of 2^−12 it does not, and the test is a known failure
+       (:doc:`known_issues`). After each commit, which
        starts a refresh, one context (3 to 15) gets
        DET_COMMIT requests back to back for 800 cycles with its
        Euclidean-equivalent values, keeping P1 and P2 in one burst and
@@ -1265,12 +1267,15 @@ fault and a precision limit apart from a solver fault.
        tgt_mu8_l1 is the same scene at TGT_MU = 8. tgt_mu10_k10_default is
        the default build at K = 10 and TGT_MU = 10 with seed 1654. The
        checks are the scoreboard's, with no POST step
-   * - tgt_mu8_ref20_default, tgt_mu8_ref50_default, tgt_mu8_ref80_default
+   * - tgt_mu8_ref20_default, tgt_mu8_ref50_default, tgt_mu8_ref80_default,
+       tgt_mu10_ref80_default
      - The same scene at 20, 50 and 80 Mb/s with K = 6, TGT_MU = 8,
        MIN_COUNT = 32 and a 24-bit resync mark before every second
        codeword, on the sampled-target channel (below) with DET_TARGET
-       (40, 1, −34) and PRE_AMP = 148. Every row as written, no group
-       erased, SYNC_FOUND 1 and RESYNC_FOUND 3 (every mark) on every track
+       (40, 1, −34) and PRE_AMP = 148. tgt_mu10_ref80_default is the
+       80 Mb/s scene at TGT_MU = 10 with seed 326. Every row as written, no
+       group erased, SYNC_FOUND 1 and RESYNC_FOUND 3 (every mark) on every
+       track
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1287,20 +1292,23 @@ suffixes ``_s2`` and ``_s3``, which are tagged slow, except the tgt_mu
 lines. Of those, tgt_mu4_l1 to tgt_mu6_l1 have one more seed (``_s2``,
 ``@slow``), and the others run at one seed.
 
-The engine takes TGT_MU below max(10, K + 4) as that value
-(:doc:`units/stat`), and every tgt_mu line reads every row on the current
-tree. Three lines show that floor. On an engine that took TGT_MU below 8
-as 8, tgt_mu4_default and tgt_mu6_default read 1 and 11 wrong bits on one
-track each, and on an engine with only the floor of 10,
-tgt_mu10_k10_default read 5 wrong bits on track 12 at TGT_MU = 10 with
-K = 10.
+The engine takes TGT_MU below the larger of 12 and K + 4 as that value
+(:doc:`units/stat`), and every tgt_mu line of the table reads every row.
+Four lines show the floor, because each read wrong bits on an engine with a
+smaller one. On an engine that took TGT_MU below 8 as 8, tgt_mu4_default
+and tgt_mu6_default read 1 and 11 wrong bits on one track each. On an
+engine with a floor of 10, tgt_mu10_k10_default read 5 wrong bits on
+track 12 at K = 10. tgt_mu10_ref80_default read one wrong bit (track 6,
+row 1) on an engine that had the floor of 10 and also adapted from the
+words in front of the training burst, so it shows the two rules together
+and not the floor alone.
 
-The three ``_ref`` lines use the 24-bit resync mark (``+resync_len=24``).
-At K = 6 the floor is 2^−10 with or without the K + 4 rule. On the engine
-that took TGT_MU = 8 as given, this scene also read every row, at the
-listed seed and at seeds 1 to 15 of every rate, and failed only the
-checker's assertion on the step. These lines therefore do not show the
-floor (tgt_mu4_default, tgt_mu6_default and tgt_mu10_k10_default do).
+The ``_ref`` lines use the 24-bit resync mark (``+resync_len=24``). At
+K = 6 the floor of 2^−12 sets the smallest step, with or without the K + 4
+rule. On the engine that took TGT_MU = 8 as given, the scene of the three
+tgt_mu8_ref lines also read every row, at the listed seed and at seeds 1 to
+15 of every rate, and failed only the checker's assertion on the step, so
+those three lines do not show the floor.
 
 Their sampled-target channel (``+sampled_target``) takes the place of the
 head. Every bit is a symbol at its cell centre, and the readback sums the
