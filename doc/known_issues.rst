@@ -99,14 +99,6 @@ lock_ref80_dc_1267  Track 0 locks at bit 154
 lock_ref80_dc_1268  Track 1 locks at bit 153
 tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
                     slip event (track 2 slips up to four bits)
-stat_race_l1        No target commit on track 0, where four are needed. The
-                    test relies on the rounding of a converged target flipping
-                    at TGT_MU 10, and the step of 2^−12 it now gets moves the
-                    accumulators too little for that. A start from a detuned
-                    target is not built. ``stat_commit_race`` still races
-                    register commits against refreshes in the unit testbench
-stat_race_l1_s2     The same as stat_race_l1 (slow)
-stat_race_l1_s3     The same as stat_race_l1 (slow)
 =================== ===========================================================
 
 The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period

@@ -1246,10 +1246,9 @@ fault and a precision limit apart from a solver fault.
    * - stat_learn_lane1_l2
      - stat_learn_k10_l1 on the four tracks of lane 1 of a two-lane build
    * - stat_race_l1
-     - One track with target adaptation (TGT_MU = 10, taken as 12), whose
-       target must commit at least four times as its rounding flips. At the
-       step of 2^−12 it does not, and the test is a known failure
-       (:doc:`known_issues`). After each commit, which
+     - One track with target adaptation (TGT_MU = 10, taken as 12) from a
+       DET_TARGET 8 away in T1, whose target must commit at least four
+       times. After each commit, which
        starts a refresh, one context (3 to 15) gets
        DET_COMMIT requests back to back for 800 cycles with its
        Euclidean-equivalent values, keeping P1 and P2 in one burst and

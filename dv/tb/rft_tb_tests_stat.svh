@@ -203,6 +203,10 @@ endtask
 // DELTA_SHIFT of DET_CFG for the next phases, or the set-up's own when negative
 int stat_delta_shift = -1;
 
+// T1 of DET_TARGET moved by this much from the designed target, so that the
+// target adaptation has an error to remove
+int stat_target_detune = 0;
+
 // The phase start of the other tests, with the media settings and the
 // engine's start placed between the track set-up and the enables
 task automatic stat_start_phase(bit engine, bit tgt_en, int k, int min_count);
@@ -218,6 +222,9 @@ task automatic stat_start_phase(bit engine, bit tgt_en, int k, int min_count);
     if (role[g] == RoleOff) continue;
     if (role[g] == RoleData && stat_delta_shift >= 0)
       apb_write(track_addr(g, R_DET_CFG), 32'h0000_0580 | stat_delta_shift);
+    if (role[g] == RoleData && stat_target_detune != 0)
+      apb_write(track_addr(g, R_DET_TARGET), {
+                8'h0, 8'(target[g][2]), 8'(target[g][1] + stat_target_detune), 8'(target[g][0])});
     if (stat_jitter > 0.0) begin
       chan[g].jitter = stat_jitter;
       chan[g].jitter_close = stat_jitter / 2.0;
@@ -616,8 +623,9 @@ task automatic test_stat_ber();
   $display("ber: %0d codeword bits per track, %0d bit errors in all", written, sb.bit_errors);
 endtask
 
-// Register commits raced against target refreshes. With TGT_MU = 10 the
-// target of track 0 commits about every 400 bits, as its rounding flips.
+// Register commits raced against target refreshes. DET_TARGET starts 8 away
+// from the designed target in T1, so the target of track 0 commits every
+// few hundred bits as the adaptation removes the error.
 // After each commit, which starts a refresh, one context (3 to 15, read in a
 // later refresh turn) gets DET_COMMIT requests back to back for 800 cycles,
 // so that some reach the store in the refresh's read cycle of that context.
@@ -682,7 +690,9 @@ task automatic test_stat_race();
   train_len[g] = 1024;
   codewords[g] = 64;
   start_reg[g] = (g * 4099 + seed) % 65536;
+  stat_target_detune = 8;
   stat_start_phase(1'b1, 1'b1, 6, StatMinCount);
+  stat_target_detune = 0;
   stat_race_stop = 1'b0;
   stat_race_busy = 1'b0;
   stat_race_episodes = 0;
