@@ -25,6 +25,7 @@ int acq_det_blocks[NT];
 int acq_do_thresh[NT];
 int acq_sync_tol[NT];
 int acq_tgt_mu[NT];
+bit acq_tgt_en[NT];
 int acq_stat_k[NT];
 int acq_min_count[NT];
 real acq_noise[NT];
@@ -37,6 +38,7 @@ function automatic void acq_clear_plan();
     acq_do_thresh[g] = -1;
     acq_sync_tol[g] = -1;
     acq_tgt_mu[g] = -1;
+    acq_tgt_en[g] = 1'b1;
     acq_stat_k[g] = StatForgetting;
     acq_min_count[g] = StatMinCount;
     acq_noise[g] = 0.0;
@@ -118,7 +120,7 @@ task automatic acq_setup(int g);
     ctrl[F_CTRL_CTX_RESET] = 1'b1;
     apb_write(track_addr(g, R_TRK_CTRL), ctrl);
     value[F_STAT_CTX_EN] = 1'b1;
-    value[F_STAT_TGT_EN] = 1'b1;
+    value[F_STAT_TGT_EN] = acq_tgt_en[g];
     value[F_STAT_K+:4] = 4'(acq_stat_k[g]);
     value[F_STAT_TGT_MU+:4] = 4'(acq_tgt_mu[g]);
     value[F_STAT_MIN_COUNT+:6] = 6'(acq_min_count[g]);
@@ -255,8 +257,11 @@ endtask
 // its target and PRE_AMP, where clipped groups may be erased. +sampled_target
 // takes the same target and PRE_AMP on a channel whose bit-rate samples are
 // the target itself, which never clips, so no group may be erased there.
-// Every row must read as written, and outside the clipping reference
-// channel every resync mark must be found.
+// +tgt_off leaves TGT_EN low, so that only the contexts learn. Every row
+// must read as written, and outside the clipping reference channel every
+// resync mark must be found. No track of lane 0 (the lane that the engine
+// tests watch) may have a context solved or a SINGULAR raised before its
+// first training word.
 task automatic test_tgt_mu();
   int  mu;
   int  k;
@@ -266,6 +271,7 @@ task automatic test_tgt_mu();
   real bit_rate;
   bit  reference;
   bit  sampled;
+  bit  tgt_off;
   if (!$value$plusargs("tgt_mu=%d", mu)) mu = 4;
   if (!$value$plusargs("stat_k=%d", k)) k = StatForgetting;
   if (!$value$plusargs("min_count=%d", min_count)) min_count = StatMinCount;
@@ -276,8 +282,15 @@ task automatic test_tgt_mu();
   if (mark_len < 1 || mark_len > 32) return;
   reference = $test$plusargs("reference");
   sampled   = $test$plusargs("sampled_target");
+  tgt_off   = $test$plusargs("tgt_off");
   loop_tracks(bit_rate, 8);
   acq_clear_plan();
+`ifndef RFT_TB_PORTS_ONLY
+  stat_clear_counts();
+  fork
+    stat_monitor();
+  join_none
+`endif
   for (int g = 0; g < NT; g++) begin
     euclid[g] = 1'b0;
     dc_loop[g] = 1'b1;
@@ -288,23 +301,36 @@ task automatic test_tgt_mu();
     acq_sampled_target[g] = sampled;
     acq_noise[g] = 3.0;
     acq_tgt_mu[g] = mu;
+    acq_tgt_en[g] = !tgt_off;
     acq_stat_k[g] = k;
     acq_min_count[g] = min_count;
   end
   acq_start_phase();
   if (reference && !sampled) for (int g = 0; g < NT; g++) allow_clipped_rows(g);
   finish_phase();
-  check(sb.bit_errors == 0, $sformatf("TGT_MU %0d: %0d bit errors", mu, sb.bit_errors));
+  check(sb.bit_errors == 0, $sformatf(
+        "TGT_MU %0d%s: %0d bit errors", mu, tgt_off ? ", TGT_EN low" : "", sb.bit_errors));
   for (int g = 0; g < NT; g++) begin
     apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
     apb_read_check(track_addr(g, R_RESYNC_CFG), resync_cfg_word(g));
     if (!reference || sampled)
       apb_read_check(count_addr(g, EVT_RESYNC_FOUND), sector[g].resync_start.size());
   end
+`ifndef RFT_TB_PORTS_ONLY
+  for (int slot = 0; slot < TRACKS_PER_LANE; slot++) begin
+    check(stat_first_train[slot] >= 0 && stat_early_jobs[slot] == 0, $sformatf(
+          "track %0d: %0d store writes or SINGULAR events before its first training word (cycle %0d)",
+          StatBase + slot,
+          stat_early_jobs[slot],
+          stat_first_train[slot]
+          ));
+  end
+`endif
   $display(
-      "tgt_mu %0d, K %0d, %.0f Mb/s%s, resync %0d bits: %0d segments, %0d bit errors, %0d erased groups",
-      mu, k, bit_rate, sampled ? ", sampled target" : (reference ? ", reference channel" : ""),
-      mark_len, sb.segments, sb.bit_errors, sb.erased_groups);
+      "tgt_mu %0d%s, K %0d, %.0f Mb/s%s, resync %0d bits: %0d segments, %0d bit errors, %0d erased groups",
+      mu, tgt_off ? " (TGT_EN low)" : "", k, bit_rate,
+      sampled ? ", sampled target" : (reference ? ", reference channel" : ""), mark_len,
+      sb.segments, sb.bit_errors, sb.erased_groups);
 endtask
 
 //---------------------------------------------------------------------------

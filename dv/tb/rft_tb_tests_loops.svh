@@ -12,6 +12,8 @@ real design_pw50[NT];
 real start_offset[NT];
 real saved_pw50[NT];
 int designed_coef[NT][rft_tb_eqdesign::MaxTaps];
+// preamble of a track with its loops off, PlainPreamble unless set
+int plain_preamble[NT];
 int fd_checks;
 
 localparam int LoopPreamble = 256;
@@ -31,6 +33,7 @@ function automatic void default_loop_plan(int g);
   vga_search[g] = 1'b0;
   design_pw50[g] = 0.0;
   start_offset[g] = 0.0;
+  plain_preamble[g] = 0;
 endfunction
 
 function automatic void clear_loop_plan();
@@ -38,7 +41,8 @@ function automatic void clear_loop_plan();
 endfunction
 
 function automatic int preamble_length(int g);
-  return loops_on[g] ? LoopPreamble : PlainPreamble;
+  if (loops_on[g]) return LoopPreamble;
+  return (plain_preamble[g] > 0) ? plain_preamble[g] : PlainPreamble;
 endfunction
 
 // Preamble sample magnitude of the nominal channel at the cell centres, in

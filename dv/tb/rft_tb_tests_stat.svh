@@ -7,6 +7,10 @@ int stat_hold_words[NT];
 int stat_train_errors[NT];
 int stat_lfsr[NT];
 int stat_singular[NT];
+// cycle of a slot's first training word, and its store writes and SINGULAR
+// events before it
+longint stat_first_train[NT];
+int stat_early_jobs[NT];
 bit stat_dumping;
 int stat_port_train;
 real stat_jitter;
@@ -56,6 +60,7 @@ task automatic stat_monitor();
         if (g < TRACKS_PER_LANE) begin
           automatic bit frozen = u_dut.g_lane[StatLane].u_lane.frm_flags[FLAG_FREEZE];
           if (train) stat_train_words[g]++;
+          if (train && stat_first_train[g] < 0) stat_first_train[g] = cycle;
           if (hold) stat_hold_words[g]++;
           if (frozen && train) stat_freeze_train[g]++;
           if (frozen && !train && !hold) stat_freeze_data[g]++;
@@ -91,6 +96,7 @@ task automatic stat_monitor();
         automatic int g = int'(u_dut.g_lane[StatLane].u_lane.u_stat.stat_event_track);
         stat_line($sformatf("e %0d %0d", cycle, g));
         if (g < TRACKS_PER_LANE) stat_singular[g]++;
+        if (g < TRACKS_PER_LANE && stat_first_train[g] < 0) stat_early_jobs[g]++;
       end
       if (u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_we) begin
         // Copied into variables of the port widths first, because Verilator
@@ -99,6 +105,8 @@ task automatic stat_monitor();
         automatic logic signed [PRED_W-1:0] p2 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_p2;
         automatic logic signed [  TB_W-1:0] tb0 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb0;
         automatic logic signed [  TB_W-1:0] tb1 = u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_tb1;
+        if (stat_first_train[u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_track] < 0)
+          stat_early_jobs[u_dut.g_lane[StatLane].u_lane.u_stat.stat_ps_track]++;
         stat_line($sformatf(
                   "s %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                   cycle,
@@ -132,6 +140,8 @@ function automatic void stat_clear_counts();
     stat_train_errors[g] = 0;
     stat_lfsr[g] = 7'h7F;
     stat_singular[g] = 0;
+    stat_first_train[g] = -1;
+    stat_early_jobs[g] = 0;
     stat_freeze_train[g] = 0;
     stat_freeze_data[g] = 0;
   end
@@ -550,6 +560,136 @@ task automatic test_stat_isolation();
   end
 endtask
 
+// Silence before the sector. The lane's first track runs with its loops off
+// and the dropout detector off (DO_THRESH 0), so the +lead bits (56 if not
+// given) between its enable and its sector reach the engine as ADC samples
+// of 0 with no FREEZE. At 56 bits the silence holds more than MIN_COUNT
+// words of one context. The channel is the sampled target (32, 0, -5),
+// sampled at the cell centres, with data-dependent coloured noise of
+// +lead_noise codes (2.0) and +rate Mb/s (50). DET_TARGET is
+// (32, -4, +lead_t2), with T2 -5 if not given, and after a context reset
+// the engine runs with CTX_EN, K 7 and MIN_COUNT 52, and with TGT_EN at
+// TGT_MU +tgt_mu when that is given. The sector has a 133-bit preamble, a
+// 1,038-bit training burst and nine codewords. No word before the burst
+// may adapt, so no context is solved and no SINGULAR is raised before the
+// first training word, every row must read as written after a found sync
+// mark, and the store must match the model's.
+localparam int LeadChannel[3] = '{32, 0, -5};
+
+task automatic test_stat_lead_silence();
+  rft_tb_eqdesign        eq_design = new();
+  real                   pulse             [][];
+  logic           [31:0] ctrl;
+  logic           [31:0] value = 0;
+  int                    g = StatBase;
+  int                    lead;
+  int                    t2;
+  int                    mu;
+  bit                    tgt_en;
+  longint                limit;
+  real                   bit_rate;
+  real                   sigma;
+  if (!$value$plusargs("lead=%d", lead)) lead = 56;
+  if (!$value$plusargs("lead_noise=%f", sigma)) sigma = 2.0;
+  if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 50.0;
+  if (!$value$plusargs("lead_t2=%d", t2)) t2 = -5;
+  tgt_en = $value$plusargs("tgt_mu=%d", mu);
+  if (!tgt_en) mu = StatTargetMu;
+  check(lead >= FirstCell, $sformatf("a lead of %0d bits is shorter than %0d", lead, FirstCell));
+  if (lead < FirstCell) return;
+  clear_plan();
+  stat_clear_counts();
+  stat_dumping = 1'b1;
+  role[g] = RoleData;
+  rate[g] = bit_rate;
+  euclid[g] = 1'b0;
+  phase[g] = 0.5;
+  train_len[g] = 1038;
+  codewords[g] = 9;
+  skew_bits[g] = lead - FirstCell;
+  start_reg[g] = int'((64'(seed) * 4099 + 17) % 65536);
+  plain_preamble[g] = 133;
+  chan[g].sampled_target = 1'b1;
+  foreach (chan[g].sampled_taps[i])
+    chan[g].sampled_taps[i] = real'(LeadChannel[i]) / real'(LeadChannel[0]);
+  chan[g].amp = real'(LeadChannel[0]);
+
+  sb.new_phase();
+  for (int t = 0; t < NT; t++) begin
+    if (enabled_now[t]) apb_write(track_addr(t, R_TRK_CTRL), 32'h0);
+    enabled_now[t] = 1'b0;
+  end
+  configure_track(g);
+
+  // equalizer for the channel, and the detector's own target
+  pulse = new[rft_tb_eqdesign::Phases];
+  foreach (pulse[m]) begin
+    real mu_phase = (real'(m) + 0.5) / real'(rft_tb_eqdesign::Phases);
+    pulse[m] = new[2 * rft_tb_eqdesign::Span + 1];
+    foreach (pulse[m][j])
+    pulse[m][j] = chan[g].pulse_interpolated(real'(j - rft_tb_eqdesign::Span) + phase[g], mu_phase);
+  end
+  eq_design.solve_for_target(pulse, FIR_TAPS, LeadChannel, 0.003 * chan[g].amp * chan[g].amp,
+                             design_cursor(g));
+  det_delay[g] = eq_design.delay;
+  target[g] = '{LeadChannel[0], -4, t2};
+  for (int i = 0; i < FIR_TAPS; i++)
+    apb_write(track_addr(g, R_FIR_COEF_BASE + 12'(4 * i)), eq_design.coef[i] & 32'h3FF);
+  apb_write(track_addr(g, R_DET_TARGET), {8'h0, 8'(target[g][2]), 8'(target[g][1]), 8'(target[g][0])
+            });
+  apb_write(track_addr(g, R_FE_DROPOUT), {12'h0, 4'h4, 8'(dropout_count[g]), 8'h00});
+
+  // noise rides on the written bits only, so the lead-in stays at code 0
+  chan[g].noise = 0.0;
+  chan[g].symbol_sigma = sigma;
+  chan[g].symbol_colour = 0.5;
+  chan[g].symbol_edge_gain = 1.5;
+
+  ctrl = stat_ctrl_value(g, 1'b0);
+  ctrl[F_CTRL_CTX_RESET] = 1'b1;
+  apb_write(track_addr(g, R_TRK_CTRL), ctrl);
+  value[F_STAT_CTX_EN] = 1'b1;
+  value[F_STAT_TGT_EN] = tgt_en;
+  value[F_STAT_K+:4] = 4'd7;
+  value[F_STAT_TGT_MU+:4] = 4'(mu);
+  value[F_STAT_MIN_COUNT+:6] = 6'd52;
+  apb_write(track_addr(g, R_STAT_CFG), value);
+
+  enable_track(g);
+  place_sector(g, FirstCell + skew_bits[g]);
+  limit = cycle + 400;
+  while (!run_seen[g] && cycle < limit) @(posedge clk);
+  check(run_seen[g], $sformatf("track %0d sends no front-end word after it was enabled", g));
+  deadline = decision_cycle(g, first_cell[g] + sector[g].bits.size()) + 4000;
+  $display("lead_silence: %0d bits before the sector, DET_TARGET (%0d, %0d, %0d), TGT_EN %0d",
+           first_cell[g], target[g][0], target[g][1], target[g][2], tgt_en);
+  finish_phase();
+
+  apb_read_check(count_addr(g, EVT_SYNC_FOUND), 32'h1);
+  check(stat_early_jobs[g-StatBase] == 0, $sformatf(
+        "track %0d: %0d store writes or SINGULAR events before the first training word",
+        g,
+        stat_early_jobs[g-StatBase]
+        ));
+  check(stat_train_words[g-StatBase] == train_len[g], $sformatf(
+        "track %0d: %0d training words at a found position, %0d expected",
+        g,
+        stat_train_words[g-StatBase],
+        train_len[g]
+        ));
+  check(stat_train_errors[g-StatBase] == 0, $sformatf(
+        "track %0d: %0d training bits differ from the burst", g, stat_train_errors[g-StatBase]));
+  check(sb.bit_errors == 0, $sformatf("%0d bit errors", sb.bit_errors));
+  stat_hold(g);
+  stat_check_port();
+  // A target commit can still follow the hold, at the next wrap of the bit
+  // counter, so the read-back waits for that wrap and the refresh after it.
+  idle(tgt_en ? int'(256.0 * chan[g].bit_period) * FRAME_LEN + 1000 : 400);
+  stat_read_store(g);
+  $display("lead_silence: %0d segments, %0d bit errors, %0d early store writes or SINGULAR events",
+           sb.segments, sb.bit_errors, stat_early_jobs[g-StatBase]);
+endtask
+
 // Error-rate run: every track of the lane reads sectors of one training
 // burst and +ber_cw codewords, with transition jitter and width noise of
 // +ber_jitter bits rms, until +ber_bits bits per track are written. The
@@ -804,6 +944,7 @@ task automatic run_stat_test(string name, output bit found);
     "stat_ctx_reset": test_stat_ctx_reset();
     "stat_isolation": test_stat_isolation();
     "stat_ber": test_stat_ber();
+    "stat_lead_silence": test_stat_lead_silence();
     default: found = 1'b0;
   endcase
   stat_close();

@@ -41,6 +41,16 @@ class rft_tb_track;
   bit        sampled_target;
   real       sampled_taps        [3];
 
+  // Noise of the sampled-target channel at the cell centres, in ADC codes:
+  // symbol_sigma * (w_k + symbol_colour * w_k-1) of white w, times
+  // symbol_edge_gain where a bit differs from the one before. Each
+  // bit carries its own as a raised-cosine pulse, so no noise lies where
+  // no bit is written.
+  real       symbol_sigma;
+  real       symbol_colour;
+  real       symbol_edge_gain;
+  real       symbol_white;
+
   // AFE: latency in frames, and the anti-alias filter, whose Lorentzian
   // response of afe_width samples adds to every transition's width
   int        afe_latency;
@@ -68,6 +78,7 @@ class rft_tb_track;
   real       tr_time             [$];
   real       tr_sign             [$];
   real       tr_width            [$];
+  real       tr_noise            [$];
   real       cell_start          [$];
   int        level;
   real       grid_pos;
@@ -106,6 +117,10 @@ class rft_tb_track;
     gain_error_db = 0.0;
     sampled_target = 1'b0;
     sampled_taps = '{1.0, 0.0, 0.0};
+    symbol_sigma = 0.0;
+    symbol_colour = 0.0;
+    symbol_edge_gain = 1.0;
+    symbol_white = 0.0;
     vga_db_per_code = 20.0 * $log10(2.0) / 16.0;
     vga_unity = 128;
     ramp_start = 0.0;
@@ -134,7 +149,9 @@ class rft_tb_track;
     tr_time.delete();
     tr_sign.delete();
     tr_width.delete();
+    tr_noise.delete();
     cell_start.delete();
+    symbol_white = 0.0;
     level = -1;
     bits_pushed = 0;
     prev_was_transition = 0;
@@ -161,15 +178,24 @@ class rft_tb_track;
     cell_start.push_back(grid_pos);
     // every bit is a symbol at its cell centre, and the width holds the period
     if (sampled_target) begin
+      real extra = 0.0;
+      if (symbol_sigma > 0.0) begin
+        real white = rng.gauss();
+        extra = symbol_sigma * (white + symbol_colour * symbol_white);
+        if (symbol != level) extra = extra * symbol_edge_gain;
+        symbol_white = white;
+      end
       tr_time.push_back(grid_pos + 0.5 * period);
       tr_sign.push_back(real'(symbol));
       tr_width.push_back(period);
+      tr_noise.push_back(extra);
     end else if (symbol != level) begin
       sigma = prev_was_transition ? jitter + jitter_close : jitter;
       width_sigma = prev_was_transition ? width_noise + width_close : width_noise;
       tr_time.push_back(grid_pos + sigma * period * rng.gauss());
       tr_sign.push_back(real'(symbol));
       tr_width.push_back(pw50 * period * (1.0 + width_sigma * rng.gauss()) + afe_width);
+      tr_noise.push_back(0.0);
       prev_was_transition = 1;
     end else begin
       prev_was_transition = 0;
@@ -185,6 +211,7 @@ class rft_tb_track;
     tr_time.delete();
     tr_sign.delete();
     tr_width.delete();
+    tr_noise.delete();
   endfunction
 
   // skip cells without writing, as an erased gap on tape
@@ -267,15 +294,18 @@ class rft_tb_track;
       void'(tr_time.pop_front());
       void'(tr_sign.pop_front());
       void'(tr_width.pop_front());
+      void'(tr_noise.pop_front());
     end
     sum = 0.0;
     if (sampled_target) begin
+      real extra = 0.0;
       foreach (tr_time[i]) begin
         x = (t - tr_time[i]) / tr_width[i];
         if (x < -Window) break;
         sum += tr_sign[i] * target_response(x);
+        if (tr_noise[i] != 0.0) extra += tr_noise[i] * raised_cosine(x);
       end
-      return amp * sum;
+      return amp * sum + extra;
     end
     // A narrow transition can leave the window behind a wider, older one
     // that is still in reach, so it is skipped, never taken as the end.
