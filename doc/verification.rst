@@ -1219,9 +1219,10 @@ fault and a precision limit apart from a solver fault.
        no context may be solved. Track 0 finds its mark and learns from the
        same burst
    * - stat_singular_l1
-     - After a sector, DET_TARGET = (127, 127, 0), and 1,000 cycles later,
-       when the sector has left the detector, the engine starts on the quiet
-       media. Every s is 0 or ±254, so each residual is either media noise
+     - The engine starts with a sector whose 64-bit training burst arms the
+       tracks, held (ADAPT_HOLD) through it. After the sector, DET_TARGET =
+       (127, 127, 0), and 1,000 cycles later, when the sector has left the
+       detector, the hold is released on the quiet media. Every s is 0 or ±254, so each residual is either media noise
        about zero or clipped to exactly ±127. A context in which r_k−1 or
        r_k−2 is clipped has an empty variance and is singular. Such contexts
        must keep their reset values, every track must count SINGULAR, and the

@@ -438,22 +438,28 @@ endtask
 // clipped to exactly +-127. A context whose r_k-1 or r_k-2 is clipped has an
 // empty variance and is singular, so it keeps its reset values. A target
 // with a third tap would leave residuals near the clip with little spread,
-// whose covariances the chapter leaves to rounding.
+// whose covariances the chapter leaves to rounding. The engine starts with
+// the sector but is held through it, because a track adapts only after a
+// training burst. The sector's short burst therefore arms the tracks, and
+// the engine learns nothing until the hold is released on the quiet media.
 task automatic test_stat_singular();
   clear_plan();
   stat_clear_counts();
   stat_dumping = 1'b1;
   for (int g = 0; g < TRACKS_PER_LANE; g++) begin
-    role[g]   = RoleData;
-    rate[g]   = 50.0;
+    role[g] = RoleData;
+    rate[g] = 50.0;
     euclid[g] = 1'b0;
+    train_len[g] = 64;
   end
-  stat_start_phase(1'b0, 1'b0, 6, StatMinCount);
+  stat_start_phase(1'b1, 1'b0, 6, StatMinCount);
+  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_hold(g);
   finish_phase();
   for (int g = 0; g < TRACKS_PER_LANE; g++) apb_write(track_addr(g, R_DET_TARGET), 32'h0000_7F7F);
   // the sector's last bits are still in the detector
   idle(1000);
-  for (int g = 0; g < TRACKS_PER_LANE; g++) stat_start(g, 1'b0, 6, StatMinCount);
+  for (int g = 0; g < TRACKS_PER_LANE; g++)
+    apb_write(track_addr(g, R_TRK_CTRL), stat_ctrl_value(g, 1'b0));
   idle(6000);
   for (int g = 0; g < TRACKS_PER_LANE; g++) stat_hold(g);
   idle(400);
