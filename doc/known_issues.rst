@@ -140,6 +140,23 @@ seeds of each rate. The wrong rows reported at that setting are therefore not
 reproduced by the testbench, and at K 6 the K + 4 part of the rule does not
 change the step.
 
+A missed sync mark was reported for the same scene at 80 Mb/s with TGT_EN
+low, from tone contexts solved on the preamble. On an engine that adapted
+from the fourth word of a run, seeds 401 to 464 of that scene
+(``ctxpre80_default_*``) and of the scene with TGT_EN high read every row
+and found every sync mark. At seeds 401, 402 and 80 every track of lane 0
+had four to six store writes or SINGULAR events before its training burst
+there. The testbench therefore does not reproduce the missed mark, and the
+ctxpre80 lines check the cause instead: no store write and no SINGULAR
+event of a lane 0 track before its first training word.
+
+Likewise, eight of nine rows read wrong were reported for a track with
+about 50 bits of silence before its sector and the dropout detector off,
+after its silent context was solved with ADD 0. In stat_lead_silence at
+seeds 1 to 20 of each line, on that engine, every row read as written and
+every run raised one SINGULAR event from the silent context before the
+training burst, which is what the lines fail on there.
+
 Budget lines
 ------------
 
@@ -361,6 +378,15 @@ Weaknesses
   with CTX_EN set. The tgt_mu tests therefore have no POST step and rest on
   the scoreboard, which checks the rows against the written bits and does
   not read the PARITY flag.
+* A store read-back over the register port is logged in the cycle in which
+  the read returns, and the POST step compares it with the model's store of
+  that cycle. A refresh that writes the same context in that cycle is then
+  in the model but not in the value read, and the comparison fails (TB1 one
+  apart on context 2, seen with TGT_EN on). A target commit can still
+  follow ADAPT_HOLD at the next wrap of the bit counter, so
+  stat_lead_silence reads the store only after that commit's refresh. The
+  other engine tests read 400 cycles after the hold, where such a refresh
+  can meet the read.
 * The testbench's count of training errors compares framing's training bit
   with its own sequence, not with the decisions, so it cannot show a slip
   inside the training burst. The engine keeps learning from such decisions.

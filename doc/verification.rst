@@ -1266,13 +1266,34 @@ fault and a precision limit apart from a solver fault.
        a scene at which a step of 2^−7 taken as given diverges, and
        tgt_mu8_l1 is the same scene at TGT_MU = 8. tgt_mu10_k10_default is
        the default build at K = 10 and TGT_MU = 10 with seed 1654. The
-       checks are the scoreboard's, with no POST step
+       checks are the scoreboard's, with no POST step, and on the four
+       tracks of lane 0 no store write and no SINGULAR event of a track
+       before its first training word leaves framing
    * - tgt_mu8_ref20_default, tgt_mu8_ref50_default, tgt_mu8_ref80_default
      - The same scene at 20, 50 and 80 Mb/s with K = 6, TGT_MU = 8,
        MIN_COUNT = 32 and a 24-bit resync mark before every second
        codeword, on the sampled-target channel (below) with DET_TARGET
        (40, 1, −34) and PRE_AMP = 148. Every row as written, no group
        erased, SYNC_FOUND 1 and RESYNC_FOUND 3 (every mark) on every track
+   * - ctxpre80_default_s401, ctxpre80_default_s402
+     - tgt_mu8_ref80_default with TGT_EN low (``+tgt_off``), so only the
+       contexts learn, at seeds 401 and 402. The preamble and the sync mark
+       reach the engine with detected bits, and the dropout detector is at
+       its reset value
+   * - stat_lead_silence_l1, stat_lead_silence_tgt_l1
+     - One track at 50 Mb/s with its loops off and DO_THRESH = 0, so the 56
+       bits between its enable and its sector reach the engine as ADC
+       samples of 0 with no FREEZE, which is more than MIN_COUNT words of
+       one context. The sampled-target channel (32, 0, −5) with
+       data-dependent coloured noise, a 133-bit preamble, a training burst
+       of 1,038 bits and nine codewords, and the engine at K = 7 and
+       MIN_COUNT = 52 after a context reset. DET_TARGET is (32, −4, −5)
+       with CTX_EN alone, and (32, −4, −6) with TGT_EN at TGT_MU = 11. No
+       store write and no SINGULAR event before the first training word,
+       every row as written, SYNC_FOUND 1, and the store against the model.
+       With TGT_EN the read-back waits 256 bits after the hold, for the
+       commit that the bit counter's next wrap can still make and its
+       refresh
    * - ppp_erase_l1
      - Four tracks at 80 Mb/s in the Euclidean mode with 10 codes of noise,
        the post-processor on with THRESH = 255, and asperities in rows 3, 7,
@@ -1309,6 +1330,12 @@ head. Every bit is a symbol at its cell centre, and the readback sums the
 symbols' responses, raised-cosine pulses of roll-off 0.5 weighted by the
 target (40, 1, −34) in ADC codes, so its bit-rate samples are the target's
 ideal values. It has no transition noise, only the test's Gaussian noise.
+stat_lead_silence uses the same channel with the taps (32, 0, −5) and
+data-dependent coloured noise in place of the Gaussian noise. Each bit
+carries a raised-cosine noise pulse of its own, so the samples at the cell
+centres get σ·(w_k + 0.5·w_k−1) of white noise w, times 1.5 where the bit
+differs from the one before, with σ = 2 codes (``+lead_noise``), and the
+lead-in before the sector stays at code 0.
 Its preamble reads about 148 half codes at every rate, and in the ADC dumps
 of these lines under ``make test`` no sample passed 117 codes, so it never
 clips. The head of the reference channel (``+reference``) does not suit this
@@ -1333,6 +1360,11 @@ waits a frame behind an engine write needs (:doc:`units/sova`). stat_learn_k4_l1
 track 1 (cycle 5338) outside the tolerance against a solve of the real
 moments (``--real-moments``), with P2 = −57 where 64·p2 is −59.9. Against
 the moments of the pending register it lies within the tolerance.
+
+Every line of ``dv/tests/stat_top.txt`` that is not tagged ``@slow`` ran on
+the current tree in the team simulator (``dv/run_tests.py`` with the list),
+and all passed but the known failure tgt_mu_ref50_l1. stat_singular_l1_s2 and
+stat_singular_l1_s3 passed as well.
 
 stat_singular_l1 uses DET_TARGET = (127, 127, 0). A target of (127, 127,
 127) would leave many residuals at ±127 minus the media noise, in contexts
