@@ -128,35 +128,23 @@ every second codeword the marks realign the track and the wrong bits fall
 from 65 to 23 (seed 1). A slip test on the integral path (the period's
 drift from its value at the sync mark) is not built.
 
-The smallest target step is the larger of 2^−12 and 2^−(K+4)
-(:doc:`units/stat`), chosen from runs of the default build at 3 codes rms of
-noise. The floor of 2^−12 rests on one wrong bit of tgt_mu10_ref80_default
-on an engine that also adapted in front of the training burst. Those runs also read wrong bits at 20 and 80 Mb/s on the loop tests'
-channel with CTX_EN off, so they separate the step from the channel's own
-errors only at 50 Mb/s. On the sampled-target channel at K 6, TGT_MU 8 and
-MIN_COUNT 32 with a 24-bit resync mark before every second codeword
-(``tgt_mu8_ref*_default``), every row reads as written at 20, 50 and 80 Mb/s
-on this engine, and also on an engine that took TGT_MU 8 as given, at 16
-seeds of each rate. The wrong rows reported at that setting are therefore not
-reproduced by the testbench, and at K 6 the K + 4 part of the rule does not
-change the step.
+The smallest target step is the larger of 2^−12 and 2^−(K+4), and a track
+adapts nothing before its training burst (:doc:`units/stat`). On the
+sampled-target channel at 80 Mb/s with K 6, TGT_MU 10, MIN_COUNT 32 and a
+24-bit resync mark before every second codeword, every row reads as written
+at seeds 301 to 420 on this engine. An engine that adapted from the fifth
+word of a run with a floor of 2^−10 read one wrong bit at seed 326 of these
+(``tgt_mu10_ref80_default``), and with only the training-start rule added it
+read every row at all 120 seeds. The scene shows the fault too rarely to set
+the floor from its own runs, so 2^−12 is not measured against 2^−11.
 
-A missed sync mark was reported for the same scene at 80 Mb/s with TGT_EN
-low, from tone contexts solved on the preamble. On an engine that adapted
-from the fourth word of a run, seeds 401 to 464 of that scene
-(``ctxpre80_default_*``) and of the scene with TGT_EN high read every row
-and found every sync mark. At seeds 401, 402 and 80 every track of lane 0
-had four to six store writes or SINGULAR events before its training burst
-there. The testbench therefore does not reproduce the missed mark, and the
-ctxpre80 lines check the cause instead: no store write and no SINGULAR
-event of a lane 0 track before its first training word.
-
-Likewise, eight of nine rows read wrong were reported for a track with
-about 50 bits of silence before its sector and the dropout detector off,
-after its silent context was solved with ADD 0. In stat_lead_silence at
-seeds 1 to 20 of each line, on that engine, every row read as written and
-every run raised one SINGULAR event from the silent context before the
-training burst, which is what the lines fail on there.
+Contexts learned before the training burst were not seen to make a track
+miss its sync mark or read a row wrong here. On the engine that adapted
+from the fifth word of a run, seeds 401 to 464 of the ``ctxpre80`` scene
+(TGT_EN low, and again high) and seeds 1 to 20 of each ``stat_lead_silence``
+line read every row and found every mark. These lines therefore check the
+rule itself: no store write and no SINGULAR event of a track before its
+first training word, which that engine failed at every one of these seeds.
 
 Budget lines
 ------------
