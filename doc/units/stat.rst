@@ -186,10 +186,8 @@ context sees about one word in 16. A commit interval moves the target by
 intervals, or 2^TGT_MU bits. The engine therefore takes TGT_MU below K + 4
 as K + 4, so that the target never moves faster than the means follow it,
 and below 12 as 12, so that a commit carries at most 1/16 of one interval's
-noisy estimate. With a quarter (2^−10 at K = 6) the committed target still
-ran ahead of the context means on the reference channel at 80 Mb/s and 3
-codes rms of noise, and rows were read wrong. From K = 4 to 8 the smallest
-step is 2^−12, and at K = 10 it is 2^−14.
+noisy estimate. From K = 4 to 8 the smallest step is 2^−12, and at K = 10
+it is 2^−14.
 
 A commit starts a refresh of the track's 16 contexts when CTX_EN is high,
 which is described under the solver.
