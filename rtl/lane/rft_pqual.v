@@ -167,7 +167,9 @@ module rft_pqual #(
   localparam integer S_TMISS = S_WIN + PRE_SEARCH_WIN_W;
   localparam integer S_HEAD = S_TMISS + 1;
   localparam integer S_PEAK = S_HEAD + HEAD_W;
-  localparam integer STATE_W = S_PEAK + PEAK_W;
+  localparam integer S_PULL = S_PEAK + PEAK_W;
+  localparam integer S_FINE = S_PULL + 1;
+  localparam integer STATE_W = S_FINE + 1;
 
   // ------------------------------------------------------- stage A: images
   wire [TPL-1:0] pqual_sel_a;
@@ -235,6 +237,8 @@ module rft_pqual #(
   wire pqual_tmiss_ra = pqual_state_a[S_TMISS];
   wire [HEAD_W-1:0] pqual_head_ra = pqual_state_a[S_HEAD+:HEAD_W];
   wire [PEAK_W-1:0] pqual_peak_ra = pqual_state_a[S_PEAK+:PEAK_W];
+  wire pqual_pull_ra = pqual_state_a[S_PULL];
+  wire pqual_fine_ra = pqual_state_a[S_FINE];
 
   // ---------------------------------------------------- stage A: the word
   wire pqual_arm_a = pqual_on_a & (pqual_arm_pend_a | ~pqual_was_on_ra);
@@ -255,6 +259,8 @@ module rft_pqual #(
       pqual_win_ra;
   wire [HEAD_W-1:0] pqual_head0_a = pqual_clear_a ? {HEAD_W{1'b0}} : pqual_head_ra;
   wire [PEAK_W-1:0] pqual_peak0_a = pqual_clear_a ? {PEAK_W{1'b0}} : pqual_peak_ra;
+  wire pqual_pull0_a = ~pqual_clear_a & pqual_pull_ra;
+  wire pqual_fine0_a = ~pqual_clear_a & pqual_fine_ra;
 
   // TONE_MISS outlives OFF and only an arming clears it.
   wire pqual_tmiss0_a = ~pqual_arm_a & pqual_tmiss_ra;
@@ -300,15 +306,14 @@ module rft_pqual #(
   wire signed [TERR_W-1:0] pqual_dx_a = pqual_dnew_a ? pqual_x12_a : -pqual_x12_a;
   wire signed [TERR_W-1:0] pqual_terr_full_a = (pqual_dold_a ? pqual_x12_a : -pqual_x12_a) -
       (pqual_dnew_a ? pqual_p12_a : -pqual_p12_a);
-  wire pqual_fine_a = pqual_n0_a >= pqual_gear_n_a;
 
   // The fine gear divides the timing error by four, rounded half to even
   // like the gain error, so that the loop does not follow the interpolator's
   // timing ripple on the tone at 80 Mb/s.
   wire signed [TERR_W-1:0] pqual_terr_quarter_a = pqual_terr_full_a >>> 2;
   wire pqual_terr_up_a = pqual_terr_full_a[1] & (pqual_terr_full_a[0] | pqual_terr_full_a[2]);
-  wire signed [TERR_W-1:0] pqual_terr_a = pqual_fine_a ?
-      pqual_terr_quarter_a + {{(TERR_W - 1) {1'b0}}, pqual_terr_up_a} : pqual_terr_full_a;
+  wire signed [TERR_W-1:0] pqual_terr_q_a = pqual_terr_quarter_a +
+      {{(TERR_W - 1) {1'b0}}, pqual_terr_up_a};
   // The gain error fits GERR_W bits, so the top bit only repeats the sign.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TERR_W-1:0] pqual_gerr_wide_a = pqual_dx_a - $signed(
@@ -327,13 +332,39 @@ module rft_pqual #(
   wire pqual_to_lock_a = pqual_gone_a | pqual_limit_a;
   wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) & ~pqual_to_lock_a;
 
+  // Pull-in test. In ACQ the I and Q fields sum the quarter timing and gain
+  // errors of a block, and the first word of the next block judges them from
+  // the ring register, so the test adds no adder to the error path.
+  wire pqual_blk_start_a = pqual_in_acq_a & (pqual_n0_a[3:0] == 4'h0) &
+      (pqual_n0_a >= pqual_err_first_a);
+  wire [SUM_W-1:0] pqual_tsum_abs_a = pqual_i0_a[SUM_W-1] ? -pqual_i0_a : pqual_i0_a;
+  wire [SUM_W-1:0] pqual_gsum_abs_a = pqual_q0_a[SUM_W-1] ? -pqual_q0_a : pqual_q0_a;
+  wire pqual_pulled_a = ~pqual_bfrz0_a &
+      (pqual_tsum_abs_a <= {{(SUM_W - PRE_AMP_W + 1) {1'b0}}, pqual_amp_a[PRE_AMP_W-1:1]}) &
+      (pqual_gsum_abs_a <= {{(SUM_W - PRE_AMP_W + 2) {1'b0}}, pqual_amp_a[PRE_AMP_W-1:2]});
+  wire pqual_pull_next_a = pqual_blk_start_a ? pqual_pulled_a : pqual_pull0_a;
+  wire pqual_fine_set_a = pqual_fine0_a | (pqual_blk_start_a & pqual_pull0_a & pqual_pulled_a);
+
+  // coarse gear until two pulled-in blocks in a row, or ACQ_LEN at most
+  wire pqual_fine_a = pqual_fine_set_a | (pqual_n0_a >= pqual_gear_n_a);
+  wire signed [TERR_W-1:0] pqual_terr_a = pqual_fine_a ? pqual_terr_q_a : pqual_terr_full_a;
+
   // The fine gear divides the gain error by four, rounded half to even,
   // because a floor would leave the gain loop 1.5 LSBs of PRE_AMP high.
   wire [GERR_W-1:0] pqual_gerr_quarter_a = {pqual_gerr_wide_a[GERR_W], pqual_gerr_wide_a[GERR_W:2]};
   wire pqual_gerr_up_a = pqual_gerr_wide_a[1] & (pqual_gerr_wide_a[0] | pqual_gerr_wide_a[2]);
-  wire [GERR_W-1:0] pqual_gerr_gear_a = pqual_fine_a ?
-      pqual_gerr_quarter_a + {{(GERR_W - 1) {1'b0}}, pqual_gerr_up_a} :
+  wire [GERR_W-1:0] pqual_gerr_q_a = pqual_gerr_quarter_a + {{(GERR_W - 1) {1'b0}}, pqual_gerr_up_a};
+  wire [GERR_W-1:0] pqual_gerr_gear_a = pqual_fine_a ? pqual_gerr_q_a :
       pqual_gerr_wide_a[GERR_W-1:0];
+
+  // block sums of the pull-in test
+  wire [SUM_W-1:0] pqual_tsum0_a = pqual_blk_start_a ? {SUM_W{1'b0}} : pqual_i0_a;
+  wire [SUM_W-1:0] pqual_gsum0_a = pqual_blk_start_a ? {SUM_W{1'b0}} : pqual_q0_a;
+  wire [SUM_W-1:0] pqual_tsum_a = pqual_tsum0_a + (pqual_err_a ?
+      {{(SUM_W - TERR_W) {pqual_terr_q_a[TERR_W-1]}}, pqual_terr_q_a} : {SUM_W{1'b0}});
+  wire [SUM_W-1:0] pqual_gsum_a = pqual_gsum0_a + (pqual_err_a ?
+      {{(SUM_W - GERR_W) {pqual_gerr_q_a[GERR_W-1]}}, pqual_gerr_q_a} : {SUM_W{1'b0}});
+  wire pqual_sfrz_a = (~pqual_blk_start_a & pqual_bfrz0_a) | (pqual_err_a & pqual_frz_a);
 
   // gain errors of the last three interpolants, the oldest on top
   wire [GQ_N*GQ_W-1:0] pqual_gq0_a = pqual_clear_a ? {(GQ_N * GQ_W) {1'b0}} : pqual_gq_ra;
@@ -398,14 +429,25 @@ module rft_pqual #(
     pqual_state_next_a[S_WAS_ON] = pqual_on_a;
     pqual_state_next_a[S_POS+:BLK_POS_W] = pqual_search_a ? pqual_pos0_a + 1'b1 : pqual_pos0_a;
     pqual_state_next_a[S_NQ+:PRE_DET_BLOCKS_W] = pqual_nq0_a;
-    pqual_state_next_a[S_I+:SUM_W] = pqual_blk_end_a ? {SUM_W{1'b0}} :
-        (pqual_search_a ? pqual_i_sum_a : pqual_i0_a);
-    pqual_state_next_a[S_Q+:SUM_W] = pqual_blk_end_a ? {SUM_W{1'b0}} :
-        (pqual_search_a ? pqual_q_sum_a : pqual_q0_a);
+    if (pqual_blk_end_a) begin
+      pqual_state_next_a[S_I+:SUM_W] = {SUM_W{1'b0}};
+      pqual_state_next_a[S_Q+:SUM_W] = {SUM_W{1'b0}};
+    end else if (pqual_search_a) begin
+      pqual_state_next_a[S_I+:SUM_W] = pqual_i_sum_a;
+      pqual_state_next_a[S_Q+:SUM_W] = pqual_q_sum_a;
+    end else if (pqual_in_acq_a) begin
+      pqual_state_next_a[S_I+:SUM_W] = pqual_tsum_a;
+      pqual_state_next_a[S_Q+:SUM_W] = pqual_gsum_a;
+    end else begin
+      pqual_state_next_a[S_I+:SUM_W] = pqual_i0_a;
+      pqual_state_next_a[S_Q+:SUM_W] = pqual_q0_a;
+    end
     pqual_state_next_a[S_E+:SUM_W] = pqual_blk_end_a ? {SUM_W{1'b0}} :
         (pqual_search_a ? pqual_e_sum_a : pqual_e0_a);
-    pqual_state_next_a[S_BFRZ] = ~pqual_blk_end_a &
-        (pqual_search_a ? pqual_bfrz_sum_a : pqual_bfrz0_a);
+    if (pqual_in_acq_a) pqual_state_next_a[S_BFRZ] = pqual_sfrz_a;
+    else
+      pqual_state_next_a[S_BFRZ] = ~pqual_blk_end_a &
+          (pqual_search_a ? pqual_bfrz_sum_a : pqual_bfrz0_a);
     pqual_state_next_a[S_N+:IDX_W] = pqual_count_a ? pqual_n_inc_a : pqual_n0_a;
     pqual_state_next_a[S_M+:2] = pqual_m_ra;
     pqual_state_next_a[S_XPREV+:X_W] = itr_valid ? itr_sample : pqual_xprev_ra;
@@ -419,6 +461,8 @@ module rft_pqual #(
     pqual_state_next_a[S_HEAD+:HEAD_W] = pqual_head_end_a ? pqual_e_sum_a[HEAD_W-1:0] :
         pqual_head0_a;
     pqual_state_next_a[S_PEAK+:PEAK_W] = pqual_search_a ? pqual_peak_sum_a : pqual_peak0_a;
+    pqual_state_next_a[S_PULL] = pqual_pull_next_a;
+    pqual_state_next_a[S_FINE] = pqual_fine_set_a;
   end
 
   // OFF with every field zero

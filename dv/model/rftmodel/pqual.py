@@ -20,6 +20,8 @@ SKIP_AFTER_STEP = 4
 END_TEST_DELAY = 16
 END_LIMIT = 16
 GAIN_HOLD = 3
+# the coarse gear ends after two pulled-in blocks in a row
+PULL_BLOCKS = 2
 RECIPROCAL = [(2 * 95846 + (32 + f)) // (2 * (32 + f)) for f in range(32)]
 GAIN_MAX = 1023
 
@@ -85,6 +87,11 @@ def block_sums(block):
     return i, q, energy, big + ((3 * small) >> 3)
 
 
+def quarter(value):
+    """value / 4 rounded half to even."""
+    return (value >> 2) + ((value >> 1) & 1 & (value | (value >> 2)))
+
+
 def preamble_value(n, m):
     return 1 if (n + m) % 4 in (0, 1) else -1
 
@@ -115,6 +122,11 @@ class QualifierTrack:
     marked: bool = False
     held: list = dataclass_field(default_factory=list)
     window_count: int = 0
+    terr_sum: int = 0
+    gerr_sum: int = 0
+    sum_flags: int = 0
+    pulled: int = 0
+    fine: bool = False
 
     def arm(self):
         self.__init__()
@@ -184,6 +196,17 @@ class QualifierTrack:
         first_error = BLOCK * config.blocks + SKIP_AFTER_STEP
         on_limit = False
         if self.state == ACQ:
+            # pull-in test on the quarter errors of the block that just
+            # closed: timing within PRE_AMP / 2, gain within PRE_AMP / 4
+            if n % BLOCK == 0 and n >= first_error:
+                pulled_in = (not self.sum_flags & FLAG_FREEZE
+                             and abs(self.terr_sum) <= config.pre_amp >> 1
+                             and abs(self.gerr_sum) <= config.pre_amp >> 2)
+                self.pulled = min(self.pulled + 1, PULL_BLOCKS) if pulled_in else 0
+                self.fine = self.fine or self.pulled == PULL_BLOCKS
+                self.terr_sum = 0
+                self.gerr_sum = 0
+                self.sum_flags = 0
             d_now = preamble_value(n, self.m)
             # the tone's end: an unflagged sample far below the preamble
             # level, or the limit after the longest possible preamble
@@ -200,21 +223,22 @@ class QualifierTrack:
                 d_before = preamble_value(n - 1, self.m)
                 x_before, flags_before = self.previous
                 terr = d_before * x - d_now * x_before
-                fine = n >= BLOCK * config.blocks + 4 * config.acq_len
+                terr_quarter = quarter(terr)
+                fine = self.fine or n >= BLOCK * config.blocks + 4 * config.acq_len
                 if fine:
-                    # a quarter, rounded half to even
-                    terr = (terr >> 2) + ((terr >> 1) & 1 & (terr | (terr >> 2)))
+                    terr = terr_quarter
                 frozen = bool((flags | flags_before) & FLAG_FREEZE)
                 out.terr = (terr, frozen)
                 # the gain error of n leaves with interpolant n + 3
                 if self.held and self.held[0][0] == n - GAIN_HOLD:
                     out.gerr = self.held.pop(0)[1]
+                gerr = d_now * x - config.pre_amp
+                gerr_quarter = quarter(gerr)
+                self.terr_sum += terr_quarter
+                self.gerr_sum += gerr_quarter
+                self.sum_flags |= flags
                 if not flags & FLAG_FREEZE:
-                    gerr = d_now * x - config.pre_amp
-                    if fine:
-                        # a quarter in the fine gear, rounded half to even
-                        gerr = (gerr >> 2) + ((gerr >> 1) & 1 & (gerr | (gerr >> 2)))
-                    self.held.append((n, gerr))
+                    self.held.append((n, gerr_quarter if fine else gerr))
                 self.held = [item for item in self.held if item[0] > n - GAIN_HOLD]
         self.previous = (x, flags)
 

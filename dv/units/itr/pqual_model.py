@@ -73,6 +73,9 @@ class Position:
         self.head = 0
         # largest magnitude of the block so far
         self.peak = 0
+        # pull-in test: the last block was pulled in, the fine gear is on
+        self.pull = False
+        self.fine = False
 
 
 class Qualifier:
@@ -164,6 +167,8 @@ class Qualifier:
         win0 = 0 if clear else p.win
         tmiss0 = False if arm else p.tmiss
         head0 = 0 if clear else p.head
+        pull0 = False if clear else p.pull
+        fine0 = False if clear else p.fine
 
         x = wrap(sample, 10)
         frz = bool(flags & FLAG_FREEZE)
@@ -189,22 +194,30 @@ class Qualifier:
         dnew = pat < 2
         dold = pat in (1, 2)
         terr_full = (x if dold else -x) - (p.xprev if dnew else -p.xprev)
-        terr = terr_full
-        if n0 >= gear_n:
-            # a quarter in the fine gear, rounded half to even
-            terr = (terr >> 2) + ((terr >> 1) & 1 & (terr | (terr >> 2)))
-        terr = wrap(terr, 12)
+        # quarters, rounded half to even
+        terr_q = wrap((terr_full >> 2) + ((terr_full >> 1) & 1 & (terr_full | (terr_full >> 2))),
+                      12)
         dx = x if dnew else -x
-        gerr = dx - amp
-        if n0 >= gear_n:
-            # a quarter in the fine gear, rounded half to even
-            gerr = (gerr >> 2) + ((gerr >> 1) & 1 & (gerr | (gerr >> 2)))
-        gerr = wrap(gerr, 11)
+        gerr_full = dx - amp
+        gerr_q = wrap((gerr_full >> 2) + ((gerr_full >> 1) & 1 & (gerr_full | (gerr_full >> 2))),
+                      11)
         in_acq = count and st0 == ACQ
         gone = in_acq and n0 >= test_first and not frz and dx < (amp >> 2)
         limit = in_acq and n0 >= limit_n
         to_lock = gone or limit
         err = in_acq and n0 >= err_first and not to_lock
+
+        # pull-in test on the sums of the block before, held in I and Q
+        blk_start = in_acq and n0 & 15 == 0 and n0 >= err_first
+        pulled = not bfrz0 and abs(i0) <= amp >> 1 and abs(q0) <= amp >> 2
+        pull_next = pulled if blk_start else pull0
+        fine_set = fine0 or (blk_start and pull0 and pulled)
+        fine = fine_set or n0 >= gear_n
+        terr = terr_q if fine else wrap(terr_full, 12)
+        gerr = gerr_q if fine else wrap(gerr_full, 11)
+        tsum = wrap((0 if blk_start else i0) + (terr_q if err else 0), SUM_W)
+        gsum = wrap((0 if blk_start else q0) + (gerr_q if err else 0), SUM_W)
+        sfrz = (not blk_start and bfrz0) or (err and frz)
         ended_now = ended0 or to_lock
         mark_set = count and not mdone0 and not mark0 and (
             (ended_now and pat == ((length + 3) & 3)) or limit)
@@ -225,10 +238,21 @@ class Qualifier:
         p.was_on = on
         p.pos = (pos0 + 1) & 15 if search else pos0
         p.nq = nq0
-        p.i = 0 if blk_end else (i_sum if search else i0)
-        p.q = 0 if blk_end else (q_sum if search else q0)
+        if blk_end:
+            p.i, p.q = 0, 0
+        elif search:
+            p.i, p.q = i_sum, q_sum
+        elif in_acq:
+            p.i, p.q = tsum, gsum
+        else:
+            p.i, p.q = i0, q0
         p.e = 0 if blk_end else (e_sum if search else e0)
-        p.bfrz = not blk_end and (bfrz_sum if search else bfrz0)
+        if in_acq:
+            p.bfrz = sfrz
+        else:
+            p.bfrz = not blk_end and (bfrz_sum if search else bfrz0)
+        p.pull = pull_next
+        p.fine = fine_set
         p.n = (n0 if n0 == IDX_MAX else n0 + 1) if count else n0
         p.xprev = x if valid else p.xprev
         p.fprev = frz if valid else p.fprev
