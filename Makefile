@@ -237,7 +237,7 @@ LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_defau
   lock_ref80
 LOCK_DC_SEEDS := 1001 1002 1083 1157 1256 1267 1268
 LOCK_TESTS := $(foreach test,$(LOCK_BASES),$(test) $(test)_s2 $(test)_s3) \
-  $(addprefix lock_ref80_dc_,$(LOCK_DC_SEEDS))
+  $(addprefix lock_ref80_dc_,$(LOCK_DC_SEEDS) default)
 
 lock:
 	$(call require,$(SIM))

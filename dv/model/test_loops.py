@@ -433,10 +433,11 @@ def test_acquisition_ends_on_the_limit_when_the_tone_does_not():
 
 def test_fine_gear_quarters_the_timing_error():
     """From n = 16 NBLK + 4 ACQ_LEN on, terr is a quarter of the full error,
-    rounded half to even."""
+    rounded half to even. The samples are 1/6 above PRE_AMP, so no block
+    passes the pull-in test and ACQ_LEN ends the coarse gear."""
     rng = np.random.default_rng(23)
     bits = sector_bits(0, 256, rng)
-    values = [int(60 * bit + rng.integers(-9, 10)) for bit in bits]
+    values = [int(70 * bit + rng.integers(-9, 10)) for bit in bits]
     config = pqual.PreambleConfig(True, 256, 2, 32, 60)
     track = pqual.QualifierTrack()
     track.arm()
@@ -450,6 +451,48 @@ def test_fine_gear_quarters_the_timing_error():
         if rest == 3 or (rest == 2 and quarter % 2):
             quarter += 1
         assert out.terr[0] == (full if n < 160 else quarter), n
+
+
+def gain_errors(values, flags, acq_len=32):
+    """(n, gain error) of every gain error word of a run that starts with its
+    first search block, NBLK = 2 and PRE_AMP = 60."""
+    config = pqual.PreambleConfig(True, 256, 2, acq_len, 60)
+    track = pqual.QualifierTrack()
+    track.arm()
+    sent = []
+    for index, (value, flag) in enumerate(zip(values, flags)):
+        out = track.interpolant(value, flag, config)
+        if out.gerr is not None:
+            sent.append((index - pqual.GAIN_HOLD, out.gerr))
+    return sent
+
+
+def test_coarse_gear_ends_after_two_pulled_in_blocks():
+    """Samples one LSB above PRE_AMP on the tone: the timing errors are zero
+    and the gain errors 1, a quarter rounds to 0. The blocks of n = 36 to 47
+    and 48 to 63 pass, so the fine gear starts at n = 64, long before
+    16 NBLK + 4 ACQ_LEN = 160."""
+    bits = [1 if b % 4 in (0, 1) else -1 for b in range(200)]
+    sent = gain_errors([61 * bit for bit in bits], [0] * len(bits))
+    assert sent and sent[0][0] == 36
+    for n, error in sent:
+        assert error == (1 if n < 64 else 0), n
+
+
+def test_a_flagged_or_large_block_keeps_the_coarse_gear():
+    """A FREEZE in the block of n = 48 to 63 fails it, so the next two blocks
+    end the coarse gear at n = 96. Gain errors of 10 (a quarter sum of 32
+    over a block, above PRE_AMP / 4 = 15) never pass, and ACQ_LEN ends the
+    coarse gear at n = 160."""
+    bits = [1 if b % 4 in (0, 1) else -1 for b in range(200)]
+    flags = [FLAG_FREEZE if n == 50 else 0 for n in range(len(bits))]
+    sent = gain_errors([61 * bit for bit in bits], flags)
+    assert 50 not in dict(sent)
+    for n, error in sent:
+        assert error == (1 if n < 96 else 0), n
+    sent = gain_errors([70 * bit for bit in bits], [0] * len(bits))
+    for n, error in sent:
+        assert error == (10 if n < 160 else 2), n
 
 
 def test_dd_on_waits_for_the_marked_tentative_word():
@@ -525,7 +568,8 @@ def test_gain_error_waits_three_interpolants_and_drops_the_last_three():
     rng = np.random.default_rng(24)
     lead = 5
     bits = sector_bits(lead, 256, rng)
-    values = [bit * (60 + index % 7) for index, bit in enumerate(bits)]
+    # gain errors of 4 to 10, too large for the pull-in test
+    values = [bit * (64 + index % 7) for index, bit in enumerate(bits)]
     config = pqual.PreambleConfig(True, 256, 2, 32, 60)
     track = pqual.QualifierTrack()
     track.arm()
