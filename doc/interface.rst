@@ -705,8 +705,9 @@ Bits   Field          Meaning
 13:4   LEN            Preamble length in bits
 15:14  DET_BLOCKS     Qualifying 16-bit blocks in a row, minus one, that
                       find the tone
-23:16  ACQ_LEN        Length of the coarse acquisition gear in units of 4
-                      bits, acquisition itself lasts until the tone ends
+23:16  ACQ_LEN        Longest coarse acquisition gear in units of 4 bits,
+                      which ends earlier once the loops have pulled in.
+                      Acquisition itself lasts until the tone ends
 31:24  PRE_AMP        Preamble sample magnitude that the zero-gain start
                       and the data-aided gain error aim at, in interpolant
                       LSBs (half ADC codes)

@@ -46,17 +46,15 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 and 43 errors, which do not differ at that
                                                 count. Values 0 to 8 hold too few bits to
                                                 judge
-Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the reference channel
-                                                with a DC offset of up to 10 codes, the DC
-                                                loop on and the sector starting 0 to 15
-                                                bits late (``lock_ref80_dc_*``): 5 of 600
-                                                tracks of a lane of two tracks (seeds 1001
-                                                to 1300) lock after bit 150, the worst at
-                                                bit 160, four on the frequency part and one
-                                                on the gain part. Met without the offset:
-                                                worst bits 114, 124 and 122 at 20, 50 and
-                                                80 Mb/s on 32 tracks and on one lane at
-                                                three seeds each (``make lock``)
+Gain, phase and frequency lock within 150 bits  Met in ``make lock``: worst bits 112, 118
+                                                and 128 at 20, 50 and 80 Mb/s on 32 tracks
+                                                and on one lane at three seeds each, and on
+                                                the reference channel at 80 Mb/s and −1%
+                                                with a DC offset of up to 10 codes and the
+                                                sector starting 0 to 15 bits late
+                                                (``lock_ref80_dc_*``, the worst at bit 128
+                                                on the default build). Not measured on
+                                                this tree at +1% on the reference channel
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
@@ -92,24 +90,9 @@ reported there without failing it.
 =================== ===========================================================
 Test                Reason
 =================== ===========================================================
-lock_ref80_dc_1083  Track 0 locks at bit 151 (frequency part)
-lock_ref80_dc_1157  Track 0 locks at bit 153
-lock_ref80_dc_1256  Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
-lock_ref80_dc_1267  Track 0 locks at bit 154
-lock_ref80_dc_1268  Track 1 locks at bit 153
 tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
                     slip event (track 2 slips up to four bits)
 =================== ===========================================================
-
-The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
-error left by the coarse gear. At PRE_AMP 148 the coarse gear's gains are
-about 2.5 times those of the loop tests' channel, and ACQ_LEN 24 ends it near
-bit 136, so a run of same-sign timing errors late in the coarse gear can move
-T_f by 0.15 to 0.2%, which the fine gear takes 15 to 25 bits to bring back
-within 0.1%. A DC offset adds a ripple of about ±0.036% of T_f at 10 codes.
-With ACQ_LEN 16 or 20 every track of the same 300 runs locked by bit 129 and
-140. Ending the coarse gear on PRE_AMP or on a measure of pull-in, rather
-than on the fixed count, is not built.
 
 ``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
 3 codes rms of noise, where about 3% of the front end's words are erased for
@@ -327,9 +310,9 @@ Weaknesses
   the sample rate, moves the zero of the data-aided timing error by up to
   ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
   wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
-  lock at bits 33 to 133. The track of acquisition scene 3 whose first 48
-  preamble bits lie under a dropout locks at bits 167 and 173 in
-  itr_acq_3_s41 and itr_acq_3_s42, which is 119 and 125 bits after the
+  lock at bits 33 to 105. The track of acquisition scene 3 whose first 48
+  preamble bits lie under a dropout locks at bits 167 and 147 in
+  itr_acq_3_s41 and itr_acq_3_s42, which is 119 and 99 bits after the
   dropout ends. The lock target is not applied to that track, because its
   preamble is 208 bits long. The timing recovery chapter gives the
   analysis.

@@ -486,7 +486,8 @@ against the 45° points and the zero-gain start against its float formula,
 and on an ideal preamble and sync mark it checks that FLAG_PRE lands on
 mark bit 4 for every start of the tone, after a flagged dropout over the
 preamble's start and on the end limit, that the fine gear quarters the timing
-error and that each gain error leaves three interpolants late and the last
+error, that two pulled-in blocks end the coarse gear and a flagged or large
+block does not, and that each gain error leaves three interpolants late and the last
 three are dropped. The tone search window must close every 16·WINDOW
 interpolants of a silent search, at the next block when it is lowered below
 the count, never at WINDOW = 0, and restart its count at a detection and an

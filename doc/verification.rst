@@ -691,8 +691,7 @@ erased groups.
 
 Every line of flywheel_lead, pre_straddle, tgt_mu and lock_ref80, ``@slow``
 ones included, ran on the current tree in the team simulator (``make test``,
-``make lock`` and the ``@slow`` lines named alone), and all pass but the five
-lock_ref80_dc known failures (:doc:`known_issues`). The lines that are not
+``make lock`` and the ``@slow`` lines named alone), and all pass. The lines that are not
 tagged ``@slow`` also run in Verilator in ``make coverage``. Verilator stops
 at the first error, so there a failing line names only its first symptom.
 
@@ -2249,31 +2248,27 @@ the segments, the loop period and the gain loop's codes matched the model.
 ``make lock`` on the current tree measured the worst lock bit of each test
 below, at its three seeds (the line without a suffix, ``_s2`` and ``_s3``).
 The target is bit 150 of the 256-bit preamble, with the lock held to the
-last bit of the sync mark. The whole run took 3.5 minutes with ``JOBS=2``.
+last bit of the sync mark. The whole run took about five minutes with ``JOBS=3``.
 
 ================== ============== ==============================================
 Test               Worst lock bit Result
 ================== ============== ==============================================
-lock_20            106, 89, 97    Met on every track
-lock_50            107, 95, 100   Met on every track
+lock_20            97, 80, 98     Met on every track
+lock_50            107, 93, 86    Met on every track
 lock_80            80, 78, 88     Met on every track
-lock_default_20    107, 114, 108  Met on every track of 32
-lock_default_50    121, 115, 108  Met on every track of 32
-lock_default_80    122, 99, 92    Met on every track of 32
-gain_p6            124, 114, 113  Met on every track
-gain_m6            100, 103, 101  Met on every track
-lock_ref80         121, 121, 95   Met on every track
+lock_default_20    111, 110, 112  Met on every track of 32
+lock_default_50    101, 103, 107  Met on every track of 32
+lock_default_80    112, 99, 92    Met on every track of 32
+gain_p6            105, 118, 106  Met on every track
+gain_m6            96, 86, 103    Met on every track
+lock_ref80         115, 88, 94    Met on every track
 ================== ============== ==============================================
 
 No track of these 360 locks late. The same ``make lock`` run covers
 ``lock_ref80_dc_*`` at seven seeds, with a DC offset of up to 10 codes and
-a sector starting up to 15 bits late on a lane of two tracks. Seeds 1001 and
-1002 lock by bit 126 and 141. At each of the five known seeds one track
-locks late, at bit 151 to 160 as :doc:`known_issues` lists them, so the
-target is missed. The test at every seed from 1001 to 1300 (``make test`` on
-a copy of the tree, with those 300 lines in a list of their own) left 5 of
-600 tracks late, the same five, and the three next latest tracks lock at
-bit 149. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
+a sector starting up to 15 bits late on a lane of two tracks, where every
+track locks by bit 120, and ``lock_ref80_dc_default`` on the 32 tracks of
+the default build, where every track locks by bit 128. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
 (11) makes gain_m6 lock late.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,

@@ -626,15 +626,18 @@ Bits          Step
               0.3 bit (1/8 bit from the phase sector and 0.01 bit per bit of
               drift over the 16 bits between the middle of the measured
               block and the first corrected strobe), the frequency error 1%
-52 to 137     Coarse gear. With the gains of the table and the three-frame
+52 to 143     Coarse gear, until the pull-in test or ACQ_LEN ends it. With
+              the gains of the table and the three-frame
               delay, the linearized loop (τ' = τ + ε − Kp·τ_delayed,
               ε' = ε − Ki·τ_delayed) takes at most 85 bits to hold τ within
               ±0.05 bit and ε within ±0.1% for good, at each of the three
               rates and for either sign of both errors
-128 to 143    Fine gear from n = 16·NBLK + 4·ACQ_LEN = 128. Kp and Ki fall
-              to a quarter, the damping halves and stays above 0.55, and
-              the loop stops following the interpolator's timing ripple
-              on the tone at 80 Mb/s (see :doc:`pqual`)
+64 to 143     Fine gear, from the first interpolant after two pulled-in
+              blocks (n = 64 at the earliest) and at the latest from
+              n = 16·NBLK + 4·ACQ_LEN = 128. Kp and Ki fall to a quarter,
+              the damping halves and stays above 0.55, and the loop stops
+              following the interpolator's timing ripple on the tone at
+              80 Mb/s (see :doc:`pqual`)
 255           Last preamble bit, still under the data-aided loop
 256 or 257    The qualifier's end test fires (mark bit 0 or 1 of the tests'
               sync mark), acquisition ends without a change of F or of the
@@ -664,14 +667,14 @@ Rate     Speed   Timing lock bit  Test
 20 Mb/s  −1%     73               itr_acq_2
 50 Mb/s  +1%     53               itr_acq_2
 50 Mb/s  −1%     99               itr_acq_1
-50 Mb/s  0       81               itr_acq_2
+50 Mb/s  0       85               itr_acq_2
 80 Mb/s  +1%     90               itr_acq_1
-80 Mb/s  −1%     120              itr_acq_1
+80 Mb/s  −1%     105              itr_acq_1
 80 Mb/s  0       33               itr_acq_2
 20 Mb/s  +1%     120              itr_acq_3
-50 Mb/s  −1%     91               itr_acq_3
-80 Mb/s  +1%     133              itr_acq_3
-80 Mb/s  −1%     98               itr_acq_3
+50 Mb/s  −1%     85               itr_acq_3
+80 Mb/s  +1%     77               itr_acq_3
+80 Mb/s  −1%     78               itr_acq_3
 ======== ======= ================ ========================================
 
 In every one of these runs FLAG_PRE fell on the fifth bit after the
@@ -681,9 +684,10 @@ of itr_acq_nodata.
 The fine gear matters at the top level, where the lock rule holds up to the
 sync mark's last bit. The coarse gear follows the interpolator's timing
 ripple on the tone at 80 Mb/s (see :doc:`pqual`) and moves T_f with it, so
-it must end well before the lock is judged. We use ACQ_LEN = 24, which ends
-it at n = 128 (NBLK = 2), and the fine gear quarters the error, because
-at PRE_AMP = 148 a half still lets T_f leave the lock rule's 0.1%.
+it must end well before the lock is judged. It ends on the qualifier's
+pull-in test, and ACQ_LEN = 24 bounds it at n = 128 (NBLK = 2). The fine gear
+quarters the error, because at PRE_AMP = 148 a half still lets T_f leave the
+lock rule's 0.1%.
 
 At 80 Mb/s the preamble tone lies at 0.24 cycles per sample, where the
 interpolator's gain stays between 0.999 and 1.009 over μ (see Farrow
@@ -760,10 +764,10 @@ happen to cancel on this channel, to ±0.001 bit, although its phase error
 on the tone alone is six times that of the table (±0.006 and ±0.001 bit).
 The acquisition loop follows the shift and moves T_f by up to about 0.1%
 with the same period, which postpones the point from which T_f stays within
-0.1%. In the acquisition tests the 80 Mb/s tracks lock at bits 33 to 133
+0.1%. In the acquisition tests the 80 Mb/s tracks lock at bits 33 to 105
 (the table above). In ``make test TESTS="itr_acq_3_s41 itr_acq_3_s42"`` the
-latest 80 Mb/s locks, at bits 167 and 173, come from the track of scene 3
-whose first 48 preamble bits lie under a dropout, 119 and 125 bits after
+latest 80 Mb/s locks, at bits 167 and 147, come from the track of scene 3
+whose first 48 preamble bits lie under a dropout, 119 and 99 bits after
 the dropout ends, and the test applies no lock target to that track.
 
 The gain part of the lock follows the gain chapter. The data-aided gain

@@ -252,12 +252,13 @@ the tone.
 
 .. code-block:: text
 
+   fine = pulled or n >= 16 * NBLK + 4 * ACQ_LEN     # see End of the coarse gear
    terr_full = d(n-1) * x(n) - d(n) * x(n-1)
-   terr = terr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
+   terr = terr_full         if not fine                          # coarse gear
           terr_full / 4     otherwise, rounded half to even     # fine gear
    terr_freeze = FREEZE of x(n) or of x(n-1)
    gerr_full = d(n) * x(n) - PRE_AMP
-   gerr = gerr_full         if n <  16 * NBLK + 4 * ACQ_LEN   # coarse gear
+   gerr = gerr_full         if not fine                          # coarse gear
           gerr_full / 4     otherwise, rounded half to even     # fine gear
                                                   # GERR_W bits, not sent if x(n) has FREEZE
 
@@ -279,9 +280,7 @@ held back, because three more frames of delay would slow the timing loop,
 and the last words' timing errors move the strobes by only a small fraction
 of a bit.
 A held gain error therefore always leaves together with a timing error
-word of the same track. ``>>`` is an arithmetic shift. ACQ_LEN sets the
-length of the coarse gear in units of 4 bits from the detection, and the
-timing recovery chapter gives the value we use.
+word of the same track. ``>>`` is an arithmetic shift.
 
 The fine gear divides the timing error by four, which quarters both the
 proportional and the integral gain of the timing loop once the loops have
@@ -315,6 +314,48 @@ measures.
 
 The interpolant that ends acquisition yields no error word. The track then
 goes to LOCK.
+
+End of the coarse gear
+~~~~~~~~~~~~~~~~~~~~~~
+
+The coarse gear ends as soon as the loops have pulled in, and at the latest
+at n = 16·NBLK + 4·ACQ_LEN. The pull-in test runs on blocks of 16
+interpolants in ACQ, n = 16j to 16j + 15, like the blocks of the search.
+Each block sums the quarter errors of its error words, terr_full / 4 and
+gerr_full / 4 rounded half to even as the fine gear sends them, and the
+first interpolant of the next block judges it.
+
+.. code-block:: text
+
+   pulled_in = no error word of the block carries FREEZE
+               and |sum of terr_full / 4| <= PRE_AMP >> 1
+               and |sum of gerr_full / 4| <= PRE_AMP >> 2
+   pulled    = two blocks in a row were pulled in
+
+``pulled`` takes effect from the judging interpolant on and stays set until
+the track is armed again. The first block judged is the one in which the
+error words begin (n = 16·NBLK + 4 on), so it holds 12 error words. With
+NBLK = 2 the fine gear can therefore start at n = 64 at the earliest.
+
+On the tone the data-aided timing error grows by about π·PRE_AMP per bit of
+phase error, so the timing limit is a mean phase error of about 0.04 bit,
+and the gain limit a mean gain error of 1/16. A frequency error that the
+integral path has not yet taken holds the phase off by the error over the
+proportional gain, so the timing limit also bounds the frequency error that
+the fine gear is left with. A block that straddles a dropout fails, so a
+flagged stretch keeps the coarse gear on.
+
+The test is there because the coarse gear must not run into the bits on
+which the lock is judged. The coarse loop follows the noise and the μ
+ripple, and a DC offset adds a ripple of the tone's period (every other
+timing error carries ±2 times the offset, every gain error ±1 times). With
+PRE_AMP = 148 at 80 Mb/s a fixed ACQ_LEN of 24 ends the coarse gear between
+bits 133 and 148 of the preamble, where T_f can sit up to 0.15% and the
+sample magnitude 5% off, and the fine gear has too few bits left to bring
+them back before bit 150. Ended on pull-in, the coarse gear leaves the fine
+gear most of the preamble, and ACQ_LEN only bounds it when the errors never
+settle. In hardware the two sums use the I and Q fields of the state word,
+which the search no longer needs in ACQ.
 
 Preamble end
 ------------
