@@ -333,8 +333,9 @@ module rft_pqual #(
   wire pqual_err_a = pqual_in_acq_a & (pqual_n0_a >= pqual_err_first_a) & ~pqual_to_lock_a;
 
   // Pull-in test. In ACQ the I and Q fields sum the quarter timing and gain
-  // errors of a block, and the first word of the next block judges them from
-  // the ring register, so the test adds no adder to the error path.
+  // errors of a block, and the first word of the next block judges them.
+  // The sums are added in stage B, because the PRE_AMP path through the
+  // error and its rounding leaves no room for a third adder in stage A.
   wire pqual_blk_start_a = pqual_in_acq_a & (pqual_n0_a[3:0] == 4'h0) &
       (pqual_n0_a >= pqual_err_first_a);
   wire [SUM_W-1:0] pqual_tsum_abs_a = pqual_i0_a[SUM_W-1] ? -pqual_i0_a : pqual_i0_a;
@@ -357,13 +358,9 @@ module rft_pqual #(
   wire [GERR_W-1:0] pqual_gerr_gear_a = pqual_fine_a ? pqual_gerr_q_a :
       pqual_gerr_wide_a[GERR_W-1:0];
 
-  // block sums of the pull-in test
-  wire [SUM_W-1:0] pqual_tsum0_a = pqual_blk_start_a ? {SUM_W{1'b0}} : pqual_i0_a;
-  wire [SUM_W-1:0] pqual_gsum0_a = pqual_blk_start_a ? {SUM_W{1'b0}} : pqual_q0_a;
-  wire [SUM_W-1:0] pqual_tsum_a = pqual_tsum0_a + (pqual_err_a ?
-      {{(SUM_W - TERR_W) {pqual_terr_q_a[TERR_W-1]}}, pqual_terr_q_a} : {SUM_W{1'b0}});
-  wire [SUM_W-1:0] pqual_gsum_a = pqual_gsum0_a + (pqual_err_a ?
-      {{(SUM_W - GERR_W) {pqual_gerr_q_a[GERR_W-1]}}, pqual_gerr_q_a} : {SUM_W{1'b0}});
+  // block sums of the pull-in test, cleared here and added to in stage B
+  wire [SUM_W-1:0] pqual_tsum_a = pqual_blk_start_a ? {SUM_W{1'b0}} : pqual_i0_a;
+  wire [SUM_W-1:0] pqual_gsum_a = pqual_blk_start_a ? {SUM_W{1'b0}} : pqual_q0_a;
   wire pqual_sfrz_a = (~pqual_blk_start_a & pqual_bfrz0_a) | (pqual_err_a & pqual_frz_a);
 
   // gain errors of the last three interpolants, the oldest on top
@@ -468,15 +465,43 @@ module rft_pqual #(
   // OFF with every field zero
   localparam [STATE_W-1:0] RESET_STATE = {STATE_W{1'b0}};
 
-  // ring entries 2 and 3 only carry the slot's state
+  // quarter errors of the word, for the block sums in stage B
+  reg pqual_sum_add_b;
+  reg [TERR_W-1:0] pqual_terr_q_b;
+  reg [GERR_W-1:0] pqual_gerr_q_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pqual_sum_add_b <= 1'b0;
+    else pqual_sum_add_b <= pqual_err_a;
+  end
+
+  always @(posedge clk) begin
+    pqual_terr_q_b <= pqual_terr_q_a;
+    pqual_gerr_q_b <= pqual_gerr_q_a;
+  end
+
+  wire [STATE_W-1:0] pqual_state_b = pqual_ring[STATE_W+:STATE_W];
+  wire [SUM_W-1:0] pqual_tsum_b = pqual_state_b[S_I+:SUM_W] + (pqual_sum_add_b ?
+      {{(SUM_W - TERR_W) {pqual_terr_q_b[TERR_W-1]}}, pqual_terr_q_b} : {SUM_W{1'b0}});
+  wire [SUM_W-1:0] pqual_gsum_b = pqual_state_b[S_Q+:SUM_W] + (pqual_sum_add_b ?
+      {{(SUM_W - GERR_W) {pqual_gerr_q_b[GERR_W-1]}}, pqual_gerr_q_b} : {SUM_W{1'b0}});
+  reg [STATE_W-1:0] pqual_state_next_b;
+  always @* begin
+    pqual_state_next_b = pqual_state_b;
+    pqual_state_next_b[S_I+:SUM_W] = pqual_tsum_b;
+    pqual_state_next_b[S_Q+:SUM_W] = pqual_gsum_b;
+  end
+
+  // ring entry 3 only carries the slot's state
   wire [RING_N*STATE_W-1:0] pqual_ring_next;
   genvar stage;
   generate
-    for (stage = 2; stage < RING_N; stage = stage + 1) begin : g_ring
+    for (stage = 3; stage < RING_N; stage = stage + 1) begin : g_ring
       assign pqual_ring_next[stage*STATE_W+:STATE_W] = pqual_ring[(stage-1)*STATE_W+:STATE_W];
     end
   endgenerate
-  assign pqual_ring_next[STATE_W+:STATE_W] = pqual_state_next_a;
+  assign pqual_ring_next[STATE_W+:STATE_W]   = pqual_state_next_a;
+  assign pqual_ring_next[2*STATE_W+:STATE_W] = pqual_state_next_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pqual_ring <= {RING_N{RESET_STATE}};
