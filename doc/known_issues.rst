@@ -17,12 +17,12 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (28,320 with the servo
+At most 30,000 standard cells per track         Met in ``make synth`` (28,244 with the servo
                                                 demodulator)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +98.5 ps with
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +19.2 ps with
                                                 an ideal clock and fan-out wires (the
                                                 servo conditioning unit's head select into
-                                                its amplitude registers), and +140.0 ps by
+                                                its amplitude registers), and +171.0 ps by
                                                 synthesis' layout estimate
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
 and the servo demodulator                       router violation, setup +741.6 ps (slow)
@@ -32,7 +32,8 @@ and the servo demodulator                       router violation, setup +741.6 p
                                                 utilization 59.4%. The routed netlist
                                                 equals the RTL (``make eqcheck``), and
                                                 ``basic_l1`` passes on the synthesized
-                                                netlist (``make netlist-sim``)
+                                                netlist (``make netlist-sim``). Not yet run
+                                                with the qualifier's pull-in test
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 0.99 to 1.02 times on
                                                 four tracks of 506,592 bits at the jitter
                                                 of 0.1225 bit that ``make ber-cal`` found
@@ -132,21 +133,18 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,722     26,000     Most of it is the 32 filter
+Branch metrics and parameter store 27,553     26,000     Most of it is the 32 filter
                                                          products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,796      6,000      Most of it is the path-metric ring
+ACS ring                           6,762      6,000      Most of it is the path-metric ring
                                                          of 1,024 flops and the 16 ACS units
-Framing and post-processor         12,536     12,500     36 cells over. Synthesis moves a
-                                                         unit by tens of cells between runs
-                                                         when any source file changes, and
-                                                         this line has no margin for it
-Segment buffer, write formatter    15,062     15,000     62 cells over. The lane registers
-and lane registers                                       hold a 6-bit counter of the ENABLE
-                                                         low phase per track, and these
-                                                         cells have not been recovered
+Preamble qualifier and timing      12,111     12,000     111 cells over. The qualifier's
+recovery                                                 pull-in test adds two block sums in
+                                                         stage B, two state bits per track and
+                                                         the block judgement, about 200 cells
+                                                         per lane
 ================================== ========== ========== ======================================
 
 Servo demodulator
@@ -162,12 +160,12 @@ thin margin or are incomplete.
 ================================ =============================================
 Target or check                  Status
 ================================ =============================================
-At most 15,000 cells for the     Met in ``make synth`` (14,498). The line has
-whole demodulator                502 cells to spare, and synthesis moves a
+At most 15,000 cells for the     Met in ``make synth`` (14,394). The line has
+whole demodulator                606 cells to spare, and synthesis moves a
                                  unit by up to about 100 cells between runs
                                  of the same source
 Every servo path at 3.0 ns       Met in ``make synth``. The worst servo path
-                                 (+98.5 ps with an ideal clock) runs from the
+                                 (+19.2 ps with an ideal clock) runs from the
                                  conditioning unit's head select into its
                                  amplitude registers. The same path has more
                                  than +500 ps in a synthesis of the servo

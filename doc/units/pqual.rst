@@ -448,5 +448,7 @@ word per track, and four copies of
 it form a ring aligned with the interpolant's slot. The block sums
 are closed over the three cycles after the 16th interpolant, and the sector,
 step and gain are formed in the cycles after that, which the next
-interpolant of the track never reaches before. The reciprocal table R is a
-32-entry constant.
+interpolant of the track never reaches before. In ACQ the pull-in sums take
+a word's quarter errors one cycle later, as the state word passes from the
+first ring entry to the second, which keeps the PRE_AMP path short. The
+reciprocal table R is a 32-entry constant.
