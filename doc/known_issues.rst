@@ -17,12 +17,12 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (28,320 with the servo
+At most 30,000 standard cells per track         Met in ``make synth`` (28,244 with the servo
                                                 demodulator)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +98.5 ps with
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +19.2 ps with
                                                 an ideal clock and fan-out wires (the
                                                 servo conditioning unit's head select into
-                                                its amplitude registers), and +140.0 ps by
+                                                its amplitude registers), and +171.0 ps by
                                                 synthesis' layout estimate
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
 and the servo demodulator                       router violation, setup +741.6 ps (slow)
@@ -32,7 +32,8 @@ and the servo demodulator                       router violation, setup +741.6 p
                                                 utilization 59.4%. The routed netlist
                                                 equals the RTL (``make eqcheck``), and
                                                 ``basic_l1`` passes on the synthesized
-                                                netlist (``make netlist-sim``)
+                                                netlist (``make netlist-sim``). Not yet run
+                                                with the qualifier's pull-in test
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 0.99 to 1.02 times on
                                                 four tracks of 506,592 bits at the jitter
                                                 of 0.1225 bit that ``make ber-cal`` found
@@ -46,17 +47,15 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 and 43 errors, which do not differ at that
                                                 count. Values 0 to 8 hold too few bits to
                                                 judge
-Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the reference channel
-                                                with a DC offset of up to 10 codes, the DC
-                                                loop on and the sector starting 0 to 15
-                                                bits late (``lock_ref80_dc_*``): 5 of 600
-                                                tracks of a lane of two tracks (seeds 1001
-                                                to 1300) lock after bit 150, the worst at
-                                                bit 160, four on the frequency part and one
-                                                on the gain part. Met without the offset:
-                                                worst bits 114, 124 and 122 at 20, 50 and
-                                                80 Mb/s on 32 tracks and on one lane at
-                                                three seeds each (``make lock``)
+Gain, phase and frequency lock within 150 bits  Met in ``make lock``: worst bits 112, 118
+                                                and 128 at 20, 50 and 80 Mb/s on 32 tracks
+                                                and on one lane at three seeds each, and on
+                                                the reference channel at 80 Mb/s and −1%
+                                                with a DC offset of up to 10 codes and the
+                                                sector starting 0 to 15 bits late
+                                                (``lock_ref80_dc_*``, the worst at bit 128
+                                                on the default build). Not measured on
+                                                this tree at +1% on the reference channel
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
@@ -92,24 +91,9 @@ reported there without failing it.
 =================== ===========================================================
 Test                Reason
 =================== ===========================================================
-lock_ref80_dc_1083  Track 0 locks at bit 151 (frequency part)
-lock_ref80_dc_1157  Track 0 locks at bit 153
-lock_ref80_dc_1256  Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
-lock_ref80_dc_1267  Track 0 locks at bit 154
-lock_ref80_dc_1268  Track 1 locks at bit 153
 tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
                     slip event (track 2 slips up to four bits)
 =================== ===========================================================
-
-The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
-error left by the coarse gear. At PRE_AMP 148 the coarse gear's gains are
-about 2.5 times those of the loop tests' channel, and ACQ_LEN 24 ends it near
-bit 136, so a run of same-sign timing errors late in the coarse gear can move
-T_f by 0.15 to 0.2%, which the fine gear takes 15 to 25 bits to bring back
-within 0.1%. A DC offset adds a ripple of about ±0.036% of T_f at 10 codes.
-With ACQ_LEN 16 or 20 every track of the same 300 runs locked by bit 129 and
-140. Ending the coarse gear on PRE_AMP or on a measure of pull-in, rather
-than on the fixed count, is not built.
 
 ``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
 3 codes rms of noise, where about 3% of the front end's words are erased for
@@ -155,21 +139,18 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,722     26,000     Most of it is the 32 filter
+Branch metrics and parameter store 27,553     26,000     Most of it is the 32 filter
                                                          products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,796      6,000      Most of it is the path-metric ring
+ACS ring                           6,762      6,000      Most of it is the path-metric ring
                                                          of 1,024 flops and the 16 ACS units
-Framing and post-processor         12,536     12,500     36 cells over. Synthesis moves a
-                                                         unit by tens of cells between runs
-                                                         when any source file changes, and
-                                                         this line has no margin for it
-Segment buffer, write formatter    15,062     15,000     62 cells over. The lane registers
-and lane registers                                       hold a 6-bit counter of the ENABLE
-                                                         low phase per track, and these
-                                                         cells have not been recovered
+Preamble qualifier and timing      12,111     12,000     111 cells over. The qualifier's
+recovery                                                 pull-in test adds two block sums in
+                                                         stage B, two state bits per track and
+                                                         the block judgement, about 200 cells
+                                                         per lane
 ================================== ========== ========== ======================================
 
 Servo demodulator
@@ -185,12 +166,12 @@ thin margin or are incomplete.
 ================================ =============================================
 Target or check                  Status
 ================================ =============================================
-At most 15,000 cells for the     Met in ``make synth`` (14,498). The line has
-whole demodulator                502 cells to spare, and synthesis moves a
+At most 15,000 cells for the     Met in ``make synth`` (14,394). The line has
+whole demodulator                606 cells to spare, and synthesis moves a
                                  unit by up to about 100 cells between runs
                                  of the same source
 Every servo path at 3.0 ns       Met in ``make synth``. The worst servo path
-                                 (+98.5 ps with an ideal clock) runs from the
+                                 (+19.2 ps with an ideal clock) runs from the
                                  conditioning unit's head select into its
                                  amplitude registers. The same path has more
                                  than +500 ps in a synthesis of the servo
@@ -333,9 +314,9 @@ Weaknesses
   the sample rate, moves the zero of the data-aided timing error by up to
   ±0.008 bit with the period of the μ cycle, and the acquisition loop lets T_f
   wander by about 0.1% with it. The 80 Mb/s tracks of the acquisition tests
-  lock at bits 33 to 133. The track of acquisition scene 3 whose first 48
-  preamble bits lie under a dropout locks at bits 167 and 173 in
-  itr_acq_3_s41 and itr_acq_3_s42, which is 119 and 125 bits after the
+  lock at bits 33 to 105. The track of acquisition scene 3 whose first 48
+  preamble bits lie under a dropout locks at bits 167 and 147 in
+  itr_acq_3_s41 and itr_acq_3_s42, which is 119 and 99 bits after the
   dropout ends. The lock target is not applied to that track, because its
   preamble is 208 bits long. The timing recovery chapter gives the
   analysis.
