@@ -365,7 +365,8 @@ endtask
 
 // Every track of the build at 80 Mb/s and 1% slow on the reference channel,
 // with 1.5 codes rms of noise and the DC loop on. The POST step measures the
-// lock bit of every track against bit 150. With +dc_offset=N each track reads
+// lock bit of every track against bit 150. +speed=P sets the tape speed
+// offset to P percent instead of -1. With +dc_offset=N each track reads
 // a DC offset drawn within N codes either side of zero, and with
 // +start_bits=N its sector starts up to N - 1 bits later than usual, so that
 // the preamble meets the tone search's blocks at any bit. The start within
@@ -375,13 +376,15 @@ task automatic test_lock_ref();
   real bit_rate;
   real dc_offset;
   int start_bits;
+  real speed;
   if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 80.0;
+  if (!$value$plusargs("speed=%f", speed)) speed = -1.0;
   if (!$value$plusargs("dc_offset=%f", dc_offset)) dc_offset = 0.0;
   if (!$value$plusargs("start_bits=%d", start_bits)) start_bits = 1;
   loop_tracks(bit_rate, 4);
   acq_clear_plan();
   for (int g = 0; g < NT; g++) begin
-    chan[g].speed_offset = -0.01;
+    chan[g].speed_offset = speed / 100.0;
     dc_loop[g] = 1'b1;
     acq_reference[g] = 1'b1;
     acq_noise[g] = 1.5;
