@@ -47,16 +47,27 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 count. Values 0 to 8 hold too few bits to
                                                 judge
 Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the reference channel
-                                                with a DC offset of up to 10 codes, the DC
-                                                loop on and the sector starting 0 to 15
-                                                bits late (``lock_ref80_dc_*``): 5 of 600
-                                                tracks of a lane of two tracks (seeds 1001
-                                                to 1300) lock after bit 150, the worst at
-                                                bit 160, four on the frequency part and one
-                                                on the gain part. Met without the offset:
+                                                (``make lock``). At −1% with a DC offset
+                                                of up to 10 codes, the DC loop on and the
+                                                sector starting 0 to 15 bits late, 12 of
+                                                1,200 tracks of a lane of two tracks
+                                                (seeds 1001 to 1600) lock after bit 150,
+                                                the worst at bit 160, and 13 of 1,280
+                                                tracks of the default build (seeds 1001 to
+                                                1040), the worst at bit 164. At +1% with
+                                                the same offsets 33 of 200 tracks of a
+                                                lane of two tracks (seeds 1001 to 1100)
+                                                and 18 of 160 of the default build (seeds
+                                                1001 to 1005) lock late, the worst at bits
+                                                196 and 176, and without the offset 1 of
+                                                60 and 3 of 64 (seeds 1001 to 1030 and 1001
+                                                to 1002), the worst at bits 154 and 260.
+                                                Met on the loop tests' channel at ±1%:
                                                 worst bits 114, 124 and 122 at 20, 50 and
                                                 80 Mb/s on 32 tracks and on one lane at
-                                                three seeds each (``make lock``)
+                                                three seeds each, and on the reference
+                                                channel at −1% without the offset (worst
+                                                bit 121)
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
@@ -86,20 +97,27 @@ reciprocal, would be the next step.
 Failing tests
 -------------
 
-These tests are tagged ``@known``. They run in ``make test`` and are
-reported there without failing it.
+These tests are tagged ``@known``. They run in ``make test``, or in ``make
+lock`` where they are also tagged ``@slow``, and are reported there without
+failing it.
 
-=================== ===========================================================
-Test                Reason
-=================== ===========================================================
-lock_ref80_dc_1083  Track 0 locks at bit 151 (frequency part)
-lock_ref80_dc_1157  Track 0 locks at bit 153
-lock_ref80_dc_1256  Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
-lock_ref80_dc_1267  Track 0 locks at bit 154
-lock_ref80_dc_1268  Track 1 locks at bit 153
-tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
-                    slip event (track 2 slips up to four bits)
-=================== ===========================================================
+=============================== ==========================================================
+Test                            Reason
+=============================== ==========================================================
+lock_ref80_dc_1083              Track 0 locks at bit 151 (frequency part)
+lock_ref80_dc_1157              Track 0 locks at bit 153
+lock_ref80_dc_1256              Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
+lock_ref80_dc_1267              Track 0 locks at bit 154
+lock_ref80_dc_1268              Track 1 locks at bit 153
+lock_ref80_dc_default_1030      Track 30 locks at bit 164 (gain part)
+lock_ref80_fast_dc_1060         Track 1 locks at bit 196 (gain part)
+lock_ref80_fast_dc_default_1004 Track 0 locks at bit 176, five more tracks after bit
+                                150 (gain part)
+lock_ref80_fast_default_1002    Track 31 locks at bit 260 and track 0 at bit 164 (gain
+                                part)
+tgt_mu_ref50_l1                 65 wrong bits outside erased groups, with SYNC set and no
+                                slip event (track 2 slips up to four bits)
+=============================== ==========================================================
 
 The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
 error left by the coarse gear. At PRE_AMP 148 the coarse gear's gains are
@@ -110,6 +128,16 @@ within 0.1%. A DC offset adds a ripple of about ±0.036% of T_f at 10 codes.
 With ACQ_LEN 16 or 20 every track of the same 300 runs locked by bit 129 and
 140. Ending the coarse gear on PRE_AMP or on a measure of pull-in, rather
 than on the fixed count, is not built.
+
+At +1% on the reference channel nearly every late track misses the gain
+part. Its window magnitude swings by 5 to 7% either way with a period of
+about 30 bits through the fine gear (``lock_ref80_fast_dc_1060`` peaks near
+bits 168 and 193), which is the period over which μ runs through its range
+at +1% (32 bits, against 19 at −1%). The 16-bit window then averages out
+little of the magnitude's change with μ. The DC offset makes it worse but is
+not needed for it. In ``lock_ref80_fast_default_1002`` track 31 misses only
+on the windows ending at bits 255 to 259, which hold the last preamble bits
+(see the lock rule's weakness below).
 
 ``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
 3 codes rms of noise, where about 3% of the front end's words are erased for
@@ -454,7 +482,8 @@ Weaknesses
 * The lock rule's gain windows include the last preamble bits, whose
   samples carry the sync mark's intersymbol interference (up to 13% high
   and 27% low on the loop tests), while the reference of the mark's bits
-  leaves them out. On the current runs no late track depends on them.
+  leaves them out. Of the late tracks of the current runs, only track 31
+  of ``lock_ref80_fast_default_1002`` depends on them.
 * A new sector behind a queued one is tested at 80 Mb/s with sectors of two
   rows (``deskew_epoch_l1``), and a third sector behind a queued first one
   with sectors of one row (``deskew_third_l1``). A fourth join while the

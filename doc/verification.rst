@@ -691,8 +691,8 @@ erased groups.
 
 Every line of flywheel_lead, pre_straddle, tgt_mu and lock_ref80, ``@slow``
 ones included, ran on the current tree in the team simulator (``make test``,
-``make lock`` and the ``@slow`` lines named alone), and all pass but the five
-lock_ref80_dc known failures (:doc:`known_issues`). The lines that are not
+``make lock`` and the ``@slow`` lines named alone), and all pass but the
+nine lock_ref80 known failures (:doc:`known_issues`). The lines that are not
 tagged ``@slow`` also run in Verilator in ``make coverage``. Verilator stops
 at the first error, so there a failing line names only its first symptom.
 
@@ -2273,7 +2273,12 @@ locks late, at bit 151 to 160 as :doc:`known_issues` lists them, so the
 target is missed. The test at every seed from 1001 to 1300 (``make test`` on
 a copy of the tree, with those 300 lines in a list of their own) left 5 of
 600 tracks late, the same five, and the three next latest tracks lock at
-bit 149. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
+bit 149. The same test from seed 1301 to 1600 left 7 of 600 tracks late
+(worst bit 158), and on the default build from seed 1001 to 1040, 13 of
+1,280 (worst bit 164, ``lock_ref80_dc_default_1030``). With ``+speed=1``
+(tape 1% fast) the test misses far more often, mostly on the gain part, with
+and without the DC offset. :doc:`known_issues` gives the counts, and
+``make lock`` runs the worst seed of each setting. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
 (11) makes gain_m6 lock late.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
