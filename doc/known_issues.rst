@@ -85,17 +85,11 @@ reciprocal, would be the next step.
 Failing tests
 -------------
 
-These tests are tagged ``@known``. They run in ``make test`` and are
-reported there without failing it.
+These tests are tagged ``@known``. They run in ``make test``, or in ``make
+lock`` where they are also tagged ``@slow``, and are reported there without
+failing it.
 
-=================== ===========================================================
-Test                Reason
-=================== ===========================================================
-tgt_mu_ref50_l1     65 wrong bits outside erased groups, with SYNC set and no
-                    slip event (track 2 slips up to four bits)
-=================== ===========================================================
-
-``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
+=================== ====================================================``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
 3 codes rms of noise, where about 3% of the front end's words are erased for
 clipping, and no resync marks. The design's fe, itr, eq and tdet streams
 equal the model's, and with the engine's store writes given to the model
@@ -450,7 +444,8 @@ Weaknesses
 * The lock rule's gain windows include the last preamble bits, whose
   samples carry the sync mark's intersymbol interference (up to 13% high
   and 27% low on the loop tests), while the reference of the mark's bits
-  leaves them out. On the current runs no late track depends on them.
+  leaves them out. Of the late tracks of the current runs, only track 31
+  of ``lock_ref80_fast_default_1002`` depends on them.
 * A new sector behind a queued one is tested at 80 Mb/s with sectors of two
   rows (``deskew_epoch_l1``), and a third sector behind a queued first one
   with sectors of one row (``deskew_third_l1``). A fourth join while the
