@@ -371,22 +371,28 @@ endtask
 // +start_bits=N its sector starts up to N - 1 bits later than usual, so that
 // the preamble meets the tone search's blocks at any bit. The start within
 // a bit and against the samples is drawn by loop_tracks in any case.
+// +sampled_target puts every track on the channel whose bit-rate samples
+// are the target, as tgt_mu does. That channel never clips, so no group may
+// be erased there.
 task automatic test_lock_ref();
   rft_tb_rng pick = new(64'(seed) * 6151 + 97);
   real bit_rate;
   real dc_offset;
   int start_bits;
   real speed;
+  bit sampled;
   if (!$value$plusargs("rate=%f", bit_rate)) bit_rate = 80.0;
   if (!$value$plusargs("speed=%f", speed)) speed = -1.0;
   if (!$value$plusargs("dc_offset=%f", dc_offset)) dc_offset = 0.0;
   if (!$value$plusargs("start_bits=%d", start_bits)) start_bits = 1;
+  sampled = $test$plusargs("sampled_target");
   loop_tracks(bit_rate, 4);
   acq_clear_plan();
   for (int g = 0; g < NT; g++) begin
     chan[g].speed_offset = speed / 100.0;
     dc_loop[g] = 1'b1;
     acq_reference[g] = 1'b1;
+    acq_sampled_target[g] = sampled;
     acq_noise[g] = 1.5;
     if (dc_offset > 0.0) chan[g].dc = dc_offset * (2.0 * pick.uniform() - 1.0);
     skew_bits[g] = int'(pick.below(start_bits));
@@ -395,7 +401,7 @@ task automatic test_lock_ref();
   end
   loop_check("lock");
   acq_start_phase();
-  for (int g = 0; g < NT; g++) allow_clipped_rows(g);
+  if (!sampled) for (int g = 0; g < NT; g++) allow_clipped_rows(g);
   finish_phase();
   check_locked_and_synced();
 endtask
