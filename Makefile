@@ -238,7 +238,7 @@ LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_defau
   lock_ref80
 LOCK_DC_SEEDS := 1001 1002 1083 1157 1256 1267 1268
 LOCK_WORST := lock_ref80_dc_default lock_ref80_fast_dc_1060 lock_ref80_fast_dc_default_1004 \
-  lock_ref80_fast_default_1002
+  lock_ref80_fast_default_1002 lock_ref80_fast_dc_1024 lock_ref80_fast_dc_default_1002
 LOCK_TESTS := $(foreach test,$(LOCK_BASES),$(test) $(test)_s2 $(test)_s3) \
   $(addprefix lock_ref80_dc_,$(LOCK_DC_SEEDS)) $(LOCK_WORST)
 
