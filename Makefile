@@ -232,13 +232,14 @@ coverage:
 # Lock within 150 bits of the preamble at +1% and -1% at 20, 50 and 80 Mb/s,
 # measured on every track of the lock and gain tests at three seeds each, and
 # on the reference channel at 80 Mb/s and -1%, also with DC offsets and a late
-# sector start, the worst seeds found on the reference channel at -1% and +1%,
-# and the worst figure of each test and rate
+# sector start, the worst seeds found on the reference and sampled-target
+# channels at -1% and +1%, and the worst figure of each test and rate
 LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_default_80 gain_p6 gain_m6 \
   lock_ref80
 LOCK_DC_SEEDS := 1001 1002 1083 1157 1256 1267 1268
 LOCK_WORST := lock_ref80_dc_default_1030 lock_ref80_fast_dc_1060 lock_ref80_fast_dc_default_1004 \
-  lock_ref80_fast_default_1002
+  lock_ref80_fast_default_1002 lock_sampled80_dc_1009 lock_sampled80_fast_dc_1283 \
+  lock_sampled80_fast_dc_default_1020 lock_sampled80_fast_dc_default_1008
 LOCK_TESTS := $(foreach test,$(LOCK_BASES),$(test) $(test)_s2 $(test)_s3) \
   $(addprefix lock_ref80_dc_,$(LOCK_DC_SEEDS)) $(LOCK_WORST)
 

@@ -67,7 +67,14 @@ Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the referen
                                                 80 Mb/s on 32 tracks and on one lane at
                                                 three seeds each, and on the reference
                                                 channel at −1% without the offset (worst
-                                                bit 121)
+                                                bit 121). On the sampled-target channel
+                                                with the same offsets, 1 and 3 of 598
+                                                tracks of a lane of two tracks (seeds
+                                                1001 to 1299) lock late at −1% and +1%,
+                                                the worst at bits 154 and 157, and 2 and
+                                                1 of 640 tracks of the default build
+                                                (seeds 1001 to 1020), the worst at bits
+                                                152 and 154
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
@@ -101,23 +108,28 @@ These tests are tagged ``@known``. They run in ``make test``, or in ``make
 lock`` where they are also tagged ``@slow``, and are reported there without
 failing it.
 
-=============================== ==========================================================
-Test                            Reason
-=============================== ==========================================================
-lock_ref80_dc_1083              Track 0 locks at bit 151 (frequency part)
-lock_ref80_dc_1157              Track 0 locks at bit 153
-lock_ref80_dc_1256              Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
-lock_ref80_dc_1267              Track 0 locks at bit 154
-lock_ref80_dc_1268              Track 1 locks at bit 153
-lock_ref80_dc_default_1030      Track 30 locks at bit 164 (gain part)
-lock_ref80_fast_dc_1060         Track 1 locks at bit 196 (gain part)
-lock_ref80_fast_dc_default_1004 Track 0 locks at bit 176, five more tracks after bit
-                                150 (gain part)
-lock_ref80_fast_default_1002    Track 31 locks at bit 260 and track 0 at bit 164 (gain
-                                part)
-tgt_mu_ref50_l1                 65 wrong bits outside erased groups, with SYNC set and no
-                                slip event (track 2 slips up to four bits)
-=============================== ==========================================================
+=================================== ==========================================================
+Test                                Reason
+=================================== ==========================================================
+lock_ref80_dc_1083                  Track 0 locks at bit 151 (frequency part)
+lock_ref80_dc_1157                  Track 0 locks at bit 153
+lock_ref80_dc_1256                  Track 0 locks at bit 160 (gain part, +5.7% at bit 156)
+lock_ref80_dc_1267                  Track 0 locks at bit 154
+lock_ref80_dc_1268                  Track 1 locks at bit 153
+lock_ref80_dc_default_1030          Track 30 locks at bit 164 (gain part)
+lock_ref80_fast_dc_1060             Track 1 locks at bit 196 (gain part)
+lock_ref80_fast_dc_default_1004     Track 0 locks at bit 176, five more tracks after bit 150
+                                    (gain part)
+lock_ref80_fast_default_1002        Track 31 locks at bit 260 and track 0 at bit 164 (gain
+                                    part)
+lock_sampled80_dc_1009              Track 1 locks at bit 154 (gain part, −5.0% at bit 153)
+lock_sampled80_fast_dc_1283         Track 0 locks at bit 157 (gain part, −5.2% at bit 156)
+lock_sampled80_fast_dc_default_1020 Track 26 locks at bit 154 (gain part, +5.0% at bit 153)
+lock_sampled80_fast_dc_default_1008 Track 31 reads 3 wrong bits in rows 0 and 1, none erased,
+                                    and row 1 leaves with PARITY 1 for a codeword of parity 0
+tgt_mu_ref50_l1                     65 wrong bits outside erased groups, with SYNC set and no
+                                    slip event (track 2 slips up to four bits)
+=================================== ==========================================================
 
 The late tracks of ``lock_ref80_dc_*`` enter the fine gear with a period
 error left by the coarse gear. At PRE_AMP 148 the coarse gear's gains are
@@ -138,6 +150,27 @@ little of the magnitude's change with μ. The DC offset makes it worse but is
 not needed for it. In ``lock_ref80_fast_default_1002`` track 31 misses only
 on the windows ending at bits 255 to 259, which hold the last preamble bits
 (see the lock rule's weakness below).
+
+On the sampled-target channel every late track misses the gain part alone,
+with the phase within 0.02 bit and the period within 0.03%. On the tracks we
+traced, the window magnitude rings with a period of 35 to 40 bits at both
+speeds from about bit 50, and on some the swing grows to 4 or 5% by bits 125
+to 150. A track is late when such a swing passes 5% near bit 150, and it
+then comes back at the tracking gain's pace (``lock_sampled80_dc_1009`` is at
+−5.1% at bit 150, −2.7% at bit 168 and −1% at bit 190). At −1% μ runs
+through its range in 19 bits, so this ringing is not the μ ripple of the
+reference channel. Larger offsets make it worse. Every late track has an
+offset of 4.5 codes or more, but a track with an offset of 2.2 codes locks
+at bit 150.
+
+``lock_sampled80_fast_dc_default_1008`` is a data error. Every track locks
+by bit 126 (track 31 at bit 82) and no sample of a track reaches the ADC's
+limits, yet track 31 reads wrong bits in its first two rows, with no group
+erased. The design's streams equal the model's, so the model reads the same
+bits. From the data's start, track 31's equalizer output lies 11 to 16
+codes rms from the target's ideal values for about 250 bits, against 3 codes
+over the preamble and 5 to 6 on track 30 of the same lane. The cause is not
+known.
 
 ``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
 3 codes rms of noise, where about 3% of the front end's words are erased for

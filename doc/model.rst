@@ -297,8 +297,9 @@ fails when a test has no fresh result, when a test failed any of its own
 checks, when a track never locks and when a lock comes after bit 150.
 ``make lock`` runs it on lock_20, lock_50, lock_80, lock_default_20,
 lock_default_50, lock_default_80, gain_p6, gain_m6 and lock_ref80, each at
-three seeds, on the seven lock_ref80_dc seeds, and on the four worst seeds
-found on the reference channel at −1% and +1% (``LOCK_WORST``).
+three seeds, on the seven lock_ref80_dc seeds, and on the worst seeds found
+on the reference and sampled-target channels at −1% and +1%
+(``LOCK_WORST``).
 
 Statistics engine
 -----------------

@@ -692,9 +692,11 @@ erased groups.
 Every line of flywheel_lead, pre_straddle, tgt_mu and lock_ref80, ``@slow``
 ones included, ran on the current tree in the team simulator (``make test``,
 ``make lock`` and the ``@slow`` lines named alone), and all pass but the
-nine lock_ref80 known failures (:doc:`known_issues`). The lines that are not
-tagged ``@slow`` also run in Verilator in ``make coverage``. Verilator stops
-at the first error, so there a failing line names only its first symptom.
+nine lock_ref80 known failures (:doc:`known_issues`). The four
+lock_sampled80 lines ran alone and fail as the known issues list them. The
+lines that are not tagged ``@slow`` also run in Verilator in
+``make coverage``. Verilator stops at the first error, so there a failing
+line names only its first symptom.
 
 Review tests
 ~~~~~~~~~~~~
@@ -936,6 +938,9 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
    * - lock_ref80
      - The lock test on the reference channel at 80 Mb/s and −1% tape speed
        on four tracks, with 1.5 codes rms of noise and the DC loop on
+   * - lock_sampled80
+     - The same on the sampled-target channel (``+sampled_target``, below),
+       with DC offsets, at −1% and +1%, where no group may be erased
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
      - Every track's sync mark is corrupted, so the track flywheels from
        FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
@@ -2278,8 +2283,23 @@ bit 149. The same test from seed 1301 to 1600 left 7 of 600 tracks late
 1,280 (worst bit 164, ``lock_ref80_dc_default_1030``). With ``+speed=1``
 (tape 1% fast) the test misses far more often, mostly on the gain part, with
 and without the DC offset. :doc:`known_issues` gives the counts, and
-``make lock`` runs the worst seed of each setting. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
-(11) makes gain_m6 lock late.
+``make lock`` runs the worst seed of each setting. The tests keep
+AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop (11) makes gain_m6 lock
+late.
+
+With ``+sampled_target`` the same test reads the sampled-target channel
+with the same registers (ITR_LOOP gains 6, 3, 14 and 12, ERR_MIN 2, shifts
+10 and 12, DET_BLOCKS 1, ACQ_LEN 24, PRE_AMP 148). With the DC offset and
+the late start on a lane of two tracks, seeds 1001 to 1299 left 1 of 598
+tracks late at −1% (bit 154) and 3 of 598 at +1% (worst bit 157), and half
+the tracks lock by bit 86. On the default build, seeds 1001 to 1020 left 2
+of 640 tracks late at −1% (worst bit 152) and 1 of 640 at +1% (bit 154).
+Every late track misses on the gain part. At seed 1008 on the default build
+at +1% track 31 reads wrong bits, although every track locks by bit 126.
+These sweeps ran under ``make test`` with the lines in a list of their own,
+and ``lock_sampled80_*`` holds the worst seeds at −1% on the lane and at
++1% on both builds, and seed 1008, all four as known failures. The track samples stayed within −116 to 117 codes, so the
+channel does not clip with these offsets either.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
 because its search first has to raise the code by 80. Both only ask that

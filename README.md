@@ -142,7 +142,7 @@ requirements allow for a block past 40,000 cells.
 | Routed netlist against the RTL | equal | Equal (the checker's control rule off) | `make eqcheck` |
 | Synthesized netlist of the lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1% | bit 150 | Missed at 80 Mb/s on the reference channel: at −1% with up to 10 codes of DC offset and a late sector start, 12 of 1,200 tracks of a two-track lane lock after bit 150, the worst at bit 160 (`lock_ref80_dc_*`), and 13 of 1,280 tracks of the default build, the worst at bit 164; at +1% the worst track locks at bit 196 with the offset and at bit 260 without it (`lock_ref80_fast_*`, see the known issues). On the loop tests' channel at ±1% the worst tracks at three seeds lock at 114 (20 Mb/s), 124 (50 Mb/s, with the ±6 dB gain tests) and 122 (80 Mb/s), on 32 tracks and on one lane | `make lock`, `make test` |
+| Lock within 150 bits of a 256-bit preamble at ±1% | bit 150 | Missed at 80 Mb/s on the reference channel: at −1% with up to 10 codes of DC offset and a late sector start, 12 of 1,200 tracks of a two-track lane lock after bit 150, the worst at bit 160 (`lock_ref80_dc_*`), and 13 of 1,280 tracks of the default build, the worst at bit 164; at +1% the worst track locks at bit 196 with the offset and at bit 260 without it (`lock_ref80_fast_*`, see the known issues). On the sampled-target channel with the same offsets the worst tracks lock at bits 154 (−1%) and 157 (+1%) on a two-track lane and at 152 and 154 on the default build, and one default-build run at +1% reads three wrong bits on one track (`lock_sampled80_*`). On the loop tests' channel at ±1% the worst tracks at three seeds lock at 114 (20 Mb/s), 124 (50 Mb/s, with the ±6 dB gain tests) and 122 (80 Mb/s), on 32 tracks and on one lane | `make lock`, `make test` |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
@@ -167,9 +167,9 @@ Every figure above was measured on the current tree, which holds the read
 channel of release 1.0 (declared at commit `b38086b`) with its later
 corrections, and the servo demodulator. The layout comes from `make pnr` on
 this tree alone, with no ECO or metal change. The lock figures are those of
-`make lock`, except the track counts of the reference channel, which come
-from `lock_ref80` runs at the seeds that the known issues name, under
-`make test`. `.ci/run` in a
+`make lock`, except the track counts of the reference and sampled-target
+channels, which come from `lock_ref80` runs at the seeds that the known
+issues name, under `make test`. `.ci/run` in a
 clean clone with an empty HOME ended with exit 0 in 28.2 minutes on an
 eight-core machine with no other job running (lint 20 s, elab 0 s, test
 274 s with 288 passed, 0 failed and the six known failures, coverage
