@@ -935,6 +935,9 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
    * - lock_ref80
      - The lock test on the reference channel at 80 Mb/s and −1% tape speed
        on four tracks, with 1.5 codes rms of noise and the DC loop on
+   * - lock_sampled80
+     - The same on the sampled-target channel (``+sampled_target``, below),
+       with DC offsets, at −1% and +1%, where no group may be erased
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
      - Every track's sync mark is corrupted, so the track flywheels from
        FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
