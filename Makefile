@@ -237,7 +237,7 @@ coverage:
 LOCK_BASES := lock_20 lock_50 lock_80 lock_default_20 lock_default_50 lock_default_80 gain_p6 gain_m6 \
   lock_ref80
 LOCK_DC_SEEDS := 1001 1002 1083 1157 1256 1267 1268
-LOCK_WORST := lock_ref80_dc_default lock_ref80_fast_dc_1060 lock_ref80_fast_dc_default_1004 \
+LOCK_WORST := lock_ref80_dc_default lock_ref80_dc_default_1035 lock_ref80_fast_dc_1060 lock_ref80_fast_dc_default_1004 \
   lock_ref80_fast_default_1002 lock_ref80_fast_dc_1024 lock_ref80_fast_dc_default_1002 \
   lock_sampled80_dc_1009 lock_sampled80_fast_dc_1283 lock_sampled80_fast_dc_default_1020 \
   lock_sampled80_fast_dc_default_1008
