@@ -17,23 +17,22 @@ Targets
 =============================================== ==============================================
 Target                                          Status
 =============================================== ==============================================
-At most 30,000 standard cells per track         Met in ``make synth`` (28,244 with the servo
+At most 30,000 standard cells per track         Met in ``make synth`` (28,320 with the servo
                                                 demodulator)
-Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +19.2 ps with
+Every path at 3.0 ns at the slow corner         Met in ``make synth``: worst +15.5 ps with
                                                 an ideal clock and fan-out wires (the
                                                 servo conditioning unit's head select into
-                                                its amplitude registers), and +171.0 ps by
+                                                its amplitude registers), and +275.0 ps by
                                                 synthesis' layout estimate
 Layout of one lane with its shared control      Met in ``make pnr``: every net routed, no
-and the servo demodulator                       router violation, setup +741.6 ps (slow)
-                                                and +1,630.0 ps (fast), hold +34.6 ps and
-                                                +9.9 ps over the hold margin of
-                                                :doc:`flow`, core 43,725.2 µm²,
-                                                utilization 59.4%. The routed netlist
+and the servo demodulator                       router violation, setup +668.3 ps (slow)
+                                                and +1,586.0 ps (fast), hold +43.2 ps and
+                                                +14.7 ps over the hold margin of
+                                                :doc:`flow`, core 43,826.4 µm²,
+                                                utilization 59.3%. The routed netlist
                                                 equals the RTL (``make eqcheck``), and
                                                 ``basic_l1`` passes on the synthesized
-                                                netlist (``make netlist-sim``). Not yet run
-                                                with the qualifier's pull-in test
+                                                netlist (``make netlist-sim``)
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 0.99 to 1.02 times on
                                                 four tracks of 506,592 bits at the jitter
                                                 of 0.1225 bit that ``make ber-cal`` found
@@ -47,15 +46,25 @@ Reliability error rate falling with the value   Met in the same ``make ber`` run
                                                 and 43 errors, which do not differ at that
                                                 count. Values 0 to 8 hold too few bits to
                                                 judge
-Gain, phase and frequency lock within 150 bits  Met in ``make lock``: worst bits 112, 118
-                                                and 128 at 20, 50 and 80 Mb/s on 32 tracks
-                                                and on one lane at three seeds each, and on
-                                                the reference channel at 80 Mb/s and −1%
-                                                with a DC offset of up to 10 codes and the
-                                                sector starting 0 to 15 bits late
-                                                (``lock_ref80_dc_*``, the worst at bit 128
-                                                on the default build). Not measured on
-                                                this tree at +1% on the reference channel
+Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the reference channel,
+                                                met on the sampled-target channel and on the
+                                                loop tests' channel. In ``make lock`` the
+                                                worst tracks lock at bits 112, 118 and 179
+                                                at 20, 50 and 80 Mb/s, and 2 of 302 tracks
+                                                at 80 Mb/s lock late, both on the reference
+                                                channel at +1% with a DC offset. Runs of
+                                                ``lock_ref`` under ``make test`` with a DC
+                                                offset of up to 10 codes and the sector
+                                                starting 0 to 15 bits late (see below):
+                                                on the reference channel 5 of 200 tracks
+                                                of a lane of two tracks at +1% lock late,
+                                                the worst at bit 179, 2 of 160 of the
+                                                default build at +1% (bit 154), none of
+                                                600 of a lane of two tracks at −1% and 1
+                                                of 1,280 of the default build at −1% (bit
+                                                175). On the sampled-target channel none
+                                                of 1,240 tracks locks late at ±1%, the
+                                                worst at bit 118
 All 32 tracks at 80 Mb/s, 20% backpressure      Met in the ``throughput`` test, see the README
 Every fault-table row killed or proved, at      Missed in ``make mutants``: M047 and M134
 most two waived                                 survive, and M009 and M118 are waived (see
@@ -89,7 +98,46 @@ These tests are tagged ``@known``. They run in ``make test``, or in ``make
 lock`` where they are also tagged ``@slow``, and are reported there without
 failing it.
 
-=================== ====================================================``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
+=================================== ===================================================
+Test                                Reason
+=================================== ===================================================
+lock_ref80_dc_default_1035          Track 11 locks at bit 175 (frequency part, one
+                                    window 0.1007% off)
+lock_ref80_fast_dc_1024             Track 0 locks at bit 179 (gain part, down to
+                                    −7.0%)
+lock_ref80_fast_dc_default_1002     Track 29 locks at bit 154 (gain part)
+lock_sampled80_fast_dc_default_1008 Track 31 reads three wrong bits in rows 0 and 1,
+                                    one row with its parity passed
+tgt_mu_ref50_l1                     65 wrong bits outside erased groups, with SYNC set
+                                    and no slip event (track 2 slips up to four bits)
+=================================== ===================================================
+
+The coarse acquisition gear ends once two blocks of 16 interpolants in a row
+are pulled in, with ACQ_LEN as its bound (:doc:`units/pqual`). The sweeps
+behind the lock row ran on this tree at seeds 1001 to 1100 (+1%) and 1301
+to 1600 (−1%) on a lane of two tracks, 1001 to 1005 (+1%) and 1001 to 1040
+(−1%) on the default build, and 1001 to 1150 and 1001 to 1010 on the
+sampled-target channel. On the reference channel at +1% six of the seven
+late tracks miss on the gain part. Their window magnitude swings by 5 to 7%
+over about 30 bits, the period over which μ runs through its range at +1%,
+because the tone's sample magnitude changes with μ (the alias of its third
+harmonic, see Targets above) and a 16-bit window averages little of it. The
+late tracks at −1% and one at +1% miss on the frequency part in a single
+window, at 0.1005 to 0.1020%. The sampled-target channel's pulse has no
+energy at the third harmonic of the tone, and there no track is late.
+
+``lock_sampled80_fast_dc_default_1008`` locks every track by bit 126, but
+track 31, with a DC offset of 8.15 codes, reads three wrong bits in its
+first two rows, one of them with its parity passed, so this is silent data
+corruption. The design's streams equal the model's. The track's equalizer
+output lies 12 to 15 codes rms from the target's ideal values for about 250
+bits after the sync mark, against 3 on the preamble. The equalizer's LMS
+adapts through the preamble, where the tone leaves every frequency but its
+own unconstrained and the DC loop has not yet removed the offset, and with
+EQ_CFG.LMS_EN written high only after the sync mark the same run reads
+every row. Holding the LMS until the preamble has ended is not built.
+
+``tgt_mu_ref50_l1`` reads the testbench's reference head at 50 Mb/s with
 3 codes rms of noise, where about 3% of the front end's words are erased for
 clipping, and no resync marks. The design's fe, itr, eq and tdet streams
 equal the model's, and with the engine's store writes given to the model
@@ -133,18 +181,22 @@ lines are missed, and the per-track target is met all the same.
 ================================== ========== ========== ======================================
 Line                               Cells      Line       Reason
 ================================== ========== ========== ======================================
-Branch metrics and parameter store 27,553     26,000     Most of it is the 32 filter
+Branch metrics and parameter store 27,661     26,000     Most of it is the 32 filter
                                                          products (about 5,500), the 32
                                                          weight products (about 4,100), the
                                                          shifters (about 2,400) and the
                                                          store's 832 bits of flops per track
-ACS ring                           6,762      6,000      Most of it is the path-metric ring
+ACS ring                           6,769      6,000      Most of it is the path-metric ring
                                                          of 1,024 flops and the 16 ACS units
-Preamble qualifier and timing      12,111     12,000     111 cells over. The qualifier's
+Preamble qualifier and timing      12,150     12,000     150 cells over. The qualifier's
 recovery                                                 pull-in test adds two block sums in
                                                          stage B, two state bits per track and
                                                          the block judgement, about 200 cells
                                                          per lane
+Framing and post-processor         12,529     12,500     29 cells over. Synthesis moves a
+                                                         unit by tens of cells between runs
+                                                         when any source file changes, and
+                                                         this line has no margin for it
 ================================== ========== ========== ======================================
 
 Servo demodulator
@@ -160,12 +212,12 @@ thin margin or are incomplete.
 ================================ =============================================
 Target or check                  Status
 ================================ =============================================
-At most 15,000 cells for the     Met in ``make synth`` (14,394). The line has
-whole demodulator                606 cells to spare, and synthesis moves a
+At most 15,000 cells for the     Met in ``make synth`` (14,408). The line has
+whole demodulator                592 cells to spare, and synthesis moves a
                                  unit by up to about 100 cells between runs
                                  of the same source
 Every servo path at 3.0 ns       Met in ``make synth``. The worst servo path
-                                 (+19.2 ps with an ideal clock) runs from the
+                                 (+15.5 ps with an ideal clock) runs from the
                                  conditioning unit's head select into its
                                  amplitude registers. The same path has more
                                  than +500 ps in a synthesis of the servo

@@ -935,9 +935,12 @@ seeds and are tagged ``@slow``, so they run in ``make test-all``, and
    * - lock_ref80
      - The lock test on the reference channel at 80 Mb/s and −1% tape speed
        on four tracks, with 1.5 codes rms of noise and the DC loop on
-   * - lock_sampled80
-     - The same on the sampled-target channel (``+sampled_target``, below),
-       with DC offsets, at −1% and +1%, where no group may be erased
+   * - lock_ref80_dc, lock_ref80_fast, lock_sampled80
+     - lock_ref80 on a lane of two tracks or on the default build with a DC
+       offset of up to 10 codes and the sector starting up to 15 bits late,
+       at −1% or, in the ``fast`` lines, +1% (``+speed=1``). The
+       ``lock_sampled80`` lines read the sampled-target channel
+       (``+sampled_target``, below), where no group may be erased
    * - flywheel_pre_50, flywheel_wide_20, flywheel_wide_80
      - Every track's sync mark is corrupted, so the track flywheels from
        FLAG_PRE. Track 0 reads a clean preamble, track 1 starts 6 dB high
@@ -2311,8 +2314,19 @@ No track of these 360 locks late. The same ``make lock`` run covers
 ``lock_ref80_dc_*`` at seven seeds, with a DC offset of up to 10 codes and
 a sector starting up to 15 bits late on a lane of two tracks, where every
 track locks by bit 120, and ``lock_ref80_dc_default`` on the 32 tracks of
-the default build, where every track locks by bit 128. The tests keep AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop
-(11) makes gain_m6 lock late.
+the default build, where every track locks by bit 128. It also runs the
+worst seeds that runs of ``lock_ref`` at other seeds found (``LOCK_WORST``
+in the Makefile). At +1% on the reference channel
+``lock_ref80_fast_dc_1024`` locks at bit 179 and
+``lock_ref80_fast_dc_default_1002`` at bit 154, so the target is missed
+there (:doc:`known_issues`). ``lock_ref80_fast_dc_1060``,
+``lock_ref80_fast_dc_default_1004`` and ``lock_ref80_fast_default_1002``
+lock by bits 126, 127 and 145, the three ``lock_sampled80`` lines that pass
+by bits 81, 99 and 114, and ``lock_sampled80_fast_dc_default_1008`` fails on
+its three wrong bits. ``lock_ref80_dc_default_1035`` (bit 175 at −1%) joined
+the list after that run and was run on its own. The tests keep
+AGC_LOOP.ACQ_SHIFT at 10, because a slower gain loop (11) makes gain_m6 lock
+late.
 
 vga_range_high locks by bit 91 to 120, and vga_range_low by bit 126 to 162,
 because its search first has to raise the code by 80. Both only ask that
