@@ -492,37 +492,35 @@ those of its summary.
    * - Measure
      - Value
    * - Standard cells (taps included, fill not)
-     - 159,605
+     - 159,330
    * - Hold buffers (clock-tree step and global routing)
-     - 12,478 and 1,380
+     - 11,961 and 1,492
    * - Macros
      - 13
    * - Standard-cell area
-     - 22,555.5 um2
+     - 22,587.7 um2
    * - Cell area with macros
-     - 25,973.1 um2
+     - 26,005.3 um2
    * - Core area
-     - 43,725.2 um2
+     - 43,826.4 um2
    * - Utilization
-     - 59.4%
+     - 59.3%
    * - Setup slack at WC and BC
-     - +741.6 ps and +1,630.0 ps
+     - +668.3 ps and +1,586.0 ps
    * - Hold slack at WC and BC
-     - +34.6 ps and +9.9 ps
+     - +43.2 ps and +14.7 ps
    * - Nets without wires
-     - 0 of 165,359
+     - 0 of 165,868
    * - Violations after routing
      - 0
    * - Run time of the stages
-     - 1.6 min with ``JOBS=8``
+     - 3.4 min with ``JOBS=8``
 
-The worst hold path at BC (``6_finish.rpt``) runs from a register of the
-ACS ring through one inverter into a write data pin of a register file of the
-survivor memory, whose hold time is 50 ps. Its launch branch runs 114 ps
-below the common point and its data take 79 ps, both as derated, so the
-derates take about 10 ps of its slack. The repair ends under its own aim at BC
-(+9.9 ps against 20 ps), because the final timing on extracted wires differs
-from the global-route estimate that it works on.
+The worst hold path at BC (``6_finish.rpt``) runs from a write data register
+of the traceback through one inverter into a write data pin of the register
+file of the retiming buffer, whose hold time is 50 ps. The repair ends under
+its own aim at BC (+14.7 ps against 20 ps), because the final timing on
+extracted wires differs from the global-route estimate that it works on.
 
 Equivalence
 ~~~~~~~~~~~

@@ -134,15 +134,15 @@ requirements allow for a block past 40,000 cells.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Standard cells per track, excluding macros, servo demodulator included | at most 30,000 | 28,320 | `make synth` |
-| Setup slack, synthesis' layout estimate | at least 0 ps | +140.0 ps | `make synth` |
-| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +98.5 ps (the servo conditioning unit's head select into its amplitude registers), no negative slack | `make synth` |
+| Setup slack, synthesis' layout estimate | at least 0 ps | +275.0 ps | `make synth` |
+| Worst setup slack, ideal clock and fan-out wires | at least 0 ps | +15.5 ps (the servo conditioning unit's head select into its amplitude registers), no negative slack | `make synth` |
 | Macros | | 64 fakeregfile_128x64, 40 fakeregfile_64x64 | `make synth` |
-| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,498 (frame sync 4,557, registers 2,089, FIFO 1,713, conditioning 1,452, position 1,375, LPOS 1,169, divider 1,122, pulses 1,021); its worst path, the block's worst, +98.5 ps with an ideal clock | `make synth` |
-| Layout, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +741.6 ps (slow) and +1,630.0 ps (fast), hold +34.6 ps and +9.9 ps, 13,858 hold buffers, 13 macros, utilization 59.4% of a 43,725.2 µm² core | `make pnr` |
+| Servo demodulator, all four heads, excluding macros (it has none) | at most 15,000 | 14,408 (frame sync 4,548, registers 2,045, FIFO 1,712, conditioning 1,442, position 1,367, LPOS 1,175, divider 1,113, pulses 1,006); its worst path, the block's worst, +15.5 ps with an ideal clock | `make synth` |
+| Layout, both corners, with the hold margin of `doc/flow.rst` (early delays 5% fast on clock and data, and 10 ps) | every net routed, no violation, no negative slack | Every net routed, no router violation, setup +668.3 ps (slow) and +1,586.0 ps (fast), hold +43.2 ps and +14.7 ps, 13,453 hold buffers, 13 macros, utilization 59.3% of a 43,826.4 µm² core | `make pnr` |
 | Routed netlist against the RTL | equal | Equal (the checker's control rule off) | `make eqcheck` |
 | Synthesized netlist of the lane, started from X | `basic_l1` passes, control outputs known after reset | `basic_l1` passes, every control output known in all 19,216 cycles after reset | `make netlist-sim` |
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
-| Lock within 150 bits of a 256-bit preamble at ±1% | bit 150 | Missed at 80 Mb/s on the reference channel: at −1% with up to 10 codes of DC offset and a late sector start, 12 of 1,200 tracks of a two-track lane lock after bit 150, the worst at bit 160 (`lock_ref80_dc_*`), and 13 of 1,280 tracks of the default build, the worst at bit 164; at +1% the worst track locks at bit 196 with the offset and at bit 260 without it (`lock_ref80_fast_*`, see the known issues). On the sampled-target channel with the same offsets the worst tracks lock at bits 154 (−1%) and 157 (+1%) on a two-track lane and at 152 and 154 on the default build, and one default-build run at +1% reads three wrong bits on one track (`lock_sampled80_*`). On the loop tests' channel at ±1% the worst tracks at three seeds lock at 114 (20 Mb/s), 124 (50 Mb/s, with the ±6 dB gain tests) and 122 (80 Mb/s), on 32 tracks and on one lane | `make lock`, `make test` |
+| Lock within 150 bits of a 256-bit preamble at ±1% | bit 150 | Missed at 80 Mb/s on the reference channel with DC offsets of up to 10 codes and a late sector start: at +1% 5 of 200 tracks of a two-track lane lock late, the worst at bit 179, and 2 of 160 of the default build (bit 154); at −1% none of 600 tracks of a two-track lane and 1 of 1,280 of the default build (bit 175). Met on the sampled-target channel with the same offsets, no track of 1,240 late at ±1% and the worst at bit 118. Met on the loop tests' channel at ±1%: worst bits 112 (20 Mb/s), 118 (50 Mb/s, with the ±6 dB gain tests) and 112 (80 Mb/s) at three seeds, on 32 tracks and on one lane | `make lock`, `make test` (`lock_ref`) |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
@@ -157,10 +157,10 @@ requirements allow for a block past 40,000 cells.
 
 `syn/budget.tsv` gives each unit a line of cells per lane, and `make synth`
 prints every unit against its line. Four units are over their lines: branch
-metrics and parameter store (27,722 cells against 26,000), the ACS ring
-(6,796 against 6,000), framing and post-processor (12,536 against 12,500),
-and segment buffer, write formatter and lane registers (15,062 against
-15,000). The total stays under the per-track target. `doc/known_issues.rst` lists every missed
+metrics and parameter store (27,661 cells against 26,000), the ACS ring
+(6,769 against 6,000), preamble qualifier and timing recovery (12,150
+against 12,000), and framing and post-processor (12,529 against 12,500).
+The total stays under the per-track target. `doc/known_issues.rst` lists every missed
 target, failing test and weakness.
 
 Every figure above was measured on the current tree, which holds the read
