@@ -314,7 +314,7 @@ Module              Contents
 ``rft_sova_retime`` Retiming buffer and the output word
 =================== ==============================================================
 
-``make synth-lane`` reports 3,066 cells for ``rft_sova_back`` at TPL = 4,
+``make synth-lane`` reports 3,060 cells for ``rft_sova_back`` at TPL = 4,
 against its budget line of 4,000 for traceback, reliability and retiming.
 
 Checks

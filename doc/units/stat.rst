@@ -581,12 +581,12 @@ Phase Multiplier operands                          Result formed from the produc
 The shifts that the taps (phases 17 and 18) and the variance (phases 19 and
 20) apply to the product are registered a phase ahead, the variance's as a
 one-hot code, so no phase bit and no shift decode stands in front of those
-adders. The engine, solver included, is 14,648 cells per lane in ``make
+adders. The engine, solver included, is 14,574 cells per lane in ``make
 synth-lane``, against its budget line of 15,000, and its worst path (from the
-solver's turn counter through the pending-register select into x1 of the job)
-has 228.9 ps of slack at 3.0 ns with an ideal clock. In the full build of
+solver's turn counter through the pending-register select into Z of the job)
+has 170.5 ps of slack at 3.0 ns with an ideal clock. In the full build of
 ``make synth`` none of its paths is among the 200 worst of the report, which
-have at most 177.9 ps.
+have at most 208.4 ps.
 
 A refresh turn forms x1, x2, x3 and B in its read phase r and the next one,
 uses the multiplier for P2·x3, P1·x1 and P2·x2 in phases r + 1 to r + 3
