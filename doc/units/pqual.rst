@@ -327,13 +327,18 @@ first interpolant of the next block judges it.
 
 .. code-block:: text
 
-   pulled_in = no error word of the block carries FREEZE
+   pulled_in = no interpolant x(n) of the block that yields an error word
+               carries FREEZE
                and |sum of terr_full / 4| <= PRE_AMP >> 1
                and |sum of gerr_full / 4| <= PRE_AMP >> 2
    pulled    = two blocks in a row were pulled in
 
-``pulled`` takes effect from the judging interpolant on and stays set until
-the track is armed again. The first block judged is the one in which the
+Only the FREEZE of x(n) itself counts, not the FREEZE of x(n−1) that the
+timing word also carries. A word's errors count in the block of its
+interpolant n, and its gear is the one in force at n, so the gain errors
+held back over the gear change still leave in the coarse gear. ``pulled``
+takes effect from the judging interpolant on and stays set until the track
+is armed again. The first block judged is the one in which the
 error words begin (n = 16·NBLK + 4 on), so it holds 12 error words. With
 NBLK = 2 the fine gear can therefore start at n = 64 at the earliest.
 
