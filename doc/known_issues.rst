@@ -36,14 +36,14 @@ and the servo demodulator                       router violation, setup +668.3 p
 Error rate at most 1.3 times the float model's  Met in ``make ber``: 0.99 to 1.02 times on
                                                 four tracks of 506,592 bits at the jitter
                                                 of 0.1225 bit that ``make ber-cal`` found
-                                                (the model read 1.024e-3 there)
+                                                (the model read 1.019e-3 there)
 Data-dependent rate below the Euclidean rate    Met in the same ``make ber`` run: the
-                                                Euclidean rate is 5.86 times the
+                                                Euclidean rate is 5.85 times the
                                                 data-dependent rate, pooled
 Reliability error rate falling with the value   Met in the same ``make ber`` run from value
                                                 9 (3.07e-2) to value 15 (1.04e-4). Values
-                                                13 and 14 read 3.7e-3 and 4.1e-3 from 28
-                                                and 43 errors, which do not differ at that
+                                                13 and 14 read 3.9e-3 and 4.2e-3 from 29
+                                                and 44 errors, which do not differ at that
                                                 count. Values 0 to 8 hold too few bits to
                                                 judge
 Gain, phase and frequency lock within 150 bits  Missed at 80 Mb/s on the reference channel,

@@ -144,8 +144,8 @@ requirements allow for a block past 40,000 cells.
 | 32 tracks at 80 Mb/s, TREADY low 20% of the time | no loss | 3,840 beats, none lost, no overflow, no wrong bit | `make test` (`throughput`) |
 | Lock within 150 bits of a 256-bit preamble at ±1% | bit 150 | Missed at 80 Mb/s on the reference channel with DC offsets of up to 10 codes and a late sector start: at +1% 5 of 200 tracks of a two-track lane lock late, the worst at bit 179, and 2 of 160 of the default build (bit 154); at −1% none of 600 tracks of a two-track lane and 1 of 1,280 of the default build (bit 175). Met on the sampled-target channel with the same offsets, no track of 1,240 late at ±1% and the worst at bit 118. Met on the loop tests' channel at ±1%: worst bits 112 (20 Mb/s), 118 (50 Mb/s, with the ±6 dB gain tests) and 112 (80 Mb/s) at three seeds, on 32 tracks and on one lane | `make lock`, `make test` (`lock_ref`) |
 | Error rate against the floating-point model, 4 tracks of 506,592 bits at the calibrated plant (jitter 0.1225 bit) | at most 1.3 times | 0.99 to 1.02 times (0.924e-3 to 1.034e-3, model 0.910e-3 to 1.048e-3) | `make ber-cal`, `make ber` |
-| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.86 pooled (5.46 to 6.22 per track) | `make ber` |
-| Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.7e-3 and 4.1e-3 (28 and 43 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
+| Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.85 pooled (5.46 to 6.22 per track) | `make ber` |
+| Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.9e-3 and 4.2e-3 (29 and 44 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
 | Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.5% of lines, 98.4% of branches over seven builds (164 top-level tests, one known failure without data), 190 of 190 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns, store writes and the servo FIFO | proved | 154 of 154 proof tasks | `make formal` |
