@@ -1453,9 +1453,9 @@ model and of the design, and the rate per reliability value. The README
 gives the calibrated jitter and the figures of the last ``make ber`` on the
 current tree. ``make test`` runs ber_short_l1 at a fixed jitter of 0.12,
 which counts 41,376 bits per track and says that it is short of the
-target's 500,000. In its last run the design was 0.98 to 1.04 times the
-model on the four tracks, with the model at 1.039e-3 and the float
-Euclidean detector at 6.157e-3, a gain of 5.92.
+target's 500,000. In its last run the design was 0.91 to 1.07 times the
+model on the four tracks, with the model at 7.61e-4 and the float
+Euclidean detector at 5.178e-3, a gain of 6.80.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
@@ -2464,7 +2464,7 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` measures the shipped RTL over every top-level test that is
-not tagged ``@slow``, 164 tests in seven Verilator builds with coverage on:
+not tagged ``@slow``, 173 tests in seven Verilator builds with coverage on:
 one lane with four and with two tracks, the default eight lanes, two lanes
 (once with ``STAT_LANE`` defined), and the sweeps 1/2/14 and 2/3/8.
 ``verilator_coverage`` merges the data of every test, so a generate branch
@@ -2505,7 +2505,7 @@ lregs_track      121/121      100.0    124/124      100.0
 ppp              167/167      100.0    42/42        100.0
 ppp_corr         184/184      100.0    40/42        95.2
 ppp_energy       83/84        98.8     11/12        91.7
-pqual            248/248      100.0    126/126      100.0
+pqual            272/272      100.0    132/132      100.0
 pqual_recip      34/34        100.0    0/0          100.0
 segbuf           77/77        100.0    38/38        100.0
 sova_acs         75/75        100.0    34/34        100.0
@@ -2516,8 +2516,8 @@ sova_pstore      126/152      82.9     46/46        100.0
 sova_retime      32/32        100.0    6/6          100.0
 sova_surv        7/7          100.0    2/2          100.0
 sova_tbk         140/140      100.0    28/28        100.0
-stat             303/308      98.4     94/96        97.9
-stat_solve       316/322      98.1     180/184      97.8
+stat             305/310      98.4     94/96        97.9
+stat_solve       315/322      97.8     179/184      97.3
 stat_turn        10/10        100.0    4/4          100.0
 tdet             153/153      100.0    46/46        100.0
 wfmt             263/263      100.0    62/66        93.9
@@ -2542,24 +2542,24 @@ ctrl             112/113      99.1     28/28        100.0
 out              323/325      99.4     78/78        100.0
 out_status       50/50        100.0    12/12        100.0
 out_stream       31/31        100.0    16/16        100.0
-whole design     5502/5587    98.5     1825/1854    98.4
+whole design     5527/5613    98.5     1830/1860    98.4
 ================ ============ ======== ============ ========
 
-In that run the 158 tests that are not known failures passed with their
+In that run the 171 tests that are not known failures passed with their
 data, and the report found 98.5% of the lines, 98.4% of the branches and
-all 190 cover bins hit. Of the six known failures, the five lock_ref80_dc
-tests leave their data, and tgt_mu_ref50_l1 stops at its first error and
-leaves none.
+all 190 cover bins hit. Of the two known failures, lock_ref80_fast_dc_1024
+leaves its data, and tgt_mu_ref50_l1 stops at its first error and leaves
+none.
 
 Besides the constant functions of ``rft_ram_1r1w.v``, the missed lines and
 branches lie mostly in the parameter store's register read-back (26 lines),
 the front end (9 lines, 6 branches), the servo position unit (8 lines), the
 timing loop (5 lines), the gain unit (5 branches), the statistics engine and
-solver (11 lines, 6 branches) and the write formatter (4 branches). The
+solver (12 lines, 7 branches) and the write formatter (4 branches). The
 annotated sources (``build/coverage/annotated/``) mark each one, and they
 have not been gone through to write tests for them.
 
-``make coverage`` took 1,111 s in that ``.ci/run`` (see CI stages), and most
+``make coverage`` took 1,206 s in that ``.ci/run`` (see CI stages), and most
 of it goes to the seven Verilator builds.
 
 CI stages
@@ -2567,25 +2567,25 @@ CI stages
 
 ``make ci`` runs six stages. The times below are those of a ``.ci/run`` of
 the current tree in a clean clone with an empty HOME, on an eight-core
-machine with no other job running, 28.2 minutes in all. It ended with exit
+machine with no other job running, 29.8 minutes in all. It ended with exit
 0.
 
 =========================== ============ ====================================
 Stage                       Time         Content
 =========================== ============ ====================================
-``make lint``               20 s         Four sizes in Verilator and slang, 37
+``make lint``               25 s         Four sizes in Verilator and slang, 37
                                          testbench builds, the C header
-``make elab``               0 s          The elaboration check
-``make test``               274 s        The model's 185 tests, then 288
+``make elab``               1 s          The elaboration check
+``make test``               305 s        The model's 191 tests, then 302
                                          tests that are not tagged ``@slow``
-                                         and the six known failures
-``make coverage``           1,111 s      Seven Verilator builds with coverage,
-                                         164 top-level tests (one known
+                                         and the two known failures
+``make coverage``           1,206 s      Seven Verilator builds with coverage,
+                                         173 top-level tests (one known
                                          failure left no data), 98.5% of
                                          lines and 98.4% of branches, 190 of
                                          190 bins
-``make formal``             47 s         154 proof tasks
-``make mutants``            240 s        The whole fault table, 81 rows
+``make formal``             36 s         154 proof tasks
+``make mutants``            213 s        The whole fault table, 81 rows
 =========================== ============ ====================================
 
 ``make test-verilator`` (seven builds, every top-level test that is not tagged

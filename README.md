@@ -147,7 +147,7 @@ requirements allow for a block past 40,000 cells.
 | Euclidean-mode rate and data-dependent gain at the same plant | gain above 1 | 5.65e-3 to 5.95e-3, gain 5.85 pooled (5.46 to 6.22 per track) | `make ber` |
 | Error rate per reliability value | falls as the value rises | falls from 3.07e-2 at value 9 to 1.04e-4 at value 15; values 13 and 14 read 3.9e-3 and 4.2e-3 (29 and 44 errors), which do not differ at that count; values 0 to 8 hold too few bits to judge | `make ber` |
 | Interpolator, equalizer, tentative detector, branch-metric, decision, post-processor and output streams against the model | bit-exact | bit-exact in every top-level test | `make test` (POST step) |
-| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.5% of lines, 98.4% of branches over seven builds (164 top-level tests, one known failure without data), 190 of 190 bins | `make coverage` |
+| Line and branch coverage of the shipped RTL, and the test plan's cover points | at least 90%, every bin | 98.5% of lines, 98.4% of branches over seven builds (173 top-level tests, one known failure without data), 190 of 190 bins | `make coverage` |
 | Path-metric spread, segment buffer, output FIFO and scheduler order, LMS constraints, solver turns, store writes and the servo FIFO | proved | 154 of 154 proof tasks | `make formal` |
 | Fault table | no survivor, at most two waived | Missed. 81 rows: 55 killed, 22 proved equivalent on this tree, 2 waived (M009, M118), and M047 and M134 survived (`doc/known_issues.rst`) | `make mutants` |
 | Servo position error of the design against the floating-point demodulator, rms over 2,000 frames of four heads at 1, 4 and 12 m/s in each direction | at most 1.3 times | 0.96 to 1.07 times (151 to 324 nm rms) | `make servo-accuracy` |
@@ -170,7 +170,7 @@ this tree alone, with no ECO or metal change. The lock figures are those of
 `make lock`, except the track counts of the reference and sampled-target
 channels, which come from `lock_ref80` runs at the seeds that the known
 issues name, under `make test`. `.ci/run` in a
-clean clone with an empty HOME ended with exit 0 in 28.2 minutes on an
-eight-core machine with no other job running (lint 20 s, elab 0 s, test
-274 s with 288 passed, 0 failed and the six known failures, coverage
-1,111 s, formal 47 s, mutants 240 s).
+clean clone with an empty HOME ended with exit 0 in 29.8 minutes on an
+eight-core machine with no other job running (lint 25 s, elab 1 s, test
+305 s with 302 passed, 0 failed and the two known failures, coverage
+1,206 s, formal 36 s, mutants 213 s).
