@@ -2387,7 +2387,7 @@ TRK_SHIFT 15 instead of 12               Fails, tracks 0 and 2 at 6.2% and
 ======================================== ==================================
 
 In the ``.ci/run`` of the current tree ``make test`` passed every test but
-the six known failures (see CI stages), so every POST comparison of a
+the two known failures (see CI stages), so every POST comparison of a
 passing test found the streams, events, writer bus and segments equal to
 the model's.
 
